@@ -1,0 +1,164 @@
+Jayapura-DEMOD microarchitecture
+================================
+
+Jayapura-DEMOD demodulates up to 64 carriers in one time-shared pipeline that
+runs at 400 MHz. Every accepted input sample makes exactly one pass through the
+pipeline. The pass carries its channel number, the channel's configuration and
+the channel's sample count, and every unit on the way reads the channel's loop
+state from its context bank, updates it and writes it back. No datapath is
+duplicated per channel.
+
+The per-unit chapters in ``doc/spec/`` give the arithmetic of each unit exactly
+enough for a bit-accurate model. This page gives what the units share.
+
+Pipeline
+--------
+
+A pass never stalls once it is issued. Flow control is applied only at issue,
+so the datapath has valid bits and flop enables but no backpressure between
+stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Units
+     - Rate
+   * - Issue
+     - ingress queue and scheduler (``jd_ingress``)
+     - at most one pass per cycle
+   * - Sample section
+     - gain control (``jd_agc``), timing recovery (``jd_timing``)
+     - every pass
+   * - Symbol section
+     - derotator and phase loop (``jd_derotator``), frame sync
+       (``jd_frame_sync``), phase detector (``jd_phase_detector``), frequency
+       acquisition (``jd_freq_est``), SNR (``jd_snr``)
+     - passes that carry a symbol strobe
+   * - Output section
+     - symbol hold buffer (``jd_hold_buffer``), demapper (``jd_demapper``),
+       egress FIFO (``jd_egress``)
+     - passes that carry a symbol or a drain request
+
+Timing recovery produces at most one symbol per pass. A pass whose ``strobe``
+bit is clear carries no symbol and changes no symbol-rate state. A drain pass
+carries no sample, changes no loop state and only reads the hold buffer.
+
+Symbol section timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The symbol pass from timing recovery enters the derotator and the frame sync in
+the same cycle, called Y0. The derotator delivers the derotated symbol at Y10
+(``DEROTATOR_LATENCY``), and the frame sync delivers the frame position of the
+same symbol in the same cycle. The phase detector, the frequency estimator and
+the SNR unit take both at Y10 in parallel. The phase detector writes its error
+into the derotator's queue no later than Y15.
+
+Scheduling rules
+----------------
+
+A sample is issued only if its channel was not issued in the previous three
+cycles (``MIN_SPACING`` = 4). This is the 100 Msample/s limit of the fastest
+carrier, and it bounds how soon a channel's next pass can read state that the
+previous pass writes. The ingress queue lets another channel's sample issue
+past one that waits for its spacing, so a carrier whose samples arrive at
+uneven gaps does not hold up the stream. The detailed issue, credit, restart
+and drain rules are in ``doc/spec/ingress.rst``.
+
+Context and deferred updates
+----------------------------
+
+Each unit owns one or more context banks of 64 words, each a 1R1W memory behind
+the RAM wrapper with a forwarding network. A bank returns the newest value of
+the channel, so an owner that writes within five stages of its read is always
+correct at the four-cycle spacing. A per-channel valid bit, cleared by reset
+and by a channel restart, makes the first pass of a channel use the owner's
+default context.
+
+Values produced downstream and consumed upstream never use a latest-value path,
+because that would make a channel's output depend on its spacing from its own
+previous sample. They cross through deferred-update storage instead.
+
+Loop delay
+~~~~~~~~~~
+
+Per-symbol loop errors (the carrier phase error and the Gardner timing error)
+go through a per-channel queue of ``ERROR_SLOTS`` = 4 slots indexed by the
+channel's symbol count. The error of symbol *n* is applied in the loop update
+of symbol *n* + 4, whatever the spacing, so the loop delay is D = 3 symbols
+(``LOOP_DELAY``). Four symbol passes of one channel span at least 16 cycles,
+and every producer writes its error less than 16 cycles after its consumer
+read the same slot.
+
+Pending slots
+~~~~~~~~~~~~~
+
+Block-rate updates go through a per-channel pending slot that holds the new
+value and the count at which the consumer applies it. The count is in the
+consumer's own units, samples before the timing NCO and symbols after it. The
+producer sets the apply count to its own pass's count plus the slot's lead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Producer
+     - Consumer
+     - Lead
+   * - Gain
+     - gain control, power side
+     - gain control, sample side
+     - ``GAIN_LEAD_SAMPLES`` samples
+   * - Frequency handoff
+     - frequency estimator
+     - derotator
+     - ``FREQ_LEAD_SYMBOLS`` symbols
+   * - Phase step
+     - frame sync
+     - derotator
+     - ``STEP_LEAD_SYMBOLS`` symbols
+   * - Configuration commit
+     - frame sync (frame start)
+     - ingress
+     - ``COMMIT_LEAD_SAMPLES`` samples
+
+The values of the leads are fixed in ``rtl/jd_pkg.sv`` and repeated in the
+units' chapters. An assertion checks that no slot is written after the pass
+that was due to apply it has read it.
+
+Context budget
+--------------
+
+The context of one channel is at most 640 bits. The budget is split by owner
+as below, and the ``ctx_budget`` unit test sums the packed struct widths of the
+package and reports the total beside the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Owner
+     - Budget (bits)
+   * - Ingress sample count
+     - 8
+   * - Gain control
+     - 56
+   * - Timing recovery
+     - 190
+   * - Derotator and phase loop
+     - 118
+   * - Lock detector
+     - 27
+   * - Frame sync
+     - 74
+   * - SNR and hold buffer
+     - 39
+   * - Shared union
+     - 120
+   * - Total
+     - 632
+
+Three groups of fields are never live at the same time and share one 120-bit
+union: the differential pilot history (only before frame lock), the lag-one
+frequency fields (from frame lock until the frequency handoff) and the
+classifier accumulators (only in the classification window, which starts after
+the handoff).

@@ -1,0 +1,601 @@
+// Demodulator shared definitions
+package jd_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Channels and ports
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_CHANNELS = 64;
+  localparam int unsigned CHANNEL_WIDTH = 6;
+  localparam int unsigned SAMPLE_WIDTH = 16;
+  localparam int unsigned IN_TDATA_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned LLR_WIDTH = 6;
+  localparam int unsigned LLR_COUNT = 6;
+  localparam int unsigned HARD_WIDTH = 6;
+  localparam int unsigned OUT_TDATA_WIDTH = 48;
+  localparam int unsigned OUT_TUSER_WIDTH = 9;
+  localparam int unsigned AXIL_ADDR_WIDTH = 14;
+  localparam int unsigned AXIL_DATA_WIDTH = 32;
+  localparam int unsigned AXIL_STRB_WIDTH = AXIL_DATA_WIDTH / 8;
+
+  typedef logic [CHANNEL_WIDTH-1:0] channel_t;
+
+  // Input sample, Q1.15, I in the low half as on TDATA
+  typedef logic signed [SAMPLE_WIDTH-1:0] sample_word_t;
+  typedef struct packed {
+    sample_word_t q;
+    sample_word_t i;
+  } sample_t;
+
+  // Internal signal word, Q4.12, unit symbol energy at the derotator output
+  localparam int unsigned SIGNAL_WIDTH = 16;
+  localparam int unsigned SIGNAL_FRAC_BITS = 12;
+  typedef logic signed [SIGNAL_WIDTH-1:0] signal_t;
+  typedef struct packed {
+    signal_t q;
+    signal_t i;
+  } complex_t;
+
+  // ---------------------------------------------------------------------------
+  // Scheduling and deferred updates
+  // ---------------------------------------------------------------------------
+
+  // Same-channel issue spacing in cycles
+  localparam int unsigned MIN_SPACING = 4;
+
+  // Loop delay D in symbols and the error queue it implies
+  localparam int unsigned LOOP_DELAY = 3;
+  localparam int unsigned ERROR_SLOTS = LOOP_DELAY + 1;
+  localparam int unsigned ERROR_SLOT_WIDTH = $clog2(ERROR_SLOTS);
+
+  // Per-channel pass counters, wide enough for every lead below
+  localparam int unsigned SAMPLE_COUNT_WIDTH = 8;
+  localparam int unsigned SYMBOL_COUNT_WIDTH = 8;
+  typedef logic [SAMPLE_COUNT_WIDTH-1:0] sample_count_t;
+  typedef logic [SYMBOL_COUNT_WIDTH-1:0] symbol_count_t;
+
+  // Issue-to-retire latency of a pass, including the latest context write
+  localparam int unsigned PASS_LATENCY = 96;
+
+  // Egress FIFO depth, which is also the credit count. It must exceed
+  // PASS_LATENCY because every pass holds a credit from issue to retire.
+  localparam int unsigned EGRESS_DEPTH = 128;
+
+  // ---------------------------------------------------------------------------
+  // Constellations, detectors and loop gains
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CONST_QPSK  = 2'd0,
+    CONST_8PSK  = 2'd1,
+    CONST_16QAM = 2'd2,
+    CONST_64QAM = 2'd3
+  } constellation_e;
+
+  typedef enum logic [2:0] {
+    MODE_BLIND = 3'd0,
+    MODE_QPSK  = 3'd1,
+    MODE_8PSK  = 3'd2,
+    MODE_16QAM = 3'd3,
+    MODE_64QAM = 3'd4
+  } constellation_mode_e;
+
+  typedef enum logic [2:0] {
+    DETECTOR_E1 = 3'd0,
+    DETECTOR_E2 = 3'd1,
+    DETECTOR_E3 = 3'd2,
+    DETECTOR_E4 = 3'd3,
+    DETECTOR_E5 = 3'd4
+  } detector_e;
+
+  // Decision set handed to the phase detector
+  typedef enum logic [1:0] {
+    DECISION_FULL         = 2'd0,
+    DECISION_HIERARCHICAL = 2'd1,
+    DECISION_BLIND        = 2'd2,
+    DECISION_PILOT        = 2'd3
+  } decision_mode_e;
+
+  // Loop gain: mantissa times 2^-exponent
+  localparam int unsigned GAIN_MANTISSA_WIDTH = 3;
+  localparam int unsigned GAIN_EXPONENT_WIDTH = 5;
+  typedef struct packed {
+    logic [GAIN_MANTISSA_WIDTH-1:0] mantissa;
+    logic [GAIN_EXPONENT_WIDTH-1:0] exponent;
+  } loop_gain_t;
+
+  // ---------------------------------------------------------------------------
+  // Channel configuration (shadow, active and carried by every pass)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GAIN_WIDTH = 16;
+  localparam int unsigned GAIN_FRAC_BITS = 12;
+  typedef logic [GAIN_WIDTH-1:0] gain_t;
+
+  typedef struct packed {
+    constellation_mode_e constellation_mode;
+    detector_e           detector;
+    logic                hierarchical;
+    logic [2:0]          frame_miss_limit;
+    logic [1:0]          freq_blocks_log2;
+    logic                gain_freeze;
+    loop_gain_t          phase_alpha;
+    loop_gain_t          phase_beta;
+    loop_gain_t          timing_alpha;
+    loop_gain_t          timing_beta;
+    gain_t               gain_initial;
+    logic [7:0]          gain_target;
+    logic [2:0]          gain_block_code;
+  } chan_config_t;
+
+  localparam chan_config_t CONFIG_RESET = '{
+    constellation_mode: MODE_QPSK,
+    detector: DETECTOR_E3,
+    hierarchical: 1'b0,
+    frame_miss_limit: 3'd3,
+    freq_blocks_log2: 2'd0,
+    gain_freeze: 1'b0,
+    phase_alpha: '{mantissa: 3'd1, exponent: 5'd6},
+    phase_beta: '{mantissa: 3'd1, exponent: 5'd14},
+    timing_alpha: '{mantissa: 3'd1, exponent: 5'd7},
+    timing_beta: '{mantissa: 3'd1, exponent: 5'd16},
+    gain_initial: 16'h1000,
+    gain_target: 8'd0,
+    gain_block_code: 3'd2
+  };
+
+  // ---------------------------------------------------------------------------
+  // Pass bundles between sections
+  // ---------------------------------------------------------------------------
+
+  // Ingress to gain control
+  typedef struct packed {
+    logic          valid;
+    logic          drain;
+    channel_t      channel;
+    sample_count_t sample_count;
+    logic          loop_hold;
+    logic          commit_pending;
+    chan_config_t  configuration;
+    sample_t       sample;
+  } issue_pass_t;
+
+  // Gain control to timing recovery
+  typedef struct packed {
+    logic          valid;
+    logic          drain;
+    channel_t      channel;
+    sample_count_t sample_count;
+    logic          loop_hold;
+    logic          commit_pending;
+    chan_config_t  configuration;
+    complex_t      sample;
+  } gained_pass_t;
+
+  // Timing recovery to the symbol section
+  typedef struct packed {
+    logic          valid;
+    logic          drain;
+    logic          strobe;
+    channel_t      channel;
+    sample_count_t sample_count;
+    symbol_count_t symbol_count;
+    logic          loop_hold;
+    logic          commit_pending;
+    chan_config_t  configuration;
+    complex_t      symbol;
+  } symbol_pass_t;
+
+  // Frame position of a symbol, from frame sync
+  localparam int unsigned PILOT_LENGTH = 36;
+  localparam int unsigned PAYLOAD_LENGTH = 1440;
+  localparam int unsigned FRAME_LENGTH = PILOT_LENGTH + PAYLOAD_LENGTH;
+  localparam int unsigned FRAME_COUNT_WIDTH = $clog2(FRAME_LENGTH);
+  localparam int unsigned ROTATION_WIDTH = 3;
+
+  typedef struct packed {
+    logic                         frame_lock;
+    logic                         frame_start;
+    logic                         pilot;
+    logic                         first_payload;
+    logic [1:0]                   pilot_label;
+    logic [FRAME_COUNT_WIDTH-1:0] frame_position;
+    logic [ROTATION_WIDTH-1:0]    slip;
+  } frame_flags_t;
+
+  // Derotator output, also the input of every unit that follows it in the
+  // symbol section (phase detector, frequency estimator, SNR)
+  localparam int unsigned DEROTATOR_LATENCY = 10;
+  typedef struct packed {
+    logic          valid;
+    logic          drain;
+    logic          strobe;
+    channel_t      channel;
+    sample_count_t sample_count;
+    symbol_count_t symbol_count;
+    logic          loop_hold;
+    logic          commit_pending;
+    chan_config_t  configuration;
+    complex_t      symbol;
+  } rotated_pass_t;
+
+  // Symbol section to output section
+  localparam int unsigned LLR_SCALE_WIDTH = 16;
+  typedef logic [LLR_SCALE_WIDTH-1:0] llr_scale_t;
+
+  typedef struct packed {
+    logic           valid;
+    logic           drain;
+    logic           strobe;
+    channel_t       channel;
+    symbol_count_t  symbol_count;
+    complex_t       symbol;
+    frame_flags_t   frame;
+    logic           phase_lock;
+    constellation_e constellation;
+    llr_scale_t     llr_scale;
+  } output_pass_t;
+
+  // Output section to egress
+  typedef struct packed {
+    logic [5:0]                      reserved;
+    logic [HARD_WIDTH-1:0]           hard;
+    logic [LLR_COUNT-1:0][LLR_WIDTH-1:0] llr;
+  } out_tdata_t;
+
+  typedef struct packed {
+    logic [ROTATION_WIDTH-1:0] slip;
+    logic                      frame_lock;
+    logic                      phase_lock;
+    constellation_e            constellation;
+    logic                      pilot;
+    logic                      frame_start;
+  } out_tuser_t;
+
+  typedef struct packed {
+    channel_t   tdest;
+    out_tuser_t tuser;
+    out_tdata_t tdata;
+  } egress_beat_t;
+
+  // Every pass retires at the egress, with or without a beat
+  typedef struct packed {
+    logic         retire;
+    logic         beat_valid;
+    egress_beat_t beat;
+  } egress_entry_t;
+
+  // Channel-wide clear after a restart, once no pass of the channel is in flight
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+  } channel_clear_t;
+
+  // ---------------------------------------------------------------------------
+  // Status and events toward the registers
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PHASE_WIDTH = 24;
+  typedef logic [PHASE_WIDTH-1:0] phase_t;
+
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    gain_t    gain;
+  } agc_status_t;
+
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    logic     strobe;
+  } timing_status_t;
+
+  localparam int unsigned FREQ_STATUS_WIDTH = 32;
+  localparam int unsigned PHASE_ERROR_WIDTH = 10;
+  typedef logic signed [PHASE_ERROR_WIDTH-1:0] phase_error_t;
+
+  typedef struct packed {
+    logic                                valid;
+    channel_t                            channel;
+    logic                                loop_hold;
+    phase_error_t                        error;
+    logic signed [FREQ_STATUS_WIDTH-1:0] freq;
+  } phase_status_t;
+
+  typedef struct packed {
+    logic                      valid;
+    channel_t                  channel;
+    logic                      frame_lock;
+    logic [ROTATION_WIDTH-1:0] rotation;
+    logic                      lock_acquired;
+    logic                      lock_lost;
+    logic                      slip;
+  } frame_status_t;
+
+  localparam int unsigned NOISE_WIDTH = 16;
+  typedef struct packed {
+    logic                   valid;
+    channel_t               channel;
+    logic [NOISE_WIDTH-1:0] noise;
+    llr_scale_t             llr_scale;
+  } snr_status_t;
+
+  typedef struct packed {
+    logic           valid;
+    channel_t       channel;
+    constellation_e constellation;
+    logic           hold_filled;
+    logic           phase_lock_lost;
+    logic           constellation_change;
+    logic           ambiguity;
+  } output_status_t;
+
+  // Deferred-update writes from producers to the slots of their consumers
+  typedef struct packed {
+    logic          valid;
+    channel_t      channel;
+    symbol_count_t symbol_count;
+    phase_error_t  error;
+  } phase_error_write_t;
+
+  localparam int unsigned FREQ_WIDTH = 32;
+  localparam int unsigned PHASE_STEP_WIDTH = 4;
+  typedef logic signed [FREQ_WIDTH-1:0] freq_t;
+
+  // Pilot-resolved rotation in steps of 22.5 degrees, applied at the first payload symbol
+  typedef struct packed {
+    logic                        valid;
+    channel_t                    channel;
+    symbol_count_t               apply_count;
+    logic [PHASE_STEP_WIDTH-1:0] step;
+  } phase_step_write_t;
+
+  // Frequency residual added to the phase loop's integrator
+  typedef struct packed {
+    logic          valid;
+    channel_t      channel;
+    symbol_count_t apply_count;
+    freq_t         freq;
+  } freq_handoff_write_t;
+
+  localparam int unsigned POWER_WIDTH = 18;
+  typedef struct packed {
+    logic                   valid;
+    channel_t               channel;
+    sample_count_t          sample_count;
+    logic                   gain_freeze;
+    logic [7:0]             gain_target;
+    logic [2:0]             gain_block_code;
+    logic [POWER_WIDTH-1:0] power;
+  } power_measure_t;
+
+  // Commit timing request from frame sync, applied by the ingress
+  // The lead covers the frame-start pass's latency to frame sync at the
+  // four-cycle spacing plus the nine samples that can wait in the ingress.
+  localparam int unsigned COMMIT_LEAD_SAMPLES = 32;
+  typedef struct packed {
+    logic          valid;
+    channel_t      channel;
+    sample_count_t apply_count;
+  } commit_request_t;
+
+  // ---------------------------------------------------------------------------
+  // Context banks, bits per channel
+  // Each section below is owned by one unit and changed only with it. The
+  // budgets split the 640-bit limit and are not raised to fit a design.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned INGRESS_CONTEXT_BUDGET = 8;
+  localparam int unsigned AGC_CONTEXT_BUDGET = 56;
+  localparam int unsigned TIMING_CONTEXT_BUDGET = 190;
+  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 118;
+  localparam int unsigned LOCK_CONTEXT_BUDGET = 27;
+  localparam int unsigned FRAME_CONTEXT_BUDGET = 74;
+  localparam int unsigned OUTPUT_CONTEXT_BUDGET = 39;
+  localparam int unsigned UNION_CONTEXT_BUDGET = 120;
+
+  // Ingress
+  localparam int unsigned INGRESS_CONTEXT_BITS = SAMPLE_COUNT_WIDTH;
+
+  // Gain control
+  localparam int unsigned AGC_LATENCY = 6;
+  localparam int unsigned GAIN_LEAD_SAMPLES = 16;
+  localparam int unsigned AGC_LOG_WIDTH = 10;
+  localparam int unsigned AGC_LOG_FRAC_BITS = 7;
+  localparam int unsigned AGC_STEP_WIDTH = 6;
+  localparam int unsigned AGC_SLOT_COUNT_WIDTH = 6;
+  localparam int unsigned AGC_POWER_WIDTH = 11;
+  localparam int unsigned AGC_ACCUMULATOR_WIDTH = 22;
+  localparam int unsigned AGC_BLOCK_COUNT_WIDTH = 11;
+  typedef logic signed [AGC_LOG_WIDTH-1:0] agc_log_gain_t;
+  typedef logic signed [AGC_STEP_WIDTH-1:0] agc_step_t;
+  typedef struct packed {
+    agc_log_gain_t log_gain;
+  } agc_gain_ctx_t;
+  typedef struct packed {
+    agc_step_t                       step;
+    logic [AGC_SLOT_COUNT_WIDTH-1:0] apply_count;
+    logic                            pending;
+  } agc_slot_ctx_t;
+  typedef struct packed {
+    logic [AGC_BLOCK_COUNT_WIDTH-1:0] block_count;
+    logic [AGC_ACCUMULATOR_WIDTH-1:0] accumulator;
+  } agc_power_ctx_t;
+  localparam int unsigned AGC_CONTEXT_BITS =
+      $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t) + $bits(agc_power_ctx_t);
+
+  // Timing recovery
+  localparam int unsigned TIMING_LATENCY = 12;
+  localparam int unsigned NCO_WIDTH = 32;
+  localparam int unsigned TIMING_INTEGRATOR_WIDTH = 21;
+  localparam int unsigned TIMING_ERROR_WIDTH = 9;
+  localparam int unsigned HISTORY_WIDTH = 10;
+  localparam int unsigned HISTORY_FRAC_BITS = 8;
+  localparam int unsigned GARDNER_WIDTH = 8;
+  localparam int unsigned GARDNER_FRAC_BITS = 6;
+  localparam int unsigned FRACTION_WIDTH = 15;
+  typedef logic signed [HISTORY_WIDTH-1:0] history_word_t;
+  typedef struct packed {
+    history_word_t q;
+    history_word_t i;
+  } history_t;
+  typedef logic signed [GARDNER_WIDTH-1:0] gardner_word_t;
+  typedef struct packed {
+    gardner_word_t q;
+    gardner_word_t i;
+  } gardner_t;
+  typedef struct packed {
+    logic [NCO_WIDTH-1:0]                      nco;
+    logic signed [TIMING_INTEGRATOR_WIDTH-1:0] integrator;
+    symbol_count_t                             symbol_count;
+    history_t [2:0]                            history;
+  } timing_nco_ctx_t;
+  typedef struct packed {
+    gardner_t strobe_previous;
+    gardner_t mid_previous;
+    logic     mid_valid;
+  } timing_gardner_ctx_t;
+  typedef struct packed {
+    timing_nco_ctx_t     nco_bank;
+    timing_gardner_ctx_t gardner_bank;
+  } timing_ctx_t;
+  typedef logic signed [TIMING_ERROR_WIDTH-1:0] timing_error_t;
+  localparam int unsigned TIMING_CONTEXT_BITS =
+      $bits(timing_ctx_t) + ERROR_SLOTS * TIMING_ERROR_WIDTH;
+
+  // Derotator and phase loop
+  localparam int unsigned FREQ_LEAD_SYMBOLS = 12;
+  localparam int unsigned STEP_LEAD_SYMBOLS = 4;
+  localparam int unsigned FREQ_INTEGRATOR_WIDTH = 28;
+  localparam int unsigned FREQ_FRAC_BITS = 7;
+  localparam int unsigned HANDOFF_WIDTH = 12;
+  localparam int unsigned HANDOFF_SHIFT = 17;
+  localparam int unsigned FREQ_SLOT_COUNT_WIDTH = 5;
+  localparam int unsigned STEP_SLOT_COUNT_WIDTH = 3;
+  typedef logic signed [FREQ_INTEGRATOR_WIDTH-1:0] freq_integrator_t;
+  typedef logic signed [HANDOFF_WIDTH-1:0] freq_handoff_t;
+  typedef struct packed {
+    phase_t           phase;
+    freq_integrator_t freq;
+  } derotator_ctx_t;
+  typedef struct packed {
+    freq_handoff_t                    freq;
+    logic [FREQ_SLOT_COUNT_WIDTH-1:0] apply_count;
+    logic                             pending;
+  } freq_slot_ctx_t;
+  typedef struct packed {
+    logic [PHASE_STEP_WIDTH-1:0]      step;
+    logic [STEP_SLOT_COUNT_WIDTH-1:0] apply_count;
+    logic                             pending;
+  } step_slot_ctx_t;
+  localparam int unsigned DEROTATOR_CONTEXT_BITS =
+      $bits(derotator_ctx_t) + ERROR_SLOTS * PHASE_ERROR_WIDTH
+      + $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
+
+  // Lock detector, reserved until it is built
+  localparam int unsigned LOCK_CONTEXT_BITS = 27;
+
+  // Frame sync
+  // Pilot labels from scripts/jd_pilot_search.py (seed 1476), first pilot at index 0
+  localparam logic [1:0] PILOT_LABELS[PILOT_LENGTH] = '{
+      2'd0,
+      2'd3,
+      2'd0,
+      2'd2,
+      2'd3,
+      2'd0,
+      2'd3,
+      2'd1,
+      2'd3,
+      2'd0,
+      2'd0,
+      2'd0,
+      2'd3,
+      2'd1,
+      2'd3,
+      2'd3,
+      2'd1,
+      2'd2,
+      2'd3,
+      2'd0,
+      2'd3,
+      2'd3,
+      2'd0,
+      2'd1,
+      2'd3,
+      2'd1,
+      2'd1,
+      2'd0,
+      2'd1,
+      2'd0,
+      2'd1,
+      2'd1,
+      2'd3,
+      2'd2,
+      2'd0,
+      2'd2
+  };
+  localparam int unsigned PILOT_DIFF_LENGTH = PILOT_LENGTH - 1;
+  localparam int unsigned PILOT_RESOLVE_LENGTH = PILOT_LENGTH - STEP_LEAD_SYMBOLS;
+  localparam int unsigned FRAME_DETECT_THRESHOLD = 24;
+  localparam int unsigned FRAME_CONFIRM_THRESHOLD = 18;
+  localparam int unsigned FRAME_MISS_WIDTH = 3;
+  localparam int unsigned FRAME_BLOCK_WIDTH = 4;
+  localparam int unsigned FRAME_MATCH_WIDTH = 6;
+  localparam int unsigned FRAME_ANGLE_WIDTH = 8;
+  localparam int unsigned PILOT_SUM_WIDTH = 14;
+  typedef struct packed {
+    logic [FRAME_COUNT_WIDTH-1:0] position;
+    logic                         locked;
+    logic [FRAME_MISS_WIDTH-1:0]  misses;
+    logic [FRAME_BLOCK_WIDTH-1:0] blocks;
+    logic [FRAME_MATCH_WIDTH-1:0] match_count;
+    logic [FRAME_ANGLE_WIDTH-1:0] angle;
+    logic                         handed_off;
+  } frame_track_ctx_t;
+  typedef struct packed {
+    logic signed [PILOT_SUM_WIDTH-1:0] sum_i;
+    logic signed [PILOT_SUM_WIDTH-1:0] sum_q;
+    logic [ROTATION_WIDTH-1:0]         rotation;
+    logic [ROTATION_WIDTH-1:0]         slip;
+  } frame_pilot_ctx_t;
+  localparam int unsigned FRAME_CONTEXT_BITS = $bits(frame_track_ctx_t) + $bits(frame_pilot_ctx_t);
+
+  // SNR and output
+  localparam int unsigned HOLD_DEPTH = 143;
+  localparam int unsigned HOLD_FILL_WIDTH = $clog2(HOLD_DEPTH + 1);
+  typedef struct packed {
+    logic [NOISE_WIDTH-1:0] noise;
+  } snr_ctx_t;
+  typedef struct packed {
+    logic [HOLD_FILL_WIDTH-1:0] fill;
+    constellation_e             constellation_current;
+    constellation_e             constellation_previous;
+  } hold_ctx_t;
+  localparam int unsigned OUTPUT_CONTEXT_BITS = $bits(snr_ctx_t) + $bits(hold_ctx_t);
+
+  // Shared union: differential history, classifier sums and lag-one fields
+  localparam int unsigned FREQ_SYMBOL_WIDTH = 12;
+  localparam int unsigned FREQ_SUM_WIDTH = 22;
+  localparam int unsigned CLASSIFIER_SUM_WIDTH = UNION_CONTEXT_BUDGET / 8;
+  typedef struct packed {
+    logic [UNION_CONTEXT_BUDGET-2*PILOT_DIFF_LENGTH-1:0] unused;
+    logic [PILOT_DIFF_LENGTH-1:0][1:0]                   window;
+  } union_window_t;
+  typedef struct packed {
+    logic [UNION_CONTEXT_BUDGET-2*FREQ_SUM_WIDTH-2*FREQ_SYMBOL_WIDTH-1:0] unused;
+    logic signed [FREQ_SUM_WIDTH-1:0]                                     sum_i;
+    logic signed [FREQ_SUM_WIDTH-1:0]                                     sum_q;
+    logic signed [FREQ_SYMBOL_WIDTH-1:0]                                  previous_i;
+    logic signed [FREQ_SYMBOL_WIDTH-1:0]                                  previous_q;
+  } union_freq_t;
+  typedef struct packed {logic [3:0][1:0][CLASSIFIER_SUM_WIDTH-1:0] sums;} union_classifier_t;
+  typedef union packed {
+    union_window_t     window;
+    union_freq_t       freq;
+    union_classifier_t classifier;
+  } union_ctx_t;
+  localparam int unsigned UNION_CONTEXT_BITS = $bits(union_ctx_t);
+
+  localparam int unsigned CONTEXT_BITS_TOTAL =
+      INGRESS_CONTEXT_BITS + AGC_CONTEXT_BITS + TIMING_CONTEXT_BITS
+      + DEROTATOR_CONTEXT_BITS + LOCK_CONTEXT_BITS + FRAME_CONTEXT_BITS
+      + OUTPUT_CONTEXT_BITS + UNION_CONTEXT_BITS;
+  localparam int unsigned CONTEXT_BITS_LIMIT = 640;
+
+endpackage
