@@ -1,0 +1,424 @@
+Jayapura-DEMOD interface
+========================
+
+The block has one clock (``clk``, 400 MHz) and one active-low reset
+(``rst_n``). Samples enter on an AXI4-Stream slave, soft symbols leave on an
+AXI4-Stream master, and you control the block through an AXI4-Lite slave with
+one level-sensitive interrupt. Every port is sampled and driven on the rising
+edge of ``clk``. In the rules below, *cycle t* is the clock period that ends
+with the rising edge at which a handshake (VALID and READY both high) takes
+place.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - reset, asserted low asynchronously, released through two flops
+   * - ``chz_dmd_tdata``
+     - in
+     - 32
+     - sample, I in [15:0] and Q in [31:16], two's complement Q1.15
+   * - ``chz_dmd_tdest``
+     - in
+     - 6
+     - channel of the sample
+   * - ``chz_dmd_tvalid``
+     - in
+     - 1
+     - sample valid
+   * - ``dmd_chz_tready``
+     - out
+     - 1
+     - sample accepted when high together with TVALID
+   * - ``dmd_dec_tdata``
+     - out
+     - 48
+     - six LLRs in [35:0] (LLR *i* in [6i+5:6i]), hard decision in [41:36],
+       [47:42] reads 0
+   * - ``dmd_dec_tuser``
+     - out
+     - 9
+     - [0] frame start, [1] pilot, [3:2] constellation (0 QPSK, 1 8PSK,
+       2 16-QAM, 3 64-QAM), [4] phase lock, [5] frame lock, [8:6] slip of the
+       previous frame
+   * - ``dmd_dec_tdest``
+     - out
+     - 6
+     - channel of the symbol
+   * - ``dmd_dec_tvalid``
+     - out
+     - 1
+     - symbol valid, held until TREADY
+   * - ``dec_dmd_tready``
+     - in
+     - 1
+     - sink ready
+   * - ``host_dmd_aw*``, ``dmd_host_awready``
+     - 
+     - 14, 3
+     - write address channel (``awaddr``, ``awprot``, ``awvalid``)
+   * - ``host_dmd_w*``, ``dmd_host_wready``
+     - 
+     - 32, 4
+     - write data channel (``wdata``, ``wstrb``, ``wvalid``)
+   * - ``dmd_host_b*``, ``host_dmd_bready``
+     - 
+     - 2
+     - write response channel (``bresp``, ``bvalid``)
+   * - ``host_dmd_ar*``, ``dmd_host_arready``
+     - 
+     - 14, 3
+     - read address channel (``araddr``, ``arprot``, ``arvalid``)
+   * - ``dmd_host_r*``, ``host_dmd_rready``
+     - 
+     - 32, 2
+     - read data channel (``rdata``, ``rresp``, ``rvalid``)
+   * - ``dmd_host_irq``
+     - out
+     - 1
+     - interrupt, active high, level
+
+Reset
+-----
+
+While ``rst_n`` is low, every control flop is held at its reset value and no
+port accepts a transfer: ``dmd_chz_tready``, ``dmd_host_awready``,
+``dmd_host_wready`` and ``dmd_host_arready`` are low, and ``dmd_dec_tvalid``,
+``dmd_host_bvalid``, ``dmd_host_rvalid`` and ``dmd_host_irq`` are low. The
+release of ``rst_n`` passes through a two-flop synchronizer, so the internal
+reset ends at the second rising edge after ``rst_n`` goes high. The ready
+signals are registered and rise at the first rising edge after the internal
+reset ends, provided that the context store has cleared its valid bits. A
+transfer that you present in the first cycle after reset therefore waits one
+or more cycles and is then accepted normally. Reset clears the ingress queue,
+the egress FIFO, every register to the value in the register tables, every
+counter and every pending command. Passes in flight are lost.
+
+Sample input
+------------
+
+A sample is accepted in every cycle in which ``chz_dmd_tvalid`` and
+``dmd_chz_tready`` are both high. TREADY is low only while the ingress queue
+cannot take another sample or reset is active, so it does not depend on the
+channel of the waiting sample. Samples whose TDEST is 64 or higher, or whose channel is
+disabled, restarting or draining, are accepted and discarded, and counted in
+DISCARD_COUNT. Every accepted sample is counted in INPUT_COUNT. The issue,
+queue and commit rules are given in ``doc/spec/ingress.rst``.
+
+Symbol output
+-------------
+
+A beat stays on the port with TDATA, TUSER and TDEST unchanged from the cycle
+TVALID rises until the cycle of its handshake. Beats of one channel leave in
+symbol order. Beats of different channels leave in the order their passes were
+issued. Every beat that leaves is counted in OUTPUT_COUNT.
+
+Control interface
+-----------------
+
+The AXI4-Lite slave accepts one write and one read at a time. The write
+address and the write data are accepted independently, in either order or in
+the same cycle. Once both are held and no write response is waiting, the
+write is performed at the next rising edge, and ``dmd_host_bvalid`` rises at
+that same edge. A written value is therefore in force from the first cycle in
+which BVALID is high, which is called the *write cycle* below. A new address
+or data is not accepted while a write is held or its response is waiting.
+
+A read address is accepted when no read response is waiting. The read samples
+the registers in the cycle after the AR handshake, and ``dmd_host_rvalid``
+rises at the end of that cycle. A counter or status that changes at the end of
+the sampled cycle is therefore not yet seen by the read.
+
+The low two address bits are ignored, and ``awprot``, ``arprot`` and byte
+strobes on read-only registers are ignored. In read-write registers, only the
+bytes whose ``wstrb`` bit is set are written. An access to an unmapped address
+(any global offset not listed, a reserved per-channel offset, or a channel at
+or above 64, that is an address at or above 0x2000) returns SLVERR, reads
+return zero and writes have no effect. A write to a mapped read-only register
+returns OKAY and has no effect. Bits that are not listed read zero and ignore
+writes.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x4A440100
+     - block identifier
+   * - 0x004
+     - CAPABILITY
+     - RO
+     - 0x008F0340
+     - [7:0] channels (64), [15:8] loop delay D in symbols (3), [31:16] hold
+       depth K in symbols (143)
+   * - 0x010
+     - IRQ_STATUS
+     - RO
+     - 0
+     - [0] some channel has an EVENT bit set whose EVENT_MASK bit is set
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [0] drives ``dmd_host_irq`` from IRQ_STATUS[0]
+   * - 0x018
+     - IRQ_CHANNEL_LO
+     - RO
+     - 0
+     - bit *c* is set when channel *c* (0 to 31) has a masked-in event
+   * - 0x01C
+     - IRQ_CHANNEL_HI
+     - RO
+     - 0
+     - bit *c* is set when channel 32 + *c* has a masked-in event
+   * - 0x020
+     - DISCARD_COUNT
+     - RO
+     - 0
+     - discarded samples, saturates at 0xFFFFFFFF
+   * - 0x024
+     - INPUT_COUNT
+     - RO
+     - 0
+     - accepted samples, wraps
+   * - 0x028
+     - OUTPUT_COUNT
+     - RO
+     - 0
+     - output beats, wraps
+
+IRQ_STATUS and the IRQ_CHANNEL registers are computed from EVENT and
+EVENT_MASK and registered, so they follow a change of either one cycle later.
+``dmd_host_irq`` is registered once more, two cycles after the change.
+
+Channel registers
+-----------------
+
+The registers of channel *c* are placed at 0x1000 + 0x40 × *c*. Offset 0x1C is
+reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x00
+     - CTRL
+     - mixed
+     - 0
+     - see the table below
+   * - 0x04
+     - CFG_MODE
+     - RW
+     - 0x00000621
+     - shadow, [2:0] constellation mode (0 blind, 1 QPSK, 2 8PSK, 3 16-QAM,
+       4 64-QAM), [6:4] detector (0 to 4 for e1 to e5), [8] hierarchical
+       decisions, [11:9] frame miss limit, [13:12] log2 of the pilot blocks per
+       frequency estimate, [16] gain freeze
+   * - 0x08
+     - CFG_PHASE_LOOP
+     - RW
+     - 0x00002E26
+     - shadow, [7:0] alpha, [15:8] beta
+   * - 0x0C
+     - CFG_TIMING_LOOP
+     - RW
+     - 0x00003027
+     - shadow, [7:0] alpha, [15:8] beta
+   * - 0x10
+     - CFG_GAIN
+     - RW
+     - 0x02001000
+     - shadow, [15:0] initial gain (Q4.12), [23:16] power target, [26:24]
+       block length code
+   * - 0x14
+     - SCURVE_SUM
+     - RO
+     - 0
+     - signed sum of phase detector errors taken while LOOP_HOLD is set, wraps
+   * - 0x18
+     - SCURVE_COUNT
+     - RO
+     - 0
+     - number of errors in SCURVE_SUM, wraps
+   * - 0x20
+     - STATUS
+     - RO
+     - 0
+     - see the table below
+   * - 0x24
+     - SNR
+     - RO
+     - 0
+     - [15:0] noise power, [31:16] LLR scale
+   * - 0x28
+     - FREQ
+     - RO
+     - 0
+     - frequency integrator of the phase loop, signed
+   * - 0x2C
+     - GAIN
+     - RO
+     - 0
+     - [15:0] current gain, Q4.12
+   * - 0x30
+     - SYMBOL_COUNT
+     - RO
+     - 0
+     - timing NCO strobes, wraps
+   * - 0x34
+     - LOCK_COUNT
+     - RO
+     - 0
+     - [15:0] slips, [31:16] frame lock losses, each saturating
+   * - 0x38
+     - EVENT
+     - RW1C
+     - 0
+     - [0] frame lock acquired, [1] frame lock lost, [2] phase lock lost,
+       [3] slip, [4] constellation change, [5] classifier ambiguity
+   * - 0x3C
+     - EVENT_MASK
+     - RW
+     - 0
+     - [5:0] interrupt mask, one bit per EVENT bit
+
+A loop gain byte is a mantissa in [7:5] times 2 to the power of minus the
+exponent in [4:0]. The reset values of the CFG registers are those of
+``CONFIG_RESET`` in ``rtl/jd_pkg.sv``.
+
+.. list-table:: CTRL
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Bit
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - ENABLE
+     - RW
+     - channel processes its samples when set
+   * - 1
+     - LOOP_HOLD
+     - RW
+     - loops are frozen and SCURVE_SUM accumulates, written from 0 to 1 it
+       clears SCURVE_SUM and SCURVE_COUNT
+   * - 8
+     - COMMIT
+     - W1S
+     - requests a commit of the shadow configuration, reads 1 while pending
+   * - 9
+     - RESTART
+     - W1S
+     - restarts the channel, reads 1 while in progress
+   * - 10
+     - DRAIN
+     - W1S
+     - empties the hold buffer, reads 1 while in progress
+
+Writing 0 to a W1S bit has no effect. Writing ENABLE from 1 to 0 also sets
+DRAIN and RESTART, so a disable is carried out as a drain followed by a
+restart.
+
+.. list-table:: STATUS
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Meaning
+   * - 0
+     - ENABLE as written
+   * - 1
+     - frame lock
+   * - 2
+     - phase lock, as carried by the channel's latest retired pass with a beat
+   * - 4:3
+     - constellation in use (0 QPSK, 1 8PSK, 2 16-QAM, 3 64-QAM)
+   * - 7:5
+     - pilot rotation
+   * - 8
+     - commit pending (CTRL.COMMIT)
+   * - 9
+     - restart in progress (CTRL.RESTART)
+   * - 10
+     - drain in progress (CTRL.DRAIN)
+   * - 11
+     - hold buffer filled
+
+Status and counters
+-------------------
+
+The units report status per pass. The registers keep the latest report of each
+channel. A report is registered on arrival, so the status register, the event
+bit and the counter it touches change at the end of the cycle after the report
+arrives. Reports from different units can arrive in the same cycle, for the
+same or different channels, and each is kept. When a W1C write and a new event
+meet on one bit in one cycle, the bit stays set.
+
+INPUT_COUNT and DISCARD_COUNT include a sample from the third cycle after its
+handshake on the sample input, and OUTPUT_COUNT includes a beat from the second
+cycle after its handshake on the symbol output.
+
+When a channel's restart completes (the channel clear), the channel's status
+mirror is cleared: STATUS bits 1 to 7 and 11, SNR, FREQ and GAIN read zero.
+SYMBOL_COUNT, LOCK_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and EVENT_MASK are
+kept.
+
+SCURVE_SUM adds the error of every phase detector report whose pass was
+accepted with LOOP_HOLD set, and SCURVE_COUNT counts them. When LOOP_HOLD is
+written from 0 to 1, both are cleared at the write, and a report in the same
+cycle is dropped.
+
+Commit, restart and drain
+-------------------------
+
+The shadow configuration (CFG_MODE to CFG_GAIN) is written by you at any time
+and has no effect until a commit copies it to the channel's active
+configuration. The timing of the copy, the samples that use it and the control
+sequences of restart, disable and drain are specified in
+``doc/spec/ingress.rst``. The rules that concern the registers alone are these:
+
+* A commit copies the shadow as it is in the cycle of the copy. If you write
+  the shadow again while COMMIT is pending, the later value is copied, and
+  there is one copy.
+* A COMMIT write whose write cycle is the cycle after a copy (the write
+  performed at the same edge as the copy) leaves COMMIT set, so the new
+  request is applied by a second copy.
+* A CFG write performed at the same edge as a copy is not part of that copy.
+  It stays in the shadow for the next commit.
+* While the channel has no frame lock or ENABLE is 0, a pending commit is
+  copied at the end of the first cycle in which COMMIT reads 1.
+* When a channel's restart completes, a pending commit is copied at the same
+  edge as the clear of its frame lock.
+* A W1S write to RESTART or DRAIN while the same bit reads 1 has no further
+  effect. A write performed at the same edge as the completion sets the bit
+  again, and the command is carried out once more.

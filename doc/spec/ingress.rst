@@ -1,0 +1,308 @@
+Ingress, scheduler and egress
+=============================
+
+The ingress (``jd_ingress``) takes samples from the channelizer, looks up each
+sample's channel, holds the sample in a small queue and issues it as a pass
+into the pipeline. The egress (``jd_egress``) collects the passes at the end
+of the pipeline, stores their beats in the egress FIFO and sends them to the
+decoder. Between the two, credits limit the passes in flight to what the FIFO
+can hold, so no pass ever stalls once it is issued.
+
+In this chapter, the *handshake cycle* of a sample is the cycle in which
+``chz_dmd_tvalid`` and ``dmd_chz_tready`` are both high, and its *lookup
+cycle* is the cycle after it. The *write cycle* of a register write is the
+first cycle in which ``dmd_host_bvalid`` is high, as defined in
+``doc/interface.rst``. The *issue cycle* of a pass is the cycle in which it is
+valid on the ingress output toward gain control.
+
+Acceptance
+----------
+
+Every sample is looked up in its lookup cycle, against the registers as they
+are in that cycle. A sample therefore sees every register write whose write
+cycle is at or before its lookup cycle. The sample is discarded and counted in
+DISCARD_COUNT if any of these holds in the lookup cycle:
+
+* TDEST is 64 or higher,
+* ENABLE of the channel is 0,
+* RESTART of the channel reads 1,
+* DRAIN of the channel reads 1.
+
+Otherwise the sample is queued together with what the lookup found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Pass field
+     - Value
+   * - ``sample_count``
+     - number of earlier samples of the channel that were queued since reset
+       or the channel's last clear, modulo 256
+   * - ``loop_hold``
+     - CTRL.LOOP_HOLD
+   * - ``configuration``
+     - the active configuration, or the shadow if this sample applies a commit
+   * - ``commit_pending``
+     - CTRL.COMMIT, or 0 if this sample applies the commit
+   * - ``sample``
+     - TDATA
+
+The first queued sample after reset or after a clear has ``sample_count`` 0.
+
+Queue and issue
+---------------
+
+The queue holds eight samples in the order they were accepted. A sample is
+queued at the end of its lookup cycle and can be issued from the next cycle
+on, so the earliest issue cycle is three cycles after the handshake cycle.
+TREADY is registered and is high in a cycle only if the queue can take every
+sample accepted up to and including that cycle, so a full queue stops the
+input for every channel.
+
+At most one pass is issued per cycle. In each cycle the scheduler considers a
+drain pass first and then the queue:
+
+1. A drain pass of the channel being drained is issued if the channel was not
+   issued in the previous three cycles, a credit is free, and no sample of
+   the channel is in the queue.
+2. Otherwise the oldest queued sample is issued whose channel was not issued
+   in the previous three cycles, provided that a credit is free.
+
+Two passes of one channel are therefore issued at least four cycles apart
+(``MIN_SPACING``), and samples of one channel are issued in the order they
+were accepted. A sample that waits for its spacing does not block samples of
+other channels behind it.
+
+A carrier whose samples arrive at least four transfers apart on average, for
+example with gaps alternating between 3 and 5 transfers, runs at its input
+rate with at most one or two of its samples in the queue. With other carriers
+filling the remaining transfers, the input runs at one sample per cycle and no
+backlog builds up. If many samples of one channel arrive closer together than
+four transfers, they fill the queue and TREADY drops until they have been
+issued.
+
+Credits
+-------
+
+The credit count starts at ``EGRESS_DEPTH`` (128) after reset. Every pass,
+drain passes included, takes one credit in its issue cycle. The credit comes
+back when the pass retires at the egress without a beat, or when its beat
+leaves on the output stream. A credit returned by a beat can be used by the
+scheduler from the second cycle after the output handshake, and one returned
+by a retirement without a beat from the third cycle after the entry reaches
+the egress. The passes in flight
+plus the beats waiting in the egress never exceed 128, so the egress FIFO never
+overflows.
+
+With an always-ready sink, a credit is held for ``PASS_LATENCY`` cycles plus
+about five cycles of egress and return latency, which is fewer than 128 passes
+at one issue per cycle, so credits never limit the issue rate. With
+a stalled sink, the FIFO fills, the scheduler stops when the last credit is
+taken, the queue fills and TREADY drops. No sample is lost.
+
+The ingress also counts the passes in flight per channel. The count rises at
+issue and falls when the pass's entry reaches the egress input with the
+channel in ``beat.tdest``.
+
+Configuration commit
+--------------------
+
+Writing CTRL.COMMIT sets the channel's commit-pending flag. The shadow
+configuration is copied to the active configuration once per request, in one
+of three ways.
+
+Without frame lock
+   If the channel has no frame lock in the lookup cycle of one of its
+   samples while COMMIT reads 1, that sample applies the commit. The
+   registers also copy the shadow at the end of the first cycle in which
+   COMMIT reads 1 and either frame lock or ENABLE is 0, so a channel with no
+   traffic does not keep the commit pending. Both copies happen at the same
+   edge and copy the same value.
+
+At the frame start
+   A pass carries ``commit_pending`` = 1 while the flag is set. When frame
+   sync finds the frame-start symbol in such a pass, it sends a commit
+   request with ``apply_count`` equal to the pass's ``sample_count`` plus
+   ``COMMIT_LEAD_SAMPLES`` (32), modulo 256. The queued sample of the channel
+   whose ``sample_count`` equals ``apply_count`` applies the commit. A later
+   request for the same channel, before the apply, replaces the apply count.
+   A request for a channel whose flag is clear is ignored.
+
+At a restart or disable
+   When the channel's clear is sent, its frame lock is cleared and a pending
+   commit is copied at the same edge (see `Restart`_).
+
+A sample that applies a commit carries the shadow as it is in its lookup
+cycle, and the copy to the active configuration happens at the end of that
+cycle. Every later sample of the channel carries the new active configuration,
+and every earlier one the old, whatever their issue cycles. Shadow writes whose
+write cycle is at or before the applying sample's lookup cycle are included,
+and later ones are kept for the next commit.
+
+The frame-start request must reach the ingress before the lookup cycle of the
+sample with ``apply_count``. The lead of 32 samples covers the latency from
+issue to frame sync at the four-cycle spacing plus the nine samples of one
+channel that can wait between the input and the issue. A late request is
+reported by an assertion, and the commit is then applied by the next sample.
+
+Restart
+-------
+
+Writing CTRL.RESTART sets the channel's restart flag. Samples whose lookup
+cycle is at or after the write cycle are discarded. Samples that were queued
+before it are issued normally. Once all of the following hold in one cycle,
+the ingress sends the channel clear (``ingress_ctx_clear``) in the next cycle:
+
+* RESTART reads 1 and DRAIN reads 0,
+* no sample of the channel is in the queue,
+* no pass of the channel is in flight or issued in that cycle.
+
+One clear is sent per cycle. If several channels are ready in one cycle, the
+lowest channel number goes first. The clear goes to every context bank,
+deferred-update slot and the hold buffer, which return the channel to its
+default state, and to the registers, which clear RESTART, the channel's status
+mirror and frame lock, and copy a pending commit at the end of the clear's
+cycle. The ingress resets the channel's sample count and any scheduled commit
+apply. Samples whose lookup cycle follows the clear's cycle are processed
+again from sample count 0 with the new configuration.
+
+The clear's cycle depends on when the channel's last pass retires. If your
+test must know which samples are processed after a restart, stop the
+channel's samples until RESTART reads 0.
+
+Drain and disable
+-----------------
+
+Writing CTRL.DRAIN sets the channel's drain flag. Samples whose lookup cycle is
+at or after the write cycle are discarded, because a drain pass between two
+samples would break the hold buffer's order. Samples queued earlier are issued
+before the first drain pass. The drain engine serves one channel at a time,
+the lowest channel number with DRAIN set first. It issues ``HOLD_DEPTH`` (143)
+drain passes for the channel under the spacing and credit rules, with
+priority over the queue. DRAIN reads 0 from the cycle after the issue cycle
+of the K-th drain pass. A drain pass carries ``drain`` = 1, no sample (zero),
+``commit_pending`` = 0, the channel's next ``sample_count`` (which it does not
+advance), and the active configuration and LOOP_HOLD as they were when the
+engine took the channel.
+
+A drain takes at least 572 cycles. While it runs, the channel's own samples are
+discarded, so the drain takes only issue slots that the channel would have
+used, and the input of the other channels keeps its rate.
+
+Writing ENABLE from 1 to 0 sets DRAIN and RESTART in the same write. The
+channel's queued samples are issued, then its K drain passes, then the clear
+once they have retired. The clear also drops the frame lock, so a commit
+written while the channel is disabled is copied at once. If you write ENABLE
+back to 1 before the clear, samples are still discarded until DRAIN and
+RESTART read 0, and a commit pending across the whole sequence is copied at
+the latest at the clear.
+
+Egress
+------
+
+The egress takes one entry per cycle from the demapper. Every pass retires
+there with ``retire`` = 1 and its channel in ``beat.tdest``. An entry with
+``beat_valid`` = 1 is written into the egress FIFO (``EGRESS_DEPTH`` entries
+of 63 bits in a two-port RAM) and leaves on the output stream in entry order.
+Behind the RAM, a two-entry output register feeds the port, so the beat on the
+port is always held in a flop and a ready sink receives one beat per cycle. A
+beat is valid on the output port at the earliest four cycles after its entry is
+presented to the egress.
+
+Unit ports
+----------
+
+The stream and AXI4-Lite ports carry the top-level names of
+``doc/interface.rst``. The units share ``clk`` and the synchronized ``rst_n``
+from ``jd_reset_sync`` (ports ``clk``, ``rst_n`` and ``rst_sync_n``). The
+ports between the units are listed below, with the types of ``rtl/jd_pkg.sv``.
+A vector with one bit per channel is written as [64].
+
+.. list-table:: jd_ingress
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Port
+     - Dir
+     - Type and meaning
+   * - ``ctx_ingress_ready``
+     - in
+     - context valid bits cleared, TREADY stays low until it is set
+   * - ``regs_ingress_enable``, ``_loop_hold``, ``_commit_pending``,
+       ``_restart_busy``, ``_drain_busy``, ``_frame_lock``
+     - in
+     - [64], CTRL bits and the frame lock of the status mirror
+   * - ``regs_ingress_config_active``, ``regs_ingress_config_shadow``
+     - in
+     - ``chan_config_t`` [64]
+   * - ``ingress_regs_commit_apply_valid``, ``_channel``
+     - out
+     - copy the channel's shadow at the end of this cycle (from the lookup
+       stage, not registered)
+   * - ``ingress_regs_drain_done_valid``, ``_channel``
+     - out
+     - clear DRAIN of the channel
+   * - ``ingress_regs_sample_accepted``, ``ingress_regs_sample_discarded``
+     - out
+     - one pulse per looked-up sample
+   * - ``frame_ingress_commit_request``
+     - in
+     - ``commit_request_t``
+   * - ``egress_ingress_retire_valid``, ``_channel``
+     - in
+     - one pass retired
+   * - ``egress_ingress_credit_return``
+     - in
+     - 2 bits, credits returned (0 to 2)
+   * - ``ingress_agc_pass``
+     - out
+     - ``issue_pass_t``, registered
+   * - ``ingress_ctx_clear``
+     - out
+     - ``channel_clear_t``, registered
+
+.. list-table:: jd_egress
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Port
+     - Dir
+     - Type and meaning
+   * - ``demapper_egress_entry``
+     - in
+     - ``egress_entry_t``, one per pass
+   * - ``egress_ingress_retire_valid``, ``_channel``
+     - out
+     - the entry registered at the egress input
+   * - ``egress_ingress_credit_return``
+     - out
+     - 2 bits, registered
+   * - ``egress_regs_retire_valid``, ``_channel``, ``_phase_lock``
+     - out
+     - a retiring entry with a beat and the beat's phase lock
+   * - ``egress_regs_beat_sent``
+     - out
+     - one pulse per output handshake, registered
+
+.. list-table:: jd_regs
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Port
+     - Dir
+     - Type and meaning
+   * - ``ctx_regs_ready``
+     - in
+     - context valid bits cleared, the AXI4-Lite ready signals stay low until
+       it is set
+   * - ``agc_regs_status``, ``timing_regs_status``, ``phase_regs_status``,
+       ``frame_regs_status``, ``snr_regs_status``, ``output_regs_status``
+     - in
+     - the status structs of the package
+   * - ``ingress_ctx_clear``
+     - in
+     - clears RESTART and the status mirror, applies a pending commit
+   * - other ``regs_ingress_*``, ``ingress_regs_*`` and ``egress_regs_*``
+     - 
+     - counterparts of the ports above

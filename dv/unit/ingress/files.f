@@ -1,0 +1,14 @@
+rtl/jd_pkg.sv
+rtl/jd_ram_1r1w.sv
+dv/macros/tb_regfile_macro_model.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_128x64.sv
+rtl/jd_reset_sync.sv
+rtl/jd_regs.sv
+rtl/jd_regs_checker.sv
+rtl/jd_ingress.sv
+rtl/jd_ingress_checker.sv
+rtl/jd_egress.sv
+rtl/jd_egress_checker.sv
+dv/unit/ingress/tb_ingress.sv

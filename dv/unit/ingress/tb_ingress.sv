@@ -1,0 +1,1060 @@
+// Ingress and egress testbench
+module tb_ingress;
+  import jd_pkg::*;
+
+  localparam int FRAME_SYNC_LATENCY = 40;
+  localparam int FRAME_SAMPLES = 64;
+  localparam int HISTORY = 4;
+
+  typedef struct {
+    channel_t channel;
+    logic [31:0] data;
+    int gap;
+  } transfer_t;
+
+  typedef struct {
+    sample_count_t sample_count;
+    logic loop_hold;
+    logic commit_pending;
+    chan_config_t configuration;
+    sample_t sample;
+  } expected_pass_t;
+
+  typedef struct {
+    logic drain;
+    sample_count_t sample_count;
+    logic [31:0] sample;
+  } expected_beat_t;
+
+  typedef struct {
+    int unsigned due;
+    commit_request_t request;
+  } timed_request_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic rst_sync_n;
+  int unsigned cycle = 0;
+  int errors = 0;
+
+  // Streams
+  logic [31:0] chz_dmd_tdata;
+  channel_t chz_dmd_tdest;
+  logic chz_dmd_tvalid;
+  logic dmd_chz_tready;
+  logic [OUT_TDATA_WIDTH-1:0] dmd_dec_tdata;
+  logic [OUT_TUSER_WIDTH-1:0] dmd_dec_tuser;
+  channel_t dmd_dec_tdest;
+  logic dmd_dec_tvalid;
+  logic dec_dmd_tready;
+
+  // AXI4-Lite
+  logic [13:0] host_dmd_awaddr;
+  logic [2:0] host_dmd_awprot;
+  logic host_dmd_awvalid;
+  logic dmd_host_awready;
+  logic [31:0] host_dmd_wdata;
+  logic [3:0] host_dmd_wstrb;
+  logic host_dmd_wvalid;
+  logic dmd_host_wready;
+  logic [1:0] dmd_host_bresp;
+  logic dmd_host_bvalid;
+  logic host_dmd_bready;
+  logic [13:0] host_dmd_araddr;
+  logic [2:0] host_dmd_arprot;
+  logic host_dmd_arvalid;
+  logic dmd_host_arready;
+  logic [31:0] dmd_host_rdata;
+  logic [1:0] dmd_host_rresp;
+  logic dmd_host_rvalid;
+  logic host_dmd_rready;
+  logic dmd_host_irq;
+
+  // Between the units
+  logic [NUM_CHANNELS-1:0] regs_ingress_enable;
+  logic [NUM_CHANNELS-1:0] regs_ingress_loop_hold;
+  logic [NUM_CHANNELS-1:0] regs_ingress_commit_pending;
+  logic [NUM_CHANNELS-1:0] regs_ingress_restart_busy;
+  logic [NUM_CHANNELS-1:0] regs_ingress_drain_busy;
+  logic [NUM_CHANNELS-1:0] regs_ingress_frame_lock;
+  chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_active;
+  chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_shadow;
+  logic ingress_regs_commit_apply_valid;
+  channel_t ingress_regs_commit_apply_channel;
+  logic ingress_regs_drain_done_valid;
+  channel_t ingress_regs_drain_done_channel;
+  logic ingress_regs_sample_accepted;
+  logic ingress_regs_sample_discarded;
+  channel_clear_t ingress_ctx_clear;
+  commit_request_t frame_ingress_commit_request;
+  logic egress_ingress_retire_valid;
+  channel_t egress_ingress_retire_channel;
+  logic [1:0] egress_ingress_credit_return;
+  issue_pass_t ingress_agc_pass;
+  egress_entry_t demapper_egress_entry;
+  logic egress_regs_retire_valid;
+  channel_t egress_regs_retire_channel;
+  logic egress_regs_retire_phase_lock;
+  logic egress_regs_beat_sent;
+  frame_status_t frame_regs_status;
+
+  // Testbench state
+  transfer_t source_queue[$];
+  bit source_hold = 0;
+  int sink_ready_percent = 100;
+  egress_entry_t pipeline[PASS_LATENCY];
+  timed_request_t request_queue[$];
+  frame_status_t frame_status_queue[$];
+  bit [NUM_CHANNELS-1:0] frame_sync_on;
+
+  // Model of the channel state
+  bit [NUM_CHANNELS-1:0] model_enable;
+  bit [NUM_CHANNELS-1:0] model_loop_hold;
+  bit [NUM_CHANNELS-1:0] model_commit_pending;
+  bit [NUM_CHANNELS-1:0] model_restart_busy;
+  bit [NUM_CHANNELS-1:0] model_drain_busy;
+  bit [NUM_CHANNELS-1:0] model_frame_lock;
+  bit [NUM_CHANNELS-1:0] model_scheduled;
+  sample_count_t model_apply_count[NUM_CHANNELS];
+  sample_count_t model_sample_count[NUM_CHANNELS];
+  chan_config_t model_shadow[NUM_CHANNELS];
+  chan_config_t model_active[NUM_CHANNELS];
+  expected_pass_t expected_passes[NUM_CHANNELS][$];
+  expected_beat_t expected_beats[NUM_CHANNELS][$];
+  int drain_passes_seen[NUM_CHANNELS];
+  int in_flight[NUM_CHANNELS];
+  int unsigned last_issue[NUM_CHANNELS];
+  bit [NUM_CHANNELS-1:0] issued_before;
+  int unsigned model_discards = 0;
+  int unsigned model_inputs = 0;
+  int unsigned beats_received = 0;
+  int unsigned lookup_pending = 0;
+  channel_t lookup_channel;
+  logic [31:0] lookup_data;
+  int unsigned frame_lock_due[NUM_CHANNELS];
+  bit [NUM_CHANNELS-1:0] frame_lock_next;
+
+  // Host write awaiting its response
+  bit write_open = 0;
+  int unsigned write_address;
+  logic [31:0] write_data;
+
+  // Measurements
+  int unsigned clears_seen = 0;
+  int unsigned drains_seen = 0;
+  int unsigned requests_seen = 0;
+  int unsigned frame_applies = 0;
+  int unsigned lookup_applies = 0;
+  int unsigned stall_cycles = 0;
+  int unsigned transfers = 0;
+  bit measure = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  jd_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  jd_regs u_regs (
+      .clk                              (clk),
+      .rst_n                            (rst_sync_n),
+      .ctx_regs_ready                   (1'b1),
+      .host_dmd_awaddr                  (host_dmd_awaddr),
+      .host_dmd_awprot                  (host_dmd_awprot),
+      .host_dmd_awvalid                 (host_dmd_awvalid),
+      .dmd_host_awready                 (dmd_host_awready),
+      .host_dmd_wdata                   (host_dmd_wdata),
+      .host_dmd_wstrb                   (host_dmd_wstrb),
+      .host_dmd_wvalid                  (host_dmd_wvalid),
+      .dmd_host_wready                  (dmd_host_wready),
+      .dmd_host_bresp                   (dmd_host_bresp),
+      .dmd_host_bvalid                  (dmd_host_bvalid),
+      .host_dmd_bready                  (host_dmd_bready),
+      .host_dmd_araddr                  (host_dmd_araddr),
+      .host_dmd_arprot                  (host_dmd_arprot),
+      .host_dmd_arvalid                 (host_dmd_arvalid),
+      .dmd_host_arready                 (dmd_host_arready),
+      .dmd_host_rdata                   (dmd_host_rdata),
+      .dmd_host_rresp                   (dmd_host_rresp),
+      .dmd_host_rvalid                  (dmd_host_rvalid),
+      .host_dmd_rready                  (host_dmd_rready),
+      .dmd_host_irq                     (dmd_host_irq),
+      .regs_ingress_enable              (regs_ingress_enable),
+      .regs_ingress_loop_hold           (regs_ingress_loop_hold),
+      .regs_ingress_commit_pending      (regs_ingress_commit_pending),
+      .regs_ingress_restart_busy        (regs_ingress_restart_busy),
+      .regs_ingress_drain_busy          (regs_ingress_drain_busy),
+      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
+      .regs_ingress_config_active       (regs_ingress_config_active),
+      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
+      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
+      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
+      .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
+      .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
+      .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
+      .ingress_regs_sample_discarded    (ingress_regs_sample_discarded),
+      .ingress_ctx_clear                (ingress_ctx_clear),
+      .agc_regs_status                  ('0),
+      .timing_regs_status               ('0),
+      .phase_regs_status                ('0),
+      .frame_regs_status                (frame_regs_status),
+      .snr_regs_status                  ('0),
+      .output_regs_status               ('0),
+      .egress_regs_retire_valid         (egress_regs_retire_valid),
+      .egress_regs_retire_channel       (egress_regs_retire_channel),
+      .egress_regs_retire_phase_lock    (egress_regs_retire_phase_lock),
+      .egress_regs_beat_sent            (egress_regs_beat_sent)
+  );
+
+  jd_ingress u_ingress (
+      .clk                              (clk),
+      .rst_n                            (rst_sync_n),
+      .chz_dmd_tdata                    (chz_dmd_tdata),
+      .chz_dmd_tdest                    (chz_dmd_tdest),
+      .chz_dmd_tvalid                   (chz_dmd_tvalid),
+      .dmd_chz_tready                   (dmd_chz_tready),
+      .ctx_ingress_ready                (1'b1),
+      .regs_ingress_enable              (regs_ingress_enable),
+      .regs_ingress_loop_hold           (regs_ingress_loop_hold),
+      .regs_ingress_commit_pending      (regs_ingress_commit_pending),
+      .regs_ingress_restart_busy        (regs_ingress_restart_busy),
+      .regs_ingress_drain_busy          (regs_ingress_drain_busy),
+      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
+      .regs_ingress_config_active       (regs_ingress_config_active),
+      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
+      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
+      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
+      .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
+      .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
+      .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
+      .ingress_regs_sample_discarded    (ingress_regs_sample_discarded),
+      .frame_ingress_commit_request     (frame_ingress_commit_request),
+      .egress_ingress_retire_valid      (egress_ingress_retire_valid),
+      .egress_ingress_retire_channel    (egress_ingress_retire_channel),
+      .egress_ingress_credit_return     (egress_ingress_credit_return),
+      .ingress_agc_pass                 (ingress_agc_pass),
+      .ingress_ctx_clear                (ingress_ctx_clear)
+  );
+
+  jd_egress u_egress (
+      .clk                          (clk),
+      .rst_n                        (rst_sync_n),
+      .demapper_egress_entry        (demapper_egress_entry),
+      .dmd_dec_tdata                (dmd_dec_tdata),
+      .dmd_dec_tuser                (dmd_dec_tuser),
+      .dmd_dec_tdest                (dmd_dec_tdest),
+      .dmd_dec_tvalid               (dmd_dec_tvalid),
+      .dec_dmd_tready               (dec_dmd_tready),
+      .egress_ingress_retire_valid  (egress_ingress_retire_valid),
+      .egress_ingress_retire_channel(egress_ingress_retire_channel),
+      .egress_ingress_credit_return (egress_ingress_credit_return),
+      .egress_regs_retire_valid     (egress_regs_retire_valid),
+      .egress_regs_retire_channel   (egress_regs_retire_channel),
+      .egress_regs_retire_phase_lock(egress_regs_retire_phase_lock),
+      .egress_regs_beat_sent        (egress_regs_beat_sent)
+  );
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $error("cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Turn a pass into its retire entry, with a beat for even samples and drains
+  function automatic egress_entry_t retire_entry(input issue_pass_t pass);
+    egress_entry_t entry;
+    entry = '0;
+    entry.retire = 1'b1;
+    entry.beat_valid = pass.drain || !pass.sample_count[0];
+    entry.beat.tdest = pass.channel;
+    entry.beat.tdata = {pass.sample_count, pass.drain, 7'd0, pass.sample};
+    entry.beat.tuser.phase_lock = pass.sample.i[0];
+    return entry;
+  endfunction
+
+  // Stand-in for the pipeline: a fixed delay from issue to retire
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      for (int k = 0; k < PASS_LATENCY; k++) pipeline[k] <= '0;
+      demapper_egress_entry <= '0;
+    end else begin
+      demapper_egress_entry <= pipeline[PASS_LATENCY-1];
+      for (int k = PASS_LATENCY - 1; k > 0; k--) pipeline[k] <= pipeline[k-1];
+      pipeline[0] <= ingress_agc_pass.valid ? retire_entry(ingress_agc_pass) : '0;
+    end
+  end
+
+  // Stand-in for frame sync: answer frame starts that carry a pending commit
+  always @(posedge clk) begin
+    frame_ingress_commit_request <= '0;
+    frame_regs_status <= '0;
+    if (rst_sync_n) begin
+      if (ingress_agc_pass.valid && !ingress_agc_pass.drain && ingress_agc_pass.commit_pending
+          && frame_sync_on[ingress_agc_pass.channel]
+          && 32'(ingress_agc_pass.sample_count) % FRAME_SAMPLES == 0) begin
+        request_queue.push_back('{due: cycle + FRAME_SYNC_LATENCY,
+                                request: '{
+                                    valid: 1'b1,
+                                    channel: ingress_agc_pass.channel,
+                                    apply_count:
+                                    ingress_agc_pass.sample_count
+                                    +
+                                    sample_count_t
+                                    '(
+                                    COMMIT_LEAD_SAMPLES
+                                    )
+                                }
+                                });
+      end
+      if (request_queue.size() > 0 && request_queue[0].due <= cycle) begin
+        frame_ingress_commit_request <= request_queue.pop_front().request;
+      end
+      if (frame_status_queue.size() > 0) begin
+        frame_regs_status <= frame_status_queue.pop_front();
+      end
+    end else begin
+      request_queue.delete();
+    end
+  end
+
+  // Source of samples
+  initial begin
+    chz_dmd_tvalid = 1'b0;
+    chz_dmd_tdata  = '0;
+    chz_dmd_tdest  = '0;
+    forever begin
+      if (source_queue.size() == 0 || source_hold) begin
+        chz_dmd_tvalid <= 1'b0;
+        @(posedge clk);
+      end else begin
+        transfer_t transfer;
+        transfer = source_queue.pop_front();
+        repeat (transfer.gap) begin
+          chz_dmd_tvalid <= 1'b0;
+          @(posedge clk);
+        end
+        chz_dmd_tvalid <= 1'b1;
+        chz_dmd_tdest  <= transfer.channel;
+        chz_dmd_tdata  <= transfer.data;
+        do @(posedge clk); while (!dmd_chz_tready);
+      end
+    end
+  end
+
+  // Sink with random backpressure
+  always @(posedge clk) begin
+    dec_dmd_tready <= $urandom_range(0, 99) < sink_ready_percent;
+  end
+
+  // Apply a completed host write to the model
+  task automatic model_write(input int unsigned address, input logic [31:0] data);
+    int channel;
+    if (address < 'h1000 || address >= 'h2000) return;
+    channel = (address - 'h1000) / 'h40;
+    case (address % 'h40)
+      'h00: begin
+        if (model_enable[channel] && !data[0]) begin
+          model_drain_busy[channel]   = 1;
+          model_restart_busy[channel] = 1;
+        end
+        model_enable[channel] = data[0];
+        model_loop_hold[channel] = data[1];
+        if (data[8]) model_commit_pending[channel] = 1;
+        if (data[9]) model_restart_busy[channel] = 1;
+        if (data[10]) model_drain_busy[channel] = 1;
+      end
+      'h04: begin
+        model_shadow[channel].constellation_mode = constellation_mode_e'(data[2:0]);
+        model_shadow[channel].detector = detector_e'(data[6:4]);
+        model_shadow[channel].hierarchical = data[8];
+        model_shadow[channel].frame_miss_limit = data[11:9];
+        model_shadow[channel].freq_blocks_log2 = data[13:12];
+        model_shadow[channel].gain_freeze = data[16];
+      end
+      'h08: begin
+        model_shadow[channel].phase_alpha = data[7:0];
+        model_shadow[channel].phase_beta  = data[15:8];
+      end
+      'h0C: begin
+        model_shadow[channel].timing_alpha = data[7:0];
+        model_shadow[channel].timing_beta  = data[15:8];
+      end
+      'h10: begin
+        model_shadow[channel].gain_initial = data[15:0];
+        model_shadow[channel].gain_target = data[23:16];
+        model_shadow[channel].gain_block_code = data[26:24];
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // Reset the model
+  task automatic model_reset();
+    model_enable = '0;
+    model_loop_hold = '0;
+    model_commit_pending = '0;
+    model_restart_busy = '0;
+    model_drain_busy = '0;
+    model_frame_lock = '0;
+    model_scheduled = '0;
+    frame_lock_next = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      model_apply_count[c] = '0;
+      model_sample_count[c] = '0;
+      model_shadow[c] = CONFIG_RESET;
+      model_active[c] = CONFIG_RESET;
+      expected_passes[c].delete();
+      expected_beats[c].delete();
+      drain_passes_seen[c] = 0;
+      in_flight[c] = 0;
+      last_issue[c] = 0;
+      frame_lock_due[c] = 0;
+    end
+    issued_before  = '0;
+    model_discards = 0;
+    model_inputs   = 0;
+    beats_received = 0;
+    lookup_pending = 0;
+  endtask
+
+  // Look up one accepted sample as the specification describes
+  task automatic model_lookup(input channel_t channel, input logic [31:0] data);
+    bit apply;
+    bit due;
+    sample_count_t distance;
+    expected_pass_t pass;
+    model_inputs++;
+    if (!model_enable[channel] || model_restart_busy[channel] || model_drain_busy[channel]) begin
+      model_discards++;
+      return;
+    end
+    distance = model_sample_count[channel] - model_apply_count[channel];
+    due = model_scheduled[channel] && !distance[SAMPLE_COUNT_WIDTH-1];
+    apply = model_commit_pending[channel] && (!model_frame_lock[channel] || due);
+    pass.sample_count = model_sample_count[channel];
+    pass.loop_hold = model_loop_hold[channel];
+    pass.commit_pending = model_commit_pending[channel] && !apply;
+    pass.configuration = apply ? model_shadow[channel] : model_active[channel];
+    pass.sample = data;
+    if (apply) begin
+      lookup_applies++;
+      if (due) frame_applies++;
+      model_active[channel] = model_shadow[channel];
+      model_commit_pending[channel] = 0;
+      model_scheduled[channel] = 0;
+    end
+    expected_passes[channel].push_back(pass);
+    if (!pass.sample_count[0]) begin
+      expected_beats[channel].push_back('{drain: 1'b0, sample_count: pass.sample_count,
+                                        sample : data});
+    end
+    model_sample_count[channel]++;
+  endtask
+
+  // Step the model once per cycle in the order the specification gives
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !rst_sync_n) begin
+      model_reset();
+    end else begin
+      bit [NUM_CHANNELS-1:0] pending_start;
+      bit [NUM_CHANNELS-1:0] applied_now;
+
+      // Take the host write whose response appears in this cycle
+      if (dmd_host_bvalid && write_open) begin
+        write_open = 0;
+        model_write(write_address, write_data);
+      end
+
+      // Look up the sample accepted in the previous cycle
+      pending_start = model_commit_pending;
+      applied_now   = '0;
+      if (lookup_pending != 0) begin
+        bit was_pending;
+        was_pending = model_commit_pending[lookup_channel];
+        model_lookup(lookup_channel, lookup_data);
+        if (was_pending && !model_commit_pending[lookup_channel]) applied_now[lookup_channel] = 1;
+        lookup_pending = 0;
+      end
+
+      // Check the passes and beats of this cycle
+      model_issue();
+      model_output();
+
+      // Schedule a frame-start commit
+      if (frame_ingress_commit_request.valid) begin
+        automatic channel_t c = frame_ingress_commit_request.channel;
+        if (pending_start[c] && !applied_now[c]) begin
+          requests_seen++;
+          model_scheduled[c]   = 1;
+          model_apply_count[c] = frame_ingress_commit_request.apply_count;
+        end
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!pending_start[c]) model_scheduled[c] = 0;
+      end
+
+      // Copy at once without frame lock or while disabled
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (model_commit_pending[c] && (!model_enable[c] || !model_frame_lock[c])) begin
+          model_active[c] = model_shadow[c];
+          model_commit_pending[c] = 0;
+        end
+      end
+
+      // Complete drains and restarts seen at the ingress outputs
+      if (ingress_regs_drain_done_valid) begin
+        automatic channel_t c = ingress_regs_drain_done_channel;
+        check(model_drain_busy[c], $sformatf("drain done for idle channel %0d", c));
+        check(drain_passes_seen[c] == HOLD_DEPTH, $sformatf(
+              "channel %0d drained with %0d passes", c, drain_passes_seen[c]));
+        drain_passes_seen[c] = 0;
+        model_drain_busy[c]  = 0;
+        drains_seen++;
+      end
+      if (ingress_ctx_clear.valid) begin
+        automatic channel_t c = ingress_ctx_clear.channel;
+        check(model_restart_busy[c] && !model_drain_busy[c], $sformatf(
+              "clear of channel %0d without a restart", c));
+        check(expected_passes[c].size() == 0 && in_flight[c] == 0, $sformatf(
+              "clear of channel %0d with %0d samples waiting and %0d passes in flight",
+              c,
+              expected_passes[c].size(),
+              in_flight[c]
+              ));
+        model_restart_busy[c] = 0;
+        clears_seen++;
+        model_frame_lock[c] = 0;
+        frame_lock_next[c]  = 0;
+        frame_lock_due[c]   = 0;
+        if (model_commit_pending[c]) begin
+          model_active[c] = model_shadow[c];
+          model_commit_pending[c] = 0;
+        end
+        model_sample_count[c] = '0;
+        model_scheduled[c] = 0;
+      end
+
+      // Follow the frame lock reports into the mirror
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (frame_lock_due[c] != 0 && frame_lock_due[c] <= cycle + 1) begin
+          model_frame_lock[c] = frame_lock_next[c];
+          frame_lock_due[c]   = 0;
+        end
+      end
+
+      // Record this cycle's handshake
+      if (chz_dmd_tvalid && dmd_chz_tready) begin
+        lookup_pending = 1;
+        lookup_channel = chz_dmd_tdest;
+        lookup_data = chz_dmd_tdata;
+        transfers++;
+      end
+      if (measure && chz_dmd_tvalid && !dmd_chz_tready) stall_cycles++;
+    end
+  end
+
+  // Compare every issued pass with the model
+  task automatic model_issue();
+    if (ingress_agc_pass.valid) begin
+      channel_t c = ingress_agc_pass.channel;
+      check(!issued_before[c] || cycle - last_issue[c] >= MIN_SPACING, $sformatf(
+            "channel %0d issued %0d cycles after its last pass", c, cycle - last_issue[c]));
+      issued_before[c] = 1;
+      last_issue[c] = cycle;
+      in_flight[c]++;
+      if (ingress_agc_pass.drain) begin
+        check(model_drain_busy[c], $sformatf("drain pass for channel %0d", c));
+        check(expected_passes[c].size() == 0, $sformatf(
+              "drain pass ahead of queued samples of channel %0d", c));
+        drain_passes_seen[c]++;
+        expected_beats[c].push_back('{drain: 1'b1, sample_count: ingress_agc_pass.sample_count,
+                                    sample : '0});
+      end else if (expected_passes[c].size() == 0) begin
+        check(0, $sformatf("channel %0d issued a sample the model does not hold", c));
+      end else begin
+        expected_pass_t pass;
+        pass = expected_passes[c].pop_front();
+        check(ingress_agc_pass.sample_count == pass.sample_count, $sformatf(
+              "channel %0d sample count %0d, expected %0d",
+              c,
+              ingress_agc_pass.sample_count,
+              pass.sample_count
+              ));
+        check(ingress_agc_pass.sample == pass.sample, $sformatf(
+              "channel %0d sample 0x%08h, expected 0x%08h", c, ingress_agc_pass.sample, pass.sample
+              ));
+        check(ingress_agc_pass.loop_hold == pass.loop_hold, $sformatf("channel %0d loop hold", c));
+        check(ingress_agc_pass.commit_pending == pass.commit_pending, $sformatf(
+              "channel %0d sample %0d commit pending %0d, expected %0d",
+              c,
+              pass.sample_count,
+              ingress_agc_pass.commit_pending,
+              pass.commit_pending
+              ));
+        check(ingress_agc_pass.configuration == pass.configuration, $sformatf(
+              "channel %0d sample %0d configuration 0x%h, expected 0x%h",
+              c,
+              pass.sample_count,
+              ingress_agc_pass.configuration,
+              pass.configuration
+              ));
+      end
+    end
+    if (egress_ingress_retire_valid) begin
+      in_flight[egress_ingress_retire_channel]--;
+    end
+  endtask
+
+  // Compare every output beat with the model
+  task automatic model_output();
+    if (dmd_dec_tvalid && dec_dmd_tready) begin
+      channel_t c = dmd_dec_tdest;
+      beats_received++;
+      if (expected_beats[c].size() == 0) begin
+        check(0, $sformatf("unexpected beat for channel %0d", c));
+      end else begin
+        expected_beat_t beat;
+        beat = expected_beats[c].pop_front();
+        check(
+            dmd_dec_tdata[47:40] == beat.sample_count && dmd_dec_tdata[39] == beat.drain
+              && dmd_dec_tdata[31:0] == beat.sample,
+            $sformatf(
+            "channel %0d beat 0x%012h, expected count %0d drain %0d sample 0x%08h",
+            c,
+            dmd_dec_tdata,
+            beat.sample_count,
+            beat.drain,
+            beat.sample
+            ));
+      end
+    end
+  endtask
+
+  // Host access
+  task automatic axi_write(input int unsigned address, input logic [31:0] data, input bit fast = 0);
+    bit address_done = 0;
+    bit data_done = 0;
+    int address_delay = fast ? 0 : $urandom_range(0, 2);
+    int data_delay = fast ? 0 : $urandom_range(0, 2);
+    write_address = address;
+    write_data = data;
+    write_open = 1;
+    host_dmd_bready <= fast;
+    while (!(address_done && data_done)) begin
+      if (!address_done && address_delay == 0) begin
+        host_dmd_awaddr  <= 14'(address);
+        host_dmd_awvalid <= 1'b1;
+      end
+      if (!data_done && data_delay == 0) begin
+        host_dmd_wdata  <= data;
+        host_dmd_wstrb  <= 4'hF;
+        host_dmd_wvalid <= 1'b1;
+      end
+      @(posedge clk);
+      if (host_dmd_awvalid && dmd_host_awready) begin
+        address_done = 1;
+        host_dmd_awvalid <= 1'b0;
+      end
+      if (host_dmd_wvalid && dmd_host_wready) begin
+        data_done = 1;
+        host_dmd_wvalid <= 1'b0;
+      end
+      address_delay = address_delay > 0 ? address_delay - 1 : 0;
+      data_delay = data_delay > 0 ? data_delay - 1 : 0;
+    end
+    while (!(dmd_host_bvalid && host_dmd_bready)) begin
+      host_dmd_bready <= dmd_host_bvalid || fast || ($urandom_range(0, 1) == 1);
+      @(posedge clk);
+    end
+    check(dmd_host_bresp == 2'b00, $sformatf("write 0x%04h refused", address));
+    host_dmd_bready <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic axi_read(input int unsigned address, output logic [31:0] data);
+    host_dmd_araddr  <= 14'(address);
+    host_dmd_arvalid <= 1'b1;
+    host_dmd_rready  <= 1'b1;
+    do @(posedge clk); while (!dmd_host_arready);
+    host_dmd_arvalid <= 1'b0;
+    do @(posedge clk); while (!dmd_host_rvalid);
+    data = dmd_host_rdata;
+    host_dmd_rready <= 1'b0;
+  endtask
+
+  function automatic int unsigned channel_address(input int channel, input int unsigned offset);
+    return 32'h1000 + 32'h40 * channel + offset;
+  endfunction
+
+  // Report frame lock for a channel through the frame status port
+  task automatic set_frame_lock(input int channel, input bit lock);
+    frame_status_queue.push_back('{valid: 1'b1, channel: channel_t'(channel), frame_lock: lock,
+                                 rotation: 3'd0, lock_acquired: lock, lock_lost: !lock,
+                                 slip: 1'b0});
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Frame lock reaches the mirror two cycles after the report is driven
+  always @(posedge clk) begin
+    if (rst_sync_n && frame_regs_status.valid) begin
+      frame_lock_next[frame_regs_status.channel] = frame_regs_status.frame_lock;
+      frame_lock_due[frame_regs_status.channel]  = cycle + 2;
+    end
+  end
+
+  task automatic wait_command_done(input int channel);
+    logic [31:0] data;
+    int polls = 0;
+    do begin
+      axi_read(channel_address(channel, 'h00), data);
+      polls++;
+      repeat (20) @(posedge clk);
+    end while ((data & 32'h700) != 0 && polls < 2000);
+    check(polls < 2000, $sformatf("channel %0d command never completes", channel));
+  endtask
+
+  task automatic wait_idle();
+    int waited = 0;
+    source_hold = 0;
+    while (source_queue.size() != 0 && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (PASS_LATENCY + 1200) @(posedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(expected_passes[c].size() == 0, $sformatf(
+            "channel %0d keeps %0d samples never issued", c, expected_passes[c].size()));
+      check(expected_beats[c].size() == 0, $sformatf(
+            "channel %0d keeps %0d beats never sent", c, expected_beats[c].size()));
+    end
+  endtask
+
+  function automatic void add_random_traffic(input int count, input int channels,
+                                             input int max_gap);
+    for (int i = 0; i < count; i++) begin
+      source_queue.push_back('{channel: channel_t'($urandom_range(0, channels - 1)),
+                             data: $urandom, gap: $urandom_range(0, max_gap)});
+    end
+  endfunction
+
+  // Mix of random traffic, configuration and commits
+  task automatic test_random_traffic();
+    $display("[%0d] random traffic with backpressure", cycle);
+    sink_ready_percent = 60;
+    add_random_traffic(3000, 16, 2);
+    for (int i = 0; i < 40; i++) begin
+      int channel = $urandom_range(0, 15);
+      repeat ($urandom_range(10, 60)) @(posedge clk);
+      case ($urandom_range(
+          0, 4
+      ))
+        0: axi_write(channel_address(channel, 'h04), 32'h600 | $urandom_range(0, 4));
+        1: axi_write(channel_address(channel, 'h08), $urandom & 32'hFFFF);
+        2: axi_write(channel_address(channel, 'h00), 32'h101 | ($urandom_range(0, 1) << 1));
+        3: axi_write(channel_address(channel, 'h10), $urandom & 32'h07FF_FFFF);
+        default: axi_write(channel_address(channel, 'h00), 32'h1 | ($urandom_range(0, 1) << 1));
+      endcase
+    end
+    wait_idle();
+    sink_ready_percent = 100;
+  endtask
+
+  // Alternate gaps of 3 and 5 on one carrier with others filling the stream
+  task automatic test_uneven_gaps();
+    int other = 1;
+    int next_carrier = 0;
+    int carrier_gap = 3;
+    int slots = 4000;
+    int unsigned start_cycle;
+    int unsigned start_transfers;
+    real rate;
+    $display("[%0d] 3/5 gap schedule at one sample per cycle", cycle);
+    sink_ready_percent = 100;
+    source_hold = 1;
+    for (int slot = 0; slot < slots; slot++) begin
+      channel_t channel;
+      if (slot == next_carrier) begin
+        channel = '0;
+        next_carrier += carrier_gap;
+        carrier_gap = carrier_gap == 3 ? 5 : 3;
+      end else begin
+        channel = channel_t'(other);
+        other   = other == NUM_CHANNELS - 1 ? 1 : other + 1;
+      end
+      source_queue.push_back('{channel: channel, data: $urandom, gap: 0});
+    end
+    @(posedge clk);
+    stall_cycles = 0;
+    start_transfers = transfers;
+    start_cycle = cycle;
+    measure = 1;
+    source_hold = 0;
+    while (source_queue.size() != 0) @(posedge clk);
+    @(posedge clk);
+    measure = 0;
+    rate = real'(transfers - start_transfers) / real'(cycle - start_cycle);
+    $display("[%0d] 3/5 schedule: %0d transfers in %0d cycles, %0d stalled cycles, rate %0.4f",
+             cycle, transfers - start_transfers, cycle - start_cycle, stall_cycles, rate);
+    check(stall_cycles <= 2, $sformatf(
+          "input stalled %0d cycles at one sample per cycle", stall_cycles));
+    wait_idle();
+  endtask
+
+  // Restart a full-rate channel at each phase of its spacing
+  task automatic test_restart_phases();
+    $display("[%0d] restart at every phase of a full-rate channel", cycle);
+    axi_write(channel_address(5, 'h04), 32'h622);
+    axi_write(channel_address(5, 'h00), 32'h101);
+    for (int phase = 0; phase < 8; phase++) begin
+      int other = 6;
+      set_frame_lock(5, 1);
+      source_hold = 1;
+      for (int slot = 0; slot < 600; slot++) begin
+        channel_t channel;
+        if (slot % 4 == 0) begin
+          channel = 6'd5;
+        end else begin
+          channel = channel_t'(other);
+          other   = other == 30 ? 6 : other + 1;
+        end
+        source_queue.push_back('{channel: channel, data: $urandom, gap: 0});
+      end
+      source_hold = 0;
+      do @(posedge clk); while (!(chz_dmd_tvalid && dmd_chz_tready && chz_dmd_tdest == 6'd5));
+      repeat (100 + phase) @(posedge clk);
+      if (phase == 3) begin
+        axi_write(channel_address(5, 'h04), 32'h623, 1);
+        axi_write(channel_address(5, 'h00), 32'h301, 1);
+      end else begin
+        axi_write(channel_address(5, 'h00), 32'h201, 1);
+      end
+      wait_command_done(5);
+      wait_idle();
+    end
+  endtask
+
+  // Disable and re-enable with a commit pending
+  task automatic test_disable_with_commit();
+    $display("[%0d] disable and re-enable with a commit pending", cycle);
+    set_frame_lock(9, 1);
+    add_random_traffic(400, 12, 1);
+    repeat (200) @(posedge clk);
+    axi_write(channel_address(9, 'h08), 32'h3333);
+    axi_write(channel_address(9, 'h00), 32'h101);
+    repeat (50) @(posedge clk);
+    axi_write(channel_address(9, 'h00), 32'h0);
+    axi_write(channel_address(9, 'h00), 32'h1);
+    wait_command_done(9);
+
+    // Commit while disabled, then enable
+    set_frame_lock(10, 1);
+    axi_write(channel_address(10, 'h00), 32'h0);
+    axi_write(channel_address(10, 'h0C), 32'h4444);
+    axi_write(channel_address(10, 'h00), 32'h100);
+    axi_write(channel_address(10, 'h00), 32'h1);
+    wait_command_done(10);
+    add_random_traffic(400, 12, 1);
+    wait_idle();
+  endtask
+
+  // Drain by command under traffic
+  task automatic test_drain_command();
+    $display("[%0d] drain by command", cycle);
+    sink_ready_percent = 70;
+    add_random_traffic(1500, 24, 1);
+    repeat (300) @(posedge clk);
+    axi_write(channel_address(20, 'h00), 32'h401);
+    axi_write(channel_address(21, 'h00), 32'h401);
+    wait_command_done(20);
+    wait_command_done(21);
+    wait_idle();
+
+    // Start a drain while the channel's samples wait in the queue
+    for (int i = 0; i < 8; i++) begin
+      source_queue.push_back('{channel: 6'd22, data: $urandom, gap: 0});
+    end
+    do @(posedge clk); while (!(chz_dmd_tvalid && dmd_chz_tready && chz_dmd_tdest == 6'd22));
+    repeat (3) @(posedge clk);
+    axi_write(channel_address(22, 'h00), 32'h401, 1);
+    wait_command_done(22);
+    wait_idle();
+    sink_ready_percent = 100;
+  endtask
+
+  // Commit at the frame start of a locked channel
+  task automatic test_frame_commit();
+    $display("[%0d] commit at the frame start", cycle);
+    frame_sync_on[12] = 1;
+    frame_sync_on[13] = 1;
+    set_frame_lock(12, 1);
+    set_frame_lock(13, 1);
+    for (int round = 0; round < 4; round++) begin
+      int other = 14;
+      for (int slot = 0; slot < 1200; slot++) begin
+        channel_t channel;
+        if (slot % 4 == 0) channel = 6'd12;
+        else if (slot % 8 == 1) channel = 6'd13;
+        else begin
+          channel = channel_t'(other);
+          other   = other == 40 ? 14 : other + 1;
+        end
+        source_queue.push_back('{channel: channel, data: $urandom, gap: 0});
+      end
+      repeat (50 + 37 * round) @(posedge clk);
+      axi_write(channel_address(12, 'h04), 32'h620 | round);
+      axi_write(channel_address(12, 'h00), 32'h101);
+      axi_write(channel_address(13, 'h10), 32'h0100_0000 | round);
+      axi_write(channel_address(13, 'h00), 32'h101);
+      repeat (40) @(posedge clk);
+      axi_write(channel_address(12, 'h04), 32'h630 | round);
+      wait_command_done(12);
+      wait_command_done(13);
+      wait_idle();
+    end
+    frame_sync_on = '0;
+  endtask
+
+  // Reset in traffic and access every port in the first cycle after it
+  task automatic test_reset_in_traffic();
+    logic [31:0] data;
+    $display("[%0d] reset in traffic", cycle);
+    sink_ready_percent = 50;
+    add_random_traffic(2000, 32, 0);
+    repeat (500) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(!dmd_chz_tready && !dmd_dec_tvalid && !dmd_host_awready && !dmd_host_arready,
+          "a port is ready in reset");
+    source_queue.delete();
+    source_queue.push_back('{channel: 6'd3, data: 32'hCAFE_0003, gap: 0});
+    source_queue.push_back('{channel: 6'd3, data: 32'hCAFE_0004, gap: 0});
+    host_dmd_awaddr  <= 14'(channel_address(3, 'h00));
+    host_dmd_awvalid <= 1'b1;
+    host_dmd_wdata   <= 32'h1;
+    host_dmd_wstrb   <= 4'hF;
+    host_dmd_wvalid  <= 1'b1;
+    host_dmd_bready  <= 1'b1;
+    host_dmd_araddr  <= 14'(channel_address(3, 'h04));
+    host_dmd_arvalid <= 1'b1;
+    host_dmd_rready  <= 1'b1;
+    write_address = channel_address(3, 'h00);
+    write_data = 32'h1;
+    write_open = 1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!rst_sync_n);
+    check(!dmd_chz_tready && !dmd_host_awready && !dmd_host_wready && !dmd_host_arready,
+          "a port is ready in the first cycle after reset");
+    fork
+      begin
+        do @(posedge clk); while (!(host_dmd_awvalid && dmd_host_awready));
+        host_dmd_awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!(host_dmd_wvalid && dmd_host_wready));
+        host_dmd_wvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!(host_dmd_arvalid && dmd_host_arready));
+        host_dmd_arvalid <= 1'b0;
+        do @(posedge clk); while (!dmd_host_rvalid);
+        check(dmd_host_rdata == 32'h621, "first read after reset");
+      end
+      begin
+        do @(posedge clk); while (!dmd_host_bvalid);
+        @(posedge clk);
+      end
+    join
+    host_dmd_bready <= 1'b0;
+    host_dmd_rready <= 1'b0;
+    wait_idle();
+    axi_read(32'h024, data);
+    check(data == model_inputs && model_inputs >= 2, $sformatf(
+          "INPUT_COUNT after reset %0d, expected %0d", data, model_inputs));
+    axi_read(32'h020, data);
+    check(data == model_discards, $sformatf("DISCARD_COUNT %0d, expected %0d", data, model_discards
+          ));
+    check(model_discards >= 1, "first sample after reset not discarded by the disabled channel");
+  endtask
+
+  task automatic enable_all();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      axi_write(channel_address(c, 'h00), 32'h1);
+    end
+  endtask
+
+  task automatic check_counts();
+    logic [31:0] data;
+    axi_read(32'h020, data);
+    check(data == model_discards, $sformatf("DISCARD_COUNT %0d, expected %0d", data, model_discards
+          ));
+    axi_read(32'h024, data);
+    check(data == model_inputs, $sformatf("INPUT_COUNT %0d, expected %0d", data, model_inputs));
+    axi_read(32'h028, data);
+    check(data == beats_received, $sformatf("OUTPUT_COUNT %0d, expected %0d", data, beats_received
+          ));
+    $display("[%0d] counts: %0d accepted, %0d discarded, %0d beats", cycle, model_inputs,
+             model_discards, beats_received);
+  endtask
+
+  initial begin
+    $display("tb_ingress: start");
+    rst_n = 1'b0;
+    frame_sync_on = '0;
+    host_dmd_awaddr = '0;
+    host_dmd_awprot = '0;
+    host_dmd_awvalid = 1'b0;
+    host_dmd_wdata = '0;
+    host_dmd_wstrb = '0;
+    host_dmd_wvalid = 1'b0;
+    host_dmd_bready = 1'b0;
+    host_dmd_araddr = '0;
+    host_dmd_arprot = '0;
+    host_dmd_arvalid = 1'b0;
+    host_dmd_rready = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    enable_all();
+    test_random_traffic();
+    check_counts();
+    test_uneven_gaps();
+    test_restart_phases();
+    test_disable_with_commit();
+    test_drain_command();
+    test_frame_commit();
+    check_counts();
+    test_reset_in_traffic();
+    enable_all();
+    add_random_traffic(1000, 64, 1);
+    wait_idle();
+    check_counts();
+    $display(
+        "[%0d] events: %0d clears, %0d drains, %0d commit requests, %0d frame-start applies, %0d lookup applies",
+        cycle, clears_seen, drains_seen, requests_seen, frame_applies, lookup_applies);
+    check(clears_seen == 10 && drains_seen == 5 && requests_seen == 8 && frame_applies == 8,
+          "a scenario did not reach its restart, drain or commit");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $error("tb_ingress: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Stop a hung test
+  initial begin
+    #4000000;
+    $display("TEST FAILED: time-out");
+    $error("tb_ingress: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/jd_pkg.sv
+rtl/jd_reset_sync.sv
+rtl/jd_regs.sv
+rtl/jd_regs_checker.sv
+dv/unit/regs/tb_regs.sv

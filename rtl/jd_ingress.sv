@@ -1,0 +1,491 @@
+// Ingress queue and scheduler
+module jd_ingress
+  import jd_pkg::*;
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sample stream
+    input  logic     [IN_TDATA_WIDTH-1:0] chz_dmd_tdata,
+    input  channel_t                      chz_dmd_tdest,
+    input  logic                          chz_dmd_tvalid,
+    output logic                          dmd_chz_tready,
+    input  logic                          ctx_ingress_ready,
+
+    // Channel controls from the registers
+    input  logic         [CHANNELS-1:0] regs_ingress_enable,
+    input  logic         [CHANNELS-1:0] regs_ingress_loop_hold,
+    input  logic         [CHANNELS-1:0] regs_ingress_commit_pending,
+    input  logic         [CHANNELS-1:0] regs_ingress_restart_busy,
+    input  logic         [CHANNELS-1:0] regs_ingress_drain_busy,
+    input  logic         [CHANNELS-1:0] regs_ingress_frame_lock,
+    input  chan_config_t [CHANNELS-1:0] regs_ingress_config_active,
+    input  chan_config_t [CHANNELS-1:0] regs_ingress_config_shadow,
+    output logic                        ingress_regs_commit_apply_valid,
+    output channel_t                    ingress_regs_commit_apply_channel,
+    output logic                        ingress_regs_drain_done_valid,
+    output channel_t                    ingress_regs_drain_done_channel,
+    output logic                        ingress_regs_sample_accepted,
+    output logic                        ingress_regs_sample_discarded,
+
+    // Commit timing from frame sync
+    input commit_request_t frame_ingress_commit_request,
+
+    // Retirements and credits from the egress
+    input logic           egress_ingress_retire_valid,
+    input channel_t       egress_ingress_retire_channel,
+    input logic     [1:0] egress_ingress_credit_return,
+
+    // Issued passes and the channel clear
+    output issue_pass_t    ingress_agc_pass,
+    output channel_clear_t ingress_ctx_clear
+);
+
+  localparam int unsigned CREDIT_WIDTH = $clog2(EGRESS_DEPTH + 1);
+  localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_INDEX_WIDTH = $clog2(QUEUE_DEPTH);
+  localparam int unsigned RECENT_DEPTH = MIN_SPACING - 1;
+  localparam int unsigned DRAIN_COUNT_WIDTH = $clog2(HOLD_DEPTH + 1);
+
+  typedef logic [CREDIT_WIDTH-1:0] credit_count_t;
+  typedef logic [QUEUE_COUNT_WIDTH-1:0] queue_count_t;
+  typedef logic [QUEUE_INDEX_WIDTH-1:0] queue_index_t;
+  typedef logic [DRAIN_COUNT_WIDTH-1:0] drain_count_t;
+
+  typedef struct packed {
+    channel_t        channel;
+    sample_count_t   sample_count;
+    logic            loop_hold;
+    logic            commit_pending;
+    chan_config_t    configuration;
+    sample_t sample;
+  } queue_entry_t;
+
+  // Find the lowest channel set in a vector
+  function automatic channel_t lowest_channel(input logic [CHANNELS-1:0] candidates);
+    logic [CHANNELS-1:0] lowest_onehot;
+    channel_t channel;
+    lowest_onehot = candidates & (~candidates + CHANNELS'(1));
+    channel = '0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      if (lowest_onehot[c]) begin
+        channel = channel | channel_t'(c);
+      end
+    end
+    return channel;
+  endfunction
+
+  // Lookup stage
+  logic                             sample_valid_s1;
+  sample_t                          sample_data_s1;
+  channel_t                         sample_channel_s1;
+  logic                             handshake_s0;
+  logic                             in_range_s1;
+  channel_t                         lookup_index_s1;
+  logic                             discard_s1;
+  logic                             queue_write_s1;
+  sample_count_t                    sample_count_s1;
+  logic                             commit_due_s1;
+  logic                             commit_apply_s1;
+  queue_entry_t                     entry_s1;
+  sample_count_t                    apply_distance_s1;
+
+  // Per-channel ingress state
+  sample_count_t                    sample_count           [    CHANNELS];
+  logic          [    CHANNELS-1:0] commit_scheduled;
+  sample_count_t                    commit_apply_count     [    CHANNELS];
+  credit_count_t                    in_flight              [    CHANNELS];
+
+  // Queue
+  queue_entry_t                     queue_entry            [ QUEUE_DEPTH];
+  logic          [ QUEUE_DEPTH-1:0] queue_valid;
+  queue_count_t                     queue_count;
+  logic          [ QUEUE_DEPTH-1:0] queue_eligible;
+  logic          [ QUEUE_DEPTH-1:0] queue_select_onehot;
+  logic          [ QUEUE_DEPTH-1:0] queue_shift;
+  queue_index_t                     queue_select_index;
+  logic                             queue_issue;
+  queue_index_t                     queue_write_position;
+  logic          [    CHANNELS-1:0] queued_channels;
+
+  // Spacing and credits
+  logic          [RECENT_DEPTH-1:0] recent_valid;
+  channel_t                         recent_channel         [RECENT_DEPTH];
+  credit_count_t                    credit_count;
+  logic                             credit_available;
+
+  // Drain engine
+  logic                             drain_active;
+  channel_t                         drain_channel;
+  drain_count_t                     drain_remaining;
+  chan_config_t                     drain_configuration;
+  logic                             drain_loop_hold;
+  logic          [    CHANNELS-1:0] drain_candidates;
+  logic                             drain_issue;
+  logic                             drain_last;
+
+  // Clear engine
+  logic          [    CHANNELS-1:0] clear_candidates;
+
+  // Issue
+  logic                             issue_valid;
+  channel_t                         issue_channel;
+  queue_entry_t                     drain_entry;
+  logic                             ingress_agc_pass_valid;
+  logic                             issue_drain;
+  queue_entry_t                     issue_entry;
+
+  // Check a channel against the last three issues
+  function automatic logic recently_issued(input channel_t channel,
+                                           input logic [RECENT_DEPTH-1:0] valid,
+                                           input channel_t history[RECENT_DEPTH]);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned k = 0; k < RECENT_DEPTH; k++) begin
+      hit = hit | (valid[k] && history[k] == channel);
+    end
+    return hit;
+  endfunction
+
+  // Capture the accepted sample
+  assign handshake_s0 = chz_dmd_tvalid && dmd_chz_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_valid_s1 <= 1'b0;
+    end else begin
+      sample_valid_s1 <= handshake_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handshake_s0) begin
+      sample_data_s1    <= chz_dmd_tdata;
+      sample_channel_s1 <= chz_dmd_tdest;
+    end
+  end
+
+  // Look up the channel
+  assign in_range_s1 = 32'(sample_channel_s1) < CHANNELS;
+  assign lookup_index_s1 = in_range_s1 ? sample_channel_s1 : '0;
+
+  assign discard_s1 = sample_valid_s1 && (!in_range_s1
+      || !regs_ingress_enable[lookup_index_s1]
+      || regs_ingress_restart_busy[lookup_index_s1]
+      || regs_ingress_drain_busy[lookup_index_s1]);
+  assign queue_write_s1 = sample_valid_s1 && !discard_s1;
+
+  // Decide whether this sample applies the commit
+  assign sample_count_s1 = sample_count[lookup_index_s1];
+  assign apply_distance_s1 = sample_count_s1 - commit_apply_count[lookup_index_s1];
+  assign commit_due_s1 = commit_scheduled[lookup_index_s1]
+      && !apply_distance_s1[SAMPLE_COUNT_WIDTH-1];
+  assign commit_apply_s1 = queue_write_s1 && regs_ingress_commit_pending[lookup_index_s1]
+      && (!regs_ingress_frame_lock[lookup_index_s1] || commit_due_s1);
+
+  always_comb begin
+    entry_s1.channel = sample_channel_s1;
+    entry_s1.sample_count = sample_count_s1;
+    entry_s1.loop_hold = regs_ingress_loop_hold[lookup_index_s1];
+    entry_s1.commit_pending = regs_ingress_commit_pending[lookup_index_s1] && !commit_apply_s1;
+    entry_s1.configuration = commit_apply_s1 ? regs_ingress_config_shadow[lookup_index_s1]
+                                             : regs_ingress_config_active[lookup_index_s1];
+    entry_s1.sample = sample_data_s1;
+  end
+
+  // Report acceptance and discards
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_regs_sample_accepted  <= 1'b0;
+      ingress_regs_sample_discarded <= 1'b0;
+    end else begin
+      ingress_regs_sample_accepted  <= sample_valid_s1;
+      ingress_regs_sample_discarded <= discard_s1;
+    end
+  end
+
+  // Request the copy to the active configuration at the edge that ends the
+  // lookup, so that later samples of the channel read the new value.
+  assign ingress_regs_commit_apply_valid   = commit_apply_s1;
+  assign ingress_regs_commit_apply_channel = sample_channel_s1;
+
+  // Count samples per channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        sample_count[c] <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
+          sample_count[c] <= '0;
+        end else if (queue_write_s1 && lookup_index_s1 == channel_t'(c)) begin
+          sample_count[c] <= sample_count_s1 + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Schedule frame-start commits per channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_scheduled <= '0;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        commit_apply_count[c] <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if ((ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c))
+            || (commit_apply_s1 && lookup_index_s1 == channel_t'(c))
+            || !regs_ingress_commit_pending[c]) begin
+          commit_scheduled[c] <= 1'b0;
+        end else if (frame_ingress_commit_request.valid
+            && frame_ingress_commit_request.channel == channel_t'(c)) begin
+          commit_scheduled[c]   <= 1'b1;
+          commit_apply_count[c] <= frame_ingress_commit_request.apply_count;
+        end
+      end
+    end
+  end
+
+  // Mark the channels held in the queue
+  always_comb begin
+    queued_channels = '0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (queue_valid[i] && 32'(queue_entry[i].channel) < CHANNELS) begin
+        queued_channels[queue_entry[i].channel] = 1'b1;
+      end
+    end
+  end
+
+  // Find the oldest eligible queue entry
+  assign credit_available = credit_count != '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_eligible[i] = queue_valid[i] && credit_available &&
+          !recently_issued(queue_entry[i].channel, recent_valid, recent_channel);
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    queue_select_onehot = '0;
+    queue_select_index = '0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (queue_eligible[i] && !found) begin
+        found = 1'b1;
+        queue_select_onehot[i] = 1'b1;
+        queue_select_index = queue_index_t'(i);
+      end
+    end
+  end
+
+  // Give a ready drain pass priority over the queue
+  assign drain_issue = drain_active && credit_available && !queued_channels[drain_channel]
+      && !recently_issued(
+      drain_channel, recent_valid, recent_channel
+  );
+  assign drain_last = drain_issue && drain_remaining == drain_count_t'(1);
+  assign queue_issue = !drain_issue && |queue_select_onehot;
+  assign issue_valid = drain_issue || queue_issue;
+  assign issue_channel = drain_issue ? drain_channel : queue_entry[queue_select_index].channel;
+
+  // Collapse the queue behind the issued entry and append the new sample
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_shift[i] = queue_issue && 32'(queue_select_index) <= i;
+    end
+  end
+
+  assign queue_write_position = queue_index_t'(queue_count - queue_count_t'(queue_issue));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid <= '0;
+      queue_count <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (queue_write_s1 && queue_write_position == queue_index_t'(i)) begin
+          queue_valid[i] <= 1'b1;
+        end else if (queue_shift[i]) begin
+          queue_valid[i] <= (i + 1 < QUEUE_DEPTH) ? queue_valid[(i+1)%QUEUE_DEPTH] : 1'b0;
+        end
+      end
+      queue_count <= queue_count + queue_count_t'(queue_write_s1) - queue_count_t'(queue_issue);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (queue_write_s1 && queue_write_position == queue_index_t'(i)) begin
+        queue_entry[i] <= entry_s1;
+      end else if (queue_shift[i] && i + 1 < QUEUE_DEPTH) begin
+        queue_entry[i] <= queue_entry[(i+1)%QUEUE_DEPTH];
+      end
+    end
+  end
+
+  // Hold TREADY low unless the queue can take every sample accepted so far
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmd_chz_tready <= 1'b0;
+    end else begin
+      dmd_chz_tready <= ctx_ingress_ready
+          && 32'(queue_count) + 32'(queue_write_s1) - 32'(queue_issue) + 32'(handshake_s0)
+          < QUEUE_DEPTH;
+    end
+  end
+
+  // Track the last three issued channels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+      for (int unsigned k = 0; k < RECENT_DEPTH; k++) begin
+        recent_channel[k] <= '0;
+      end
+    end else begin
+      recent_valid <= {recent_valid[RECENT_DEPTH-2:0], issue_valid};
+      recent_channel[0] <= issue_channel;
+      for (int unsigned k = 1; k < RECENT_DEPTH; k++) begin
+        recent_channel[k] <= recent_channel[k-1];
+      end
+    end
+  end
+
+  // Take a credit at issue and add the returned ones
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count <= credit_count_t'(EGRESS_DEPTH);
+    end else begin
+      credit_count <= credit_count - credit_count_t'(issue_valid)
+          + credit_count_t'(egress_ingress_credit_return);
+    end
+  end
+
+  // Count passes in flight per channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        in_flight[c] <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if ((issue_valid && issue_channel == channel_t'(c))
+            != (egress_ingress_retire_valid && egress_ingress_retire_channel == channel_t'(c))) begin
+          if (issue_valid && issue_channel == channel_t'(c)) begin
+            in_flight[c] <= in_flight[c] + 1'b1;
+          end else begin
+            in_flight[c] <= in_flight[c] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the next channel to drain
+  always_comb begin
+    drain_candidates = regs_ingress_drain_busy;
+    if (ingress_regs_drain_done_valid) begin
+      drain_candidates[ingress_regs_drain_done_channel] = 1'b0;
+    end
+  end
+
+  // Issue K drain passes for one channel at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_active <= 1'b0;
+      drain_channel <= '0;
+      drain_remaining <= '0;
+      ingress_regs_drain_done_valid <= 1'b0;
+      ingress_regs_drain_done_channel <= '0;
+    end else begin
+      ingress_regs_drain_done_valid <= drain_last;
+      if (drain_last) begin
+        ingress_regs_drain_done_channel <= drain_channel;
+      end
+      if (drain_active) begin
+        if (drain_last) begin
+          drain_active <= 1'b0;
+        end else if (drain_issue) begin
+          drain_remaining <= drain_remaining - 1'b1;
+        end
+      end else if (|drain_candidates) begin
+        drain_active <= 1'b1;
+        drain_channel <= lowest_channel(drain_candidates);
+        drain_remaining <= drain_count_t'(HOLD_DEPTH);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!drain_active && |drain_candidates) begin
+      drain_configuration <= regs_ingress_config_active[lowest_channel(drain_candidates)];
+      drain_loop_hold <= regs_ingress_loop_hold[lowest_channel(drain_candidates)];
+    end
+  end
+
+  always_comb begin
+    drain_entry.channel = drain_channel;
+    drain_entry.sample_count = sample_count[drain_channel];
+    drain_entry.loop_hold = drain_loop_hold;
+    drain_entry.commit_pending = 1'b0;
+    drain_entry.configuration = drain_configuration;
+    drain_entry.sample = '0;
+  end
+
+  // Find channels whose restart can complete
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      clear_candidates[c] = regs_ingress_restart_busy[c] && !regs_ingress_drain_busy[c]
+          && in_flight[c] == '0 && !queued_channels[c]
+          && !(drain_active && drain_channel == channel_t'(c))
+          && !(ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c))
+          && !(issue_valid && issue_channel == channel_t'(c));
+    end
+  end
+
+  // Send one clear per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_ctx_clear <= '0;
+    end else begin
+      ingress_ctx_clear.valid <= |clear_candidates;
+      if (|clear_candidates) begin
+        ingress_ctx_clear.channel <= lowest_channel(clear_candidates);
+      end
+    end
+  end
+
+  // Register the issued pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_agc_pass_valid <= 1'b0;
+    end else begin
+      ingress_agc_pass_valid <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      issue_drain <= drain_issue;
+      issue_entry <= drain_issue ? drain_entry : queue_entry[queue_select_index];
+    end
+  end
+
+  always_comb begin
+    ingress_agc_pass.valid = ingress_agc_pass_valid;
+    ingress_agc_pass.drain = issue_drain;
+    ingress_agc_pass.channel = issue_entry.channel;
+    ingress_agc_pass.sample_count = issue_entry.sample_count;
+    ingress_agc_pass.loop_hold = issue_entry.loop_hold;
+    ingress_agc_pass.commit_pending = issue_entry.commit_pending;
+    ingress_agc_pass.configuration = issue_entry.configuration;
+    ingress_agc_pass.sample = issue_entry.sample;
+  end
+
+endmodule

@@ -1,0 +1,201 @@
+// Ingress checker
+module jd_ingress_checker
+  import jd_pkg::*;
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned CREDIT_WIDTH = 8,
+    parameter int unsigned QUEUE_COUNT_WIDTH = 4
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic            [   IN_TDATA_WIDTH-1:0] chz_dmd_tdata,
+    input channel_t                                chz_dmd_tdest,
+    input logic                                    chz_dmd_tvalid,
+    input logic                                    dmd_chz_tready,
+    input issue_pass_t                             ingress_agc_pass,
+    input logic                                    issue_valid,
+    input logic            [     CREDIT_WIDTH-1:0] credit_count,
+    input logic            [QUEUE_COUNT_WIDTH-1:0] queue_count,
+    input logic            [      QUEUE_DEPTH-1:0] queue_valid,
+    input logic                                    queue_write_s1,
+    input logic                                    queue_issue,
+    input logic            [      QUEUE_DEPTH-1:0] queue_select_onehot,
+    input channel_t                                lookup_index_s1,
+    input logic            [         CHANNELS-1:0] queued_channels,
+    input logic            [         CHANNELS-1:0] regs_ingress_commit_pending,
+    input sample_count_t                           sample_count                 [CHANNELS],
+    input logic            [     CREDIT_WIDTH-1:0] in_flight                    [CHANNELS],
+    input commit_request_t                         frame_ingress_commit_request,
+    input logic                                    egress_ingress_retire_valid,
+    input channel_t                                egress_ingress_retire_channel,
+    input channel_clear_t                          ingress_ctx_clear
+);
+
+  localparam int unsigned RECENT_DEPTH = MIN_SPACING - 1;
+
+  // The checker reads only the pass header and the first queue slot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  assign unused_fields = ^{ingress_agc_pass, queue_select_onehot};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic          [RECENT_DEPTH-1:0] recent_valid;
+  channel_t                         recent_channel [RECENT_DEPTH];
+  sample_count_t                    expected_count [    CHANNELS];
+  sample_count_t                    next_count;
+  sample_count_t                    apply_distance;
+  logic                             recent_hit;
+
+  // Track the last three issued channels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+      for (int unsigned k = 0; k < RECENT_DEPTH; k++) begin
+        recent_channel[k] <= '0;
+      end
+    end else begin
+      recent_valid <= {recent_valid[RECENT_DEPTH-2:0], ingress_agc_pass.valid};
+      recent_channel[0] <= ingress_agc_pass.channel;
+      for (int unsigned k = 1; k < RECENT_DEPTH; k++) begin
+        recent_channel[k] <= recent_channel[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    recent_hit = 1'b0;
+    for (int unsigned k = 0; k < RECENT_DEPTH; k++) begin
+      recent_hit = recent_hit || (recent_valid[k] && recent_channel[k] == ingress_agc_pass.channel);
+    end
+  end
+
+  // Count the samples each channel should issue next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        expected_count[c] <= '0;
+      end
+    end else begin
+      if (ingress_agc_pass.valid && !ingress_agc_pass.drain) begin
+        expected_count[ingress_agc_pass.channel] <= ingress_agc_pass.sample_count + 1'b1;
+      end
+      if (ingress_ctx_clear.valid) begin
+        expected_count[ingress_ctx_clear.channel] <= '0;
+      end
+    end
+  end
+
+  // Find how far ahead a commit request lands
+  assign next_count = sample_count[frame_ingress_commit_request.channel]
+      + sample_count_t'(queue_write_s1 && lookup_index_s1 == frame_ingress_commit_request.channel);
+  assign apply_distance = frame_ingress_commit_request.apply_count - next_count;
+
+  // Spacing and order
+  issue_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_agc_pass.valid |-> !recent_hit)
+  else $error("channel %0d issued within %0d cycles", ingress_agc_pass.channel, MIN_SPACING);
+
+  issue_in_order_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_agc_pass.valid && !ingress_agc_pass.drain
+      |-> ingress_agc_pass.sample_count == expected_count[ingress_agc_pass.channel])
+  else
+    $error(
+        "channel %0d issued sample %0d, expected %0d",
+        ingress_agc_pass.channel,
+        ingress_agc_pass.sample_count,
+        expected_count[ingress_agc_pass.channel]
+    );
+
+  // Credits
+  credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_count <= CREDIT_WIDTH'(EGRESS_DEPTH));
+
+  issue_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> credit_count != '0);
+
+  // Queue
+  queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(queue_count) <= QUEUE_DEPTH
+      && queue_valid == QUEUE_DEPTH'((64'(1) << queue_count) - 1));
+
+  queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_write_s1 |-> 32'(queue_count) < QUEUE_DEPTH || queue_issue);
+
+  // Input handshake held by the source
+  input_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chz_dmd_tvalid && !dmd_chz_tready |=> chz_dmd_tvalid && $stable(
+      chz_dmd_tdata
+  ) && $stable(
+      chz_dmd_tdest
+  ));
+
+  // Passes in flight and the clear
+  retire_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_ingress_retire_valid |-> in_flight[egress_ingress_retire_channel] != '0);
+
+  clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid |-> in_flight[ingress_ctx_clear.channel] == '0
+      && !queued_channels[ingress_ctx_clear.channel]);
+
+  // A commit request must reach the ingress before its sample
+  commit_request_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_ingress_commit_request.valid
+      && regs_ingress_commit_pending[frame_ingress_commit_request.channel]
+      |-> !apply_distance[SAMPLE_COUNT_WIDTH-1])
+  else
+    $error(
+        "commit request for channel %0d arrives after its sample",
+        frame_ingress_commit_request.channel
+    );
+
+  // Traffic seen
+  queue_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_issue && !queue_select_onehot[0]);
+
+  drain_issued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ingress_agc_pass.valid && ingress_agc_pass.drain);
+
+  channel_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) ingress_ctx_clear.valid);
+
+endmodule
+
+bind jd_ingress jd_ingress_checker #(
+    .CHANNELS         (CHANNELS),
+    .QUEUE_DEPTH      (QUEUE_DEPTH),
+    .CREDIT_WIDTH     (CREDIT_WIDTH),
+    .QUEUE_COUNT_WIDTH(QUEUE_COUNT_WIDTH)
+) u_checker (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .chz_dmd_tdata                (chz_dmd_tdata),
+    .chz_dmd_tdest                (chz_dmd_tdest),
+    .chz_dmd_tvalid               (chz_dmd_tvalid),
+    .dmd_chz_tready               (dmd_chz_tready),
+    .ingress_agc_pass             (ingress_agc_pass),
+    .issue_valid                  (issue_valid),
+    .credit_count                 (credit_count),
+    .queue_count                  (queue_count),
+    .queue_valid                  (queue_valid),
+    .queue_write_s1               (queue_write_s1),
+    .queue_issue                  (queue_issue),
+    .queue_select_onehot          (queue_select_onehot),
+    .lookup_index_s1              (lookup_index_s1),
+    .queued_channels              (queued_channels),
+    .regs_ingress_commit_pending  (regs_ingress_commit_pending),
+    .sample_count                 (sample_count),
+    .in_flight                    (in_flight),
+    .frame_ingress_commit_request (frame_ingress_commit_request),
+    .egress_ingress_retire_valid  (egress_ingress_retire_valid),
+    .egress_ingress_retire_channel(egress_ingress_retire_channel),
+    .ingress_ctx_clear            (ingress_ctx_clear)
+);
