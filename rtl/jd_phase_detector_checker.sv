@@ -1,0 +1,85 @@
+// Phase detector checker
+module jd_phase_detector_checker
+  import jd_pkg::*;
+(
+    // A checker reads only the fields that it checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               clk,
+    input logic               rst_n,
+    input rotated_pass_t      derotator_detector_pass_s0,
+    input phase_error_write_t detector_derotator_error_s4,
+    input phase_status_t      detector_registers_status_s4,
+    input logic               detector_output_phase_lock_s4
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned REPORT_DELAY = 4;
+  localparam int unsigned WARM_CYCLES = REPORT_DELAY + 1;
+
+  logic symbol_s0;
+  logic e5_s0;
+  logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
+  logic warm;
+
+  assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
+      && !derotator_detector_pass_s0.drain;
+  assign e5_s0 = derotator_detector_pass_s0.configuration.detector == DETECTOR_E5;
+
+  // Count cycles since reset so that $past looks at defined values only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_count <= '0;
+    end else if (!warm) begin
+      warm_count <= warm_count + 1'b1;
+    end
+  end
+
+  assign warm = (warm_count == $bits(warm_count)'(WARM_CYCLES));
+
+  // Write one error per symbol, four cycles later
+  write_per_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      detector_derotator_error_s4.valid == $past(
+      symbol_s0, REPORT_DELAY
+  ) && (!detector_derotator_error_s4.valid || (detector_derotator_error_s4.channel == $past(
+      derotator_detector_pass_s0.channel, REPORT_DELAY
+  ) && detector_derotator_error_s4.symbol_count == $past(
+      derotator_detector_pass_s0.symbol_count, REPORT_DELAY
+  ))))
+  else $error("phase detector error write does not match its symbol pass");
+
+  // Repeat the write in the status report
+  status_matches_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_registers_status_s4.valid == detector_derotator_error_s4.valid
+      && (!detector_registers_status_s4.valid
+      || (detector_registers_status_s4.channel == detector_derotator_error_s4.channel
+      && detector_registers_status_s4.error == detector_derotator_error_s4.error)))
+  else $error("phase detector status differs from its error write");
+
+  // Keep e5 to five values
+  e5_values :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      detector_derotator_error_s4.valid && $past(
+      e5_s0, REPORT_DELAY
+  ) |-> detector_derotator_error_s4.error inside {-10'sd256, -10'sd128, 10'sd0, 10'sd128, 10'sd256})
+  else
+    $error(
+        "e5 error word %0d is not a multiple of 128 within 256", detector_derotator_error_s4.error
+    );
+
+  // Keep phase lock low without a lock detector
+  phase_lock_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !detector_output_phase_lock_s4)
+  else $error("phase lock asserted without a lock detector");
+
+endmodule
+
+bind jd_phase_detector jd_phase_detector_checker u_checker (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .derotator_detector_pass_s0   (derotator_detector_pass_s0),
+    .detector_derotator_error_s4  (detector_derotator_error_s4),
+    .detector_registers_status_s4 (detector_registers_status_s4),
+    .detector_output_phase_lock_s4(detector_output_phase_lock_s4)
+);
