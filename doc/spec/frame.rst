@@ -1,0 +1,447 @@
+Frame sync
+==========
+
+The frame sync (``jd_frame_sync``) finds each carrier's pilot blocks, counts
+the channel's symbols through the frame, resolves the carrier rotation from
+the pilots and reports slips. It also hosts the frequency estimator
+(``jd_freq_est``, see the frequency acquisition chapter), because both use the
+shared context union and a bank has one owner.
+
+Every frame is a block of 36 QPSK pilot symbols followed by 1,440 payload
+symbols, 1,476 symbols in all. Frame positions 0 to 35 are pilots and position
+36 is the first payload symbol. The frame counter counts strobes, so it follows
+the timing NCO through skips and stuffs.
+
+Pilot sequence
+--------------
+
+A QPSK label is b1*2 + b0, where b0 is 1 when I < 0 and b1 is 1 when Q < 0. The
+point of label l lies at 45 + 90*m(l) degrees with the quadrant index
+m = (0, 1, 3, 2) for l = (0, 1, 2, 3). The pilot labels, first pilot first, are
+held in ``jd_pkg::PILOT_LABELS``:
+
+.. code-block:: text
+
+   0 3 0 2 3 0 3 1 3 0 0 0 3 1 3 3 1 2 3 0 3 3 0 1 3 1 1 0 1 0 1 1 3 2 0 2
+
+Their quadrant indices m(k) and the 35 differential labels
+D(k) = (m(k+1) - m(k)) mod 4 are:
+
+.. code-block:: text
+
+   m  0 2 0 3 2 0 2 1 2 0 0 0 2 1 2 2 1 2 2 0 2 2 0 1 2 1 1 0 1 0 1 1 2 3 0 3
+   D   2 2 3 3 2 2 3 1 2 0 0 2 3 1 0 3 2 3 2 2 0 2 1 1 3 0 3 1 3 1 0 1 1 1 3
+
+The sequence was found by ``scripts/jd_pilot_search.py`` (seed 1476). With
+d(k) = j^D(k), its largest aperiodic autocorrelation sidelobe
+max over s = 1..34 of abs(sum d(k+s) conj(d(k))) is 3.61 against a peak of 35.
+A shifted copy matches D in at most 10 of 35 differential labels, and no
+differential value occurs more than 10 times, so a constant payload never
+reaches the detection threshold.
+
+Interface
+---------
+
+The unit takes the timing recovery's pass at stage Y0, in the same cycle as
+the derotator, and the derotator's output at Y10. Stage sN of this unit is
+cycle YN of the symbol section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, asynchronous active-low reset
+   * - ``timing_frame_pass_s0``
+     - in
+     - ``symbol_pass_t`` at Y0
+   * - ``derotator_frame_pass_s10``
+     - in
+     - ``rotated_pass_t`` of the same pass at Y10
+   * - ``ingress_ctx_clear``
+     - in
+     - channel clear after a restart
+   * - ``frame_symbol_flags_s10``
+     - out
+     - ``frame_flags_t`` of the pass at Y10
+   * - ``frame_ingress_commit_s10``
+     - out
+     - ``commit_request_t`` at Y10
+   * - ``frame_derotator_step_s13``
+     - out
+     - ``phase_step_write_t`` to the derotator's step slot at Y13
+   * - ``freq_derotator_handoff_s26``
+     - out
+     - ``freq_handoff_write_t`` to the derotator's frequency slot at Y26
+   * - ``frame_regs_status_s14``
+     - out
+     - ``frame_status_t`` at Y14
+
+Only passes with ``valid`` and ``strobe`` set and ``drain`` clear are frame
+passes. Every other pass reads and writes no context, produces no step,
+handoff or commit, and carries an all-zero ``frame_flags_t``. Frame passes of
+one channel must be at least four cycles apart.
+
+Context
+-------
+
+The unit owns three banks. The track bank is read at Y8 and written at Y13,
+the pilot bank is read at Y8 and written at Y13, and the union bank is read at
+Y9 and written at Y14. A channel whose bank word is not valid (after reset or a
+clear) starts from the all-zero word, which is the search state.
+
+.. list-table:: Track bank (``frame_track_ctx_t``)
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``position``
+     - 11
+     - frame position of this pass when locked, search fill count when not
+   * - ``locked``
+     - 1
+     - frame lock
+   * - ``misses``
+     - 3
+     - missed pilot blocks in a row
+   * - ``blocks``
+     - 4
+     - pilot blocks since lock, saturating at 15
+   * - ``match_count``
+     - 6
+     - differential matches in the current pilot block
+   * - ``angle``
+     - 8
+     - symbol angle of the previous frame pass
+   * - ``handed_off``
+     - 1
+     - the frequency handoff of this lock has been made
+
+.. list-table:: Pilot bank (``frame_pilot_ctx_t``)
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sum_i``, ``sum_q``
+     - 14 each
+     - coherent pilot sum, signed
+   * - ``rotation``
+     - 3
+     - rotation resolved at the last pilot block, in report units
+   * - ``slip``
+     - 3
+     - slip found at the last pilot block, in report units
+
+The frame sync uses 68 of its 74 bits per channel (34 in the track bank and
+34 in the pilot bank). The 120-bit union holds the differential window
+(``union_window_t``, 70 bits used) while the channel is not frame locked. From frame lock until the frequency handoff it holds the
+lag-one fields of the frequency estimator (``union_freq_t``). After the
+handoff it belongs to the classifier (``union_classifier_t``), and the frame
+sync no longer writes it.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Operation
+   * - Y0
+     - pass enters, angle pre-rotation
+   * - Y1 to Y4
+     - symbol angle, two CORDIC iterations per stage
+   * - Y8
+     - track and pilot bank reads
+   * - Y9
+     - differential label and match, next position, flags, union read,
+       magnitudes of the pilot sum
+   * - Y10
+     - flags and commit request out, match count, miss count and loss of
+       lock, window shift and compare, pilot term added, tangent products
+   * - Y11
+     - partial window counts, sector compares
+   * - Y12
+     - window count and threshold, sector and rotation step
+   * - Y13
+     - lock decision and track bank write, step write and pilot bank write
+   * - Y14
+     - union write, status
+
+The flags and the commit request of a pass leave at Y10, its step at Y13, its
+status at Y14 and a frequency handoff at Y26, whatever the spacing of the
+channel's passes.
+
+Symbol angle
+------------
+
+The angle of the pass's symbol (I, Q in Q4.12) is found by the vectoring
+CORDIC of the frequency acquisition chapter with six iterations, and its
+20-bit result is truncated to the upper 8 bits (units of 1/256 cycle). The
+differential label of the pass is
+
+.. code-block:: text
+
+   delta = (angle - previous angle) mod 256
+   q     = ((delta + 32) mod 256) >> 6
+
+where the previous angle is the ``angle`` field of the track bank. Every frame
+pass stores its own angle, in every state.
+
+Acquisition
+-----------
+
+While the channel is not locked, every frame pass shifts q into the 35-entry
+window, the oldest entry leaving. With the window held as
+``logic [34:0][1:0]``, the pass writes ``window' = {q, window[34:1]}``, so
+``window'[34]`` is the newest label. The match count is the number of k in
+0..34 with ``window'[k] == D(k)``. The search fill count f (the ``position``
+field) is the number of frame passes since the search began, saturating at 35.
+A union word that is not valid reads as zero. After a loss of lock the union
+still holds the frequency estimator's fields, and the fill count keeps them
+from being taken as labels.
+
+A pass detects the pilot block when f is 35 before the pass and the match
+count is at least ``FRAME_DETECT_THRESHOLD`` (24). The pass is then taken as
+pilot 35. It keeps its own all-zero flags, and the track bank is written with
+position 36, ``locked`` 1 and every other field except ``angle`` 0. A
+pass that does not detect writes f + 1 (saturating at 35). The transition from
+lock to search writes f = 0.
+
+At 10 dB Es/N0 and an offset of 0.05 cycles per symbol the pilot block gives
+on average 32 matches, and random data exceeds the threshold at one position
+with a probability of 7e-8.
+
+Tracking and flywheel
+---------------------
+
+A locked pass at position p writes position (p + 1) mod 1476. At position 0 it
+clears ``match_count`` and increments ``blocks`` (saturating at 15). At
+positions 1 to 35 it adds 1 to ``match_count`` when q equals D(p - 1).
+
+At position 35 the total including that pass is compared with
+``FRAME_CONFIRM_THRESHOLD`` (18). A block at or above it clears ``misses``.
+A block below it increments ``misses``, and when the new count reaches
+``configuration.frame_miss_limit`` (a limit of 0 acts as 1) the channel drops
+frame lock and returns to search with f = 0. The pass that drops lock still
+carries the locked flags of position 35.
+
+Frame flags
+-----------
+
+For a locked frame pass at position p, ``frame_flags_t`` holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``frame_lock``
+     - 1
+   * - ``frame_start``
+     - p = 0
+   * - ``pilot``
+     - p < 36
+   * - ``first_payload``
+     - p = 36
+   * - ``pilot_label``
+     - ``PILOT_LABELS[p]`` when p < 36, else 0
+   * - ``frame_position``
+     - p
+   * - ``slip``
+     - the ``slip`` field of the pilot bank when p = 36 and ``blocks`` is not 0,
+       else 0
+
+An unlocked frame pass carries all zeros. The ``blocks`` condition keeps a
+slip stored before a loss of lock from appearing on the first payload symbol
+after the next lock.
+
+The slip of a frame f can only be seen at the pilot block of frame f+1, so it
+is reported on the first payload symbol of frame f+1. That symbol reaches the
+hold buffer's input 36 symbols after the frame-start symbol of frame f+1 and
+long before that symbol leaves the buffer, so the output section can place the
+slip on the frame-start beat of frame f+1.
+
+Quadrant resolution
+-------------------
+
+Locked frame passes at positions 0 to 31 (``PILOT_RESOLVE_LENGTH``, which is
+36 - ``STEP_LEAD_SYMBOLS``) add the pilot-stripped derotated symbol to the
+coherent pilot sum. The derotated symbol (I, Q) is shifted right by 6 with
+floor (10-bit result) and rotated by -90*m(p) degrees:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - m(p)
+     - I term
+     - Q term
+   * - 0
+     - I
+     - Q
+   * - 1
+     - Q
+     - -I
+   * - 2
+     - -I
+     - -Q
+   * - 3
+     - -Q
+     - I
+
+A negation saturates (-512 becomes 511). Position 0 loads the sum with the
+term, positions 1 to 31 add it, and each 14-bit sum saturates at +-8191. The
+result points at the residual rotation plus 45 degrees.
+
+The locked pass at position 32 reads the finished sum and finds its sector s32
+in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
+
+.. code-block:: text
+
+   c = (51, 106, 171)       # tan(11.25), tan(22.5), tan(33.75) times 256
+   if ay <= ax: s8 = count of c with 256*ay >= c*ax
+   else:        s8 = 7 - count of c with 256*ax >= c*ay
+   s32 = s8          if sum_i >= 0 and sum_q >= 0
+         15 - s8     if sum_i <  0 and sum_q >= 0
+         16 + s8     if sum_i <  0 and sum_q <  0
+         31 - s8     if sum_i >= 0 and sum_q <  0
+   r32 = (s32 - 4) mod 32
+
+The rotation step in units of 22.5 degrees depends on the channel's
+``configuration.constellation_mode``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Mode
+     - Step
+     - Report units
+   * - QPSK, 16-QAM, 64-QAM and unused codes
+     - 4 * (((r32 + 4) >> 3) mod 4)
+     - 90 degrees
+   * - 8PSK
+     - 2 * (((r32 + 2) >> 2) mod 8)
+     - 45 degrees
+   * - blind
+     - ((r32 + 1) >> 1) mod 16
+     - 45 degrees
+
+The step in report units is step >> 2 for 90-degree units and step >> 1 for
+45-degree units. In blind mode an odd step is rounded away from zero first, as
+a signed value in -7..8: (step + 1) >> 1 for step below 8 and (step - 1) >> 1
+for step above 8, taken mod 8. The pass stores this value in ``rotation``.
+
+When the step is not zero and ``loop_hold`` is clear, the pass writes
+``phase_step_write_t`` with its channel, the step, and
+``apply_count = symbol_count + STEP_LEAD_SYMBOLS``, which is the first payload
+symbol. The derotator adds step * 2^20 to its 24-bit phase accumulator, and
+its output is its input times exp(-j*phase), so the payload enters the loop at
+the pilot-resolved phase. A step of zero is not written. The write leaves at Y13.
+The first payload symbol reaches the derotator's slot read (its stage s0) at
+least 16 cycles after pilot 32 entered, so the write is three cycles early at
+the minimum spacing.
+
+Slips
+-----
+
+Let B = 2^``configuration.freq_blocks_log2``. The frequency handoff happens in
+block B after lock, so the rotations resolved in blocks 1 to B+1 are
+acquisition. From block B+2 on (``blocks`` > B + 1), a nonzero step is a slip.
+The pass stores the step in report units in the ``slip`` field, and asserts
+``slip`` in its status. Otherwise it stores 0. The rotation is corrected in
+either case.
+
+Commit request
+--------------
+
+A locked frame pass at position 0 whose ``commit_pending`` is set emits
+``commit_request_t`` at Y10 with its channel and
+``apply_count = sample_count + COMMIT_LEAD_SAMPLES`` (mod 256).
+
+Status
+------
+
+Every frame pass emits ``frame_status_t`` at Y14:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``frame_lock``
+     - frame lock after the pass
+   * - ``rotation``
+     - ``rotation`` after the pass
+   * - ``lock_acquired``
+     - the pass detected the pilot block
+   * - ``lock_lost``
+     - the pass dropped frame lock
+   * - ``slip``
+     - the pass found a slip
+
+Checks
+------
+
+The top level connects the unit as follows. The Y0 port takes the same
+``symbol_pass_t`` as the derotator, and the Y10 port takes the derotator's
+``derotator_symbol_pass_s10``. The flags go to the phase detector, the SNR unit
+and the output section, the step and the handoff go to the derotator's
+``frame_derotator_step`` and ``freq_derotator_handoff`` ports, the commit
+request goes to the ingress and the status goes to the registers.
+
+``jd_frame_sync_checker`` is bound to the unit. It asserts that the Y10 pass
+matches the Y0 pass that entered ten cycles earlier, that frame passes of one
+channel are at least four cycles apart, that the flags follow the table above,
+that a commit request comes only with a frame start, and that steps and
+handoffs are written only for frame passes of a locked channel, with the
+apply counts given above.
+
+Unit test
+---------
+
+The testbench in ``dv/unit/frame`` drives 21 carriers at 10 dB Es/N0 (40 dB
+for the five carriers that sit a few degrees inside a rounding boundary)
+through the unit, each from a random frame position, with random idle cycles,
+passes without a strobe and drain passes, and with passes of one channel four
+or more cycles apart. Its derotator model applies the written phase steps at
+their apply count and ignores the frequency handoffs, so the residual rotation
+of a carrier without offset stays where the steps leave it. Expected values
+come from the transmitted frame positions and carrier phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Check
+   * - acquisition
+     - lock at the first pilot block whose pilot 35 follows 35 search passes,
+       at offsets 0, 0.02, 0.035, -0.03 and +-0.05 and at many phases
+   * - tracking
+     - position, pilot, label, frame start and first payload on every pass
+   * - loss and reacquisition
+     - two blocks without pilots drop lock at pilot 35 of the second (limit
+       2), and the carrier, moved by 300 symbols, is found again
+   * - rotation
+     - step and apply count for QPSK, 16-QAM, 64-QAM, 8PSK and blind carriers
+       at phases across the circle, and no write for a zero step
+   * - slips
+     - a turn of 90, -90, 45, 22.5 or -22.5 degrees between pilot blocks is
+       corrected, reported once in the status and on the next first payload
+       symbol, and a turn within acquisition is corrected but not counted
+   * - commit
+     - a request for every locked frame start with ``commit_pending``, and no
+       other

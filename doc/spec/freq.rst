@@ -1,0 +1,161 @@
+Frequency acquisition
+=====================
+
+The frequency estimator (``jd_freq_est``) measures a channel's residual
+carrier frequency once per frame lock and hands it to the phase loop's
+frequency integrator. It correlates each pilot-stripped pilot symbol with the
+one before it, sums the products over 2^``freq_blocks_log2`` pilot blocks, and
+takes the angle of the sum with a pipelined vectoring CORDIC. The estimator
+works at any carrier phase, and its range is abs(df*Ts) up to 0.05 cycles per
+symbol.
+
+The estimator sits inside the frame sync, which owns the shared context union
+and passes it the union word read at Y9. It takes the derotated pass
+(``rotated_pass_t``) and its ``frame_flags_t`` at Y10, like the phase detector
+and the SNR unit.
+
+Handoff rule
+------------
+
+Let B = 2^``configuration.freq_blocks_log2`` (1, 2, 4 or 8). Block 0 is the
+pilot block in which frame lock was found, and the frame sync counts the
+blocks after it. The estimator sums the pilots of blocks 1 to B and hands the
+estimate off at position 35 of block B, if the channel is still frame locked
+after that pass and its ``loop_hold`` is clear. The frame sync's loss of lock
+is known at Y11 and cancels the handoff there. A handoff sets ``handed_off`` in the frame
+sync's track bank, and no pilot is summed while it is set, so a later change of
+``freq_blocks_log2`` within the same lock never starts a second estimate. A
+handoff suppressed by ``loop_hold`` does not set it. There is exactly one handoff
+per frame lock, so the union is the estimator's from frame lock until the
+handoff, and the classifier may use it only from block B+1 on. A channel that
+loses frame lock before block B makes no handoff and starts again at its next
+frame lock.
+
+Products are formed between pilots of one block only, so the phase step at the
+first payload symbol and the loop's motion during the payload do not enter the
+sum.
+
+Arithmetic
+----------
+
+Pilot stripping. For the derotated symbol (I, Q) in Q4.12 at frame position p
+(a pilot), the 12-bit values I >> 4 and Q >> 4 (floor) are rotated by
+-90*m(p) degrees with the table of the frame sync chapter, a negation
+saturating -2048 to 2047. The result z(p) = a + jb lies at the residual phase
+plus 45 degrees for every pilot.
+
+Lag-one product. At positions 1 to 35, with the previous stripped pilot
+c + jd read from the union, the product z(p) * conj(z(p-1)) is
+
+.. code-block:: text
+
+   k1 = c * (a + b)
+   k2 = a * (-d - c)
+   k3 = b * (c - d)
+   re = k1 - k3          # a*c + b*d
+   im = k1 + k2          # b*c - a*d
+
+These are the three multipliers of the unit (12 by 13 bits). The term added to
+the sum is (re >> 6, im >> 6), floor, and each 22-bit sum saturates at
++-(2^21 - 1). Position 0 of block 1 clears the sum. Position 0 of every block
+stores z(0) as the previous symbol and leaves the sum. Positions 1 to 35 store
+z(p) and the new sum.
+
+Normalization. At the handoff the sum (S_i, S_q) is scaled so that its larger
+component has its leading one at bit 13. Let m be abs(S_i) OR abs(S_q) and e
+the index of its leading one. For e > 13 both components are shifted right by
+e - 13 (floor), and for e < 13 left by 13 - e. A sum of zero hands off zero.
+
+Vectoring CORDIC. ``jd_cordic_vector`` takes x and y as 16-bit signed values,
+works on 18 bits, and accumulates the angle z in 20 bits (units of 2^-20
+cycle, wrapping):
+
+.. code-block:: text
+
+   if x < 0: x, y, z = -x, -y, 2^19   else: z = 0
+   for i in 0 .. N-1:
+     if y >= 0: x, y, z = x + (y >> i), y - (x >> i), z + A(i)
+     else:      x, y, z = x - (y >> i), y + (x >> i), z - A(i)
+
+The shifts are arithmetic (floor). A(i) is round(atan(2^-i) / (2*pi) * 2^20),
+held in the generated package ``jd_cordic_vector_table_pkg``
+(``scripts/jd_cordic_table.py``):
+
+.. code-block:: text
+
+   131072 77376 40884 20753 10417 5213 2607 1304
+      652   326   163    81    41   20   10    5
+
+The estimator runs N = 16 iterations, and the frame sync's symbol angle runs
+N = 6. The pre-rotation is one stage and each further stage holds two
+iterations.
+
+Handoff value. The angle z, read as a signed 20-bit value, is the frequency in
+units of 2^-20 cycle per symbol. The handoff value is z * 2^12 in the 32-bit
+``freq_t``, so its unit is 2^-32 cycle per symbol, and it is added to the
+derotator's frequency integrator. The derotator advances its 24-bit phase by
+the integrator divided by 2^8 per symbol. ``freq_handoff_write_t`` carries the
+channel and ``apply_count = symbol_count + FREQ_LEAD_SYMBOLS`` of the handoff
+pass.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Operation
+   * - Y9
+     - union read
+   * - Y10
+     - pilot stripping and the three pre-additions
+   * - Y11
+     - three multiplications
+   * - Y12
+     - post-additions and the shift by 6
+   * - Y13
+     - saturating accumulation
+   * - Y14
+     - union write, leading-one search of the final sum
+   * - Y15
+     - normalization shift
+   * - Y16
+     - CORDIC pre-rotation
+   * - Y17 to Y24
+     - CORDIC iterations, two per stage
+   * - Y25
+     - handoff value
+   * - Y26
+     - ``freq_handoff_write_t`` registered
+
+The handoff leaves at Y26. The next frame pass of the channel that the
+derotator updates with it is at least ``FREQ_LEAD_SYMBOLS`` (12) passes, and
+so 48 cycles, later.
+
+Accuracy
+--------
+
+The lag-one estimate over one block of 35 products has a standard deviation of
+about 0.0024 cycles per symbol at 10 dB Es/N0, falling to 0.0017, 0.0012 and
+0.0008 for 2, 4 and 8 blocks (floating-point simulation of the estimator).
+
+Unit test
+---------
+
+The testbench in ``dv/unit/freq`` runs 48 estimates at 10 dB, with offsets
+spread evenly over -0.05 to 0.05 cycles per symbol and random phases, half
+over one block and half over four blocks. The derotator model holds a zero
+phase, so every estimate is compared with the carrier's true offset. Each
+estimate must lie within five times the figure above, the root mean square
+error over each half within 1.5 times it, and the four-block error must be
+smaller than the one-block error. A channel is cleared after its handoff and
+acquires again for its next estimate, and a second handoff within one lock
+fails the test. The unit is reset once in mid-traffic, and no lock or handoff
+may appear in the first cycles after the reset.
+
+``jd_freq_est_checker`` is bound to the estimator. It asserts that only pilots
+of a locked channel are summed, that the sum is cleared only at a frame start,
+that each summed pilot writes the union four cycles later, and that a handoff
+leaves exactly 16 cycles after the last pilot of its last block.

@@ -1,0 +1,612 @@
+// Frame sync testbench
+module tb_frame;
+  import jd_pkg::*;
+  import tb_frame_pkg::*;
+
+  localparam int NUM_CARRIERS = 21;
+  localparam real ES_N0_DB = 10.0;
+  localparam real CLEAN_ES_N0_DB = 40.0;
+  localparam int RUN_FRAMES = 9;
+  localparam int SLIP_FRAME = 6;
+  localparam int SLIP_POSITION = 700;
+  localparam int RECORD_DEPTH = 32;
+  localparam int WATCHDOG_CYCLES = 1000000;
+
+  // Expected outcome of one issued pass
+  typedef struct {
+    bit frame;
+    rotated_pass_t rotated;
+    bit locked;
+    int position;
+    bit lock_acquired;
+    bit lock_lost;
+    bit check_step;
+    int step;
+    bit slip_event;
+    int slip;
+    bit check_slip;
+    int rotation;
+  } record_t;
+
+  // Expected frame sync state per carrier
+  typedef struct {
+    bit locked;
+    int position;
+    int search_count;
+    int misses;
+    int blocks;
+    int run;
+    bit block_ok;
+    int rotation;
+    int slip;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  symbol_pass_t timing_frame_pass_s0;
+  rotated_pass_t derotator_frame_pass_s10;
+  channel_clear_t ingress_ctx_clear;
+  frame_flags_t frame_symbol_flags_s10;
+  commit_request_t frame_ingress_commit_s10;
+  phase_step_write_t frame_derotator_step_s13;
+  freq_handoff_write_t freq_derotator_handoff_s26;
+  frame_status_t frame_regs_status_s14;
+
+  jd_frame_sync u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .timing_frame_pass_s0      (timing_frame_pass_s0),
+      .derotator_frame_pass_s10  (derotator_frame_pass_s10),
+      .ingress_ctx_clear         (ingress_ctx_clear),
+      .frame_symbol_flags_s10    (frame_symbol_flags_s10),
+      .frame_ingress_commit_s10  (frame_ingress_commit_s10),
+      .frame_derotator_step_s13  (frame_derotator_step_s13),
+      .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
+      .frame_regs_status_s14     (frame_regs_status_s14)
+  );
+
+  carrier carriers[NUM_CARRIERS];
+  chan_config_t configs[NUM_CARRIERS];
+  expect_t expects[NUM_CARRIERS];
+  bit check_rotation[NUM_CARRIERS];
+  real slip_degrees[NUM_CARRIERS];
+  bit slip_done[NUM_CARRIERS];
+  bit early_done;
+  int frames_sent[NUM_CARRIERS];
+  real derotation[NUM_CARRIERS];
+  int symbol_counts[NUM_CARRIERS];
+  int sample_counts[NUM_CARRIERS];
+  int last_issue[NUM_CARRIERS];
+  bit step_pending[NUM_CARRIERS];
+  int step_count[NUM_CARRIERS];
+  int step_value[NUM_CARRIERS];
+
+  record_t records[RECORD_DEPTH];
+  int cycle;
+  int errors;
+  int acquired[NUM_CARRIERS];
+  int lost[NUM_CARRIERS];
+  int slips[NUM_CARRIERS];
+  int steps_seen[NUM_CARRIERS];
+  int steps_expected[NUM_CARRIERS];
+  int commits_seen;
+  int commits_expected;
+  int handoffs_seen;
+  int flag_checks;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function automatic int report_units(int step, constellation_mode_e mode);
+    int signed_step;
+    if (mode == MODE_8PSK) return step / 2;
+    if (mode == MODE_BLIND) begin
+      signed_step = (step % 2 == 0) ? step : (step < 8) ? step + 1 : step - 1;
+      return (signed_step / 2) % 8;
+    end
+    return step / 4;
+  endfunction
+
+  // Set up the carriers of the test
+  function automatic void build_carriers();
+    constellation_mode_e modes[NUM_CARRIERS] = '{
+        MODE_QPSK,
+        MODE_QPSK,
+        MODE_QPSK,
+        MODE_QPSK,
+        MODE_8PSK,
+        MODE_BLIND,
+        MODE_16QAM,
+        MODE_QPSK,
+        MODE_QPSK,
+        MODE_QPSK,
+        MODE_8PSK,
+        MODE_8PSK,
+        MODE_BLIND,
+        MODE_BLIND,
+        MODE_64QAM,
+        MODE_QPSK,
+        MODE_QPSK,
+        MODE_8PSK,
+        MODE_BLIND,
+        MODE_QPSK,
+        MODE_8PSK
+    };
+    real phases[NUM_CARRIERS] = '{
+        100.0,
+        0.0,
+        0.0,
+        0.0,
+        45.0,
+        -45.0,
+        170.0,
+        0.0,
+        -170.0,
+        -80.0,
+        -135.0,
+        100.0,
+        67.5,
+        -112.5,
+        -10.0,
+        0.0,
+        50.0,
+        25.0,
+        14.0,
+        -50.0,
+        -24.0
+    };
+    real offsets[NUM_CARRIERS] = '{
+        0.0,
+        0.05,
+        -0.05,
+        0.02,
+        0.0,
+        0.0,
+        0.0,
+        0.035,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        -0.03,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0
+    };
+    real slip_sizes[NUM_CARRIERS] = '{
+        90.0,
+        0.0,
+        0.0,
+        0.0,
+        45.0,
+        22.5,
+        -90.0,
+        0.0,
+        0.0,
+        0.0,
+        45.0,
+        0.0,
+        0.0,
+        -22.5,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0
+    };
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      // Offset carriers start at a random phase
+      if (offsets[c] != 0.0) phases[c] = 360.0 * uniform() - 180.0;
+      // The last carriers sit a few degrees inside a rounding boundary, so they run nearly noise-free
+      carriers[c] = new(
+          c,
+          modes[c],
+          phases[c],
+          offsets[c],
+          (c >= 16) ? CLEAN_ES_N0_DB : ES_N0_DB,
+          $urandom_range(
+              FRAME_LENGTH - 1
+          )
+      );
+      configs[c] = CONFIG_RESET;
+      configs[c].constellation_mode = modes[c];
+      configs[c].frame_miss_limit = (c == 3) ? 3'd2 : 3'd3;
+      configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
+      check_rotation[c] = (offsets[c] == 0.0);
+      slip_degrees[c] = slip_sizes[c];
+      expects[c] = '{default: 0};
+      $display("carrier %0d: mode %s phase %0.1f offset %0.3f start position %0d", c,
+               modes[c].name(), phases[c], offsets[c], carriers[c].position);
+    end
+  endfunction
+
+  // Advance the expected frame sync state by one frame pass
+  function automatic void expect_pass(int c, int tp, bit pilot, inout record_t record);
+    expect_t e;
+    int block_length;
+    e = expects[c];
+    block_length = 1 << configs[c].freq_blocks_log2;
+
+    if (pilot && tp == 0) e.run = 1;
+    else if (pilot && tp == e.run) e.run++;
+    else e.run = 0;
+
+    if (!e.locked) begin
+      record.locked = 1'b0;
+      if (e.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1 && e.run == PILOT_LENGTH)
+      begin
+        record.lock_acquired = 1'b1;
+        e.locked = 1'b1;
+        e.position = PILOT_LENGTH;
+        e.misses = 0;
+        e.blocks = 0;
+      end else if (e.search_count < PILOT_DIFF_LENGTH) begin
+        e.search_count++;
+      end
+    end else begin
+      record.locked   = 1'b1;
+      record.position = e.position;
+      if (e.position == 0) begin
+        e.blocks   = (e.blocks < 15) ? e.blocks + 1 : 15;
+        e.block_ok = 1'b1;
+      end
+      if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
+      if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
+        record.check_step = 1'b1;
+        record.step =
+            expected_step(carriers[c].phase_degrees - derotation[c], configs[c].constellation_mode);
+        record.rotation = report_units(record.step, configs[c].constellation_mode);
+        record.slip_event = (e.blocks > block_length + 1) && (record.step != 0);
+        e.rotation = record.rotation;
+        e.slip = record.slip_event ? record.rotation : 0;
+      end
+      if (e.position == PILOT_LENGTH && check_rotation[c]) begin
+        record.check_slip = 1'b1;
+        record.slip = (e.blocks >= 1) ? e.slip : 0;
+      end
+      if (e.position == PILOT_LENGTH - 1) begin
+        if (e.block_ok) begin
+          e.misses = 0;
+        end else begin
+          e.misses++;
+          if (e.misses >= configs[c].frame_miss_limit) begin
+            record.lock_lost = 1'b1;
+            e.locked = 1'b0;
+            e.search_count = 0;
+          end
+        end
+      end
+      if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
+    end
+    expects[c] = e;
+  endfunction
+
+  // Transmitter controls: pilot outage, realignment and slips
+  function automatic void control_carrier(int c);
+    if (carriers[c].position == 0) frames_sent[c]++;
+    if (c == 3 && carriers[c].position == 0) begin
+      if (frames_sent[c] == 3) begin
+        carriers[c].pilots_on = 1'b0;
+        $display("carrier 3: pilots off at frame %0d", frames_sent[c]);
+      end
+      if (frames_sent[c] == 5) begin
+        carriers[c].pilots_on = 1'b1;
+        carriers[c].position  = 300;
+        $display("carrier 3: pilots on, frame moved by 300 symbols");
+      end
+    end
+    // Turn carrier 8 after the first resolved block, which is still acquisition
+    if (c == 8 && !early_done && expects[c].locked && expects[c].blocks == 1
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += 90.0;
+      early_done = 1'b1;
+      $display("carrier 8: carrier turns by 90 degrees during acquisition");
+    end
+    if (slip_degrees[c] != 0.0 && !slip_done[c] && frames_sent[c] == SLIP_FRAME
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += slip_degrees[c];
+      slip_done[c] = 1'b1;
+      $display("carrier %0d: carrier slips by %0.1f degrees", c, slip_degrees[c]);
+    end
+  endfunction
+
+  // Build the next pass, which may be idle
+  function automatic void issue(output symbol_pass_t pass, output record_t record);
+    int  eligible  [$];
+    int  c;
+    real i_value;
+    real q_value;
+    real angle;
+    real i_rotated;
+    real q_rotated;
+    int  tp;
+    bit  pilot;
+
+    pass   = '0;
+    record = '{default: 0};
+    for (int k = 0; k < NUM_CARRIERS; k++) begin
+      if (cycle - last_issue[k] >= MIN_SPACING && frames_sent[k] < RUN_FRAMES)
+        eligible.push_back(k);
+    end
+    if (eligible.size() == 0 || $urandom_range(9) == 0) return;
+
+    c = eligible[$urandom_range(eligible.size()-1)];
+    last_issue[c] = cycle;
+    pass.valid = 1'b1;
+    pass.channel = channel_t'(c);
+    pass.sample_count = sample_count_t'(sample_counts[c]);
+    pass.configuration = configs[c];
+    sample_counts[c]++;
+    record.rotated = '0;
+    record.rotated.valid = 1'b1;
+    record.rotated.channel = channel_t'(c);
+
+    // A third of the passes carry no symbol
+    if ($urandom_range(2) == 0) begin
+      pass.drain = ($urandom_range(7) == 0);
+      record.rotated.drain = pass.drain;
+      return;
+    end
+
+    // Apply a due phase step as the derotator does
+    if (step_pending[c] && sample_count_t'(step_count[c]) == symbol_count_t'(symbol_counts[c])) begin
+      derotation[c] += 22.5 * real'(step_value[c]);
+      step_pending[c] = 1'b0;
+    end
+
+    control_carrier(c);
+    carriers[c].next(i_value, q_value, tp, pilot);
+    angle = -derotation[c] * PI / 180.0;
+    i_rotated = i_value * $cos(angle) - q_value * $sin(angle);
+    q_rotated = i_value * $sin(angle) + q_value * $cos(angle);
+
+    pass.strobe = 1'b1;
+    pass.symbol_count = symbol_count_t'(symbol_counts[c]);
+    pass.commit_pending = ($urandom_range(3) == 0);
+    pass.symbol.i = quantize(i_value);
+    pass.symbol.q = quantize(q_value);
+    symbol_counts[c]++;
+
+    record.frame = 1'b1;
+    record.rotated = '{
+        valid: 1'b1,
+        drain: 1'b0,
+        strobe: 1'b1,
+        channel: pass.channel,
+        sample_count: pass.sample_count,
+        symbol_count: pass.symbol_count,
+        loop_hold: 1'b0,
+        commit_pending: pass.commit_pending,
+        configuration: pass.configuration,
+        symbol: '{i: quantize(i_rotated), q: quantize(q_rotated)}
+    };
+    expect_pass(c, tp, pilot, record);
+  endfunction
+
+  // Compare the flags and the commit request at stage 10
+  function automatic void check_flags(record_t record);
+    frame_flags_t flags;
+    flags = frame_symbol_flags_s10;
+    if (!record.frame || !record.locked) begin
+      if (flags != '0)
+        fail($sformatf("channel %0d: flags %p on an unlocked pass", record.rotated.channel, flags));
+    end else begin
+      flag_checks++;
+      if (!flags.frame_lock || int'(flags.frame_position) != record.position)
+        fail($sformatf(
+             "channel %0d: position %0d lock %0d, expected %0d",
+             record.rotated.channel,
+             flags.frame_position,
+             flags.frame_lock,
+             record.position
+             ));
+      if (flags.frame_start != (record.position == 0) || flags.pilot != (record.position < PILOT_LENGTH)
+          || flags.first_payload != (record.position == PILOT_LENGTH))
+        fail($sformatf(
+             "channel %0d: flags %p at position %0d", record.rotated.channel, flags, record.position
+             ));
+      if (record.position < PILOT_LENGTH && flags.pilot_label != PILOT_LABELS[record.position])
+        fail($sformatf(
+             "channel %0d: pilot label %0d at %0d",
+             record.rotated.channel,
+             flags.pilot_label,
+             record.position
+             ));
+      if (record.check_slip && int'(flags.slip) != record.slip)
+        fail($sformatf(
+             "channel %0d: slip flag %0d, expected %0d",
+             record.rotated.channel,
+             flags.slip,
+             record.slip
+             ));
+    end
+    if (record.frame && record.locked && record.position == 0 && record.rotated.commit_pending) begin
+      commits_expected++;
+      if (!frame_ingress_commit_s10.valid || frame_ingress_commit_s10.channel != record.rotated.channel
+          || frame_ingress_commit_s10.apply_count != record.rotated.sample_count + sample_count_t'(COMMIT_LEAD_SAMPLES))
+        fail($sformatf(
+             "channel %0d: commit request %p missing or wrong",
+             record.rotated.channel,
+             frame_ingress_commit_s10
+             ));
+    end else if (frame_ingress_commit_s10.valid) begin
+      fail($sformatf("unexpected commit request %p", frame_ingress_commit_s10));
+    end
+    if (frame_ingress_commit_s10.valid) commits_seen++;
+  endfunction
+
+  // Compare the phase step write at stage 13
+  function automatic void check_step(record_t record);
+    int c;
+    c = int'(record.rotated.channel);
+    if (frame_derotator_step_s13.valid) begin
+      steps_seen[c]++;
+      if (frame_derotator_step_s13.channel != record.rotated.channel || !record.frame)
+        fail($sformatf("step %p does not match its pass", frame_derotator_step_s13));
+      step_pending[c] = 1'b1;
+      step_count[c]   = int'(frame_derotator_step_s13.apply_count);
+      step_value[c]   = int'(frame_derotator_step_s13.step);
+      if (symbol_count_t'(symbol_counts[c] - int'(frame_derotator_step_s13.apply_count)) < 8'd128
+          && symbol_count_t'(symbol_counts[c]) != frame_derotator_step_s13.apply_count)
+        fail($sformatf("channel %0d: step written after its due pass", c));
+      $display("channel %0d: step %0d at symbol count %0d", c, frame_derotator_step_s13.step,
+               frame_derotator_step_s13.apply_count);
+    end
+    if (record.check_step) begin
+      if (record.step != 0) steps_expected[c]++;
+      if (record.step == 0 && frame_derotator_step_s13.valid)
+        fail($sformatf(
+             "channel %0d: step %0d written, none expected", c, frame_derotator_step_s13.step));
+      if (record.step != 0 && (!frame_derotator_step_s13.valid || int'(frame_derotator_step_s13.step) != record.step))
+        fail($sformatf(
+             "channel %0d: step %0d valid %0d, expected %0d",
+             c,
+             frame_derotator_step_s13.step,
+             frame_derotator_step_s13.valid,
+             record.step
+             ));
+      if (record.step != 0 && frame_derotator_step_s13.apply_count != record.rotated.symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS))
+        fail($sformatf("channel %0d: step apply count %0d", c, frame_derotator_step_s13.apply_count
+             ));
+    end
+  endfunction
+
+  // Compare the status at stage 14
+  function automatic void check_status(record_t record);
+    frame_status_t status;
+    int c;
+    status = frame_regs_status_s14;
+    c = int'(record.rotated.channel);
+    if (status.valid != record.frame) begin
+      fail($sformatf("status valid %0d on a pass with frame %0d", status.valid, record.frame));
+      return;
+    end
+    if (!status.valid) return;
+    if (status.channel != record.rotated.channel) fail("status channel differs from its pass");
+    if (status.lock_acquired) begin
+      acquired[c]++;
+      $display("channel %0d: frame lock acquired at cycle %0d", c, cycle);
+    end
+    if (status.lock_lost) begin
+      lost[c]++;
+      $display("channel %0d: frame lock lost at cycle %0d", c, cycle);
+    end
+    if (status.slip) begin
+      slips[c]++;
+      $display("channel %0d: slip of %0d reported", c, status.rotation);
+    end
+    if (status.lock_acquired != record.lock_acquired)
+      fail($sformatf(
+           "channel %0d: lock_acquired %0d, expected %0d",
+           c,
+           status.lock_acquired,
+           record.lock_acquired
+           ));
+    if (status.lock_lost != record.lock_lost)
+      fail($sformatf(
+           "channel %0d: lock_lost %0d, expected %0d", c, status.lock_lost, record.lock_lost));
+    if (record.check_step) begin
+      if (status.slip != record.slip_event)
+        fail($sformatf(
+             "channel %0d: slip event %0d, expected %0d", c, status.slip, record.slip_event));
+      if (int'(status.rotation) != record.rotation)
+        fail($sformatf(
+             "channel %0d: rotation %0d, expected %0d", c, status.rotation, record.rotation));
+    end
+  endfunction
+
+  // Drive passes and check every output
+  initial begin
+    symbol_pass_t pass;
+    record_t record;
+    bit done;
+
+    errors = 0;
+    cycle = RECORD_DEPTH;
+    rst_n = 1'b0;
+    timing_frame_pass_s0 = '0;
+    derotator_frame_pass_s10 = '0;
+    ingress_ctx_clear = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) last_issue[c] = -100;
+    for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
+    build_carriers();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      cycle++;
+
+      // Outputs seen now belong to the cycle before
+      check_flags(records[(cycle-11)%RECORD_DEPTH]);
+      check_step(records[(cycle-14)%RECORD_DEPTH]);
+      check_status(records[(cycle-15)%RECORD_DEPTH]);
+      if (freq_derotator_handoff_s26.valid) begin
+        handoffs_seen++;
+        $display("channel %0d: frequency handoff %0d", freq_derotator_handoff_s26.channel,
+                 freq_derotator_handoff_s26.freq);
+      end
+
+      issue(pass, record);
+      records[cycle%RECORD_DEPTH] = record;
+      timing_frame_pass_s0 <= pass;
+      derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+
+      if (cycle % 20000 == 0)
+        $display("cycle %0d: %0d flag checks, %0d errors", cycle, flag_checks, errors);
+      done = 1'b1;
+      for (int c = 0; c < NUM_CARRIERS; c++) if (frames_sent[c] < RUN_FRAMES) done = 1'b0;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog expired");
+        done = 1'b1;
+      end
+    end
+
+    // Let the pipeline empty
+    repeat (40) begin
+      @(posedge clk);
+      cycle++;
+      timing_frame_pass_s0 <= '0;
+      records[cycle%RECORD_DEPTH] = '{default: 0};
+      check_flags(records[(cycle-11)%RECORD_DEPTH]);
+      check_step(records[(cycle-14)%RECORD_DEPTH]);
+      check_status(records[(cycle-15)%RECORD_DEPTH]);
+      derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+    end
+
+    // Judge the scenario totals
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      $display("channel %0d: acquired %0d lost %0d slips %0d steps %0d of %0d expected", c,
+               acquired[c], lost[c], slips[c], steps_seen[c], steps_expected[c]);
+      if (acquired[c] != ((c == 3) ? 2 : 1))
+        fail($sformatf("channel %0d: acquired %0d times", c, acquired[c]));
+      if (lost[c] != ((c == 3) ? 1 : 0)) fail($sformatf("channel %0d: lost %0d times", c, lost[c]));
+      if (check_rotation[c] && slips[c] != (slip_degrees[c] != 0.0 ? 1 : 0))
+        fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
+      if (check_rotation[c] && steps_seen[c] != steps_expected[c])
+        fail($sformatf(
+             "channel %0d: %0d steps written, %0d expected", c, steps_seen[c], steps_expected[c]));
+    end
+    $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs", flag_checks,
+             commits_seen, commits_expected, handoffs_seen);
+    if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,97 @@
+// Frame test plant
+package tb_frame_pkg;
+  import jd_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam real SIGNAL_SCALE = real'(1 << SIGNAL_FRAC_BITS);
+
+  // Quadrant index of a QPSK label
+  function automatic int label_quadrant(logic [1:0] label);
+    logic mixed;
+    mixed = label[1] ^ label[0];
+    return 2 * int'(label[1]) + int'(mixed);
+  endfunction
+
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gaussian();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic sample_word_t quantize(real value);
+    real scaled;
+    scaled = value * SIGNAL_SCALE;
+    if (scaled > 32767.0) scaled = 32767.0;
+    if (scaled < -32768.0) scaled = -32768.0;
+    return sample_word_t'($rtoi(scaled >= 0.0 ? scaled + 0.5 : scaled - 0.5));
+  endfunction
+
+  // Wrap an angle in degrees to (-180, 180]
+  function automatic real wrap_degrees(real angle);
+    real wrapped;
+    wrapped = angle;
+    while (wrapped > 180.0) wrapped -= 360.0;
+    while (wrapped <= -180.0) wrapped += 360.0;
+    return wrapped;
+  endfunction
+
+  // Expected rotation step of a residual angle, by the mode's symmetry
+  function automatic int expected_step(real residual_degrees, constellation_mode_e mode);
+    real unit;
+    int  steps;
+    unit  = (mode == MODE_8PSK) ? 45.0 : (mode == MODE_BLIND) ? 22.5 : 90.0;
+    steps = $rtoi($floor(wrap_degrees(residual_degrees) / unit + 0.5));
+    return (steps * $rtoi(unit / 22.5) + 64) % 16;
+  endfunction
+
+  // Transmitter and channel of one carrier
+  class carrier;
+    int channel;
+    constellation_mode_e mode;
+    real phase_degrees;
+    real offset;
+    real noise_sigma;
+    int position;
+    int symbol_index;
+    bit pilots_on;
+    bit payload_8psk;
+
+    function new(int channel, constellation_mode_e mode, real phase_degrees, real offset,
+                 real es_n0_db, int position);
+      this.channel = channel;
+      this.mode = mode;
+      this.phase_degrees = phase_degrees;
+      this.offset = offset;
+      this.noise_sigma = $sqrt(0.5 / $pow(10.0, es_n0_db / 10.0));
+      this.position = position;
+      this.symbol_index = 0;
+      this.pilots_on = 1'b1;
+      this.payload_8psk = (mode == MODE_8PSK);
+    endfunction
+
+    // Produce the next received symbol and advance the frame
+    function automatic void next(output real i_value, output real q_value,
+                                 output int symbol_position, output bit symbol_pilot);
+      real angle;
+      real carrier_angle;
+      symbol_position = position;
+      symbol_pilot = pilots_on && (position < PILOT_LENGTH);
+      if (symbol_pilot) begin
+        angle = 45.0 + 90.0 * real'(label_quadrant(PILOT_LABELS[position]));
+      end else if (payload_8psk) begin
+        angle = 45.0 * real'($urandom_range(7));
+      end else begin
+        angle = 45.0 + 90.0 * real'($urandom_range(3));
+      end
+      carrier_angle = phase_degrees + 360.0 * offset * real'(symbol_index);
+      angle = (angle + carrier_angle) * PI / 180.0;
+      i_value = $cos(angle) + noise_sigma * gaussian();
+      q_value = $sin(angle) + noise_sigma * gaussian();
+      position = (position + 1) % FRAME_LENGTH;
+      symbol_index++;
+    endfunction
+  endclass
+
+endpackage

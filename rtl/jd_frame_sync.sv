@@ -1,0 +1,484 @@
+// Frame sync
+module jd_frame_sync
+  import jd_pkg::*;
+  import jd_cordic_vector_table_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  symbol_pass_t        timing_frame_pass_s0,
+    input  rotated_pass_t       derotator_frame_pass_s10,
+    input  channel_clear_t      ingress_ctx_clear,
+    output frame_flags_t        frame_symbol_flags_s10,
+    output commit_request_t     frame_ingress_commit_s10,
+    output phase_step_write_t   frame_derotator_step_s13,
+    output freq_handoff_write_t freq_derotator_handoff_s26,
+    output frame_status_t       frame_regs_status_s14
+);
+
+  localparam int unsigned ANGLE_ITERATIONS = 6;
+  localparam int unsigned ANGLE_LATENCY = (ANGLE_ITERATIONS + 1) / 2 + 1;
+  localparam int unsigned TRACK_READ_STAGE = 8;
+  localparam int unsigned LAST_STAGE = 14;
+  localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
+  localparam int unsigned QUARTER_TURN = 1 << (FRAME_ANGLE_WIDTH - 2);
+  localparam int unsigned LIMIT_WIDTH = FRAME_MISS_WIDTH + 1;
+
+  typedef logic [FRAME_COUNT_WIDTH-1:0] position_t;
+  typedef logic [FRAME_ANGLE_WIDTH-1:0] angle_t;
+  typedef logic [FRAME_MATCH_WIDTH-1:0] match_count_t;
+  typedef logic [FRAME_BLOCK_WIDTH-1:0] block_t;
+  typedef logic [(1<<LABEL_INDEX_WIDTH)-1:0][1:0] label_table_t;
+
+  typedef struct packed {
+    channel_t                    channel;
+    sample_count_t               sample_count;
+    symbol_count_t               symbol_count;
+    logic                        loop_hold;
+    logic                        commit_pending;
+    constellation_mode_e         mode;
+    logic [FRAME_MISS_WIDTH-1:0] miss_limit;
+    logic [1:0]                  freq_blocks_log2;
+  } pass_info_t;
+
+  // Pilot labels and differential labels, zero past the pilot block
+  function automatic logic [1:0] pilot_quadrant(logic [1:0] label);
+    return {label[1], label[1] ^ label[0]};
+  endfunction
+
+  function automatic label_table_t pilot_label_table();
+    label_table_t table_value;
+    table_value = '0;
+    for (int k = 0; k < PILOT_LENGTH; k++) begin
+      table_value[k] = PILOT_LABELS[k];
+    end
+    return table_value;
+  endfunction
+
+  function automatic label_table_t pilot_difference_table();
+    label_table_t table_value;
+    table_value = '0;
+    for (int k = 0; k < PILOT_DIFF_LENGTH; k++) begin
+      table_value[k+1] = pilot_quadrant(PILOT_LABELS[k+1]) - pilot_quadrant(PILOT_LABELS[k]);
+    end
+    return table_value;
+  endfunction
+
+  localparam label_table_t PILOT_LABEL_TABLE = pilot_label_table();
+  localparam label_table_t PILOT_DIFFERENCE_TABLE = pilot_difference_table();
+
+  // Pass pipeline
+  logic                                                  frame_s0;
+  pass_info_t                                            info_s0;
+  logic             [                      LAST_STAGE:1] frame_pipe;
+  pass_info_t       [                      LAST_STAGE:1] info_pipe;
+
+  // Symbol angle
+  logic                                                  angle_valid_s4;
+  logic             [            CORDIC_ANGLE_WIDTH-1:0] angle_full_s4;
+  angle_t           [TRACK_READ_STAGE+1:ANGLE_LATENCY+1] angle_pipe;
+
+  // Track bank and stage 9
+  frame_track_ctx_t                                      track_data_s9;
+  logic                                                  track_valid_s9;
+  frame_track_ctx_t                                      track_ctx_s9;
+  angle_t                                                angle_s9;
+  angle_t                                                delta_s9;
+  logic             [                               1:0] label_s9;
+  logic                                                  locked_s9;
+  position_t                                             position_s9;
+  position_t                                             position_next_s9;
+  logic                                                  pilot_s9;
+  logic             [             LABEL_INDEX_WIDTH-1:0] label_index_s9;
+  logic                                                  match_s9;
+  block_t                                                block_s9;
+  logic                                                  block_end_s9;
+  logic                                                  armed_s9;
+  frame_flags_t                                          flags_s9;
+  logic                                                  commit_s9;
+  logic             [                               1:0] freq_blocks_log2_s9;
+  logic                                                  freq_block_s9;
+  logic                                                  freq_accumulate_s9;
+  logic                                                  freq_clear_s9;
+  logic                                                  freq_handoff_s9;
+  logic             [                ROTATION_WIDTH-1:0] pilot_slip_s9;
+
+  // Stages 10 to 14
+  logic                                                  search_s10;
+  logic                                                  armed_s10;
+  logic             [                               1:0] label_s10;
+  logic                                                  freq_accumulate_s10;
+  logic                                                  freq_clear_s10;
+  logic                                                  freq_handoff_s10;
+  frame_track_ctx_t                                      base_next_s11;
+  frame_track_ctx_t                                      base_next_s12;
+  frame_track_ctx_t                                      base_next_s13;
+  logic                                                  lose_s11;
+  logic                                                  lose_s12;
+  logic                                                  lose_s13;
+  logic                                                  detect_s13;
+  frame_track_ctx_t                                      track_write_data_s13;
+
+  position_t                                             position_s10;
+
+  match_count_t                                          match_count_s10;
+
+  logic             [              FRAME_MISS_WIDTH-1:0] misses_s10;
+  angle_t                                                angle_s10;
+  logic                                                  locked_s10;
+  logic                                                  match_s10;
+  logic                                                  pilot_s10;
+  logic                                                  block_end_s10;
+  logic                                                  handed_off_s10;
+  position_t                                             position_next_s10;
+  block_t                                                block_s10;
+  match_count_t                                          match_count_next_s10;
+  logic                                                  block_found_s10;
+  logic             [                   LIMIT_WIDTH-1:0] miss_limit_s10;
+  logic             [                   LIMIT_WIDTH-1:0] misses_next_s10;
+  logic                                                  lose_s10;
+  frame_track_ctx_t                                      base_next_s10;
+  logic             [                ROTATION_WIDTH-1:0] rotation_s13;
+  logic                                                  slip_event_s13;
+
+  // Union bank
+  union_ctx_t                                            union_data_s10;
+  logic                                                  union_valid_s10;
+  union_ctx_t                                            union_ctx_s10;
+  logic                                                  window_write_s14;
+  union_window_t                                         window_data_s14;
+  logic                                                  freq_write_s14;
+  union_freq_t                                           freq_data_s14;
+  logic                                                  union_write_s14;
+  union_ctx_t                                            union_write_data_s14;
+
+  // Capture the frame pass
+  assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
+      & ~timing_frame_pass_s0.drain;
+
+  assign info_s0 = '{
+          channel: timing_frame_pass_s0.channel,
+          sample_count: timing_frame_pass_s0.sample_count,
+          symbol_count: timing_frame_pass_s0.symbol_count,
+          loop_hold: timing_frame_pass_s0.loop_hold,
+          commit_pending: timing_frame_pass_s0.commit_pending,
+          mode: timing_frame_pass_s0.configuration.constellation_mode,
+          miss_limit: timing_frame_pass_s0.configuration.frame_miss_limit,
+          freq_blocks_log2: timing_frame_pass_s0.configuration.freq_blocks_log2
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_pipe <= '0;
+    end else begin
+      frame_pipe <= {frame_pipe[LAST_STAGE-1:1], frame_s0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_s0) begin
+      info_pipe[1] <= info_s0;
+    end
+  end
+
+  for (genvar stage = 2; stage <= LAST_STAGE; stage++) begin : g_info
+    always_ff @(posedge clk) begin
+      if (frame_pipe[stage-1]) begin
+        info_pipe[stage] <= info_pipe[stage-1];
+      end
+    end
+  end
+
+  // Measure the symbol angle
+  jd_cordic_vector #(
+      .INPUT_WIDTH(SIGNAL_WIDTH),
+      .ITERATIONS (ANGLE_ITERATIONS)
+  ) u_angle (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .user_cordic_valid_s0(frame_s0),
+      .user_cordic_x_s0    (timing_frame_pass_s0.symbol.i),
+      .user_cordic_y_s0    (timing_frame_pass_s0.symbol.q),
+      .cordic_user_valid   (angle_valid_s4),
+      .cordic_user_angle   (angle_full_s4)
+  );
+
+  always_ff @(posedge clk) begin
+    if (angle_valid_s4) begin
+      angle_pipe[ANGLE_LATENCY+1] <= angle_t'(angle_full_s4 >> (CORDIC_ANGLE_WIDTH - FRAME_ANGLE_WIDTH));
+    end
+  end
+
+  for (genvar stage = ANGLE_LATENCY + 2; stage <= TRACK_READ_STAGE + 1; stage++) begin : g_angle
+    always_ff @(posedge clk) begin
+      if (frame_pipe[stage-1]) begin
+        angle_pipe[stage] <= angle_pipe[stage-1];
+      end
+    end
+  end
+
+  // Read the track bank at stage 8
+  jd_ctx_bank #(
+      .WIDTH($bits(frame_track_ctx_t))
+  ) u_track_bank (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .owner_bank_read         (frame_pipe[TRACK_READ_STAGE]),
+      .owner_bank_read_channel (info_pipe[TRACK_READ_STAGE].channel),
+      .bank_owner_read_data    (track_data_s9),
+      .bank_owner_read_valid   (track_valid_s9),
+      .owner_bank_write        (frame_pipe[13]),
+      .owner_bank_write_channel(info_pipe[13].channel),
+      .owner_bank_write_data   (track_write_data_s13),
+      .ingress_ctx_clear       (ingress_ctx_clear)
+  );
+
+  assign track_ctx_s9 = track_valid_s9 ? track_data_s9 : '0;
+  assign angle_s9 = angle_pipe[9];
+
+  // Decide the differential label to the nearest quarter turn
+  assign delta_s9 = angle_s9 - track_ctx_s9.angle;
+  assign label_s9 = 2'((delta_s9 + angle_t'(QUARTER_TURN / 2)) >> (FRAME_ANGLE_WIDTH - 2));
+
+  // Advance the frame position
+  assign locked_s9 = track_ctx_s9.locked;
+  assign position_s9 = track_ctx_s9.position;
+  assign position_next_s9 = (position_s9 == position_t'(FRAME_LENGTH - 1)) ? '0
+      : position_s9 + position_t'(1);
+  assign pilot_s9 = (position_s9 < position_t'(PILOT_LENGTH));
+  assign label_index_s9 = LABEL_INDEX_WIDTH'(position_s9);
+
+  // Compare the label with the pilot's differential label
+  assign match_s9 = pilot_s9 & (position_s9 != '0)
+      & (label_s9 == PILOT_DIFFERENCE_TABLE[label_index_s9]);
+  assign block_end_s9 = (position_s9 == position_t'(PILOT_LENGTH - 1));
+
+  // Count blocks since lock, the first pilot starting the next one
+  assign block_s9 = ((position_s9 == '0) && (track_ctx_s9.blocks != '1))
+      ? track_ctx_s9.blocks + block_t'(1) : track_ctx_s9.blocks;
+
+  // Arm detection once the window holds only labels of this search
+  assign armed_s9 = ~locked_s9 & (position_s9 >= position_t'(PILOT_DIFF_LENGTH));
+
+  // Build the flags of a locked pass
+  always_comb begin
+    flags_s9 = '0;
+    if (frame_pipe[9] && locked_s9) begin
+      flags_s9.frame_lock = 1'b1;
+      flags_s9.frame_start = (position_s9 == '0);
+      flags_s9.pilot = pilot_s9;
+      flags_s9.first_payload = (position_s9 == position_t'(PILOT_LENGTH));
+      flags_s9.pilot_label = pilot_s9 ? PILOT_LABEL_TABLE[label_index_s9] : 2'd0;
+      flags_s9.frame_position = position_s9;
+      flags_s9.slip = flags_s9.first_payload ? pilot_slip_s9 : '0;
+    end
+  end
+
+  assign commit_s9 = flags_s9.frame_start & info_pipe[9].commit_pending;
+
+  // Select the pilot blocks of the frequency estimate
+  assign freq_blocks_log2_s9 = info_pipe[9].freq_blocks_log2;
+  assign freq_block_s9 = (block_s9 != '0)
+      && ((FRAME_BLOCK_WIDTH + 1)'(block_s9) <= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+  assign freq_accumulate_s9 = frame_pipe[9] & locked_s9 & pilot_s9 & freq_block_s9
+      & ~track_ctx_s9.handed_off;
+  assign freq_clear_s9 = (block_s9 == block_t'(1)) & (position_s9 == '0);
+  assign freq_handoff_s9 = block_end_s9 & ~info_pipe[9].loop_hold
+      & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) == ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+
+  // Register the flags and the commit request at stage 10
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_symbol_flags_s10   <= '0;
+      frame_ingress_commit_s10 <= '0;
+    end else begin
+      frame_symbol_flags_s10         <= flags_s9;
+      frame_ingress_commit_s10.valid <= commit_s9;
+      if (commit_s9) begin
+        frame_ingress_commit_s10.channel <= info_pipe[9].channel;
+        frame_ingress_commit_s10.apply_count <= info_pipe[9].sample_count
+            + sample_count_t'(COMMIT_LEAD_SAMPLES);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_s10          <= 1'b0;
+      armed_s10           <= 1'b0;
+      freq_accumulate_s10 <= 1'b0;
+    end else begin
+      search_s10          <= frame_pipe[9] & ~locked_s9;
+      armed_s10           <= frame_pipe[9] & armed_s9;
+      freq_accumulate_s10 <= freq_accumulate_s9;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_pipe[9]) begin
+      label_s10         <= label_s9;
+      freq_clear_s10    <= freq_clear_s9;
+      freq_handoff_s10  <= freq_handoff_s9;
+      position_s10      <= position_s9;
+      match_count_s10   <= track_ctx_s9.match_count;
+      misses_s10        <= track_ctx_s9.misses;
+      angle_s10         <= angle_s9;
+      locked_s10        <= locked_s9;
+      match_s10         <= match_s9;
+      pilot_s10         <= pilot_s9;
+      block_end_s10     <= block_end_s9;
+      position_next_s10 <= position_next_s9;
+      block_s10         <= block_s9;
+      handed_off_s10    <= track_ctx_s9.handed_off;
+    end
+  end
+
+  // Count differential matches over the pilot block
+  assign match_count_next_s10 = (position_s10 == '0) ? '0
+      : match_count_s10 + match_count_t'(match_s10);
+  assign block_found_s10 = (match_count_next_s10 >= match_count_t'(FRAME_CONFIRM_THRESHOLD));
+
+  // Drop lock after the configured run of missed blocks
+  assign miss_limit_s10 = (info_pipe[10].miss_limit == '0) ? LIMIT_WIDTH'(1)
+      : LIMIT_WIDTH'(info_pipe[10].miss_limit);
+  assign misses_next_s10 = LIMIT_WIDTH'(misses_s10) + LIMIT_WIDTH'(1);
+  assign lose_s10 = locked_s10 & block_end_s10 & ~block_found_s10
+      & (misses_next_s10 >= miss_limit_s10);
+
+  always_comb begin
+    base_next_s10 = '0;
+    base_next_s10.angle = angle_s10;
+    if (!locked_s10) begin
+      base_next_s10.position = (position_s10 >= position_t'(PILOT_DIFF_LENGTH))
+          ? position_s10 : position_s10 + position_t'(1);
+    end else if (!lose_s10) begin
+      base_next_s10.locked = 1'b1;
+      base_next_s10.position = position_next_s10;
+      base_next_s10.blocks = block_s10;
+      base_next_s10.match_count = pilot_s10 ? match_count_next_s10 : match_count_s10;
+      base_next_s10.misses = misses_s10;
+      base_next_s10.handed_off = handed_off_s10 | (freq_accumulate_s10 & freq_handoff_s10);
+      if (block_end_s10) begin
+        base_next_s10.misses = block_found_s10 ? '0 : FRAME_MISS_WIDTH'(misses_next_s10);
+      end
+    end
+  end
+
+  // Carry the next context to the write at stage 13
+  always_ff @(posedge clk) begin
+    if (frame_pipe[10]) begin
+      base_next_s11 <= base_next_s10;
+      lose_s11      <= lose_s10;
+    end
+    if (frame_pipe[11]) begin
+      base_next_s12 <= base_next_s11;
+      lose_s12      <= lose_s11;
+    end
+    if (frame_pipe[12]) begin
+      base_next_s13 <= base_next_s12;
+      lose_s13      <= lose_s12;
+    end
+  end
+
+  // Take lock at pilot 35 when the window detects the block
+  always_comb begin
+    track_write_data_s13 = base_next_s13;
+    if (detect_s13) begin
+      track_write_data_s13 = '0;
+      track_write_data_s13.angle = base_next_s13.angle;
+      track_write_data_s13.locked = 1'b1;
+      track_write_data_s13.position = position_t'(PILOT_LENGTH);
+    end
+  end
+
+  // Shared union, read at stage 9 and written at stage 14
+  jd_ctx_bank #(
+      .WIDTH($bits(union_ctx_t))
+  ) u_union_bank (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .owner_bank_read         (frame_pipe[9]),
+      .owner_bank_read_channel (info_pipe[9].channel),
+      .bank_owner_read_data    (union_data_s10),
+      .bank_owner_read_valid   (union_valid_s10),
+      .owner_bank_write        (union_write_s14),
+      .owner_bank_write_channel(info_pipe[14].channel),
+      .owner_bank_write_data   (union_write_data_s14),
+      .ingress_ctx_clear       (ingress_ctx_clear)
+  );
+
+  assign union_ctx_s10 = union_valid_s10 ? union_data_s10 : '0;
+
+  jd_frame_sync_window u_window (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .track_window_search_s10(search_s10),
+      .track_window_armed_s10 (armed_s10),
+      .track_window_label_s10 (label_s10),
+      .bank_window_data_s10   (union_ctx_s10.window),
+      .window_track_detect_s13(detect_s13),
+      .window_bank_write_s14  (window_write_s14),
+      .window_bank_data_s14   (window_data_s14)
+  );
+
+  // The estimator is placed here because the union bank has one owner, and the
+  // union holds the window before lock and the lag-one sums after it.
+  jd_freq_est u_freq_est (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .derotator_freq_pass_s10   (derotator_frame_pass_s10),
+      .frame_freq_flags_s10      (frame_symbol_flags_s10),
+      .frame_freq_accumulate_s10 (freq_accumulate_s10),
+      .frame_freq_clear_s10      (freq_clear_s10),
+      .frame_freq_handoff_s10    (freq_handoff_s10),
+      .frame_freq_keep_s11       (~lose_s11),
+      .bank_freq_data_s10        (union_ctx_s10.freq),
+      .freq_bank_write_s14       (freq_write_s14),
+      .freq_bank_data_s14        (freq_data_s14),
+      .freq_derotator_handoff_s26(freq_derotator_handoff_s26)
+  );
+
+  // Write whichever member this pass owns
+  assign union_write_s14 = window_write_s14 | freq_write_s14;
+  assign union_write_data_s14 = window_write_s14 ? union_ctx_t'(window_data_s14)
+      : union_ctx_t'(freq_data_s14);
+
+  jd_frame_sync_pilot u_pilot (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .ingress_ctx_clear              (ingress_ctx_clear),
+      .track_pilot_read_s8            (frame_pipe[TRACK_READ_STAGE]),
+      .track_pilot_channel_s8         (info_pipe[TRACK_READ_STAGE].channel),
+      .track_pilot_frame_s9           (frame_pipe[9]),
+      .track_pilot_locked_s9          (locked_s9),
+      .track_pilot_position_s9        (position_s9),
+      .track_pilot_block_s9           (block_s9),
+      .track_pilot_mode_s9            (info_pipe[9].mode),
+      .track_pilot_freq_blocks_log2_s9(freq_blocks_log2_s9),
+      .track_pilot_loop_hold_s9       (info_pipe[9].loop_hold),
+      .track_pilot_channel_s9         (info_pipe[9].channel),
+      .track_pilot_symbol_count_s9    (info_pipe[9].symbol_count),
+      .derotator_pilot_symbol_s10     (derotator_frame_pass_s10.symbol),
+      .pilot_track_slip_s9            (pilot_slip_s9),
+      .pilot_track_rotation_s13       (rotation_s13),
+      .pilot_track_slip_event_s13     (slip_event_s13),
+      .frame_derotator_step_s13       (frame_derotator_step_s13)
+  );
+
+  // Report the outcome of every frame pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_regs_status_s14 <= '0;
+    end else begin
+      frame_regs_status_s14.valid <= frame_pipe[13];
+      if (frame_pipe[13]) begin
+        frame_regs_status_s14.channel       <= info_pipe[13].channel;
+        frame_regs_status_s14.frame_lock    <= track_write_data_s13.locked;
+        frame_regs_status_s14.rotation      <= rotation_s13;
+        frame_regs_status_s14.lock_acquired <= detect_s13;
+        frame_regs_status_s14.lock_lost     <= lose_s13;
+        frame_regs_status_s14.slip          <= slip_event_s13;
+      end
+    end
+  end
+
+endmodule

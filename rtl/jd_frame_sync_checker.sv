@@ -1,0 +1,217 @@
+// Frame sync checker
+module jd_frame_sync_checker
+  import jd_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input symbol_pass_t        timing_frame_pass_s0,
+    input rotated_pass_t       derotator_frame_pass_s10,
+    input frame_flags_t        frame_symbol_flags_s10,
+    input commit_request_t     frame_ingress_commit_s10,
+    input phase_step_write_t   frame_derotator_step_s13,
+    input freq_handoff_write_t freq_derotator_handoff_s26,
+    input frame_status_t       frame_regs_status_s14,
+    input logic                window_write_s14,
+    input logic                freq_write_s14
+);
+
+  localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
+  localparam int unsigned SPACING_WIDTH = 3;
+  localparam int unsigned HANDOFF_DELAY = 16;
+  localparam int unsigned STATUS_DELAY = 14;
+  localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
+
+  typedef struct packed {
+    logic          frame;
+    channel_t      channel;
+    symbol_count_t symbol_count;
+  } entry_t;
+
+  typedef struct packed {
+    logic                         frame_lock;
+    logic [FRAME_COUNT_WIDTH-1:0] frame_position;
+    channel_t                     channel;
+    symbol_count_t                symbol_count;
+  } handoff_source_t;
+
+  logic frame_s0;
+  logic frame_s10;
+  logic [CHANNEL_CODES-1:0] seen;
+  logic [SPACING_WIDTH-1:0] age[CHANNEL_CODES];
+  handoff_source_t source_s10;
+  handoff_source_t source_history[HANDOFF_DELAY];
+  entry_t entry_history[STATUS_DELAY];
+  logic unused_fields;
+
+  assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
+      & ~timing_frame_pass_s0.drain;
+  assign frame_s10 = derotator_frame_pass_s10.valid & derotator_frame_pass_s10.strobe
+      & ~derotator_frame_pass_s10.drain;
+
+  assign unused_fields = ^{
+    timing_frame_pass_s0,
+    derotator_frame_pass_s10,
+    frame_ingress_commit_s10,
+    freq_derotator_handoff_s26,
+    frame_regs_status_s14
+  };
+
+  // Delay the entering pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STATUS_DELAY; stage++) begin
+        entry_history[stage] <= '0;
+      end
+    end else begin
+      entry_history[0] <= '{
+          frame: frame_s0,
+          channel: timing_frame_pass_s0.channel,
+          symbol_count: timing_frame_pass_s0.symbol_count
+      };
+      for (int stage = 1; stage < STATUS_DELAY; stage++) begin
+        entry_history[stage] <= entry_history[stage-1];
+      end
+    end
+  end
+
+  // Delay the source pass of steps and handoffs
+  assign source_s10 = '{
+          frame_lock: frame_symbol_flags_s10.frame_lock,
+          frame_position: frame_symbol_flags_s10.frame_position,
+          channel: derotator_frame_pass_s10.channel,
+          symbol_count: derotator_frame_pass_s10.symbol_count
+      };
+
+  always_ff @(posedge clk) begin
+    source_history[0] <= source_s10;
+    for (int stage = 1; stage < HANDOFF_DELAY; stage++) begin
+      source_history[stage] <= source_history[stage-1];
+    end
+  end
+
+  // Track the cycles since each channel's last frame pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen <= '0;
+      for (int channel = 0; channel < CHANNEL_CODES; channel++) begin
+        age[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < CHANNEL_CODES; channel++) begin
+        if (age[channel] != '1) begin
+          age[channel] <= age[channel] + SPACING_WIDTH'(1);
+        end
+      end
+      if (frame_s0) begin
+        seen[timing_frame_pass_s0.channel] <= 1'b1;
+        age[timing_frame_pass_s0.channel]  <= '0;
+      end
+    end
+  end
+
+  // Frame passes of one channel are four cycles apart
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_s0 && seen[timing_frame_pass_s0.channel]
+    |-> age[timing_frame_pass_s0.channel] >= SPACING_WIDTH'(MIN_SPACING - 1));
+
+  // The derotated pass is the pass that entered ten cycles earlier
+  a_rotated_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##DEROTATOR_LATENCY frame_s10 == entry_history[DEROTATOR_LATENCY-1].frame);
+
+  a_rotated_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##DEROTATOR_LATENCY frame_s10
+    |-> derotator_frame_pass_s10.channel == entry_history[DEROTATOR_LATENCY-1].channel
+    && derotator_frame_pass_s10.symbol_count == entry_history[DEROTATOR_LATENCY-1].symbol_count);
+
+  // Flags follow the frame position
+  a_flags_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !frame_symbol_flags_s10.frame_lock |-> frame_symbol_flags_s10 == '0);
+
+  a_flags_frame_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.frame_lock |-> frame_s10);
+
+  a_flags_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.frame_lock
+    |-> frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(FRAME_LENGTH)
+    && frame_symbol_flags_s10.frame_start == (frame_symbol_flags_s10.frame_position == '0)
+    && frame_symbol_flags_s10.pilot
+       == (frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(PILOT_LENGTH))
+    && frame_symbol_flags_s10.first_payload
+       == (frame_symbol_flags_s10.frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH)));
+
+  a_flags_label :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.pilot
+    |-> frame_symbol_flags_s10.pilot_label
+        == PILOT_LABELS[LABEL_INDEX_WIDTH'(frame_symbol_flags_s10.frame_position)]);
+
+  a_flags_slip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.slip != '0 |-> frame_symbol_flags_s10.first_payload);
+
+  // A commit request comes with a frame start of the same channel
+  a_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_ingress_commit_s10.valid
+    |-> frame_symbol_flags_s10.frame_start
+    && frame_ingress_commit_s10.channel == derotator_frame_pass_s10.channel
+    && derotator_frame_pass_s10.commit_pending);
+
+  // A step follows the resolving pilot of a locked channel
+  a_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 frame_derotator_step_s13.valid
+    |-> frame_derotator_step_s13.step != '0
+    && source_history[2].frame_lock
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
+    && frame_derotator_step_s13.channel == source_history[2].channel
+    && frame_derotator_step_s13.apply_count
+       == source_history[2].symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS));
+
+  // A handoff follows the last pilot of a locked channel
+  a_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid
+    |-> source_history[HANDOFF_DELAY-1].frame_lock
+    && source_history[HANDOFF_DELAY-1].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
+    && freq_derotator_handoff_s26.channel == source_history[HANDOFF_DELAY-1].channel
+    && freq_derotator_handoff_s26.apply_count
+       == source_history[HANDOFF_DELAY-1].symbol_count + symbol_count_t'(FREQ_LEAD_SYMBOLS));
+
+  // Status reports every frame pass
+  a_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##STATUS_DELAY frame_regs_status_s14.valid == entry_history[STATUS_DELAY-1].frame);
+
+  a_status_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_regs_status_s14.valid
+    |-> !(frame_regs_status_s14.lock_acquired && frame_regs_status_s14.lock_lost)
+    && (!frame_regs_status_s14.lock_acquired || frame_regs_status_s14.frame_lock)
+    && (!frame_regs_status_s14.lock_lost || !frame_regs_status_s14.frame_lock));
+
+  // One member of the union is written per pass
+  a_union_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(window_write_s14 && freq_write_s14));
+
+endmodule
+
+bind jd_frame_sync jd_frame_sync_checker u_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .timing_frame_pass_s0      (timing_frame_pass_s0),
+    .derotator_frame_pass_s10  (derotator_frame_pass_s10),
+    .frame_symbol_flags_s10    (frame_symbol_flags_s10),
+    .frame_ingress_commit_s10  (frame_ingress_commit_s10),
+    .frame_derotator_step_s13  (frame_derotator_step_s13),
+    .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
+    .frame_regs_status_s14     (frame_regs_status_s14),
+    .window_write_s14          (window_write_s14),
+    .freq_write_s14            (freq_write_s14)
+);

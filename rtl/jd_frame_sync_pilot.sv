@@ -1,0 +1,424 @@
+// Pilot rotation and slip
+module jd_frame_sync_pilot
+  import jd_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  channel_clear_t                              ingress_ctx_clear,
+    input  logic                                        track_pilot_read_s8,
+    input  channel_t                                    track_pilot_channel_s8,
+    input  logic                                        track_pilot_frame_s9,
+    input  logic                                        track_pilot_locked_s9,
+    input  logic                [FRAME_COUNT_WIDTH-1:0] track_pilot_position_s9,
+    input  logic                [FRAME_BLOCK_WIDTH-1:0] track_pilot_block_s9,
+    input  constellation_mode_e                         track_pilot_mode_s9,
+    input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
+    input  logic                                        track_pilot_loop_hold_s9,
+    input  channel_t                                    track_pilot_channel_s9,
+    input  symbol_count_t                               track_pilot_symbol_count_s9,
+    input  complex_t                                    derotator_pilot_symbol_s10,
+    output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
+    output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
+    output logic                                        pilot_track_slip_event_s13,
+    output phase_step_write_t                           frame_derotator_step_s13
+);
+
+  localparam int unsigned TERM_SHIFT = 6;
+  localparam int unsigned TERM_WIDTH = SIGNAL_WIDTH - TERM_SHIFT;
+  localparam int unsigned MAGNITUDE_WIDTH = PILOT_SUM_WIDTH - 1;
+  localparam int unsigned TAN_WIDTH = 8;
+  localparam int unsigned TAN_SPLIT = TAN_WIDTH / 2;
+  localparam int unsigned PRODUCT_WIDTH = MAGNITUDE_WIDTH + TAN_WIDTH;
+  localparam int unsigned TAN_COUNT = 3;
+  localparam int unsigned SECTOR_WIDTH = 5;
+  localparam int unsigned MAX_SUM = (1 << (PILOT_SUM_WIDTH - 1)) - 1;
+  localparam int unsigned SLIP_BLOCK_WIDTH = FRAME_BLOCK_WIDTH + 1;
+  localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
+
+  typedef logic signed [TERM_WIDTH-1:0] term_t;
+  typedef logic signed [PILOT_SUM_WIDTH-1:0] pilot_sum_t;
+  typedef logic [MAGNITUDE_WIDTH-1:0] magnitude_t;
+  typedef logic [PRODUCT_WIDTH-1:0] product_t;
+  typedef logic [SECTOR_WIDTH-1:0] sector_t;
+  typedef logic [PHASE_STEP_WIDTH-1:0] step_t;
+  typedef logic [ROTATION_WIDTH-1:0] rotation_t;
+  typedef logic [(1<<LABEL_INDEX_WIDTH)-1:0][1:0] quadrant_table_t;
+
+  // Tangents of 11.25, 22.5 and 33.75 degrees times 256
+  localparam logic [TAN_COUNT-1:0][TAN_WIDTH-1:0] TANGENTS = {8'd171, 8'd106, 8'd51};
+
+  // Quadrant index of each pilot, zero past the pilot block
+  function automatic quadrant_table_t pilot_quadrants();
+    quadrant_table_t table_value;
+    table_value = '0;
+    for (int k = 0; k < PILOT_LENGTH; k++) begin
+      table_value[k] = {PILOT_LABELS[k][1], PILOT_LABELS[k][1] ^ PILOT_LABELS[k][0]};
+    end
+    return table_value;
+  endfunction
+
+  localparam quadrant_table_t PILOT_QUADRANTS = pilot_quadrants();
+
+  frame_pilot_ctx_t pilot_ctx_data_s9;
+  logic pilot_ctx_valid_s9;
+  frame_pilot_ctx_t pilot_ctx_s9;
+  logic accumulate_s9;
+  logic resolve_s9;
+  logic write_s9;
+  magnitude_t magnitude_i_s9;
+  magnitude_t magnitude_q_s9;
+
+  logic frame_s10;
+  logic accumulate_s10;
+  logic resolve_s10;
+  logic write_s10;
+  logic load_s10;
+  logic [1:0] quadrant_s10;
+  frame_pilot_ctx_t pilot_ctx_s10;
+  logic vertical_s10;
+  magnitude_t major_s10;
+  magnitude_t minor_s10;
+  logic negative_i_s10;
+  logic negative_q_s10;
+  constellation_mode_e mode_s10;
+  logic slip_allowed_s10;
+  logic step_enable_s10;
+  channel_t channel_s10;
+  symbol_count_t apply_count_s10;
+  term_t symbol_i_s10;
+  term_t symbol_q_s10;
+  term_t term_i_s10;
+  term_t term_q_s10;
+  pilot_sum_t sum_i_next_s10;
+  pilot_sum_t sum_q_next_s10;
+  product_t [TAN_COUNT-1:0] scaled_low_s10;
+  product_t [TAN_COUNT-1:0] scaled_high_s10;
+
+  logic frame_s11;
+  logic resolve_s11;
+  logic write_s11;
+  frame_pilot_ctx_t pilot_ctx_s11;
+  logic vertical_s11;
+  magnitude_t minor_s11;
+  logic negative_i_s11;
+  logic negative_q_s11;
+  constellation_mode_e mode_s11;
+  logic slip_allowed_s11;
+  logic step_enable_s11;
+  channel_t channel_s11;
+  symbol_count_t apply_count_s11;
+  product_t [TAN_COUNT-1:0] scaled_low_s11;
+  product_t [TAN_COUNT-1:0] scaled_high_s11;
+  logic [TAN_COUNT-1:0] crossings_s11;
+
+  logic frame_s12;
+  logic resolve_s12;
+  logic write_s12;
+  frame_pilot_ctx_t pilot_ctx_s12;
+  logic vertical_s12;
+  logic [TAN_COUNT-1:0] crossings_s12;
+  logic negative_i_s12;
+  logic negative_q_s12;
+  constellation_mode_e mode_s12;
+  logic slip_allowed_s12;
+  logic step_enable_s12;
+  channel_t channel_s12;
+  symbol_count_t apply_count_s12;
+  logic [1:0] crossing_count_s12;
+  logic [2:0] octant_sector_s12;
+  sector_t sector_s12;
+  sector_t residual_s12;
+  step_t step_s12;
+  step_t rounded_step_s12;
+  rotation_t rotation_s12;
+  logic slip_s12;
+
+  logic write_s13;
+  channel_t channel_s13;
+  frame_pilot_ctx_t pilot_ctx_s13;
+
+  // Negate with saturation at the most negative value
+  function automatic term_t negate_term(term_t value);
+    if (value == {1'b1, {(TERM_WIDTH - 1) {1'b0}}}) begin
+      return {1'b0, {(TERM_WIDTH - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
+  function automatic pilot_sum_t add_saturate(pilot_sum_t sum, term_t term);
+    logic signed [PILOT_SUM_WIDTH:0] wide;
+    wide = (PILOT_SUM_WIDTH + 1)'(sum) + (PILOT_SUM_WIDTH + 1)'(term);
+    if (wide > $signed((PILOT_SUM_WIDTH + 1)'(MAX_SUM))) begin
+      return pilot_sum_t'(MAX_SUM);
+    end
+    if (wide < -$signed((PILOT_SUM_WIDTH + 1)'(MAX_SUM))) begin
+      return -pilot_sum_t'(MAX_SUM);
+    end
+    return pilot_sum_t'(wide);
+  endfunction
+
+  function automatic magnitude_t magnitude(pilot_sum_t value);
+    return magnitude_t'(value[PILOT_SUM_WIDTH-1] ? -value : value);
+  endfunction
+
+  // Multiply by bits first to last of a constant with shifts and adds
+  function automatic product_t scale(magnitude_t value, logic [TAN_WIDTH-1:0] factor,
+                                     int unsigned first, int unsigned last);
+    product_t product;
+    product = '0;
+    for (int bit_index = first; bit_index <= last; bit_index++) begin
+      if (factor[bit_index]) begin
+        product += product_t'(value) << bit_index;
+      end
+    end
+    return product;
+  endfunction
+
+  jd_ctx_bank #(
+      .WIDTH($bits(frame_pilot_ctx_t))
+  ) u_pilot_bank (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .owner_bank_read         (track_pilot_read_s8),
+      .owner_bank_read_channel (track_pilot_channel_s8),
+      .bank_owner_read_data    (pilot_ctx_data_s9),
+      .bank_owner_read_valid   (pilot_ctx_valid_s9),
+      .owner_bank_write        (write_s13),
+      .owner_bank_write_channel(channel_s13),
+      .owner_bank_write_data   (pilot_ctx_s13),
+      .ingress_ctx_clear       (ingress_ctx_clear)
+  );
+
+  // Start from the default context when the word is not valid
+  assign pilot_ctx_s9 = pilot_ctx_valid_s9 ? pilot_ctx_data_s9 : '0;
+
+  assign accumulate_s9 = track_pilot_frame_s9 & track_pilot_locked_s9
+      & (track_pilot_position_s9 < FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
+  assign resolve_s9 = track_pilot_frame_s9 & track_pilot_locked_s9
+      & (track_pilot_position_s9 == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
+  assign write_s9 = accumulate_s9 | resolve_s9;
+
+  // Report the stored slip only within the session that resolved it
+  assign pilot_track_slip_s9 = (track_pilot_block_s9 != '0) ? pilot_ctx_s9.slip : '0;
+
+  assign magnitude_i_s9 = magnitude(pilot_ctx_s9.sum_i);
+  assign magnitude_q_s9 = magnitude(pilot_ctx_s9.sum_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_s10      <= 1'b0;
+      accumulate_s10 <= 1'b0;
+      resolve_s10    <= 1'b0;
+      write_s10      <= 1'b0;
+    end else begin
+      frame_s10      <= track_pilot_frame_s9;
+      accumulate_s10 <= accumulate_s9;
+      resolve_s10    <= resolve_s9;
+      write_s10      <= write_s9;
+    end
+  end
+
+  // Order the sum's components by size
+  always_ff @(posedge clk) begin
+    if (track_pilot_frame_s9) begin
+      load_s10 <= (track_pilot_position_s9 == '0);
+      quadrant_s10 <= PILOT_QUADRANTS[LABEL_INDEX_WIDTH'(track_pilot_position_s9)];
+      pilot_ctx_s10 <= pilot_ctx_s9;
+      vertical_s10 <= ~(magnitude_q_s9 <= magnitude_i_s9);
+      major_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_i_s9 : magnitude_q_s9;
+      minor_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_q_s9 : magnitude_i_s9;
+      negative_i_s10 <= pilot_ctx_s9.sum_i[PILOT_SUM_WIDTH-1];
+      negative_q_s10 <= pilot_ctx_s9.sum_q[PILOT_SUM_WIDTH-1];
+      mode_s10 <= track_pilot_mode_s9;
+      slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
+          > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1);
+      step_enable_s10 <= ~track_pilot_loop_hold_s9;
+      channel_s10 <= track_pilot_channel_s9;
+      apply_count_s10 <= track_pilot_symbol_count_s9 + symbol_count_t'(STEP_LEAD_SYMBOLS);
+    end
+  end
+
+  // Strip the pilot from the derotated symbol
+  assign symbol_i_s10 = term_t'(derotator_pilot_symbol_s10.i >>> TERM_SHIFT);
+  assign symbol_q_s10 = term_t'(derotator_pilot_symbol_s10.q >>> TERM_SHIFT);
+
+  always_comb begin
+    unique case (quadrant_s10)
+      2'd0: begin
+        term_i_s10 = symbol_i_s10;
+        term_q_s10 = symbol_q_s10;
+      end
+      2'd1: begin
+        term_i_s10 = symbol_q_s10;
+        term_q_s10 = negate_term(symbol_i_s10);
+      end
+      2'd2: begin
+        term_i_s10 = negate_term(symbol_i_s10);
+        term_q_s10 = negate_term(symbol_q_s10);
+      end
+      default: begin
+        term_i_s10 = negate_term(symbol_q_s10);
+        term_q_s10 = symbol_i_s10;
+      end
+    endcase
+  end
+
+  // Load the sum at the first pilot, add after it
+  always_comb begin
+    if (load_s10) begin
+      sum_i_next_s10 = pilot_sum_t'(term_i_s10);
+      sum_q_next_s10 = pilot_sum_t'(term_q_s10);
+    end else begin
+      sum_i_next_s10 = add_saturate(pilot_ctx_s10.sum_i, term_i_s10);
+      sum_q_next_s10 = add_saturate(pilot_ctx_s10.sum_q, term_q_s10);
+    end
+  end
+
+  // Scale the larger component by each tangent, in two halves
+  always_comb begin
+    for (int k = 0; k < TAN_COUNT; k++) begin
+      scaled_low_s10[k]  = scale(major_s10, TANGENTS[k], 0, TAN_SPLIT - 1);
+      scaled_high_s10[k] = scale(major_s10, TANGENTS[k], TAN_SPLIT, TAN_WIDTH - 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_s11   <= 1'b0;
+      resolve_s11 <= 1'b0;
+      write_s11   <= 1'b0;
+    end else begin
+      frame_s11   <= frame_s10;
+      resolve_s11 <= resolve_s10;
+      write_s11   <= write_s10;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_s10) begin
+      pilot_ctx_s11 <= pilot_ctx_s10;
+      if (accumulate_s10) begin
+        pilot_ctx_s11.sum_i <= sum_i_next_s10;
+        pilot_ctx_s11.sum_q <= sum_q_next_s10;
+      end
+      vertical_s11     <= vertical_s10;
+      minor_s11        <= minor_s10;
+      scaled_low_s11   <= scaled_low_s10;
+      scaled_high_s11  <= scaled_high_s10;
+      negative_i_s11   <= negative_i_s10;
+      negative_q_s11   <= negative_q_s10;
+      mode_s11         <= mode_s10;
+      slip_allowed_s11 <= slip_allowed_s10;
+      step_enable_s11  <= step_enable_s10;
+      channel_s11      <= channel_s10;
+      apply_count_s11  <= apply_count_s10;
+    end
+  end
+
+  // Compare the smaller component with each scaled boundary
+  always_comb begin
+    for (int k = 0; k < TAN_COUNT; k++) begin
+      crossings_s11[k] = (product_t'(minor_s11) << TAN_WIDTH)
+          >= scaled_low_s11[k] + scaled_high_s11[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_s12   <= 1'b0;
+      resolve_s12 <= 1'b0;
+      write_s12   <= 1'b0;
+    end else begin
+      frame_s12   <= frame_s11;
+      resolve_s12 <= resolve_s11;
+      write_s12   <= write_s11;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_s11) begin
+      pilot_ctx_s12    <= pilot_ctx_s11;
+      vertical_s12     <= vertical_s11;
+      crossings_s12    <= crossings_s11;
+      negative_i_s12   <= negative_i_s11;
+      negative_q_s12   <= negative_q_s11;
+      mode_s12         <= mode_s11;
+      slip_allowed_s12 <= slip_allowed_s11;
+      step_enable_s12  <= step_enable_s11;
+      channel_s12      <= channel_s11;
+      apply_count_s12  <= apply_count_s11;
+    end
+  end
+
+  // Find the sector in 11.25-degree units, less the 45-degree pilot offset
+  assign crossing_count_s12 = 2'(crossings_s12[0]) + 2'(crossings_s12[1]) + 2'(crossings_s12[2]);
+  assign octant_sector_s12  = vertical_s12 ? 3'd7 - 3'(crossing_count_s12) : 3'(crossing_count_s12);
+
+  always_comb begin
+    unique case ({
+      negative_i_s12, negative_q_s12
+    })
+      2'b00:   sector_s12 = sector_t'(octant_sector_s12);
+      2'b10:   sector_s12 = sector_t'(15) - sector_t'(octant_sector_s12);
+      2'b11:   sector_s12 = sector_t'(16) + sector_t'(octant_sector_s12);
+      default: sector_s12 = sector_t'(31) - sector_t'(octant_sector_s12);
+    endcase
+  end
+
+  assign residual_s12 = sector_s12 - sector_t'(4);
+
+  // Round to the constellation's symmetry step
+  always_comb begin
+    unique case (mode_s12)
+      MODE_8PSK: step_s12 = {3'((residual_s12 + sector_t'(2)) >> 2), 1'b0};
+      MODE_BLIND: step_s12 = 4'((residual_s12 + sector_t'(1)) >> 1);
+      default: step_s12 = {2'((residual_s12 + sector_t'(4)) >> 3), 2'b00};
+    endcase
+  end
+
+  // Express the step in report units, a blind odd step rounded away from zero
+  always_comb begin
+    rounded_step_s12 = step_s12;
+    if (step_s12[0]) begin
+      rounded_step_s12 = step_s12[PHASE_STEP_WIDTH-1] ? step_s12 - step_t'(1) : step_s12 + step_t'(1);
+    end
+    unique case (mode_s12)
+      MODE_8PSK: rotation_s12 = 3'(step_s12 >> 1);
+      MODE_BLIND: rotation_s12 = 3'(rounded_step_s12 >> 1);
+      default: rotation_s12 = 3'(step_s12 >> 2);
+    endcase
+  end
+
+  assign slip_s12 = slip_allowed_s12 & (step_s12 != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s13                  <= 1'b0;
+      pilot_track_slip_event_s13 <= 1'b0;
+      frame_derotator_step_s13   <= '0;
+    end else begin
+      write_s13                      <= write_s12;
+      pilot_track_slip_event_s13     <= resolve_s12 & slip_s12;
+      frame_derotator_step_s13.valid <= resolve_s12 & step_enable_s12 & (step_s12 != '0);
+      if (resolve_s12) begin
+        frame_derotator_step_s13.channel     <= channel_s12;
+        frame_derotator_step_s13.apply_count <= apply_count_s12;
+        frame_derotator_step_s13.step        <= step_s12;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_s12) begin
+      channel_s13   <= channel_s12;
+      pilot_ctx_s13 <= pilot_ctx_s12;
+      if (resolve_s12) begin
+        pilot_ctx_s13.rotation <= rotation_s12;
+        pilot_ctx_s13.slip     <= slip_s12 ? rotation_s12 : '0;
+      end
+    end
+  end
+
+  assign pilot_track_rotation_s13 = pilot_ctx_s13.rotation;
+
+endmodule
