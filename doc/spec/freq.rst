@@ -92,9 +92,9 @@ iterations.
 
 Handoff value. The angle z, read as a signed 20-bit value, is the frequency in
 units of 2^-20 cycle per symbol. The handoff value is z * 2^12 in the 32-bit
-``freq_t``, so its unit is 2^-32 cycle per symbol, and it is added to the
-derotator's frequency integrator. The derotator advances its 24-bit phase by
-the integrator divided by 2^8 per symbol. ``freq_handoff_write_t`` carries the
+``freq_t``, so its unit is 2^-32 cycle per symbol. The derotator rounds it to
+its slot format and adds it to its frequency integrator, as the derotator
+chapter gives. ``freq_handoff_write_t`` carries the
 channel and ``apply_count = symbol_count + FREQ_LEAD_SYMBOLS`` of the handoff
 pass.
 
