@@ -1,0 +1,370 @@
+// Context store unit test
+module tb_ctx_store;
+
+  localparam int unsigned PHASE_CYCLES = 4000;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned QUEUES = 2;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned RAMS = 12;
+  localparam int unsigned QUEUE_LATENCIES[5] = '{15, 0, 7, 1, 15};
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+
+  logic clk;
+  logic rst_n;
+  logic run;
+  int unsigned producer_latency;
+  int unsigned bank_errors[BANKS];
+  int unsigned bank_passes[BANKS];
+  int unsigned queue_errors[QUEUES];
+  int unsigned queue_reads[QUEUES];
+  logic [QUEUES-1:0] queue_busy;
+  int unsigned slot_errors[SLOTS];
+  int unsigned slot_reads[SLOTS];
+  int unsigned ram_errors[RAMS];
+  int unsigned ram_reads[RAMS];
+
+  // Banks at 4 and 64 channels, writing at R+2 and R+5
+  tb_ctx_bank_owner #(
+      .WIDTH       (16),
+      .NUM_CHANNELS(4),
+      .WRITE_STAGE (2),
+      .SPACING     (1),
+      .NAME        ("bank 4ch R+2")
+  ) u_bank_4_r2 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(bank_errors[0]),
+      .passes(bank_passes[0])
+  );
+
+  tb_ctx_bank_owner #(
+      .WIDTH       (16),
+      .NUM_CHANNELS(4),
+      .WRITE_STAGE (5),
+      .SPACING     (jd_pkg::MIN_SPACING),
+      .NAME        ("bank 4ch R+5")
+  ) u_bank_4_r5 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(bank_errors[1]),
+      .passes(bank_passes[1])
+  );
+
+  tb_ctx_bank_owner #(
+      .WIDTH       (190),
+      .NUM_CHANNELS(64),
+      .WRITE_STAGE (2),
+      .SPACING     (1),
+      .NAME        ("bank 64ch R+2")
+  ) u_bank_64_r2 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(bank_errors[2]),
+      .passes(bank_passes[2])
+  );
+
+  tb_ctx_bank_owner #(
+      .WIDTH       (118),
+      .NUM_CHANNELS(64),
+      .WRITE_STAGE (5),
+      .SPACING     (jd_pkg::MIN_SPACING),
+      .NAME        ("bank 64ch R+5")
+  ) u_bank_64_r5 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(bank_errors[3]),
+      .passes(bank_passes[3])
+  );
+
+  // Error queues at the four-cycle spacing
+  tb_ctx_queue_agent #(
+      .WIDTH       (12),
+      .NUM_CHANNELS(4),
+      .NAME        ("queue 4ch")
+  ) u_queue_4 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .producer_latency(producer_latency),
+      .errors          (queue_errors[0]),
+      .reads           (queue_reads[0]),
+      .busy            (queue_busy[0])
+  );
+
+  tb_ctx_queue_agent #(
+      .WIDTH       (24),
+      .NUM_CHANNELS(64),
+      .NAME        ("queue 64ch")
+  ) u_queue_64 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .producer_latency(producer_latency),
+      .errors          (queue_errors[1]),
+      .reads           (queue_reads[1]),
+      .busy            (queue_busy[1])
+  );
+
+  // Pending slots, back to back and at the four-cycle spacing
+  tb_ctx_slot_agent #(
+      .WIDTH       (16),
+      .NUM_CHANNELS(4),
+      .SPACING     (1),
+      .NAME        ("slot 4ch")
+  ) u_slot_4 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(slot_errors[0]),
+      .reads (slot_reads[0])
+  );
+
+  tb_ctx_slot_agent #(
+      .WIDTH       (120),
+      .NUM_CHANNELS(64),
+      .SPACING     (jd_pkg::MIN_SPACING),
+      .NAME        ("slot 64ch")
+  ) u_slot_64 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(slot_errors[1]),
+      .reads (slot_reads[1])
+  );
+
+  // RAM wrappers in flops and in every macro tiling
+  tb_ram_1r1w_check #(
+      .WIDTH(16),
+      .DEPTH(64),
+      .NAME ("1r1w flops")
+  ) u_ram_1r1w_flops (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[0]),
+      .reads (ram_reads[0])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(100),
+      .DEPTH(64),
+      .NAME ("1r1w regfile 64x64")
+  ) u_ram_1r1w_64x64 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[1]),
+      .reads (ram_reads[1])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(24),
+      .DEPTH(256),
+      .NAME ("1r1w regfile 128x64")
+  ) u_ram_1r1w_128x64 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[2]),
+      .reads (ram_reads[2])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(138),
+      .DEPTH(32),
+      .NAME ("1r1w regfile 32x46")
+  ) u_ram_1r1w_32x46 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[3]),
+      .reads (ram_reads[3])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(20),
+      .DEPTH(128),
+      .NAME ("1rw flops")
+  ) u_ram_1rw_flops (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[4]),
+      .reads (ram_reads[4])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(20),
+      .DEPTH(4608),
+      .NAME ("1rw sram 256x32")
+  ) u_ram_1rw_256x32 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[5]),
+      .reads (ram_reads[5])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(100),
+      .DEPTH(4000),
+      .NAME ("1rw sram 2048x39")
+  ) u_ram_1rw_2048x39 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[6]),
+      .reads (ram_reads[6])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(256),
+      .DEPTH(64),
+      .NAME ("1rw sram 64x28")
+  ) u_ram_1rw_64x28 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[7]),
+      .reads (ram_reads[7])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(64),
+      .DEPTH(128),
+      .NAME ("1rw sram 128x64")
+  ) u_ram_1rw_128x64 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[8]),
+      .reads (ram_reads[8])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(34),
+      .DEPTH(256),
+      .NAME ("1rw sram 256x34")
+  ) u_ram_1rw_256x34 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[9]),
+      .reads (ram_reads[9])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(256),
+      .DEPTH(256),
+      .NAME ("1rw sram 256x256")
+  ) u_ram_1rw_256x256 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[10]),
+      .reads (ram_reads[10])
+  );
+
+  tb_ram_1rw_check #(
+      .WIDTH(21),
+      .DEPTH(2000),
+      .NAME ("1rw sram mixed")
+  ) u_ram_1rw_mixed (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[11]),
+      .reads (ram_reads[11])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED");
+    $error("tb_ctx_store: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Stop traffic and let every producer finish
+  task automatic quiesce();
+    run = 1'b0;
+    wait_cycles(2);
+    while (queue_busy != '0) begin
+      wait_cycles(1);
+    end
+    wait_cycles(2);
+  endtask
+
+  // Reset asynchronously between clock edges
+  task automatic pulse_reset(input int unsigned cycles);
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    #2;
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned errors;
+    int unsigned passes;
+    int unsigned queue_total;
+    int unsigned slot_total;
+    int unsigned ram_total;
+    run = 1'b0;
+    producer_latency = QUEUE_LATENCIES[0];
+    rst_n = 1'b0;
+    $display("tb_ctx_store: reset");
+    wait_cycles(4);
+    #2;
+    rst_n = 1'b1;
+
+    // Run with every producer latency the queue allows
+    foreach (QUEUE_LATENCIES[phase]) begin
+      producer_latency = QUEUE_LATENCIES[phase];
+      $display("tb_ctx_store: phase %0d, queue producer latency %0d", phase, producer_latency);
+      run = 1'b1;
+      wait_cycles(PHASE_CYCLES);
+      if (phase == 2) begin
+        $display("tb_ctx_store: reset in mid-traffic");
+        pulse_reset(3);
+        wait_cycles(PHASE_CYCLES);
+      end
+      quiesce();
+    end
+
+    // Add up the agents' results
+    errors = 0;
+    passes = 0;
+    queue_total = 0;
+    slot_total = 0;
+    ram_total = 0;
+    foreach (bank_errors[index]) begin
+      errors += bank_errors[index];
+      passes += bank_passes[index];
+    end
+    foreach (queue_errors[index]) begin
+      errors += queue_errors[index];
+      queue_total += queue_reads[index];
+    end
+    foreach (slot_errors[index]) begin
+      errors += slot_errors[index];
+      slot_total += slot_reads[index];
+    end
+    foreach (ram_errors[index]) begin
+      errors += ram_errors[index];
+      ram_total += ram_reads[index];
+    end
+    $display("tb_ctx_store: %0d bank passes, %0d queue reads, %0d slot reads, %0d RAM reads",
+             passes, queue_total, slot_total, ram_total);
+    if (errors == 0 && passes > 0 && queue_total > 0 && slot_total > 0 && ram_total > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("tb_ctx_store: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
