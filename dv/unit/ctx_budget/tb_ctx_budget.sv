@@ -1,0 +1,82 @@
+// Context budget test
+module tb_ctx_budget;
+  import jd_pkg::*;
+
+  typedef struct {
+    string       name;
+    int unsigned bits;
+    int unsigned budget;
+    bit          reserved;
+  } bank_t;
+
+  // Sum the bank structs
+  localparam int unsigned INGRESS_BITS = $bits(sample_count_t);
+  localparam int unsigned AGC_SLOT_BITS = $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t);
+  localparam int unsigned AGC_BITS = AGC_SLOT_BITS + $bits(agc_power_ctx_t);
+  localparam int unsigned TIMING_QUEUE_BITS = ERROR_SLOTS * $bits(timing_error_t);
+  localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS;
+  localparam int unsigned PHASE_QUEUE_BITS = ERROR_SLOTS * $bits(phase_error_t);
+  localparam int unsigned SLOT_BITS = $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
+  localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + SLOT_BITS;
+  localparam int unsigned FRAME_BITS = $bits(frame_track_ctx_t) + $bits(frame_pilot_ctx_t);
+  localparam int unsigned OUTPUT_BITS = $bits(snr_ctx_t) + $bits(hold_ctx_t);
+  localparam int unsigned UNION_BITS = $bits(union_ctx_t);
+
+  bank_t       banks  [$];
+  int unsigned total;
+  int unsigned errors;
+  string       note;
+
+  // Pad a name to a column
+  function automatic string padded(string text, int unsigned width);
+    string result = text;
+    while (result.len() < width) result = {result, " "};
+    return result;
+  endfunction
+
+  initial begin
+    // List the banks
+    banks.push_back('{"ingress", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"lock detector", LOCK_CONTEXT_BITS, LOCK_CONTEXT_BUDGET, 1'b1});
+    banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"shared union", UNION_BITS, UNION_CONTEXT_BUDGET, 1'b0});
+
+    // Print each bank beside its budget
+    $display("%s %6s %8s", padded("Bank", 26), "Bits", "Budget");
+    total  = 0;
+    errors = 0;
+    foreach (banks[i]) begin
+      note = banks[i].reserved ? "  reserved width, no struct yet" : "";
+      $display("%s %6d %8d%s", padded(banks[i].name, 26), banks[i].bits, banks[i].budget, note);
+      if (banks[i].bits > banks[i].budget) begin
+        $display("error: %s is over its budget", banks[i].name);
+        errors++;
+      end
+      total += banks[i].bits;
+    end
+    $display("%s %6d %8d", padded("total", 26), total, CONTEXT_BITS_LIMIT);
+
+    // Check the total against the limit and the package
+    if (CONTEXT_BITS_LIMIT != 640) begin
+      $display("error: the package limit is %0d, not 640", CONTEXT_BITS_LIMIT);
+      errors++;
+    end
+    if (total > 640) begin
+      $display("error: %0d bits per channel is over the 640-bit limit", total);
+      errors++;
+    end
+    if (total != CONTEXT_BITS_TOTAL) begin
+      $display("error: the structs sum to %0d, the package total is %0d", total,
+               CONTEXT_BITS_TOTAL);
+      errors++;
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,5 @@
+// Lint waivers with bound checkers
+`verilator_config
+
+// A checker's disable iff reads the asynchronous reset, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'"
