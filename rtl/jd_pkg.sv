@@ -558,16 +558,51 @@ package jd_pkg;
 
   // SNR and output
   localparam int unsigned HOLD_DEPTH = 143;
+  localparam int unsigned HOLD_SLOTS = HOLD_DEPTH + 1;
   localparam int unsigned HOLD_FILL_WIDTH = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned HOLD_SYMBOL_WIDTH = 14;
+  localparam int unsigned NOISE_EXPONENT_WIDTH = 4;
+  localparam int unsigned NOISE_MANTISSA_WIDTH = 11;
+  localparam int unsigned SCALE_MANTISSA_WIDTH = LLR_SCALE_WIDTH - NOISE_EXPONENT_WIDTH;
+  localparam int unsigned SNR_LATENCY = 14;
+  localparam int unsigned HOLD_LATENCY = 5;
+  localparam int unsigned DEMAPPER_LATENCY = 12;
   typedef struct packed {
-    logic [NOISE_WIDTH-1:0] noise;
-  } snr_ctx_t;
+    logic [NOISE_EXPONENT_WIDTH-1:0] exponent;
+    logic [NOISE_MANTISSA_WIDTH-1:0] mantissa;
+  } noise_t;
+  typedef struct packed {noise_t noise;} snr_ctx_t;
   typedef struct packed {
     logic [HOLD_FILL_WIDTH-1:0] fill;
+    logic [HOLD_FILL_WIDTH-1:0] write_slot;
+    logic                       parity;
     constellation_e             constellation_current;
     constellation_e             constellation_previous;
+    logic [ROTATION_WIDTH-1:0]  slip;
   } hold_ctx_t;
   localparam int unsigned OUTPUT_CONTEXT_BITS = $bits(snr_ctx_t) + $bits(hold_ctx_t);
+
+  typedef logic signed [HOLD_SYMBOL_WIDTH-1:0] hold_word_t;
+  typedef struct packed {
+    logic       parity;
+    logic       phase_lock;
+    logic       frame_lock;
+    logic       pilot;
+    logic       frame_start;
+    hold_word_t q;
+    hold_word_t i;
+  } hold_entry_t;
+
+  // Hold buffer to demapper
+  typedef struct packed {
+    logic                      valid;
+    logic                      beat_valid;
+    channel_t                  channel;
+    constellation_e            constellation;
+    logic [ROTATION_WIDTH-1:0] slip;
+    llr_scale_t                llr_scale;
+    hold_entry_t               entry;
+  } held_pass_t;
 
   // Shared union: differential history, classifier sums and lag-one fields
   localparam int unsigned FREQ_SYMBOL_WIDTH = 12;

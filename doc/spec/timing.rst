@@ -1,0 +1,343 @@
+Timing recovery
+===============
+
+Timing recovery (``jd_timing``) turns the gained samples of every channel,
+nominally two per symbol, into symbol interpolants at the channel's own symbol
+instants. Each channel has a 32-bit NCO that is stepped once per sample. The
+NCO decides whether the sample interval contains a symbol instant (a strobe),
+a mid-symbol instant, neither (a skip) or both (a stuff), and gives the
+fractional interval of the instant. A cubic Lagrange Farrow interpolator
+computes at most one interpolant per pass from a four-sample history. A Gardner
+detector compares each strobe with the previous strobe and the mid-symbol
+interpolant between them, and a second-order loop with power-of-two mantissa
+gains moves the NCO. The detector output reaches the loop through the error
+queue (``jd_ctx_queue``), so the loop delay is exactly D = ``LOOP_DELAY`` = 3
+symbols at any spacing.
+
+Every pass leaves the unit ``TIMING_LATENCY`` = 12 cycles after it enters, with
+at most one symbol. The loop-hold bit of the pass does not affect timing
+recovery.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, asynchronous active-low reset
+   * - ``agc_timing_pass_s0``
+     - in
+     - ``gained_pass_t`` from gain control
+   * - ``timing_derotator_pass_s12``
+     - out
+     - ``symbol_pass_t`` toward the derotator, 12 cycles after the input
+   * - ``timing_regs_status_s12``
+     - out
+     - ``timing_status_t`` for the SYMBOL_COUNT register, with the output pass
+   * - ``ingress_ctx_clear``
+     - in
+     - channel clear, to both banks and the error queue
+
+The parameter ``CHANNELS`` (default ``NUM_CHANNELS``) sets the depth of the
+banks and the error queue.
+
+Formats
+-------
+
+Values are two's complement integers. The table gives each integer's width and
+its weight in signal units (unit symbol energy at the derotator output).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Quantity
+     - Bits
+     - Meaning
+   * - input sample S (I, Q)
+     - 16
+     - Q4.12, value S / 4096
+   * - history sample X (I, Q)
+     - 10
+     - Q2.8, value X / 256
+   * - fraction U
+     - 15
+     - unsigned, fractional interval U / 32768
+   * - interpolant Y (I, Q)
+     - 16
+     - Q4.12, value Y / 4096
+   * - Gardner word G (I, Q)
+     - 8
+     - Q2.6, value G / 64
+   * - timing error E
+     - 9
+     - Q3.6, value E / 64
+   * - NCO phase P
+     - 32
+     - unsigned, one symbol is 2\ :sup:`32`
+   * - integrator F
+     - 21
+     - per-sample step correction in units of 16 NCO LSBs
+
+In the formulas, a >> k is an arithmetic right shift (rounding toward minus
+infinity), sat\ :sub:`w`\ (a) clamps a to the range of a w-bit signed integer,
+and all other arithmetic is exact on integers unless a modulus is given.
+
+Context
+-------
+
+The context is held in two banks and the error queue. Each bank returns not
+valid for a channel that was not written since reset or its last clear, and
+the unit then uses the default, which is zero in every field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Field
+     - Bits
+     - Meaning
+   * - NCO bank (``timing_nco_ctx_t``)
+     - 121
+     -
+   * - ``nco``
+     - 32
+     - NCO phase P at the start of the next sample
+   * - ``integrator``
+     - 21
+     - loop integrator F
+   * - ``symbol_count``
+     - 8
+     - count n of the next symbol, modulo 256
+   * - ``history[0..2]``
+     - 60
+     - X of the last three samples, ``history[0]`` the newest
+   * - Gardner bank (``timing_gardner_ctx_t``)
+     - 33
+     -
+   * - ``strobe_previous``
+     - 16
+     - G of the last strobe (I, Q)
+   * - ``mid_previous``
+     - 16
+     - G of the last mid-symbol interpolant (I, Q)
+   * - ``mid_valid``
+     - 1
+     - a mid-symbol interpolant was stored since the last strobe
+   * - error queue
+     - 36
+     - four slots of E, slot n mod 4 holds the error of symbol n
+   * - total
+     - 190
+     - ``TIMING_CONTEXT_BITS``, equal to ``TIMING_CONTEXT_BUDGET``
+
+The widths are set by the accuracy target. A 10-bit history sample has a
+quantization noise about 51 dB below the per-component signal power, so the
+stored samples add under 0.01 dB to the noise at 17 dB Es/N0. The fixed-point
+interpolant matches the real-valued cubic interpolator to within that
+quantization. The cubic interpolator itself is not exact: on a raised-cosine
+signal with roll-off 0.35 at two samples per symbol its error is about 26 dB
+below the symbol energy at a fractional interval of one half, which a
+floating-point model only reproduces if it uses the same interpolator. The
+Gardner words feed only the detector, whose own noise at 10 dB Es/N0 is far
+above the 8-bit quantization. The integrator covers a rate offset of ±0.78 %
+with a resolution of 7.5 × 10\ :sup:`-9` per sample.
+
+Per-sample operation
+--------------------
+
+A drain pass (``valid`` and ``drain``) reads and writes no context, leaves the
+unit with ``strobe`` clear and a zero symbol, and raises no status. Every other
+valid pass of channel c with sample S runs the steps below on the context
+(P, F, n, X\ :sub:`-1`, X\ :sub:`0`, X\ :sub:`1`) where X\ :sub:`1` =
+``history[0]``, X\ :sub:`0` = ``history[1]`` and X\ :sub:`-1` =
+``history[2]``.
+
+1. Round the arriving sample, separately for I and Q:
+   X\ :sub:`2` = sat\ :sub:`10`\ ((S + 8) >> 4).
+
+2. Form the step T = 2\ :sup:`31` + 16·F and the advanced phase
+   P' = (P + T) mod 2\ :sup:`32`.
+
+3. Find the instants. The boundaries are the multiples of 2\ :sup:`31` in the
+   unwrapped phase. A boundary that is a multiple of 2\ :sup:`32` is a strobe,
+   the others are mid-symbol instants. The instants of this sample are the
+   boundaries B with P ≤ B < P + T. Let R = P mod 2\ :sup:`31` and
+   D1 = (2\ :sup:`31` - R) mod 2\ :sup:`31` (the distance to the first
+   boundary), and
+
+   * first = (D1 < T), second = (D1 + 2\ :sup:`31` < T), both compared as
+     unsigned integers,
+   * the first boundary is a strobe if bit 31 of P differs from (R = 0), that
+     is if bit 31 of (P + D1) mod 2\ :sup:`32` is zero.
+
+   With neither instant the sample is a skip and no interpolant is computed.
+   With one instant, it is computed with U = D1 >> 16. With two instants (a
+   stuff), only the strobe is computed, with U = D1 >> 16 if the strobe is the
+   first boundary and U = 32767 if it is the second. The mid-symbol instant of
+   a stuff is dropped.
+
+4. Interpolate, separately for I and Q, in exactly this order:
+
+   .. code-block:: text
+
+      V3 = (X2 - X-1) + 3·(X0 - X1)
+      V2 = 3·(X-1 + X1 - 2·X0)
+      V1 = 2·(X1 - X-1) - 3·(X0 - X1) + (X1 - X2)
+      B  = 2·V2 + ((V3·U) >> 14)
+      C  = 2·V1 + ((B·U) >> 15)
+      Z  = (C·U) >> 12
+      Y  = sat16(16·X0 + ((Z·21845 + 65536) >> 17))
+
+   B and C always fit 16 signed bits. The constant 21845 / 2\ :sup:`17` stands
+   for 1/6. The interpolant lies at U / 32768 of the way from the sample of
+   X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
+   interpolant is G = sat\ :sub:`8`\ ((Y + 32) >> 6).
+
+5. If a mid-symbol interpolant was computed, store its G in
+   ``mid_previous`` and set ``mid_valid``.
+
+6. If a strobe was computed, it is symbol n:
+
+   a. Read the error queue with count n. It returns E\ :sub:`old`, the error of
+      symbol n - 4, or zero for the first four symbols after a reset or a
+      clear.
+   b. Apply the loop update with the gains α = (m\ :sub:`α`, x\ :sub:`α`) and
+      β = (m\ :sub:`β`, x\ :sub:`β`) of ``configuration.timing_alpha`` and
+      ``configuration.timing_beta``:
+
+      .. code-block:: text
+
+         K  = shift(mα·Eold, 26 - xα), taken modulo 2^32 as a signed 32-bit value
+         P' = min(max(P' + K, 1), 2^32 - 1)     P' unsigned, before the wrap
+         F  = sat21(F + shift(mβ·Eold, 22 - xβ))
+
+      where shift(a, k) is a·2\ :sup:`k` for k ≥ 0 and a >> -k for k < 0.
+      The proportional path is a phase step of α·e symbols, the integral path
+      adds β·e symbols per symbol to the step of each sample. After a strobe,
+      P' is the distance past the strobe boundary and is below T. The limit
+      keeps the phase step from carrying the NCO back across that boundary,
+      which would produce the same symbol twice, or across the next strobe
+      boundary.
+   c. Compute the Gardner error. If ``mid_valid`` is set, with
+      G\ :sub:`p` = ``strobe_previous``, G\ :sub:`m` = ``mid_previous`` and
+      G\ :sub:`n` the G of this strobe:
+
+      .. code-block:: text
+
+         e = Gm.i·(Gn.i - Gp.i) + Gm.q·(Gn.q - Gp.q)
+         E = sat9((e + 32) >> 6)
+
+      otherwise E = 0. Write E into the error queue with count n. A positive E
+      means the strobes are late, and the positive phase step makes the next
+      ones earlier.
+   d. Store G\ :sub:`n` in ``strobe_previous``, clear ``mid_valid`` and set
+      n = (n + 1) mod 256.
+
+7. Write back P', F, n and the history (X\ :sub:`0`, X\ :sub:`1`,
+   X\ :sub:`2`) with X\ :sub:`2` as ``history[0]``.
+
+Step 5 and step 6 never both apply to one pass. The events of a sample use P
+and F as read, and the loop update of step 6 acts from the next sample on.
+The mid-symbol interpolant dropped by a stuff makes ``mid_valid`` clear at
+the next strobe, so that symbol's Gardner error is zero, whichever of the two
+instants came first.
+
+Output
+------
+
+Every pass leaves with its fields unchanged except these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Value
+   * - ``strobe``
+     - 1 if step 6 ran
+   * - ``symbol_count``
+     - n before the increment of step 6d (the strobe's symbol number), or the
+       unchanged n of a pass without a strobe, or 0 for a drain pass
+   * - ``symbol``
+     - Y of the strobe (I, Q), or zero without a strobe
+
+``timing_regs_status_s12`` is valid for every non-drain pass, with the pass's
+channel and ``strobe``.
+
+Pipeline
+--------
+
+Stage k is the k-th cycle after the pass enters. The table lists what each
+stage does for a non-drain pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 0
+     - NCO bank read, rounding of the arriving sample
+   * - 1
+     - NCO context (or zero), T, P + T, D1
+   * - 2
+     - instants and U, error queue read with count n on a strobe, first Farrow
+       sums
+   * - 3
+     - E\ :sub:`old`, m·E\ :sub:`old` and the shifts of both gains, V3, V2, V1
+   * - 4
+     - loop update, V3·U
+   * - 5
+     - NCO bank write, B
+   * - 6
+     - B·U
+   * - 7
+     - C
+   * - 8
+     - C·U
+   * - 9, 10
+     - Z·21845 by shifts and adds
+   * - 11
+     - Y, Gardner bank read
+   * - 12
+     - output pass, Gardner bank data, G and the differences
+   * - 13
+     - Gardner products, Gardner bank write
+   * - 14
+     - E
+   * - 15
+     - error queue write with count n
+
+The NCO bank is read in stage 0 and written in stage 5, the Gardner bank read
+in stage 11 and written in stage 13, both inside the five-cycle window of the
+bank. The error queue is read only by strobe passes, once per symbol. Its write
+in stage 15 is 13 cycles after the read of the same symbol in stage 2, inside
+the queue's limit of 16 cycles, so the error of symbol n is applied at symbol
+n + 4 at every spacing.
+
+Multipliers
+-----------
+
+Six 16x16 multipliers form the Horner products V3·U, B·U and C·U on I and Q,
+and two 8x9 multipliers form the Gardner products. The loop gains, the
+constant 21845 and every other constant product are shifts and adds.
+
+Checks
+------
+
+The bound checker ``jd_timing_checker`` asserts that the output follows the
+input by exactly ``TIMING_LATENCY`` cycles with the same channel and drain
+flag, that a drain pass writes no context and leaves without a strobe or a
+status, that every strobe of a channel carries the symbol count that follows
+the previous strobe's, that the error queue is read only by strobe passes, and
+that it is written exactly 13 cycles after each read with the same channel and
+count. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
+no mid-symbol interpolant, that a skip computes nothing, and that no pass
+computes two interpolants.

@@ -1,0 +1,228 @@
+// Cubic Farrow interpolator
+module jd_farrow
+  import jd_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               nco_farrow_valid_s2,
+    input  history_word_t [               3:0] nco_farrow_points_s2,
+    input  logic          [FRACTION_WIDTH-1:0] nco_farrow_fraction_s3,
+    output signal_t                            farrow_gardner_interpolant_s12
+);
+
+  localparam int unsigned FIRST_STAGE = 2;
+  localparam int unsigned LAST_STAGE = 11;
+  localparam int unsigned SUM_WIDTH = HISTORY_WIDTH + 2;
+  localparam int unsigned CUBIC_WIDTH = HISTORY_WIDTH + 3;
+  localparam int unsigned TERM_WIDTH = HISTORY_WIDTH + 4;
+  localparam int unsigned HORNER_WIDTH = 16;
+  localparam int unsigned FACTOR_WIDTH = FRACTION_WIDTH + 1;
+  localparam int unsigned PRODUCT_WIDTH = HORNER_WIDTH + FACTOR_WIDTH;
+  localparam int unsigned TAIL_SHIFT = 12;
+  localparam int unsigned TAIL_WIDTH = PRODUCT_WIDTH - TAIL_SHIFT;
+  localparam int unsigned SIXTH_SHIFT = 17;
+  localparam int unsigned SIXTH_WIDTH = TAIL_WIDTH + SIXTH_SHIFT;
+  localparam int unsigned OUTPUT_SUM_WIDTH = SIXTH_WIDTH - SIXTH_SHIFT + 1;
+  localparam int signed SIGNAL_MAX = 2 ** (SIGNAL_WIDTH - 1) - 1;
+  localparam int signed SIGNAL_MIN = -(2 ** (SIGNAL_WIDTH - 1));
+
+  typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef logic signed [CUBIC_WIDTH-1:0] cubic_t;
+  typedef logic signed [TERM_WIDTH-1:0] term_t;
+  typedef logic signed [HORNER_WIDTH-1:0] horner_t;
+  typedef logic signed [FACTOR_WIDTH-1:0] factor_t;
+  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+  typedef logic signed [TAIL_WIDTH-1:0] tail_t;
+  typedef logic signed [SIXTH_WIDTH-1:0] sixth_t;
+  typedef logic signed [OUTPUT_SUM_WIDTH-1:0] output_sum_t;
+
+  logic          [LAST_STAGE:FIRST_STAGE+1] valid_s;
+
+  history_word_t                            x_minus_s2;
+  history_word_t                            x_zero_s2;
+  history_word_t                            x_one_s2;
+  history_word_t                            x_two_s2;
+
+  sum_t                                     outer_s3;
+  sum_t                                     inner_s3;
+  sum_t                                     curve_s3;
+  sum_t                                     left_s3;
+  sum_t                                     right_s3;
+  history_word_t                            x_zero_s3;
+  cubic_t                                   cubic_s3;
+  term_t                                    square_s3;
+  term_t                                    linear_s3;
+
+  cubic_t                                   cubic_s4;
+  term_t                                    square_s4;
+  term_t                                    linear_s4;
+  factor_t                                  fraction_s4;
+  history_word_t                            x_zero_s4;
+
+  product_t                                 cubic_product_s5;
+  term_t                                    linear_s5;
+  term_t                                    square_s5;
+  factor_t                                  fraction_s5;
+  history_word_t                            x_zero_s5;
+  horner_t                                  square_horner_s5;
+
+  horner_t                                  square_horner_s6;
+  term_t                                    linear_s6;
+  factor_t                                  fraction_s6;
+  history_word_t                            x_zero_s6;
+
+  product_t                                 square_product_s7;
+  term_t                                    linear_s7;
+  factor_t                                  fraction_s7;
+  history_word_t                            x_zero_s7;
+  horner_t                                  linear_horner_s7;
+
+  horner_t                                  linear_horner_s8;
+  factor_t                                  fraction_s8;
+  history_word_t                            x_zero_s8;
+
+  product_t                                 linear_product_s9;
+  history_word_t                            x_zero_s9;
+  tail_t                                    tail_s9;
+  sixth_t                                   tail_five_s9;
+  sixth_t                                   tail_eighty_five_s9;
+
+  sixth_t                                   tail_eighty_five_s10;
+  history_word_t                            x_zero_s10;
+  sixth_t                                   tail_sixth_s10;
+
+  sixth_t                                   tail_sixth_s11;
+  history_word_t                            x_zero_s11;
+  output_sum_t                              output_sum_s11;
+
+  // Stage valid flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s <= '0;
+    end else begin
+      valid_s <= {valid_s[LAST_STAGE-1:FIRST_STAGE+1], nco_farrow_valid_s2};
+    end
+  end
+
+  // Pair the points
+  assign x_minus_s2 = nco_farrow_points_s2[0];
+  assign x_zero_s2  = nco_farrow_points_s2[1];
+  assign x_one_s2   = nco_farrow_points_s2[2];
+  assign x_two_s2   = nco_farrow_points_s2[3];
+
+  always_ff @(posedge clk) begin
+    if (nco_farrow_valid_s2) begin
+      outer_s3  <= sum_t'(x_two_s2) - sum_t'(x_minus_s2);
+      inner_s3  <= sum_t'(x_zero_s2) - sum_t'(x_one_s2);
+      curve_s3  <= sum_t'(x_minus_s2) + sum_t'(x_one_s2) - (sum_t'(x_zero_s2) <<< 1);
+      left_s3   <= sum_t'(x_one_s2) - sum_t'(x_minus_s2);
+      right_s3  <= sum_t'(x_one_s2) - sum_t'(x_two_s2);
+      x_zero_s3 <= x_zero_s2;
+    end
+  end
+
+  // Form the scaled Lagrange coefficients
+  assign cubic_s3 = cubic_t'(outer_s3) + cubic_t'(inner_s3) + (cubic_t'(inner_s3) <<< 1);
+  assign square_s3 = term_t'(curve_s3) + (term_t'(curve_s3) <<< 1);
+  assign linear_s3 = (term_t'(left_s3) <<< 1) - term_t'(inner_s3) - (term_t'(inner_s3) <<< 1)
+      + term_t'(right_s3);
+
+  always_ff @(posedge clk) begin
+    if (valid_s[3]) begin
+      cubic_s4 <= cubic_s3;
+      square_s4 <= square_s3;
+      linear_s4 <= linear_s3;
+      fraction_s4 <= factor_t'({1'b0, nco_farrow_fraction_s3});
+      x_zero_s4 <= x_zero_s3;
+    end
+  end
+
+  // First Horner product
+  always_ff @(posedge clk) begin
+    if (valid_s[4]) begin
+      cubic_product_s5 <= cubic_s4 * fraction_s4;
+      square_s5 <= square_s4;
+      linear_s5 <= linear_s4;
+      fraction_s5 <= fraction_s4;
+      x_zero_s5 <= x_zero_s4;
+    end
+  end
+
+  assign square_horner_s5 = (horner_t'(square_s5) <<< 1) + horner_t'(cubic_product_s5 >>> 14);
+
+  always_ff @(posedge clk) begin
+    if (valid_s[5]) begin
+      square_horner_s6 <= square_horner_s5;
+      linear_s6 <= linear_s5;
+      fraction_s6 <= fraction_s5;
+      x_zero_s6 <= x_zero_s5;
+    end
+  end
+
+  // Second Horner product
+  always_ff @(posedge clk) begin
+    if (valid_s[6]) begin
+      square_product_s7 <= square_horner_s6 * fraction_s6;
+      linear_s7 <= linear_s6;
+      fraction_s7 <= fraction_s6;
+      x_zero_s7 <= x_zero_s6;
+    end
+  end
+
+  assign linear_horner_s7 = (horner_t'(linear_s7) <<< 1) + horner_t'(square_product_s7 >>> 15);
+
+  always_ff @(posedge clk) begin
+    if (valid_s[7]) begin
+      linear_horner_s8 <= linear_horner_s7;
+      fraction_s8 <= fraction_s7;
+      x_zero_s8 <= x_zero_s7;
+    end
+  end
+
+  // Third Horner product
+  always_ff @(posedge clk) begin
+    if (valid_s[8]) begin
+      linear_product_s9 <= linear_horner_s8 * fraction_s8;
+      x_zero_s9 <= x_zero_s8;
+    end
+  end
+
+  // Divide by six as a product with 21845 = 5 x 17 x 257
+  assign tail_s9 = tail_t'(linear_product_s9 >>> TAIL_SHIFT);
+  assign tail_five_s9 = sixth_t'(tail_s9) + (sixth_t'(tail_s9) <<< 2);
+  assign tail_eighty_five_s9 = tail_five_s9 + (tail_five_s9 <<< 4);
+
+  always_ff @(posedge clk) begin
+    if (valid_s[9]) begin
+      tail_eighty_five_s10 <= tail_eighty_five_s9;
+      x_zero_s10 <= x_zero_s9;
+    end
+  end
+
+  assign tail_sixth_s10 = tail_eighty_five_s10 + (tail_eighty_five_s10 <<< 8)
+      + sixth_t'(2 ** (SIXTH_SHIFT - 1));
+
+  always_ff @(posedge clk) begin
+    if (valid_s[10]) begin
+      tail_sixth_s11 <= tail_sixth_s10;
+      x_zero_s11 <= x_zero_s10;
+    end
+  end
+
+  // Add the base sample and saturate
+  assign output_sum_s11 = (output_sum_t'(x_zero_s11) <<< (SIGNAL_FRAC_BITS - HISTORY_FRAC_BITS))
+      + output_sum_t'(tail_sixth_s11 >>> SIXTH_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (valid_s[11]) begin
+      if (output_sum_s11 > output_sum_t'(SIGNAL_MAX)) begin
+        farrow_gardner_interpolant_s12 <= signal_t'(SIGNAL_MAX);
+      end else if (output_sum_s11 < output_sum_t'(SIGNAL_MIN)) begin
+        farrow_gardner_interpolant_s12 <= signal_t'(SIGNAL_MIN);
+      end else begin
+        farrow_gardner_interpolant_s12 <= signal_t'(output_sum_s11);
+      end
+    end
+  end
+
+endmodule
