@@ -487,8 +487,24 @@ package jd_pkg;
       $bits(derotator_ctx_t) + ERROR_SLOTS * PHASE_ERROR_WIDTH
       + $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
 
-  // Lock detector, reserved until it is built
-  localparam int unsigned LOCK_CONTEXT_BITS = 27;
+  // Lock detector
+  localparam int unsigned LOCK_MEAN_WIDTH = 10;
+  localparam int unsigned LOCK_MOMENT_WIDTH = 12;
+  localparam int unsigned LOCK_COUNT_WIDTH = 4;
+  typedef struct packed {
+    logic signed [LOCK_MEAN_WIDTH-1:0] mean;
+    logic [LOCK_MOMENT_WIDTH-1:0]      moment;
+    logic                              locked;
+    logic [LOCK_COUNT_WIDTH-1:0]       count;
+  } lock_ctx_t;
+  localparam int unsigned LOCK_CONTEXT_BITS = $bits(lock_ctx_t);
+
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    logic     acquired;
+    logic     lost;
+  } lock_event_t;
 
   // Frame sync
   // Pilot labels from scripts/jd_pilot_search.py (seed 1476), first pilot at index 0
@@ -566,7 +582,7 @@ package jd_pkg;
   localparam int unsigned SCALE_MANTISSA_WIDTH = LLR_SCALE_WIDTH - NOISE_EXPONENT_WIDTH;
   localparam int unsigned SNR_LATENCY = 14;
   localparam int unsigned HOLD_LATENCY = 5;
-  localparam int unsigned DEMAPPER_LATENCY = 12;
+  localparam int unsigned DEMAPPER_LATENCY = 13;
   typedef struct packed {
     logic [NOISE_EXPONENT_WIDTH-1:0] exponent;
     logic [NOISE_MANTISSA_WIDTH-1:0] mantissa;
