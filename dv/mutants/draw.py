@@ -21,6 +21,7 @@ SKIPPED_STARTS = (
     "module", "endmodule", "import", "input", "output", "inout", "logic", "wire",
     "reg", "localparam", "parameter", "typedef", "function", "endfunction", "task",
     "endtask", "generate", "endgenerate", "genvar", "always", "begin", "end",
+    "$error", "$fatal", "$warning", "$info", "$display",
     "else", "default:", "case", "unique", "priority", "endcase", "`", ")", "(",
     "assert", "assume", "cover", "property", "endproperty", "package", "endpackage",
     "int ", "integer", "bit ", "byte", "shortint", "longint", "automatic", "static",
@@ -181,6 +182,9 @@ def candidates(path, unit, seed):
             continue
         stripped = code.strip()
         has_condition = re.search(r"\bif\s*\(", stripped) is not None
+        # Skip enumeration items, whose changed value usually repeats another
+        if re.fullmatch(r"[A-Z][A-Z0-9_]*\s*=\s*[^;]*,?", stripped):
+            continue
         if not stripped or stripped.startswith(SKIPPED_STARTS) and not has_condition:
             continue
         previous = lines[number - 2].split("//")[0] if number > 1 else ""
@@ -226,6 +230,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--test", help="make target that must catch the faults")
     parser.add_argument("--file-list", default="rtl/jd_demod_top.f")
+    parser.add_argument("--class", dest="line_class", choices=["control", "datapath"],
+                        help="draw from one class only, to refill a row that left the table")
     arguments = parser.parse_args()
 
     # Collect candidate lines of the named units
@@ -250,10 +256,14 @@ def main():
     stream = b"".join(hashlib.sha256(f"{arguments.seed}:{block}".encode()).digest()
                       for block in range(1 << 15))
     source.write_bytes(stream)
+    if arguments.line_class == "control":
+        datapath = []
+    elif arguments.line_class == "datapath":
+        control = []
     control_count = min((arguments.count + 1) // 2, len(control))
     datapath_count = min(arguments.count - control_count, len(datapath))
     control_count = min(arguments.count - datapath_count, len(control))
-    if control_count != (arguments.count + 1) // 2:
+    if control_count != (arguments.count + 1) // 2 and not arguments.line_class:
         print(f"draw: {control_count} control and {datapath_count} datapath lines, "
               "because one class has too few lines")
     drawn = shuffle_draw(control, control_count, arguments.seed, source)
