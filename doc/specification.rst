@@ -146,7 +146,8 @@ package and reports the total beside the limit.
      - 190
    * - Derotator and phase loop
      - 118
-   * - Lock detector
+   * - Lock detector (``lock_ctx_t``: mean 10, second moment 12, lock
+       state 1, count 4)
      - 27
    * - Frame sync
      - 74

@@ -29,6 +29,36 @@ module jd_phase_decision
   localparam signal_t QAM64_LEVEL_5 = 16'sd3160;
   localparam signal_t QAM64_LEVEL_7 = 16'sd4424;
 
+  // Hierarchical 16-QAM regions at 2, 2.23 and 3.3 in 16-QAM units
+  localparam magnitude_t HIER16_INNER = 17'd2591;
+  localparam magnitude_t HIER16_SQUARE = 17'd2888;
+  localparam magnitude_t HIER16_OUTER = 17'd4274;
+  localparam signal_t HIER16_MIDDLE_LEVEL = 16'sd2591;
+  localparam signal_t HIER16_AXIS_LEVEL = 16'sd4096;
+
+  // Nested 64-QAM blocks at 4 and 7 in 64-QAM units
+  localparam magnitude_t NEST64_BLOCK = 17'd2528;
+  localparam magnitude_t NEST64_OUTER = 17'd4424;
+  localparam signal_t NEST64_INNER_CENTRE = 16'sd1264;
+  localparam signal_t NEST64_OUTER_CENTRE = 16'sd3792;
+  localparam signal_t NEST64_MIDDLE_LEVEL = 16'sd2528;
+  localparam signal_t NEST64_AXIS_LEVEL = 16'sd3997;
+
+  // Fine windows, a residual strictly between 0.5 and 1.5 on either side of a centre
+  localparam magnitude_t WINDOW_1_LOW = 17'd316;
+  localparam magnitude_t WINDOW_1_HIGH = 17'd948;
+  localparam magnitude_t WINDOW_3_LOW = 17'd1580;
+  localparam magnitude_t WINDOW_3_HIGH = 17'd2212;
+  localparam magnitude_t WINDOW_5_LOW = 17'd2844;
+  localparam magnitude_t WINDOW_5_HIGH = 17'd3476;
+  localparam magnitude_t WINDOW_7_LOW = 17'd4108;
+  localparam magnitude_t WINDOW_7_HIGH = 17'd4740;
+
+  typedef struct packed {
+    logic in_low;
+    logic in_high;
+  } window_t;
+
   logic negative_i;
   logic negative_q;
   magnitude_t magnitude_i;
@@ -41,6 +71,10 @@ module jd_phase_decision
   signal_t level_q;
   logic point_negative_i;
   logic point_negative_q;
+  signal_t hier16_i;
+  signal_t hier16_q;
+  signal_t nest64_i;
+  signal_t nest64_q;
 
   function automatic signal_t qam16_level(input magnitude_t magnitude);
     return (magnitude < QAM16_THRESHOLD) ? QAM16_INNER : QAM16_OUTER;
@@ -51,6 +85,19 @@ module jd_phase_decision
     if (magnitude < QAM64_THRESHOLD_4) return QAM64_LEVEL_3;
     if (magnitude < QAM64_THRESHOLD_6) return QAM64_LEVEL_5;
     return QAM64_LEVEL_7;
+  endfunction
+
+  // Place a magnitude in the fine windows of the inner or the outer block
+  function automatic window_t fine_window(input magnitude_t magnitude, input logic outer_block);
+    window_t window;
+    if (outer_block) begin
+      window.in_low  = (magnitude > WINDOW_5_LOW) && (magnitude < WINDOW_5_HIGH);
+      window.in_high = (magnitude > WINDOW_7_LOW) && (magnitude < WINDOW_7_HIGH);
+    end else begin
+      window.in_low  = (magnitude > WINDOW_1_LOW) && (magnitude < WINDOW_1_HIGH);
+      window.in_high = (magnitude > WINDOW_3_LOW) && (magnitude < WINDOW_3_HIGH);
+    end
+    return window;
   endfunction
 
   // Split each component into sign and magnitude
@@ -68,6 +115,74 @@ module jd_phase_decision
       + (sector_t'(magnitude_i) << 2) + sector_t'(magnitude_i);
   assign tangent_q = (sector_t'(magnitude_q) << 5) + (sector_t'(magnitude_q) << 4)
       + (sector_t'(magnitude_q) << 2) + sector_t'(magnitude_q);
+
+  // Decide the hierarchical 16-QAM regions
+  always_comb begin
+    logic inner_i;
+    logic inner_q;
+    logic square_i;
+    logic square_q;
+    logic outer_i;
+    logic outer_q;
+    inner_i  = magnitude_i < HIER16_INNER;
+    inner_q  = magnitude_q < HIER16_INNER;
+    square_i = magnitude_i < HIER16_SQUARE;
+    square_q = magnitude_q < HIER16_SQUARE;
+    outer_i  = magnitude_i >= HIER16_OUTER;
+    outer_q  = magnitude_q >= HIER16_OUTER;
+    if (inner_i && inner_q) begin
+      hier16_i = QAM16_INNER;
+      hier16_q = QAM16_INNER;
+    end else if ((outer_i && inner_q) || (inner_i && outer_q)) begin
+      hier16_i = HIER16_MIDDLE_LEVEL;
+      hier16_q = HIER16_MIDDLE_LEVEL;
+    end else if (!outer_i && square_q && !inner_i) begin
+      hier16_i = HIER16_AXIS_LEVEL;
+      hier16_q = '0;
+    end else if ((inner_i && !outer_q) || (square_i && !square_q && !outer_q)) begin
+      hier16_i = '0;
+      hier16_q = HIER16_AXIS_LEVEL;
+    end else begin
+      hier16_i = QAM16_OUTER;
+      hier16_q = QAM16_OUTER;
+    end
+  end
+
+  // Decide the nested 64-QAM blocks and refine inside the fine windows
+  always_comb begin
+    logic block_i;
+    logic block_q;
+    logic edge_i;
+    logic edge_q;
+    window_t window_i;
+    window_t window_q;
+    block_i  = magnitude_i >= NEST64_BLOCK;
+    block_q  = magnitude_q >= NEST64_BLOCK;
+    edge_i   = magnitude_i >= NEST64_OUTER;
+    edge_q   = magnitude_q >= NEST64_OUTER;
+    window_i = fine_window(magnitude_i, block_i);
+    window_q = fine_window(magnitude_q, block_q);
+    if (block_i == block_q) begin
+      if ((window_i.in_low || window_i.in_high) && (window_q.in_low || window_q.in_high)) begin
+        nest64_i = block_i ? (window_i.in_high ? QAM64_LEVEL_7 : QAM64_LEVEL_5)
+            : (window_i.in_high ? QAM64_LEVEL_3 : QAM64_LEVEL_1);
+        nest64_q = block_q ? (window_q.in_high ? QAM64_LEVEL_7 : QAM64_LEVEL_5)
+            : (window_q.in_high ? QAM64_LEVEL_3 : QAM64_LEVEL_1);
+      end else begin
+        nest64_i = block_i ? NEST64_OUTER_CENTRE : NEST64_INNER_CENTRE;
+        nest64_q = nest64_i;
+      end
+    end else if (edge_i || edge_q) begin
+      nest64_i = NEST64_MIDDLE_LEVEL;
+      nest64_q = NEST64_MIDDLE_LEVEL;
+    end else if (block_i) begin
+      nest64_i = NEST64_AXIS_LEVEL;
+      nest64_q = '0;
+    end else begin
+      nest64_i = '0;
+      nest64_q = NEST64_AXIS_LEVEL;
+    end
+  end
 
   // Pick the decision magnitude per axis
   always_comb begin
@@ -94,12 +209,22 @@ module jd_phase_decision
             end
           end
           CONST_16QAM: begin
-            level_i = qam16_level(magnitude_i);
-            level_q = qam16_level(magnitude_q);
+            if (detector_decision_mode_s0 == DECISION_HIERARCHICAL) begin
+              level_i = hier16_i;
+              level_q = hier16_q;
+            end else begin
+              level_i = qam16_level(magnitude_i);
+              level_q = qam16_level(magnitude_q);
+            end
           end
           CONST_64QAM: begin
-            level_i = qam64_level(magnitude_i);
-            level_q = qam64_level(magnitude_q);
+            if (detector_decision_mode_s0 == DECISION_HIERARCHICAL) begin
+              level_i = nest64_i;
+              level_q = nest64_q;
+            end else begin
+              level_i = qam64_level(magnitude_i);
+              level_q = qam64_level(magnitude_q);
+            end
           end
           default: begin
           end

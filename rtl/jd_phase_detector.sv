@@ -12,7 +12,9 @@ module jd_phase_detector
     /* verilator lint_on UNUSEDSIGNAL */
     output phase_error_write_t detector_derotator_error_s4,
     output phase_status_t      detector_registers_status_s4,
-    output logic               detector_output_phase_lock_s4
+    output logic               detector_output_phase_lock_s4,
+    output lock_event_t        detector_registers_lock_s5,
+    input  channel_clear_t     ingress_ctx_clear
 );
 
   // Align terms to 2^-24, the scale of a product of two Q4.12 words
@@ -36,7 +38,15 @@ module jd_phase_detector
     channel_t      channel;
     symbol_count_t symbol_count;
     logic          loop_hold;
+    logic          locked;
   } report_info_t;
+
+  typedef struct packed {
+    term_t first;
+    term_t second;
+    logic  negate_first;
+    logic  negate_second;
+  } terms_t;
 
   // Name the decision magnitudes that e1 multiplies by
   typedef enum logic [3:0] {
@@ -48,14 +58,23 @@ module jd_phase_detector
     LEVEL_3160 = 4'd5,
     LEVEL_3886 = 4'd6,
     LEVEL_4096 = 4'd7,
-    LEVEL_4424 = 4'd8
+    LEVEL_4424 = 4'd8,
+    LEVEL_1264 = 4'd9,
+    LEVEL_2528 = 4'd10,
+    LEVEL_2591 = 4'd11,
+    LEVEL_3792 = 4'd12,
+    LEVEL_3997 = 4'd13
   } level_e;
 
   logic update_s0;
   decision_mode_e decision_mode_s0;
   constellation_e constellation_s0;
   complex_t decision_s0;
+  complex_t decision_full_s0;
+  logic hierarchical_s0;
+  logic pilot_s0;
   report_info_t info_s0;
+  logic locked_s1;
 
   logic [4:1] update;
   report_info_t info[4:1];
@@ -63,13 +82,11 @@ module jd_phase_detector
 
   complex_t symbol_s1;
   complex_t decision_s1;
+  complex_t decision_full_s1;
+  logic hierarchical_s1;
   detector_e detector_s1;
-  difference_t difference_i_s1;
-  difference_t difference_q_s1;
-  term_t term_first_s1;
-  term_t term_second_s1;
-  logic negate_first_s1;
-  logic negate_second_s1;
+  terms_t terms_s1;
+  terms_t terms_full_s1;
 
   term_t term_first_s2;
   term_t term_second_s2;
@@ -94,6 +111,11 @@ module jd_phase_detector
       16'sd3886, -16'sd3886: return LEVEL_3886;
       16'sd4096, -16'sd4096: return LEVEL_4096;
       16'sd4424, -16'sd4424: return LEVEL_4424;
+      16'sd1264, -16'sd1264: return LEVEL_1264;
+      16'sd2528, -16'sd2528: return LEVEL_2528;
+      16'sd2591, -16'sd2591: return LEVEL_2591;
+      16'sd3792, -16'sd3792: return LEVEL_3792;
+      16'sd3997, -16'sd3997: return LEVEL_3997;
       default: return LEVEL_ZERO;
     endcase
   endfunction
@@ -111,6 +133,11 @@ module jd_phase_detector
       LEVEL_3886: return (wide <<< 12) - (wide <<< 8) + (wide <<< 5) + (wide <<< 4) - (wide <<< 1);
       LEVEL_4096: return wide <<< 12;
       LEVEL_4424: return (wide <<< 12) + (wide <<< 8) + (wide <<< 6) + (wide <<< 3);
+      LEVEL_1264: return (wide <<< 10) + (wide <<< 8) - (wide <<< 4);
+      LEVEL_2528: return (wide <<< 11) + (wide <<< 9) - (wide <<< 5);
+      LEVEL_2591: return (wide <<< 11) + (wide <<< 9) + (wide <<< 5) - wide;
+      LEVEL_3792: return (wide <<< 12) - (wide <<< 8) - (wide <<< 5) - (wide <<< 4);
+      LEVEL_3997: return (wide <<< 12) - (wide <<< 7) + (wide <<< 5) - (wide <<< 1) - wide;
       default: return '0;
     endcase
   endfunction
@@ -118,6 +145,7 @@ module jd_phase_detector
   // Choose the decision set
   assign update_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
+  assign pilot_s0 = frame_detector_flags_s0.frame_lock && frame_detector_flags_s0.pilot;
 
   always_comb begin
     constellation_s0 = CONST_QPSK;
@@ -128,17 +156,21 @@ module jd_phase_detector
       default: constellation_s0 = CONST_QPSK;
     endcase
 
-    if (frame_detector_flags_s0.frame_lock && frame_detector_flags_s0.pilot) begin
+    hierarchical_s0 = 1'b0;
+    if (pilot_s0) begin
       decision_mode_s0 = DECISION_PILOT;
     end else if (derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND) begin
       decision_mode_s0 = DECISION_BLIND;
-    end else if (derotator_detector_pass_s0.configuration.hierarchical) begin
+    end else if (derotator_detector_pass_s0.configuration.hierarchical
+                 && (constellation_s0 == CONST_16QAM || constellation_s0 == CONST_64QAM)) begin
       decision_mode_s0 = DECISION_HIERARCHICAL;
+      hierarchical_s0  = 1'b1;
     end else begin
       decision_mode_s0 = DECISION_FULL;
     end
   end
 
+  // Decide for acquisition and for lock, and let the lock state choose at s1
   jd_phase_decision u_decision (
       .detector_decision_symbol_s0       (derotator_detector_pass_s0.symbol),
       .detector_decision_mode_s0         (decision_mode_s0),
@@ -147,10 +179,35 @@ module jd_phase_detector
       .decision_detector_point_s0        (decision_s0)
   );
 
+  jd_phase_decision u_decision_full (
+      .detector_decision_symbol_s0       (derotator_detector_pass_s0.symbol),
+      .detector_decision_mode_s0         (DECISION_FULL),
+      .detector_decision_constellation_s0(constellation_s0),
+      .detector_decision_pilot_label_s0  (frame_detector_flags_s0.pilot_label),
+      .decision_detector_point_s0        (decision_full_s0)
+  );
+
+  jd_lock_detector u_lock (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .detector_lock_symbol_s0       (update_s0),
+      .detector_lock_channel_s0      (derotator_detector_pass_s0.channel),
+      .detector_lock_symbol_count_s0 (derotator_detector_pass_s0.symbol_count),
+      .detector_lock_constellation_s0(constellation_s0),
+      .detector_lock_blind_s0        (decision_mode_s0 == DECISION_BLIND),
+      .detector_lock_hierarchical_s0 (hierarchical_s0),
+      .detector_lock_hold_s0         (pilot_s0 || derotator_detector_pass_s0.loop_hold),
+      .lock_detector_locked_s1       (locked_s1),
+      .detector_lock_error_s3        (error_s3),
+      .lock_registers_event_s5       (detector_registers_lock_s5),
+      .ingress_ctx_clear             (ingress_ctx_clear)
+  );
+
   assign info_s0 = '{
           channel: derotator_detector_pass_s0.channel,
           symbol_count: derotator_detector_pass_s0.symbol_count,
-          loop_hold: derotator_detector_pass_s0.loop_hold
+          loop_hold: derotator_detector_pass_s0.loop_hold,
+          locked: 1'b0
       };
 
   // Carry the report fields
@@ -168,11 +225,26 @@ module jd_phase_detector
       freq[1] <= derotator_detector_freq_s0;
       symbol_s1 <= derotator_detector_pass_s0.symbol;
       decision_s1 <= decision_s0;
+      decision_full_s1 <= decision_full_s0;
+      hierarchical_s1 <= hierarchical_s0;
       detector_s1 <= derotator_detector_pass_s0.configuration.detector;
     end
   end
 
-  for (genvar stage = 2; stage <= 4; stage++) begin : g_info
+  // Record the lock state that chose the decision
+  always_ff @(posedge clk) begin
+    if (update[1]) begin
+      info[2] <= '{
+          channel: info[1].channel,
+          symbol_count: info[1].symbol_count,
+          loop_hold: info[1].loop_hold,
+          locked: locked_s1
+      };
+      freq[2] <= freq[1];
+    end
+  end
+
+  for (genvar stage = 3; stage <= 4; stage++) begin : g_info
     always_ff @(posedge clk) begin
       if (update[stage-1]) begin
         info[stage] <= info[stage-1];
@@ -182,52 +254,65 @@ module jd_phase_detector
   end
 
   // Form the two terms of the selected detector and the signs they take
-  assign difference_i_s1 = difference_t'(symbol_s1.i) - difference_t'(decision_s1.i);
-  assign difference_q_s1 = difference_t'(symbol_s1.q) - difference_t'(decision_s1.q);
-
-  always_comb begin
-    unique case (detector_s1)
+  function automatic terms_t detector_terms(input complex_t symbol, input complex_t point,
+                                            input detector_e detector);
+    difference_t difference_i;
+    difference_t difference_q;
+    terms_t terms;
+    difference_i = difference_t'(symbol.i) - difference_t'(point.i);
+    difference_q = difference_t'(symbol.q) - difference_t'(point.q);
+    unique case (detector)
       DETECTOR_E1: begin
-        term_first_s1 = scale_by_level(symbol_s1.q, level_code(decision_s1.i));
-        term_second_s1 = scale_by_level(symbol_s1.i, level_code(decision_s1.q));
-        negate_first_s1 = decision_s1.i[SIGNAL_WIDTH-1];
-        negate_second_s1 = decision_s1.q[SIGNAL_WIDTH-1];
+        terms.first = scale_by_level(symbol.q, level_code(point.i));
+        terms.second = scale_by_level(symbol.i, level_code(point.q));
+        terms.negate_first = point.i[SIGNAL_WIDTH-1];
+        terms.negate_second = point.q[SIGNAL_WIDTH-1];
       end
       DETECTOR_E2: begin
-        term_first_s1 = (difference_q_s1 == '0) ? '0 : term_t'(symbol_s1.i) <<< SIGNAL_FRAC_BITS;
-        term_second_s1 = (difference_i_s1 == '0) ? '0 : term_t'(symbol_s1.q) <<< SIGNAL_FRAC_BITS;
-        negate_first_s1 = difference_q_s1[DIFFERENCE_WIDTH-1];
-        negate_second_s1 = difference_i_s1[DIFFERENCE_WIDTH-1];
+        terms.first = (difference_q == '0) ? '0 : term_t'(symbol.i) <<< SIGNAL_FRAC_BITS;
+        terms.second = (difference_i == '0) ? '0 : term_t'(symbol.q) <<< SIGNAL_FRAC_BITS;
+        terms.negate_first = difference_q[DIFFERENCE_WIDTH-1];
+        terms.negate_second = difference_i[DIFFERENCE_WIDTH-1];
       end
       DETECTOR_E4: begin
-        term_first_s1 = (difference_q_s1 == '0) ? '0 : term_t'(decision_s1.i) <<< SIGNAL_FRAC_BITS;
-        term_second_s1 = (difference_i_s1 == '0) ? '0 : term_t'(decision_s1.q) <<< SIGNAL_FRAC_BITS;
-        negate_first_s1 = difference_q_s1[DIFFERENCE_WIDTH-1];
-        negate_second_s1 = difference_i_s1[DIFFERENCE_WIDTH-1];
+        terms.first = (difference_q == '0) ? '0 : term_t'(point.i) <<< SIGNAL_FRAC_BITS;
+        terms.second = (difference_i == '0) ? '0 : term_t'(point.q) <<< SIGNAL_FRAC_BITS;
+        terms.negate_first = difference_q[DIFFERENCE_WIDTH-1];
+        terms.negate_second = difference_i[DIFFERENCE_WIDTH-1];
       end
       DETECTOR_E5: begin
-        term_first_s1 = (symbol_s1.i == '0 || difference_q_s1 == '0) ? '0
-            : term_t'(1) <<< TERM_FRAC_BITS;
-        term_second_s1 = (symbol_s1.q == '0 || difference_i_s1 == '0) ? '0
-            : term_t'(1) <<< TERM_FRAC_BITS;
-        negate_first_s1 = symbol_s1.i[SIGNAL_WIDTH-1] ^ difference_q_s1[DIFFERENCE_WIDTH-1];
-        negate_second_s1 = symbol_s1.q[SIGNAL_WIDTH-1] ^ difference_i_s1[DIFFERENCE_WIDTH-1];
+        terms.first = (symbol.i == '0 || difference_q == '0) ? '0 : term_t'(1) <<< TERM_FRAC_BITS;
+        terms.second = (symbol.q == '0 || difference_i == '0) ? '0 : term_t'(1) <<< TERM_FRAC_BITS;
+        terms.negate_first = symbol.i[SIGNAL_WIDTH-1] ^ difference_q[DIFFERENCE_WIDTH-1];
+        terms.negate_second = symbol.q[SIGNAL_WIDTH-1] ^ difference_i[DIFFERENCE_WIDTH-1];
       end
       default: begin
-        term_first_s1 = (symbol_s1.i == '0) ? '0 : term_t'(difference_q_s1) <<< SIGNAL_FRAC_BITS;
-        term_second_s1 = (symbol_s1.q == '0) ? '0 : term_t'(difference_i_s1) <<< SIGNAL_FRAC_BITS;
-        negate_first_s1 = symbol_s1.i[SIGNAL_WIDTH-1];
-        negate_second_s1 = symbol_s1.q[SIGNAL_WIDTH-1];
+        terms.first = (symbol.i == '0) ? '0 : term_t'(difference_q) <<< SIGNAL_FRAC_BITS;
+        terms.second = (symbol.q == '0) ? '0 : term_t'(difference_i) <<< SIGNAL_FRAC_BITS;
+        terms.negate_first = symbol.i[SIGNAL_WIDTH-1];
+        terms.negate_second = symbol.q[SIGNAL_WIDTH-1];
       end
     endcase
-  end
+    return terms;
+  endfunction
+
+  // Form the terms of both decisions, because the lock state arrives late in s1
+  assign terms_s1 = detector_terms(symbol_s1, decision_s1, detector_s1);
+  assign terms_full_s1 = detector_terms(symbol_s1, decision_full_s1, detector_s1);
 
   always_ff @(posedge clk) begin
     if (update[1]) begin
-      term_first_s2 <= term_first_s1;
-      term_second_s2 <= term_second_s1;
-      negate_first_s2 <= negate_first_s1;
-      negate_second_s2 <= negate_second_s1;
+      if (hierarchical_s1 && locked_s1) begin
+        term_first_s2 <= terms_full_s1.first;
+        term_second_s2 <= terms_full_s1.second;
+        negate_first_s2 <= terms_full_s1.negate_first;
+        negate_second_s2 <= terms_full_s1.negate_second;
+      end else begin
+        term_first_s2 <= terms_s1.first;
+        term_second_s2 <= terms_s1.second;
+        negate_first_s2 <= terms_s1.negate_first;
+        negate_second_s2 <= terms_s1.negate_second;
+      end
     end
   end
 
@@ -274,7 +359,6 @@ module jd_phase_detector
           freq: FREQ_STATUS_WIDTH'(freq[4])
       };
 
-  // Report no phase lock until a lock detector exists
-  assign detector_output_phase_lock_s4 = 1'b0;
+  assign detector_output_phase_lock_s4 = update[4] && info[4].locked;
 
 endmodule

@@ -68,10 +68,11 @@ module jd_phase_detector_checker
         "e5 error word %0d is not a multiple of 128 within 256", detector_derotator_error_s4.error
     );
 
-  // Keep phase lock low without a lock detector
-  phase_lock_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !detector_output_phase_lock_s4)
-  else $error("phase lock asserted without a lock detector");
+  // Flag phase lock only on a symbol's report
+  lock_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_output_phase_lock_s4 |-> detector_derotator_error_s4.valid)
+  else $error("phase lock flagged without a symbol report");
 
 endmodule
 

@@ -13,6 +13,9 @@ rtl/jd_cordic_rotate.sv
 rtl/jd_phase_loop.sv
 rtl/jd_derotator.sv
 rtl/jd_phase_decision.sv
+rtl/jd_lock_detector.sv
+rtl/jd_lock_detector_checker.sv
 rtl/jd_phase_detector.sv
 rtl/jd_phase_detector_checker.sv
+dv/unit/lock/tb_lock_model_pkg.sv
 dv/unit/phase/tb_phase.sv

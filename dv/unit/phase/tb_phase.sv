@@ -1,6 +1,9 @@
 // Phase detector unit testbench
 module tb_phase;
   import jd_pkg::*;
+  import tb_lock_model_pkg::lock_state_t;
+  import tb_lock_model_pkg::lock_default;
+  import tb_lock_model_pkg::lock_update;
 
   localparam real PI = 3.141592653589793;
   localparam real ONE = 4096.0;
@@ -12,6 +15,27 @@ module tb_phase;
   localparam real LOCK_TOLERANCE_DEGREES = 1.0;
   localparam real CORDIC_GAIN = 1.6467602540312922;
   localparam real BOUNDARIES[4] = '{0.0, 1264.0, 2528.0, 2591.0};
+  localparam real HIERARCHICAL_BOUNDARIES[14] = '{
+      316.0,
+      948.0,
+      1264.0,
+      1580.0,
+      2212.0,
+      2528.0,
+      2591.0,
+      2844.0,
+      2888.0,
+      3476.0,
+      3792.0,
+      4108.0,
+      4274.0,
+      4740.0
+  };
+  localparam real SECOND_COMPONENTS[6] = '{600.0, 1300.0, 2000.0, 2700.0, 3300.0, 4500.0};
+  localparam real FINE_STEP = 0.02;
+  // A step of the mean e3 output larger than this, in signal units, counts as a discontinuity.
+  // It lies above one error LSB per point, because symmetric points round together.
+  localparam real FINE_JUMP = 0.01;
 
   typedef struct {
     longint           cycle;
@@ -23,7 +47,14 @@ module tb_phase;
     int               expected;
     int               exact;
     int               group;
+    bit               locked;
   } expect_t;
+
+  typedef struct {
+    longint   cycle;
+    channel_t channel;
+    bit       acquired;
+  } lock_expect_t;
 
   typedef struct {
     real i;
@@ -43,8 +74,14 @@ module tb_phase;
   phase_error_write_t open_error;
   phase_status_t open_status;
   logic open_lock;
+  lock_event_t open_event;
+  channel_clear_t open_clear;
   expect_t expect_queue[$];
   int group_sum[360];
+  int fine_sum[2000];
+  lock_state_t open_model[NUM_CHANNELS];
+  lock_expect_t event_queue[$];
+  bit clear_sweep;
 
   // Closed loop through the real derotator
   symbol_pass_t loop_pass;
@@ -54,6 +91,7 @@ module tb_phase;
   phase_error_write_t loop_error;
   phase_status_t loop_status;
   logic loop_lock;
+  lock_event_t loop_event;
   channel_clear_t loop_clear;
   phase_step_write_t no_step;
   freq_handoff_write_t no_handoff;
@@ -66,7 +104,9 @@ module tb_phase;
       .frame_detector_flags_s0      (open_flags),
       .detector_derotator_error_s4  (open_error),
       .detector_registers_status_s4 (open_status),
-      .detector_output_phase_lock_s4(open_lock)
+      .detector_output_phase_lock_s4(open_lock),
+      .detector_registers_lock_s5   (open_event),
+      .ingress_ctx_clear            (open_clear)
   );
 
   jd_derotator u_loop_derotator (
@@ -89,7 +129,9 @@ module tb_phase;
       .frame_detector_flags_s0      (loop_flags),
       .detector_derotator_error_s4  (loop_error),
       .detector_registers_status_s4 (loop_status),
-      .detector_output_phase_lock_s4(loop_lock)
+      .detector_output_phase_lock_s4(loop_lock),
+      .detector_registers_lock_s5   (loop_event),
+      .ingress_ctx_clear            (loop_clear)
   );
 
   initial begin
@@ -162,12 +204,102 @@ module tb_phase;
         out_q = qam_axis(in_q, 4, 1.0 / $sqrt(42.0), boundary_q);
         distance = boundary_i < boundary_q ? boundary_i : boundary_q;
       end
+      4: decide_hierarchical(in_i, in_q, out_i, out_q, distance);
+      5: decide_nested(in_i, in_q, out_i, out_q, distance);
       default: begin
         out_i = (in_i >= 0.0 ? 1.0 : -1.0) / $sqrt(2.0);
         out_q = (in_q >= 0.0 ? 1.0 : -1.0) / $sqrt(2.0);
         distance = absolute(in_i) < absolute(in_q) ? absolute(in_i) : absolute(in_q);
       end
     endcase
+  endfunction
+
+  // Distance of both magnitudes to a list of thresholds and to the axes
+  function automatic real threshold_distance(input real a, input real b, input real thresholds[],
+                                             input real unit);
+    real distance;
+    distance = a < b ? a * unit : b * unit;
+    foreach (thresholds[k]) begin
+      if (absolute(a - thresholds[k]) * unit < distance)
+        distance = absolute(a - thresholds[k]) * unit;
+      if (absolute(b - thresholds[k]) * unit < distance)
+        distance = absolute(b - thresholds[k]) * unit;
+    end
+    return distance;
+  endfunction
+
+  // Hierarchical 16-QAM regions of the thesis with alpha = 0.7, zeta = 2, alpha2 = alpha3 = 0.23
+  function automatic void decide_hierarchical(input real in_i, input real in_q, output real out_i,
+                                              output real out_q, output real distance);
+    real unit;
+    real a;
+    real b;
+    real level_i;
+    real level_q;
+    real thresholds[] = '{2.0, 2.23, 3.3};
+    unit = 1.0 / $sqrt(10.0);
+    a = absolute(in_i) / unit;
+    b = absolute(in_q) / unit;
+    if (a < 2.0 && b < 2.0) begin
+      level_i = 1.0;
+      level_q = 1.0;
+    end else if ((a >= 3.3 && b < 2.0) || (a < 2.0 && b >= 3.3)) begin
+      level_i = 2.0;
+      level_q = 2.0;
+    end else if (a >= 2.0 && a < 3.3 && b < 2.23) begin
+      level_i = $sqrt(10.0);
+      level_q = 0.0;
+    end else if ((a < 2.0 && b >= 2.0 && b < 3.3) || (a >= 2.0 && a < 2.23 && b >= 2.23 && b < 3.3))
+    begin
+      level_i = 0.0;
+      level_q = $sqrt(10.0);
+    end else begin
+      level_i = 3.0;
+      level_q = 3.0;
+    end
+    out_i = (in_i < 0.0 ? -level_i : level_i) * unit;
+    out_q = (in_q < 0.0 ? -level_q : level_q) * unit;
+    distance = threshold_distance(a, b, thresholds, unit);
+  endfunction
+
+  // Nested 64-QAM blocks at 4 and 7 with fine windows of half-width 0.5 around 1 from the centre
+  function automatic void decide_nested(input real in_i, input real in_q, output real out_i,
+                                        output real out_q, output real distance);
+    real unit;
+    real a;
+    real b;
+    real centre;
+    real level_i;
+    real level_q;
+    real thresholds[] = '{0.5, 1.5, 2.5, 3.5, 4.0, 4.5, 5.5, 6.5, 7.0, 7.5};
+    unit = 1.0 / $sqrt(42.0);
+    a = absolute(in_i) / unit;
+    b = absolute(in_q) / unit;
+    if ((a < 4.0) == (b < 4.0)) begin
+      centre  = a < 4.0 ? 2.0 : 6.0;
+      level_i = centre;
+      level_q = centre;
+      if (absolute(
+              absolute(a - centre) - 1.0
+          ) < 0.5 && absolute(
+              absolute(b - centre) - 1.0
+          ) < 0.5) begin
+        level_i = centre + sign(a - centre);
+        level_q = centre + sign(b - centre);
+      end
+    end else if (a >= 7.0 || b >= 7.0) begin
+      level_i = 4.0;
+      level_q = 4.0;
+    end else if (a >= 4.0) begin
+      level_i = 2.0 * $sqrt(10.0);
+      level_q = 0.0;
+    end else begin
+      level_i = 0.0;
+      level_q = 2.0 * $sqrt(10.0);
+    end
+    out_i = (in_i < 0.0 ? -level_i : level_i) * unit;
+    out_q = (in_q < 0.0 ? -level_q : level_q) * unit;
+    distance = threshold_distance(a, b, thresholds, unit);
   endfunction
 
   // Detectors of Table 3.1 in real arithmetic, and the smallest sign argument they use
@@ -240,79 +372,21 @@ module tb_phase;
     return signal_t'($rtoi(scaled));
   endfunction
 
-  function automatic int integer_sign(input longint value);
-    return value > 0 ? 1 : (value < 0 ? -1 : 0);
-  endfunction
-
-  function automatic int axis_level(input int value, input int mode);
-    int magnitude;
-    magnitude = value < 0 ? -value : value;
-    if (mode == 2) return magnitude < 2591 ? 1295 : 3886;
-    if (mode == 3) begin
-      if (magnitude < 1264) return 632;
-      if (magnitude < 2528) return 1896;
-      if (magnitude < 3792) return 3160;
-      return 4424;
-    end
-    return 2896;
-  endfunction
-
-  // Error word from the integer constants and rules of the specification
-  function automatic int exact_error(input rotated_pass_t pass, input frame_flags_t flags);
+  // Error word from the integer rules of the specification, with the lock state of the channel
+  function automatic int exact_error(input rotated_pass_t pass, input frame_flags_t flags,
+                                     input bit locked);
     int mode;
-    int w_i;
-    int w_q;
     int a_i;
     int a_q;
-    int magnitude_i;
-    int magnitude_q;
-    longint d_i;
-    longint d_q;
-    longint sum;
-    int word;
-    w_i = int'(pass.symbol.i);
-    w_q = int'(pass.symbol.q);
-    magnitude_i = w_i < 0 ? -w_i : w_i;
-    magnitude_q = w_q < 0 ? -w_q : w_q;
-    unique case (int'(pass.configuration.constellation_mode))
-      2: mode = 1;
-      3: mode = 2;
-      4: mode = 3;
-      default: mode = 0;
-    endcase
-    if (flags.frame_lock && flags.pilot) begin
-      a_i = flags.pilot_label[0] ? -2896 : 2896;
-      a_q = flags.pilot_label[1] ? -2896 : 2896;
-    end else if (mode == 1) begin
-      if (128 * magnitude_q < 53 * magnitude_i) begin
-        a_i = w_i < 0 ? -4096 : 4096;
-        a_q = 0;
-      end else if (128 * magnitude_i < 53 * magnitude_q) begin
-        a_i = 0;
-        a_q = w_q < 0 ? -4096 : 4096;
-      end else begin
-        a_i = w_i < 0 ? -2896 : 2896;
-        a_q = w_q < 0 ? -2896 : 2896;
-      end
-    end else begin
-      a_i = w_i < 0 ? -axis_level(w_i, mode) : axis_level(w_i, mode);
-      a_q = w_q < 0 ? -axis_level(w_q, mode) : axis_level(w_q, mode);
-    end
-    d_i = w_i - a_i;
-    d_q = w_q - a_q;
-    unique case (int'(pass.configuration.detector))
-      0: return clamp_word((longint'(a_i) * w_q - longint'(a_q) * w_i + 65536) >>> 17);
-      1: sum = w_i * integer_sign(d_q) - w_q * integer_sign(d_i);
-      3: sum = a_i * integer_sign(d_q) - a_q * integer_sign(d_i);
-      4:
-      return 128 * (integer_sign(w_i) * integer_sign(d_q) - integer_sign(w_q) * integer_sign(d_i));
-      default: sum = integer_sign(w_i) * d_q - integer_sign(w_q) * d_i;
-    endcase
-    return clamp_word((sum + 16) >>> 5);
-  endfunction
-
-  function automatic int clamp_word(input longint value);
-    return value > 511 ? 511 : (value < -512 ? -512 : int'(value));
+    bit pilot;
+    mode  = int'(pass.configuration.constellation_mode);
+    pilot = flags.frame_lock && flags.pilot;
+    tb_lock_model_pkg::decide(mode, pass.configuration.hierarchical && !locked, pilot,
+                              int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q),
+                              a_i, a_q);
+    return tb_lock_model_pkg::error_word(
+        int'(pass.configuration.detector), int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q
+    );
   endfunction
 
   // Check the open-loop outputs of this cycle
@@ -343,16 +417,32 @@ module tb_phase;
               $sformatf("error word %0d, real arithmetic gives %0d", open_error.error, head.expected
               ));
         end
-        if (head.group >= 0) begin
+        if (head.group >= 2000) begin
+          fine_sum[head.group-2000] += int'(open_error.error);
+        end else if (head.group >= 0) begin
           group_sum[head.group] += int'(open_error.error);
         end
+        check(open_lock == head.locked, $sformatf(
+              "phase lock %0b, lock model gives %0b", open_lock, head.locked));
       end
     end else begin
       check(!open_status.valid, "status report without an error write");
+      check(!open_lock, "phase lock without a symbol");
       check(expect_queue.size() == 0 || expect_queue[0].cycle + OUTPUT_DELAY != cycle,
             "error write missing");
     end
-    check(!open_lock && !loop_lock, "phase lock reported without a lock detector");
+
+    // Check lock events one cycle after the error write
+    if (event_queue.size() > 0 && event_queue[0].cycle + OUTPUT_DELAY + 1 == cycle) begin
+      check(
+          open_event.valid && open_event.channel == event_queue[0].channel
+              && open_event.acquired == event_queue[0].acquired
+              && open_event.lost == !event_queue[0].acquired,
+          "lock event missing or wrong");
+      void'(event_queue.pop_front());
+    end else begin
+      check(!open_event.valid, "lock event that the lock model does not give");
+    end
   endtask
 
   task automatic next_cycle();
@@ -363,6 +453,13 @@ module tb_phase;
     end
     open_pass  = '0;
     open_flags = '0;
+    open_clear = '0;
+
+    // Clear the channel halfway between its passes, so that sweeps never reach lock
+    if (clear_sweep) begin
+      open_clear = '{valid: 1'b1, channel: channel_t'(cycle + NUM_CHANNELS / 2)};
+      open_model[(cycle+NUM_CHANNELS/2)%NUM_CHANNELS] = lock_default();
+    end
   endtask
 
   // Drive one pass into the open-loop detector
@@ -371,6 +468,10 @@ module tb_phase;
                             input bit strobe, input bit drain, input bit compare,
                             input int expected, input int group);
     rotated_pass_t pass;
+    bit locked;
+    bit acquired;
+    bit lost;
+    int exact;
     next_cycle();
     pass = '0;
     pass.valid = 1'b1;
@@ -390,10 +491,17 @@ module tb_phase;
     open_flags = flags;
     open_freq = freq_integrator_t'($urandom);
     if (strobe && !drain) begin
+      locked = open_model[pass.channel].locked;
+      exact  = exact_error(pass, flags, locked);
+      lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), mode_code, hierarchical,
+                  (flags.frame_lock && flags.pilot) || pass.loop_hold, acquired, lost);
       expect_queue.push_back('{cycle: cycle, channel: pass.channel,
                              symbol_count: pass.symbol_count, loop_hold: pass.loop_hold,
                              freq: open_freq, compare: compare, expected: expected,
-                             exact: exact_error(pass, flags), group: group});
+                             exact: exact, group: group, locked: locked});
+      if (acquired || lost) begin
+        event_queue.push_back('{cycle: cycle, channel: pass.channel, acquired: acquired});
+      end
     end
   endtask
 
@@ -410,7 +518,8 @@ module tb_phase;
   // Noiseless S-curves of every detector and full decision set
   task automatic test_scurves();
     string names[5] = '{"e1", "e2", "e3", "e4", "e5"};
-    string sets[4] = '{"QPSK", "8PSK", "16-QAM", "64-QAM"};
+    string sets[6] = '{"QPSK", "8PSK", "16-QAM", "64-QAM", "16-QAM hierarchical", "64-QAM nested"};
+    int codes[6] = '{1, 2, 3, 4, 3, 4};
     point_t points[$];
     real rotated_i;
     real rotated_q;
@@ -429,13 +538,12 @@ module tb_phase;
     int compared;
     int skipped;
     int angles;
-    int hierarchical;
-    for (int mode = 0; mode < 4; mode++) begin
-      constellation(mode, points);
+    clear_sweep = 1'b1;
+    for (int mode = 0; mode < 6; mode++) begin
+      constellation(mode < 4 ? mode : mode - 2, points);
       for (int detector = 0; detector < 5; detector++) begin
         compared = 0;
-        skipped = 0;
-        hierarchical = 0;
+        skipped  = 0;
         for (int index = 0; index < 360; index++) begin
           angle = -180.0 + index + 0.25;
           curve_real[index] = 0.0;
@@ -452,10 +560,8 @@ module tb_phase;
               skipped++;
               curve_near[index] = 1'b1;
             end
-            // Hierarchical decisions fall back to full ones until they are built
-            drive_open(mode + 1, detector, 1'(hierarchical), rotated_i, rotated_q, '0, 1'b1, 1'b0,
+            drive_open(codes[mode], detector, mode >= 4, rotated_i, rotated_q, '0, 1'b1, 1'b0,
                        distance >= MARGIN && sign_margin >= MARGIN, error_word(value), index);
-            hierarchical = 1 - hierarchical;
           end
           curve_real[index] = curve_real[index] / points.size();
         end
@@ -490,6 +596,86 @@ module tb_phase;
         check(angles >= 180, "too few S-curve angles compared");
       end
     end
+  endtask
+
+  // Find the first S-curve step of e3 away from zero, in real arithmetic and in the design
+  task automatic first_step(input int mode, input real start, input real direction, input int steps,
+                            output real real_angle, output real design_angle);
+    point_t points[$];
+    real rotated_i;
+    real rotated_q;
+    real decision_i;
+    real decision_q;
+    real distance;
+    real sign_margin;
+    real curve[2000];
+    real angle;
+    constellation(mode < 4 ? mode : mode - 2, points);
+    for (int index = 0; index < steps; index++) begin
+      angle = direction * (start + FINE_STEP * index);
+      curve[index] = 0.0;
+      fine_sum[index] = 0;
+      foreach (points[point]) begin
+        rotate(points[point], angle, rotated_i, rotated_q);
+        decide(mode, rotated_i, rotated_q, decision_i, decision_q, distance);
+        curve[index] += detect(2, rotated_i, rotated_q, decision_i, decision_q, sign_margin);
+        drive_open(mode == 2 || mode == 4 ? 3 : 4, 2, mode >= 4, rotated_i, rotated_q, '0, 1'b1,
+                   1'b0, 1'b0, 0, 2000 + index);
+      end
+      curve[index] = curve[index] / points.size();
+    end
+    drain_open();
+    real_angle   = -1.0;
+    design_angle = -1.0;
+    for (int index = 1; index < steps; index++) begin
+      if (real_angle < 0.0 && absolute(curve[index] - curve[index-1]) >= FINE_JUMP) begin
+        real_angle = start + FINE_STEP * index;
+      end
+      if (design_angle < 0.0 && absolute(
+              real'(fine_sum[index] - fine_sum[index-1]) / ERROR_SCALE / points.size()
+          ) >= FINE_JUMP) begin
+        design_angle = start + FINE_STEP * index;
+      end
+    end
+  endtask
+
+  // First discontinuities of the full, hierarchical and nested decisions
+  task automatic test_discontinuities();
+    string sets[6] = '{"QPSK", "8PSK", "16-QAM", "64-QAM", "16-QAM hierarchical", "64-QAM nested"};
+    int modes[4] = '{2, 4, 3, 5};
+    real expected[4] = '{16.88, 26.41, 7.70, 4.00};
+    int steps[4] = '{1500, 1500, 600, 600};
+    real directions[2] = '{1.0, -1.0};
+    real real_angle;
+    real design_angle;
+    clear_sweep = 1'b1;
+    foreach (modes[k]) begin
+      foreach (directions[d]) begin
+        first_step(modes[k], 0.1, directions[d], steps[k], real_angle, design_angle);
+        $display("tb_phase: %s e3, first step beyond %.1f degrees at %.2f real, %.2f design",
+                 sets[modes[k]], directions[d] * 0.1, directions[d] * real_angle,
+                 directions[d] * design_angle);
+        check(absolute(real_angle - expected[k]) <= 0.03, $sformatf(
+              "%s real first step at %.2f degrees, the specification gives %.2f",
+              sets[modes[k]],
+              real_angle,
+              expected[k]
+              ));
+        check(absolute(design_angle - real_angle) <= 1.5 * FINE_STEP, $sformatf(
+              "%s first step at %.2f degrees, real arithmetic gives %.2f",
+              sets[modes[k]],
+              design_angle,
+              real_angle
+              ));
+      end
+    end
+
+    // Show the step that the outer level on the block threshold causes at zero
+    first_step(5, -0.1, 1.0, 10, real_angle, design_angle);
+    $display("tb_phase: 64-QAM nested e3 steps near zero at %.2f real, %.2f design", real_angle,
+             design_angle);
+    check(absolute(real_angle) <= 0.03 && absolute(design_angle) <= 0.1,
+          "64-QAM nested S-curve has no step at zero");
   endtask
 
   // Pilot and blind decisions, and passes that carry no symbol
@@ -560,6 +746,21 @@ module tb_phase;
       end
     end
 
+    $display("tb_phase: symbols on and beside every hierarchical and nested threshold");
+    foreach (HIERARCHICAL_BOUNDARIES[index]) begin
+      foreach (SECOND_COMPONENTS[second]) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          for (int mode = 3; mode <= 4; mode++) begin
+            drive_open(mode, 2, 1'b1, (HIERARCHICAL_BOUNDARIES[index] + offset) / ONE,
+                       SECOND_COMPONENTS[second] / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+            drive_open(mode, 0, 1'b1, -SECOND_COMPONENTS[second] / ONE,
+                       -(HIERARCHICAL_BOUNDARIES[index] + offset) / ONE, '0, 1'b1, 1'b0, 1'b0, 0,
+                       -1);
+          end
+        end
+      end
+    end
+
     $display("tb_phase: error words around both clamp limits");
     for (int detector = 0; detector < 5; detector++) begin
       for (int value = 16300; value <= 16500; value++) begin
@@ -585,8 +786,9 @@ module tb_phase;
   endtask
 
   // Send symbols of one channel through the real derotator and detector
-  task automatic run_loop(input int mode, input real start_degrees, input real cycles_per_symbol,
-                          input int symbols, output real worst);
+  task automatic run_loop(input int mode, input bit hierarchical, input real start_degrees,
+                          input real cycles_per_symbol, input int symbols, output real worst,
+                          output int lock_symbol);
     point_t points[$];
     point_t sent[NUM_CHANNELS][$];
     point_t point;
@@ -601,6 +803,7 @@ module tb_phase;
     symmetry = mode == 1 ? 45.0 : 90.0;
     worst = 0.0;
     received = 0;
+    lock_symbol = -1;
 
     // Restart the channel once its last passes have left
     repeat (2 * ROTATION_DELAY) @(negedge clk);
@@ -627,6 +830,7 @@ module tb_phase;
         pass.configuration = CONFIG_RESET;
         pass.configuration.constellation_mode = constellation_mode_e'(mode + 1);
         pass.configuration.detector = DETECTOR_E3;
+        pass.configuration.hierarchical = hierarchical;
         pass.configuration.phase_alpha = '{mantissa: 3'd1, exponent: 5'd4};
         pass.configuration.phase_beta = '{mantissa: 3'd1, exponent: 5'd10};
         // Scale by the CORDIC gain so the derotated symbols have unit energy
@@ -644,22 +848,60 @@ module tb_phase;
         received++;
         if (received > symbols - 300 && absolute(residual) > worst) worst = absolute(residual);
       end
+      if (loop_lock && lock_symbol < 0) lock_symbol = received;
     end
   endtask
 
   task automatic test_loop();
     string sets[4] = '{"QPSK", "8PSK", "16-QAM", "64-QAM"};
-    int modes[10] = '{0, 0, 0, 0, 0, 1, 1, 2, 2, 3};
-    real starts[10] = '{10.0, -35.0, 60.0, 135.0, 40.0, 15.0, -18.0, 8.0, -12.0, 4.0};
-    real offsets[10] = '{0.0, 0.0, 2.0e-4, 0.0, -1.0e-4, 0.0, 1.0e-4, 0.0, 1.0e-4, 0.0};
+    int modes[14] = '{0, 0, 0, 0, 0, 1, 1, 2, 2, 3, 2, 2, 3, 3};
+    bit hierarchical[14] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1};
+    real starts[14] = '{
+        10.0,
+        -35.0,
+        60.0,
+        135.0,
+        40.0,
+        15.0,
+        -18.0,
+        8.0,
+        -12.0,
+        4.0,
+        25.0,
+        -24.0,
+        15.0,
+        -20.0
+    };
+    real offsets[14] = '{
+        0.0,
+        0.0,
+        2.0e-4,
+        0.0,
+        -1.0e-4,
+        0.0,
+        1.0e-4,
+        0.0,
+        1.0e-4,
+        0.0,
+        0.0,
+        1.0e-4,
+        0.0,
+        0.0
+    };
     real worst;
+    int lock_symbol;
     foreach (modes[index]) begin
-      run_loop(modes[index], starts[index], offsets[index], 1500, worst);
+      run_loop(modes[index], hierarchical[index], starts[index], offsets[index],
+               hierarchical[index] ? 3000 : 1500, worst, lock_symbol);
       $display(
-          "tb_phase: closed loop, %s from %.0f degrees at %.1e cycles per symbol, last 300 symbols within %.3f degrees",
-          sets[modes[index]], starts[index], offsets[index], worst);
+          "tb_phase: closed loop, %s%s from %.0f degrees at %.1e cycles per symbol, last 300 symbols within %.3f degrees, phase lock at symbol %0d",
+          sets[modes[index]], hierarchical[index] ? " hierarchical" : "", starts[index],
+          offsets[index], worst, lock_symbol);
       check(worst <= LOCK_TOLERANCE_DEGREES, $sformatf(
             "%s loop from %.0f degrees did not lock", sets[modes[index]], starts[index]));
+      check(lock_symbol >= 0, $sformatf(
+            "%s loop from %.0f degrees never reports phase lock", sets[modes[index]], starts[index]
+            ));
     end
   endtask
 
@@ -674,13 +916,19 @@ module tb_phase;
     loop_pass = '0;
     loop_flags = '0;
     loop_clear = '0;
+    open_clear = '0;
+    clear_sweep = 1'b0;
+    foreach (open_model[channel]) open_model[channel] = lock_default();
     no_step = '0;
     no_handoff = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    $display("tb_phase: S-curves of e1 to e5 under full decisions");
+    $display("tb_phase: S-curves of e1 to e5 under full, hierarchical and nested decisions");
     test_scurves();
+    $display("tb_phase: first S-curve discontinuities of e3");
+    test_discontinuities();
+    clear_sweep = 1'b0;
     test_modes();
     $display("tb_phase: closed-loop acquisition through the derotator");
     test_loop();

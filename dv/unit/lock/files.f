@@ -1,0 +1,11 @@
+rtl/jd_pkg.sv
+rtl/jd_ram_1r1w.sv
+rtl/jd_ctx_bank.sv
+rtl/jd_ctx_bank_checker.sv
+rtl/jd_phase_decision.sv
+rtl/jd_lock_detector.sv
+rtl/jd_lock_detector_checker.sv
+rtl/jd_phase_detector.sv
+rtl/jd_phase_detector_checker.sv
+dv/unit/lock/tb_lock_model_pkg.sv
+dv/unit/lock/tb_lock.sv

@@ -1,0 +1,527 @@
+// Lock detector unit testbench
+module tb_lock;
+  import jd_pkg::*;
+  import tb_lock_model_pkg::*;
+
+  localparam real PI = 3.141592653589793;
+  localparam real ONE = 4096.0;
+  localparam int OUTPUT_DELAY = 4;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int CHANNELS = 3;
+  localparam int STREAMS = 2;
+
+  typedef struct {
+    string       name;
+    channel_t    channel;
+    int          mode;
+    bit          hierarchical;
+    real         snr_db;
+    real         phase;
+    int          symbols;
+    lock_state_t model;
+    int          acquired_at[$];
+    int          lost_at[$];
+    int          full_after_lock;
+    int          differing_after_lock;
+  } channel_state_t;
+
+  typedef struct {
+    longint   cycle;
+    int       index;
+    int       symbol;
+    channel_t channel;
+    int       error;
+    bit       locked;
+    bit       acquired;
+    bit       lost;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int checks;
+  int errors;
+
+  rotated_pass_t pass;
+  freq_integrator_t freq;
+  frame_flags_t flags;
+  phase_error_write_t error_write;
+  phase_status_t status;
+  logic phase_lock;
+  lock_event_t lock_event;
+  channel_clear_t clear;
+
+  channel_state_t channels[CHANNELS];
+  bit hold_loop;
+  expect_t expect_queue[$];
+  expect_t event_queue[$];
+
+  jd_phase_detector u_dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .derotator_detector_pass_s0   (pass),
+      .derotator_detector_freq_s0   (freq),
+      .frame_detector_flags_s0      (flags),
+      .detector_derotator_error_s4  (error_write),
+      .detector_registers_status_s4 (status),
+      .detector_output_phase_lock_s4(phase_lock),
+      .detector_registers_lock_s5   (lock_event),
+      .ingress_ctx_clear            (clear)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  function automatic void check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) begin
+        $error("cycle %0d: %s", cycle, message);
+      end
+    end
+  endfunction
+
+  function automatic real gaussian();
+    real first;
+    real second;
+    first  = (real'($urandom) + 1.0) / 4294967296.0;
+    second = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(first)) * $cos(2.0 * PI * second);
+  endfunction
+
+  function automatic signal_t quantize(input real value);
+    real scaled;
+    scaled = $floor(value * ONE + 0.5);
+    if (scaled > 32767.0) scaled = 32767.0;
+    if (scaled < -32768.0) scaled = -32768.0;
+    return signal_t'($rtoi(scaled));
+  endfunction
+
+  // Draw a constellation point of unit average energy
+  function automatic void draw_point(input int mode, output real point_i, output real point_q);
+    int  side;
+    real unit;
+    real angle;
+    if (mode == MODEL_8PSK) begin
+      angle   = real'($urandom_range(7)) * PI / 4.0;
+      point_i = $cos(angle);
+      point_q = $sin(angle);
+      return;
+    end
+    side = mode == MODEL_16QAM ? 4 : (mode == MODEL_64QAM ? 8 : 2);
+    unit = mode == MODEL_16QAM ?
+        1.0 / $sqrt(10.0) : (mode == MODEL_64QAM ? 1.0 / $sqrt(42.0) : 1.0 / $sqrt(2.0));
+    point_i = real'(2 * int'($urandom_range(side - 1)) - side + 1) * unit;
+    point_q = real'(2 * int'($urandom_range(side - 1)) - side + 1) * unit;
+  endfunction
+
+  // Compare the outputs of this cycle with the model
+  task automatic monitor();
+    expect_t head;
+    if (error_write.valid) begin
+      if (expect_queue.size() == 0) begin
+        check(1'b0, "error write without a symbol");
+      end else begin
+        head = expect_queue.pop_front();
+        check(head.cycle + OUTPUT_DELAY == cycle && error_write.channel == head.channel,
+              "error write out of time or for the wrong channel");
+        check(int'(error_write.error) == head.error, $sformatf(
+              "%s symbol %0d: error word %0d, model gives %0d",
+              channels[head.index].name,
+              head.symbol,
+              error_write.error,
+              head.error
+              ));
+        check(phase_lock == head.locked, $sformatf(
+              "%s symbol %0d: phase lock %0b, model gives %0b",
+              channels[head.index].name,
+              head.symbol,
+              phase_lock,
+              head.locked
+              ));
+      end
+    end else begin
+      check(!phase_lock, "phase lock without a symbol");
+    end
+
+    if (lock_event.valid) begin
+      if (event_queue.size() == 0 || event_queue[0].cycle + OUTPUT_DELAY + 1 != cycle) begin
+        check(1'b0, "lock event that the model does not give");
+      end else begin
+        head = event_queue.pop_front();
+        check(
+            lock_event.channel == head.channel && lock_event.acquired == head.acquired
+                && lock_event.lost == head.lost,
+            "lock event differs from the model");
+        if (lock_event.acquired) channels[head.index].acquired_at.push_back(head.symbol);
+        if (lock_event.lost) channels[head.index].lost_at.push_back(head.symbol);
+      end
+    end else begin
+      check(event_queue.size() == 0 || event_queue[0].cycle + OUTPUT_DELAY + 1 != cycle,
+            "lock event missing");
+    end
+  endtask
+
+  task automatic next_cycle();
+    @(negedge clk);
+    cycle++;
+    monitor();
+    pass  = '0;
+    flags = '0;
+    clear = '0;
+  endtask
+
+  // Send one symbol of a channel with its current phase error and noise
+  task automatic send(input int index, input real snr_db, input bit pilot, input bit blind);
+    real point_i;
+    real point_q;
+    real sample_i;
+    real sample_q;
+    real sigma;
+    real angle;
+    int  a_i;
+    int  a_q;
+    int  error;
+    bit  locked;
+    bit  acquired;
+    bit  lost;
+    int  mode;
+    next_cycle();
+    mode = blind ? MODEL_BLIND : channels[index].mode;
+    draw_point(pilot ? MODEL_QPSK : channels[index].mode, point_i, point_q);
+    angle = channels[index].phase * PI / 180.0;
+    sigma = $sqrt($pow(10.0, -snr_db / 10.0) / 2.0);
+    sample_i = point_i * $cos(angle) - point_q * $sin(angle) + sigma * gaussian();
+    sample_q = point_i * $sin(angle) + point_q * $cos(angle) + sigma * gaussian();
+
+    pass = '0;
+    pass.valid = 1'b1;
+    pass.strobe = 1'b1;
+    pass.channel = channels[index].channel;
+    pass.symbol_count = symbol_count_t'(channels[index].symbols);
+    pass.configuration = CONFIG_RESET;
+    pass.configuration.constellation_mode = constellation_mode_e'(mode);
+    pass.configuration.detector = DETECTOR_E3;
+    pass.configuration.hierarchical = channels[index].hierarchical;
+    pass.loop_hold = hold_loop;
+    pass.symbol.i = quantize(sample_i);
+    pass.symbol.q = quantize(sample_q);
+    flags = '0;
+    flags.frame_lock = pilot;
+    flags.pilot = pilot;
+    flags.pilot_label = {point_q < 0.0, point_i < 0.0};
+    freq = '0;
+
+    // Predict the error word and the lock state from the model
+    locked = channels[index].model.locked;
+    decide(mode, channels[index].hierarchical && !locked, pilot, int'(flags.pilot_label),
+           int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+    error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+    if (locked && !pilot && !blind && channels[index].hierarchical) begin
+      int hier_i;
+      int hier_q;
+      decide(mode, 1'b1, 1'b0, 0, int'(pass.symbol.i), int'(pass.symbol.q), hier_i, hier_q);
+      channels[index].full_after_lock++;
+      if (hier_i != a_i || hier_q != a_q) channels[index].differing_after_lock++;
+    end
+    lock_update(channels[index].model, error, channels[index].symbols, mode,
+                channels[index].hierarchical, pilot || hold_loop, acquired, lost);
+    expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
+                           channel: pass.channel, error: error, locked: locked,
+                           acquired: acquired, lost: lost});
+    if (acquired || lost) begin
+      event_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
+                            channel: pass.channel, error: error, locked: locked,
+                            acquired: acquired, lost: lost});
+    end
+    channels[index].symbols++;
+  endtask
+
+  // Send a symbol whose e3 error word is exactly the given value, inside the inner 16-QAM square
+  task automatic send_word(input int index, input int word);
+    int a_i;
+    int a_q;
+    int error;
+    bit locked;
+    bit acquired;
+    bit lost;
+    next_cycle();
+    pass = '0;
+    pass.valid = 1'b1;
+    pass.strobe = 1'b1;
+    pass.channel = channels[index].channel;
+    pass.symbol_count = symbol_count_t'(channels[index].symbols);
+    pass.configuration = CONFIG_RESET;
+    pass.configuration.constellation_mode = constellation_mode_e'(channels[index].mode);
+    pass.configuration.detector = DETECTOR_E3;
+    pass.configuration.hierarchical = channels[index].hierarchical;
+    pass.symbol.i = signal_t'(1295 - 16 * word);
+    pass.symbol.q = signal_t'(1295 + 16 * word);
+    flags = '0;
+    freq = '0;
+    locked = channels[index].model.locked;
+    decide(channels[index].mode, channels[index].hierarchical && !locked, 1'b0, 0,
+           int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+    error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+    check(error == word, $sformatf("edge symbol gives error word %0d, not %0d", error, word));
+    lock_update(channels[index].model, error, channels[index].symbols, channels[index].mode,
+                channels[index].hierarchical, 1'b0, acquired, lost);
+    expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
+                           channel: pass.channel, error: error, locked: locked,
+                           acquired: acquired, lost: lost});
+    if (acquired || lost) begin
+      event_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
+                            channel: pass.channel, error: error, locked: locked,
+                            acquired: acquired, lost: lost});
+    end
+    channels[index].symbols++;
+    repeat (MIN_SPACING - 1) next_cycle();
+  endtask
+
+  function automatic int variance_of(input lock_state_t state);
+    return state.moment - floor_shift(longint'(state.mean) * state.mean, 6);
+  endfunction
+
+  // Pick the next error word that moves the model's variance toward a target. With side -1 the
+  // variance read by the next symbol stays at or below the target, with +1 at or above it.
+  function automatic int steer(input int index, input int target, input int side, output bit hit);
+    lock_state_t trial;
+    bit acquired;
+    bit lost;
+    int best;
+    int best_distance;
+    int variance;
+    best = 0;
+    best_distance = 1 << 30;
+    hit = 1'b0;
+    for (int e = -20; e <= 20; e++) begin
+      trial = channels[index].model;
+      lock_update(trial, 4 * e, 1, channels[index].mode, channels[index].hierarchical, 1'b0,
+                  acquired, lost);
+      variance = variance_of(trial);
+      if ((side < 0 && variance > target) || (side > 0 && variance < target)) continue;
+      if (magnitude(variance - target) < best_distance) begin
+        best_distance = magnitude(variance - target);
+        best = 4 * e;
+      end
+    end
+    hit = best_distance == 0;
+    return best;
+  endfunction
+
+  // Hold the variance near a level for a number of symbols
+  task automatic hold_variance(input int index, input int target, input int symbols);
+    bit hit;
+    for (int count = 0; count < symbols; count++) send_word(index, steer(index, target, 0, hit));
+  endtask
+
+  // Bring the variance exactly onto a threshold from one side, within a number of symbols
+  task automatic land_on(input int index, input int target, input int side, input int limit,
+                         output bit landed);
+    bit hit;
+    landed = 1'b0;
+    for (int count = 0; count < limit && !landed; count++) begin
+      send_word(index, steer(index, target, side, hit));
+      landed = hit;
+    end
+  endtask
+
+  // Put the variance exactly on both thresholds, where quiet and loud must still be decided
+  task automatic test_threshold_edges();
+    bit landed;
+    int count_before;
+    channels[2] = new_channel("16-QAM edges", 6'd17, MODEL_16QAM, 20.0, 0.0);
+
+    $display("tb_lock: variance exactly on the entry threshold while counting ticks");
+    while (channels[2].model.count == 0) hold_variance(2, 700, 1);
+    land_on(2, 901, -1, 200, landed);
+    check(landed && channels[2].model.count > 0,
+          "variance never landed on the entry threshold with ticks counted");
+    send_word(2, 0);
+    check(channels[2].model.count == 0, "a variance on the entry threshold counts as quiet");
+    while (!channels[2].model.locked) hold_variance(2, 700, 1);
+
+    $display("tb_lock: variance exactly on the exit threshold while counting loud symbols");
+    while (channels[2].model.count == 0) hold_variance(2, 600, 1);
+    land_on(2, 328, 1, 12, landed);
+    check(landed && channels[2].model.count > 0,
+          "variance never landed on the exit threshold with loud symbols counted");
+    count_before = channels[2].model.count;
+    send_word(2, steer(2, 500, 1, landed));
+    check(channels[2].model.count == count_before + 1,
+          "a variance on the exit threshold is not loud");
+    while (channels[2].model.locked) hold_variance(2, 500, 1);
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+    $display("tb_lock: %s acquired at %0d, lost at %0d", channels[2].name,
+             channels[2].acquired_at[0], channels[2].lost_at[0]);
+  endtask
+
+  // Interleave both channels, each at the minimum spacing, for a number of symbol pairs
+  task automatic run(input int pairs, input real decay, input real burst_db[STREAMS]);
+    for (int count = 0; count < pairs; count++) begin
+      for (int index = 0; index < STREAMS; index++) begin
+        channels[index].phase = channels[index].phase * decay;
+        send(index, burst_db[index] > -100.0 ? burst_db[index] : channels[index].snr_db,
+             channels[index].symbols % 700 >= 650 && channels[index].symbols % 700 < 660, 1'b0);
+        next_cycle();
+      end
+    end
+  endtask
+
+  function automatic channel_state_t new_channel(input string name, input channel_t channel,
+                                                 input int mode, input real snr_db,
+                                                 input real phase);
+    channel_state_t state;
+    state.name = name;
+    state.channel = channel;
+    state.mode = mode;
+    state.hierarchical = 1'b1;
+    state.snr_db = snr_db;
+    state.phase = phase;
+    state.symbols = 0;
+    state.model = lock_default();
+    state.full_after_lock = 0;
+    state.differing_after_lock = 0;
+    return state;
+  endfunction
+
+  // Check that an event fell in a window of symbols
+  function automatic void expect_within(input int index, input string what, input int values[$],
+                                        input int count, input int first, input int latest);
+    int found;
+    found = -1;
+    foreach (values[k]) begin
+      if (values[k] >= first && values[k] <= latest) found = values[k];
+    end
+    $display("tb_lock: %s %s at symbol %0d, window %0d to %0d", channels[index].name, what, found,
+             first, latest);
+    check(found >= 0, $sformatf(
+          "%s: %s not within symbols %0d to %0d", channels[index].name, what, first, latest));
+    check(values.size() == count, $sformatf(
+          "%s: %0d %s events, expected %0d", channels[index].name, values.size(), what, count));
+  endfunction
+
+  initial begin
+    real quiet[STREAMS];
+    real burst[STREAMS];
+    int  mark;
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    pass = '0;
+    flags = '0;
+    freq = '0;
+    clear = '0;
+    hold_loop = 1'b0;
+    rst_n = 1'b0;
+    channels[0] = new_channel("16-QAM hierarchical", 6'd5, MODEL_16QAM, 20.0, 30.0);
+    channels[1] = new_channel("64-QAM nested", 6'd42, MODEL_64QAM, 25.0, -15.0);
+    quiet = '{-1000.0, -1000.0};
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("tb_lock: acquisition from 30 and -15 degrees");
+    run(1500, 0.99, quiet);
+    for (int index = 0; index < STREAMS; index++) begin
+      expect_within(index, "lock acquired", channels[index].acquired_at, 1, 224, 1500);
+      check(channels[index].model.locked, "channel not locked after acquisition");
+    end
+
+    $display("tb_lock: tracking with full decisions for 3000 symbols");
+    run(3000, 0.0, quiet);
+    for (int index = 0; index < STREAMS; index++) begin
+      $display("tb_lock: %s, %0d symbols after lock, %0d where the full decision differs",
+               channels[index].name, channels[index].full_after_lock,
+               channels[index].differing_after_lock);
+      check(channels[index].differing_after_lock > 0,
+            "no symbol tells the full decision from the hierarchical one");
+      check(channels[index].lost_at.size() == 0, "lock lost while tracking");
+    end
+
+    $display("tb_lock: a 4-symbol noise burst keeps the lock");
+    burst = '{0.0, 0.0};
+    run(4, 0.0, burst);
+    run(500, 0.0, quiet);
+    for (int index = 0; index < STREAMS; index++) begin
+      check(channels[index].lost_at.size() == 0, "short burst breaks the lock");
+    end
+
+    $display("tb_lock: a 300-symbol noise burst under loop hold leaves the lock state alone");
+    hold_loop = 1'b1;
+    burst = '{0.0, 0.0};
+    run(300, 0.0, burst);
+    hold_loop = 1'b0;
+    run(200, 0.0, quiet);
+    for (int index = 0; index < STREAMS; index++) begin
+      check(channels[index].lost_at.size() == 0 && channels[index].model.locked,
+            "lock state moved under loop hold");
+    end
+
+    $display("tb_lock: a 45 degree phase jump on both channels");
+    mark = channels[0].symbols;
+    for (int index = 0; index < STREAMS; index++) channels[index].phase = 45.0;
+    run(400, 1.0, quiet);
+    for (int index = 0; index < STREAMS; index++) begin
+      expect_within(index, "lock lost", channels[index].lost_at, 1, mark + 16, mark + 400);
+    end
+
+    $display("tb_lock: the phase returns and the lock comes back");
+    mark = channels[0].symbols;
+    run(2000, 0.99, quiet);
+    for (int index = 0; index < STREAMS; index++) begin
+      expect_within(index, "lock acquired", channels[index].acquired_at, 2, mark + 224,
+                    mark + 2000);
+    end
+
+    $display("tb_lock: a 300-symbol noise burst at 0 dB on the 16-QAM channel only");
+    mark  = channels[0].symbols;
+    burst = '{0.0, -1000.0};
+    run(300, 0.0, burst);
+    run(1500, 0.0, quiet);
+    expect_within(0, "lock lost", channels[0].lost_at, 2, mark + 16, mark + 300);
+    expect_within(0, "lock acquired", channels[0].acquired_at, 3, mark + 300 + 224, mark + 1800);
+    check(channels[1].lost_at.size() == 1, "burst on one channel moves the other");
+
+    $display("tb_lock: a channel clear restarts the 16-QAM channel unlocked");
+    repeat (8) next_cycle();
+    clear = '{valid: 1'b1, channel: channels[0].channel};
+    channels[0].model = lock_default();
+    next_cycle();
+    mark = channels[0].symbols;
+    run(1000, 0.0, quiet);
+    expect_within(0, "lock acquired", channels[0].acquired_at, 4, mark + 224, mark + 1000);
+
+    $display("tb_lock: blind mode holds the default state");
+    for (int count = 0; count < 20; count++) begin
+      send(1, 25.0, 1'b0, 1'b1);
+      repeat (MIN_SPACING - 1) next_cycle();
+    end
+    run(10, 0.0, quiet);
+    check(!channels[1].model.locked && channels[1].lost_at.size() == 1,
+          "blind mode leaves a lock or an event behind");
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+
+    test_threshold_edges();
+
+    check(expect_queue.size() == 0 && event_queue.size() == 0, "outputs still expected");
+    $display("tb_lock: %0d checks, %0d failed", checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("%0d checks failed", errors);
+    end
+    $finish;
+  end
+
+endmodule

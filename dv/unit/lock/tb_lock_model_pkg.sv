@@ -1,0 +1,249 @@
+// Phase detector and lock reference model
+package tb_lock_model_pkg;
+
+  // Constellation codes of the configuration
+  localparam int MODEL_BLIND = 0;
+  localparam int MODEL_QPSK = 1;
+  localparam int MODEL_8PSK = 2;
+  localparam int MODEL_16QAM = 3;
+  localparam int MODEL_64QAM = 4;
+
+  // Lock detector rules of the phase detector chapter
+  localparam int SMOOTHING_SHIFT = 6;
+  localparam int MOMENT_DEFAULT = 4095;
+  localparam int TICK_PERIOD = 32;
+  localparam int LOCK_TICKS = 8;
+  localparam int UNLOCK_COUNT = 16;
+
+  typedef struct {
+    int mean;
+    int moment;
+    bit locked;
+    int count;
+  } lock_state_t;
+
+  typedef struct {
+    int enter;
+    int leave;
+  } thresholds_t;
+
+  function automatic lock_state_t lock_default();
+    return '{mean: 0, moment: MOMENT_DEFAULT, locked: 1'b0, count: 0};
+  endfunction
+
+  function automatic thresholds_t lock_thresholds(input int mode, input bit hierarchical);
+    unique case (mode)
+      MODEL_8PSK: return '{enter: 287, leave: 389};
+      MODEL_16QAM: return hierarchical ? '{enter: 901, leave: 328} : '{enter: 164, leave: 328};
+      MODEL_64QAM: return hierarchical ? '{enter: 942, leave: 102} : '{enter: 61, leave: 102};
+      default: return '{enter: 819, leave: 1434};
+    endcase
+  endfunction
+
+  function automatic int floor_shift(input longint value, input int shift);
+    longint divisor;
+    longint quotient;
+    divisor  = longint'(1) << shift;
+    quotient = value / divisor;
+    if (value % divisor != 0 && value < 0) quotient--;
+    return int'(quotient);
+  endfunction
+
+  // Advance one channel by one symbol with error word E, unless the symbol holds the state
+  function automatic void lock_update(
+      inout lock_state_t state, input int error_word, input int symbol_count, input int mode,
+      input bit hierarchical, input bit hold, output bit acquired, output bit lost);
+    thresholds_t thresholds;
+    int variance;
+    int clipped;
+    bit quiet;
+    bit loud;
+    acquired = 1'b0;
+    lost = 1'b0;
+    if (hold) return;
+    if (mode == MODEL_BLIND) begin
+      state = lock_default();
+      return;
+    end
+    thresholds = lock_thresholds(
+        mode > MODEL_64QAM ? MODEL_QPSK : mode,
+        hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM)
+    );
+    variance = state.moment - floor_shift(longint'(state.mean) * state.mean, 6);
+    quiet = variance < thresholds.enter;
+    loud = variance >= thresholds.leave;
+    if (state.locked) begin
+      if (!loud) begin
+        state.count = 0;
+      end else if (state.count == UNLOCK_COUNT - 1) begin
+        state.locked = 1'b0;
+        state.count = 0;
+        lost = 1'b1;
+      end else begin
+        state.count++;
+      end
+    end else if (!quiet) begin
+      state.count = 0;
+    end else if (symbol_count % TICK_PERIOD == 0) begin
+      if (state.count == LOCK_TICKS - 1) begin
+        state.locked = 1'b1;
+        state.count = 0;
+        acquired = 1'b1;
+      end else begin
+        state.count++;
+      end
+    end
+    clipped = floor_shift(longint'(error_word), 2);
+    if (clipped > 31) clipped = 31;
+    if (clipped < -31) clipped = -31;
+    state.mean = state.mean +
+        floor_shift(longint'(clipped * 16 - state.mean + 32), SMOOTHING_SHIFT);
+    state.moment = state.moment +
+        floor_shift(longint'(clipped * clipped * 4 - state.moment + 32), SMOOTHING_SHIFT);
+    if (acquired) begin
+      state.mean   = 0;
+      state.moment = 0;
+    end else if (lost) begin
+      state.mean   = 0;
+      state.moment = MOMENT_DEFAULT;
+    end
+  endfunction
+
+  function automatic int magnitude(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int with_sign(input int level, input int value);
+    return value < 0 ? -level : level;
+  endfunction
+
+  function automatic int full_level(input int value, input int mode);
+    int size;
+    size = magnitude(value);
+    if (mode == MODEL_16QAM) return size < 2591 ? 1295 : 3886;
+    if (mode == MODEL_64QAM) begin
+      if (size < 1264) return 632;
+      if (size < 2528) return 1896;
+      if (size < 3792) return 3160;
+      return 4424;
+    end
+    return 2896;
+  endfunction
+
+  // Refine a nested 64-QAM block centre when the residual lies within (316, 948)
+  function automatic int refine(input int size, input int centre);
+    int residual;
+    residual = magnitude(size - centre);
+    if (residual > 316 && residual < 948) return size > centre ? centre + 632 : centre - 632;
+    return centre;
+  endfunction
+
+  // Decision of the phase detector chapter, in integers
+  function automatic void decide(input int mode, input bit hierarchical, input bit pilot,
+                                 input int pilot_label, input int w_i, input int w_q,
+                                 output int a_i, output int a_q);
+    int size_i;
+    int size_q;
+    int centre;
+    int residual_i;
+    int residual_q;
+    size_i = magnitude(w_i);
+    size_q = magnitude(w_q);
+    if (pilot) begin
+      a_i = pilot_label % 2 == 1 ? -2896 : 2896;
+      a_q = pilot_label / 2 == 1 ? -2896 : 2896;
+      return;
+    end
+    if (mode == MODEL_8PSK) begin
+      if (128 * size_q < 53 * size_i) begin
+        a_i = with_sign(4096, w_i);
+        a_q = 0;
+      end else if (128 * size_i < 53 * size_q) begin
+        a_i = 0;
+        a_q = with_sign(4096, w_q);
+      end else begin
+        a_i = with_sign(2896, w_i);
+        a_q = with_sign(2896, w_q);
+      end
+      return;
+    end
+    if (hierarchical && mode == MODEL_16QAM) begin
+      if (size_i < 2591 && size_q < 2591) begin
+        a_i = 1295;
+        a_q = 1295;
+      end else if ((size_i >= 4274 && size_q < 2591) || (size_i < 2591 && size_q >= 4274)) begin
+        a_i = 2591;
+        a_q = 2591;
+      end else if (size_i >= 2591 && size_i < 4274 && size_q < 2888) begin
+        a_i = 4096;
+        a_q = 0;
+      end else if ((size_i < 2591 && size_q >= 2591 && size_q < 4274)
+                   || (size_i >= 2591 && size_i < 2888 && size_q >= 2888 && size_q < 4274)) begin
+        a_i = 0;
+        a_q = 4096;
+      end else begin
+        a_i = 3886;
+        a_q = 3886;
+      end
+      a_i = with_sign(a_i, w_i);
+      a_q = with_sign(a_q, w_q);
+      return;
+    end
+    if (hierarchical && mode == MODEL_64QAM) begin
+      if ((size_i < 2528) == (size_q < 2528)) begin
+        centre = size_i < 2528 ? 1264 : 3792;
+        residual_i = magnitude(size_i - centre);
+        residual_q = magnitude(size_q - centre);
+        if (residual_i > 316 && residual_i < 948 && residual_q > 316 && residual_q < 948) begin
+          a_i = refine(size_i, centre);
+          a_q = refine(size_q, centre);
+        end else begin
+          a_i = centre;
+          a_q = centre;
+        end
+      end else if (size_i >= 4424 || size_q >= 4424) begin
+        a_i = 2528;
+        a_q = 2528;
+      end else if (size_i >= 2528) begin
+        a_i = 3997;
+        a_q = 0;
+      end else begin
+        a_i = 0;
+        a_q = 3997;
+      end
+      a_i = with_sign(a_i, w_i);
+      a_q = with_sign(a_q, w_q);
+      return;
+    end
+    a_i = with_sign(full_level(w_i, mode), w_i);
+    a_q = with_sign(full_level(w_q, mode), w_q);
+  endfunction
+
+  function automatic int integer_sign(input longint value);
+    return value > 0 ? 1 : (value < 0 ? -1 : 0);
+  endfunction
+
+  function automatic int clamp_word(input longint value);
+    return value > 511 ? 511 : (value < -512 ? -512 : int'(value));
+  endfunction
+
+  // Error word E of detector e1 to e5 (codes 0 to 4, others e3)
+  function automatic int error_word(input int detector, input int w_i, input int w_q, input int a_i,
+                                    input int a_q);
+    longint d_i;
+    longint d_q;
+    longint sum;
+    d_i = w_i - a_i;
+    d_q = w_q - a_q;
+    unique case (detector)
+      0: return clamp_word((longint'(a_i) * w_q - longint'(a_q) * w_i + 65536) >>> 17);
+      1: sum = w_i * integer_sign(d_q) - w_q * integer_sign(d_i);
+      3: sum = a_i * integer_sign(d_q) - a_q * integer_sign(d_i);
+      4:
+      return 128 * (integer_sign(w_i) * integer_sign(d_q) - integer_sign(w_q) * integer_sign(d_i));
+      default: sum = integer_sign(w_i) * d_q - integer_sign(w_q) * d_i;
+    endcase
+    return clamp_word((sum + 16) >>> 5);
+  endfunction
+
+endpackage

@@ -1,0 +1,294 @@
+// Variance-based phase lock detector
+module jd_lock_detector
+  import jd_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           detector_lock_symbol_s0,
+    input  channel_t       detector_lock_channel_s0,
+    // Only the low bits of the symbol count time the lock ticks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  symbol_count_t  detector_lock_symbol_count_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  constellation_e detector_lock_constellation_s0,
+    input  logic           detector_lock_blind_s0,
+    input  logic           detector_lock_hierarchical_s0,
+    input  logic           detector_lock_hold_s0,
+    output logic           lock_detector_locked_s1,
+    input  phase_error_t   detector_lock_error_s3,
+    output lock_event_t    lock_registers_event_s5,
+    input  channel_clear_t ingress_ctx_clear
+);
+
+  localparam int unsigned ERROR_WIDTH = 6;
+  localparam int unsigned SQUARE_WIDTH = 2 * (ERROR_WIDTH - 1);
+  localparam int unsigned MEAN_SQUARE_WIDTH = 2 * (LOCK_MEAN_WIDTH - 1);
+  localparam int unsigned VARIANCE_WIDTH = LOCK_MOMENT_WIDTH + 1;
+  localparam int unsigned STEP_WIDTH = LOCK_MOMENT_WIDTH + 2;
+
+  // Keep the error within +-31/32 so that its square stays below 1.0
+  localparam int ERROR_LIMIT = 31;
+  localparam int unsigned ERROR_DROP = 2;
+  localparam int unsigned SMOOTHING_SHIFT = 6;
+  localparam int unsigned MEAN_SHIFT = 4;
+  localparam int unsigned MOMENT_SHIFT = 2;
+  localparam int unsigned SQUARE_SHIFT = 2 * MEAN_SHIFT - MOMENT_SHIFT;
+  localparam int unsigned TICK_SHIFT = 5;
+  localparam int unsigned LOCK_TICKS = 8;
+  localparam int unsigned UNLOCK_COUNT = 16;
+
+  typedef logic [LOCK_MOMENT_WIDTH-1:0] moment_t;
+  typedef logic signed [ERROR_WIDTH-1:0] lock_error_t;
+  typedef logic [ERROR_WIDTH-2:0] error_magnitude_t;
+  typedef logic [LOCK_MEAN_WIDTH-2:0] mean_magnitude_t;
+  typedef logic [SQUARE_WIDTH-1:0] square_t;
+  typedef logic [MEAN_SQUARE_WIDTH-1:0] mean_square_t;
+  typedef logic signed [VARIANCE_WIDTH-1:0] variance_t;
+  typedef logic signed [STEP_WIDTH-1:0] step_t;
+
+  // Variance thresholds in units of 2^-12 signal units squared
+  typedef struct packed {
+    moment_t enter;
+    moment_t leave;
+  } thresholds_t;
+
+  localparam thresholds_t QPSK_THRESHOLDS = '{enter: 12'd819, leave: 12'd1434};
+  localparam thresholds_t PSK8_THRESHOLDS = '{enter: 12'd287, leave: 12'd389};
+  localparam thresholds_t QAM16_THRESHOLDS = '{enter: 12'd164, leave: 12'd328};
+  localparam thresholds_t QAM16_HIER_THRESHOLDS = '{enter: 12'd901, leave: 12'd328};
+  localparam thresholds_t QAM64_THRESHOLDS = '{enter: 12'd61, leave: 12'd102};
+  localparam thresholds_t QAM64_HIER_THRESHOLDS = '{enter: 12'd942, leave: 12'd102};
+
+  localparam lock_ctx_t DEFAULT_CONTEXT = '{mean: '0, moment: '1, locked: 1'b0, count: '0};
+
+  typedef struct packed {
+    channel_t    channel;
+    logic        tick;
+    logic        blind;
+    logic        write;
+    thresholds_t thresholds;
+  } lock_info_t;
+
+  logic [5:1] update;
+  thresholds_t thresholds_s0;
+  lock_info_t info_s0;
+  lock_info_t info[5:1];
+  lock_ctx_t ctx_s1;
+  lock_ctx_t ctx[4:2];
+  lock_ctx_t bank_data_s1;
+  logic bank_valid_s1;
+
+  mean_magnitude_t mean_magnitude_s2;
+  mean_square_t mean_square_s2;
+  mean_square_t mean_square_s3;
+  variance_t variance_s3;
+  logic quiet_s3;
+  logic loud_s3;
+  phase_error_t dropped_s3;
+  lock_error_t error_s3;
+  error_magnitude_t magnitude_s3;
+  square_t square_s3;
+
+  logic quiet_s4;
+  logic loud_s4;
+  lock_error_t error_s4;
+  square_t square_s4;
+  lock_ctx_t next_s4;
+  logic acquired_s4;
+  logic lost_s4;
+  // A step is at most 64 in magnitude, so its upper bits are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  step_t mean_step_s4;
+  step_t moment_step_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lock_ctx_t next_s5;
+  logic bank_write_s5;
+  logic acquired_s5;
+  logic lost_s5;
+
+  // Pick the thresholds of the decision set in use before lock
+  function automatic thresholds_t select_thresholds(input constellation_e constellation,
+                                                    input logic hierarchical);
+    unique case (constellation)
+      CONST_8PSK: return PSK8_THRESHOLDS;
+      CONST_16QAM: return hierarchical ? QAM16_HIER_THRESHOLDS : QAM16_THRESHOLDS;
+      CONST_64QAM: return hierarchical ? QAM64_HIER_THRESHOLDS : QAM64_THRESHOLDS;
+      default: return QPSK_THRESHOLDS;
+    endcase
+  endfunction
+
+  assign thresholds_s0 = select_thresholds(
+      detector_lock_constellation_s0, detector_lock_hierarchical_s0
+  );
+
+  assign info_s0 = '{
+          channel: detector_lock_channel_s0,
+          tick: detector_lock_symbol_count_s0[TICK_SHIFT-1:0] == '0,
+          blind: detector_lock_blind_s0,
+          write: !detector_lock_hold_s0,
+          thresholds: thresholds_s0
+      };
+
+  // Read the channel's statistics
+  jd_ctx_bank #(
+      .WIDTH       ($bits(lock_ctx_t)),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_bank (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .owner_bank_read         (detector_lock_symbol_s0),
+      .owner_bank_read_channel (detector_lock_channel_s0),
+      .bank_owner_read_data    (bank_data_s1),
+      .bank_owner_read_valid   (bank_valid_s1),
+      .owner_bank_write        (bank_write_s5),
+      .owner_bank_write_channel(info[5].channel),
+      .owner_bank_write_data   (next_s5),
+      .ingress_ctx_clear       (ingress_ctx_clear)
+  );
+
+  assign ctx_s1 = bank_valid_s1 ? bank_data_s1 : DEFAULT_CONTEXT;
+  assign lock_detector_locked_s1 = ctx_s1.locked;
+
+  // Carry the pass fields
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update <= '0;
+    end else begin
+      update <= {update[4:1], detector_lock_symbol_s0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detector_lock_symbol_s0) begin
+      info[1] <= info_s0;
+    end
+  end
+
+  for (genvar stage = 2; stage <= 5; stage++) begin : g_info
+    always_ff @(posedge clk) begin
+      if (update[stage-1]) begin
+        info[stage] <= info[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update[1]) begin
+      ctx[2] <= ctx_s1;
+    end
+    if (update[2]) begin
+      ctx[3] <= ctx[2];
+      mean_square_s3 <= mean_square_s2;
+    end
+    if (update[3]) begin
+      ctx[4] <= ctx[3];
+    end
+  end
+
+  // Square the mean of the previous symbols
+  assign mean_magnitude_s2 = ctx[2].mean[LOCK_MEAN_WIDTH-1] ? mean_magnitude_t'(-ctx[2].mean)
+      : mean_magnitude_t'(ctx[2].mean);
+  assign mean_square_s2 = mean_magnitude_s2 * mean_magnitude_s2;
+
+  // Compare the variance of the previous symbols with both thresholds
+  assign variance_s3 = variance_t'(ctx[3].moment) - variance_t'(mean_square_s3 >> SQUARE_SHIFT);
+  assign quiet_s3 = variance_s3 < variance_t'(info[3].thresholds.enter);
+  assign loud_s3 = variance_s3 >= variance_t'(info[3].thresholds.leave);
+
+  // Clip this symbol's error and square it
+  assign dropped_s3 = detector_lock_error_s3 >>> ERROR_DROP;
+
+  always_comb begin
+    error_s3 = lock_error_t'(dropped_s3);
+    if (dropped_s3 > phase_error_t'(ERROR_LIMIT)) begin
+      error_s3 = lock_error_t'(ERROR_LIMIT);
+    end else if (dropped_s3 < phase_error_t'(-ERROR_LIMIT)) begin
+      error_s3 = lock_error_t'(-ERROR_LIMIT);
+    end
+  end
+
+  assign magnitude_s3 = error_s3[ERROR_WIDTH-1] ? error_magnitude_t'(-error_s3)
+      : error_magnitude_t'(error_s3);
+  assign square_s3 = magnitude_s3 * magnitude_s3;
+
+  always_ff @(posedge clk) begin
+    if (update[3]) begin
+      quiet_s4  <= quiet_s3;
+      loud_s4   <= loud_s3;
+      error_s4  <= error_s3;
+      square_s4 <= square_s3;
+    end
+  end
+
+  // Move the lock state
+  always_comb begin
+    next_s4 = ctx[4];
+    acquired_s4 = 1'b0;
+    lost_s4 = 1'b0;
+    if (ctx[4].locked) begin
+      if (!loud_s4) begin
+        next_s4.count = '0;
+      end else if (ctx[4].count == LOCK_COUNT_WIDTH'(UNLOCK_COUNT - 1)) begin
+        next_s4.locked = 1'b0;
+        next_s4.count = '0;
+        lost_s4 = 1'b1;
+      end else begin
+        next_s4.count = ctx[4].count + 1'b1;
+      end
+    end else if (!quiet_s4) begin
+      next_s4.count = '0;
+    end else if (info[4].tick) begin
+      if (ctx[4].count == LOCK_COUNT_WIDTH'(LOCK_TICKS - 1)) begin
+        next_s4.locked = 1'b1;
+        next_s4.count = '0;
+        acquired_s4 = 1'b1;
+      end else begin
+        next_s4.count = ctx[4].count + 1'b1;
+      end
+    end
+
+    // Smooth the mean and the second moment, rounding half up
+    mean_step_s4 = ((step_t'(error_s4) <<< MEAN_SHIFT) - step_t'(ctx[4].mean)
+        + step_t'(1 << (SMOOTHING_SHIFT - 1))) >>> SMOOTHING_SHIFT;
+    moment_step_s4 = ((step_t'(square_s4) <<< MOMENT_SHIFT) - step_t'(ctx[4].moment)
+        + step_t'(1 << (SMOOTHING_SHIFT - 1))) >>> SMOOTHING_SHIFT;
+    next_s4.mean = ctx[4].mean + LOCK_MEAN_WIDTH'(mean_step_s4);
+    next_s4.moment = ctx[4].moment + LOCK_MOMENT_WIDTH'(moment_step_s4);
+
+    // Restart the averages when the decision set changes, because the old variance belongs to the
+    // other set and would otherwise undo the change within a few symbols
+    if (acquired_s4) begin
+      next_s4.mean   = '0;
+      next_s4.moment = '0;
+    end else if (lost_s4) begin
+      next_s4.mean   = '0;
+      next_s4.moment = '1;
+    end
+
+    // Hold a blind channel at the default state
+    if (info[4].blind) begin
+      next_s4 = DEFAULT_CONTEXT;
+      acquired_s4 = 1'b0;
+      lost_s4 = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update[4]) begin
+      next_s5 <= next_s4;
+      acquired_s5 <= acquired_s4 && info[4].write;
+      lost_s5 <= lost_s4 && info[4].write;
+    end
+  end
+
+  assign bank_write_s5 = update[5] && info[5].write;
+
+  assign lock_registers_event_s5 = '{
+          valid: update[5] && (acquired_s5 || lost_s5),
+          channel: info[5].channel,
+          acquired: acquired_s5,
+          lost: lost_s5
+      };
+
+endmodule

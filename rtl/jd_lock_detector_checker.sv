@@ -1,0 +1,95 @@
+// Lock detector checker
+module jd_lock_detector_checker
+  import jd_pkg::*;
+(
+    // A checker reads only the fields that it checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic        clk,
+    input logic        rst_n,
+    input logic        detector_lock_symbol_s0,
+    input channel_t    detector_lock_channel_s0,
+    input logic        detector_lock_blind_s0,
+    input logic        detector_lock_hold_s0,
+    input logic        bank_write_s5,
+    input channel_t    bank_write_channel_s5,
+    input lock_ctx_t   next_s5,
+    input lock_event_t lock_registers_event_s5
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned WRITE_DELAY = 5;
+  localparam int unsigned WARM_CYCLES = WRITE_DELAY + 1;
+  localparam int MEAN_LIMIT = 496;
+  localparam int unsigned LOCK_TICKS = 8;
+  localparam int unsigned UNLOCK_COUNT = 16;
+
+  logic counted_s0;
+  logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
+  logic warm;
+  int written_mean;
+  int written_count;
+
+  assign counted_s0 = detector_lock_symbol_s0 && !detector_lock_hold_s0;
+
+  // Count cycles since reset so that $past looks at defined values only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_count <= '0;
+    end else if (!warm) begin
+      warm_count <= warm_count + 1'b1;
+    end
+  end
+
+  assign warm = (warm_count == $bits(warm_count)'(WARM_CYCLES));
+
+  // Write back every counted symbol five cycles after its read
+  write_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm) bank_write_s5 == $past(
+      counted_s0, WRITE_DELAY
+  ) && (!bank_write_s5 || bank_write_channel_s5 == $past(
+      detector_lock_channel_s0, WRITE_DELAY
+  )))
+  else $error("lock detector write does not match the read five cycles earlier");
+
+  // Keep the written state in range
+  assign written_mean  = int'(next_s5.mean);
+  assign written_count = int'(next_s5.count);
+
+  written_state_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_write_s5 |-> written_mean <= MEAN_LIMIT && written_mean >= -MEAN_LIMIT
+      && written_count < UNLOCK_COUNT && (next_s5.locked || written_count < LOCK_TICKS))
+  else $error("lock detector writes mean %0d count %0d", written_mean, written_count);
+
+  // Hold a blind channel at the default state
+  blind_default :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm) bank_write_s5 && $past(
+      detector_lock_blind_s0, WRITE_DELAY
+  ) |-> next_s5.mean == '0 && next_s5.moment == '1 && !next_s5.locked && next_s5.count == '0)
+  else $error("blind channel leaves the default lock state");
+
+  // Report one transition at a time, matching the written state
+  event_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_registers_event_s5.valid |-> bank_write_s5
+      && bank_write_channel_s5 == lock_registers_event_s5.channel
+      && (lock_registers_event_s5.acquired != lock_registers_event_s5.lost)
+      && next_s5.locked == lock_registers_event_s5.acquired && next_s5.count == '0
+      && next_s5.mean == '0
+      && next_s5.moment == (lock_registers_event_s5.acquired ? '0 : '1))
+  else $error("lock event does not match the written lock state");
+
+endmodule
+
+bind jd_lock_detector jd_lock_detector_checker u_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .detector_lock_symbol_s0 (detector_lock_symbol_s0),
+    .detector_lock_channel_s0(detector_lock_channel_s0),
+    .detector_lock_blind_s0  (detector_lock_blind_s0),
+    .detector_lock_hold_s0   (detector_lock_hold_s0),
+    .bank_write_s5           (bank_write_s5),
+    .bank_write_channel_s5   (info[5].channel),
+    .next_s5                 (next_s5),
+    .lock_registers_event_s5 (lock_registers_event_s5)
+);
