@@ -9,6 +9,7 @@ rtl/jd_frame_sync_checker.sv
 rtl/jd_freq_est_checker.sv
 rtl/jd_hold_buffer_checker.sv
 rtl/jd_ingress_checker.sv
+rtl/jd_lock_detector_checker.sv
 rtl/jd_phase_detector_checker.sv
 rtl/jd_regs_checker.sv
 rtl/jd_snr_checker.sv

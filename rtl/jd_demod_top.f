@@ -27,6 +27,7 @@ rtl/jd_frame_sync_window.sv
 rtl/jd_frame_sync_pilot.sv
 rtl/jd_frame_sync.sv
 rtl/jd_phase_decision.sv
+rtl/jd_lock_detector.sv
 rtl/jd_phase_detector.sv
 rtl/jd_snr_scale_rom.sv
 rtl/jd_snr.sv

@@ -2,7 +2,10 @@
 module jd_demod_top
   import jd_pkg::*;
 #(
+    // Keep the parameter name of the port map, although it hides the package constant.
+    /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CHANNELS = jd_pkg::NUM_CHANNELS
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
     input logic rst_n,
@@ -83,6 +86,7 @@ module jd_demod_top
   frame_status_t                          frame_regs_status;
   phase_error_write_t                     detector_derotator_error;
   phase_status_t                          phase_regs_status;
+  lock_event_t                            phase_regs_lock;
   logic                                   detector_snr_phase_lock;
   power_measure_t                         snr_agc_power;
   snr_status_t                            snr_regs_status;
@@ -197,7 +201,9 @@ module jd_demod_top
       .frame_detector_flags_s0      (frame_symbol_flags),
       .detector_derotator_error_s4  (detector_derotator_error),
       .detector_registers_status_s4 (phase_regs_status),
-      .detector_output_phase_lock_s4(detector_snr_phase_lock)
+      .detector_output_phase_lock_s4(detector_snr_phase_lock),
+      .detector_registers_lock_s5   (phase_regs_lock),
+      .ingress_ctx_clear            (ingress_ctx_clear)
   );
 
   jd_snr u_snr (
@@ -295,6 +301,7 @@ module jd_demod_top
       .frame_regs_status                (frame_regs_status),
       .snr_regs_status                  (snr_regs_status),
       .output_regs_status               (output_regs_status),
+      .phase_regs_lock                  (phase_regs_lock),
       .egress_regs_retire_valid         (egress_regs_retire_valid),
       .egress_regs_retire_channel       (egress_regs_retire_channel),
       .egress_regs_retire_phase_lock    (egress_regs_retire_phase_lock),

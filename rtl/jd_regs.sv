@@ -54,6 +54,10 @@ module jd_regs
     input frame_status_t  frame_regs_status,
     input snr_status_t    snr_regs_status,
     input output_status_t output_regs_status,
+    // Only a lost phase lock raises an event
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lock_event_t    phase_regs_lock,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retired beats and output count from the egress
     input logic     egress_regs_retire_valid,
@@ -64,6 +68,7 @@ module jd_regs
 
   localparam logic [31:0] BLOCK_ID = 32'h4A44_0100;
   localparam int unsigned EVENT_WIDTH = 6;
+  localparam int unsigned EVENT_PHASE_LOCK_LOST = 2;
   localparam int unsigned HALF_COUNT_WIDTH = 16;
   localparam logic [1:0] RESPONSE_OKAY = 2'b00;
   localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
@@ -272,6 +277,8 @@ module jd_regs
   frame_status_t                                            frame_status_s1;
   snr_status_t                                              snr_status_s1;
   output_status_t                                           output_status_s1;
+  logic                                                     lock_lost_s1;
+  channel_t                                                 lock_channel_s1;
   logic                                                     retire_valid_s1;
   channel_t                                                 retire_channel_s1;
   logic                                                     retire_phase_lock_s1;
@@ -369,6 +376,8 @@ module jd_regs
       frame_status_s1 <= '0;
       snr_status_s1 <= '0;
       output_status_s1 <= '0;
+      lock_lost_s1 <= 1'b0;
+      lock_channel_s1 <= '0;
       retire_valid_s1 <= 1'b0;
       retire_channel_s1 <= '0;
       retire_phase_lock_s1 <= 1'b0;
@@ -379,6 +388,8 @@ module jd_regs
       frame_status_s1 <= frame_regs_status;
       snr_status_s1 <= snr_regs_status;
       output_status_s1 <= output_regs_status;
+      lock_lost_s1 <= phase_regs_lock.valid && phase_regs_lock.lost;
+      lock_channel_s1 <= phase_regs_lock.channel;
       retire_valid_s1 <= egress_regs_retire_valid;
       retire_channel_s1 <= egress_regs_retire_channel;
       retire_phase_lock_s1 <= egress_regs_retire_phase_lock;
@@ -564,6 +575,9 @@ module jd_regs
         end
         if (output_status_s1.valid && output_status_s1.channel == channel_t'(c)) begin
           raised = raised | output_events;
+        end
+        if (lock_lost_s1 && lock_channel_s1 == channel_t'(c)) begin
+          raised[EVENT_PHASE_LOCK_LOST] = 1'b1;
         end
         if (write_channel_hit[c] && write_decoded.offset == CHANNEL_EVENT && write_strobe[0]) begin
           cleared = write_data[EVENT_WIDTH-1:0];

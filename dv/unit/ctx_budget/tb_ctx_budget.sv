@@ -20,6 +20,7 @@ module tb_ctx_budget;
   localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + SLOT_BITS;
   localparam int unsigned FRAME_BITS = $bits(frame_track_ctx_t) + $bits(frame_pilot_ctx_t);
   localparam int unsigned OUTPUT_BITS = $bits(snr_ctx_t) + $bits(hold_ctx_t);
+  localparam int unsigned LOCK_BITS = $bits(lock_ctx_t);
   localparam int unsigned UNION_BITS = $bits(union_ctx_t);
 
   bank_t       banks  [$];
@@ -40,7 +41,7 @@ module tb_ctx_budget;
     banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"lock detector", LOCK_CONTEXT_BITS, LOCK_CONTEXT_BUDGET, 1'b1});
+    banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"shared union", UNION_BITS, UNION_CONTEXT_BUDGET, 1'b0});
