@@ -53,8 +53,9 @@ package jd_pkg;
   typedef logic [SAMPLE_COUNT_WIDTH-1:0] sample_count_t;
   typedef logic [SYMBOL_COUNT_WIDTH-1:0] symbol_count_t;
 
-  // Issue-to-retire latency of a pass, including the latest context write
-  localparam int unsigned PASS_LATENCY = 96;
+  // Issue-to-egress latency of a pass (gain 6, timing 12, symbol and output
+  // sections 42). Every context write of a pass lands before it retires.
+  localparam int unsigned PASS_LATENCY = 60;
 
   // Egress FIFO depth, which is also the credit count. It must exceed
   // PASS_LATENCY because every pass holds a credit from issue to retire.

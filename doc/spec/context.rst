@@ -308,6 +308,44 @@ valid bits, queue slots and pending flag in the cycle it is presented. The RAM
 words are left as they are and are never returned, because every read of
 unwritten state returns zero or not valid.
 
+A pass stays in flight until its entry reaches the egress at Y42, 60 cycles
+after its issue cycle, and the clear follows at the earliest three cycles
+later. Every unit writes the context of a pass before that point, so the clear
+comes after the last write of the channel's passes. The table gives the latest
+writes and their margin to the earliest clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - Stage
+     - Cycles after issue
+     - Margin (cycles)
+   * - Hold buffer data RAM
+     - Y27
+     - 45
+     - 18
+   * - Hold buffer bank, frequency handoff slot
+     - Y26
+     - 44
+     - 19
+   * - SNR bank
+     - Y22
+     - 40
+     - 23
+   * - Gain slot, from the gain control power side
+     - Y18
+     - 36
+     - 27
+   * - Lock detector bank
+     - Y15
+     - 33
+     - 30
+
+If you add a unit that writes context after its pass reaches the egress, the
+clear no longer covers that write and would let it land in the restarted
+channel.
+
 Reset
 -----
 

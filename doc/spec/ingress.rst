@@ -95,9 +95,10 @@ the egress. The passes in flight
 plus the beats waiting in the egress never exceed 128, so the egress FIFO never
 overflows.
 
-With an always-ready sink, a credit is held for ``PASS_LATENCY`` cycles plus
-about five cycles of egress and return latency, which is fewer than 128 passes
-at one issue per cycle, so credits never limit the issue rate. With
+A pass reaches the egress 60 cycles after its issue cycle (stage Y42). With an
+always-ready sink, a credit is therefore held for about 66 cycles, which is
+fewer than 128 passes at one issue per cycle, so credits never limit the issue
+rate. With
 a stalled sink, the FIFO fills, the scheduler stops when the last credit is
 taken, the queue fills and TREADY drops. No sample is lost.
 
@@ -167,9 +168,11 @@ cycle. The ingress resets the channel's sample count and any scheduled commit
 apply. Samples whose lookup cycle follows the clear's cycle are processed
 again from sample count 0 with the new configuration.
 
-The clear's cycle depends on when the channel's last pass retires. If your
-test must know which samples are processed after a restart, stop the
-channel's samples until RESTART reads 0.
+The clear's cycle depends on when the channel's last pass retires. It is sent
+at the earliest 63 cycles after the issue cycle of the channel's last pass, and
+later if a lower channel's clear is sent first. If your test must know which
+samples are processed after a restart, stop the channel's samples until
+RESTART reads 0.
 
 Drain and disable
 -----------------
@@ -186,9 +189,13 @@ of the K-th drain pass. A drain pass carries ``drain`` = 1, no sample (zero),
 advance), and the active configuration and LOOP_HOLD as they were when the
 engine took the channel.
 
-A drain takes at least 572 cycles. While it runs, the channel's own samples are
-discarded, so the drain takes only issue slots that the channel would have
-used, and the input of the other channels keeps its rate.
+A drain issues at most one pass every four cycles, so it takes at least 572
+cycles. The channel's own samples are discarded meanwhile and leave their issue
+slots free, but these cover the drain passes only for a channel at 100
+Msample/s. A drain of a channel at r Msample/s needs about 1.43 × (100 − r)
+issue slots beyond the freed ones. With the input at 400 Msample/s, TREADY is
+therefore low for up to that many cycles during the drain, and no sample is
+lost.
 
 Writing ENABLE from 1 to 0 sets DRAIN and RESTART in the same write. The
 channel's queued samples are issued, then its K drain passes, then the clear
