@@ -38,6 +38,7 @@ module jd_phase_detector
     channel_t      channel;
     symbol_count_t symbol_count;
     logic          loop_hold;
+    logic          pilot;
     logic          locked;
   } report_info_t;
 
@@ -207,6 +208,7 @@ module jd_phase_detector
           channel: derotator_detector_pass_s0.channel,
           symbol_count: derotator_detector_pass_s0.symbol_count,
           loop_hold: derotator_detector_pass_s0.loop_hold,
+          pilot: pilot_s0,
           locked: 1'b0
       };
 
@@ -238,6 +240,7 @@ module jd_phase_detector
           channel: info[1].channel,
           symbol_count: info[1].symbol_count,
           loop_hold: info[1].loop_hold,
+          pilot: info[1].pilot,
           locked: locked_s1
       };
       freq[2] <= freq[1];
@@ -338,9 +341,12 @@ module jd_phase_detector
     end
   end
 
+  // Write a zero error on pilots so the loop coasts through the pilot block,
+  // because frame sync resolves the rotation and the frequency from the pilots
+  // on the assumption that the loop does not move there.
   always_ff @(posedge clk) begin
     if (update[3]) begin
-      error_s4 <= error_s3;
+      error_s4 <= info[3].pilot ? '0 : error_s3;
     end
   end
 

@@ -70,6 +70,14 @@ phase lock output is asserted with the error write of a symbol whose channel
 was locked (L = 1 below) when the symbol was decided. Other passes produce
 none of these.
 
+On a pilot symbol of a frame-locked channel (``frame_lock`` and ``pilot``
+set) the error word of the write and of the status is 0, whatever the
+decision gives. The loop therefore coasts on its frequency integrator through
+the pilot block, which the frame sync and the frequency estimator need: both
+measure the rotation and the frequency on the derotated pilots and assume that
+the loop does not move there. An S-curve measured with LOOP_HOLD on a
+frame-locked channel counts its pilot symbols with a zero error.
+
 A lock event is presented five cycles after the symbol pass whose update
 changed the lock state, with the channel and exactly one of ``acquired`` and
 ``lost`` set.

@@ -236,6 +236,11 @@ module tb_lock;
     end
     lock_update(channels[index].model, error, channels[index].symbols, mode,
                 channels[index].hierarchical, pilot || hold_loop, acquired, lost);
+
+    // Expect a zero error on the pilots of a frame-locked channel
+    if (pilot) begin
+      error = 0;
+    end
     expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                            channel: pass.channel, error: error, locked: locked,
                            acquired: acquired, lost: lost});

@@ -495,6 +495,12 @@ module tb_phase;
       exact  = exact_error(pass, flags, locked);
       lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), mode_code, hierarchical,
                   (flags.frame_lock && flags.pilot) || pass.loop_hold, acquired, lost);
+
+      // Expect a zero error on the pilots of a frame-locked channel
+      if (flags.frame_lock && flags.pilot) begin
+        exact    = 0;
+        expected = 0;
+      end
       expect_queue.push_back('{cycle: cycle, channel: pass.channel,
                              symbol_count: pass.symbol_count, loop_hold: pass.loop_hold,
                              freq: open_freq, compare: compare, expected: expected,
