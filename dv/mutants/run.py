@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENTS = ROOT / "dv" / "mutants" / "equivalent.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
 MAXIMUM_WAIVERS = 2
@@ -93,6 +94,7 @@ def main():
         print(f"mutants: no row selected, {arguments.units} lists {len(units)} unit(s)")
         return 1
     waivers = {row["id"]: row["reason"] for row in read_rows(WAIVERS, ["id", "reason"])}
+    equivalents = {row["id"]: row["proof"] for row in read_rows(EQUIVALENTS, ["id", "proof"])}
     if len(waivers) > MAXIMUM_WAIVERS:
         print(f"mutants: {WAIVERS.name} waives {len(waivers)} rows, at most {MAXIMUM_WAIVERS} may be")
         return 1
@@ -118,7 +120,9 @@ def main():
             verdict, reason = run_test(copy, row["test"], arguments.timeout, arguments.jobs)
         else:
             verdict, reason = "gone", "line no longer holds the old text"
-        if verdict == "survived" and row["id"] in waivers:
+        if verdict == "survived" and row["id"] in equivalents:
+            verdict, reason = "equivalent", f"proved by {equivalents[row['id']]}"
+        elif verdict == "survived" and row["id"] in waivers:
             verdict, reason = "waived", waivers[row["id"]]
         results.append((row, verdict, reason))
         print(f"mutants: {row['id']:>3} {row['file']}:{row['line']} {row['test']}: {verdict}, {reason}")
@@ -135,8 +139,9 @@ def main():
     for verdict in sorted(counts):
         print(f"{verdict:<12} {counts[verdict]}")
     killed = counts.get("killed", 0)
-    print(f"{killed} passed, {len(results) - killed - counts.get('waived', 0)} failed")
-    return 0 if killed + counts.get("waived", 0) == len(results) else 1
+    accepted = killed + counts.get("waived", 0) + counts.get("equivalent", 0)
+    print(f"{accepted} passed, {len(results) - accepted} failed")
+    return 0 if accepted == len(results) else 1
 
 
 if __name__ == "__main__":

@@ -1,0 +1,13 @@
+rtl/jd_pkg.sv
+rtl/jd_ram_1r1w.sv
+rtl/jd_ctx_bank.sv
+rtl/jd_ctx_bank_checker.sv
+rtl/jd_ctx_slot.sv
+rtl/jd_ctx_slot_checker.sv
+rtl/jd_agc_log_rom.sv
+rtl/jd_agc_exp_rom.sv
+rtl/jd_agc_sample.sv
+rtl/jd_agc_power.sv
+rtl/jd_agc.sv
+rtl/jd_agc_checker.sv
+dv/unit/agc_slot/tb_agc_slot.sv
