@@ -6,6 +6,14 @@ title=$1
 shift
 passed=0
 failed=0
+known=0
+known_list=$(dirname "$0")/../dv/known_failures.tsv
+
+# Look up a test in the list of known failures
+known_reason() {
+  [[ -f $known_list ]] || return 1
+  awk -F'\t' -v label="$1" '$1 == label { print $2; found = 1 } END { exit !found }' "$known_list"
+}
 
 printf '\n%s\n' "$title"
 printf '%-48s %-8s %6s  %s\n' "Test" "Result" "Time" "Reason"
@@ -24,14 +32,20 @@ for result in "$@"; do
   printf '%-48s %-8s %4s s  %s\n' "$label" "$verdict" "$seconds" "$reason"
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
+    if known_reason "$label" >/dev/null; then
+      printf '%-48s listed as a known failure but passes\n' ""
+    fi
+  elif why=$(known_reason "$label"); then
+    known=$((known + 1))
+    printf '%-48s known failure: %s\n' "" "$why"
   else
     failed=$((failed + 1))
   fi
 done
 
-# Fail on an empty run or any failure
-printf '%d passed, %d failed\n' "$passed" "$failed"
-if [[ $((passed + failed)) -eq 0 ]]; then
+# Fail on an empty run or any failure that is not a known one
+printf '%d passed, %d failed, %d known failures\n' "$passed" "$failed" "$known"
+if [[ $((passed + failed + known)) -eq 0 ]]; then
   echo "no test was run"
   exit 1
 fi

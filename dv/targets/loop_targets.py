@@ -1,0 +1,512 @@
+# Accuracy targets (b) and (c) on the closed carrier loop
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy.signal import lfilter
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+import float_model as fm  # noqa: E402
+
+BL_TS = 1e-3
+DAMPING = 1 / np.sqrt(2)
+DAMPING_RANGE = (0.6, 0.85)
+LOOP_DELAY = 3
+CORDIC_GAIN = 1.6467602540
+SIGNAL_ONE = 4096
+CHANNELS = 64
+SPACING = 4
+BURST_ROUNDS = 16
+DETECTOR = "e3"
+DETECTOR_CODE = 2
+MODE_CODE = {"QPSK": 1, "16QAM": 3}
+KIND_IDLE, KIND_SYMBOL, KIND_CLEAR = 0, 1, 2
+SEED = 2031
+
+# Target (b)
+VARIANCE_POINTS = (("QPSK", 10.0), ("16QAM", 17.0))
+VARIANCE_CHANNELS = 8
+VARIANCE_MODEL_ROWS = 120
+VARIANCE_SETTLE = 5000
+VARIANCE_START_DEG = 10.0
+VARIANCE_MAGNITUDE = 0.5
+RTL_LIMIT_DB = 0.5
+BOUND_LIMIT_DB = 1.0
+
+# Target (c)
+LOCK_TRIALS = 1000
+LOCK_ES_N0_DB = 20.0
+LOCK_LENGTH = 4000
+LOCK_LIMIT = int(2 / BL_TS)
+LOCK_TOLERANCE_DEG = 5.0
+LOCK_MAGNITUDE = 0.1
+LOCK_SHARE = 0.95
+LOCK_CLEAR_ROUND = 5
+LOCK_PERIOD = LOCK_LENGTH + LOCK_CLEAR_ROUND + 3
+LOCK_SENSITIVITY_DEG = (7.5, 10.0)
+
+# Lock detector thresholds of hierarchical 16-QAM, in signal units squared
+LOCK_ENTER = 901 / 4096
+LOCK_LEAVE = 328 / 4096
+
+
+def log(text):
+    print(f"targets: {text}", flush=True)
+
+
+# Linear model of the loop
+def noise_bandwidth(alpha, beta, ke, length=40000):
+    """BL*Ts of the loop with its delay, one half of the squared impulse response."""
+    numerator = np.zeros(LOOP_DELAY + 3)
+    numerator[LOOP_DELAY + 1] = ke * (alpha + beta)
+    numerator[LOOP_DELAY + 2] = -ke * alpha
+    denominator = numerator.copy()
+    denominator[:3] += (1.0, -2.0, 1.0)
+    impulse = np.zeros(length)
+    impulse[0] = 1.0
+    response = lfilter(numerator, denominator, impulse)
+    return float(0.5 * np.sum(response**2) / np.sum(response) ** 2)
+
+
+def register_candidates(value):
+    """Gain bytes within a factor 1.6 of a gain, with their loop gain in radians."""
+    found = []
+    for mantissa in range(1, 8):
+        for exponent in range(32):
+            gain = mantissa * 2.0**-exponent * np.pi / 4
+            if abs(np.log(gain / value)) < np.log(1.6):
+                found.append(((mantissa << 5) | exponent, gain))
+    return found
+
+
+def choose_gains(ke):
+    """Gain bytes whose loop lies nearest BL*Ts = 1e-3 with a damping near 0.707."""
+    alpha, beta = fm.loop_gains(BL_TS, DAMPING, ke)
+    best = None
+    for alpha_byte, alpha_gain in register_candidates(alpha):
+        for beta_byte, beta_gain in register_candidates(beta):
+            damping = alpha_gain * ke / (2 * np.sqrt(beta_gain * ke))
+            if not DAMPING_RANGE[0] <= damping <= DAMPING_RANGE[1]:
+                continue
+            bandwidth = noise_bandwidth(alpha_gain, beta_gain, ke)
+            score = abs(np.log(bandwidth / BL_TS))
+            if best is None or score < best["score"]:
+                best = {"score": score, "alpha_byte": alpha_byte, "beta_byte": beta_byte,
+                        "alpha": alpha_gain, "beta": beta_gain, "bandwidth": bandwidth,
+                        "damping": damping, "ke": ke}
+    return best
+
+
+def config_word(name, gains, hierarchical):
+    return ((int(hierarchical) << 22) | (MODE_CODE[name] << 19) | (DETECTOR_CODE << 16)
+            | (gains["alpha_byte"] << 8) | gains["beta_byte"])
+
+
+# Received symbols as signal words
+def received_words(source, name, count, es_n0_db, theta):
+    table = fm.points(name)
+    labels = source.integers(count, len(table))
+    noise = fm.awgn(source, count, es_n0_db)
+    received = table[labels] * np.exp(1j * theta) + noise
+    scaled = received * SIGNAL_ONE / CORDIC_GAIN
+    i = np.clip(np.round(scaled.real), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(scaled.imag), -32768, 32767).astype(np.int64)
+    return ((q & 0xFFFF) << 16) | (i & 0xFFFF)
+
+
+def word_to_complex(words):
+    words = np.asarray(words, dtype=np.int64)
+    i = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    q = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+    return i + 1j * q
+
+
+def hex_columns(values, digits):
+    """Fixed-width lowercase hex of non-negative integers as a byte matrix."""
+    table = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+    values = np.asarray(values, dtype=np.int64)
+    shifts = 4 * np.arange(digits - 1, -1, -1)
+    return table[(values[:, None] >> shifts[None, :]) & 15]
+
+
+def parse_hex(columns):
+    hexadecimal = ((columns >= ord("0")) & (columns <= ord("9"))) | ((columns >= ord("a")) & (columns <= ord("f")))
+    if not hexadecimal.all():
+        raise ValueError("a response field is not hexadecimal")
+    digits = columns.astype(np.int64)
+    digits = np.where(digits >= ord("a"), digits - ord("a") + 10, digits - ord("0"))
+    weights = 16 ** np.arange(columns.shape[1] - 1, -1, -1, dtype=np.int64)
+    return digits @ weights
+
+
+def issue_order(rounds):
+    """Flat (round, channel) indices in issue order. Groups of four channels
+    take turns, each for a burst of rounds at the four-cycle spacing."""
+    index = np.arange(rounds * CHANNELS).reshape(rounds // BURST_ROUNDS, BURST_ROUNDS,
+                                                 CHANNELS // SPACING, SPACING)
+    return index.transpose(0, 2, 1, 3).ravel()
+
+
+# Stimulus, one line a cycle
+def generate(folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    source = fm.NoiseSource(SEED)
+
+    # Set the loop gains from the detector gain at each operating point
+    gains = {}
+    for name, es_n0_db in VARIANCE_POINTS + (("16QAM", LOCK_ES_N0_DB),):
+        ke, _ = fm.detector_gain(name, DETECTOR, es_n0_db, count=1000000, seed=21)
+        gains[(name, es_n0_db)] = choose_gains(ke)
+        chosen = gains[(name, es_n0_db)]
+        log(f"gains for {name} at {es_n0_db:.0f} dB: Ke {ke:.3f}, alpha 0x{chosen['alpha_byte']:02x} "
+            f"({chosen['alpha']:.3e} rad), beta 0x{chosen['beta_byte']:02x} ({chosen['beta']:.3e} rad), "
+            f"damping {chosen['damping']:.3f}, BL*Ts {chosen['bandwidth']:.4e}")
+
+    # Lay out the lock trials on the remaining channels
+    lock_channels = CHANNELS - len(VARIANCE_POINTS) * VARIANCE_CHANNELS
+    periods = -(-LOCK_TRIALS // lock_channels)
+    rounds = -(-periods * LOCK_PERIOD // BURST_ROUNDS) * BURST_ROUNDS
+    kind = np.zeros((rounds, CHANNELS), dtype=np.int64)
+    count = np.zeros((rounds, CHANNELS), dtype=np.int64)
+    config = np.zeros((rounds, CHANNELS), dtype=np.int64)
+    words = np.zeros((rounds, CHANNELS), dtype=np.int64)
+    log(f"{rounds} symbols per channel on {CHANNELS} channels, {LOCK_TRIALS} lock trials on {lock_channels} "
+        f"channels")
+
+    # Fill the variance channels, one long run each
+    variance = {}
+    channel = 0
+    for name, es_n0_db in VARIANCE_POINTS:
+        chosen = gains[(name, es_n0_db)]
+        thetas = np.deg2rad(VARIANCE_START_DEG) * (2 * source.uniform(VARIANCE_CHANNELS) - 1)
+        rows = []
+        for theta in thetas:
+            rows.append(received_words(source, name, rounds, es_n0_db, theta))
+            kind[:, channel] = KIND_SYMBOL
+            count[:, channel] = np.arange(rounds) % 256
+            config[:, channel] = config_word(name, chosen, False)
+            words[:, channel] = rows[-1]
+            channel += 1
+        variance[name] = {"words": np.array(rows), "thetas": thetas, "first": channel - VARIANCE_CHANNELS}
+
+    # Fill the lock channels, a channel clear after every trial
+    lock_words = np.zeros((LOCK_TRIALS, LOCK_LENGTH), dtype=np.int64)
+    lock_thetas = 2 * np.pi * source.uniform(LOCK_TRIALS)
+    lock_place = np.zeros((LOCK_TRIALS, 2), dtype=np.int64)
+    chosen = gains[("16QAM", LOCK_ES_N0_DB)]
+    for trial in range(LOCK_TRIALS):
+        lane = channel + trial % lock_channels
+        start = (trial // lock_channels) * LOCK_PERIOD
+        lock_words[trial] = received_words(source, "16QAM", LOCK_LENGTH, LOCK_ES_N0_DB, lock_thetas[trial])
+        span = slice(start, start + LOCK_LENGTH)
+        kind[span, lane] = KIND_SYMBOL
+        count[span, lane] = np.arange(LOCK_LENGTH) % 256
+        config[span, lane] = config_word("16QAM", chosen, True)
+        words[span, lane] = lock_words[trial]
+        kind[start + LOCK_LENGTH + LOCK_CLEAR_ROUND, lane] = KIND_CLEAR
+        lock_place[trial] = (lane, start)
+
+    # Write the stimulus as fixed-width hex lines in issue order
+    order = issue_order(rounds)
+    lines = rounds * CHANNELS
+    space = np.full((lines, 1), ord(" "), dtype=np.uint8)
+    newline = np.full((lines, 1), ord("\n"), dtype=np.uint8)
+    body = np.hstack((hex_columns(kind.ravel()[order], 1), space, hex_columns(order % CHANNELS, 2), space,
+                      hex_columns(count.ravel()[order], 2), space, hex_columns(config.ravel()[order], 6),
+                      space, hex_columns(words.ravel()[order], 8), newline))
+    symbols = int(np.count_nonzero(kind == KIND_SYMBOL))
+    # Replace the files whole, because other runs may be reading them
+    staged = folder / "stimulus.txt.part"
+    with open(staged, "wb") as handle:
+        handle.write(f"{lines} {symbols}\n".encode())
+        handle.write(body.tobytes())
+    np.savez(folder / "stimulus.part.npz", rounds=rounds, kind=kind, count=count,
+             lock_words=lock_words, lock_thetas=lock_thetas, lock_place=lock_place,
+             **{f"words_{name}": variance[name]["words"] for name in variance},
+             **{f"thetas_{name}": variance[name]["thetas"] for name in variance},
+             **{f"first_{name}": variance[name]["first"] for name in variance},
+             **{f"gains_{name}_{int(es)}": np.array([gains[(name, es)][key] for key in
+                                                     ("alpha_byte", "beta_byte", "alpha", "beta",
+                                                      "bandwidth", "damping", "ke")])
+                for name, es in gains})
+    (folder / "stimulus.part.npz").replace(folder / "stimulus.npz")
+    staged.replace(folder / "stimulus.txt")
+    log(f"wrote {lines} cycles and {symbols} symbol passes to {folder / 'stimulus.txt'}")
+
+
+# Floating-point loop on the same received symbols
+def model_loop(received, name, alpha, beta, hierarchical, switch=True):
+    """Phase estimate per symbol, and the lock state that chose each decision.
+    Without the switch, hierarchical decisions are kept to the end."""
+    rows, length = received.shape
+    estimate = np.zeros((rows, length))
+    locked_trace = np.zeros((rows, length), dtype=bool)
+    queue = np.zeros((LOOP_DELAY + 1, rows))
+    phase = np.zeros(rows)
+    freq = np.zeros(rows)
+    mean = np.zeros(rows)
+    moment = np.full(rows, 4095 / 4096)
+    locked = np.zeros(rows, dtype=bool)
+    ticks = np.zeros(rows, dtype=np.int64)
+    for n in range(length):
+        if n and n % 20000 == 0:
+            log(f"  {n} of {length} symbols")
+
+        # Update the loop with the error of symbol n-4
+        if n > LOOP_DELAY:
+            applied = queue[n % (LOOP_DELAY + 1)]
+            freq += beta * applied
+            phase += alpha * applied + freq
+        estimate[:, n] = phase
+        w = received[:, n] * np.exp(-1j * phase)
+
+        # Decide with the lock state, then detect
+        if hierarchical:
+            decision = np.where(locked, fm.decide_full(w, name), fm.decide_hier16(w))
+        else:
+            decision = fm.decide_full(w, name)
+        error = fm.detector(w, decision, DETECTOR)
+        queue[n % (LOOP_DELAY + 1)] = error
+        locked_trace[:, n] = locked
+        if not hierarchical:
+            continue
+
+        # Move the lock state on the old averages
+        spread = moment - mean**2
+        quiet = spread < LOCK_ENTER
+        loud = spread >= LOCK_LEAVE
+        tick = n % 32 == 0
+        acquired = ~locked & quiet & tick & (ticks == 7)
+        lost = locked & loud & (ticks == 15)
+        ticks = np.where(~locked & ~quiet, 0, ticks)
+        ticks = np.where(~locked & quiet & tick & ~acquired, ticks + 1, ticks)
+        ticks = np.where(locked & ~loud, 0, ticks)
+        ticks = np.where(locked & loud & ~lost, ticks + 1, ticks)
+        ticks = np.where(acquired | lost, 0, ticks)
+
+        # Smooth the clipped error and restart on a change
+        clipped = np.clip(error, -31 / 32, 31 / 32)
+        mean = mean + (clipped - mean) / 64
+        moment = moment + (clipped**2 - moment) / 64
+        mean = np.where(acquired | lost, 0.0, mean)
+        moment = np.where(acquired, 0.0, np.where(lost, 4095 / 4096, moment))
+        if switch:
+            locked = (locked | acquired) & ~lost
+    return estimate, locked_trace
+
+
+def gains_of(stimulus, name, es_n0_db):
+    values = stimulus[f"gains_{name}_{int(es_n0_db)}"]
+    keys = ("alpha_byte", "beta_byte", "alpha", "beta", "bandwidth", "damping", "ke")
+    return dict(zip(keys, values))
+
+
+def row_variances(thetas, estimate, magnitude):
+    """Mean squared phase error of each run after settling, modulo a quarter turn."""
+    error = fm.wrap(thetas[:, None] - estimate[:, VARIANCE_SETTLE:], np.pi / 2)
+    keep = magnitude[:, VARIANCE_SETTLE:] >= VARIANCE_MAGNITUDE
+    if not keep.any(axis=1).all():
+        raise ValueError(f"a run has no symbol after {VARIANCE_SETTLE} symbols of settling")
+    return np.array([np.mean(row[kept] ** 2) for row, kept in zip(error, keep)])
+
+
+def model(folder):
+    stimulus = np.load(folder / "stimulus.npz")
+    results = {}
+    rounds = int(stimulus["rounds"])
+
+    # Variance points on the testbench's noise and on further rows
+    for name, es_n0_db in VARIANCE_POINTS:
+        gains = gains_of(stimulus, name, es_n0_db)
+        common = word_to_complex(stimulus[f"words_{name}"]) * CORDIC_GAIN / SIGNAL_ONE
+        source = fm.NoiseSource(SEED + 1 + int(es_n0_db))
+        thetas = np.deg2rad(VARIANCE_START_DEG) * (2 * source.uniform(VARIANCE_MODEL_ROWS) - 1)
+        extra = np.array([word_to_complex(received_words(source, name, rounds, es_n0_db, theta))
+                          for theta in thetas]) * CORDIC_GAIN / SIGNAL_ONE
+        log(f"model of {name} at {es_n0_db:.0f} dB on {len(common)} common and {len(extra)} further rows")
+        received = np.vstack((common, extra))
+        estimate, _ = model_loop(received, name, gains["alpha"], gains["beta"], False)
+        results[f"estimate_{name}"] = estimate[:len(common)]
+        results[f"bound_rows_{name}"] = row_variances(
+            np.concatenate((stimulus[f"thetas_{name}"], thetas)), estimate, np.abs(received))
+
+    # Lock trials on the testbench's noise
+    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB)
+    received = word_to_complex(stimulus["lock_words"]) * CORDIC_GAIN / SIGNAL_ONE
+    log(f"model of {len(received)} lock trials of 16QAM at {LOCK_ES_N0_DB:.0f} dB")
+    estimate, _ = model_loop(received, "16QAM", gains["alpha"], gains["beta"], True)
+    results["estimate_lock"] = estimate
+    log("model of the same lock trials with hierarchical decisions to the end")
+    estimate, _ = model_loop(received, "16QAM", gains["alpha"], gains["beta"], True, switch=False)
+    results["estimate_hierarchical"] = estimate
+    np.savez(folder / "model.npz", **results)
+    log(f"wrote {folder / 'model.npz'}")
+
+
+# Response of the testbench, one line per symbol
+def read_response(path, kind, counts):
+    raw = np.fromfile(path, dtype=np.uint8)
+    width = 21
+    if raw.size % width:
+        raise ValueError(f"{path} is not made of {width}-byte lines")
+    lines = raw.reshape(-1, width)
+    if np.any(lines[:, -1] != ord("\n")) or np.any(lines[:, [2, 5, 14, 16]] != ord(" ")):
+        raise ValueError(f"{path} has a line that does not parse")
+    channel = parse_hex(lines[:, 0:2])
+    count = parse_hex(lines[:, 3:5])
+    symbol = word_to_complex(parse_hex(lines[:, 6:14]))
+    lock = parse_hex(lines[:, 15:16])
+
+    # Place each line at its round, in issue order per channel
+    order = issue_order(kind.shape[0])
+    issued = order[kind.ravel()[order] == KIND_SYMBOL]
+    expected_rounds, expected_channels = issued // CHANNELS, issued % CHANNELS
+    if len(channel) != len(expected_channels):
+        raise ValueError(f"{path} holds {len(channel)} symbols, {len(expected_channels)} were issued")
+    if np.any(channel != expected_channels) or np.any(count != counts[expected_rounds, expected_channels]):
+        raise ValueError(f"{path} is out of issue order")
+    rotated = np.zeros(kind.shape, dtype=complex)
+    locked = np.zeros(kind.shape, dtype=bool)
+    rotated[expected_rounds, expected_channels] = symbol
+    locked[expected_rounds, expected_channels] = lock == 1
+    return rotated, locked
+
+
+def rtl_phase(rotated, words):
+    """Phase of the derotator from the rotated symbol against the symbol fed in."""
+    fed = word_to_complex(words)
+    return -np.angle(rotated * np.conj(fed)), np.abs(fed) * CORDIC_GAIN / SIGNAL_ONE
+
+
+def db(value):
+    return 10 * np.log10(value)
+
+
+def check(folder, response):
+    stimulus = np.load(folder / "stimulus.npz")
+    results = np.load(folder / "model.npz")
+    kind = stimulus["kind"]
+    rotated, locked = read_response(response, kind, stimulus["count"])
+    failures = 0
+    log(f"read {np.count_nonzero(kind == KIND_SYMBOL)} rotated symbols from the testbench")
+
+    # Target (b): variance against the model and the bound
+    log("target (b), steady-state phase-error variance, detector e3, full decisions")
+    for name, es_n0_db in VARIANCE_POINTS:
+        gains = gains_of(stimulus, name, es_n0_db)
+        first = int(stimulus[f"first_{name}"])
+        words = stimulus[f"words_{name}"]
+        thetas = stimulus[f"thetas_{name}"]
+        phase, magnitude = rtl_phase(rotated[:, first:first + VARIANCE_CHANNELS].T, words)
+        model_common = results[f"estimate_{name}"]
+        keep = magnitude[:, VARIANCE_SETTLE:] >= VARIANCE_MAGNITUDE
+        rtl_rows = row_variances(thetas, phase, magnitude)
+        model_rows = row_variances(thetas, model_common, magnitude)
+        rtl_variance = rtl_rows.mean()
+        model_variance = model_rows.mean()
+        difference = db(rtl_variance / model_variance)
+        spread = 2 * np.std(db(rtl_rows) - db(model_rows)) / np.sqrt(VARIANCE_CHANNELS)
+
+        # Model on every row against the bound
+        all_rows = results[f"bound_rows_{name}"]
+        model_all = all_rows.mean()
+        bound = BL_TS / 10 ** (es_n0_db / 10)
+        to_bound = db(model_all / bound)
+        bound_spread = db(1 + 2 * np.std(all_rows) / np.sqrt(len(all_rows)) / model_all)
+
+        track = fm.wrap(phase - model_common, np.pi / 2)[:, VARIANCE_SETTLE:][keep]
+        track_rms = np.rad2deg(np.sqrt(np.mean(track**2)))
+
+        rtl_verdict = "PASS" if abs(difference) <= RTL_LIMIT_DB else "FAIL"
+        bound_verdict = "PASS" if abs(to_bound) <= BOUND_LIMIT_DB else "FAIL"
+        failures += (rtl_verdict == "FAIL") + (bound_verdict == "FAIL")
+        log(f"  {name} {es_n0_db:.0f} dB, alpha 0x{int(gains['alpha_byte']):02x} beta "
+            f"0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f}, linear BL*Ts {gains['bandwidth']:.4e}, "
+            f"damping {gains['damping']:.3f}")
+        log(f"    design {rtl_variance:.4e} rad^2, model on the same noise {model_variance:.4e} rad^2 "
+            f"({VARIANCE_CHANNELS} runs of {keep.shape[1]} symbols after {VARIANCE_SETTLE}), phase of the "
+            f"design {track_rms:.4f} deg rms from the model")
+        log(f"    design against model {difference:+.3f} dB (+-{spread:.3f} dB at 2 sigma), "
+            f"limit +-{RTL_LIMIT_DB} dB: {rtl_verdict}")
+        log(f"    model on {len(all_rows)} runs {model_all:.4e} rad^2, bound BL*Ts/(Es/N0) {bound:.4e} rad^2, "
+            f"{to_bound:+.3f} dB (+-{bound_spread:.3f} dB at 2 sigma), limit +-{BOUND_LIMIT_DB} dB: "
+            f"{bound_verdict}")
+
+    # Target (c): lock time from a uniformly random phase
+    log(f"target (c), 16QAM at {LOCK_ES_N0_DB:.0f} dB, hierarchical decisions, e3, "
+        f"lock = phase error within {LOCK_TOLERANCE_DEG} deg of a quarter turn to the end of "
+        f"{LOCK_LENGTH} symbols")
+    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB)
+    place = stimulus["lock_place"]
+    thetas = stimulus["lock_thetas"]
+    rows = np.arange(LOCK_LENGTH)[None, :] + place[:, 1:2]
+    lanes = np.broadcast_to(place[:, 0:1], rows.shape)
+    phase, magnitude = rtl_phase(rotated[rows, lanes], stimulus["lock_words"])
+    rtl_flag = locked[rows, lanes]
+    keep = magnitude >= LOCK_MAGNITUDE
+    tolerance = np.deg2rad(LOCK_TOLERANCE_DEG)
+
+    def lock_times(estimate, tolerance=tolerance):
+        error = fm.wrap(thetas[:, None] - estimate, np.pi / 2)
+        outside = (np.abs(error) >= tolerance) & keep
+        return np.where(outside.any(axis=1), LOCK_LENGTH - np.argmax(outside[:, ::-1], axis=1), 0)
+
+    rtl_times = lock_times(phase)
+    model_times = lock_times(results["estimate_lock"])
+    rtl_share = np.mean(rtl_times <= LOCK_LIMIT)
+    model_share = np.mean(model_times <= LOCK_LIMIT)
+    kept_times = lock_times(results["estimate_hierarchical"])
+    kept_share = np.mean(kept_times <= LOCK_LIMIT)
+    flag_times = np.where(rtl_flag[:, -1], LOCK_LENGTH - np.argmax(~rtl_flag[:, ::-1], axis=1), LOCK_LENGTH + 1)
+    flag_share = np.mean(flag_times <= LOCK_LIMIT)
+    agree = np.mean((rtl_times <= LOCK_LIMIT) == (model_times <= LOCK_LIMIT))
+    verdict = "PASS" if rtl_share >= LOCK_SHARE else "FAIL"
+    failures += verdict == "FAIL"
+    log(f"  alpha 0x{int(gains['alpha_byte']):02x} beta 0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f} "
+        f"of full decisions, linear BL*Ts {gains['bandwidth']:.4e}, damping {gains['damping']:.3f}")
+    log(f"  design: {100 * rtl_share:.1f} % of {LOCK_TRIALS} trials locked within {LOCK_LIMIT} symbols "
+        f"(median {np.median(rtl_times):.0f}, 95th percentile {np.percentile(rtl_times, 95):.0f}), "
+        f"target {100 * LOCK_SHARE:.0f} %: {verdict}")
+    log(f"  model on the same noise: {100 * model_share:.1f} % (median {np.median(model_times):.0f}), "
+        f"same verdict in {100 * agree:.1f} % of trials")
+    log(f"  model without the switch to full decisions: {100 * kept_share:.1f} % "
+        f"(median {np.median(kept_times):.0f}), for information")
+    for degrees in LOCK_SENSITIVITY_DEG:
+        wider = lock_times(phase, np.deg2rad(degrees))
+        log(f"  design with a {degrees} deg tolerance: {100 * np.mean(wider <= LOCK_LIMIT):.1f} % "
+            f"(median {np.median(wider):.0f}), for information")
+    log(f"  design lock flag set by symbol {LOCK_LIMIT} and held to the end: {100 * flag_share:.1f} % "
+        f"(median {np.median(flag_times):.0f}), for information")
+
+    if failures:
+        log(f"{failures} figures miss their targets")
+        print("TEST FAILED", flush=True)
+        return 1
+    log("every figure meets its target")
+    print("TEST PASSED", flush=True)
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Accuracy targets (b) and (c)")
+    parser.add_argument("step", choices=("generate", "model", "check"))
+    parser.add_argument("--folder", default="build/targets", type=Path)
+    parser.add_argument("--response", default="build/test/unit/targets/1/response.txt", type=Path)
+    args = parser.parse_args()
+    if args.step == "generate":
+        generate(args.folder)
+    elif args.step == "model":
+        model(args.folder)
+    else:
+        try:
+            return check(args.folder, args.response)
+        except (OSError, ValueError, KeyError) as problem:
+            log(f"cannot check: {problem}")
+            print("TEST FAILED", flush=True)
+            return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
