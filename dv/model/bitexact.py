@@ -1,0 +1,1100 @@
+# Bit-accurate channel model
+import math
+
+NUM_CHANNELS = 64
+LOOP_DELAY = 3
+ERROR_SLOTS = LOOP_DELAY + 1
+HOLD_DEPTH = 143
+PILOT_LENGTH = 36
+PAYLOAD_LENGTH = 1440
+FRAME_LENGTH = PILOT_LENGTH + PAYLOAD_LENGTH
+GAIN_LEAD_SAMPLES = 16
+COMMIT_LEAD_SAMPLES = 32
+FREQ_LEAD_SYMBOLS = 12
+STEP_LEAD_SYMBOLS = 4
+PILOT_RESOLVE_LENGTH = 32
+FRAME_DETECT_THRESHOLD = 24
+FRAME_CONFIRM_THRESHOLD = 18
+
+MODE_BLIND, MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM = range(5)
+CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_64QAM = range(4)
+
+PILOT_LABELS = [0, 3, 0, 2, 3, 0, 3, 1, 3, 0, 0, 0, 3, 1, 3, 3, 1, 2,
+                3, 0, 3, 3, 0, 1, 3, 1, 1, 0, 1, 0, 1, 1, 3, 2, 0, 2]
+QUADRANT_OF_LABEL = (0, 1, 3, 2)
+PILOT_QUADRANTS = [QUADRANT_OF_LABEL[label] for label in PILOT_LABELS]
+PILOT_DIFFERENTIAL = [(PILOT_QUADRANTS[k + 1] - PILOT_QUADRANTS[k]) % 4 for k in range(35)]
+
+
+# Integer arithmetic
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def sat(value, bits):
+    return clamp(value, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+
+def wrap_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def shift(value, amount):
+    return value << amount if amount >= 0 else value >> -amount
+
+
+def to_signed16(raw):
+    return wrap_signed(raw, 16)
+
+
+def sgn(value):
+    return (value > 0) - (value < 0)
+
+
+# Channel configuration, decoded from the register words
+class Config:
+    def __init__(self, mode_word=0x00000621, phase_word=0x00002E26, timing_word=0x00003027,
+                 gain_word=0x02001000):
+        self.mode = mode_word & 7
+        self.detector = (mode_word >> 4) & 7
+        self.hierarchical = (mode_word >> 8) & 1
+        self.miss_limit = (mode_word >> 9) & 7
+        self.freq_blocks_log2 = (mode_word >> 12) & 3
+        self.gain_freeze = (mode_word >> 16) & 1
+        self.phase_alpha = self._gain(phase_word & 0xFF)
+        self.phase_beta = self._gain((phase_word >> 8) & 0xFF)
+        self.timing_alpha = self._gain(timing_word & 0xFF)
+        self.timing_beta = self._gain((timing_word >> 8) & 0xFF)
+        self.gain_initial = gain_word & 0xFFFF
+        self.gain_target = wrap_signed((gain_word >> 16) & 0xFF, 8)
+        self.gain_block_code = (gain_word >> 24) & 7
+
+    @staticmethod
+    def _gain(byte):
+        return ((byte >> 5) & 7, byte & 31)
+
+
+# Gain control tables and logarithm
+LOG_TABLE = [math.floor(128 * math.log2(1 + m / 128) + 0.5) for m in range(128)]
+EXP_TABLE = [math.floor(32768 * 2 ** (f / 128) + 0.5) for f in range(128)]
+
+
+def log2_parts(value, width):
+    k = value.bit_length() - 1
+    m = ((value << (width - 1 - k)) >> (width - 8)) % 128
+    return k, m
+
+
+class AgcState:
+    def __init__(self):
+        self.log_gain = None
+        self.slot_pending = False
+        self.slot_step = 0
+        self.slot_apply = 0
+        self.block_count = 0
+        self.accumulator = 0
+
+
+def agc_default_log_gain(config):
+    if config.gain_initial == 0:
+        return -512
+    k, m = log2_parts(config.gain_initial, 16)
+    return clamp(128 * (k - 12) + LOG_TABLE[m], -512, 511)
+
+
+def agc_sample(state, sample_i, sample_q, sample_count, config):
+    """Sample side of gain control. Returns the gained sample and the gain A."""
+    log_gain = state.log_gain if state.log_gain is not None else agc_default_log_gain(config)
+
+    # Apply a due step
+    if state.slot_pending and state.slot_apply == sample_count % 64:
+        state.slot_pending = False
+        if not config.gain_freeze:
+            log_gain = clamp(log_gain + state.slot_step, -512, 511)
+    state.log_gain = log_gain
+
+    # Convert to a linear gain and scale
+    fraction = log_gain % 128
+    octave = log_gain >> 7
+    gain = EXP_TABLE[fraction] >> (3 - octave)
+    half = gain >> 1
+    out_i = clamp((sample_i * half + 8192) >> 14, -32768, 32767)
+    out_q = clamp((sample_q * half + 8192) >> 14, -32768, 32767)
+    return out_i, out_q, gain
+
+
+def agc_power(state, power, sample_count, config):
+    """Power side of gain control for one derotated strobe."""
+    rounded = min((power + 4) >> 3, 2047)
+    total = state.accumulator + rounded
+    length = 1 << (config.gain_block_code + 4)
+    last = state.block_count >= length - 1
+    if last:
+        state.block_count = 0
+        state.accumulator = 0
+    else:
+        state.block_count += 1
+        state.accumulator = total
+    if last and not config.gain_freeze:
+        if total == 0:
+            log_power = 128 * (-config.gain_block_code - 11)
+        else:
+            k, m = log2_parts(total, 22)
+            log_power = 128 * (k - config.gain_block_code - 11) + LOG_TABLE[m]
+        error = 4 * config.gain_target - log_power
+        state.slot_step = clamp((error + 4) >> 3, -32, 31)
+        state.slot_apply = (sample_count + GAIN_LEAD_SAMPLES) % 64
+        state.slot_pending = True
+
+
+# Timing recovery
+class TimingState:
+    def __init__(self):
+        self.nco = 0
+        self.integrator = 0
+        self.symbol_count = 0
+        self.history = [(0, 0), (0, 0), (0, 0)]
+        self.strobe_previous = (0, 0)
+        self.mid_previous = (0, 0)
+        self.mid_valid = False
+        self.queue = [None] * ERROR_SLOTS
+
+
+def farrow(x_m1, x_0, x_1, x_2, fraction):
+    v3 = (x_2 - x_m1) + 3 * (x_0 - x_1)
+    v2 = 3 * (x_m1 + x_1 - 2 * x_0)
+    v1 = 2 * (x_1 - x_m1) - 3 * (x_0 - x_1) + (x_1 - x_2)
+    b = 2 * v2 + ((v3 * fraction) >> 14)
+    c = 2 * v1 + ((b * fraction) >> 15)
+    z = (c * fraction) >> 12
+    return sat(16 * x_0 + ((z * 21845 + 65536) >> 17), 16)
+
+
+def gardner_word(value):
+    return sat((value + 32) >> 6, 8)
+
+
+def timing_sample(state, sample_i, sample_q, config):
+    """One non-drain pass. Returns (strobe, symbol_count, symbol_i, symbol_q)."""
+    x2 = (sat((sample_i + 8) >> 4, 10), sat((sample_q + 8) >> 4, 10))
+    x1, x0, xm1 = state.history
+
+    # Find the instants of this sample
+    step = (1 << 31) + 16 * state.integrator
+    phase = state.nco
+    advanced = (phase + step) % (1 << 32)
+    residue = phase % (1 << 31)
+    distance = ((1 << 31) - residue) % (1 << 31)
+    first = distance < step
+    second = distance + (1 << 31) < step
+    first_is_strobe = (((phase + distance) % (1 << 32)) >> 31) == 0
+
+    strobe = False
+    mid = False
+    fraction = 0
+    if first and second:
+        strobe = True
+        fraction = distance >> 16 if first_is_strobe else 32767
+    elif first:
+        strobe = first_is_strobe
+        mid = not first_is_strobe
+        fraction = distance >> 16
+
+    # Interpolate
+    symbol = (0, 0)
+    if strobe or mid:
+        symbol = (farrow(xm1[0], x0[0], x1[0], x2[0], fraction),
+                  farrow(xm1[1], x0[1], x1[1], x2[1], fraction))
+    if mid:
+        state.mid_previous = (gardner_word(symbol[0]), gardner_word(symbol[1]))
+        state.mid_valid = True
+
+    count = state.symbol_count
+    if strobe:
+        # Loop update from the error of symbol n-4
+        slot = count % ERROR_SLOTS
+        old = state.queue[slot] if state.queue[slot] is not None else 0
+        m_alpha, x_alpha = config.timing_alpha
+        m_beta, x_beta = config.timing_beta
+        kick = wrap_signed(shift(m_alpha * old, 26 - x_alpha), 32)
+        advanced = clamp(advanced + kick, 1, (1 << 32) - 1)
+        state.integrator = sat(state.integrator + shift(m_beta * old, 22 - x_beta), 21)
+
+        # Gardner error of this symbol
+        now = (gardner_word(symbol[0]), gardner_word(symbol[1]))
+        error = 0
+        if state.mid_valid:
+            previous = state.strobe_previous
+            middle = state.mid_previous
+            raw = middle[0] * (now[0] - previous[0]) + middle[1] * (now[1] - previous[1])
+            error = sat((raw + 32) >> 6, 9)
+        state.queue[slot] = error
+        state.strobe_previous = now
+        state.mid_valid = False
+        state.symbol_count = (count + 1) % 256
+
+    state.nco = advanced
+    state.history = [x2, x1, x0]
+    return strobe, count, symbol[0], symbol[1]
+
+
+# Derotator and phase loop
+ROTATE_ANGLES = [2097152, 1238021, 654136, 332050, 166669, 83416, 41718,
+                 20860, 10430, 5215, 2608, 1304, 652, 326]
+
+
+class DerotatorState:
+    def __init__(self):
+        self.phase = 0
+        self.freq = 0
+        self.queue = [None] * ERROR_SLOTS
+        self.freq_slot = None
+        self.step_slot = None
+
+
+def loop_increment(error, gain):
+    mantissa, exponent = gain
+    if exponent <= 21:
+        return error * mantissa * (1 << (21 - exponent))
+    return (error * mantissa) >> (exponent - 21)
+
+
+def cordic_rotate(sample_i, sample_q, phase):
+    """Turn (I, Q) by -phase and scale by the CORDIC gain."""
+    x = sample_i * 32
+    y = sample_q * 32
+    quadrant = ((phase >> 22) + ((phase >> 21) & 1)) % 4
+    angle = wrap_signed(phase & ((1 << 22) - 1), 22)
+    if quadrant == 1:
+        x, y = y, -x - 1
+    elif quadrant == 2:
+        x, y = -x - 1, -y - 1
+    elif quadrant == 3:
+        x, y = -y - 1, x
+    for i, step in enumerate(ROTATE_ANGLES):
+        d = 1 if angle >= 0 else -1
+        x, y, angle = x + d * (y >> i), y - d * (x >> i), angle - d * step
+    return clamp((x + 16) >> 5, -32768, 32767), clamp((y + 16) >> 5, -32768, 32767)
+
+
+def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
+    """Loop update and rotation of symbol n. Returns the rotated symbol, P1 and F1."""
+    slot = count % ERROR_SLOTS
+    error = state.queue[slot] if state.queue[slot] is not None else 0
+    handoff = 0
+    if state.freq_slot is not None and state.freq_slot[1] == count % 32:
+        handoff = state.freq_slot[0]
+        state.freq_slot = None
+    step = 0
+    if state.step_slot is not None and state.step_slot[1] == count % 8:
+        step = state.step_slot[0]
+        state.step_slot = None
+    if loop_hold:
+        error = 0
+
+    a = loop_increment(error, config.phase_alpha)
+    b = loop_increment(error, config.phase_beta)
+    n = state.freq + handoff * (1 << 16)
+    total = state.phase * (1 << 7) + step * (1 << 27) + a + b
+    if not loop_hold:
+        total += n
+    total %= 1 << 31
+    state.phase = total >> 7
+    state.freq = clamp(n + b, -(1 << 27), (1 << 27) - 1)
+    out_i, out_q = cordic_rotate(symbol_i, symbol_q, state.phase)
+    return out_i, out_q, state.phase, state.freq
+
+
+def derotator_write_error(state, count, error):
+    state.queue[count % ERROR_SLOTS] = error
+
+
+def derotator_write_handoff(state, freq, apply_count):
+    value = clamp((freq + (1 << 16)) >> 17, -2048, 2047)
+    state.freq_slot = (value, apply_count % 32)
+
+
+def derotator_write_step(state, step, apply_count):
+    state.step_slot = (step, apply_count % 8)
+
+
+# Phase detector
+QPSK_LEVEL = 2896
+QAM64_THRESHOLDS = (1264, 2528, 3792)
+QAM64_LEVELS = (632, 1896, 3160, 4424)
+
+
+def _qam_component(value, mode):
+    magnitude = abs(value)
+    sign = -1 if value < 0 else 1
+    if mode == MODE_16QAM:
+        return sign * (1295 if magnitude < 2591 else 3886)
+    for index, threshold in enumerate(QAM64_THRESHOLDS):
+        if magnitude < threshold:
+            return sign * QAM64_LEVELS[index]
+    return sign * QAM64_LEVELS[3]
+
+
+def hierarchical_magnitudes(a, b):
+    if a < 2591 and b < 2591:
+        return 1295, 1295
+    if (a >= 4274 and b < 2591) or (a < 2591 and b >= 4274):
+        return 2591, 2591
+    if 2591 <= a < 4274 and b < 2888:
+        return 4096, 0
+    if (a < 2591 and 2591 <= b < 4274) or (2591 <= a < 2888 and 2888 <= b < 4274):
+        return 0, 4096
+    return 3886, 3886
+
+
+def nested_magnitudes(a, b):
+    if a < 2528 and b < 2528:
+        centre = 1264
+    elif a >= 2528 and b >= 2528:
+        centre = 3792
+    elif a >= 4424 or b >= 4424:
+        return 2528, 2528
+    elif a >= 2528:
+        return 3997, 0
+    else:
+        return 0, 3997
+    if 316 < abs(a - centre) < 948 and 316 < abs(b - centre) < 948:
+        return (centre - 632 if a < centre else centre + 632,
+                centre - 632 if b < centre else centre + 632)
+    return centre, centre
+
+
+def uses_acquisition_set(config):
+    return bool(config.hierarchical) and config.mode in (MODE_16QAM, MODE_64QAM)
+
+
+def decide(w_i, w_q, mode, flags, acquisition=False):
+    """Decision (aI, aQ) in Q4.12 for the mode, the frame flags and whether
+    the hierarchical or nested set applies."""
+    if flags.get("frame_lock") and flags.get("pilot"):
+        # Take the point at 45 + 90 m degrees
+        quadrant = QUADRANT_OF_LABEL[flags["pilot_label"]]
+        return (-QPSK_LEVEL if quadrant in (1, 2) else QPSK_LEVEL,
+                -QPSK_LEVEL if quadrant in (2, 3) else QPSK_LEVEL)
+    sign_i = -1 if w_i < 0 else 1
+    sign_q = -1 if w_q < 0 else 1
+    if mode in (MODE_BLIND, MODE_QPSK):
+        return sign_i * QPSK_LEVEL, sign_q * QPSK_LEVEL
+    if acquisition and mode in (MODE_16QAM, MODE_64QAM):
+        rule = hierarchical_magnitudes if mode == MODE_16QAM else nested_magnitudes
+        m_i, m_q = rule(abs(w_i), abs(w_q))
+        return sign_i * m_i, sign_q * m_q
+    if mode == MODE_8PSK:
+        a = abs(w_i)
+        b = abs(w_q)
+        if 128 * b < 53 * a:
+            return sign_i * 4096, 0
+        if 128 * a < 53 * b:
+            return 0, sign_q * 4096
+        return sign_i * QPSK_LEVEL, sign_q * QPSK_LEVEL
+    return _qam_component(w_i, mode), _qam_component(w_q, mode)
+
+
+def phase_error(w_i, w_q, config, flags, locked=0):
+    """Error word E of the selected detector, with the decision that the
+    lock state chooses."""
+    if flags.get("frame_lock") and flags.get("pilot"):
+        return 0
+    mode = config.mode if config.mode <= MODE_64QAM else MODE_QPSK
+    acquisition = uses_acquisition_set(config) and not locked
+    a_i, a_q = decide(w_i, w_q, mode, flags, acquisition)
+    d_i = w_i - a_i
+    d_q = w_q - a_q
+    detector = config.detector if config.detector <= 4 else 2
+    if detector == 0:
+        x = a_i * w_q - a_q * w_i
+        return clamp((x + (1 << 16)) >> 17, -512, 511)
+    if detector == 1:
+        x = w_i * sgn(d_q) - w_q * sgn(d_i)
+    elif detector == 2:
+        x = sgn(w_i) * d_q - sgn(w_q) * d_i
+    elif detector == 3:
+        x = a_i * sgn(d_q) - a_q * sgn(d_i)
+    else:
+        return (sgn(w_i) * sgn(d_q) - sgn(w_q) * sgn(d_i)) * 128
+    return clamp((x + 16) >> 5, -512, 511)
+
+
+# Lock detector
+LOCK_THRESHOLDS = {MODE_QPSK: (819, 1434), MODE_8PSK: (287, 389), MODE_16QAM: (164, 328),
+                   MODE_64QAM: (61, 102)}
+ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 328), MODE_64QAM: (942, 102)}
+
+
+class LockState:
+    def __init__(self):
+        self.mean = 0
+        self.moment = 4095
+        self.locked = 0
+        self.count = 0
+
+
+def lock_update(state, error, count, config, flags):
+    """Update of one symbol pass after its error word. Returns 'acquired',
+    'lost' or None."""
+    if flags["frame_lock"] and flags["pilot"]:
+        return None
+    if config.mode == MODE_BLIND:
+        state.__init__()
+        return None
+    if uses_acquisition_set(config):
+        enter, leave = ACQUISITION_THRESHOLDS[config.mode]
+    else:
+        enter, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
+
+    # Judge the old word
+    clipped = min(31, max(-31, error >> 2))
+    variance = state.moment - (state.mean * state.mean >> 6)
+    quiet = variance < enter
+    loud = variance >= leave
+    tick = count % 32 == 0
+    event = None
+    if not state.locked:
+        if not quiet:
+            state.count = 0
+        elif tick and state.count == 7:
+            state.locked = 1
+            state.count = 0
+            event = "acquired"
+        elif tick:
+            state.count += 1
+    else:
+        if not loud:
+            state.count = 0
+        elif state.count == 15:
+            state.locked = 0
+            state.count = 0
+            event = "lost"
+        else:
+            state.count += 1
+
+    # Smooth, and restart the averages at a change of decision set
+    state.mean = state.mean + ((16 * clipped - state.mean + 32) >> 6)
+    state.moment = state.moment + ((4 * clipped * clipped - state.moment + 32) >> 6)
+    if event == "acquired":
+        state.mean = 0
+        state.moment = 0
+    elif event == "lost":
+        state.mean = 0
+        state.moment = 4095
+    return event
+
+
+# Vectoring CORDIC of the frequency estimator and the frame sync
+VECTOR_ANGLES = [131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                 652, 326, 163, 81, 41, 20, 10, 5]
+
+
+def cordic_vector(x, y, iterations):
+    """Angle of (x, y) in units of 2^-20 cycle, 20 bits wrapping."""
+    x = wrap_signed(x, 18)
+    y = wrap_signed(y, 18)
+    z = 0
+    if x < 0:
+        x, y, z = wrap_signed(-x, 18), wrap_signed(-y, 18), 1 << 19
+    for i in range(iterations):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + VECTOR_ANGLES[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - VECTOR_ANGLES[i]
+        x = wrap_signed(x, 18)
+        y = wrap_signed(y, 18)
+    return z % (1 << 20)
+
+
+# Frame sync and frequency estimator
+def _negate_sat(value, bits):
+    return sat(-value, bits)
+
+
+def strip_pilot(value_i, value_q, quadrant, bits):
+    if quadrant == 0:
+        return value_i, value_q
+    if quadrant == 1:
+        return value_q, _negate_sat(value_i, bits)
+    if quadrant == 2:
+        return _negate_sat(value_i, bits), _negate_sat(value_q, bits)
+    return _negate_sat(value_q, bits), value_i
+
+
+class FrameState:
+    def __init__(self):
+        self.position = 0
+        self.locked = False
+        self.misses = 0
+        self.blocks = 0
+        self.match_count = 0
+        self.angle = 0
+        self.sum_i = 0
+        self.sum_q = 0
+        self.rotation = 0
+        self.slip = 0
+        self.window = [0] * 35
+        self.freq_previous = (0, 0)
+        self.freq_sum = (0, 0)
+        self.handed_off = False
+
+
+def frame_track(state, symbol_i, symbol_q, config):
+    """Track update of one frame pass from the timing symbol. Returns the
+    flags of the pass and the status events."""
+    angle = cordic_vector(symbol_i, symbol_q, 6) >> 12
+    delta = (angle - state.angle) % 256
+    label = ((delta + 32) % 256) >> 6
+    state.angle = angle
+    events = {"lock_acquired": False, "lock_lost": False}
+    flags = {"frame_lock": 0, "frame_start": 0, "pilot": 0, "first_payload": 0,
+             "pilot_label": 0, "frame_position": 0, "slip": 0}
+
+    if not state.locked:
+        state.window = state.window[1:] + [label]
+        matches = sum(1 for k in range(35) if state.window[k] == PILOT_DIFFERENTIAL[k])
+        if state.position == 35 and matches >= FRAME_DETECT_THRESHOLD:
+            state.locked = True
+            state.position = 36
+            state.misses = 0
+            state.blocks = 0
+            state.match_count = 0
+            state.handed_off = False
+            events["lock_acquired"] = True
+        else:
+            state.position = min(state.position + 1, 35)
+        return flags, events, None
+
+    p = state.position
+    flags.update(frame_lock=1, frame_start=int(p == 0), pilot=int(p < PILOT_LENGTH),
+                 first_payload=int(p == PILOT_LENGTH), frame_position=p,
+                 pilot_label=PILOT_LABELS[p] if p < PILOT_LENGTH else 0,
+                 slip=state.slip if p == PILOT_LENGTH and state.blocks != 0 else 0)
+    if p == 0:
+        state.match_count = 0
+        state.blocks = min(state.blocks + 1, 15)
+    elif p < PILOT_LENGTH and label == PILOT_DIFFERENTIAL[p - 1]:
+        state.match_count += 1
+    state.position = (p + 1) % FRAME_LENGTH
+    if p == 35:
+        if state.match_count >= FRAME_CONFIRM_THRESHOLD:
+            state.misses = 0
+        else:
+            state.misses = min(state.misses + 1, 7)
+            limit = config.miss_limit if config.miss_limit else 1
+            if state.misses >= limit:
+                state.locked = False
+                state.position = 0
+                events["lock_lost"] = True
+    return flags, events, p
+
+
+def frame_sector(sum_i, sum_q):
+    ax = abs(sum_i)
+    ay = abs(sum_q)
+    limits = (51, 106, 171)
+    if ay <= ax:
+        s8 = sum(1 for c in limits if 256 * ay >= c * ax)
+    else:
+        s8 = 7 - sum(1 for c in limits if 256 * ax >= c * ay)
+    if sum_i >= 0 and sum_q >= 0:
+        return s8
+    if sum_i < 0 and sum_q >= 0:
+        return 15 - s8
+    if sum_i < 0:
+        return 16 + s8
+    return 31 - s8
+
+
+def rotation_step(sum_i, sum_q, mode):
+    """Step in 22.5-degree units and its value in report units."""
+    r32 = (frame_sector(sum_i, sum_q) - 4) % 32
+    if mode == MODE_8PSK:
+        step = 2 * (((r32 + 2) >> 2) % 8)
+        return step, step >> 1
+    if mode == MODE_BLIND:
+        step = ((r32 + 1) >> 1) % 16
+        if step % 2 == 0:
+            report = step >> 1
+        elif step < 8:
+            report = (step + 1) >> 1
+        else:
+            report = (step - 1) >> 1
+        return step, report % 8
+    step = 4 * (((r32 + 4) >> 3) % 4)
+    return step, step >> 2
+
+
+def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold):
+    """Pilot sum, quadrant resolution and slip of a locked frame pass.
+    Returns a phase step write (step, apply_count) or None, and the slip flag."""
+    if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
+        return None, False
+    if position < PILOT_RESOLVE_LENGTH:
+        term = strip_pilot(rotated_i >> 6, rotated_q >> 6, PILOT_QUADRANTS[position], 10)
+        if position == 0:
+            state.sum_i, state.sum_q = term
+        else:
+            state.sum_i = clamp(state.sum_i + term[0], -8191, 8191)
+            state.sum_q = clamp(state.sum_q + term[1], -8191, 8191)
+        return None, False
+
+    # Resolve the rotation at position 32
+    step, report = rotation_step(state.sum_i, state.sum_q, config.mode)
+    state.rotation = report
+    slip = False
+    blocks_needed = (1 << config.freq_blocks_log2) + 1
+    if state.blocks > blocks_needed and step != 0:
+        state.slip = report
+        slip = True
+    else:
+        state.slip = 0
+    write = None
+    if step != 0 and not loop_hold:
+        write = (step, (count + STEP_LEAD_SYMBOLS) % 256)
+    return write, slip
+
+
+def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after):
+    """Lag-one estimator over the pilot blocks. Returns the handoff freq
+    (2^-32 cycle per symbol) and its apply count, or None."""
+    if position is None or position >= PILOT_LENGTH or state.handed_off:
+        return None
+    blocks = 1 << config.freq_blocks_log2
+    if state.blocks < 1 or state.blocks > blocks:
+        return None
+    z = strip_pilot(rotated_i >> 4, rotated_q >> 4, PILOT_QUADRANTS[position], 12)
+    if position == 0:
+        if state.blocks == 1:
+            state.freq_sum = (0, 0)
+        state.freq_previous = z
+        return None
+    a, b = z
+    c, d = state.freq_previous
+    k1 = c * (a + b)
+    k2 = a * (-d - c)
+    k3 = b * (c - d)
+    real = k1 - k3
+    imag = k1 + k2
+    limit = (1 << 21) - 1
+    state.freq_sum = (clamp(state.freq_sum[0] + (real >> 6), -limit, limit),
+                      clamp(state.freq_sum[1] + (imag >> 6), -limit, limit))
+    state.freq_previous = z
+    if position != 35 or state.blocks != blocks or not locked_after or loop_hold:
+        return None
+
+    # Normalize and take the angle
+    state.handed_off = True
+    sum_i, sum_q = state.freq_sum
+    largest = abs(sum_i) | abs(sum_q)
+    if largest == 0:
+        angle = 0
+    else:
+        lead = largest.bit_length() - 1
+        sum_i = shift(sum_i, 13 - lead)
+        sum_q = shift(sum_q, 13 - lead)
+        angle = wrap_signed(cordic_vector(sum_i, sum_q, 16), 20)
+    return angle * (1 << 12), (count + FREQ_LEAD_SYMBOLS) % 256
+
+
+# Whole channel, one pass at a time
+class ChannelModel:
+    """Per-channel transaction model. Every accepted, non-discarded sample is
+    one pass, and a drain request is one drain pass."""
+
+    def __init__(self, channel):
+        self.channel = channel
+        self.clear()
+        self.symbol_total = 0
+        self.slips = 0
+        self.lock_losses = 0
+
+    def clear(self):
+        self.agc = AgcState()
+        self.timing = TimingState()
+        self.derotator = DerotatorState()
+        self.frame = FrameState()
+        self.output = OutputState()
+        self.lock = LockState()
+        self.gain = 0
+        self.freq = 0
+        self.snr_report = 0
+        self.beat_phase_lock = 0
+
+    def sample_pass(self, word, sample_count, config, loop_hold, commit_pending):
+        """Returns (beats, commit_apply_count or None, record)."""
+        commit_apply, record = self.front(word, sample_count, config, loop_hold, commit_pending)
+        if record is None:
+            return [], None, None
+        rotated_i, rotated_q = record["symbol"]
+        beats = output_symbol(self.output, rotated_i, rotated_q, record["flags"], config,
+                              record["phase_lock"])
+        noise = self.output.noise if self.output.noise is not None else (12, 0)
+        self.snr_report = (llr_scale_of(noise) << 16) | (noise[0] << 11) | noise[1]
+        for _, tuser in beats:
+            self.beat_phase_lock = (tuser >> 4) & 1
+        return beats, commit_apply, record
+
+    def status_word(self, enable, commit, restart, drain):
+        """STATUS register once the channel is idle."""
+        return (enable | (int(self.frame.locked) << 1) | (self.beat_phase_lock << 2)
+                | (self.output.current << 3) | (self.frame.rotation << 5) | (commit << 8)
+                | (restart << 9) | (drain << 10) | (int(self.output.fill == HOLD_DEPTH) << 11))
+
+    def front(self, word, sample_count, config, loop_hold, commit_pending):
+        """Sample and symbol sections of one pass. Returns (commit_apply_count
+        or None, record of the symbol or None)."""
+        sample_i = to_signed16(word & 0xFFFF)
+        sample_q = to_signed16((word >> 16) & 0xFFFF)
+        gained_i, gained_q, self.gain = agc_sample(self.agc, sample_i, sample_q, sample_count, config)
+        strobe, count, symbol_i, symbol_q = timing_sample(self.timing, gained_i, gained_q, config)
+        if not strobe:
+            return None, None
+        self.symbol_total += 1
+
+        # Frame position from the timing symbol
+        flags, events, position = frame_track(self.frame, symbol_i, symbol_q, config)
+        commit_apply = None
+        if flags["frame_start"] and commit_pending:
+            commit_apply = (sample_count + COMMIT_LEAD_SAMPLES) % 256
+        if events["lock_lost"]:
+            self.lock_losses += 1
+
+        # Derotate, then the units that take the derotated symbol
+        rotated_i, rotated_q, _, self.freq = derotator_symbol(self.derotator, count, symbol_i,
+                                                              symbol_q, config, loop_hold)
+        step, slip = frame_pilots(self.frame, position, count, rotated_i, rotated_q, config, loop_hold)
+        if step is not None:
+            derotator_write_step(self.derotator, step[0], step[1])
+        if slip:
+            self.slips += 1
+        handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
+                                self.frame.locked)
+        if handoff is not None:
+            derotator_write_handoff(self.derotator, handoff[0], handoff[1])
+        phase_lock = self.lock.locked
+        error = phase_error(rotated_i, rotated_q, config, flags, phase_lock)
+        derotator_write_error(self.derotator, count, error)
+        lock_update(self.lock, error, count, config, flags)
+
+        # Power for gain control and the output section
+        power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)
+        agc_power(self.agc, power, sample_count, config)
+        record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
+                  "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock}
+        return commit_apply, record
+
+    def drain_pass(self, config):
+        beat = output_drain(self.output, config)
+        if beat is not None:
+            self.beat_phase_lock = (beat[1] >> 4) & 1
+        return beat
+
+
+# Output section: SNR, hold buffer and demapper
+HOLD_SLOTS = HOLD_DEPTH + 1
+SCALE_ROM = [(2**24 + (2048 + 8 * j + 4)) // (2 * (2048 + 8 * j + 4)) for j in range(256)]
+MODE_CONSTELLATION = {MODE_QPSK: CONST_QPSK, MODE_8PSK: CONST_8PSK, MODE_16QAM: CONST_16QAM,
+                      MODE_64QAM: CONST_64QAM}
+DEMAP_U = {CONST_QPSK: 46336, CONST_8PSK: 65536, CONST_16QAM: 20736, CONST_64QAM: 10112}
+DEMAP_W = {CONST_QPSK: 370728, CONST_8PSK: 0, CONST_16QAM: 165794, CONST_64QAM: 80899}
+
+
+class OutputState:
+    def __init__(self):
+        self.noise = None
+        self.fill = 0
+        self.write_slot = 0
+        self.parity = 0
+        self.current = CONST_QPSK
+        self.previous = CONST_QPSK
+        self.slip = 0
+        self.hold_valid = False
+        self.slots = [None] * HOLD_SLOTS
+
+
+def noise_point(w_i, w_q, constellation, flags):
+    """Decision point of the noise estimate: signs, levels and unit c."""
+    a = abs(w_i)
+    b = abs(w_q)
+    s_i = -1 if w_i < 0 else 1
+    s_q = -1 if w_q < 0 else 1
+    if flags["pilot"]:
+        label = flags["pilot_label"]
+        return (-1 if label & 1 else 1), (-1 if label & 2 else 1), 1, 1, 2896
+    if constellation == CONST_QPSK:
+        return s_i, s_q, 1, 1, 2896
+    if constellation == CONST_16QAM:
+        return s_i, s_q, 3 if a >= 2591 else 1, 3 if b >= 2591 else 1, 1295
+    if constellation == CONST_64QAM:
+        def level(v):
+            return 1 if v <= 1264 else 3 if v <= 2528 else 5 if v <= 3792 else 7
+        return s_i, s_q, level(a), level(b), 632
+    if 256 * b < 106 * a:
+        return s_i, s_q, 1, 0, 4096
+    if 256 * a < 106 * b:
+        return s_i, s_q, 0, 1, 4096
+    return s_i, s_q, 1, 1, 2896
+
+
+def noise_update(noise, error):
+    exponent, mantissa = noise
+    value = (2048 + mantissa) << exponent
+    value = value + ((error - value + 64) >> 7)
+    if value < 2048:
+        return 0, 0
+    exponent = value.bit_length() - 1 - 11
+    mantissa = value if exponent == 0 else ((value >> (exponent - 1)) + 1) >> 1
+    if mantissa == 4096:
+        exponent += 1
+        mantissa = 2048
+    if exponent > 15:
+        return 15, 2047
+    return exponent, mantissa - 2048
+
+
+def llr_scale_of(noise):
+    exponent, mantissa = noise
+    return (exponent << 12) | SCALE_ROM[mantissa >> 3]
+
+
+def snr_symbol(state, w_i, w_q, flags, config):
+    """Noise update of a symbol pass. Returns the constellation and the LLR scale."""
+    constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
+    known = config.mode in MODE_CONSTELLATION
+    noise = state.noise if state.noise is not None else (12, 0)
+    if flags["frame_lock"] and (flags["pilot"] or known):
+        s_i, s_q, l_i, l_q, c = noise_point(w_i, w_q, constellation, flags)
+        square = w_i * w_i + w_q * w_q
+        q = s_i * l_i * w_i + s_q * l_q * w_q
+        x = square - 2 * c * q + c * c * (l_i * l_i + l_q * l_q)
+        error = min(4 * x, 4095 * 2**15)
+        noise = noise_update(noise, error)
+        state.noise = noise
+    return constellation, llr_scale_of(noise)
+
+
+def _round_llr(value, exponent):
+    return clamp((value + (1 << (15 + exponent))) >> (16 + exponent), -31, 31)
+
+
+def demap(i, q, constellation, scale):
+    """LLRs and hard label of one held symbol in Q3.11."""
+    r = scale & 0xFFF
+    exponent = (scale >> 12) & 0xF
+    m = (r * DEMAP_U[constellation]) >> 13
+    z_i = i * m
+    z_q = q * m
+    llrs = [0] * 6
+    hard = 0
+    if constellation == CONST_8PSK:
+        x = 256 * z_i
+        y = 256 * z_q
+        c1 = ((z_i + z_q) * 46341) >> 8
+        c3 = ((z_q - z_i) * 46341) >> 8
+        projection = (x, c1, y, c3, -x, -c1, -y, -c3)
+        for k in range(3):
+            zero = max(projection[n] for n in range(8) if not ((n ^ (n >> 1)) >> k) & 1)
+            one = max(projection[n] for n in range(8) if ((n ^ (n >> 1)) >> k) & 1)
+            v = zero - one
+            llrs[k] = clamp((v + (1 << (16 + exponent))) >> (17 + exponent), -31, 31)
+            hard |= int(v < 0) << k
+        return llrs, hard
+
+    t = m * DEMAP_W[constellation]
+    bits = []
+    for coordinate, z in ((i, z_i), (q, z_q)):
+        j = abs(coordinate)
+        b = 256 * abs(z)
+        negative = coordinate < 0
+        if constellation == CONST_QPSK:
+            sign_v = b
+        elif constellation == CONST_16QAM:
+            sign_v = b if j < 1296 else 2 * b - 2 * t
+        elif j < 633:
+            sign_v = b
+        elif j < 1265:
+            sign_v = 2 * b - 2 * t
+        elif j < 1897:
+            sign_v = 3 * b - 6 * t
+        else:
+            sign_v = 4 * b - 12 * t
+        sign_llr = _round_llr(sign_v, exponent)
+        entries = [(-sign_llr if negative else sign_llr, int(negative))]
+        if constellation == CONST_16QAM:
+            entries.append((_round_llr(2 * t - b, exponent), int(j >= 1296)))
+        elif constellation == CONST_64QAM:
+            outer = 6 * t - 2 * b if j < 633 else 4 * t - b if j < 1897 else 10 * t - 2 * b
+            inner = 2 * t - b if j < 1265 else b - 6 * t
+            entries.append((_round_llr(outer, exponent), int(j >= 1265)))
+            entries.append((_round_llr(inner, exponent), int(633 <= j < 1897)))
+        bits.append(entries)
+    placed = bits[0] + bits[1]
+    for k, (llr, bit) in enumerate(placed):
+        llrs[k] = llr
+        hard |= bit << k
+    return llrs, hard
+
+
+def beat_of(entry, constellation, slip, scale, channel_bits=6):
+    if entry["pilot"]:
+        constellation = CONST_QPSK
+    llrs, hard = demap(entry["i"], entry["q"], constellation, scale)
+    tdata = 0
+    for k, llr in enumerate(llrs):
+        tdata |= (llr & 0x3F) << (6 * k)
+    tdata |= hard << 36
+    tuser = (entry["frame_start"] | (entry["pilot"] << 1) | (constellation << 2)
+             | (entry["phase_lock"] << 4) | (entry["frame_lock"] << 5)
+             | ((slip if entry["frame_start"] else 0) << 6))
+    return tdata, tuser
+
+
+def output_symbol(state, rotated_i, rotated_q, flags, config, phase_lock=0):
+    """SNR update and hold buffer of a symbol pass. Returns the beats (zero or one)."""
+    constellation, scale = snr_symbol(state, rotated_i, rotated_q, flags, config)
+
+    # New hold context
+    if flags["frame_start"]:
+        state.parity ^= 1
+        state.previous = state.current
+        state.slip = 0
+    elif flags["first_payload"]:
+        state.slip = flags["slip"]
+    state.current = constellation
+    state.hold_valid = True
+
+    # Write the entry, then read the oldest when full
+    state.slots[state.write_slot] = {
+        "i": clamp((rotated_i + 1) >> 1, -8192, 8191), "q": clamp((rotated_q + 1) >> 1, -8192, 8191),
+        "frame_start": flags["frame_start"], "pilot": flags["pilot"], "frame_lock": flags["frame_lock"],
+        "phase_lock": phase_lock, "parity": state.parity}
+    beats = []
+    if state.fill == HOLD_DEPTH:
+        entry = state.slots[(state.write_slot + 1) % HOLD_SLOTS]
+        used = state.current if entry["parity"] == state.parity else state.previous
+        beats.append(beat_of(entry, used, state.slip, scale))
+    else:
+        state.fill += 1
+    state.write_slot = (state.write_slot + 1) % HOLD_SLOTS
+    return beats
+
+
+def output_drain(state, config):
+    """A drain pass reads the oldest held symbol, if any."""
+    if state.fill == 0:
+        return None
+    entry = state.slots[(state.write_slot - state.fill) % HOLD_SLOTS]
+    state.fill -= 1
+    scale = llr_scale_of(state.noise if state.noise is not None else (12, 0))
+    used = state.current if entry["parity"] == state.parity else state.previous
+    return beat_of(entry, used, state.slip, scale)
+
+
+# Unit vectors from dumped files
+def _gain_pair(byte_text):
+    byte = int(byte_text, 16)
+    return (byte >> 5) & 7, byte & 31
+
+
+def run_unit_vectors(unit, lines):
+    """Expected outputs of one unit for dumped input lines. Each line is one
+    pass, fields separated by blanks, integers in decimal and gain bytes in
+    hex. Channels keep separate state.
+
+    timing:    channel sample_i sample_q alpha_byte beta_byte
+               -> channel strobe symbol_count symbol_i symbol_q
+    derotator: S channel count i q alpha_byte beta_byte loop_hold
+               -> channel count out_i out_q phase freq
+               E channel count error | F channel freq apply_count |
+               T channel step apply_count (writes, no output)
+    phase:     channel w_i w_q mode detector frame_lock pilot pilot_label
+               [hierarchical [phase_lock]]
+               -> channel error
+    frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
+               mode miss_limit freq_blocks_log2 loop_hold commit_pending
+               -> channel lock start pilot first position label slip
+                  step apply handoff apply commit_apply
+    """
+    states = {}
+    out = []
+    for line in lines:
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if unit == "timing":
+            channel, sample_i, sample_q = (int(v) for v in fields[:3])
+            config = Config()
+            config.timing_alpha = _gain_pair(fields[3])
+            config.timing_beta = _gain_pair(fields[4])
+            state = states.setdefault(channel, TimingState())
+            strobe, count, yi, yq = timing_sample(state, sample_i, sample_q, config)
+            out.append(f"{channel} {int(strobe)} {count} {yi} {yq}")
+        elif unit == "derotator":
+            kind = fields[0]
+            channel = int(fields[1])
+            state = states.setdefault(channel, DerotatorState())
+            if kind == "E":
+                derotator_write_error(state, int(fields[2]), int(fields[3]))
+            elif kind == "F":
+                derotator_write_handoff(state, int(fields[2]), int(fields[3]))
+            elif kind == "T":
+                derotator_write_step(state, int(fields[2]), int(fields[3]))
+            else:
+                count, sample_i, sample_q = (int(v) for v in fields[2:5])
+                config = Config()
+                config.phase_alpha = _gain_pair(fields[5])
+                config.phase_beta = _gain_pair(fields[6])
+                oi, oq, phase, freq = derotator_symbol(state, count, sample_i, sample_q, config,
+                                                       int(fields[7]))
+                out.append(f"{channel} {count} {oi} {oq} {phase} {freq}")
+        elif unit == "phase":
+            channel, w_i, w_q, mode, detector, lock, pilot, label = (int(v) for v in fields[:8])
+            config = Config()
+            config.mode = mode
+            config.detector = detector
+            config.hierarchical = int(fields[8]) if len(fields) > 8 else 0
+            locked = int(fields[9]) if len(fields) > 9 else 0
+            flags = {"frame_lock": lock, "pilot": pilot, "pilot_label": label}
+            out.append(f"{channel} {phase_error(w_i, w_q, config, flags, locked)}")
+        elif unit == "frame":
+            values = [int(v) for v in fields[:13]]
+            channel, count, sample_count, si, sq, ri, rq = values[:7]
+            config = Config()
+            config.mode, config.miss_limit, config.freq_blocks_log2 = values[7:10]
+            hold, commit_pending = values[10:12]
+            state = states.setdefault(channel, FrameState())
+            flags, _, position = frame_track(state, si, sq, config)
+            step, _ = frame_pilots(state, position, count, ri, rq, config, hold)
+            handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked)
+            commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
+            step = step or (0, -1)
+            handoff = handoff or (0, -1)
+            out.append(f"{channel} {flags['frame_lock']} {flags['frame_start']} {flags['pilot']} "
+                       f"{flags['first_payload']} {flags['frame_position']} {flags['pilot_label']} "
+                       f"{flags['slip']} {step[0]} {step[1]} {handoff[0]} {handoff[1]} {commit}")
+        else:
+            raise ValueError(f"unknown unit {unit}")
+    return out
+
+
+def main(arguments):
+    if len(arguments) != 3:
+        print("usage: bitexact.py timing|derotator|phase|frame INPUT OUTPUT")
+        return 2
+    unit, source, target = arguments
+    with open(source) as handle:
+        lines = handle.readlines()
+    print(f"bitexact: {unit} vectors from {source}", flush=True)
+    out = run_unit_vectors(unit, lines)
+    with open(target, "w") as handle:
+        handle.write("\n".join(out) + ("\n" if out else ""))
+    print(f"bitexact: {len(out)} expected lines written to {target}", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    import sys
+    sys.exit(main(sys.argv[1:]))

@@ -1,0 +1,475 @@
+# Floating-point loop model
+import numpy as np
+
+CONSTELLATIONS = ("QPSK", "8PSK", "16QAM", "64QAM")
+BITS = {"QPSK": 2, "8PSK": 3, "16QAM": 4, "64QAM": 6}
+DETECTORS = ("e1", "e2", "e3", "e4", "e5")
+LOOP_DELAY = 3
+
+# Hierarchical 16-QAM parameters of the thesis, section 3.7.1.1
+MDD16 = {"alpha": 0.7, "zeta": 2.0, "alpha2": 0.23, "alpha3": 0.23}
+
+# Nested 64-QAM windows on the block grid, chosen by analysis.py
+MDD64 = {"alpha": 0.5, "zeta": 2.0, "alpha2": 0.0, "alpha3": 0.0, "fine_window": 0.5}
+
+
+# Seedable noise source
+class NoiseSource:
+    """Reproducible stream built on the raw PCG64 output only.
+
+    Gaussian values come from Box-Muller on 53-bit uniforms, so the
+    sequence does not depend on NumPy's own distribution code.
+    """
+
+    def __init__(self, seed):
+        self.bits = np.random.PCG64(seed)
+
+    def uniform(self, count):
+        raw = self.bits.random_raw(count).astype(np.uint64)
+        return ((raw >> np.uint64(11)).astype(np.float64) + 0.5) / 2.0**53
+
+    def integers(self, count, limit):
+        raw = self.bits.random_raw(count).astype(np.uint64)
+        return (raw % np.uint64(limit)).astype(np.int64)
+
+    def gaussian(self, count):
+        pairs = (count + 1) // 2
+        u1 = self.uniform(pairs)
+        u2 = self.uniform(pairs)
+        radius = np.sqrt(-2.0 * np.log(u1))
+        values = np.concatenate((radius * np.cos(2 * np.pi * u2), radius * np.sin(2 * np.pi * u2)))
+        return values[:count]
+
+    def complex_noise(self, count, variance):
+        scale = np.sqrt(variance / 2.0)
+        return scale * (self.gaussian(count) + 1j * self.gaussian(count))
+
+
+# Constellation points indexed by label
+def points(name):
+    if name == "QPSK":
+        labels = np.arange(4)
+        return ((1 - 2 * (labels & 1)) + 1j * (1 - 2 * ((labels >> 1) & 1))) / np.sqrt(2)
+    if name == "8PSK":
+        table = np.zeros(8, dtype=complex)
+        for n in range(8):
+            table[n ^ (n >> 1)] = np.exp(1j * n * np.pi / 4)
+        return table
+    if name == "16QAM":
+        table = np.zeros(16, dtype=complex)
+        for label in range(16):
+            i = (1 - 2 * (label & 1)) * (3 if label & 2 else 1)
+            q = (1 - 2 * ((label >> 2) & 1)) * (3 if label & 8 else 1)
+            table[label] = (i + 1j * q) / np.sqrt(10)
+        return table
+    if name == "64QAM":
+        magnitude = {0: 1, 1: 3, 3: 5, 2: 7}
+        table = np.zeros(64, dtype=complex)
+        for label in range(64):
+            i = (1 - 2 * (label & 1)) * magnitude[((label >> 1) & 1) * 2 + ((label >> 2) & 1)]
+            q = (1 - 2 * ((label >> 3) & 1)) * magnitude[((label >> 4) & 1) * 2 + ((label >> 5) & 1)]
+            table[label] = (i + 1j * q) / np.sqrt(42)
+        return table
+    raise ValueError(name)
+
+
+SCALE = {"QPSK": np.sqrt(2), "8PSK": 1.0, "16QAM": np.sqrt(10), "64QAM": np.sqrt(42)}
+
+
+def _sgn(x):
+    return np.where(x < 0, -1.0, 1.0)
+
+
+def _slice_odd(x, top):
+    level = 2 * np.floor(x / 2) + 1
+    return np.clip(level, -top, top)
+
+
+# Full decisions
+def decide_full(w, name):
+    w = np.asarray(w, dtype=complex)
+    if name == "QPSK":
+        return (_sgn(w.real) + 1j * _sgn(w.imag)) / np.sqrt(2)
+    if name == "8PSK":
+        sector = np.round(np.angle(w) / (np.pi / 4))
+        return np.exp(1j * sector * np.pi / 4)
+    top = 3 if name == "16QAM" else 7
+    s = SCALE[name]
+    return (_slice_odd(w.real * s, top) + 1j * _slice_odd(w.imag * s, top)) / s
+
+
+def label_of(decision, name):
+    table = points(name)
+    return np.argmin(np.abs(decision[..., None] - table[None, :]), axis=-1)
+
+
+def _mdd16_levels(a, b, p):
+    """Magnitudes of the thesis decision (3.53) and (3.54) in units of 1."""
+    t = 4 - p["alpha"]
+    z = 2 - p["zeta"]
+    a2 = p["alpha2"]
+    a3 = p["alpha3"]
+    root10 = np.sqrt(10)
+
+    # Select the in-phase level
+    di = np.zeros_like(a)
+    c1 = (a < 2) & (b < 2)
+    c2 = ((a >= t) & (z <= b) & (b < 2)) | ((z <= a) & (a < 2) & (b >= t))
+    c3 = (((a >= t) & (2 <= b) & (b < 2 + a2)) | ((a >= 2 + a3) & (2 + a2 <= b) & (b < t))
+          | ((a >= 2) & (b >= t)))
+    c4 = ((a >= t) & (b <= z)) | ((2 <= a) & (a < t) & (b <= 2 + a2))
+    di = np.select([c1, c2, c3, c4], [1.0, 2.0, 3.0, root10], 0.0)
+
+    # Select the quadrature level
+    q1 = (b < 2) & (a < 2)
+    q2 = ((b >= t) & (z <= a) & (a < 2)) | ((z <= b) & (b < 2) & (a >= t))
+    q3 = (((b >= t) & (2 <= a) & (a < 2 + a3)) | ((b >= 2 + a2) & (2 + a3 <= a) & (a < t))
+          | ((b >= 2) & (a >= t)))
+    q4 = (((2 + a2 <= b) & (b < t) & (a <= 2 + a3)) | ((b >= t) & (a <= z))
+          | ((2 <= b) & (b < 2 + a2) & (a <= 2)))
+    dq = np.select([q1, q2, q3, q4], [1.0, 2.0, 3.0, root10], 0.0)
+    return di, dq
+
+
+def decide_hier16(w, params=MDD16):
+    w = np.asarray(w, dtype=complex)
+    s = np.sqrt(10)
+    x = w.real * s
+    y = w.imag * s
+    di, dq = _mdd16_levels(np.abs(x), np.abs(y), params)
+    return (_sgn(x) * di + 1j * _sgn(y) * dq) / s
+
+
+def decide_hier64(w, params=MDD64):
+    """Nested decision. The 16-QAM rule runs on the centres of the 2x2
+    blocks (levels 2 and 6), and a regular block is refined to its 64-QAM
+    point where the fine residual lies within the fine window."""
+    w = np.asarray(w, dtype=complex)
+    s = np.sqrt(42)
+    x = w.real * s
+    y = w.imag * s
+    a = np.abs(x)
+    b = np.abs(y)
+
+    # Take the coarse decision on the block grid
+    ci, cq = _mdd16_levels(a / 2, b / 2, params)
+    ci = 2 * ci
+    cq = 2 * cq
+
+    # Refine regular blocks inside the fine window
+    regular = np.isin(ci, (2.0, 6.0)) & np.isin(cq, (2.0, 6.0))
+    ri = a - ci
+    rq = b - cq
+    window = params["fine_window"]
+    inside = (np.abs(np.abs(ri) - 1) < window) & (np.abs(np.abs(rq) - 1) < window)
+    fine = regular & inside
+    fi = np.where(fine, ci + _sgn(ri), ci)
+    fq = np.where(fine, cq + _sgn(rq), cq)
+    return (_sgn(x) * fi + 1j * _sgn(y) * fq) / s
+
+
+def decide_blind(w):
+    w = np.asarray(w, dtype=complex)
+    return (_sgn(w.real) + 1j * _sgn(w.imag)) / np.sqrt(2)
+
+
+def decide(w, name, hierarchical=False):
+    if hierarchical and name == "16QAM":
+        return decide_hier16(w)
+    if hierarchical and name == "64QAM":
+        return decide_hier64(w)
+    if name == "BLIND":
+        return decide_blind(w)
+    return decide_full(w, name)
+
+
+# Detectors of the thesis, table 3.1
+def detector(w, d, kind):
+    wi, wq = w.real, w.imag
+    di, dq = d.real, d.imag
+    if kind == "e1":
+        return di * wq - dq * wi
+    if kind == "e2":
+        return wi * _sgn(wq - dq) - wq * _sgn(wi - di)
+    if kind == "e3":
+        return _sgn(wi) * (wq - dq) - _sgn(wq) * (wi - di)
+    if kind == "e4":
+        return di * _sgn(wq - dq) - dq * _sgn(wi - di)
+    if kind == "e5":
+        return _sgn(wi) * _sgn(wq - dq) - _sgn(wq) * _sgn(wi - di)
+    raise ValueError(kind)
+
+
+# Loop gains from the thesis, equation (2.58)
+def loop_gains(bl_ts, damping, ke):
+    k = damping + 1 / (4 * damping)
+    alpha = 4 * damping / k * bl_ts / ke
+    beta = 4 / k**2 * bl_ts**2 / ke
+    return alpha, beta
+
+
+def noise_bandwidth(alpha, beta, ke, delay=LOOP_DELAY, length=200000):
+    """BL*Ts of the linearized loop with its delay, from the impulse response."""
+    phase = 0.0
+    freq = 0.0
+    queue = [0.0] * (delay + 1)
+    response = np.zeros(length)
+    for k in range(length):
+        response[k] = phase
+        error = -ke * phase + (1.0 if k == 0 else 0.0)
+        queue.append(error)
+        applied = queue.pop(0)
+        freq += beta * applied
+        phase += alpha * applied + freq
+    gain = response.sum()
+    return float(np.sum(response**2) / (2 * gain**2))
+
+
+def gain_byte(value):
+    """Nearest gain byte to a plain gain: mantissa [7:5] times 2^-exponent[4:0]."""
+    best = None
+    for mantissa in range(1, 8):
+        for exponent in range(32):
+            candidate = mantissa * 2.0**-exponent
+            error = abs(np.log(candidate / value))
+            if best is None or error < best[0]:
+                best = (error, (mantissa << 5) | exponent, candidate)
+    return best[1], best[2]
+
+
+def gain_value(byte):
+    return ((byte >> 5) & 7) * 2.0 ** -(byte & 31)
+
+
+# The derotator turns a register gain g and a detector output e into
+# g * e / 8 cycle, so a loop gain in radians is g * pi / 4.
+def register_gain(loop_gain):
+    """Register byte nearest to a loop gain in radians, and the loop gain it gives."""
+    byte, value = gain_byte(loop_gain * 4 / np.pi)
+    return byte, value * np.pi / 4
+
+
+# Symbols and channel
+def random_symbols(source, count, name):
+    table = points(name)
+    labels = source.integers(count, len(table))
+    return labels, table[labels]
+
+
+def awgn(source, count, es_n0_db):
+    return source.complex_noise(count, 10 ** (-es_n0_db / 10))
+
+
+def wrap(phase, period=2 * np.pi):
+    return (phase + period / 2) % period - period / 2
+
+
+# Symbol-rate phase loop
+def run_phase_loop(received, name, kind="e3", alpha=0.0, beta=0.0, hierarchical=False,
+                   delay=LOOP_DELAY, initial_freq=0.0):
+    """Second-order decision-directed loop with the error of symbol n applied
+    in the update of symbol n+delay+1. Returns the phase estimate per symbol
+    and the detector outputs."""
+    count = len(received)
+    estimate = np.zeros(count)
+    errors = np.zeros(count)
+    phase = 0.0
+    freq = initial_freq
+    for n in range(count):
+        estimate[n] = phase
+        w = received[n] * np.exp(-1j * phase)
+        d = decide(w, name, hierarchical)
+        errors[n] = detector(np.array(w), np.array(d), kind)
+        applied = errors[n - delay] if n >= delay else 0.0
+        freq += beta * applied
+        phase += alpha * applied + freq
+    return estimate, errors
+
+
+# Monte Carlo S-curve and detector gain
+def s_curve(name, kind, offsets, es_n0_db=None, count=20000, seed=1, hierarchical=False):
+    source = NoiseSource(seed)
+    _, symbols = random_symbols(source, count, name)
+    noise = awgn(source, count, es_n0_db) if es_n0_db is not None else 0.0
+    mean = np.zeros(len(offsets))
+    variance = np.zeros(len(offsets))
+    for index, offset in enumerate(offsets):
+        w = symbols * np.exp(1j * offset) + noise
+        e = detector(w, decide(w, name, hierarchical), kind)
+        mean[index] = e.mean()
+        variance[index] = e.var()
+    return mean, variance
+
+
+def s_curve_noiseless(name, kind, offsets, hierarchical=False):
+    table = points(name)
+    w = table[None, :] * np.exp(1j * np.asarray(offsets))[:, None]
+    e = detector(w, decide(w, name, hierarchical), kind)
+    return e.mean(axis=1)
+
+
+def detector_gain(name, kind, es_n0_db, count=400000, seed=7, hierarchical=False, step_deg=1.0):
+    step = np.deg2rad(step_deg)
+    mean, variance = s_curve(name, kind, [-step, 0.0, step], es_n0_db, count, seed, hierarchical)
+    return (mean[2] - mean[0]) / (2 * step), variance[1]
+
+
+# Farrow interpolator, cubic Lagrange in Horner form
+def farrow(x0, x1, x2, x3, mu):
+    """Interpolant between x1 and x2 at fraction mu, from x0..x3 oldest first."""
+    c3 = (x3 - x0) / 6 + (x1 - x2) / 2
+    c2 = (x0 + x2) / 2 - x1
+    c1 = x2 - x1 - c2 - c3
+    return ((c3 * mu + c2) * mu + c1) * mu + x1
+
+
+# Receiver of one carrier in real arithmetic
+class FloatReceiver:
+    """Gain control, timing recovery and the phase loop in real arithmetic,
+    with the structure and the register gains of the bit-accurate model.
+    Frame sync, the frequency estimator and the phase steps are left out, so
+    give it carriers with a small frequency offset. Pilot decisions are used
+    where pilot labels are passed in per symbol."""
+
+    def __init__(self, name, kind="e3", phase_gains=(0x26, 0x2E), timing_gains=(0x27, 0x30),
+                 hierarchical=False, gain_block=64, log_gain=0.0):
+        self.name = name
+        self.kind = kind
+        self.hierarchical = hierarchical
+        self.phase_alpha = gain_value(phase_gains[0])
+        self.phase_beta = gain_value(phase_gains[1])
+        self.timing_alpha = gain_value(timing_gains[0])
+        self.timing_beta = gain_value(timing_gains[1])
+        self.gain_block = gain_block
+        self.log_gain = log_gain
+
+    def run(self, samples, pilot_labels=None):
+        """Samples as Q1.15 values divided by 32768. Returns the derotated
+        symbols, the phase estimate in radians and the detector outputs."""
+        qpsk = points("QPSK")
+        nco = 0.0
+        integrator = 0.0
+        history = [0j, 0j, 0j]
+        strobe_previous = 0j
+        mid_previous = 0j
+        mid_valid = False
+        timing_queue = [0.0] * (LOOP_DELAY + 1)
+        phase_queue = [0.0] * (LOOP_DELAY + 1)
+        phase = 0.0
+        freq = 0.0
+        power_sum = 0.0
+        power_count = 0
+        symbols = []
+        estimates = []
+        errors = []
+        for value in samples:
+            x2 = value * 8 * 2.0 ** self.log_gain
+            xm1, x0, x1 = history[2], history[1], history[0]
+            history = [x2, x1, x0]
+
+            # Find the instants of this sample
+            step = 0.5 + integrator
+            residue = nco % 0.5
+            distance = (0.5 - residue) % 0.5
+            first = distance < step
+            second = distance + 0.5 < step
+            first_is_strobe = int(round((nco + distance) / 0.5)) % 2 == 0
+            advanced = (nco + step) % 1.0
+            strobe = first and (first_is_strobe or second)
+            mid = first and not first_is_strobe and not second
+            fraction = distance / 0.5 if (not second or first_is_strobe) else 32767 / 32768
+            if not (strobe or mid):
+                nco = advanced
+                continue
+            interpolant = farrow(xm1, x0, x1, x2, fraction)
+            if mid:
+                mid_previous = interpolant
+                mid_valid = True
+                nco = advanced
+                continue
+
+            # Timing loop update and the Gardner error
+            n = len(symbols)
+            slot = n % (LOOP_DELAY + 1)
+            old = timing_queue[slot] if n > LOOP_DELAY else 0.0
+            advanced = min(max(advanced + self.timing_alpha * old, 2.0**-32), 1 - 2.0**-32)
+            integrator += self.timing_beta * old
+            error = 0.0
+            if mid_valid:
+                error = (mid_previous.real * (interpolant.real - strobe_previous.real)
+                         + mid_previous.imag * (interpolant.imag - strobe_previous.imag))
+            timing_queue[slot] = error
+            strobe_previous = interpolant
+            mid_valid = False
+            nco = advanced
+
+            # Phase loop update, then derotation and the detector
+            old = phase_queue[slot] if n > LOOP_DELAY else 0.0
+            freq += self.phase_beta * old / 8
+            phase = (phase + freq + self.phase_alpha * old / 8) % 1.0
+            w = interpolant * np.exp(-2j * np.pi * phase)
+            if pilot_labels is not None and pilot_labels[n] is not None:
+                d = qpsk[pilot_labels[n]]
+            else:
+                d = decide(np.array(w), self.name, self.hierarchical)
+            e = float(detector(np.array(w), np.array(d), self.kind))
+            phase_queue[slot] = e
+            symbols.append(w)
+            estimates.append(2 * np.pi * phase)
+            errors.append(e)
+
+            # Gain control, a quarter of the log correction per block
+            power_sum += abs(w) ** 2
+            power_count += 1
+            if power_count == self.gain_block:
+                self.log_gain -= np.log2(max(power_sum / power_count, 1e-12)) / 8
+                power_sum = 0.0
+                power_count = 0
+        return np.array(symbols), np.array(estimates), np.array(errors)
+
+
+# Transmitted frames at two samples per symbol
+PILOT_LABELS = (0, 3, 0, 2, 3, 0, 3, 1, 3, 0, 0, 0, 3, 1, 3, 3, 1, 2,
+                3, 0, 3, 3, 0, 1, 3, 1, 1, 0, 1, 0, 1, 1, 3, 2, 0, 2)
+PAYLOAD_LENGTH = 1440
+
+
+def frame_symbols(source, frames, name, start=0):
+    """Labels and points of whole frames, pilots first, starting at frame position start."""
+    pilots = points("QPSK")[list(PILOT_LABELS)]
+    table = points(name)
+    symbol_list = []
+    label_list = []
+    for _ in range(frames):
+        labels = source.integers(PAYLOAD_LENGTH, len(table))
+        symbol_list.append(np.concatenate((pilots, table[labels])))
+        label_list.append(np.concatenate((np.array(PILOT_LABELS), labels)))
+    return np.concatenate(label_list)[start:], np.concatenate(symbol_list)[start:]
+
+
+def raised_cosine(t, rolloff):
+    t = np.asarray(t, dtype=float)
+    pulse = np.sinc(t)
+    denominator = 1 - (2 * rolloff * t) ** 2
+    near = np.abs(denominator) < 1e-9
+    safe = np.where(near, 1.0, denominator)
+    return np.where(near, np.pi / 4 * np.sinc(1 / (2 * rolloff)), pulse * np.cos(np.pi * rolloff * t) / safe)
+
+
+def waveform(symbols, rolloff=0.35, delay=0.0, span=12, samples_per_symbol=2):
+    """Samples at t = k / samples_per_symbol - delay symbols, raised-cosine pulse."""
+    count = len(symbols) * samples_per_symbol
+    times = np.arange(count) / samples_per_symbol - delay
+    out = np.zeros(count, dtype=complex)
+    for offset in range(-span, span + 1):
+        index = np.floor(times).astype(int) + offset
+        valid = (index >= 0) & (index < len(symbols))
+        out[valid] += symbols[index[valid]] * raised_cosine(times[valid] - index[valid], rolloff)
+    return out
+
+
+def sample_words(samples, amplitude):
+    """Q1.15 words with I in [15:0] and Q in [31:16]."""
+    i = np.clip(np.round(samples.real * amplitude * 32768), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(samples.imag * amplitude * 32768), -32768, 32767).astype(np.int64)
+    return ((q & 0xFFFF) << 16) | (i & 0xFFFF)

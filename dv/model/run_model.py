@@ -1,0 +1,365 @@
+# Model run from the testbench logs
+import argparse
+import os
+import sys
+
+import bitexact as bx
+
+CTRL = 0x00
+CFG_MODE = 0x04
+CFG_PHASE_LOOP = 0x08
+CFG_TIMING_LOOP = 0x0C
+CFG_GAIN = 0x10
+CFG_RESET = {CFG_MODE: 0x00000621, CFG_PHASE_LOOP: 0x00002E26, CFG_TIMING_LOOP: 0x00003027,
+             CFG_GAIN: 0x02001000}
+CFG_MASK = {CFG_MODE: 0x00013F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0x0000FFFF,
+            CFG_GAIN: 0x07FFFFFF}
+
+# A write logged at cycle c is in force from cycle c + 2, and a sample logged
+# at cycle c is looked up in cycle c + 1, so the sample sees the write when
+# its own logged cycle is at least c + 1.
+WRITE_TO_SAMPLE = 1
+
+# Frame status reaches the registers at least this many cycles after the
+# handshake of the sample (issue after 3, gain control 6, timing 12, frame sync 14,
+# register 1), and is assumed to arrive within the second bound.
+STATUS_EARLIEST = 36
+STATUS_LATEST = STATUS_EARLIEST + 160
+
+
+class ModelError(Exception):
+    pass
+
+
+def log(text):
+    print(text, flush=True)
+
+
+def read_lines(path, fields, kinds):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text:
+                continue
+            parts = text.split()
+            if len(parts) not in fields:
+                raise ModelError(f"{path}:{number}: cannot parse: {text}")
+            try:
+                rows.append(kinds(parts))
+            except ValueError as error:
+                raise ModelError(f"{path}:{number}: {error}: {text}") from None
+    return rows
+
+
+def read_inputs(path):
+    return read_lines(path, (3,), lambda p: (int(p[0], 10), int(p[1], 16), int(p[2], 16)))
+
+
+def read_host(path):
+    def parse(p):
+        if p[1] not in ("W", "R"):
+            raise ValueError("kind is not W or R")
+        return int(p[0], 10), p[1], int(p[2], 16), int(p[3], 16), int(p[4], 16)
+    return read_lines(path, (5,), parse)
+
+
+def read_meta(path):
+    meta = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text:
+                continue
+            if "=" not in text:
+                raise ModelError(f"{path}:{number}: not key=value: {text}")
+            key, value = text.split("=", 1)
+            meta[key.strip()] = value.strip()
+    return meta
+
+
+class Channel:
+    def __init__(self, number):
+        self.number = number
+        self.model = bx.ChannelModel(number)
+        self.reset_registers()
+
+    def reset_registers(self):
+        self.enable = 0
+        self.loop_hold = 0
+        self.commit = 0
+        self.restart = 0
+        self.drain = 0
+        self.shadow = dict(CFG_RESET)
+        self.active = bx.Config()
+        self.sample_count = 0
+        self.commit_apply = None
+        self.restart_cycle = -1
+        self.drain_cycle = -1
+        self.frame_history = []
+        self.shadow_written = []
+        self.beats = []
+
+    def shadow_config(self):
+        return bx.Config(self.shadow[CFG_MODE], self.shadow[CFG_PHASE_LOOP],
+                         self.shadow[CFG_TIMING_LOOP], self.shadow[CFG_GAIN])
+
+    def lock_at(self, cycle):
+        """Frame lock as the registers see it in a cycle: True, False or None
+        when the status of a nearby pass may or may not have arrived."""
+        sure = False
+        maybe = set()
+        for handshake, locked in self.frame_history:
+            if handshake + STATUS_LATEST <= cycle:
+                sure = locked
+            elif handshake + STATUS_EARLIEST <= cycle:
+                maybe.add(locked)
+        maybe.add(sure)
+        return sure if len(maybe) == 1 else None
+
+    def note_lock(self, cycle, locked):
+        """Keep the frame lock changes of the channel's passes."""
+        previous = self.frame_history[-1][1] if self.frame_history else False
+        if locked != previous:
+            self.frame_history.append((cycle, locked))
+
+
+class Runner:
+    def __init__(self, inputs, host, meta):
+        self.inputs = inputs
+        self.host = host
+        self.meta = meta
+        self.channels = [Channel(c) for c in range(bx.NUM_CHANNELS)]
+        self.blocked = []
+        self.epoch = 0
+        self.expected = []
+        self.counters = {"INPUT_COUNT": 0, "DISCARD_COUNT": 0, "OUTPUT_COUNT": 0}
+        resets = [int(x) for x in meta.get("reset_cycles", "").split(",") if x.strip()]
+        if len(resets) % 2:
+            raise ModelError("meta.txt: reset_cycles has an odd number of edges")
+        self.resets = list(zip(resets[0::2], resets[1::2]))
+
+    def block(self, channel, reason):
+        text = f"unpredictable {channel.number} {len(channel.beats)} epoch {self.epoch}: {reason}"
+        if text not in self.blocked:
+            self.blocked.append(text)
+
+    # Register writes
+    def write(self, cycle, address, data):
+        if address >= 0x2000 or address < 0x1000:
+            return
+        channel = self.channels[(address - 0x1000) >> 6]
+        offset = address & 0x3F
+        if offset in CFG_RESET:
+            channel.shadow[offset] = data & CFG_MASK[offset]
+            channel.shadow_written.append(cycle)
+            return
+        if offset != CTRL:
+            return
+        enable = data & 1
+        was_draining = channel.drain
+        if channel.enable and not enable:
+            channel.drain = 1
+            channel.restart = 1
+        channel.enable = enable
+        channel.loop_hold = (data >> 1) & 1
+        if data & (1 << 9):
+            channel.restart = 1
+        if data & (1 << 10):
+            channel.drain = 1
+        if data & (1 << 8):
+            channel.commit = 1
+        if channel.drain and not was_draining:
+            self.run_drain(channel, cycle)
+        if channel.commit:
+            self.try_commit_now(channel, cycle)
+
+    def try_commit_now(self, channel, cycle):
+        """Register-side copy while the channel has no frame lock or is disabled."""
+        if not channel.enable:
+            locked = False
+        else:
+            locked = channel.lock_at(cycle + 2)
+        if locked is None:
+            self.block(channel, f"commit at cycle {cycle} meets a frame lock change")
+            return
+        if not locked:
+            channel.active = channel.shadow_config()
+            channel.commit = 0
+            channel.commit_apply = None
+
+    def run_drain(self, channel, cycle):
+        config = channel.active
+        for _ in range(bx.HOLD_DEPTH):
+            beat = channel.model.drain_pass(config)
+            if beat is not None:
+                self.emit(channel, beat)
+        channel.drain_cycle = cycle
+
+    def read(self, cycle, address, data):
+        """A read of CTRL that shows RESTART or DRAIN clear proves that the
+        clear or the drain has completed."""
+        if 0x1000 <= address < 0x2000 and (address & 0x3F) == CTRL:
+            channel = self.channels[(address - 0x1000) >> 6]
+            if channel.drain and not (data >> 10) & 1:
+                channel.drain = 0
+            if channel.restart and not (data >> 9) & 1 and not channel.drain:
+                self.clear(channel, cycle)
+
+    def clear(self, channel, cycle):
+        if channel.commit:
+            if any(written > channel.restart_cycle for written in channel.shadow_written):
+                self.block(channel, "shadow written between restart and clear")
+            channel.active = channel.shadow_config()
+            channel.commit = 0
+        channel.model.clear()
+        channel.restart = 0
+        channel.sample_count = 0
+        channel.commit_apply = None
+        channel.frame_history = []
+
+    # Samples
+    def sample(self, cycle, tdest, data):
+        self.counters["INPUT_COUNT"] += 1
+        if tdest >= bx.NUM_CHANNELS:
+            self.counters["DISCARD_COUNT"] += 1
+            return
+        channel = self.channels[tdest]
+        if channel.drain or channel.restart:
+            # A drain takes at least HOLD_DEPTH spaced passes, and the clear
+            # follows it, so only samples inside that span are surely dropped.
+            surely = channel.drain and cycle + 1 < channel.drain_cycle + 2 + 4 * bx.HOLD_DEPTH
+            if not surely:
+                self.block(channel, f"sample at cycle {cycle} while a drain or restart may "
+                                    f"have completed, hold samples until CTRL reads them clear")
+            self.counters["DISCARD_COUNT"] += 1
+            return
+        if not channel.enable:
+            self.counters["DISCARD_COUNT"] += 1
+            return
+        config = channel.active
+        commit_pending = channel.commit
+        if channel.commit and channel.commit_apply == channel.sample_count:
+            config = channel.shadow_config()
+            channel.active = config
+            channel.commit = 0
+            channel.commit_apply = None
+            commit_pending = 0
+        elif channel.commit:
+            locked = channel.lock_at(cycle + 1)
+            if locked is None:
+                self.block(channel, f"commit pending while frame lock changes near cycle {cycle}")
+            elif not locked:
+                config = channel.shadow_config()
+                channel.active = config
+                channel.commit = 0
+                commit_pending = 0
+        beats, apply_count, record = channel.model.sample_pass(data, channel.sample_count, config,
+                                                               channel.loop_hold, commit_pending)
+        if record is not None:
+            channel.note_lock(cycle, channel.model.frame.locked)
+        if apply_count is not None and channel.commit:
+            channel.commit_apply = apply_count
+        channel.sample_count = (channel.sample_count + 1) % 256
+        for beat in beats:
+            self.emit(channel, beat)
+
+    def emit(self, channel, beat):
+        tdata, tuser = beat
+        self.expected.append((channel.number, self.epoch, len(channel.beats), tdata, tuser))
+        channel.beats.append(beat)
+        self.counters["OUTPUT_COUNT"] += 1
+
+    def reset(self):
+        self.epoch += 1
+        for channel in self.channels:
+            channel.model = bx.ChannelModel(channel.number)
+            channel.reset_registers()
+        self.counters = {"INPUT_COUNT": 0, "DISCARD_COUNT": 0, "OUTPUT_COUNT": 0}
+
+    def run(self):
+        events = []
+        for cycle, kind, address, data, response in self.host:
+            if kind == "W":
+                events.append((cycle + WRITE_TO_SAMPLE, 0, "W", address, data, cycle))
+            else:
+                events.append((cycle + 2, 0, "R", address, data, cycle))
+        for cycle, tdest, data in self.inputs:
+            events.append((cycle, 1, "S", tdest, data, cycle))
+        for low, high in self.resets:
+            events.append((low, -1, "X", 0, 0, low))
+        events.sort(key=lambda e: (e[0], e[1]))
+        for _, _, kind, first, second, cycle in events:
+            if kind == "X":
+                self.reset()
+            elif kind == "W":
+                if first < 0x2000 and first >= 0x1000 and (first & 0x3F) == CTRL and second & (1 << 9):
+                    self.channels[(first - 0x1000) >> 6].restart_cycle = cycle
+                self.write(cycle, first, second)
+            elif kind == "R":
+                self.read(cycle, first, second)
+            else:
+                self.sample(cycle, first, second)
+        for channel in self.channels:
+            if channel.restart:
+                self.block(channel, "restart never seen complete in host.log")
+
+
+def write_outputs(runner, run_dir):
+    with open(os.path.join(run_dir, "expected.log"), "w") as handle:
+        handle.write("# expected beats: channel epoch index tdata tuser, written by dv/model/run_model.py\n")
+        for low, high in runner.resets:
+            handle.write(f"reset {low} {high}\n")
+        for text in runner.blocked:
+            handle.write(text + "\n")
+        for channel, epoch, index, tdata, tuser in runner.expected:
+            handle.write(f"{channel} {epoch} {index} {tdata:012x} {tuser:03x}\n")
+    with open(os.path.join(run_dir, "status.log"), "w") as handle:
+        handle.write("# register values expected once the run is idle: name value, or address name "
+                     "channel value, written by dv/model/run_model.py\n")
+        for name, value in runner.counters.items():
+            handle.write(f"{name} {value & 0xFFFFFFFF:08x}\n")
+        for channel in runner.channels:
+            model = channel.model
+            if not model.symbol_total:
+                continue
+            base = 0x1000 + 0x40 * channel.number
+            handle.write(f"{base + 0x30:04x} SYMBOL_COUNT {channel.number} "
+                         f"{model.symbol_total & 0xFFFFFFFF:08x}\n")
+            handle.write(f"{base + 0x34:04x} LOCK_COUNT {channel.number} "
+                         f"{(min(model.lock_losses, 0xFFFF) << 16) | min(model.slips, 0xFFFF):08x}\n")
+            status = model.status_word(channel.enable, channel.commit, channel.restart, channel.drain)
+            handle.write(f"{base + 0x20:04x} STATUS {channel.number} {status:08x}\n")
+            handle.write(f"{base + 0x24:04x} SNR {channel.number} {model.snr_report:08x}\n")
+            handle.write(f"{base + 0x28:04x} FREQ {channel.number} {model.freq & 0xFFFFFFFF:08x}\n")
+            handle.write(f"{base + 0x2c:04x} GAIN {channel.number} {model.gain:08x}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("run_dir")
+    args = parser.parse_args()
+    log(f"run_model: reading {args.run_dir}")
+    try:
+        meta = read_meta(os.path.join(args.run_dir, "meta.txt"))
+        inputs = read_inputs(os.path.join(args.run_dir, "inputs.log"))
+        host = read_host(os.path.join(args.run_dir, "host.log"))
+        log(f"run_model: {len(inputs)} samples, {len(host)} host transactions, "
+            f"{len(meta.get('reset_cycles', '').split(',')) // 2} resets")
+        runner = Runner(inputs, host, meta)
+        runner.run()
+    except (OSError, ModelError, NotImplementedError) as error:
+        log(f"run_model: FAILED: {error}")
+        return 2
+    write_outputs(runner, args.run_dir)
+    for text in runner.blocked:
+        log(f"run_model: {text}")
+    log(f"run_model: {len(runner.expected)} beats expected, {len(runner.blocked)} unpredictable "
+        f"sections, written to expected.log and status.log")
+    if runner.blocked:
+        log("run_model: the comparison will fail on the unpredictable sections")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

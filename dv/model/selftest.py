@@ -1,0 +1,453 @@
+# Model self-tests
+import os
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+import bitexact as bx
+import float_model as fm
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+CORDIC_GAIN = 1.6467602540
+
+
+def check(condition, text):
+    if not condition:
+        raise AssertionError(text)
+
+
+# Constellations and labels
+def test_constellations():
+    for name in fm.CONSTELLATIONS:
+        table = fm.points(name)
+        check(abs(np.mean(np.abs(table) ** 2) - 1) < 1e-12, f"{name} energy")
+        check(np.all(fm.label_of(table, name) == np.arange(len(table))), f"{name} labels")
+    qpsk = fm.points("QPSK")
+    check(qpsk[1].real < 0 < qpsk[1].imag and qpsk[2].imag < 0 < qpsk[2].real, "QPSK bits")
+    psk = fm.points("8PSK")
+    check(abs(np.angle(psk[3]) - 2 * np.pi / 4) < 1e-12, "8PSK label of point 2 is 3")
+    qam = fm.points("64QAM") * np.sqrt(42)
+    check(np.allclose(qam[[0, 4, 6, 2]].real, [1, 3, 5, 7]), "64-QAM inner and outer bits")
+    return "unit energy and Gray labels of the four constellations"
+
+
+# Hierarchical 16-QAM S-curve
+def test_hierarchical_scurve():
+    angles = np.deg2rad(np.arange(0.05, 45, 0.01))
+
+    def first_jumps(hierarchical):
+        curve = fm.s_curve_noiseless("16QAM", "e3", angles, hierarchical)
+        steps = np.abs(np.diff(curve))
+        return np.rad2deg(angles[1:][steps > 0.005])
+
+    full = first_jumps(False)
+    hier = first_jumps(True)
+    check(abs(full[0] - 16.88) < 0.02 and abs(full[1] - 18.43) < 0.02, f"full jumps {full[:2]}")
+    check(hier[0] > 26.0, f"hierarchical first jump {hier[0]}")
+    return f"full decisions jump at {full[0]:.2f} and {full[1]:.2f} deg, hierarchical at {hier[0]:.2f} deg"
+
+
+# Bit-exact decisions against real arithmetic
+def test_decisions():
+    source = fm.NoiseSource(3)
+    names = {bx.MODE_QPSK: "QPSK", bx.MODE_8PSK: "8PSK", bx.MODE_16QAM: "16QAM",
+             bx.MODE_64QAM: "64QAM"}
+    checked = 0
+    for mode, name in names.items():
+        w = (source.gaussian(4000) + 1j * source.gaussian(4000)) * 0.8
+        exact = fm.decide_full(w, name)
+        for value, want in zip(w, exact):
+            wi = int(round(value.real * 4096))
+            wq = int(round(value.imag * 4096))
+            ai, aq = bx.decide(wi, wq, mode, {})
+            near = abs(ai / 4096 - want.real) > 1e-3 or abs(aq / 4096 - want.imag) > 1e-3
+            if near:
+                # Accept a difference only next to a decision boundary
+                shifted = fm.decide_full(np.array([value * np.exp(1j * 0.002), value * np.exp(-1j * 0.002),
+                                                   value * 1.002, value * 0.998]), name)
+                check(np.any(np.abs(shifted - complex(ai, aq) / 4096) < 1e-3),
+                      f"{name} decision of {value}: {ai, aq} against {want}")
+            checked += 1
+
+    # Hierarchical and nested sets against the real thresholds
+    for mode, name in ((bx.MODE_16QAM, "16QAM"), (bx.MODE_64QAM, "64QAM")):
+        w = (source.gaussian(4000) + 1j * source.gaussian(4000)) * 0.8
+        exact = fm.decide(w, name, hierarchical=True)
+        for value, want in zip(w, exact):
+            wi = int(round(value.real * 4096))
+            wq = int(round(value.imag * 4096))
+            ai, aq = bx.decide(wi, wq, mode, {}, acquisition=True)
+            if abs(ai / 4096 - want.real) > 1e-3 or abs(aq / 4096 - want.imag) > 1e-3:
+                nearby = [fm.decide(np.array([value + complex(dx, dy) * 4e-4]), name, hierarchical=True)[0]
+                          for dx in (-1, 0, 1) for dy in (-1, 0, 1)]
+                check(any(abs(n - complex(ai, aq) / 4096) < 1e-3 for n in nearby),
+                      f"{name} acquisition decision of {value}: {ai, aq} against {want}")
+            checked += 1
+    return f"{checked} decisions agree with real arithmetic"
+
+
+# Rotation CORDIC against real arithmetic
+def test_cordic_rotate():
+    source = fm.NoiseSource(4)
+    worst = 0.0
+    for _ in range(3000):
+        i = int(source.integers(1, 28000)[0]) - 14000
+        q = int(source.integers(1, 28000)[0]) - 14000
+        phase = int(source.integers(1, 1 << 24)[0])
+        out = bx.cordic_rotate(i, q, phase)
+        want = complex(i, q) * CORDIC_GAIN * np.exp(-2j * np.pi * phase / 2**24)
+        error = abs(complex(*out) - want)
+        worst = max(worst, error - abs(want) * 1.3e-4)
+    check(worst < 2.0, f"rotation error {worst:.2f} LSB beyond the angle residue")
+    return f"3000 rotations within {worst:.2f} LSB plus the residual angle"
+
+
+# Vectoring CORDIC against atan2, on inputs normalized as the estimator does
+def test_cordic_vector():
+    source = fm.NoiseSource(6)
+    worst = 0
+    for _ in range(3000):
+        x = int(source.integers(1, 32768)[0]) - 16384
+        y = int(source.integers(1, 32768)[0]) - 16384
+        if max(abs(x), abs(y)) < 8192:
+            continue
+        angle = bx.cordic_vector(x, y, 16)
+        want = (np.arctan2(y, x) / (2 * np.pi)) % 1.0 * 2**20
+        error = (angle - want + 2**19) % 2**20 - 2**19
+        worst = max(worst, abs(error))
+    check(worst < 96, f"vector angle error {worst:.1f} units of 2^-20 cycle")
+    return f"angles within {worst:.1f} units of 2^-20 cycle"
+
+
+# Gain control tables
+def test_agc_tables():
+    check(bx.EXP_TABLE[0] == 32768 and bx.EXP_TABLE[127] == 65182, "EXP table ends")
+    check(bx.LOG_TABLE[0] == 0 and bx.LOG_TABLE[127] == 127, "LOG table ends")
+    state = bx.AgcState()
+    config = bx.Config()
+    out = bx.agc_sample(state, 8192, -8192, 0, config)
+    check(out == (1024, -1024, 4096), f"unit gain gives {out}")
+    return "tables and the unit gain of the reset configuration"
+
+
+# Clean QPSK carrier through the whole symbol path
+def test_channel_clean():
+    source = fm.NoiseSource(5)
+    start = 700
+    labels, symbols = fm.frame_symbols(source, 4, "QPSK", start=start)
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (0.7 + 2 * np.pi * 2e-4 * n))
+    samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
+    words = fm.sample_words(samples, 0.25)
+    channel = bx.ChannelModel(0)
+    config = bx.Config()
+    records = []
+    for count, word in enumerate(words):
+        _, record = channel.front(int(word), count % 256, config, 0, 0)
+        if record is not None:
+            records.append(record)
+    starts = [k for k, r in enumerate(records) if r["flags"]["frame_start"]]
+    check(len(starts) >= 2, f"frame starts {starts}")
+
+    # Compare decisions from the first payload of the first full locked frame on
+    first_frame = fm.PAYLOAD_LENGTH + 36 - start
+    agree = 0
+    total = 0
+    for k in range(starts[0] + 36, len(records)):
+        record = records[k]
+        frame = (k - starts[0]) // 1476
+        index = first_frame + 1476 * (frame + 1) + record["flags"]["frame_position"]
+        if index >= len(labels):
+            break
+        wi, wq = record["symbol"]
+        agree += ((wi < 0) | ((wq < 0) << 1)) == labels[index]
+        total += 1
+    power = np.mean([r["power"] for r in records[-1000:]]) / 1024
+    check(agree == total and total > 2000, f"{agree} of {total} labels")
+    check(abs(10 * np.log10(power)) < 0.5, f"symbol power {power:.3f}")
+    return f"frame lock, {agree} of {total} labels, symbol power {10 * np.log10(power):+.2f} dB"
+
+
+# Timing recovery on a clean signal with a clock offset
+def test_timing():
+    source = fm.NoiseSource(8)
+    _, symbols = fm.random_symbols(source, 4000, "QPSK")
+    times = np.arange(8000) * 0.5 * (1 + 2e-4) - 0.37
+    samples = np.zeros(8000, dtype=complex)
+    for offset in range(-12, 13):
+        index = np.floor(times).astype(int) + offset
+        valid = (index >= 0) & (index < len(symbols))
+        samples[valid] += symbols[index[valid]] * fm.raised_cosine(times[valid] - index[valid], 0.35)
+    state = bx.TimingState()
+    config = bx.Config()
+    out = []
+    for value in samples:
+        i = int(round(value.real * 4096 * 0.6))
+        q = int(round(value.imag * 4096 * 0.6))
+        strobe, _, yi, yq = bx.timing_sample(state, i, q, config)
+        if strobe:
+            out.append(complex(yi, yq) / (4096 * 0.6))
+    tail = np.array(out[-1000:])
+    evm = np.mean(np.abs(tail - fm.decide_full(tail, "QPSK")) ** 2)
+    check(10 * np.log10(evm) < -25, f"EVM {10 * np.log10(evm):.1f} dB")
+    return f"{len(out)} strobes, EVM {10 * np.log10(evm):.1f} dB after lock"
+
+
+# Bit-exact loop against the float loop at symbol rate
+def bitexact_loop(received, config):
+    state = bx.DerotatorState()
+    estimate = np.zeros(len(received))
+    for n, value in enumerate(received):
+        i = int(round(value.real * 4096 / CORDIC_GAIN))
+        q = int(round(value.imag * 4096 / CORDIC_GAIN))
+        wi, wq, phase, _ = bx.derotator_symbol(state, n % 256, i, q, config, 0)
+        estimate[n] = 2 * np.pi * phase / 2**24
+        bx.derotator_write_error(state, n % 256, bx.phase_error(wi, wq, config, {}))
+    return estimate
+
+
+def test_loop_agreement():
+    config = bx.Config(mode_word=0x00000621, phase_word=0x00002E26)
+    alpha = fm.gain_value(0x26) * np.pi / 4
+    beta = fm.gain_value(0x2E) * np.pi / 4
+
+    # Acquisition without noise
+    source = fm.NoiseSource(9)
+    _, symbols = fm.random_symbols(source, 3000, "QPSK")
+    received = symbols * np.exp(1j * np.deg2rad(20))
+    exact = bitexact_loop(received, config)
+    model, _ = fm.run_phase_loop(received, "QPSK", "e3", alpha, beta)
+    worst = np.rad2deg(np.max(np.abs(fm.wrap(exact - model))))
+    check(worst < 0.5, f"acquisition trajectories differ by {worst:.3f} deg")
+
+    # Tracking at 10 dB with the same noise
+    _, symbols = fm.random_symbols(source, 40000, "QPSK")
+    received = symbols + fm.awgn(source, 40000, 10.0)
+    exact = bitexact_loop(received, config)
+    model, _ = fm.run_phase_loop(received, "QPSK", "e3", alpha, beta)
+    ratio = 10 * np.log10(np.var(fm.wrap(exact[2000:])) / np.var(fm.wrap(model[2000:])))
+    check(abs(ratio) < 0.3, f"tracking variance differs by {ratio:.2f} dB")
+    return f"acquisition within {worst:.3f} deg, tracking variance within {ratio:+.2f} dB"
+
+
+# Comparison script on made-up runs
+def test_compare_script():
+    with tempfile.TemporaryDirectory(dir=os.path.join(HERE, "..", "..", "build", "model")
+                                     if os.path.isdir(os.path.join(HERE, "..", "..", "build", "model"))
+                                     else None) as folder:
+        with open(os.path.join(folder, "meta.txt"), "w") as handle:
+            handle.write("seed=7\nchannels=64\n")
+        with open(os.path.join(folder, "expected.log"), "w") as handle:
+            handle.write("3 0 0 0000000003e1 015\n3 0 1 000000000000 000\n")
+
+        def run(outputs):
+            with open(os.path.join(folder, "outputs.log"), "w") as handle:
+                handle.write(outputs)
+            result = subprocess.run([sys.executable, os.path.join(HERE, "compare.py"), folder],
+                                    capture_output=True, text=True)
+            return result.returncode, result.stdout
+
+        code, _ = run("10 03 0000000003e1 015\n14 03 000000000000 000\n")
+        check(code == 0, "identical beats must pass")
+        code, text = run("10 03 0000000003e2 015\n14 03 000000000000 000\n")
+        check(code == 1 and "field llr0" in text, "a changed LLR must fail")
+        code, _ = run("10 03 0000000003e1 015\n")
+        check(code == 1, "a missing beat must fail")
+        code, _ = run("10 03 0000000003e1 015\ngarbage\n")
+        check(code == 2, "an unparsed line must fail")
+
+        # Beats lost at a reset are allowed only before the last reset
+        with open(os.path.join(folder, "expected.log"), "w") as handle:
+            handle.write("reset 100 104\n3 0 0 0000000003e1 015\n3 0 1 000000000000 000\n"
+                         "3 1 0 000000000001 000\n")
+        code, text = run("10 03 0000000003e1 015\n200 03 000000000001 000\n")
+        check(code == 0 and "lost at the reset" in text, "a beat lost at a reset must pass")
+        code, _ = run("10 03 0000000003e1 015\n")
+        check(code == 1, "a beat missing after the last reset must fail")
+    return "pass, field mismatch, missing beat, unparsed line and beats lost at a reset"
+
+
+# Model run on made-up testbench logs of one clean carrier
+def test_run_model():
+    source = fm.NoiseSource(12)
+    start = 300
+    labels, symbols = fm.frame_symbols(source, 3, "QPSK", start=start)
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (2.0 + 2 * np.pi * 1e-4 * n))
+    samples = fm.waveform(received, delay=0.6) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
+    words = fm.sample_words(samples, 0.3)
+    build = os.path.join(HERE, "..", "..", "build", "model")
+    with tempfile.TemporaryDirectory(dir=build if os.path.isdir(build) else None) as folder:
+        with open(os.path.join(folder, "meta.txt"), "w") as handle:
+            handle.write("seed=12\nchannels=64\nreset_cycles=\n")
+        last = 100 + 4 * len(words)
+        with open(os.path.join(folder, "host.log"), "w") as handle:
+            handle.write("20 W 10c4 00000621 0\n30 W 10c0 00000101 0\n")
+            handle.write(f"{last + 10} W 10c0 00000000 0\n{last + 2000} R 10c0 00000000 0\n")
+        with open(os.path.join(folder, "inputs.log"), "w") as handle:
+            for k, word in enumerate(words):
+                handle.write(f"{100 + 4 * k} 03 {int(word):08x}\n")
+        result = subprocess.run([sys.executable, os.path.join(HERE, "run_model.py"), folder],
+                                capture_output=True, text=True)
+        check(result.returncode == 0, f"run_model exit {result.returncode}: {result.stdout[-300:]}")
+        beats = []
+        with open(os.path.join(folder, "expected.log")) as handle:
+            for line in handle:
+                parts = line.split()
+                check(parts[0] != "unpredictable", line)
+                if parts[0].isdigit():
+                    beats.append((int(parts[3], 16), int(parts[4], 16)))
+    starts = [k for k, (_, tuser) in enumerate(beats) if tuser & 1]
+    check(len(starts) >= 1, "no frame start beat")
+    check(len(beats) == len(words) // 2 + 1 or len(beats) == len(words) // 2,
+          f"{len(beats)} beats for {len(words)} samples after the drain")
+
+    # Payload labels of the frame after the first frame start
+    first = starts[0]
+    offset = 2 * 1476 - start
+    agree = 0
+    total = 0
+    for k in range(first + 36, min(first + 1476, len(beats))):
+        index = offset + (k - first)
+        if index >= len(labels):
+            break
+        agree += ((beats[k][0] >> 36) & 0x3F) == labels[index]
+        total += 1
+    check(total > 1000 and agree == total, f"{agree} of {total} hard labels")
+    return f"{len(beats)} beats, {agree} of {total} payload labels of a locked frame"
+
+
+# Whole receiver, bit-accurate against real arithmetic on the same samples
+def test_receiver_agreement():
+    source = fm.NoiseSource(15)
+    _, symbols = fm.frame_symbols(source, 3, "QPSK")
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (0.3 + 2 * np.pi * 2e-5 * n))
+    samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 15) * np.sqrt(0.5)
+    words = fm.sample_words(samples, 0.25)
+    values = np.array([complex(bx.to_signed16(int(w) & 0xFFFF), bx.to_signed16(int(w) >> 16))
+                       for w in words]) / 32768
+    model, _, _ = fm.FloatReceiver("QPSK").run(values)
+    channel = bx.ChannelModel(0)
+    config = bx.Config()
+    exact = []
+    for count, word in enumerate(words):
+        _, record = channel.front(int(word), count % 256, config, 0, 0)
+        if record is not None:
+            exact.append(complex(*record["symbol"]) / 4096)
+    exact = np.array(exact)
+
+    def variance(symbols_out):
+        tail = symbols_out[-2500:]
+        return np.var(np.angle(tail**4 * -1) / 4)
+
+    ratio = 10 * np.log10(variance(exact) / variance(model))
+    check(abs(len(exact) - len(model)) <= 2, f"symbol counts {len(exact)} and {len(model)}")
+    check(abs(ratio) < 0.5, f"phase variance differs by {ratio:.2f} dB")
+    return f"{len(exact)} symbols, phase-error variance within {ratio:+.2f} dB"
+
+
+# Demapper against real max-log
+def test_demapper():
+    source = fm.NoiseSource(16)
+    names = {bx.CONST_QPSK: "QPSK", bx.CONST_8PSK: "8PSK", bx.CONST_16QAM: "16QAM",
+             bx.CONST_64QAM: "64QAM"}
+    worst = 0.0
+    for constellation, name in names.items():
+        table = fm.points(name)
+        values = (source.gaussian(2000) + 1j * source.gaussian(2000)) * 0.7
+        exponents = source.integers(2000, 11) + 5
+        mantissas = source.integers(2000, 2048)
+        for value, exponent, mantissa in zip(values, exponents, mantissas):
+            i = int(np.clip(round(value.real * 2048), -8192, 8191))
+            q = int(np.clip(round(value.imag * 2048), -8192, 8191))
+            scale = bx.llr_scale_of((int(exponent), int(mantissa)))
+            llrs, hard = bx.demap(i, q, constellation, scale)
+            distance = np.abs(complex(i, q) / 2048 - table) ** 2
+            factor = (scale & 0xFFF) * 2.0 ** (3 - int(exponent)) * 2
+            for k in range(fm.BITS[name]):
+                ones = [n for n in range(len(table)) if (n >> k) & 1]
+                zeros = [n for n in range(len(table)) if not (n >> k) & 1]
+                want = np.clip(factor * (distance[ones].min() - distance[zeros].min()), -31, 31)
+                worst = max(worst, abs(llrs[k] - want))
+            check(hard == int(np.argmin(distance)), f"{name} hard label {hard} at {value}")
+            check(all(v == 0 for v in llrs[fm.BITS[name]:]), f"{name} unused LLRs")
+    check(worst <= 1.0, f"LLR error {worst:.2f} LSB")
+    return f"8000 symbols, LLRs within {worst:.2f} LSB of max-log, hard labels nearest"
+
+
+# Noise estimate on a known noise power
+def test_noise_estimate():
+    source = fm.NoiseSource(17)
+    config = bx.Config(mode_word=0x00000623)
+    flags = {"frame_lock": 1, "pilot": 0, "pilot_label": 0, "frame_start": 0, "first_payload": 0,
+             "slip": 0}
+    _, symbols = fm.random_symbols(source, 3000, "16QAM")
+    noisy = symbols + fm.awgn(source, 3000, 20.0)
+    state = bx.OutputState()
+    for value in noisy:
+        bx.snr_symbol(state, int(round(value.real * 4096)), int(round(value.imag * 4096)), flags, config)
+    exponent, mantissa = state.noise
+    estimate = (2048 + mantissa) * 2.0 ** (exponent - 26)
+    error = 10 * np.log10(estimate / 10 ** -2.0)
+    check(abs(error) < 0.5, f"noise estimate off by {error:.2f} dB")
+    return f"16-QAM at 20 dB, estimate within {error:+.2f} dB"
+
+
+# Hierarchical acquisition, lock detector and the switch to full decisions
+def test_lock_switch():
+    source = fm.NoiseSource(18)
+    results = []
+    for mode, name, start, es_n0 in ((bx.MODE_16QAM, "16QAM", 25.0, 25.0),
+                                     (bx.MODE_64QAM, "64QAM", 15.0, 30.0)):
+        config = bx.Config(mode_word=0x00000120 | mode, phase_word=0x0000326A)
+        _, symbols = fm.random_symbols(source, 12000, name)
+        received = (symbols + fm.awgn(source, 12000, es_n0)) * np.exp(1j * np.deg2rad(start))
+        derotator = bx.DerotatorState()
+        lock = bx.LockState()
+        flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+        first_lock = None
+        for n, value in enumerate(received):
+            i = int(round(value.real * 4096 / CORDIC_GAIN))
+            q = int(round(value.imag * 4096 / CORDIC_GAIN))
+            wi, wq, phase, _ = bx.derotator_symbol(derotator, n % 256, i, q, config, 0)
+            error = bx.phase_error(wi, wq, config, flags, lock.locked)
+            bx.derotator_write_error(derotator, n % 256, error)
+            event = bx.lock_update(lock, error, n % 256, config, flags)
+            check(event != "lost", f"{name} lost lock at symbol {n}")
+            if event == "acquired" and first_lock is None:
+                first_lock = n
+        residual = (start - phase * 360 / 2**24 + 45) % 90 - 45
+        check(first_lock is not None and lock.locked, f"{name} never locked")
+        check(abs(residual) < 1.0, f"{name} residual phase {residual:.2f} deg")
+        results.append(f"{name} locked at symbol {first_lock}, residual {residual:+.2f} deg")
+    return ", ".join(results)
+
+
+TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
+         test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
+         test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
+         test_run_model]
+
+
+def main():
+    failed = 0
+    for test in TESTS:
+        name = test.__name__[5:]
+        print(f"selftest: {name} ...", flush=True)
+        try:
+            detail = test()
+            print(f"selftest: {name} passed: {detail}", flush=True)
+        except Exception as error:
+            failed += 1
+            print(f"selftest: {name} FAILED: {type(error).__name__}: {error}", flush=True)
+    passed = len(TESTS) - failed
+    print(f"{passed} passed, {failed} failed")
+    print("TEST PASSED" if failed == 0 else "TEST FAILED")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
