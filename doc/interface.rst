@@ -114,10 +114,11 @@ Sample input
 A sample is accepted in every cycle in which ``chz_dmd_tvalid`` and
 ``dmd_chz_tready`` are both high. TREADY is low only while the ingress queue
 cannot take another sample or reset is active, so it does not depend on the
-channel of the waiting sample. Samples whose TDEST is 64 or higher, or whose channel is
-disabled, restarting or draining, are accepted and discarded, and counted in
-DISCARD_COUNT. Every accepted sample is counted in INPUT_COUNT. The issue,
-queue and commit rules are given in ``doc/spec/ingress.rst``.
+channel of the waiting sample. Samples whose TDEST is 64 or higher, or whose
+channel is disabled, restarting or draining, are accepted and discarded, and
+counted in DISCARD_COUNT. Every accepted sample is counted in INPUT_COUNT. The
+issue, queue and commit rules are given in the ingress, scheduler and egress
+chapter of the microarchitecture.
 
 Symbol output
 -------------
@@ -313,7 +314,8 @@ reserved.
 
 A loop gain byte is a mantissa in [7:5] times 2 to the power of minus the
 exponent in [4:0]. The reset values of the CFG registers are those of
-``CONFIG_RESET`` in ``rtl/jd_pkg.sv``.
+``CONFIG_RESET`` in ``rtl/jd_pkg.sv``. EVENT bit 5 reads 0, because the
+classifier is not built yet.
 
 .. list-table:: CTRL
    :header-rows: 1
@@ -404,8 +406,9 @@ Commit, restart and drain
 The shadow configuration (CFG_MODE to CFG_GAIN) is written by you at any time
 and has no effect until a commit copies it to the channel's active
 configuration. The timing of the copy, the samples that use it and the control
-sequences of restart, disable and drain are specified in
-``doc/spec/ingress.rst``. The rules that concern the registers alone are these:
+sequences of restart, disable and drain are specified in the ingress,
+scheduler and egress chapter of the microarchitecture. The rules that concern
+the registers alone are these:
 
 * A commit copies the shadow as it is in the cycle of the copy. If you write
   the shadow again while COMMIT is pending, the later value is copied, and

@@ -8,8 +8,8 @@ the channel's sample count, and every unit on the way reads the channel's loop
 state from its context bank, updates it and writes it back. No datapath is
 duplicated per channel.
 
-The per-unit chapters in ``doc/spec/`` give the arithmetic of each unit exactly
-enough for a bit-accurate model. This page gives what the units share.
+Each unit has its own chapter, which gives its arithmetic exactly enough for
+a bit-accurate model.
 
 Pipeline
 --------
@@ -32,8 +32,9 @@ stages.
      - every pass
    * - Symbol section
      - derotator and phase loop (``jd_derotator``), frame sync
-       (``jd_frame_sync``), phase detector (``jd_phase_detector``), frequency
-       acquisition (``jd_freq_est``), SNR (``jd_snr``)
+       (``jd_frame_sync``), phase detector and lock detector
+       (``jd_phase_detector``), frequency acquisition (``jd_freq_est``), SNR
+       (``jd_snr``)
      - passes that carry a symbol strobe
    * - Output section
      - symbol hold buffer (``jd_hold_buffer``), demapper (``jd_demapper``),
@@ -52,7 +53,7 @@ the same cycle, called Y0. The derotator delivers the derotated symbol at Y10
 (``DEROTATOR_LATENCY``), and the frame sync delivers the frame position of the
 same symbol in the same cycle. The phase detector, the frequency estimator and
 the SNR unit take both at Y10 in parallel. The phase detector writes its error
-into the derotator's queue no later than Y15.
+into the derotator's queue at Y14.
 
 Scheduling rules
 ----------------
@@ -63,7 +64,7 @@ carrier, and it bounds how soon a channel's next pass can read state that the
 previous pass writes. The ingress queue lets another channel's sample issue
 past one that waits for its spacing, so a carrier whose samples arrive at
 uneven gaps does not hold up the stream. The detailed issue, credit, restart
-and drain rules are in ``doc/spec/ingress.rst``.
+and drain rules are given in the ingress, scheduler and egress chapter.
 
 Context and deferred updates
 ----------------------------
@@ -122,7 +123,7 @@ producer sets the apply count to its own pass's count plus the slot's lead.
      - ingress
      - ``COMMIT_LEAD_SAMPLES`` samples
 
-The values of the leads are fixed in ``rtl/jd_pkg.sv`` and repeated in the
+The values of the leads are constants of ``jd_pkg`` and are given in the
 units' chapters. An assertion checks that no slot is written after the pass
 that was due to apply it has read it.
 
@@ -162,4 +163,4 @@ Three groups of fields are never live at the same time and share one 120-bit
 union: the differential pilot history (only before frame lock), the lag-one
 frequency fields (from frame lock until the frequency handoff) and the
 classifier accumulators (only in the classification window, which starts after
-the handoff).
+the handoff). The classifier is not built yet, so nothing writes its group.

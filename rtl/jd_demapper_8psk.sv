@@ -42,7 +42,7 @@ module jd_demapper_8psk #(
     end
   end
 
-  // Sum and difference of the scaled coordinates
+  // Form the sum and difference of the scaled coordinates
   always_ff @(posedge clk) begin
     if (demapper_psk_valid_s32) begin
       sum_s33 <= SUM_WIDTH'(demapper_psk_product_i_s32) + SUM_WIDTH'(demapper_psk_product_q_s32);

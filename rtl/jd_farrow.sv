@@ -95,7 +95,7 @@ module jd_farrow
   history_word_t                            x_zero_s11;
   output_sum_t                              output_sum_s11;
 
-  // Stage valid flags
+  // Shift the stage valid flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s <= '0;
@@ -137,7 +137,7 @@ module jd_farrow
     end
   end
 
-  // First Horner product
+  // Take the first Horner product
   always_ff @(posedge clk) begin
     if (valid_s[4]) begin
       cubic_product_s5 <= cubic_s4 * fraction_s4;
@@ -159,7 +159,7 @@ module jd_farrow
     end
   end
 
-  // Second Horner product
+  // Take the second Horner product
   always_ff @(posedge clk) begin
     if (valid_s[6]) begin
       square_product_s7 <= square_horner_s6 * fraction_s6;
@@ -179,7 +179,7 @@ module jd_farrow
     end
   end
 
-  // Third Horner product
+  // Take the third Horner product
   always_ff @(posedge clk) begin
     if (valid_s[8]) begin
       linear_product_s9 <= linear_horner_s8 * fraction_s8;

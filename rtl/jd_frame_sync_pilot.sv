@@ -198,7 +198,7 @@ module jd_frame_sync_pilot
       & (track_pilot_position_s9 == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
   assign write_s9 = accumulate_s9 | resolve_s9;
 
-  // Report the stored slip only within the session that resolved it
+  // Report the stored slip only after the first pilot block since lock
   assign pilot_track_slip_s9 = (track_pilot_block_s9 != '0) ? pilot_ctx_s9.slip : '0;
 
   assign magnitude_i_s9 = magnitude(pilot_ctx_s9.sum_i);

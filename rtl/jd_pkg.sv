@@ -95,7 +95,7 @@ package jd_pkg;
     DECISION_PILOT        = 2'd3
   } decision_mode_e;
 
-  // Loop gain: mantissa times 2^-exponent
+  // Loop gain of mantissa times 2^-exponent
   localparam int unsigned GAIN_MANTISSA_WIDTH = 3;
   localparam int unsigned GAIN_EXPONENT_WIDTH = 5;
   typedef struct packed {
@@ -127,19 +127,19 @@ package jd_pkg;
   } chan_config_t;
 
   localparam chan_config_t CONFIG_RESET = '{
-    constellation_mode: MODE_QPSK,
-    detector: DETECTOR_E3,
-    hierarchical: 1'b0,
-    frame_miss_limit: 3'd3,
-    freq_blocks_log2: 2'd0,
-    gain_freeze: 1'b0,
-    phase_alpha: '{mantissa: 3'd1, exponent: 5'd6},
-    phase_beta: '{mantissa: 3'd1, exponent: 5'd14},
-    timing_alpha: '{mantissa: 3'd1, exponent: 5'd7},
-    timing_beta: '{mantissa: 3'd1, exponent: 5'd16},
-    gain_initial: 16'h1000,
-    gain_target: 8'd0,
-    gain_block_code: 3'd2
+      constellation_mode: MODE_QPSK,
+      detector: DETECTOR_E3,
+      hierarchical: 1'b0,
+      frame_miss_limit: 3'd3,
+      freq_blocks_log2: 2'd0,
+      gain_freeze: 1'b0,
+      phase_alpha: '{mantissa: 3'd1, exponent: 5'd6},
+      phase_beta: '{mantissa: 3'd1, exponent: 5'd14},
+      timing_alpha: '{mantissa: 3'd1, exponent: 5'd7},
+      timing_beta: '{mantissa: 3'd1, exponent: 5'd16},
+      gain_initial: 16'h1000,
+      gain_target: 8'd0,
+      gain_block_code: 3'd2
   };
 
   // ---------------------------------------------------------------------------
@@ -148,26 +148,26 @@ package jd_pkg;
 
   // Ingress to gain control
   typedef struct packed {
-    logic          valid;
-    logic          drain;
-    channel_t      channel;
-    sample_count_t sample_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
-    sample_t       sample;
+    logic            valid;
+    logic            drain;
+    channel_t        channel;
+    sample_count_t   sample_count;
+    logic            loop_hold;
+    logic            commit_pending;
+    chan_config_t    configuration;
+    sample_t sample;
   } issue_pass_t;
 
   // Gain control to timing recovery
   typedef struct packed {
-    logic          valid;
-    logic          drain;
-    channel_t      channel;
-    sample_count_t sample_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
-    complex_t      sample;
+    logic             valid;
+    logic             drain;
+    channel_t         channel;
+    sample_count_t    sample_count;
+    logic             loop_hold;
+    logic             commit_pending;
+    chan_config_t     configuration;
+    complex_t sample;
   } gained_pass_t;
 
   // Timing recovery to the symbol section
@@ -236,8 +236,8 @@ package jd_pkg;
 
   // Output section to egress
   typedef struct packed {
-    logic [5:0]                      reserved;
-    logic [HARD_WIDTH-1:0]           hard;
+    logic [5:0]                          reserved;
+    logic [HARD_WIDTH-1:0]               hard;
     logic [LLR_COUNT-1:0][LLR_WIDTH-1:0] llr;
   } out_tdata_t;
 
@@ -405,9 +405,7 @@ package jd_pkg;
   localparam int unsigned AGC_BLOCK_COUNT_WIDTH = 11;
   typedef logic signed [AGC_LOG_WIDTH-1:0] agc_log_gain_t;
   typedef logic signed [AGC_STEP_WIDTH-1:0] agc_step_t;
-  typedef struct packed {
-    agc_log_gain_t log_gain;
-  } agc_gain_ctx_t;
+  typedef struct packed {agc_log_gain_t log_gain;} agc_gain_ctx_t;
   typedef struct packed {
     agc_step_t                       step;
     logic [AGC_SLOT_COUNT_WIDTH-1:0] apply_count;
@@ -417,8 +415,13 @@ package jd_pkg;
     logic [AGC_BLOCK_COUNT_WIDTH-1:0] block_count;
     logic [AGC_ACCUMULATOR_WIDTH-1:0] accumulator;
   } agc_power_ctx_t;
-  localparam int unsigned AGC_CONTEXT_BITS =
-      $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t) + $bits(agc_power_ctx_t);
+  localparam int unsigned AGC_CONTEXT_BITS = $bits(
+      agc_gain_ctx_t
+  ) + $bits(
+      agc_slot_ctx_t
+  ) + $bits(
+      agc_power_ctx_t
+  );
 
   // Timing recovery
   localparam int unsigned TIMING_LATENCY = 12;
@@ -456,8 +459,9 @@ package jd_pkg;
     timing_gardner_ctx_t gardner_bank;
   } timing_ctx_t;
   typedef logic signed [TIMING_ERROR_WIDTH-1:0] timing_error_t;
-  localparam int unsigned TIMING_CONTEXT_BITS =
-      $bits(timing_ctx_t) + ERROR_SLOTS * TIMING_ERROR_WIDTH;
+  localparam int unsigned TIMING_CONTEXT_BITS = $bits(
+      timing_ctx_t
+  ) + ERROR_SLOTS * TIMING_ERROR_WIDTH;
 
   // Derotator and phase loop
   localparam int unsigned FREQ_LEAD_SYMBOLS = 12;
@@ -484,9 +488,13 @@ package jd_pkg;
     logic [STEP_SLOT_COUNT_WIDTH-1:0] apply_count;
     logic                             pending;
   } step_slot_ctx_t;
-  localparam int unsigned DEROTATOR_CONTEXT_BITS =
-      $bits(derotator_ctx_t) + ERROR_SLOTS * PHASE_ERROR_WIDTH
-      + $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
+  localparam int unsigned DEROTATOR_CONTEXT_BITS = $bits(
+      derotator_ctx_t
+  ) + ERROR_SLOTS * PHASE_ERROR_WIDTH + $bits(
+      freq_slot_ctx_t
+  ) + $bits(
+      step_slot_ctx_t
+  );
 
   // Lock detector
   localparam int unsigned LOCK_MEAN_WIDTH = 10;

@@ -537,4 +537,4 @@ The unit testbench ``dv/unit/ctx_store`` drives banks, queues and slots at 4
 and 64 channels against a sequential per-channel reference kept in the
 testbench, and the RAM wrappers at flop and macro sizes against an array
 model. The formal proof in ``formal/ctx_bank`` shows at four channels that the
-bank returns the newest written word (see ``formal/README.rst``).
+bank returns the newest written word (see *Formal proofs*).

@@ -9,8 +9,8 @@ CORDIC (``jd_cordic_rotate``). The loop error comes back from the phase
 detector through the per-channel error queue, and the two block-rate
 corrections (the frequency handoff from the frequency estimator and the phase
 step from the frame sync) arrive through pending slots. All of this storage is
-inside the derotator. No multiplier is used: every product with a gain is a
-sum of shifted copies.
+inside the derotator. No multiplier is used, and every product with a gain is
+formed as a sum of shifted copies.
 
 A pass enters at stage s0 (cycle Y0 of the symbol section) and leaves as a
 ``rotated_pass_t`` at s10 (``DEROTATOR_LATENCY`` = 10 cycles later).

@@ -140,12 +140,12 @@ clear) starts from the all-zero word, which is the search state.
      - 3
      - slip found at the last pilot block, in report units
 
-The frame sync uses 68 of its 74 bits per channel (34 in the track bank and
-34 in the pilot bank). The 120-bit union holds the differential window
-(``union_window_t``, 70 bits used) while the channel is not frame locked. From frame lock until the frequency handoff it holds the
-lag-one fields of the frequency estimator (``union_freq_t``). After the
-handoff it belongs to the classifier (``union_classifier_t``), and the frame
-sync no longer writes it.
+The frame sync uses 68 of its 74 bits per channel (34 in the track bank and 34
+in the pilot bank). The 120-bit union holds the differential window
+(``union_window_t``, 70 bits used) while the channel is not frame locked. From
+frame lock until the frequency handoff it holds the lag-one fields of the
+frequency estimator (``union_freq_t``). After the handoff it belongs to the
+classifier (``union_classifier_t``), and the frame sync no longer writes it.
 
 Pipeline
 --------

@@ -18,18 +18,18 @@ Handoff rule
 ------------
 
 Let B = 2^``configuration.freq_blocks_log2`` (1, 2, 4 or 8). Block 0 is the
-pilot block in which frame lock was found, and the frame sync counts the
-blocks after it. The estimator sums the pilots of blocks 1 to B and hands the
-estimate off at position 35 of block B, if the channel is still frame locked
-after that pass and its ``loop_hold`` is clear. The frame sync's loss of lock
-is known at Y11 and cancels the handoff there. A handoff sets ``handed_off`` in the frame
+pilot block in which frame lock was found, and the frame sync counts the blocks
+after it. The estimator sums the pilots of blocks 1 to B and hands the estimate
+off at position 35 of block B, if the channel is still frame locked after that
+pass and its ``loop_hold`` is clear. The frame sync's loss of lock is known at
+Y11 and cancels the handoff there. A handoff sets ``handed_off`` in the frame
 sync's track bank, and no pilot is summed while it is set, so a later change of
 ``freq_blocks_log2`` within the same lock never starts a second estimate. A
-handoff suppressed by ``loop_hold`` does not set it. There is exactly one handoff
-per frame lock, so the union is the estimator's from frame lock until the
-handoff, and the classifier may use it only from block B+1 on. A channel that
-loses frame lock before block B makes no handoff and starts again at its next
-frame lock.
+handoff suppressed by ``loop_hold`` does not set it. There is exactly one
+handoff per frame lock, so the union is the estimator's from frame lock until
+the handoff, and the classifier may use it only from block B+1 on. A channel
+that loses frame lock before block B makes no handoff and starts again at its
+next frame lock.
 
 Products are formed between pilots of one block only, so the phase step at the
 first payload symbol and the loop's motion during the payload do not enter the

@@ -9,11 +9,11 @@ decoder. Between the two, credits limit the passes in flight to what the FIFO
 can hold, so no pass ever stalls once it is issued.
 
 In this chapter, the *handshake cycle* of a sample is the cycle in which
-``chz_dmd_tvalid`` and ``dmd_chz_tready`` are both high, and its *lookup
-cycle* is the cycle after it. The *write cycle* of a register write is the
-first cycle in which ``dmd_host_bvalid`` is high, as defined in
-``doc/interface.rst``. The *issue cycle* of a pass is the cycle in which it is
-valid on the ingress output toward gain control.
+``chz_dmd_tvalid`` and ``dmd_chz_tready`` are both high, and its *lookup cycle*
+is the cycle after it. The *write cycle* of a register write is the first cycle
+in which ``dmd_host_bvalid`` is high, as defined in the Jayapura-DEMOD
+interface. The *issue cycle* of a pass is the cycle in which it is valid on the
+ingress output toward gain control.
 
 Acceptance
 ----------
@@ -220,8 +220,8 @@ presented to the egress.
 Unit ports
 ----------
 
-The stream and AXI4-Lite ports carry the top-level names of
-``doc/interface.rst``. The units share ``clk`` and the synchronized ``rst_n``
+The stream and AXI4-Lite ports carry the top-level names of the
+Jayapura-DEMOD interface. The units share ``clk`` and the synchronized ``rst_n``
 from ``jd_reset_sync`` (ports ``clk``, ``rst_n`` and ``rst_sync_n``). The
 ports between the units are listed below, with the types of ``rtl/jd_pkg.sv``.
 A vector with one bit per channel is written as [64].

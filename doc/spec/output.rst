@@ -256,7 +256,8 @@ coordinate, +1 otherwise.
      - per coordinate, L = 3 if the magnitude is at least 2591, else 1
    * - 64-QAM
      - 632
-     - per coordinate, L = 1 up to 1264, 3 up to 2528, 5 up to 3792, else 7
+     - per coordinate, L = 1 for a magnitude of at most 1264, 3 for at most
+       2528, 5 for at most 3792, else 7
    * - 8PSK
      - 4096 or 2896
      - if 256·b < 106·a: c = 4096, L\ :sub:`I` = 1, L\ :sub:`Q` = 0; else if
@@ -414,8 +415,9 @@ Hold status
 Every symbol or drain pass sends ``output_status_t`` at Y26 with its channel,
 ``constellation`` = cur', ``hold_filled`` = (f' = K), ``constellation_change``
 set for a symbol pass whose channel had a valid bank word with cur different
-from k, and ``phase_lock_lost`` and ``ambiguity`` 0, which belong to the lock
-detector and the classifier.
+from k, and ``phase_lock_lost`` and ``ambiguity`` 0. A lost phase lock is
+reported by the lock detector's own event, and the classifier is not built
+yet.
 
 Held pass
 ~~~~~~~~~
@@ -554,12 +556,12 @@ placed as follows, and the others are zero:
      - outer Q
      - inner Q
 
-Hard-decision bit k belongs to LLR k, and its unused upper bits are zero.
-The hard decision of a coordinate is: sign bit 1 if the coordinate is
-negative, 16-QAM magnitude bit 1 if j ≥ 1296, 64-QAM outer bit 1 if
-j ≥ 1265 and inner bit 1 if 633 ≤ j < 1897. The thresholds are the
-decision boundaries 2, 4 and 6 level units in Q3.11 (1295.27, 632.03,
-1264.05 and 1896.08), rounded up, so they are exact for integer symbols.
+Hard-decision bit k belongs to LLR k, and its unused upper bits are zero. The
+hard decision of a coordinate sets the sign bit to 1 if the coordinate is
+negative, the 16-QAM magnitude bit to 1 if j ≥ 1296, the 64-QAM outer bit to 1
+if j ≥ 1265 and the inner bit to 1 if 633 ≤ j < 1897. The thresholds are the
+decision boundaries 2, 4 and 6 level units in Q3.11 (1295.27, 632.03, 1264.05
+and 1896.08), rounded up, so they are exact for integer symbols.
 
 8PSK
 ~~~~

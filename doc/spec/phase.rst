@@ -70,10 +70,10 @@ phase lock output is asserted with the error write of a symbol whose channel
 was locked (L = 1 below) when the symbol was decided. Other passes produce
 none of these.
 
-On a pilot symbol of a frame-locked channel (``frame_lock`` and ``pilot``
-set) the error word of the write and of the status is 0, whatever the
-decision gives. The loop therefore coasts on its frequency integrator through
-the pilot block, which the frame sync and the frequency estimator need: both
+On a pilot symbol of a frame-locked channel (``frame_lock`` and ``pilot`` set)
+the error word of the write and of the status is 0, whatever the decision
+gives. The loop therefore coasts on its frequency integrator through the pilot
+block, which the frame sync and the frequency estimator need, because both
 measure the rotation and the frequency on the derotated pilots and assume that
 the loop does not move there. An S-curve measured with LOOP_HOLD on a
 frame-locked channel counts its pilot symbols with a zero error.
@@ -101,9 +101,9 @@ channel's lock state L, in this order of priority.
    * - ``constellation_mode`` is ``MODE_BLIND``
      - ``DECISION_BLIND``
      - QPSK
-   * - ``hierarchical`` set, 16-QAM or 64-QAM, L = 0
+   * - ``hierarchical`` set, 16-QAM or 64-QAM
      - ``DECISION_HIERARCHICAL``
-     - hierarchical or nested
+     - hierarchical or nested while L = 0, full while L = 1
    * - otherwise
      - ``DECISION_FULL``
      - full, of the configured constellation

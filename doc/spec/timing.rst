@@ -141,7 +141,7 @@ The widths are set by the accuracy target. A 10-bit history sample has a
 quantization noise about 51 dB below the per-component signal power, so the
 stored samples add under 0.01 dB to the noise at 17 dB Es/N0. The fixed-point
 interpolant matches the real-valued cubic interpolator to within that
-quantization. The cubic interpolator itself is not exact: on a raised-cosine
+quantization. The cubic interpolator itself is not exact. On a raised-cosine
 signal with roll-off 0.35 at two samples per symbol its error is about 26 dB
 below the symbol energy at a fractional interval of one half, which a
 floating-point model only reproduces if it uses the same interpolator. The

@@ -70,7 +70,7 @@ module tb_cordic_rotate;
     return value;
   endfunction
 
-  // Rotate by the phase with the exact arithmetic of the specification
+  // Rotate by the phase in exact arithmetic
   function automatic complex_t rotate(input phase_t phase, input complex_t symbol);
     longint x;
     longint y;

@@ -54,7 +54,7 @@ module tb_ctx_queue_agent #(
       .ingress_ctx_clear     (ingress_ctx_clear)
   );
 
-  // Sequential reference: the errors of every channel by symbol count
+  // Sequential reference of the errors of every channel by symbol count
   logic [WIDTH-1:0] history[NUM_CHANNELS][COUNTS];
   int unsigned symbols_since_clear[NUM_CHANNELS];
   logic [COUNT_WIDTH-1:0] next_count[NUM_CHANNELS];

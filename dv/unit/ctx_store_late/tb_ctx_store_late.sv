@@ -108,7 +108,7 @@ module tb_ctx_store_late;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Queue: symbols every four cycles, each error written sixteen cycles after its read
+    // Queue with symbols every four cycles, each error written sixteen cycles after its read
     $display("tb_ctx_store_late: error queue producer %0d cycles after the read", LATE_LATENCY);
     u_queue.u_checker.late_expected = 1'b1;
     for (
@@ -133,7 +133,7 @@ module tb_ctx_store_late;
     queue_late = u_queue.u_checker.late_seen;
     $display("tb_ctx_store_late: error queue checker reported %0d late events", queue_late);
 
-    // Slot: a value written for a count the consumer has already read
+    // Slot with a value written for a count the consumer has already read
     $display("tb_ctx_store_late: pending slot written after its due read");
     u_slot.u_checker.late_expected = 1'b1;
     for (int unsigned count = 0; count < 3; count++) begin

@@ -121,7 +121,7 @@ module tb_derotator;
     return value;
   endfunction
 
-  // Loop update of one symbol, from the specification
+  // Loop update of one symbol
   function automatic void model_symbol(input int channel, input int count, input bit hold,
                                        input chan_config_t configuration);
     longint error;
@@ -321,7 +321,7 @@ module tb_derotator;
                            phase: model_phase[channel], freq: model_freq[channel]});
   endfunction
 
-  // Slot writes in the current cycle; the symbol pass of the apply count must come later
+  // Slot writes in the current cycle, whose apply count must lie ahead of the symbol pass
   function automatic void drive_step(input int channel, input int step, input int apply_count);
     step_write = '{
         valid: 1'b1,

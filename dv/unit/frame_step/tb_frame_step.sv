@@ -12,7 +12,7 @@ module tb_frame_step;
   localparam int FRAMES = 3;
   localparam int WATCHDOG_CYCLES = 40000;
 
-  // Pilot labels and quadrant index of each label, from the specification
+  // Pilot labels and quadrant index of each label
   localparam int PILOT_LABEL[PILOTS] = '{
       0,
       3,

@@ -277,7 +277,7 @@ module tb_ingress;
     return entry;
   endfunction
 
-  // Stand-in for the pipeline: a fixed delay from issue to retire
+  // Stand in for the pipeline with a fixed delay from issue to retire
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       for (int k = 0; k < PASS_LATENCY; k++) pipeline[k] <= '0;
@@ -289,7 +289,7 @@ module tb_ingress;
     end
   end
 
-  // Stand-in for frame sync: answer frame starts that carry a pending commit
+  // Stand in for frame sync and answer frame starts that carry a pending commit
   always @(posedge clk) begin
     frame_ingress_commit_request <= '0;
     frame_regs_status <= '0;
@@ -423,7 +423,7 @@ module tb_ingress;
     lookup_pending = 0;
   endtask
 
-  // Look up one accepted sample as the specification describes
+  // Look up one accepted sample
   task automatic model_lookup(input channel_t channel, input logic [31:0] data);
     bit apply;
     bit due;
@@ -457,7 +457,7 @@ module tb_ingress;
     model_sample_count[channel]++;
   endtask
 
-  // Step the model once per cycle in the order the specification gives
+  // Step the model once per cycle, in the order of the ingress rules
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !rst_sync_n) begin
       model_reset();

@@ -285,7 +285,7 @@ module tb_output;
     margin = second - nearest;
   endfunction
 
-  // Integer LLRs as the specification computes them
+  // Integer LLRs
   function automatic longint floor_shift(longint value, int shift);
     return value >>> shift;
   endfunction

@@ -372,7 +372,7 @@ module tb_phase;
     return signal_t'($rtoi(scaled));
   endfunction
 
-  // Error word from the integer rules of the specification, with the lock state of the channel
+  // Error word from the integer rules, with the lock state of the channel
   function automatic int exact_error(input rotated_pass_t pass, input frame_flags_t flags,
                                      input bit locked);
     int mode;

@@ -26,7 +26,7 @@ module tb_regs;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
-  // Expected map written from the interface specification
+  // Expected register map of the interface
   typedef struct {
     int unsigned address;
     int access;
@@ -336,7 +336,7 @@ module tb_regs;
     repeat (4) @(posedge clk);
   endtask
 
-  // Compare the header with the specification
+  // Compare the header with the expected map
   task automatic test_header();
     $display("[%0d] header against the specification", cycle);
     check(jd_map_global_count() == global_expected.size(), "global register count");
