@@ -1,0 +1,252 @@
+Top-level verification
+======================
+
+The top-level testbench (``tb_top`` in ``dv/top/``) drives the block through
+its ports only. Behavioural models stand in for the plant: a transmitter and
+channel model per carrier, the channelizer as a TDM source, the LDPC decoder as
+a sink with random backpressure, and the host as an AXI4-Lite master. Every
+run writes its traffic to logs, the bit-accurate model in ``dv/model/``
+predicts the output beats from the same logs, and the comparison must be
+bit-exact. The testbench also checks what it can without the model.
+
+Running the tests
+-----------------
+
+``make test-top`` runs every scenario in the simulator with assertions on and
+with the design's flops started from random values, then runs the model and
+the comparison for each. ``make test-top-verilator`` builds the same testbench
+with Verilator and runs the same scenarios, for line and branch coverage.
+``make test-plant`` checks the plant models alone and needs no design. Each
+scenario is a plusarg file ``dv/tests/cases/top_NAME.args`` that holds the
+scenario name, its fixed seed and its settings. To run one scenario, make its
+result, for example::
+
+   make build/top/top_16qam/result
+
+A run passes only if the simulation prints ``TEST PASSED`` and exits with 0,
+and the model and the comparison both exit with 0. The model and the
+comparison run even when the simulation fails, so that you see both verdicts.
+A missing model script, a log that does not parse or a comparison with no
+beats is a failure.
+
+Run folder
+----------
+
+Each run writes into ``build/top/NAME/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - File
+     - Content
+   * - ``inputs.log``
+     - one line per accepted sample: cycle (decimal), TDEST and TDATA (hex,
+       8 digits)
+   * - ``host.log``
+     - one line per AXI4-Lite transaction: cycle, ``W`` or ``R``, address,
+       data and response (hex, 0 OKAY, 2 SLVERR). A write gives the cycle of
+       the later of its AW and W handshakes, a read that of its AR handshake
+   * - ``outputs.log``
+     - one line per output beat: cycle, TDEST, TDATA and TUSER (hex)
+   * - ``meta.txt``
+     - ``key=value`` lines: test, seed, channel count, hold depth, pilot file,
+       last cycle, the cycles of reset edges, beat totals
+   * - ``carriers.txt``
+     - the settings of every carrier (Es/N0, frequency offset, initial phase,
+       phase noise, timing and clock offset, frame offset)
+   * - ``symbols.log``
+     - with ``+symbols`` only, every transmitted symbol and its label
+   * - ``expected.log``, ``status.log``
+     - the model's beats and counters, written by ``dv/model/run_model.py``
+   * - ``simulation.log``
+     - the simulator's, the model's and the comparison's output
+
+A cycle is the number of rising clock edges since time zero, counted at the
+edge where the handshake takes place. The reset cycles in ``meta.txt`` are the
+first edge that sees ``rst_n`` low and the first edge that sees it high again,
+in that order for every reset.
+
+Plant models
+------------
+
+The transmitter builds frames of 36 QPSK pilot symbols and 1,440 payload
+symbols with the pilot sequence of the frame sync chapter, which the
+testbench loads from ``dv/tests/cases/pilot_sequence.hex``. The payload is
+random, with any of the four constellations and the Gray labels of the
+interface. The constellation can change at any frame boundary, from a list or
+drawn per frame, and is never announced. The channel model applies a
+raised-cosine pulse (roll-off 0.35) at two samples per symbol, a fractional
+timing offset that drifts with a sampling clock offset, a carrier frequency
+offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
+(measured at the symbol-spaced samples). A quarter-turn slip can be forced at
+any symbol. Every random number comes from a per-carrier xorshift generator
+seeded from the test seed, so a run gives the same samples in both simulators
+and a carrier gives the same samples whatever the other carriers do.
+
+The channelizer model schedules up to 64 carriers by earliest due time at
+their rates, with every carrier's samples at least four transfers apart. A
+carrier can instead send bursts of back-to-back samples, or gaps of three and
+five transfers in pairs of random order, which keeps its mean rate. The source
+can also leave cycles idle at random. The sink drops TREADY with a set
+probability, and the host inserts random delays before each VALID and READY.
+
+``make test-plant`` runs ten carriers with large offsets through the source
+and checks them in Python against an independent synthesis of the waveform:
+points and labels, frame layout, pilots, energy per constellation, samples
+within 2e-3 of the synthesis, Es/N0 within 0.3 dB, the phase-noise variance
+within 25 %, the forced slip, transfer spacing, the 3 and 5 gaps and the
+share of each carrier in the stream.
+
+Self-checks
+-----------
+
+These hold in every scenario, without the model:
+
+* Port assertions in the bound checker: a beat on either stream and a request
+  or response on the host port stays unchanged until it is taken, no ready or
+  valid is high during reset, handshakes, output beats and host responses
+  hold no unknown bits, and TDATA[47:42] reads 0.
+* No beat for a channel that was never enabled, and no more than the drain of
+  a disabled channel.
+* Unused LLRs are zero, no LLR reads -32, the hard label fits the
+  constellation, every nonzero LLR has the sign of its label bit, and only a
+  frame-start beat carries a slip.
+* Under frame lock, frame starts are 1,476 beats apart, the 36 beats from a
+  frame start carry the pilot flag and QPSK, and no others do.
+* Each locked frame is matched to the transmitted frame it is closest to. The
+  symbol error rate of the payload of the matched frames must stay under the
+  scenario's limit, and the reported constellation must be the transmitted
+  one. The first two locked frames are skipped, because their symbols can
+  precede the frequency handoff and the quadrant step.
+* After the source stops, SYMBOL_COUNT less the hold depth (143) equals the
+  beats received for every channel that was not drained, and is within 2 % of
+  half its samples. INPUT_COUNT and OUTPUT_COUNT equal the samples and beats
+  counted since the last reset, and DISCARD_COUNT is zero where no sample went
+  to a disabled channel.
+* ID, CAPABILITY and the reset values of CFG_MODE and CFG_PHASE_LOOP read as
+  specified, and unmapped addresses answer SLVERR and read zero.
+* Where a scenario checks a channel's status, STATUS shows enable, frame
+  lock, a filled hold buffer and the constellation sent, FREQ lies within
+  1e-3 cycle per symbol of the carrier's offset, and GAIN lies within 10 % of
+  the gain that gives unit symbol energy. The single-channel scenarios also
+  check that the frame-lock event raises IRQ_STATUS, IRQ_CHANNEL and the
+  interrupt, and that clearing it drops them.
+* A watchdog ends a run that passes twice its length plus 50,000 cycles.
+
+To restart, drain or disable a channel, the testbench first holds back that
+channel's samples and resumes them only when CTRL reads RESTART and DRAIN as
+0, so the samples that the channel processes do not depend on when its
+clear happens.
+
+Scenarios
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Scenario
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_qpsk``, ``top_8psk``, ``top_16qam``, ``top_64qam``
+     - one channel at 100 Msample/s, forced mode (hierarchical decisions for
+       the QAM modes), frequency offset 0.005 to 0.02, phase noise, timing
+       and clock offsets
+     - two clean frames at least, symbol error rate limit, no loss of phase
+       lock once gained
+   * - ``top_hangup``
+     - 16-QAM with hierarchical decisions, starting at 45 degrees (the
+       hang-up point of the QAM decisions) with no frequency offset
+     - as above
+   * - ``top_clock_offset``
+     - 8PSK with a sampling clock offset of 300 ppm, so the timing NCO skips or
+       stuffs every couple of thousand symbols
+     - as above
+   * - ``top_mix``
+     - eight channels at 40 to 100 Msample/s, every constellation, two blind
+       channels whose constellation changes at frame boundaries (QPSK to
+       64-QAM among them)
+     - every channel matched, at most one misclassified frame on a blind
+       channel, no slip reported
+   * - ``top_slip``
+     - a quarter-turn slip in mid payload of the sixth frame
+     - one slip of one quarter turn on the next frame start, LOCK_COUNT
+       counts one slip, every other frame clean
+   * - ``top_throughput``
+     - 64 channels at 1.1 to 100 Msample/s summing to 400 Msample/s,
+       always-ready sink
+     - accepted rate reported, at least 0.999 sample per cycle, no input stall
+   * - ``top_fast``
+     - one channel at 100 Msample/s beside 63 at 4.8 Msample/s
+     - no input stall, the fast channel's decisions
+   * - ``top_jitter``
+     - a 100 Msample/s carrier at gaps of 3 and 5 transfers, 63 others
+       filling the stream
+     - at least 0.995 sample per cycle, at most 16 stall cycles
+   * - ``top_backpressure``
+     - eight channels, sink ready 25 % of cycles, source valid in 80 % of
+       the cycles it could send, host delays up to 4 cycles
+     - every sample and beat counted, the sink stalled the output and the
+       full egress held the input back
+   * - ``top_burst``
+     - bursts of 16 back-to-back samples, twice the ingress queue, on one of
+       eight carriers
+     - TREADY drops during the bursts, every sample processed
+   * - ``top_reset``
+     - reset for 13 cycles in mid-traffic, then a write and a read presented
+       in the first cycle after the release while the source holds a sample
+     - both host accesses answer OKAY, ID reads right, the write reads back,
+       counts restart from the reset
+   * - ``top_isolation_alone``, ``top_isolation_shared``
+     - channel 9 with a commit in mid frame, alone at 80 Msample/s and at
+       100 Msample/s among 63 channels that are reconfigured, restarted,
+       drained and disabled at random
+     - channel 9's beats (TDEST, TDATA, TUSER) identical in both runs
+   * - ``top_phase_wrap``
+     - two channels at frequency offsets of 0.04 and -0.02 for about nine
+       frames, so the phase wraps hundreds of times
+     - five clean frames per channel, no loss of phase lock
+   * - ``top_restart_commit``
+     - a QPSK channel whose carrier turns to 16-QAM, a 16-QAM commit and a
+       restart written back to back
+     - after the restart, every matched frame is reported as 16-QAM
+
+Every scenario is also compared bit-exactly with the model. The isolation
+check compares the two runs with ``dv/top/compare_channel.py`` and ignores the
+cycle column.
+
+Targets (b) and (c)
+-------------------
+
+Target (b) compares the steady-state phase-error variance of the design with
+that of the floating-point model of the same loop at BL·Ts = 1e-3, at 10 dB
+for QPSK and 17 dB for 16-QAM. The ``variance`` scenario runs both points on
+two channels. You give the loop gains with ``+phase_loop`` (the
+CFG_PHASE_LOOP value in hex) and add ``+symbols``, so that the transmitted
+symbols, the carriers' settings and the received samples are all in the run
+folder. The floating-point model then runs on the same
+received samples, so both see the same noise. The phase error of the design
+is taken from the bit-accurate model, which is checked bit-exact against the
+design on the same run.
+
+Target (c) asks that 95 % of 1,000 16-QAM trials at 20 dB from a uniformly
+random initial phase lock within 2/(BL·Ts) symbols with hierarchical
+decisions. The ``lock_trials`` scenario runs one trial per channel, 64 at a
+time, with the initial phases in ``carriers.txt``. The 1,000 trials run on the
+bit-accurate model, and the design is checked bit-exact against the model on
+at least one run of 64 trials. Reports of this target say that it was
+measured this way.
+
+Neither scenario has a case file, and neither measurement is part of
+``make test-top``. Their cases need the loop gain bytes for BL·Ts = 1e-3 from
+the model and a run length of about 110,000 symbols for (b) and 4,000 symbols
+per trial for (c).
+
+Reporting a failure
+-------------------
+
+A failure against the design is reported as a short case: seed, channel,
+symbol index, expected and seen value. The comparison prints cases in this
+form, and the testbench prints the first differing label of a frame the same
+way.

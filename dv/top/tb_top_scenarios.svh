@@ -1,0 +1,526 @@
+// Top-level scenarios
+
+bit background_stop = 0;
+int background_actions = 0;
+
+function automatic int plusarg_int(input string name, input int default_value);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return default_value;
+endfunction
+
+function automatic real plusarg_real(input string name, input real default_value);
+  real value;
+  if ($value$plusargs({name, "=%f"}, value)) return value;
+  return default_value;
+endfunction
+
+// Start the source once the channels are set up
+task automatic run_source(input longint cycles);
+  u_channelizer.running = 1;
+  wait_cycles(cycles);
+endtask
+
+// Symbol index of a frame position in a carrier's stream
+function automatic longint symbol_at(input tb_carrier carrier, input int frame, input int position);
+  return longint'(frame) * FRAME_LENGTH - longint'(carrier.frame_offset) + longint'(position);
+endfunction
+
+// Expect the frame-lock event to raise the interrupt, and its clear to drop it
+task automatic check_interrupt(input int channel);
+  logic [31:0] value;
+  read_register(channel_address(channel, EVENT_OFFSET), value);
+  if (value[0] !== 1'b1)
+    fail($sformatf("channel %0d: EVENT %08x has no frame-lock event", channel, value));
+  read_register(IRQ_STATUS_ADDRESS, value);
+  if (value !== 32'h1) fail($sformatf("IRQ_STATUS reads %08x with a masked-in event", value));
+  read_register(channel < 32 ? IRQ_CHANNEL_LO_ADDRESS : IRQ_CHANNEL_HI_ADDRESS, value);
+  if (value !== 32'h1 << (channel % 32))
+    fail($sformatf("IRQ_CHANNEL reads %08x, only channel %0d has an event", value, channel));
+  if (dmd_host_irq !== 1'b1) fail("interrupt is low with a masked-in event and IRQ_ENABLE set");
+  write_register(channel_address(channel, EVENT_OFFSET), 32'h3F);
+  wait_cycles(4);
+  if (dmd_host_irq !== 1'b0) fail("interrupt is still high after every event was cleared");
+  read_register(IRQ_STATUS_ADDRESS, value);
+  if (value !== 32'h0)
+    fail($sformatf("IRQ_STATUS reads %08x after every event was cleared", value));
+endtask
+
+// One constellation alone with impairments
+task automatic scenario_single();
+  tb_carrier carrier;
+  int channel;
+  int mode;
+  channel = plusarg_int("channel", 3);
+  carrier = make_carrier(channel, 100.0, constellation);
+  carrier.freq_offset = plusarg_real("freq", 0.01);
+  carrier.phase_noise_variance = plusarg_real("phase_noise", 1.0e-6);
+  carrier.clock_offset_ppm = plusarg_real("ppm", 100.0);
+  carrier.initial_phase = plusarg_real("phase", carrier.initial_phase * 180.0 / PI) * PI / 180.0;
+  mode = plusarg_int("mode", constellation + 1);
+  write_register(channel_address(channel, EVENT_MASK_OFFSET), 32'h1);
+  write_register(IRQ_ENABLE_ADDRESS, 32'h1);
+  start_channel(channel, mode, hierarchical);
+  skip_frames[channel] = ACQUISITION_FRAMES;
+  run_source(run_cycles);
+  check_counts();
+  check_channel_status(channel, constellation);
+  check_interrupt(channel);
+  expect_decisions(channel, plusarg_int("frames", 2), ser_limit, 0, 0);
+  if (phase_lock_drops[channel] > 0)
+    fail($sformatf("channel %0d lost phase lock %0d times", channel, phase_lock_drops[channel]));
+endtask
+
+// Eight channels of every constellation, blind channels with changes
+task automatic scenario_mix();
+  tb_carrier carrier;
+  real rates[8] = '{45.0, 45.0, 45.0, 45.0, 100.0, 40.0, 40.0, 40.0};
+  carrier = make_carrier(0, rates[0], CONST_QPSK);
+  start_channel(0, CONST_QPSK + 1, 0);
+  carrier = make_carrier(1, rates[1], CONST_8PSK);
+  start_channel(1, CONST_8PSK + 1, 0);
+  carrier = make_carrier(2, rates[2], CONST_16QAM);
+  start_channel(2, CONST_16QAM + 1, 1);
+  carrier = make_carrier(3, rates[3], CONST_64QAM);
+  carrier.esn0_db = esn0_db + 6.0;
+  start_channel(3, CONST_64QAM + 1, 1);
+
+  // Blind channels change constellation at frame boundaries, QPSK to 64-QAM first
+  carrier = make_carrier(4, rates[4], CONST_QPSK);
+  carrier.constellation_sequence.push_back(CONST_QPSK);
+  carrier.constellation_sequence.push_back(CONST_64QAM);
+  carrier.constellation_sequence.push_back(CONST_16QAM);
+  carrier.constellation_sequence.push_back(CONST_8PSK);
+  carrier.esn0_db = esn0_db + 6.0;
+  start_channel(4, MODE_BLIND, 1);
+  carrier = make_carrier(5, rates[5], CONST_QPSK);
+  carrier.random_constellations = 4'b0111;
+  start_channel(5, MODE_BLIND, 1);
+  carrier = make_carrier(6, rates[6], CONST_QPSK);
+  start_channel(6, CONST_QPSK + 1, 0);
+  carrier = make_carrier(7, rates[7], CONST_8PSK);
+  start_channel(7, CONST_8PSK + 1, 0);
+  for (int c = 0; c < 8; c++) skip_frames[c] = ACQUISITION_FRAMES;
+
+  run_source(run_cycles);
+  check_counts();
+  for (int c = 0; c < 8; c++) begin
+    if (c != 4 && c != 5)
+      check_channel_status(c, u_channelizer.carriers[c].constellation_sequence[0]);
+    expect_decisions(c, 1, ser_limit, 0, c == 4 || c == 5 ? 1 : 0);
+    if (slip_reports[c] != 0)
+      fail($sformatf("channel %0d: %0d slips reported, none forced", c, slip_reports[c]));
+  end
+endtask
+
+// A quarter-turn slip in mid payload between two pilot blocks
+task automatic scenario_slip();
+  tb_carrier carrier;
+  int channel;
+  longint slip_symbol;
+  logic [31:0] lock_count;
+  channel = 6;
+  carrier = make_carrier(channel, 100.0, CONST_QPSK);
+  slip_symbol = symbol_at(carrier, plusarg_int("slip_frame", 5), 700);
+  carrier.slip_symbols.push_back(slip_symbol);
+  start_channel(channel, CONST_QPSK + 1, 0);
+  skip_frames[channel] = ACQUISITION_FRAMES;
+  $display("slip: quarter turn forced on channel %0d at transmitted symbol %0d", channel,
+           slip_symbol);
+  run_source(run_cycles);
+  check_counts();
+
+  // The slipped frame matches nothing, every other frame must be clean
+  expect_decisions(channel, 2, ser_limit, 1, 0);
+  if (slip_reports[channel] != 1 || slip_steps[channel] != 1) begin
+    fail($sformatf(
+         "channel %0d: %0d slip reports of %0d quarter turns for one forced quarter turn",
+         channel,
+         slip_reports[channel],
+         slip_steps[channel]
+         ));
+  end
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
+  $display("slip: LOCK_COUNT of channel %0d reads %08x", channel, lock_count);
+  if (lock_count[15:0] !== 16'd1)
+    fail($sformatf(
+         "channel %0d: LOCK_COUNT counts %0d slips for one forced", channel, lock_count[15:0]));
+endtask
+
+// Fill rates of n slow carriers
+function automatic real fill_rate(input real used, input int count);
+  return (400.0 - used) / real'(count);
+endfunction
+
+// Every channel, a mix of rates summing to 400 Msample/s
+task automatic scenario_throughput();
+  tb_carrier carrier;
+  real rates[16] = '{
+      100.0,
+      50.0,
+      40.0,
+      30.0,
+      20.0,
+      20.0,
+      16.0,
+      12.0,
+      10.0,
+      10.0,
+      8.0,
+      8.0,
+      6.0,
+      6.0,
+      5.0,
+      5.0
+  };
+  real used;
+  real rate;
+  real measured;
+  used = 0.0;
+  foreach (rates[i]) used += rates[i];
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    rate = c < 16 ? rates[c] : fill_rate(used, NUM_CHANNELS - 16);
+    carrier = make_carrier(c, rate, c % 4);
+    start_channel(c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+  end
+  u_channelizer.running = 1;
+  wait_cycles(2000);
+  u_channelizer.window_open = 1;
+  wait_cycles(run_cycles);
+  u_channelizer.window_open = 0;
+  measured = u_channelizer.accepted_rate();
+  $display(
+      "throughput: %0.4f samples a cycle (%0.1f Msample/s) over %0d cycles, %0d input stall cycles, %0d idle source slots, largest source backlog %0d",
+      measured, measured * 400.0, u_channelizer.window_cycles, u_channelizer.window_stalls,
+      u_channelizer.schedule.idle_slots, u_channelizer.schedule.max_backlog);
+  if (u_channelizer.window_stalls != 0)
+    fail($sformatf("input stalled %0d cycles on a conforming schedule", u_channelizer.window_stalls
+         ));
+  if (measured < 0.999)
+    fail($sformatf(
+         "accepted rate %0.4f samples a cycle is under the 400 Msample/s of the schedule", measured
+         ));
+  check_counts();
+endtask
+
+// One carrier at 100 Msample/s beside 63 slow ones
+task automatic scenario_fast();
+  tb_carrier carrier;
+  carrier = make_carrier(0, 100.0, CONST_16QAM);
+  start_channel(0, CONST_16QAM + 1, 1);
+  skip_frames[0] = ACQUISITION_FRAMES;
+  for (int c = 1; c < NUM_CHANNELS; c++) begin
+    carrier =
+        make_carrier(c, fill_rate(100.0, NUM_CHANNELS - 1), c % 2 == 0 ? CONST_QPSK : CONST_8PSK);
+    start_channel(c, c % 2 == 0 ? CONST_QPSK + 1 : CONST_8PSK + 1, 0);
+  end
+  run_source(run_cycles);
+  if (u_channelizer.stall_cycles != 0)
+    fail($sformatf("input stalled %0d cycles on a conforming schedule", u_channelizer.stall_cycles
+         ));
+  check_counts();
+  check_channel_status(0, CONST_16QAM);
+  expect_decisions(0, plusarg_int("frames", 2), ser_limit, 0, 0);
+endtask
+
+// Random backpressure on both streams and random host delays
+task automatic scenario_backpressure();
+  tb_carrier carrier;
+  u_decoder.configure(seed, plusarg_int("ready", 400));
+  u_host.configure(seed, 4);
+  u_channelizer.gap_rng = new(seed * 13 + 1);
+  u_channelizer.valid_per_mille = plusarg_int("valid", 800);
+  for (int c = 0; c < 8; c++) begin
+    carrier = make_carrier(8 * c + 1, 40.0, c % 4);
+    start_channel(8 * c + 1, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+  end
+  run_source(run_cycles);
+  $display("backpressure: %0d input stall cycles, %0d output stall cycles",
+           u_channelizer.stall_cycles, u_decoder.stall_cycles);
+  if (u_decoder.stall_cycles == 0) fail("the sink never held the output back");
+  if (plusarg_int("expect_input_stall", 1) != 0 && u_channelizer.stall_cycles == 0)
+    fail("the output backpressure never reached the input");
+  check_counts();
+endtask
+
+// Non-conforming bursts on one carrier
+task automatic scenario_burst();
+  tb_carrier carrier;
+  for (int c = 0; c < 8; c++) begin
+    carrier = make_carrier(c, 40.0, c % 4);
+    start_channel(c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+  end
+  u_channelizer.schedule.set_burst(0, plusarg_int("burst", 16));
+  run_source(run_cycles);
+  $display("burst: %0d input stall cycles", u_channelizer.stall_cycles);
+
+  // Bursts longer than the ingress queue must hold the input back, not lose samples
+  if (plusarg_int("burst", 16) > 8 && u_channelizer.stall_cycles == 0)
+    fail("bursts longer than the queue never dropped TREADY");
+  check_counts();
+endtask
+
+// Reset in mid-traffic, then an access on every port in the first cycle after it
+task automatic scenario_reset();
+  tb_carrier carrier;
+  logic [31:0] identity;
+  logic [31:0] readback;
+  logic [1:0] write_response;
+  logic [1:0] read_response;
+  logic [31:0] written;
+  for (int c = 0; c < 8; c++) begin
+    carrier = make_carrier(4 * c, 40.0, c % 4);
+    start_channel(4 * c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+  end
+  run_source(run_cycles / 2);
+
+  // Reset while samples and beats are moving
+  discards_expected = 1;
+  u_host.configure(seed, 0);
+  apply_reset(plusarg_int("reset_length", 13));
+  written = mode_word(CONST_16QAM + 1, 1);
+  fork
+    u_host.write(channel_address(0, CFG_MODE_OFFSET), written, write_response);
+    u_host.read(ID_ADDRESS, identity, read_response);
+  join
+  $display("reset: first write answered %0d, first read gave %08x answered %0d", write_response,
+           identity, read_response);
+  if (write_response !== 2'b00)
+    fail($sformatf("first write after reset answered %0d", write_response));
+  if (read_response !== 2'b00 || identity !== ID_VALUE)
+    fail($sformatf("first read after reset gave %08x answered %0d", identity, read_response));
+  read_register(channel_address(0, CFG_MODE_OFFSET), readback);
+  if (readback !== written)
+    fail($sformatf("CFG_MODE of channel 0 reads %08x after writing %08x", readback, written));
+
+  // Bring the channels back and run on
+  for (int c = 0; c < 8; c++) begin
+    start_channel(4 * c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+  end
+  wait_cycles(run_cycles / 2);
+  check_counts();
+endtask
+
+// Reconfigure other channels at random until told to stop
+task automatic reconfigure_others(input int keep);
+  tb_rng rng;
+  int channel;
+  int action;
+  rng = new(seed + 777);
+  while (!background_stop) begin
+    channel = rng.below(NUM_CHANNELS);
+    action  = rng.below(5);
+    if (channel != keep) begin
+      background_actions++;
+      case (action)
+        0: begin
+          write_register(channel_address(channel, CFG_PHASE_LOOP_OFFSET), {
+                         16'h0, 8'(32 + 12 + rng.below(4)), 8'(32 + 5 + rng.below(3))});
+          write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
+        end
+        1: begin
+          write_register(channel_address(channel, CFG_MODE_OFFSET), mode_word(
+                         rng.below(5), rng.below(2)));
+          write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
+        end
+        2: restart_channel(channel);
+        3: begin
+          stop_channel(channel);
+          wait_cycles(rng.below(300));
+          start_channel(channel, channel % 4 + 1, 0);
+        end
+        default: begin
+          pause_channel(channel);
+          write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_DRAIN);
+          drain_left[channel] = DRAIN_ALLOWANCE;
+          wait_clear(channel);
+          u_channelizer.schedule.paused[channel] = 0;
+          count_checked[channel] = 0;
+        end
+      endcase
+    end
+    wait_cycles(rng.below(400));
+  end
+endtask
+
+// One channel alone or among 63 others that are reconfigured
+task automatic scenario_isolation();
+  tb_carrier carrier;
+  int channel;
+  int shared;
+  longint samples;
+  longint trigger;
+  channel = 9;
+  shared  = plusarg_int("shared", 0);
+  samples = longint'(plusarg_int("samples", 5 * 2 * FRAME_LENGTH));
+  carrier = make_carrier(channel, plusarg_real("rate", 100.0), CONST_16QAM);
+  u_channelizer.schedule.limit(channel, samples);
+  start_channel(channel, CONST_16QAM + 1, 1);
+  if (shared != 0) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (c == channel) continue;
+      carrier = make_carrier(c, fill_rate(100.0, NUM_CHANNELS - 1), c % 4);
+      start_channel(c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+    end
+  end
+  u_channelizer.running = 1;
+  if (shared != 0) begin
+    fork
+      reconfigure_others(channel);
+    join_none
+  end
+
+  // Commit a new phase loop mid-frame, at the same sample in both runs
+  trigger = 2 * symbol_at(carrier, 2, 700);
+  wait_samples(channel, trigger);
+  write_register(channel_address(channel, CFG_PHASE_LOOP_OFFSET), {16'h0, 8'h2D, 8'h27});
+  write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
+  wait_samples(channel, samples);
+  background_stop = 1;
+  $display("isolation: channel %0d took %0d samples, %0d reconfigurations of other channels",
+           channel, u_channelizer.accepted[channel], background_actions);
+  wait_cycles(1000);
+  check_counts();
+endtask
+
+// Long run with large frequency offsets
+task automatic scenario_phase_wrap();
+  tb_carrier carrier;
+  carrier = make_carrier(0, 100.0, CONST_QPSK);
+  carrier.freq_offset = plusarg_real("freq", 0.04);
+  start_channel(0, CONST_QPSK + 1, 0);
+  carrier = make_carrier(1, 100.0, CONST_16QAM);
+  carrier.freq_offset = -plusarg_real("freq", 0.04) / 2.0;
+  start_channel(1, CONST_16QAM + 1, 1);
+  skip_frames[0] = ACQUISITION_FRAMES;
+  skip_frames[1] = ACQUISITION_FRAMES;
+  run_source(run_cycles);
+  check_counts();
+  for (int c = 0; c < 2; c++) begin
+    check_channel_status(c, c == 0 ? CONST_QPSK : CONST_16QAM);
+    expect_decisions(c, plusarg_int("frames", 4), ser_limit, 0, 0);
+    if (phase_lock_drops[c] > 0)
+      fail($sformatf("channel %0d lost phase lock %0d times", c, phase_lock_drops[c]));
+  end
+endtask
+
+// A 100 Msample/s carrier at gaps of three and five, others filling the stream
+task automatic scenario_jitter();
+  tb_carrier carrier;
+  real measured;
+  carrier = make_carrier(0, 100.0, CONST_QPSK);
+  u_channelizer.schedule.set_jitter(0);
+  start_channel(0, CONST_QPSK + 1, 0);
+  for (int c = 1; c < NUM_CHANNELS; c++) begin
+    carrier = make_carrier(c, fill_rate(100.0, NUM_CHANNELS - 1), c % 4);
+    start_channel(c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+  end
+  u_channelizer.running = 1;
+  wait_cycles(2000);
+  u_channelizer.window_open = 1;
+  wait_cycles(run_cycles);
+  u_channelizer.window_open = 0;
+  measured = u_channelizer.accepted_rate();
+  $display(
+      "jitter: %0.4f samples a cycle over %0d cycles, %0d input stall cycles, longest stall %0d",
+      measured, u_channelizer.window_cycles, u_channelizer.window_stalls,
+      u_channelizer.longest_stall);
+  if (u_channelizer.window_stalls > 16)
+    fail($sformatf("input stalled %0d cycles, so the backlog grows", u_channelizer.window_stalls));
+  if (measured < 0.995)
+    fail($sformatf("accepted rate %0.4f samples a cycle, one a cycle expected", measured));
+  check_counts();
+endtask
+
+// Commit a new constellation and restart the channel right after it
+task automatic scenario_restart_commit();
+  tb_carrier carrier;
+  int channel;
+  longint trigger;
+  channel = 2;
+  carrier = make_carrier(channel, 100.0, CONST_QPSK);
+  for (int f = 0; f < 3; f++) carrier.constellation_sequence.push_back(CONST_QPSK);
+  for (int f = 0; f < 12; f++) carrier.constellation_sequence.push_back(CONST_16QAM);
+  start_channel(channel, CONST_QPSK + 1, 0);
+  run_source(0);
+
+  // Commit and restart in the payload of frame 3
+  trigger = 2 * symbol_at(carrier, 3, 700);
+  wait_samples(channel, trigger);
+  write_register(channel_address(channel, CFG_MODE_OFFSET), mode_word(CONST_16QAM + 1, 1));
+  write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
+  restart_channel(channel);
+  $display("restart: commit and restart at channel %0d sample %0d", channel,
+           u_channelizer.accepted[channel]);
+  frames_checked[channel] = 0;
+  frames_unmatched[channel] = 0;
+  symbols_checked[channel] = 0;
+  symbol_errors[channel] = 0;
+  constellation_misses[channel] = 0;
+  skip_frames[channel] = ACQUISITION_FRAMES;
+  wait_cycles(run_cycles);
+  check_counts();
+  expect_decisions(channel, plusarg_int("frames", 2), ser_limit, 0, 0);
+endtask
+
+// Many 16-QAM lock trials from a uniformly random phase, one a channel
+task automatic scenario_lock_trials();
+  tb_carrier carrier;
+  int channels;
+  int phase_loop;
+  channels = plusarg_int("channels", NUM_CHANNELS);
+  if (!$value$plusargs("phase_loop=%h", phase_loop)) phase_loop = 32'h2E26;
+  for (int c = 0; c < channels; c++) begin
+    carrier = make_carrier(c, 400.0 / real'(channels), CONST_16QAM);
+    carrier.freq_offset = 0.0;
+    carrier.clock_offset_ppm = 0.0;
+    carrier.phase_noise_variance = 0.0;
+    write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
+    start_channel(c, CONST_16QAM + 1, 1);
+  end
+  $display("lock trials: %0d channels of 16-QAM at %0.1f dB, CFG_PHASE_LOOP %04x", channels,
+           esn0_db, phase_loop);
+  run_source(run_cycles);
+  check_counts();
+endtask
+
+// Long loop runs at the operating points of the variance target
+task automatic scenario_variance();
+  tb_carrier carrier;
+  int phase_loop;
+  if (!$value$plusargs("phase_loop=%h", phase_loop)) phase_loop = 32'h2E26;
+  carrier = make_carrier(0, 100.0, CONST_QPSK);
+  carrier.esn0_db = plusarg_real("esn0_qpsk", 10.0);
+  carrier.phase_noise_variance = 0.0;
+  carrier.freq_offset = 0.0;
+  write_register(channel_address(0, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
+  start_channel(0, CONST_QPSK + 1, 0);
+  carrier = make_carrier(1, 100.0, CONST_16QAM);
+  carrier.esn0_db = plusarg_real("esn0_16qam", 17.0);
+  carrier.phase_noise_variance = 0.0;
+  carrier.freq_offset = 0.0;
+  write_register(channel_address(1, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
+  start_channel(1, CONST_16QAM + 1, 0);
+  run_source(run_cycles);
+  check_counts();
+endtask
+
+task automatic run_scenario();
+  case (test_name)
+    "single": scenario_single();
+    "mix": scenario_mix();
+    "slip": scenario_slip();
+    "throughput": scenario_throughput();
+    "fast": scenario_fast();
+    "backpressure": scenario_backpressure();
+    "burst": scenario_burst();
+    "reset": scenario_reset();
+    "isolation": scenario_isolation();
+    "phase_wrap": scenario_phase_wrap();
+    "jitter": scenario_jitter();
+    "restart_commit": scenario_restart_commit();
+    "lock_trials": scenario_lock_trials();
+    "variance": scenario_variance();
+    default: fail($sformatf("no scenario named %s", test_name));
+  endcase
+endtask

@@ -1,0 +1,67 @@
+# Top-level tests
+
+TOP_FILES ?= dv/top/top_files.f
+TOP_CASE_DIR ?= dv/tests/cases
+TOP_CASES ?= $(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/top_*.args))))
+TOP_MODEL ?= python3 dv/model/run_model.py
+TOP_COMPARE ?= python3 dv/model/compare.py
+TOP_TIMEOUT ?= $(TEST_TIMEOUT)
+
+TOP_RESULTS = build/plant/result $(foreach c,$(TOP_CASES),build/top/$(c)/result) build/top/isolation/result
+TOP_VERILATOR_RESULTS = $(foreach c,$(TOP_CASES),build/top-verilator/$(c)/result) build/top-verilator/isolation/result
+
+# Plusargs and seed of a case
+top_args = $(call read_list,$(TOP_CASE_DIR)/$(1).args)
+top_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$(call top_args,$(1)))),1)
+
+# Run the model and compare bit for bit
+top_check = $(TOP_MODEL) build/$(2)/$(1) && $(TOP_COMPARE) build/$(2)/$(1)
+
+# The same after a simulation, which keeps its own exit status and fails the test on any error
+top_check_after = status=$$?; $(call top_check,$(1),$(2)) && exit $$status; exit 1
+
+.PHONY: test-top test-top-verilator test-plant
+
+test-top: $(TOP_RESULTS)
+	@scripts/test_summary.sh "Top-level tests in the simulator" $^
+
+build/top/top_%/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	  '$(call SIM_RUN,$(TOP_FILES),tb_top,$(call top_seed,top_$*),u_dut) +out=$(@D) $(call top_args,top_$*); $(call top_check_after,top_$*,top)' \
+	  '$(call SIM_COMPILE,$(TOP_FILES),tb_top)'
+
+# Compare the isolated channel of the two isolation runs
+build/top/isolation/result: build/top/top_isolation_alone/result build/top/top_isolation_shared/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py 9 build/top/top_isolation_alone build/top/top_isolation_shared'
+
+build/top-verilator/isolation/result: build/top-verilator/top_isolation_alone/result build/top-verilator/top_isolation_shared/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py 9 build/top-verilator/top_isolation_alone build/top-verilator/top_isolation_shared'
+
+test-top-verilator: $(TOP_VERILATOR_RESULTS)
+	@scripts/test_summary.sh "Top-level tests in Verilator" $^
+
+build/top-verilator/build.log: FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@D)/simulation
+	@echo "build    top-verilator"
+	@$(call VERILATOR_BUILD,$(TOP_FILES),tb_top,$(@D)) >$@ 2>&1 || true
+
+build/top-verilator/top_%/result: build/top-verilator/build.log
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	  '$(call VERILATOR_RUN,build/top-verilator,$(call top_seed,top_$*)) +out=$(@D) $(call top_args,top_$*); $(call top_check_after,top_$*,top-verilator)' \
+	  'test -x build/top-verilator/simulation'
+
+# Plant self-test, no design needed
+test-plant: build/plant/result
+	@scripts/test_summary.sh "Plant self-test" $^
+
+build/plant/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	  '$(call SIM_RUN,dv/top/plant_files.f,tb_plant,1,) +out=$(@D) +pilot_file=$(TOP_CASE_DIR)/pilot_sequence.hex +cycles=60000 && python3 dv/top/check_plant.py $(@D) $(TOP_CASE_DIR)/pilot_sequence.hex'
