@@ -1,0 +1,97 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written, by reviewers
+who had only the requirements and the plan, and again later from a second
+reading of the plan. Each row gives a failing case that the reviewers could
+show, its severity, how the design answers it and the test or run that covers
+it. Severity is high where output or state is corrupted or the block hangs,
+and medium where output is degraded or a target is at risk.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - Classifier at a 10-degree offset with W = 32 and an unsigned score calls 64-QAM right in only about half the frames at 20 dB, calls QPSK at high SNR 16-QAM, and never sees an 8PSK-to-QPSK change.
+     - High
+     - Signed score, an offset of 6 degrees, W = 128 and a margin of 0.25 per order step, with ties to the lower order, fixed from the model's confusion matrix (parameter chapter). The classifier itself is not built yet.
+     - ``dv/model/analysis.py`` (confusion matrix). ``top_mix`` runs blind channels with constellation changes and fails until the classifier exists.
+   * - Hold buffer without a fill state returns never-written or stale symbols after reset and restart, and loses the last K symbols when a channel stops.
+     - High
+     - Per-channel fill count that suppresses output until K symbols are in, and K drain passes on disable and by command.
+     - ``output`` unit test (fill suppression after reset and clear, K drain passes), ``ingress`` unit test (drains on disable), ``top_isolation_shared`` and ``top_restart_commit`` with every beat compared to the model
+   * - Block-rate pending slots with a lead of only D+1 symbols are read before the gain, commit or alignment is written, so output depends on spacing.
+     - High
+     - Each slot has its own lead in the consumer's units, and an assertion fires when a slot is written after it was due.
+     - ``top_isolation_alone`` and ``top_isolation_shared`` (channel 9 bit-identical alone and among 63 reconfigured channels, with gain updates, a commit and realignment), the slot checker assertion and its negative test ``ctx_store_late``, ``agc_slot``
+   * - Narrow widths still sum to about 704 context bits per channel.
+     - High
+     - Widths cut to the accuracy targets and a 120-bit union for three groups with disjoint lifetimes.
+     - ``ctx_budget`` unit test
+   * - The hold buffer needs one write and one read per symbol pass, and no ASAP7 macro deep enough has two ports.
+     - High
+     - Two one-port banks split by slot parity, K odd and a ring of K+1 slots.
+     - ``output`` unit test (four channels in adjacent cycles, ``banks_apart`` assertion), ``top_throughput``, ``make synth`` (36 one-port macros)
+   * - A restart with passes in flight lets old passes write state back after the valid bits clear.
+     - High
+     - The scheduler discards the channel's samples until none of its passes is in flight, then clears valid bits, slots and fill count.
+     - ``ingress`` unit test (restart at eight phases of a full-rate channel's spacing), ``top_isolation_shared``, the clear margin table of the context chapter
+   * - Quadrant correction only at the output leaves the loop at 45 degrees after 8PSK, the hang-up point of QAM decisions.
+     - High
+     - The pilot-resolved rotation is a phase step on the accumulator at the first payload symbol, through its own pending slot.
+     - ``frame`` and ``frame_step`` unit tests (steps in 90, 45 and 22.5 degrees), ``derotator`` unit test (step applied at its symbol count), ``top_hangup``, ``top_slip``
+   * - Re-enabling a disabled channel that had frame lock waits for a frame start that never comes.
+     - High
+     - Enable, restart and drain are immediate controls, and disabling clears the channel's context and so its frame lock.
+     - ``ingress`` unit test (disable and re-enable with a commit pending, a commit written while disabled), ``regs`` unit test
+   * - SNR estimated before the constellation is known overstates the noise by several dB.
+     - High
+     - Payload symbols update the noise estimate only once the frame's constellation is known, pilots always do.
+     - ``output`` unit test (noise estimate within 0.5 dB, pilots only in blind mode), every top-level scenario's beats against the model. Blind payload updates wait for the classifier.
+   * - A slip in frame f is seen only at the pilots of frame f+1.
+     - Medium
+     - The frame-start beat of frame f+1 reports the slip of the previous frame.
+     - ``top_slip`` (slip on the next frame start, counted once), ``output`` unit test (slip moved to the frame-start beat), ``frame`` unit test
+   * - Targets (b) and (c) need about 6 M RTL cycles.
+     - Medium
+     - Common random numbers between RTL and float model for (b), and for (c) the RTL where the budget allows, otherwise the bit-accurate model with the RTL checked bit-exact on at least 64 trials.
+     - ``make test`` measures both targets on a closed loop of the derotator and phase detector, with common noise for (b) and the 1,000 lock trials of (c) on the design (targets chapter)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A blind 8PSK carrier under the blind 4-QAM decision settles 22.5 degrees off, the pilot rotation rounds to 45 or 90 degrees, and the 8PSK candidate then scores negative in every frame.
+     - High
+     - A blind channel's pilot angle is resolved in 22.5-degree steps.
+     - ``frame`` unit test (blind rotation in 22.5-degree steps). The classifier that would then score 8PSK is not built.
+   * - The frequency handoff overwrites the pending phase step in a shared slot on slow carriers, so the frame runs 90 degrees off depending on spacing.
+     - High
+     - The phase step has its own slot, separate from the frequency handoff.
+     - ``derotator`` unit test (each slot applied at its exact count), ``top_qpsk`` to ``top_64qam`` and ``top_phase_wrap`` with a handoff and a step in every acquisition
+   * - With in-order issue, a 100 Msample/s carrier whose samples arrive at gaps of 3 and 5 makes the stream lose a cycle at every short gap, about 356 Msample/s.
+     - High
+     - An ingress queue lets other channels' samples issue past one that waits for its spacing, keeping order within a channel.
+     - ``ingress`` unit test (gaps of 3 and 5 at one sample per cycle), ``top_jitter`` (one sample per cycle, no stall), ingress proof
+   * - The classifier overwrites a frequency sum that spans several pilot blocks, because both live in the shared union.
+     - High
+     - The union belongs to the frequency estimator from frame lock until its handoff, and classification starts after it.
+     - The rule stands in the frame and frequency chapters. ``freq`` unit test (averaging over several blocks). The classifier is not built.
+   * - A restart discards a committed configuration that waited for a frame start.
+     - High
+     - A commit pending at a restart is applied when the restart completes, before the first new sample is issued.
+     - ``ingress`` unit test (restart with a commit pending under frame lock), ``regs`` unit test (restart after commit), ``top_restart_commit``
