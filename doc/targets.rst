@@ -9,7 +9,8 @@ to the phase detector and returns its error writes to the derotator's error
 queue, so the loop delay is the D = 3 of the specification. It writes one line
 per symbol with the rotated symbol and the phase lock flag.
 
-The script ``dv/targets/loop_targets.py`` does the rest in three steps:
+The script ``dv/targets/loop_targets.py`` does the rest in three steps, and
+has a fourth for the choice of the lock gains:
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +24,7 @@ The script ``dv/targets/loop_targets.py`` does the rest in three steps:
        ``build/targets/stimulus.txt``
    * - ``model``
      - runs a floating-point loop on the same received symbols, with the same
-       gains, the detector e3, the loop delay of three symbols and the lock
+       gains and detectors, the loop delay of three symbols and the lock
        detector's switch from hierarchical to full decisions in real
        arithmetic. The decisions, the detector and the noise source are those
        of ``dv/model/float_model.py``. The loop is the script's own, because
@@ -31,6 +32,10 @@ The script ``dv/targets/loop_targets.py`` does the rest in three steps:
    * - ``check``
      - reads the testbench's output, prints every figure beside its target and
        exits with 1 on a miss
+   * - ``study``
+     - runs the floating-point loop on lock trials of its own for every gain
+       pair near the bandwidth (see `Damping for acquisition`_). It is not
+       part of ``make test``
 
 Running the measurement
 -----------------------
@@ -42,15 +47,16 @@ Makefile after the top-level fragment::
    include dv/targets/targets.mk
 
 Without the fragment the unit test ``targets`` fails, because its stimulus is
-missing. To run the measurement alone, type ``make test-targets``. It takes
-about 80 seconds: the stimulus, then the simulation of 5.4 million cycles
-(about 15 seconds) beside the floating-point loop, then the check. The
-stimulus and the model are made again only when the script or the
-floating-point model changes. They take about 320 MB in ``build/targets/``,
-and the testbench writes its 110 MB of rotated symbols into its run folder,
-``build/test/unit/targets/1/``. Other flows that run the testbench
-(Verilator, coverage) read the same stimulus but write no symbols, so they
-check only that every pass returns with known values.
+missing. To run the measurement alone, type ``make test-targets``. From a
+clean build folder it takes about 100 seconds: the stimulus (15 seconds), the
+simulation of 6.4 million cycles (17 seconds), the floating-point loop (55
+seconds) and the check (11 seconds). The stimulus and the model are made
+again only when the script or the floating-point model changes. They take
+about 370 MB in ``build/targets/``, and the testbench writes its 135 MB of
+rotated symbols into its run folder, ``build/test/unit/targets/1/``. Other
+flows that run the testbench (Verilator, coverage) read the same stimulus but
+write no symbols, so they check only that every pass returns with known
+values.
 
 Stimulus
 --------
@@ -71,18 +77,26 @@ burst.
      - Case
      - Initial phase
      - Symbols per channel
-   * - 0 to 7
-     - QPSK, 10 dB, full decisions
+   * - 0 to 5
+     - QPSK, 10 dB, full decisions, e1
      - uniform within ±10 degrees
-     - 84,176 in one run
-   * - 8 to 15
-     - 16-QAM, 17 dB, full decisions
+     - 100,208 in one run
+   * - 6 to 11
+     - QPSK, 10 dB, full decisions, e3
      - uniform within ±10 degrees
-     - 84,176 in one run
-   * - 16 to 63
-     - 16-QAM, 20 dB, hierarchical decisions
+     - 100,208 in one run
+   * - 12 to 17
+     - 16-QAM, 17 dB, full decisions, e1
+     - uniform within ±10 degrees
+     - 100,208 in one run
+   * - 18 to 23
+     - 16-QAM, 17 dB, full decisions, e3
+     - uniform within ±10 degrees
+     - 100,208 in one run
+   * - 24 to 63
+     - 16-QAM, 20 dB, hierarchical decisions, e3
      - uniform over the circle
-     - trials of 4,000, 20 or 21 per channel, 1,000 in all
+     - trials of 4,000, 25 per channel, 1,000 in all
 
 A lock trial ends with five idle symbol slots, a channel clear
 (``ingress_ctx_clear``) and two more idle slots, so the next trial starts
@@ -92,42 +106,149 @@ Loop gains
 ----------
 
 The gains are register bytes (mantissa in bits 7 to 5, exponent in bits 4 to
-0) that move the phase by g·e·π/4 radian. The script measures Ke of e3 under
-full decisions at each operating point, takes the bytes within a factor of 1.6
-of the gains of equation (2.58) of the thesis *Contribution à l'étude du
+0) that move the phase by g·e·π/4 radian. For each case the script measures
+Ke of the detector under full decisions, takes the bytes within a factor of
+1.6 of the gains of equation (2.58) of the thesis *Contribution à l'étude du
 problème de synchronisation de porteuse dans le contexte de la Radio
-Intelligente* (section 2.5.3.2), and keeps the pair whose linearized loop, with its
-delay of three symbols, has BL·Ts nearest 10\ :sup:`-3` at a damping between
-0.6 and 0.85. BL·Ts is half the sum of the squared impulse response of the
-closed loop.
+Intelligente* (section 2.5.3.2) at a target damping, and keeps the pair whose
+linearized loop, with its delay of three symbols, has BL·Ts nearest
+10\ :sup:`-3` within a damping window. BL·Ts is half the sum of the squared
+impulse response of the closed loop, and the damping is
+α·Ke / (2·√(β·Ke)). The variance cases aim at a damping of 0.707 (window 0.6
+to 0.85). The lock trials aim at 1.25 (window 1.1 to 1.4), for the reason
+given below.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Ke of e3
+     - Detector
+     - Ke
      - alpha byte
      - beta byte
      - BL·Ts
      - Damping
    * - QPSK, 10 dB
+     - e1
+     - 0.981
+     - 0xEB
+     - 0xB4
+     - 1.019 × 10\ :sup:`-3`
+     - 0.687
+   * - QPSK, 10 dB
+     - e3
      - 1.388
      - 0xAB
      - 0xF5
      - 1.018 × 10\ :sup:`-3`
      - 0.698
    * - 16-QAM, 17 dB
+     - e1
+     - 0.973
+     - 0xEB
+     - 0xB4
+     - 1.013 × 10\ :sup:`-3`
+     - 0.684
+   * - 16-QAM, 17 dB
+     - e3
      - 1.231
      - 0x6A
      - 0xF5
      - 1.005 × 10\ :sup:`-3`
      - 0.789
-   * - 16-QAM, 20 dB
+   * - 16-QAM, 20 dB, lock trials
+     - e3
      - 1.264
-     - 0xAB
+     - 0xEB
+     - 0x33
+     - 1.000 × 10\ :sup:`-3`
+     - 1.233
+
+The lock trials keep e3, the detector without false lock points in the
+comparison of the thesis (section 3.6.1.3).
+
+Damping for acquisition
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A trial that starts far from lock builds up the frequency integrator while
+the hierarchical S-curve pulls the phase in, and then overshoots. A higher
+damping at the same BL·Ts gives a larger proportional gain and a smaller
+integral gain, so the overshoot is smaller. The cost is a slower pull-in of a
+frequency error by the integrator. To choose the damping, run::
+
+   python3 dv/targets/loop_targets.py study
+
+It takes about four minutes. It lists every distinct gain pair whose loop
+has BL·Ts within 0.9 to 1.1 × 10\ :sup:`-3` and a damping within 0.6 to
+2.2 (21 pairs at Ke = 1.264) and runs each on 500 lock trials of its own
+(seed 4177, not the trials of the measurement), with the lock detector's
+switch and with hierarchical decisions to the end. A selection of its output
+follows, with lock as defined below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - alpha byte
+     - beta byte
+     - BL·Ts (10\ :sup:`-3`)
+     - Damping
+     - Locked, with the switch
+     - Locked, without the switch
+   * - 0xAB
      - 0x32
-     - 1.008 × 10\ :sup:`-3`
+     - 1.008
      - 0.623
+     - 78.4 %
+     - 93.4 %
+   * - 0x6A
+     - 0xF5
+     - 1.024
+     - 0.799
+     - 90.2 %
+     - 97.8 %
+   * - 0x6A
+     - 0xB5
+     - 0.941
+     - 0.945
+     - 89.2 %
+     - 97.4 %
+   * - 0xEB
+     - 0x74
+     - 1.071
+     - 1.007
+     - 98.6 %
+     - 100 %
+   * - 0xEB
+     - 0xB5
+     - 1.036
+     - 1.103
+     - 99.6 %
+     - 100 %
+   * - 0xEB
+     - 0x33
+     - 1.000
+     - 1.233
+     - 100 %
+     - 100 %
+   * - 0x28
+     - 0xF6
+     - 1.092
+     - 1.507
+     - 100 %
+     - 100 %
+   * - 0x28
+     - 0xF7
+     - 1.037
+     - 2.131
+     - 100 %
+     - 100 %
+
+Every pair below a damping of 0.95 locks at most 93 % of the trials with the
+switch, every pair from 1.2 to 2.13 locks all of them, and the median lock
+time stays between 306 and 356 symbols from 1.0 to 2.13. A damping of 1.25
+sits inside that range, away from its lower edge, where the quantized pairs
+differ by up to 10 % in damping, and below the dampings that would slow the
+integrator further.
 
 Measurement
 -----------
@@ -139,14 +260,20 @@ quarter turn. Symbols fed in with a magnitude below 0.5 (variance) or 0.1
 is coarse in Q4.12.
 
 For target (b) the variance is the mean squared phase error after 5,000
-symbols of settling. The design is compared with the model on the same eight
-runs per point. The model is compared with the bound BL·Ts/(Es/N0), with
-BL·Ts = 10\ :sup:`-3`, on those eight runs and 120 more of its own (128 in
-all). The figures in parentheses are two standard errors, from the spread over
-the runs.
+symbols of settling. The design is compared with the model on the same six
+runs per point and detector, and this comparison is judged for both
+detectors. The model is compared with the bound BL·Ts/(Es/N0), with
+BL·Ts = 10\ :sup:`-3`, on those six runs and 120 more of its own (126 in
+all, the same 120 for both detectors). This comparison is judged for e1,
+the detector whose loop variance meets the bound at high Es/N0 in the thesis
+(section 3.6.2, figure 3.6), where the variance of e3 stays a constant step
+above it. The figures of e3 are printed for comparison. The figures in
+parentheses are two standard errors, from the spread over the runs.
 
 For target (c) a trial is locked at the first symbol from which the phase
-error stays within 5 degrees to the end of the trial. The 1,000 trials run on
+error stays within 5 degrees to the end of the trial of 4,000 symbols, and it
+counts when that symbol is 2,000 (2/(BL·Ts)) or earlier. Both attempts use
+this definition. The 1,000 trials run on
 the design, and the model runs on the same symbols for comparison. The script
 also reports the share with tolerances of 7.5 and 10 degrees and the phase
 lock flag, for information only.
@@ -154,60 +281,93 @@ lock flag, for information only.
 Results
 -------
 
-The figures below are from one run of ``make test-targets``. The check
-prints them with the same wording.
+The first attempt measured every case with e3 and the lock trials with a
+damping of 0.623 (0xAB and 0x32), on a layout of eight runs of 84,176 symbols
+per point and 1,000 other trials. The second attempt is the present setting.
+Its figures are from one run of ``make test-targets``, and the check prints
+them with the same wording.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Case
-     - Result
+     - First attempt
+     - Second attempt
      - Limit
      - Verdict
    * - (b), design against model
-     - QPSK, 10 dB
-     - 0.000 dB (±0.005)
+     - QPSK, 10 dB, e1
+     - not run
+     - -0.007 dB (±0.011)
      - ±0.5 dB
      - pass
    * - (b), design against model
-     - 16-QAM, 17 dB
+     - 16-QAM, 17 dB, e1
+     - not run
+     - +0.004 dB (±0.022)
+     - ±0.5 dB
+     - pass
+   * - (b), design against model
+     - QPSK, 10 dB, e3
+     - 0.000 dB (±0.005)
+     - 0.000 dB (±0.003)
+     - ±0.5 dB
+     - pass
+   * - (b), design against model
+     - 16-QAM, 17 dB, e3
      - +0.011 dB (±0.009)
+     - -0.006 dB (±0.008)
      - ±0.5 dB
      - pass
    * - (b), model against bound
-     - QPSK, 10 dB
-     - +0.227 dB (±0.088)
+     - QPSK, 10 dB, e1
+     - not run
+     - +0.205 dB (±0.085)
      - ±1 dB
      - pass
    * - (b), model against bound
-     - 16-QAM, 17 dB
-     - +1.194 dB (±0.078)
+     - 16-QAM, 17 dB, e1
+     - not run
+     - +0.258 dB (±0.081)
      - ±1 dB
-     - fail
+     - pass
+   * - (b), model against bound, for comparison
+     - QPSK, 10 dB, e3
+     - +0.227 dB (±0.088)
+     - +0.193 dB (±0.084)
+     - ±1 dB
+     - not judged
+   * - (b), model against bound, for comparison
+     - 16-QAM, 17 dB, e3
+     - +1.194 dB (±0.078)
+     - +1.143 dB (±0.077)
+     - ±1 dB
+     - not judged
    * - (c)
-     - 16-QAM, 20 dB, 1,000 trials on the design
+     - 16-QAM, 20 dB, e3, 1,000 trials on the design
      - 73.1 % locked within 2,000 symbols
+     - 100.0 % locked within 2,000 symbols
      - 95 %
-     - fail
+     - pass
 
-The design follows the model closely. Its phase is 0.01 degree rms from the
-model's on the same noise, and 999 of the 1,000 lock trials get the same
-verdict from both.
+In the second attempt the design's phase is 0.009 to 0.011 degree rms from
+the model's on the same noise, and every lock trial gets the same verdict from
+both. The lock trials lock at a median of 373 symbols and a 95th percentile of
+819 symbols. The model on the same trials without the
+switch to full decisions locks 99.9 %. With tolerances of 7.5 and 10 degrees
+the design locks every trial (medians 304 and 244), and its phase lock flag is
+set by symbol 2,000 and held in every trial (median 417).
 
-Target (b) misses at 16-QAM because the detector e3 is noisier than the bound
-there. This agrees with the detector and classifier parameters chapter, where
-the model alone gives +1.12 dB with e3.
+With e1, target (b) is met at both points. The variance of e3 at 16-QAM,
+17 dB, is still 1.14 dB above the bound, which agrees with the thesis.
 
-Target (c) misses with the 5 degree tolerance. In the model every failing
-trial starts more than 31 degrees from lock, and 96 % of the trials that start
-beyond 35 degrees fail. Such a trial overshoots by up to about 10 degrees and
-decays with a time constant of about 800 symbols at this bandwidth. The lock detector
-adds to it. With hierarchical decisions to the end, the model locks 92.5 % of
-the same trials, and the design's phase lock flag is set in every trial, at a
-median of 417 symbols, when the error is still 2.6 degrees (median) and up to
-8.2 degrees. With a 7.5 degree tolerance the design locks 95.2 %, and with 10
-degrees 99.9 %. The tolerance is not widened here to meet the target.
+With the first attempt's damping of 0.623 a trial that started more than
+about 31 degrees from lock overshot by up to about 10 degrees and decayed
+with a time constant of about 800 symbols, and the switch to full decisions
+made it worse (92.5 % without the switch in the model). At a damping of 1.233
+every trial is back within the 5 degree tolerance by symbol 2,000, with or
+without the switch.
 
 Limits
 ------
@@ -215,7 +375,9 @@ Limits
 The testbench runs the derotator and the phase detector only. Gain control,
 timing recovery, frame sync and the frequency estimator are left out, so no
 carrier has a frequency offset, pilots or a timing error, and no pass is held.
-The lock trials use one set of gains. A pair with a damping of 0.8 (0x6A and
-0xF5, BL·Ts 1.024 × 10\ :sup:`-3`) locked 87.8 % of the same trials in the
-model with the switch and 98.4 % without it. That comparison was run once by
-hand and is not part of ``make test``.
+The lock trials use one set of gains, chosen in the floating-point loop on
+trials of its own. The lock gains are not used for the variance points, and
+the variance gains not for the lock trials. No carrier in these runs has a
+frequency offset, so the slower pull-in of a frequency error at the higher
+damping is not measured here. The study of the damping runs outside
+``make test``, on the model only.

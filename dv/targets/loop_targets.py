@@ -10,23 +10,25 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import float_model as fm  # noqa: E402
 
 BL_TS = 1e-3
-DAMPING = 1 / np.sqrt(2)
-DAMPING_RANGE = (0.6, 0.85)
 LOOP_DELAY = 3
 CORDIC_GAIN = 1.6467602540
 SIGNAL_ONE = 4096
 CHANNELS = 64
 SPACING = 4
 BURST_ROUNDS = 16
-DETECTOR = "e3"
-DETECTOR_CODE = 2
+DETECTOR_CODE = {"e1": 0, "e2": 1, "e3": 2, "e4": 3, "e5": 4}
 MODE_CODE = {"QPSK": 1, "16QAM": 3}
 KIND_IDLE, KIND_SYMBOL, KIND_CLEAR = 0, 1, 2
+GAIN_KEYS = ("alpha_byte", "beta_byte", "alpha", "beta", "bandwidth", "damping", "ke")
 SEED = 2031
 
 # Target (b)
 VARIANCE_POINTS = (("QPSK", 10.0), ("16QAM", 17.0))
-VARIANCE_CHANNELS = 8
+VARIANCE_DETECTORS = ("e1", "e3")
+VARIANCE_JUDGED = "e1"
+VARIANCE_DAMPING = 1 / np.sqrt(2)
+VARIANCE_DAMPING_RANGE = (0.6, 0.85)
+VARIANCE_CHANNELS = 6
 VARIANCE_MODEL_ROWS = 120
 VARIANCE_SETTLE = 5000
 VARIANCE_START_DEG = 10.0
@@ -35,6 +37,9 @@ RTL_LIMIT_DB = 0.5
 BOUND_LIMIT_DB = 1.0
 
 # Target (c)
+LOCK_DETECTOR = "e3"
+LOCK_DAMPING = 1.25
+LOCK_DAMPING_RANGE = (1.1, 1.4)
 LOCK_TRIALS = 1000
 LOCK_ES_N0_DB = 20.0
 LOCK_LENGTH = 4000
@@ -45,6 +50,12 @@ LOCK_SHARE = 0.95
 LOCK_CLEAR_ROUND = 5
 LOCK_PERIOD = LOCK_LENGTH + LOCK_CLEAR_ROUND + 3
 LOCK_SENSITIVITY_DEG = (7.5, 10.0)
+
+# Damping study on trials of their own
+STUDY_SEED = 4177
+STUDY_TRIALS = 500
+STUDY_BANDWIDTH = (0.9e-3, 1.1e-3)
+STUDY_DAMPING = (0.6, 2.2)
 
 # Lock detector thresholds of hierarchical 16-QAM, in signal units squared
 LOCK_ENTER = 901 / 4096
@@ -80,14 +91,14 @@ def register_candidates(value):
     return found
 
 
-def choose_gains(ke):
-    """Gain bytes whose loop lies nearest BL*Ts = 1e-3 with a damping near 0.707."""
-    alpha, beta = fm.loop_gains(BL_TS, DAMPING, ke)
+def choose_gains(ke, target_damping, damping_range):
+    """Gain bytes whose loop lies nearest BL*Ts = 1e-3 with a damping in range."""
+    alpha, beta = fm.loop_gains(BL_TS, target_damping, ke)
     best = None
     for alpha_byte, alpha_gain in register_candidates(alpha):
         for beta_byte, beta_gain in register_candidates(beta):
             damping = alpha_gain * ke / (2 * np.sqrt(beta_gain * ke))
-            if not DAMPING_RANGE[0] <= damping <= DAMPING_RANGE[1]:
+            if not damping_range[0] <= damping <= damping_range[1]:
                 continue
             bandwidth = noise_bandwidth(alpha_gain, beta_gain, ke)
             score = abs(np.log(bandwidth / BL_TS))
@@ -98,8 +109,8 @@ def choose_gains(ke):
     return best
 
 
-def config_word(name, gains, hierarchical):
-    return ((int(hierarchical) << 22) | (MODE_CODE[name] << 19) | (DETECTOR_CODE << 16)
+def config_word(name, detector, gains, hierarchical):
+    return ((int(hierarchical) << 22) | (MODE_CODE[name] << 19) | (DETECTOR_CODE[detector] << 16)
             | (gains["alpha_byte"] << 8) | gains["beta_byte"])
 
 
@@ -153,18 +164,21 @@ def generate(folder):
     folder.mkdir(parents=True, exist_ok=True)
     source = fm.NoiseSource(SEED)
 
-    # Set the loop gains from the detector gain at each operating point
+    # Set the loop gains from the detector gain of each case
     gains = {}
-    for name, es_n0_db in VARIANCE_POINTS + (("16QAM", LOCK_ES_N0_DB),):
-        ke, _ = fm.detector_gain(name, DETECTOR, es_n0_db, count=1000000, seed=21)
-        gains[(name, es_n0_db)] = choose_gains(ke)
-        chosen = gains[(name, es_n0_db)]
-        log(f"gains for {name} at {es_n0_db:.0f} dB: Ke {ke:.3f}, alpha 0x{chosen['alpha_byte']:02x} "
-            f"({chosen['alpha']:.3e} rad), beta 0x{chosen['beta_byte']:02x} ({chosen['beta']:.3e} rad), "
-            f"damping {chosen['damping']:.3f}, BL*Ts {chosen['bandwidth']:.4e}")
+    cases = [(name, es_n0_db, detector, VARIANCE_DAMPING, VARIANCE_DAMPING_RANGE)
+             for name, es_n0_db in VARIANCE_POINTS for detector in VARIANCE_DETECTORS]
+    cases.append(("16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR, LOCK_DAMPING, LOCK_DAMPING_RANGE))
+    for name, es_n0_db, detector, damping, damping_range in cases:
+        ke, _ = fm.detector_gain(name, detector, es_n0_db, count=1000000, seed=21)
+        chosen = choose_gains(ke, damping, damping_range)
+        gains[(name, es_n0_db, detector)] = chosen
+        log(f"gains for {name} at {es_n0_db:.0f} dB with {detector}: Ke {ke:.3f}, alpha "
+            f"0x{chosen['alpha_byte']:02x} ({chosen['alpha']:.3e} rad), beta 0x{chosen['beta_byte']:02x} "
+            f"({chosen['beta']:.3e} rad), damping {chosen['damping']:.3f}, BL*Ts {chosen['bandwidth']:.4e}")
 
     # Lay out the lock trials on the remaining channels
-    lock_channels = CHANNELS - len(VARIANCE_POINTS) * VARIANCE_CHANNELS
+    lock_channels = CHANNELS - len(VARIANCE_POINTS) * len(VARIANCE_DETECTORS) * VARIANCE_CHANNELS
     periods = -(-LOCK_TRIALS // lock_channels)
     rounds = -(-periods * LOCK_PERIOD // BURST_ROUNDS) * BURST_ROUNDS
     kind = np.zeros((rounds, CHANNELS), dtype=np.int64)
@@ -178,23 +192,25 @@ def generate(folder):
     variance = {}
     channel = 0
     for name, es_n0_db in VARIANCE_POINTS:
-        chosen = gains[(name, es_n0_db)]
-        thetas = np.deg2rad(VARIANCE_START_DEG) * (2 * source.uniform(VARIANCE_CHANNELS) - 1)
-        rows = []
-        for theta in thetas:
-            rows.append(received_words(source, name, rounds, es_n0_db, theta))
-            kind[:, channel] = KIND_SYMBOL
-            count[:, channel] = np.arange(rounds) % 256
-            config[:, channel] = config_word(name, chosen, False)
-            words[:, channel] = rows[-1]
-            channel += 1
-        variance[name] = {"words": np.array(rows), "thetas": thetas, "first": channel - VARIANCE_CHANNELS}
+        for detector in VARIANCE_DETECTORS:
+            chosen = gains[(name, es_n0_db, detector)]
+            thetas = np.deg2rad(VARIANCE_START_DEG) * (2 * source.uniform(VARIANCE_CHANNELS) - 1)
+            rows = []
+            for theta in thetas:
+                rows.append(received_words(source, name, rounds, es_n0_db, theta))
+                kind[:, channel] = KIND_SYMBOL
+                count[:, channel] = np.arange(rounds) % 256
+                config[:, channel] = config_word(name, detector, chosen, False)
+                words[:, channel] = rows[-1]
+                channel += 1
+            variance[f"{name}_{detector}"] = {"words": np.array(rows), "thetas": thetas,
+                                              "first": channel - VARIANCE_CHANNELS}
 
     # Fill the lock channels, a channel clear after every trial
     lock_words = np.zeros((LOCK_TRIALS, LOCK_LENGTH), dtype=np.int64)
     lock_thetas = 2 * np.pi * source.uniform(LOCK_TRIALS)
     lock_place = np.zeros((LOCK_TRIALS, 2), dtype=np.int64)
-    chosen = gains[("16QAM", LOCK_ES_N0_DB)]
+    chosen = gains[("16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR)]
     for trial in range(LOCK_TRIALS):
         lane = channel + trial % lock_channels
         start = (trial // lock_channels) * LOCK_PERIOD
@@ -202,7 +218,7 @@ def generate(folder):
         span = slice(start, start + LOCK_LENGTH)
         kind[span, lane] = KIND_SYMBOL
         count[span, lane] = np.arange(LOCK_LENGTH) % 256
-        config[span, lane] = config_word("16QAM", chosen, True)
+        config[span, lane] = config_word("16QAM", LOCK_DETECTOR, chosen, True)
         words[span, lane] = lock_words[trial]
         kind[start + LOCK_LENGTH + LOCK_CLEAR_ROUND, lane] = KIND_CLEAR
         lock_place[trial] = (lane, start)
@@ -226,20 +242,22 @@ def generate(folder):
              **{f"words_{name}": variance[name]["words"] for name in variance},
              **{f"thetas_{name}": variance[name]["thetas"] for name in variance},
              **{f"first_{name}": variance[name]["first"] for name in variance},
-             **{f"gains_{name}_{int(es)}": np.array([gains[(name, es)][key] for key in
-                                                     ("alpha_byte", "beta_byte", "alpha", "beta",
-                                                      "bandwidth", "damping", "ke")])
-                for name, es in gains})
+             **{f"gains_{name}_{int(es)}_{detector}": np.array([gains[(name, es, detector)][key] for key in
+                                                                GAIN_KEYS])
+                for name, es, detector in gains})
     (folder / "stimulus.part.npz").replace(folder / "stimulus.npz")
     staged.replace(folder / "stimulus.txt")
     log(f"wrote {lines} cycles and {symbols} symbol passes to {folder / 'stimulus.txt'}")
 
 
 # Floating-point loop on the same received symbols
-def model_loop(received, name, alpha, beta, hierarchical, switch=True):
+def model_loop(received, name, detectors, alpha, beta, hierarchical, switch=True):
     """Phase estimate per symbol, and the lock state that chose each decision.
-    Without the switch, hierarchical decisions are kept to the end."""
+    Detectors and gains may be given per row. Without the switch, hierarchical
+    decisions are kept to the end."""
     rows, length = received.shape
+    detectors = np.broadcast_to(np.asarray(detectors), (rows,))
+    kinds = {kind: detectors == kind for kind in np.unique(detectors)}
     estimate = np.zeros((rows, length))
     locked_trace = np.zeros((rows, length), dtype=bool)
     queue = np.zeros((LOOP_DELAY + 1, rows))
@@ -266,7 +284,12 @@ def model_loop(received, name, alpha, beta, hierarchical, switch=True):
             decision = np.where(locked, fm.decide_full(w, name), fm.decide_hier16(w))
         else:
             decision = fm.decide_full(w, name)
-        error = fm.detector(w, decision, DETECTOR)
+        if len(kinds) == 1:
+            error = fm.detector(w, decision, detectors[0])
+        else:
+            error = np.zeros(rows)
+            for kind, rows_of_kind in kinds.items():
+                error[rows_of_kind] = fm.detector(w[rows_of_kind], decision[rows_of_kind], kind)
         queue[n % (LOOP_DELAY + 1)] = error
         locked_trace[:, n] = locked
         if not hierarchical:
@@ -296,10 +319,8 @@ def model_loop(received, name, alpha, beta, hierarchical, switch=True):
     return estimate, locked_trace
 
 
-def gains_of(stimulus, name, es_n0_db):
-    values = stimulus[f"gains_{name}_{int(es_n0_db)}"]
-    keys = ("alpha_byte", "beta_byte", "alpha", "beta", "bandwidth", "damping", "ke")
-    return dict(zip(keys, values))
+def gains_of(stimulus, name, es_n0_db, detector):
+    return dict(zip(GAIN_KEYS, stimulus[f"gains_{name}_{int(es_n0_db)}_{detector}"]))
 
 
 def row_variances(thetas, estimate, magnitude):
@@ -316,32 +337,91 @@ def model(folder):
     results = {}
     rounds = int(stimulus["rounds"])
 
-    # Variance points on the testbench's noise and on further rows
+    # Variance points on the testbench's noise and on further rows, every detector in one loop
     for name, es_n0_db in VARIANCE_POINTS:
-        gains = gains_of(stimulus, name, es_n0_db)
-        common = word_to_complex(stimulus[f"words_{name}"]) * CORDIC_GAIN / SIGNAL_ONE
         source = fm.NoiseSource(SEED + 1 + int(es_n0_db))
         thetas = np.deg2rad(VARIANCE_START_DEG) * (2 * source.uniform(VARIANCE_MODEL_ROWS) - 1)
         extra = np.array([word_to_complex(received_words(source, name, rounds, es_n0_db, theta))
                           for theta in thetas]) * CORDIC_GAIN / SIGNAL_ONE
-        log(f"model of {name} at {es_n0_db:.0f} dB on {len(common)} common and {len(extra)} further rows")
-        received = np.vstack((common, extra))
-        estimate, _ = model_loop(received, name, gains["alpha"], gains["beta"], False)
-        results[f"estimate_{name}"] = estimate[:len(common)]
-        results[f"bound_rows_{name}"] = row_variances(
-            np.concatenate((stimulus[f"thetas_{name}"], thetas)), estimate, np.abs(received))
+        blocks, detectors, alphas, betas, block_thetas = [], [], [], [], []
+        for detector in VARIANCE_DETECTORS:
+            gains = gains_of(stimulus, name, es_n0_db, detector)
+            common = word_to_complex(stimulus[f"words_{name}_{detector}"]) * CORDIC_GAIN / SIGNAL_ONE
+            blocks += [common, extra]
+            block_thetas += [stimulus[f"thetas_{name}_{detector}"], thetas]
+            rows = len(common) + len(extra)
+            detectors += [detector] * rows
+            alphas += [gains["alpha"]] * rows
+            betas += [gains["beta"]] * rows
+        log(f"model of {name} at {es_n0_db:.0f} dB with {', '.join(VARIANCE_DETECTORS)}, each on "
+            f"{VARIANCE_CHANNELS} common and {len(extra)} further rows")
+        received = np.vstack(blocks)
+        estimate, _ = model_loop(received, name, detectors, np.array(alphas), np.array(betas), False)
+        variances = row_variances(np.concatenate(block_thetas), estimate, np.abs(received))
+        first = 0
+        for detector in VARIANCE_DETECTORS:
+            span = slice(first, first + VARIANCE_CHANNELS + len(extra))
+            results[f"estimate_{name}_{detector}"] = estimate[first:first + VARIANCE_CHANNELS]
+            results[f"bound_rows_{name}_{detector}"] = variances[span]
+            first = span.stop
 
     # Lock trials on the testbench's noise
-    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB)
+    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR)
     received = word_to_complex(stimulus["lock_words"]) * CORDIC_GAIN / SIGNAL_ONE
     log(f"model of {len(received)} lock trials of 16QAM at {LOCK_ES_N0_DB:.0f} dB")
-    estimate, _ = model_loop(received, "16QAM", gains["alpha"], gains["beta"], True)
+    estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, gains["alpha"], gains["beta"], True)
     results["estimate_lock"] = estimate
     log("model of the same lock trials with hierarchical decisions to the end")
-    estimate, _ = model_loop(received, "16QAM", gains["alpha"], gains["beta"], True, switch=False)
+    estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, gains["alpha"], gains["beta"], True,
+                             switch=False)
     results["estimate_hierarchical"] = estimate
     np.savez(folder / "model.npz", **results)
     log(f"wrote {folder / 'model.npz'}")
+
+
+# Lock share against damping in the floating-point loop
+def lock_share(thetas, received, estimate, limit=LOCK_LIMIT):
+    error = fm.wrap(thetas[:, None] - estimate, np.pi / 2)
+    outside = (np.abs(error) >= np.deg2rad(LOCK_TOLERANCE_DEG)) & (np.abs(received) >= LOCK_MAGNITUDE)
+    times = np.where(outside.any(axis=1), received.shape[1] - np.argmax(outside[:, ::-1], axis=1), 0)
+    return np.mean(times <= limit), np.median(times)
+
+
+def study():
+    ke, _ = fm.detector_gain("16QAM", LOCK_DETECTOR, LOCK_ES_N0_DB, count=1000000, seed=21)
+    source = fm.NoiseSource(STUDY_SEED)
+    thetas = 2 * np.pi * source.uniform(STUDY_TRIALS)
+    received = np.array([word_to_complex(received_words(source, "16QAM", LOCK_LENGTH, LOCK_ES_N0_DB, theta))
+                         for theta in thetas]) * CORDIC_GAIN / SIGNAL_ONE
+
+    # List the distinct loops near the bandwidth
+    pairs = {}
+    bytes_all = [(mantissa << 5) | exponent for mantissa in range(1, 8) for exponent in range(32)]
+    for alpha_byte in bytes_all:
+        alpha = fm.gain_value(alpha_byte) * np.pi / 4
+        if not 0.5e-3 < alpha * ke < 4.5e-3:
+            continue
+        for beta_byte in bytes_all:
+            beta = fm.gain_value(beta_byte) * np.pi / 4
+            damping = alpha * ke / (2 * np.sqrt(beta * ke))
+            if not STUDY_DAMPING[0] <= damping <= STUDY_DAMPING[1]:
+                continue
+            bandwidth = noise_bandwidth(alpha, beta, ke)
+            if STUDY_BANDWIDTH[0] <= bandwidth <= STUDY_BANDWIDTH[1]:
+                pairs.setdefault((round(alpha, 12), round(beta, 15)),
+                                 (damping, alpha_byte, beta_byte, alpha, beta, bandwidth))
+    log(f"{len(pairs)} gain pairs with BL*Ts in {STUDY_BANDWIDTH} and damping in {STUDY_DAMPING}, "
+        f"{STUDY_TRIALS} trials of 16QAM at {LOCK_ES_N0_DB:.0f} dB with {LOCK_DETECTOR}, Ke {ke:.3f}")
+
+    # Run every pair with and without the switch to full decisions
+    for damping, alpha_byte, beta_byte, alpha, beta, bandwidth in sorted(pairs.values()):
+        shares = []
+        for switch in (True, False):
+            estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, alpha, beta, True, switch=switch)
+            shares.append(lock_share(thetas, received, estimate))
+        log(f"  alpha 0x{alpha_byte:02x} beta 0x{beta_byte:02x}, BL*Ts {bandwidth:.4e}, damping {damping:.3f}: "
+            f"{100 * shares[0][0]:.1f} % locked (median {shares[0][1]:.0f}), without the switch "
+            f"{100 * shares[1][0]:.1f} % (median {shares[1][1]:.0f})")
 
 
 # Response of the testbench, one line per symbol
@@ -392,52 +472,59 @@ def check(folder, response):
     log(f"read {np.count_nonzero(kind == KIND_SYMBOL)} rotated symbols from the testbench")
 
     # Target (b): variance against the model and the bound
-    log("target (b), steady-state phase-error variance, detector e3, full decisions")
+    log(f"target (b), steady-state phase-error variance, full decisions, the bound judged with "
+        f"{VARIANCE_JUDGED} only")
     for name, es_n0_db in VARIANCE_POINTS:
-        gains = gains_of(stimulus, name, es_n0_db)
-        first = int(stimulus[f"first_{name}"])
-        words = stimulus[f"words_{name}"]
-        thetas = stimulus[f"thetas_{name}"]
-        phase, magnitude = rtl_phase(rotated[:, first:first + VARIANCE_CHANNELS].T, words)
-        model_common = results[f"estimate_{name}"]
-        keep = magnitude[:, VARIANCE_SETTLE:] >= VARIANCE_MAGNITUDE
-        rtl_rows = row_variances(thetas, phase, magnitude)
-        model_rows = row_variances(thetas, model_common, magnitude)
-        rtl_variance = rtl_rows.mean()
-        model_variance = model_rows.mean()
-        difference = db(rtl_variance / model_variance)
-        spread = 2 * np.std(db(rtl_rows) - db(model_rows)) / np.sqrt(VARIANCE_CHANNELS)
+        for detector in VARIANCE_DETECTORS:
+            case = f"{name}_{detector}"
+            gains = gains_of(stimulus, name, es_n0_db, detector)
+            first = int(stimulus[f"first_{case}"])
+            words = stimulus[f"words_{case}"]
+            thetas = stimulus[f"thetas_{case}"]
+            phase, magnitude = rtl_phase(rotated[:, first:first + VARIANCE_CHANNELS].T, words)
+            model_common = results[f"estimate_{case}"]
+            keep = magnitude[:, VARIANCE_SETTLE:] >= VARIANCE_MAGNITUDE
+            rtl_rows = row_variances(thetas, phase, magnitude)
+            model_rows = row_variances(thetas, model_common, magnitude)
+            rtl_variance = rtl_rows.mean()
+            model_variance = model_rows.mean()
+            difference = db(rtl_variance / model_variance)
+            spread = 2 * np.std(db(rtl_rows) - db(model_rows)) / np.sqrt(VARIANCE_CHANNELS)
 
-        # Model on every row against the bound
-        all_rows = results[f"bound_rows_{name}"]
-        model_all = all_rows.mean()
-        bound = BL_TS / 10 ** (es_n0_db / 10)
-        to_bound = db(model_all / bound)
-        bound_spread = db(1 + 2 * np.std(all_rows) / np.sqrt(len(all_rows)) / model_all)
+            # Model on every row against the bound
+            all_rows = results[f"bound_rows_{case}"]
+            model_all = all_rows.mean()
+            bound = BL_TS / 10 ** (es_n0_db / 10)
+            to_bound = db(model_all / bound)
+            bound_spread = db(1 + 2 * np.std(all_rows) / np.sqrt(len(all_rows)) / model_all)
 
-        track = fm.wrap(phase - model_common, np.pi / 2)[:, VARIANCE_SETTLE:][keep]
-        track_rms = np.rad2deg(np.sqrt(np.mean(track**2)))
+            track = fm.wrap(phase - model_common, np.pi / 2)[:, VARIANCE_SETTLE:][keep]
+            track_rms = np.rad2deg(np.sqrt(np.mean(track**2)))
 
-        rtl_verdict = "PASS" if abs(difference) <= RTL_LIMIT_DB else "FAIL"
-        bound_verdict = "PASS" if abs(to_bound) <= BOUND_LIMIT_DB else "FAIL"
-        failures += (rtl_verdict == "FAIL") + (bound_verdict == "FAIL")
-        log(f"  {name} {es_n0_db:.0f} dB, alpha 0x{int(gains['alpha_byte']):02x} beta "
-            f"0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f}, linear BL*Ts {gains['bandwidth']:.4e}, "
-            f"damping {gains['damping']:.3f}")
-        log(f"    design {rtl_variance:.4e} rad^2, model on the same noise {model_variance:.4e} rad^2 "
-            f"({VARIANCE_CHANNELS} runs of {keep.shape[1]} symbols after {VARIANCE_SETTLE}), phase of the "
-            f"design {track_rms:.4f} deg rms from the model")
-        log(f"    design against model {difference:+.3f} dB (+-{spread:.3f} dB at 2 sigma), "
-            f"limit +-{RTL_LIMIT_DB} dB: {rtl_verdict}")
-        log(f"    model on {len(all_rows)} runs {model_all:.4e} rad^2, bound BL*Ts/(Es/N0) {bound:.4e} rad^2, "
-            f"{to_bound:+.3f} dB (+-{bound_spread:.3f} dB at 2 sigma), limit +-{BOUND_LIMIT_DB} dB: "
-            f"{bound_verdict}")
+            rtl_verdict = "PASS" if abs(difference) <= RTL_LIMIT_DB else "FAIL"
+            bound_verdict = "PASS" if abs(to_bound) <= BOUND_LIMIT_DB else "FAIL"
+            failures += rtl_verdict == "FAIL"
+            if detector == VARIANCE_JUDGED:
+                failures += bound_verdict == "FAIL"
+            else:
+                bound_verdict = f"{bound_verdict.lower()}, for comparison only"
+            log(f"  {name} {es_n0_db:.0f} dB, {detector}, alpha 0x{int(gains['alpha_byte']):02x} beta "
+                f"0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f}, linear BL*Ts "
+                f"{gains['bandwidth']:.4e}, damping {gains['damping']:.3f}")
+            log(f"    design {rtl_variance:.4e} rad^2, model on the same noise {model_variance:.4e} rad^2 "
+                f"({VARIANCE_CHANNELS} runs of {keep.shape[1]} symbols after {VARIANCE_SETTLE}), phase of "
+                f"the design {track_rms:.4f} deg rms from the model")
+            log(f"    design against model {difference:+.3f} dB (+-{spread:.3f} dB at 2 sigma), "
+                f"limit +-{RTL_LIMIT_DB} dB: {rtl_verdict}")
+            log(f"    model on {len(all_rows)} runs {model_all:.4e} rad^2, bound BL*Ts/(Es/N0) {bound:.4e} "
+                f"rad^2, {to_bound:+.3f} dB (+-{bound_spread:.3f} dB at 2 sigma), limit "
+                f"+-{BOUND_LIMIT_DB} dB: {bound_verdict}")
 
     # Target (c): lock time from a uniformly random phase
-    log(f"target (c), 16QAM at {LOCK_ES_N0_DB:.0f} dB, hierarchical decisions, e3, "
+    log(f"target (c), 16QAM at {LOCK_ES_N0_DB:.0f} dB, hierarchical decisions, {LOCK_DETECTOR}, "
         f"lock = phase error within {LOCK_TOLERANCE_DEG} deg of a quarter turn to the end of "
         f"{LOCK_LENGTH} symbols")
-    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB)
+    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR)
     place = stimulus["lock_place"]
     thetas = stimulus["lock_thetas"]
     rows = np.arange(LOCK_LENGTH)[None, :] + place[:, 1:2]
@@ -490,7 +577,7 @@ def check(folder, response):
 
 def main():
     parser = argparse.ArgumentParser(description="Accuracy targets (b) and (c)")
-    parser.add_argument("step", choices=("generate", "model", "check"))
+    parser.add_argument("step", choices=("generate", "model", "check", "study"))
     parser.add_argument("--folder", default="build/targets", type=Path)
     parser.add_argument("--response", default="build/test/unit/targets/1/response.txt", type=Path)
     args = parser.parse_args()
@@ -498,6 +585,8 @@ def main():
         generate(args.folder)
     elif args.step == "model":
         model(args.folder)
+    elif args.step == "study":
+        study()
     else:
         try:
             return check(args.folder, args.response)
