@@ -382,9 +382,15 @@ module tb_regs;
   endtask
 
   // Write ones and zeros to every register of the map
+  // Check the first, a middle and the last channel
+  localparam int ACCESS_CHANNELS[3] = '{0, 21, 63};
+
   task automatic test_access_types();
-    int channel = 21;
-    $display("[%0d] access types", cycle);
+    foreach (ACCESS_CHANNELS[k]) test_access_types_of(ACCESS_CHANNELS[k]);
+  endtask
+
+  task automatic test_access_types_of(input int channel);
+    $display("[%0d] access types, channel %0d", cycle, channel);
     for (int i = 0; i < jd_map_global_count(); i++) begin
       int unsigned address = jd_map_global(i, 0);
       logic [31:0] reset = jd_map_global(i, 2);
