@@ -211,10 +211,64 @@ Scenarios
      - a QPSK channel whose carrier turns to 16-QAM, a 16-QAM commit and a
        restart written back to back
      - after the restart, every matched frame is reported as 16-QAM
+   * - ``top_switch_qam``
+     - two forced 8PSK channels without frequency offset at carrier phases of
+       45 and 135 degrees, whose carriers turn to 16-QAM (22 dB) and 64-QAM
+       (26 dB) at frame 5, with CFG_MODE (hierarchical decisions) and COMMIT
+       written at position 700 of frame 4
+     - frame lock and 8PSK in STATUS and COMMIT pending at the write, every
+       payload beat of every matched frame in the transmitted constellation,
+       two frames or more from the switch on, each under the symbol error
+       limit, phase lock on every beat of every matched frame but the frame
+       of the switch, no slip, no frame lock loss, LOCK_COUNT zero
+   * - ``top_switch_64qam``
+     - a forced QPSK channel tracking a frequency offset of 0.005, switched
+       to 64-QAM with hierarchical decisions in the same way
+     - as above
+   * - ``top_skip_pilot``
+     - four channels at 100 Msample/s (QPSK and 8PSK at +338.9 ppm, 16-QAM
+       and QPSK at -338.6 ppm), so the sample grid slides half a symbol a
+       frame and the timing NCO must stuff or skip about once a frame, with the
+       frame offsets chosen to bring these events to the frame start
+     - every skip and stuff reported with its distance from the frame start,
+       at least one next to the first pilot symbol under frame lock, no slip,
+       no frame lock loss, LOCK_COUNT zero, frame starts 1,476 beats apart
 
 Every scenario is also compared bit-exactly with the model. The isolation
 check compares the two runs with ``dv/top/compare_channel.py`` and ignores the
 cycle column.
+
+Constellation switches
+----------------------
+
+In ``top_switch_qam`` and ``top_switch_64qam`` the carrier changes its payload
+constellation at frame 5, and the testbench writes the new mode and COMMIT at
+position 700 of frame 4, so that the commit is applied at the channel's next
+frame start. The run prints one line per matched frame with its payload label
+errors, the payload beats reported in another constellation and the beats
+without phase lock. Only the frame of the switch may lose phase lock.
+
+Skips and stuffs
+----------------
+
+The plant records every uneven gap between the symbol instants of a
+carrier's sample grid, that is where a receiver locked to the carrier must
+skip or stuff. The testbench also reads where the timing NCO did skip or
+stuff, from the design's ports. With the channel's samples exactly four cycles
+apart and the sink always ready, a symbol pass produces one beat after a fixed
+latency, so the beats of a channel are normally two samples apart, three
+after a skip and one after a stuff. A beat carries the symbol 143 symbols
+(the hold depth) before the one whose pass produced it, so an uneven gap
+before the beat of symbol n is a skip or stuff just before symbol n + 143. The
+frame starts on the port give that symbol's frame position.
+
+The events of the design fall within some tens of symbols of the plant's,
+because the timing loop jitters, and a skipping channel near the boundary
+often skips and stuffs several times in a row. The placement on the first
+pilot therefore holds for the fixed seed and frame offsets of
+``top_skip_pilot`` only. The scenario fails if no event lands just before or
+just after the first pilot symbol of a locked frame, and it prints every
+event with its distance from the frame start.
 
 Targets (b) and (c)
 -------------------

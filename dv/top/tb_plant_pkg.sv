@@ -199,6 +199,12 @@ package tb_plant_pkg;
     int symbol_log;
     int sample_log;
     bit prepared;
+    real last_phase;
+
+    // Symbol instants on the sample grid, and the skips and stuffs they imply
+    longint last_strobe_sample;
+    longint timing_event_symbols[$];
+    int timing_event_gaps[$];
 
     // Transmitted record, one entry a symbol
     byte unsigned sent_label[$];
@@ -228,6 +234,8 @@ package tb_plant_pkg;
       symbol_log = 0;
       sample_log = 0;
       prepared = 0;
+      last_phase = 0.0;
+      last_strobe_sample = -1;
     endfunction
 
     // Fill the pulse table once the rolloff is set
@@ -345,6 +353,25 @@ package tb_plant_pkg;
       return level;
     endfunction
 
+    // Record a symbol instant between the previous sample and this one, and an uneven gap
+    function void note_instants(input real t);
+      real previous;
+      longint strobe;
+      int gap;
+      if (samples_made == 0) return;
+      previous = sample_time(samples_made - 1);
+      strobe   = longint'($ceil(previous));
+      if (real'(strobe) >= t) return;
+      if (last_strobe_sample >= 0) begin
+        gap = int'(samples_made - last_strobe_sample);
+        if (gap != 2) begin
+          timing_event_symbols.push_back(strobe);
+          timing_event_gaps.push_back(gap);
+        end
+      end
+      last_strobe_sample = samples_made;
+    endfunction
+
     // Produce the next TDATA word of this carrier
     function logic [31:0] next_sample();
       real t;
@@ -361,7 +388,8 @@ package tb_plant_pkg;
       int level_q;
       if (!prepared) prepare();
       t = sample_time(samples_made);
-      last = longint'($floor(t)) + PULSE_SPAN;
+      note_instants(t);
+      last  = longint'($floor(t)) + PULSE_SPAN;
       first = last - 2 * PULSE_SPAN + 1;
       while (symbols_made <= last) make_symbol();
 
@@ -388,6 +416,7 @@ package tb_plant_pkg;
 
       // Rotate by the carrier phase
       phase = initial_phase + 2.0 * PI * freq_offset * t + phase_noise + real'(slips_applied) * PI / 2.0;
+      last_phase = phase;
       out_re = sum_re * $cos(phase) - sum_im * $sin(phase);
       out_im = sum_re * $sin(phase) + sum_im * $cos(phase);
 

@@ -249,6 +249,28 @@ module tb_top;
   int frames_unmatched[NUM_CHANNELS];
   int skip_frames[NUM_CHANNELS];
   int first_failure_reported[NUM_CHANNELS];
+  bit frame_phase_locks[NUM_CHANNELS][$];
+  longint frame_start_index[NUM_CHANNELS];
+
+  // Matched frames, one entry a frame
+  bit frame_report[NUM_CHANNELS];
+  longint matched_frames[NUM_CHANNELS][$];
+  int matched_constellations[NUM_CHANNELS][$];
+  int matched_errors[NUM_CHANNELS][$];
+  int matched_mismatches[NUM_CHANNELS][$];
+  int matched_unlocked[NUM_CHANNELS][$];
+  longint symbol_shift[NUM_CHANNELS];
+  bit symbol_shift_known[NUM_CHANNELS];
+  int frame_lock_drops[NUM_CHANNELS];
+  bit frame_lock_seen[NUM_CHANNELS];
+  longint locked_starts[NUM_CHANNELS][$];
+
+  // Strobe rhythm read from the beat spacing of a channel with evenly spaced samples
+  real rhythm_period[NUM_CHANNELS];
+  longint last_beat_cycle[NUM_CHANNELS];
+  longint rhythm_symbols[NUM_CHANNELS][$];
+  int rhythm_gaps[NUM_CHANNELS][$];
+  int rhythm_irregular[NUM_CHANNELS];
 
   // Report a failure, and only count it past the limit
   function automatic void fail(input string text);
@@ -336,6 +358,7 @@ module tb_top;
     since_frame_start[channel] = -1;
     previous_start_locked[channel] = 0;
     phase_lock_seen[channel] = 0;
+    frame_lock_seen[channel] = 0;
     wait_clear(channel);
     wait_cycles(64);
 
@@ -424,8 +447,10 @@ module tb_top;
     bit frame_lock;
     int slip;
     int llr;
+    longint index;
     beats[channel]++;
     beats_total++;
+    index = beats[channel] - beats_base[channel] - 1;
     frame_start = user[0];
     pilot = user[1];
     beat_constellation = int'(user[3:2]);
@@ -490,6 +515,15 @@ module tb_top;
       end
     end
 
+    if (rhythm_period[channel] > 0.0) note_rhythm(channel, index);
+
+    // Frame lock once seen should hold
+    if (frame_lock) frame_lock_seen[channel] = 1;
+    else if (frame_lock_seen[channel]) begin
+      frame_lock_drops[channel]++;
+      frame_lock_seen[channel] = 0;
+    end
+
     // Phase lock once seen should hold
     if (phase_lock) phase_lock_seen[channel] = 1;
     else if (phase_lock_seen[channel]) begin
@@ -531,10 +565,13 @@ module tb_top;
       if (collecting[channel]) finish_frame(channel);
       previous_start_locked[channel] = frame_lock;
       frame_starts_locked[channel] += frame_lock ? 1 : 0;
+      if (frame_lock) locked_starts[channel].push_back(index);
       since_frame_start[channel] = 0;
       collecting[channel] = frame_lock;
+      frame_start_index[channel] = index;
       frame_labels[channel].delete();
       frame_constellations[channel].delete();
+      frame_phase_locks[channel].delete();
     end
     if (since_frame_start[channel] >= 0) begin
       if (frame_lock && previous_start_locked[channel] && since_frame_start[channel] < FRAME_LENGTH) begin
@@ -563,8 +600,24 @@ module tb_top;
     if (collecting[channel]) begin
       frame_labels[channel].push_back(byte'(hard));
       frame_constellations[channel].push_back(byte'(beat_constellation));
+      frame_phase_locks[channel].push_back(phase_lock);
       if (frame_labels[channel].size() == FRAME_LENGTH) finish_frame(channel);
     end
+  endfunction
+
+  // Read a skip or stuff from the spacing of a channel's beats
+  function automatic void note_rhythm(input int channel, input longint index);
+    int gap;
+    if (last_beat_cycle[channel] >= 0) begin
+      gap = int'(real'(cycle - last_beat_cycle[channel]) / rhythm_period[channel]);
+      if (gap == 1 || gap == 3) begin
+        rhythm_symbols[channel].push_back(index + HOLD_DEPTH);
+        rhythm_gaps[channel].push_back(gap);
+      end else if (gap != 2) begin
+        rhythm_irregular[channel]++;
+      end
+    end
+    last_beat_cycle[channel] = cycle;
   endfunction
 
   // Match a received frame to the transmitted frame it is closest to
@@ -576,6 +629,9 @@ module tb_top;
     int errors;
     int payload_constellation;
     int reported;
+    int payload_errors;
+    int mismatches;
+    int unlocked;
     collecting[channel] = 0;
     carrier = u_channelizer.carriers[channel];
     if (carrier == null || frame_labels[channel].size() != FRAME_LENGTH) return;
@@ -613,9 +669,29 @@ module tb_top;
     if (reported != payload_constellation) constellation_misses[channel]++;
     // Count payload errors only, because the pilots of a block are decided before its quadrant step
     symbols_checked[channel] += PAYLOAD_LENGTH;
-    for (int i = PILOT_LENGTH; i < FRAME_LENGTH; i++) begin
-      if (carrier.label_at(best_first + i) != int'(frame_labels[channel][i]))
-        symbol_errors[channel]++;
+    payload_errors = 0;
+    mismatches = 0;
+    unlocked = 0;
+    for (int i = 0; i < FRAME_LENGTH; i++) begin
+      if (!frame_phase_locks[channel][i]) unlocked++;
+      if (i < PILOT_LENGTH) continue;
+      if (carrier.label_at(best_first + i) != int'(frame_labels[channel][i])) payload_errors++;
+      if (carrier.constellation_at(best_first + i) != int'(frame_constellations[channel][i]))
+        mismatches++;
+    end
+    symbol_errors[channel] += payload_errors;
+    matched_frames[channel].push_back(carrier.frame_number(best_first));
+    matched_constellations[channel].push_back(payload_constellation);
+    matched_errors[channel].push_back(payload_errors);
+    matched_mismatches[channel].push_back(mismatches);
+    matched_unlocked[channel].push_back(unlocked);
+    symbol_shift[channel] = best_first - frame_start_index[channel];
+    symbol_shift_known[channel] = 1;
+    if (frame_report[channel]) begin
+      $display(
+          "frame: channel %0d transmitted frame %0d (%s), %0d payload label errors, %0d beats in another constellation, %0d beats without phase lock",
+          channel, carrier.frame_number(best_first), constellation_name(payload_constellation),
+          payload_errors, mismatches, unlocked);
     end
     if (best_errors > 0 && first_failure_reported[channel] < 3) begin
       first_failure_reported[channel]++;
@@ -655,6 +731,7 @@ module tb_top;
       since_frame_start[c] = -1;
       previous_start_locked[c] = 0;
       phase_lock_seen[c] = 0;
+      frame_lock_seen[c] = 0;
       accepted_at_reset[c] = u_channelizer.accepted[c];
       symbol_base[c] = 0;
     end
@@ -941,6 +1018,15 @@ module tb_top;
       collecting[c] = 0;
       accepted_at_reset[c] = 0;
       symbol_base[c] = 0;
+      frame_report[c] = 0;
+      frame_start_index[c] = 0;
+      symbol_shift[c] = 0;
+      symbol_shift_known[c] = 0;
+      frame_lock_drops[c] = 0;
+      frame_lock_seen[c] = 0;
+      rhythm_period[c] = 0.0;
+      last_beat_cycle[c] = -1;
+      rhythm_irregular[c] = 0;
     end
     inputs_log = $fopen({run_dir, "/inputs.log"}, "w");
     outputs_log = $fopen({run_dir, "/outputs.log"}, "w");

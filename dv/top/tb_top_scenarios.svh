@@ -505,6 +505,339 @@ task automatic scenario_variance();
   check_counts();
 endtask
 
+// Frames of the new constellation queued after a switch, more than a run holds
+localparam int SWITCH_FRAMES_AFTER = 40;
+
+// Write a new mode and commit it in the frame before the switch
+task automatic commit_switch(input int channel, input int from, input int target);
+  tb_carrier carrier;
+  logic [31:0] status;
+  logic [31:0] control;
+  longint symbol;
+  real phase_degrees;
+  carrier = u_channelizer.carriers[channel];
+  read_register(channel_address(channel, STATUS_OFFSET), status);
+  if (status[1] !== 1'b1 || int'(status[4:3]) != from)
+    fail($sformatf(
+         "channel %0d: STATUS %08x before the commit, frame lock and %s expected",
+         channel,
+         status,
+         constellation_name(
+             from
+         )
+         ));
+  write_register(channel_address(channel, CFG_MODE_OFFSET), mode_word(target + 1, 1));
+  write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
+  read_register(channel_address(channel, CTRL_OFFSET), control);
+  if ((control & CTRL_COMMIT) == 0)
+    fail($sformatf("channel %0d: COMMIT no longer pending right after its write", channel));
+  symbol = carrier.symbols_sent();
+  phase_degrees = carrier.last_phase * 180.0 / PI;
+  phase_degrees -= 360.0 * $floor(phase_degrees / 360.0);
+  $display(
+      "switch: channel %0d commits %s near transmitted symbol %0d (frame %0d position %0d), carrier phase %0.1f degrees",
+      channel, constellation_name(target), symbol, carrier.frame_number(symbol),
+      carrier.frame_position(symbol), phase_degrees);
+endtask
+
+// Check every matched frame of a channel around its switch
+task automatic check_switch(input int channel, input int switch_frame, input int target);
+  int frames_before;
+  int frames_after;
+  longint frame;
+  logic [31:0] lock_count;
+  frames_before = 0;
+  frames_after  = 0;
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    frame = matched_frames[channel][i];
+    if (frame >= switch_frame) begin
+      frames_after++;
+      if (matched_constellations[channel][i] != target)
+        fail($sformatf(
+             "channel %0d transmitted frame %0d: the plant sent %s, not %s",
+             channel,
+             frame,
+             constellation_name(
+                 matched_constellations[channel][i]
+             ),
+             constellation_name(
+                 target
+             )
+             ));
+      if (matched_mismatches[channel][i] != 0)
+        fail($sformatf(
+             "channel %0d transmitted frame %0d: %0d payload beats not reported as %s",
+             channel,
+             frame,
+             matched_mismatches[channel][i],
+             constellation_name(
+                 target
+             )
+             ));
+      if (real'(matched_errors[channel][i]) > ser_limit * real'(PAYLOAD_LENGTH))
+        fail($sformatf(
+             "channel %0d transmitted frame %0d: %0d payload label errors, over the limit %0.2e",
+             channel,
+             frame,
+             matched_errors[channel][i],
+             ser_limit
+             ));
+    end else begin
+      frames_before++;
+      if (matched_mismatches[channel][i] != 0)
+        fail($sformatf(
+             "channel %0d transmitted frame %0d: %0d payload beats in another constellation before the switch",
+             channel,
+             frame,
+             matched_mismatches[channel][i]
+             ));
+    end
+    if (frame != switch_frame && matched_unlocked[channel][i] != 0)
+      fail($sformatf(
+           "channel %0d transmitted frame %0d: %0d beats without phase lock",
+           channel,
+           frame,
+           matched_unlocked[channel][i]
+           ));
+  end
+  $display("switch: channel %0d, %0d frames checked before the switch and %0d from frame %0d on",
+           channel, frames_before, frames_after, switch_frame);
+  if (frames_before < 1)
+    fail($sformatf("channel %0d: no frame checked before the switch", channel));
+  if (frames_after < plusarg_int("frames_after", 2))
+    fail($sformatf(
+         "channel %0d: %0d frames checked from the switch on, %0d needed",
+         channel,
+         frames_after,
+         plusarg_int(
+             "frames_after", 2
+         )
+         ));
+  if (slip_reports[channel] != 0)
+    fail($sformatf("channel %0d: %0d slips reported, none forced", channel, slip_reports[channel]));
+  if (frame_lock_drops[channel] != 0)
+    fail($sformatf("channel %0d lost frame lock %0d times", channel, frame_lock_drops[channel]));
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
+  if (lock_count !== 32'h0)
+    fail($sformatf(
+         "channel %0d: LOCK_COUNT reads %08x, no slip or loss expected", channel, lock_count));
+endtask
+
+// Forced constellation switch at a frame boundary, committed in the frame before
+task automatic scenario_switch();
+  tb_carrier carrier;
+  int channels[2];
+  int targets[2];
+  real phases[2];
+  real levels[2];
+  int offsets[2];
+  longint triggers[2];
+  int count;
+  int switch_frame;
+  int first;
+  channels[0] = plusarg_int("channel", 3);
+  channels[1] = plusarg_int("second_channel", 4);
+  targets[0] = plusarg_int("to", CONST_16QAM);
+  targets[1] = plusarg_int("second_to", -1);
+  phases[0] = plusarg_real("phase", 45.0);
+  phases[1] = plusarg_real("second_phase", 135.0);
+  levels[0] = esn0_db;
+  levels[1] = plusarg_real("second_esn0", esn0_db);
+  offsets[0] = plusarg_int("frame_offset", 1300);
+  offsets[1] = plusarg_int("second_frame_offset", 1000);
+  switch_frame = plusarg_int("switch_frame", 5);
+  count = targets[1] < 0 ? 1 : 2;
+  for (int i = 0; i < count; i++) begin
+    carrier = make_carrier(channels[i], 100.0, constellation);
+    for (int f = 1; f < switch_frame; f++) begin
+      carrier.constellation_sequence.push_back(constellation);
+    end
+    for (int f = 0; f < SWITCH_FRAMES_AFTER; f++) begin
+      carrier.constellation_sequence.push_back(targets[i]);
+    end
+    carrier.esn0_db = levels[i];
+    carrier.freq_offset = plusarg_real("freq", 0.0);
+    carrier.phase_noise_variance = plusarg_real("phase_noise", 1.0e-6);
+    carrier.clock_offset_ppm = plusarg_real("ppm", 100.0);
+    carrier.initial_phase = phases[i] * PI / 180.0;
+    carrier.frame_offset = offsets[i];
+    start_channel(channels[i], constellation + 1, hierarchical);
+    skip_frames[channels[i]] = ACQUISITION_FRAMES;
+    frame_report[channels[i]] = 1;
+    triggers[i] = 2 * symbol_at(carrier, plusarg_int("commit_frame", switch_frame - 1), 700);
+    $display("switch: channel %0d sends %s, then %s from frame %0d, at %0.1f dB and %0.1f degrees",
+             channels[i], constellation_name(constellation), constellation_name(targets[i]),
+             switch_frame, levels[i], phases[i]);
+  end
+  run_source(0);
+
+  // Commit in the payload of the frame before the switch, earlier trigger first
+  first = count == 2 && triggers[1] < triggers[0] ? 1 : 0;
+  for (int k = 0; k < count; k++) begin
+    int i;
+    i = k == 0 ? first : 1 - first;
+    wait_samples(channels[i], triggers[i]);
+    commit_switch(channels[i], constellation, targets[i]);
+  end
+  while (cycle < run_cycles) @(posedge clk);
+  check_counts();
+  for (int i = 0; i < count; i++) begin
+    check_channel_status(channels[i], targets[i]);
+    expect_decisions(channels[i], plusarg_int("frames", 3), ser_limit, 0, 0);
+    check_switch(channels[i], switch_frame, targets[i]);
+  end
+endtask
+
+// Signed distance of a symbol from the nearest frame start at or after a reference start
+function automatic int frame_offset_of(input longint symbol, input longint start);
+  longint position;
+  position = (symbol - start) % FRAME_LENGTH;
+  if (position < 0) position += FRAME_LENGTH;
+  if (position > FRAME_LENGTH / 2) position -= FRAME_LENGTH;
+  return int'(position);
+endfunction
+
+function automatic string gap_name(input int gap);
+  return gap == 3 ? "skip" : "stuff";
+endfunction
+
+// Report where the skips and stuffs of a channel fell, and count those on a first pilot
+task automatic report_timing_events(input int channel, output int on_pilot, output int near_start,
+                                    output int locked_events);
+  tb_carrier carrier;
+  longint first_start;
+  longint last_start;
+  longint symbol;
+  longint transmitted;
+  longint nearest;
+  longint distance;
+  int offset;
+  bit locked;
+  carrier = u_channelizer.carriers[channel];
+  on_pilot = 0;
+  near_start = 0;
+  locked_events = 0;
+  foreach (carrier.timing_event_symbols[i]) begin
+    symbol = carrier.timing_event_symbols[i];
+    $display(
+        "timing: channel %0d plant grid gives a %s before transmitted symbol %0d (frame position %0d)",
+        channel, gap_name(carrier.timing_event_gaps[i]), symbol, frame_offset_of(
+        symbol + longint'(carrier.frame_offset), 0));
+  end
+  if (locked_starts[channel].size() == 0 || !symbol_shift_known[channel]) begin
+    fail($sformatf("channel %0d: no locked frame start matched, so no event can be placed", channel
+         ));
+    return;
+  end
+  first_start = locked_starts[channel][0];
+  last_start  = locked_starts[channel][$];
+  for (int i = 0; i < rhythm_symbols[channel].size(); i++) begin
+    symbol = rhythm_symbols[channel][i];
+    transmitted = symbol + symbol_shift[channel];
+    offset = frame_offset_of(symbol, first_start);
+    locked = symbol > first_start && symbol <= last_start;
+    nearest = FRAME_LENGTH;
+    foreach (carrier.timing_event_symbols[k]) begin
+      distance = carrier.timing_event_symbols[k] - transmitted;
+      if (distance < 0) distance = -distance;
+      if (distance < nearest) nearest = distance;
+    end
+    $display(
+        "timing: channel %0d NCO %s before symbol %0d (transmitted %0d), %0d from a frame start, %s, plant event %0d symbols away",
+        channel, gap_name(rhythm_gaps[channel][i]), symbol, transmitted, offset,
+        locked ? "frame locked" : "outside the locked frames", nearest);
+    if (!locked) continue;
+    locked_events++;
+    if (offset >= -1 && offset <= 2) near_start++;
+    if (offset == 0 || offset == 1) begin
+      on_pilot++;
+      $display("skip: channel %0d NCO %s next to the first pilot of transmitted frame %0d",
+               channel, gap_name(rhythm_gaps[channel][i]), carrier.frame_number(
+               transmitted - longint'(offset)));
+    end
+  end
+  if (rhythm_irregular[channel] != 0)
+    fail($sformatf(
+         "channel %0d: %0d beat gaps fit no strobe rhythm", channel, rhythm_irregular[channel]));
+endtask
+
+// Channels of the skip scenario
+localparam int SKIP_CHANNELS = 4;
+
+// Skips and stuffs of the timing NCO landing on the first pilot symbol under frame lock
+task automatic scenario_skip_pilot();
+  tb_carrier carrier;
+  int constellations[SKIP_CHANNELS] = '{CONST_QPSK, CONST_16QAM, CONST_8PSK, CONST_QPSK};
+  real signs[SKIP_CHANNELS] = '{1.0, -1.0, 1.0, -1.0};
+  string offset_names[SKIP_CHANNELS] = '{
+      "frame_offset",
+      "second_frame_offset",
+      "third_frame_offset",
+      "fourth_frame_offset"
+  };
+  int channels;
+  int on_pilot;
+  int near_start;
+  int locked_events;
+  int total_on_pilot;
+  int total_near;
+  int total_locked;
+  logic [31:0] lock_count;
+  logic [31:0] events;
+  channels = plusarg_int("channels", SKIP_CHANNELS);
+
+  // Slide the sample grid by half a symbol a frame, stuffing on even channels and skipping on odd
+  for (int c = 0; c < channels; c++) begin
+    carrier = make_carrier(c, 100.0, constellations[c]);
+    carrier.clock_offset_ppm = signs[c] * 1.0e6 / (real'(2 * FRAME_LENGTH) - signs[c]);
+    carrier.frame_offset = plusarg_int(offset_names[c], carrier.frame_offset);
+    start_channel(c, constellations[c] + 1, constellations[c] >= CONST_16QAM ? 1 : 0);
+    skip_frames[c]   = ACQUISITION_FRAMES;
+    frame_report[c]  = 1;
+    rhythm_period[c] = 400.0 / 100.0;
+    $display("skip: channel %0d %s at %0.3f ppm, timing offset %0.4f symbol, frame offset %0d", c,
+             constellation_name(constellations[c]), carrier.clock_offset_ppm,
+             carrier.timing_offset, carrier.frame_offset);
+  end
+  run_source(run_cycles);
+  check_counts();
+  total_on_pilot = 0;
+  total_near = 0;
+  total_locked = 0;
+  for (int c = 0; c < channels; c++) begin
+    check_channel_status(c, constellations[c]);
+    expect_decisions(c, plusarg_int("frames", 3), ser_limit, 0, 0);
+    report_timing_events(c, on_pilot, near_start, locked_events);
+    total_on_pilot += on_pilot;
+    total_near += near_start;
+    total_locked += locked_events;
+    if (slip_reports[c] != 0)
+      fail($sformatf("channel %0d: %0d slips reported, none forced", c, slip_reports[c]));
+    if (frame_lock_drops[c] != 0)
+      fail($sformatf("channel %0d lost frame lock %0d times", c, frame_lock_drops[c]));
+    read_register(channel_address(c, LOCK_COUNT_OFFSET), lock_count);
+    read_register(channel_address(c, EVENT_OFFSET), events);
+    if (lock_count !== 32'h0 || events[1] !== 1'b0 || events[3] !== 1'b0)
+      fail($sformatf(
+           "channel %0d: LOCK_COUNT %08x and EVENT %08x show a slip or a loss of frame lock",
+           c,
+           lock_count,
+           events
+           ));
+  end
+  $display(
+      "skip: %0d skips and stuffs under frame lock, %0d within a symbol of a frame start, %0d on the first pilot symbol",
+      total_locked, total_near, total_on_pilot);
+  if (total_on_pilot < plusarg_int("on_pilot", 1))
+    fail($sformatf(
+         "%0d skips or stuffs fell on a first pilot symbol under frame lock, %0d needed",
+         total_on_pilot,
+         plusarg_int(
+             "on_pilot", 1
+         )
+         ));
+endtask
+
 task automatic run_scenario();
   case (test_name)
     "single": scenario_single();
@@ -521,6 +854,8 @@ task automatic run_scenario();
     "restart_commit": scenario_restart_commit();
     "lock_trials": scenario_lock_trials();
     "variance": scenario_variance();
+    "switch": scenario_switch();
+    "skip_pilot": scenario_skip_pilot();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
