@@ -46,7 +46,7 @@ First review
    * - Quadrant correction only at the output leaves the loop at 45 degrees after 8PSK, the hang-up point of QAM decisions.
      - High
      - The pilot-resolved rotation is a phase step on the accumulator at the first payload symbol, through its own pending slot.
-     - ``frame`` and ``frame_step`` unit tests (steps in 90, 45 and 22.5 degrees), ``derotator`` unit test (step applied at its symbol count), ``top_hangup``, ``top_slip``
+     - ``top_switch_qam`` (8PSK carriers at 45 and 135 degrees switched to 16-QAM and 64-QAM by a commit), ``frame`` and ``frame_step`` unit tests (steps in 90, 45 and 22.5 degrees), ``derotator`` unit test (step applied at its symbol count), ``top_hangup``, ``top_slip``
    * - Re-enabling a disabled channel that had frame lock waits for a frame start that never comes.
      - High
      - Enable, restart and drain are immediate controls, and disabling clears the channel's context and so its frame lock.
