@@ -5,7 +5,8 @@ SYNTH ?= gatesyn
 VERILATOR ?= verilator
 SLANG ?= slang
 FORMATTER ?= verible-verilog-format
-CI_TOOLS = $(SIM) $(SYNTH) $(VERILATOR) $(SLANG)
+EQY ?= eqy
+CI_TOOLS = $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(VERILATOR_COVERAGE) $(SBY) $(EQY)
 
 SIM_THREADS ?= 1
 VERILATOR_BUILD_JOBS ?= 2
@@ -42,3 +43,77 @@ SYNTH_ELAB = $(SYNTH) lint --top $(2) --rules chip --no-latches --portable \
 
 # Check the formatting
 FORMAT_CHECK = $(FORMATTER) --verify
+
+# Synthesis at the slow corner of ASAP7
+YOSYS ?= yosys
+SYNTH_THREADS ?= 4
+ASAP7_DIR ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+synth_macro_libs = $(foreach m,$(1),$(ASAP7_LIB_DIR)/$(m).lib)
+
+# Synthesize one top with the macros as black boxes
+# $(1) file list, $(2) top, $(3) constraints, $(4) output folder, $(5) macro modules
+SYNTH_RUN = $(SYNTH) tools/synth.tcl $(2) $(1) $(3) $(4) $(SYNTH_THREADS) \
+  $(SYNTH_CELL_LIBS) $(call synth_macro_libs,$(5))
+
+# Count the multipliers of one top in Yosys stat after width reduction
+# $(1) file list, $(2) top, $(3) output folder, $(4) macro modules
+MULTIPLIER_STAT = TMPDIR=/tmp $(YOSYS) -q -l $(3)/multipliers.log -p '\
+  $(if $(strip $(4)),read_liberty -lib $(call synth_macro_libs,$(4));) \
+  read_slang --ignore-assertions -f $(1) --top $(2); hierarchy -top $(2); \
+  proc; flatten; opt_expr; opt_clean; wreduce; opt_clean; \
+  tee -q -o $(3)/multipliers_stat.txt stat -width; tee -q -o $(3)/multipliers.txt dump t:$$mul'
+
+# Evaluate the context bits per channel
+# $(1) package, $(2) probe module file, $(3) output file
+CONTEXT_BITS_EVAL = TMPDIR=/tmp $(YOSYS) -q -p '\
+  read_slang $(1) $(2) --top jd_context_bits; hierarchy -top jd_context_bits; proc; opt; \
+  tee -q -o $(3) eval -show context_bits'
+
+# Check the synthesis reports against the targets
+SYNTH_REPORT = python3 tools/synth_report.py
+
+# Lay out one netlist with OpenROAD-flow-scripts on laypnr
+# $(1) settings, $(2) work folder, $(3) top, $(4) netlist, $(5) constraints, $(6) macro modules
+ORFS_HOME ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+PNR ?= laypnr
+PNR_THREADS ?= $(shell nproc)
+PNR_RUN = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(ORFS_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) FLOW_HOME=$(ORFS_HOME) \
+  DESIGN_NAME=$(3) PNR_NETLIST=$(abspath $(4)) PNR_SDC=$(abspath $(5)) PNR_MACROS="$(6)" \
+  OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_THREADS) \
+  POST_FINAL_REPORT_TCL=$(abspath tools/pnr_signoff.tcl) finish
+
+# Prove a routed netlist equal to its RTL
+# $(1) top, $(2) file list, $(3) netlist, $(4) synthesis stages, $(5) work folder, $(6) macro modules
+EQUIVALENCE_RUN = tools/equivalence.sh $(1) $(2) $(3) $(4) $(5) \
+  $(SYNTH_CELL_LIBS) $(call synth_macro_libs,$(6))
+
+# Coverage in Verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Build one testbench with line, branch and cover-point counters
+# $(1) file list, $(2) top, $(3) output folder, $(4) C files
+VERILATOR_COVERAGE_BUILD = $(call VERILATOR_BUILD,$(1),$(2),$(3),$(4)) --coverage-line --coverage-user
+
+# Run a coverage build
+# $(1) output folder, $(2) seed, $(3) coverage file
+VERILATOR_COVERAGE_RUN = $(call VERILATOR_RUN,$(1),$(2)) +verilator+coverage+file+$(3)
+
+# Merge coverage files
+# $(1) merged file, $(2) input files
+COVERAGE_MERGE = $(VERILATOR_COVERAGE) --write $(1) $(2)
+
+# Annotate the sources with their counts
+# $(1) annotation folder, $(2) merged file
+COVERAGE_ANNOTATE = $(VERILATOR_COVERAGE) --annotate $(1) $(2)
+
+# Formal proofs in SymbiYosys
+SBY ?= sby
+
+# Run one task of a proof
+# $(1) work folder, $(2) proof file, $(3) task
+FORMAL_RUN = TMPDIR=/tmp $(SBY) -f -d $(1) $(2) $(3)

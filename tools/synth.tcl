@@ -1,8 +1,8 @@
 # Synthesis of one top
-# Words: top, file list, constraints, output folder, then the Liberty files, macros last
 
-lassign $argv top file_list sdc_file out_dir
-set libraries [lrange $argv 4 end]
+# Take the Liberty files last, macros after the cells
+lassign $argv top file_list sdc_file out_dir threads
+set libraries [lrange $argv 5 end]
 
 # Read a file list with its nested lists and include folders
 proc read_file_list {list_file} {
@@ -33,13 +33,14 @@ proc read_file_list {list_file} {
 
 puts "synth: $top from $file_list"
 file mkdir $out_dir
-set_thread_count 8
+set_thread_count $threads
 
 # Read the cells, then the macros as black boxes from their Liberty
 foreach library $libraries {
   read_liberty $library
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 
 # Read the design without its checkers
 lassign [read_file_list $file_list] files includes
@@ -57,11 +58,9 @@ synthesize -effort medium -stages $out_dir/stages
 # Write the netlist and the reports
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
-report_design_area > $out_dir/area.txt
 report_cell_usage -flat > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_checks -path_count 10 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
-report_worst_slack -max > $out_dir/worst_slack.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 puts "synth: $top written to $out_dir"

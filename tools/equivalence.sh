@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Equivalence of a routed netlist and its RTL
+set -euo pipefail
+
+top=$1
+file_list=$2
+netlist=$3
+stages=$4
+folder=$5
+shift 5
+libraries=("$@")
+
+# Lay out the inputs one folder below the job, as eqcheck asks
+rm -rf "$folder"
+mkdir -p "$folder/in"
+cp "$netlist" "$folder/in/net.v"
+cp -r "$stages" "$folder/in/stages"
+
+# Write the reference with the macros as boxes
+echo "equivalence: writing the reference of $top"
+library_options=()
+for library in "${libraries[@]}"; do
+  library_options+=(--lib "$library")
+done
+gatesyn ref --top "$top" "${library_options[@]}" -o "$folder/in/ref.v" \
+  --findings "$folder/in/ref.found" -f "$file_list"
+
+# Let an x of the reference take any value where the RTL leaves one
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/in/ref.found"; then
+  golden_x=dont_care
+  echo "equivalence: the reference of $top holds x, so golden_x is dont_care"
+fi
+
+# Write the job
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  printf "liberty_files: [%s]\n" "$(printf "'%s', " "${libraries[@]}" | sed 's/, $//')"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  echo "hints: ['in/stages']"
+  echo "budget_wall_s: 1800"
+} >"$folder/job.yaml"
+
+# Prove it; only exit 0 passes
+echo "equivalence: proving $top"
+cd "$folder"
+eqcheck --config job.yaml

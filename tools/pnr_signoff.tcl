@@ -1,0 +1,29 @@
+# Layout sign-off figures
+
+set figures {}
+
+# Time setup and hold at both corners
+foreach corner {WC BC} {
+  lappend figures "setup_slack_$corner [format %.1f [worst_slack -max -corner $corner]]"
+  lappend figures "hold_slack_$corner [format %.1f [worst_slack -min -corner $corner]]"
+}
+
+# Check the wiring for opens
+lappend figures "wiring_faults [check_wiring]"
+
+# Count what the router's checker finds on the final layout
+set drc_file $::env(REPORTS_DIR)/signoff_drc.rpt
+detailed_route -check_only -output_drc $drc_file
+set violations 0
+if {[file exists $drc_file]} {
+  set handle [open $drc_file r]
+  set violations [llength [regexp -all -inline -line {^violation type} [read $handle]]]
+  close $handle
+}
+lappend figures "route_violations $violations"
+
+# Write the figures for the make target
+set handle [open $::env(REPORTS_DIR)/signoff.txt w]
+puts $handle [join $figures \n]
+close $handle
+puts "pnr: [join $figures {, }]"
