@@ -73,8 +73,18 @@ VERILATOR_RESULTS = $(call test_runs,unit,$(UNIT_TESTS),verilator)
 
 TOP_FRAGMENT ?= dv/top/top.mk
 -include $(TOP_FRAGMENT)
+include dv/targets/targets.mk
 
-test: test-unit $(if $(wildcard $(TOP_FRAGMENT)),test-top)
+test: test-unit test-model $(if $(wildcard $(TOP_FRAGMENT)),test-top)
+
+# Check the reference models on their own
+.PHONY: test-model
+test-model: build/model/selftest/result
+	@scripts/test_summary.sh "Reference model self-tests" $^
+
+build/model/selftest/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/selftest.log 600 'python3 dv/model/selftest.py'
 
 test-unit: $(UNIT_RESULTS)
 	@scripts/test_summary.sh "Unit tests in the simulator" $(UNIT_RESULTS)
@@ -121,6 +131,136 @@ format-check:
 # Run the planted faults of the listed units
 mutants:
 	@python3 dv/mutants/run.py --units dv/mutants/units.txt
+
+# Synthesize the whole design, or each unit top on its own
+SYNTH_DIR = build/syn
+SYNTH_SDC ?= syn/jd_demod_top.sdc
+SYNTH_UNIT_NAMES ?= agc timing derotator phase_detector frame_sync ingress egress regs snr hold_buffer demapper
+SYNTH_UNITS ?= $(basename $(notdir $(wildcard $(patsubst %,rtl/jd_%.sv,$(SYNTH_UNIT_NAMES)))))
+synth_list = $(if $(filter $(1),$(TOP)),$(TOP_LIST),$(if $(wildcard $(TOP_LIST)),$(TOP_LIST),$(SYNTH_DIR)/units.f))
+synth_outputs = $(foreach t,$(1),$(SYNTH_DIR)/$(t)/synthesis/synth.log $(SYNTH_DIR)/$(t)/multipliers/multipliers.txt)
+CLEAN_DIRS += $(SYNTH_DIR)
+
+.PHONY: synth synth-units
+synth: $(call synth_outputs,$(TOP)) $(SYNTH_DIR)/context_bits.txt
+	@$(SYNTH_REPORT) --whole $(SYNTH_DIR) $(TOP)
+
+synth-units: $(call synth_outputs,$(SYNTH_UNITS)) $(SYNTH_DIR)/context_bits.txt
+	@$(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_UNITS)
+
+# List every RTL source but the checkers
+$(SYNTH_DIR)/units.f: FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(filter-out %_checker.sv,$(wildcard rtl/*.sv)) >$@
+
+$(SYNTH_DIR)/%/synthesis/synth.log: FORCE $(if $(wildcard $(TOP_LIST)),,$(SYNTH_DIR)/units.f)
+	@test -f $(call synth_list,$*) || { echo "synth: $(call synth_list,$*) is missing"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "synth: synthesizing $* from $(call synth_list,$*)"
+	@$(call SYNTH_RUN,$(call synth_list,$*),$*,$(SYNTH_SDC),$(@D),$(MACRO_MODULES)) >$@ 2>&1 \
+	  || { tail -n 20 $@; echo "synth: synthesis of $* fails"; exit 1; }
+	@echo "synth: $* synthesized"
+
+$(SYNTH_DIR)/%/multipliers/multipliers.txt: FORCE $(if $(wildcard $(TOP_LIST)),,$(SYNTH_DIR)/units.f)
+	@test -f $(call synth_list,$*) || { echo "synth: $(call synth_list,$*) is missing"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(call MULTIPLIER_STAT,$(call synth_list,$*),$*,$(@D),$(MACRO_MODULES)) >/dev/null 2>&1 \
+	  || { tail -n 20 $(@D)/multipliers.log; echo "synth: Yosys cannot count the multipliers of $*"; exit 1; }
+	@echo "synth: multipliers of $* counted"
+
+$(SYNTH_DIR)/context_bits.txt: FORCE
+	@mkdir -p $(@D)
+	@$(call CONTEXT_BITS_EVAL,rtl/jd_pkg.sv,syn/jd_context_bits.sv,$@) >/dev/null 2>&1 \
+	  || { rm -f $@; echo "synth: Yosys cannot evaluate the context bits"; exit 1; }
+
+# Lay out the whole design, or each unit top, with the router and prove it, outside CI
+PNR_DIR = build/pnr
+PNR_UNITS ?= $(TOP)
+PNR_JOBS ?= 2
+pnr_netlist = $(SYNTH_DIR)/$(1)/synthesis/$(1).v
+CLEAN_DIRS += $(PNR_DIR)
+
+.PHONY: pnr pnr-results
+pnr:
+	@$(MAKE) JOBS=$(PNR_JOBS) pnr-results
+
+pnr-results: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/result)
+	@scripts/test_summary.sh "Layout and equivalence" $^
+
+$(PNR_DIR)/%/result: $(SYNTH_DIR)/%/synthesis/synth.log
+	@pnr/run_unit.sh $@ $* $(@D) \
+	  '$(call PNR_RUN,pnr/config.mk,$(@D),$*,$(call pnr_netlist,$*),$(SYNTH_SDC),$(MACRO_MODULES))' \
+	  '$(call EQUIVALENCE_RUN,$*,$(call synth_list,$*),$(@D)/results/asap7/$*/base/6_final.v,$(SYNTH_DIR)/$*/synthesis/stages,$(@D)/equivalence,$(MACRO_MODULES))'
+
+# Measure coverage in Verilator on every unit and top-level test
+COVERAGE_DIR = build/coverage
+COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
+COVERAGE_TARGET ?= 90
+COVERAGE_UNIT_RESULTS = $(call test_runs,unit,$(UNIT_TESTS),coverage)
+COVERAGE_TOP_RESULTS = $(if $(wildcard $(TOP_FRAGMENT)),$(foreach c,$(TOP_CASES),$(COVERAGE_DIR)/top/$(c)/result))
+COVERAGE_RESULTS = $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_RESULTS)
+CLEAN_DIRS += $(COVERAGE_DIR)
+
+.PHONY: coverage
+coverage: $(COVERAGE_RESULTS)
+	@scripts/test_summary.sh "Coverage runs in Verilator" $^ || echo "coverage: only passing runs are counted"
+	@passing=$$(grep -l '^PASS' $^ | sed 's/result$$/coverage.dat/'); \
+	  test -n "$$passing" || { echo "coverage: no passing run"; exit 1; }; \
+	  $(call COVERAGE_MERGE,$(COVERAGE_DIR)/merged.dat,$$passing) >$(COVERAGE_DIR)/merge.log 2>&1 \
+	  || { cat $(COVERAGE_DIR)/merge.log; echo "coverage: the runs cannot be merged"; exit 1; }
+	@rm -rf $(COVERAGE_DIR)/annotated
+	@$(call COVERAGE_ANNOTATE,$(COVERAGE_DIR)/annotated,$(COVERAGE_DIR)/merged.dat) >$(COVERAGE_DIR)/annotate.log 2>&1 \
+	  || { cat $(COVERAGE_DIR)/annotate.log; echo "coverage: the sources cannot be annotated"; exit 1; }
+	@python3 scripts/coverage_report.py --list $(TOP_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --target $(COVERAGE_TARGET) --report $(COVERAGE_DIR)/report.txt $(COVERAGE_DIR)/merged.dat
+
+.PRECIOUS: $(COVERAGE_DIR)/unit/%/build.log
+$(COVERAGE_DIR)/unit/%/build.log: FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@D)/simulation
+	@echo "build    coverage/unit/$*"
+	@$(call VERILATOR_COVERAGE_BUILD,$(TEST_ROOT)/unit/$*/files.f,tb_$*,$(@D),$(call test_dpi,unit,$*)) >$@ 2>&1 || true
+
+$(COVERAGE_DIR)/unit/%/result: $$(call seed_build,$$@)
+	@mkdir -p $(@D) && rm -f $(@D)/coverage.dat
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TEST_TIMEOUT) \
+	  '$(call VERILATOR_COVERAGE_RUN,$(<D),$(notdir $*),$(@D)/coverage.dat)' 'test -x $(<D)/simulation || { cat $<; false; }'
+
+$(COVERAGE_DIR)/top/build.log: FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@D)/simulation
+	@echo "build    coverage/top"
+	@$(call VERILATOR_COVERAGE_BUILD,$(TOP_FILES),tb_top,$(@D)) >$@ 2>&1 || true
+
+$(COVERAGE_DIR)/top/top_%/result: $(COVERAGE_DIR)/top/build.log
+	@mkdir -p $(@D) && rm -f $(@D)/coverage.dat
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	  '$(call VERILATOR_COVERAGE_RUN,$(COVERAGE_DIR)/top,$(call top_seed,top_$*),$(@D)/coverage.dat) +out=$(@D) $(call top_args,top_$*) && $(call top_check,top_$*,coverage/top)' \
+	  'test -x $(COVERAGE_DIR)/top/simulation || { cat $<; false; }'
+
+# Run every proof under formal
+FORMAL_DIR = build/formal
+FORMAL_TIMEOUT ?= 1800
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' $(1))
+FORMAL_RUNS ?= $(foreach f,$(sort $(wildcard formal/*/*.sby)),$(foreach t,$(or $(call formal_tasks,$(f)),all),$(basename $(notdir $(f)))/$(t)))
+formal_file = $(wildcard formal/*/$(1).sby)
+CLEAN_DIRS += $(FORMAL_DIR)
+
+.PHONY: formal
+EQUIVALENT_IDS = $(shell awk -F'\t' 'NR > 2 && $$1 !~ /^\#/ {print $$1}' dv/mutants/equivalent.tsv)
+formal: $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(r)/result) \
+  $(foreach i,$(EQUIVALENT_IDS),$(FORMAL_DIR)/mutants/$(i)/result)
+	@test -n "$(FORMAL_RUNS)" || { echo "formal: no proof under formal/"; exit 1; }
+	@scripts/test_summary.sh "Formal proofs" $^
+
+# Prove each planted fault that no test can catch equivalent to the design
+$(FORMAL_DIR)/mutants/%/result: FORCE
+	@scripts/run_test.sh $@ $(@D).log $(FORMAL_TIMEOUT) \
+	  'formal/mutants/prove.sh $* $(FORMAL_DIR)/mutants/work && echo TEST PASSED'
+
+$(FORMAL_DIR)/%/result: FORCE
+	@scripts/run_test.sh $@ $(@D)/sby.log $(FORMAL_TIMEOUT) \
+	  '$(call FORMAL_RUN,$(@D)/work,$(call formal_file,$(patsubst %/,%,$(dir $*))),$(filter-out all,$(notdir $*))) && echo TEST PASSED'
 
 # Name the tools that CI needs
 print-tools:
