@@ -1,0 +1,151 @@
+# Jayapura-DEMOD
+
+Jayapura-DEMOD is a 64-channel demodulator back end for a satellite gateway
+receiver. One time-shared pipeline at 400 MHz demodulates every carrier that
+the polyphase channelizer delivers, at 0.5 to 50 Msym/s per carrier and
+400 Msample/s in all, at two samples per symbol. Each channel's loop state
+lives in a context store of ASAP7 register-file macros, and every input sample
+makes exactly one pass through the pipeline. The block takes an AXI4-Stream of
+16-bit I/Q samples tagged with their channel, and delivers an AXI4-Stream of
+max-log LLRs and hard decisions with frame and pilot flags. It is controlled
+over AXI4-Lite and raises one interrupt.
+
+```
+            AXI4-Stream in (I/Q, TDEST)                       AXI4-Stream out (LLRs, TUSER, TDEST)
+                   |                                                       ^
+                   v                                                       |
+  +---------------------------+   +----------------+   +-----------+   +--------+
+  | ingress queue, scheduler  |-->| gain control   |-->| timing    |   | egress |
+  | (spacing, credits,        |   | (16-bit gain,  |   | recovery  |   | FIFO   |
+  |  restart, drain)          |   |  log-domain)   |   | (Farrow,  |   +--------+
+  +---------------------------+   +----------------+   |  Gardner, |       ^
+        ^          |                      ^            |  NCO)     |       |
+        |          |                      | power      +-----------+   +-----------+
+  +-----------+    |                      |                  |         | demapper  |
+  | registers |    |   +------------------+----------------- v ---+   | (max-log, |
+  | AXI4-Lite |    |   | symbol section                          |   |  1/sigma2)|
+  | shadow /  |    |   |  derotator (CORDIC, 24-bit phase)       |   +-----------+
+  | active    |    |   |  frame sync, slips, frequency estimate  |         ^
+  | config,   |    |   |  phase detector e1..e5, hierarchical,   |   +-----------+
+  | status,   |    |   |  lock detector, SNR                     |-->| hold      |
+  | IRQ       |    |   +-----------------------------------------+   | buffer    |
+  +-----------+    |                                                   +-----------+
+                   v
+        context store: 1R1W banks with forwarding, error queues (D = 3),
+        pending slots with leads, per-channel valid bits
+```
+
+## Features
+
+| Feature | State |
+| --- | --- |
+| AXI4-Stream input with an ingress queue that lets other channels pass a waiting one, four-cycle same-channel spacing, credits, discard and count of disabled channels | built, tested |
+| Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear | built, tested, bank proved |
+| Gain control with a log-domain gain through a pending slot | built, tested |
+| Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator, Gardner detector, second-order loop | built, tested |
+| Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
+| Phase detectors e1 to e5, full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and nested 64-QAM decisions, variance-based lock detector | built, tested |
+| Frame sync: differential pilot acquisition, flywheel, quadrant resolution by a phase step at the first payload symbol, slip detection and reporting | built, tested |
+| Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop | built, tested |
+| Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
+| AXI4-Lite registers: shadow and active configuration applied at frame start, enable, restart, drain, loop hold, S-curve capture, status, counters, events and interrupt | built, tested |
+| Blind constellation identification (blind decision and classifier) | not built |
+
+## Running the checks
+
+You run the checks of continuous integration with
+
+```
+make lint test elab
+```
+
+`.ci/run` installs what they need and runs exactly this. `make coverage`,
+`make formal` and `make mutants` give the coverage, the proofs and the
+planted-fault table, and `make synth` and `make pnr` the synthesis figures and
+the layout. `tools/README.rst` names the tool behind each step and holds their
+command lines, so the flow can move to other tools there.
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | the design, `jd_demod_top.f` (the shipped build) and `jd_checkers.f` (bound assertion checkers) |
+| `doc/` | `interface.rst` (ports and registers), `specification.rst` and `spec/` (microarchitecture and arithmetic), `verification.rst`, `targets.rst`, `design_review.rst` |
+| `dv/` | unit testbenches, the top-level testbench and plant, the reference models, the planted faults |
+| `sw/` | the register header for software |
+| `syn/`, `pnr/` | constraints and layout settings |
+| `formal/` | the proofs |
+| `tools/` | the tool command lines and notes |
+
+## Measured results
+
+Each figure names the make target that measured it. Targets are those of the
+requirements.
+
+| Target | Figure | Measured | Make target |
+| --- | --- | --- | --- |
+| (a) throughput | 64 channels summing to 400 Msample/s, ready sink | 0.9998 sample a cycle, no input stall, no sample lost (the shortfall is the source's own idle slots) | `make test` (`top_throughput`) |
+| (a) throughput | a 100 Msample/s carrier at gaps of 3 and 5 among 63 others | 1.0000 sample a cycle, no stall | `make test` (`top_jitter`) |
+| (b) design against float model | phase-error variance at BL·Ts = 1e-3, same noise | within 0.007 dB (limit 0.5 dB) at QPSK 10 dB and 16-QAM 17 dB | `make test` (`test-targets`) |
+| (b) float model against BL·Ts/(Es/N0) | detector e1 | +0.21 dB at QPSK 10 dB, +0.26 dB at 16-QAM 17 dB (limit 1 dB) | `make test` (`test-targets`) |
+| (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols | 100.0 % (95 % required), median 373 symbols | `make test` (`test-targets`) |
+| (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24) | `make synth` |
+| (d) context | bits per channel | 626 (limit 640) | `make test` (`ctx_budget`), `make synth` |
+| Invariant | channel output alone and among 63 reconfigured channels | bit-identical, 7,237 beats | `make test` (`top_isolation_*`) |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | 22 of 23 scenarios bit-exact and passing, `top_mix` a known failure | `make test` |
+| Coverage | lines and branches of the shipped RTL | 95.7 % lines, 92.8 % branches (limit 90 %), 13 of 14 cover points | `make coverage` |
+| Proofs | context bank, error queue, pending slot, egress FIFO, ingress | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
+| Planted faults | 30 one-line faults | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | -2 ps (8PSK demapper subtraction) | `make synth` |
+| Layout | whole block routed, WC and BC | setup +368 ps WC, hold +15 ps BC, no equivalence proof of the routed netlist | `make pnr` |
+
+The accuracy targets and the choice of loop gains behind them are described in
+`doc/targets.rst`, and the synthesis and layout figures in `syn/README.rst`.
+
+## Known issues
+
+Each line is a missed target, a failing test or a feature not yet built.
+Failing tests stay in the suite and are listed in `dv/known_failures.tsv`,
+so that `make test` reports them without failing.
+
+- Blind constellation identification is not built: no blind decision set
+  beyond QPSK, no classifier, no pilot-based phase lock for blind channels.
+  Blind channels demap every payload symbol as QPSK, the SNR of a blind
+  channel is updated from pilots only, and EVENT bit 5 (classifier ambiguity)
+  reads 0. `top_mix`, whose blind channels change constellation, fails for
+  this reason.
+- The default detector e3 stays 1.14 dB above BL·Ts/(Es/N0) for 16-QAM at
+  17 dB, so target (b) is met with detector e1, which the reference documents
+  show reaching the bound.
+- Target (c) is met at a damping of about 1.23. At a damping near 0.7 the lock
+  detector switches to full decisions early and the share falls below 95 %
+  (89 % at 0.95 in the float model).
+- The synthesis estimate misses the clock by 2 ps at the 41-bit subtraction of
+  the 8PSK demapper, so `make synth` fails. The routed block meets timing at
+  both corners, but the path has not yet been shortened in the RTL.
+- The routed netlist of the whole block has not been proved equal to the RTL,
+  and `jd_egress` alone does not route at its unit floorplan.
+- A drain issues its passes ahead of the ingress queue, one every four
+  cycles, so during a drain TREADY can drop for up to about 1.43 × (100 − r)
+  cycles for a channel of r Msample/s. No sample is lost.
+- Cubic Lagrange interpolation at two samples per symbol loses about 1.2 dB
+  of SNR on 64-QAM at 26 dB (interpolation error about −28 dB).
+- One pilot block leaves a frequency residual of about 4e-4 cycle per symbol
+  at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging more
+  blocks (CFG_MODE bits 13:12) reduces it.
+- The nested 64-QAM decision has a step in its S-curve at zero phase error,
+  because its block threshold equals the outer level, and it does not push the
+  first discontinuity outward.
+- With full decisions the lock detector cannot tell phase errors up to about
+  30 degrees from lock at high SNR, so it can flag lock while a QPSK, 8PSK or
+  non-hierarchical QAM channel is still pulling in.
+- A commit written while a channel's frame lock is changing applies either at
+  once or at the next frame start, depending on internal status latency.
+- The ingress proof runs with a 4-entry queue (the design has 8), and the
+  egress and ingress properties of nothing lost or duplicated exist only as
+  proofs, not as concurrent assertions.
+- Line and branch coverage of `jd_phase_detector` is 80 % and 62 % on its own,
+  the cover point `fifo_nearly_full` is never reached, and no testbench has a
+  covergroup yet.
+- The register block keeps its mirror, counters and S-curve sums in about
+  24,500 flops.
+- Each top-level scenario runs one fixed seed, and `top_skip_pilot` places its
+  NCO stuff on the first pilot through a tuned seed.
