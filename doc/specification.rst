@@ -164,3 +164,30 @@ union: the differential pilot history (only before frame lock), the lag-one
 frequency fields (from frame lock until the frequency handoff) and the
 classifier accumulators (only in the classification window, which starts after
 the handoff). The classifier is not built yet, so nothing writes its group.
+
+Constellation classification
+----------------------------
+
+The classifier is not built yet. The rules below fix how it must fit the
+units that are built, and the test plan in ``doc/verification.rst`` lists the
+cases that will cover it.
+
+* A blind channel's pilot rotation is resolved in steps of 22.5 degrees
+  (built, in the frame sync), because the blind QPSK decision can hold an
+  8PSK carrier 22.5 degrees off, where the 8PSK candidate would score
+  negative.
+* The classification window is the first W = 128 payload symbols after the
+  frequency handoff of the frame, because the window's accumulators share the
+  union with the lag-one frequency sum, which must survive until the handoff
+  even when it spans several pilot blocks.
+* From the first payload symbol of a blind channel until the winner applies,
+  the phase loop coasts on its frequency integrator (the error words are 0),
+  so the blind decision cannot pull the loop to a false phase during the
+  window.
+* The four candidates are scored with the signed ratio of the parameter
+  chapter, at an offset of 6 degrees, with a margin of 0.25 (log2) per order
+  step for a higher order and ties to the lower order. Without a clear winner
+  the previous constellation is kept and the ambiguity event is raised.
+* The winner applies to every payload symbol of the frame through the hold
+  buffer's current and previous frame constellation, and payload symbols
+  update the noise estimate only after it applies.

@@ -270,6 +270,20 @@ pilot therefore holds for the fixed seed and frame offsets of
 just after the first pilot symbol of a locked frame, and it prints every
 event with its distance from the frame start.
 
+Planned for the classifier
+--------------------------
+
+These cases wait for the classifier and will become scenarios with it:
+
+* a blind 8PSK carrier whose loop settles 22.5 degrees off under the blind
+  decision must be identified as 8PSK within the first frame after lock;
+* a frequency estimate averaged over four pilot blocks on a blind channel
+  must be handed off unchanged by the classification windows in between;
+* every constellation change at a frame boundary on a blind channel, QPSK to
+  64-QAM among them, must be demapped with the new constellation from the
+  first payload symbol of the changed frame (``top_mix`` holds two such
+  channels today and fails for want of the classifier).
+
 Targets (b) and (c)
 -------------------
 
