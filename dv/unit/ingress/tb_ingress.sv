@@ -765,6 +765,17 @@ module tb_ingress;
     sink_ready_percent = 100;
   endtask
 
+  // Stall the sink until the egress FIFO fills, then release it
+  task automatic test_sink_stall();
+    $display("[%0d] sink stalled until the egress is full", cycle);
+    sink_ready_percent = 0;
+    add_random_traffic(1500, 16, 0);
+    repeat (3000) @(posedge clk);
+    check(!dmd_chz_tready, "input still ready with the sink stalled and the egress full");
+    sink_ready_percent = 100;
+    wait_idle();
+  endtask
+
   // Alternate gaps of 3 and 5 on one carrier with others filling the stream
   task automatic test_uneven_gaps();
     int other = 1;
@@ -1023,6 +1034,7 @@ module tb_ingress;
     repeat (5) @(posedge clk);
     enable_all();
     test_random_traffic();
+    test_sink_stall();
     check_counts();
     test_uneven_gaps();
     test_restart_phases();
