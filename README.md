@@ -95,7 +95,8 @@ requirements.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 30 one-line faults | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | -2 ps (8PSK demapper subtraction) | `make synth` |
-| Layout | whole block routed, WC and BC | setup +368 ps WC, hold +15 ps BC, no equivalence proof of the routed netlist | `make pnr` |
+| Layout | whole block routed, WC and BC | every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
+| Layout by unit | 11 unit tops | 10 routed and proved equal, `jd_egress` fails routing at its unit floorplan | `make pnr PNR_UNITS=...` |
 
 The accuracy targets and the choice of loop gains behind them are described in
 `doc/targets.rst`, and the synthesis and layout figures in `syn/README.rst`.
@@ -121,8 +122,17 @@ so that `make test` reports them without failing.
 - The synthesis estimate misses the clock by 2 ps at the 41-bit subtraction of
   the 8PSK demapper, so `make synth` fails. The routed block meets timing at
   both corners, but the path has not yet been shortened in the RTL.
-- The routed netlist of the whole block has not been proved equal to the RTL,
-  and `jd_egress` alone does not route at its unit floorplan.
+- `make pnr` fails: the whole block routes cleanly and meets timing at both
+  corners, but the equivalence check of the routed netlist ends with no answer
+  after 1,800 s (4,418 registers unpaired). Laid out alone, `jd_egress` ends
+  with 124 metal-4 violations at its register-file macro pins, which route
+  cleanly in the whole block. No gate-level simulation of the netlist has been
+  run yet.
+- The port delays of the constraints (inputs 50 to 500 ps, outputs -30 to
+  500 ps) are the team's choice, for want of an interface budget.
+- The one-port RAM wrapper of the hold buffer decodes 32 macro rows of which 18
+  exist. Addresses beyond them are never used, but a read there would return
+  unknown data in simulation.
 - A drain issues its passes ahead of the ingress queue, one every four
   cycles, so during a drain TREADY can drop for up to about 1.43 × (100 − r)
   cycles for a channel of r Msample/s. No sample is lost.
