@@ -90,8 +90,8 @@ requirements.
 | (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24) | `make synth` |
 | (d) context | bits per channel | 626 (limit 640) | `make test` (`ctx_budget`), `make synth` |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, 7,237 beats | `make test` (`top_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | 22 of 23 scenarios bit-exact and passing, `top_mix` a known failure | `make test` |
-| Coverage | lines and branches of the shipped RTL | 95.7 % lines, 92.8 % branches (limit 90 %), 13 of 14 cover points | `make coverage` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 21 scenarios bit-exact; 20 pass their own checks, `top_mix` is a known failure | `make test` |
+| Coverage | lines and branches of the shipped RTL | 95.7 % lines, 92.8 % branches (limit 90 %), 14 of 14 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 30 one-line faults | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | -2 ps (8PSK demapper subtraction) | `make synth` |
@@ -153,8 +153,8 @@ so that `make test` reports them without failing.
   egress and ingress properties of nothing lost or duplicated exist only as
   proofs, not as concurrent assertions.
 - Line and branch coverage of `jd_phase_detector` is 80 % and 62 % on its own,
-  the cover point `fifo_nearly_full` is never reached, and no testbench has a
-  covergroup yet.
+  and the cover points of the test plan are the checkers' cover properties,
+  with no covergroup yet.
 - The register block keeps its mirror, counters and S-curve sums in about
   24,500 flops.
 - Each top-level scenario runs one fixed seed, and `top_skip_pilot` places its
