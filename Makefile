@@ -247,7 +247,7 @@ formal_file = $(wildcard formal/*/$(1).sby)
 CLEAN_DIRS += $(FORMAL_DIR)
 
 .PHONY: formal
-EQUIVALENT_IDS = $(shell awk -F'\t' 'NR > 2 && $$1 !~ /^\#/ {print $$1}' dv/mutants/equivalent.tsv)
+EQUIVALENT_IDS = $(shell awk -F'\t' '!/^\#/ && ++rows > 1 {print $$1}' dv/mutants/equivalent.tsv)
 formal: $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(r)/result) \
   $(foreach i,$(EQUIVALENT_IDS),$(FORMAL_DIR)/mutants/$(i)/result)
 	@test -n "$(FORMAL_RUNS)" || { echo "formal: no proof under formal/"; exit 1; }

@@ -35,7 +35,7 @@ for result in "$@"; do
     if known_reason "$label" >/dev/null; then
       printf '%-48s listed as a known failure but passes\n' ""
     fi
-  elif why=$(known_reason "$label"); then
+  elif [[ $verdict == FAIL ]] && why=$(known_reason "$label"); then
     known=$((known + 1))
     printf '%-48s known failure: %s\n' "" "$why"
   else
