@@ -199,6 +199,8 @@ package jd_pkg;
     logic [1:0]                   pilot_label;
     logic [FRAME_COUNT_WIDTH-1:0] frame_position;
     logic [ROTATION_WIDTH-1:0]    slip;
+    logic                         class_applied;
+    constellation_e               class_constellation;
   } frame_flags_t;
 
   // Derotator output, also the input of every unit that follows it in the
@@ -326,6 +328,15 @@ package jd_pkg;
     logic           constellation_change;
     logic           ambiguity;
   } output_status_t;
+
+  // Classifier verdict at the end of a blind channel's window
+  typedef struct packed {
+    logic           valid;
+    channel_t       channel;
+    logic           change;
+    logic           ambiguous;
+    constellation_e constellation;
+  } class_event_t;
 
   // Deferred-update writes from producers to the slots of their consumers
   typedef struct packed {
