@@ -405,23 +405,53 @@ Commit, restart and drain
 
 The shadow configuration (CFG_MODE to CFG_GAIN) is written by you at any time
 and has no effect until a commit copies it to the channel's active
-configuration. The timing of the copy, the samples that use it and the control
-sequences of restart, disable and drain are specified in the ingress,
-scheduler and egress chapter of the microarchitecture. The rules that concern
-the registers alone are these:
+configuration. While ENABLE is 1, the copy is made by one of the channel's
+samples, the applying sample, at the end of its lookup cycle (the cycle after
+its handshake on the sample input). The applying sample and every later sample
+use the new configuration, and every earlier sample uses the old one. The
+applying sample is found from the write cycle of the COMMIT write and the
+channel's samples alone:
+
+1. Number the channel's accepted samples from 0, counting from reset or the
+   last completed restart, modulo 256. Samples discarded by the ingress are
+   not counted.
+2. The request is seen by every accepted sample whose lookup cycle is at or
+   after the write cycle, up to the applying sample.
+3. Among these samples, take the first whose pass produces a symbol (a strobe
+   of timing recovery) with frame lock clear or frame start set. These are
+   the flags of that symbol as frame sync computes them, reported in TUSER
+   bits 5 and 0.
+4. If that sample has number n, the sample numbered n + 32 (modulo 256) is
+   the applying sample.
+
+A channel without frame lock therefore applies a commit 32 samples after its
+first symbol that sees the request. A locked channel waits for the next frame
+start, and if it loses frame lock first, its first symbol without frame lock
+decides. The sample-input timing of the other channels has no effect on the
+outcome. The ingress, scheduler and egress chapter of the microarchitecture
+describes how the request reaches frame sync and comes back.
+
+The other rules of the copy are these:
 
 * A commit copies the shadow as it is in the cycle of the copy. If you write
   the shadow again while COMMIT is pending, the later value is copied, and
   there is one copy.
+* A COMMIT write while COMMIT reads 1 has no further effect, and the applying
+  sample stays the one of the first write.
 * A COMMIT write whose write cycle is the cycle after a copy (the write
   performed at the same edge as the copy) leaves COMMIT set, so the new
-  request is applied by a second copy.
+  request is applied by a second copy. Its first sample is the one after the
+  applying sample of the first copy.
 * A CFG write performed at the same edge as a copy is not part of that copy.
   It stays in the shadow for the next commit.
-* While the channel has no frame lock or ENABLE is 0, a pending commit is
-  copied at the end of the first cycle in which COMMIT reads 1.
+* While ENABLE is 0, a pending commit is copied at the end of the first cycle
+  in which COMMIT reads 1.
 * When a channel's restart completes, a pending commit is copied at the same
-  edge as the clear of its frame lock.
-* A W1S write to RESTART or DRAIN while the same bit reads 1 has no further
-  effect. A write performed at the same edge as the completion sets the bit
-  again, and the command is carried out once more.
+  edge as the clear of its frame lock, and a request seen by earlier samples
+  is dropped.
+* A channel that is enabled but receives no samples keeps COMMIT at 1.
+
+Restart, disable and drain are specified in the ingress, scheduler and egress
+chapter of the microarchitecture. A W1S write to RESTART or DRAIN while the
+same bit reads 1 has no further effect. A write performed at the same edge as
+the completion sets the bit again, and the command is carried out once more.

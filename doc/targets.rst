@@ -381,3 +381,67 @@ the variance gains not for the lock trials. No carrier in these runs has a
 frequency offset, so the slower pull-in of a frequency error at the higher
 damping is not measured here. The study of the damping runs outside
 ``make test``, on the model only.
+
+Interpolation loss
+------------------
+
+The Farrow interpolator of timing recovery adds an error to every strobe,
+which counts against the SNR of the dense constellations. It is measured in
+floating point, outside ``make test``, with the command::
+
+   python3 dv/model/farrow_design.py report
+
+which designs the coefficients of the timing recovery chapter and prints the
+table below in about 40 seconds. Two figures are measured for each set of
+coefficients:
+
+* The interpolation error is the mean squared difference between the
+  interpolant and the true value of a signal whose power spectrum is that of
+  the raised-cosine pulse (roll-off 0.35) at two samples per symbol, relative
+  to the signal power. It is given as the mean over 64 fractions and at
+  u = 1/2.
+* The strobe error and the effective SNR are measured on 64-QAM symbols of
+  unit energy through the pulse of the plant (raised cosine, roll-off 0.35,
+  cut at ±8 symbols), at 32 sampling phases 1/64 symbol apart with 3,960
+  strobes each. The strobe error is taken without noise. The effective SNR is
+  the symbol energy over the mean squared error of the strobes against the
+  sent symbols, with the plant's white noise added at Es/N0 = 26 dB, and the
+  loss is 26 dB minus the effective SNR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Coefficients
+     - Error, mean
+     - Error at u = 1/2
+     - Strobe error
+     - Effective SNR
+     - Loss at 26 dB
+   * - cubic Lagrange
+     - -31.44 dB
+     - -28.56 dB
+     - -29.03 dB
+     - 24.95 dB
+     - 1.05 dB
+   * - band fit, real-valued
+     - -39.22 dB
+     - -36.32 dB
+     - -38.35 dB
+     - 26.57 dB
+     - -0.57 dB
+   * - band fit, multiples of 1/96 (the design)
+     - -39.20 dB
+     - -36.31 dB
+     - -38.28 dB
+     - 26.57 dB
+     - -0.57 dB
+
+The band fit lowers the interpolation error by 7.8 dB, which is well beyond
+the 3 dB needed to justify a change from Lagrange. The negative loss is not
+an error of the measurement. The plant adds white noise at the sample rate,
+and between two samples the interpolator sums four noisy samples with weights
+whose squares add to less than 1, so it removes part of the noise outside the
+signal band. At u = 0 the strobe is the sample itself, with its full noise.
+The Lagrange figures include the same effect. The measurement covers the
+interpolator alone, on ideal symbol instants, and the timing loop, the
+history rounding to 10 bits and the fixed-point recursion are not part of it.

@@ -109,43 +109,54 @@ channel in ``beat.tdest``.
 Configuration commit
 --------------------
 
-Writing CTRL.COMMIT sets the channel's commit-pending flag. The shadow
-configuration is copied to the active configuration once per request, in one
-of three ways.
+Writing CTRL.COMMIT sets the channel's commit-pending flag, and the shadow
+configuration is copied to the active configuration once per request. While
+ENABLE is 1, the request travels with the channel's samples to frame sync,
+which knows the frame lock of each symbol, and comes back to the ingress as a
+scheduled apply:
 
-Without frame lock
-   If the channel has no frame lock in the lookup cycle of one of its
-   samples while COMMIT reads 1, that sample applies the commit. The
-   registers also copy the shadow at the end of the first cycle in which
-   COMMIT reads 1 and either frame lock or ENABLE is 0, so a channel with no
-   traffic does not keep the commit pending. Both copies happen at the same
-   edge and copy the same value.
+1. Every sample queued while COMMIT reads 1 in its lookup cycle carries
+   ``commit_pending`` = 1, except the sample that applies the commit.
+2. Frame sync sends a commit request for every frame pass (a pass with a
+   strobe) that carries ``commit_pending`` and either has no frame lock or is
+   at frame position 0. The request holds ``apply_count``, the pass's
+   ``sample_count`` plus ``COMMIT_LEAD_SAMPLES`` (32), modulo 256.
+3. The ingress takes a request if the channel's COMMIT reads 1, no apply is
+   scheduled for the channel, and the request's pass was queued after the
+   channel's last applying sample (see below). Other requests are ignored.
+   The first request taken therefore comes from the first frame pass that
+   carries the flag and has no frame lock or starts a frame.
+4. The queued sample of the channel whose ``sample_count`` equals
+   ``apply_count`` applies the commit. It carries the shadow as it is in its
+   lookup cycle, and the registers copy the shadow to the active
+   configuration at the end of that cycle.
 
-At the frame start
-   A pass carries ``commit_pending`` = 1 while the flag is set. When frame
-   sync finds the frame-start symbol in such a pass, it sends a commit
-   request with ``apply_count`` equal to the pass's ``sample_count`` plus
-   ``COMMIT_LEAD_SAMPLES`` (32), modulo 256. The queued sample of the channel
-   whose ``sample_count`` equals ``apply_count`` applies the commit. A later
-   request for the same channel, before the apply, replaces the apply count.
-   A request for a channel whose flag is clear is ignored.
-
-At a restart or disable
-   When the channel's clear is sent, its frame lock is cleared and a pending
-   commit is copied at the same edge (see `Restart`_).
-
-A sample that applies a commit carries the shadow as it is in its lookup
-cycle, and the copy to the active configuration happens at the end of that
-cycle. Every later sample of the channel carries the new active configuration,
-and every earlier one the old, whatever their issue cycles. Shadow writes whose
+Every later sample of the channel carries the new active configuration, and
+every earlier one the old, whatever their issue cycles. Shadow writes whose
 write cycle is at or before the applying sample's lookup cycle are included,
-and later ones are kept for the next commit.
+and later ones are kept for the next commit. The outcome depends only on the
+write cycle, the channel's lookup cycles and the frame flags of its symbols,
+as stated in the Jayapura-DEMOD interface.
 
-The frame-start request must reach the ingress before the lookup cycle of the
+Passes queued before an applying sample may still carry ``commit_pending`` =
+1 and reach frame sync after the apply. To keep their requests from
+scheduling a later commit, the ingress keeps the ``sample_count`` of the
+channel's last applying sample, and until 64 more samples of the channel have
+been queued, it ignores a request whose pass count (``apply_count`` minus 32)
+lies before it, modulo 256. Such a pass reaches frame sync within 32 samples
+of the apply, for the reason given below, so none arrives after the window.
+
+A commit request must reach the ingress before the lookup cycle of the
 sample with ``apply_count``. The lead of 32 samples covers the latency from
 issue to frame sync at the four-cycle spacing plus the nine samples of one
 channel that can wait between the input and the issue. A late request is
 reported by an assertion, and the commit is then applied by the next sample.
+
+The registers copy a pending commit on their own in two cases. While ENABLE
+is 0, they copy it at the end of the first cycle in which COMMIT reads 1,
+because a disabled channel has no samples to carry it. When the channel's
+clear is sent, they copy it at the same edge as the clear of the frame lock,
+and the ingress drops any scheduled apply (see `Restart`_).
 
 Restart
 -------
@@ -199,8 +210,8 @@ lost.
 
 Writing ENABLE from 1 to 0 sets DRAIN and RESTART in the same write. The
 channel's queued samples are issued, then its K drain passes, then the clear
-once they have retired. The clear also drops the frame lock, so a commit
-written while the channel is disabled is copied at once. If you write ENABLE
+once they have retired. A commit written while ENABLE reads 0 is copied at
+once by the registers. If you write ENABLE
 back to 1 before the clear, samples are still discarded until DRAIN and
 RESTART read 0, and a commit pending across the whole sequence is copied at
 the latest at the clear.
@@ -237,9 +248,9 @@ A vector with one bit per channel is written as [64].
      - in
      - context valid bits cleared, TREADY stays low until it is set
    * - ``regs_ingress_enable``, ``_loop_hold``, ``_commit_pending``,
-       ``_restart_busy``, ``_drain_busy``, ``_frame_lock``
+       ``_restart_busy``, ``_drain_busy``
      - in
-     - [64], CTRL bits and the frame lock of the status mirror
+     - [64], CTRL bits
    * - ``regs_ingress_config_active``, ``regs_ingress_config_shadow``
      - in
      - ``chan_config_t`` [64]

@@ -6,8 +6,9 @@ nominally two per symbol, into symbol interpolants at the channel's own symbol
 instants. Each channel has a 32-bit NCO that is stepped once per sample. The
 NCO decides whether the sample interval contains a symbol instant (a strobe),
 a mid-symbol instant, neither (a skip) or both (a stuff), and gives the
-fractional interval of the instant. A cubic Lagrange Farrow interpolator
-computes at most one interpolant per pass from a four-sample history. A Gardner
+fractional interval of the instant. A cubic Farrow interpolator, with
+coefficients fitted to the signal band, computes at most one interpolant per
+pass from a four-sample history. A Gardner
 detector compares each strobe with the previous strobe and the mid-symbol
 interpolant between them, and a second-order loop with power-of-two mantissa
 gains moves the NCO. The detector output reaches the loop through the error
@@ -141,11 +142,9 @@ The widths are set by the accuracy target. A 10-bit history sample has a
 quantization noise about 51 dB below the per-component signal power, so the
 stored samples add under 0.01 dB to the noise at 17 dB Es/N0. The fixed-point
 interpolant matches the real-valued cubic interpolator to within that
-quantization. The cubic interpolator itself is not exact. On a raised-cosine
-signal with roll-off 0.35 at two samples per symbol its error is about 26 dB
-below the symbol energy at a fractional interval of one half, which a
-floating-point model only reproduces if it uses the same interpolator. The
-Gardner words feed only the detector, whose own noise at 10 dB Es/N0 is far
+quantization. The cubic interpolator itself is not exact, and a
+floating-point model only reproduces its error if it uses the same
+coefficients (see `Interpolator coefficients`_). The Gardner words feed only the detector, whose own noise at 10 dB Es/N0 is far
 above the 8-bit quantization. The integrator covers a rate offset of ±0.78 %
 with a resolution of 7.5 × 10\ :sup:`-9` per sample.
 
@@ -187,17 +186,21 @@ valid pass of channel c with sample S runs the steps below on the context
 
    .. code-block:: text
 
-      V3 = (X2 - X-1) + 3·(X0 - X1)
-      V2 = 3·(X-1 + X1 - 2·X0)
-      V1 = 2·(X1 - X-1) - 3·(X0 - X1) + (X1 - X2)
+      S1 = -46·X-1 -  32·X0 + 97·X1 - 24·X2
+      S2 =  68·X-1 - 127·X0 + 63·X1 +      X2
+      S3 = -22·X-1 +  63·X0 - 64·X1 + 23·X2
+      V1 = (S1 + 8) >> 4
+      V2 = (S2 + 8) >> 4
+      V3 = (S3 + 8) >> 4
       B  = 2·V2 + ((V3·U) >> 14)
       C  = 2·V1 + ((B·U) >> 15)
       Z  = (C·U) >> 12
       Y  = sat16(16·X0 + ((Z·21845 + 65536) >> 17))
 
-   B and C always fit 16 signed bits. The constant 21845 / 2\ :sup:`17` stands
-   for 1/6. The interpolant lies at U / 32768 of the way from the sample of
-   X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
+   V1 and V3 fit 14 signed bits and V2 fits 15. B and C always fit 16 signed
+   bits (at most 16,546 and 14,542 in magnitude). The constant
+   21845 / 2\ :sup:`17` stands for 1/6. The interpolant lies at U / 32768 of
+   the way from the sample of X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
    interpolant is G = sat\ :sub:`8`\ ((Y + 32) >> 6).
 
 5. If a mid-symbol interpolant was computed, store its G in
@@ -288,10 +291,11 @@ stage does for a non-drain pass.
    * - 1
      - NCO context (or zero), T, P + T, D1
    * - 2
-     - instants and U, error queue read with count n on a strobe, first Farrow
-       sums
+     - instants and U, error queue read with count n on a strobe, products of
+       the Farrow coefficients with each history sample
    * - 3
-     - E\ :sub:`old`, m·E\ :sub:`old` and the shifts of both gains, V3, V2, V1
+     - E\ :sub:`old`, m·E\ :sub:`old` and the shifts of both gains, S1 to S3
+       and V1 to V3
    * - 4
      - loop update, V3·U
    * - 5
@@ -325,9 +329,55 @@ n + 4 at every spacing.
 Multipliers
 -----------
 
-Six 16x16 multipliers form the Horner products V3·U, B·U and C·U on I and Q,
-and two 8x9 multipliers form the Gardner products. The loop gains, the
-constant 21845 and every other constant product are shifts and adds.
+Six multipliers of 16x16 or smaller form the Horner products V3·U, B·U and
+C·U on I and Q, and two 8x9 multipliers form the Gardner products. The loop
+gains, the Farrow coefficients, the constant 21845 and every other constant
+product are shifts and adds.
+
+Interpolator coefficients
+-------------------------
+
+The interpolant is a cubic polynomial in the fraction u = U / 32768,
+Y = X\ :sub:`0` + c\ :sub:`1`·u + c\ :sub:`2`·u\ :sup:`2` +
+c\ :sub:`3`·u\ :sup:`3`, where each c\ :sub:`k` is a weighted sum of the four
+history samples. The weights are those of step 4 divided by 96:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Row
+     - X\ :sub:`-1`
+     - X\ :sub:`0`
+     - X\ :sub:`1`
+     - X\ :sub:`2`
+   * - c\ :sub:`1` × 96
+     - -46
+     - -32
+     - 97
+     - -24
+   * - c\ :sub:`2` × 96
+     - 68
+     - -127
+     - 63
+     - 1
+   * - c\ :sub:`3` × 96
+     - -22
+     - 63
+     - -64
+     - 23
+
+The weights are not those of Lagrange interpolation. They minimize the mean
+squared interpolation error of a signal with the power spectrum of the
+raised-cosine pulse of the plant (roll-off 0.35) at two samples per symbol,
+averaged over the fraction, and are then rounded to multiples of 1/96 and
+improved one step at a time. Y equals X\ :sub:`0` at u = 0 as before, but not
+X\ :sub:`1` at u = 1. The rounding costs 0.02 dB of interpolation error. The
+rows are derived by ``dv/model/farrow_design.py``, which also prints the
+bounds of B and C. Compared with cubic Lagrange, the interpolation error at
+u = 1/2 falls from -28.6 dB to -36.3 dB of the signal power, and the loss on
+64-QAM at 26 dB disappears. The measurement is described in the accuracy
+targets chapter.
 
 Checks
 ------
