@@ -58,7 +58,6 @@ module jd_demod_top
   logic                [NUM_CHANNELS-1:0] regs_ingress_commit_pending;
   logic                [NUM_CHANNELS-1:0] regs_ingress_restart_busy;
   logic                [NUM_CHANNELS-1:0] regs_ingress_drain_busy;
-  logic                [NUM_CHANNELS-1:0] regs_ingress_frame_lock;
   chan_config_t        [NUM_CHANNELS-1:0] regs_ingress_config_active;
   chan_config_t        [NUM_CHANNELS-1:0] regs_ingress_config_shadow;
   logic                                   ingress_regs_commit_apply_valid;
@@ -126,7 +125,6 @@ module jd_demod_top
       .regs_ingress_commit_pending      (regs_ingress_commit_pending),
       .regs_ingress_restart_busy        (regs_ingress_restart_busy),
       .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
       .regs_ingress_config_active       (regs_ingress_config_active),
       .regs_ingress_config_shadow       (regs_ingress_config_shadow),
       .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
@@ -285,7 +283,6 @@ module jd_demod_top
       .regs_ingress_commit_pending      (regs_ingress_commit_pending),
       .regs_ingress_restart_busy        (regs_ingress_restart_busy),
       .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
       .regs_ingress_config_active       (regs_ingress_config_active),
       .regs_ingress_config_shadow       (regs_ingress_config_shadow),
       .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),

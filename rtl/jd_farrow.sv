@@ -12,8 +12,11 @@ module jd_farrow
 
   localparam int unsigned FIRST_STAGE = 2;
   localparam int unsigned LAST_STAGE = 11;
-  localparam int unsigned SUM_WIDTH = HISTORY_WIDTH + 2;
-  localparam int unsigned CUBIC_WIDTH = HISTORY_WIDTH + 3;
+  localparam int unsigned COEFFICIENT_SHIFT = 4;
+  localparam int unsigned WEIGHT_WIDTH = HISTORY_WIDTH + 8;
+  localparam int unsigned ROW_WIDTH = HISTORY_WIDTH + 9;
+  localparam int unsigned CUBIC_WIDTH = HISTORY_WIDTH + 4;
+  localparam int unsigned SQUARE_WIDTH = HISTORY_WIDTH + 5;
   localparam int unsigned TERM_WIDTH = HISTORY_WIDTH + 4;
   localparam int unsigned HORNER_WIDTH = 16;
   localparam int unsigned FACTOR_WIDTH = FRACTION_WIDTH + 1;
@@ -26,8 +29,10 @@ module jd_farrow
   localparam int signed SIGNAL_MAX = 2 ** (SIGNAL_WIDTH - 1) - 1;
   localparam int signed SIGNAL_MIN = -(2 ** (SIGNAL_WIDTH - 1));
 
-  typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef logic signed [WEIGHT_WIDTH-1:0] weight_t;
+  typedef logic signed [ROW_WIDTH-1:0] row_t;
   typedef logic signed [CUBIC_WIDTH-1:0] cubic_t;
+  typedef logic signed [SQUARE_WIDTH-1:0] square_t;
   typedef logic signed [TERM_WIDTH-1:0] term_t;
   typedef logic signed [HORNER_WIDTH-1:0] horner_t;
   typedef logic signed [FACTOR_WIDTH-1:0] factor_t;
@@ -43,25 +48,26 @@ module jd_farrow
   history_word_t                            x_one_s2;
   history_word_t                            x_two_s2;
 
-  sum_t                                     outer_s3;
-  sum_t                                     inner_s3;
-  sum_t                                     curve_s3;
-  sum_t                                     left_s3;
-  sum_t                                     right_s3;
+  weight_t       [                     3:0] linear_weight_s3;
+  weight_t       [                     3:0] square_weight_s3;
+  weight_t       [                     3:0] cubic_weight_s3;
   history_word_t                            x_zero_s3;
+  row_t                                     linear_row_s3;
+  row_t                                     square_row_s3;
+  row_t                                     cubic_row_s3;
   cubic_t                                   cubic_s3;
-  term_t                                    square_s3;
+  square_t                                  square_s3;
   term_t                                    linear_s3;
 
   cubic_t                                   cubic_s4;
-  term_t                                    square_s4;
+  square_t                                  square_s4;
   term_t                                    linear_s4;
   factor_t                                  fraction_s4;
   history_word_t                            x_zero_s4;
 
   product_t                                 cubic_product_s5;
   term_t                                    linear_s5;
-  term_t                                    square_s5;
+  square_t                                  square_s5;
   factor_t                                  fraction_s5;
   history_word_t                            x_zero_s5;
   horner_t                                  square_horner_s5;
@@ -110,22 +116,43 @@ module jd_farrow
   assign x_one_s2   = nco_farrow_points_s2[2];
   assign x_two_s2   = nco_farrow_points_s2[3];
 
+  // Weight each point for the rows of u, u^2 and u^3
   always_ff @(posedge clk) begin
     if (nco_farrow_valid_s2) begin
-      outer_s3  <= sum_t'(x_two_s2) - sum_t'(x_minus_s2);
-      inner_s3  <= sum_t'(x_zero_s2) - sum_t'(x_one_s2);
-      curve_s3  <= sum_t'(x_minus_s2) + sum_t'(x_one_s2) - (sum_t'(x_zero_s2) <<< 1);
-      left_s3   <= sum_t'(x_one_s2) - sum_t'(x_minus_s2);
-      right_s3  <= sum_t'(x_one_s2) - sum_t'(x_two_s2);
+      linear_weight_s3[0] <= -(weight_t'(x_minus_s2) <<< 5) - (weight_t'(x_minus_s2) <<< 4)
+          + (weight_t'(x_minus_s2) <<< 1);
+      linear_weight_s3[1] <= -(weight_t'(x_zero_s2) <<< 5);
+      linear_weight_s3[2] <= (weight_t'(x_one_s2) <<< 6) + (weight_t'(x_one_s2) <<< 5)
+          + weight_t'(x_one_s2);
+      linear_weight_s3[3] <= -(weight_t'(x_two_s2) <<< 4) - (weight_t'(x_two_s2) <<< 3);
+      square_weight_s3[0] <= (weight_t'(x_minus_s2) <<< 6) + (weight_t'(x_minus_s2) <<< 2);
+      square_weight_s3[1] <= -(weight_t'(x_zero_s2) <<< 7) + weight_t'(x_zero_s2);
+      square_weight_s3[2] <= (weight_t'(x_one_s2) <<< 6) - weight_t'(x_one_s2);
+      square_weight_s3[3] <= weight_t'(x_two_s2);
+      cubic_weight_s3[0] <= -(weight_t'(x_minus_s2) <<< 5) + (weight_t'(x_minus_s2) <<< 3)
+          + (weight_t'(x_minus_s2) <<< 1);
+      cubic_weight_s3[1] <= (weight_t'(x_zero_s2) <<< 6) - weight_t'(x_zero_s2);
+      cubic_weight_s3[2] <= -(weight_t'(x_one_s2) <<< 6);
+      cubic_weight_s3[3] <= (weight_t'(x_two_s2) <<< 4) + (weight_t'(x_two_s2) <<< 3)
+          - weight_t'(x_two_s2);
       x_zero_s3 <= x_zero_s2;
     end
   end
 
-  // Form the scaled Lagrange coefficients
-  assign cubic_s3 = cubic_t'(outer_s3) + cubic_t'(inner_s3) + (cubic_t'(inner_s3) <<< 1);
-  assign square_s3 = term_t'(curve_s3) + (term_t'(curve_s3) <<< 1);
-  assign linear_s3 = (term_t'(left_s3) <<< 1) - term_t'(inner_s3) - (term_t'(inner_s3) <<< 1)
-      + term_t'(right_s3);
+  // Sum the rows and round off the coefficient fraction
+  assign linear_row_s3 = row_t'(linear_weight_s3[0]) + row_t'(linear_weight_s3[1])
+      + row_t'(linear_weight_s3[2]) + row_t'(linear_weight_s3[3])
+      + row_t'(2 ** (COEFFICIENT_SHIFT - 1));
+  assign square_row_s3 = row_t'(square_weight_s3[0]) + row_t'(square_weight_s3[1])
+      + row_t'(square_weight_s3[2]) + row_t'(square_weight_s3[3])
+      + row_t'(2 ** (COEFFICIENT_SHIFT - 1));
+  assign cubic_row_s3 = row_t'(cubic_weight_s3[0]) + row_t'(cubic_weight_s3[1])
+      + row_t'(cubic_weight_s3[2]) + row_t'(cubic_weight_s3[3])
+      + row_t'(2 ** (COEFFICIENT_SHIFT - 1));
+
+  assign linear_s3 = term_t'(linear_row_s3 >>> COEFFICIENT_SHIFT);
+  assign square_s3 = square_t'(square_row_s3 >>> COEFFICIENT_SHIFT);
+  assign cubic_s3 = cubic_t'(cubic_row_s3 >>> COEFFICIENT_SHIFT);
 
   always_ff @(posedge clk) begin
     if (valid_s[3]) begin

@@ -273,7 +273,9 @@ module jd_frame_sync
     end
   end
 
-  assign commit_s9 = flags_s9.frame_start & info_pipe[9].commit_pending;
+  // Request the commit at once without frame lock, or at the frame start
+  assign commit_s9 = frame_pipe[9] & info_pipe[9].commit_pending
+      & (~locked_s9 | flags_s9.frame_start);
 
   // Select the pilot blocks of the frequency estimate
   assign freq_blocks_log2_s9 = info_pipe[9].freq_blocks_log2;

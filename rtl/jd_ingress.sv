@@ -21,7 +21,6 @@ module jd_ingress
     input  logic         [CHANNELS-1:0] regs_ingress_commit_pending,
     input  logic         [CHANNELS-1:0] regs_ingress_restart_busy,
     input  logic         [CHANNELS-1:0] regs_ingress_drain_busy,
-    input  logic         [CHANNELS-1:0] regs_ingress_frame_lock,
     input  chan_config_t [CHANNELS-1:0] regs_ingress_config_active,
     input  chan_config_t [CHANNELS-1:0] regs_ingress_config_shadow,
     output logic                        ingress_regs_commit_apply_valid,
@@ -93,9 +92,16 @@ module jd_ingress
   queue_entry_t                     entry_s1;
   sample_count_t                    apply_distance_s1;
 
+  // Commit requests from frame sync
+  channel_t                         request_index;
+  sample_count_t                    request_distance;
+  logic                             request_stale;
+  logic                             request_take;
+
   // Per-channel ingress state
   sample_count_t                    sample_count           [    CHANNELS];
   logic          [    CHANNELS-1:0] commit_scheduled;
+  logic          [    CHANNELS-1:0] commit_guard;
   sample_count_t                    commit_apply_count     [    CHANNELS];
   credit_count_t                    in_flight              [    CHANNELS];
 
@@ -184,7 +190,7 @@ module jd_ingress
   assign commit_due_s1 = commit_scheduled[lookup_index_s1]
       && !apply_distance_s1[SAMPLE_COUNT_WIDTH-1];
   assign commit_apply_s1 = queue_write_s1 && regs_ingress_commit_pending[lookup_index_s1]
-      && (!regs_ingress_frame_lock[lookup_index_s1] || commit_due_s1);
+      && commit_due_s1;
 
   always_comb begin
     entry_s1.channel = sample_channel_s1;
@@ -229,23 +235,47 @@ module jd_ingress
     end
   end
 
-  // Schedule frame-start commits per channel
+  // Take the first commit request of each commit. A request from a pass
+  // queued before the last apply can arrive after it, so for 64 samples after
+  // an apply the ingress drops requests whose pass count lies before it.
+  assign request_index = (32'(frame_ingress_commit_request.channel) < CHANNELS)
+      ? frame_ingress_commit_request.channel : '0;
+  assign request_distance = frame_ingress_commit_request.apply_count
+      - sample_count_t'(COMMIT_LEAD_SAMPLES) - commit_apply_count[request_index];
+  assign request_stale = commit_guard[request_index] && request_distance[SAMPLE_COUNT_WIDTH-1];
+  assign request_take = frame_ingress_commit_request.valid
+      && 32'(frame_ingress_commit_request.channel) < CHANNELS
+      && regs_ingress_commit_pending[request_index] && !commit_scheduled[request_index]
+      && !request_stale;
+
+  // Schedule commits per channel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_scheduled <= '0;
+      commit_guard <= '0;
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         commit_apply_count[c] <= '0;
       end
     end else begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        if ((ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c))
-            || (commit_apply_s1 && lookup_index_s1 == channel_t'(c))
-            || !regs_ingress_commit_pending[c]) begin
+        if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
           commit_scheduled[c] <= 1'b0;
-        end else if (frame_ingress_commit_request.valid
-            && frame_ingress_commit_request.channel == channel_t'(c)) begin
-          commit_scheduled[c]   <= 1'b1;
-          commit_apply_count[c] <= frame_ingress_commit_request.apply_count;
+          commit_guard[c] <= 1'b0;
+        end else if (commit_apply_s1 && lookup_index_s1 == channel_t'(c)) begin
+          commit_scheduled[c] <= 1'b0;
+          commit_guard[c] <= 1'b1;
+          commit_apply_count[c] <= sample_count_s1;
+        end else begin
+          if (!regs_ingress_commit_pending[c]) begin
+            commit_scheduled[c] <= 1'b0;
+          end else if (request_take && request_index == channel_t'(c)) begin
+            commit_scheduled[c]   <= 1'b1;
+            commit_apply_count[c] <= frame_ingress_commit_request.apply_count;
+          end
+          if (queue_write_s1 && lookup_index_s1 == channel_t'(c)
+              && apply_distance_s1[SAMPLE_COUNT_WIDTH-2]) begin
+            commit_guard[c] <= 1'b0;
+          end
         end
       end
     end

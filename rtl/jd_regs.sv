@@ -36,7 +36,6 @@ module jd_regs
     output logic           [CHANNELS-1:0] regs_ingress_commit_pending,
     output logic           [CHANNELS-1:0] regs_ingress_restart_busy,
     output logic           [CHANNELS-1:0] regs_ingress_drain_busy,
-    output logic           [CHANNELS-1:0] regs_ingress_frame_lock,
     output chan_config_t   [CHANNELS-1:0] regs_ingress_config_active,
     output chan_config_t   [CHANNELS-1:0] regs_ingress_config_shadow,
     input  logic                          ingress_regs_commit_apply_valid,
@@ -400,7 +399,7 @@ module jd_regs
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       clear_hit[c] = ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c);
-      commit_apply[c] = commit_pending[c] && (!enable[c] || !mirror[c].frame_lock || clear_hit[c]
+      commit_apply[c] = commit_pending[c] && (!enable[c] || clear_hit[c]
           || (ingress_regs_commit_apply_valid
               && ingress_regs_commit_apply_channel == channel_t'(c)));
     end
@@ -731,11 +730,5 @@ module jd_regs
   assign regs_ingress_drain_busy = drain_busy;
   assign regs_ingress_config_active = config_active;
   assign regs_ingress_config_shadow = config_shadow;
-
-  always_comb begin
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      regs_ingress_frame_lock[c] = mirror[c].frame_lock;
-    end
-  end
 
 endmodule
