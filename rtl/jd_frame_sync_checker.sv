@@ -155,11 +155,11 @@ module jd_frame_sync_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_symbol_flags_s10.slip != '0 |-> frame_symbol_flags_s10.first_payload);
 
-  // A commit request comes with a frame start of the same channel
+  // A commit request comes with an unlocked pass or a frame start of the same channel
   a_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_ingress_commit_s10.valid
-    |-> frame_symbol_flags_s10.frame_start
+    |-> (!frame_symbol_flags_s10.frame_lock || frame_symbol_flags_s10.frame_start)
     && frame_ingress_commit_s10.channel == derotator_frame_pass_s10.channel
     && derotator_frame_pass_s10.commit_pending);
 

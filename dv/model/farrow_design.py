@@ -120,10 +120,11 @@ def farrow_fixed(points, fraction, integers, shift):
     """Bit-accurate interpolant of one component from X-1..X2 and U."""
     rounding = (1 << shift) >> 1
     v1, v2, v3 = [(int(np.dot(row, points)) + rounding) >> shift for row in integers]
+    fraction = int(fraction)
     b = 2 * v2 + ((v3 * fraction) >> 14)
     c = 2 * v1 + ((b * fraction) >> 15)
     z = (c * fraction) >> 12
-    y = 16 * points[1] + ((z * 21845 + 65536) >> 17)
+    y = 16 * int(points[1]) + ((z * 21845 + 65536) >> 17)
     return max(-32768, min(32767, y))
 
 

@@ -432,7 +432,7 @@ module tb_frame;
              record.slip
              ));
     end
-    if (record.frame && record.locked && record.position == 0 && record.rotated.commit_pending) begin
+    if (record.frame && record.rotated.commit_pending && (!record.locked || record.position == 0)) begin
       commits_expected++;
       if (!frame_ingress_commit_s10.valid || frame_ingress_commit_s10.channel != record.rotated.channel
           || frame_ingress_commit_s10.apply_count != record.rotated.sample_count + sample_count_t'(COMMIT_LEAD_SAMPLES))

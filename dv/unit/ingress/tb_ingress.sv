@@ -5,6 +5,12 @@ module tb_ingress;
   localparam int FRAME_SYNC_LATENCY = 40;
   localparam int FRAME_SAMPLES = 64;
   localparam int HISTORY = 4;
+  localparam int WINDOW_CHANNEL = 50;
+  localparam int ACQUIRE_INDEX = 40;
+  localparam int LOSS_INDEX = 66;
+  localparam int WINDOW_HALF = 12;
+  localparam int WINDOW_DELAYS = 57;
+  localparam int WINDOW_SLOTS = 720;
 
   typedef struct {
     channel_t channel;
@@ -30,6 +36,11 @@ module tb_ingress;
     int unsigned due;
     commit_request_t request;
   } timed_request_t;
+
+  typedef struct {
+    int index;
+    bit lock;
+  } lock_change_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -76,7 +87,6 @@ module tb_ingress;
   logic [NUM_CHANNELS-1:0] regs_ingress_commit_pending;
   logic [NUM_CHANNELS-1:0] regs_ingress_restart_busy;
   logic [NUM_CHANNELS-1:0] regs_ingress_drain_busy;
-  logic [NUM_CHANNELS-1:0] regs_ingress_frame_lock;
   chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_active;
   chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_shadow;
   logic ingress_regs_commit_apply_valid;
@@ -105,7 +115,8 @@ module tb_ingress;
   egress_entry_t pipeline[PASS_LATENCY];
   timed_request_t request_queue[$];
   frame_status_t frame_status_queue[$];
-  bit [NUM_CHANNELS-1:0] frame_sync_on;
+  lock_change_t lock_changes[NUM_CHANNELS][$];
+  int issue_index[NUM_CHANNELS];
 
   // Model of the channel state
   bit [NUM_CHANNELS-1:0] model_enable;
@@ -113,9 +124,9 @@ module tb_ingress;
   bit [NUM_CHANNELS-1:0] model_commit_pending;
   bit [NUM_CHANNELS-1:0] model_restart_busy;
   bit [NUM_CHANNELS-1:0] model_drain_busy;
-  bit [NUM_CHANNELS-1:0] model_frame_lock;
-  bit [NUM_CHANNELS-1:0] model_scheduled;
-  sample_count_t model_apply_count[NUM_CHANNELS];
+  bit [NUM_CHANNELS-1:0] model_decided;
+  int model_apply_index[NUM_CHANNELS];
+  int model_index[NUM_CHANNELS];
   sample_count_t model_sample_count[NUM_CHANNELS];
   chan_config_t model_shadow[NUM_CHANNELS];
   chan_config_t model_active[NUM_CHANNELS];
@@ -131,8 +142,8 @@ module tb_ingress;
   int unsigned lookup_pending = 0;
   channel_t lookup_channel;
   logic [31:0] lookup_data;
-  int unsigned frame_lock_due[NUM_CHANNELS];
-  bit [NUM_CHANNELS-1:0] frame_lock_next;
+  int unsigned lookup_cycle[NUM_CHANNELS][int];
+  int unsigned last_write_cycle = 0;
 
   // Host write awaiting its response
   bit write_open = 0;
@@ -144,7 +155,9 @@ module tb_ingress;
   int unsigned drains_seen = 0;
   int unsigned requests_seen = 0;
   int unsigned frame_applies = 0;
+  int unsigned unlocked_applies = 0;
   int unsigned lookup_applies = 0;
+  int unsigned window_trials = 0;
   int unsigned stall_cycles = 0;
   int unsigned transfers = 0;
   bit measure = 0;
@@ -188,7 +201,6 @@ module tb_ingress;
       .regs_ingress_commit_pending      (regs_ingress_commit_pending),
       .regs_ingress_restart_busy        (regs_ingress_restart_busy),
       .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
       .regs_ingress_config_active       (regs_ingress_config_active),
       .regs_ingress_config_shadow       (regs_ingress_config_shadow),
       .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
@@ -223,7 +235,6 @@ module tb_ingress;
       .regs_ingress_commit_pending      (regs_ingress_commit_pending),
       .regs_ingress_restart_busy        (regs_ingress_restart_busy),
       .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
       .regs_ingress_config_active       (regs_ingress_config_active),
       .regs_ingress_config_shadow       (regs_ingress_config_shadow),
       .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
@@ -289,36 +300,55 @@ module tb_ingress;
     end
   end
 
-  // Stand in for frame sync and answer frame starts that carry a pending commit
+  // Frame lock of a channel's sample, by its index since the last clear
+  function automatic bit lock_at(input int channel, input int index);
+    bit lock = 0;
+    foreach (lock_changes[channel][k]) begin
+      if (lock_changes[channel][k].index <= index) lock = lock_changes[channel][k].lock;
+    end
+    return lock;
+  endfunction
+
+  // Even samples carry the symbols, and every 64th sample starts a frame
+  function automatic bit commit_point(input int channel, input int index);
+    return index % 2 == 0 && (!lock_at(channel, index) || index % FRAME_SAMPLES == 0);
+  endfunction
+
+  // Stand in for frame sync and request a commit from every pass that may decide it
   always @(posedge clk) begin
     frame_ingress_commit_request <= '0;
     frame_regs_status <= '0;
     if (rst_sync_n) begin
-      if (ingress_agc_pass.valid && !ingress_agc_pass.drain && ingress_agc_pass.commit_pending
-          && frame_sync_on[ingress_agc_pass.channel]
-          && 32'(ingress_agc_pass.sample_count) % FRAME_SAMPLES == 0) begin
-        request_queue.push_back('{due: cycle + FRAME_SYNC_LATENCY,
-                                request: '{
-                                    valid: 1'b1,
-                                    channel: ingress_agc_pass.channel,
-                                    apply_count:
-                                    ingress_agc_pass.sample_count
-                                    +
-                                    sample_count_t
-                                    '(
-                                    COMMIT_LEAD_SAMPLES
-                                    )
-                                }
-                                });
+      if (ingress_agc_pass.valid && !ingress_agc_pass.drain) begin
+        automatic int c = int'(ingress_agc_pass.channel);
+        if (ingress_agc_pass.commit_pending && commit_point(c, issue_index[c])) begin
+          request_queue.push_back('{due: cycle + FRAME_SYNC_LATENCY,
+                                  request: '{
+                                      valid: 1'b1,
+                                      channel: ingress_agc_pass.channel,
+                                      apply_count:
+                                      ingress_agc_pass.sample_count
+                                      +
+                                      sample_count_t
+                                      '(
+                                      COMMIT_LEAD_SAMPLES
+                                      )
+                                  }
+                                  });
+        end
+        issue_index[c]++;
       end
+      if (ingress_ctx_clear.valid) issue_index[ingress_ctx_clear.channel] = 0;
       if (request_queue.size() > 0 && request_queue[0].due <= cycle) begin
         frame_ingress_commit_request <= request_queue.pop_front().request;
+        requests_seen++;
       end
       if (frame_status_queue.size() > 0) begin
         frame_regs_status <= frame_status_queue.pop_front();
       end
     end else begin
       request_queue.delete();
+      for (int c = 0; c < NUM_CHANNELS; c++) issue_index[c] = 0;
     end
   end
 
@@ -401,11 +431,12 @@ module tb_ingress;
     model_commit_pending = '0;
     model_restart_busy = '0;
     model_drain_busy = '0;
-    model_frame_lock = '0;
-    model_scheduled = '0;
-    frame_lock_next = '0;
+    model_decided = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      model_apply_count[c] = '0;
+      model_apply_index[c] = 0;
+      model_index[c] = 0;
+      lock_changes[c].delete();
+      lookup_cycle[c].delete();
       model_sample_count[c] = '0;
       model_shadow[c] = CONFIG_RESET;
       model_active[c] = CONFIG_RESET;
@@ -414,7 +445,6 @@ module tb_ingress;
       drain_passes_seen[c] = 0;
       in_flight[c] = 0;
       last_issue[c] = 0;
-      frame_lock_due[c] = 0;
     end
     issued_before  = '0;
     model_discards = 0;
@@ -426,17 +456,17 @@ module tb_ingress;
   // Look up one accepted sample
   task automatic model_lookup(input channel_t channel, input logic [31:0] data);
     bit apply;
-    bit due;
-    sample_count_t distance;
+    int index;
     expected_pass_t pass;
     model_inputs++;
     if (!model_enable[channel] || model_restart_busy[channel] || model_drain_busy[channel]) begin
       model_discards++;
       return;
     end
-    distance = model_sample_count[channel] - model_apply_count[channel];
-    due = model_scheduled[channel] && !distance[SAMPLE_COUNT_WIDTH-1];
-    apply = model_commit_pending[channel] && (!model_frame_lock[channel] || due);
+    index = model_index[channel];
+    lookup_cycle[channel][index] = cycle;
+    apply = model_commit_pending[channel] && model_decided[channel]
+        && index == model_apply_index[channel];
     pass.sample_count = model_sample_count[channel];
     pass.loop_hold = model_loop_hold[channel];
     pass.commit_pending = model_commit_pending[channel] && !apply;
@@ -444,10 +474,16 @@ module tb_ingress;
     pass.sample = data;
     if (apply) begin
       lookup_applies++;
-      if (due) frame_applies++;
+      if (lock_at(channel, index - COMMIT_LEAD_SAMPLES)) frame_applies++;
+      else unlocked_applies++;
       model_active[channel] = model_shadow[channel];
       model_commit_pending[channel] = 0;
-      model_scheduled[channel] = 0;
+      model_decided[channel] = 0;
+    end else if (model_commit_pending[channel] && !model_decided[channel] && commit_point(
+            channel, index
+        )) begin
+      model_decided[channel] = 1;
+      model_apply_index[channel] = index + COMMIT_LEAD_SAMPLES;
     end
     expected_passes[channel].push_back(pass);
     if (!pass.sample_count[0]) begin
@@ -455,6 +491,7 @@ module tb_ingress;
                                         sample : data});
     end
     model_sample_count[channel]++;
+    model_index[channel]++;
   endtask
 
   // Step the model once per cycle, in the order of the ingress rules
@@ -462,23 +499,16 @@ module tb_ingress;
     if (!rst_n || !rst_sync_n) begin
       model_reset();
     end else begin
-      bit [NUM_CHANNELS-1:0] pending_start;
-      bit [NUM_CHANNELS-1:0] applied_now;
-
       // Take the host write whose response appears in this cycle
       if (dmd_host_bvalid && write_open) begin
         write_open = 0;
+        last_write_cycle = cycle;
         model_write(write_address, write_data);
       end
 
       // Look up the sample accepted in the previous cycle
-      pending_start = model_commit_pending;
-      applied_now   = '0;
       if (lookup_pending != 0) begin
-        bit was_pending;
-        was_pending = model_commit_pending[lookup_channel];
         model_lookup(lookup_channel, lookup_data);
-        if (was_pending && !model_commit_pending[lookup_channel]) applied_now[lookup_channel] = 1;
         lookup_pending = 0;
       end
 
@@ -486,24 +516,12 @@ module tb_ingress;
       model_issue();
       model_output();
 
-      // Schedule a frame-start commit
-      if (frame_ingress_commit_request.valid) begin
-        automatic channel_t c = frame_ingress_commit_request.channel;
-        if (pending_start[c] && !applied_now[c]) begin
-          requests_seen++;
-          model_scheduled[c]   = 1;
-          model_apply_count[c] = frame_ingress_commit_request.apply_count;
-        end
-      end
+      // Copy at once while disabled
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (!pending_start[c]) model_scheduled[c] = 0;
-      end
-
-      // Copy at once without frame lock or while disabled
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (model_commit_pending[c] && (!model_enable[c] || !model_frame_lock[c])) begin
+        if (model_commit_pending[c] && !model_enable[c]) begin
           model_active[c] = model_shadow[c];
           model_commit_pending[c] = 0;
+          model_decided[c] = 0;
         end
       end
 
@@ -529,23 +547,15 @@ module tb_ingress;
               ));
         model_restart_busy[c] = 0;
         clears_seen++;
-        model_frame_lock[c] = 0;
-        frame_lock_next[c]  = 0;
-        frame_lock_due[c]   = 0;
+        lock_changes[c].delete();
+        lookup_cycle[c].delete();
         if (model_commit_pending[c]) begin
           model_active[c] = model_shadow[c];
           model_commit_pending[c] = 0;
         end
         model_sample_count[c] = '0;
-        model_scheduled[c] = 0;
-      end
-
-      // Follow the frame lock reports into the mirror
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (frame_lock_due[c] != 0 && frame_lock_due[c] <= cycle + 1) begin
-          model_frame_lock[c] = frame_lock_next[c];
-          frame_lock_due[c]   = 0;
-        end
+        model_index[c] = 0;
+        model_decided[c] = 0;
       end
 
       // Record this cycle's handshake
@@ -692,21 +702,14 @@ module tb_ingress;
     return 32'h1000 + 32'h40 * channel + offset;
   endfunction
 
-  // Report frame lock for a channel through the frame status port
+  // Give a channel's samples frame lock from the next lookup on, and report it
   task automatic set_frame_lock(input int channel, input bit lock);
+    lock_changes[channel].push_back('{index: model_index[channel], lock: lock});
     frame_status_queue.push_back('{valid: 1'b1, channel: channel_t'(channel), frame_lock: lock,
                                  rotation: 3'd0, lock_acquired: lock, lock_lost: !lock,
                                  slip: 1'b0});
     repeat (4) @(posedge clk);
   endtask
-
-  // Frame lock reaches the mirror two cycles after the report is driven
-  always @(posedge clk) begin
-    if (rst_sync_n && frame_regs_status.valid) begin
-      frame_lock_next[frame_regs_status.channel] = frame_regs_status.frame_lock;
-      frame_lock_due[frame_regs_status.channel]  = cycle + 2;
-    end
-  end
 
   task automatic wait_command_done(input int channel);
     logic [31:0] data;
@@ -901,8 +904,6 @@ module tb_ingress;
   // Commit at the frame start of a locked channel
   task automatic test_frame_commit();
     $display("[%0d] commit at the frame start", cycle);
-    frame_sync_on[12] = 1;
-    frame_sync_on[13] = 1;
     set_frame_lock(12, 1);
     set_frame_lock(13, 1);
     for (int round = 0; round < 4; round++) begin
@@ -928,7 +929,90 @@ module tb_ingress;
       wait_command_done(13);
       wait_idle();
     end
-    frame_sync_on = '0;
+  endtask
+
+  // Write COMMIT in every cycle of a window around the sample at which frame
+  // lock is acquired or lost. The loss follows a frame start by two samples.
+  // The model predicts the applying sample from the write cycle and the
+  // lookups, and every pass is compared with it. A second commit follows the
+  // first apply at once, while passes that carried the first are still in
+  // flight and their requests must be ignored.
+  task automatic test_commit_lock_window();
+    int channel = WINDOW_CHANNEL;
+    logic [31:0] data;
+    for (int loss = 0; loss < 2; loss++) begin
+      bit offsets_seen[int];
+      int unsigned frame_before = frame_applies;
+      int unsigned unlocked_before = unlocked_applies;
+      int window_index = loss ? LOSS_INDEX : ACQUIRE_INDEX;
+      $display("[%0d] commit around frame-lock %s at sample %0d", cycle,
+               loss ? "loss" : "acquisition", window_index);
+      for (int delay = 0; delay < WINDOW_DELAYS; delay++) begin
+        int other = channel + 1;
+        int unsigned write_cycle;
+        int offset;
+
+        // Start from sample 0 with the trial's lock schedule and shadow
+        axi_write(channel_address(channel, 'h00), 32'h201);
+        wait_command_done(channel);
+        window_trials++;
+        if (loss) begin
+          lock_changes[channel].push_back('{index: 0, lock: 1'b1});
+          lock_changes[channel].push_back('{index: window_index, lock: 1'b0});
+        end else begin
+          lock_changes[channel].push_back('{index: window_index, lock: 1'b1});
+        end
+        axi_write(channel_address(channel, 'h0C), 32'h0000_0100 | 32'(loss * 64 + delay));
+
+        // Run the channel every fourth transfer among eight others
+        source_hold = 1;
+        for (int slot = 0; slot < WINDOW_SLOTS; slot++) begin
+          channel_t source_channel;
+          if (slot % 4 == 0) begin
+            source_channel = channel_t'(channel);
+          end else begin
+            source_channel = channel_t'(other);
+            other = other == channel + 8 ? channel + 1 : other + 1;
+          end
+          source_queue.push_back('{channel: source_channel, data: $urandom, gap: 0});
+        end
+        source_hold = 0;
+
+        // Write COMMIT a growing number of cycles after an early sample
+        while (model_index[channel] < window_index - 8) @(posedge clk);
+        repeat (delay) @(posedge clk);
+        axi_write(channel_address(channel, 'h00), 32'h101, 1);
+        write_cycle = last_write_cycle;
+        while (model_commit_pending[channel]) @(posedge clk);
+        axi_write(channel_address(channel, 'h0C), 32'h0000_0200 | 32'(loss * 64 + delay), 1);
+        axi_write(channel_address(channel, 'h00), 32'h101, 1);
+        while (source_queue.size() != 0) @(posedge clk);
+        repeat (20) @(posedge clk);
+        offset = int'(write_cycle) - int'(lookup_cycle[channel][window_index]);
+        offsets_seen[offset] = 1;
+        check(!model_commit_pending[channel], $sformatf(
+              "commit written %0d cycles from sample %0d has no applying sample in the trial",
+              offset,
+              window_index
+              ));
+        axi_read(channel_address(channel, 'h00), data);
+        check(data[8] == model_commit_pending[channel], $sformatf(
+              "COMMIT reads %0d after a commit written %0d cycles from sample %0d",
+              data[8],
+              offset,
+              window_index
+              ));
+      end
+      for (int offset = -WINDOW_HALF; offset <= WINDOW_HALF; offset++) begin
+        check(offsets_seen.exists(offset), $sformatf(
+              "no commit written %0d cycles from sample %0d", offset, window_index));
+      end
+      $display("[%0d] window: %0d applies at a frame start, %0d without frame lock", cycle,
+               frame_applies - frame_before, unlocked_applies - unlocked_before);
+      check(frame_applies > frame_before && unlocked_applies > unlocked_before,
+            "the window did not reach both outcomes");
+    end
+    wait_idle();
   endtask
 
   // Reset in traffic and access every port in the first cycle after it
@@ -1017,7 +1101,6 @@ module tb_ingress;
   initial begin
     $display("tb_ingress: start");
     rst_n = 1'b0;
-    frame_sync_on = '0;
     host_dmd_awaddr = '0;
     host_dmd_awprot = '0;
     host_dmd_awvalid = 1'b0;
@@ -1041,6 +1124,7 @@ module tb_ingress;
     test_disable_with_commit();
     test_drain_command();
     test_frame_commit();
+    test_commit_lock_window();
     check_counts();
     test_reset_in_traffic();
     enable_all();
@@ -1048,10 +1132,13 @@ module tb_ingress;
     wait_idle();
     check_counts();
     $display(
-        "[%0d] events: %0d clears, %0d drains, %0d commit requests, %0d frame-start applies, %0d lookup applies",
-        cycle, clears_seen, drains_seen, requests_seen, frame_applies, lookup_applies);
-    check(clears_seen == 10 && drains_seen == 5 && requests_seen == 8 && frame_applies == 8,
-          "a scenario did not reach its restart, drain or commit");
+        "[%0d] events: %0d clears, %0d drains, %0d commit requests, %0d frame-start applies, %0d applies without frame lock, %0d applies in all",
+        cycle, clears_seen, drains_seen, requests_seen, frame_applies, unlocked_applies,
+        lookup_applies);
+    check(
+        clears_seen == 10 + window_trials && drains_seen == 5 && frame_applies >= 8
+            && unlocked_applies >= 1 && lookup_applies == frame_applies + unlocked_applies,
+        "a scenario did not reach its restart, drain or commit");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -97,7 +97,6 @@ module tb_regs;
   logic [NUM_CHANNELS-1:0] regs_ingress_commit_pending;
   logic [NUM_CHANNELS-1:0] regs_ingress_restart_busy;
   logic [NUM_CHANNELS-1:0] regs_ingress_drain_busy;
-  logic [NUM_CHANNELS-1:0] regs_ingress_frame_lock;
   chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_active;
   chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_shadow;
   logic ingress_regs_commit_apply_valid;
@@ -157,7 +156,6 @@ module tb_regs;
       .regs_ingress_commit_pending      (regs_ingress_commit_pending),
       .regs_ingress_restart_busy        (regs_ingress_restart_busy),
       .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_frame_lock          (regs_ingress_frame_lock),
       .regs_ingress_config_active       (regs_ingress_config_active),
       .regs_ingress_config_shadow       (regs_ingress_config_shadow),
       .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
@@ -533,12 +531,19 @@ module tb_regs;
     idle_units();
     check(!regs_ingress_commit_pending[5], "second request not applied");
 
-    // Without frame lock the commit applies at the write
+    // Without frame lock the commit still waits for its applying sample
     $display("[%0d] commit without frame lock and while disabled", cycle);
     write_ok(channel_address(6, 'h00), 32'h1);
     write_ok(channel_address(6, 'h08), 32'h0000_4141);
     axi_write(channel_address(6, 'h00), 32'h101, 4'hF, response, write_cycle);
+    repeat (4) @(negedge clk);
+    check(regs_ingress_config_active[6] == CONFIG_RESET,
+          "commit without frame lock applied without its sample");
+    check(regs_ingress_commit_pending[6], "commit without frame lock dropped");
+    ingress_regs_commit_apply_valid   <= 1'b1;
+    ingress_regs_commit_apply_channel <= 6'd6;
     @(negedge clk);
+    idle_units();
     expected = CONFIG_RESET;
     expected.phase_alpha = 8'h41;
     expected.phase_beta = 8'h41;
@@ -573,10 +578,70 @@ module tb_regs;
     expected.timing_alpha = 8'h55;
     expected.timing_beta = 8'h55;
     check(regs_ingress_config_active[8] == expected, "commit lost across the restart");
-    check(!regs_ingress_frame_lock[8], "frame lock kept across the restart");
     read_expect(channel_address(8, 'h00), 32'h1);
     read_expect(channel_address(8, 'h20), 32'h1);
   endtask
+
+  // Write COMMIT in every cycle of a window around a change of frame lock. The
+  // registers must leave the copy to the applying sample whatever the mirror
+  // says, so the commit stays pending until the ingress apply.
+  task automatic test_commit_lock_window();
+    logic [1:0] response;
+    int unsigned write_cycle;
+    int unsigned report_cycle;
+    chan_config_t expected;
+    $display("[%0d] commit around frame-lock changes", cycle);
+    write_ok(channel_address(21, 'h00), 32'h1);
+    for (int lock = 0; lock < 2; lock++) begin
+      for (int delay = 0; delay < 10; delay++) begin
+        frame_report(21, 1'(lock), 1'(lock), 1'(!lock), 1'b0, 3'd0);
+        write_ok(channel_address(21, 'h0C), 32'(16'h1000 + 16'(lock * 16 + delay)));
+        fork
+          axi_write(channel_address(21, 'h00), 32'h101, 4'hF, response, write_cycle);
+          begin
+            repeat (delay) @(posedge clk);
+            report_cycle = cycle;
+            frame_report(21, 1'(!lock), 1'(!lock), 1'(lock), 1'b0, 3'd0);
+          end
+        join
+        repeat (3) @(negedge clk);
+        check(regs_ingress_config_active[21] == config_before_window(lock, delay), $sformatf(
+              "commit at cycle %0d with frame lock %0d changing at %0d copied without its sample",
+              write_cycle,
+              lock,
+              report_cycle
+              ));
+        check(
+            regs_ingress_commit_pending[21], $sformatf(
+            "commit at cycle %0d with frame lock changing at %0d dropped", write_cycle, report_cycle
+            ));
+        ingress_regs_commit_apply_valid   <= 1'b1;
+        ingress_regs_commit_apply_channel <= 6'd21;
+        @(negedge clk);
+        idle_units();
+        expected = CONFIG_RESET;
+        expected.timing_alpha = 8'(lock * 16 + delay);
+        expected.timing_beta = 8'h10;
+        check(regs_ingress_config_active[21] == expected, $sformatf(
+              "commit at cycle %0d with frame lock changing at %0d not applied by its sample",
+              write_cycle,
+              report_cycle
+              ));
+        check(!regs_ingress_commit_pending[21], "commit still pending after its sample");
+      end
+    end
+    write_ok(channel_address(21, 'h00), 32'h0);
+  endtask
+
+  // Active configuration left by the previous step of the window
+  function automatic chan_config_t config_before_window(input int lock, input int delay);
+    chan_config_t value;
+    value = CONFIG_RESET;
+    if (lock == 0 && delay == 0) return value;
+    value.timing_beta  = 8'h10;
+    value.timing_alpha = (delay == 0) ? 8'(9) : 8'(lock * 16 + delay - 1);
+    return value;
+  endfunction
 
   // Check the W1S and W1C bits
   task automatic test_commands_and_events();
@@ -861,6 +926,7 @@ module tb_regs;
     test_access_types();
     test_unmapped();
     test_commit();
+    test_commit_lock_window();
     test_commands_and_events();
     test_interrupt();
     test_status();
