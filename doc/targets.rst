@@ -392,7 +392,7 @@ floating point, outside ``make test``, with the command::
    python3 dv/model/farrow_design.py report
 
 which designs the coefficients of the timing recovery chapter and prints the
-table below in about 40 seconds. Two figures are measured for each set of
+table below in about 15 seconds. Two figures are measured for each set of
 coefficients:
 
 * The interpolation error is the mean squared difference between the

@@ -375,9 +375,10 @@ improved one step at a time. Y equals X\ :sub:`0` at u = 0 as before, but not
 X\ :sub:`1` at u = 1. The rounding costs 0.02 dB of interpolation error. The
 rows are derived by ``dv/model/farrow_design.py``, which also prints the
 bounds of B and C. Compared with cubic Lagrange, the interpolation error at
-u = 1/2 falls from -28.6 dB to -36.3 dB of the signal power, and the loss on
-64-QAM at 26 dB disappears. The measurement is described in the accuracy
-targets chapter.
+u = 1/2 falls from -28.6 dB to -36.3 dB of the signal power, and the
+effective SNR of 64-QAM strobes at Es/N0 = 26 dB rises from 24.95 dB to
+26.57 dB (``python3 dv/model/farrow_design.py report``). The measurement is
+described in the accuracy targets chapter.
 
 Checks
 ------
