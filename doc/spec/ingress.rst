@@ -143,8 +143,9 @@ Passes queued before an applying sample may still carry ``commit_pending`` =
 scheduling a later commit, the ingress keeps the ``sample_count`` of the
 channel's last applying sample, and until 64 more samples of the channel have
 been queued, it ignores a request whose pass count (``apply_count`` minus 32)
-lies before it, modulo 256. Such a pass reaches frame sync within 32 samples
-of the apply, for the reason given below, so none arrives after the window.
+lies before it, modulo 256. The request of such a pass reaches the ingress
+before the lookup of the 32nd sample after the pass, for the reason given
+below, so it always arrives inside the window.
 
 A commit request must reach the ingress before the lookup cycle of the
 sample with ``apply_count``. The lead of 32 samples covers the latency from
@@ -211,10 +212,9 @@ lost.
 Writing ENABLE from 1 to 0 sets DRAIN and RESTART in the same write. The
 channel's queued samples are issued, then its K drain passes, then the clear
 once they have retired. A commit written while ENABLE reads 0 is copied at
-once by the registers. If you write ENABLE
-back to 1 before the clear, samples are still discarded until DRAIN and
-RESTART read 0, and a commit pending across the whole sequence is copied at
-the latest at the clear.
+once by the registers. If you write ENABLE back to 1 before the clear,
+samples are still discarded until DRAIN and RESTART read 0, and a commit
+pending across the whole sequence is copied at the latest at the clear.
 
 Egress
 ------
