@@ -38,7 +38,7 @@ module jd_phase_detector
     channel_t      channel;
     symbol_count_t symbol_count;
     logic          loop_hold;
-    logic          pilot;
+    logic          coast;
     logic          locked;
   } report_info_t;
 
@@ -74,6 +74,9 @@ module jd_phase_detector
   complex_t decision_full_s0;
   logic hierarchical_s0;
   logic pilot_s0;
+  logic blind_s0;
+  logic classified_s0;
+  logic coast_s0;
   report_info_t info_s0;
   logic locked_s1;
 
@@ -147,6 +150,13 @@ module jd_phase_detector
   assign update_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
   assign pilot_s0 = frame_detector_flags_s0.frame_lock && frame_detector_flags_s0.pilot;
+  assign blind_s0 = derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND;
+  assign classified_s0 = blind_s0 && !pilot_s0 && frame_detector_flags_s0.class_applied;
+
+  // Coast a blind payload symbol until the verdict of its frame applies, so that the blind
+  // decision cannot pull the loop to a false phase while the classifier scores the window.
+  assign coast_s0 = pilot_s0
+      || (blind_s0 && frame_detector_flags_s0.frame_lock && !frame_detector_flags_s0.class_applied);
 
   always_comb begin
     constellation_s0 = CONST_QPSK;
@@ -156,11 +166,14 @@ module jd_phase_detector
       MODE_64QAM: constellation_s0 = CONST_64QAM;
       default: constellation_s0 = CONST_QPSK;
     endcase
+    if (classified_s0) begin
+      constellation_s0 = frame_detector_flags_s0.class_constellation;
+    end
 
     hierarchical_s0 = 1'b0;
     if (pilot_s0) begin
       decision_mode_s0 = DECISION_PILOT;
-    end else if (derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND) begin
+    end else if (blind_s0 && !classified_s0) begin
       decision_mode_s0 = DECISION_BLIND;
     end else if (derotator_detector_pass_s0.configuration.hierarchical
                  && (constellation_s0 == CONST_16QAM || constellation_s0 == CONST_64QAM)) begin
@@ -197,7 +210,7 @@ module jd_phase_detector
       .detector_lock_constellation_s0(constellation_s0),
       .detector_lock_blind_s0        (decision_mode_s0 == DECISION_BLIND),
       .detector_lock_hierarchical_s0 (hierarchical_s0),
-      .detector_lock_hold_s0         (pilot_s0 || derotator_detector_pass_s0.loop_hold),
+      .detector_lock_hold_s0         (coast_s0 || derotator_detector_pass_s0.loop_hold),
       .lock_detector_locked_s1       (locked_s1),
       .detector_lock_error_s3        (error_s3),
       .lock_registers_event_s5       (detector_registers_lock_s5),
@@ -208,7 +221,7 @@ module jd_phase_detector
           channel: derotator_detector_pass_s0.channel,
           symbol_count: derotator_detector_pass_s0.symbol_count,
           loop_hold: derotator_detector_pass_s0.loop_hold,
-          pilot: pilot_s0,
+          coast: coast_s0,
           locked: 1'b0
       };
 
@@ -240,7 +253,7 @@ module jd_phase_detector
           channel: info[1].channel,
           symbol_count: info[1].symbol_count,
           loop_hold: info[1].loop_hold,
-          pilot: info[1].pilot,
+          coast: info[1].coast,
           locked: locked_s1
       };
       freq[2] <= freq[1];
@@ -341,12 +354,12 @@ module jd_phase_detector
     end
   end
 
-  // Write a zero error on pilots so the loop coasts through the pilot block,
-  // because frame sync resolves the rotation and the frequency from the pilots
-  // on the assumption that the loop does not move there.
+  // Write a zero error while the loop coasts. Frame sync resolves the rotation
+  // and the frequency from the pilots on the assumption that the loop does not
+  // move there.
   always_ff @(posedge clk) begin
     if (update[3]) begin
-      error_s4 <= info[3].pilot ? '0 : error_s3;
+      error_s4 <= info[3].coast ? '0 : error_s3;
     end
   end
 

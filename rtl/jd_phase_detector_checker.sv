@@ -7,6 +7,7 @@ module jd_phase_detector_checker
     input logic               clk,
     input logic               rst_n,
     input rotated_pass_t      derotator_detector_pass_s0,
+    input frame_flags_t       frame_detector_flags_s0,
     input phase_error_write_t detector_derotator_error_s4,
     input phase_status_t      detector_registers_status_s4,
     input logic               detector_output_phase_lock_s4
@@ -18,12 +19,16 @@ module jd_phase_detector_checker
 
   logic symbol_s0;
   logic e5_s0;
+  logic coast_s0;
   logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
   logic warm;
 
   assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
   assign e5_s0 = derotator_detector_pass_s0.configuration.detector == DETECTOR_E5;
+  assign coast_s0 = frame_detector_flags_s0.frame_lock && (frame_detector_flags_s0.pilot
+      || (derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND
+      && !frame_detector_flags_s0.class_applied));
 
   // Count cycles since reset so that $past looks at defined values only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,6 +73,14 @@ module jd_phase_detector_checker
         "e5 error word %0d is not a multiple of 128 within 256", detector_derotator_error_s4.error
     );
 
+  // Coast on pilots and on blind payload before the verdict
+  coast_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      detector_derotator_error_s4.valid && $past(
+      coast_s0, REPORT_DELAY
+  ) |-> detector_derotator_error_s4.error == '0)
+  else $error("phase detector moves the loop on a symbol that must coast");
+
   // Flag phase lock only on a symbol's report
   lock_with_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,6 +93,7 @@ bind jd_phase_detector jd_phase_detector_checker u_checker (
     .clk                          (clk),
     .rst_n                        (rst_n),
     .derotator_detector_pass_s0   (derotator_detector_pass_s0),
+    .frame_detector_flags_s0      (frame_detector_flags_s0),
     .detector_derotator_error_s4  (detector_derotator_error_s4),
     .detector_registers_status_s4 (detector_registers_status_s4),
     .detector_output_phase_lock_s4(detector_output_phase_lock_s4)

@@ -78,6 +78,15 @@ measure the rotation and the frequency on the derotated pilots and assume that
 the loop does not move there. An S-curve measured with LOOP_HOLD on a
 frame-locked channel counts its pilot symbols with a zero error.
 
+A blind channel (``constellation_mode`` is ``MODE_BLIND``) under frame lock
+also coasts on its payload symbols until the classifier's verdict for the
+frame applies (``class_applied`` clear). Their error word is 0 as well, so the
+QPSK decision cannot pull the loop to a false phase while the classifier
+scores the frame. From the symbol with ``class_applied`` set to the end of the
+frame, the detector decides with ``class_constellation`` as if that
+constellation had been configured, with hierarchical or nested decisions when
+``hierarchical`` is set.
+
 A lock event is presented five cycles after the symbol pass whose update
 changed the lock state, with the channel and exactly one of ``acquired`` and
 ``lost`` set.
@@ -98,9 +107,9 @@ channel's lock state L, in this order of priority.
    * - ``frame_lock`` and ``pilot`` set
      - ``DECISION_PILOT``
      - known pilot
-   * - ``constellation_mode`` is ``MODE_BLIND``
+   * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
      - ``DECISION_BLIND``
-     - QPSK
+     - QPSK (the error is 0 under frame lock)
    * - ``hierarchical`` set, 16-QAM or 64-QAM
      - ``DECISION_HIERARCHICAL``
      - hierarchical or nested while L = 0, full while L = 1
@@ -108,12 +117,13 @@ channel's lock state L, in this order of priority.
      - ``DECISION_FULL``
      - full, of the configured constellation
 
-Blind mode uses the QPSK decision until the classifier is built. The unused
-``constellation_mode`` codes 5 to 7 select the QPSK decision. With
-``hierarchical`` set, a QPSK or 8PSK channel uses the full decision.
-``jd_phase_decision`` takes the mode and the constellation as inputs, so a
-later decision set plugs in there. The decision of symbol n uses the lock
-state L that the channel's latest earlier written update left (see below).
+The constellation of a blind pass with ``class_applied`` set is
+``class_constellation``, and the last two rows then apply to it. A blind
+channel without frame lock carries no verdict, and its loop is pulled by the
+QPSK decision. The unused ``constellation_mode`` codes 5 to 7 select the QPSK
+decision. With ``hierarchical`` set, a QPSK or 8PSK channel uses the full
+decision. The decision of symbol n uses the lock state L that the channel's
+latest earlier written update left (see below).
 
 Decisions
 ---------
@@ -296,11 +306,14 @@ Update
 
 Every symbol pass reads the channel's word (M, S, L, C) at s0. L selects the
 decision of this symbol. The pass then computes the new word from E of this
-symbol and writes it at s5. Pilot symbols under frame lock and symbols with
+symbol and writes it at s5. Symbols on which the loop coasts (pilots under
+frame lock and blind payload before the verdict) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
-through the loop hold keeps the decision set it started with. A blind channel
-writes the default context and reports no event. In the rules below, ⌊x⌋ is
-the floor and all values are integers.
+through the loop hold keeps the decision set it started with, and a blind
+channel keeps its lock state from one frame to the next. A classified blind
+symbol updates the word with the thresholds of ``class_constellation``. A
+blind channel without frame lock writes the default context and reports no
+event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
 1. Clip the error: e = min(31, max(-31, ⌊E / 4⌋)), so e / 32 is the
    detector output in signal units, limited to ±31/32.
@@ -364,9 +377,9 @@ lose the lock 16 symbols after it gained it.
      - 102
      - 0.23, 0.025
 
-The table is selected by the pass's ``constellation_mode`` and by whether it
-uses hierarchical decisions before lock (``hierarchical`` set on a 16-QAM or
-64-QAM channel).
+The table is selected by the pass's constellation (``class_constellation``
+for a classified blind pass) and by whether it uses hierarchical decisions
+before lock (``hierarchical`` set on a 16-QAM or 64-QAM constellation).
 
 Threshold study
 ~~~~~~~~~~~~~~~
@@ -561,8 +574,11 @@ phase jump smaller than about 30 degrees is not reported as a loss. A 45 degree
 jump is. For the hierarchical sets the count of 8 ticks is what keeps the
 switch to full decisions until the loop has settled. At 30 dB a 16-QAM channel
 can still be declared locked at a phase error above 10 degrees, because the
-hierarchical variance there is below T\ :sub:`enter`. Blind channels have no
-lock state here, because the variance detector needs the constellation.
+hierarchical variance there is below T\ :sub:`enter`. A blind channel has a
+lock state only while it is classified, because the variance detector needs
+the constellation. When the winner changes from one frame to the next, the
+lock state carries over, and the new constellation's thresholds take the
+channel out of lock within 16 loud symbols if its decisions do not fit.
 
 Pipeline
 --------
@@ -616,16 +632,18 @@ The checker ``jd_phase_detector_checker`` is bound into every
      - the status report carries the same channel and error as the write
    * - ``e5_values``
      - with e5 selected, E is one of -256, -128, 0, 128, 256
+   * - ``coast_zero``
+     - a pilot under frame lock, or a blind payload symbol under frame lock
+       with ``class_applied`` clear, writes E = 0
    * - ``lock_with_write``
      - the phase lock output is asserted only with an error write
    * - ``write_follows_read``
-     - every symbol pass that is neither a pilot under frame lock nor held
-       writes the lock bank of its channel 5 cycles later, and nothing else
-       writes it
+     - every symbol pass that neither coasts nor is held writes the lock bank
+       of its channel 5 cycles later, and nothing else writes it
    * - ``written_state_range``
      - a written word has \|M\| ≤ 496, C < 16, and C < 8 while unlocked
    * - ``blind_default``
-     - a blind pass writes the default context
+     - a blind pass without a verdict writes the default context
    * - ``event_matches_state``
      - an event comes with a write of its channel, exactly one of acquired
        and lost, and the restarted averages of step 5
@@ -685,6 +703,16 @@ within 1 degree (modulo its symmetry) from several initial phases and small
 frequency offsets, and report phase lock. The hierarchical 16-QAM runs start
 at 25 and -24 degrees and the nested 64-QAM runs at 15 and -20 degrees, beyond
 the first step of the full decision.
+
+Blind channels are swept on all 64 channels for ten frames of 300 symbols,
+each frame with a random winner, a verdict that applies at a random position
+from 36 to 179 and a phase offset of up to 2 degrees. In one frame of five the
+phase of every symbol is random within ±60 degrees instead, and one frame in
+ten has no frame lock. The odd channels set ``hierarchical``, and one pass in
+ten has ``loop_hold`` set. Every error word, phase lock flag and lock event must equal
+the integer model, the coasting symbols must give 0, and the sweep must
+contain coasting and classified symbols, classified QAM symbols decided with
+full decisions after lock, and at least one lock acquired and one lost.
 
 The unit testbench ``dv/unit/lock`` interleaves a 16-QAM channel at 20 dB and
 a 64-QAM channel at 25 dB, both with hierarchical decisions, each at the

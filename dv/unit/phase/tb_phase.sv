@@ -36,6 +36,7 @@ module tb_phase;
   // A step of the mean e3 output larger than this, in signal units, counts as a discontinuity.
   // It lies above one error LSB per point, because symmetric points round together.
   localparam real FINE_JUMP = 0.01;
+  localparam int BLIND_FRAME = 300;
 
   typedef struct {
     longint           cycle;
@@ -61,11 +62,24 @@ module tb_phase;
     real q;
   } point_t;
 
+  // Frame of a blind channel, with its winner and the position at which the verdict applies
+  typedef struct {
+    int  position;
+    bit  locked;
+    int  winner;
+    int  previous;
+    int  apply;
+    real phase;
+    bit  burst;
+  } blind_frame_t;
+
   logic clk;
   logic rst_n;
   longint cycle;
   int checks;
   int errors;
+  int acquired_events;
+  int lost_events;
 
   // Open-loop detector
   rotated_pass_t open_pass;
@@ -82,6 +96,7 @@ module tb_phase;
   lock_state_t open_model[NUM_CHANNELS];
   lock_expect_t event_queue[$];
   bit clear_sweep;
+  bit rare_hold;
 
   // Closed loop through the real derotator
   symbol_pass_t loop_pass;
@@ -372,6 +387,21 @@ module tb_phase;
     return signal_t'($rtoi(scaled));
   endfunction
 
+  // Constellation code whose decisions a pass uses, the winner for a classified blind pass
+  function automatic int decision_code(input rotated_pass_t pass, input frame_flags_t flags);
+    if (pass.configuration.constellation_mode == MODE_BLIND && flags.class_applied
+        && !(flags.frame_lock && flags.pilot)) begin
+      return int'(flags.class_constellation) + 1;
+    end
+    return int'(pass.configuration.constellation_mode);
+  endfunction
+
+  // Pilots under frame lock and blind payload before the verdict leave the loop alone
+  function automatic bit coasts(input rotated_pass_t pass, input frame_flags_t flags);
+    return flags.frame_lock && (flags.pilot
+        || (pass.configuration.constellation_mode == MODE_BLIND && !flags.class_applied));
+  endfunction
+
   // Error word from the integer rules, with the lock state of the channel
   function automatic int exact_error(input rotated_pass_t pass, input frame_flags_t flags,
                                      input bit locked);
@@ -379,7 +409,7 @@ module tb_phase;
     int a_i;
     int a_q;
     bit pilot;
-    mode  = int'(pass.configuration.constellation_mode);
+    mode  = decision_code(pass, flags);
     pilot = flags.frame_lock && flags.pilot;
     tb_lock_model_pkg::decide(mode, pass.configuration.hierarchical && !locked, pilot,
                               int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q),
@@ -439,6 +469,8 @@ module tb_phase;
               && open_event.acquired == event_queue[0].acquired
               && open_event.lost == !event_queue[0].acquired,
           "lock event missing or wrong");
+      if (event_queue[0].acquired) acquired_events++;
+      else lost_events++;
       void'(event_queue.pop_front());
     end else begin
       check(!open_event.valid, "lock event that the lock model does not give");
@@ -479,7 +511,7 @@ module tb_phase;
     pass.drain = drain;
     pass.channel = channel_t'(cycle);
     pass.symbol_count = symbol_count_t'(cycle >> 6);
-    pass.loop_hold = 1'($urandom);
+    pass.loop_hold = rare_hold ? ($urandom_range(9) == 0) : 1'($urandom);
     pass.commit_pending = 1'($urandom);
     pass.configuration = CONFIG_RESET;
     pass.configuration.constellation_mode = constellation_mode_e'(mode_code);
@@ -493,11 +525,12 @@ module tb_phase;
     if (strobe && !drain) begin
       locked = open_model[pass.channel].locked;
       exact  = exact_error(pass, flags, locked);
-      lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), mode_code, hierarchical,
-                  (flags.frame_lock && flags.pilot) || pass.loop_hold, acquired, lost);
+      lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), decision_code(
+                  pass, flags), hierarchical, coasts(pass, flags) || pass.loop_hold, acquired,
+                  lost);
 
-      // Expect a zero error on the pilots of a frame-locked channel
-      if (flags.frame_lock && flags.pilot) begin
+      // Expect a zero error where the loop coasts
+      if (coasts(pass, flags)) begin
         exact    = 0;
         expected = 0;
       end
@@ -717,7 +750,7 @@ module tb_phase;
                  sign_margin >= MARGIN, error_word(value), -1);
     end
 
-    $display("tb_phase: blind mode takes the QPSK decision");
+    $display("tb_phase: blind mode without frame lock takes the QPSK decision");
     constellation(2, points);
     for (int count = 0; count < 4000; count++) begin
       angle = real'($urandom_range(3599)) / 10.0 - 180.0;
@@ -789,6 +822,104 @@ module tb_phase;
       drive_open(1, int'($urandom_range(4)), 1'b0, 0.5, -0.5, '0, 1'b0, 1'($urandom), 1'b0, 0, -1);
     end
     drain_open();
+  endtask
+
+  // Blind channels under frame lock: coast until the verdict, then decide with the winner
+  task automatic test_blind_frames();
+    blind_frame_t frames[NUM_CHANNELS];
+    bit hierarchical[NUM_CHANNELS];
+    int detector[NUM_CHANNELS];
+    point_t points[$];
+    point_t point;
+    frame_flags_t flags;
+    real rotated_i;
+    real rotated_q;
+    int channel;
+    int label;
+    int coasted;
+    int classified;
+    int full_after_lock;
+    int acquired_before;
+    int lost_before;
+    $display("tb_phase: blind frames, coasting until the verdict and deciding with the winner");
+    coasted = 0;
+    classified = 0;
+    full_after_lock = 0;
+    acquired_before = acquired_events;
+    lost_before = lost_events;
+    rare_hold = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      frames[c] = '{
+          position: int'($urandom_range(BLIND_FRAME - 1)),
+          locked: 1'b1,
+          winner: int'($urandom_range(3)),
+          previous: 0,
+          apply: int'($urandom_range(HOLD_DEPTH + PILOT_LENGTH, PILOT_LENGTH)),
+          phase: 0.0,
+          burst: 1'b0
+      };
+      hierarchical[c] = c % 2 == 1;
+      detector[c] = (c % 4 == 0) ? int'($urandom_range(4)) : 2;
+    end
+    for (int count = 0; count < 3000 * NUM_CHANNELS; count++) begin
+      channel = int'((cycle + 1) % NUM_CHANNELS);
+      flags   = '0;
+      if (frames[channel].locked) begin
+        flags.frame_lock = 1'b1;
+        flags.frame_start = frames[channel].position == 0;
+        flags.pilot = frames[channel].position < PILOT_LENGTH;
+        flags.first_payload = frames[channel].position == PILOT_LENGTH;
+        flags.frame_position = FRAME_COUNT_WIDTH'(frames[channel].position);
+        flags.class_applied = frames[channel].position >= frames[channel].apply;
+        flags.class_constellation = constellation_e'(flags.class_applied ?
+            frames[channel].winner : frames[channel].previous);
+      end
+      if (flags.pilot) begin
+        label = int'(PILOT_LABELS[frames[channel].position]);
+        flags.pilot_label = 2'(label);
+        point.i = (label % 2 == 1 ? -1.0 : 1.0) / $sqrt(2.0);
+        point.q = (label / 2 == 1 ? -1.0 : 1.0) / $sqrt(2.0);
+      end else begin
+        constellation(frames[channel].winner, points);
+        point = points[$urandom_range(points.size()-1)];
+      end
+      rotate(point, frames[channel].burst ? real'($urandom_range(1200
+             )) / 10.0 - 60.0 : frames[channel].phase, rotated_i, rotated_q);
+
+      // Count the cases that the sweep must reach
+      if (flags.frame_lock && !flags.pilot && !flags.class_applied) coasted++;
+      if (flags.class_applied && !flags.pilot) begin
+        classified++;
+        if (hierarchical[channel] && frames[channel].winner >= 2 && open_model[channel].locked) begin
+          full_after_lock++;
+        end
+      end
+      drive_open(0, detector[channel], hierarchical[channel], rotated_i, rotated_q, flags, 1'b1,
+                 1'b0, 1'b0, 0, -1);
+
+      // Start a new frame with a new winner, now and then without lock or with a phase burst
+      frames[channel].position++;
+      if (frames[channel].position == BLIND_FRAME) begin
+        frames[channel].position = 0;
+        frames[channel].previous = frames[channel].winner;
+        frames[channel].winner = int'($urandom_range(3));
+        frames[channel].apply = ($urandom_range(3) == 0) ? HOLD_DEPTH + PILOT_LENGTH :
+            int'($urandom_range(HOLD_DEPTH + PILOT_LENGTH, PILOT_LENGTH));
+        frames[channel].locked = $urandom_range(9) != 0;
+        frames[channel].phase = real'($urandom_range(40)) / 10.0 - 2.0;
+        frames[channel].burst = $urandom_range(4) == 0;
+      end
+    end
+    drain_open();
+    rare_hold = 1'b0;
+    $display(
+        "tb_phase: blind frames, %0d coasting and %0d classified symbols, %0d after lock with full decisions, %0d locks and %0d losses",
+        coasted, classified, full_after_lock, acquired_events - acquired_before,
+        lost_events - lost_before);
+    check(coasted > 0 && classified > 0, "blind sweep missed coasting or classified symbols");
+    check(full_after_lock > 0, "no classified QAM channel reached the full decisions");
+    check(acquired_events > acquired_before && lost_events > lost_before,
+          "blind sweep saw no lock acquired or no lock lost");
   endtask
 
   // Send symbols of one channel through the real derotator and detector
@@ -915,6 +1046,8 @@ module tb_phase;
     cycle = 0;
     checks = 0;
     errors = 0;
+    acquired_events = 0;
+    lost_events = 0;
     rst_n = 1'b0;
     open_pass = '0;
     open_flags = '0;
@@ -924,6 +1057,7 @@ module tb_phase;
     loop_clear = '0;
     open_clear = '0;
     clear_sweep = 1'b0;
+    rare_hold = 1'b0;
     foreach (open_model[channel]) open_model[channel] = lock_default();
     no_step = '0;
     no_handoff = '0;
@@ -936,6 +1070,7 @@ module tb_phase;
     test_discontinuities();
     clear_sweep = 1'b0;
     test_modes();
+    test_blind_frames();
     $display("tb_phase: closed-loop acquisition through the derotator");
     test_loop();
 
