@@ -121,7 +121,7 @@ module jd_snr
   logic snr_bank_write;
   snr_ctx_t snr_bank_write_data;
 
-  // Take the pass and classify it
+  // Pick the constellation, the classifier's for a blind channel
   always_comb begin
     unique case (derotator_snr_pass_s10.configuration.constellation_mode)
       MODE_QPSK: begin
@@ -139,6 +139,10 @@ module jd_snr
       MODE_64QAM: begin
         constellation_s10 = CONST_64QAM;
         known_s10 = 1'b1;
+      end
+      MODE_BLIND: begin
+        constellation_s10 = frame_snr_flags_s10.class_constellation;
+        known_s10 = frame_snr_flags_s10.class_applied;
       end
       default: begin
         constellation_s10 = CONST_QPSK;

@@ -48,6 +48,7 @@ module jd_snr_checker
     logic     symbol;
     logic     drain;
     logic     strobe;
+    logic     blind;
     channel_t channel;
     complex_t value;
   } delayed_t;
@@ -59,6 +60,7 @@ module jd_snr_checker
           symbol: symbol_s10,
           drain: derotator_snr_pass_s10.drain,
           strobe: derotator_snr_pass_s10.strobe,
+          blind: derotator_snr_pass_s10.configuration.constellation_mode == MODE_BLIND,
           channel: derotator_snr_pass_s10.channel,
           value: derotator_snr_pass_s10.symbol
       };
@@ -78,6 +80,13 @@ module jd_snr_checker
       && snr_hold_pass_s24.strobe == delayed[SNR_LATENCY].strobe
       && snr_hold_pass_s24.symbol == delayed[SNR_LATENCY].value)))
   else $error("SNR output pass is not its input pass delayed by %0d", SNR_LATENCY);
+
+  // Carry the classifier's constellation on a blind pass
+  blind_constellation :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      snr_hold_pass_s24.valid && delayed[SNR_LATENCY].blind
+      |-> snr_hold_pass_s24.constellation == snr_hold_pass_s24.frame.class_constellation)
+  else $error("blind pass leaves without the classifier's constellation");
 
   // Measure power and report status for symbol passes only
   power_on_symbol :
