@@ -219,8 +219,7 @@ EVENT_MASK and registered, so they follow a change of either one cycle later.
 Channel registers
 -----------------
 
-The registers of channel *c* are placed at 0x1000 + 0x40 × *c*. Offset 0x1C is
-reserved.
+The registers of channel *c* are placed at 0x1000 + 0x40 × *c*.
 
 .. list-table::
    :header-rows: 1
@@ -270,6 +269,12 @@ reserved.
      - RO
      - 0
      - number of errors in SCURVE_SUM, wraps
+   * - 0x1C
+     - CLASS_COUNT
+     - RO
+     - 0
+     - [15:0] classifier verdicts with a constellation change, [31:16]
+       ambiguous verdicts, each saturating
    * - 0x20
      - STATUS
      - RO
@@ -314,8 +319,7 @@ reserved.
 
 A loop gain byte is a mantissa in [7:5] times 2 to the power of minus the
 exponent in [4:0]. The reset values of the CFG registers are those of
-``CONFIG_RESET`` in ``rtl/jd_pkg.sv``. EVENT bit 5 reads 0, because the
-classifier is not built yet.
+``CONFIG_RESET`` in ``rtl/jd_pkg.sv``.
 
 .. list-table:: CTRL
    :header-rows: 1
@@ -375,6 +379,11 @@ restart.
      - drain in progress (CTRL.DRAIN)
    * - 11
      - hold buffer filled
+   * - 13:12
+     - constellation of the latest classifier verdict (0 QPSK, 1 8PSK,
+       2 16-QAM, 3 64-QAM)
+   * - 14
+     - a classifier verdict has been made since the last restart
 
 Status and counters
 -------------------
@@ -391,14 +400,40 @@ handshake on the sample input, and OUTPUT_COUNT includes a beat from the second
 cycle after its handshake on the symbol output.
 
 When a channel's restart completes (the channel clear), the channel's status
-mirror is cleared: STATUS bits 1 to 7 and 11, SNR, FREQ and GAIN read zero.
-SYMBOL_COUNT, LOCK_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and EVENT_MASK are
-kept.
+mirror is cleared: STATUS bits 1 to 7 and 11 to 14, SNR, FREQ and GAIN read
+zero. SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and
+EVENT_MASK are kept.
 
 SCURVE_SUM adds the error of every phase detector report whose pass was
 accepted with LOOP_HOLD set, and SCURVE_COUNT counts them. When LOOP_HOLD is
 written from 0 to 1, both are cleared at the write, and a report in the same
 cycle is dropped.
+
+Classifier verdicts
+~~~~~~~~~~~~~~~~~~~
+
+The classifier of a blind channel (CFG_MODE constellation mode 0) reports one
+verdict per frame, at the end of its classification window. A verdict carries
+the constellation that the frame is demapped with, and two flags. It is a
+change when that constellation differs from the one of the previous verdict
+(QPSK before the first one), and it is ambiguous when no candidate won, in
+which case the previous constellation is kept. Every verdict writes STATUS
+bits 12 to 14. A change sets EVENT bit 4 and increments CLASS_COUNT[15:0], and
+an ambiguous verdict sets EVENT bit 5 and increments CLASS_COUNT[31:16]. Both
+counts stop at 0xFFFF.
+
+EVENT bit 4 is raised by verdicts only. A channel with an announced
+constellation changes it only through your own commit, so the commit raises no
+event. STATUS[4:3] gives the constellation of the latest symbol in the hold
+buffer and follows a blind channel's verdict from the symbol at which it
+applies, a few symbols after STATUS[13:12].
+
+The frame sync reports at most one verdict per cycle. A verdict can meet, in
+the same cycle, reports of other units for the same or other channels, a
+W1C write of EVENT or a write of EVENT_MASK. Each is kept: the event bits of
+all reports are set together, a count is never lost, and a W1C write clears
+only the bits that no report of that cycle sets. Verdicts of one channel in
+consecutive cycles are each counted.
 
 Commit, restart and drain
 -------------------------

@@ -83,6 +83,7 @@ module jd_demod_top
   phase_step_write_t                      frame_derotator_step;
   freq_handoff_write_t                    freq_derotator_handoff;
   frame_status_t                          frame_regs_status;
+  class_event_t                           frame_regs_class_event;
   phase_error_write_t                     detector_derotator_error;
   phase_status_t                          phase_regs_status;
   lock_event_t                            phase_regs_lock;
@@ -191,6 +192,9 @@ module jd_demod_top
       .frame_regs_status_s14     (frame_regs_status)
   );
 
+  // Hold the classifier verdicts at zero until the frame sync drives them
+  assign frame_regs_class_event = '0;
+
   jd_phase_detector u_phase_detector (
       .clk                          (clk),
       .rst_n                        (rst_sync_n),
@@ -298,6 +302,7 @@ module jd_demod_top
       .frame_regs_status                (frame_regs_status),
       .snr_regs_status                  (snr_regs_status),
       .output_regs_status               (output_regs_status),
+      .frame_regs_class_event           (frame_regs_class_event),
       .phase_regs_lock                  (phase_regs_lock),
       .egress_regs_retire_valid         (egress_regs_retire_valid),
       .egress_regs_retire_channel       (egress_regs_retire_channel),

@@ -29,7 +29,7 @@ module jd_hold_buffer
 
   logic valid_s25, valid_s26, valid_s27, valid_s28, valid_s29;
   logic access_s24, access_s25, access_s26;
-  logic symbol_s24, symbol_s25;
+  logic symbol_s24;
   hold_pass_t pass_s25, pass_s26, pass_s27, pass_s28;
   logic drain_s25;
   constellation_e constellation_s25;
@@ -39,13 +39,11 @@ module jd_hold_buffer
   logic [ADDRESS_WIDTH-1:0] base_s25, base_s26;
 
   hold_ctx_t context_s25, context_next_s25, context_s26;
-  logic context_valid_s25;
   logic write_s25, read_s25;
   logic [SLOT_WIDTH-1:0] read_slot_s25;
   logic [  SLOT_WIDTH:0] drain_slot_s25;
   logic write_s26, read_s26;
   logic [SLOT_WIDTH-1:0] write_slot_s26, read_slot_s26;
-  logic change_s26;
   logic read_s27, read_s28;
   logic read_bank_s27, read_bank_s28;
 
@@ -91,7 +89,6 @@ module jd_hold_buffer
       valid_s29  <= 1'b0;
       access_s25 <= 1'b0;
       access_s26 <= 1'b0;
-      symbol_s25 <= 1'b0;
       write_s26  <= 1'b0;
       read_s26   <= 1'b0;
       read_s27   <= 1'b0;
@@ -104,7 +101,6 @@ module jd_hold_buffer
       valid_s29  <= valid_s28;
       access_s25 <= access_s24;
       access_s26 <= access_s25;
-      symbol_s25 <= symbol_s24;
       write_s26  <= write_s25;
       read_s26   <= read_s25;
       read_s27   <= read_s26;
@@ -157,7 +153,6 @@ module jd_hold_buffer
   endfunction
 
   // Update the fill count, slots, parity and constellations
-  assign context_valid_s25 = bank_hold_read_valid;
   assign context_s25 = bank_hold_read_valid ? bank_hold_read_data : '0;
   assign drain_slot_s25 = {1'b0, context_s25.write_slot} - {1'b0, context_s25.fill};
 
@@ -201,8 +196,6 @@ module jd_hold_buffer
       read_slot_s26 <= read_slot_s25;
       entry_s26 <= entry_s25;
       entry_s26.parity <= context_next_s25.parity;
-      change_s26 <= symbol_s25 && context_valid_s25
-          && (context_s25.constellation_current != constellation_s25);
     end
   end
 
@@ -211,10 +204,7 @@ module jd_hold_buffer
           valid: access_s26,
           channel: pass_s26.channel,
           constellation: context_s26.constellation_current,
-          hold_filled: context_s26.fill == FULL,
-          phase_lock_lost: 1'b0,
-          constellation_change: change_s26,
-          ambiguity: 1'b0
+          hold_filled: context_s26.fill == FULL
       };
 
   // Address both banks, the write and the read in different banks

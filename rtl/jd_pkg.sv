@@ -324,9 +324,6 @@ package jd_pkg;
     channel_t       channel;
     constellation_e constellation;
     logic           hold_filled;
-    logic           phase_lock_lost;
-    logic           constellation_change;
-    logic           ambiguity;
   } output_status_t;
 
   // Classifier verdict at the end of a blind channel's window

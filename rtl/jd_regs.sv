@@ -53,6 +53,7 @@ module jd_regs
     input frame_status_t  frame_regs_status,
     input snr_status_t    snr_regs_status,
     input output_status_t output_regs_status,
+    input class_event_t   frame_regs_class_event,
     // Only a lost phase lock raises an event
     /* verilator lint_off UNUSEDSIGNAL */
     input lock_event_t    phase_regs_lock,
@@ -68,6 +69,8 @@ module jd_regs
   localparam logic [31:0] BLOCK_ID = 32'h4A44_0100;
   localparam int unsigned EVENT_WIDTH = 6;
   localparam int unsigned EVENT_PHASE_LOCK_LOST = 2;
+  localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
+  localparam int unsigned EVENT_AMBIGUITY = 5;
   localparam int unsigned HALF_COUNT_WIDTH = 16;
   localparam logic [1:0] RESPONSE_OKAY = 2'b00;
   localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
@@ -92,7 +95,7 @@ module jd_regs
     CHANNEL_CFG_GAIN        = 4'h4,
     CHANNEL_SCURVE_SUM      = 4'h5,
     CHANNEL_SCURVE_COUNT    = 4'h6,
-    CHANNEL_RESERVED        = 4'h7,
+    CHANNEL_CLASS_COUNT     = 4'h7,
     CHANNEL_STATUS          = 4'h8,
     CHANNEL_SNR             = 4'h9,
     CHANNEL_FREQ            = 4'hA,
@@ -124,6 +127,8 @@ module jd_regs
     constellation_e               constellation;
     logic [ROTATION_WIDTH-1:0]    rotation;
     logic                         hold_filled;
+    logic                         classified;
+    constellation_e               class_constellation;
     logic [NOISE_WIDTH-1:0]       noise;
     llr_scale_t                   llr_scale;
     logic [FREQ_STATUS_WIDTH-1:0] freq;
@@ -134,6 +139,8 @@ module jd_regs
     logic [31:0]                 symbol_count;
     logic [HALF_COUNT_WIDTH-1:0] slips;
     logic [HALF_COUNT_WIDTH-1:0] lock_losses;
+    logic [HALF_COUNT_WIDTH-1:0] class_changes;
+    logic [HALF_COUNT_WIDTH-1:0] ambiguous_frames;
     logic [31:0]                 scurve_sum;
     logic [31:0]                 scurve_count;
   } counters_t;
@@ -152,8 +159,7 @@ module jd_regs
           GLOBAL_IRQ_ENABLE, GLOBAL_IRQ_CHANNEL_LO, GLOBAL_IRQ_CHANNEL_HI,
           GLOBAL_DISCARD_COUNT, GLOBAL_INPUT_COUNT, GLOBAL_OUTPUT_COUNT};
     end else begin
-      decoded.mapped = address[13:12] == 2'd1 && 32'(decoded.channel) < CHANNELS
-          && decoded.offset != CHANNEL_RESERVED;
+      decoded.mapped = address[13:12] == 2'd1 && 32'(decoded.channel) < CHANNELS;
     end
     return decoded;
   endfunction
@@ -276,6 +282,7 @@ module jd_regs
   frame_status_t                                            frame_status_s1;
   snr_status_t                                              snr_status_s1;
   output_status_t                                           output_status_s1;
+  class_event_t                                             class_event_s1;
   logic                                                     lock_lost_s1;
   channel_t                                                 lock_channel_s1;
   logic                                                     retire_valid_s1;
@@ -286,10 +293,12 @@ module jd_regs
   logic             [                31:0]                  symbol_count_next;
   logic             [HALF_COUNT_WIDTH-1:0]                  slips_next;
   logic             [HALF_COUNT_WIDTH-1:0]                  lock_losses_next;
+  logic             [HALF_COUNT_WIDTH-1:0]                  class_changes_next;
+  logic             [HALF_COUNT_WIDTH-1:0]                  ambiguous_frames_next;
   logic             [                31:0]                  scurve_sum_next;
   logic             [                31:0]                  scurve_count_next;
   logic             [     EVENT_WIDTH-1:0]                  frame_events;
-  logic             [     EVENT_WIDTH-1:0]                  output_events;
+  logic             [     EVENT_WIDTH-1:0]                  class_events;
 
   // Global state
   logic                                                     irq_enable;
@@ -375,6 +384,7 @@ module jd_regs
       frame_status_s1 <= '0;
       snr_status_s1 <= '0;
       output_status_s1 <= '0;
+      class_event_s1 <= '0;
       lock_lost_s1 <= 1'b0;
       lock_channel_s1 <= '0;
       retire_valid_s1 <= 1'b0;
@@ -387,6 +397,7 @@ module jd_regs
       frame_status_s1 <= frame_regs_status;
       snr_status_s1 <= snr_regs_status;
       output_status_s1 <= output_regs_status;
+      class_event_s1 <= frame_regs_class_event;
       lock_lost_s1 <= phase_regs_lock.valid && phase_regs_lock.lost;
       lock_channel_s1 <= phase_regs_lock.channel;
       retire_valid_s1 <= egress_regs_retire_valid;
@@ -472,13 +483,11 @@ module jd_regs
   assign frame_events = {
     2'b00, frame_status_s1.slip, 1'b0, frame_status_s1.lock_lost, frame_status_s1.lock_acquired
   };
-  assign output_events = {
-    output_status_s1.ambiguity,
-    output_status_s1.constellation_change,
-    1'b0,
-    output_status_s1.phase_lock_lost,
-    2'b00
-  };
+  always_comb begin
+    class_events = '0;
+    class_events[EVENT_CONSTELLATION_CHANGE] = class_event_s1.change;
+    class_events[EVENT_AMBIGUITY] = class_event_s1.ambiguous;
+  end
 
   // Update the status mirror
   always_ff @(posedge clk or negedge rst_n) begin
@@ -507,6 +516,10 @@ module jd_regs
             mirror[c].constellation <= output_status_s1.constellation;
             mirror[c].hold_filled   <= output_status_s1.hold_filled;
           end
+          if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
+            mirror[c].classified <= 1'b1;
+            mirror[c].class_constellation <= class_event_s1.constellation;
+          end
           if (retire_valid_s1 && retire_channel_s1 == channel_t'(c)) begin
             mirror[c].phase_lock <= retire_phase_lock_s1;
           end
@@ -521,6 +534,10 @@ module jd_regs
       + HALF_COUNT_WIDTH'(&counters[frame_status_s1.channel].slips == 1'b0);
   assign lock_losses_next = counters[frame_status_s1.channel].lock_losses
       + HALF_COUNT_WIDTH'(&counters[frame_status_s1.channel].lock_losses == 1'b0);
+  assign class_changes_next = counters[class_event_s1.channel].class_changes
+      + HALF_COUNT_WIDTH'(&counters[class_event_s1.channel].class_changes == 1'b0);
+  assign ambiguous_frames_next = counters[class_event_s1.channel].ambiguous_frames
+      + HALF_COUNT_WIDTH'(&counters[class_event_s1.channel].ambiguous_frames == 1'b0);
   assign scurve_sum_next = counters[phase_status_s1.channel].scurve_sum
       + 32'(signed'(phase_status_s1.error));
   assign scurve_count_next = counters[phase_status_s1.channel].scurve_count + 1'b1;
@@ -528,7 +545,9 @@ module jd_regs
   // Update the counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counters <= '0;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        counters[c] <= '0;
+      end
     end else begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         if (timing_status_s1.valid && timing_status_s1.strobe
@@ -541,6 +560,14 @@ module jd_regs
           end
           if (frame_status_s1.lock_lost) begin
             counters[c].lock_losses <= lock_losses_next;
+          end
+        end
+        if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
+          if (class_event_s1.change) begin
+            counters[c].class_changes <= class_changes_next;
+          end
+          if (class_event_s1.ambiguous) begin
+            counters[c].ambiguous_frames <= ambiguous_frames_next;
           end
         end
 
@@ -572,8 +599,8 @@ module jd_regs
         if (frame_status_s1.valid && frame_status_s1.channel == channel_t'(c)) begin
           raised = raised | frame_events;
         end
-        if (output_status_s1.valid && output_status_s1.channel == channel_t'(c)) begin
-          raised = raised | output_events;
+        if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
+          raised = raised | class_events;
         end
         if (lock_lost_s1 && lock_channel_s1 == channel_t'(c)) begin
           raised[EVENT_PHASE_LOCK_LOST] = 1'b1;
@@ -700,21 +727,24 @@ module jd_regs
         CHANNEL_SCURVE_SUM: read_word = counters[c].scurve_sum;
         CHANNEL_SCURVE_COUNT: read_word = counters[c].scurve_count;
         CHANNEL_STATUS: begin
-          read_word[0]   = enable[c];
-          read_word[1]   = mirror[c].frame_lock;
-          read_word[2]   = mirror[c].phase_lock;
+          read_word[0] = enable[c];
+          read_word[1] = mirror[c].frame_lock;
+          read_word[2] = mirror[c].phase_lock;
           read_word[4:3] = mirror[c].constellation;
           read_word[7:5] = mirror[c].rotation;
-          read_word[8]   = commit_pending[c];
-          read_word[9]   = restart_busy[c];
-          read_word[10]  = drain_busy[c];
-          read_word[11]  = mirror[c].hold_filled;
+          read_word[8] = commit_pending[c];
+          read_word[9] = restart_busy[c];
+          read_word[10] = drain_busy[c];
+          read_word[11] = mirror[c].hold_filled;
+          read_word[13:12] = mirror[c].class_constellation;
+          read_word[14] = mirror[c].classified;
         end
         CHANNEL_SNR: read_word = {mirror[c].llr_scale, mirror[c].noise};
         CHANNEL_FREQ: read_word = mirror[c].freq;
         CHANNEL_GAIN: read_word = 32'(mirror[c].gain);
         CHANNEL_SYMBOL_COUNT: read_word = counters[c].symbol_count;
         CHANNEL_LOCK_COUNT: read_word = {counters[c].lock_losses, counters[c].slips};
+        CHANNEL_CLASS_COUNT: read_word = {counters[c].ambiguous_frames, counters[c].class_changes};
         CHANNEL_EVENT: read_word = 32'(event_flags[c]);
         CHANNEL_EVENT_MASK: read_word = 32'(event_mask[c]);
         default: read_word = '0;

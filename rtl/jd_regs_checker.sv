@@ -4,34 +4,43 @@ module jd_regs_checker
 #(
     parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic           [AXIL_ADDR_WIDTH-1:0] host_dmd_awaddr,
-    input logic                                 host_dmd_awvalid,
-    input logic                                 dmd_host_awready,
-    input logic           [AXIL_DATA_WIDTH-1:0] host_dmd_wdata,
-    input logic           [AXIL_STRB_WIDTH-1:0] host_dmd_wstrb,
-    input logic                                 host_dmd_wvalid,
-    input logic                                 dmd_host_wready,
-    input logic           [                1:0] dmd_host_bresp,
-    input logic                                 dmd_host_bvalid,
-    input logic                                 host_dmd_bready,
-    input logic           [AXIL_ADDR_WIDTH-1:0] host_dmd_araddr,
-    input logic                                 host_dmd_arvalid,
-    input logic                                 dmd_host_arready,
-    input logic           [AXIL_DATA_WIDTH-1:0] dmd_host_rdata,
-    input logic           [                1:0] dmd_host_rresp,
-    input logic                                 dmd_host_rvalid,
-    input logic                                 host_dmd_rready,
-    input logic           [       CHANNELS-1:0] commit_pending,
-    input logic           [       CHANNELS-1:0] restart_busy,
-    input logic           [       CHANNELS-1:0] drain_busy,
-    input logic                                 ingress_regs_commit_apply_valid,
-    input channel_t                             ingress_regs_commit_apply_channel,
-    input logic                                 ingress_regs_drain_done_valid,
-    input channel_t                             ingress_regs_drain_done_channel,
-    input channel_clear_t                       ingress_ctx_clear
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic           [AXIL_ADDR_WIDTH-1:0]      host_dmd_awaddr,
+    input logic                                      host_dmd_awvalid,
+    input logic                                      dmd_host_awready,
+    input logic           [AXIL_DATA_WIDTH-1:0]      host_dmd_wdata,
+    input logic           [AXIL_STRB_WIDTH-1:0]      host_dmd_wstrb,
+    input logic                                      host_dmd_wvalid,
+    input logic                                      dmd_host_wready,
+    input logic           [                1:0]      dmd_host_bresp,
+    input logic                                      dmd_host_bvalid,
+    input logic                                      host_dmd_bready,
+    input logic           [AXIL_ADDR_WIDTH-1:0]      host_dmd_araddr,
+    input logic                                      host_dmd_arvalid,
+    input logic                                      dmd_host_arready,
+    input logic           [AXIL_DATA_WIDTH-1:0]      dmd_host_rdata,
+    input logic           [                1:0]      dmd_host_rresp,
+    input logic                                      dmd_host_rvalid,
+    input logic                                      host_dmd_rready,
+    input logic           [       CHANNELS-1:0]      commit_pending,
+    input logic           [       CHANNELS-1:0]      restart_busy,
+    input logic           [       CHANNELS-1:0]      drain_busy,
+    input logic                                      ingress_regs_commit_apply_valid,
+    input channel_t                                  ingress_regs_commit_apply_channel,
+    input logic                                      ingress_regs_drain_done_valid,
+    input channel_t                                  ingress_regs_drain_done_channel,
+    input channel_clear_t                            ingress_ctx_clear,
+    // Only the channel and the event bits of a verdict are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input class_event_t                              class_event_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [       CHANNELS-1:0][5:0] event_flags
 );
+
+  localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
+  localparam int unsigned EVENT_AMBIGUITY = 5;
+
 
   // Responses held until taken
   write_response_held :
@@ -82,6 +91,21 @@ module jd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_ctx_clear.valid |-> restart_busy[ingress_ctx_clear.channel]);
 
+  // Keep every verdict in EVENT, whatever the host clears in the same cycle
+  class_change_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      class_event_s1.valid && class_event_s1.change
+      |=> event_flags[$past(
+      class_event_s1.channel
+  )][EVENT_CONSTELLATION_CHANGE]);
+
+  class_ambiguity_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      class_event_s1.valid && class_event_s1.ambiguous
+      |=> event_flags[$past(
+      class_event_s1.channel
+  )][EVENT_AMBIGUITY]);
+
   // Traffic seen
   write_and_read_together :
   cover property (@(posedge clk) disable iff (!rst_n) dmd_host_bvalid && dmd_host_rvalid);
@@ -117,5 +141,7 @@ bind jd_regs jd_regs_checker #(
     .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
     .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
     .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
-    .ingress_ctx_clear                (ingress_ctx_clear)
+    .ingress_ctx_clear                (ingress_ctx_clear),
+    .class_event_s1                   (class_event_s1),
+    .event_flags                      (event_flags)
 );

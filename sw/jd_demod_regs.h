@@ -34,6 +34,7 @@
 #define JD_DEMOD_CFG_GAIN             0x10u
 #define JD_DEMOD_SCURVE_SUM           0x14u
 #define JD_DEMOD_SCURVE_COUNT         0x18u
+#define JD_DEMOD_CLASS_COUNT          0x1Cu
 #define JD_DEMOD_STATUS               0x20u
 #define JD_DEMOD_SNR                  0x24u
 #define JD_DEMOD_FREQ                 0x28u
@@ -93,12 +94,17 @@
 #define JD_DEMOD_STATUS_RESTART_BUSY        (1u << 9)
 #define JD_DEMOD_STATUS_DRAIN_BUSY          (1u << 10)
 #define JD_DEMOD_STATUS_HOLD_FILLED         (1u << 11)
+#define JD_DEMOD_STATUS_CLASSIFIED_SHIFT    12u
+#define JD_DEMOD_STATUS_CLASSIFIED_MASK     (0x3u << 12)
+#define JD_DEMOD_STATUS_VERDICT             (1u << 14)
 
-/* SNR and LOCK_COUNT */
+/* SNR, CLASS_COUNT and LOCK_COUNT */
 #define JD_DEMOD_SNR_NOISE_MASK       0x0000FFFFu
 #define JD_DEMOD_SNR_LLR_SCALE_SHIFT  16u
 #define JD_DEMOD_LOCK_SLIPS_MASK      0x0000FFFFu
 #define JD_DEMOD_LOCK_LOSSES_SHIFT    16u
+#define JD_DEMOD_CLASS_CHANGES_MASK   0x0000FFFFu
+#define JD_DEMOD_CLASS_AMBIGUOUS_SHIFT 16u
 
 /* EVENT and EVENT_MASK */
 #define JD_DEMOD_EVENT_FRAME_LOCK_ACQUIRED  (1u << 0)

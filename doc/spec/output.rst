@@ -214,17 +214,22 @@ is known follow from ``configuration.constellation_mode``:
    * - QPSK, 8PSK, 16-QAM, 64-QAM
      - the same
      - yes
-   * - blind, and the unused codes 5 to 7
+   * - blind
+     - ``frame.class_constellation``
+     - ``frame.class_applied``
+   * - the unused codes 5 to 7
      - QPSK
      - no
 
-Until the classifier is built, a blind channel's payload is therefore
-demapped as QPSK and reported as QPSK in TUSER, and its payload never updates
-the noise estimate. The classifier will supply the winner of the frame and
-set it known from the symbol at which its decision applies. The output section
-demaps every payload symbol of a frame correctly if the pass's constellation
-carries the frame's winner from frame position K + 36 = 179 at the latest and
-still carries the previous frame's winner up to the frame-start symbol.
+The classifier in the frame sync sets ``class_applied`` from the symbol at
+which the frame's verdict applies to the end of the frame, with the frame's
+winner in ``class_constellation``. Before that symbol, ``class_constellation``
+carries the previous frame's winner (QPSK before the first verdict). A blind
+channel's payload therefore updates the noise estimate only once the verdict
+applies, and the hold buffer demaps every payload symbol of a frame with the
+frame's winner (see the beat constellation below), provided that the verdict
+applies by frame position K + 36 = 179. A blind channel without frame lock
+has all-zero flags and is demapped as QPSK.
 
 Decision
 ~~~~~~~~
@@ -296,9 +301,9 @@ bit of V1. If V1 < 2048 the result is (0, 0). Otherwise e1 = h - 11 and
 g = V1 for e1 = 0, g = ((V1 >> (e1 - 1)) + 1) >> 1 for e1 ≥ 1. If g = 4096,
 e1 is raised by 1 and g = 2048. If e1 > 15, the result is (15, 2047),
 otherwise (e1, g - 2048). The filter is a first-order average with a time
-constant of 128 updates. A pass that does not update keeps (e, m). In blind
-mode only the pilots update the estimate, 36 of every 1,476 symbols, so it
-settles about 40 times more slowly than with a forced constellation.
+constant of 128 updates. A pass that does not update keeps (e, m). A blind
+channel's payload symbols before the verdict do not update, so its estimate
+settles up to 10 % more slowly than with a forced constellation.
 
 LLR scale
 ~~~~~~~~~
@@ -401,6 +406,15 @@ before the latest frame start, which is how a frame's last 143 symbols keep
 that frame's constellation after the next frame has begun. This relies on
 frames being longer than K symbols, as they are.
 
+For a blind channel the rule gives every payload symbol the winner of its
+frame. The first payload symbol (position 36) is read by the symbol pass at
+position 179, so from there on cur' is the frame's winner, provided that the
+verdict has applied. The pilots read before it are demapped with QPSK. The
+last symbol pass of the frame leaves the winner in cur, and the next
+frame-start symbol moves it to prev, which serves the frame's last 143
+symbols. A verdict that applies after position 179 leaves the payload symbols
+read before it with the previous frame's winner.
+
 The frame sync reports the slip of frame f on the first payload symbol of
 frame f + 1. That symbol enters 36 symbols after the frame-start symbol of
 frame f + 1, and the frame-start symbol leaves 107 symbols later, so the
@@ -413,11 +427,9 @@ Hold status
 ~~~~~~~~~~~
 
 Every symbol or drain pass sends ``output_status_t`` at Y26 with its channel,
-``constellation`` = cur', ``hold_filled`` = (f' = K), ``constellation_change``
-set for a symbol pass whose channel had a valid bank word with cur different
-from k, and ``phase_lock_lost`` and ``ambiguity`` 0. A lost phase lock is
-reported by the lock detector's own event, and the classifier is not built
-yet.
+``constellation`` = cur' and ``hold_filled`` = (f' = K). A lost phase lock is
+reported by the lock detector's own event, and a constellation change or an
+ambiguity by the classifier's verdict, so the hold buffer raises no event.
 
 Held pass
 ~~~~~~~~~
@@ -797,9 +809,16 @@ the units cannot tell from 1,476 because only the frame flags reach them.
    * - noise
      - after 3,000 symbols, the mean estimate over the last 1,024 lies within
        0.5 dB of the set noise power for QPSK at 12 dB, 8PSK at 18 dB,
-       16-QAM at 22 dB and 64-QAM at 28 dB Es/N0. A blind channel (pilots
-       only) and an unlocked one (no update) are checked bit-exact but not
+       16-QAM at 22 dB and 64-QAM at 28 dB Es/N0, and for a blind 16-QAM
+       channel at 22 dB whose verdict applies at a random position of each
+       frame. An unlocked channel (no update) is checked bit-exact but not
        against the set power.
+   * - blind frames
+     - four blind channels for six frames from Y10, each frame with a random
+       winner whose verdict applies at a random position from 36 to 179
+       (179 on one channel). Every beat must carry in TUSER the constellation
+       that its frame was sent with (QPSK for a pilot), independently of the
+       chapter's model, and every output must also match the model.
    * - thresholds
      - coordinates on and next to every decision threshold of the SNR unit
        and the demapper, checked bit-exact against this chapter

@@ -18,6 +18,7 @@ module tb_output;
   localparam real NOISE_TOLERANCE_DB = 0.5;
   localparam longint NOISE_VALUE_MAX = 64'd4095 << 15;
   localparam longint WATCHDOG_CYCLES = 400000;
+  localparam int BLIND_FIRST = 24;
 
   typedef struct {
     int i;
@@ -64,6 +65,9 @@ module tb_output;
     int             switch_position;
     int             slip;
     int             drop_position;
+    bit             blind;
+    constellation_e previous;
+    int             apply_position;
   } lane_t;
 
   logic clk;
@@ -106,6 +110,9 @@ module tb_output;
   power_expect_t power_queue[$];
   real noise_history[NUM_CHANNELS][$];
   lane_t lanes[NUM_CHANNELS];
+  constellation_e blind_expected[NUM_CHANNELS][$];
+  bit blind_checked[NUM_CHANNELS];
+  int blind_beats;
 
   assign hold_input = direct_mode ? direct_pass : snr_pass;
 
@@ -514,14 +521,10 @@ module tb_output;
     held_model_t leaving;
     entry_expect_t expected;
     status_expect_t status;
-    int old_current;
-    bit old_valid;
     channel = int'(pass.channel);
     symbol = pass.valid && pass.strobe && !pass.drain;
     drain = pass.valid && pass.drain;
     read = 1'b0;
-    old_current = model_current[channel];
-    old_valid = model_hold_valid[channel];
     if (symbol) begin
       held_model_t incoming;
       if (pass.frame.frame_start) begin
@@ -559,10 +562,7 @@ module tb_output;
           valid: 1'b1,
           channel: pass.channel,
           constellation: constellation_e'(model_current[channel]),
-          hold_filled: held[channel].size() == K,
-          phase_lock_lost: 1'b0,
-          constellation_change: symbol && old_valid && old_current != int'(pass.constellation),
-          ambiguity: 1'b0
+          hold_filled: held[channel].size() == K
       };
       status_queue.push_back(status);
     end
@@ -626,6 +626,10 @@ module tb_output;
     drain = pass.valid && pass.drain;
     constellation = mode_constellation(pass.configuration.constellation_mode);
     known = mode_known(pass.configuration.constellation_mode);
+    if (pass.configuration.constellation_mode == MODE_BLIND) begin
+      constellation = flags.class_constellation;
+      known = flags.class_applied;
+    end
     update = symbol && flags.frame_lock && (flags.pilot || known);
     if (model_noise_valid[channel]) begin
       exponent = model_exponent[channel];
@@ -745,6 +749,25 @@ module tb_output;
     end
   end
 
+  // Check that a blind beat carries the winner of the frame its symbol was sent in
+  always @(negedge clk) begin
+    if (rst_n && entry.retire && entry.beat_valid && blind_checked[entry.beat.tdest]) begin
+      if (blind_expected[entry.beat.tdest].size() == 0) begin
+        check(1'b0, "blind beat without a symbol");
+      end else begin
+        constellation_e winner;
+        winner = blind_expected[entry.beat.tdest].pop_front();
+        check(entry.beat.tuser.constellation == winner, $sformatf(
+              "blind channel %0d beat demapped as %0d, its frame sent %0d",
+              entry.beat.tdest,
+              entry.beat.tuser.constellation,
+              winner
+              ));
+        blind_beats++;
+      end
+    end
+  end
+
   task automatic compare_entry(entry_expect_t expected);
     int bits;
     check(expected.cycle == cycle, $sformatf(
@@ -843,7 +866,18 @@ module tb_output;
     flags.pilot_label = (position < PILOT_LENGTH) ? PILOT_LABELS[position] : 2'd0;
     flags.frame_position = FRAME_COUNT_WIDTH'(position);
     flags.slip = (position == PILOT_LENGTH) ? 3'(lanes[channel].slip) : 3'd0;
+    if (lanes[channel].blind) begin
+      flags.class_applied = position >= lanes[channel].apply_position;
+      flags.class_constellation =
+          flags.class_applied ? lanes[channel].constellation : lanes[channel].previous;
+    end
     return flags;
+  endfunction
+
+  // Apply a verdict anywhere from the first payload symbol to the latest position allowed
+  function automatic int apply_position();
+    if ($urandom_range(3) == 0) return K + PILOT_LENGTH;
+    return int'($urandom_range(K + PILOT_LENGTH, PILOT_LENGTH));
   endfunction
 
   // Advance one channel's frame by one symbol
@@ -852,7 +886,13 @@ module tb_output;
     if (lanes[channel].position == FRAME_SYMBOLS) begin
       lanes[channel].position = 0;
       lanes[channel].slip = ($urandom_range(2) == 0) ? int'($urandom_range(7, 1)) : 0;
-      if (change_constellation) begin
+      if (lanes[channel].blind) begin
+        lanes[channel].previous = lanes[channel].constellation;
+        if (change_constellation) begin
+          lanes[channel].constellation = constellation_e'($urandom_range(3));
+        end
+        lanes[channel].apply_position = apply_position();
+      end else if (change_constellation) begin
         lanes[channel].next_constellation = constellation_e'($urandom_range(3));
         lanes[channel].switch_position = int'($urandom_range(40));
         lanes[channel].locked = 1'b1;
@@ -984,7 +1024,10 @@ module tb_output;
           next_constellation: constellation_e'(channel),
           switch_position: -1,
           slip: 2,
-          drop_position: -1
+          drop_position: -1,
+          blind: 1'b0,
+          previous: CONST_QPSK,
+          apply_position: 0
       };
     end
     run_direct(1500, 0, -1, 0);
@@ -1027,7 +1070,7 @@ module tb_output;
         10.0 ** (-1.8),
         10.0 ** (-2.2),
         10.0 ** (-2.8),
-        10.0 ** (-1.5),
+        10.0 ** (-2.2),
         10.0 ** (-2.0)
     };
     direct_mode = 1'b0;
@@ -1037,11 +1080,14 @@ module tb_output;
       lanes[channel] = '{
           position: int'($urandom_range(FRAME_SYMBOLS - 1)),
           locked: lane != 5,
-          constellation: mode_constellation(modes[lane]),
+          constellation: modes[lane] == MODE_BLIND ? CONST_16QAM : mode_constellation(modes[lane]),
           next_constellation: mode_constellation(modes[lane]),
           switch_position: -1,
           slip: 0,
-          drop_position: -1
+          drop_position: -1,
+          blind: modes[lane] == MODE_BLIND,
+          previous: CONST_QPSK,
+          apply_position: apply_position()
       };
       noise_history[channel].delete();
     end
@@ -1056,7 +1102,7 @@ module tb_output;
         channel = 8 + lane;
         next_cycle();
         flags = lane_flags(channel);
-        constellation = flags.pilot ? CODE_QPSK : int'(mode_constellation(modes[lane]));
+        constellation = flags.pilot ? CODE_QPSK : int'(lanes[channel].constellation);
         label = flags.pilot ? int'(flags.pilot_label) :
             int'($urandom_range((1 << label_bits(constellation)) - 1));
         pass = '0;
@@ -1092,11 +1138,76 @@ module tb_output;
       error_db = 10.0 * $log10(mean / noise[lane]);
       $display("tb_output: mode %0d set noise %f, estimate %f (%f dB)", modes[lane], noise[lane],
                mean, error_db);
-      if (lane < 4) begin
+      if (lane < 5) begin
         check(error_db < NOISE_TOLERANCE_DB && error_db > -NOISE_TOLERANCE_DB,
               "noise estimate outside 0.5 dB");
       end
     end
+    direct_mode = 1'b1;
+  endtask
+
+  // Blind channels whose winner changes at frame boundaries
+  task automatic test_blind();
+    $display("tb_output: blind channels with a new winner in every frame");
+    direct_mode = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int channel;
+      channel = BLIND_FIRST + lane;
+      lanes[channel] = '{
+          position: 0,
+          locked: 1'b1,
+          constellation: constellation_e'($urandom_range(3)),
+          next_constellation: CONST_QPSK,
+          switch_position: -1,
+          slip: 0,
+          drop_position: -1,
+          blind: 1'b1,
+          previous: CONST_QPSK,
+          apply_position: lane == 0 ? K + PILOT_LENGTH : apply_position()
+      };
+      blind_expected[channel].delete();
+      blind_checked[channel] = 1'b1;
+    end
+    for (int count = 0; count < 6 * FRAME_SYMBOLS; count++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int channel;
+        frame_flags_t flags;
+        rotated_pass_t pass;
+        int constellation;
+        int label;
+        channel = BLIND_FIRST + lane;
+        next_cycle();
+        flags = lane_flags(channel);
+        constellation = flags.pilot ? CODE_QPSK : int'(lanes[channel].constellation);
+        label = flags.pilot ? int'(flags.pilot_label) :
+            int'($urandom_range((1 << label_bits(constellation)) - 1));
+        pass = '0;
+        pass.valid = 1'b1;
+        pass.strobe = 1'b1;
+        pass.channel = channel_t'(channel);
+        pass.symbol_count = symbol_count_t'(count);
+        pass.configuration = CONFIG_RESET;
+        pass.configuration.constellation_mode = MODE_BLIND;
+        pass.symbol =
+            noisy_point(constellation, label, 10.0 ** (-real'($urandom_range(30, 15)) / 10.0));
+        rotated_pass = pass;
+        rotated_flags = flags;
+        phase_lock_y10 = 1'($urandom_range(1));
+        model_snr(cycle, pass, flags, phase_lock_y10);
+        blind_expected[channel].push_back(flags.pilot ? CONST_QPSK : lanes[channel].constellation);
+        lane_advance(channel, 1'b1);
+      end
+    end
+    wait_empty();
+    for (int lane = 0; lane < LANES; lane++) begin
+      check(blind_expected[BLIND_FIRST+lane].size() == K, $sformatf(
+            "blind channel %0d still holds %0d symbols, not K",
+            BLIND_FIRST + lane,
+            blind_expected[BLIND_FIRST+lane].size()
+            ));
+      blind_checked[BLIND_FIRST+lane] = 1'b0;
+    end
+    $display("tb_output: %0d blind beats carried their frame's winner", blind_beats);
     direct_mode = 1'b1;
   endtask
 
@@ -1142,7 +1253,10 @@ module tb_output;
           next_constellation: constellation_e'(lane),
           switch_position: -1,
           slip: 0,
-          drop_position: -1
+          drop_position: -1,
+          blind: 1'b0,
+          previous: CONST_QPSK,
+          apply_position: 0
       };
     end
     for (int count = 0; count < K + 400; count++) begin
@@ -1214,6 +1328,8 @@ module tb_output;
     checks = 0;
     errors = 0;
     beats_seen = 0;
+    blind_beats = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) blind_checked[channel] = 1'b0;
     for (int index = 0; index < 4; index++) worst_error[index] = 0.0;
     rst_n = 1'b0;
     direct_mode = 1'b1;
@@ -1232,6 +1348,7 @@ module tb_output;
     test_clear();
     test_drain();
     test_noise();
+    test_blind();
     test_direct();
     test_boundaries();
     test_reset();

@@ -53,6 +53,7 @@ module tb_regs;
       '{32'h10, ACCESS_RW, 32'h0200_1000, 32'h07FF_FFFF},
       '{32'h14, ACCESS_RO, 32'h0, 32'h0},
       '{32'h18, ACCESS_RO, 32'h0, 32'h0},
+      '{32'h1C, ACCESS_RO, 32'h0, 32'h0},
       '{32'h20, ACCESS_RO, 32'h0, 32'h0},
       '{32'h24, ACCESS_RO, 32'h0, 32'h0},
       '{32'h28, ACCESS_RO, 32'h0, 32'h0},
@@ -112,6 +113,8 @@ module tb_regs;
   frame_status_t frame_regs_status;
   snr_status_t snr_regs_status;
   output_status_t output_regs_status;
+  class_event_t frame_regs_class_event;
+  lock_event_t phase_regs_lock;
   logic egress_regs_retire_valid;
   channel_t egress_regs_retire_channel;
   logic egress_regs_retire_phase_lock;
@@ -171,6 +174,8 @@ module tb_regs;
       .frame_regs_status                (frame_regs_status),
       .snr_regs_status                  (snr_regs_status),
       .output_regs_status               (output_regs_status),
+      .frame_regs_class_event           (frame_regs_class_event),
+      .phase_regs_lock                  (phase_regs_lock),
       .egress_regs_retire_valid         (egress_regs_retire_valid),
       .egress_regs_retire_channel       (egress_regs_retire_channel),
       .egress_regs_retire_phase_lock    (egress_regs_retire_phase_lock),
@@ -199,6 +204,8 @@ module tb_regs;
     frame_regs_status <= '0;
     snr_regs_status <= '0;
     output_regs_status <= '0;
+    frame_regs_class_event <= '0;
+    phase_regs_lock <= '0;
     egress_regs_retire_valid <= 1'b0;
     egress_regs_retire_channel <= '0;
     egress_regs_retire_phase_lock <= 1'b0;
@@ -447,8 +454,8 @@ module tb_regs;
         'h030,
         'h100,
         'hFFC,
-        'h101C,
-        'h1FDC,
+        'h040,
+        'h3FC,
         'h2000,
         'h2004,
         'h3FFC,
@@ -666,14 +673,13 @@ module tb_regs;
 
     // Raise every event and clear them one at a time
     frame_report(12, 1'b1, 1'b1, 1'b1, 1'b1, 3'd0);
-    output_regs_status <= '{
+    phase_regs_lock <= '{valid: 1'b1, channel: 6'd12, acquired: 1'b0, lost: 1'b1};
+    frame_regs_class_event <= '{
         valid: 1'b1,
         channel: 6'd12,
-        constellation: CONST_16QAM,
-        hold_filled: 1'b1,
-        phase_lock_lost: 1'b1,
-        constellation_change: 1'b1,
-        ambiguity: 1'b1
+        change: 1'b1,
+        ambiguous: 1'b1,
+        constellation: CONST_16QAM
     };
     @(posedge clk);
     idle_units();
@@ -751,10 +757,7 @@ module tb_regs;
         valid: 1'b1,
         channel: 6'd50,
         constellation: CONST_8PSK,
-        hold_filled: 1'b1,
-        phase_lock_lost: 1'b0,
-        constellation_change: 1'b0,
-        ambiguity: 1'b0
+        hold_filled: 1'b1
     };
     phase_regs_status <= '{
         valid: 1'b1,
@@ -829,6 +832,210 @@ module tb_regs;
     read_expect(channel_address(50, 'h28), 32'h0);
     read_expect(channel_address(50, 'h2C), 32'h0);
     read_expect(channel_address(50, 'h30), 32'(symbols - symbols / 3));
+  endtask
+
+  // Drive one classifier verdict for a cycle, without waiting afterwards
+  task automatic drive_verdict(input int channel, input bit change, input bit ambiguous,
+                               input constellation_e constellation);
+    frame_regs_class_event <= '{
+        valid: 1'b1,
+        channel: channel_t'(channel),
+        change: change,
+        ambiguous: ambiguous,
+        constellation: constellation
+    };
+    @(posedge clk);
+    frame_regs_class_event <= '0;
+  endtask
+
+  // Start a write of EVENT and present a verdict so that both land at the same edge
+  task automatic clear_with_verdict(input int channel, input logic [31:0] clear_bits,
+                                    input bit change, input bit ambiguous);
+    @(negedge clk);
+    host_dmd_awaddr <= 14'(channel_address(channel, 'h38));
+    host_dmd_awvalid <= 1'b1;
+    host_dmd_wdata <= clear_bits;
+    host_dmd_wstrb <= 4'hF;
+    host_dmd_wvalid <= 1'b1;
+    frame_regs_class_event <= '{
+        valid: 1'b1,
+        channel: channel_t'(channel),
+        change: change,
+        ambiguous: ambiguous,
+        constellation: CONST_8PSK
+    };
+    @(negedge clk);
+    check(u_dut.write_perform && u_dut.class_event_s1.valid, "verdict and clear not aligned");
+    host_dmd_awvalid <= 1'b0;
+    host_dmd_wvalid <= 1'b0;
+    frame_regs_class_event <= '0;
+    host_dmd_bready <= 1'b1;
+    repeat (2) @(negedge clk);
+    host_dmd_bready <= 1'b0;
+  endtask
+
+  // Check the classifier's counts, events and status
+  task automatic test_classifier();
+    int changes[NUM_CHANNELS];
+    int ambiguous[NUM_CHANNELS];
+    logic [5:0] events[NUM_CHANNELS];
+    int channels[4] = '{16, 17, 18, 19};
+    int channel;
+    bit change;
+    bit unclear;
+    $display("[%0d] classifier verdicts, counts and status", cycle);
+    foreach (changes[c]) begin
+      changes[c]   = 0;
+      ambiguous[c] = 0;
+      events[c]    = '0;
+    end
+
+    // Count random verdicts of four channels, back to back and with gaps
+    for (int i = 0; i < 400; i++) begin
+      channel = channels[$urandom_range(3)];
+      change  = 1'($urandom);
+      unclear = !change && ($urandom_range(2) == 0);
+      drive_verdict(channel, change, unclear, constellation_e'($urandom_range(3)));
+      changes[channel] += change;
+      ambiguous[channel] += unclear;
+      if (change) events[channel][4] = 1'b1;
+      if (unclear) events[channel][5] = 1'b1;
+      if ($urandom_range(3) == 0) @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    foreach (channels[k]) begin
+      read_expect(channel_address(channels[k], 'h1C), {
+                  16'(ambiguous[channels[k]]), 16'(changes[channels[k]])});
+      read_expect(channel_address(channels[k], 'h38), 32'(events[channels[k]]));
+      read_expect(channel_address(channels[k], 'h34), 32'h0);
+    end
+
+    // Let reports of different channels and units meet in one cycle
+    $display("[%0d] verdicts beside other reports in the same cycle", cycle);
+    drive_verdict(24, 1'b1, 1'b0, CONST_64QAM);
+    frame_regs_class_event <= '{
+        valid: 1'b1,
+        channel: 6'd27,
+        change: 1'b0,
+        ambiguous: 1'b1,
+        constellation: CONST_QPSK
+    };
+    frame_regs_status <= '{
+        valid: 1'b1,
+        channel: 6'd25,
+        frame_lock: 1'b1,
+        rotation: 3'd0,
+        lock_acquired: 1'b0,
+        lock_lost: 1'b0,
+        slip: 1'b1
+    };
+    phase_regs_lock <= '{valid: 1'b1, channel: 6'd26, acquired: 1'b0, lost: 1'b1};
+    @(posedge clk);
+    frame_regs_class_event <= '{
+        valid: 1'b1,
+        channel: 6'd25,
+        change: 1'b1,
+        ambiguous: 1'b0,
+        constellation: CONST_16QAM
+    };
+    frame_regs_status <= '{
+        valid: 1'b1,
+        channel: 6'd27,
+        frame_lock: 1'b1,
+        rotation: 3'd0,
+        lock_acquired: 1'b1,
+        lock_lost: 1'b0,
+        slip: 1'b1
+    };
+    phase_regs_lock <= '{valid: 1'b1, channel: 6'd25, acquired: 1'b0, lost: 1'b1};
+    @(posedge clk);
+    idle_units();
+    repeat (2) @(posedge clk);
+    read_expect(channel_address(24, 'h38), 32'h10);
+    read_expect(channel_address(25, 'h38), 32'h1C);
+    read_expect(channel_address(26, 'h38), 32'h04);
+    read_expect(channel_address(27, 'h38), 32'h29);
+    read_expect(channel_address(24, 'h1C), 32'h0000_0001);
+    read_expect(channel_address(25, 'h1C), 32'h0000_0001);
+    read_expect(channel_address(27, 'h1C), 32'h0001_0000);
+    read_expect(channel_address(25, 'h34), 32'h0000_0001);
+    read_expect(channel_address(27, 'h34), 32'h0000_0001);
+
+    // Keep a verdict raised in the cycle of its clear, and count it
+    $display("[%0d] verdicts meeting a W1C write of EVENT", cycle);
+    write_ok(channel_address(28, 'h38), 32'h3F);
+    clear_with_verdict(28, 32'h10, 1'b1, 1'b0);
+    read_expect(channel_address(28, 'h38), 32'h10);
+    clear_with_verdict(28, 32'h20, 1'b0, 1'b1);
+    read_expect(channel_address(28, 'h38), 32'h30);
+    clear_with_verdict(28, 32'h10, 1'b0, 1'b1);
+    read_expect(channel_address(28, 'h38), 32'h20);
+    clear_with_verdict(28, 32'h3F, 1'b1, 1'b1);
+    read_expect(channel_address(28, 'h38), 32'h30);
+    read_expect(channel_address(28, 'h1C), 32'h0003_0002);
+    write_ok(channel_address(28, 'h38), 32'h30);
+    read_expect(channel_address(28, 'h38), 32'h0);
+
+    // Show the verdict in STATUS, clear it at a restart and keep the counts
+    $display("[%0d] classified constellation in STATUS", cycle);
+    write_ok(channel_address(29, 'h00), 32'h1);
+    read_expect(channel_address(29, 'h20), 32'h1);
+    drive_verdict(29, 1'b1, 1'b0, CONST_64QAM);
+    repeat (2) @(posedge clk);
+    read_expect(channel_address(29, 'h20), 32'h1 | (3 << 12) | (1 << 14));
+    drive_verdict(29, 1'b0, 1'b1, CONST_8PSK);
+    repeat (2) @(posedge clk);
+    read_expect(channel_address(29, 'h20), 32'h1 | (1 << 12) | (1 << 14));
+    drive_verdict(29, 1'b0, 1'b0, CONST_QPSK);
+    repeat (2) @(posedge clk);
+    read_expect(channel_address(29, 'h20), 32'h1 | (1 << 14));
+    write_ok(channel_address(29, 'h00), 32'h201);
+    @(negedge clk);
+    ingress_ctx_clear <= '{valid: 1'b1, channel: 6'd29};
+    @(negedge clk);
+    idle_units();
+    read_expect(channel_address(29, 'h20), 32'h1);
+    read_expect(channel_address(29, 'h1C), 32'h0001_0001);
+    read_expect(channel_address(29, 'h38), 32'h30);
+
+    // Raise the interrupt through EVENT_MASK bits 4 and 5
+    $display("[%0d] classifier interrupts", cycle);
+    write_ok(32'h014, 32'h1);
+    write_ok(channel_address(33, 'h3C), 32'h20);
+    drive_verdict(33, 1'b1, 1'b0, CONST_16QAM);
+    repeat (4) @(posedge clk);
+    check(!dmd_host_irq, "interrupt from a masked constellation change");
+    drive_verdict(33, 1'b0, 1'b1, CONST_16QAM);
+    repeat (4) @(posedge clk);
+    check(dmd_host_irq, "no interrupt from an unmasked ambiguity");
+    read_expect(32'h01C, 32'h2);
+    write_ok(channel_address(33, 'h38), 32'h20);
+    repeat (3) @(posedge clk);
+    check(!dmd_host_irq, "interrupt after the ambiguity was cleared");
+    write_ok(channel_address(33, 'h3C), 32'h10);
+    repeat (4) @(posedge clk);
+    check(dmd_host_irq, "no interrupt from an unmasked constellation change");
+    write_ok(channel_address(33, 'h38), 32'h10);
+    write_ok(channel_address(33, 'h3C), 32'h0);
+    write_ok(32'h014, 32'h0);
+    repeat (3) @(posedge clk);
+    check(!dmd_host_irq, "interrupt left after the classifier test");
+
+    // Saturate both counts
+    $display("[%0d] classifier count saturation", cycle);
+    frame_regs_class_event <= '{
+        valid: 1'b1,
+        channel: 6'd61,
+        change: 1'b1,
+        ambiguous: 1'b1,
+        constellation: CONST_64QAM
+    };
+    repeat (65540) @(posedge clk);
+    idle_units();
+    repeat (3) @(posedge clk);
+    read_expect(channel_address(61, 'h1C), 32'hFFFF_FFFF);
+    read_expect(channel_address(61, 'h34), 32'h0);
+    read_expect(channel_address(60, 'h1C), 32'h0);
   endtask
 
   // Saturate the lock counters
@@ -930,6 +1137,7 @@ module tb_regs;
     test_commands_and_events();
     test_interrupt();
     test_status();
+    test_classifier();
     test_saturation();
     test_reset_in_traffic();
     repeat (4) @(posedge clk);
