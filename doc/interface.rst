@@ -383,7 +383,7 @@ restart.
      - constellation of the latest classifier verdict (0 QPSK, 1 8PSK,
        2 16-QAM, 3 64-QAM)
    * - 14
-     - a classifier verdict has been made since the last restart
+     - the classifier has found a winner since the last restart
 
 Status and counters
 -------------------
@@ -413,14 +413,15 @@ Classifier verdicts
 ~~~~~~~~~~~~~~~~~~~
 
 The classifier of a blind channel (CFG_MODE constellation mode 0) reports one
-verdict per frame, at the end of its classification window. A verdict carries
-the constellation that the frame is demapped with, and two flags. It is a
-change when that constellation differs from the one of the previous verdict
-(QPSK before the first one), and it is ambiguous when no candidate won, in
-which case the previous constellation is kept. Every verdict writes STATUS
-bits 12 to 14. A change sets EVENT bit 4 and increments CLASS_COUNT[15:0], and
-an ambiguous verdict sets EVENT bit 5 and increments CLASS_COUNT[31:16]. Both
-counts stop at 0xFFFF.
+verdict per classified frame, at the end of its classification window. A
+verdict carries the constellation that the rest of the frame is demapped with,
+and two flags. It is ambiguous when no candidate won, and it then carries the
+channel's previous constellation. It is a change when a candidate won that
+differs from the channel's previous winner or announced constellation. The
+first winner after a reset or a restart is not a change. Every verdict writes
+STATUS[13:12], and a verdict with a winner sets STATUS[14]. A change sets EVENT
+bit 4 and increments CLASS_COUNT[15:0], and an ambiguous verdict sets EVENT
+bit 5 and increments CLASS_COUNT[31:16]. Both counts stop at 0xFFFF.
 
 EVENT bit 4 is raised by verdicts only. A channel with an announced
 constellation changes it only through your own commit, so the commit raises no

@@ -127,7 +127,7 @@ module jd_regs
     constellation_e               constellation;
     logic [ROTATION_WIDTH-1:0]    rotation;
     logic                         hold_filled;
-    logic                         classified;
+    logic                         winner_found;
     constellation_e               class_constellation;
     logic [NOISE_WIDTH-1:0]       noise;
     llr_scale_t                   llr_scale;
@@ -517,7 +517,7 @@ module jd_regs
             mirror[c].hold_filled   <= output_status_s1.hold_filled;
           end
           if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
-            mirror[c].classified <= 1'b1;
+            mirror[c].winner_found <= mirror[c].winner_found || !class_event_s1.ambiguous;
             mirror[c].class_constellation <= class_event_s1.constellation;
           end
           if (retire_valid_s1 && retire_channel_s1 == channel_t'(c)) begin
@@ -737,7 +737,7 @@ module jd_regs
           read_word[10] = drain_busy[c];
           read_word[11] = mirror[c].hold_filled;
           read_word[13:12] = mirror[c].class_constellation;
-          read_word[14] = mirror[c].classified;
+          read_word[14] = mirror[c].winner_found;
         end
         CHANNEL_SNR: read_word = {mirror[c].llr_scale, mirror[c].noise};
         CHANNEL_FREQ: read_word = mirror[c].freq;

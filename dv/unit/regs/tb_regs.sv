@@ -980,6 +980,9 @@ module tb_regs;
     $display("[%0d] classified constellation in STATUS", cycle);
     write_ok(channel_address(29, 'h00), 32'h1);
     read_expect(channel_address(29, 'h20), 32'h1);
+    drive_verdict(29, 1'b0, 1'b1, CONST_QPSK);
+    repeat (2) @(posedge clk);
+    read_expect(channel_address(29, 'h20), 32'h1);
     drive_verdict(29, 1'b1, 1'b0, CONST_64QAM);
     repeat (2) @(posedge clk);
     read_expect(channel_address(29, 'h20), 32'h1 | (3 << 12) | (1 << 14));
@@ -995,8 +998,11 @@ module tb_regs;
     @(negedge clk);
     idle_units();
     read_expect(channel_address(29, 'h20), 32'h1);
-    read_expect(channel_address(29, 'h1C), 32'h0001_0001);
+    read_expect(channel_address(29, 'h1C), 32'h0002_0001);
     read_expect(channel_address(29, 'h38), 32'h30);
+    drive_verdict(29, 1'b0, 1'b1, CONST_QPSK);
+    repeat (2) @(posedge clk);
+    read_expect(channel_address(29, 'h20), 32'h1);
 
     // Raise the interrupt through EVENT_MASK bits 4 and 5
     $display("[%0d] classifier interrupts", cycle);
