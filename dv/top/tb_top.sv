@@ -43,7 +43,7 @@ module tb_top;
   localparam logic [31:0] CTRL_RESTART = 32'h200;
   localparam logic [31:0] CTRL_DRAIN = 32'h400;
 
-  localparam logic [13:0] UNMAPPED_ADDRESSES[4] = '{14'h008, 14'h02C, 14'h101C, 14'h2000};
+  localparam logic [13:0] UNMAPPED_ADDRESSES[4] = '{14'h008, 14'h02C, 14'h0FFC, 14'h2000};
 
   // Configuration modes
   localparam int MODE_BLIND = 0;
