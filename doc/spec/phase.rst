@@ -85,7 +85,8 @@ QPSK decision cannot pull the loop to a false phase while the classifier
 scores the frame. From the symbol with ``class_applied`` set to the end of the
 frame, the detector decides with ``class_constellation`` as if that
 constellation had been configured, with hierarchical or nested decisions when
-``hierarchical`` is set.
+``hierarchical`` is set. A blind frame without a verdict, such as the frames
+of a lock before its frequency handoff, coasts through its whole payload.
 
 A lock event is presented five cycles after the symbol pass whose update
 changed the lock state, with the channel and exactly one of ``acquired`` and

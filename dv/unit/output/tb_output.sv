@@ -858,6 +858,12 @@ module tb_output;
     int position;
     flags = '0;
     position = lanes[channel].position;
+
+    // Carry an announced constellation in the class fields, as the frame sync does
+    if (!lanes[channel].blind) begin
+      flags.class_applied = 1'b1;
+      flags.class_constellation = lanes[channel].constellation;
+    end
     if (!lanes[channel].locked) return flags;
     flags.frame_lock = 1'b1;
     flags.frame_start = position == 0;

@@ -519,9 +519,15 @@ module tb_phase;
     pass.configuration.hierarchical = hierarchical;
     pass.symbol.i = quantize(in_i);
     pass.symbol.q = quantize(in_q);
-    open_pass = pass;
+
+    // Give the class fields of a pass that is not blind random values, which must not matter
+    if (mode_code != 0) begin
+      flags.class_applied = 1'($urandom);
+      flags.class_constellation = constellation_e'($urandom_range(3));
+    end
+    open_pass  = pass;
     open_flags = flags;
-    open_freq = freq_integrator_t'($urandom);
+    open_freq  = freq_integrator_t'($urandom);
     if (strobe && !drain) begin
       locked = open_model[pass.channel].locked;
       exact  = exact_error(pass, flags, locked);
