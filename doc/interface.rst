@@ -434,7 +434,9 @@ the same cycle, reports of other units for the same or other channels, a
 W1C write of EVENT or a write of EVENT_MASK. Each is kept: the event bits of
 all reports are set together, a count is never lost, and a W1C write clears
 only the bits that no report of that cycle sets. Verdicts of one channel in
-consecutive cycles are each counted.
+consecutive cycles are each counted. A restart clears STATUS bits 12 to 14
+only once no pass of the channel is in flight, so a verdict is never lost to
+the clear and never lands after it.
 
 Commit, restart and drain
 -------------------------

@@ -303,7 +303,8 @@ e1 is raised by 1 and g = 2048. If e1 > 15, the result is (15, 2047),
 otherwise (e1, g - 2048). The filter is a first-order average with a time
 constant of 128 updates. A pass that does not update keeps (e, m). A blind
 channel's payload symbols before the verdict do not update, so its estimate
-settles up to 10 % more slowly than with a forced constellation.
+settles more slowly than with a forced constellation, by about 10 % when the
+verdict applies at frame position 166.
 
 LLR scale
 ~~~~~~~~~
@@ -733,6 +734,10 @@ simulation.
    * -
      - ``error_positive``
      - the squared error x is never negative
+   * -
+     - ``blind_constellation``
+     - a blind pass leaves with ``class_constellation`` of its flags as its
+       constellation
    * -
      - ``scale_in_table``
      - the status scale mantissa lies between 2050 and 4088
