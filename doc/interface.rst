@@ -416,9 +416,9 @@ The classifier of a blind channel (CFG_MODE constellation mode 0) reports one
 verdict per classified frame, at the end of its classification window. A
 verdict carries the constellation that the rest of the frame is demapped with,
 and two flags. It is ambiguous when no candidate won, and it then carries the
-channel's previous constellation. It is a change when a candidate won that
-differs from the channel's previous winner or announced constellation. The
-first winner after a reset or a restart is not a change. Every verdict writes
+channel's previous constellation. It is a change when a candidate won and the
+channel already had a winner or an announced constellation since the last
+reset or restart, different from the new winner. Every verdict writes
 STATUS[13:12], and a verdict with a winner sets STATUS[14]. A change sets EVENT
 bit 4 and increments CLASS_COUNT[15:0], and an ambiguous verdict sets EVENT
 bit 5 and increments CLASS_COUNT[31:16]. Both counts stop at 0xFFFF.

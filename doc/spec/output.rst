@@ -224,7 +224,7 @@ is known follow from ``configuration.constellation_mode``:
 The classifier in the frame sync sets ``class_applied`` from the symbol at
 which the frame's verdict applies to the end of the frame, with the frame's
 winner in ``class_constellation``. Before that symbol, ``class_constellation``
-carries the previous frame's winner (QPSK before the first verdict). A blind
+carries the previous frame's winner (QPSK before the first winner). A blind
 channel's payload therefore updates the noise estimate only once the verdict
 applies, and the hold buffer demaps every payload symbol of a frame with the
 frame's winner (see the beat constellation below), provided that the verdict

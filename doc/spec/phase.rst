@@ -644,7 +644,8 @@ The checker ``jd_phase_detector_checker`` is bound into every
    * - ``written_state_range``
      - a written word has \|M\| ≤ 496, C < 16, and C < 8 while unlocked
    * - ``blind_default``
-     - a blind pass without a verdict writes the default context
+     - a blind pass that writes the lock bank without a verdict (one without
+       frame lock) writes the default context
    * - ``event_matches_state``
      - an event comes with a write of its channel, exactly one of acquired
        and lost, and the restarted averages of step 5
@@ -710,10 +711,12 @@ each frame with a random winner, a verdict that applies at a random position
 from 36 to 179 and a phase offset of up to 2 degrees. In one frame of five the
 phase of every symbol is random within ±60 degrees instead, and one frame in
 ten has no frame lock. The odd channels set ``hierarchical``, and one pass in
-ten has ``loop_hold`` set. Every error word, phase lock flag and lock event must equal
-the integer model, the coasting symbols must give 0, and the sweep must
-contain coasting and classified symbols, classified QAM symbols decided with
-full decisions after lock, and at least one lock acquired and one lost.
+ten has ``loop_hold`` set. Every error word, phase lock flag and lock event
+must equal the integer model, the coasting symbols must give 0, and the sweep
+must contain coasting and classified symbols, classified QAM symbols decided
+with full decisions after lock, and at least one lock acquired and one lost.
+Passes that are not blind carry random class fields, which must not change
+their decisions.
 
 The unit testbench ``dv/unit/lock`` interleaves a 16-QAM channel at 20 dB and
 a 64-QAM channel at 25 dB, both with hierarchical decisions, each at the
