@@ -834,16 +834,25 @@ module tb_regs;
     read_expect(channel_address(50, 'h30), 32'(symbols - symbols / 3));
   endtask
 
-  // Drive one classifier verdict for a cycle, without waiting afterwards
-  task automatic drive_verdict(input int channel, input bit change, input bit ambiguous,
-                               input constellation_e constellation);
-    frame_regs_class_event <= '{
+  // Form one classifier verdict
+  function automatic class_event_t verdict(input int channel, input bit change, input bit ambiguous,
+                                           input constellation_e constellation);
+    return
+    '{
         valid: 1'b1,
         channel: channel_t'(channel),
         change: change,
         ambiguous: ambiguous,
         constellation: constellation
-    };
+    }
+    ;
+  endfunction
+
+  // Drive one verdict for a cycle. Do not drive the port again in the same time step,
+  // because in Verilator the clear of one call then overrode the verdict of the next.
+  task automatic drive_verdict(input int channel, input bit change, input bit ambiguous,
+                               input constellation_e constellation);
+    frame_regs_class_event <= verdict(channel, change, ambiguous, constellation);
     @(posedge clk);
     frame_regs_class_event <= '0;
   endtask
@@ -895,13 +904,20 @@ module tb_regs;
       channel = channels[$urandom_range(3)];
       change  = 1'($urandom);
       unclear = !change && ($urandom_range(2) == 0);
-      drive_verdict(channel, change, unclear, constellation_e'($urandom_range(3)));
+      frame_regs_class_event <= verdict(
+          channel, change, unclear, constellation_e'($urandom_range(3))
+      );
       changes[channel] += change;
       ambiguous[channel] += unclear;
       if (change) events[channel][4] = 1'b1;
       if (unclear) events[channel][5] = 1'b1;
-      if ($urandom_range(3) == 0) @(posedge clk);
+      @(posedge clk);
+      if ($urandom_range(3) == 0) begin
+        frame_regs_class_event <= '0;
+        @(posedge clk);
+      end
     end
+    frame_regs_class_event <= '0;
     repeat (2) @(posedge clk);
     foreach (channels[k]) begin
       read_expect(channel_address(channels[k], 'h1C), {
@@ -912,7 +928,8 @@ module tb_regs;
 
     // Let reports of different channels and units meet in one cycle
     $display("[%0d] verdicts beside other reports in the same cycle", cycle);
-    drive_verdict(24, 1'b1, 1'b0, CONST_64QAM);
+    frame_regs_class_event <= verdict(24, 1'b1, 1'b0, CONST_64QAM);
+    @(posedge clk);
     frame_regs_class_event <= '{
         valid: 1'b1,
         channel: 6'd27,
