@@ -150,7 +150,8 @@ package and reports the total beside the limit.
    * - Lock detector (``lock_ctx_t``: mean 10, second moment 12, lock
        state 1, count 4)
      - 27
-   * - Frame sync
+   * - Frame sync and classifier (track 38, pilot 34, of which the
+       classifier's winner, known and applied flags 4)
      - 74
    * - SNR and hold buffer
      - 39
@@ -162,32 +163,38 @@ package and reports the total beside the limit.
 Three groups of fields are never live at the same time and share one 120-bit
 union: the differential pilot history (only before frame lock), the lag-one
 frequency fields (from frame lock until the frequency handoff) and the
-classifier accumulators (only in the classification window, which starts after
-the handoff). The classifier is not built yet, so nothing writes its group.
+classifier's sums and verdict (from the frame after the handoff on). The
+classifier keeps its winner in four bits of the frame sync's track bank and
+has no bank of its own, so the frame sync row includes it.
 
 Constellation classification
 ----------------------------
 
-The classifier is not built yet. The rules below fix how it must fit the
-units that are built, and the test plan in ``doc/verification.rst`` lists the
-cases that will cover it.
+The classifier (``jd_classifier``, in the frame sync) identifies a blind
+channel's payload constellation once per frame. Its arithmetic, timing and
+flags are given in the constellation classifier chapter
+(``doc/spec/classifier.rst``). The rules below fix how it fits the other
+units.
 
 * A blind channel's pilot rotation is resolved in steps of 22.5 degrees
-  (built, in the frame sync), because the blind QPSK decision can hold an
-  8PSK carrier 22.5 degrees off, where the 8PSK candidate would score
-  negative.
-* The classification window is the first W = 128 payload symbols after the
-  frequency handoff of the frame, because the window's accumulators share the
-  union with the lag-one frequency sum, which must survive until the handoff
-  even when it spans several pilot blocks.
-* From the first payload symbol of a blind channel until the winner applies,
-  the phase loop coasts on its frequency integrator (the error words are 0),
-  so the blind decision cannot pull the loop to a false phase during the
-  window.
+  (in the frame sync), because the blind QPSK decision can hold an 8PSK
+  carrier 22.5 degrees off, where the 8PSK candidate would score negative.
+* The classification window is payload positions 36 to 163 (W = 128) of every
+  frame from pilot block B+1 after lock on, because the window's sums share
+  the union with the lag-one frequency sum, which must survive until the
+  handoff even when it spans several pilot blocks.
 * The four candidates are scored with the signed ratio of the parameter
   chapter, at an offset of 6 degrees, with a margin of 0.25 (log2) per order
   step for a higher order and ties to the lower order. Without a clear winner
   the previous constellation is kept and the ambiguity event is raised.
-* The winner applies to every payload symbol of the frame through the hold
-  buffer's current and previous frame constellation, and payload symbols
-  update the noise estimate only after it applies.
+* The verdict is stored in the frame sync's track bank by the pass at
+  position 165, and ``frame_flags_t`` carries it (``class_applied``,
+  ``class_constellation``) from position 166 to the end of the frame.
+* From the first payload symbol of a blind channel until ``class_applied``
+  rises, the phase loop coasts on its frequency integrator (the error words
+  are 0), so the blind decision cannot pull the loop to a false phase during
+  the window.
+* The output section demaps every payload symbol of the frame with
+  ``class_constellation`` through the hold buffer's current and previous
+  frame constellation, and payload symbols update the noise estimate only
+  while ``class_applied`` is set.

@@ -80,6 +80,9 @@ cycle YN of the symbol section.
    * - ``frame_regs_status_s14``
      - out
      - ``frame_status_t`` at Y14
+   * - ``frame_regs_class_event_s14``
+     - out
+     - ``class_event_t`` of a classifier verdict at Y14
 
 Only passes with ``valid`` and ``strobe`` set and ``drain`` clear are frame
 passes. Every other pass reads and writes no context, produces no step,
@@ -122,6 +125,15 @@ clear) starts from the all-zero word, which is the search state.
    * - ``handed_off``
      - 1
      - the frequency handoff of this lock has been made
+   * - ``class_constellation``
+     - 2
+     - constellation kept for the classifier flags
+   * - ``class_known``
+     - 1
+     - ``class_constellation`` is a winner or an announced constellation
+   * - ``class_applied``
+     - 1
+     - the verdict of the current frame has been stored
 
 .. list-table:: Pilot bank (``frame_pilot_ctx_t``)
    :header-rows: 1
@@ -140,12 +152,15 @@ clear) starts from the all-zero word, which is the search state.
      - 3
      - slip found at the last pilot block, in report units
 
-The frame sync uses 68 of its 74 bits per channel (34 in the track bank and 34
-in the pilot bank). The 120-bit union holds the differential window
-(``union_window_t``, 70 bits used) while the channel is not frame locked. From
-frame lock until the frequency handoff it holds the lag-one fields of the
-frequency estimator (``union_freq_t``). After the handoff it belongs to the
-classifier (``union_classifier_t``), and the frame sync no longer writes it.
+The frame sync uses 72 of its 74 bits per channel (38 in the track bank and 34
+in the pilot bank). The three class fields belong to the classifier and follow
+the rules of the constellation classifier chapter. The 120-bit union holds the
+differential window (``union_window_t``, 70 bits used) while the channel is
+not frame locked. From frame lock until the frequency handoff it holds the
+lag-one fields of the frequency estimator (``union_freq_t``). From the frame
+after the handoff on it holds the classifier's sums and verdict
+(``union_classifier_t``), and the window and the estimator no longer write
+it.
 
 Pipeline
 --------
@@ -262,7 +277,10 @@ For a locked frame pass at position p, ``frame_flags_t`` holds:
      - the ``slip`` field of the pilot bank when p = 36 and ``blocks`` is not 0,
        else 0
 
-An unlocked frame pass carries all zeros. The ``blocks`` condition keeps a
+The fields ``class_applied`` and ``class_constellation`` are set by the rules
+of the constellation classifier chapter. An unlocked frame pass carries all
+zeros, except for the class fields of an announced constellation mode. The
+``blocks`` condition keeps a
 slip stored before a loss of lock from appearing on the first payload symbol
 after the next lock.
 

@@ -191,8 +191,8 @@ nested decision is about four times that of the full one.
 Constellation classifier
 ------------------------
 
-The classifier is not built yet, and this section fixes the rule that it will
-follow. The classifier turns the derotated symbol by +6 degrees
+This section gives the rule of the classifier and the study behind it. The
+constellation classifier chapter gives its exact arithmetic. The classifier turns the derotated symbol by +6 degrees
 (counterclockwise) and feeds it to four e3 detectors with full QPSK, 8PSK,
 16-QAM and 64-QAM decisions. Over the first W = 128 payload symbols of the
 frame it accumulates, for each candidate k (0 QPSK, 1 8PSK, 2 16-QAM, 3
@@ -262,7 +262,8 @@ were worse at every offset. With the chosen numbers the correct share was:
 
 The worst point is QPSK at 10 dB with 2 degrees rms, where 2.0 % of the
 frames are called 8PSK. W = 128 and the hold depth K = 143 leave 15 symbols
-for the classifier latency.
+for the classifier latency, of which the classifier uses 2 (its verdict
+applies from position 166).
 
 Loop gains
 ----------
