@@ -2,6 +2,7 @@ rtl/jd_agc_checker.sv
 rtl/jd_ctx_bank_checker.sv
 rtl/jd_ctx_queue_checker.sv
 rtl/jd_ctx_slot_checker.sv
+rtl/jd_classifier_checker.sv
 rtl/jd_demapper_checker.sv
 rtl/jd_derotator_checker.sv
 rtl/jd_egress_checker.sv

@@ -23,10 +23,12 @@ rtl/jd_phase_loop.sv
 rtl/jd_derotator.sv
 rtl/jd_cordic_vector.sv
 rtl/jd_freq_est.sv
+rtl/jd_phase_decision.sv
+rtl/jd_classifier_score.sv
+rtl/jd_classifier.sv
 rtl/jd_frame_sync_window.sv
 rtl/jd_frame_sync_pilot.sv
 rtl/jd_frame_sync.sv
-rtl/jd_phase_decision.sv
 rtl/jd_lock_detector.sv
 rtl/jd_phase_detector.sv
 rtl/jd_snr_scale_rom.sv

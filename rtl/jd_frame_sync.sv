@@ -12,7 +12,8 @@ module jd_frame_sync
     output commit_request_t     frame_ingress_commit_s10,
     output phase_step_write_t   frame_derotator_step_s13,
     output freq_handoff_write_t freq_derotator_handoff_s26,
-    output frame_status_t       frame_regs_status_s14
+    output frame_status_t       frame_regs_status_s14,
+    output class_event_t        frame_regs_class_event_s14
 );
 
   localparam int unsigned ANGLE_ITERATIONS = 6;
@@ -29,6 +30,14 @@ module jd_frame_sync
   typedef logic [FRAME_BLOCK_WIDTH-1:0] block_t;
   typedef logic [(1<<LABEL_INDEX_WIDTH)-1:0][1:0] label_table_t;
 
+  typedef union_classifier_t class_word_t;
+
+  typedef struct packed {
+    constellation_e constellation;
+    logic           known;
+    logic           applied;
+  } class_state_t;
+
   typedef struct packed {
     channel_t                    channel;
     sample_count_t               sample_count;
@@ -39,6 +48,21 @@ module jd_frame_sync
     logic [FRAME_MISS_WIDTH-1:0] miss_limit;
     logic [1:0]                  freq_blocks_log2;
   } pass_info_t;
+
+  // Map an announced mode to its constellation
+  function automatic logic announced(constellation_mode_e mode);
+    return (mode == MODE_QPSK) || (mode == MODE_8PSK) || (mode == MODE_16QAM)
+        || (mode == MODE_64QAM);
+  endfunction
+
+  function automatic constellation_e announced_constellation(constellation_mode_e mode);
+    unique case (mode)
+      MODE_8PSK: return CONST_8PSK;
+      MODE_16QAM: return CONST_16QAM;
+      MODE_64QAM: return CONST_64QAM;
+      default: return CONST_QPSK;
+    endcase
+  endfunction
 
   // Pilot labels and differential labels, zero past the pilot block
   function automatic logic [1:0] pilot_quadrant(logic [1:0] label);
@@ -101,6 +125,9 @@ module jd_frame_sync
   logic                                                  freq_clear_s9;
   logic                                                  freq_handoff_s9;
   logic             [                ROTATION_WIDTH-1:0] pilot_slip_s9;
+  class_state_t                                          class_state_s9;
+  logic                                                  class_frame_s9;
+  logic                                                  class_window_s9;
 
   // Stages 10 to 14
   logic                                                  search_s10;
@@ -150,6 +177,21 @@ module jd_frame_sync
   union_freq_t                                           freq_data_s14;
   logic                                                  union_write_s14;
   union_ctx_t                                            union_write_data_s14;
+
+  // Classifier
+  class_state_t                                          class_state_s10;
+  class_state_t                                          class_next_s10;
+  logic                                                  class_window_s10;
+  logic                                                  class_first_s10;
+  logic                                                  class_verdict_s10;
+  logic                                                  class_store_s10;
+  logic                                                  verdict_winner_s10;
+  constellation_e                                        verdict_constellation_s10;
+  logic                                                  blind_s10;
+  logic                                                  announced_s10;
+  constellation_e                                        announced_constellation_s10;
+  logic                                                  class_write_s14;
+  class_word_t                                           class_data_s14;
 
   // Capture the frame pass
   assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
@@ -271,7 +313,28 @@ module jd_frame_sync
       flags_s9.frame_position = position_s9;
       flags_s9.slip = flags_s9.first_payload ? pilot_slip_s9 : '0;
     end
+    if (frame_pipe[9] && locked_s9) begin
+      if (info_pipe[9].mode == MODE_BLIND) begin
+        flags_s9.class_applied = class_state_s9.applied & (position_s9 != '0);
+        flags_s9.class_constellation = class_state_s9.constellation;
+      end else if (announced(info_pipe[9].mode)) begin
+        flags_s9.class_applied = 1'b1;
+        flags_s9.class_constellation = announced_constellation(info_pipe[9].mode);
+      end
+    end
   end
+
+  // Open the classifier's window from the frame after the handoff
+  assign class_state_s9 = '{
+          constellation: track_ctx_s9.class_constellation,
+          known: track_ctx_s9.class_known,
+          applied: track_ctx_s9.class_applied
+      };
+  assign class_frame_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.handed_off
+      & (info_pipe[9].mode == MODE_BLIND)
+      & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) > ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+  assign class_window_s9 = class_frame_s9 & (position_s9 >= position_t'(CLASS_WINDOW_FIRST))
+      & (position_s9 < position_t'(CLASS_VERDICT_POSITION));
 
   // Request the commit at once without frame lock, or at the frame start
   assign commit_s9 = frame_pipe[9] & info_pipe[9].commit_pending
@@ -334,6 +397,52 @@ module jd_frame_sync
     end
   end
 
+  // Carry the class state and the mode of the pass
+  always_ff @(posedge clk) begin
+    if (frame_pipe[9]) begin
+      class_state_s10 <= class_state_s9;
+      blind_s10 <= (info_pipe[9].mode == MODE_BLIND);
+      announced_s10 <= announced(info_pipe[9].mode);
+      announced_constellation_s10 <= announced_constellation(info_pipe[9].mode);
+      class_first_s10 <= (position_s9 == position_t'(CLASS_WINDOW_FIRST));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_window_s10  <= 1'b0;
+      class_verdict_s10 <= 1'b0;
+      class_store_s10   <= 1'b0;
+    end else begin
+      class_window_s10  <= class_window_s9;
+      class_verdict_s10 <= class_frame_s9 & (position_s9 == position_t'(CLASS_VERDICT_POSITION));
+      class_store_s10   <= class_frame_s9 & (position_s9 == position_t'(CLASS_STORE_POSITION));
+    end
+  end
+
+  // Store the verdict, and clear the applied flag at each frame start
+  assign verdict_winner_s10 = union_ctx_s10.classifier.verdict.winner;
+  assign verdict_constellation_s10 = union_ctx_s10.classifier.verdict.constellation;
+
+  always_comb begin
+    class_next_s10 = class_state_s10;
+    if (announced_s10) begin
+      class_next_s10.constellation = announced_constellation_s10;
+      class_next_s10.known = 1'b1;
+      class_next_s10.applied = 1'b0;
+    end else if (!blind_s10 || !locked_s10) begin
+      class_next_s10.applied = 1'b0;
+    end else if (class_store_s10) begin
+      if (verdict_winner_s10) begin
+        class_next_s10.constellation = verdict_constellation_s10;
+        class_next_s10.known = 1'b1;
+      end
+      class_next_s10.applied = verdict_winner_s10 | class_state_s10.known;
+    end else if (position_s10 == '0) begin
+      class_next_s10.applied = 1'b0;
+    end
+  end
+
   // Count differential matches over the pilot block
   assign match_count_next_s10 = (position_s10 == '0) ? '0
       : match_count_s10 + match_count_t'(match_s10);
@@ -363,6 +472,9 @@ module jd_frame_sync
         base_next_s10.misses = block_found_s10 ? '0 : FRAME_MISS_WIDTH'(misses_next_s10);
       end
     end
+    base_next_s10.class_constellation = class_next_s10.constellation;
+    base_next_s10.class_known = class_next_s10.known;
+    base_next_s10.class_applied = class_next_s10.applied;
   end
 
   // Carry the next context to the write at stage 13
@@ -389,6 +501,8 @@ module jd_frame_sync
       track_write_data_s13.angle = base_next_s13.angle;
       track_write_data_s13.locked = 1'b1;
       track_write_data_s13.position = position_t'(PILOT_LENGTH);
+      track_write_data_s13.class_constellation = base_next_s13.class_constellation;
+      track_write_data_s13.class_known = base_next_s13.class_known;
     end
   end
 
@@ -439,10 +553,34 @@ module jd_frame_sync
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26)
   );
 
+  // The classifier owns the union from the frame after the handoff
+  jd_classifier u_classifier (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .derotator_class_pass_s10(derotator_frame_pass_s10),
+      .frame_class_window_s10  (class_window_s10),
+      .frame_class_first_s10   (class_first_s10),
+      .frame_class_verdict_s10 (class_verdict_s10),
+      .frame_class_kept_s10    (class_state_s10.constellation),
+      .frame_class_known_s10   (class_state_s10.known),
+      .bank_class_data_s10     (union_ctx_s10.classifier),
+      .class_bank_write_s14    (class_write_s14),
+      .class_bank_data_s14     (class_data_s14),
+      .class_regs_event_s14    (frame_regs_class_event_s14)
+  );
+
   // Write whichever member this pass owns
-  assign union_write_s14 = window_write_s14 | freq_write_s14;
-  assign union_write_data_s14 = window_write_s14 ? union_ctx_t'(window_data_s14)
-      : union_ctx_t'(freq_data_s14);
+  assign union_write_s14 = window_write_s14 | freq_write_s14 | class_write_s14;
+
+  always_comb begin
+    if (window_write_s14) begin
+      union_write_data_s14 = union_ctx_t'(window_data_s14);
+    end else if (freq_write_s14) begin
+      union_write_data_s14 = union_ctx_t'(freq_data_s14);
+    end else begin
+      union_write_data_s14 = union_ctx_t'(class_data_s14);
+    end
+  end
 
   jd_frame_sync_pilot u_pilot (
       .clk                            (clk),

@@ -12,7 +12,8 @@ module jd_frame_sync_checker
     input freq_handoff_write_t freq_derotator_handoff_s26,
     input frame_status_t       frame_regs_status_s14,
     input logic                window_write_s14,
-    input logic                freq_write_s14
+    input logic                freq_write_s14,
+    input logic                class_write_s14
 );
 
   localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
@@ -42,6 +43,9 @@ module jd_frame_sync_checker
   handoff_source_t source_history[HANDOFF_DELAY];
   entry_t entry_history[STATUS_DELAY];
   logic unused_fields;
+  constellation_mode_e mode_s10;
+  logic announced_s10;
+  constellation_e announced_constellation_s10;
 
   assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
       & ~timing_frame_pass_s0.drain;
@@ -126,10 +130,36 @@ module jd_frame_sync_checker
     |-> derotator_frame_pass_s10.channel == entry_history[DEROTATOR_LATENCY-1].channel
     && derotator_frame_pass_s10.symbol_count == entry_history[DEROTATOR_LATENCY-1].symbol_count);
 
+  assign mode_s10 = derotator_frame_pass_s10.configuration.constellation_mode;
+  assign announced_s10 = (mode_s10 == MODE_QPSK) || (mode_s10 == MODE_8PSK)
+      || (mode_s10 == MODE_16QAM) || (mode_s10 == MODE_64QAM);
+  assign announced_constellation_s10 = (mode_s10 == MODE_8PSK) ? CONST_8PSK
+      : (mode_s10 == MODE_16QAM) ? CONST_16QAM : (mode_s10 == MODE_64QAM) ? CONST_64QAM
+      : CONST_QPSK;
+
   // Flags follow the frame position
   a_flags_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_symbol_flags_s10.frame_lock |-> frame_symbol_flags_s10 == '0);
+
+  // Class fields follow the mode, and a blind frame starts unapplied
+  a_class_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.frame_lock && announced_s10
+    |-> frame_symbol_flags_s10.class_applied
+    && frame_symbol_flags_s10.class_constellation == announced_constellation_s10);
+
+  a_class_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.frame_lock && !announced_s10 && mode_s10 != MODE_BLIND
+    |-> !frame_symbol_flags_s10.class_applied
+    && frame_symbol_flags_s10.class_constellation == CONST_QPSK);
+
+  a_class_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_s10 && mode_s10 == MODE_BLIND
+    && frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION)
+    |-> !frame_symbol_flags_s10.class_applied);
 
   a_flags_frame_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,7 +228,9 @@ module jd_frame_sync_checker
 
   // One member of the union is written per pass
   a_union_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !(window_write_s14 && freq_write_s14));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {window_write_s14, freq_write_s14, class_write_s14}
+  ));
 
 endmodule
 
@@ -213,5 +245,6 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
     .frame_regs_status_s14     (frame_regs_status_s14),
     .window_write_s14          (window_write_s14),
-    .freq_write_s14            (freq_write_s14)
+    .freq_write_s14            (freq_write_s14),
+    .class_write_s14           (class_write_s14)
 );

@@ -580,6 +580,9 @@ package jd_pkg;
     logic [FRAME_MATCH_WIDTH-1:0] match_count;
     logic [FRAME_ANGLE_WIDTH-1:0] angle;
     logic                         handed_off;
+    constellation_e               class_constellation;
+    logic                         class_known;
+    logic                         class_applied;
   } frame_track_ctx_t;
   typedef struct packed {
     logic signed [PILOT_SUM_WIDTH-1:0] sum_i;
@@ -637,10 +640,32 @@ package jd_pkg;
     hold_entry_t               entry;
   } held_pass_t;
 
+  // Constellation classifier
+  localparam int unsigned CLASS_CANDIDATES = 4;
+  localparam int unsigned CLASS_WINDOW_FIRST = PILOT_LENGTH;
+  localparam int unsigned CLASS_WINDOW_LENGTH = 128;
+  localparam int unsigned CLASS_VERDICT_POSITION = CLASS_WINDOW_FIRST + CLASS_WINDOW_LENGTH;
+  localparam int unsigned CLASS_STORE_POSITION = CLASS_VERDICT_POSITION + 1;
+  localparam int unsigned CLASS_APPLY_POSITION = CLASS_STORE_POSITION + 1;
+  localparam int unsigned CLASS_ERROR_WIDTH = 6;
+  localparam int unsigned CLASS_ERROR_LIMIT = 31;
+  localparam int unsigned CLASS_SUM_WIDTH = 13;
+  localparam int unsigned CLASS_SQUARE_WIDTH = 17;
+  localparam int unsigned CLASS_VERDICT_BITS = 3;
+  typedef logic signed [CLASS_ERROR_WIDTH-1:0] class_error_t;
+  typedef struct packed {
+    logic signed [CLASS_SUM_WIDTH-1:0] sum;
+    logic [CLASS_SQUARE_WIDTH-1:0]     square;
+  } class_sums_t;
+  typedef struct packed {
+    logic [UNION_CONTEXT_BUDGET-CLASS_VERDICT_BITS-1:0] unused;
+    logic                                               winner;
+    constellation_e                                     constellation;
+  } class_verdict_word_t;
+
   // Shared union: differential history, classifier sums and lag-one fields
   localparam int unsigned FREQ_SYMBOL_WIDTH = 12;
   localparam int unsigned FREQ_SUM_WIDTH = 22;
-  localparam int unsigned CLASSIFIER_SUM_WIDTH = UNION_CONTEXT_BUDGET / 8;
   typedef struct packed {
     logic [UNION_CONTEXT_BUDGET-2*PILOT_DIFF_LENGTH-1:0] unused;
     logic [PILOT_DIFF_LENGTH-1:0][1:0]                   window;
@@ -652,7 +677,10 @@ package jd_pkg;
     logic signed [FREQ_SYMBOL_WIDTH-1:0]                                  previous_i;
     logic signed [FREQ_SYMBOL_WIDTH-1:0]                                  previous_q;
   } union_freq_t;
-  typedef struct packed {logic [3:0][1:0][CLASSIFIER_SUM_WIDTH-1:0] sums;} union_classifier_t;
+  typedef union packed {
+    class_sums_t [CLASS_CANDIDATES-1:0] sums;
+    class_verdict_word_t                verdict;
+  } union_classifier_t;
   typedef union packed {
     union_window_t     window;
     union_freq_t       freq;

@@ -1,0 +1,112 @@
+// Classifier checker
+module jd_classifier_checker
+  import jd_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input channel_t                               channel_s10,
+    input logic                                   frame_class_window_s10,
+    input logic                                   frame_class_first_s10,
+    input logic                                   frame_class_verdict_s10,
+    input constellation_e                         frame_class_kept_s10,
+    input logic                                   class_bank_write_s14,
+    input union_classifier_t                      class_bank_data_s14,
+    input class_event_t                           class_regs_event_s14,
+    input logic                                   window_write_s14,
+    input class_error_t      [CLASS_CANDIDATES-1:0] error_s13,
+    input logic                                   window_pipe_s13
+);
+
+  localparam int unsigned WRITE_DELAY = 4;
+  localparam int unsigned SUM_LIMIT = CLASS_ERROR_LIMIT * CLASS_WINDOW_LENGTH;
+  localparam int unsigned SQUARE_LIMIT = CLASS_ERROR_LIMIT * CLASS_ERROR_LIMIT * CLASS_WINDOW_LENGTH;
+
+  constellation_e kept_history[WRITE_DELAY];
+  channel_t channel_history[WRITE_DELAY];
+
+  // Delay the kept constellation and the channel to the event
+  always_ff @(posedge clk) begin
+    kept_history[0] <= frame_class_kept_s10;
+    channel_history[0] <= channel_s10;
+    for (int stage = 1; stage < WRITE_DELAY; stage++) begin
+      kept_history[stage] <= kept_history[stage-1];
+      channel_history[stage] <= channel_history[stage-1];
+    end
+  end
+
+  // Pass kinds are exclusive
+  a_pass_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(frame_class_window_s10 && frame_class_verdict_s10)
+    && (!frame_class_first_s10 || !frame_class_verdict_s10));
+
+  // Every window or verdict pass writes the union four cycles later
+  a_union_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##WRITE_DELAY class_bank_write_s14
+    == $past(frame_class_window_s10 || frame_class_verdict_s10, WRITE_DELAY));
+
+  a_window_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##WRITE_DELAY window_write_s14 == $past(frame_class_window_s10, WRITE_DELAY));
+
+  // Errors and sums stay within their bounds
+  for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_bounds
+    a_error_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      window_pipe_s13
+      |-> int'(error_s13[k]) <= int'(CLASS_ERROR_LIMIT)
+      && int'(error_s13[k]) >= -int'(CLASS_ERROR_LIMIT));
+
+    a_sum_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      window_write_s14
+      |-> !$isunknown(class_bank_data_s14.sums[k])
+      && int'(class_bank_data_s14.sums[k].sum) <= int'(SUM_LIMIT)
+      && int'(class_bank_data_s14.sums[k].sum) >= -int'(SUM_LIMIT)
+      && int'(class_bank_data_s14.sums[k].square) <= int'(SQUARE_LIMIT)
+      && int'(class_bank_data_s14.sums[k].square)
+         >= ((class_bank_data_s14.sums[k].sum < 0) ? -int'(class_bank_data_s14.sums[k].sum)
+             : int'(class_bank_data_s14.sums[k].sum)));
+  end
+
+  // A verdict reports one event with consistent fields
+  a_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##WRITE_DELAY class_regs_event_s14.valid == $past(frame_class_verdict_s10, WRITE_DELAY));
+
+  a_event_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    class_regs_event_s14.valid
+    |-> class_regs_event_s14.channel == channel_history[WRITE_DELAY-1]
+    && !(class_regs_event_s14.ambiguous && class_regs_event_s14.change)
+    && (!class_regs_event_s14.change
+        || class_regs_event_s14.constellation != kept_history[WRITE_DELAY-1])
+    && (!class_regs_event_s14.ambiguous
+        || class_regs_event_s14.constellation == kept_history[WRITE_DELAY-1]));
+
+  a_verdict_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    class_regs_event_s14.valid
+    |-> class_bank_write_s14 && !window_write_s14
+    && class_bank_data_s14.verdict.unused == '0
+    && class_bank_data_s14.verdict.winner == !class_regs_event_s14.ambiguous
+    && class_bank_data_s14.verdict.constellation == class_regs_event_s14.constellation);
+
+endmodule
+
+bind jd_classifier jd_classifier_checker u_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .channel_s10            (derotator_class_pass_s10.channel),
+    .frame_class_window_s10 (frame_class_window_s10),
+    .frame_class_first_s10  (frame_class_first_s10),
+    .frame_class_verdict_s10(frame_class_verdict_s10),
+    .frame_class_kept_s10   (frame_class_kept_s10),
+    .class_bank_write_s14   (class_bank_write_s14),
+    .class_bank_data_s14    (class_bank_data_s14),
+    .class_regs_event_s14   (class_regs_event_s14),
+    .window_write_s14       (window_write_s14),
+    .error_s13              (error_s13),
+    .window_pipe_s13        (window_pipe[13])
+);
