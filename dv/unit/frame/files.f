@@ -6,8 +6,12 @@ rtl/jd_cordic_vector.sv
 rtl/jd_frame_sync_window.sv
 rtl/jd_frame_sync_pilot.sv
 rtl/jd_freq_est.sv
+rtl/jd_phase_decision.sv
+rtl/jd_classifier_score.sv
+rtl/jd_classifier.sv
 rtl/jd_frame_sync.sv
 rtl/jd_ctx_bank_checker.sv
+rtl/jd_classifier_checker.sv
 rtl/jd_frame_sync_checker.sv
 rtl/jd_freq_est_checker.sv
 dv/macros/tb_regfile_macro_model.sv

@@ -52,6 +52,8 @@ module tb_frame;
   freq_handoff_write_t freq_derotator_handoff_s26;
   frame_status_t frame_regs_status_s14;
 
+  class_event_t class_event;
+
   jd_frame_sync u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -62,7 +64,8 @@ module tb_frame;
       .frame_ingress_commit_s10  (frame_ingress_commit_s10),
       .frame_derotator_step_s13  (frame_derotator_step_s13),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
-      .frame_regs_status_s14     (frame_regs_status_s14)
+      .frame_regs_status_s14     (frame_regs_status_s14),
+      .frame_regs_class_event_s14(class_event)
   );
 
   carrier carriers[NUM_CARRIERS];

@@ -86,6 +86,8 @@ module tb_frame_step;
   int writes_seen;
   int holds_met;
 
+  class_event_t class_event;
+
   jd_frame_sync u_dut (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -96,7 +98,8 @@ module tb_frame_step;
       .frame_ingress_commit_s10  (commit),
       .frame_derotator_step_s13  (step_write),
       .freq_derotator_handoff_s26(handoff),
-      .frame_regs_status_s14     (status)
+      .frame_regs_status_s14     (status),
+      .frame_regs_class_event_s14(class_event)
   );
 
   initial begin
