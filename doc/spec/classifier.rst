@@ -22,7 +22,7 @@ Window
 A frame is classified when its payload passes are *classification passes*. A
 frame pass is one when all of these hold for it at Y9:
 
-* the channel is frame locked (``locked`` of the track bank),
+* the channel is frame locked (``locked`` of the track bank before the pass),
 * the frequency handoff of this lock has been made (``handed_off``),
 * the pilot block count exceeds B: ``blocks`` > 2^``freq_blocks_log2``,
 * ``configuration.constellation_mode`` is ``MODE_BLIND``.
@@ -233,15 +233,19 @@ track word that the pass read, before the pass's own update:
    * - Pass
      - ``class_applied``
      - ``class_constellation``
-   * - mode 1 to 4, locked or not
+   * - locked, mode 1 to 4
      - 1
      - the announced constellation
-   * - blind and locked
+   * - locked, blind
      - ``class_applied`` and position ≠ 0
      - ``class_constellation``
    * - any other pass
      - 0
      - QPSK
+
+An unlocked pass therefore keeps the all-zero flags of the frame sync chapter
+in every mode, and you take the constellation of an announced mode from the
+configuration where a pass is not locked.
 
 The flags of a blind, locked channel therefore read as follows. At positions
 0 to 165 of a frame, ``class_applied`` is 0 and ``class_constellation`` holds
@@ -308,7 +312,7 @@ the verdict word.
      - the verdict has a winner
    * - ``verdict.constellation``
      - 2
-     - the winner, in bits 1 to 0
+     - the constellation of the event, in bits 1 to 0
    * - ``verdict.unused``
      - 117
      - zero

@@ -277,10 +277,9 @@ For a locked frame pass at position p, ``frame_flags_t`` holds:
      - the ``slip`` field of the pilot bank when p = 36 and ``blocks`` is not 0,
        else 0
 
-The fields ``class_applied`` and ``class_constellation`` are set by the rules
-of the constellation classifier chapter. An unlocked frame pass carries all
-zeros, except for the class fields of an announced constellation mode. The
-``blocks`` condition keeps a
+The fields ``class_applied`` and ``class_constellation`` of a locked pass are
+set by the rules of the constellation classifier chapter. An unlocked frame
+pass carries all zeros. The ``blocks`` condition keeps a
 slip stored before a loss of lock from appearing on the first payload symbol
 after the next lock.
 
