@@ -11,6 +11,9 @@ module tb_frame;
   localparam int SLIP_POSITION = 700;
   localparam int RECORD_DEPTH = 32;
   localparam int WATCHDOG_CYCLES = 1000000;
+  localparam int CLASS_DELAY = 15;
+  // Blind carriers with a QPSK payload and no residual rotation once the pilots are resolved
+  localparam int CLASS_QPSK_CARRIERS[3] = '{5, 12, 13};
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -26,6 +29,7 @@ module tb_frame;
     int slip;
     bit check_slip;
     int rotation;
+    bit class_verdict;
   } record_t;
 
   // Expected frame sync state per carrier
@@ -96,6 +100,18 @@ module tb_frame;
   int commits_expected;
   int handoffs_seen;
   int flag_checks;
+
+  // Classifier state expected per carrier
+  bit handed_off[NUM_CARRIERS];
+  bit class_pending[NUM_CARRIERS];
+  bit class_winner[NUM_CARRIERS];
+  int class_verdict[NUM_CARRIERS];
+  int class_constellation[NUM_CARRIERS];
+  bit class_known[NUM_CARRIERS];
+  bit class_applied[NUM_CARRIERS];
+  int class_events;
+  int class_qpsk_events;
+  int class_qpsk_correct;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -286,11 +302,15 @@ module tb_frame;
           e.misses++;
           if (e.misses >= configs[c].frame_miss_limit) begin
             record.lock_lost = 1'b1;
+            handed_off[c] = 1'b0;
+            class_applied[c] = 1'b0;
             e.locked = 1'b0;
             e.search_count = 0;
           end
         end
       end
+      record.class_verdict = (configs[c].constellation_mode == MODE_BLIND) && handed_off[c]
+          && (e.blocks > block_length) && (e.position == CLASS_VERDICT_POSITION);
       if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
     end
     expects[c] = e;
@@ -434,6 +454,7 @@ module tb_frame;
              flags.slip,
              record.slip
              ));
+      check_class_flags(record, flags);
     end
     if (record.frame && record.rotated.commit_pending && (!record.locked || record.position == 0)) begin
       commits_expected++;
@@ -448,6 +469,87 @@ module tb_frame;
       fail($sformatf("unexpected commit request %p", frame_ingress_commit_s10));
     end
     if (frame_ingress_commit_s10.valid) commits_seen++;
+  endfunction
+
+  // Compare the class fields with the verdicts reported so far
+  function automatic void check_class_flags(record_t record, frame_flags_t flags);
+    int c;
+    bit applied;
+    int constellation;
+    c = int'(record.rotated.channel);
+    unique case (configs[c].constellation_mode)
+      MODE_QPSK: begin
+        applied = 1'b1;
+        constellation = 0;
+      end
+      MODE_8PSK: begin
+        applied = 1'b1;
+        constellation = 1;
+      end
+      MODE_16QAM: begin
+        applied = 1'b1;
+        constellation = 2;
+      end
+      MODE_64QAM: begin
+        applied = 1'b1;
+        constellation = 3;
+      end
+      default: begin
+        if (record.position == 0) class_applied[c] = 1'b0;
+        if (record.position >= CLASS_APPLY_POSITION && class_pending[c]) begin
+          if (class_winner[c]) begin
+            class_constellation[c] = class_verdict[c];
+            class_known[c] = 1'b1;
+          end
+          class_applied[c] = class_known[c];
+          class_pending[c] = 1'b0;
+        end
+        applied = class_applied[c];
+        constellation = class_constellation[c];
+      end
+    endcase
+    if (flags.class_applied != applied || int'(flags.class_constellation) != constellation)
+      fail($sformatf(
+           "channel %0d: class flags %0d %0d at position %0d, expected %0d %0d",
+           c,
+           flags.class_applied,
+           flags.class_constellation,
+           record.position,
+           applied,
+           constellation
+           ));
+  endfunction
+
+  // Compare the class event at stage 14
+  function automatic void check_class_event(record_t record);
+    int c;
+    c = int'(record.rotated.channel);
+    if (class_event.valid != (record.frame && record.class_verdict)) begin
+      fail($sformatf("class event %p on a pass with verdict %0d", class_event, record.class_verdict
+           ));
+      return;
+    end
+    if (!class_event.valid) return;
+    class_events++;
+    if (class_event.channel != record.rotated.channel)
+      fail("class event channel differs from its pass");
+    if (class_event.change != (!class_event.ambiguous && class_known[c]
+                               && int'(class_event.constellation) != class_constellation[c]))
+      fail($sformatf("channel %0d: class event %p, change not as expected", c, class_event));
+    if (class_event.ambiguous && int'(class_event.constellation) != class_constellation[c])
+      fail($sformatf(
+           "channel %0d: ambiguous event %p does not keep the constellation", c, class_event));
+    class_pending[c] = 1'b1;
+    class_winner[c]  = !class_event.ambiguous;
+    class_verdict[c] = int'(class_event.constellation);
+    foreach (CLASS_QPSK_CARRIERS[k]) begin
+      if (c == CLASS_QPSK_CARRIERS[k]) begin
+        class_qpsk_events++;
+        if (!class_event.ambiguous && class_event.constellation == CONST_QPSK) class_qpsk_correct++;
+      end
+    end
+    $display("channel %0d: class verdict %0d ambiguous %0d change %0d", c,
+             class_event.constellation, class_event.ambiguous, class_event.change);
   endfunction
 
   // Compare the phase step write at stage 13
@@ -558,8 +660,10 @@ module tb_frame;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_step(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
+      check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       if (freq_derotator_handoff_s26.valid) begin
         handoffs_seen++;
+        handed_off[freq_derotator_handoff_s26.channel] = 1'b1;
         $display("channel %0d: frequency handoff %0d", freq_derotator_handoff_s26.channel,
                  freq_derotator_handoff_s26.freq);
       end
@@ -588,6 +692,7 @@ module tb_frame;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_step(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
+      check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
@@ -607,6 +712,10 @@ module tb_frame;
     $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs", flag_checks,
              commits_seen, commits_expected, handoffs_seen);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
+    $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
+             class_qpsk_correct, class_qpsk_events);
+    if (class_qpsk_events < 3 * (RUN_FRAMES - 4) || 10 * class_qpsk_correct < 9 * class_qpsk_events)
+      fail("too few classified frames or QPSK verdicts on the blind QPSK carriers");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
