@@ -101,9 +101,7 @@ dQ = Q6 - aQ, the e3 numerator is that of the phase detector:
    e = clamp((X + 64) >> 7, -31, 31)
 
 e is the detector output in units of 1/32, rounded half up. The clamp at
-±31/32 changes the scores of wrong candidates only, and a comparison of the
-quantized rule with the floating-point rule of the parameter chapter showed no
-difference in the correct share beyond the spread of 1,000 frames.
+±31/32 limits mainly the errors of wrong candidates.
 
 Sums
 ~~~~
@@ -142,6 +140,45 @@ margin of 0.25 per order step. T, first entry T[0]:
 
 The winner is the eligible candidate with the largest R\ :sub:`k`. When two
 are equal the lower k wins. When no candidate is eligible there is no winner.
+
+Word widths
+~~~~~~~~~~~
+
+The script ``dv/unit/classifier_smoke/quantization_study.py`` repeats the
+study of the parameter chapter at its hardest points with the errors rounded
+and clamped as above, scored once in floating point and once with the log
+table (``python3 dv/unit/classifier_smoke/quantization_study.py``, 1,000
+frames a point, about a minute). It works on the ideal symbol rounded to
+Q4.12 and leaves out the turn's own rounding. The correct share changed by
+0.1 point at most, within the spread of 1,000 frames:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transmitted, Es/N0, residual
+     - Floating point
+     - Rounded errors
+     - Rounded errors, log table
+   * - QPSK, 10 dB, 2 degrees rms
+     - 96.9 %
+     - 97.0 %
+     - 97.0 %
+   * - 8PSK, 14 dB, 2 degrees rms
+     - 99.5 %
+     - 99.5 %
+     - 99.5 %
+   * - 16-QAM, 17 dB, 2 degrees rms
+     - 99.7 %
+     - 99.7 %
+     - 99.7 %
+   * - 64-QAM, 23 dB, 2 degrees rms
+     - 97.7 %
+     - 97.7 %
+     - 97.7 %
+   * - 64-QAM, 30 dB, 2 degrees rms
+     - 99.4 %
+     - 99.5 %
+     - 99.4 %
 
 Verdict
 ~~~~~~~
@@ -434,4 +471,29 @@ Checks
 
 ``jd_frame_sync_checker`` asserts that at most one member of the union is
 written per pass, and that the class fields of the flags follow the table of
-this chapter for announced, unused and unlocked passes.
+this chapter for announced, unused and unlocked passes, with
+``class_applied`` clear below position 166.
+
+Tests
+-----
+
+The smoke test ``dv/unit/classifier_smoke`` drives the unit directly with
+eight channels in turn, four frames each, and keeps its own reference of this
+chapter's arithmetic (turn, decisions, errors, sums, log table computed from
+the logarithm, winner). It compares every union write and every class event
+bit for bit, and checks that channels with QPSK, 8PSK, 16-QAM and 64-QAM at
+about 30 dB and no residual phase are called correctly, that a QPSK channel
+9 degrees clockwise is ambiguous in every frame, and that a channel that
+alternates between 16-QAM and 64-QAM reports a change in every frame after
+the first.
+
+The frame sync test ``dv/unit/frame`` checks the class fields of every locked
+pass and every class event against the rules above, with the verdicts taken
+from the events. Its three blind carriers with a QPSK payload at 10 dB and no
+residual phase must be called QPSK in at least 90 % of their classified
+frames (18 of 18, 17 of 18 and 18 of 18 for seeds 1 to 3, in
+``make build/test/unit/frame/<seed>/result``).
+
+Not covered yet: a channel clear, a loss of lock inside a classified frame
+and a reset in mid-window are exercised only through the checkers, and the
+unit has no random test against an independent model.
