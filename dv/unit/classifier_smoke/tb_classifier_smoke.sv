@@ -9,6 +9,9 @@ module tb_classifier_smoke;
   localparam int CHECK = WRITE_DELAY - 1;
   localparam int NOISE = 150;
   localparam int WATCHDOG_CYCLES = 20000;
+  localparam int RANDOM_VERDICTS = 4000;
+  localparam int SUM_MAX = 31 * 128;
+  localparam int SQUARE_MAX = 31 * 31 * 128;
   localparam real PI = 3.14159265358979;
 
   // Transmitted constellation and residual phase of each channel. Channel 6 sits
@@ -20,8 +23,8 @@ module tb_classifier_smoke;
   localparam int CHANGING_CHANNEL = 7;
 
   typedef struct {
-    int sum[4];
-    int square[4];
+    int total[4];
+    int energy[4];
   } sums_t;
 
   typedef struct {
@@ -76,6 +79,8 @@ module tb_classifier_smoke;
   int events_checked;
   int ambiguous;
   int changes;
+  int random_checked;
+  int random_ties;
   int cycle;
 
   initial begin
@@ -101,7 +106,8 @@ module tb_classifier_smoke;
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
-  function automatic void decide(input int k, input int i, input int q, output int di, output int dq);
+  function automatic void decide(input int k, input int i, input int q, output int di,
+                                 output int dq);
     int a;
     int b;
     int level_i;
@@ -168,8 +174,8 @@ module tb_classifier_smoke;
     best = -1;
     best_score = 0;
     for (int k = 0; k < 4; k++) begin
-      if (sums.sum[k] > 0) begin
-        value = 2 * log_value(sums.sum[k]) - log_value(sums.square[k]) - 64 * k;
+      if (sums.total[k] > 0) begin
+        value = 2 * log_value(sums.total[k]) - log_value(sums.energy[k]) - 64 * k;
         if (best < 0 || value > best_score) begin
           best = k;
           best_score = value;
@@ -188,6 +194,38 @@ module tb_classifier_smoke;
     return SENT[channel];
   endfunction
 
+  // Draw sums whose scores lie near each other's margin, with exact ties now and then
+  function automatic sums_t random_sums();
+    sums_t sums;
+    real base;
+    real target;
+    int pair;
+    int scale;
+    sums.total[0] = $urandom_range(1, SUM_MAX);
+    sums.energy[0] = $urandom_range((sums.total[0] * sums.total[0] + 127) / 128, SQUARE_MAX);
+    base = real'(sums.total[0]) * real'(sums.total[0]) / real'(sums.energy[0]);
+    for (int k = 1; k < 4; k++) begin
+      target = base * $pow(2.0, 0.25 * k) * (0.95 + 0.1 * (real'($urandom_range(1000)) / 1000.0));
+      sums.total[k] = $urandom_range(1, SUM_MAX);
+      sums.energy[k] =
+          clamp($rtoi(real'(sums.total[k]) * real'(sums.total[k]) / target + 0.5), 1, SQUARE_MAX);
+    end
+    for (int k = 0; k < 4; k++) begin
+      if ($urandom_range(5) == 0) sums.total[k] = -int'($urandom_range(0, SUM_MAX));
+    end
+
+    // Mantissas 1 and 7 differ by 32 in the table, which cancels one step of margin
+    if ($urandom_range(7) == 0) begin
+      pair = $urandom_range(2);
+      scale = $urandom_range(5);
+      sums.total[pair] = 65 << scale;
+      sums.total[pair+1] = 71 << scale;
+      sums.energy[pair+1] = sums.energy[pair];
+      random_ties++;
+    end
+    return sums;
+  endfunction
+
   // Draw a symbol of the channel's constellation with its residual phase
   function automatic complex_t symbol_of(int channel);
     real i;
@@ -197,7 +235,9 @@ module tb_classifier_smoke;
     int label;
     complex_t symbol;
     label = int'($urandom % 64);
-    case (sent_of(channel))
+    case (sent_of(
+        channel
+    ))
       0: begin
         i = (label & 1) ? -1.0 : 1.0;
         q = (label & 2) ? -1.0 : 1.0;
@@ -221,10 +261,10 @@ module tb_classifier_smoke;
       end
     endcase
     angle = RESIDUAL_DEGREES[channel] * PI / 180.0;
-    symbol.i = signal_t'($rtoi(4096.0 * level * (i * $cos(angle) - q * $sin(angle)))
-                         + int'($urandom % (2 * NOISE + 1)) - NOISE);
-    symbol.q = signal_t'($rtoi(4096.0 * level * (i * $sin(angle) + q * $cos(angle)))
-                         + int'($urandom % (2 * NOISE + 1)) - NOISE);
+    symbol.i = signal_t'($rtoi(4096.0 * level * (i * $cos(angle) - q * $sin(angle))) +
+                         int'($urandom % (2 * NOISE + 1)) - NOISE);
+    symbol.q = signal_t'($rtoi(4096.0 * level * (i * $sin(angle) + q * $cos(angle))) +
+                         int'($urandom % (2 * NOISE + 1)) - NOISE);
     return symbol;
   endfunction
 
@@ -243,7 +283,8 @@ module tb_classifier_smoke;
     events_checked = 0;
     ambiguous = 0;
     changes = 0;
-    for (int m = 0; m < 64; m++) log_table[m] = $rtoi($floor(256.0 * $ln(1.0 + m / 64.0) / $ln(2.0) + 0.5));
+    for (int m = 0; m < 64; m++)
+    log_table[m] = $rtoi($floor(256.0 * $ln(1.0 + m / 64.0) / $ln(2.0) + 0.5));
     for (int c = 0; c < CHANNELS; c++) begin
       kept[c] = 0;
       known[c] = 1'b0;
@@ -308,11 +349,11 @@ module tb_classifier_smoke;
           for (int k = 0; k < 4; k++) begin
             e = error_of(k, symbol.i, symbol.q);
             if (position[channel] == 0) begin
-              next.sum[k] = 0;
-              next.square[k] = 0;
+              next.total[k]  = 0;
+              next.energy[k] = 0;
             end
-            next.sum[k] += e;
-            next.square[k] += e * e;
+            next.total[k] += e;
+            next.energy[k] += e * e;
           end
           model[channel] = next;
           expected_window[0] = 1'b1;
@@ -327,12 +368,18 @@ module tb_classifier_smoke;
           if (verdict.winner != (channel != AMBIGUOUS_CHANNEL))
             fail($sformatf("channel %0d: the reference gives winner %0d", channel, verdict.winner));
           if (RESIDUAL_DEGREES[channel] == 0.0 && verdict.constellation != sent_of(channel))
-            fail($sformatf("channel %0d: sent %0d, reference verdict %0d", channel,
-                           sent_of(channel), verdict.constellation));
+            fail($sformatf(
+                 "channel %0d: sent %0d, reference verdict %0d",
+                 channel,
+                 sent_of(
+                     channel
+                 ),
+                 verdict.constellation
+                 ));
           if (verdict.change) changes++;
           expected_channel[0] = channel;
           if (verdict.winner) begin
-            kept[channel] = verdict.constellation;
+            kept[channel]  = verdict.constellation;
             known[channel] = 1'b1;
           end
           position[channel] = 0;
@@ -347,12 +394,18 @@ module tb_classifier_smoke;
         writes_checked++;
         if (!bank_write_s14) fail($sformatf("cycle %0d: window pass wrote no sums", cycle));
         for (int k = 0; k < 4; k++) begin
-          if (int'(bank_data_s14.sums[k].sum) != expected_sums[CHECK].sum[k]
-              || int'(bank_data_s14.sums[k].square) != expected_sums[CHECK].square[k])
-            fail($sformatf("cycle %0d: channel %0d candidate %0d sums %0d %0d, expected %0d %0d",
-                           cycle, expected_channel[CHECK], k, bank_data_s14.sums[k].sum,
-                           bank_data_s14.sums[k].square, expected_sums[CHECK].sum[k],
-                           expected_sums[CHECK].square[k]));
+          if (int'(bank_data_s14.sums[k].sum) != expected_sums[CHECK].total[k]
+              || int'(bank_data_s14.sums[k].square) != expected_sums[CHECK].energy[k])
+            fail($sformatf(
+                 "cycle %0d: channel %0d candidate %0d sums %0d %0d, expected %0d %0d",
+                 cycle,
+                 expected_channel[CHECK],
+                 k,
+                 bank_data_s14.sums[k].sum,
+                 bank_data_s14.sums[k].square,
+                 expected_sums[CHECK].total[k],
+                 expected_sums[CHECK].energy[k]
+                 ));
         end
       end else if (expected_verdict[CHECK].valid) begin
         events_checked++;
@@ -361,9 +414,15 @@ module tb_classifier_smoke;
             || class_event.ambiguous != !verdict.winner
             || int'(class_event.constellation) != verdict.constellation
             || class_event.change != verdict.change)
-          fail($sformatf("cycle %0d: event %p, expected channel %0d winner %0d constellation %0d change %0d",
-                         cycle, class_event, verdict.channel, verdict.winner,
-                         verdict.constellation, verdict.change));
+          fail($sformatf(
+               "cycle %0d: event %p, expected channel %0d winner %0d constellation %0d change %0d",
+               cycle,
+               class_event,
+               verdict.channel,
+               verdict.winner,
+               verdict.constellation,
+               verdict.change
+               ));
         if (!bank_write_s14 || bank_data_s14.verdict.winner != verdict.winner
             || int'(bank_data_s14.verdict.constellation) != verdict.constellation)
           fail($sformatf("cycle %0d: verdict word %p", cycle, bank_data_s14.verdict));
@@ -380,6 +439,60 @@ module tb_classifier_smoke;
       for (int c = 0; c < CHANNELS; c++) if (frames_done[c] < FRAMES) busy = 1'b1;
       if (!busy) drain--;
     end
+
+    // Score random sums on verdict passes in consecutive cycles
+    $display("classifier smoke: %0d verdicts on random sums", RANDOM_VERDICTS);
+    random_checked = 0;
+    random_ties = 0;
+    for (int n = 0; n < RANDOM_VERDICTS + CHECK; n++) begin
+      @(negedge clk);
+      for (int d = CHECK; d > 0; d--) expected_verdict[d] = expected_verdict[d-1];
+      expected_verdict[0].valid = 1'b0;
+      pass_s10 = '0;
+      window_s10 = 1'b0;
+      first_s10 = 1'b0;
+      verdict_s10 = 1'b0;
+      if (n < RANDOM_VERDICTS) begin
+        next = random_sums();
+        for (int k = 0; k < 4; k++) begin
+          bank_s10.sums[k].sum = CLASS_SUM_WIDTH'(next.total[k]);
+          bank_s10.sums[k].square = CLASS_SQUARE_WIDTH'(next.energy[k]);
+        end
+        kept_s10 = constellation_e'($urandom_range(3));
+        known_s10 = 1'($urandom_range(1));
+        pass_s10.valid = 1'b1;
+        pass_s10.strobe = 1'b1;
+        pass_s10.channel = channel_t'(n % CHANNELS);
+        verdict_s10 = 1'b1;
+        verdict = score(next, int'(kept_s10), known_s10);
+        verdict.channel = n % CHANNELS;
+        expected_verdict[0] = verdict;
+      end
+      @(posedge clk);
+      #1;
+      if (expected_verdict[CHECK].valid) begin
+        random_checked++;
+        verdict = expected_verdict[CHECK];
+        if (!class_event.valid || int'(class_event.channel) != verdict.channel
+            || class_event.ambiguous != !verdict.winner
+            || int'(class_event.constellation) != verdict.constellation
+            || class_event.change != verdict.change || !bank_write_s14
+            || bank_data_s14.verdict.winner != verdict.winner
+            || int'(bank_data_s14.verdict.constellation) != verdict.constellation)
+          fail($sformatf(
+               "random verdict %0d: event %p, expected winner %0d constellation %0d change %0d",
+               n - CHECK,
+               class_event,
+               verdict.winner,
+               verdict.constellation,
+               verdict.change
+               ));
+      end else if (bank_write_s14 || class_event.valid) begin
+        fail($sformatf("random verdict %0d: write or event without a pass", n - CHECK));
+      end
+    end
+    $display("%0d random verdicts checked, %0d with a forced tie", random_checked, random_ties);
+    if (random_checked != RANDOM_VERDICTS) fail("a random verdict is missing");
 
     repeat (WRITE_DELAY + 2) @(posedge clk);
     if (busy) fail("watchdog: the run did not finish");
