@@ -44,6 +44,11 @@ module jd_classifier
     logic zero;
   } sign_t;
 
+  typedef struct packed {
+    numerator_t q;
+    numerator_t i;
+  } term_pair_t;
+
   localparam turn_t TURN_ROUNDING = turn_t'(1) <<< (TURN_SHIFT - 1);
   localparam turn_t SIGNAL_MAX = turn_t'((1 << (SIGNAL_WIDTH - 1)) - 1);
   localparam turn_t SIGNAL_MIN = -SIGNAL_MAX - turn_t'(1);
@@ -76,11 +81,14 @@ module jd_classifier
 
   complex_t [CLASS_CANDIDATES-1:0] decision_s11;
   difference_pair_t [CLASS_CANDIDATES-1:0] difference_s11;
-  difference_pair_t [CLASS_CANDIDATES-1:0] difference_s12;
-  sign_t sign_i_s12;
-  sign_t sign_q_s12;
+  sign_t sign_i_s11;
+  sign_t sign_q_s11;
+  term_pair_t [CLASS_CANDIDATES-1:0] term_s11;
+  numerator_t carry_s11;
+  term_pair_t [CLASS_CANDIDATES-1:0] term_s12;
+  numerator_t carry_s12;
 
-  numerator_t [CLASS_CANDIDATES-1:0] numerator_s12;
+  numerator_t [CLASS_CANDIDATES-1:0] numerator_rounded_s12;
   numerator_t [CLASS_CANDIDATES-1:0] shifted_s12;
   class_error_t [CLASS_CANDIDATES-1:0] error_s12;
   class_error_t [CLASS_CANDIDATES-1:0] error_s13;
@@ -120,11 +128,16 @@ module jd_classifier
     return '{negative: value[SIGNAL_WIDTH-1], zero: value == '0};
   endfunction
 
-  // Apply sgn(s) to a difference
+  // Apply sgn(s) to a difference as a one's complement, leaving the +1 to the carry
   function automatic numerator_t signed_term(input sign_t sign, input difference_t value);
     if (sign.zero) return '0;
-    if (sign.negative) return -numerator_t'(value);
-    return numerator_t'(value);
+    return numerator_t'(value) ^ {NUMERATOR_WIDTH{sign.negative}};
+  endfunction
+
+  function automatic numerator_t sign_carry(input sign_t sign);
+    logic carry;
+    carry = sign.negative & !sign.zero;
+    return numerator_t'(carry);
   endfunction
 
   function automatic logic [MAGNITUDE_WIDTH-1:0] error_magnitude(input class_error_t value);
@@ -173,23 +186,28 @@ module jd_classifier
     assign difference_s11[k].q = difference_t'(turned_s11.q) - difference_t'(decision_s11[k].q);
   end
 
+  // Take the signs of the turned symbol for e3
+  assign sign_i_s11 = sign_of(turned_s11.i);
+  assign sign_q_s11 = sign_of(turned_s11.q);
+  assign carry_s11  = NUMERATOR_ROUNDING + sign_carry(sign_i_s11) - sign_carry(sign_q_s11);
+
+  for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_term
+    assign term_s11[k].q = signed_term(sign_i_s11, difference_s11[k].q);
+    assign term_s11[k].i = signed_term(sign_q_s11, difference_s11[k].i);
+  end
+
   always_ff @(posedge clk) begin
     if (window_pipe[11]) begin
-      difference_s12 <= difference_s11;
-      sign_i_s12     <= sign_of(turned_s11.i);
-      sign_q_s12     <= sign_of(turned_s11.q);
-      sums_s12       <= sums_s11;
+      term_s12  <= term_s11;
+      carry_s12 <= carry_s11;
+      sums_s12  <= sums_s11;
     end
   end
 
   // Form the e3 errors in units of 1/32, rounded and clamped
   for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_error
-    assign numerator_s12[k] = signed_term(
-        sign_i_s12, difference_s12[k].q
-    ) - signed_term(
-        sign_q_s12, difference_s12[k].i
-    );
-    assign shifted_s12[k] = (numerator_s12[k] + NUMERATOR_ROUNDING) >>> ERROR_SHIFT;
+    assign numerator_rounded_s12[k] = term_s12[k].q - term_s12[k].i + carry_s12;
+    assign shifted_s12[k] = numerator_rounded_s12[k] >>> ERROR_SHIFT;
     assign error_s12[k] = (shifted_s12[k] > ERROR_MAX) ? class_error_t'(ERROR_MAX)
         : (shifted_s12[k] < ERROR_MIN) ? class_error_t'(ERROR_MIN)
         : class_error_t'(shifted_s12[k]);
