@@ -485,7 +485,10 @@ bit for bit, and checks that channels with QPSK, 8PSK, 16-QAM and 64-QAM at
 about 30 dB and no residual phase are called correctly, that a QPSK channel
 9 degrees clockwise is ambiguous in every frame, and that a channel that
 alternates between 16-QAM and 64-QAM reports a change in every frame after
-the first.
+the first. It then scores 4,000 verdict passes in consecutive cycles on random
+sums whose scores lie within about 0.07 (log2) of one another's margin, one in
+eight with an exact tie of R\ :sub:`k` between neighbours, and compares every
+event and verdict word.
 
 The frame sync test ``dv/unit/frame`` checks the class fields of every locked
 pass and every class event against the rules above, with the verdicts taken
@@ -494,6 +497,8 @@ residual phase must be called QPSK in at least 90 % of their classified
 frames (18 of 18, 17 of 18 and 18 of 18 for seeds 1 to 3, in
 ``make build/test/unit/frame/<seed>/result``).
 
-Not covered yet: a channel clear, a loss of lock inside a classified frame
-and a reset in mid-window are exercised only through the checkers, and the
-unit has no random test against an independent model.
+Not covered yet: no test drives a blind channel through a loss of frame lock,
+a channel clear, a reset in mid-window, a frequency sum over several pilot
+blocks or an ambiguous verdict on a channel that already has a winner at the
+frame sync's ports. The rules for these cases stand above and are asserted
+only as far as the checkers reach.
