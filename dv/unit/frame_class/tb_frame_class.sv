@@ -1,0 +1,497 @@
+// Frame sync classification testbench
+module tb_frame_class;
+  import jd_pkg::*;
+
+  localparam int CHANNELS = 7;
+  localparam int RECORD_DEPTH = 32;
+  localparam int FLAG_DELAY = 11;
+  localparam int EVENT_DELAY = 15;
+  localparam int NOISE = 100;
+  localparam int RUN_FRAMES = 12;
+  localparam int CLEAR_QUIET = 48;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam real PI = 3.14159265358979;
+
+  // Channel roles
+  localparam int STEADY = 0;  // blind 16-QAM
+  localparam int CHANGING = 1;  // blind, a new constellation every frame
+  localparam int LONG_SUM = 2;  // blind 8PSK, frequency sum over four blocks
+  localparam int OUTAGE = 3;  // blind, 64-QAM before two blocks without pilots and 16-QAM after
+  localparam int TURNED = 4;  // blind 16-QAM, then one QPSK frame turned 9 degrees
+  localparam int ANNOUNCED = 5;  // forced 16-QAM
+  localparam int CLEARED = 6;  // blind QPSK, cleared and restarted
+  localparam int OUTAGE_FRAME = 5;
+  localparam int TURNED_FRAME = 6;
+  localparam int CLEAR_FRAME = 5;
+  localparam int RESET_FRAME = 10;
+  localparam int RESET_LENGTH = 4;
+
+  typedef struct {
+    bit frame;
+    rotated_pass_t rotated;
+    bit locked;
+    int position;
+    bit class_applied;
+    int class_constellation;
+    bit verdict;
+    bit winner;
+    int constellation;
+    bit change;
+  } record_t;
+
+  // Expected frame sync and classifier state of a channel
+  typedef struct {
+    bit locked;
+    int position;
+    int search_count;
+    int run;
+    int misses;
+    int blocks;
+    bit block_ok;
+    bit handed_off;
+    int kept;
+    bit known;
+    bit applied;
+    bit pending;
+    bit pending_winner;
+    int pending_constellation;
+  } state_t;
+
+  logic clk;
+  logic rst_n;
+  symbol_pass_t pass_s0;
+  rotated_pass_t rotated_s10;
+  channel_clear_t clear;
+  frame_flags_t flags;
+  commit_request_t commit;
+  phase_step_write_t step_write;
+  freq_handoff_write_t handoff;
+  frame_status_t status;
+  class_event_t class_event;
+
+  jd_frame_sync u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .timing_frame_pass_s0      (pass_s0),
+      .derotator_frame_pass_s10  (rotated_s10),
+      .ingress_ctx_clear         (clear),
+      .frame_symbol_flags_s10    (flags),
+      .frame_ingress_commit_s10  (commit),
+      .frame_derotator_step_s13  (step_write),
+      .freq_derotator_handoff_s26(handoff),
+      .frame_regs_status_s14     (status),
+      .frame_regs_class_event_s14(class_event)
+  );
+
+  chan_config_t configs[CHANNELS];
+  state_t states[CHANNELS];
+  int tx_position[CHANNELS];
+  int tx_frames[CHANNELS];
+  bit pilots_on[CHANNELS];
+  int window_constellation[CHANNELS];
+  real window_turn[CHANNELS];
+  int last_issue[CHANNELS];
+  int symbol_counts[CHANNELS];
+  int quiet_until[CHANNELS];
+  bit clear_done;
+  bit reset_done;
+  int reset_end;
+  record_t records[RECORD_DEPTH];
+  int cycle;
+  int errors;
+  int flag_checks;
+  int events_seen;
+  int events_expected;
+  int ambiguous_seen;
+  int changes_seen;
+  int steps_seen;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("error: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int label_quadrant(int label);
+    return 2 * (label >> 1) + ((label >> 1) ^ (label & 1));
+  endfunction
+
+  // Payload constellation of a frame
+  function automatic int payload_of(int c, int frame);
+    unique case (c)
+      STEADY: return 2;
+      CHANGING: return (frame * 3) % 4;
+      LONG_SUM: return 1;
+      OUTAGE: return (frame < OUTAGE_FRAME + 2) ? 3 : 2;
+      TURNED: return (frame == TURNED_FRAME) ? 0 : 2;
+      ANNOUNCED: return 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Transmit one symbol of the channel and advance its frame
+  function automatic complex_t transmit(int c, output int position, output bit pilot);
+    real i;
+    real q;
+    real level;
+    real turn;
+    real angle;
+    int label;
+    int constellation;
+    complex_t symbol;
+    position = tx_position[c];
+    pilot = pilots_on[c] && (position < PILOT_LENGTH);
+    label = int'($urandom % 64);
+    turn = 0.0;
+    if (position < PILOT_LENGTH) begin
+      angle = (45.0 + 90.0 * label_quadrant(int'(PILOT_LABELS[position]))) * PI / 180.0;
+      if (!pilots_on[c]) angle = (45.0 + 90.0 * (label % 4)) * PI / 180.0;
+      i = $cos(angle);
+      q = $sin(angle);
+      level = 1.0;
+    end else begin
+      constellation = payload_of(c, tx_frames[c]);
+      if (c == TURNED && tx_frames[c] == TURNED_FRAME) turn = -9.0;
+      unique case (constellation)
+        0: begin
+          i = (label & 1) ? -1.0 : 1.0;
+          q = (label & 2) ? -1.0 : 1.0;
+          level = 1.0 / $sqrt(2.0);
+        end
+        1: begin
+          angle = (label % 8) * PI / 4.0;
+          i = $cos(angle);
+          q = $sin(angle);
+          level = 1.0;
+        end
+        2: begin
+          i = 2.0 * (label % 4) - 3.0;
+          q = 2.0 * ((label >> 2) % 4) - 3.0;
+          level = 1.0 / $sqrt(10.0);
+        end
+        default: begin
+          i = 2.0 * (label % 8) - 7.0;
+          q = 2.0 * ((label >> 3) % 8) - 7.0;
+          level = 1.0 / $sqrt(42.0);
+        end
+      endcase
+      if (position == CLASS_WINDOW_FIRST) begin
+        window_constellation[c] = constellation;
+        window_turn[c] = turn;
+      end
+    end
+    angle = turn * PI / 180.0;
+    symbol.i = signal_t'($rtoi(4096.0 * level * (i * $cos(angle) - q * $sin(angle))) +
+                         int'($urandom % (2 * NOISE + 1)) - NOISE);
+    symbol.q = signal_t'($rtoi(4096.0 * level * (i * $sin(angle) + q * $cos(angle))) +
+                         int'($urandom % (2 * NOISE + 1)) - NOISE);
+    tx_position[c] = (position + 1) % FRAME_LENGTH;
+    if (tx_position[c] == 0) tx_frames[c]++;
+    return symbol;
+  endfunction
+
+  // Advance the expected state by one frame pass and fill in its record
+  function automatic void expect_pass(int c, int tp, bit pilot, inout record_t record);
+    state_t s;
+    int blocks_needed;
+    s = states[c];
+    blocks_needed = 1 << configs[c].freq_blocks_log2;
+
+    if (pilot && tp == 0) s.run = 1;
+    else if (pilot && tp == s.run) s.run++;
+    else s.run = 0;
+
+    record.locked   = s.locked;
+    record.position = s.position;
+    if (!s.locked) begin
+      s.applied = 1'b0;
+      if (s.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1 && s.run == PILOT_LENGTH)
+      begin
+        s.locked = 1'b1;
+        s.position = PILOT_LENGTH;
+        s.misses = 0;
+        s.blocks = 0;
+        s.handed_off = 1'b0;
+      end else if (s.search_count < PILOT_DIFF_LENGTH) begin
+        s.search_count++;
+      end
+    end else begin
+      if (s.position == 0) begin
+        s.blocks   = (s.blocks < 15) ? s.blocks + 1 : 15;
+        s.block_ok = 1'b1;
+      end
+      if (s.position < PILOT_LENGTH) s.block_ok &= pilot && (tp == s.position);
+
+      // Class fields carried by this pass, then the store of a pending verdict
+      if (configs[c].constellation_mode == MODE_BLIND) begin
+        record.class_applied = s.applied && (s.position != 0);
+        record.class_constellation = s.kept;
+        if (s.position == 0) s.applied = 1'b0;
+        if (s.position == CLASS_STORE_POSITION && s.pending) begin
+          if (s.pending_winner) begin
+            s.kept  = s.pending_constellation;
+            s.known = 1'b1;
+          end
+          s.applied = s.known;
+          s.pending = 1'b0;
+        end
+        if (s.handed_off && s.blocks > blocks_needed && s.position == CLASS_VERDICT_POSITION) begin
+          record.verdict = 1'b1;
+          record.winner = (window_turn[c] == 0.0);
+          record.constellation = record.winner ? window_constellation[c] : s.kept;
+          record.change = record.winner && s.known && (record.constellation != s.kept);
+          s.pending = 1'b1;
+          s.pending_winner = record.winner;
+          s.pending_constellation = record.constellation;
+        end
+      end else begin
+        record.class_applied = 1'b1;
+        record.class_constellation = int'(configs[c].constellation_mode) - 1;
+        s.kept = record.class_constellation;
+        s.known = 1'b1;
+      end
+
+      if (s.position == PILOT_LENGTH - 1) begin
+        if (s.block_ok) begin
+          s.misses = 0;
+        end else begin
+          s.misses++;
+          if (s.misses >= configs[c].frame_miss_limit) begin
+            s.locked = 1'b0;
+            s.search_count = 0;
+            s.applied = 1'b0;
+            $display("channel %0d: frame lock expected to drop", c);
+          end
+        end
+        if (s.locked && s.blocks == blocks_needed) s.handed_off = 1'b1;
+      end
+      if (s.locked) s.position = (s.position + 1) % FRAME_LENGTH;
+    end
+    states[c] = s;
+  endfunction
+
+  // Pick a channel and build its pass
+  function automatic void issue(output symbol_pass_t pass, output record_t record);
+    int c;
+    int tp;
+    bit pilot;
+    complex_t symbol;
+    pass   = '0;
+    record = '{default: 0};
+    if ($urandom_range(7) == 0) return;
+    c = cycle % CHANNELS;
+    if (cycle - last_issue[c] < MIN_SPACING || cycle < quiet_until[c]) return;
+    if (tx_frames[c] >= RUN_FRAMES) return;
+    last_issue[c] = cycle;
+
+    // Take the pilots away for two blocks, then put them back
+    if (c == OUTAGE && tx_position[c] == 0)
+      pilots_on[c] = !(tx_frames[c] inside {OUTAGE_FRAME, OUTAGE_FRAME + 1});
+
+    symbol = transmit(c, tp, pilot);
+    pass.valid = 1'b1;
+    pass.strobe = 1'b1;
+    pass.channel = channel_t'(c);
+    pass.symbol_count = symbol_count_t'(symbol_counts[c]);
+    pass.sample_count = sample_count_t'(2 * symbol_counts[c]);
+    pass.configuration = configs[c];
+    pass.symbol = symbol;
+    symbol_counts[c]++;
+
+    record.frame = 1'b1;
+    record.rotated = '{
+        valid: 1'b1,
+        drain: 1'b0,
+        strobe: 1'b1,
+        channel: pass.channel,
+        sample_count: pass.sample_count,
+        symbol_count: pass.symbol_count,
+        loop_hold: 1'b0,
+        commit_pending: 1'b0,
+        configuration: pass.configuration,
+        symbol: symbol
+    };
+    expect_pass(c, tp, pilot, record);
+
+    // Stop the cleared channel in mid-frame and restart it after a quiet time
+    if (c == CLEARED && !clear_done && tx_frames[c] == CLEAR_FRAME && tx_position[c] == 600) begin
+      quiet_until[c] = cycle + CLEAR_QUIET;
+      clear_done = 1'b1;
+    end
+  endfunction
+
+  // Compare the flags at stage 10
+  function automatic void check_flags(record_t record);
+    if (!record.frame || !record.locked) begin
+      if (flags != '0) fail($sformatf("flags %p on an unlocked or idle pass", flags));
+      return;
+    end
+    flag_checks++;
+    if (!flags.frame_lock || int'(flags.frame_position) != record.position)
+      fail($sformatf(
+           "channel %0d: position %0d lock %0d, expected %0d",
+           record.rotated.channel,
+           flags.frame_position,
+           flags.frame_lock,
+           record.position
+           ));
+    if (flags.class_applied != record.class_applied
+        || int'(flags.class_constellation) != record.class_constellation)
+      fail($sformatf(
+           "channel %0d: class flags %0d %0d at position %0d, expected %0d %0d",
+           record.rotated.channel,
+           flags.class_applied,
+           flags.class_constellation,
+           record.position,
+           record.class_applied,
+           record.class_constellation
+           ));
+  endfunction
+
+  // Compare the class event at stage 14
+  function automatic void check_event(record_t record);
+    if (record.frame && record.verdict) events_expected++;
+    if (class_event.valid != (record.frame && record.verdict)) begin
+      fail($sformatf(
+           "class event valid %0d, expected %0d for channel %0d",
+           class_event.valid,
+           record.verdict,
+           record.rotated.channel
+           ));
+      return;
+    end
+    if (!class_event.valid) return;
+    events_seen++;
+    if (class_event.ambiguous) ambiguous_seen++;
+    if (class_event.change) changes_seen++;
+    $display("channel %0d: verdict %0d ambiguous %0d change %0d", class_event.channel,
+             class_event.constellation, class_event.ambiguous, class_event.change);
+    if (class_event.channel != record.rotated.channel || class_event.ambiguous != !record.winner
+        || int'(class_event.constellation) != record.constellation
+        || class_event.change != record.change)
+      fail($sformatf(
+           "channel %0d: event %p, expected winner %0d constellation %0d change %0d",
+           record.rotated.channel,
+           class_event,
+           record.winner,
+           record.constellation,
+           record.change
+           ));
+  endfunction
+
+  initial begin
+    symbol_pass_t pass;
+    record_t record;
+    bit done;
+
+    errors = 0;
+    flag_checks = 0;
+    events_seen = 0;
+    events_expected = 0;
+    ambiguous_seen = 0;
+    changes_seen = 0;
+    steps_seen = 0;
+    clear_done = 1'b0;
+    reset_done = 1'b0;
+    reset_end = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      configs[c] = CONFIG_RESET;
+      configs[c].constellation_mode = (c == ANNOUNCED) ? MODE_16QAM : MODE_BLIND;
+      configs[c].freq_blocks_log2 = (c == LONG_SUM) ? 2'd2 : 2'd0;
+      configs[c].frame_miss_limit = 3'd2;
+      states[c] = '{default: 0};
+      tx_position[c] = $urandom_range(FRAME_LENGTH - 1);
+      tx_frames[c] = 0;
+      pilots_on[c] = 1'b1;
+      window_turn[c] = 0.0;
+      window_constellation[c] = 0;
+      last_issue[c] = -100;
+      symbol_counts[c] = 0;
+      quiet_until[c] = 0;
+      $display("channel %0d: mode %s, B %0d, start position %0d", c,
+               configs[c].constellation_mode.name(), 1 << configs[c].freq_blocks_log2,
+               tx_position[c]);
+    end
+    for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
+
+    cycle = RECORD_DEPTH;
+    rst_n = 1'b0;
+    pass_s0 = '0;
+    rotated_s10 = '0;
+    clear = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      cycle++;
+
+      check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
+      check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
+      // Blocks without pilots resolve a random rotation, which this testbench does not apply
+      if (step_write.valid && step_write.channel != channel_t'(OUTAGE)) steps_seen++;
+
+      // Clear the stopped channel once its passes have left
+      clear <= '0;
+      if (clear_done && cycle == quiet_until[CLEARED] - 8) begin
+        clear <= '{valid: 1'b1, channel: channel_t'(CLEARED)};
+        states[CLEARED] = '{default: 0};
+        $display("channel %0d: cleared, restarting at position %0d", CLEARED, tx_position[CLEARED]);
+      end
+
+      // Reset the unit in mid-window, which forgets every channel's state and passes in flight
+      if (!reset_done && tx_frames[STEADY] == RESET_FRAME && tx_position[STEADY] == 100) begin
+        reset_done = 1'b1;
+        reset_end  = cycle + RESET_LENGTH;
+        rst_n <= 1'b0;
+        for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
+        for (int c = 0; c < CHANNELS; c++) states[c] = '{default: 0};
+        $display("cycle %0d: reset in mid-window", cycle);
+      end
+      if (reset_done && cycle == reset_end) rst_n <= 1'b1;
+
+      if (reset_done && cycle < reset_end) begin
+        pass   = '0;
+        record = '{default: 0};
+      end else begin
+        issue(pass, record);
+      end
+      records[cycle%RECORD_DEPTH] = record;
+      pass_s0 <= pass;
+      rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+
+      done = 1'b1;
+      for (int c = 0; c < CHANNELS; c++) if (tx_frames[c] < RUN_FRAMES) done = 1'b0;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog expired");
+        done = 1'b1;
+      end
+    end
+
+    // Let the pipeline empty
+    repeat (40) begin
+      @(posedge clk);
+      cycle++;
+      pass_s0 <= '0;
+      records[cycle%RECORD_DEPTH] = '{default: 0};
+      check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
+      check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
+      rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+    end
+
+    $display("%0d flag checks, %0d class events of %0d expected, %0d ambiguous, %0d changes",
+             flag_checks, events_seen, events_expected, ambiguous_seen, changes_seen);
+    if (steps_seen != 0)
+      fail($sformatf("%0d phase steps on carriers with their pilots and no rotation", steps_seen));
+    if (events_expected < 3 * CHANNELS || ambiguous_seen != 1 || changes_seen < RUN_FRAMES - 7)
+      fail("the scenario produced too few verdicts, ambiguities or changes");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
