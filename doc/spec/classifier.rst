@@ -497,8 +497,36 @@ residual phase must be called QPSK in at least 90 % of their classified
 frames (18 of 18, 17 of 18 and 18 of 18 for seeds 1 to 3, in
 ``make build/test/unit/frame/<seed>/result``).
 
-Not covered yet: no test drives a blind channel through a loss of frame lock,
-a channel clear, a reset in mid-window, a frequency sum over several pilot
-blocks or an ambiguous verdict on a channel that already has a winner at the
-frame sync's ports. The rules for these cases stand above and are asserted
-only as far as the checkers reach.
+The test ``dv/unit/frame_class`` drives the frame sync with seven carriers at
+about 30 dB and no rotation, and predicts every class flag and every event
+from the transmitted payload and the rules of this chapter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Carrier
+     - Case
+   * - steady
+     - blind 16-QAM, verdicts from block 2 on, no change
+   * - changing
+     - a new constellation every frame, a change in every verdict after the
+       first
+   * - long sum
+     - blind 8PSK with B = 4, no verdict before block 5
+   * - outage
+     - two blocks without pilots drop lock, the winner is kept through the
+       search, and the payload changes from 64-QAM to 16-QAM, so the first
+       verdict of the new lock reports a change
+   * - turned
+     - one QPSK frame turned 9 degrees clockwise on a 16-QAM channel gives an
+       ambiguous verdict that keeps 16-QAM and applies it
+   * - announced
+     - forced 16-QAM, class flags set on every locked pass, no event
+   * - cleared
+     - a channel clear in mid-frame forgets the winner, and the first verdict
+       after the restart reports no change
+
+The unit is reset once in the window of the steady carrier, after which every
+channel searches again and its locked passes carry QPSK, not applied, until
+its next verdict.
