@@ -460,14 +460,15 @@ Checks
 
 * a union write comes exactly four cycles after a window or verdict pass, and
   never otherwise,
-* window and verdict passes never coincide, and the first-pass flag comes
-  only with a window pass,
+* window and verdict passes never coincide, and a verdict pass never carries
+  the first-pass flag,
 * every error lies within ±31 and every written sum within its bound
   (\|E\| ≤ 31·128, Q ≤ 961·128, Q ≥ \|E\|),
 * a class event comes exactly four cycles after a verdict pass, with
   ``ambiguous`` and ``change`` never both set and ``change`` only with a
   constellation different from the kept one,
-* an ambiguous event reports the kept constellation.
+* an ambiguous event reports the kept constellation, every event carries the
+  channel of its pass, and the verdict word written with it matches the event.
 
 ``jd_frame_sync_checker`` asserts that at most one member of the union is
 written per pass, and that the class fields of the flags follow the table of
