@@ -324,12 +324,14 @@ module jd_frame_sync
     end
   end
 
-  // Open the classifier's window from the frame after the handoff
+  // Read the class state
   assign class_state_s9 = '{
           constellation: track_ctx_s9.class_constellation,
           known: track_ctx_s9.class_known,
           applied: track_ctx_s9.class_applied
       };
+
+  // Open the classifier's window from the frame after the handoff
   assign class_frame_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.handed_off
       & (info_pipe[9].mode == MODE_BLIND)
       & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) > ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
