@@ -59,6 +59,8 @@ the output section needs. Every step is tied to a frame position and not to a
 cycle, so the result does not depend on the spacing of the channel's passes.
 The conditions above cannot change inside a payload, because a configuration
 commit lands within the pilot block and frame lock is lost only at pilot 35.
+``loop_hold`` does not stop the classifier, but a lock whose handoff it
+suppressed makes no handoff and is therefore never classified.
 
 Arithmetic
 ----------
