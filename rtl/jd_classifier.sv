@@ -225,8 +225,8 @@ module jd_classifier
     always_comb begin
       class_sums_t base;
       base = first_pipe[13] ? '0 : sums_s13[k];
-      sums_next_s13[k].sum = base.sum + CLASS_SUM_WIDTH'(error_s13[k]);
-      sums_next_s13[k].square = base.square +
+      sums_next_s13[k].error_sum = base.error_sum + CLASS_SUM_WIDTH'(error_s13[k]);
+      sums_next_s13[k].square_sum = base.square_sum +
           CLASS_SQUARE_WIDTH'(SQUARES[error_magnitude(error_s13[k])]);
     end
   end

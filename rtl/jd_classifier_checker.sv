@@ -2,19 +2,19 @@
 module jd_classifier_checker
   import jd_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input channel_t                               channel_s10,
-    input logic                                   frame_class_window_s10,
-    input logic                                   frame_class_first_s10,
-    input logic                                   frame_class_verdict_s10,
-    input constellation_e                         frame_class_kept_s10,
-    input logic                                   class_bank_write_s14,
-    input union_classifier_t                      class_bank_data_s14,
-    input class_event_t                           class_regs_event_s14,
-    input logic                                   window_write_s14,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input channel_t                                 channel_s10,
+    input logic                                     frame_class_window_s10,
+    input logic                                     frame_class_first_s10,
+    input logic                                     frame_class_verdict_s10,
+    input constellation_e                           frame_class_kept_s10,
+    input logic                                     class_bank_write_s14,
+    input union_classifier_t                        class_bank_data_s14,
+    input class_event_t                             class_regs_event_s14,
+    input logic                                     window_write_s14,
     input class_error_t      [CLASS_CANDIDATES-1:0] error_s13,
-    input logic                                   window_pipe_s13
+    input logic                                     window_pipe_s13
 );
 
   localparam int unsigned WRITE_DELAY = 4;
@@ -42,16 +42,25 @@ module jd_classifier_checker
 
   // Every window or verdict pass writes the union four cycles later
   a_union_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##WRITE_DELAY class_bank_write_s14
-    == $past(frame_class_window_s10 || frame_class_verdict_s10, WRITE_DELAY));
+  assert property (@(posedge clk) disable iff (!rst_n) ##WRITE_DELAY class_bank_write_s14 == $past(
+      frame_class_window_s10 || frame_class_verdict_s10, WRITE_DELAY
+  ));
 
   a_window_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##WRITE_DELAY window_write_s14 == $past(frame_class_window_s10, WRITE_DELAY));
+  assert property (@(posedge clk) disable iff (!rst_n) ##WRITE_DELAY window_write_s14 == $past(
+      frame_class_window_s10, WRITE_DELAY
+  ));
 
   // Errors and sums stay within their bounds
   for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_bounds
+    int error_sum;
+    int square_sum;
+    int magnitude;
+
+    assign error_sum  = int'(class_bank_data_s14.sums[k].error_sum);
+    assign square_sum = int'(class_bank_data_s14.sums[k].square_sum);
+    assign magnitude  = (error_sum < 0) ? -error_sum : error_sum;
+
     a_error_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       window_pipe_s13
@@ -59,21 +68,18 @@ module jd_classifier_checker
       && int'(error_s13[k]) >= -int'(CLASS_ERROR_LIMIT));
 
     a_sum_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      window_write_s14
-      |-> !$isunknown(class_bank_data_s14.sums[k])
-      && int'(class_bank_data_s14.sums[k].sum) <= int'(SUM_LIMIT)
-      && int'(class_bank_data_s14.sums[k].sum) >= -int'(SUM_LIMIT)
-      && int'(class_bank_data_s14.sums[k].square) <= int'(SQUARE_LIMIT)
-      && int'(class_bank_data_s14.sums[k].square)
-         >= ((class_bank_data_s14.sums[k].sum < 0) ? -int'(class_bank_data_s14.sums[k].sum)
-             : int'(class_bank_data_s14.sums[k].sum)));
+    assert property (@(posedge clk) disable iff (!rst_n) window_write_s14 |-> !$isunknown(
+        class_bank_data_s14.sums[k]
+    ) && magnitude <= int'(SUM_LIMIT) && square_sum <= int'(SQUARE_LIMIT) &&
+        square_sum >= magnitude);
   end
 
   // A verdict reports one event with consistent fields
   a_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##WRITE_DELAY class_regs_event_s14.valid == $past(frame_class_verdict_s10, WRITE_DELAY));
+    ##WRITE_DELAY class_regs_event_s14.valid == $past(
+      frame_class_verdict_s10, WRITE_DELAY
+  ));
 
   a_event_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,16 +2,16 @@
 module jd_classifier_score
   import jd_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 class_score_verdict_s10,
-    input  channel_t                             class_score_channel_s10,
-    input  constellation_e                       class_score_kept_s10,
-    input  logic                                 class_score_known_s10,
-    input  class_sums_t    [CLASS_CANDIDATES-1:0] class_score_sums_s10,
-    output logic                                 score_class_write_s14,
-    output class_verdict_word_t                  score_class_verdict_s14,
-    output class_event_t                         score_class_event_s14
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       class_score_verdict_s10,
+    input  channel_t                                   class_score_channel_s10,
+    input  constellation_e                             class_score_kept_s10,
+    input  logic                                       class_score_known_s10,
+    input  class_sums_t         [CLASS_CANDIDATES-1:0] class_score_sums_s10,
+    output logic                                       score_class_write_s14,
+    output class_verdict_word_t                        score_class_verdict_s14,
+    output class_event_t                               score_class_event_s14
 );
 
   localparam int unsigned MANTISSA_WIDTH = 6;
@@ -135,15 +135,19 @@ module jd_classifier_score
   // Split a positive value into the leading-one index and six bits below it
   function automatic float_t to_float(input logic [CLASS_SQUARE_WIDTH-1:0] value);
     float_t result;
+    logic [(1<<EXPONENT_WIDTH)-1:0] padded;
     result = '0;
+    padded = (1 << EXPONENT_WIDTH)'(value);
     for (int bit_index = 0; bit_index < CLASS_SQUARE_WIDTH; bit_index++) begin
       if (value[bit_index]) begin
         result.exponent = exponent_t'(bit_index);
       end
     end
+
+    // Index a power-of-two vector, so that no exponent can read past its end
     for (int place = 0; place < MANTISSA_WIDTH; place++) begin
       if (int'(result.exponent) > place) begin
-        result.mantissa[MANTISSA_WIDTH-1-place] = value[int'(result.exponent)-1-place];
+        result.mantissa[MANTISSA_WIDTH-1-place] = padded[int'(result.exponent)-1-place];
       end
     end
     return result;
@@ -194,11 +198,12 @@ module jd_classifier_score
 
   // Find the leading ones of the final sums
   for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_float
-    assign eligible_s10[k] = !class_score_sums_s10[k].sum[CLASS_SUM_WIDTH-1]
-        && (class_score_sums_s10[k].sum != '0);
-    assign sum_float_s10[k] = to_float(CLASS_SQUARE_WIDTH'(
-        class_score_sums_s10[k].sum[SUM_MAGNITUDE_WIDTH-1:0]));
-    assign square_float_s10[k] = to_float(class_score_sums_s10[k].square);
+    assign eligible_s10[k] = !class_score_sums_s10[k].error_sum[CLASS_SUM_WIDTH-1]
+        && (class_score_sums_s10[k].error_sum != '0);
+    assign sum_float_s10[k] = to_float(
+        CLASS_SQUARE_WIDTH'(class_score_sums_s10[k].error_sum[SUM_MAGNITUDE_WIDTH-1:0])
+    );
+    assign square_float_s10[k] = to_float(class_score_sums_s10[k].square_sum);
   end
 
   always_ff @(posedge clk) begin
@@ -211,8 +216,11 @@ module jd_classifier_score
 
   // Score each candidate as 2 log2(E) - log2(Q) less its handicap
   for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_score
-    assign score_s11[k] = (score_t'(to_log(sum_float_s11[k])) <<< 1)
-        - score_t'(to_log(square_float_s11[k])) - score_t'(MARGIN * k);
+    assign score_s11[k] = (score_t'(to_log(
+        sum_float_s11[k]
+    )) <<< 1) - score_t'(to_log(
+        square_float_s11[k]
+    )) - score_t'(MARGIN * k);
   end
 
   always_ff @(posedge clk) begin

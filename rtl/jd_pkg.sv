@@ -654,8 +654,8 @@ package jd_pkg;
   localparam int unsigned CLASS_VERDICT_BITS = 3;
   typedef logic signed [CLASS_ERROR_WIDTH-1:0] class_error_t;
   typedef struct packed {
-    logic signed [CLASS_SUM_WIDTH-1:0] sum;
-    logic [CLASS_SQUARE_WIDTH-1:0]     square;
+    logic signed [CLASS_SUM_WIDTH-1:0] error_sum;
+    logic [CLASS_SQUARE_WIDTH-1:0]     square_sum;
   } class_sums_t;
   typedef struct packed {
     logic [UNION_CONTEXT_BUDGET-CLASS_VERDICT_BITS-1:0] unused;

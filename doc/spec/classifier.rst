@@ -340,12 +340,12 @@ the verdict word.
    * - Layout and field
      - Bits
      - Content
-   * - ``sums[k].sum``
+   * - ``sums[k].error_sum``
      - 13
      - E\ :sub:`k`, signed, ``sums[k]`` at bits 30k+29 to 30k
-   * - ``sums[k].square``
+   * - ``sums[k].square_sum``
      - 17
-     - Q\ :sub:`k`, unsigned, below ``sum``
+     - Q\ :sub:`k`, unsigned, below ``error_sum``
    * - ``verdict.winner``
      - 1
      - the verdict has a winner

@@ -394,15 +394,15 @@ module tb_classifier_smoke;
         writes_checked++;
         if (!bank_write_s14) fail($sformatf("cycle %0d: window pass wrote no sums", cycle));
         for (int k = 0; k < 4; k++) begin
-          if (int'(bank_data_s14.sums[k].sum) != expected_sums[CHECK].total[k]
-              || int'(bank_data_s14.sums[k].square) != expected_sums[CHECK].energy[k])
+          if (int'(bank_data_s14.sums[k].error_sum) != expected_sums[CHECK].total[k]
+              || int'(bank_data_s14.sums[k].square_sum) != expected_sums[CHECK].energy[k])
             fail($sformatf(
                  "cycle %0d: channel %0d candidate %0d sums %0d %0d, expected %0d %0d",
                  cycle,
                  expected_channel[CHECK],
                  k,
-                 bank_data_s14.sums[k].sum,
-                 bank_data_s14.sums[k].square,
+                 bank_data_s14.sums[k].error_sum,
+                 bank_data_s14.sums[k].square_sum,
                  expected_sums[CHECK].total[k],
                  expected_sums[CHECK].energy[k]
                  ));
@@ -455,8 +455,8 @@ module tb_classifier_smoke;
       if (n < RANDOM_VERDICTS) begin
         next = random_sums();
         for (int k = 0; k < 4; k++) begin
-          bank_s10.sums[k].sum = CLASS_SUM_WIDTH'(next.total[k]);
-          bank_s10.sums[k].square = CLASS_SQUARE_WIDTH'(next.energy[k]);
+          bank_s10.sums[k].error_sum  = CLASS_SUM_WIDTH'(next.total[k]);
+          bank_s10.sums[k].square_sum = CLASS_SQUARE_WIDTH'(next.energy[k]);
         end
         kept_s10 = constellation_e'($urandom_range(3));
         known_s10 = 1'($urandom_range(1));
