@@ -272,18 +272,37 @@ module tb_frame_class;
     states[c] = s;
   endfunction
 
+  function automatic record_t empty_record();
+    record_t record;
+    record.frame = 1'b0;
+    record.rotated = '0;
+    record.locked = 1'b0;
+    record.position = 0;
+    record.class_applied = 1'b0;
+    record.class_constellation = 0;
+    record.verdict = 1'b0;
+    record.winner = 1'b0;
+    record.constellation = 0;
+    record.change = 1'b0;
+    return record;
+  endfunction
+
   // Pick a channel and build its pass
   function automatic void issue(output symbol_pass_t pass, output record_t record);
     int c;
     int tp;
     bit pilot;
     complex_t symbol;
+    int eligible[$];
     pass   = '0;
-    record = '{default: 0};
+    record = empty_record();
     if ($urandom_range(7) == 0) return;
-    c = cycle % CHANNELS;
-    if (cycle - last_issue[c] < MIN_SPACING || cycle < quiet_until[c]) return;
-    if (tx_frames[c] >= RUN_FRAMES) return;
+    for (int k = 0; k < CHANNELS; k++) begin
+      if (cycle - last_issue[k] >= MIN_SPACING && cycle >= quiet_until[k] && tx_frames[k] < RUN_FRAMES)
+        eligible.push_back(k);
+    end
+    if (eligible.size() == 0) return;
+    c = eligible[$urandom_range(eligible.size()-1)];
     last_issue[c] = cycle;
 
     // Take the pilots away for two blocks, then put them back
@@ -414,7 +433,7 @@ module tb_frame_class;
                configs[c].constellation_mode.name(), 1 << configs[c].freq_blocks_log2,
                tx_position[c]);
     end
-    for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
+    for (int k = 0; k < RECORD_DEPTH; k++) records[k] = empty_record();
 
     cycle = RECORD_DEPTH;
     rst_n = 1'b0;
@@ -448,7 +467,7 @@ module tb_frame_class;
         reset_done = 1'b1;
         reset_end  = cycle + RESET_LENGTH;
         rst_n <= 1'b0;
-        for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
+        for (int k = 0; k < RECORD_DEPTH; k++) records[k] = empty_record();
         for (int c = 0; c < CHANNELS; c++) states[c] = '{default: 0};
         $display("cycle %0d: reset in mid-window", cycle);
       end
@@ -456,7 +475,7 @@ module tb_frame_class;
 
       if (reset_done && cycle < reset_end) begin
         pass   = '0;
-        record = '{default: 0};
+        record = empty_record();
       end else begin
         issue(pass, record);
       end
@@ -477,7 +496,7 @@ module tb_frame_class;
       @(posedge clk);
       cycle++;
       pass_s0 <= '0;
-      records[cycle%RECORD_DEPTH] = '{default: 0};
+      records[cycle%RECORD_DEPTH] = empty_record();
       check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
