@@ -289,9 +289,10 @@ configuration where a pass is not locked.
 The flags of a blind, locked channel therefore read as follows. At positions
 0 to 165 of a frame, ``class_applied`` is 0 and ``class_constellation`` holds
 the previous frame's winner, which the output section needs up to the frame
-start. From position 166 to the end of a classified frame, ``class_applied``
-is 1 and ``class_constellation`` holds this frame's verdict. Before the first
-winner, the fields are QPSK and 0 throughout.
+start. From position 166 to the end of a classified frame,
+``class_constellation`` holds this frame's verdict and ``class_applied`` is 1,
+unless the channel has had no winner yet. Before the first winner, the fields
+are QPSK and 0 throughout.
 
 Meaning of the flags
 ~~~~~~~~~~~~~~~~~~~~
@@ -320,8 +321,8 @@ has no verdict:
 * after a loss of frame lock, until block B+1 of the next lock,
 * in every frame of a lock whose handoff was suppressed by ``loop_hold``,
   because such a lock makes no handoff,
-* after a channel clear (restart) or a reset, which also forget the stored
-  constellation.
+* after a channel clear (restart) or a reset, until block B+1 of the next
+  lock, and these also forget the stored constellation.
 
 A frame that loses lock at its pilot 35 was already flagged 0 there, because
 ``class_applied`` is cleared at every frame start.
