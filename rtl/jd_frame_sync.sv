@@ -301,29 +301,6 @@ module jd_frame_sync
   // Arm detection once the window holds only labels of this search
   assign armed_s9 = ~locked_s9 & (position_s9 >= position_t'(PILOT_DIFF_LENGTH));
 
-  // Build the flags of a locked pass
-  always_comb begin
-    flags_s9 = '0;
-    if (frame_pipe[9] && locked_s9) begin
-      flags_s9.frame_lock = 1'b1;
-      flags_s9.frame_start = (position_s9 == '0);
-      flags_s9.pilot = pilot_s9;
-      flags_s9.first_payload = (position_s9 == position_t'(PILOT_LENGTH));
-      flags_s9.pilot_label = pilot_s9 ? PILOT_LABEL_TABLE[label_index_s9] : 2'd0;
-      flags_s9.frame_position = position_s9;
-      flags_s9.slip = flags_s9.first_payload ? pilot_slip_s9 : '0;
-    end
-    if (frame_pipe[9] && locked_s9) begin
-      if (info_pipe[9].mode == MODE_BLIND) begin
-        flags_s9.class_applied = class_state_s9.applied & (position_s9 != '0);
-        flags_s9.class_constellation = class_state_s9.constellation;
-      end else if (announced(info_pipe[9].mode)) begin
-        flags_s9.class_applied = 1'b1;
-        flags_s9.class_constellation = announced_constellation(info_pipe[9].mode);
-      end
-    end
-  end
-
   // Read the class state
   assign class_state_s9 = '{
           constellation: track_ctx_s9.class_constellation,
@@ -337,6 +314,30 @@ module jd_frame_sync
       & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) > ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
   assign class_window_s9 = class_frame_s9 & (position_s9 >= position_t'(CLASS_WINDOW_FIRST))
       & (position_s9 < position_t'(CLASS_VERDICT_POSITION));
+
+  // Build the flags of a locked pass
+  always_comb begin
+    flags_s9 = '0;
+    if (frame_pipe[9] && locked_s9) begin
+      flags_s9.frame_lock = 1'b1;
+      flags_s9.frame_start = (position_s9 == '0);
+      flags_s9.pilot = pilot_s9;
+      flags_s9.first_payload = (position_s9 == position_t'(PILOT_LENGTH));
+      flags_s9.pilot_label = pilot_s9 ? PILOT_LABEL_TABLE[label_index_s9] : 2'd0;
+      flags_s9.frame_position = position_s9;
+      flags_s9.slip = flags_s9.first_payload ? pilot_slip_s9 : '0;
+
+      // Carry the classifier's constellation, cleared on a frame start
+      if (info_pipe[9].mode == MODE_BLIND) begin
+        flags_s9.class_applied = class_state_s9.applied & (position_s9 != '0);
+        flags_s9.class_constellation = class_state_s9.constellation;
+      end else if (announced(info_pipe[9].mode)) begin
+        flags_s9.class_applied = 1'b1;
+        flags_s9.class_constellation = announced_constellation(info_pipe[9].mode);
+      end
+    end
+  end
+
 
   // Request the commit at once without frame lock, or at the frame start
   assign commit_s9 = frame_pipe[9] & info_pipe[9].commit_pending
