@@ -189,11 +189,9 @@ module jd_demod_top
       .frame_ingress_commit_s10  (frame_ingress_commit),
       .frame_derotator_step_s13  (frame_derotator_step),
       .freq_derotator_handoff_s26(freq_derotator_handoff),
-      .frame_regs_status_s14     (frame_regs_status)
+      .frame_regs_status_s14     (frame_regs_status),
+      .frame_regs_class_event_s14(frame_regs_class_event)
   );
-
-  // Hold the classifier verdicts at zero until the frame sync drives them
-  assign frame_regs_class_event = '0;
 
   jd_phase_detector u_phase_detector (
       .clk                          (clk),

@@ -338,7 +338,6 @@ module jd_frame_sync
     end
   end
 
-
   // Request the commit at once without frame lock, or at the frame start
   assign commit_s9 = frame_pipe[9] & info_pipe[9].commit_pending
       & (~locked_s9 | flags_s9.frame_start);
