@@ -203,7 +203,9 @@ CLEAN_DIRS += $(COVERAGE_DIR)
 
 .PHONY: coverage
 coverage: $(COVERAGE_RESULTS)
-	@scripts/test_summary.sh "Coverage runs in Verilator" $^ || echo "coverage: only passing runs are counted"
+	@mkdir -p $(COVERAGE_DIR)
+	@scripts/test_summary.sh "Coverage runs in Verilator" $^; echo $$? >$(COVERAGE_DIR)/runs.status
+	@echo "coverage: only passing runs are counted"
 	@passing=$$(grep -l '^PASS' $^ | sed 's/result$$/coverage.dat/'); \
 	  test -n "$$passing" || { echo "coverage: no passing run"; exit 1; }; \
 	  $(call COVERAGE_MERGE,$(COVERAGE_DIR)/merged.dat,$$passing) >$(COVERAGE_DIR)/merge.log 2>&1 \
@@ -213,6 +215,8 @@ coverage: $(COVERAGE_RESULTS)
 	  || { cat $(COVERAGE_DIR)/annotate.log; echo "coverage: the sources cannot be annotated"; exit 1; }
 	@python3 scripts/coverage_report.py --list $(TOP_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --target $(COVERAGE_TARGET) --report $(COVERAGE_DIR)/report.txt $(COVERAGE_DIR)/merged.dat
+	@test "$$(cat $(COVERAGE_DIR)/runs.status)" = 0 \
+	  || { echo "coverage: a run fails that is not a known failure"; exit 1; }
 
 .PRECIOUS: $(COVERAGE_DIR)/unit/%/build.log
 $(COVERAGE_DIR)/unit/%/build.log: FORCE

@@ -15,6 +15,15 @@ known_reason() {
   awk -F'\t' -v label="$1" '$1 == label { print $2; found = 1 } END { exit !found }' "$known_list"
 }
 
+# Take the entry of the Verilator run for a coverage run, which is the same run with counters
+known_label() {
+  case $1 in
+    coverage/top/*) echo "top-verilator/${1#coverage/top/}" ;;
+    coverage/unit/*) echo "verilator/unit/${1#coverage/unit/}" ;;
+    *) echo "$1" ;;
+  esac
+}
+
 printf '\n%s\n' "$title"
 printf '%-48s %-8s %6s  %s\n' "Test" "Result" "Time" "Reason"
 
@@ -22,6 +31,7 @@ printf '%-48s %-8s %6s  %s\n' "Test" "Result" "Time" "Reason"
 for result in "$@"; do
   label=${result#build/}
   label=${label%/result}
+  known_as=$(known_label "$label")
   if [[ -s $result ]]; then
     IFS=$'\t' read -r verdict seconds reason <"$result"
   else
@@ -32,10 +42,10 @@ for result in "$@"; do
   printf '%-48s %-8s %4s s  %s\n' "$label" "$verdict" "$seconds" "$reason"
   if [[ $verdict == PASS ]]; then
     passed=$((passed + 1))
-    if known_reason "$label" >/dev/null; then
+    if known_reason "$known_as" >/dev/null; then
       printf '%-48s listed as a known failure but passes\n' ""
     fi
-  elif [[ $verdict == FAIL ]] && why=$(known_reason "$label"); then
+  elif [[ $verdict == FAIL ]] && why=$(known_reason "$known_as"); then
     known=$((known + 1))
     printf '%-48s known failure: %s\n' "" "$why"
   else
