@@ -53,17 +53,22 @@ over AXI4-Lite and raises one interrupt.
 
 ## Running the checks
 
-You run the checks of continuous integration with
+Continuous integration runs `.ci/run`, which installs the Debian packages,
+NumPy and SciPy that are missing, stops if a tool that the flow names is not
+installed, and then runs exactly
 
 ```
-make lint test elab
+make --keep-going lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what they need and runs exactly this. `make coverage`,
-`make formal` and `make mutants` give the coverage, the proofs and the
-planted-fault table, and `make synth` and `make pnr` the synthesis figures and
-the layout. `tools/README.rst` names the tool behind each step and holds their
-command lines, so the flow can move to other tools there.
+You can run `make lint test elab` alone for the quicker checks. `make
+coverage`, `make formal` and `make mutants` give the coverage, the proofs and
+the planted-fault table. A test listed in `dv/known_failures.tsv` is reported
+as a known failure by `make test` and `make coverage` and does not fail them,
+and any other failing run does. `make synth` and `make pnr` give the synthesis
+figures and the layout and are not part of CI. `tools/README.rst` names the
+tool behind each step and holds their command lines, so the flow can move to
+other tools there.
 
 | Folder | Contents |
 | --- | --- |
