@@ -184,16 +184,25 @@ module jd_ram_1rw #(
     end
 
     // Select the row that was read
+    // The rows are decoded one-hot, so that a read past the last row selects
+    // none and returns zero instead of an unknown word.
     if (ROWS > 1) begin : g_row_select
-      logic [ROW_WIDTH-1:0] read_row_s1;
+      logic [ROWS-1:0] read_rows_s1;
 
       always_ff @(posedge clk) begin
         if (enable && !write_enable) begin
-          read_row_s1 <= row_selected;
+          for (int unsigned row = 0; row < ROWS; row++) begin
+            read_rows_s1[row] <= row_selected == ROW_WIDTH'(row);
+          end
         end
       end
 
-      assign read_data_padded = row_read_data[read_row_s1];
+      always_comb begin
+        read_data_padded = '0;
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          read_data_padded |= {PADDED_WIDTH{read_rows_s1[row]}} & row_read_data[row];
+        end
+      end
     end else begin : g_single_row
       assign read_data_padded = row_read_data[0];
     end

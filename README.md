@@ -135,9 +135,6 @@ so that `make test` reports them without failing.
   run yet.
 - The port delays of the constraints (inputs 50 to 500 ps, outputs -30 to
   500 ps) are the team's choice, for want of an interface budget.
-- The one-port RAM wrapper of the hold buffer decodes 32 macro rows of which 18
-  exist. Addresses beyond them are never used, but a read there would return
-  unknown data in simulation.
 - A drain issues its passes ahead of the ingress queue, one every four
   cycles, so during a drain TREADY can drop for up to about 1.43 × (100 − r)
   cycles for a channel of r Msample/s. No sample is lost.
