@@ -679,13 +679,15 @@ Pipeline
    * - Y33
      - multiples of B and T, partial products of C1 and C3
    * - Y34
-     - QAM operands, partial sums of C1 and C3
+     - QAM operands, C1, C3 and the projections
    * - Y35
-     - QAM values v, C1, C3 and the projections
-   * - Y36, Y37
+     - QAM values v, 8PSK maxima of pairs
+   * - Y36
      - 8PSK maxima
+   * - Y37
+     - low 20 bits of the 8PSK values v and their borrow
    * - Y38
-     - 8PSK values v
+     - high 21 bits of the 8PSK values v
    * - Y39
      - shift by 15 + e or 16 + e
    * - Y40
