@@ -99,7 +99,7 @@ requirements.
 | Coverage | lines and branches of the shipped RTL | 95.7 % lines, 92.8 % branches (limit 90 %), 14 of 14 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 30 one-line faults | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | -2 ps (8PSK demapper subtraction) | `make synth` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +2 ps (derotator CORDIC) | `make synth` |
 | Layout | whole block routed, WC and BC | every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
 | Layout by unit | 11 unit tops | 10 routed and proved equal, `jd_egress` fails routing at its unit floorplan | `make pnr PNR_UNITS=...` |
 
@@ -124,9 +124,6 @@ so that `make test` reports them without failing.
 - Target (c) is met at a damping of about 1.23. At a damping near 0.7 the lock
   detector switches to full decisions early and the share falls below 95 %
   (89 % at 0.95 in the float model).
-- The synthesis estimate misses the clock by 2 ps at the 41-bit subtraction of
-  the 8PSK demapper, so `make synth` fails. The routed block meets timing at
-  both corners, but the path has not yet been shortened in the RTL.
 - `make pnr` fails: the whole block routes cleanly and meets timing at both
   corners, but the equivalence check of the routed netlist ends with no answer
   after 1,800 s (4,418 registers unpaired). Laid out alone, `jd_egress` ends
