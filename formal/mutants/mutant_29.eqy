@@ -17,15 +17,22 @@ memory_map
 opt_clean
 setundef -zero -init -undriven
 
-# Keep the faulty registers and the valid chain inside each partition
+# Keep the faulty registers, the sums that read them and the valid chain inside each partition
 [match *]
 gold-nomatch partial_s34*
 gate-nomatch partial_s34*
 gold-nomatch product_*_s34
 gate-nomatch product_*_s34
+gold-nomatch total_s34*
+gate-nomatch total_s34*
+gold-nomatch opposite_s34*
+gate-nomatch opposite_s34*
+gold-nomatch axis_*_s34
+gate-nomatch axis_*_s34
 gold-nomatch valid_s*
 gate-nomatch valid_s*
 
-[strategy pdr]
+[strategy induction]
 use sby
-engine abc pdr
+depth 8
+engine smtbmc yices
