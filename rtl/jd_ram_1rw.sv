@@ -184,8 +184,8 @@ module jd_ram_1rw #(
     end
 
     // Select the row that was read
-    // The rows are decoded one-hot, so that a read past the last row selects
-    // none and returns zero instead of an unknown word.
+    // Decode the existing rows one-hot, so that a read past the last row
+    // selects none and returns zero rather than an unknown word.
     if (ROWS > 1) begin : g_row_select
       logic [ROWS-1:0] read_rows_s1;
 
