@@ -10,6 +10,7 @@ reproduce it with::
 
    python3 dv/model/analysis.py            # all sections, several minutes
    python3 dv/model/analysis.py --section hier64
+   python3 dv/model/analysis.py --section acquisition64
    python3 dv/model/analysis.py --section classifier
    python3 dv/model/analysis.py --section gains
    python3 dv/model/analysis.py --section scurve --curves build/model/scurves.csv
@@ -105,88 +106,336 @@ the first one is at 26.41 degrees, which matches the thesis.
 Nested 64-QAM decision
 ----------------------
 
-The 64-QAM decision nests the same rule one level up. The 16-QAM rule is
-applied to the centres of the 2 × 2 blocks of the constellation (levels 2
-and 6), and a sample that falls in a regular block is then refined to its
-64-QAM point only inside a fine window. The block rule uses α = 0.5, ζ = 2
-and α2 = α3 = 0, and the fine window is h = 0.5. In 64-QAM units, with
-a = \|I\| and b = \|Q\|, this gives:
+The e3 detector depends on a decision (dI, dQ) only through the difference
+of its magnitudes, because in the first quadrant it reads
+e3 = (b - a) - (\|dQ\| - \|dI\|) for a = \|I\| and b = \|Q\|. Its noiseless
+S-curve is therefore continuous wherever no rotated constellation point
+crosses into a region with another difference, and it stays continuous when
+a point crosses an axis only if the decision there lies on that axis at the
+point's own radius. The hierarchical 16-QAM decision uses exactly this for
+its middle ring, (√10, 0) and (0, √10).
+
+The nested decision applies the same principle ring by ring. Rotation keeps
+a point on its ring, so the ring is found from the radius and never changes
+in the noiseless S-curve. Within a ring, a sector next to the nearer axis
+decides onto that axis at the ring radius, and the rest of the ring decides
+onto the diagonal. A point that leaves the axis sector, or enters it from
+the diagonal side, is the only source of a step. In each of the six rings
+with an off-diagonal point, that point lies at an angle ψ from the nearer
+axis, and its step lies at \|β - ψ\| for an axis sector of angle β. The two points of
+the √50 ring, (7, 1) at 8.13 degrees and (5, 5) at 45 degrees, share one β,
+so no choice puts both steps beyond 18.43 degrees (β = 26.57 degrees, the
+line 2·S = L). That ring sets the first discontinuity.
+
+In 64-QAM units, with L = max(a, b) and S = min(a, b), the decision is:
 
 .. list-table::
    :header-rows: 1
-   :widths: 55 45
+   :widths: 14 12 24 24 26
 
-   * - Region
-     - Decision (I, Q)
-   * - a < 4 and b < 4
-     - block (2, 2), refined
-   * - a ≥ 4 and b ≥ 4
-     - block (6, 6), refined
-   * - a ≥ 7 and b < 4, or a < 4 and b ≥ 7
+   * - Ring (radius²)
+     - Point
+     - Axis sector
+     - Decision in the sector (L side, S side)
+     - Decision elsewhere
+   * - 2
+     - (1, 1)
+     - none
+     -
+     - (1, 1)
+   * - 10
+     - (3, 1)
+     - 4·S < 3·L
+     - (√10, 0)
+     - (2, 2)
+   * - 18
+     - (3, 3)
+     - none
+     -
+     - (3, 3)
+   * - 26
+     - (5, 1)
+     - 4·S < 3·L
+     - (√26, 0)
+     - (3, 3)
+   * - 34
+     - (5, 3)
+     - 32·S < L
+     - (√34, 0)
      - (4, 4)
-   * - 4 ≤ a < 7 and b < 4
-     - (2√10, 0)
-   * - a < 4 and 4 ≤ b < 7
-     - (0, 2√10)
+   * - 50
+     - (7, 1), (5, 5)
+     - 2·S < L
+     - (√50, 0)
+     - (5, 5)
+   * - 58
+     - (7, 3)
+     - 32·S < L
+     - (√58, 0)
+     - (5, 5)
+   * - 74
+     - (7, 5)
+     - 32·S < L
+     - (√74, 0)
+     - (6, 6)
+   * - 98
+     - (7, 7)
+     - none
+     -
+     - (7, 7)
 
-A block (c, c) is refined when both residuals r = \|a - c\| and
-s = \|b - c\| lie strictly between 0.5 and 1.5. The decision is then the
-64-QAM point (c ± 1, c ± 1), with the sign of a - c and of b - c. Otherwise
-the decision is the block centre (c, c). In Q4.12 the thresholds 4 and 7 are
-2528 and 4424, the window limits 0.5 and 1.5 are 316 and 948, and the
-decision magnitudes 2, 4, 6 and 2√10 are 1264, 2528, 3792 and 3997.
+The larger decision magnitude goes to the larger component, and to I when
+a = b. The diagonal decision is the mean of the ring point's two magnitudes,
+which gives e3 nothing to choose, so it serves the other detectors.
 
-The candidates were compared on the S-curve at 25 dB and in acquisition
-trials at 25 dB: 400 trials with a uniformly random initial phase, the loop
-at BL·Ts = 10\ :sup:`-3` with damping 0.707, and lock taken as the phase
-error staying within 5 degrees of a multiple of 90 degrees. The minimum
-restoring force is the smallest S-curve value between 2 and 42 degrees,
-divided by the detector gain.
+The ring is taken from a radius estimate ρ, the largest projection of (L, S)
+on the directions 0, 22.5 and 45 degrees from the larger axis. It lies
+between cos(11.25°) = 0.981 times the radius and the radius. Each ring limit
+sits halfway between adjacent radii, scaled by (1 + cos 11.25°) / 2 to centre
+it in the range of the estimate, so a noiseless point is never off its ring
+and the limits need no other tuning.
+
+S-curve study
+~~~~~~~~~~~~~
+
+``analysis.py --section hier64`` compares full decisions, the rings without
+the thin and wide sectors, and 27 shapes: a thin sector slope of 1/8, 1/16
+or 1/32 for the rings 34, 58 and 74, a wide slope of 3/4, 7/8 or 15/16 for the
+rings 10 and 26, and ring limits at 0.4, 0.5 or 0.6 of the way between radii.
+It measures the first step of the noiseless e3 S-curve beyond 0.05 degrees
+(a change above 0.005 between points 0.01 degrees apart), the smallest
+S-curve value between 2 and 42 degrees divided by the detector gain, noiseless
+and at 25 dB, and σ/Ke at zero phase error at 25 dB. A selection of the
+output follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Decision
      - First discontinuity (deg)
-     - Minimum restoring force (rad)
-     - σ/Ke at 0 degrees (rad)
-     - Locked within 2,000 symbols
-     - 95th percentile (symbols)
+     - Minimum S/Ke, noiseless (rad)
+     - Minimum S/Ke, 25 dB (rad)
+     - σ/Ke at 0 degrees, 25 dB (rad)
    * - full 64-QAM
      - 7.70
-     - 0.018
+     - -0.009
+     - 0.017
      - 0.044
-     - 69.2 %
-     - 3,952
-   * - 4-QAM for every sample
-     - 8.14
+   * - rings, no thin or wide sectors
+     - 11.31
+     - -0.032
+     - 0.029
+     - 0.303
+   * - thin 1/8, wide 3/4
+     - 16.08
+     - 0.039
      - 0.035
-     - 0.376
-     - 62.3 %
-     - 4,000 or more
-   * - nested, chosen
-     - 4.00
-     - 0.033
-     - 0.189
-     - 87.8 %
-     - 2,208
+     - 0.294
+   * - thin 1/16, wide 3/4
+     - 18.44
+     - 0.031
+     - 0.035
+     - 0.244
+   * - thin 1/16, wide 7/8
+     - 18.44
+     - 0.023
+     - 0.035
+     - 0.247
+   * - thin 1/32, wide 7/8
+     - 18.44
+     - -0.001
+     - 0.035
+     - 0.239
+   * - thin 1/32, wide 3/4, chosen
+     - 18.44
+     - 0.030
+     - 0.035
+     - 0.236
 
-The nested decision does not move the first discontinuity outward. The fine
-window causes small steps from 4 degrees on, and the large steps of the full
-decision near 7.7 degrees remain. Because the block threshold 7 equals the
-outer level, a symbol on the outer column or row whose other component is
-below 4 sits on the threshold at zero phase error, so the noiseless S-curve
-also steps at zero (the table counts steps from 0.05 degrees on). The step
-has the sign of the phase error, so it pushes toward lock and adds self-noise
-only. What it gains is a restoring force about
-twice that of the full decision over the whole range, so no region of the
-S-curve comes close to zero, and it keeps the self-noise at lock about half
-that of the plain 4-QAM decision. Note that the block threshold 7 coincides
-with the outer 64-QAM level. Moving α to 0.45 or 0.55, or scaling the input
-by ±3 %, changed the locked share by up to 8 points (between 77 % and 88 %),
-which is within the spread of the other candidates. The lock detector must
-switch a locked channel to full decisions, because the self-noise of the
-nested decision is about four times that of the full one.
+The rows are for ring limits at 0.5. Moving the limits to 0.4 or 0.6 changed
+no first discontinuity and raised σ/Ke by 0.01 to 0.06 rad. The thin sectors
+must be narrower than 1/8, or the ring 58 steps at 16.08 degrees. A negative
+noiseless minimum marks a false lock point, which the thin 1/32 sector with
+the wide 7/8 or 15/16 sector has near 37 degrees. The chosen shape keeps the
+widest first discontinuity, 18.44 degrees against 7.70 for full decisions,
+keeps the noiseless S-curve positive from 2 to 42 degrees and has the least
+self-noise of those that do. At 25 dB the minimum of 0.035 rad is the value at
+2 degrees for every nested shape, because the S-curve has no dip there.
+
+The self-noise is about five times that of full decisions, because most
+off-diagonal points are decided onto the diagonal or the axis. The lock
+detector therefore averages the nested error over a longer time (see the
+phase detector chapter) and switches a locked channel to full decisions.
+Acquisition from a uniformly random phase is measured in the loop accuracy
+targets chapter.
+
+In Q4.12, with 4096 the unit amplitude, the ring limits, the sector tests and
+the decision magnitudes are given in the phase detector chapter.
+
+Lock detector thresholds
+------------------------
+
+The lock detector declares lock only while the phase error is small, so that
+a hierarchical channel does not switch to full decisions during pull-in. It
+tests the mean M and the variance V of the error word (phase detector
+chapter). The mean follows the S-curve, and it rules out the phase errors
+from the threshold angle θ\ :sub:`T` up to the hang-up point. The variance
+rules out the hang-up region, where the mean returns to zero, and the false
+zeros of the full 16-QAM and 64-QAM S-curves beyond their first
+discontinuity, where both the mean and the variance of the full decision are
+small at high Es/N0.
+
+θ\ :sub:`T` lies below the first discontinuity of the full decision of each
+constellation, so the full decision that takes over at lock still pulls the
+loop toward zero. The phase error is counted modulo 90 degrees (45 degrees
+for 8PSK).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision set
+     - T\ :sub:`enter`
+     - T\ :sub:`mean`
+     - T\ :sub:`leave`
+     - θ\ :sub:`T`, never locked at or above (deg)
+     - θ\ :sub:`L`, locked at or below (deg)
+   * - QPSK, and codes 5 to 7
+     - 819
+     - 200
+     - 1434
+     - 15
+     - 6
+   * - 8PSK
+     - 287
+     - 130
+     - 389
+     - 10
+     - 4
+   * - 16-QAM, full
+     - 102
+     - 130
+     - 328
+     - 10
+     - 4
+   * - 16-QAM, hierarchical
+     - 901
+     - 160
+     - 328
+     - 10
+     - 4
+   * - 64-QAM, full
+     - 48
+     - 48
+     - 102
+     - 6
+     - 1
+   * - 64-QAM, nested
+     - 900
+     - 48
+     - 102
+     - 6
+     - 1
+
+T\ :sub:`enter` and T\ :sub:`leave` are in units of 2\ :sup:`-12` signal
+units², T\ :sub:`mean` in units of 2\ :sup:`-10` signal units. For the
+hierarchical sets T\ :sub:`enter` and T\ :sub:`mean` apply to the
+hierarchical or nested error before lock and T\ :sub:`leave` to the full
+error after it. With the phase error held at any angle from 0 to 45 degrees,
+at Es/N0 of 20 dB and above, a channel starting from the default context must
+never declare lock at or above θ\ :sub:`T`, and must declare it within 2,000
+symbols at or below θ\ :sub:`L`. Between the two angles either can happen.
+
+The thresholds were fixed with ``dv/unit/lock/lock_study.py``, which runs the
+update rules of the phase detector chapter bit for bit on e3 error words
+from the floating-point model (symbols and decisions rounded to Q4.12). Its
+``statistics`` section gives the mean and the variance of the clipped error
+at a held phase error (40,000 symbols per point). The last column is the
+smallest variance among the angles at or beyond θ\ :sub:`T` where the mean is
+below T\ :sub:`mean`, which is what T\ :sub:`enter` must stay under.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision and Es/N0
+     - M at 0, θ\ :sub:`L`, θ\ :sub:`T`
+     - V at 0 degrees
+     - Smallest V with M < T\ :sub:`mean` beyond θ\ :sub:`T`
+   * - 16-QAM hierarchical, 20 dB
+     - 0.000, 0.112, 0.261
+     - 0.101
+     - 0.415 (42 degrees)
+   * - 16-QAM hierarchical, 40 dB
+     - -0.001, 0.087, 0.219
+     - 0.067
+     - 0.439 (45 degrees)
+   * - 16-QAM full, 17 dB
+     - 0.000, 0.084, 0.180
+     - 0.020
+     - 0.071 (24 degrees)
+   * - 16-QAM full, 30 dB
+     - 0.000, 0.088, 0.220
+     - 0.001
+     - 0.039 (28 degrees)
+   * - 64-QAM nested, 20 dB
+     - 0.000, 0.014, 0.079
+     - 0.148
+     - 0.327 (42 degrees)
+   * - 64-QAM nested, 40 dB
+     - -0.002, 0.020, 0.127
+     - 0.082
+     - 0.366 (45 degrees)
+   * - 64-QAM full, 20 dB
+     - -0.001, 0.015, 0.058
+     - 0.009
+     - 0.017 (9 degrees)
+   * - 64-QAM full, 60 dB
+     - 0.000, 0.022, 0.129
+     - 0.000
+     - 0.013 (13 degrees)
+
+Its ``held`` section starts every run from the default context, holds the
+phase error at every whole degree from 0 to 45 at 20, 25, 30, 40 and 60 dB
+(two runs of 4,000 symbols per point, seed 28) and fails on a lock at or
+above θ\ :sub:`T` or a missing lock at or below θ\ :sub:`L`. Run it with
+``python3 dv/unit/lock/lock_study.py`` (about two minutes). It passed with
+these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision set
+     - Largest phase error locked (deg)
+     - Lock time at or below θ\ :sub:`L` (symbols)
+   * - QPSK
+     - 9
+     - 576
+   * - 8PSK
+     - 7
+     - 640
+   * - 16-QAM, full
+     - 6
+     - 704 to 768
+   * - 16-QAM, hierarchical
+     - 7
+     - 576 to 640
+   * - 64-QAM, full
+     - 3
+     - 768 to 1,280
+   * - 64-QAM, nested
+     - 4
+     - 576 to 1,024
+
+The 64-QAM sets are the tightest. The nested error has a self-noise of 0.29
+to 0.38 signal units, so its mean is averaged over 256 symbols, and even so
+θ\ :sub:`L` is 1 degree, because at 2 degrees and 30 dB the mean of 0.044
+lies too close to T\ :sub:`mean` = 0.047 for a lock within 2,000 symbols. The
+full 64-QAM variance at 60 dB and 13 degrees (0.013) is only 0.0013 above
+T\ :sub:`enter`. The full 16-QAM T\ :sub:`enter` of 0.025 is only 0.005 above the
+variance of the full decision at 17 dB (0.020 without loop jitter), so a
+16-QAM channel without hierarchical decisions reports lock late or not at all
+at its operating point of target (b). Below 20 dB the slope of the S-curve
+falls, so a channel can be declared locked at a larger phase error than the
+table gives.
 
 Constellation classifier
 ------------------------

@@ -190,37 +190,81 @@ a = \|I\| and b = \|Q\|. The first matching row applies.
 Nested 64-QAM decision
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The 2 × 2 blocks are decided first, and a block decision is refined to its
-64-QAM point inside the fine windows. The first matching row applies.
+The rule of the detector and classifier parameters chapter, in Q4.12. With
+a = \|I\| and b = \|Q\|, let L = max(a, b) and S = min(a, b), and form the
+radius estimate in units of 2\ :sup:`-9` of the signal format:
+
+.. math::
+
+   \rho = \max(512 L,\ 473 L + 196 S,\ 362 L + 362 S)
+
+The ring index k (0 to 8) is the number of ring limits T\ :sub:`j` in the
+table below with ρ ≥ 512 × T\ :sub:`j`. Within ring k the axis sector test
+compares S with L, strictly, and gives the decision magnitudes on the L side
+and the S side.
 
 .. list-table::
    :header-rows: 1
-   :widths: 64 36
+   :widths: 10 18 22 24 26
 
-   * - Region
-     - Magnitudes (I, Q)
-   * - a < 2528 and b < 2528
-     - block with centre c = 1264
-   * - a ≥ 2528 and b ≥ 2528
-     - block with centre c = 3792
-   * - a ≥ 4424 or b ≥ 4424
+   * - k
+     - Limit T\ :sub:`k+1`
+     - Axis sector
+     - In the sector (L, S)
+     - Otherwise (L, S)
+   * - 0
+     - 1432
+     - none
+     -
+     - (632, 632)
+   * - 1
+     - 2318
+     - 4 × S < 3 × L
+     - (1999, 0)
+     - (1264, 1264)
+   * - 2
+     - 2924
+     - none
+     -
+     - (1896, 1896)
+   * - 3
+     - 3421
+     - 4 × S < 3 × L
+     - (3223, 0)
+     - (1896, 1896)
+   * - 4
+     - 4038
+     - 32 × S < L
+     - (3685, 0)
      - (2528, 2528)
-   * - a ≥ 2528
-     - (3997, 0)
-   * - otherwise
-     - (0, 3997)
+   * - 5
+     - 4597
+     - 2 × S < L
+     - (4469, 0)
+     - (3160, 3160)
+   * - 6
+     - 5076
+     - 32 × S < L
+     - (4813, 0)
+     - (3160, 3160)
+   * - 7
+     - 5791
+     - 32 × S < L
+     - (5437, 0)
+     - (3792, 3792)
+   * - 8
+     -
+     - none
+     -
+     - (4424, 4424)
 
-In a block, let r = \|a - c\| and s = \|b - c\|. When 316 < r < 948 and
-316 < s < 948, each magnitude moves 632 from c toward its own side, to
-c - 632 when it is below c and to c + 632 when it is above. Otherwise both
-magnitudes are c. In the inner block this gives 632 or 1896, in the outer
-block 3160 or 4424.
-
-Note that the outer level 4424 equals the block threshold 4424. A symbol on
-the outer column or row with the other component below 2528 is therefore
-decided (2528, 2528) even without noise and at zero phase error, and the S-curve
-steps at zero. The lock detector takes a locked channel to full decisions,
-so this costs acquisition noise only.
+When a ≥ b the L-side magnitude goes to I and the S-side magnitude to Q,
+otherwise the other way round. The decision takes the signs of I and Q. The
+axis magnitudes are round(4096 × r / √42) for the ring radii r = √10, √26,
+√34, √50, √58 and √74, and the limits are
+round(632.03 × (r\ :sub:`k` + r\ :sub:`k+1`) / 2 × 0.99039). Note that 1999,
+3223, 3685, 4469, 4813 and 5437 are new decision magnitudes, which the e1
+product must support.
 
 Detectors
 ---------
@@ -262,15 +306,19 @@ derotation phase. Detector codes 5 to 7 select e3.
 Lock detector
 -------------
 
-The lock detector keeps an exponential average of the detector output and of
-its square per channel, and takes their difference as the variance of the
-detector. The variance is smallest at lock and much larger near 45 degrees
-(thesis, section 3.7, VBLD), and it stays so at every Es/N0 of interest,
-which is why one threshold per decision set serves every SNR. A channel is
-declared locked after about 256 symbols of low variance and unlocked after
-16 symbols of high variance. The thresholds differ before and after lock,
-because the full decisions that a locked QAM channel uses have far less
-self-noise than the hierarchical ones.
+The lock detector keeps an exponential average M of the clipped detector
+output and an average S of its square per channel, and takes
+V = S - M\ :sup:`2` as the variance of the detector (thesis, section 3.7,
+VBLD). A channel becomes locked only after eight ticks of 64 symbols in which
+both the mean and the variance stay low, and loses the lock after 16 symbols of
+high variance. The mean follows the S-curve and so measures the phase error
+itself, which the variance alone cannot do under full decisions, where every
+symbol of a QPSK channel gives the same error at any phase error and a QAM
+channel beyond the first discontinuity of its S-curve gives small errors.
+The thresholds and the angles that they guarantee are given in the detector
+and classifier parameters chapter. The mean of the hierarchical and nested
+errors is averaged four times longer than the others, because their
+self-noise is large.
 
 Context
 ~~~~~~~
@@ -287,7 +335,7 @@ The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 27 bits, which is
      - Meaning
    * - ``mean``
      - 10
-     - signed mean M of the clipped error, units of 2\ :sup:`-9`
+     - signed mean M of the clipped error, units of 2\ :sup:`-10`
    * - ``moment``
      - 12
      - unsigned second moment S, units of 2\ :sup:`-12`
@@ -318,11 +366,11 @@ event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
 1. Clip the error: e = min(31, max(-31, ⌊E / 4⌋)), so e / 32 is the
    detector output in signal units, limited to ±31/32.
-2. Judge the old word: V = S - ⌊M\ :sup:`2` / 64⌋ in units of
-   2\ :sup:`-12`. The pass is quiet when V < T\ :sub:`enter` and loud when
-   V ≥ T\ :sub:`leave`, with the thresholds of the table below.
+2. Judge the old word: V = S - ⌊M\ :sup:`2` / 256⌋ in units of
+   2\ :sup:`-12`. The pass is quiet when V < T\ :sub:`enter` and
+   \|M\| < T\ :sub:`mean`, and loud when V ≥ T\ :sub:`leave`.
 3. Move the lock state. A tick is a symbol whose ``symbol_count`` is a
-   multiple of 32.
+   multiple of 64.
 
    * L = 0: a pass that is not quiet sets C = 0. A quiet tick with C = 7
      sets L = 1 and C = 0 (lock acquired). Any other quiet tick increments
@@ -330,252 +378,41 @@ event. In the rules below, ⌊x⌋ is the floor and all values are integers.
    * L = 1: a pass that is not loud sets C = 0. A loud pass with C = 15 sets
      L = 0 and C = 0 (lock lost). Any other loud pass increments C.
 
-4. Smooth, with the rounding constant 32 and a shift of 6 (a time constant of
-   64 symbols):
-   M' = M + ⌊(16 × e - M + 32) / 64⌋ and
-   S' = S + ⌊(4 × e\ :sup:`2` - S + 32) / 64⌋.
+4. Smooth, rounding half up. The mean uses the shift k = 8 (a time constant
+   of 256 symbols) when the pass uses the hierarchical or nested decision
+   (``hierarchical`` set on a 16-QAM or 64-QAM channel and L = 0), and k = 6
+   otherwise. The second moment always uses the shift 6:
+   M' = min(511, max(-511, M + ⌊(32 × e - M + 2\ :sup:`k-1`) / 2\ :sup:`k`\ ⌋))
+   and S' = S + ⌊(4 × e\ :sup:`2` - S + 32) / 64⌋.
 5. Restart the averages when the decision set changes. On lock acquired,
    M' = 0 and S' = 0. On lock lost, M' = 0 and S' = 4095.
 
-M stays within ±496 and S within 0 to 4095. The variance V of the old word is
-judged, so the lock state written by symbol n depends on the errors up to
-symbol n-1, and the decision of symbol n uses the state written by symbol
-n-1 (or by the latest earlier symbol that wrote, after pilots and held
-symbols). Step 5 exists because the variance of the hierarchical decision is
-above T\ :sub:`leave` of the full one. Without the restart the channel would
-lose the lock 16 symbols after it gained it.
+L and k in steps 2 to 4 are those of the old word. S stays within 0 to 4095.
+The saturation of M at ±511 (about ±0.5 signal units) only makes V larger
+when the mean is already far above every T\ :sub:`mean`. The variance V of
+the old word is judged, so the lock state written by symbol n depends on the
+errors up to symbol n-1, and the decision of symbol n uses the state written
+by symbol n-1 (or by the latest earlier symbol that wrote, after pilots and
+held symbols). Step 5 exists because the variance of the hierarchical
+decision is above T\ :sub:`leave` of the full one. Without the restart the
+channel would lose the lock 16 symbols after it gained it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Constellation and acquisition set
-     - T\ :sub:`enter`
-     - T\ :sub:`leave`
-     - In signal units²
-   * - QPSK, and codes 5 to 7
-     - 819
-     - 1434
-     - 0.20, 0.35
-   * - 8PSK
-     - 287
-     - 389
-     - 0.07, 0.095
-   * - 16-QAM, full
-     - 164
-     - 328
-     - 0.04, 0.08
-   * - 16-QAM, hierarchical
-     - 901
-     - 328
-     - 0.22, 0.08
-   * - 64-QAM, full
-     - 61
-     - 102
-     - 0.015, 0.025
-   * - 64-QAM, nested
-     - 942
-     - 102
-     - 0.23, 0.025
-
-The table is selected by the pass's constellation (``class_constellation``
-for a classified blind pass) and by whether it uses hierarchical decisions
-before lock (``hierarchical`` set on a 16-QAM or 64-QAM constellation).
-
-Threshold study
-~~~~~~~~~~~~~~~
-
-The thresholds were fixed with ``dv/unit/lock/lock_study.py``, which runs the
-update rules above bit for bit on error words from a floating-point channel
-and loop. Run it with ``python3 dv/unit/lock/lock_study.py`` (about fifteen
-minutes, seed 27, or one of ``--section variance``, ``loop`` and ``losses``).
-Its first section measures the estimate V at a fixed phase error with the e3
-detector. For QPSK (10 dB), 8PSK (14 dB) and hierarchical 16-QAM (17 dB),
-T\ :sub:`enter` sits above the 99.9th percentile at zero phase error and below
-the median at 30 degrees. For nested 64-QAM it sits between the medians at 0
-and 20 degrees and below the 99.9th percentile at zero phase error (0.265 at
-20 dB), so the lock count restarts now and then and the lock takes longer.
-T\ :sub:`leave` sits above the 99.9th percentile of the full decision at zero
-phase error and below the median at 45 degrees (22.5 degrees for 8PSK).
-
-.. list-table:: Estimate V at a fixed phase error, median (signal units²)
-   :header-rows: 1
-
-   * - Decision and Es/N0
-     - 0 deg
-     - 10 deg
-     - 20 deg
-     - 30 deg
-     - 45 deg
-   * - 16-QAM hierarchical, 17 dB
-     - 0.135
-     - 0.151
-     - 0.240
-     - 0.391
-     - 0.436
-   * - 16-QAM hierarchical, 30 dB
-     - 0.068
-     - 0.078
-     - 0.112
-     - 0.437
-     - 0.430
-   * - 16-QAM full, 17 dB
-     - 0.021
-     - 0.032
-     - 0.072
-     - 0.082
-     - 0.161
-   * - 64-QAM nested, 20 dB
-     - 0.184
-     - 0.209
-     - 0.269
-     - 0.302
-     - 0.346
-   * - 64-QAM full, 20 dB
-     - 0.009
-     - 0.018
-     - 0.024
-     - 0.030
-     - 0.038
-
-The second section closes a second-order loop (BL·Ts = 10\ :sup:`-3`, damping
-0.707, three symbols of loop delay, a frequency offset of 10\ :sup:`-4` cycle
-per symbol) over 200 trials per point with a uniformly random initial phase.
-After acquisition it tracks for 10,000 symbols, turns the carrier by 45
-degrees (22.5 for 8PSK), waits for the lock to return and buries the signal
-for 300 symbols at 0 dB. Every declared lock was within 5 degrees at the end
-of the tracking, every 45 degree jump of a locked channel was reported as a
-loss (199 of 199 for 64-QAM at 30 dB, where one trial was unlocked), and so
-was every noise burst but two at QPSK 20 dB.
-
-.. list-table:: Lock flag in the closed loop, 200 trials per row
-   :header-rows: 1
-
-   * - Constellation
-     - Es/N0 (dB)
-     - Locked
-     - Median lock time (symbols)
-     - 95th percentile (symbols)
-     - Above 10 deg when declared
-     - Losses in 10,000 symbols of tracking
-     - Median loss time after the jump
-   * - QPSK
-     - 6
-     - 10
-     - 3,553
-     - 5,623
-     - 0
-     - 0
-     - 55
-   * - QPSK
-     - 10
-     - 200
-     - 417
-     - 769
-     - 70
-     - 0
-     - 57
-   * - QPSK
-     - 20
-     - 200
-     - 353
-     - 417
-     - 93
-     - 0
-     - 50
-   * - 8PSK
-     - 14
-     - 200
-     - 513
-     - 1,475
-     - 24
-     - 0
-     - 65
-   * - 8PSK
-     - 20
-     - 200
-     - 417
-     - 577
-     - 45
-     - 0
-     - 59
-   * - 16-QAM hierarchical
-     - 14
-     - 200
-     - 1,185
-     - 2,947
-     - 16
-     - 0
-     - 50
-   * - 16-QAM hierarchical
-     - 17
-     - 200
-     - 481
-     - 1,603
-     - 12
-     - 0
-     - 53
-   * - 16-QAM hierarchical
-     - 20
-     - 200
-     - 449
-     - 1,505
-     - 26
-     - 0
-     - 55
-   * - 16-QAM hierarchical
-     - 30
-     - 200
-     - 385
-     - 1,411
-     - 53
-     - 0
-     - 50
-   * - 64-QAM nested
-     - 20
-     - 200
-     - 1,537
-     - 3,849
-     - 17
-     - 31
-     - 74
-   * - 64-QAM nested
-     - 25
-     - 200
-     - 833
-     - 2,659
-     - 5
-     - 15
-     - 76
-   * - 64-QAM nested
-     - 30
-     - 200
-     - 721
-     - 2,627
-     - 2
-     - 6
-     - 72
-
-The losses of 64-QAM while tracking are mostly departures of the loop itself
-under full decisions, which the detector reports. With ``--section losses``
-(200 trials at 20 dB over 16,000 symbols) the script counted 222 losses. The
-phase error at the loss had a median of 20.5 degrees, and the lock had been
-declared a median of 512 symbols earlier at a median phase error of 4.6
-degrees (above the first step of the full decision, 7.7 degrees, in 22 % of
-the cases). QPSK at 6 dB is below its operating point and rarely locks.
+The thresholds are selected by the pass's constellation
+(``class_constellation`` for a classified blind pass, codes 5 to 7 as QPSK)
+and by whether the channel uses hierarchical decisions before lock
+(``hierarchical`` set on a 16-QAM or 64-QAM channel), from the table of the
+detector and classifier parameters chapter.
 
 Limits
 ~~~~~~
 
-Under full decisions the variance alone does not see every phase error. A QPSK
-or 8PSK channel, and a QAM channel with ``hierarchical`` clear, shows a low
-variance at phase errors up to about 30 degrees (20 for 8PSK) at high Es/N0,
-so its lock flag can be asserted while the loop is still pulling in, and a
-phase jump smaller than about 30 degrees is not reported as a loss. A 45 degree
-jump is. For the hierarchical sets the count of 8 ticks is what keeps the
-switch to full decisions until the loop has settled. At 30 dB a 16-QAM channel
-can still be declared locked at a phase error above 10 degrees, because the
-hierarchical variance there is below T\ :sub:`enter`. A blind channel has a
+A loss is still judged on the variance alone, so a phase jump that leaves the
+variance of the full decision low is not reported as a loss. This is the
+case for QPSK at any jump below 45 degrees and for 16-QAM and 64-QAM jumps
+into the false zeros of their full S-curves at high Es/N0. The lock angles
+hold from 20 dB up. Below 20 dB the slope of the S-curve falls, so a channel
+can be declared locked at a larger phase error, and a 16-QAM channel without
+hierarchical decisions may not reach lock at 17 dB. A blind channel has a
 lock state only while it is classified, because the variance detector needs
 the constellation. When the winner changes from one frame to the next, the
 lock state carries over, and the new constellation's thresholds take the
@@ -599,8 +436,8 @@ Pipeline
    * - s2
      - X and the rounding constant, M\ :sup:`2`
    * - s3
-     - shift and clamp to E, clipped e and e\ :sup:`2`, variance V against
-       both thresholds
+     - shift and clamp to E, clipped e and e\ :sup:`2`, variance V and
+       \|M\| against the thresholds
    * - s4
      - error write, status report and phase lock flag, new lock state and
        averages
@@ -642,7 +479,7 @@ The checker ``jd_phase_detector_checker`` is bound into every
      - every symbol pass that neither coasts nor is held writes the lock bank
        of its channel 5 cycles later, and nothing else writes it
    * - ``written_state_range``
-     - a written word has \|M\| ≤ 496, C < 16, and C < 8 while unlocked
+     - a written word has \|M\| ≤ 511, C < 16, and C < 8 while unlocked
    * - ``blind_default``
      - a blind pass that writes the lock bank without a verdict (one without
        frame lock) writes the default context
@@ -659,52 +496,42 @@ detector and every decision set, the hierarchical and nested ones included.
 Each error word and phase lock flag must equal an integer model of this
 chapter (``dv/unit/lock/tb_lock_model_pkg.sv``), and each error word must lie
 within one LSB of the same detector computed in real arithmetic from the exact
-constellation and the real thresholds (2, 2.23 and 3.3 in 16-QAM units, 4, 7
-and the windows in 64-QAM units), except for points within 3 signal LSBs of a
-decision boundary or a sign change. The mean of the error words over the
-points (the S-curve) must lie within 1/128 of the real S-curve at every angle
-with no such point. In these sweeps every channel is cleared between its
-passes, so none reaches lock.
+constellation and the real thresholds (2, 2.23 and 3.3 in 16-QAM units, the
+true radius estimate, ring limits and sector slopes in 64-QAM units), except
+for points within 3 signal LSBs of a decision boundary or a sign change. The
+mean of the error words over the points (the S-curve) must lie within 1/128
+of the real S-curve at every angle with no such point. In these sweeps every
+channel is cleared between its passes, so none reaches lock.
 
 The first step of the e3 S-curve beyond 0.1 degrees, in steps of 0.02
 degrees, must lie within 0.03 degrees of the value in the detector and
 classifier parameters chapter in real arithmetic, and the design's step within
-0.03 degrees of the real one, on both sides of zero.
+0.03 degrees of the real one, on both sides of zero. The nested S-curve must
+also be odd and continuous through zero: between -1 and +1 degree no step
+may exceed 1/128 in the design, and the values at ±θ must agree within 1/128.
 
 .. list-table::
    :header-rows: 1
 
    * - Decision
      - Required (deg)
-     - Real arithmetic (deg)
-     - Design (deg)
    * - 16-QAM full
-     - 16.88
-     - 16.88
      - 16.88
    * - 16-QAM hierarchical
      - 26.41
-     - 26.42
-     - 26.40
    * - 64-QAM full
      - 7.70
-     - 7.70
-     - 7.72
    * - 64-QAM nested
-     - 4.00
-     - 4.00
-     - 4.00
+     - 18.43
 
-The step of the nested decision at zero must be seen within 0.03 degrees in
-real arithmetic and within 0.1 degrees in the design, whose outer level is
-rounded. Pilot and blind decisions, symbols on and beside every threshold of
-the full, hierarchical and nested decisions, both clamp limits and passes
-without a symbol are checked as well. The loop is
-then closed through the real derotator, and every constellation must lock
-within 1 degree (modulo its symmetry) from several initial phases and small
-frequency offsets, and report phase lock. The hierarchical 16-QAM runs start
-at 25 and -24 degrees and the nested 64-QAM runs at 15 and -20 degrees, beyond
-the first step of the full decision.
+Pilot and blind decisions, symbols on and beside every threshold of the full,
+hierarchical and nested decisions, both clamp limits and passes without a
+symbol are checked as well. The loop is then closed through the real
+derotator, and every constellation must lock within 1 degree (modulo its
+symmetry) from several initial phases and small frequency offsets, and
+report phase lock. The hierarchical 16-QAM runs start at 25 and -24 degrees
+and the nested 64-QAM runs at 15 and -20 degrees, beyond the first step of
+the full decision.
 
 Blind channels are swept on all 64 channels for ten frames of 300 symbols,
 each frame with a random winner, a verdict that applies at a random position
@@ -725,13 +552,30 @@ synthetic (a decay from 30 and -15 degrees, a 45 degree jump, a return). Every
 error word, phase lock flag and lock event must equal the integer model, and
 the events must fall in these windows of symbols.
 
+The unit testbench ``dv/unit/lock`` has two parts. The first holds the phase
+error of 48 channels at once, one decision set, Es/N0 and angle per channel,
+and runs each for 4,000 symbols after a channel clear. It covers every
+decision set of the threshold table at 20 and 30 dB and at the angles 0, 1,
+θ\ :sub:`L`, θ\ :sub:`T` - 1, θ\ :sub:`T`, θ\ :sub:`T` + 5 degrees and the
+hang-up angle (45 degrees, 22.5 for 8PSK), over two seeds. Every error word,
+phase lock flag and lock event must equal the integer model, no channel at or
+above θ\ :sub:`T` may acquire lock, and every channel at or below
+θ\ :sub:`L` must acquire it within 2,000 symbols.
+
+The second part interleaves a 16-QAM channel at 20 dB and a 64-QAM channel at
+25 dB, both with hierarchical decisions, each at the four-cycle spacing, with
+pilot blocks under frame lock. The phase error is synthetic (a decay from 30
+and -15 degrees, a 45 degree jump, a return). Every error word, phase lock
+flag and lock event must equal the integer model, and the events must fall
+in these windows of symbols.
+
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Required
    * - acquisition from 30 and -15 degrees
-     - lock acquired between symbols 224 and 1,500
+     - lock acquired between symbols 448 and 3,000
    * - 3,000 symbols of tracking
      - no loss, and decisions that differ from the hierarchical ones
    * - noise burst at 0 dB for 4 symbols
@@ -741,12 +585,12 @@ the events must fall in these windows of symbols.
    * - 45 degree jump on both channels
      - loss within 16 to 400 symbols
    * - the phase decays back
-     - lock again within 224 to 2,000 symbols
+     - lock again within 448 to 3,000 symbols
    * - noise burst at 0 dB for 300 symbols on the 16-QAM channel
-     - loss within 16 to 300 symbols, lock again 224 to 1,500 symbols after
+     - loss within 16 to 300 symbols, lock again 448 to 3,000 symbols after
        the burst, the other channel unchanged
    * - channel clear
-     - the channel restarts unlocked and locks again within 224 to 1,000
+     - the channel restarts unlocked and locks again within 448 to 2,000
        symbols
    * - blind mode
      - the state returns to the default context
