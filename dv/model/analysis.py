@@ -121,62 +121,75 @@ def lock_trials(name, decide, es_n0_db, trials, seed, bl_ts=1e-3, damping=1 / np
     return last, int(2 / bl_ts)
 
 
-# Nested 64-QAM windows
+# Nested 64-QAM rings and sectors
+def nested_params(thin, wide, position):
+    slopes = (0.0, wide, 0.0, wide, thin, 0.5, thin, thin, 0.0)
+    return {"axis_slopes": slopes, "ring_position": position}
+
+
+def scurve_figures(decide, symbols, noise, angles):
+    noisy = symbols[None, :] * np.exp(1j * angles)[:, None] + noise[None, :]
+    curve = fm.detector(noisy, decide(noisy), "e3").mean(axis=1)
+    ke = curve[0] / angles[0]
+    at_zero = fm.detector(symbols + noise, decide(symbols + noise), "e3")
+    table = fm.points("64QAM")
+    fine = np.deg2rad(np.arange(2.0, 42.0, 0.01))
+    w = table[None, :] * np.exp(1j * fine)[:, None]
+    noiseless = fm.detector(w, decide(w), "e3").mean(axis=1)
+    return (first_jump("64QAM", "e3", decide=decide), noiseless.min() / ke, curve.min() / ke,
+            at_zero.std() / ke)
+
+
 def hier64_study(trials, quick):
-    log("64-QAM nested windows, e3, S-curves at 25 dB and acquisition trials")
+    log("64-QAM nested rings and sectors, e3, S-curves at 25 dB")
     source = fm.NoiseSource(3)
     _, symbols = fm.random_symbols(source, 8000, "64QAM")
     noise = fm.awgn(source, 8000, 25.0)
-    angles = np.deg2rad(np.arange(2.0, 43.0, 1.0))
-    noisy = symbols[None, :] * np.exp(1j * angles)[:, None] + noise[None, :]
+    angles = np.deg2rad(np.arange(2.0, 42.5, 0.5))
 
-    def score(decide):
-        curve = fm.detector(noisy, decide(noisy), "e3").mean(axis=1)
-        ke = curve[0] / angles[0]
-        at_zero = fm.detector(symbols + noise, decide(symbols + noise), "e3")
-        return first_jump("64QAM", "e3", decide=decide), curve.min() / ke, at_zero.std() / ke
-
-    candidates = [("full", lambda w: fm.decide_full(w, "64QAM")),
-                  ("4-QAM", fm.decide_blind)]
-    alphas = (0.3, 0.7) if quick else (0.3, 0.5, 0.7, 1.0)
-    windows = (0.5, 2.0) if quick else (0.3, 0.5, 0.7, 2.0)
-    for alpha in alphas:
-        for alpha2 in (0.0, 0.23):
-            for window in windows:
-                params = {"alpha": alpha, "zeta": 2.0, "alpha2": alpha2, "alpha3": alpha2,
-                          "fine_window": window}
-                label = f"nested a={alpha} a2={alpha2} h={window}"
+    candidates = [("full", lambda w: fm.decide_full(w, "64QAM"))]
+    candidates.append(("no thin or wide sectors",
+                       lambda w: fm.decide_hier64(w, nested_params(0.0, 0.0, 0.5))))
+    thins = (1 / 16,) if quick else (1 / 8, 1 / 16, 1 / 32)
+    wides = (7 / 8,) if quick else (3 / 4, 7 / 8, 15 / 16)
+    positions = (0.5,) if quick else (0.4, 0.5, 0.6)
+    for thin in thins:
+        for wide in wides:
+            for position in positions:
+                params = nested_params(thin, wide, position)
+                label = f"thin {thin:.4f} wide {wide:.4f} ring {position:.1f}"
                 candidates.append((label, lambda w, p=params: fm.decide_hier64(w, p)))
 
     rows = []
     for label, decide in candidates:
-        jump, floor, noise_ratio = score(decide)
-        rows.append([label, decide, jump, floor, noise_ratio])
-        log(f"  {label:32s} first jump {jump:5.2f} deg  min S/Ke {floor:6.3f} rad  "
-            f"sigma/Ke {noise_ratio:5.3f} rad")
+        jump, floor_noiseless, floor, noise_ratio = scurve_figures(decide, symbols, noise, angles)
+        rows.append((label, jump, floor_noiseless, floor, noise_ratio))
+        log(f"  {label:38s} first jump {jump:5.2f} deg  min S/Ke noiseless {floor_noiseless:6.3f}  "
+            f"at 25 dB {floor:6.3f} rad  sigma/Ke {noise_ratio:5.3f} rad")
 
-    # Run acquisition trials on every shape
+    # Keep the widest first jump, then the strongest restoring force, then the least self-noise
+    nested = [row for row in rows if row[0].startswith("thin") and row[2] > 0]
+    best = max(nested, key=lambda row: (round(row[1], 1), round(row[3], 3), -row[4]))
+    log(f"Chosen nested shape: {best[0]}")
+    return rows, best
+
+
+# Acquisition of 64-QAM from a uniformly random phase
+def acquisition64(trials, quick):
+    log(f"64-QAM acquisition, e3, {trials} trials, lock within 5 degrees by 2/(BL*Ts)")
+    rules = (("full", lambda w: fm.decide_full(w, "64QAM")), ("nested", fm.decide_hier64))
+    points = ((25.0, 1 / np.sqrt(2)),) if quick else ((20.0, 1 / np.sqrt(2)), (25.0, 1 / np.sqrt(2)),
+                                                       (30.0, 1 / np.sqrt(2)), (25.0, 1.25))
     results = []
-    for label, decide, jump, floor, noise_ratio in rows:
-        last, limit = lock_trials("64QAM", decide, 25.0, trials, seed=11)
-        locked = float(np.mean(last <= limit))
-        results.append((label, jump, floor, noise_ratio, locked, float(np.percentile(last, 95))))
-        log(f"  trials {label:32s} locked within {limit}: {100 * locked:5.1f} %  "
-            f"95th percentile {np.percentile(last, 95):6.0f} symbols")
-    nested = [r for r in results if r[0].startswith("nested")]
-    best = max(nested, key=lambda r: (r[4], -r[5], -r[3]))
-    log(f"Chosen nested windows: {best[0]}")
-
-    # Check the chosen shape against small changes of alpha and of the input scale
-    chosen = fm.MDD64
-    for alpha in (chosen["alpha"] - 0.05, chosen["alpha"], chosen["alpha"] + 0.05):
-        for scale in (0.97, 1.0, 1.03):
-            params = dict(chosen, alpha=alpha)
-            last, limit = lock_trials("64QAM", lambda w, p=params, g=scale: fm.decide_hier64(w * g, p),
-                                      25.0, trials, seed=11)
-            log(f"  sensitivity alpha {alpha:.2f} scale {scale:.2f}: "
-                f"{100 * np.mean(last <= limit):5.1f} % locked within {limit}")
-    return results, best
+    for es_n0_db, damping in points:
+        for label, decide in rules:
+            last, limit = lock_trials("64QAM", decide, es_n0_db, trials, seed=11, damping=damping)
+            locked = float(np.mean(last <= limit))
+            results.append((label, es_n0_db, damping, locked, float(np.median(last)),
+                            float(np.percentile(last, 95))))
+            log(f"  {label:6s} {es_n0_db:4.1f} dB  damping {damping:5.3f}  locked {100 * locked:5.1f} %  "
+                f"median {np.median(last):5.0f}  95th percentile {np.percentile(last, 95):5.0f} symbols")
+    return results
 
 
 # Classifier confusion matrix
@@ -259,7 +272,7 @@ def main():
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--curves", help="also write the noiseless S-curves to this CSV file")
     parser.add_argument("--section",
-                        choices=("scurve", "hier16", "hier64", "classifier", "gains", "all"),
+                        choices=("scurve", "hier16", "hier64", "acquisition64", "classifier", "gains", "all"),
                         default="all")
     args = parser.parse_args()
     count = 40000 if args.quick else 400000
@@ -276,7 +289,12 @@ def main():
             log("FAILED: 16-QAM discontinuities differ from the thesis figures")
             return 1
     if args.section in ("hier64", "all"):
-        hier64_study(trials, args.quick)
+        _, best = hier64_study(trials, args.quick)
+        if best[1] < 2 * 7.7:
+            log("FAILED: the nested decision does not move the first discontinuity outward")
+            return 1
+    if args.section in ("acquisition64", "all"):
+        acquisition64(200 if args.quick else 1000, args.quick)
     if args.section in ("gains", "all"):
         gains_table()
     if args.section in ("classifier", "all"):

@@ -9,8 +9,11 @@ LOOP_DELAY = 3
 # Hierarchical 16-QAM parameters of the thesis, section 3.7.1.1
 MDD16 = {"alpha": 0.7, "zeta": 2.0, "alpha2": 0.23, "alpha3": 0.23}
 
-# Nested 64-QAM windows on the block grid, chosen by analysis.py
-MDD64 = {"alpha": 0.5, "zeta": 2.0, "alpha2": 0.0, "alpha3": 0.0, "fine_window": 0.5}
+# Nested 64-QAM rings and axis sectors, chosen by analysis.py
+MDD64 = {"axis_slopes": (0.0, 3 / 4, 0.0, 3 / 4, 1 / 32, 1 / 2, 1 / 32, 1 / 32, 0.0),
+         "ring_position": 0.5}
+RINGS64 = np.sqrt([2.0, 10.0, 18.0, 26.0, 34.0, 50.0, 58.0, 74.0, 98.0])
+BLOCK_LEVELS64 = (1.0, 2.0, 3.0, 3.0, 4.0, 5.0, 5.0, 6.0, 7.0)
 
 
 # Seedable noise source
@@ -140,32 +143,48 @@ def decide_hier16(w, params=MDD16):
     return (_sgn(x) * di + 1j * _sgn(y) * dq) / s
 
 
+def radius_estimate(a, b):
+    """Largest projection on the directions 0, 22.5 and 45 degrees from the
+    larger axis, within 1 % below the true radius."""
+    large = np.maximum(a, b)
+    small = np.minimum(a, b)
+    return np.maximum.reduce([large, np.cos(np.pi / 8) * large + np.sin(np.pi / 8) * small,
+                              (large + small) * np.sqrt(0.5)])
+
+
+def ring_limits64(params=MDD64):
+    inner = RINGS64[:-1]
+    step = RINGS64[1:] - RINGS64[:-1]
+    return (inner + params["ring_position"] * step) * (1 + np.cos(np.pi / 16)) / 2
+
+
 def decide_hier64(w, params=MDD64):
-    """Nested decision. The 16-QAM rule runs on the centres of the 2x2
-    blocks (levels 2 and 6), and a regular block is refined to its 64-QAM
-    point where the fine residual lies within the fine window."""
+    """Nested decision. The radius picks one of the nine rings of 64-QAM. In
+    a sector next to the nearer axis, given by its slope, the decision lies on
+    that axis at the ring radius, elsewhere on the diagonal at the mean of the
+    ring point's two magnitudes."""
     w = np.asarray(w, dtype=complex)
     s = np.sqrt(42)
     x = w.real * s
     y = w.imag * s
     a = np.abs(x)
     b = np.abs(y)
+    large = np.maximum(a, b)
+    small = np.minimum(a, b)
 
-    # Take the coarse decision on the block grid
-    ci, cq = _mdd16_levels(a / 2, b / 2, params)
-    ci = 2 * ci
-    cq = 2 * cq
+    # Pick the ring, then the sector within it
+    ring = np.searchsorted(ring_limits64(params), radius_estimate(a, b), side="right")
+    slope = np.asarray(params["axis_slopes"])[ring]
+    axis = small < slope * large
+    block = np.asarray(BLOCK_LEVELS64)[ring]
+    on_large = np.where(axis, RINGS64[ring], block)
+    on_small = np.where(axis, 0.0, block)
 
-    # Refine regular blocks inside the fine window
-    regular = np.isin(ci, (2.0, 6.0)) & np.isin(cq, (2.0, 6.0))
-    ri = a - ci
-    rq = b - cq
-    window = params["fine_window"]
-    inside = (np.abs(np.abs(ri) - 1) < window) & (np.abs(np.abs(rq) - 1) < window)
-    fine = regular & inside
-    fi = np.where(fine, ci + _sgn(ri), ci)
-    fq = np.where(fine, cq + _sgn(rq), cq)
-    return (_sgn(x) * fi + 1j * _sgn(y) * fq) / s
+    # Put the larger magnitude on the larger component, I on a tie
+    swap = b > a
+    di = np.where(swap, on_small, on_large)
+    dq = np.where(swap, on_large, on_small)
+    return (_sgn(x) * di + 1j * _sgn(y) * dq) / s
 
 
 def decide_blind(w):
