@@ -1,344 +1,202 @@
 #!/usr/bin/env python3
 # Lock detector threshold study
-"""Float study of the variance-based lock detector.
-
-The detector arithmetic below is the bit-accurate rule of the phase detector
-chapter. The channel, the decisions and the loop are floating point. Run with
-no argument for every section, or name one with --section.
-"""
-
 import argparse
-import math
+import os
+import sys
 
 import numpy as np
 
-# Detector arithmetic
-ERROR_SCALE = 128
-LOCK_ERROR_LIMIT = 31
-SMOOTHING_SHIFT = 6
-MEAN_SHIFT = 4
-MOMENT_SHIFT = 2
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import float_model as fm  # noqa: E402
+
+# Update rules of the phase detector chapter
+ERROR_LIMIT = 31
+MEAN_LIMIT = 511
 MOMENT_DEFAULT = 4095
-SQUARE_SHIFT = 2 * MEAN_SHIFT - MOMENT_SHIFT
-MOMENT_UNIT = 4096.0
-LOCK_TICK_SHIFT = 5
+ACQUISITION_SHIFT = 8
+TRACKING_SHIFT = 6
+TICK_PERIOD = 64
 LOCK_TICKS = 8
 UNLOCK_COUNT = 16
 
-# Thresholds in units of 2^-12, per constellation
-THRESHOLDS = {
-    "QPSK": {"enter_full": 819, "enter_hier": 819, "exit": 1434},
-    "8PSK": {"enter_full": 287, "enter_hier": 287, "exit": 389},
-    "16QAM": {"enter_full": 164, "enter_hier": 901, "exit": 328},
-    "64QAM": {"enter_full": 61, "enter_hier": 942, "exit": 102},
+# Thresholds and angles of the parameters chapter
+SETS = {
+    "QPSK": {"name": "QPSK", "hierarchical": False, "enter": 819, "mean": 200, "leave": 1434,
+             "never": 15.0, "always": 6.0},
+    "8PSK": {"name": "8PSK", "hierarchical": False, "enter": 287, "mean": 130, "leave": 389,
+             "never": 10.0, "always": 4.0},
+    "16QAM full": {"name": "16QAM", "hierarchical": False, "enter": 102, "mean": 130, "leave": 328,
+                   "never": 10.0, "always": 4.0},
+    "16QAM hierarchical": {"name": "16QAM", "hierarchical": True, "enter": 901, "mean": 160,
+                           "leave": 328, "never": 10.0, "always": 4.0},
+    "64QAM full": {"name": "64QAM", "hierarchical": False, "enter": 48, "mean": 48, "leave": 102,
+                   "never": 6.0, "always": 1.0},
+    "64QAM nested": {"name": "64QAM", "hierarchical": True, "enter": 900, "mean": 48, "leave": 102,
+                     "never": 6.0, "always": 1.0},
 }
 
-ORDER = {"QPSK": 4, "8PSK": 8, "16QAM": 16, "64QAM": 64}
+LOCK_LIMIT = 2000
+HOLD_LENGTH = 4000
 
 
-def points(name):
-    if name == "8PSK":
-        return np.exp(2j * np.pi * np.arange(8) / 8)
-    side = int(math.isqrt(ORDER[name]))
-    levels = np.arange(-(side - 1), side, 2)
-    grid = (levels[:, None] + 1j * levels[None, :]).ravel()
-    return grid / np.sqrt(np.mean(np.abs(grid) ** 2))
+def log(text):
+    print(text, flush=True)
 
 
-def full_decision(w, name):
-    if name == "8PSK":
-        return np.exp(1j * np.pi / 4 * np.round(np.angle(w) / (np.pi / 4)))
-    side = int(math.isqrt(ORDER[name]))
-    unit = 1.0 / math.sqrt(2.0 * (ORDER[name] - 1) / 3.0)
-
-    def axis(x):
-        index = np.clip(np.floor(np.abs(x) / (2 * unit)), 0, side // 2 - 1)
-        return np.where(x < 0, -1.0, 1.0) * (2 * index + 1) * unit
-
-    return axis(w.real) + 1j * axis(w.imag)
+def acquisition_decision(entry):
+    if entry["hierarchical"]:
+        return lambda w: fm.decide(w, entry["name"], hierarchical=True)
+    return lambda w: fm.decide_full(w, entry["name"])
 
 
-def signed(w, i, q):
-    return np.where(w.real < 0, -i, i) + 1j * np.where(w.imag < 0, -q, q)
+def error_words(w, decide):
+    """e3 error words E on symbols rounded to Q4.12, rounded half up."""
+    w = (np.round(w.real * 4096) + 1j * np.round(w.imag * 4096)) / 4096
+    d = decide(w)
+    d = (np.round(d.real * 4096) + 1j * np.round(d.imag * 4096)) / 4096
+    e = fm.detector(w, d, "e3")
+    return np.clip(np.floor(e * 128 + 0.5), -512, 511).astype(np.int64)
 
 
-def hierarchical_16(w):
-    unit = 1.0 / math.sqrt(10.0)
-    a = np.abs(w.real) / unit
-    b = np.abs(w.imag) / unit
-    r1 = (a < 2) & (b < 2)
-    r2 = ((a >= 3.3) & (b < 2)) | ((a < 2) & (b >= 3.3))
-    r3 = (a >= 2) & (a < 3.3) & (b < 2.23)
-    r4 = ((a < 2) & (b >= 2) & (b < 3.3)) | ((a >= 2) & (a < 2.23) & (b >= 2.23) & (b < 3.3))
-    regions = [r1, r2 & ~r1, r3 & ~(r1 | r2), r4 & ~(r1 | r2 | r3)]
-    i = np.select(regions, [1.0, 2.0, math.sqrt(10.0), 0.0], 3.0)
-    q = np.select(regions, [1.0, 2.0, 0.0, math.sqrt(10.0)], 3.0)
-    return signed(w, i * unit, q * unit)
+def floor_shift(value, shift):
+    return value >> shift
 
 
-def nested_64(w):
-    unit = 1.0 / math.sqrt(42.0)
-    a = np.abs(w.real) / unit
-    b = np.abs(w.imag) / unit
-    inner = (a < 4) & (b < 4)
-    outer = (a >= 4) & (b >= 4)
-    centre = np.where(inner, 2.0, 6.0)
-    refine = (np.abs(np.abs(a - centre) - 1.0) < 0.5) & (np.abs(np.abs(b - centre) - 1.0) < 0.5)
-    i = np.where(refine, centre + np.sign(a - centre), centre)
-    q = np.where(refine, centre + np.sign(b - centre), centre)
-    corner = ~(inner | outer) & ((a >= 7) | (b >= 7))
-    axis_i = ~(inner | outer | corner) & (a >= 4)
-    axis_q = ~(inner | outer | corner) & (b >= 4)
-    i = np.select([corner, axis_i, axis_q], [4.0, 2 * math.sqrt(10.0), 0.0], i)
-    q = np.select([corner, axis_i, axis_q], [4.0, 0.0, 2 * math.sqrt(10.0)], q)
-    return signed(w, i * unit, q * unit)
+def run_detector(acquisition, full, entry):
+    """Lock state from the default context over rows of error words.
+    Returns the first symbol of lock acquired per row, or -1."""
+    rows, length = acquisition.shape
+    mean = np.zeros(rows, np.int64)
+    moment = np.full(rows, MOMENT_DEFAULT, np.int64)
+    locked = np.zeros(rows, bool)
+    count = np.zeros(rows, np.int64)
+    first = np.full(rows, -1)
+    for n in range(length):
+        word = np.where(locked & entry["hierarchical"], full[:, n], acquisition[:, n])
+        e = np.clip(floor_shift(word, 2), -ERROR_LIMIT, ERROR_LIMIT)
+
+        # Judge the old word
+        variance = moment - floor_shift(mean * mean, 8)
+        quiet = (variance < entry["enter"]) & (np.abs(mean) < entry["mean"])
+        loud = variance >= entry["leave"]
+
+        # Move the lock state
+        tick = n % TICK_PERIOD == 0
+        acquired = ~locked & quiet & tick & (count == LOCK_TICKS - 1)
+        lost = locked & loud & (count == UNLOCK_COUNT - 1)
+        step_up = np.where(acquired | lost, 0, count + 1)
+        count = np.where(locked, np.where(loud, step_up, 0),
+                         np.where(~quiet, 0, np.where(tick, step_up, count)))
+
+        # Smooth, slower on the acquisition set
+        shift = np.where(entry["hierarchical"] & ~locked, ACQUISITION_SHIFT, TRACKING_SHIFT)
+        mean = mean + floor_shift(32 * e - mean + (np.int64(1) << (shift - 1)), shift)
+        mean = np.clip(mean, -MEAN_LIMIT, MEAN_LIMIT)
+        moment = moment + floor_shift(4 * e * e - moment + 32, TRACKING_SHIFT)
+        mean = np.where(acquired | lost, 0, mean)
+        moment = np.where(acquired, 0, np.where(lost, MOMENT_DEFAULT, moment))
+
+        first = np.where(acquired & (first < 0), n, first)
+        locked = (locked | acquired) & ~lost
+    return first
 
 
-def decision(w, name, hierarchical):
-    if hierarchical and name == "16QAM":
-        return hierarchical_16(w)
-    if hierarchical and name == "64QAM":
-        return nested_64(w)
-    return full_decision(w, name)
+def symmetric_error(name, angle):
+    period = 45.0 if name == "8PSK" else 90.0
+    folded = angle % period
+    return min(folded, period - folded)
 
 
-def e3(w, a):
-    d = w - a
-    return np.sign(w.real) * d.imag - np.sign(w.imag) * d.real
+# Mean and variance of the error at a held phase error
+def statistics_section(seed):
+    log("Mean and variance of the clipped e3 error at a held phase error, 40,000 symbols")
+    angles = np.arange(0.0, 45.5, 1.0)
+    source = fm.NoiseSource(seed)
+    for label, entry in SETS.items():
+        name = entry["name"]
+        decide = acquisition_decision(entry)
+        for es_n0_db in (17.0, 20.0, 30.0, 40.0, 60.0):
+            _, symbols = fm.random_symbols(source, 40000, name)
+            noise = fm.awgn(source, 40000, es_n0_db)
+            means = []
+            variances = []
+            for angle in angles:
+                w = symbols * np.exp(1j * np.deg2rad(angle)) + noise
+                e = np.clip(fm.detector(w, decide(w), "e3"), -31 / 32, 31 / 32)
+                means.append(e.mean())
+                variances.append(e.var())
+            means = np.array(means)
+            variances = np.array(variances)
+            beyond = np.array([symmetric_error(name, a) >= entry["never"] for a in angles])
+            blind = beyond & (np.abs(means) < entry["mean"] / 1024)
+            smallest = (f"{variances[blind].min():.3f} at {angles[blind][np.argmin(variances[blind])]:.0f} deg"
+                        if blind.any() else "none")
+            at = {a: i for i, a in enumerate(angles)}
+            log(f"  {label:18s} {es_n0_db:4.0f} dB  M at 0, {entry['always']:.0f}, {entry['never']:.0f} deg: "
+                f"{means[at[0.0]]:6.3f} {means[at[entry['always']]]:6.3f} {means[at[entry['never']]]:6.3f}  "
+                f"V at 0 deg {variances[0]:.4f}  smallest V where |M| < T_mean beyond the threshold: "
+                f"{smallest}")
 
 
-def error_word(e):
-    return np.clip(np.floor(e * ERROR_SCALE + 0.5), -512, 511).astype(np.int64)
-
-
-class LockDetector:
-    """Bit-accurate lock state of a batch of channels."""
-
-    def __init__(self, count, name, hierarchical, restart=True):
-        self.restart = restart
-        self.mean = np.zeros(count, np.int64)
-        self.moment = np.full(count, MOMENT_DEFAULT, np.int64)
-        self.locked = np.zeros(count, bool)
-        self.count = np.zeros(count, np.int64)
-        self.enter = THRESHOLDS[name]["enter_hier" if hierarchical else "enter_full"]
-        self.exit = THRESHOLDS[name]["exit"]
-
-    def variance(self):
-        return self.moment - ((self.mean * self.mean) >> SQUARE_SHIFT)
-
-    def update(self, word, symbol):
-        # Judge the statistics of the previous symbol
-        variance = self.variance()
-        quiet = variance < self.enter
-        loud = variance >= self.exit
-        tick = (symbol % (1 << LOCK_TICK_SHIFT)) == 0
-        lost = self.locked & loud & (self.count == UNLOCK_COUNT - 1)
-        acquired = ~self.locked & quiet & tick & (self.count == LOCK_TICKS - 1)
-        count = np.where(self.locked, np.where(loud, self.count + 1, 0),
-                         np.where(quiet, self.count + tick, 0))
-        count = np.where(lost | acquired, 0, count)
-        self.locked = (self.locked & ~lost) | acquired
-        self.count = count
-
-        # Smooth the clipped error and its square
-        e = np.clip(word >> 2, -LOCK_ERROR_LIMIT, LOCK_ERROR_LIMIT)
-        target_mean = e << MEAN_SHIFT
-        target_moment = (e * e) << MOMENT_SHIFT
-        half = 1 << (SMOOTHING_SHIFT - 1)
-        self.mean = self.mean + ((target_mean - self.mean + half) >> SMOOTHING_SHIFT)
-        self.moment = self.moment + ((target_moment - self.moment + half) >> SMOOTHING_SHIFT)
-
-        # Restart the averages under the new decision set
-        if self.restart:
-            self.mean = np.where(acquired | lost, 0, self.mean)
-            self.moment = np.where(acquired, 0, np.where(lost, MOMENT_DEFAULT, self.moment))
-        return acquired, lost
-
-
-def noise(rng, shape, snr_db):
-    sigma = math.sqrt(10 ** (-snr_db / 10) / 2)
-    return sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
-
-
-def open_loop_variance(rng, name, hierarchical, snr_db, degrees, trials=400, symbols=1500):
-    """Percentiles of the detector's variance at a fixed phase error."""
-    constellation = points(name)
-    detector = LockDetector(trials, name, hierarchical, restart=False)
-    samples = []
-    for symbol in range(symbols):
-        sent = constellation[rng.integers(constellation.size, size=trials)]
-        w = sent * np.exp(1j * np.deg2rad(degrees)) + noise(rng, trials, snr_db)
-        detector.update(error_word(e3(w, decision(w, name, hierarchical))), symbol)
-        if symbol >= 500:
-            samples.append(detector.variance())
-    values = np.concatenate(samples) / MOMENT_UNIT
-    return np.percentile(values, [0.1, 50.0, 99.9])
-
-
-def loop_gains(slope):
-    # BL.Ts = 1e-3, damping 0.707
-    damping = 0.707
-    natural = 2 * 1e-3 / (damping + 1 / (4 * damping))
-    return 2 * damping * natural / slope, natural * natural / slope
-
-
-def detector_slope(name):
-    constellation = points(name)
-    small = np.deg2rad(0.5)
-    w = constellation * np.exp(1j * small)
-    return np.mean(e3(w, full_decision(w, name))) / small
-
-
-class Loop:
-    """Second-order loop with the three-symbol delay of the derotator."""
-
-    def __init__(self, rng, trials, name, hierarchical, snr_db, offset=1e-4):
-        self.rng = rng
-        self.name = name
-        self.hierarchical = hierarchical
-        self.snr_db = snr_db
-        self.trials = trials
-        self.constellation = points(name)
-        self.alpha, self.beta = loop_gains(detector_slope(name))
-        self.carrier = rng.uniform(-np.pi, np.pi, trials)
-        self.step = 2 * np.pi * offset
-        self.estimate = np.zeros(trials)
-        self.integrator = np.zeros(trials)
-        self.delayed = [np.zeros(trials) for _ in range(4)]
-        self.detector = LockDetector(trials, name, hierarchical)
-        self.symbol = 0
-        self.symmetry = np.pi / 4 if name == "8PSK" else np.pi / 2
-
-    def error(self):
-        residual = self.carrier - self.estimate
-        return (residual + self.symmetry / 2) % self.symmetry - self.symmetry / 2
-
-    def run(self, snr_db=None):
-        snr = self.snr_db if snr_db is None else snr_db
-        sent = self.constellation[self.rng.integers(self.constellation.size, size=self.trials)]
-        w = sent * np.exp(1j * (self.carrier - self.estimate)) + noise(self.rng, self.trials, snr)
-        locked = self.detector.locked.copy()
-        use_hier = self.hierarchical & ~locked
-        a = np.where(use_hier, decision(w, self.name, True), decision(w, self.name, False))
-        word = error_word(e3(w, a))
-        acquired, lost = self.detector.update(word, self.symbol)
-        e = self.delayed.pop(0)
-        self.delayed.append(word / ERROR_SCALE)
-        self.integrator += self.beta * e
-        self.estimate += self.alpha * e + self.integrator
-        self.carrier += self.step
-        self.symbol += 1
-        return acquired, lost
-
-
-def section_variance(rng):
-    print("Variance estimate, percentiles 0.1 / 50 / 99.9 (signal units squared)")
-    cases = [("QPSK", False, [6, 10, 20, 30]), ("8PSK", False, [12, 14, 20, 30]),
-             ("16QAM", True, [14, 17, 20, 25, 30]), ("16QAM", False, [14, 17, 20, 25, 30]),
-             ("64QAM", True, [20, 23, 25, 30]), ("64QAM", False, [20, 23, 25, 30])]
-    for name, hierarchical, snrs in cases:
-        label = "hierarchical" if hierarchical else "full"
-        for snr in snrs:
-            row = []
-            for degrees in (0, 10, 20, 30, 45):
-                if name == "8PSK" and degrees == 45:
-                    degrees = 22.5
-                low, middle, high = open_loop_variance(rng, name, hierarchical, snr, degrees)
-                row.append(f"{degrees:4.1f}: {low:.3f}/{middle:.3f}/{high:.3f}")
-            print(f"  {name:6s} {label:12s} {snr:3d} dB  " + "  ".join(row))
-
-
-def section_loop(rng, trials):
-    print("Closed loop, random initial phase, BL.Ts = 1e-3, 1e-4 cycle per symbol offset")
-    cases = [("QPSK", False, [6, 10, 20]), ("8PSK", False, [14, 20]),
-             ("16QAM", True, [14, 17, 20, 30]), ("64QAM", True, [20, 25, 30])]
-    for name, hierarchical, snrs in cases:
-        for snr in snrs:
-            loop = Loop(rng, trials, name, hierarchical, snr)
-            lock_time = np.full(trials, -1)
-            error_at_lock = np.zeros(trials)
-            for _ in range(6000):
-                acquired, _ = loop.run()
-                first = acquired & (lock_time < 0)
-                lock_time[first] = loop.symbol
-                error_at_lock[first] = np.rad2deg(np.abs(loop.error()[first]))
-            declared = lock_time >= 0
-            false_locks = np.sum(declared & (error_at_lock > 10.0))
-
-            # Hold locked channels and count false losses
-            losses = np.zeros(trials, bool)
-            for _ in range(10000):
-                _, lost = loop.run()
-                losses |= lost
-            held = loop.detector.locked
-            astray = np.sum(held & (np.rad2deg(np.abs(loop.error())) > 5.0))
-
-            # Turn the carrier by 45 degrees and time the loss
-            turn = np.pi / 8 if name == "8PSK" else np.pi / 4
-            loop.carrier += turn
-            lost_time = np.full(trials, -1)
-            start = loop.symbol
-            for _ in range(1000):
-                _, lost = loop.run()
-                lost_time[lost & (lost_time < 0)] = loop.symbol - start
-            jump = held & (lost_time >= 0)
-
-            # Wait for lock again, then bury the signal in noise for 300 symbols
-            for _ in range(8000):
-                loop.run()
-            relocked = loop.detector.locked.copy()
-            burst = np.zeros(trials, bool)
-            for _ in range(300):
-                _, lost = loop.run(snr_db=0.0)
-                burst |= lost
-            times = lock_time[declared]
-            delays = lost_time[jump]
-            print(f"  {name:6s} {snr:3d} dB: lock declared in {declared.sum()}/{trials}, "
-                  f"median {np.median(times) if times.size else -1:.0f}, "
-                  f"95th {np.percentile(times, 95) if times.size else -1:.0f} symbols, "
-                  f"above 10 deg at lock {false_locks}; false losses {np.sum(losses)} "
-                  f"in 10,000 symbols; locked beyond 5 deg after them {astray}; "
-                  f"{turn * 180 / np.pi:.1f} deg jump lost in "
-                  f"{jump.sum()}/{held.sum()}, median {np.median(delays) if delays.size else -1:.0f} "
-                  f"symbols; noise burst lost in {np.sum(burst & relocked)}/{relocked.sum()}")
-
-
-def section_losses(rng, trials):
-    print("Losses of 64-QAM at 20 dB over 16,000 symbols")
-    loop = Loop(rng, trials, "64QAM", True, 20)
-    error_at_lock = np.zeros(trials)
-    lock_time = np.full(trials, -1)
-    records = []
-    for _ in range(16000):
-        acquired, lost = loop.run()
-        error = np.rad2deg(np.abs(loop.error()))
-        error_at_lock[acquired] = error[acquired]
-        lock_time[acquired] = loop.symbol
-        for trial in np.flatnonzero(lost):
-            records.append((loop.symbol - lock_time[trial], error_at_lock[trial], error[trial]))
-    records = np.array(records).reshape(-1, 3)
-    print(f"  {len(records)} losses")
-    if len(records):
-        print(f"  symbols since the lock: median {np.median(records[:, 0]):.0f}; "
-              f"error when locked: median {np.median(records[:, 1]):.1f} deg, "
-              f"above 7.7 deg in {np.mean(records[:, 1] > 7.7) * 100:.0f} %; "
-              f"error at the loss: median {np.median(records[:, 2]):.1f} deg")
+# Bit-accurate runs at a held phase error
+def held_section(seed, quick):
+    snrs = (20.0, 30.0) if quick else (20.0, 25.0, 30.0, 40.0, 60.0)
+    runs = 1 if quick else 2
+    angles = np.arange(0.0, 45.5, 1.0)
+    log(f"Held phase error, {runs} runs of {HOLD_LENGTH} symbols per point, from the default context")
+    failures = 0
+    source = fm.NoiseSource(seed)
+    for label, entry in SETS.items():
+        name = entry["name"]
+        decide = acquisition_decision(entry)
+        acquisition = []
+        full = []
+        keys = []
+        for es_n0_db in snrs:
+            for angle in angles:
+                for _ in range(runs):
+                    _, symbols = fm.random_symbols(source, HOLD_LENGTH, name)
+                    w = symbols * np.exp(1j * np.deg2rad(angle)) + fm.awgn(source, HOLD_LENGTH, es_n0_db)
+                    acquisition.append(error_words(w, decide))
+                    full.append(error_words(w, lambda z: fm.decide_full(z, name)))
+                    keys.append((es_n0_db, angle))
+        first = run_detector(np.array(acquisition), np.array(full), entry)
+        largest = 0.0
+        times = []
+        for (es_n0_db, angle), start in zip(keys, first):
+            error = symmetric_error(name, angle)
+            if start >= 0:
+                largest = max(largest, error)
+            if error >= entry["never"] and start >= 0:
+                failures += 1
+                log(f"  FAIL {label} {es_n0_db:.0f} dB {angle:.0f} deg: locked at symbol {start}")
+            if error <= entry["always"]:
+                times.append(start)
+                if start < 0 or start > LOCK_LIMIT:
+                    failures += 1
+                    log(f"  FAIL {label} {es_n0_db:.0f} dB {angle:.0f} deg: lock at {start}")
+        log(f"  {label:18s} largest error locked {largest:4.1f} deg, lock time at or below "
+            f"{entry['always']:.0f} deg {min(times)} to {max(times)} symbols")
+    return failures
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--section", choices=["variance", "loop", "losses"])
-    parser.add_argument("--trials", type=int, default=200)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--section", choices=("statistics", "held", "all"), default="all")
     parser.add_argument("--seed", type=int, default=27)
-    arguments = parser.parse_args()
-    rng = np.random.default_rng(arguments.seed)
-    if arguments.section in (None, "variance"):
-        section_variance(rng)
-    if arguments.section in (None, "loop"):
-        section_loop(rng, arguments.trials)
-    if arguments.section in (None, "losses"):
-        section_losses(rng, arguments.trials)
+    parser.add_argument("--quick", action="store_true")
+    args = parser.parse_args()
+    failures = 0
+    if args.section in ("statistics", "all"):
+        statistics_section(args.seed)
+    if args.section in ("held", "all"):
+        failures = held_section(args.seed + 1, args.quick)
+    if failures:
+        log(f"FAILED: {failures} held points break the lock angles")
+        return 1
+    log("PASS")
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
