@@ -25,15 +25,18 @@ module jd_lock_detector
   localparam int unsigned MEAN_SQUARE_WIDTH = 2 * (LOCK_MEAN_WIDTH - 1);
   localparam int unsigned VARIANCE_WIDTH = LOCK_MOMENT_WIDTH + 1;
   localparam int unsigned STEP_WIDTH = LOCK_MOMENT_WIDTH + 2;
+  localparam int unsigned SUM_WIDTH = LOCK_MEAN_WIDTH + 1;
 
   // Keep the error within +-31/32 so that its square stays below 1.0
   localparam int ERROR_LIMIT = 31;
   localparam int unsigned ERROR_DROP = 2;
   localparam int unsigned SMOOTHING_SHIFT = 6;
-  localparam int unsigned MEAN_SHIFT = 4;
+  localparam int unsigned ACQUISITION_SHIFT = 8;
+  localparam int unsigned MEAN_SHIFT = 5;
   localparam int unsigned MOMENT_SHIFT = 2;
   localparam int unsigned SQUARE_SHIFT = 2 * MEAN_SHIFT - MOMENT_SHIFT;
-  localparam int unsigned TICK_SHIFT = 5;
+  localparam int unsigned TICK_SHIFT = 6;
+  localparam int MEAN_LIMIT = (1 << (LOCK_MEAN_WIDTH - 1)) - 1;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned UNLOCK_COUNT = 16;
 
@@ -45,19 +48,25 @@ module jd_lock_detector
   typedef logic [MEAN_SQUARE_WIDTH-1:0] mean_square_t;
   typedef logic signed [VARIANCE_WIDTH-1:0] variance_t;
   typedef logic signed [STEP_WIDTH-1:0] step_t;
+  typedef logic signed [SUM_WIDTH-1:0] mean_sum_t;
 
-  // Variance thresholds in units of 2^-12 signal units squared
+  // Variance thresholds in units of 2^-12 signal units squared, mean in 2^-10 signal units
   typedef struct packed {
     moment_t enter;
+    mean_magnitude_t mean;
     moment_t leave;
   } thresholds_t;
 
-  localparam thresholds_t QPSK_THRESHOLDS = '{enter: 12'd819, leave: 12'd1434};
-  localparam thresholds_t PSK8_THRESHOLDS = '{enter: 12'd287, leave: 12'd389};
-  localparam thresholds_t QAM16_THRESHOLDS = '{enter: 12'd164, leave: 12'd328};
-  localparam thresholds_t QAM16_HIER_THRESHOLDS = '{enter: 12'd901, leave: 12'd328};
-  localparam thresholds_t QAM64_THRESHOLDS = '{enter: 12'd61, leave: 12'd102};
-  localparam thresholds_t QAM64_HIER_THRESHOLDS = '{enter: 12'd942, leave: 12'd102};
+  localparam thresholds_t QPSK_THRESHOLDS = '{enter: 12'd819, mean: 9'd200, leave: 12'd1434};
+  localparam thresholds_t PSK8_THRESHOLDS = '{enter: 12'd287, mean: 9'd130, leave: 12'd389};
+  localparam thresholds_t QAM16_THRESHOLDS = '{enter: 12'd102, mean: 9'd130, leave: 12'd328};
+  localparam thresholds_t QAM16_HIER_THRESHOLDS = '{
+      enter: 12'd901,
+      mean: 9'd160,
+      leave: 12'd328
+  };
+  localparam thresholds_t QAM64_THRESHOLDS = '{enter: 12'd48, mean: 9'd48, leave: 12'd102};
+  localparam thresholds_t QAM64_HIER_THRESHOLDS = '{enter: 12'd900, mean: 9'd48, leave: 12'd102};
 
   localparam lock_ctx_t DEFAULT_CONTEXT = '{mean: '0, moment: '1, locked: 1'b0, count: '0};
 
@@ -65,6 +74,7 @@ module jd_lock_detector
     channel_t    channel;
     logic        tick;
     logic        blind;
+    logic        hierarchical;
     logic        write;
     thresholds_t thresholds;
   } lock_info_t;
@@ -81,6 +91,7 @@ module jd_lock_detector
   mean_magnitude_t mean_magnitude_s2;
   mean_square_t mean_square_s2;
   mean_square_t mean_square_s3;
+  mean_magnitude_t mean_magnitude_s3;
   variance_t variance_s3;
   logic quiet_s3;
   logic loud_s3;
@@ -101,6 +112,8 @@ module jd_lock_detector
   step_t mean_step_s4;
   step_t moment_step_s4;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic acquiring_s4;
+  mean_sum_t mean_sum_s4;
 
   lock_ctx_t next_s5;
   logic bank_write_s5;
@@ -126,6 +139,7 @@ module jd_lock_detector
           channel: detector_lock_channel_s0,
           tick: detector_lock_symbol_count_s0[TICK_SHIFT-1:0] == '0,
           blind: detector_lock_blind_s0,
+          hierarchical: detector_lock_hierarchical_s0,
           write: !detector_lock_hold_s0,
           thresholds: thresholds_s0
       };
@@ -180,6 +194,7 @@ module jd_lock_detector
     if (update[2]) begin
       ctx[3] <= ctx[2];
       mean_square_s3 <= mean_square_s2;
+      mean_magnitude_s3 <= mean_magnitude_s2;
     end
     if (update[3]) begin
       ctx[4] <= ctx[3];
@@ -191,9 +206,10 @@ module jd_lock_detector
       : mean_magnitude_t'(ctx[2].mean);
   assign mean_square_s2 = mean_magnitude_s2 * mean_magnitude_s2;
 
-  // Compare the variance of the previous symbols with both thresholds
+  // Compare the variance and the mean of the previous symbols with the thresholds
   assign variance_s3 = variance_t'(ctx[3].moment) - variance_t'(mean_square_s3 >> SQUARE_SHIFT);
-  assign quiet_s3 = variance_s3 < variance_t'(info[3].thresholds.enter);
+  assign quiet_s3 = (variance_s3 < variance_t'(info[3].thresholds.enter))
+      && (mean_magnitude_s3 < info[3].thresholds.mean);
   assign loud_s3 = variance_s3 >= variance_t'(info[3].thresholds.leave);
 
   // Clip this symbol's error and square it
@@ -249,11 +265,26 @@ module jd_lock_detector
     end
 
     // Smooth the mean and the second moment, rounding half up
-    mean_step_s4 = ((step_t'(error_s4) <<< MEAN_SHIFT) - step_t'(ctx[4].mean)
-        + step_t'(1 << (SMOOTHING_SHIFT - 1))) >>> SMOOTHING_SHIFT;
+    acquiring_s4 = info[4].hierarchical && !ctx[4].locked;
+    if (acquiring_s4) begin
+      mean_step_s4 = ((step_t'(error_s4) <<< MEAN_SHIFT) - step_t'(ctx[4].mean)
+          + step_t'(1 << (ACQUISITION_SHIFT - 1))) >>> ACQUISITION_SHIFT;
+    end else begin
+      mean_step_s4 = ((step_t'(error_s4) <<< MEAN_SHIFT) - step_t'(ctx[4].mean)
+          + step_t'(1 << (SMOOTHING_SHIFT - 1))) >>> SMOOTHING_SHIFT;
+    end
     moment_step_s4 = ((step_t'(square_s4) <<< MOMENT_SHIFT) - step_t'(ctx[4].moment)
         + step_t'(1 << (SMOOTHING_SHIFT - 1))) >>> SMOOTHING_SHIFT;
-    next_s4.mean = ctx[4].mean + LOCK_MEAN_WIDTH'(mean_step_s4);
+
+    // Saturate the mean at its range
+    mean_sum_s4 = mean_sum_t'(ctx[4].mean) + mean_sum_t'(mean_step_s4);
+    if (mean_sum_s4 > mean_sum_t'(MEAN_LIMIT)) begin
+      next_s4.mean = LOCK_MEAN_WIDTH'(MEAN_LIMIT);
+    end else if (mean_sum_s4 < mean_sum_t'(-MEAN_LIMIT)) begin
+      next_s4.mean = LOCK_MEAN_WIDTH'(-MEAN_LIMIT);
+    end else begin
+      next_s4.mean = LOCK_MEAN_WIDTH'(mean_sum_s4);
+    end
     next_s4.moment = ctx[4].moment + LOCK_MOMENT_WIDTH'(moment_step_s4);
 
     // Restart the averages when the decision set changes, because the old variance belongs to the

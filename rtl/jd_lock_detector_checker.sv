@@ -19,7 +19,7 @@ module jd_lock_detector_checker
 
   localparam int unsigned WRITE_DELAY = 5;
   localparam int unsigned WARM_CYCLES = WRITE_DELAY + 1;
-  localparam int MEAN_LIMIT = 496;
+  localparam int MEAN_LIMIT = 511;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned UNLOCK_COUNT = 16;
 

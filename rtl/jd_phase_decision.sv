@@ -36,28 +36,56 @@ module jd_phase_decision
   localparam signal_t HIER16_MIDDLE_LEVEL = 16'sd2591;
   localparam signal_t HIER16_AXIS_LEVEL = 16'sd4096;
 
-  // Nested 64-QAM blocks at 4 and 7 in 64-QAM units
-  localparam magnitude_t NEST64_BLOCK = 17'd2528;
-  localparam magnitude_t NEST64_OUTER = 17'd4424;
-  localparam signal_t NEST64_INNER_CENTRE = 16'sd1264;
-  localparam signal_t NEST64_OUTER_CENTRE = 16'sd3792;
-  localparam signal_t NEST64_MIDDLE_LEVEL = 16'sd2528;
-  localparam signal_t NEST64_AXIS_LEVEL = 16'sd3997;
+  // Nested 64-QAM rings, limits at 0.99 times the midpoints between radii in 64-QAM units
+  localparam int unsigned RING_COUNT = 9;
+  localparam int unsigned RING_WIDTH = $clog2(RING_COUNT);
+  localparam int unsigned RADIUS_SHIFT = 9;
+  localparam int unsigned RADIUS_WIDTH = MAGNITUDE_WIDTH + RADIUS_SHIFT + 1;
 
-  // Fine windows, a residual strictly between 0.5 and 1.5 on either side of a centre
-  localparam magnitude_t WINDOW_1_LOW = 17'd316;
-  localparam magnitude_t WINDOW_1_HIGH = 17'd948;
-  localparam magnitude_t WINDOW_3_LOW = 17'd1580;
-  localparam magnitude_t WINDOW_3_HIGH = 17'd2212;
-  localparam magnitude_t WINDOW_5_LOW = 17'd2844;
-  localparam magnitude_t WINDOW_5_HIGH = 17'd3476;
-  localparam magnitude_t WINDOW_7_LOW = 17'd4108;
-  localparam magnitude_t WINDOW_7_HIGH = 17'd4740;
+  typedef logic [RING_WIDTH-1:0] ring_t;
+  typedef logic [RADIUS_WIDTH-1:0] radius_t;
+  typedef magnitude_t ring_limits_t[RING_COUNT-1];
+
+  localparam ring_limits_t RING_LIMITS = '{
+      17'd1432,
+      17'd2318,
+      17'd2924,
+      17'd3421,
+      17'd4038,
+      17'd4597,
+      17'd5076,
+      17'd5791
+  };
+
+  // Name the axis sector of each ring
+  typedef enum logic [1:0] {
+    SECTOR_NONE = 2'd0,
+    SECTOR_THIN = 2'd1,
+    SECTOR_HALF = 2'd2,
+    SECTOR_WIDE = 2'd3
+  } sector_e;
 
   typedef struct packed {
-    logic in_low;
-    logic in_high;
-  } window_t;
+    sector_e sector;
+    signal_t axis_level;
+    signal_t diagonal_level;
+  } ring_decision_t;
+
+  typedef ring_decision_t ring_table_t[RING_COUNT];
+
+  // Place axis levels at the ring radius and diagonal levels at the mean of the ring point
+  localparam ring_table_t RING_DECISIONS = '{
+      '{sector: SECTOR_NONE, axis_level: 16'sd0, diagonal_level: 16'sd632},
+      '{sector: SECTOR_WIDE, axis_level: 16'sd1999, diagonal_level: 16'sd1264},
+      '{sector: SECTOR_NONE, axis_level: 16'sd0, diagonal_level: 16'sd1896},
+      '{sector: SECTOR_WIDE, axis_level: 16'sd3223, diagonal_level: 16'sd1896},
+      '{sector: SECTOR_THIN, axis_level: 16'sd3685, diagonal_level: 16'sd2528},
+      '{sector: SECTOR_HALF, axis_level: 16'sd4469, diagonal_level: 16'sd3160},
+      '{sector: SECTOR_THIN, axis_level: 16'sd4813, diagonal_level: 16'sd3160},
+      '{sector: SECTOR_THIN, axis_level: 16'sd5437, diagonal_level: 16'sd3792},
+      '{sector: SECTOR_NONE, axis_level: 16'sd0, diagonal_level: 16'sd4424}
+  };
+
 
   logic negative_i;
   logic negative_q;
@@ -75,6 +103,12 @@ module jd_phase_decision
   signal_t hier16_q;
   signal_t nest64_i;
   signal_t nest64_q;
+  logic i_larger;
+  magnitude_t larger;
+  magnitude_t smaller;
+  radius_t radius;
+  ring_t ring;
+  logic in_axis_sector;
 
   function automatic signal_t qam16_level(input magnitude_t magnitude);
     return (magnitude < QAM16_THRESHOLD) ? QAM16_INNER : QAM16_OUTER;
@@ -85,19 +119,6 @@ module jd_phase_decision
     if (magnitude < QAM64_THRESHOLD_4) return QAM64_LEVEL_3;
     if (magnitude < QAM64_THRESHOLD_6) return QAM64_LEVEL_5;
     return QAM64_LEVEL_7;
-  endfunction
-
-  // Place a magnitude in the fine windows of the inner or the outer block
-  function automatic window_t fine_window(input magnitude_t magnitude, input logic outer_block);
-    window_t window;
-    if (outer_block) begin
-      window.in_low  = (magnitude > WINDOW_5_LOW) && (magnitude < WINDOW_5_HIGH);
-      window.in_high = (magnitude > WINDOW_7_LOW) && (magnitude < WINDOW_7_HIGH);
-    end else begin
-      window.in_low  = (magnitude > WINDOW_1_LOW) && (magnitude < WINDOW_1_HIGH);
-      window.in_high = (magnitude > WINDOW_3_LOW) && (magnitude < WINDOW_3_HIGH);
-    end
-    return window;
   endfunction
 
   // Split each component into sign and magnitude
@@ -148,40 +169,66 @@ module jd_phase_decision
     end
   end
 
-  // Decide the nested 64-QAM blocks and refine inside the fine windows
+  // Order the magnitudes, I taking the larger side on a tie
+  assign i_larger = magnitude_i >= magnitude_q;
+  assign larger   = i_larger ? magnitude_i : magnitude_q;
+  assign smaller  = i_larger ? magnitude_q : magnitude_i;
+
+  // Estimate the radius as the largest projection on 0, 22.5 and 45 degrees, in units of 2^-9
   always_comb begin
-    logic block_i;
-    logic block_q;
-    logic edge_i;
-    logic edge_q;
-    window_t window_i;
-    window_t window_q;
-    block_i  = magnitude_i >= NEST64_BLOCK;
-    block_q  = magnitude_q >= NEST64_BLOCK;
-    edge_i   = magnitude_i >= NEST64_OUTER;
-    edge_q   = magnitude_q >= NEST64_OUTER;
-    window_i = fine_window(magnitude_i, block_i);
-    window_q = fine_window(magnitude_q, block_q);
-    if (block_i == block_q) begin
-      if ((window_i.in_low || window_i.in_high) && (window_q.in_low || window_q.in_high)) begin
-        nest64_i = block_i ? (window_i.in_high ? QAM64_LEVEL_7 : QAM64_LEVEL_5)
-            : (window_i.in_high ? QAM64_LEVEL_3 : QAM64_LEVEL_1);
-        nest64_q = block_q ? (window_q.in_high ? QAM64_LEVEL_7 : QAM64_LEVEL_5)
-            : (window_q.in_high ? QAM64_LEVEL_3 : QAM64_LEVEL_1);
-      end else begin
-        nest64_i = block_i ? NEST64_OUTER_CENTRE : NEST64_INNER_CENTRE;
-        nest64_q = nest64_i;
-      end
-    end else if (edge_i || edge_q) begin
-      nest64_i = NEST64_MIDDLE_LEVEL;
-      nest64_q = NEST64_MIDDLE_LEVEL;
-    end else if (block_i) begin
-      nest64_i = NEST64_AXIS_LEVEL;
-      nest64_q = '0;
-    end else begin
-      nest64_i = '0;
-      nest64_q = NEST64_AXIS_LEVEL;
+    radius_t axial;
+    radius_t tilted;
+    radius_t diagonal;
+    radius_t sum;
+    axial = radius_t'(larger) << RADIUS_SHIFT;
+    tilted = (radius_t'(larger) << 9) - (radius_t'(larger) << 5) - (radius_t'(larger) << 3)
+        + radius_t'(larger) + (radius_t'(smaller) << 7) + (radius_t'(smaller) << 6)
+        + (radius_t'(smaller) << 2);
+    sum = radius_t'(larger) + radius_t'(smaller);
+    diagonal = (sum << 8) + (sum << 6) + (sum << 5) + (sum << 3) + (sum << 1);
+    radius = axial;
+    if (tilted > radius) begin
+      radius = tilted;
     end
+    if (diagonal > radius) begin
+      radius = diagonal;
+    end
+  end
+
+  // Count the ring limits at or below the radius
+  always_comb begin
+    ring = '0;
+    for (int limit = 0; limit < RING_COUNT - 1; limit++) begin
+      if (radius >= (radius_t'(RING_LIMITS[limit]) << RADIUS_SHIFT)) begin
+        ring = ring_t'(limit + 1);
+      end
+    end
+  end
+
+  // Test the axis sector of the ring
+  always_comb begin
+    unique case (RING_DECISIONS[ring].sector)
+      SECTOR_THIN: in_axis_sector = (sector_t'(smaller) << 5) < sector_t'(larger);
+      SECTOR_HALF: in_axis_sector = (sector_t'(smaller) << 1) < sector_t'(larger);
+      SECTOR_WIDE:
+      in_axis_sector = (sector_t'(smaller) << 2) < ((sector_t'(larger) << 1) + sector_t'(larger));
+      default: in_axis_sector = 1'b0;
+    endcase
+  end
+
+  // Place the nested decision on the axis or the diagonal
+  always_comb begin
+    signal_t large_level;
+    signal_t small_level;
+    if (in_axis_sector) begin
+      large_level = RING_DECISIONS[ring].axis_level;
+      small_level = '0;
+    end else begin
+      large_level = RING_DECISIONS[ring].diagonal_level;
+      small_level = RING_DECISIONS[ring].diagonal_level;
+    end
+    nest64_i = i_larger ? large_level : small_level;
+    nest64_q = i_larger ? small_level : large_level;
   end
 
   // Pick the decision magnitude per axis
