@@ -10,8 +10,10 @@ package tb_lock_model_pkg;
 
   // Lock detector rules of the phase detector chapter
   localparam int SMOOTHING_SHIFT = 6;
+  localparam int ACQUISITION_SHIFT = 8;
+  localparam int MEAN_LIMIT = 511;
   localparam int MOMENT_DEFAULT = 4095;
-  localparam int TICK_PERIOD = 32;
+  localparam int TICK_PERIOD = 64;
   localparam int LOCK_TICKS = 8;
   localparam int UNLOCK_COUNT = 16;
 
@@ -24,8 +26,13 @@ package tb_lock_model_pkg;
 
   typedef struct {
     int enter;
+    int mean;
     int leave;
   } thresholds_t;
+
+  function automatic int magnitude(input int value);
+    return value < 0 ? -value : value;
+  endfunction
 
   function automatic lock_state_t lock_default();
     return '{mean: 0, moment: MOMENT_DEFAULT, locked: 1'b0, count: 0};
@@ -33,10 +40,20 @@ package tb_lock_model_pkg;
 
   function automatic thresholds_t lock_thresholds(input int mode, input bit hierarchical);
     unique case (mode)
-      MODEL_8PSK: return '{enter: 287, leave: 389};
-      MODEL_16QAM: return hierarchical ? '{enter: 901, leave: 328} : '{enter: 164, leave: 328};
-      MODEL_64QAM: return hierarchical ? '{enter: 942, leave: 102} : '{enter: 61, leave: 102};
-      default: return '{enter: 819, leave: 1434};
+      MODEL_8PSK: return '{enter: 287, mean: 130, leave: 389};
+      MODEL_16QAM:
+      return hierarchical ?
+      '{enter: 901, mean: 160, leave: 328}
+      :
+      '{enter: 102, mean: 130, leave: 328}
+      ;
+      MODEL_64QAM:
+      return hierarchical ?
+      '{enter: 900, mean: 48, leave: 102}
+      :
+      '{enter: 48, mean: 48, leave: 102}
+      ;
+      default: return '{enter: 819, mean: 200, leave: 1434};
     endcase
   endfunction
 
@@ -56,6 +73,8 @@ package tb_lock_model_pkg;
     thresholds_t thresholds;
     int variance;
     int clipped;
+    int shift;
+    bit acquiring;
     bit quiet;
     bit loud;
     acquired = 1'b0;
@@ -69,8 +88,9 @@ package tb_lock_model_pkg;
         mode > MODEL_64QAM ? MODEL_QPSK : mode,
         hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM)
     );
-    variance = state.moment - floor_shift(longint'(state.mean) * state.mean, 6);
-    quiet = variance < thresholds.enter;
+    acquiring = hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM) && !state.locked;
+    variance = state.moment - floor_shift(longint'(state.mean) * state.mean, 8);
+    quiet = variance < thresholds.enter && magnitude(state.mean) < thresholds.mean;
     loud = variance >= thresholds.leave;
     if (state.locked) begin
       if (!loud) begin
@@ -96,8 +116,11 @@ package tb_lock_model_pkg;
     clipped = floor_shift(longint'(error_word), 2);
     if (clipped > 31) clipped = 31;
     if (clipped < -31) clipped = -31;
+    shift = acquiring ? ACQUISITION_SHIFT : SMOOTHING_SHIFT;
     state.mean = state.mean +
-        floor_shift(longint'(clipped * 16 - state.mean + 32), SMOOTHING_SHIFT);
+        floor_shift(longint'(clipped * 32 - state.mean + (1 << (shift - 1))), shift);
+    if (state.mean > MEAN_LIMIT) state.mean = MEAN_LIMIT;
+    if (state.mean < -MEAN_LIMIT) state.mean = -MEAN_LIMIT;
     state.moment = state.moment +
         floor_shift(longint'(clipped * clipped * 4 - state.moment + 32), SMOOTHING_SHIFT);
     if (acquired) begin
@@ -107,10 +130,6 @@ package tb_lock_model_pkg;
       state.mean   = 0;
       state.moment = MOMENT_DEFAULT;
     end
-  endfunction
-
-  function automatic int magnitude(input int value);
-    return value < 0 ? -value : value;
   endfunction
 
   function automatic int with_sign(input int level, input int value);
@@ -130,12 +149,38 @@ package tb_lock_model_pkg;
     return 2896;
   endfunction
 
-  // Refine a nested 64-QAM block centre when the residual lies within (316, 948)
-  function automatic int refine(input int size, input int centre);
-    int residual;
-    residual = magnitude(size - centre);
-    if (residual > 316 && residual < 948) return size > centre ? centre + 632 : centre - 632;
-    return centre;
+  // Nested 64-QAM ring limits, axis sector slopes and decision magnitudes
+  localparam int RING_LIMIT[8] = '{1432, 2318, 2924, 3421, 4038, 4597, 5076, 5791};
+  localparam int RING_SECTOR[9] = '{0, 3, 0, 3, 1, 2, 1, 1, 0};
+  localparam int RING_AXIS[9] = '{0, 1999, 0, 3223, 3685, 4469, 4813, 5437, 0};
+  localparam int RING_DIAGONAL[9] = '{632, 1264, 1896, 1896, 2528, 3160, 3160, 3792, 4424};
+
+  function automatic void nested_decision(input int size_i, input int size_q, output int level_i,
+                                          output int level_q);
+    longint larger;
+    longint smaller;
+    longint radius;
+    int ring;
+    bit axis;
+    larger  = size_i >= size_q ? size_i : size_q;
+    smaller = size_i >= size_q ? size_q : size_i;
+    radius  = 512 * larger;
+    if (473 * larger + 196 * smaller > radius) radius = 473 * larger + 196 * smaller;
+    if (362 * (larger + smaller) > radius) radius = 362 * (larger + smaller);
+    ring = 0;
+    foreach (RING_LIMIT[k]) if (radius >= 512 * longint'(RING_LIMIT[k])) ring = k + 1;
+    unique case (RING_SECTOR[ring])
+      1: axis = 32 * smaller < larger;
+      2: axis = 2 * smaller < larger;
+      3: axis = 4 * smaller < 3 * larger;
+      default: axis = 1'b0;
+    endcase
+    level_i = axis ? RING_AXIS[ring] : RING_DIAGONAL[ring];
+    level_q = axis ? 0 : RING_DIAGONAL[ring];
+    if (size_i < size_q) begin
+      level_q = level_i;
+      level_i = axis ? 0 : RING_DIAGONAL[ring];
+    end
   endfunction
 
   // Decision of the phase detector chapter, in integers
@@ -144,9 +189,6 @@ package tb_lock_model_pkg;
                                  output int a_i, output int a_q);
     int size_i;
     int size_q;
-    int centre;
-    int residual_i;
-    int residual_q;
     size_i = magnitude(w_i);
     size_q = magnitude(w_q);
     if (pilot) begin
@@ -190,27 +232,7 @@ package tb_lock_model_pkg;
       return;
     end
     if (hierarchical && mode == MODEL_64QAM) begin
-      if ((size_i < 2528) == (size_q < 2528)) begin
-        centre = size_i < 2528 ? 1264 : 3792;
-        residual_i = magnitude(size_i - centre);
-        residual_q = magnitude(size_q - centre);
-        if (residual_i > 316 && residual_i < 948 && residual_q > 316 && residual_q < 948) begin
-          a_i = refine(size_i, centre);
-          a_q = refine(size_q, centre);
-        end else begin
-          a_i = centre;
-          a_q = centre;
-        end
-      end else if (size_i >= 4424 || size_q >= 4424) begin
-        a_i = 2528;
-        a_q = 2528;
-      end else if (size_i >= 2528) begin
-        a_i = 3997;
-        a_q = 0;
-      end else begin
-        a_i = 0;
-        a_q = 3997;
-      end
+      nested_decision(size_i, size_q, a_i, a_q);
       a_i = with_sign(a_i, w_i);
       a_q = with_sign(a_q, w_q);
       return;

@@ -15,21 +15,31 @@ module tb_phase;
   localparam real LOCK_TOLERANCE_DEGREES = 1.0;
   localparam real CORDIC_GAIN = 1.6467602540312922;
   localparam real BOUNDARIES[4] = '{0.0, 1264.0, 2528.0, 2591.0};
-  localparam real HIERARCHICAL_BOUNDARIES[14] = '{
-      316.0,
-      948.0,
-      1264.0,
-      1580.0,
-      2212.0,
-      2528.0,
-      2591.0,
-      2844.0,
-      2888.0,
-      3476.0,
-      3792.0,
-      4108.0,
-      4274.0,
-      4740.0
+  localparam real HIERARCHICAL_BOUNDARIES[3] = '{2591.0, 2888.0, 4274.0};
+  localparam real NESTED_LIMITS[8] = '{
+      1432.0,
+      2318.0,
+      2924.0,
+      3421.0,
+      4038.0,
+      4597.0,
+      5076.0,
+      5791.0
+  };
+  localparam real NESTED_SECONDS[3] = '{0.0, 100.0, 250.0};
+
+  // Points on the nested sector lines, 4S = 3L, 32S = L and 2S = L, one per ring with a sector
+  typedef struct {
+    real larger;
+    real smaller;
+  } sector_point_t;
+
+  localparam sector_point_t NESTED_SECTORS[5] = '{
+      '{larger: 1600.0, smaller: 1200.0},
+      '{larger: 2400.0, smaller: 1800.0},
+      '{larger: 3712.0, smaller: 116.0},
+      '{larger: 3800.0, smaller: 1900.0},
+      '{larger: 4800.0, smaller: 150.0}
   };
   localparam real SECOND_COMPONENTS[6] = '{600.0, 1300.0, 2000.0, 2700.0, 3300.0, 4500.0};
   localparam real FINE_STEP = 0.02;
@@ -277,44 +287,49 @@ module tb_phase;
     distance = threshold_distance(a, b, thresholds, unit);
   endfunction
 
-  // Nested 64-QAM blocks at 4 and 7 with fine windows of half-width 0.5 around 1 from the centre
+  // Nested 64-QAM rings from the radius estimate, with the axis sector of each ring
   function automatic void decide_nested(input real in_i, input real in_q, output real out_i,
                                         output real out_q, output real distance);
     real unit;
     real a;
     real b;
-    real centre;
-    real level_i;
-    real level_q;
-    real thresholds[] = '{0.5, 1.5, 2.5, 3.5, 4.0, 4.5, 5.5, 6.5, 7.0, 7.5};
+    real larger;
+    real smaller;
+    real radius;
+    real radii[9] = '{2.0, 10.0, 18.0, 26.0, 34.0, 50.0, 58.0, 74.0, 98.0};
+    real slopes[9] = '{0.0, 0.75, 0.0, 0.75, 1.0 / 32.0, 0.5, 1.0 / 32.0, 1.0 / 32.0, 0.0};
+    real diagonals[9] = '{1.0, 2.0, 3.0, 3.0, 4.0, 5.0, 5.0, 6.0, 7.0};
+    real limit;
+    real level_large;
+    real level_small;
+    int ring;
     unit = 1.0 / $sqrt(42.0);
     a = absolute(in_i) / unit;
     b = absolute(in_q) / unit;
-    if ((a < 4.0) == (b < 4.0)) begin
-      centre  = a < 4.0 ? 2.0 : 6.0;
-      level_i = centre;
-      level_q = centre;
-      if (absolute(
-              absolute(a - centre) - 1.0
-          ) < 0.5 && absolute(
-              absolute(b - centre) - 1.0
-          ) < 0.5) begin
-        level_i = centre + sign(a - centre);
-        level_q = centre + sign(b - centre);
-      end
-    end else if (a >= 7.0 || b >= 7.0) begin
-      level_i = 4.0;
-      level_q = 4.0;
-    end else if (a >= 4.0) begin
-      level_i = 2.0 * $sqrt(10.0);
-      level_q = 0.0;
-    end else begin
-      level_i = 0.0;
-      level_q = 2.0 * $sqrt(10.0);
+    larger = a >= b ? a : b;
+    smaller = a >= b ? b : a;
+    radius = larger;
+    if ($cos(PI / 8.0) * larger + $sin(PI / 8.0) * smaller > radius)
+      radius = $cos(PI / 8.0) * larger + $sin(PI / 8.0) * smaller;
+    if ((larger + smaller) / $sqrt(2.0) > radius) radius = (larger + smaller) / $sqrt(2.0);
+    ring = 0;
+    distance = smaller * unit;
+    for (int k = 0; k < 8; k++) begin
+      limit = ($sqrt(radii[k]) + $sqrt(radii[k+1])) / 2.0 * (1.0 + $cos(PI / 16.0)) / 2.0;
+      if (radius >= limit) ring = k + 1;
+      if (absolute(radius - limit) * unit < distance) distance = absolute(radius - limit) * unit;
     end
-    out_i = (in_i < 0.0 ? -level_i : level_i) * unit;
-    out_q = (in_q < 0.0 ? -level_q : level_q) * unit;
-    distance = threshold_distance(a, b, thresholds, unit);
+    if (absolute(smaller - slopes[ring] * larger) * unit < distance)
+      distance = absolute(smaller - slopes[ring] * larger) * unit;
+    if (smaller < slopes[ring] * larger) begin
+      level_large = $sqrt(radii[ring]);
+      level_small = 0.0;
+    end else begin
+      level_large = diagonals[ring];
+      level_small = diagonals[ring];
+    end
+    out_i = (in_i < 0.0 ? -1.0 : 1.0) * (a >= b ? level_large : level_small) * unit;
+    out_q = (in_q < 0.0 ? -1.0 : 1.0) * (a >= b ? level_small : level_large) * unit;
   endfunction
 
   // Detectors of Table 3.1 in real arithmetic, and the smallest sign argument they use
@@ -638,7 +653,10 @@ module tb_phase;
             "tb_phase: %s %s: %0d points compared, %0d near a boundary; S-curve at %0d angles within %.5f, peak %.4f",
             sets[mode], names[detector], compared, skipped, angles, worst_curve, peak);
         check(skipped * 10 < compared, "too many points near a decision boundary");
-        check(angles >= 180, "too few S-curve angles compared");
+        // The axis decisions of the nested rule put many rotated points near a zero difference, where
+        // e2, e4 and e5 take a sign, so fewer angles are free of them.
+        check(angles >= (mode == 5 && detector != 0 && detector != 2 ? 120 : 180),
+              "too few S-curve angles compared");
       end
     end
   endtask
@@ -688,8 +706,8 @@ module tb_phase;
   task automatic test_discontinuities();
     string sets[6] = '{"QPSK", "8PSK", "16-QAM", "64-QAM", "16-QAM hierarchical", "64-QAM nested"};
     int modes[4] = '{2, 4, 3, 5};
-    real expected[4] = '{16.88, 26.41, 7.70, 4.00};
-    int steps[4] = '{1500, 1500, 600, 600};
+    real expected[4] = '{16.88, 26.41, 7.70, 18.43};
+    int steps[4] = '{1500, 1500, 600, 1000};
     real directions[2] = '{1.0, -1.0};
     real real_angle;
     real design_angle;
@@ -715,12 +733,17 @@ module tb_phase;
       end
     end
 
-    // Show the step that the outer level on the block threshold causes at zero
-    first_step(5, -0.1, 1.0, 10, real_angle, design_angle);
-    $display("tb_phase: 64-QAM nested e3 steps near zero at %.2f real, %.2f design", real_angle,
-             design_angle);
-    check(absolute(real_angle) <= 0.03 && absolute(design_angle) <= 0.1,
-          "64-QAM nested S-curve has no step at zero");
+    // Check that the nested S-curve is odd and has no step between -1 and +1 degree
+    first_step(5, -1.0, 1.0, 101, real_angle, design_angle);
+    $display(
+        "tb_phase: 64-QAM nested e3 from -1 to +1 degree, first step at %.2f real, %.2f design",
+        real_angle, design_angle);
+    check(real_angle < 0.0 && design_angle < 0.0, "64-QAM nested S-curve steps near zero");
+    for (int offset = 0; offset <= 50; offset++) begin
+      check(absolute(real'(fine_sum[50+offset] + fine_sum[50-offset])
+            ) / ERROR_SCALE / 64.0 <= 1.0 / 128.0, $sformatf(
+            "64-QAM nested S-curve is not odd at %.2f degrees", FINE_STEP * offset));
+    end
   endtask
 
   // Pilot and blind decisions, and passes that carry no symbol
@@ -803,6 +826,26 @@ module tb_phase;
                        -1);
           end
         end
+      end
+    end
+
+    $display("tb_phase: symbols on and beside every nested ring limit and sector line");
+    foreach (NESTED_LIMITS[index]) begin
+      foreach (NESTED_SECONDS[second]) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          drive_open(4, 2, 1'b1, (NESTED_LIMITS[index] + offset) / ONE,
+                     NESTED_SECONDS[second] / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+          drive_open(4, 0, 1'b1, -NESTED_SECONDS[second] / ONE,
+                     -(NESTED_LIMITS[index] + offset) / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+        end
+      end
+    end
+    foreach (NESTED_SECTORS[index]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        drive_open(4, 2, 1'b1, NESTED_SECTORS[index].larger / ONE,
+                   (NESTED_SECTORS[index].smaller + offset) / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+        drive_open(4, 3, 1'b1, -(NESTED_SECTORS[index].smaller + offset) / ONE,
+                   NESTED_SECTORS[index].larger / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
       end
     end
 
