@@ -62,7 +62,7 @@ module jd_lock_detector
   localparam thresholds_t QAM16_THRESHOLDS = '{enter: 12'd102, mean: 9'd130, leave: 12'd328};
   localparam thresholds_t QAM16_HIER_THRESHOLDS = '{
       enter: 12'd901,
-      mean: 9'd160,
+      mean: 9'd100,
       leave: 12'd328
   };
   localparam thresholds_t QAM64_THRESHOLDS = '{enter: 12'd48, mean: 9'd48, leave: 12'd102};

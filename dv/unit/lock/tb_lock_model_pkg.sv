@@ -43,7 +43,7 @@ package tb_lock_model_pkg;
       MODEL_8PSK: return '{enter: 287, mean: 130, leave: 389};
       MODEL_16QAM:
       return hierarchical ?
-      '{enter: 901, mean: 160, leave: 328}
+      '{enter: 901, mean: 100, leave: 328}
       :
       '{enter: 102, mean: 130, leave: 328}
       ;
