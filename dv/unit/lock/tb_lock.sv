@@ -7,8 +7,12 @@ module tb_lock;
   localparam real ONE = 4096.0;
   localparam int OUTPUT_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int CHANNELS = 3;
   localparam int STREAMS = 2;
+  localparam int HELD_CHANNELS = 48;
+  localparam int CHANNELS = 3 + HELD_CHANNELS;
+  localparam int HELD_SYMBOLS = 4000;
+  localparam int HELD_LOCK_LIMIT = 2000;
+  localparam int HELD_SETS = 6;
 
   typedef struct {
     string       name;
@@ -294,7 +298,7 @@ module tb_lock;
   endtask
 
   function automatic int variance_of(input lock_state_t state);
-    return state.moment - floor_shift(longint'(state.mean) * state.mean, 6);
+    return state.moment - floor_shift(longint'(state.mean) * state.mean, 8);
   endfunction
 
   // Pick the next error word that moves the model's variance toward a target. With side -1 the
@@ -352,6 +356,8 @@ module tb_lock;
     land_on(2, 901, -1, 200, landed);
     check(landed && channels[2].model.count > 0,
           "variance never landed on the entry threshold with ticks counted");
+    check(magnitude(channels[2].model.mean) < 100,
+          "the mean keeps the entry test from the variance");
     send_word(2, 0);
     check(channels[2].model.count == 0, "a variance on the entry threshold counts as quiet");
     while (!channels[2].model.locked) hold_variance(2, 700, 1);
@@ -371,6 +377,165 @@ module tb_lock;
              channels[2].acquired_at[0], channels[2].lost_at[0]);
   endtask
 
+  // Pick the next error word that moves the model's mean toward a target from below
+  function automatic int steer_mean(input int index, input int target, output bit hit);
+    lock_state_t trial;
+    bit acquired;
+    bit lost;
+    int best;
+    int best_distance;
+    best = 0;
+    best_distance = 1 << 30;
+    hit = 1'b0;
+    for (int e = -31; e <= 31; e++) begin
+      trial = channels[index].model;
+      lock_update(trial, 4 * e, 1, channels[index].mode, channels[index].hierarchical, 1'b0,
+                  acquired, lost);
+      if (trial.mean > target) continue;
+      if (target - trial.mean < best_distance) begin
+        best_distance = target - trial.mean;
+        best = 4 * e;
+      end
+    end
+    hit = best_distance == 0;
+    return best;
+  endfunction
+
+  // Put the mean exactly on its entry threshold while the variance is low and ticks are counted
+  task automatic test_mean_edge();
+    bit hit;
+    channels[2] = new_channel("16-QAM mean edge", 6'd17, MODEL_16QAM, 20.0, 0.0);
+    clear = '{valid: 1'b1, channel: channels[2].channel};
+    next_cycle();
+    $display("tb_lock: mean exactly on the entry threshold while counting ticks");
+    while (channels[2].model.count == 0) hold_variance(2, 300, 1);
+    hit = 1'b0;
+    for (int count = 0; count < 2000 && !hit; count++) begin
+      int target;
+      bit step_hit;
+      target = channels[2].model.mean + 1 < 100 ? channels[2].model.mean + 1 : 100;
+      send_word(2, steer_mean(2, target, step_hit));
+      hit = channels[2].model.mean == 100;
+    end
+    check(hit && channels[2].model.count > 0 && variance_of(channels[2].model) < 901,
+          "mean never landed on its entry threshold with a low variance and ticks counted");
+    send_word(2, 0);
+    check(channels[2].model.count == 0, "a mean on the entry threshold counts as quiet");
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+  endtask
+
+  // Phase error held on many channels at once, each from the default context
+  task automatic test_held();
+    string set_names[HELD_SETS] = '{
+        "QPSK",
+        "8PSK",
+        "16-QAM full",
+        "16-QAM hierarchical",
+        "64-QAM full",
+        "64-QAM nested"
+    };
+    int set_modes[HELD_SETS] = '{
+        MODEL_QPSK,
+        MODEL_8PSK,
+        MODEL_16QAM,
+        MODEL_16QAM,
+        MODEL_64QAM,
+        MODEL_64QAM
+    };
+    bit set_hierarchical[HELD_SETS] = '{0, 0, 0, 1, 0, 1};
+    real never_degrees[HELD_SETS] = '{15.0, 10.0, 10.0, 10.0, 6.0, 6.0};
+    real always_degrees[HELD_SETS] = '{6.0, 4.0, 4.0, 2.0, 1.0, 1.0};
+    real snrs[2] = '{20.0, 30.0};
+    typedef struct {
+      int  set;
+      real snr_db;
+      real angle;
+    } held_case_t;
+    held_case_t cases[$];
+    real angles[$];
+    real hang_up;
+    int first;
+    int index;
+    int id;
+
+    // List the cases, one channel each
+    for (int set = 0; set < HELD_SETS; set++) begin
+      hang_up = set_modes[set] == MODEL_8PSK ? 22.5 : 45.0;
+      angles = '{
+          0.0,
+          1.0,
+          always_degrees[set],
+          never_degrees[set] - 1.0,
+          never_degrees[set],
+          never_degrees[set] + 5.0,
+          hang_up
+      };
+      foreach (angles[k]) begin
+        bit repeated;
+        repeated = 1'b0;
+        for (int j = 0; j < k; j++) if (angles[j] == angles[k]) repeated = 1'b1;
+        if (repeated) continue;
+        foreach (snrs[n]) cases.push_back('{set: set, snr_db: snrs[n], angle: angles[k]});
+      end
+    end
+    $display("tb_lock: held phase error, %0d cases of %0d symbols from the default context",
+             cases.size(), HELD_SYMBOLS);
+
+    // Run them in groups on the held channels
+    for (first = 0; first < cases.size(); first += HELD_CHANNELS) begin
+      id = 0;
+      for (int k = 0; k < HELD_CHANNELS && first + k < cases.size(); k++) begin
+        held_case_t entry;
+        entry = cases[first+k];
+        while (id == 5 || id == 17 || id == 42) id++;
+        index = 3 + k;
+        channels[index] = new_channel(
+            $sformatf(
+                "%s %.0f dB %.1f deg", set_names[entry.set], entry.snr_db, entry.angle
+            ),
+            channel_t'(id),
+            set_modes[entry.set],
+            entry.snr_db,
+            entry.angle,
+            set_hierarchical[entry.set]
+        );
+        clear = '{valid: 1'b1, channel: channel_t'(id)};
+        next_cycle();
+        id++;
+      end
+      repeat (OUTPUT_DELAY + 4) next_cycle();
+      for (int symbol = 0; symbol < HELD_SYMBOLS; symbol++) begin
+        for (int k = 0; k < HELD_CHANNELS && first + k < cases.size(); k++) begin
+          send(3 + k, channels[3+k].snr_db, 1'b0, 1'b0);
+        end
+      end
+      repeat (OUTPUT_DELAY + 4) next_cycle();
+
+      // Judge each channel against the lock angles
+      for (int k = 0; k < HELD_CHANNELS && first + k < cases.size(); k++) begin
+        held_case_t entry;
+        bit acquired;
+        int at;
+        entry = cases[first+k];
+        index = 3 + k;
+        acquired = channels[index].acquired_at.size() > 0;
+        at = acquired ? channels[index].acquired_at[0] : -1;
+        $display("tb_lock: %s: lock acquired at %0d", channels[index].name, at);
+        if (entry.angle >= never_degrees[entry.set] && entry.angle <= hang_up_of(entry.set))
+          check(!acquired, $sformatf("%s: lock acquired at %0d", channels[index].name, at));
+        if (entry.angle <= always_degrees[entry.set])
+          check(
+              acquired && at <= HELD_LOCK_LIMIT, $sformatf(
+              "%s: lock acquired at %0d, later than %0d", channels[index].name, at, HELD_LOCK_LIMIT
+              ));
+      end
+    end
+  endtask
+
+  function automatic real hang_up_of(input int set);
+    return set == 1 ? 22.5 : 45.0;
+  endfunction
+
   // Interleave both channels, each at the minimum spacing, for a number of symbol pairs
   task automatic run(input int pairs, input real decay, input real burst_db[STREAMS]);
     for (int count = 0; count < pairs; count++) begin
@@ -385,12 +550,12 @@ module tb_lock;
 
   function automatic channel_state_t new_channel(input string name, input channel_t channel,
                                                  input int mode, input real snr_db,
-                                                 input real phase);
+                                                 input real phase, input bit hierarchical = 1'b1);
     channel_state_t state;
     state.name = name;
     state.channel = channel;
     state.mode = mode;
-    state.hierarchical = 1'b1;
+    state.hierarchical = hierarchical;
     state.snr_db = snr_db;
     state.phase = phase;
     state.symbols = 0;
@@ -436,9 +601,9 @@ module tb_lock;
     rst_n = 1'b1;
 
     $display("tb_lock: acquisition from 30 and -15 degrees");
-    run(1500, 0.99, quiet);
+    run(3000, 0.99, quiet);
     for (int index = 0; index < STREAMS; index++) begin
-      expect_within(index, "lock acquired", channels[index].acquired_at, 1, 224, 1500);
+      expect_within(index, "lock acquired", channels[index].acquired_at, 1, 448, 3000);
       check(channels[index].model.locked, "channel not locked after acquisition");
     end
 
@@ -482,19 +647,20 @@ module tb_lock;
 
     $display("tb_lock: the phase returns and the lock comes back");
     mark = channels[0].symbols;
-    run(2000, 0.99, quiet);
+    run(3000, 0.99, quiet);
     for (int index = 0; index < STREAMS; index++) begin
-      expect_within(index, "lock acquired", channels[index].acquired_at, 2, mark + 224,
-                    mark + 2000);
+      expect_within(index, "lock acquired", channels[index].acquired_at, 2, mark + 448,
+                    mark + 3000);
     end
 
     $display("tb_lock: a 300-symbol noise burst at 0 dB on the 16-QAM channel only");
     mark  = channels[0].symbols;
     burst = '{0.0, -1000.0};
     run(300, 0.0, burst);
-    run(1500, 0.0, quiet);
+    run(3000, 0.0, quiet);
     expect_within(0, "lock lost", channels[0].lost_at, 2, mark + 16, mark + 300);
-    expect_within(0, "lock acquired", channels[0].acquired_at, 3, mark + 300 + 224, mark + 1800);
+    expect_within(0, "lock acquired", channels[0].acquired_at, 3, mark + 300 + 448,
+                  mark + 300 + 3000);
     check(channels[1].lost_at.size() == 1, "burst on one channel moves the other");
 
     $display("tb_lock: a channel clear restarts the 16-QAM channel unlocked");
@@ -503,8 +669,8 @@ module tb_lock;
     channels[0].model = lock_default();
     next_cycle();
     mark = channels[0].symbols;
-    run(1000, 0.0, quiet);
-    expect_within(0, "lock acquired", channels[0].acquired_at, 4, mark + 224, mark + 1000);
+    run(2000, 0.0, quiet);
+    expect_within(0, "lock acquired", channels[0].acquired_at, 4, mark + 448, mark + 2000);
 
     $display("tb_lock: blind mode holds the default state");
     for (int count = 0; count < 20; count++) begin
@@ -517,6 +683,8 @@ module tb_lock;
     repeat (OUTPUT_DELAY + 4) next_cycle();
 
     test_threshold_edges();
+    test_mean_edge();
+    test_held();
 
     check(expect_queue.size() == 0 && event_queue.size() == 0, "outputs still expected");
     $display("tb_lock: %0d checks, %0d failed", checks, errors);
