@@ -202,6 +202,60 @@ def decide(w, name, hierarchical=False):
     return decide_full(w, name)
 
 
+# Lock detector thresholds per decision set: variance to enter, mean to enter, variance to leave
+LOCK_THRESHOLDS = {
+    ("QPSK", False): (819 / 4096, 200 / 1024, 1434 / 4096),
+    ("8PSK", False): (287 / 4096, 130 / 1024, 389 / 4096),
+    ("16QAM", False): (102 / 4096, 130 / 1024, 328 / 4096),
+    ("16QAM", True): (901 / 4096, 100 / 1024, 328 / 4096),
+    ("64QAM", False): (48 / 4096, 48 / 1024, 102 / 4096),
+    ("64QAM", True): (900 / 4096, 48 / 1024, 102 / 4096),
+}
+
+
+class LockDetector:
+    """Mean and variance lock detector in real arithmetic, one state per row.
+    The mean of the hierarchical or nested error is averaged over 256 symbols,
+    every other average over 64."""
+
+    TICK = 64
+    LOCK_TICKS = 8
+    UNLOCK_COUNT = 16
+    MEAN_LIMIT = 511 / 1024
+
+    def __init__(self, rows, name, hierarchical):
+        self.hierarchical = hierarchical and name in ("16QAM", "64QAM")
+        self.enter, self.mean_limit, self.leave = LOCK_THRESHOLDS[(name, self.hierarchical)]
+        self.mean = np.zeros(rows)
+        self.moment = np.full(rows, 4095 / 4096)
+        self.locked = np.zeros(rows, dtype=bool)
+        self.count = np.zeros(rows, dtype=np.int64)
+
+    def update(self, error, index):
+        """Judge the old averages, then fold in the error of symbol index.
+        Returns the masks of lock acquired and lock lost."""
+        spread = self.moment - self.mean**2
+        quiet = (spread < self.enter) & (np.abs(self.mean) < self.mean_limit)
+        loud = spread >= self.leave
+        tick = index % self.TICK == 0
+        locked = self.locked
+        acquired = ~locked & quiet & tick & (self.count == self.LOCK_TICKS - 1)
+        lost = locked & loud & (self.count == self.UNLOCK_COUNT - 1)
+        step_up = np.where(acquired | lost, 0, self.count + 1)
+        self.count = np.where(locked, np.where(loud, step_up, 0),
+                              np.where(~quiet, 0, np.where(tick, step_up, self.count)))
+
+        # Smooth the clipped error, slower on the acquisition decision
+        clipped = np.clip(error, -31 / 32, 31 / 32)
+        rate = np.where(self.hierarchical & ~locked, 1 / 256, 1 / 64)
+        self.mean = np.clip(self.mean + (clipped - self.mean) * rate, -self.MEAN_LIMIT, self.MEAN_LIMIT)
+        self.moment = self.moment + (clipped**2 - self.moment) / 64
+        self.mean = np.where(acquired | lost, 0.0, self.mean)
+        self.moment = np.where(acquired, 0.0, np.where(lost, 4095 / 4096, self.moment))
+        self.locked = (locked | acquired) & ~lost
+        return acquired, lost
+
+
 # Detectors of the thesis, table 3.1
 def detector(w, d, kind):
     wi, wq = w.real, w.imag

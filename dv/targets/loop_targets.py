@@ -29,7 +29,7 @@ VARIANCE_JUDGED = "e1"
 VARIANCE_DAMPING = 1 / np.sqrt(2)
 VARIANCE_DAMPING_RANGE = (0.6, 0.85)
 VARIANCE_CHANNELS = 6
-VARIANCE_MODEL_ROWS = 120
+VARIANCE_MODEL_ROWS = 60
 VARIANCE_SETTLE = 5000
 VARIANCE_START_DEG = 10.0
 VARIANCE_MAGNITUDE = 0.5
@@ -40,6 +40,8 @@ BOUND_LIMIT_DB = 1.0
 LOCK_DETECTOR = "e3"
 LOCK_DAMPING = 1.25
 LOCK_DAMPING_RANGE = (1.1, 1.4)
+# Each case runs its own trials: the gains of the measurement and the damping of the gain equation
+LOCK_CASES = (("damped", LOCK_DAMPING, LOCK_DAMPING_RANGE), ("standard", 1 / np.sqrt(2), (0.6, 0.85)))
 LOCK_TRIALS = 1000
 LOCK_ES_N0_DB = 20.0
 LOCK_LENGTH = 4000
@@ -56,11 +58,6 @@ STUDY_SEED = 4177
 STUDY_TRIALS = 500
 STUDY_BANDWIDTH = (0.9e-3, 1.1e-3)
 STUDY_DAMPING = (0.6, 2.2)
-
-# Lock detector thresholds of hierarchical 16-QAM, in signal units squared
-LOCK_ENTER = 901 / 4096
-LOCK_LEAVE = 328 / 4096
-
 
 def log(text):
     print(f"targets: {text}", flush=True)
@@ -168,24 +165,26 @@ def generate(folder):
     gains = {}
     cases = [(name, es_n0_db, detector, VARIANCE_DAMPING, VARIANCE_DAMPING_RANGE)
              for name, es_n0_db in VARIANCE_POINTS for detector in VARIANCE_DETECTORS]
-    cases.append(("16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR, LOCK_DAMPING, LOCK_DAMPING_RANGE))
-    for name, es_n0_db, detector, damping, damping_range in cases:
+    trials = LOCK_TRIALS * len(LOCK_CASES)
+    for label, damping, damping_range in LOCK_CASES:
+        cases.append(("16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR, damping, damping_range, label))
+    for name, es_n0_db, detector, damping, damping_range, *label in cases:
         ke, _ = fm.detector_gain(name, detector, es_n0_db, count=1000000, seed=21)
         chosen = choose_gains(ke, damping, damping_range)
-        gains[(name, es_n0_db, detector)] = chosen
-        log(f"gains for {name} at {es_n0_db:.0f} dB with {detector}: Ke {ke:.3f}, alpha "
+        gains[(name, es_n0_db, detector, *label)] = chosen
+        log(f"gains for {name} at {es_n0_db:.0f} dB with {detector} {''.join(label)}: Ke {ke:.3f}, alpha "
             f"0x{chosen['alpha_byte']:02x} ({chosen['alpha']:.3e} rad), beta 0x{chosen['beta_byte']:02x} "
             f"({chosen['beta']:.3e} rad), damping {chosen['damping']:.3f}, BL*Ts {chosen['bandwidth']:.4e}")
 
     # Lay out the lock trials on the remaining channels
     lock_channels = CHANNELS - len(VARIANCE_POINTS) * len(VARIANCE_DETECTORS) * VARIANCE_CHANNELS
-    periods = -(-LOCK_TRIALS // lock_channels)
+    periods = -(-trials // lock_channels)
     rounds = -(-periods * LOCK_PERIOD // BURST_ROUNDS) * BURST_ROUNDS
     kind = np.zeros((rounds, CHANNELS), dtype=np.int64)
     count = np.zeros((rounds, CHANNELS), dtype=np.int64)
     config = np.zeros((rounds, CHANNELS), dtype=np.int64)
     words = np.zeros((rounds, CHANNELS), dtype=np.int64)
-    log(f"{rounds} symbols per channel on {CHANNELS} channels, {LOCK_TRIALS} lock trials on {lock_channels} "
+    log(f"{rounds} symbols per channel on {CHANNELS} channels, {trials} lock trials on {lock_channels} "
         f"channels")
 
     # Fill the variance channels, one long run each
@@ -207,11 +206,12 @@ def generate(folder):
                                               "first": channel - VARIANCE_CHANNELS}
 
     # Fill the lock channels, a channel clear after every trial
-    lock_words = np.zeros((LOCK_TRIALS, LOCK_LENGTH), dtype=np.int64)
-    lock_thetas = 2 * np.pi * source.uniform(LOCK_TRIALS)
-    lock_place = np.zeros((LOCK_TRIALS, 2), dtype=np.int64)
-    chosen = gains[("16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR)]
-    for trial in range(LOCK_TRIALS):
+    lock_words = np.zeros((trials, LOCK_LENGTH), dtype=np.int64)
+    lock_thetas = 2 * np.pi * source.uniform(trials)
+    lock_place = np.zeros((trials, 2), dtype=np.int64)
+    for trial in range(trials):
+        label = LOCK_CASES[trial // LOCK_TRIALS][0]
+        chosen = gains[("16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR, label)]
         lane = channel + trial % lock_channels
         start = (trial // lock_channels) * LOCK_PERIOD
         lock_words[trial] = received_words(source, "16QAM", LOCK_LENGTH, LOCK_ES_N0_DB, lock_thetas[trial])
@@ -242,9 +242,9 @@ def generate(folder):
              **{f"words_{name}": variance[name]["words"] for name in variance},
              **{f"thetas_{name}": variance[name]["thetas"] for name in variance},
              **{f"first_{name}": variance[name]["first"] for name in variance},
-             **{f"gains_{name}_{int(es)}_{detector}": np.array([gains[(name, es, detector)][key] for key in
-                                                                GAIN_KEYS])
-                for name, es, detector in gains})
+             **{"gains_" + "_".join([name, str(int(es)), detector, *label]):
+                np.array([gains[(name, es, detector, *label)][key] for key in GAIN_KEYS])
+                for name, es, detector, *label in gains})
     (folder / "stimulus.part.npz").replace(folder / "stimulus.npz")
     staged.replace(folder / "stimulus.txt")
     log(f"wrote {lines} cycles and {symbols} symbol passes to {folder / 'stimulus.txt'}")
@@ -263,10 +263,8 @@ def model_loop(received, name, detectors, alpha, beta, hierarchical, switch=True
     queue = np.zeros((LOOP_DELAY + 1, rows))
     phase = np.zeros(rows)
     freq = np.zeros(rows)
-    mean = np.zeros(rows)
-    moment = np.full(rows, 4095 / 4096)
+    lock = fm.LockDetector(rows, name, hierarchical)
     locked = np.zeros(rows, dtype=bool)
-    ticks = np.zeros(rows, dtype=np.int64)
     for n in range(length):
         if n and n % 20000 == 0:
             log(f"  {n} of {length} symbols")
@@ -281,7 +279,7 @@ def model_loop(received, name, detectors, alpha, beta, hierarchical, switch=True
 
         # Decide with the lock state, then detect
         if hierarchical:
-            decision = np.where(locked, fm.decide_full(w, name), fm.decide_hier16(w))
+            decision = np.where(locked, fm.decide_full(w, name), fm.decide(w, name, hierarchical=True))
         else:
             decision = fm.decide_full(w, name)
         if len(kinds) == 1:
@@ -295,32 +293,16 @@ def model_loop(received, name, detectors, alpha, beta, hierarchical, switch=True
         if not hierarchical:
             continue
 
-        # Move the lock state on the old averages
-        spread = moment - mean**2
-        quiet = spread < LOCK_ENTER
-        loud = spread >= LOCK_LEAVE
-        tick = n % 32 == 0
-        acquired = ~locked & quiet & tick & (ticks == 7)
-        lost = locked & loud & (ticks == 15)
-        ticks = np.where(~locked & ~quiet, 0, ticks)
-        ticks = np.where(~locked & quiet & tick & ~acquired, ticks + 1, ticks)
-        ticks = np.where(locked & ~loud, 0, ticks)
-        ticks = np.where(locked & loud & ~lost, ticks + 1, ticks)
-        ticks = np.where(acquired | lost, 0, ticks)
-
-        # Smooth the clipped error and restart on a change
-        clipped = np.clip(error, -31 / 32, 31 / 32)
-        mean = mean + (clipped - mean) / 64
-        moment = moment + (clipped**2 - moment) / 64
-        mean = np.where(acquired | lost, 0.0, mean)
-        moment = np.where(acquired, 0.0, np.where(lost, 4095 / 4096, moment))
+        # Move the lock state on the old averages, and keep the decisions without the switch
+        lock.update(error, n)
         if switch:
-            locked = (locked | acquired) & ~lost
+            locked = lock.locked.copy()
     return estimate, locked_trace
 
 
-def gains_of(stimulus, name, es_n0_db, detector):
-    return dict(zip(GAIN_KEYS, stimulus[f"gains_{name}_{int(es_n0_db)}_{detector}"]))
+def gains_of(stimulus, name, es_n0_db, detector, label=None):
+    key = "_".join([name, str(int(es_n0_db)), detector] + ([label] if label else []))
+    return dict(zip(GAIN_KEYS, stimulus[f"gains_{key}"]))
 
 
 def row_variances(thetas, estimate, magnitude):
@@ -365,15 +347,19 @@ def model(folder):
             results[f"bound_rows_{name}_{detector}"] = variances[span]
             first = span.stop
 
-    # Lock trials on the testbench's noise
-    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR)
+    # Lock trials on the testbench's noise, each case with its own gains
     received = word_to_complex(stimulus["lock_words"]) * CORDIC_GAIN / SIGNAL_ONE
+    alphas = np.zeros(len(received))
+    betas = np.zeros(len(received))
+    for index, (label, _, _) in enumerate(LOCK_CASES):
+        gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR, label)
+        alphas[index * LOCK_TRIALS:(index + 1) * LOCK_TRIALS] = gains["alpha"]
+        betas[index * LOCK_TRIALS:(index + 1) * LOCK_TRIALS] = gains["beta"]
     log(f"model of {len(received)} lock trials of 16QAM at {LOCK_ES_N0_DB:.0f} dB")
-    estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, gains["alpha"], gains["beta"], True)
+    estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, alphas, betas, True)
     results["estimate_lock"] = estimate
     log("model of the same lock trials with hierarchical decisions to the end")
-    estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, gains["alpha"], gains["beta"], True,
-                             switch=False)
+    estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, alphas, betas, True, switch=False)
     results["estimate_hierarchical"] = estimate
     np.savez(folder / "model.npz", **results)
     log(f"wrote {folder / 'model.npz'}")
@@ -424,6 +410,28 @@ def study():
             f"{100 * shares[1][0]:.1f} % (median {shares[1][1]:.0f})")
 
 
+# Lock share against the mean threshold of the hierarchical 16-QAM lock detector
+def study_switch():
+    source = fm.NoiseSource(STUDY_SEED)
+    trials = 400
+    thetas = 2 * np.pi * source.uniform(trials)
+    received = np.array([word_to_complex(received_words(source, "16QAM", LOCK_LENGTH, LOCK_ES_N0_DB, theta))
+                         for theta in thetas]) * CORDIC_GAIN / SIGNAL_ONE
+    enter, chosen, leave = fm.LOCK_THRESHOLDS[("16QAM", True)]
+    log(f"{trials} trials of 16QAM at {LOCK_ES_N0_DB:.0f} dB with {LOCK_DETECTOR}, lock within {LOCK_LIMIT} "
+        f"symbols, against the mean threshold of the hierarchical lock detector")
+    for mean_limit in (160 / 1024, chosen):
+        fm.LOCK_THRESHOLDS[("16QAM", True)] = (enter, mean_limit, leave)
+        for alpha_byte, beta_byte in ((0xAB, 0x32), (0x6A, 0xF5), (0xEB, 0x33)):
+            alpha = fm.gain_value(alpha_byte) * np.pi / 4
+            beta = fm.gain_value(beta_byte) * np.pi / 4
+            estimate, _ = model_loop(received, "16QAM", LOCK_DETECTOR, alpha, beta, True)
+            share, median = lock_share(thetas, received, estimate)
+            log(f"  mean threshold {round(mean_limit * 1024)}, alpha 0x{alpha_byte:02x} beta 0x{beta_byte:02x}: "
+                f"{100 * share:.1f} % locked (median {median:.0f})")
+    fm.LOCK_THRESHOLDS[("16QAM", True)] = (enter, chosen, leave)
+
+
 # Response of the testbench, one line per symbol
 def read_response(path, kind, counts):
     raw = np.fromfile(path, dtype=np.uint8)
@@ -463,7 +471,56 @@ def db(value):
     return 10 * np.log10(value)
 
 
-def check(folder, response):
+def judge_lock(stimulus, results, rotated, locked, index, label):
+    """Verdict of target (c) on one case of lock trials, 1 on a miss."""
+    log(f"target (c), 16QAM at {LOCK_ES_N0_DB:.0f} dB, hierarchical decisions, {LOCK_DETECTOR}, "
+        f"{label} gains, lock = phase error within {LOCK_TOLERANCE_DEG} deg of a quarter turn to the "
+        f"end of {LOCK_LENGTH} symbols")
+    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR, label)
+    trials = slice(index * LOCK_TRIALS, (index + 1) * LOCK_TRIALS)
+    place = stimulus["lock_place"][trials]
+    thetas = stimulus["lock_thetas"][trials]
+    rows = np.arange(LOCK_LENGTH)[None, :] + place[:, 1:2]
+    lanes = np.broadcast_to(place[:, 0:1], rows.shape)
+    phase, magnitude = rtl_phase(rotated[rows, lanes], stimulus["lock_words"][trials])
+    rtl_flag = locked[rows, lanes]
+    keep = magnitude >= LOCK_MAGNITUDE
+    tolerance = np.deg2rad(LOCK_TOLERANCE_DEG)
+
+    def lock_times(estimate, tolerance=tolerance):
+        error = fm.wrap(thetas[:, None] - estimate, np.pi / 2)
+        outside = (np.abs(error) >= tolerance) & keep
+        return np.where(outside.any(axis=1), LOCK_LENGTH - np.argmax(outside[:, ::-1], axis=1), 0)
+
+    rtl_times = lock_times(phase)
+    model_times = lock_times(results["estimate_lock"][trials])
+    rtl_share = np.mean(rtl_times <= LOCK_LIMIT)
+    model_share = np.mean(model_times <= LOCK_LIMIT)
+    kept_times = lock_times(results["estimate_hierarchical"][trials])
+    kept_share = np.mean(kept_times <= LOCK_LIMIT)
+    flag_times = np.where(rtl_flag[:, -1], LOCK_LENGTH - np.argmax(~rtl_flag[:, ::-1], axis=1), LOCK_LENGTH + 1)
+    flag_share = np.mean(flag_times <= LOCK_LIMIT)
+    agree = np.mean((rtl_times <= LOCK_LIMIT) == (model_times <= LOCK_LIMIT))
+    verdict = "PASS" if rtl_share >= LOCK_SHARE else "FAIL"
+    log(f"  alpha 0x{int(gains['alpha_byte']):02x} beta 0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f} "
+        f"of full decisions, linear BL*Ts {gains['bandwidth']:.4e}, damping {gains['damping']:.3f}")
+    log(f"  design: {100 * rtl_share:.1f} % of {LOCK_TRIALS} trials locked within {LOCK_LIMIT} symbols "
+        f"(median {np.median(rtl_times):.0f}, 95th percentile {np.percentile(rtl_times, 95):.0f}), "
+        f"target {100 * LOCK_SHARE:.0f} %: {verdict}")
+    log(f"  model on the same noise: {100 * model_share:.1f} % (median {np.median(model_times):.0f}), "
+        f"same verdict in {100 * agree:.1f} % of trials")
+    log(f"  model without the switch to full decisions: {100 * kept_share:.1f} % "
+        f"(median {np.median(kept_times):.0f}), for information")
+    for degrees in LOCK_SENSITIVITY_DEG:
+        wider = lock_times(phase, np.deg2rad(degrees))
+        log(f"  design with a {degrees} deg tolerance: {100 * np.mean(wider <= LOCK_LIMIT):.1f} % "
+            f"(median {np.median(wider):.0f}), for information")
+    log(f"  design lock flag set by symbol {LOCK_LIMIT} and held to the end: {100 * flag_share:.1f} % "
+        f"(median {np.median(flag_times):.0f}), for information")
+    return int(verdict == "FAIL")
+
+
+def check(folder, response, part):
     stimulus = np.load(folder / "stimulus.npz")
     results = np.load(folder / "model.npz")
     kind = stimulus["kind"]
@@ -472,9 +529,11 @@ def check(folder, response):
     log(f"read {np.count_nonzero(kind == KIND_SYMBOL)} rotated symbols from the testbench")
 
     # Target (b): variance against the model and the bound
-    log(f"target (b), steady-state phase-error variance, full decisions, the bound judged with "
-        f"{VARIANCE_JUDGED} only")
-    for name, es_n0_db in VARIANCE_POINTS:
+    variance_points = VARIANCE_POINTS if part == "main" else ()
+    if part == "main":
+        log(f"target (b), steady-state phase-error variance, full decisions, the bound judged with "
+            f"{VARIANCE_JUDGED} only")
+    for name, es_n0_db in variance_points:
         for detector in VARIANCE_DETECTORS:
             case = f"{name}_{detector}"
             gains = gains_of(stimulus, name, es_n0_db, detector)
@@ -521,50 +580,9 @@ def check(folder, response):
                 f"+-{BOUND_LIMIT_DB} dB: {bound_verdict}")
 
     # Target (c): lock time from a uniformly random phase
-    log(f"target (c), 16QAM at {LOCK_ES_N0_DB:.0f} dB, hierarchical decisions, {LOCK_DETECTOR}, "
-        f"lock = phase error within {LOCK_TOLERANCE_DEG} deg of a quarter turn to the end of "
-        f"{LOCK_LENGTH} symbols")
-    gains = gains_of(stimulus, "16QAM", LOCK_ES_N0_DB, LOCK_DETECTOR)
-    place = stimulus["lock_place"]
-    thetas = stimulus["lock_thetas"]
-    rows = np.arange(LOCK_LENGTH)[None, :] + place[:, 1:2]
-    lanes = np.broadcast_to(place[:, 0:1], rows.shape)
-    phase, magnitude = rtl_phase(rotated[rows, lanes], stimulus["lock_words"])
-    rtl_flag = locked[rows, lanes]
-    keep = magnitude >= LOCK_MAGNITUDE
-    tolerance = np.deg2rad(LOCK_TOLERANCE_DEG)
-
-    def lock_times(estimate, tolerance=tolerance):
-        error = fm.wrap(thetas[:, None] - estimate, np.pi / 2)
-        outside = (np.abs(error) >= tolerance) & keep
-        return np.where(outside.any(axis=1), LOCK_LENGTH - np.argmax(outside[:, ::-1], axis=1), 0)
-
-    rtl_times = lock_times(phase)
-    model_times = lock_times(results["estimate_lock"])
-    rtl_share = np.mean(rtl_times <= LOCK_LIMIT)
-    model_share = np.mean(model_times <= LOCK_LIMIT)
-    kept_times = lock_times(results["estimate_hierarchical"])
-    kept_share = np.mean(kept_times <= LOCK_LIMIT)
-    flag_times = np.where(rtl_flag[:, -1], LOCK_LENGTH - np.argmax(~rtl_flag[:, ::-1], axis=1), LOCK_LENGTH + 1)
-    flag_share = np.mean(flag_times <= LOCK_LIMIT)
-    agree = np.mean((rtl_times <= LOCK_LIMIT) == (model_times <= LOCK_LIMIT))
-    verdict = "PASS" if rtl_share >= LOCK_SHARE else "FAIL"
-    failures += verdict == "FAIL"
-    log(f"  alpha 0x{int(gains['alpha_byte']):02x} beta 0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f} "
-        f"of full decisions, linear BL*Ts {gains['bandwidth']:.4e}, damping {gains['damping']:.3f}")
-    log(f"  design: {100 * rtl_share:.1f} % of {LOCK_TRIALS} trials locked within {LOCK_LIMIT} symbols "
-        f"(median {np.median(rtl_times):.0f}, 95th percentile {np.percentile(rtl_times, 95):.0f}), "
-        f"target {100 * LOCK_SHARE:.0f} %: {verdict}")
-    log(f"  model on the same noise: {100 * model_share:.1f} % (median {np.median(model_times):.0f}), "
-        f"same verdict in {100 * agree:.1f} % of trials")
-    log(f"  model without the switch to full decisions: {100 * kept_share:.1f} % "
-        f"(median {np.median(kept_times):.0f}), for information")
-    for degrees in LOCK_SENSITIVITY_DEG:
-        wider = lock_times(phase, np.deg2rad(degrees))
-        log(f"  design with a {degrees} deg tolerance: {100 * np.mean(wider <= LOCK_LIMIT):.1f} % "
-            f"(median {np.median(wider):.0f}), for information")
-    log(f"  design lock flag set by symbol {LOCK_LIMIT} and held to the end: {100 * flag_share:.1f} % "
-        f"(median {np.median(flag_times):.0f}), for information")
+    for index, (label, _, _) in enumerate(LOCK_CASES):
+        if (index == 0) == (part == "main"):
+            failures += judge_lock(stimulus, results, rotated, locked, index, label)
 
     if failures:
         log(f"{failures} figures miss their targets")
@@ -577,9 +595,11 @@ def check(folder, response):
 
 def main():
     parser = argparse.ArgumentParser(description="Accuracy targets (b) and (c)")
-    parser.add_argument("step", choices=("generate", "model", "check", "study"))
+    parser.add_argument("step", choices=("generate", "model", "check", "study", "study-switch"))
     parser.add_argument("--folder", default="build/targets", type=Path)
     parser.add_argument("--response", default="build/test/unit/targets/1/response.txt", type=Path)
+    parser.add_argument("--part", choices=("main", "damping"), default="main",
+                        help="judge targets (b) and (c) at the measurement gains, or (c) at damping 0.707")
     args = parser.parse_args()
     if args.step == "generate":
         generate(args.folder)
@@ -587,9 +607,11 @@ def main():
         model(args.folder)
     elif args.step == "study":
         study()
+    elif args.step == "study-switch":
+        study_switch()
     else:
         try:
-            return check(args.folder, args.response)
+            return check(args.folder, args.response, args.part)
         except (OSError, ValueError, KeyError) as problem:
             log(f"cannot check: {problem}")
             print("TEST FAILED", flush=True)

@@ -11,7 +11,7 @@ CLEAN_DIRS += $(TARGETS_DIR)
 .PHONY: test-targets
 test: test-targets
 
-test-targets: $(TARGETS_DIR)/result
+test-targets: $(TARGETS_DIR)/result $(TARGETS_DIR)/damping/result
 	@scripts/test_summary.sh "Accuracy targets" $^
 
 # Write the received symbols before any run of the loop testbench
@@ -42,4 +42,12 @@ $(TARGETS_DIR)/result: $(TARGETS_RUN)/result $(TARGETS_DIR)/model.npz FORCE
 	@scripts/run_test.sh $@ $(@D)/check.log $(TARGETS_TIMEOUT) \
 	  'grep -q "^PASS" $(TARGETS_RUN)/result || { echo "targets: the loop testbench did not pass"; exit 1; }; \
 	  $(TARGETS_SCRIPT) check --folder $(@D) --response $(TARGETS_RUN)/response.txt'
+	@grep -q '^PASS' $@ && cat $(@D)/check.log || true
+
+# Judge target (c) once more with the gains of the standard damping
+$(TARGETS_DIR)/damping/result: $(TARGETS_RUN)/result $(TARGETS_DIR)/model.npz FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/check.log $(TARGETS_TIMEOUT) \
+	  'grep -q "^PASS" $(TARGETS_RUN)/result || { echo "targets: the loop testbench did not pass"; exit 1; }; \
+	  $(TARGETS_SCRIPT) check --part damping --folder $(TARGETS_DIR) --response $(TARGETS_RUN)/response.txt'
 	@grep -q '^PASS' $@ && cat $(@D)/check.log || true
