@@ -47,13 +47,16 @@ Makefile after the top-level fragment::
    include dv/targets/targets.mk
 
 Without the fragment the unit test ``targets`` fails, because its stimulus is
-missing. To run the measurement alone, type ``make test-targets``. From a
-clean build folder it takes about 100 seconds: the stimulus (15 seconds), the
-simulation of 6.4 million cycles (17 seconds), the floating-point loop (55
-seconds) and the check (11 seconds). The stimulus and the model are made
-again only when the script or the floating-point model changes. They take
-about 370 MB in ``build/targets/``, and the testbench writes its 135 MB of
-rotated symbols into its run folder, ``build/test/unit/targets/1/``. Other
+missing. To run the measurement alone, type ``make test-targets``. It
+writes two results, ``targets`` for targets (b) and (c) at the gains of the
+measurement and ``targets/damping`` for target (c) at the standard damping.
+From a clean build folder it takes about 85 seconds: the stimulus
+(11 seconds), the simulation of 12.8 million cycles (13 seconds), the
+floating-point loop (39 seconds) and the two checks (22 seconds). The
+stimulus and the model are made again only when the script or the
+floating-point model changes. They take about 780 MB in ``build/targets/``,
+and the testbench writes its 270 MB of rotated symbols into its run folder,
+``build/test/unit/targets/1/``. Other
 flows that run the testbench (Verilator, coverage) read the same stimulus but
 write no symbols, so they check only that every pass returns with known
 values.
@@ -80,23 +83,24 @@ burst.
    * - 0 to 5
      - QPSK, 10 dB, full decisions, e1
      - uniform within ±10 degrees
-     - 100,208 in one run
+     - 200,400 in one run
    * - 6 to 11
      - QPSK, 10 dB, full decisions, e3
      - uniform within ±10 degrees
-     - 100,208 in one run
+     - 200,400 in one run
    * - 12 to 17
      - 16-QAM, 17 dB, full decisions, e1
      - uniform within ±10 degrees
-     - 100,208 in one run
+     - 200,400 in one run
    * - 18 to 23
      - 16-QAM, 17 dB, full decisions, e3
      - uniform within ±10 degrees
-     - 100,208 in one run
+     - 200,400 in one run
    * - 24 to 63
      - 16-QAM, 20 dB, hierarchical decisions, e3
      - uniform over the circle
-     - trials of 4,000, 25 per channel, 1,000 in all
+     - trials of 4,000, 50 per channel, 1,000 at the gains of the
+       measurement and 1,000 at the gains of the standard damping
 
 A lock trial ends with five idle symbol slots, a channel clear
 (``ingress_ctx_clear``) and two more idle slots, so the next trial starts
@@ -115,8 +119,10 @@ linearized loop, with its delay of three symbols, has BL·Ts nearest
 10\ :sup:`-3` within a damping window. BL·Ts is half the sum of the squared
 impulse response of the closed loop, and the damping is
 α·Ke / (2·√(β·Ke)). The variance cases aim at a damping of 0.707 (window 0.6
-to 0.85). The lock trials aim at 1.25 (window 1.1 to 1.4), for the reason
-given below.
+to 0.85). The lock trials of the measurement aim at 1.25 (window 1.1 to
+1.4), for the reason given below. A second set of 1,000 lock trials aims at
+0.707 with the window of the variance cases, the damping of the gain
+equation, and the nearest quantized pair has a damping of 0.623.
 
 .. list-table::
    :header-rows: 1
@@ -163,6 +169,13 @@ given below.
      - 0x33
      - 1.000 × 10\ :sup:`-3`
      - 1.233
+   * - 16-QAM, 20 dB, lock trials at the standard damping
+     - e3
+     - 1.264
+     - 0xAB
+     - 0x32
+     - 1.008 × 10\ :sup:`-3`
+     - 0.623
 
 The lock trials keep e3, the detector without false lock points in the
 comparison of the thesis (section 3.6.1.3).
@@ -263,7 +276,7 @@ For target (b) the variance is the mean squared phase error after 5,000
 symbols of settling. The design is compared with the model on the same six
 runs per point and detector, and this comparison is judged for both
 detectors. The model is compared with the bound BL·Ts/(Es/N0), with
-BL·Ts = 10\ :sup:`-3`, on those six runs and 120 more of its own (126 in
+BL·Ts = 10\ :sup:`-3`, on those six runs and 60 more of its own (66 in
 all, the same 120 for both detectors). This comparison is judged for e1,
 the detector whose loop variance meets the bound at high Es/N0 in the thesis
 (section 3.6.2, figure 3.6), where the variance of e3 stays a constant step
@@ -283,9 +296,11 @@ Results
 
 The first attempt measured every case with e3 and the lock trials with a
 damping of 0.623 (0xAB and 0x32), on a layout of eight runs of 84,176 symbols
-per point and 1,000 other trials. The second attempt is the present setting.
-Its figures are from one run of ``make test-targets``, and the check prints
-them with the same wording.
+per point and 1,000 other trials, with the former lock detector. The present
+setting is the layout above with the mean-gated lock detector of the phase
+detector chapter. Its figures are from one run of ``make test-targets``, and
+the check prints them with the same wording. The standard damping is judged
+in its own result, ``targets/damping``.
 
 .. list-table::
    :header-rows: 1
@@ -293,81 +308,151 @@ them with the same wording.
    * - Target
      - Case
      - First attempt
-     - Second attempt
+     - Present setting
      - Limit
      - Verdict
    * - (b), design against model
      - QPSK, 10 dB, e1
      - not run
-     - -0.007 dB (±0.011)
+     - +0.004 dB (±0.003)
      - ±0.5 dB
      - pass
    * - (b), design against model
      - 16-QAM, 17 dB, e1
      - not run
-     - +0.004 dB (±0.022)
+     - +0.008 dB (±0.006)
      - ±0.5 dB
      - pass
    * - (b), design against model
      - QPSK, 10 dB, e3
      - 0.000 dB (±0.005)
-     - 0.000 dB (±0.003)
+     - -0.002 dB (±0.003)
      - ±0.5 dB
      - pass
    * - (b), design against model
      - 16-QAM, 17 dB, e3
      - +0.011 dB (±0.009)
-     - -0.006 dB (±0.008)
+     - +0.008 dB (±0.003)
      - ±0.5 dB
      - pass
    * - (b), model against bound
      - QPSK, 10 dB, e1
      - not run
-     - +0.205 dB (±0.085)
+     - +0.300 dB (±0.075)
      - ±1 dB
      - pass
    * - (b), model against bound
      - 16-QAM, 17 dB, e1
      - not run
-     - +0.258 dB (±0.081)
+     - +0.273 dB (±0.070)
      - ±1 dB
      - pass
    * - (b), model against bound, for comparison
      - QPSK, 10 dB, e3
      - +0.227 dB (±0.088)
-     - +0.193 dB (±0.084)
+     - +0.287 dB (±0.080)
      - ±1 dB
      - not judged
    * - (b), model against bound, for comparison
      - 16-QAM, 17 dB, e3
      - +1.194 dB (±0.078)
-     - +1.143 dB (±0.077)
+     - +1.214 dB (±0.076)
      - ±1 dB
      - not judged
    * - (c)
-     - 16-QAM, 20 dB, e3, 1,000 trials on the design
-     - 73.1 % locked within 2,000 symbols
+     - 16-QAM, 20 dB, e3, damping 1.233, 1,000 trials on the design
+     - not run
      - 100.0 % locked within 2,000 symbols
      - 95 %
      - pass
+   * - (c), standard damping
+     - 16-QAM, 20 dB, e3, damping 0.623, 1,000 trials on the design
+     - 73.1 %
+     - 93.0 % locked within 2,000 symbols
+     - 95 %
+     - fail, known failure
 
-In the second attempt the design's phase is 0.009 to 0.011 degree rms from
-the model's on the same noise, and every lock trial gets the same verdict from
-both. The lock trials lock at a median of 373 symbols and a 95th percentile of
-819 symbols. The model on the same trials without the
-switch to full decisions locks 99.9 %. With tolerances of 7.5 and 10 degrees
-the design locks every trial (medians 304 and 244), and its phase lock flag is
-set by symbol 2,000 and held in every trial (median 417).
+The design's phase is 0.009 to 0.010 degree rms from the model's on the same
+noise. At the damping of 1.233 every lock trial gets the same verdict from
+both, the trials lock at a median of 356 symbols and a 95th percentile of 840
+symbols, and the model without the switch to full decisions also locks
+100 %. The phase lock flag is set by symbol 2,000 and held to the end in
+99.7 % of these trials (median 1,089), because the lock detector now waits for
+a small mean error.
+
+At the standard damping the design locks 93.0 % (median 428, 95th percentile
+2,043), the model on the same noise 93.1 %, and the model without the switch
+also 93.1 %. The switch to full decisions no longer costs any trial. With a
+mean threshold of 160 for the hierarchical set, the first value of the new
+detector, the design locked 81.1 % and the model 80.8 % of the same trials.
+The first attempt traced the misses at this damping to trials that start more
+than about 31 degrees from lock, overshoot by up to about 10 degrees and
+decay with a time constant of about 800 symbols. With tolerances of 7.5 and
+10 degrees the design locks 99.5 % and 100 %.
 
 With e1, target (b) is met at both points. The variance of e3 at 16-QAM,
-17 dB, is still 1.14 dB above the bound, which agrees with the thesis.
+17 dB, is still 1.21 dB above the bound, which agrees with the thesis.
 
-With the first attempt's damping of 0.623 a trial that started more than
-about 31 degrees from lock overshot by up to about 10 degrees and decayed
-with a time constant of about 800 symbols, and the switch to full decisions
-made it worse (92.5 % without the switch in the model). At a damping of 1.233
-every trial is back within the 5 degree tolerance by symbol 2,000, with or
-without the switch.
+The mean threshold of the hierarchical 16-QAM lock detector was set with::
+
+   python3 dv/targets/loop_targets.py study-switch
+
+which runs 400 trials of its own (seed 4177) at three gain pairs. With a mean
+threshold of 160 it locked 80.8 %, 92.2 % and 100 % at dampings of 0.623,
+0.799 and 1.233, and with the chosen 100 it locked 92.2 %, 98.0 % and 100 %.
+
+64-QAM acquisition with nested decisions
+----------------------------------------
+
+``python3 dv/model/analysis.py --section acquisition64`` runs 1,000 trials of
+4,000 symbols per point in the floating-point loop, with the e3 detector, a
+uniformly random initial phase, the loop delay of three symbols, BL·Ts =
+10\ :sup:`-3` and unquantized gains from equation (2.58) of the thesis with
+the detector gain of full decisions. A trial is locked as for target (c). The
+decision is kept to the end of the trial, without the lock detector's
+switch. It takes about ten minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - Damping
+     - Full decisions, locked within 2,000 symbols
+     - Nested decisions, locked within 2,000 symbols
+     - Median lock time, full and nested (symbols)
+     - 95th percentile, full and nested (symbols)
+   * - 20
+     - 0.707
+     - 66.6 %
+     - 69.8 %
+     - 1,305 and 1,534
+     - 4,000 or more and 2,654
+   * - 25
+     - 0.707
+     - 70.0 %
+     - 73.4 %
+     - 1,456 and 539
+     - 3,920 and 2,655
+   * - 30
+     - 0.707
+     - 71.7 %
+     - 81.7 %
+     - 1,402 and 443
+     - 3,572 and 2,471
+   * - 25
+     - 1.25
+     - 63.5 %
+     - 96.4 %
+     - 1,544 and 452
+     - 3,433 and 1,797
+
+The nested decision locks more trials than full decisions at every point and
+cuts the 95th percentile of the lock time. Its gain is largest at the damping
+of 1.25, where the overshoot that limits the standard damping is small. At
+20 dB the self-noise of the nested decision slows the pull-in from small
+angles, so the median is later than with full decisions. There is no 64-QAM
+acquisition target, and the lock detector's switch is not part of these
+runs.
 
 Limits
 ------
@@ -375,9 +460,10 @@ Limits
 The testbench runs the derotator and the phase detector only. Gain control,
 timing recovery, frame sync and the frequency estimator are left out, so no
 carrier has a frequency offset, pilots or a timing error, and no pass is held.
-The lock trials use one set of gains, chosen in the floating-point loop on
-trials of its own. The lock gains are not used for the variance points, and
-the variance gains not for the lock trials. No carrier in these runs has a
+The lock trials of the measurement use one set of gains, chosen in the
+floating-point loop on trials of its own, and the second set follows the gain
+equation at the standard damping. The lock gains are not used for the
+variance points, and the variance gains not for the lock trials. No carrier in these runs has a
 frequency offset, so the slower pull-in of a frequency error at the higher
 damping is not measured here. The study of the damping runs outside
 ``make test``, on the model only.

@@ -319,10 +319,10 @@ for 8PSK).
      - 4
    * - 16-QAM, hierarchical
      - 901
-     - 160
+     - 100
      - 328
      - 10
-     - 4
+     - 2
    * - 64-QAM, full
      - 48
      - 48
@@ -361,11 +361,11 @@ below T\ :sub:`mean`, which is what T\ :sub:`enter` must stay under.
      - V at 0 degrees
      - Smallest V with M < T\ :sub:`mean` beyond θ\ :sub:`T`
    * - 16-QAM hierarchical, 20 dB
-     - 0.000, 0.112, 0.261
+     - 0.000, 0.057, 0.261
      - 0.101
-     - 0.415 (42 degrees)
+     - 0.430 (44 degrees)
    * - 16-QAM hierarchical, 40 dB
-     - -0.001, 0.087, 0.219
+     - -0.001, 0.043, 0.219
      - 0.067
      - 0.439 (45 degrees)
    * - 16-QAM full, 17 dB
@@ -416,7 +416,7 @@ these figures.
      - 6
      - 704 to 768
    * - 16-QAM, hierarchical
-     - 7
+     - 4
      - 576 to 640
    * - 64-QAM, full
      - 3
@@ -424,6 +424,16 @@ these figures.
    * - 64-QAM, nested
      - 4
      - 576 to 1,024
+
+The hierarchical 16-QAM T\ :sub:`mean` of 100 (about 3.5 degrees at 20 dB)
+is tighter than the angles require, because a second-order loop that passes
+through a small phase error with its frequency integrator still charged
+overshoots. A switch to full decisions at that moment leaves the loop on the
+weak part of the full S-curve beyond 16.88 degrees. In 400 lock trials of the
+floating-point loop at 20 dB (gain bytes 0xAB and 0x32, damping 0.623), a
+T\ :sub:`mean` of 160 locked 80.8 % within 2,000 symbols and 100 locked
+92.2 %, against 93 % without any switch. At the damping of 1.233 both locked
+every trial.
 
 The 64-QAM sets are the tightest. The nested error has a self-noise of 0.29
 to 0.38 signal units, so its mean is averaged over 256 symbols, and even so

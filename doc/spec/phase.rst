@@ -515,14 +515,29 @@ may exceed 1/128 in the design, and the values at ±θ must agree within 1/128.
 
    * - Decision
      - Required (deg)
+     - Real arithmetic (deg)
+     - Design (deg)
    * - 16-QAM full
+     - 16.88
+     - 16.88
      - 16.88
    * - 16-QAM hierarchical
      - 26.41
+     - 26.42
+     - 26.40
    * - 64-QAM full
      - 7.70
+     - 7.70
+     - 7.72
    * - 64-QAM nested
      - 18.43
+     - 18.44
+     - 18.44
+
+The figures are from seed 1, the same on both sides of zero. From -1 to +1
+degree the nested S-curve showed no step in either arithmetic. Every error
+word of the sweeps matches the integer model except those of e1 with nested
+decisions (see the README's known issues).
 
 Pilot and blind decisions, symbols on and beside every threshold of the full,
 hierarchical and nested decisions, both clamp limits and passes without a

@@ -121,9 +121,10 @@ so that `make test` reports them without failing.
 - The default detector e3 stays 1.14 dB above BL·Ts/(Es/N0) for 16-QAM at
   17 dB, so target (b) is met with detector e1, which the reference documents
   show reaching the bound.
-- Target (c) is met at a damping of about 1.23. At a damping near 0.7 the lock
-  detector switches to full decisions early and the share falls below 95 %
-  (89 % at 0.95 in the float model).
+- Target (c) is met at a damping of about 1.23 (100 %). At the standard
+  damping (gain bytes 0xAB and 0x32, damping 0.623) 93.0 % of the trials lock
+  within 2,000 symbols, and the float model gives 93.1 % with or without the
+  switch to full decisions (`targets/damping`).
 - `make pnr` fails: the whole block routes cleanly and meets timing at both
   corners, but the equivalence check of the routed netlist ends with no answer
   after 1,800 s (4,418 registers unpaired). Laid out alone, `jd_egress` ends
@@ -140,12 +141,19 @@ so that `make test` reports them without failing.
 - One pilot block leaves a frequency residual of about 4e-4 cycle per symbol
   at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging more
   blocks (CFG_MODE bits 13:12) reduces it.
-- The nested 64-QAM decision has a step in its S-curve at zero phase error,
-  because its block threshold equals the outer level, and it does not push the
-  first discontinuity outward.
-- With full decisions the lock detector cannot tell phase errors up to about
-  30 degrees from lock at high SNR, so it can flag lock while a QPSK, 8PSK or
-  non-hierarchical QAM channel is still pulling in.
+- The phase detector's e1 product has no terms for the six new decision
+  magnitudes of the nested 64-QAM decision (1999, 3223, 3685, 4469, 4813 and
+  5437), so e1 with nested decisions is wrong there and `unit/phase` fails on
+  both seeds.
+- A loss of lock is still judged on the variance alone. A 4-symbol noise
+  burst at 0 dB makes a locked 64-QAM channel at 25 dB lose lock in about 6 %
+  of draws, which seed 2 of `unit/lock` hits, and a phase jump that leaves the
+  full decision's variance low is not reported.
+- The nested 64-QAM decision adds a radius estimate and 8 ring comparisons to
+  the combinational decision stage, which has not been through synthesis
+  timing.
+- The bit-accurate model still implements the former nested decision and lock
+  rules, so the model self-test fails until it follows the new specification.
 - A commit written while a channel's frame lock is changing applies either at
   once or at the next frame start, depending on internal status latency.
 - The ingress proof runs with a 4-entry queue (the design has 8), and the
