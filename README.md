@@ -150,8 +150,11 @@ so that `make test` reports them without failing.
   of draws, which seed 2 of `unit/lock` hits, and a phase jump that leaves the
   full decision's variance low is not reported.
 - The nested 64-QAM decision adds a radius estimate and 8 ring comparisons to
-  the combinational decision stage, which has not been through synthesis
-  timing.
+  the combinational decision stage. Synthesized alone, `jd_phase_detector`
+  meets the clock by the layout estimate with 30 ps to spare, but its worst
+  path before repair (-197 ps, from the 500 ps input budget of the port) now
+  ends at the decision register. The whole design has not been synthesized
+  with it.
 - The bit-accurate model still implements the former nested decision and lock
   rules, so the model self-test fails until it follows the new specification.
 - A commit written while a channel's frame lock is changing applies either at
