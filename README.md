@@ -156,7 +156,10 @@ so that `make test` reports them without failing.
   ends at the decision register. The whole design has not been synthesized
   with it.
 - The bit-accurate model still implements the former nested decision and lock
-  rules, so the model self-test fails until it follows the new specification.
+  rules, so the model self-test and the top-level tests fail until it follows
+  the new specification. `top_qpsk` differs only in the phase lock flag (576
+  beats, the design locks later), and `top_64qam` also in the nested
+  decisions.
 - A commit written while a channel's frame lock is changing applies either at
   once or at the next frame start, depending on internal status latency.
 - The ingress proof runs with a 4-entry queue (the design has 8), and the
