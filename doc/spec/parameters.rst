@@ -430,10 +430,11 @@ is tighter than the angles require, because a second-order loop that passes
 through a small phase error with its frequency integrator still charged
 overshoots. A switch to full decisions at that moment leaves the loop on the
 weak part of the full S-curve beyond 16.88 degrees. In 400 lock trials of the
-floating-point loop at 20 dB (gain bytes 0xAB and 0x32, damping 0.623), a
-T\ :sub:`mean` of 160 locked 80.8 % within 2,000 symbols and 100 locked
-92.2 %, against 93 % without any switch. At the damping of 1.233 both locked
-every trial.
+floating-point loop at 20 dB (``python3 dv/targets/loop_targets.py
+study-switch``, gain bytes 0xAB and 0x32, damping 0.623), a T\ :sub:`mean` of
+160 locked 80.8 % within 2,000 symbols and 100 locked 92.2 %. On the 1,000
+trials of target (c) at that damping the loop without any switch locks
+93.1 %. At the damping of 1.233 both thresholds locked every trial.
 
 The 64-QAM sets are the tightest. The nested error has a self-noise of 0.29
 to 0.38 signal units, so its mean is averaged over 256 symbols, and even so

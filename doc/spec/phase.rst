@@ -571,8 +571,9 @@ The unit testbench ``dv/unit/lock`` has two parts. The first holds the phase
 error of 48 channels at once, one decision set, Es/N0 and angle per channel,
 and runs each for 4,000 symbols after a channel clear. It covers every
 decision set of the threshold table at 20 and 30 dB and at the angles 0, 1,
-θ\ :sub:`L`, θ\ :sub:`T` - 1, θ\ :sub:`T`, θ\ :sub:`T` + 5 degrees and the
-hang-up angle (45 degrees, 22.5 for 8PSK), over two seeds. Every error word,
+θ\ :sub:`L`, θ\ :sub:`T` - 1, θ\ :sub:`T`, θ\ :sub:`T` + 5 degrees, the
+hang-up angle (45 degrees, 22.5 for 8PSK) and 10 degrees short of it, over two
+seeds. At 35 degrees the QPSK mean saturates. Every error word,
 phase lock flag and lock event must equal the integer model, no channel at or
 above θ\ :sub:`T` may acquire lock, and every channel at or below
 θ\ :sub:`L` must acquire it within 2,000 symbols.

@@ -468,6 +468,7 @@ module tb_lock;
           never_degrees[set] - 1.0,
           never_degrees[set],
           never_degrees[set] + 5.0,
+          hang_up - 10.0,
           hang_up
       };
       foreach (angles[k]) begin
