@@ -253,10 +253,11 @@ output follows.
      - 0.236
 
 The rows are for ring limits at 0.5. Moving the limits to 0.4 or 0.6 changed
-no first discontinuity and raised σ/Ke by 0.01 to 0.06 rad. The thin sectors
+no first discontinuity and raised σ/Ke by up to 0.07 rad or left it
+unchanged. The thin sectors
 must be narrower than 1/8, or the ring 58 steps at 16.08 degrees. A negative
 noiseless minimum marks a false lock point, which the thin 1/32 sector with
-the wide 7/8 or 15/16 sector has near 37 degrees. The chosen shape keeps the
+the wide 7/8 or 15/16 sector has between 37.3 and 37.6 degrees. The chosen shape keeps the
 widest first discontinuity, 18.44 degrees against 7.70 for full decisions,
 keeps the noiseless S-curve positive from 2 to 42 degrees and has the least
 self-noise of those that do. At 25 dB the minimum of 0.035 rad is the value at
