@@ -89,13 +89,14 @@ requirements.
 | --- | --- | --- | --- |
 | (a) throughput | 64 channels summing to 400 Msample/s, ready sink | 0.9998 sample a cycle, no input stall, no sample lost (the shortfall is the source's own idle slots) | `make test` (`top_throughput`) |
 | (a) throughput | a 100 Msample/s carrier at gaps of 3 and 5 among 63 others | 1.0000 sample a cycle, no stall | `make test` (`top_jitter`) |
-| (b) design against float model | phase-error variance at BL·Ts = 1e-3, same noise | within 0.007 dB (limit 0.5 dB) at QPSK 10 dB and 16-QAM 17 dB | `make test` (`test-targets`) |
-| (b) float model against BL·Ts/(Es/N0) | detector e1 | +0.21 dB at QPSK 10 dB, +0.26 dB at 16-QAM 17 dB (limit 1 dB) | `make test` (`test-targets`) |
-| (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols | 100.0 % (95 % required), median 373 symbols | `make test` (`test-targets`) |
+| (b) design against float model | phase-error variance at BL·Ts = 1e-3, same noise | within 0.008 dB (limit 0.5 dB) at QPSK 10 dB and 16-QAM 17 dB | `make test` (`test-targets`) |
+| (b) float model against BL·Ts/(Es/N0) | detector e1 | +0.30 dB at QPSK 10 dB, +0.27 dB at 16-QAM 17 dB (limit 1 dB) | `make test` (`test-targets`) |
+| (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
+| (c) lock trials, standard damping | as above at damping 0.623 (gain bytes 0xAB and 0x32) | 93.0 % (95 % required), a known failure | `make test` (`test-targets`, `targets/damping`) |
 | (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24) | `make synth` |
 | (d) context | bits per channel | 626 (limit 640) | `make test` (`ctx_budget`), `make synth` |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, 7,237 beats | `make test` (`top_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 21 scenarios bit-exact; 20 pass their own checks, `top_mix` is a known failure | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 21 scenarios bit-exact before the ring-based nested decision and the mean-gated lock detector, which the bit-accurate model does not follow yet; 20 pass their own checks, `top_mix` is a known failure | `make test` |
 | Coverage | lines and branches of the shipped RTL | 95.7 % lines, 92.8 % branches (limit 90 %), 14 of 14 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 30 one-line faults | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
