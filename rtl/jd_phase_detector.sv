@@ -50,21 +50,27 @@ module jd_phase_detector
   } terms_t;
 
   // Name the decision magnitudes that e1 multiplies by
-  typedef enum logic [3:0] {
-    LEVEL_ZERO = 4'd0,
-    LEVEL_632  = 4'd1,
-    LEVEL_1295 = 4'd2,
-    LEVEL_1896 = 4'd3,
-    LEVEL_2896 = 4'd4,
-    LEVEL_3160 = 4'd5,
-    LEVEL_3886 = 4'd6,
-    LEVEL_4096 = 4'd7,
-    LEVEL_4424 = 4'd8,
-    LEVEL_1264 = 4'd9,
-    LEVEL_2528 = 4'd10,
-    LEVEL_2591 = 4'd11,
-    LEVEL_3792 = 4'd12,
-    LEVEL_3997 = 4'd13
+  typedef enum logic [4:0] {
+    LEVEL_ZERO = 5'd0,
+    LEVEL_632  = 5'd1,
+    LEVEL_1295 = 5'd2,
+    LEVEL_1896 = 5'd3,
+    LEVEL_2896 = 5'd4,
+    LEVEL_3160 = 5'd5,
+    LEVEL_3886 = 5'd6,
+    LEVEL_4096 = 5'd7,
+    LEVEL_4424 = 5'd8,
+    LEVEL_1264 = 5'd9,
+    LEVEL_2528 = 5'd10,
+    LEVEL_2591 = 5'd11,
+    LEVEL_3792 = 5'd12,
+    LEVEL_3997 = 5'd13,
+    LEVEL_1999 = 5'd14,
+    LEVEL_3223 = 5'd15,
+    LEVEL_3685 = 5'd16,
+    LEVEL_4469 = 5'd17,
+    LEVEL_4813 = 5'd18,
+    LEVEL_5437 = 5'd19
   } level_e;
 
   logic update_s0;
@@ -120,6 +126,12 @@ module jd_phase_detector
       16'sd2591, -16'sd2591: return LEVEL_2591;
       16'sd3792, -16'sd3792: return LEVEL_3792;
       16'sd3997, -16'sd3997: return LEVEL_3997;
+      16'sd1999, -16'sd1999: return LEVEL_1999;
+      16'sd3223, -16'sd3223: return LEVEL_3223;
+      16'sd3685, -16'sd3685: return LEVEL_3685;
+      16'sd4469, -16'sd4469: return LEVEL_4469;
+      16'sd4813, -16'sd4813: return LEVEL_4813;
+      16'sd5437, -16'sd5437: return LEVEL_5437;
       default: return LEVEL_ZERO;
     endcase
   endfunction
@@ -142,6 +154,17 @@ module jd_phase_detector
       LEVEL_2591: return (wide <<< 11) + (wide <<< 9) + (wide <<< 5) - wide;
       LEVEL_3792: return (wide <<< 12) - (wide <<< 8) - (wide <<< 5) - (wide <<< 4);
       LEVEL_3997: return (wide <<< 12) - (wide <<< 7) + (wide <<< 5) - (wide <<< 1) - wide;
+      LEVEL_1999: return (wide <<< 11) - (wide <<< 5) - (wide <<< 4) - wide;
+      LEVEL_3223:
+      return (wide <<< 11) + (wide <<< 10) + (wide <<< 7) + (wide <<< 4) + (wide <<< 3) - wide;
+      LEVEL_3685:
+      return (wide <<< 12) - (wide <<< 9) + (wide <<< 6) + (wide <<< 5) + (wide <<< 2) + wide;
+      LEVEL_4469:
+      return (wide <<< 12) + (wide <<< 8) + (wide <<< 7) - (wide <<< 4) + (wide <<< 2) + wide;
+      LEVEL_4813:
+      return (wide <<< 12) + (wide <<< 9) + (wide <<< 8) - (wide <<< 6) + (wide <<< 4) - (wide <<< 1) - wide;
+      LEVEL_5437:
+      return (wide <<< 12) + (wide <<< 10) + (wide <<< 8) + (wide <<< 6) - (wide <<< 1) - wide;
       default: return '0;
     endcase
   endfunction
