@@ -435,10 +435,10 @@ class LockState:
         self.count = 0
 
 
-def lock_update(state, error, count, config, flags):
+def lock_update(state, error, count, config, flags, loop_hold=0):
     """Update of one symbol pass after its error word. Returns 'acquired',
     'lost' or None."""
-    if flags["frame_lock"] and flags["pilot"]:
+    if (flags["frame_lock"] and flags["pilot"]) or loop_hold:
         return None
     if config.mode == MODE_BLIND:
         state.__init__()
@@ -777,7 +777,7 @@ class ChannelModel:
         phase_lock = self.lock.locked
         error = phase_error(rotated_i, rotated_q, config, flags, phase_lock)
         derotator_write_error(self.derotator, count, error)
-        lock_update(self.lock, error, count, config, flags)
+        lock_update(self.lock, error, count, config, flags, loop_hold)
 
         # Power for gain control and the output section
         power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)

@@ -426,10 +426,26 @@ def test_lock_switch():
     return ", ".join(results)
 
 
+# Loop hold leaves the lock detector alone
+def test_lock_hold():
+    config = bx.Config(mode_word=0x00000123)
+    flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    lock = bx.LockState()
+    before = vars(lock).copy()
+    for n in range(2000):
+        check(bx.lock_update(lock, 0, n % 256, config, flags, loop_hold=1) is None,
+              f"event under loop hold at symbol {n}")
+    check(vars(lock) == before, f"lock context moved under loop hold: {vars(lock)}")
+    for n in range(2000):
+        bx.lock_update(lock, 0, n % 256, config, flags)
+    check(lock.locked == 1, "quiet symbols without the hold never lock")
+    return "2,000 quiet held symbols leave the default context, the same symbols unheld lock"
+
+
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
-         test_run_model]
+         test_run_model, test_lock_hold]
 
 
 def main():
