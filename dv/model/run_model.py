@@ -4,12 +4,15 @@ import os
 import sys
 
 import bitexact as bx
+import scurve
 
 CTRL = 0x00
 CFG_MODE = 0x04
 CFG_PHASE_LOOP = 0x08
 CFG_TIMING_LOOP = 0x0C
 CFG_GAIN = 0x10
+SCURVE_SUM = 0x14
+SCURVE_COUNT = 0x18
 CFG_RESET = {CFG_MODE: 0x00000621, CFG_PHASE_LOOP: 0x00002E26, CFG_TIMING_LOOP: 0x00003027,
              CFG_GAIN: 0x02001000}
 CFG_MASK = {CFG_MODE: 0x00013F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0x0000FFFF,
@@ -25,6 +28,10 @@ WRITE_TO_SAMPLE = 1
 # register 1), and is assumed to arrive within the second bound.
 STATUS_EARLIEST = 36
 STATUS_LATEST = STATUS_EARLIEST + 160
+
+# A phase detector report reaches SCURVE_SUM well within this many cycles of
+# the sample's handshake, including the wait of a full ingress queue.
+SCURVE_QUIET = 256
 
 
 class ModelError(Exception):
@@ -99,6 +106,11 @@ class Channel:
         self.frame_history = []
         self.shadow_written = []
         self.beats = []
+        self.scurve_sum = 0
+        self.scurve_count = 0
+        self.scurve_known = True
+        self.scurve_pilots = 0
+        self.last_sample = -SCURVE_QUIET
 
     def shadow_config(self):
         return bx.Config(self.shadow[CFG_MODE], self.shadow[CFG_PHASE_LOOP],
@@ -131,6 +143,7 @@ class Runner:
         self.meta = meta
         self.channels = [Channel(c) for c in range(bx.NUM_CHANNELS)]
         self.blocked = []
+        self.scurve_reads = []
         self.epoch = 0
         self.expected = []
         self.counters = {"INPUT_COUNT": 0, "DISCARD_COUNT": 0, "OUTPUT_COUNT": 0}
@@ -162,7 +175,14 @@ class Runner:
             channel.drain = 1
             channel.restart = 1
         channel.enable = enable
-        channel.loop_hold = (data >> 1) & 1
+        hold = (data >> 1) & 1
+        if hold and not channel.loop_hold:
+            # A report of a pass still in flight may land on either side of the clear
+            channel.scurve_sum = 0
+            channel.scurve_count = 0
+            channel.scurve_pilots = 0
+            channel.scurve_known = channel.last_sample + SCURVE_QUIET <= cycle
+        channel.loop_hold = hold
         if data & (1 << 9):
             channel.restart = 1
         if data & (1 << 10):
@@ -198,7 +218,19 @@ class Runner:
 
     def read(self, cycle, address, data):
         """A read of CTRL that shows RESTART or DRAIN clear proves that the
-        clear or the drain has completed."""
+        clear or the drain has completed. A read of the S-curve registers is
+        compared once the channel has been quiet long enough."""
+        if 0x1000 <= address < 0x2000 and (address & 0x3F) in (SCURVE_SUM, SCURVE_COUNT):
+            channel = self.channels[(address - 0x1000) >> 6]
+            offset = address & 0x3F
+            model = channel.scurve_sum if offset == SCURVE_SUM else channel.scurve_count
+            name = "SCURVE_SUM" if offset == SCURVE_SUM else "SCURVE_COUNT"
+            comparable = channel.scurve_known and channel.last_sample + SCURVE_QUIET <= cycle
+            self.scurve_reads.append({"cycle": cycle, "channel": channel.number, "name": name,
+                                      "seen": data, "model": channel.scurve_sum,
+                                      "model_count": channel.scurve_count,
+                                      "pilots": channel.scurve_pilots,
+                                      "expected": model & 0xFFFFFFFF, "comparable": comparable})
         if 0x1000 <= address < 0x2000 and (address & 0x3F) == CTRL:
             channel = self.channels[(address - 0x1000) >> 6]
             if channel.drain and not (data >> 10) & 1:
@@ -237,6 +269,7 @@ class Runner:
         if not channel.enable:
             self.counters["DISCARD_COUNT"] += 1
             return
+        channel.last_sample = cycle
         config = channel.active
         commit_pending = channel.commit
         if channel.commit and channel.commit_apply == channel.sample_count:
@@ -258,6 +291,11 @@ class Runner:
                                                                channel.loop_hold, commit_pending)
         if record is not None:
             channel.note_lock(cycle, channel.model.frame.locked)
+            if channel.loop_hold:
+                channel.scurve_sum += record["error"]
+                channel.scurve_count += 1
+                flags = record["flags"]
+                channel.scurve_pilots += int(bool(flags["frame_lock"] and flags["pilot"]))
         if apply_count is not None and channel.commit:
             channel.commit_apply = apply_count
         channel.sample_count = (channel.sample_count + 1) % 256
@@ -303,6 +341,24 @@ class Runner:
         for channel in self.channels:
             if channel.restart:
                 self.block(channel, "restart never seen complete in host.log")
+
+
+def check_scurve_reads(runner):
+    """Compare the S-curve register reads that the model can predict."""
+    failures = 0
+    checked = 0
+    for read in runner.scurve_reads:
+        if not read["comparable"]:
+            continue
+        checked += 1
+        if read["seen"] != read["expected"]:
+            failures += 1
+            log(f"run_model: case: channel {read['channel']}, {read['name']} read at cycle "
+                f"{read['cycle']}: expected {read['expected']:08x}, seen {read['seen']:08x}")
+    if runner.scurve_reads:
+        log(f"run_model: {checked} of {len(runner.scurve_reads)} S-curve register reads "
+            f"compared, {failures} differ")
+    return failures
 
 
 def write_outputs(runner, run_dir):
@@ -354,10 +410,21 @@ def main():
     write_outputs(runner, args.run_dir)
     for text in runner.blocked:
         log(f"run_model: {text}")
+    failures = check_scurve_reads(runner)
+    if os.path.exists(os.path.join(args.run_dir, "scurve.txt")):
+        try:
+            failures += scurve.check_windows(args.run_dir, runner.scurve_reads,
+                                             meta.get("seed", "?"), log)
+        except (OSError, ValueError) as error:
+            log(f"run_model: FAILED: {error}")
+            return 2
     log(f"run_model: {len(runner.expected)} beats expected, {len(runner.blocked)} unpredictable "
         f"sections, written to expected.log and status.log")
     if runner.blocked:
         log("run_model: the comparison will fail on the unpredictable sections")
+    if failures:
+        log(f"run_model: FAILED: {failures} register reads or S-curve windows differ from the model")
+        return 1
     return 0
 
 

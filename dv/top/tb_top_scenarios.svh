@@ -838,6 +838,8 @@ task automatic scenario_skip_pilot();
          ));
 endtask
 
+`include "tb_top_scurve.svh"
+
 task automatic run_scenario();
   case (test_name)
     "single": scenario_single();
@@ -856,6 +858,7 @@ task automatic run_scenario();
     "variance": scenario_variance();
     "switch": scenario_switch();
     "skip_pilot": scenario_skip_pilot();
+    "scurve": scenario_scurve();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
