@@ -10,6 +10,11 @@ TOP_TIMEOUT ?= $(TEST_TIMEOUT)
 TOP_RESULTS = build/plant/result $(foreach c,$(TOP_CASES),build/top/$(c)/result) build/top/isolation/result
 TOP_VERILATOR_RESULTS = $(foreach c,$(TOP_CASES),build/top-verilator/$(c)/result) build/top-verilator/isolation/result
 
+# Further seeds of the isolation pair, each pair compared like the first
+TOP_ISOLATION_SEEDS ?= $(patsubst top_isolation_alone_%,%,$(filter top_isolation_alone_%,$(TOP_CASES)))
+TOP_RESULTS += $(foreach s,$(TOP_ISOLATION_SEEDS),build/top/isolation_$(s)/result)
+TOP_VERILATOR_RESULTS += $(foreach s,$(TOP_ISOLATION_SEEDS),build/top-verilator/isolation_$(s)/result)
+
 # Plusargs and seed of a case
 top_args = $(call read_list,$(TOP_CASE_DIR)/$(1).args)
 top_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$(call top_args,$(1)))),1)
@@ -41,6 +46,16 @@ build/top-verilator/isolation/result: build/top-verilator/top_isolation_alone/re
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
 	  'python3 dv/top/compare_channel.py 9 build/top-verilator/top_isolation_alone build/top-verilator/top_isolation_shared'
+
+build/top/isolation_%/result: build/top/top_isolation_alone_%/result build/top/top_isolation_shared_%/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py 9 build/top/top_isolation_alone_$* build/top/top_isolation_shared_$*'
+
+build/top-verilator/isolation_%/result: build/top-verilator/top_isolation_alone_%/result build/top-verilator/top_isolation_shared_%/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py 9 build/top-verilator/top_isolation_alone_$* build/top-verilator/top_isolation_shared_$*'
 
 test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@scripts/test_summary.sh "Top-level tests in Verilator" $^
