@@ -234,9 +234,108 @@ Scenarios
        at least one next to the first pilot symbol under frame lock, no slip,
        no frame lock loss, LOCK_COUNT zero, frame starts 1,476 beats apart
 
+   * - ``top_scurve_*``
+     - five carriers at 80 Msample/s with the loops held from the first
+       sample, one per detector e1 to e5, turned through a list of phase
+       offsets, without frequency offset, phase noise or clock offset, gain
+       frozen at unit symbol energy
+     - SCURVE_SUM and SCURVE_COUNT bit-exact at every read, each window's mean
+       against the floating-point S-curve, frame lock, a restoring mean
+       between 1 and 6 degrees
+
 Every scenario is also compared bit-exactly with the model. The isolation
 check compares the two runs with ``dv/top/compare_channel.py`` and ignores the
 cycle column.
+
+Further seeds
+~~~~~~~~~~~~~
+
+Each of the scenarios ``top_qpsk``, ``top_8psk``, ``top_16qam``,
+``top_64qam``, ``top_switch_qam``, ``top_switch_64qam``, ``top_mix``,
+``top_fast``, ``top_isolation_alone``, ``top_isolation_shared``,
+``top_reset`` and ``top_backpressure`` also runs on two more fixed seeds, in
+case files named with ``_s2`` and ``_s3``. Only the seed differs, so the
+carriers get other initial phases, timing offsets, frame offsets, data and
+noise. Every isolation pair of one seed is compared as the first one is
+(``build/top/isolation_s2/result`` and ``build/top/isolation_s3/result``).
+A seed that fails stays in the suite and is listed in
+``dv/known_failures.tsv`` with its reason.
+
+S-curves through the loop hold
+------------------------------
+
+The ``scurve`` scenario measures the mean phase detector output at a set of
+carrier phase offsets through AXI4-Lite alone. Channel *d* (0 to 4) runs the
+detector e\ *d+1* with the constellation and decision set of the case. Each
+channel is configured with gain freeze and an initial gain of unit symbol
+energy, and CTRL is written with LOOP_HOLD before ENABLE, so the derotator
+stays at zero phase and the lock detector never leaves the acquisition set.
+The phase offset seen by the detector is then the carrier phase set in the
+plant. The testbench waits two frames for frame lock, because a pilot symbol
+under frame lock counts with a zero error.
+
+For every offset the testbench holds back the five carriers, turns them,
+lets 32 symbols pass so that no interpolant spans the turn, holds them back
+again and reads SCURVE_SUM and SCURVE_COUNT of each channel. It then lets a
+window of 2,000 symbols pass and reads both again. Before each read, the
+carriers are held back for 400 cycles, far beyond ``PASS_LATENCY``, so every
+report of an accepted sample has reached the registers. The testbench writes
+every window into ``scurve.txt`` in the run folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 18 36
+
+   * - Case
+     - Decision set
+     - Es/N0 (dB)
+     - Offsets (degrees)
+   * - ``top_scurve_qpsk``
+     - QPSK full
+     - 10
+     - 0, ±2, ±5, ±15, ±30, ±44
+   * - ``top_scurve_8psk``
+     - 8PSK full
+     - 14
+     - 0, ±2, ±4, ±8, ±15, ±20
+   * - ``top_scurve_16qam_high``, ``_moderate``
+     - 16-QAM full
+     - 30, 17
+     - 0, ±3, ±6, ±12, ±24, ±40
+   * - ``top_scurve_hier16_high``, ``_moderate``
+     - 16-QAM hierarchical
+     - 30, 17
+     - 0, ±3, ±10, ±20, ±30, ±40
+   * - ``top_scurve_64qam_high``, ``_moderate``
+     - 64-QAM full
+     - 30, 23
+     - 0, ±2, ±5, ±10, ±15, ±30
+   * - ``top_scurve_nested64_high``, ``_moderate``
+     - 64-QAM nested
+     - 30, 23
+     - 0, ±2, ±5, ±10, ±15, ±30
+
+The offsets keep at least 1.5 degrees from the first discontinuities of the
+noiseless S-curves, where a small difference in noise would move the mean a
+long way.
+
+``run_model.py`` keeps the sum and count of the error words of every pass
+that the model runs with LOOP_HOLD set, cleared when LOOP_HOLD is written
+from 0 to 1, and compares every read of SCURVE_SUM and SCURVE_COUNT taken at
+least 256 cycles after the channel's last sample. Each such read must match
+exactly. For each window, ``dv/model/scurve.py`` then compares the mean
+error, SUM / (128 × COUNT) in signal units, with the S-curve of the
+floating-point model at the same Es/N0 and offset over 200,000 random symbols.
+The floating-point mean is scaled by the share of payload symbols in the
+window, because pilot symbols count with zero. The tolerance is
+
+   0.01 + 4 σ √(1/N + 1/200000)
+
+where σ is the standard deviation of the floating-point detector output at
+that point and N the number of payload symbols in the window. The constant
+0.01 covers the rounding of the error word, the decision levels in Q4.12 and
+what is left of the interpolation error. Every window is written to
+``scurve.log`` with both means and the verdict.
 
 Constellation switches
 ----------------------
