@@ -161,10 +161,13 @@ class TimingState:
         self.queue = [None] * ERROR_SLOTS
 
 
+# Weights of X-1, X0, X1 and X2 in 96 times c1, c2 and c3
+FARROW_WEIGHTS = ((-46, -32, 97, -24), (68, -127, 63, 1), (-22, 63, -64, 23))
+
+
 def farrow(x_m1, x_0, x_1, x_2, fraction):
-    v3 = (x_2 - x_m1) + 3 * (x_0 - x_1)
-    v2 = 3 * (x_m1 + x_1 - 2 * x_0)
-    v1 = 2 * (x_1 - x_m1) - 3 * (x_0 - x_1) + (x_1 - x_2)
+    v1, v2, v3 = ((w[0] * x_m1 + w[1] * x_0 + w[2] * x_1 + w[3] * x_2 + 8) >> 4
+                  for w in FARROW_WEIGHTS)
     b = 2 * v2 + ((v3 * fraction) >> 14)
     c = 2 * v1 + ((b * fraction) >> 15)
     z = (c * fraction) >> 12
@@ -757,7 +760,7 @@ class ChannelModel:
         # Frame position from the timing symbol
         flags, events, position = frame_track(self.frame, symbol_i, symbol_q, config)
         commit_apply = None
-        if flags["frame_start"] and commit_pending:
+        if commit_pending and (flags["frame_start"] or not flags["frame_lock"]):
             commit_apply = (sample_count + COMMIT_LEAD_SAMPLES) % 256
         if events["lock_lost"]:
             self.lock_losses += 1

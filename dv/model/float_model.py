@@ -387,12 +387,13 @@ def detector_gain(name, kind, es_n0_db, count=400000, seed=7, hierarchical=False
     return (mean[2] - mean[0]) / (2 * step), variance[1]
 
 
-# Farrow interpolator, cubic Lagrange in Horner form
+# Farrow interpolator, cubic with weights fitted to the signal band
+FARROW_WEIGHTS = np.array([[-46, -32, 97, -24], [68, -127, 63, 1], [-22, 63, -64, 23]]) / 96
+
+
 def farrow(x0, x1, x2, x3, mu):
     """Interpolant between x1 and x2 at fraction mu, from x0..x3 oldest first."""
-    c3 = (x3 - x0) / 6 + (x1 - x2) / 2
-    c2 = (x0 + x2) / 2 - x1
-    c1 = x2 - x1 - c2 - c3
+    c1, c2, c3 = (w[0] * x0 + w[1] * x1 + w[2] * x2 + w[3] * x3 for w in FARROW_WEIGHTS)
     return ((c3 * mu + c2) * mu + c1) * mu + x1
 
 
