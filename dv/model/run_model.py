@@ -23,12 +23,6 @@ CFG_MASK = {CFG_MODE: 0x00013F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0
 # its own logged cycle is at least c + 1.
 WRITE_TO_SAMPLE = 1
 
-# Frame status reaches the registers at least this many cycles after the
-# handshake of the sample (issue after 3, gain control 6, timing 12, frame sync 14,
-# register 1), and is assumed to arrive within the second bound.
-STATUS_EARLIEST = 36
-STATUS_LATEST = STATUS_EARLIEST + 160
-
 # A phase detector report reaches SCURVE_SUM well within this many cycles of
 # the sample's handshake, including the wait of a full ingress queue.
 SCURVE_QUIET = 256
@@ -103,8 +97,10 @@ class Channel:
         self.commit_apply = None
         self.restart_cycle = -1
         self.drain_cycle = -1
-        self.frame_history = []
         self.shadow_written = []
+        self.commit_trace = None
+        self.lock_changes = []
+        self.last_frame_lock = 0
         self.beats = []
         self.scurve_sum = 0
         self.scurve_count = 0
@@ -116,24 +112,11 @@ class Channel:
         return bx.Config(self.shadow[CFG_MODE], self.shadow[CFG_PHASE_LOOP],
                          self.shadow[CFG_TIMING_LOOP], self.shadow[CFG_GAIN])
 
-    def lock_at(self, cycle):
-        """Frame lock as the registers see it in a cycle: True, False or None
-        when the status of a nearby pass may or may not have arrived."""
-        sure = False
-        maybe = set()
-        for handshake, locked in self.frame_history:
-            if handshake + STATUS_LATEST <= cycle:
-                sure = locked
-            elif handshake + STATUS_EARLIEST <= cycle:
-                maybe.add(locked)
-        maybe.add(sure)
-        return sure if len(maybe) == 1 else None
-
-    def note_lock(self, cycle, locked):
-        """Keep the frame lock changes of the channel's passes."""
-        previous = self.frame_history[-1][1] if self.frame_history else False
-        if locked != previous:
-            self.frame_history.append((cycle, locked))
+    def note_flags(self, cycle, flags):
+        """Keep the cycles of the samples whose symbol changes the frame lock flag."""
+        if flags["frame_lock"] != self.last_frame_lock:
+            self.lock_changes.append((cycle, flags["frame_lock"]))
+            self.last_frame_lock = flags["frame_lock"]
 
 
 class Runner:
@@ -143,6 +126,7 @@ class Runner:
         self.meta = meta
         self.channels = [Channel(c) for c in range(bx.NUM_CHANNELS)]
         self.blocked = []
+        self.commits = []
         self.scurve_reads = []
         self.epoch = 0
         self.expected = []
@@ -187,26 +171,28 @@ class Runner:
             channel.restart = 1
         if data & (1 << 10):
             channel.drain = 1
-        if data & (1 << 8):
+        if data & (1 << 8) and not channel.commit:
             channel.commit = 1
+            channel.commit_trace = {"channel": channel.number, "write": cycle, "request": None,
+                                    "apply": None}
+            self.commits.append(channel.commit_trace)
         if channel.drain and not was_draining:
             self.run_drain(channel, cycle)
         if channel.commit:
             self.try_commit_now(channel, cycle)
 
     def try_commit_now(self, channel, cycle):
-        """Register-side copy while the channel has no frame lock or is disabled."""
+        """Register-side copy while the channel is disabled."""
         if not channel.enable:
-            locked = False
-        else:
-            locked = channel.lock_at(cycle + 2)
-        if locked is None:
-            self.block(channel, f"commit at cycle {cycle} meets a frame lock change")
-            return
-        if not locked:
             channel.active = channel.shadow_config()
-            channel.commit = 0
-            channel.commit_apply = None
+            self.finish_commit(channel, cycle, "copied while disabled")
+
+    def finish_commit(self, channel, cycle, how):
+        channel.commit = 0
+        channel.commit_apply = None
+        if channel.commit_trace is not None:
+            channel.commit_trace["apply"] = (cycle, how)
+            channel.commit_trace = None
 
     def run_drain(self, channel, cycle):
         config = channel.active
@@ -243,12 +229,12 @@ class Runner:
             if any(written > channel.restart_cycle for written in channel.shadow_written):
                 self.block(channel, "shadow written between restart and clear")
             channel.active = channel.shadow_config()
-            channel.commit = 0
+            self.finish_commit(channel, cycle, "copied at the clear")
         channel.model.clear()
         channel.restart = 0
         channel.sample_count = 0
         channel.commit_apply = None
-        channel.frame_history = []
+        channel.last_frame_lock = 0
 
     # Samples
     def sample(self, cycle, tdest, data):
@@ -273,31 +259,26 @@ class Runner:
         config = channel.active
         commit_pending = channel.commit
         if channel.commit and channel.commit_apply == channel.sample_count:
+            # The applying sample carries the shadow and clears the request
             config = channel.shadow_config()
             channel.active = config
-            channel.commit = 0
-            channel.commit_apply = None
             commit_pending = 0
-        elif channel.commit:
-            locked = channel.lock_at(cycle + 1)
-            if locked is None:
-                self.block(channel, f"commit pending while frame lock changes near cycle {cycle}")
-            elif not locked:
-                config = channel.shadow_config()
-                channel.active = config
-                channel.commit = 0
-                commit_pending = 0
+            self.finish_commit(channel, cycle, f"sample {channel.sample_count}")
         beats, apply_count, record = channel.model.sample_pass(data, channel.sample_count, config,
                                                                channel.loop_hold, commit_pending)
         if record is not None:
-            channel.note_lock(cycle, channel.model.frame.locked)
+            channel.note_flags(cycle, record["flags"])
             if channel.loop_hold:
                 channel.scurve_sum += record["error"]
                 channel.scurve_count += 1
                 flags = record["flags"]
                 channel.scurve_pilots += int(bool(flags["frame_lock"] and flags["pilot"]))
-        if apply_count is not None and channel.commit:
+
+        # The first symbol that sees the request unlocked or at a frame start schedules the apply
+        if apply_count is not None and channel.commit and channel.commit_apply is None:
             channel.commit_apply = apply_count
+            if channel.commit_trace is not None:
+                channel.commit_trace["request"] = (cycle, channel.sample_count, record["flags"])
         channel.sample_count = (channel.sample_count + 1) % 256
         for beat in beats:
             self.emit(channel, beat)
@@ -341,6 +322,29 @@ class Runner:
         for channel in self.channels:
             if channel.restart:
                 self.block(channel, "restart never seen complete in host.log")
+
+
+def report_commits(runner, run_dir):
+    """Write where every commit fell against the channel's frame lock changes."""
+    with open(os.path.join(run_dir, "commits.log"), "w") as handle:
+        handle.write("# channel write_cycle nearest_lock_change distance request_sample "
+                     "request_lock request_start applied_by, written by dv/model/run_model.py\n")
+        for trace in runner.commits:
+            channel = runner.channels[trace["channel"]]
+            nearest = min(channel.lock_changes, key=lambda change: abs(change[0] - trace["write"]),
+                          default=None)
+            distance = "-" if nearest is None else trace["write"] - nearest[0]
+            change = "-" if nearest is None else f"{nearest[0]}:{nearest[1]}"
+            request = trace["request"]
+            if request is None:
+                seen = "- - -"
+            else:
+                seen = f"{request[1]} {request[2]['frame_lock']} {request[2]['frame_start']}"
+            applied = "pending" if trace["apply"] is None else trace["apply"][1].replace(" ", "_")
+            handle.write(f"{trace['channel']} {trace['write']} {change} {distance} {seen} "
+                         f"{applied}\n")
+    if runner.commits:
+        log(f"run_model: {len(runner.commits)} commits traced in commits.log")
 
 
 def check_scurve_reads(runner):
@@ -410,6 +414,7 @@ def main():
     write_outputs(runner, args.run_dir)
     for text in runner.blocked:
         log(f"run_model: {text}")
+    report_commits(runner, args.run_dir)
     failures = check_scurve_reads(runner)
     if os.path.exists(os.path.join(args.run_dir, "scurve.txt")):
         try:
