@@ -195,6 +195,53 @@ def test_timing():
     return f"{len(out)} strobes, EVM {10 * np.log10(evm):.1f} dB after lock"
 
 
+# Band-fitted Farrow interpolator, fixed point against real arithmetic
+def test_farrow():
+    source = fm.NoiseSource(31)
+
+    # Widths of B and C over every corner of the history and a grid of fractions
+    worst_b = 0
+    worst_c = 0
+    corners = [(a, b, c, d) for a in (-512, 511) for b in (-512, 511) for c in (-512, 511)
+               for d in (-512, 511)]
+    for history in corners:
+        v1, v2, v3 = ((sum(w * x for w, x in zip(row, history)) + 8) >> 4
+                      for row in bx.FARROW_WEIGHTS)
+        for fraction in range(0, 32768, 64):
+            b = 2 * v2 + ((v3 * fraction) >> 14)
+            c = 2 * v1 + ((b * fraction) >> 15)
+            worst_b = max(worst_b, abs(b))
+            worst_c = max(worst_c, abs(c))
+    check(worst_b < 32768 and worst_c < 32768, f"|B| up to {worst_b}, |C| up to {worst_c}")
+
+    # Fixed point within a few output LSBs of the real polynomial, exact at u = 0
+    history = source.integers(4 * 3000, 1024).reshape(-1, 4) - 512
+    fractions = source.integers(3000, 32768)
+    worst = 0.0
+    for row, fraction in zip(history, fractions):
+        fixed = bx.farrow(*[int(x) for x in row], int(fraction))
+        real = 16 * fm.farrow(*row.astype(float), fraction / 32768)
+        worst = max(worst, abs(fixed - real))
+        check(bx.farrow(*[int(x) for x in row], 0) == 16 * int(row[1]), "Y differs from X0 at u = 0")
+    check(worst < 8.0, f"fixed point differs by {worst:.2f} LSB, half a history LSB allowed")
+
+    # Error on a raised-cosine signal at half a sample, against cubic Lagrange
+    _, symbols = fm.random_symbols(source, 20000, "16QAM")
+    samples = fm.waveform(symbols)
+    middle = fm.waveform(symbols, delay=-0.25)
+    x = [samples[k:len(samples) - 3 + k] for k in range(4)]
+    exact = middle[1:len(samples) - 2]
+    fitted = fm.farrow(*x, 0.5)
+    lagrange = (-x[0] + 9 * x[1] + 9 * x[2] - x[3]) / 16
+    keep = slice(200, -200)
+    power = np.mean(np.abs(exact[keep]) ** 2)
+    fitted_db = 10 * np.log10(np.mean(np.abs(fitted[keep] - exact[keep]) ** 2) / power)
+    lagrange_db = 10 * np.log10(np.mean(np.abs(lagrange[keep] - exact[keep]) ** 2) / power)
+    check(fitted_db < lagrange_db - 5, f"fitted {fitted_db:.1f} dB, Lagrange {lagrange_db:.1f} dB")
+    return (f"|B| <= {worst_b}, |C| <= {worst_c}, fixed point within {worst:.2f} LSB, error at "
+            f"u = 1/2 {fitted_db:.1f} dB against {lagrange_db:.1f} dB for Lagrange")
+
+
 # Bit-exact loop against the float loop at symbol rate
 def bitexact_loop(received, config):
     state = bx.DerotatorState()
@@ -317,6 +364,40 @@ def test_run_model():
         total += 1
     check(total > 1000 and agree == total, f"{agree} of {total} hard labels")
     return f"{len(beats)} beats, {agree} of {total} payload labels of a locked frame"
+
+
+# Commit rule: unlocked symbols apply 32 samples on, locked ones wait for the frame start
+def test_commit_rule():
+    import run_model
+    source = fm.NoiseSource(12)
+    _, symbols = fm.frame_symbols(source, 3, "QPSK", start=300)
+    samples = fm.waveform(symbols, delay=0.6) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
+    words = fm.sample_words(samples, 0.3)
+    inputs = [(100 + 4 * k, 3, int(word)) for k, word in enumerate(words)]
+    early = 100 + 4 * 50
+    late = 100 + 4 * 2 * 2000
+    host = [(20, "W", 0x10C4, 0x621, 0), (30, "W", 0x10C0, 0x101, 0),
+            (early - 10, "W", 0x10C8, 0x2D27, 0), (early, "W", 0x10C0, 0x101, 0),
+            (late - 10, "W", 0x10C8, 0x2C27, 0), (late, "W", 0x10C0, 0x101, 0)]
+    runner = run_model.Runner(inputs, host, {"reset_cycles": ""})
+    runner.run()
+    traces = [trace for trace in runner.commits if trace["write"] in (early, late)]
+    check(len(traces) == 2 and not runner.blocked, f"traces {traces}, blocked {runner.blocked}")
+    unlocked, locked = traces
+
+    # Unlocked: the first symbol at or after the write decides
+    cycle, number, flags = unlocked["request"]
+    check(flags["frame_lock"] == 0 and early + 1 <= cycle <= early + 1 + 8, f"request {unlocked}")
+    check(unlocked["apply"][1] == f"sample {(number + 32) % 256}", f"apply {unlocked}")
+
+    # Locked: the next frame start decides
+    cycle, number, flags = locked["request"]
+    check(flags["frame_lock"] == 1 and flags["frame_start"] == 1, f"request {locked}")
+    check(locked["apply"][1] == f"sample {(number + 32) % 256}", f"apply {locked}")
+    check(runner.channels[3].active.phase_alpha == bx.Config(phase_word=0x2C27).phase_alpha,
+          "second commit not active")
+    return (f"unlocked commit applied by sample {unlocked['apply'][1].split()[1]}, locked commit "
+            f"{(locked['request'][0] - late) // 4} samples after its write at a frame start")
 
 
 # Whole receiver, bit-accurate against real arithmetic on the same samples
@@ -445,7 +526,8 @@ def test_lock_hold():
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
-         test_run_model, test_lock_hold]
+         test_run_model, test_lock_hold, test_farrow,
+         test_commit_rule]
 
 
 def main():
