@@ -186,6 +186,7 @@ package tb_plant_pkg;
     int random_constellations;
     longint slip_symbols[$];
     bit noise_off;
+    longint mute_sample;
 
     // State
     real pulse_table[PULSE_POINTS];
@@ -226,6 +227,7 @@ package tb_plant_pkg;
       frame_offset = 0;
       random_constellations = 0;
       noise_off = 0;
+      mute_sample = -1;
       symbols_made = 0;
       samples_made = 0;
       phase_noise = 0.0;
@@ -429,6 +431,12 @@ package tb_plant_pkg;
 
       level_i = quantize(out_re * amplitude);
       level_q = quantize(out_im * amplitude);
+
+      // Silence the carrier from a set sample on
+      if (mute_sample >= 0 && samples_made >= mute_sample) begin
+        level_i = 0;
+        level_q = 0;
+      end
       if (sample_log != 0) begin
         $fdisplay(sample_log, "%0d %0d %0.9f %0.9f %0d %0d", channel, samples_made, t, phase,
                   level_i, level_q);

@@ -839,6 +839,7 @@ task automatic scenario_skip_pilot();
 endtask
 
 `include "tb_top_scurve.svh"
+`include "tb_top_commit.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -859,6 +860,7 @@ task automatic run_scenario();
     "switch": scenario_switch();
     "skip_pilot": scenario_skip_pilot();
     "scurve": scenario_scurve();
+    "commit": scenario_commit();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
