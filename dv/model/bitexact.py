@@ -351,21 +351,25 @@ def hierarchical_magnitudes(a, b):
     return 3886, 3886
 
 
+# Nested 64-QAM rings: limit to the next ring, axis sector test as (S factor, L factor),
+# axis magnitude, diagonal magnitude
+NESTED_RINGS = ((1432, None, 0, 632), (2318, (4, 3), 1999, 1264), (2924, None, 0, 1896),
+                (3421, (4, 3), 3223, 1896), (4038, (32, 1), 3685, 2528),
+                (4597, (2, 1), 4469, 3160), (5076, (32, 1), 4813, 3160),
+                (5791, (32, 1), 5437, 3792), (None, None, 0, 4424))
+
+
 def nested_magnitudes(a, b):
-    if a < 2528 and b < 2528:
-        centre = 1264
-    elif a >= 2528 and b >= 2528:
-        centre = 3792
-    elif a >= 4424 or b >= 4424:
-        return 2528, 2528
-    elif a >= 2528:
-        return 3997, 0
+    large = max(a, b)
+    small = min(a, b)
+    radius = max(512 * large, 473 * large + 196 * small, 362 * large + 362 * small)
+    ring = sum(1 for limit, _, _, _ in NESTED_RINGS if limit is not None and radius >= 512 * limit)
+    _, sector, axis, diagonal = NESTED_RINGS[ring]
+    if sector is not None and sector[0] * small < sector[1] * large:
+        large_side, small_side = axis, 0
     else:
-        return 0, 3997
-    if 316 < abs(a - centre) < 948 and 316 < abs(b - centre) < 948:
-        return (centre - 632 if a < centre else centre + 632,
-                centre - 632 if b < centre else centre + 632)
-    return centre, centre
+        large_side, small_side = diagonal, diagonal
+    return (large_side, small_side) if a >= b else (small_side, large_side)
 
 
 def uses_acquisition_set(config):
@@ -424,10 +428,11 @@ def phase_error(w_i, w_q, config, flags, locked=0):
     return clamp((x + 16) >> 5, -512, 511)
 
 
-# Lock detector
-LOCK_THRESHOLDS = {MODE_QPSK: (819, 1434), MODE_8PSK: (287, 389), MODE_16QAM: (164, 328),
-                   MODE_64QAM: (61, 102)}
-ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 328), MODE_64QAM: (942, 102)}
+# Lock detector thresholds (enter, mean, leave), and those of the acquisition sets
+LOCK_THRESHOLDS = {MODE_QPSK: (819, 200, 1434), MODE_8PSK: (287, 130, 389),
+                   MODE_16QAM: (102, 130, 328), MODE_64QAM: (55, 48, 102)}
+ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 160, 328), MODE_64QAM: (900, 48, 102)}
+LOCK_TICK = 64
 
 
 class LockState:
@@ -446,17 +451,19 @@ def lock_update(state, error, count, config, flags, loop_hold=0):
     if config.mode == MODE_BLIND:
         state.__init__()
         return None
-    if uses_acquisition_set(config):
-        enter, leave = ACQUISITION_THRESHOLDS[config.mode]
+    acquisition = uses_acquisition_set(config)
+    if acquisition:
+        enter, mean_limit, leave = ACQUISITION_THRESHOLDS[config.mode]
     else:
-        enter, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
+        enter, mean_limit, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
+    shift_mean = 8 if acquisition and not state.locked else 6
 
     # Judge the old word
     clipped = min(31, max(-31, error >> 2))
-    variance = state.moment - (state.mean * state.mean >> 6)
-    quiet = variance < enter
+    variance = state.moment - (state.mean * state.mean >> 8)
+    quiet = variance < enter and abs(state.mean) < mean_limit
     loud = variance >= leave
-    tick = count % 32 == 0
+    tick = count % LOCK_TICK == 0
     event = None
     if not state.locked:
         if not quiet:
@@ -478,7 +485,8 @@ def lock_update(state, error, count, config, flags, loop_hold=0):
             state.count += 1
 
     # Smooth, and restart the averages at a change of decision set
-    state.mean = state.mean + ((16 * clipped - state.mean + 32) >> 6)
+    state.mean = clamp(state.mean + ((32 * clipped - state.mean + (1 << (shift_mean - 1)))
+                                     >> shift_mean), -511, 511)
     state.moment = state.moment + ((4 * clipped * clipped - state.moment + 32) >> 6)
     if event == "acquired":
         state.mean = 0
