@@ -49,6 +49,38 @@ def test_hierarchical_scurve():
     return f"full decisions jump at {full[0]:.2f} and {full[1]:.2f} deg, hierarchical at {hier[0]:.2f} deg"
 
 
+# Nested 64-QAM rings in real arithmetic, written from the parameters chapter
+NESTED_RADII = np.sqrt([2, 10, 18, 26, 34, 50, 58, 74, 98])
+NESTED_SLOPES = (None, 3 / 4, None, 3 / 4, 1 / 32, 1 / 2, 1 / 32, 1 / 32, None)
+NESTED_DIAGONALS = (1, 2, 3, 3, 4, 5, 5, 6, 7)
+
+
+def nested_reference(w):
+    w = np.atleast_1d(np.asarray(w, dtype=complex))
+    x = w.real * np.sqrt(42)
+    y = w.imag * np.sqrt(42)
+    a = np.abs(x)
+    b = np.abs(y)
+    large = np.maximum(a, b)
+    small = np.minimum(a, b)
+    eighth = np.pi / 8
+    radius = np.maximum.reduce([large, large * np.cos(eighth) + small * np.sin(eighth),
+                                (large + small) * np.cos(2 * eighth)])
+    limits = (NESTED_RADII[:-1] + NESTED_RADII[1:]) / 2 * (1 + np.cos(eighth / 2)) / 2
+    ring = np.sum(radius[:, None] >= limits[None, :], axis=1)
+    out = np.zeros(len(w), dtype=complex)
+    for k in range(len(w)):
+        slope = NESTED_SLOPES[ring[k]]
+        if slope is not None and small[k] < slope * large[k]:
+            major, minor = NESTED_RADII[ring[k]], 0.0
+        else:
+            major = minor = NESTED_DIAGONALS[ring[k]]
+        i, q = (major, minor) if a[k] >= b[k] else (minor, major)
+        out[k] = (np.copysign(i, 1 if x[k] >= 0 else -1)
+                  + 1j * np.copysign(q, 1 if y[k] >= 0 else -1)) / np.sqrt(42)
+    return out
+
+
 # Bit-exact decisions against real arithmetic
 def test_decisions():
     source = fm.NoiseSource(3)
@@ -72,15 +104,17 @@ def test_decisions():
             checked += 1
 
     # Hierarchical and nested sets against the real thresholds
+    references = {"16QAM": lambda v: fm.decide(v, "16QAM", hierarchical=True),
+                  "64QAM": nested_reference}
     for mode, name in ((bx.MODE_16QAM, "16QAM"), (bx.MODE_64QAM, "64QAM")):
         w = (source.gaussian(4000) + 1j * source.gaussian(4000)) * 0.8
-        exact = fm.decide(w, name, hierarchical=True)
+        exact = references[name](w)
         for value, want in zip(w, exact):
             wi = int(round(value.real * 4096))
             wq = int(round(value.imag * 4096))
             ai, aq = bx.decide(wi, wq, mode, {}, acquisition=True)
             if abs(ai / 4096 - want.real) > 1e-3 or abs(aq / 4096 - want.imag) > 1e-3:
-                nearby = [fm.decide(np.array([value + complex(dx, dy) * 4e-4]), name, hierarchical=True)[0]
+                nearby = [references[name](np.array([value + complex(dx, dy) * 4e-4]))[0]
                           for dx in (-1, 0, 1) for dy in (-1, 0, 1)]
                 check(any(abs(n - complex(ai, aq) / 4096) < 1e-3 for n in nearby),
                       f"{name} acquisition decision of {value}: {ai, aq} against {want}")
@@ -193,6 +227,77 @@ def test_timing():
     evm = np.mean(np.abs(tail - fm.decide_full(tail, "QPSK")) ** 2)
     check(10 * np.log10(evm) < -25, f"EVM {10 * np.log10(evm):.1f} dB")
     return f"{len(out)} strobes, EVM {10 * np.log10(evm):.1f} dB after lock"
+
+
+# Noiseless nested S-curve in the signal format: odd, continuous through zero, first step
+def test_nested_scurve():
+    config = bx.Config(mode_word=0x00000124)
+    table = fm.points("64QAM")
+    flags = {"frame_lock": 0, "pilot": 0}
+
+    def curve(degrees):
+        turned = table * np.exp(1j * np.deg2rad(degrees))
+        return sum(bx.phase_error(int(round(v.real * 4096)), int(round(v.imag * 4096)), config,
+                                  flags, 0) for v in turned) / 128 / len(table)
+
+    angles = np.round(np.arange(0.02, 30.0, 0.02), 2)
+    positive = np.array([curve(t) for t in angles])
+    negative = np.array([curve(-t) for t in angles])
+    oddness = np.max(np.abs(positive + negative))
+    check(oddness < 1 / 128, f"S-curve not odd, worst |S(t) + S(-t)| {oddness:.4f}")
+    check(abs(curve(0.0)) < 1 / 128, f"S-curve at zero {curve(0.0):.4f}")
+    check(positive[0] > 0 and positive[0] < 0.01, f"S-curve at 0.02 deg {positive[0]:.4f}")
+    steps = np.abs(np.diff(positive))
+    first = angles[1:][steps > 0.005]
+    first_step = first[0] if len(first) else None
+    check(first_step is not None and abs(first_step - 18.43) < 0.1,
+          f"first step of the nested e3 S-curve at {first_step} deg")
+    check(np.all(positive[angles >= 2] > 0), "S-curve not positive from 2 deg")
+    return (f"odd within {oddness:.4f}, {positive[0]:.4f} at 0.02 deg, first step at "
+            f"{first_step:.2f} deg")
+
+
+# Lock detector held at a phase error: no lock at or above the threshold angle
+LOCK_ANGLES = {("QPSK", False): (15, 6), ("8PSK", False): (10, 4), ("16QAM", False): (10, 4),
+               ("16QAM", True): (10, 4), ("64QAM", False): (6, 2), ("64QAM", True): (6, 2)}
+
+
+def held_lock(name, hierarchical, degrees, es_n0_db, count, seed):
+    """First symbol that declares lock with the phase error held, or None."""
+    mode = fm.CONSTELLATIONS.index(name) + 1
+    config = bx.Config(mode_word=0x00000020 | mode | (int(hierarchical) << 8))
+    source = fm.NoiseSource(seed)
+    _, symbols = fm.random_symbols(source, count, name)
+    received = symbols * np.exp(1j * np.deg2rad(degrees)) + fm.awgn(source, count, es_n0_db)
+    lock = bx.LockState()
+    flags = {"frame_lock": 0, "pilot": 0}
+    for n, value in enumerate(received):
+        wi = max(-32768, min(32767, int(round(value.real * 4096))))
+        wq = max(-32768, min(32767, int(round(value.imag * 4096))))
+        error = bx.phase_error(wi, wq, config, flags, lock.locked)
+        if bx.lock_update(lock, error, n % 256, config, flags) == "acquired":
+            return n
+    return None
+
+
+def test_lock_thresholds():
+    results = []
+    for (name, hierarchical), (above, below) in LOCK_ANGLES.items():
+        period = 45 if name == "8PSK" else 90
+        for es_n0 in (20.0, 30.0):
+            for degrees in (above, above + 3, 20, 30, 40):
+                folded = abs((degrees + period / 2) % period - period / 2)
+                if folded < above:
+                    continue
+                first = held_lock(name, hierarchical, degrees, es_n0, 4000, 41 + degrees)
+                check(first is None, f"{name} hierarchical={hierarchical} locked at {degrees} deg, "
+                                     f"{es_n0} dB, symbol {first}")
+            for degrees in (0, below):
+                first = held_lock(name, hierarchical, degrees, es_n0, 2000, 43 + degrees)
+                check(first is not None, f"{name} hierarchical={hierarchical} never locked at "
+                                         f"{degrees} deg, {es_n0} dB")
+        results.append(f"{name}{' hierarchical' if hierarchical else ''}")
+    return f"no lock at or above the threshold angle, lock at or below the lock angle: {', '.join(results)}"
 
 
 # Band-fitted Farrow interpolator, fixed point against real arithmetic
@@ -527,7 +632,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
          test_run_model, test_lock_hold, test_farrow,
-         test_commit_rule]
+         test_commit_rule, test_nested_scurve, test_lock_thresholds]
 
 
 def main():
