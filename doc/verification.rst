@@ -242,6 +242,14 @@ Scenarios
      - SCURVE_SUM and SCURVE_COUNT bit-exact at every read, each window's mean
        against the floating-point S-curve, frame lock, a restoring mean
        between 1 and 6 degrees
+   * - ``top_commit_acquire``, ``top_commit_lose``
+     - four QPSK channels at 100 Msample/s replaying the same carrier in
+       every trial, COMMIT of a phase loop alpha of 7/8 written at one cycle
+       offset per channel
+       and trial around frame-lock acquisition, or around the loss on a
+       silenced pilot block
+     - every commit bit-exact with the model, frame lock seen in the probe
+       trial
 
 Every scenario is also compared bit-exactly with the model. The isolation
 check compares the two runs with ``dv/top/compare_channel.py`` and ignores the
@@ -260,6 +268,47 @@ noise. Every isolation pair of one seed is compared as the first one is
 (``build/top/isolation_s2/result`` and ``build/top/isolation_s3/result``).
 A seed that fails stays in the suite and is listed in
 ``dv/known_failures.tsv`` with its reason.
+
+Commits across a change of frame lock
+-------------------------------------
+
+The ``commit`` scenario checks the commit rule of the interface where the
+outcome is most sensitive to timing, next to a change of frame lock. Four
+channels run at 100 Msample/s, each with a fresh copy of one carrier in every
+trial (QPSK at 20 dB, first frame start at symbol 60, frame miss limit 1), so
+that every trial gives the same samples at the same cycles after the first
+one. A trial commits the reset phase loop gains (CFG_PHASE_LOOP 0x2E26) on
+each channel while it is disabled, leaves an alpha of 7/8 (0x2EE3) in the
+shadow, enables the channel and releases the four carriers together. The
+large alpha turns the derotator by tens of degrees within a few symbols of
+the apply, so the applying sample shows in the hard labels whether the
+channel has frame lock or not. A change of constellation would not do,
+because the output section takes the constellation of a frame from one
+position of its payload. A trial ends by writing the shadow back to 0x2E26
+and disabling the channels, which drains their hold buffers, so every symbol
+of the trial leaves as a beat and a commit still pending is copied without
+effect.
+
+The first trial is a probe. It polls STATUS of channel 0 until frame lock
+reads 1 (``+edge=acquire``) or, with the pilot block of the second frame
+silenced for 96 samples, until it reads 0 again (``+edge=lose``). In every
+later trial channel *c* gets a COMMIT write at its own offset from the cycle
+at which the probe saw the change, one cycle further in each trial, so the
+four channels together sweep every offset from ``+from`` to ``+to``. The
+applying sample follows from the write cycle and the frame flags of the
+channel's symbols only, so the run model predicts every outcome, and the
+comparison must be bit-exact. ``run_model.py`` writes ``commits.log`` with
+one line per commit: the write cycle, its distance from the nearest sample
+whose symbol changed the frame lock, the sample that took the request with
+that symbol's frame lock and frame start flags, and the sample that applied
+it. The sweep of ``top_commit_acquire`` (−128 to +31 cycles from the probe)
+puts a write in every cycle from 96 cycles before to 67 cycles after the
+handshake of the sample whose symbol first has frame lock, and that of
+``top_commit_lose`` in every cycle from 97 before to 66 after the sample
+whose symbol first has none. Both spans reach past ``PASS_LATENCY`` after the
+change. The frame start of the frame in which the
+lock is lost lies about 290 cycles before the loss and is not swept there.
+A commit at a frame start is covered by the switch scenarios.
 
 S-curves through the loop hold
 ------------------------------

@@ -187,6 +187,7 @@ package tb_plant_pkg;
     longint slip_symbols[$];
     bit noise_off;
     longint mute_sample;
+    longint mute_length;
 
     // State
     real pulse_table[PULSE_POINTS];
@@ -228,6 +229,7 @@ package tb_plant_pkg;
       random_constellations = 0;
       noise_off = 0;
       mute_sample = -1;
+      mute_length = -1;
       symbols_made = 0;
       samples_made = 0;
       phase_noise = 0.0;
@@ -432,8 +434,9 @@ package tb_plant_pkg;
       level_i = quantize(out_re * amplitude);
       level_q = quantize(out_im * amplitude);
 
-      // Silence the carrier from a set sample on
-      if (mute_sample >= 0 && samples_made >= mute_sample) begin
+      // Silence the carrier from a set sample, for a set length or for good
+      if (mute_sample >= 0 && samples_made >= mute_sample &&
+          (mute_length < 0 || samples_made < mute_sample + mute_length)) begin
         level_i = 0;
         level_q = 0;
       end

@@ -3,6 +3,12 @@
 localparam int COMMIT_CHANNELS = 4;
 localparam int COMMIT_FIRST_FRAME_SYMBOL = 60;
 localparam int COMMIT_POLL_LIMIT = 4000;
+localparam int COMMIT_MUTE_LENGTH = 96;
+
+// Phase loop gains before and after the commit. The committed alpha of 7/8 turns the
+// derotator by tens of degrees within a few symbols, so the apply shows in the hard labels.
+localparam logic [31:0] COMMIT_LOOP_BEFORE = 32'h0000_2E26;
+localparam logic [31:0] COMMIT_LOOP_AFTER = 32'h0000_2EE3;
 
 // Mode word with a frame miss limit of one, so a silent pilot block drops the lock
 function automatic logic [31:0] commit_mode_word(input int mode);
@@ -20,6 +26,7 @@ function automatic void replay_carrier(input int channel, input longint mute);
   carrier.timing_offset = 0.3;
   carrier.frame_offset = FRAME_LENGTH - COMMIT_FIRST_FRAME_SYMBOL;
   carrier.mute_sample = mute;
+  carrier.mute_length = COMMIT_MUTE_LENGTH;
   u_channelizer.carriers[channel] = carrier;
 endfunction
 
@@ -28,9 +35,10 @@ task automatic commit_trial_start(input longint mute, output longint first_cycle
                                   output longint base);
   for (int c = 0; c < COMMIT_CHANNELS; c++) begin
     write_register(channel_address(c, CFG_MODE_OFFSET), commit_mode_word(CONST_QPSK + 1));
+    write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), COMMIT_LOOP_BEFORE);
     write_register(channel_address(c, CFG_GAIN_OFFSET), 32'h0200_0000 | 32'(initial_gain));
     write_register(channel_address(c, CTRL_OFFSET), CTRL_COMMIT);
-    write_register(channel_address(c, CFG_MODE_OFFSET), commit_mode_word(CONST_8PSK + 1));
+    write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), COMMIT_LOOP_AFTER);
     replay_carrier(c, mute);
     write_register(channel_address(c, CTRL_OFFSET), CTRL_ENABLE);
     enabled[c] = 1;
@@ -50,10 +58,10 @@ task automatic commit_trial_start(input longint mute, output longint first_cycle
   first_cycle = cycle;
 endtask
 
-// Drain and disable every channel, with the shadow back at the active mode
+// Drain and disable every channel, with the shadow back at the gains it started with
 task automatic commit_trial_stop();
   for (int c = 0; c < COMMIT_CHANNELS; c++)
-    write_register(channel_address(c, CFG_MODE_OFFSET), commit_mode_word(CONST_QPSK + 1));
+    write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), COMMIT_LOOP_BEFORE);
   for (int c = 0; c < COMMIT_CHANNELS; c++) stop_channel(c);
 endtask
 
@@ -95,8 +103,8 @@ task automatic scenario_commit();
   span = (to_offset - from_offset + COMMIT_CHANNELS) / COMMIT_CHANNELS;
   trials = span;
 
-  // Silence the carrier in the payload after the first locked frame start
-  mute = losing ? 2 * longint'(COMMIT_FIRST_FRAME_SYMBOL + 1000) : -1;
+  // Silence the second pilot block alone, so the payload after the loss shows the commit
+  mute = losing ? 2 * longint'(COMMIT_FIRST_FRAME_SYMBOL + FRAME_LENGTH - 9) - 8 : -1;
   trial_samples = 2 * longint'(COMMIT_FIRST_FRAME_SYMBOL + (losing ? FRAME_LENGTH + 200 : 240));
   for (int c = 0; c < COMMIT_CHANNELS; c++) begin
     u_channelizer.schedule.add(c, 100.0, real'(c));
