@@ -80,7 +80,8 @@ raised-cosine pulse (roll-off 0.35) at two samples per symbol, a fractional
 timing offset that drifts with a sampling clock offset, a carrier frequency
 offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
 (measured at the symbol-spaced samples). A quarter-turn slip can be forced at
-any symbol. Every random number comes from a per-carrier xorshift generator
+any symbol, and a carrier can be silenced (every sample zero) for a span of
+its samples. Every random number comes from a per-carrier xorshift generator
 seeded from the test seed, so a run gives the same samples in both simulators
 and a carrier gives the same samples whatever the other carriers do.
 
