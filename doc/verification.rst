@@ -306,8 +306,10 @@ it. The sweep of ``top_commit_acquire`` (−128 to +31 cycles from the probe)
 puts a write in every cycle from 96 cycles before to 67 cycles after the
 handshake of the sample whose symbol first has frame lock, and that of
 ``top_commit_lose`` in every cycle from 97 before to 66 after the sample
-whose symbol first has none. Both spans reach past ``PASS_LATENCY`` after the
-change. The frame start of the frame in which the
+whose symbol first has none, as ``commits.log`` of
+``make build/top/top_commit_acquire/result`` and
+``make build/top/top_commit_lose/result`` shows. Both spans reach past
+``PASS_LATENCY`` after the change. The frame start of the frame in which the
 lock is lost lies about 290 cycles before the loss and is not swept there.
 A commit at a frame start is covered by the switch scenarios.
 

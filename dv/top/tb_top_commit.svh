@@ -1,9 +1,9 @@
 // Commits around a change of frame lock
 
 localparam int COMMIT_CHANNELS = 4;
-localparam int COMMIT_FIRST_FRAME_SYMBOL = 60;
+localparam longint COMMIT_FIRST_FRAME_SYMBOL = 60;
 localparam int COMMIT_POLL_LIMIT = 4000;
-localparam int COMMIT_MUTE_LENGTH = 96;
+localparam longint COMMIT_MUTE_LENGTH = 96;
 
 // Phase loop gains before and after the commit. The committed alpha of 7/8 turns the
 // derotator by tens of degrees within a few symbols, so the apply shows in the hard labels.
@@ -24,7 +24,7 @@ function automatic void replay_carrier(input int channel, input longint mute);
   carrier.amplitude = amplitude;
   carrier.initial_phase = 0.3;
   carrier.timing_offset = 0.3;
-  carrier.frame_offset = FRAME_LENGTH - COMMIT_FIRST_FRAME_SYMBOL;
+  carrier.frame_offset = FRAME_LENGTH - int'(COMMIT_FIRST_FRAME_SYMBOL);
   carrier.mute_sample = mute;
   carrier.mute_length = COMMIT_MUTE_LENGTH;
   u_channelizer.carriers[channel] = carrier;
@@ -104,8 +104,8 @@ task automatic scenario_commit();
   trials = span;
 
   // Silence the second pilot block alone, so the payload after the loss shows the commit
-  mute = losing ? 2 * longint'(COMMIT_FIRST_FRAME_SYMBOL + FRAME_LENGTH - 9) - 8 : -1;
-  trial_samples = 2 * longint'(COMMIT_FIRST_FRAME_SYMBOL + (losing ? FRAME_LENGTH + 200 : 240));
+  mute = losing ? 2 * (COMMIT_FIRST_FRAME_SYMBOL + longint'(FRAME_LENGTH) - 9) - 8 : -1;
+  trial_samples = 2 * (COMMIT_FIRST_FRAME_SYMBOL + longint'(losing ? FRAME_LENGTH + 200 : 240));
   for (int c = 0; c < COMMIT_CHANNELS; c++) begin
     u_channelizer.schedule.add(c, 100.0, real'(c));
     u_channelizer.schedule.paused[c] = 1;

@@ -4,7 +4,7 @@ localparam logic [13:0] SCURVE_SUM_OFFSET = 14'h14;
 localparam logic [13:0] SCURVE_COUNT_OFFSET = 14'h18;
 localparam logic [31:0] CTRL_LOOP_HOLD = 32'h002;
 localparam int SCURVE_DETECTORS = 5;
-localparam int SCURVE_QUIET_CYCLES = 400;
+localparam longint SCURVE_QUIET_CYCLES = 400;
 
 int scurve_file = 0;
 
