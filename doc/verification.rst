@@ -250,7 +250,7 @@ Scenarios
        and trial around frame-lock acquisition, or around the loss on a
        silenced pilot block
      - every commit bit-exact with the model, frame lock seen in the probe
-       trial
+       trial, COMMIT read at the end of each trial where the rule fixes it
 
 Every scenario is also compared bit-exactly with the model. The isolation
 check compares the two runs with ``dv/top/compare_channel.py`` and ignores the
@@ -302,7 +302,12 @@ comparison must be bit-exact. ``run_model.py`` writes ``commits.log`` with
 one line per commit: the write cycle, its distance from the nearest sample
 whose symbol changed the frame lock, the sample that took the request with
 that symbol's frame lock and frame start flags, and the sample that applied
-it. The sweep of ``top_commit_acquire`` (−128 to +31 cycles from the probe)
+it. The testbench also reads CTRL at the end of every trial and checks
+COMMIT where the rule fixes it without the model. Around a loss every
+request meets an unlocked symbol within the trial, so COMMIT must read 0.
+A request written after the probe saw the acquisition meets only locked
+symbols before the next frame start, which lies beyond the trial, so COMMIT
+must read 1. The sweep of ``top_commit_acquire`` (−128 to +31 cycles from the probe)
 puts a write in every cycle from 96 cycles before to 67 cycles after the
 handshake of the sample whose symbol first has frame lock, and that of
 ``top_commit_lose`` in every cycle from 97 before to 66 after the sample

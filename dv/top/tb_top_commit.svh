@@ -65,6 +65,27 @@ task automatic commit_trial_stop();
   for (int c = 0; c < COMMIT_CHANNELS; c++) stop_channel(c);
 endtask
 
+// Check COMMIT where the rule decides it without the model. After a loss every request meets an
+// unlocked symbol in the trial, and after the probe saw the acquisition none meets a frame start.
+task automatic commit_check_pending(input bit losing, input int trial, input int first_offset,
+                                    input int span, input int last_offset);
+  logic [31:0] control;
+  int offset;
+  for (int c = 0; c < COMMIT_CHANNELS; c++) begin
+    offset = first_offset + c * span + trial;
+    if (offset > last_offset || (!losing && offset < 0)) continue;
+    read_register(channel_address(c, CTRL_OFFSET), control);
+    if (((control & CTRL_COMMIT) != 0) != !losing)
+      fail($sformatf(
+           "trial %0d channel %0d: COMMIT reads %0d at the end of the trial, written %0d cycles from the change",
+           trial,
+           c,
+           (control & CTRL_COMMIT) != 0,
+           offset
+           ));
+  end
+endtask
+
 // Poll channel 0 until its frame lock reads the wanted value
 task automatic commit_poll_lock(input bit wanted, output longint seen_cycle);
   logic [31:0] status;
@@ -150,6 +171,7 @@ task automatic scenario_commit();
                offset);
     end
     wait_samples(0, base + trial_samples);
+    commit_check_pending(losing, t, from_offset, span, to_offset);
     commit_trial_stop();
   end
   check_counts();
