@@ -372,9 +372,9 @@ every window into ``scurve.txt`` in the run folder.
      - 30, 23
      - 0, ±2, ±5, ±10, ±15, ±30
 
-The offsets keep at least 1.5 degrees from the first discontinuities of the
-noiseless S-curves, where a small difference in noise would move the mean a
-long way.
+The offsets keep at least 1 degree from the first discontinuity of each
+noiseless S-curve and from the hang-up point at 45 degrees, where a small
+difference in noise would move the mean a long way.
 
 ``run_model.py`` keeps the sum and count of the error words of every pass
 that the model runs with LOOP_HOLD set, cleared when LOOP_HOLD is written
