@@ -246,9 +246,8 @@ Scenarios
    * - ``top_commit_acquire``, ``top_commit_lose``
      - four QPSK channels at 100 Msample/s replaying the same carrier in
        every trial, COMMIT of a phase loop alpha of 7/8 written at one cycle
-       offset per channel
-       and trial around frame-lock acquisition, or around the loss on a
-       silenced pilot block
+       offset per channel and trial around frame-lock acquisition, or around
+       the loss on a silenced pilot block
      - every commit bit-exact with the model, frame lock seen in the probe
        trial, COMMIT read at the end of each trial where the rule fixes it
 
@@ -307,8 +306,10 @@ COMMIT where the rule fixes it without the model. Around a loss every
 request meets an unlocked symbol within the trial, so COMMIT must read 0.
 A request written after the probe saw the acquisition meets only locked
 symbols before the next frame start, which lies beyond the trial, so COMMIT
-must read 1. The sweep of ``top_commit_acquire`` (−128 to +31 cycles from the probe)
-puts a write in every cycle from 96 cycles before to 67 cycles after the
+must read 1.
+
+The sweep of ``top_commit_acquire`` (−128 to +31 cycles from the probe) puts
+a write in every cycle from 96 cycles before to 67 cycles after the
 handshake of the sample whose symbol first has frame lock, and that of
 ``top_commit_lose`` in every cycle from 97 before to 66 after the sample
 whose symbol first has none, as ``commits.log`` of
