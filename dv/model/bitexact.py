@@ -430,8 +430,8 @@ def phase_error(w_i, w_q, config, flags, locked=0):
 
 # Lock detector thresholds (enter, mean, leave), and those of the acquisition sets
 LOCK_THRESHOLDS = {MODE_QPSK: (819, 200, 1434), MODE_8PSK: (287, 130, 389),
-                   MODE_16QAM: (102, 130, 328), MODE_64QAM: (55, 48, 102)}
-ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 160, 328), MODE_64QAM: (900, 48, 102)}
+                   MODE_16QAM: (102, 130, 328), MODE_64QAM: (48, 48, 102)}
+ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 100, 328), MODE_64QAM: (900, 48, 102)}
 LOCK_TICK = 64
 
 

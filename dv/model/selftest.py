@@ -259,7 +259,7 @@ def test_nested_scurve():
 
 # Lock detector held at a phase error: no lock at or above the threshold angle
 LOCK_ANGLES = {("QPSK", False): (15, 6), ("8PSK", False): (10, 4), ("16QAM", False): (10, 4),
-               ("16QAM", True): (10, 4), ("64QAM", False): (6, 2), ("64QAM", True): (6, 2)}
+               ("16QAM", True): (10, 2), ("64QAM", False): (6, 1), ("64QAM", True): (6, 1)}
 
 
 def held_lock(name, hierarchical, degrees, es_n0_db, count, seed):
@@ -285,7 +285,7 @@ def test_lock_thresholds():
     for (name, hierarchical), (above, below) in LOCK_ANGLES.items():
         period = 45 if name == "8PSK" else 90
         for es_n0 in (20.0, 30.0):
-            for degrees in (above, above + 3, 20, 30, 40):
+            for degrees in (above, above + 3, 20, 30, 35, 40, 45):
                 folded = abs((degrees + period / 2) % period - period / 2)
                 if folded < above:
                     continue
