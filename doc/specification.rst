@@ -151,7 +151,7 @@ package and reports the total beside the limit.
        state 1, count 4)
      - 27
    * - Frame sync and classifier (track 38, pilot 34, of which the
-       classifier's winner, known and applied flags 4)
+       classifier's winner 2, known flag 1 and window arming 1)
      - 74
    * - SNR and hold buffer
      - 39
@@ -163,9 +163,10 @@ package and reports the total beside the limit.
 Three groups of fields are never live at the same time and share one 120-bit
 union: the differential pilot history (only before frame lock), the lag-one
 frequency fields (from frame lock until the frequency handoff) and the
-classifier's sums and verdict (from the frame after the handoff on). The
-classifier keeps its winner in four bits of the frame sync's track bank and
-has no bank of its own, so the frame sync row includes it.
+classifier's sums and verdict (from the first frame that starts after the
+handoff). The classifier keeps its winner and the bit that opens its window in
+four bits of the frame sync's track bank and has no bank of its own, so the
+frame sync row includes it.
 
 Constellation classification
 ----------------------------
@@ -180,21 +181,30 @@ units.
   (in the frame sync), because the blind QPSK decision can hold an 8PSK
   carrier 22.5 degrees off, where the 8PSK candidate would score negative.
 * The classification window is payload positions 36 to 163 (W = 128) of every
-  frame from pilot block B+1 after lock on, because the window's sums share
-  the union with the lag-one frequency sum, which must survive until the
-  handoff even when it spans several pilot blocks.
+  frame that starts after the frequency handoff of the lock. The frame sync
+  marks such a frame with the ``armed`` bit of its track bank, set by the
+  frame-start pass, because the window's sums share the union with the
+  lag-one frequency sum, which must survive until the handoff even when it
+  spans several pilot blocks. The handoff comes at the first pilot 35 whose
+  block count is at least B with ``loop_hold`` clear, so a change of B or a
+  held handoff delays classification but never prevents it.
 * The four candidates are scored with the signed ratio of the parameter
   chapter, at an offset of 6 degrees, with a margin of 0.25 (log2) per order
   step for a higher order and ties to the lower order. Without a clear winner
   the previous constellation is kept and the ambiguity event is raised.
 * The verdict is stored in the frame sync's track bank by the pass at
-  position 165, and ``frame_flags_t`` carries it (``class_applied``,
-  ``class_constellation``) from position 166 to the end of the frame.
-* From the first payload symbol of a blind channel until ``class_applied``
-  rises, the phase loop coasts on its frequency integrator (the error words
-  are 0), so the blind decision cannot pull the loop to a false phase during
-  the window.
+  position 165, and ``frame_flags_t`` carries it in ``class_constellation``
+  from position 166 to the end of the frame. A winner is kept through a loss
+  of frame lock and forgotten only by a channel clear or a reset.
+* The phase loop coasts on its frequency integrator (error words of 0) only
+  over the window, from position 36 until the verdict applies at 166, which
+  ``frame_flags_t`` marks with ``class_window``. Every other blind payload
+  symbol under frame lock is tracked with the known winner
+  (``class_applied`` set) or, before the first winner, with the QPSK
+  decision, so the residual left by the frequency handoff is pulled out
+  before the next window.
 * The output section demaps every payload symbol of the frame with
   ``class_constellation`` through the hold buffer's current and previous
-  frame constellation, and payload symbols update the noise estimate only
-  while ``class_applied`` is set.
+  frame constellation, and blind payload symbols update the noise estimate
+  only while ``class_applied`` is set, that is with a known winner and outside
+  the window.

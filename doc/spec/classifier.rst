@@ -19,18 +19,18 @@ multiplier.
 Window
 ------
 
-A frame is classified when its payload passes are *classification passes*. A
-frame pass is one when all of these hold for it at Y9:
-
-* the channel is frame locked (``locked`` of the track bank before the pass),
-* the frequency handoff of this lock has been made (``handed_off``),
-* the pilot block count exceeds B: ``blocks`` > 2^``freq_blocks_log2``,
-* ``configuration.constellation_mode`` is ``MODE_BLIND``.
-
-The handoff is made at pilot 35 of block B, so the first classified frame is
-the one that starts with pilot block B+1, as the frequency acquisition chapter
-requires. The frame whose pilots carried the handoff is not classified,
-because its frequency correction applies only from position 47 on.
+A frame is classified when the channel is blind
+(``configuration.constellation_mode`` is ``MODE_BLIND``) and its track word,
+as read by the pass, has ``locked`` and ``armed`` set. The frame sync sets
+``armed`` with the frame-start pass (position 0) of the first frame that
+starts after the frequency handoff of the lock: a locked pass at position 0
+writes ``armed`` equal to ``handed_off`` as it read it, every other locked pass
+keeps it, and the detection pass and every pass without frame lock write 0.
+The frame whose pilots carried the handoff is therefore not classified,
+because its frequency correction applies only from position 47 on. With a
+constant B = 2^``freq_blocks_log2`` the first classified frame is the one that
+starts with pilot block B+1, but the window does not compare the block count
+with B, so a change of B within a lock never closes it.
 
 Within a classified frame, three kinds of pass take part:
 
@@ -58,9 +58,11 @@ three symbols after the last window symbol and well before position 179, which
 the output section needs. Every step is tied to a frame position and not to a
 cycle, so the result does not depend on the spacing of the channel's passes.
 The conditions above cannot change inside a payload, because a configuration
-commit lands within the pilot block and frame lock is lost only at pilot 35.
-``loop_hold`` does not stop the classifier, but a lock whose handoff it
-suppressed makes no handoff and is therefore never classified.
+commit lands within the pilot block, frame lock is lost only at pilot 35 and
+``armed`` changes only at position 0. ``loop_hold`` does not stop the
+classifier. A handoff that ``loop_hold`` suppresses is made at the next
+position 35 with ``loop_hold`` clear, as the frequency acquisition chapter
+gives, and the frame after that one is the first classified frame.
 
 Arithmetic
 ----------
@@ -212,8 +214,9 @@ a change.
 Stored state and flags
 ----------------------
 
-The track bank (``frame_track_ctx_t``) holds three fields for the classifier.
-A channel whose word is not valid starts with all three at zero.
+The track bank (``frame_track_ctx_t``) holds two fields for the classifier
+and the ``armed`` bit that opens its window. A channel whose word is not valid
+starts with all of them at zero.
 
 .. list-table::
    :header-rows: 1
@@ -228,57 +231,55 @@ A channel whose word is not valid starts with all three at zero.
    * - ``class_known``
      - 1
      - ``class_constellation`` came from a winner or an announced mode
-   * - ``class_applied``
+   * - ``armed``
      - 1
-     - the verdict of the current frame has been stored
+     - this lock's frequency handoff was made before the current frame
+       started (see Window)
 
-The store pass replaces c by w when the verdict has a winner, sets
-``class_known`` when it has one, and then sets ``class_applied`` to
-``class_known``. An ambiguous verdict on a channel that already has a
-constellation therefore applies that constellation to the rest of the frame,
-and one on a channel without one leaves ``class_applied`` clear.
+Only two kinds of pass change the class fields, both at Y13 with the rest of
+the track word:
 
-Every frame pass writes the three fields at Y13 with the rest of the track
-word, as follows. The rows are tried in order.
+* a pass of an announced mode (1 to 4) writes the announced constellation and
+  sets ``class_known``,
+* the store pass of a classified frame replaces the constellation by the
+  winner and sets ``class_known`` when the verdict has a winner, and changes
+  nothing when it is ambiguous.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+Every other pass keeps both fields, including the search, the pass that
+detects the pilot block and the pass that loses frame lock, so a channel that
+reacquires still remembers its last winner. Only a channel clear (restart) or
+a reset forgets it.
 
-   * - Pass
-     - New fields
-   * - mode 1 to 4 (announced)
-     - the announced constellation, known 1, applied 0
-   * - mode 5 to 7, or blind and not locked
-     - constellation and known unchanged, applied 0
-   * - blind, locked, store pass
-     - as described above
-   * - blind, locked, position 0
-     - constellation and known unchanged, applied 0
-   * - blind, locked, other positions
-     - unchanged
+The frame sync sets the class fields of ``frame_flags_t`` at Y10 from the
+track word that the pass read, before the pass's own update. For a blind pass
+under frame lock at position p:
 
-Loss of frame lock, the search and the pass that detects the pilot block keep
-``class_constellation`` and ``class_known``, so a channel that reacquires
-still remembers its last winner.
+.. code-block:: text
 
-The frame sync sets the two class fields of ``frame_flags_t`` at Y10 from the
-track word that the pass read, before the pass's own update:
+   class_window        = armed and 36 <= p <= 165
+   class_applied       = class_known and not class_window
+   class_constellation = class_constellation of the track word
+
+The other passes carry these values:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Pass
+     - ``class_window``
      - ``class_applied``
      - ``class_constellation``
    * - locked, mode 1 to 4
+     - 0
      - 1
      - the announced constellation
-   * - locked, blind
-     - ``class_applied`` and position ≠ 0
-     - ``class_constellation``
-   * - any other pass
+   * - locked, mode 5 to 7
+     - 0
+     - 0
+     - QPSK
+   * - not locked, any mode
+     - 0
      - 0
      - QPSK
 
@@ -286,46 +287,50 @@ An unlocked pass therefore keeps the all-zero flags of the frame sync chapter
 in every mode, and you take the constellation of an announced mode from the
 configuration where a pass is not locked.
 
-The flags of a blind, locked channel therefore read as follows. At positions
-0 to 165 of a frame, ``class_applied`` is 0 and ``class_constellation`` holds
-the previous frame's winner, which the output section needs up to the frame
-start. From position 166 to the end of a classified frame,
-``class_constellation`` holds this frame's verdict and ``class_applied`` is 1,
-unless the channel has had no winner yet. Before the first winner, the fields
-are QPSK and 0 throughout.
-
 Meaning of the flags
 ~~~~~~~~~~~~~~~~~~~~
 
-``class_applied`` = 1 means that ``class_constellation`` is the constellation
-of this pass's payload symbol, found by the classifier for this frame or set by
-the configuration. ``class_applied`` = 0 on a blind channel means that the
-payload constellation of the frame is not known at this symbol. The phase loop
-coasts with error words of 0 on such payload symbols, from the first payload
-symbol until ``class_applied`` rises, and the output section takes
-``class_constellation`` as the frame constellation and ``class_applied`` as
-known. Those rules belong to the phase detector and output chapters.
+``class_window`` = 1 marks the payload symbols of a classified frame from the
+first window symbol until the frame's verdict applies (positions 36 to 165).
+The phase loop coasts on them with error words of 0, so that no decision can
+pull the loop while the classifier scores the frame. ``class_applied`` = 1
+means that ``class_constellation`` is a known constellation that applies to
+this pass's payload symbol, and the phase detector and the SNR unit then
+decide with it. A blind payload symbol with both flags clear has no known
+constellation, and the phase loop tracks it with the QPSK decision.
 
-Frames without a verdict
-~~~~~~~~~~~~~~~~~~~~~~~~
+The flags of a blind, locked channel read as follows over a classified frame:
 
-A blind channel delivers ``class_applied`` = 0 for the whole frame, with
-``class_constellation`` equal to the stored constellation, in every frame that
-has no verdict:
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
 
-* before frame lock, where every pass is unlocked and the class fields are
-  QPSK and 0,
-* in the frame in which lock was found (block 0) and in blocks 1 to B, while
-  the union holds the frequency sums, B being 2, 4 or 8 when the frequency
-  estimate spans several pilot blocks,
-* after a loss of frame lock, until block B+1 of the next lock,
-* in every frame of a lock whose handoff was suppressed by ``loop_hold``,
-  because such a lock makes no handoff,
-* after a channel clear (restart) or a reset, until block B+1 of the next
-  lock, and these also forget the stored constellation.
+   * - Positions
+     - ``class_window``
+     - ``class_applied`` and ``class_constellation``
+   * - 0 to 35
+     - 0
+     - ``class_known`` and the previous frame's winner
+   * - 36 to 165
+     - 1
+     - 0 and the previous frame's winner
+   * - 166 to 1475
+     - 0
+     - ``class_known`` and this frame's verdict
 
-A frame that loses lock at its pilot 35 was already flagged 0 there, because
-``class_applied`` is cleared at every frame start.
+In a frame that is not classified, ``class_window`` is 0 throughout and the
+channel tracks its whole payload with the stored constellation if it is known,
+or with QPSK if it is not. This is the case in the frame in which lock was
+found, in every frame up to and including the one that carries the handoff,
+and in a lock whose handoff ``loop_hold`` holds back. A frame with an
+ambiguous verdict and no known constellation tracks with QPSK from position
+166, so the loop keeps following the carrier until a later frame finds a
+winner. A channel clear and a reset forget the stored constellation, and the
+channel tracks with QPSK until its next winner.
+
+The output section takes ``class_constellation`` as the frame constellation,
+which is this frame's verdict from position 166 and the previous frame's
+winner before it, and ``class_applied`` as known.
 
 Union use
 ---------
@@ -336,32 +341,32 @@ the verdict word.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 30 22 48
 
    * - Layout and field
-     - Bits
+     - Bit positions
      - Content
    * - ``sums[k].error_sum``
-     - 13
-     - E\ :sub:`k`, signed, ``sums[k]`` at bits 30k+29 to 30k
+     - 30k+29 to 30k+17
+     - E\ :sub:`k`, signed
    * - ``sums[k].square_sum``
-     - 17
-     - Q\ :sub:`k`, unsigned, below ``error_sum``
+     - 30k+16 to 30k
+     - Q\ :sub:`k`, unsigned
+   * - ``verdict.unused``
+     - 119 to 3
+     - zero
    * - ``verdict.winner``
-     - 1
+     - 2
      - the verdict has a winner
    * - ``verdict.constellation``
-     - 2
-     - the constellation of the event, in bits 1 to 0
-   * - ``verdict.unused``
-     - 117
-     - zero
+     - 1 to 0
+     - the constellation of the event
 
 Exactly one owner writes the union on a pass: the differential window while
 the channel is not locked, the frequency estimator on the pilots it sums, and
 the classifier on its window and verdict passes. These sets never meet,
-because the estimator stops at the handoff and the classifier starts in the
-following frame. Note that the store pass does not write the union. The word
+because the estimator stops at the handoff and the classifier starts only in
+a frame that began after it (``armed``). Note that the store pass does not write the union. The word
 stays as the verdict pass left it until the next window starts.
 
 Ports
@@ -451,8 +456,8 @@ Context and area
 ----------------
 
 The classifier adds four bits to the track bank (``class_constellation``,
-``class_known``, ``class_applied``), which brings the frame sync to 72 of its
-74 bits. Its sums and its verdict live in the 120-bit union, and it has no
+``class_known`` and ``armed``), which brings the frame sync to 72 of its 74
+bits. Its sums and its verdict live in the 120-bit union, and it has no
 bank, queue or slot of its own. It uses no multiplier. The turn and the
 squares are shifts, adds and a small table.
 
@@ -474,9 +479,10 @@ Checks
   channel of its pass, and the verdict word written with it matches the event.
 
 ``jd_frame_sync_checker`` asserts that at most one member of the union is
-written per pass, and that the class fields of the flags follow the table of
-this chapter for announced, unused and unlocked passes, with
-``class_applied`` clear below position 166.
+written per pass, that the class fields of the flags follow the table of this
+chapter for announced, unused and unlocked passes, and that ``class_window``
+is set only on blind payload passes at positions 36 to 165 and never together
+with ``class_applied``.
 
 Tests
 -----
@@ -501,9 +507,10 @@ residual phase must be called QPSK in at least 90 % of their classified
 frames (18 of 18, 17 of 18 and 18 of 18 for seeds 1 to 3, in
 ``make build/test/unit/frame/<seed>/result``).
 
-The test ``dv/unit/frame_class`` drives the frame sync with seven carriers at
-about 30 dB and no rotation, and predicts every class flag and every event
-from the transmitted payload and the rules of this chapter:
+The test ``dv/unit/frame_class`` drives the frame sync with ten carriers at
+about 30 dB and no rotation, and predicts every class flag, every event and
+every frequency handoff from the transmitted payload and the rules of this
+chapter and the frequency acquisition chapter:
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +537,15 @@ from the transmitted payload and the rules of this chapter:
    * - cleared
      - a channel clear in mid-frame forgets the winner, and the first verdict
        after the restart reports no change
+   * - lowered
+     - blind 16-QAM with B = 8, lowered to 1 in block 3, so the handoff comes
+       at pilot 35 of block 3 and the first verdict in block 4
+   * - raised
+     - blind 8PSK with B = 1, raised to 8 in block 3 after the handoff, and a
+       verdict in every frame from block 2 on
+   * - held
+     - blind 64-QAM with B = 1 and ``loop_hold`` set through block 1, so the
+       handoff comes at pilot 35 of block 2 and the first verdict in block 3
 
 The unit is reset once in the window of the steady carrier, after which every
 channel searches again and its locked passes carry QPSK, not applied, until

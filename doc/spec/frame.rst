@@ -125,15 +125,16 @@ clear) starts from the all-zero word, which is the search state.
    * - ``handed_off``
      - 1
      - the frequency handoff of this lock has been made
+   * - ``armed``
+     - 1
+     - the current frame started after the handoff, so a blind frame is
+       classified
    * - ``class_constellation``
      - 2
      - constellation kept for the classifier flags
    * - ``class_known``
      - 1
      - ``class_constellation`` is a winner or an announced constellation
-   * - ``class_applied``
-     - 1
-     - the verdict of the current frame has been stored
 
 .. list-table:: Pilot bank (``frame_pilot_ctx_t``)
    :header-rows: 1
@@ -153,14 +154,14 @@ clear) starts from the all-zero word, which is the search state.
      - slip found at the last pilot block, in report units
 
 The frame sync uses 72 of its 74 bits per channel (38 in the track bank and 34
-in the pilot bank). The three class fields belong to the classifier and follow
-the rules of the constellation classifier chapter. The 120-bit union holds the
+in the pilot bank). ``armed`` and the two class fields belong to the
+classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
-lag-one fields of the frequency estimator (``union_freq_t``). From the frame
-after the handoff on it holds the classifier's sums and verdict
-(``union_classifier_t``), and the window and the estimator no longer write
-it.
+lag-one fields of the frequency estimator (``union_freq_t``). From the first
+frame that starts after the handoff (``armed``) it holds the classifier's sums
+and verdict (``union_classifier_t``), and the window and the estimator no
+longer write it.
 
 Pipeline
 --------
@@ -228,8 +229,9 @@ from being taken as labels.
 A pass detects the pilot block when f is 35 before the pass and the match
 count is at least ``FRAME_DETECT_THRESHOLD`` (24). The pass is then taken as
 pilot 35. It keeps its own all-zero flags, and the track bank is written with
-position 36, ``locked`` 1 and every other field except ``angle`` 0. A
-pass that does not detect writes f + 1 (saturating at 35). The transition from
+position 36, ``locked`` 1, its own ``angle``, the ``class_constellation`` and
+``class_known`` that it read, and every other field 0. A pass that does not
+detect writes f + 1 (saturating at 35). The transition from
 lock to search writes f = 0.
 
 At 10 dB Es/N0 and an offset of 0.05 cycles per symbol the pilot block gives
@@ -240,7 +242,8 @@ Tracking and flywheel
 ---------------------
 
 A locked pass at position p writes position (p + 1) mod 1476. At position 0 it
-clears ``match_count`` and increments ``blocks`` (saturating at 15). At
+clears ``match_count``, increments ``blocks`` (saturating at 15) and writes
+``armed`` equal to the ``handed_off`` that it read. At
 positions 1 to 35 it adds 1 to ``match_count`` when q equals D(p - 1).
 
 At position 35 the total including that pass is compared with
@@ -277,11 +280,11 @@ For a locked frame pass at position p, ``frame_flags_t`` holds:
      - the ``slip`` field of the pilot bank when p = 36 and ``blocks`` is not 0,
        else 0
 
-The fields ``class_applied`` and ``class_constellation`` of a locked pass are
-set by the rules of the constellation classifier chapter. An unlocked frame
-pass carries all zeros. The ``blocks`` condition keeps a
-slip stored before a loss of lock from appearing on the first payload symbol
-after the next lock.
+The fields ``class_window``, ``class_applied`` and ``class_constellation`` of a
+locked pass are set by the rules of the constellation classifier chapter. An
+unlocked frame pass carries all zeros. The ``blocks`` condition keeps a slip
+stored before a loss of lock from appearing on the first payload symbol after
+the next lock.
 
 The slip of a frame f can only be seen at the pilot block of frame f+1, so it
 is reported on the first payload symbol of frame f+1. That symbol reaches the
@@ -373,9 +376,11 @@ the minimum spacing.
 Slips
 -----
 
-Let B = 2^``configuration.freq_blocks_log2``. The frequency handoff happens in
-block B after lock, so the rotations resolved in blocks 1 to B+1 are
-acquisition. From block B+2 on (``blocks`` > B + 1), a nonzero step is a slip.
+Let B = 2^``configuration.freq_blocks_log2``. With a constant B the frequency
+handoff happens in block B after lock, so the rotations resolved in blocks 1
+to B+1 are acquisition. From block B+2 on (``blocks`` > B + 1), a nonzero step
+is a slip. The comparison takes the B of the pass, so a change of B within a
+lock moves the first block whose step counts as a slip.
 The pass stores the step in report units in the ``slip`` field, and asserts
 ``slip`` in its status. Otherwise it stores 0. The rotation is corrected in
 either case.

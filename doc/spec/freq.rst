@@ -19,17 +19,28 @@ Handoff rule
 
 Let B = 2^``configuration.freq_blocks_log2`` (1, 2, 4 or 8). Block 0 is the
 pilot block in which frame lock was found, and the frame sync counts the blocks
-after it. The estimator sums the pilots of blocks 1 to B and hands the estimate
-off at position 35 of block B, if the channel is still frame locked after that
-pass and its ``loop_hold`` is clear. The frame sync's loss of lock is known at
-Y11 and cancels the handoff there. A handoff sets ``handed_off`` in the frame
-sync's track bank, and no pilot is summed while it is set, so a later change of
-``freq_blocks_log2`` within the same lock never starts a second estimate. A
-handoff suppressed by ``loop_hold`` does not set it. There is exactly one
-handoff per frame lock, so the union is the estimator's from frame lock until
-the handoff, and the classifier may use it only from block B+1 on. A channel
-that loses frame lock before block B makes no handoff and starts again at its
-next frame lock.
+after it in ``blocks``, which saturates at 15 and so never falls below B
+again once it has reached it. The estimator sums the pilots of every block
+from block 1 on and hands the estimate off at the first pilot 35 whose
+``blocks`` is at least B, provided that the channel is still frame locked
+after that pass and its ``loop_hold`` is clear. The frame sync's loss of lock
+is known at Y11 and cancels the handoff there. With a constant B the estimate
+therefore spans blocks 1 to B. If you lower B within a lock below the blocks
+already summed, the handoff comes at the next pilot 35 and spans every block
+since block 1, and if you raise it before the handoff the sum goes on to the
+new block B.
+
+A handoff sets ``handed_off`` in the frame sync's track bank, and no pilot is
+summed while it is set, so there is exactly one handoff per frame lock and a
+later change of B never starts a second estimate. A pilot 35 at or beyond
+block B with ``loop_hold`` set makes no handoff and leaves ``handed_off``
+clear. The sum then goes on over the next block, and the handoff comes at the
+first pilot 35 with ``loop_hold`` clear. The 22-bit sum reaches its limit
+after about 58 blocks at unit symbol energy, so only a much longer hold
+distorts the estimate. A channel that loses frame lock before its handoff
+starts again at its next frame lock. The union is the estimator's from frame
+lock until the handoff, and the classifier takes it from the first frame that
+starts after the handoff.
 
 Products are formed between pilots of one block only, so the phase step at the
 first payload symbol and the loop's motion during the payload do not enter the
@@ -154,6 +165,10 @@ smaller than the one-block error. A channel is cleared after its handoff and
 acquires again for its next estimate, and a second handoff within one lock
 fails the test. The unit is reset once in mid-traffic, and no lock or handoff
 may appear in the first cycles after the reset.
+
+The frame classification test (``dv/unit/frame_class``) checks the block of
+every handoff when B is lowered or raised within a lock and when ``loop_hold``
+holds the handoff back.
 
 ``jd_freq_est_checker`` is bound to the estimator. It asserts that only pilots
 of a locked channel are summed, that the sum is cleared only at a frame start,

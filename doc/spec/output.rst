@@ -221,15 +221,19 @@ is known follow from ``configuration.constellation_mode``:
      - QPSK
      - no
 
-The classifier in the frame sync sets ``class_applied`` from the symbol at
-which the frame's verdict applies to the end of the frame, with the frame's
-winner in ``class_constellation``. Before that symbol, ``class_constellation``
-carries the previous frame's winner (QPSK before the first winner). A blind
-channel's payload therefore updates the noise estimate only once the verdict
-applies, and the hold buffer demaps every payload symbol of a frame with the
-frame's winner (see the beat constellation below), provided that the verdict
-applies by frame position K + 36 = 179. A blind channel without frame lock
-has all-zero flags and is demapped as QPSK.
+The classifier in the frame sync puts the frame's winner in
+``class_constellation`` from the symbol at which the frame's verdict applies
+(position 166) to the end of the frame. Before that symbol,
+``class_constellation`` carries the previous frame's winner (QPSK before the
+first winner). ``class_applied`` is set wherever a known constellation
+applies, which is every blind payload symbol under frame lock outside the
+classification window (positions 36 to 165 of a classified frame) once the
+channel has had a winner. A blind channel's payload therefore updates the
+noise estimate only with a known winner and never inside the window, and the
+hold buffer demaps every payload symbol of a frame with the frame's winner
+(see the beat constellation below), provided that the verdict applies by
+frame position K + 36 = 179. A blind channel without frame lock has all-zero
+flags and is demapped as QPSK.
 
 Decision
 ~~~~~~~~
@@ -262,7 +266,8 @@ coordinate, +1 otherwise.
    * - 64-QAM
      - 632
      - per coordinate, L = 1 for a magnitude of at most 1264, 3 for at most
-       2528, 5 for at most 3792, else 7
+       2528, 5 for at most 3792, else 7, so a magnitude exactly on a
+       threshold takes the inner level
    * - 8PSK
      - 4096 or 2896
      - if 256·b < 106·a: c = 4096, L\ :sub:`I` = 1, L\ :sub:`Q` = 0; else if
@@ -301,10 +306,9 @@ bit of V1. If V1 < 2048 the result is (0, 0). Otherwise e1 = h - 11 and
 g = V1 for e1 = 0, g = ((V1 >> (e1 - 1)) + 1) >> 1 for e1 ≥ 1. If g = 4096,
 e1 is raised by 1 and g = 2048. If e1 > 15, the result is (15, 2047),
 otherwise (e1, g - 2048). The filter is a first-order average with a time
-constant of 128 updates. A pass that does not update keeps (e, m). A blind
-channel's payload symbols before the verdict do not update, so its estimate
-settles more slowly than with a forced constellation, by about 10 % when the
-verdict applies at frame position 166.
+constant of 128 updates. A pass that does not update keeps (e, m). The 130
+payload symbols of a blind channel's classification window do not update, so
+its estimate settles about 10 % more slowly than with a forced constellation.
 
 LLR scale
 ~~~~~~~~~

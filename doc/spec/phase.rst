@@ -79,14 +79,18 @@ the loop does not move there. An S-curve measured with LOOP_HOLD on a
 frame-locked channel counts its pilot symbols with a zero error.
 
 A blind channel (``constellation_mode`` is ``MODE_BLIND``) under frame lock
-also coasts on its payload symbols until the classifier's verdict for the
-frame applies (``class_applied`` clear). Their error word is 0 as well, so the
-QPSK decision cannot pull the loop to a false phase while the classifier
-scores the frame. From the symbol with ``class_applied`` set to the end of the
-frame, the detector decides with ``class_constellation`` as if that
-constellation had been configured, with hierarchical or nested decisions when
-``hierarchical`` is set. A blind frame without a verdict, such as the frames
-of a lock before its frequency handoff, coasts through its whole payload.
+also coasts on the payload symbols of its classification window, from the
+first window symbol until the frame's verdict applies (``class_window`` set,
+positions 36 to 165 of a classified frame). Their error word is 0 as well, so
+no decision can pull the loop to a false phase while the classifier scores
+the frame. Every other blind payload symbol moves the loop. With
+``class_applied`` set the detector decides with ``class_constellation`` as if
+that constellation had been configured, with hierarchical or nested decisions
+when ``hierarchical`` is set. With both flags clear no constellation is known,
+and the detector takes the QPSK decision. The loop therefore tracks through
+the frames before the first verdict and through a frame whose verdict is
+ambiguous, and the frequency handoff's residual cannot build up across
+frames.
 
 A lock event is presented five cycles after the symbol pass whose update
 changed the lock state, with the channel and exactly one of ``acquired`` and
@@ -110,7 +114,7 @@ channel's lock state L, in this order of priority.
      - known pilot
    * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
      - ``DECISION_BLIND``
-     - QPSK (the error is 0 under frame lock)
+     - QPSK (the error is 0 with ``class_window`` set under frame lock)
    * - ``hierarchical`` set, 16-QAM or 64-QAM
      - ``DECISION_HIERARCHICAL``
      - hierarchical or nested while L = 0, full while L = 1
@@ -120,8 +124,8 @@ channel's lock state L, in this order of priority.
 
 The constellation of a blind pass with ``class_applied`` set is
 ``class_constellation``, and the last two rows then apply to it. A blind
-channel without frame lock carries no verdict, and its loop is pulled by the
-QPSK decision. The unused ``constellation_mode`` codes 5 to 7 select the QPSK
+channel without frame lock carries all-zero flags, and its loop is pulled by
+the QPSK decision. The unused ``constellation_mode`` codes 5 to 7 select the QPSK
 decision. With ``hierarchical`` set, a QPSK or 8PSK channel uses the full
 decision. The decision of symbol n uses the lock state L that the channel's
 latest earlier written update left (see below).
@@ -158,6 +162,10 @@ energy. The 8PSK decision uses both magnitudes a = \|I\| and b = \|Q\|. When
 128 × a < 53 × b it is (0, ±4096) with the sign of Q, and otherwise it is
 (±2896, ±2896) with the signs of I and Q. The ratio 53/128 stands for
 tan(22.5 degrees).
+
+A magnitude exactly on a QAM threshold takes the outer level, so v = 1264
+gives 1896 in 64-QAM and v = 2591 gives 3886 in 16-QAM. The SNR unit of the
+output chapter puts the 64-QAM thresholds on the inner level instead.
 
 A pilot decision is the QPSK point at 45 + 90 × m degrees, where the quadrant
 index m = 2 × b1 + (b1 xor b0) follows from the bits b1 b0 of
@@ -356,13 +364,14 @@ Update
 Every symbol pass reads the channel's word (M, S, L, C) at s0. L selects the
 decision of this symbol. The pass then computes the new word from E of this
 symbol and writes it at s5. Symbols on which the loop coasts (pilots under
-frame lock and blind payload before the verdict) and symbols with
+frame lock and blind payload with ``class_window`` set) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
 through the loop hold keeps the decision set it started with, and a blind
-channel keeps its lock state from one frame to the next. A classified blind
-symbol updates the word with the thresholds of ``class_constellation``. A
-blind channel without frame lock writes the default context and reports no
-event. In the rules below, ⌊x⌋ is the floor and all values are integers.
+channel keeps its lock state through the classification window. A blind
+symbol under frame lock updates the word with the thresholds of
+``class_constellation`` when ``class_applied`` is set, and with those of QPSK
+when it is clear. A blind symbol without frame lock writes the default
+context and reports no event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
 1. Clip the error: e = min(31, max(-31, ⌊E / 4⌋)), so e / 32 is the
    detector output in signal units, limited to ±31/32.
@@ -472,7 +481,7 @@ The checker ``jd_phase_detector_checker`` is bound into every
      - with e5 selected, E is one of -256, -128, 0, 128, 256
    * - ``coast_zero``
      - a pilot under frame lock, or a blind payload symbol under frame lock
-       with ``class_applied`` clear, writes E = 0
+       with ``class_window`` set, writes E = 0
    * - ``lock_with_write``
      - the phase lock output is asserted only with an error write
    * - ``write_follows_read``
@@ -481,8 +490,8 @@ The checker ``jd_phase_detector_checker`` is bound into every
    * - ``written_state_range``
      - a written word has \|M\| ≤ 511, C < 16, and C < 8 while unlocked
    * - ``blind_default``
-     - a blind pass that writes the lock bank without a verdict (one without
-       frame lock) writes the default context
+     - a blind pass without frame lock that writes the lock bank writes the
+       default context
    * - ``event_matches_state``
      - an event comes with a write of its channel, exactly one of acquired
        and lost, and the restarted averages of step 5
@@ -549,16 +558,21 @@ and the nested 64-QAM runs at 15 and -20 degrees, beyond the first step of
 the full decision.
 
 Blind channels are swept on all 64 channels for ten frames of 300 symbols,
-each frame with a random winner, a verdict that applies at a random position
-from 36 to 179 and a phase offset of up to 2 degrees. In one frame of five the
-phase of every symbol is random within ±60 degrees instead, and one frame in
-ten has no frame lock. The odd channels set ``hierarchical``, and one pass in
-ten has ``loop_hold`` set. Every error word, phase lock flag and lock event
-must equal the integer model, the coasting symbols must give 0, and the sweep
-must contain coasting and classified symbols, classified QAM symbols decided
-with full decisions after lock, and at least one lock acquired and one lost.
-Passes that are not blind carry random class fields, which must not change
-their decisions.
+each frame with a random payload constellation and a phase offset of up to 2
+degrees. Three frames in four are classified: their window starts at position
+36 and ends where the verdict applies, at a random position from 36 to 179,
+and one verdict in eight has no winner. The other frames have no window. A
+channel has no known constellation until its first winner, and its flags
+follow the rules of the constellation classifier chapter. In one frame of five
+the phase of every symbol is random within ±60 degrees instead, and one frame
+in ten has no frame lock. The odd channels set ``hierarchical``, and one pass
+in ten has ``loop_hold`` set. Every error word, phase lock flag and lock event
+must equal the integer model, the window symbols must give 0, and the sweep
+must contain window symbols, symbols tracked with the QPSK decision under
+frame lock, classified symbols, classified QAM symbols decided with full
+decisions after lock, and at least one lock acquired and one lost. Passes that
+are not blind carry random class fields, which must not change their
+decisions.
 
 The unit testbench ``dv/unit/lock`` interleaves a 16-QAM channel at 20 dB and
 a 64-QAM channel at 25 dB, both with hierarchical decisions, each at the
