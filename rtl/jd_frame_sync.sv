@@ -35,7 +35,6 @@ module jd_frame_sync
   typedef struct packed {
     constellation_e constellation;
     logic           known;
-    logic           applied;
   } class_state_t;
 
   typedef struct packed {
@@ -128,6 +127,7 @@ module jd_frame_sync
   class_state_t                                          class_state_s9;
   logic                                                  class_frame_s9;
   logic                                                  class_window_s9;
+  logic                                                  class_coast_s9;
 
   // Stages 10 to 14
   logic                                                  search_s10;
@@ -156,6 +156,7 @@ module jd_frame_sync
   logic                                                  pilot_s10;
   logic                                                  block_end_s10;
   logic                                                  handed_off_s10;
+  logic                                                  class_armed_s10;
   position_t                                             position_next_s10;
   block_t                                                block_s10;
   match_count_t                                          match_count_next_s10;
@@ -187,7 +188,6 @@ module jd_frame_sync
   logic                                                  class_store_s10;
   logic                                                  verdict_winner_s10;
   constellation_e                                        verdict_constellation_s10;
-  logic                                                  blind_s10;
   logic                                                  announced_s10;
   constellation_e                                        announced_constellation_s10;
   logic                                                  class_write_s14;
@@ -304,16 +304,18 @@ module jd_frame_sync
   // Read the class state
   assign class_state_s9 = '{
           constellation: track_ctx_s9.class_constellation,
-          known: track_ctx_s9.class_known,
-          applied: track_ctx_s9.class_applied
+          known: track_ctx_s9.class_known
       };
 
-  // Open the classifier's window from the frame after the handoff
-  assign class_frame_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.handed_off
-      & (info_pipe[9].mode == MODE_BLIND)
-      & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) > ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+  // Classify every blind frame that started after the handoff
+  assign class_frame_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.armed
+      & (info_pipe[9].mode == MODE_BLIND);
   assign class_window_s9 = class_frame_s9 & (position_s9 >= position_t'(CLASS_WINDOW_FIRST))
       & (position_s9 < position_t'(CLASS_VERDICT_POSITION));
+
+  // Coast the loop from the first window symbol until the verdict applies
+  assign class_coast_s9 = class_frame_s9 & (position_s9 >= position_t'(CLASS_WINDOW_FIRST))
+      & (position_s9 < position_t'(CLASS_APPLY_POSITION));
 
   // Build the flags of a locked pass
   always_comb begin
@@ -327,9 +329,10 @@ module jd_frame_sync
       flags_s9.frame_position = position_s9;
       flags_s9.slip = flags_s9.first_payload ? pilot_slip_s9 : '0;
 
-      // Carry the classifier's constellation, cleared on a frame start
+      // Apply a known constellation everywhere but in the window
       if (info_pipe[9].mode == MODE_BLIND) begin
-        flags_s9.class_applied = class_state_s9.applied & (position_s9 != '0);
+        flags_s9.class_window = class_coast_s9;
+        flags_s9.class_applied = class_state_s9.known & ~class_coast_s9;
         flags_s9.class_constellation = class_state_s9.constellation;
       end else if (announced(info_pipe[9].mode)) begin
         flags_s9.class_applied = 1'b1;
@@ -342,15 +345,17 @@ module jd_frame_sync
   assign commit_s9 = frame_pipe[9] & info_pipe[9].commit_pending
       & (~locked_s9 | flags_s9.frame_start);
 
-  // Select the pilot blocks of the frequency estimate
+  // Sum every pilot block from block 1 until the handoff
   assign freq_blocks_log2_s9 = info_pipe[9].freq_blocks_log2;
-  assign freq_block_s9 = (block_s9 != '0)
-      && ((FRAME_BLOCK_WIDTH + 1)'(block_s9) <= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+  assign freq_block_s9 = (block_s9 != '0);
   assign freq_accumulate_s9 = frame_pipe[9] & locked_s9 & pilot_s9 & freq_block_s9
       & ~track_ctx_s9.handed_off;
   assign freq_clear_s9 = (block_s9 == block_t'(1)) & (position_s9 == '0);
+
+  // Hand off at the first pilot 35 at or past block B. The block count saturates at 15, above
+  // the largest B, so lowering B after that block still hands off at the next pilot 35.
   assign freq_handoff_s9 = block_end_s9 & ~info_pipe[9].loop_hold
-      & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) == ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+      & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
 
   // Register the flags and the commit request at stage 10
   always_ff @(posedge clk or negedge rst_n) begin
@@ -396,6 +401,7 @@ module jd_frame_sync
       position_next_s10 <= position_next_s9;
       block_s10         <= block_s9;
       handed_off_s10    <= track_ctx_s9.handed_off;
+      class_armed_s10   <= track_ctx_s9.armed;
     end
   end
 
@@ -403,7 +409,6 @@ module jd_frame_sync
   always_ff @(posedge clk) begin
     if (frame_pipe[9]) begin
       class_state_s10 <= class_state_s9;
-      blind_s10 <= (info_pipe[9].mode == MODE_BLIND);
       announced_s10 <= announced(info_pipe[9].mode);
       announced_constellation_s10 <= announced_constellation(info_pipe[9].mode);
       class_first_s10 <= (position_s9 == position_t'(CLASS_WINDOW_FIRST));
@@ -422,7 +427,7 @@ module jd_frame_sync
     end
   end
 
-  // Store the verdict, and clear the applied flag at each frame start
+  // Store a winning verdict or the announced constellation
   assign verdict_winner_s10 = union_ctx_s10.classifier.verdict.winner;
   assign verdict_constellation_s10 = union_ctx_s10.classifier.verdict.constellation;
 
@@ -431,17 +436,9 @@ module jd_frame_sync
     if (announced_s10) begin
       class_next_s10.constellation = announced_constellation_s10;
       class_next_s10.known = 1'b1;
-      class_next_s10.applied = 1'b0;
-    end else if (!blind_s10 || !locked_s10) begin
-      class_next_s10.applied = 1'b0;
-    end else if (class_store_s10) begin
-      if (verdict_winner_s10) begin
-        class_next_s10.constellation = verdict_constellation_s10;
-        class_next_s10.known = 1'b1;
-      end
-      class_next_s10.applied = verdict_winner_s10 | class_state_s10.known;
-    end else if (position_s10 == '0) begin
-      class_next_s10.applied = 1'b0;
+    end else if (class_store_s10 && verdict_winner_s10) begin
+      class_next_s10.constellation = verdict_constellation_s10;
+      class_next_s10.known = 1'b1;
     end
   end
 
@@ -470,13 +467,13 @@ module jd_frame_sync
       base_next_s10.match_count = pilot_s10 ? match_count_next_s10 : match_count_s10;
       base_next_s10.misses = misses_s10;
       base_next_s10.handed_off = handed_off_s10 | (freq_accumulate_s10 & freq_handoff_s10);
+      base_next_s10.armed = (position_s10 == '0) ? handed_off_s10 : class_armed_s10;
       if (block_end_s10) begin
         base_next_s10.misses = block_found_s10 ? '0 : FRAME_MISS_WIDTH'(misses_next_s10);
       end
     end
     base_next_s10.class_constellation = class_next_s10.constellation;
     base_next_s10.class_known = class_next_s10.known;
-    base_next_s10.class_applied = class_next_s10.applied;
   end
 
   // Carry the next context to the write at stage 13

@@ -142,7 +142,7 @@ module jd_frame_sync_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !frame_symbol_flags_s10.frame_lock |-> frame_symbol_flags_s10 == '0);
 
-  // Class fields follow the mode, and a blind frame starts unapplied
+  // Class fields follow the mode, and the window flag only blind payload
   a_class_announced :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_symbol_flags_s10.frame_lock && announced_s10
@@ -155,11 +155,12 @@ module jd_frame_sync_checker
     |-> !frame_symbol_flags_s10.class_applied
     && frame_symbol_flags_s10.class_constellation == CONST_QPSK);
 
-  a_class_frame_start :
+  a_class_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    frame_s10 && mode_s10 == MODE_BLIND
-    && frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION)
-    |-> !frame_symbol_flags_s10.class_applied);
+    frame_symbol_flags_s10.class_window
+    |-> mode_s10 == MODE_BLIND && !frame_symbol_flags_s10.class_applied
+    && frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_WINDOW_FIRST)
+    && frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION));
 
   a_flags_frame_pass :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -161,6 +161,7 @@ module jd_freq_est
     frame_freq_flags_s10.pilot,
     frame_freq_flags_s10.first_payload,
     frame_freq_flags_s10.slip,
+    frame_freq_flags_s10.class_window,
     frame_freq_flags_s10.class_applied,
     frame_freq_flags_s10.class_constellation,
     bank_freq_data_s10.unused

@@ -83,6 +83,7 @@ module jd_phase_detector
   logic blind_s0;
   logic classified_s0;
   logic coast_s0;
+  logic unlocked_blind_s0;
   report_info_t info_s0;
   logic locked_s1;
 
@@ -176,10 +177,13 @@ module jd_phase_detector
   assign blind_s0 = derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND;
   assign classified_s0 = blind_s0 && !pilot_s0 && frame_detector_flags_s0.class_applied;
 
-  // Coast a blind payload symbol until the verdict of its frame applies, so that the blind
-  // decision cannot pull the loop to a false phase while the classifier scores the window.
+  // Coast over the classification window, so that no decision can pull the loop to a false
+  // phase while the classifier scores the frame. Other blind payload symbols track.
   assign coast_s0 = pilot_s0
-      || (blind_s0 && frame_detector_flags_s0.frame_lock && !frame_detector_flags_s0.class_applied);
+      || (blind_s0 && frame_detector_flags_s0.frame_lock && frame_detector_flags_s0.class_window);
+
+  // Hold the lock statistics of a blind channel at the default until frame lock
+  assign unlocked_blind_s0 = blind_s0 && !frame_detector_flags_s0.frame_lock;
 
   always_comb begin
     constellation_s0 = CONST_QPSK;
@@ -231,7 +235,7 @@ module jd_phase_detector
       .detector_lock_channel_s0      (derotator_detector_pass_s0.channel),
       .detector_lock_symbol_count_s0 (derotator_detector_pass_s0.symbol_count),
       .detector_lock_constellation_s0(constellation_s0),
-      .detector_lock_blind_s0        (decision_mode_s0 == DECISION_BLIND),
+      .detector_lock_blind_s0        (unlocked_blind_s0),
       .detector_lock_hierarchical_s0 (hierarchical_s0),
       .detector_lock_hold_s0         (coast_s0 || derotator_detector_pass_s0.loop_hold),
       .lock_detector_locked_s1       (locked_s1),

@@ -28,7 +28,7 @@ module jd_phase_detector_checker
   assign e5_s0 = derotator_detector_pass_s0.configuration.detector == DETECTOR_E5;
   assign coast_s0 = frame_detector_flags_s0.frame_lock && (frame_detector_flags_s0.pilot
       || (derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND
-      && !frame_detector_flags_s0.class_applied));
+      && frame_detector_flags_s0.class_window));
 
   // Count cycles since reset so that $past looks at defined values only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -73,7 +73,7 @@ module jd_phase_detector_checker
         "e5 error word %0d is not a multiple of 128 within 256", detector_derotator_error_s4.error
     );
 
-  // Coast on pilots and on blind payload before the verdict
+  // Coast on pilots and on the blind classification window
   coast_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
       detector_derotator_error_s4.valid && $past(

@@ -199,6 +199,7 @@ package jd_pkg;
     logic [1:0]                   pilot_label;
     logic [FRAME_COUNT_WIDTH-1:0] frame_position;
     logic [ROTATION_WIDTH-1:0]    slip;
+    logic                         class_window;
     logic                         class_applied;
     constellation_e               class_constellation;
   } frame_flags_t;
@@ -580,9 +581,9 @@ package jd_pkg;
     logic [FRAME_MATCH_WIDTH-1:0] match_count;
     logic [FRAME_ANGLE_WIDTH-1:0] angle;
     logic                         handed_off;
+    logic                         armed;
     constellation_e               class_constellation;
     logic                         class_known;
-    logic                         class_applied;
   } frame_track_ctx_t;
   typedef struct packed {
     logic signed [PILOT_SUM_WIDTH-1:0] sum_i;

@@ -30,6 +30,7 @@ module tb_frame;
     bit check_slip;
     int rotation;
     bit class_verdict;
+    bit class_window;
   } record_t;
 
   // Expected frame sync state per carrier
@@ -108,7 +109,7 @@ module tb_frame;
   int class_verdict[NUM_CARRIERS];
   int class_constellation[NUM_CARRIERS];
   bit class_known[NUM_CARRIERS];
-  bit class_applied[NUM_CARRIERS];
+  bit armed[NUM_CARRIERS];
   int class_events;
   int class_qpsk_events;
   int class_qpsk_correct;
@@ -280,8 +281,11 @@ module tb_frame;
       if (e.position == 0) begin
         e.blocks   = (e.blocks < 15) ? e.blocks + 1 : 15;
         e.block_ok = 1'b1;
+        armed[c]   = handed_off[c];
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
+      record.class_window = (configs[c].constellation_mode == MODE_BLIND) && armed[c]
+          && e.position >= CLASS_WINDOW_FIRST && e.position < CLASS_APPLY_POSITION;
       if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
         record.step =
@@ -303,14 +307,14 @@ module tb_frame;
           if (e.misses >= configs[c].frame_miss_limit) begin
             record.lock_lost = 1'b1;
             handed_off[c] = 1'b0;
-            class_applied[c] = 1'b0;
+            armed[c] = 1'b0;
             e.locked = 1'b0;
             e.search_count = 0;
           end
         end
       end
-      record.class_verdict = (configs[c].constellation_mode == MODE_BLIND) && handed_off[c]
-          && (e.blocks > block_length) && (e.position == CLASS_VERDICT_POSITION);
+      record.class_verdict = (configs[c].constellation_mode == MODE_BLIND) && armed[c]
+          && (e.position == CLASS_VERDICT_POSITION);
       if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
     end
     expects[c] = e;
@@ -495,26 +499,27 @@ module tb_frame;
         constellation = 3;
       end
       default: begin
-        if (record.position == 0) class_applied[c] = 1'b0;
         if (record.position >= CLASS_APPLY_POSITION && class_pending[c]) begin
           if (class_winner[c]) begin
             class_constellation[c] = class_verdict[c];
             class_known[c] = 1'b1;
           end
-          class_applied[c] = class_known[c];
           class_pending[c] = 1'b0;
         end
-        applied = class_applied[c];
+        applied = class_known[c] && !record.class_window;
         constellation = class_constellation[c];
       end
     endcase
-    if (flags.class_applied != applied || int'(flags.class_constellation) != constellation)
+    if (flags.class_window != record.class_window || flags.class_applied != applied
+        || int'(flags.class_constellation) != constellation)
       fail($sformatf(
-           "channel %0d: class flags %0d %0d at position %0d, expected %0d %0d",
+           "channel %0d: class flags %0d %0d %0d at position %0d, expected %0d %0d %0d",
            c,
+           flags.class_window,
            flags.class_applied,
            flags.class_constellation,
            record.position,
+           record.class_window,
            applied,
            constellation
            ));

@@ -2,14 +2,15 @@
 module tb_frame_class;
   import jd_pkg::*;
 
-  localparam int CHANNELS = 7;
+  localparam int CHANNELS = 10;
   localparam int RECORD_DEPTH = 32;
   localparam int FLAG_DELAY = 11;
   localparam int EVENT_DELAY = 15;
+  localparam int HANDOFF_DELAY = 27;
   localparam int NOISE = 100;
   localparam int RUN_FRAMES = 12;
   localparam int CLEAR_QUIET = 48;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 600000;
   localparam real PI = 3.14159265358979;
 
   // Channel roles
@@ -20,6 +21,10 @@ module tb_frame_class;
   localparam int TURNED = 4;  // blind 16-QAM, then one QPSK frame turned 9 degrees
   localparam int ANNOUNCED = 5;  // forced 16-QAM
   localparam int CLEARED = 6;  // blind QPSK, cleared and restarted
+  localparam int LOWERED = 7;  // blind 16-QAM, B lowered from 8 to 1 in block 3
+  localparam int RAISED = 8;  // blind 8PSK, B raised from 1 to 8 in block 3
+  localparam int HELD = 9;  // blind 64-QAM, loop hold through block 1
+  localparam int CHANGE_BLOCK = 3;
   localparam int OUTAGE_FRAME = 5;
   localparam int TURNED_FRAME = 6;
   localparam int CLEAR_FRAME = 5;
@@ -31,8 +36,10 @@ module tb_frame_class;
     rotated_pass_t rotated;
     bit locked;
     int position;
+    bit class_window;
     bit class_applied;
     int class_constellation;
+    bit handoff;
     bit verdict;
     bit winner;
     int constellation;
@@ -49,9 +56,9 @@ module tb_frame_class;
     int blocks;
     bit block_ok;
     bit handed_off;
+    bit armed;
     int kept;
     bit known;
-    bit applied;
     bit pending;
     bit pending_winner;
     int pending_constellation;
@@ -105,6 +112,9 @@ module tb_frame_class;
   int ambiguous_seen;
   int changes_seen;
   int steps_seen;
+  int handoffs_seen;
+  int handoffs_expected;
+  int verdicts[CHANNELS];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -127,6 +137,9 @@ module tb_frame_class;
       OUTAGE: return (frame < OUTAGE_FRAME + 2) ? 3 : 2;
       TURNED: return (frame == TURNED_FRAME) ? 0 : 2;
       ANNOUNCED: return 2;
+      LOWERED: return 2;
+      RAISED: return 1;
+      HELD: return 3;
       default: return 0;
     endcase
   endfunction
@@ -206,7 +219,6 @@ module tb_frame_class;
     record.locked   = s.locked;
     record.position = s.position;
     if (!s.locked) begin
-      s.applied = 1'b0;
       if (s.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1 && s.run == PILOT_LENGTH)
       begin
         s.locked = 1'b1;
@@ -214,6 +226,7 @@ module tb_frame_class;
         s.misses = 0;
         s.blocks = 0;
         s.handed_off = 1'b0;
+        s.armed = 1'b0;
       end else if (s.search_count < PILOT_DIFF_LENGTH) begin
         s.search_count++;
       end
@@ -221,23 +234,24 @@ module tb_frame_class;
       if (s.position == 0) begin
         s.blocks   = (s.blocks < 15) ? s.blocks + 1 : 15;
         s.block_ok = 1'b1;
+        s.armed    = s.handed_off;
       end
       if (s.position < PILOT_LENGTH) s.block_ok &= pilot && (tp == s.position);
 
       // Class fields carried by this pass, then the store of a pending verdict
       if (configs[c].constellation_mode == MODE_BLIND) begin
-        record.class_applied = s.applied && (s.position != 0);
+        record.class_window = s.armed && s.position >= CLASS_WINDOW_FIRST
+            && s.position < CLASS_APPLY_POSITION;
+        record.class_applied = s.known && !record.class_window;
         record.class_constellation = s.kept;
-        if (s.position == 0) s.applied = 1'b0;
         if (s.position == CLASS_STORE_POSITION && s.pending) begin
           if (s.pending_winner) begin
             s.kept  = s.pending_constellation;
             s.known = 1'b1;
           end
-          s.applied = s.known;
           s.pending = 1'b0;
         end
-        if (s.handed_off && s.blocks > blocks_needed && s.position == CLASS_VERDICT_POSITION) begin
+        if (s.armed && s.position == CLASS_VERDICT_POSITION) begin
           record.verdict = 1'b1;
           record.winner = (window_turn[c] == 0.0);
           record.constellation = record.winner ? window_constellation[c] : s.kept;
@@ -253,6 +267,7 @@ module tb_frame_class;
         s.known = 1'b1;
       end
 
+      // Hand off at the first pilot 35 at or past block B with the loop hold clear
       if (s.position == PILOT_LENGTH - 1) begin
         if (s.block_ok) begin
           s.misses = 0;
@@ -261,11 +276,17 @@ module tb_frame_class;
           if (s.misses >= configs[c].frame_miss_limit) begin
             s.locked = 1'b0;
             s.search_count = 0;
-            s.applied = 1'b0;
+            s.pending = 1'b0;
             $display("channel %0d: frame lock expected to drop", c);
           end
         end
-        if (s.locked && s.blocks == blocks_needed) s.handed_off = 1'b1;
+        if (s.locked && !s.handed_off && s.blocks >= blocks_needed && !record.rotated.loop_hold)
+        begin
+          s.handed_off   = 1'b1;
+          record.handoff = 1'b1;
+          $display("channel %0d: handoff expected in block %0d with B = %0d", c, s.blocks,
+                   blocks_needed);
+        end
       end
       if (s.locked) s.position = (s.position + 1) % FRAME_LENGTH;
     end
@@ -278,8 +299,10 @@ module tb_frame_class;
     record.rotated = '0;
     record.locked = 1'b0;
     record.position = 0;
+    record.class_window = 1'b0;
     record.class_applied = 1'b0;
     record.class_constellation = 0;
+    record.handoff = 1'b0;
     record.verdict = 1'b0;
     record.winner = 1'b0;
     record.constellation = 0;
@@ -309,8 +332,18 @@ module tb_frame_class;
     if (c == OUTAGE && tx_position[c] == 0)
       pilots_on[c] = !(tx_frames[c] inside {OUTAGE_FRAME, OUTAGE_FRAME + 1});
 
+    // Change B in the pilot block of block 3, as a commit would
+    if ((c == LOWERED || c == RAISED) && states[c].locked && states[c].blocks == CHANGE_BLOCK
+        && states[c].position == 10 && configs[c].freq_blocks_log2 != ((c == LOWERED) ? 2'd0 : 2'd3))
+    begin
+      configs[c].freq_blocks_log2 = (c == LOWERED) ? 2'd0 : 2'd3;
+      $display("channel %0d: B set to %0d in block %0d", c, 1 << configs[c].freq_blocks_log2,
+               CHANGE_BLOCK);
+    end
+
     symbol = transmit(c, tp, pilot);
     pass.valid = 1'b1;
+    pass.loop_hold = (c == HELD) && states[c].locked && (states[c].blocks <= 1);
     pass.strobe = 1'b1;
     pass.channel = channel_t'(c);
     pass.symbol_count = symbol_count_t'(symbol_counts[c]);
@@ -327,7 +360,7 @@ module tb_frame_class;
         channel: pass.channel,
         sample_count: pass.sample_count,
         symbol_count: pass.symbol_count,
-        loop_hold: 1'b0,
+        loop_hold: pass.loop_hold,
         commit_pending: 1'b0,
         configuration: pass.configuration,
         symbol: symbol
@@ -356,14 +389,16 @@ module tb_frame_class;
            flags.frame_lock,
            record.position
            ));
-    if (flags.class_applied != record.class_applied
+    if (flags.class_window != record.class_window || flags.class_applied != record.class_applied
         || int'(flags.class_constellation) != record.class_constellation)
       fail($sformatf(
-           "channel %0d: class flags %0d %0d at position %0d, expected %0d %0d",
+           "channel %0d: class flags %0d %0d %0d at position %0d, expected %0d %0d %0d",
            record.rotated.channel,
+           flags.class_window,
            flags.class_applied,
            flags.class_constellation,
            record.position,
+           record.class_window,
            record.class_applied,
            record.class_constellation
            ));
@@ -383,6 +418,7 @@ module tb_frame_class;
     end
     if (!class_event.valid) return;
     events_seen++;
+    verdicts[record.rotated.channel]++;
     if (class_event.ambiguous) ambiguous_seen++;
     if (class_event.change) changes_seen++;
     $display("channel %0d: verdict %0d ambiguous %0d change %0d", class_event.channel,
@@ -400,6 +436,25 @@ module tb_frame_class;
            ));
   endfunction
 
+  // Compare the frequency handoff at stage 26
+  function automatic void check_handoff(record_t record);
+    if (record.frame && record.handoff) handoffs_expected++;
+    if (handoff.valid != (record.frame && record.handoff)) begin
+      fail($sformatf(
+           "handoff valid %0d, expected %0d for channel %0d",
+           handoff.valid,
+           record.handoff,
+           record.rotated.channel
+           ));
+      return;
+    end
+    if (!handoff.valid) return;
+    handoffs_seen++;
+    if (handoff.channel != record.rotated.channel)
+      fail($sformatf(
+           "handoff for channel %0d, expected %0d", handoff.channel, record.rotated.channel));
+  endfunction
+
   initial begin
     symbol_pass_t pass;
     record_t record;
@@ -412,13 +467,15 @@ module tb_frame_class;
     ambiguous_seen = 0;
     changes_seen = 0;
     steps_seen = 0;
+    handoffs_seen = 0;
+    handoffs_expected = 0;
     clear_done = 1'b0;
     reset_done = 1'b0;
     reset_end = 0;
     for (int c = 0; c < CHANNELS; c++) begin
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = (c == ANNOUNCED) ? MODE_16QAM : MODE_BLIND;
-      configs[c].freq_blocks_log2 = (c == LONG_SUM) ? 2'd2 : 2'd0;
+      configs[c].freq_blocks_log2 = (c == LONG_SUM) ? 2'd2 : (c == LOWERED) ? 2'd3 : 2'd0;
       configs[c].frame_miss_limit = 3'd2;
       states[c] = '{default: 0};
       tx_position[c] = $urandom_range(FRAME_LENGTH - 1);
@@ -427,6 +484,7 @@ module tb_frame_class;
       window_turn[c] = 0.0;
       window_constellation[c] = 0;
       last_issue[c] = -100;
+      verdicts[c] = 0;
       symbol_counts[c] = 0;
       quiet_until[c] = 0;
       $display("channel %0d: mode %s, B %0d, start position %0d", c,
@@ -451,6 +509,7 @@ module tb_frame_class;
 
       check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
+      check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       // Blocks without pilots resolve a random rotation, which this testbench does not apply
       if (step_write.valid && step_write.channel != channel_t'(OUTAGE)) steps_seen++;
 
@@ -499,6 +558,7 @@ module tb_frame_class;
       records[cycle%RECORD_DEPTH] = empty_record();
       check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
+      check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
@@ -506,8 +566,15 @@ module tb_frame_class;
              flag_checks, events_seen, events_expected, ambiguous_seen, changes_seen);
     if (steps_seen != 0)
       fail($sformatf("%0d phase steps on carriers with their pilots and no rotation", steps_seen));
+    $display(
+        "%0d handoffs of %0d expected, verdicts of the lowered, raised and held carriers %0d %0d %0d",
+        handoffs_seen, handoffs_expected, verdicts[LOWERED], verdicts[RAISED], verdicts[HELD]);
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 1 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
+    if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6
+        || verdicts[HELD] < 2)
+      fail(
+          "the scenario produced too few handoffs, or too few verdicts after a change of B or a held handoff");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

@@ -872,10 +872,13 @@ module tb_output;
     flags.pilot_label = (position < PILOT_LENGTH) ? PILOT_LABELS[position] : 2'd0;
     flags.frame_position = FRAME_COUNT_WIDTH'(position);
     flags.slip = (position == PILOT_LENGTH) ? 3'(lanes[channel].slip) : 3'd0;
+
+    // Mark the window from the first payload symbol until the verdict applies
     if (lanes[channel].blind) begin
-      flags.class_applied = position >= lanes[channel].apply_position;
-      flags.class_constellation =
-          flags.class_applied ? lanes[channel].constellation : lanes[channel].previous;
+      flags.class_window = position >= PILOT_LENGTH && position < lanes[channel].apply_position;
+      flags.class_applied = !flags.class_window;
+      flags.class_constellation = (position >= lanes[channel].apply_position) ?
+          lanes[channel].constellation : lanes[channel].previous;
     end
     return flags;
   endfunction

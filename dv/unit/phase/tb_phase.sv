@@ -72,13 +72,17 @@ module tb_phase;
     real q;
   } point_t;
 
-  // Frame of a blind channel, with its winner and the position at which the verdict applies
+  // Frame of a blind channel: its payload, whether it is classified, the verdict and the
+  // position at which it applies, and the constellation known before the frame
   typedef struct {
     int  position;
     bit  locked;
-    int  winner;
-    int  previous;
+    int  payload;
+    bit  classified;
+    bit  winner;
     int  apply;
+    bit  known;
+    int  previous;
     real phase;
     bit  burst;
   } blind_frame_t;
@@ -411,10 +415,20 @@ module tb_phase;
     return int'(pass.configuration.constellation_mode);
   endfunction
 
-  // Pilots under frame lock and blind payload before the verdict leave the loop alone
+  // Constellation code whose lock thresholds a pass uses, QPSK for a locked blind pass without a
+  // known constellation and the blind default without frame lock
+  function automatic int lock_code(input rotated_pass_t pass, input frame_flags_t flags);
+    if (pass.configuration.constellation_mode == MODE_BLIND && flags.frame_lock
+        && !flags.class_applied) begin
+      return tb_lock_model_pkg::MODEL_QPSK;
+    end
+    return decision_code(pass, flags);
+  endfunction
+
+  // Pilots under frame lock and the blind classification window leave the loop alone
   function automatic bit coasts(input rotated_pass_t pass, input frame_flags_t flags);
     return flags.frame_lock && (flags.pilot
-        || (pass.configuration.constellation_mode == MODE_BLIND && !flags.class_applied));
+        || (pass.configuration.constellation_mode == MODE_BLIND && flags.class_window));
   endfunction
 
   // Error word from the integer rules, with the lock state of the channel
@@ -537,6 +551,7 @@ module tb_phase;
 
     // Give the class fields of a pass that is not blind random values, which must not matter
     if (mode_code != 0) begin
+      flags.class_window = 1'($urandom);
       flags.class_applied = 1'($urandom);
       flags.class_constellation = constellation_e'($urandom_range(3));
     end
@@ -546,9 +561,8 @@ module tb_phase;
     if (strobe && !drain) begin
       locked = open_model[pass.channel].locked;
       exact  = exact_error(pass, flags, locked);
-      lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), decision_code(
-                  pass, flags), hierarchical, coasts(pass, flags) || pass.loop_hold, acquired,
-                  lost);
+      lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), lock_code(pass, flags),
+                  hierarchical, coasts(pass, flags) || pass.loop_hold, acquired, lost);
 
       // Expect a zero error where the loop coasts
       if (coasts(pass, flags)) begin
@@ -873,7 +887,25 @@ module tb_phase;
     drain_open();
   endtask
 
-  // Blind channels under frame lock: coast until the verdict, then decide with the winner
+  // Start a blind frame, classified three times in four with a verdict that has a winner seven
+  // times in eight
+  function automatic void next_blind_frame(inout blind_frame_t frame, input bit first);
+    if (!first && frame.classified && frame.winner) begin
+      frame.known = 1'b1;
+      frame.previous = frame.payload;
+    end
+    frame.payload = int'($urandom_range(3));
+    frame.classified = $urandom_range(3) != 0;
+    frame.winner = $urandom_range(7) != 0;
+    frame.apply = ($urandom_range(3) == 0) ? HOLD_DEPTH + PILOT_LENGTH :
+        int'($urandom_range(HOLD_DEPTH + PILOT_LENGTH, PILOT_LENGTH));
+    frame.locked = first || ($urandom_range(9) != 0);
+    frame.phase = real'($urandom_range(40)) / 10.0 - 2.0;
+    frame.burst = !first && ($urandom_range(4) == 0);
+  endfunction
+
+  // Blind channels under frame lock: coast over the window, track with the known constellation or
+  // with QPSK everywhere else
   task automatic test_blind_frames();
     blind_frame_t frames[NUM_CHANNELS];
     bit hierarchical[NUM_CHANNELS];
@@ -885,13 +917,16 @@ module tb_phase;
     real rotated_q;
     int channel;
     int label;
+    bit after_verdict;
     int coasted;
+    int tracked;
     int classified;
     int full_after_lock;
     int acquired_before;
     int lost_before;
-    $display("tb_phase: blind frames, coasting until the verdict and deciding with the winner");
+    $display("tb_phase: blind frames, coasting over the window and tracking elsewhere");
     coasted = 0;
+    tracked = 0;
     classified = 0;
     full_after_lock = 0;
     acquired_before = acquired_events;
@@ -901,27 +936,38 @@ module tb_phase;
       frames[c] = '{
           position: int'($urandom_range(BLIND_FRAME - 1)),
           locked: 1'b1,
-          winner: int'($urandom_range(3)),
+          payload: 0,
+          classified: 1'b0,
+          winner: 1'b0,
+          apply: 0,
+          known: 1'b0,
           previous: 0,
-          apply: int'($urandom_range(HOLD_DEPTH + PILOT_LENGTH, PILOT_LENGTH)),
           phase: 0.0,
           burst: 1'b0
       };
+      next_blind_frame(frames[c], 1'b1);
       hierarchical[c] = c % 2 == 1;
       detector[c] = (c % 4 == 0) ? int'($urandom_range(4)) : 2;
     end
     for (int count = 0; count < 3000 * NUM_CHANNELS; count++) begin
       channel = int'((cycle + 1) % NUM_CHANNELS);
       flags   = '0;
+
+      // Set the class flags by the rules of the classifier chapter
       if (frames[channel].locked) begin
+        after_verdict = frames[channel].classified
+            && frames[channel].position >= frames[channel].apply;
         flags.frame_lock = 1'b1;
         flags.frame_start = frames[channel].position == 0;
         flags.pilot = frames[channel].position < PILOT_LENGTH;
         flags.first_payload = frames[channel].position == PILOT_LENGTH;
         flags.frame_position = FRAME_COUNT_WIDTH'(frames[channel].position);
-        flags.class_applied = frames[channel].position >= frames[channel].apply;
-        flags.class_constellation = constellation_e'(flags.class_applied ?
-            frames[channel].winner : frames[channel].previous);
+        flags.class_window = frames[channel].classified && !after_verdict
+            && frames[channel].position >= PILOT_LENGTH;
+        flags.class_applied = !flags.class_window && (frames[channel].known
+            || (after_verdict && frames[channel].winner));
+        flags.class_constellation = constellation_e'((after_verdict && frames[channel].winner) ?
+            frames[channel].payload : frames[channel].previous);
       end
       if (flags.pilot) begin
         label = int'(PILOT_LABELS[frames[channel].position]);
@@ -929,43 +975,41 @@ module tb_phase;
         point.i = (label % 2 == 1 ? -1.0 : 1.0) / $sqrt(2.0);
         point.q = (label / 2 == 1 ? -1.0 : 1.0) / $sqrt(2.0);
       end else begin
-        constellation(frames[channel].winner, points);
+        constellation(frames[channel].payload, points);
         point = points[$urandom_range(points.size()-1)];
       end
       rotate(point, frames[channel].burst ? real'($urandom_range(1200
              )) / 10.0 - 60.0 : frames[channel].phase, rotated_i, rotated_q);
 
       // Count the cases that the sweep must reach
-      if (flags.frame_lock && !flags.pilot && !flags.class_applied) coasted++;
+      if (flags.frame_lock && !flags.pilot && flags.class_window) coasted++;
+      if (flags.frame_lock && !flags.pilot && !flags.class_window && !flags.class_applied)
+        tracked++;
       if (flags.class_applied && !flags.pilot) begin
         classified++;
-        if (hierarchical[channel] && frames[channel].winner >= 2 && open_model[channel].locked) begin
+        if (hierarchical[channel] && int'(flags.class_constellation) >= 2
+            && open_model[channel].locked) begin
           full_after_lock++;
         end
       end
       drive_open(0, detector[channel], hierarchical[channel], rotated_i, rotated_q, flags, 1'b1,
                  1'b0, 1'b0, 0, -1);
 
-      // Start a new frame with a new winner, now and then without lock or with a phase burst
+      // Start a new frame, now and then without lock or with a phase burst
       frames[channel].position++;
       if (frames[channel].position == BLIND_FRAME) begin
         frames[channel].position = 0;
-        frames[channel].previous = frames[channel].winner;
-        frames[channel].winner = int'($urandom_range(3));
-        frames[channel].apply = ($urandom_range(3) == 0) ? HOLD_DEPTH + PILOT_LENGTH :
-            int'($urandom_range(HOLD_DEPTH + PILOT_LENGTH, PILOT_LENGTH));
-        frames[channel].locked = $urandom_range(9) != 0;
-        frames[channel].phase = real'($urandom_range(40)) / 10.0 - 2.0;
-        frames[channel].burst = $urandom_range(4) == 0;
+        next_blind_frame(frames[channel], 1'b0);
       end
     end
     drain_open();
     rare_hold = 1'b0;
     $display(
-        "tb_phase: blind frames, %0d coasting and %0d classified symbols, %0d after lock with full decisions, %0d locks and %0d losses",
-        coasted, classified, full_after_lock, acquired_events - acquired_before,
+        "tb_phase: blind frames, %0d coasting, %0d tracked with QPSK and %0d classified symbols, %0d after lock with full decisions, %0d locks and %0d losses",
+        coasted, tracked, classified, full_after_lock, acquired_events - acquired_before,
         lost_events - lost_before);
-    check(coasted > 0 && classified > 0, "blind sweep missed coasting or classified symbols");
+    check(coasted > 0 && tracked > 0 && classified > 0,
+          "blind sweep missed coasting, tracked or classified symbols");
     check(full_after_lock > 0, "no classified QAM channel reached the full decisions");
     check(acquired_events > acquired_before && lost_events > lost_before,
           "blind sweep saw no lock acquired or no lock lost");
