@@ -95,3 +95,46 @@ Second review
      - High
      - A commit pending at a restart is applied when the restart completes, before the first new sample is issued.
      - ``ingress`` unit test (restart with a commit pending under frame lock), ``regs`` unit test (restart after commit), ``top_restart_commit``
+
+Classifier review
+-----------------
+
+The classifier plan was reviewed from the requirements and the plan alone.
+Low marks a fault of the text that leaves the design's behaviour open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A blind channel under frame lock coasts from lock until its first verdict, and through every frame without a winner, so the handoff residual (0.0024 to 0.0008 cycles per symbol at 10 dB) turns the carrier by 37 to 110 degrees over the window and the channel may never be classified.
+     - High
+     - The loop coasts only over the window of a classified frame (positions 36 to 165, ``class_window``). Every other blind payload symbol is tracked with the known winner or with the QPSK decision.
+     - ``phase`` unit test (window symbols give 0, blind symbols without a known constellation follow the QPSK decision), ``frame`` and ``frame_class`` unit tests (class flags on every pass)
+   * - Lowering ``freq_blocks_log2`` below the block count of a lock before its handoff never hands off, and raising it after the handoff stops classification for several frames.
+     - High
+     - The handoff comes at the first pilot 35 with ``blocks`` at least B, and the window opens on the ``armed`` bit set by the first frame start after the handoff.
+     - ``frame_class`` unit test (B lowered from 8 to 1 and raised from 1 to 8 within a lock, every handoff checked)
+   * - A handoff suppressed by ``loop_hold`` disables classification for the whole lock.
+     - Medium
+     - The handoff comes at the next pilot 35 with ``loop_hold`` clear.
+     - ``frame_class`` unit test (``loop_hold`` through block 1, handoff in block 2, first verdict in block 3)
+   * - The frame and classifier chapters disagree on whether the detection pass keeps the class fields.
+     - Medium
+     - Both chapters and the design keep ``class_constellation`` and ``class_known`` through detection, so a winner survives a loss of lock.
+     - ``frame_class`` unit test (outage carrier reports a change on its first verdict after reacquisition)
+   * - The lock detector's ``blind_default`` assertion resets the lock state of every blind frame at position 36.
+     - Medium
+     - The rule reads "a blind pass without frame lock", and the phase detector holds the lock statistics at the default only then.
+     - ``phase`` unit test (blind sweep against the integer model), ``lock`` unit test
+   * - The verdict word's text places the constellation in bits 1 to 0 but its field order reads otherwise, and the winner bit has no place.
+     - Low
+     - The classifier chapter gives the bit positions of every union field, as the package declares them.
+     - ``classifier_smoke`` unit test (every verdict word compared bit for bit)
+   * - The 64-QAM thresholds of the SNR unit and the phase detector differ at exactly 1264, 2528 and 3792.
+     - Low
+     - No change of design. Each chapter now states which level a magnitude on a threshold takes (inner in the SNR unit, outer in the phase detector).
+     - ``output`` unit test (thresholds case) and ``phase`` unit test (symbols on every threshold)
