@@ -225,14 +225,14 @@ The classifier in the frame sync puts the frame's winner in
 ``class_constellation`` from the symbol at which the frame's verdict applies
 (position 166) to the end of the frame. Before that symbol,
 ``class_constellation`` carries the previous frame's winner (QPSK before the
-first winner). ``class_applied`` is set wherever a known constellation
-applies, which is every blind payload symbol under frame lock outside the
-classification window (positions 36 to 165 of a classified frame) once the
-channel has had a winner. A blind channel's payload therefore updates the
-noise estimate only with a known winner and never inside the window, and the
-hold buffer demaps every payload symbol of a frame with the frame's winner
-(see the beat constellation below), provided that the verdict applies by
-frame position K + 36 = 179. A blind channel without frame lock has all-zero
+first winner). ``class_applied`` is set on every blind symbol under frame
+lock outside the classification window (positions 36 to 165 of a classified
+frame) once the channel has a known constellation (a winner, or one announced
+before blind mode was set). A blind channel's payload therefore updates the
+noise estimate only with a known constellation and never inside the window,
+and the hold buffer demaps every payload symbol of a frame with the frame's
+winner (see the beat constellation below), provided that the verdict applies
+by frame position K + 36 = 179. A blind channel without frame lock has all-zero
 flags and is demapped as QPSK.
 
 Decision
