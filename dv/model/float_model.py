@@ -547,3 +547,38 @@ def sample_words(samples, amplitude):
     i = np.clip(np.round(samples.real * amplitude * 32768), -32768, 32767).astype(np.int64)
     q = np.clip(np.round(samples.imag * amplitude * 32768), -32768, 32767).astype(np.int64)
     return ((q & 0xFFFF) << 16) | (i & 0xFFFF)
+
+
+# Constellation classifier in real arithmetic
+CLASS_OFFSET_DEG = 6.0
+CLASS_WINDOW = 128
+CLASS_MARGIN = 0.25
+
+
+def classifier_sums(window):
+    """Sums of e3 and of its square per candidate over a window of derotated
+    symbols, after the turn by the classifier offset."""
+    turned = np.asarray(window, dtype=complex) * np.exp(1j * np.deg2rad(CLASS_OFFSET_DEG))
+    sums = np.zeros(len(CONSTELLATIONS))
+    squares = np.zeros(len(CONSTELLATIONS))
+    for index, candidate in enumerate(CONSTELLATIONS):
+        e = detector(turned, decide_full(turned, candidate), "e3")
+        sums[index] = np.sum(e)
+        squares[index] = np.sum(e * e)
+    return sums, squares
+
+
+def classify(sums, squares, margin=CLASS_MARGIN):
+    """Index of the winning candidate, or -1 when no score is positive. The
+    largest log2 score less the margin per order step wins, the lower order on
+    a tie."""
+    best = -1
+    best_rank = None
+    for index in range(len(sums)):
+        if sums[index] <= 0 or squares[index] <= 0:
+            continue
+        rank = np.log2(sums[index] * sums[index] / squares[index]) - margin * index
+        if best_rank is None or rank > best_rank:
+            best = index
+            best_rank = rank
+    return best

@@ -7,6 +7,7 @@ import tempfile
 import numpy as np
 
 import bitexact as bx
+import classifier as cl
 import float_model as fm
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -626,13 +627,100 @@ def test_lock_hold():
         bx.lock_update(lock, 0, n % 256, config, flags)
     check(lock.locked == 1, "quiet symbols without the hold never lock")
     return "2,000 quiet held symbols leave the default context, the same symbols unheld lock"
+# Classifier windows and verdicts
+def window_words(source, name, es_n0_db=None, phase_deg=0.0, count=cl.WINDOW):
+    _, symbols = fm.random_symbols(source, count, name)
+    if es_n0_db is not None:
+        symbols = symbols + fm.awgn(source, count, es_n0_db)
+    symbols = symbols * np.exp(1j * np.deg2rad(phase_deg))
+    return (np.round(symbols.real * 4096).astype(np.int64),
+            np.round(symbols.imag * 4096).astype(np.int64), symbols)
+
+
+def test_classifier_clean():
+    source = fm.NoiseSource(31)
+    for index, name in enumerate(fm.CONSTELLATIONS):
+        for phase in (-1.0, 0.0, 1.0):
+            words_i, words_q, symbols = window_words(source, name, None, phase)
+            winner, _, _ = cl.classify_window(words_i, words_q)
+            check(winner == index, f"clean {name} window at {phase} deg won by {winner}")
+            check(fm.classify(*fm.classifier_sums(symbols)) == index,
+                  f"clean {name} window at {phase} deg lost in real arithmetic")
+    return "a clean window of each constellation is won by it, at -1, 0 and +1 degrees"
+
+
+def test_classifier_decisions():
+    source = fm.NoiseSource(32)
+    values = (source.uniform(4000) * 12000 - 6000).astype(np.int64)
+    values = np.concatenate((values, [0, 1, -1, 1263, 1264, 2527, 2528, 2590, 2591, 3791, 3792]))
+    modes = (bx.MODE_QPSK, bx.MODE_8PSK, bx.MODE_16QAM, bx.MODE_64QAM)
+    flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    checked = 0
+    for w_i in values[::40]:
+        for w_q in values[1::40]:
+            for candidate, mode in enumerate(modes):
+                got = cl.decision(np.int64(w_i), np.int64(w_q), candidate)
+                want = bx.decide(int(w_i), int(w_q), mode, flags)
+                check((int(got[0]), int(got[1])) == want,
+                      f"candidate {candidate} at ({w_i}, {w_q}): {got} against {want}")
+                checked += 1
+    return f"{checked} full decisions equal those of the phase detector"
+
+
+def rank_pair(score, square=1 << 16):
+    """Sums of a candidate whose score sum*|sum|/square is close to score."""
+    return int(round(np.sqrt(score * square))), square
+
+
+def test_classifier_margins():
+    results = 0
+    base = 900.0
+    for low in range(cl.CANDIDATES):
+        for high in range(low + 1, cl.CANDIDATES):
+            for factor, winner in ((0.98, low), (1.02, high)):
+                score = base * 2 ** (0.25 * (high - low)) * factor
+                sums = [-50] * cl.CANDIDATES
+                squares = [4000] * cl.CANDIDATES
+                sums[low], squares[low] = rank_pair(base)
+                sums[high], squares[high] = rank_pair(score)
+                got = cl.verdict(sums, squares)
+                check(got == winner, f"{low} against {high} at {factor} of the margin: {got}")
+                check(fm.classify(np.array(sums, float), np.array(squares, float)) == winner,
+                      f"{low} against {high} at {factor} of the margin in real arithmetic")
+                results += 1
+
+    # Equal scores go to the lower order, and no positive score gives no winner
+    sums = [300, 300, 300, 300]
+    squares = [900, 900, 900, 900]
+    check(cl.verdict(sums, squares) == 0, "equal scores not won by QPSK")
+    check(cl.verdict([0, -5, -1, -300], [900] * 4) is None, "a window without a positive score won")
+    check(fm.classify(np.array([0.0, -5, -1, -300]), np.full(4, 900.0)) == -1,
+          "no positive score won in real arithmetic")
+    return f"{results} pairs on either side of their margin, ties and ambiguity"
+
+
+def test_classifier_agreement():
+    source = fm.NoiseSource(33)
+    frames = 0
+    same = 0
+    for name, es_n0 in (("QPSK", 10.0), ("8PSK", 14.0), ("16QAM", 17.0), ("64QAM", 23.0)):
+        for _ in range(50):
+            words_i, words_q, symbols = window_words(source, name, es_n0,
+                                                     2.0 * source.gaussian(1)[0])
+            winner, _, _ = cl.classify_window(words_i, words_q)
+            reference = fm.classify(*fm.classifier_sums(symbols))
+            frames += 1
+            same += (-1 if winner is None else winner) == reference
+    check(same >= frames - 2, f"{frames - same} of {frames} verdicts differ from real arithmetic")
+    return f"{same} of {frames} noisy windows called as in real arithmetic"
 
 
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
          test_run_model, test_lock_hold, test_farrow,
-         test_commit_rule, test_nested_scurve, test_lock_thresholds]
+         test_commit_rule, test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions, test_classifier_margins,
+         test_classifier_agreement]
 
 
 def main():
