@@ -79,12 +79,17 @@ test: test-unit test-model $(if $(wildcard $(TOP_FRAGMENT)),test-top)
 
 # Check the reference models on their own
 .PHONY: test-model
-test-model: build/model/selftest/result
+test-model: build/model/selftest/result build/model/confusion/result
 	@scripts/test_summary.sh "Reference model self-tests" $^
 
 build/model/selftest/result: FORCE
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/selftest.log 600 'python3 dv/model/selftest.py'
+
+# Measure the classifier's confusion matrix on the bit-accurate model
+build/model/confusion/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/confusion.log 600 'cd dv/model && python3 confusion.py'
 
 test-unit: $(UNIT_RESULTS)
 	@scripts/test_summary.sh "Unit tests in the simulator" $(UNIT_RESULTS)
