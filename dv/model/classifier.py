@@ -3,11 +3,19 @@ import numpy as np
 
 WINDOW = 128
 CANDIDATES = 4
-MARGIN_QUARTERS = 1
+FIRST_POSITION = 36
+VERDICT_POSITION = FIRST_POSITION + WINDOW
+STORE_POSITION = VERDICT_POSITION + 1
+APPLY_POSITION = STORE_POSITION + 1
+ERROR_LIMIT = 31
+HANDICAP = 64
 
-# Turn by +6 degrees, Q1.14
-TURN_COS = 16294
-TURN_SIN = 1713
+# Turn by +6 degrees, Q.12
+TURN_COS = 4074
+TURN_SIN = 428
+
+# Mantissa table of the log2 score, 8 fractional bits
+LOG_TABLE = [int(256 * np.log2(1 + m / 64) + 0.5) for m in range(64)]
 
 QPSK_LEVEL = 2896
 PSK_AXIS = 4096
@@ -29,8 +37,8 @@ def turn(symbol_i, symbol_q):
     """Derotated symbol turned by the classifier offset, Q4.12."""
     i = np.asarray(symbol_i, dtype=np.int64)
     q = np.asarray(symbol_q, dtype=np.int64)
-    out_i = (i * TURN_COS - q * TURN_SIN + (1 << 13)) >> 14
-    out_q = (i * TURN_SIN + q * TURN_COS + (1 << 13)) >> 14
+    out_i = np.clip((i * TURN_COS - q * TURN_SIN + 2048) >> 12, -32768, 32767)
+    out_q = np.clip((i * TURN_SIN + q * TURN_COS + 2048) >> 12, -32768, 32767)
     return out_i, out_q
 
 
@@ -65,7 +73,7 @@ def errors(symbol_i, symbol_q):
     for candidate in range(CANDIDATES):
         a_i, a_q = decision(w_i, w_q, candidate)
         x = _sgn(w_i) * (w_q - a_q) - _sgn(w_q) * (w_i - a_i)
-        words.append(np.clip((x + 16) >> 5, -512, 511))
+        words.append(np.clip((x + 64) >> 7, -ERROR_LIMIT, ERROR_LIMIT))
     return np.array(words, dtype=np.int64)
 
 
@@ -75,29 +83,35 @@ def window_sums(symbols_i, symbols_q):
     return e.sum(axis=-1), (e * e).sum(axis=-1)
 
 
-def beats(rank_high, rank_low, steps):
-    """True when candidate high, steps orders above candidate low, wins:
-    log2(S_high) - log2(S_low) > MARGIN_QUARTERS * steps / 4, with
-    S = sum * |sum| / squares and both sums positive."""
-    sum_high, square_high = rank_high
-    sum_low, square_low = rank_low
-    left = (sum_high * sum_high * square_low) ** 4
-    right = (sum_low * sum_low * square_high) ** 4 * (1 << (MARGIN_QUARTERS * steps))
-    return left > right
+def log_score(value):
+    """log2 of a positive integer with 8 fractional bits, from its leading
+    one and the six bits below it."""
+    lead = value.bit_length() - 1
+    mantissa = ((value << 6) >> lead) & 63
+    return 256 * lead + LOG_TABLE[mantissa]
+
+
+def ranks(sums, squares):
+    """Handicapped log score R of each eligible candidate, None otherwise."""
+    out = []
+    for candidate in range(CANDIDATES):
+        total = int(sums[candidate])
+        if total <= 0:
+            out.append(None)
+            continue
+        out.append(2 * log_score(total) - log_score(int(squares[candidate])) - HANDICAP * candidate)
+    return out
 
 
 def verdict(sums, squares):
     """Winner of one window (0 QPSK, 1 8PSK, 2 16-QAM, 3 64-QAM) or None when
-    no score is positive."""
+    no sum is positive. The lower order wins a tie."""
     best = None
-    for candidate in range(CANDIDATES):
-        total = int(sums[candidate])
-        square = int(squares[candidate])
-        if total <= 0 or square <= 0:
-            continue
-        if best is None or beats((total, square), (int(sums[best]), int(squares[best])),
-                                 candidate - best):
+    best_rank = None
+    for candidate, rank in enumerate(ranks(sums, squares)):
+        if rank is not None and (best_rank is None or rank > best_rank):
             best = candidate
+            best_rank = rank
     return best
 
 

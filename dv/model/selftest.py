@@ -677,26 +677,51 @@ def test_classifier_margins():
     base = 900.0
     for low in range(cl.CANDIDATES):
         for high in range(low + 1, cl.CANDIDATES):
-            for factor, winner in ((0.98, low), (1.02, high)):
+            # Stay clear of the log table's rounding in the integer rule
+            for factor, winner, exact in ((0.98, low, False), (1.02, high, False),
+                                          (0.90, low, True), (1.10, high, True)):
                 score = base * 2 ** (0.25 * (high - low)) * factor
                 sums = [-50] * cl.CANDIDATES
                 squares = [4000] * cl.CANDIDATES
                 sums[low], squares[low] = rank_pair(base)
                 sums[high], squares[high] = rank_pair(score)
-                got = cl.verdict(sums, squares)
-                check(got == winner, f"{low} against {high} at {factor} of the margin: {got}")
                 check(fm.classify(np.array(sums, float), np.array(squares, float)) == winner,
                       f"{low} against {high} at {factor} of the margin in real arithmetic")
+                if exact:
+                    got = cl.verdict(sums, squares)
+                    check(got == winner, f"{low} against {high} at {factor} of the margin: {got}")
                 results += 1
 
-    # Equal scores go to the lower order, and no positive score gives no winner
-    sums = [300, 300, 300, 300]
-    squares = [900, 900, 900, 900]
-    check(cl.verdict(sums, squares) == 0, "equal scores not won by QPSK")
+    # Equal handicapped scores go to the lower order, one step more to the higher
+    for low in range(cl.CANDIDATES - 1):
+        sums = [-1] * cl.CANDIDATES
+        squares = [100] * cl.CANDIDATES
+        sums[low], squares[low] = 83, 2 * 3000
+        sums[low + 1], squares[low + 1] = 64, 3000
+        ranks = cl.ranks(sums, squares)
+        check(ranks[low] == ranks[low + 1], f"no tie between {low} and {low + 1}: {ranks}")
+        check(cl.verdict(sums, squares) == low, f"tie of {low} and {low + 1} not won by {low}")
+        sums[low + 1] = 65
+        check(cl.verdict(sums, squares) == low + 1, f"{low + 1} one step above the tie loses")
+
+    # No positive sum gives no winner
     check(cl.verdict([0, -5, -1, -300], [900] * 4) is None, "a window without a positive score won")
     check(fm.classify(np.array([0.0, -5, -1, -300]), np.full(4, 900.0)) == -1,
           "no positive score won in real arithmetic")
     return f"{results} pairs on either side of their margin, ties and ambiguity"
+
+
+def test_classifier_log():
+    worst = 0.0
+    for value in range(1, 200000, 7):
+        error = abs(cl.log_score(value) / 256 - np.log2(value))
+        worst = max(worst, error)
+    check(worst < 0.025, f"log2 error {worst:.4f}")
+    check(cl.log_score(1) == 0 and cl.log_score(64) == 1536 and cl.log_score(83) == 1632,
+          "log2 of 1, 64 and 83")
+    words = cl.errors(np.array([30000, -30000, 0]), np.array([30000, 0, 0]))
+    check(np.all(np.abs(words) <= cl.ERROR_LIMIT), "error words beyond the clamp")
+    return f"log2 within {worst:.4f} of the exact value, errors clamped"
 
 
 def test_classifier_agreement():
@@ -718,9 +743,9 @@ def test_classifier_agreement():
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
-         test_run_model, test_lock_hold, test_farrow,
-         test_commit_rule, test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions, test_classifier_margins,
-         test_classifier_agreement]
+         test_run_model, test_lock_hold, test_farrow, test_commit_rule,
+         test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
+         test_classifier_margins, test_classifier_agreement, test_classifier_log]
 
 
 def main():
