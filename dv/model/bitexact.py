@@ -1,6 +1,8 @@
 # Bit-accurate channel model
 import math
 
+import classifier as cl
+
 NUM_CHANNELS = 64
 LOOP_DELAY = 3
 ERROR_SLOTS = LOOP_DELAY + 1
@@ -428,6 +430,20 @@ def phase_error(w_i, w_q, config, flags, locked=0):
     return clamp((x + 16) >> 5, -512, 511)
 
 
+def blind_error(w_i, w_q, config, flags, locked=0):
+    """Error word with a blind channel's payload coasting until its verdict
+    applies, and the winner's decision after it."""
+    if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
+        return phase_error(w_i, w_q, config, flags, locked)
+    if not flags.get("class_applied"):
+        return 0
+    winner = Config()
+    winner.__dict__.update(config.__dict__)
+    winner.mode = flags["class_constellation"] + MODE_QPSK
+    winner.hierarchical = 0
+    return phase_error(w_i, w_q, winner, flags, locked)
+
+
 # Lock detector thresholds (enter, mean, leave), and those of the acquisition sets
 LOCK_THRESHOLDS = {MODE_QPSK: (819, 200, 1434), MODE_8PSK: (287, 130, 389),
                    MODE_16QAM: (102, 130, 328), MODE_64QAM: (48, 48, 102)}
@@ -721,6 +737,8 @@ class ChannelModel:
         self.symbol_total = 0
         self.slips = 0
         self.lock_losses = 0
+        self.class_changes = 0
+        self.class_ambiguous = 0
 
     def clear(self):
         self.agc = AgcState()
@@ -733,6 +751,8 @@ class ChannelModel:
         self.freq = 0
         self.snr_report = 0
         self.beat_phase_lock = 0
+        self.classes = cl.ClassTrack()
+        self.verdict = None
 
     def sample_pass(self, word, sample_count, config, loop_hold, commit_pending):
         """Returns (beats, commit_apply_count or None, record)."""
@@ -750,9 +770,11 @@ class ChannelModel:
 
     def status_word(self, enable, commit, restart, drain):
         """STATUS register once the channel is idle."""
+        verdict = 0 if self.verdict is None else (self.verdict << 12) | (1 << 14)
         return (enable | (int(self.frame.locked) << 1) | (self.beat_phase_lock << 2)
                 | (self.output.current << 3) | (self.frame.rotation << 5) | (commit << 8)
-                | (restart << 9) | (drain << 10) | (int(self.output.fill == HOLD_DEPTH) << 11))
+                | (restart << 9) | (drain << 10) | (int(self.output.fill == HOLD_DEPTH) << 11)
+                | verdict)
 
     def front(self, word, sample_count, config, loop_hold, commit_pending):
         """Sample and symbol sections of one pass. Returns (commit_apply_count
@@ -785,8 +807,12 @@ class ChannelModel:
                                 self.frame.locked)
         if handoff is not None:
             derotator_write_handoff(self.derotator, handoff[0], handoff[1])
+        class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
+                                    config.freq_blocks_log2, rotated_i, rotated_q)
+        if class_event is not None:
+            self.note_verdict(class_event)
         phase_lock = self.lock.locked
-        error = phase_error(rotated_i, rotated_q, config, flags, phase_lock)
+        error = blind_error(rotated_i, rotated_q, config, flags, phase_lock)
         derotator_write_error(self.derotator, count, error)
         lock_update(self.lock, error, count, config, flags, loop_hold)
 
@@ -794,8 +820,19 @@ class ChannelModel:
         power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)
         agc_power(self.agc, power, sample_count, config)
         record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
-                  "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock}
+                  "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
+                  "class_event": class_event}
         return commit_apply, record
+
+    def note_verdict(self, event):
+        self.verdict = event["constellation"]
+        if event["change"]:
+            self.class_changes += 1
+        if event["ambiguous"]:
+            self.class_ambiguous += 1
+
+    def class_count(self):
+        return (min(self.class_ambiguous, 0xFFFF) << 16) | min(self.class_changes, 0xFFFF)
 
     def drain_pass(self, config):
         beat = output_drain(self.output, config)
@@ -875,6 +912,9 @@ def snr_symbol(state, w_i, w_q, flags, config):
     """Noise update of a symbol pass. Returns the constellation and the LLR scale."""
     constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
     known = config.mode in MODE_CONSTELLATION
+    if config.mode == MODE_BLIND and "class_applied" in flags:
+        constellation = flags["class_constellation"]
+        known = bool(flags["class_applied"])
     noise = state.noise if state.noise is not None else (12, 0)
     if flags["frame_lock"] and (flags["pilot"] or known):
         s_i, s_q, l_i, l_q, c = noise_point(w_i, w_q, constellation, flags)

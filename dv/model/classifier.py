@@ -137,3 +137,77 @@ class ClassifierState:
             self.squares[candidate] += word * word
         self.count += 1
         return self.count == WINDOW
+
+
+class ClassTrack:
+    """Classifier fields of a channel's track bank and its share of the union."""
+
+    def __init__(self):
+        self.constellation = 0
+        self.known = False
+        self.applied = False
+        self.window = ClassifierState()
+        self.winner = None
+
+
+MODE_BLIND = 0
+ANNOUNCED = {1: 0, 2: 1, 3: 2, 4: 3}
+
+
+def classification_pass(frame, flags, mode, freq_blocks_log2):
+    """A payload pass of a classified frame, judged on the track word the pass read."""
+    return (mode == MODE_BLIND and bool(flags["frame_lock"]) and frame.handed_off
+            and frame.blocks > (1 << freq_blocks_log2))
+
+
+def frame_pass(track, frame, flags, mode, freq_blocks_log2, symbol_i, symbol_q):
+    """Class flags and classifier work of one frame pass. Sets class_applied
+    and class_constellation in flags from the stored fields and returns the
+    class event of a verdict pass, else None."""
+    locked = bool(flags["frame_lock"])
+    position = flags["frame_position"]
+
+    # Flags from the word the pass read
+    if mode in ANNOUNCED:
+        flags["class_applied"] = 1
+        flags["class_constellation"] = ANNOUNCED[mode]
+    elif mode == MODE_BLIND and locked:
+        flags["class_applied"] = int(track.applied and position != 0)
+        flags["class_constellation"] = track.constellation
+    else:
+        flags["class_applied"] = 0
+        flags["class_constellation"] = 0
+
+    # Window, verdict and store passes
+    event = None
+    store = False
+    if classification_pass(frame, flags, mode, freq_blocks_log2):
+        if position == FIRST_POSITION:
+            track.window = ClassifierState()
+        if FIRST_POSITION <= position < VERDICT_POSITION:
+            track.window.add(symbol_i, symbol_q)
+        elif position == VERDICT_POSITION:
+            track.winner = verdict(track.window.sums, track.window.squares)
+            kept = track.constellation
+            event = {"constellation": kept if track.winner is None else track.winner,
+                     "ambiguous": track.winner is None,
+                     "change": track.winner is not None and track.known and track.winner != kept,
+                     "sums": list(track.window.sums), "squares": list(track.window.squares)}
+        elif position == STORE_POSITION:
+            store = True
+
+    # Track bank update, rows in order
+    if mode in ANNOUNCED:
+        track.constellation = ANNOUNCED[mode]
+        track.known = True
+        track.applied = False
+    elif mode != MODE_BLIND or not locked:
+        track.applied = False
+    elif store:
+        if track.winner is not None:
+            track.constellation = track.winner
+            track.known = True
+        track.applied = track.known
+    elif position == 0:
+        track.applied = False
+    return event

@@ -104,6 +104,56 @@ def read_expected(path):
     return beats, resets, blocked
 
 
+def read_registers(path):
+    """Register lines: address name channel value [mask], hex but the channel."""
+    values = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split()
+            if len(parts) not in (4, 5):
+                continue
+            try:
+                key = (parts[1], int(parts[2], 10))
+                values[key] = (int(parts[3], 16), int(parts[4], 16) if len(parts) == 5 else 0xFFFFFFFF)
+            except ValueError as error:
+                raise ParseError(f"{path}:{number}: {error}: {text}") from None
+    return values
+
+
+# Model register names and the testbench reads they are checked against
+REGISTER_CHECKS = {"STATUS": "STATUS", "CLASS_COUNT": "CLASS_COUNT", "SNR": "SNR", "FREQ": "FREQ",
+                   "EVENT_CLASS": "EVENT"}
+
+
+def compare_registers(run_dir):
+    """Registers the testbench read once idle (registers.log) against the
+    model's status.log. Returns the number of differences and the lines to print."""
+    path = os.path.join(run_dir, "registers.log")
+    if not os.path.exists(path):
+        return 0, []
+    model = read_registers(os.path.join(run_dir, "status.log"))
+    read = read_registers(path)
+    lines = []
+    wrong = 0
+    for (name, channel), (value, _) in sorted(read.items()):
+        model_names = [m for m, r in REGISTER_CHECKS.items() if r == name]
+        for model_name in model_names:
+            if (model_name, channel) not in model:
+                wrong += 1
+                lines.append(f"register {name} of channel {channel}: read {value:08x}, the model "
+                             f"gives no {model_name}")
+                continue
+            expected, mask = model[(model_name, channel)]
+            verdict = "ok" if (value ^ expected) & mask == 0 else "MISMATCH"
+            wrong += verdict != "ok"
+            lines.append(f"register {name} of channel {channel}: read {value:08x}, model "
+                         f"{expected:08x} under mask {mask:08x}: {verdict}")
+    return wrong, lines
+
+
 def split_epochs(seen, resets):
     """Beats seen before a reset's first edge belong to the earlier epoch."""
     split = {}
@@ -181,9 +231,16 @@ def main():
     for line in summary:
         print(line)
     beats = sum(len(v) for v in expected.values())
-    if failures or blocked:
+    try:
+        register_failures, register_lines = compare_registers(args.run_dir)
+    except (OSError, ParseError) as error:
+        print(f"compare: FAILED: {error}")
+        return 2
+    for line in register_lines:
+        print(line)
+    if failures or blocked or register_failures:
         print(f"compare: FAILED: {failures} channels differ, {len(blocked)} unpredictable "
-              f"sections, {beats} expected beats")
+              f"sections, {beats} expected beats, {register_failures} registers differ")
         return 1
     if beats == 0:
         print("compare: FAILED: no beats expected and none seen, nothing was compared")

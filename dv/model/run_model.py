@@ -17,6 +17,9 @@ CFG_RESET = {CFG_MODE: 0x00000621, CFG_PHASE_LOOP: 0x00002E26, CFG_TIMING_LOOP: 
              CFG_GAIN: 0x02001000}
 CFG_MASK = {CFG_MODE: 0x00013F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0x0000FFFF,
             CFG_GAIN: 0x07FFFFFF}
+EVENT = 0x38
+EVENT_CHANGE = 0x10
+EVENT_AMBIGUITY = 0x20
 
 # A write logged at cycle c is in force from cycle c + 2, and a sample logged
 # at cycle c is looked up in cycle c + 1, so the sample sees the write when
@@ -107,6 +110,27 @@ class Channel:
         self.scurve_known = True
         self.scurve_pilots = 0
         self.last_sample = -SCURVE_QUIET
+        self.class_events = []
+        self.event_clears = []
+
+    def class_event_bits(self):
+        """EVENT bits 4 and 5 once idle, and the mask of the bits the logs
+        decide. A W1C write close to a verdict's report may or may not clear it."""
+        value = 0
+        unknown = 0
+        for cycle, bits in self.class_events:
+            for bit in (EVENT_CHANGE, EVENT_AMBIGUITY):
+                if not bits & bit:
+                    continue
+                clears = [w for w, data in self.event_clears if data & bit]
+                if any(w > cycle + STATUS_LATEST for w in clears):
+                    continue
+                if any(w >= cycle + STATUS_EARLIEST for w in clears):
+                    unknown |= bit
+                else:
+                    value |= bit
+        mask = (EVENT_CHANGE | EVENT_AMBIGUITY) & ~(unknown & ~value)
+        return value, mask
 
     def shadow_config(self):
         return bx.Config(self.shadow[CFG_MODE], self.shadow[CFG_PHASE_LOOP],
@@ -130,6 +154,7 @@ class Runner:
         self.scurve_reads = []
         self.epoch = 0
         self.expected = []
+        self.verdicts = []
         self.counters = {"INPUT_COUNT": 0, "DISCARD_COUNT": 0, "OUTPUT_COUNT": 0}
         resets = [int(x) for x in meta.get("reset_cycles", "").split(",") if x.strip()]
         if len(resets) % 2:
@@ -147,6 +172,9 @@ class Runner:
             return
         channel = self.channels[(address - 0x1000) >> 6]
         offset = address & 0x3F
+        if offset == EVENT:
+            channel.event_clears.append((cycle, data))
+            return
         if offset in CFG_RESET:
             channel.shadow[offset] = data & CFG_MASK[offset]
             channel.shadow_written.append(cycle)
@@ -268,6 +296,8 @@ class Runner:
                                                                channel.loop_hold, commit_pending)
         if record is not None:
             channel.note_flags(cycle, record["flags"])
+            if record["class_event"] is not None:
+                self.note_verdict(channel, cycle, record["class_event"])
             if channel.loop_hold:
                 channel.scurve_sum += record["error"]
                 channel.scurve_count += 1
@@ -282,6 +312,11 @@ class Runner:
         channel.sample_count = (channel.sample_count + 1) % 256
         for beat in beats:
             self.emit(channel, beat)
+
+    def note_verdict(self, channel, cycle, event):
+        bits = (EVENT_CHANGE if event["change"] else 0) | (EVENT_AMBIGUITY if event["ambiguous"] else 0)
+        channel.class_events.append((cycle, bits))
+        self.verdicts.append((channel.number, self.epoch, channel.model.symbol_total - 1, cycle, event))
 
     def emit(self, channel, beat):
         tdata, tuser = beat
@@ -393,6 +428,16 @@ def write_outputs(runner, run_dir):
             handle.write(f"{base + 0x24:04x} SNR {channel.number} {model.snr_report:08x}\n")
             handle.write(f"{base + 0x28:04x} FREQ {channel.number} {model.freq & 0xFFFFFFFF:08x}\n")
             handle.write(f"{base + 0x2c:04x} GAIN {channel.number} {model.gain:08x}\n")
+            handle.write(f"{base + 0x1c:04x} CLASS_COUNT {channel.number} {model.class_count():08x}\n")
+            value, mask = channel.class_event_bits()
+            handle.write(f"{base + EVENT:04x} EVENT_CLASS {channel.number} {value:08x} {mask:08x}\n")
+    with open(os.path.join(run_dir, "verdicts.log"), "w") as handle:
+        handle.write("# classifier verdicts: channel epoch symbol cycle constellation ambiguous change "
+                     "E0..E3 Q0..Q3, written by dv/model/run_model.py\n")
+        for number, epoch, symbol, cycle, event in runner.verdicts:
+            handle.write(f"{number} {epoch} {symbol} {cycle} {event['constellation']} "
+                         f"{int(event['ambiguous'])} {int(event['change'])} "
+                         + " ".join(str(v) for v in event["sums"] + event["squares"]) + "\n")
 
 
 def main():

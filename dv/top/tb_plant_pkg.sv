@@ -189,6 +189,11 @@ package tb_plant_pkg;
     longint mute_sample;
     longint mute_length;
 
+    // Es/N0 per frame, cycled, and one frame whose payload alone is set apart
+    real esn0_sequence[$];
+    longint payload_esn0_frame;
+    real payload_esn0_db;
+
     // State
     real pulse_table[PULSE_POINTS];
     real ring_re[SYMBOL_RING];
@@ -230,6 +235,8 @@ package tb_plant_pkg;
       noise_off = 0;
       mute_sample = -1;
       mute_length = -1;
+      payload_esn0_frame = -1;
+      payload_esn0_db = 0.0;
       symbols_made = 0;
       samples_made = 0;
       phase_noise = 0.0;
@@ -296,6 +303,17 @@ package tb_plant_pkg;
 
     function longint frame_number(input longint symbol);
       return (symbol + longint'(frame_offset)) / longint'(FRAME_LENGTH);
+    endfunction
+
+    // Es/N0 of a transmitted symbol
+    function real esn0_at(input longint symbol);
+      longint frame;
+      if (symbol < 0) symbol = 0;
+      frame = frame_number(symbol);
+      if (frame == payload_esn0_frame && frame_position(symbol) >= PILOT_LENGTH)
+        return payload_esn0_db;
+      if (esn0_sequence.size() == 0) return esn0_db;
+      return esn0_sequence[int'(frame % longint'(esn0_sequence.size()))];
     endfunction
 
     // Generate the next symbol into the ring
@@ -426,7 +444,7 @@ package tb_plant_pkg;
 
       // Add noise at the set Es/N0
       if (!noise_off) begin
-        noise_sigma = $sqrt(0.5 / $pow(10.0, esn0_db / 10.0));
+        noise_sigma = $sqrt(0.5 / $pow(10.0, esn0_at(longint'($floor(t))) / 10.0));
         out_re += noise_sigma * noise_rng.gaussian();
         out_im += noise_sigma * noise_rng.gaussian();
       end

@@ -840,6 +840,7 @@ endtask
 
 `include "tb_top_scurve.svh"
 `include "tb_top_commit.svh"
+`include "tb_top_blind.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -861,6 +862,12 @@ task automatic run_scenario();
     "skip_pilot": scenario_skip_pilot();
     "scurve": scenario_scurve();
     "commit": scenario_commit();
+    "blind_switch": scenario_blind_switch();
+    "blind_8psk": scenario_blind_8psk();
+    "blind_freq_blocks": scenario_blind_freq_blocks();
+    "blind_cycle": scenario_blind_cycle();
+    "blind_ambiguous": scenario_blind_ambiguous();
+    "blind_isolation": scenario_blind_isolation();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask

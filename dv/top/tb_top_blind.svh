@@ -1,0 +1,452 @@
+// Blind channel scenarios
+
+localparam logic [13:0] CLASS_COUNT_OFFSET = 14'h1C;
+localparam logic [13:0] SNR_OFFSET = 14'h24;
+localparam logic [31:0] EVENT_CHANGE = 32'h10;
+localparam logic [31:0] EVENT_AMBIGUITY = 32'h20;
+
+// Operating Es/N0 of each constellation in the classifier study
+localparam real BLIND_OPERATING_ESN0[4] = '{10.0, 14.0, 17.0, 23.0};
+
+// Frames of a blind channel, transmitted constellation against the reported one
+int blind_confusion[4][4];
+int blind_frames;
+int blind_correct;
+
+// Blind mode with the frequency estimate over 2^blocks_log2 pilot blocks
+function automatic logic [31:0] blind_mode_word(input int blocks_log2);
+  return mode_word(MODE_BLIND, 0) | (32'(blocks_log2) << 12);
+endfunction
+
+// Enable a blind channel before its carrier starts, so the commit is copied at once
+task automatic start_blind_channel(input int channel, input int blocks_log2);
+  start_channel(channel, MODE_BLIND, 0);
+  if (blocks_log2 != 0) begin
+    write_register(channel_address(channel, CFG_MODE_OFFSET), blind_mode_word(blocks_log2));
+    write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
+  end
+endtask
+
+// Queue a repeating list of frame constellations after the first
+function automatic void queue_frames(input tb_carrier carrier, input int constellation,
+                                     input int count);
+  for (int f = 0; f < count; f++) carrier.constellation_sequence.push_back(constellation);
+endfunction
+
+// Sample count of a channel at a transmitted frame position
+function automatic longint sample_at(input tb_carrier carrier, input int frame,
+                                     input int position);
+  return 2 * symbol_at(carrier, frame, position);
+endfunction
+
+// Check the matched frames of a blind channel from one transmitted frame on
+task automatic check_blind_frames(input int channel, input longint first_frame,
+                                  input int frames_needed, input int misses_allowed,
+                                  input real limit);
+  int checked;
+  int misses;
+  int sent;
+  int reported;
+  longint frame;
+  checked = 0;
+  misses  = 0;
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    frame = matched_frames[channel][i];
+    if (frame < first_frame) continue;
+    sent = matched_constellations[channel][i];
+    reported = matched_reported[channel][i];
+    checked++;
+    blind_frames++;
+    blind_confusion[sent][reported]++;
+    $display("blind: channel %0d transmitted frame %0d sent %s, reported %s, %0d label errors",
+             channel, frame, constellation_name(sent), constellation_name(reported),
+             matched_errors[channel][i]);
+    if (sent != reported) begin
+      misses++;
+      continue;
+    end
+    blind_correct++;
+
+    // A frame called right must carry the winner on every payload beat
+    if (matched_mismatches[channel][i] != 0)
+      fail($sformatf(
+           "channel %0d transmitted frame %0d: %0d payload beats not reported as %s",
+           channel,
+           frame,
+           matched_mismatches[channel][i],
+           constellation_name(
+               sent
+           )
+           ));
+    if (real'(matched_errors[channel][i]) > limit * real'(PAYLOAD_LENGTH))
+      fail($sformatf(
+           "channel %0d transmitted frame %0d: %0d payload label errors, over the limit %0.2e",
+           channel,
+           frame,
+           matched_errors[channel][i],
+           limit
+           ));
+  end
+  $display("blind: channel %0d, %0d frames checked from frame %0d, %0d called wrong", channel,
+           checked, first_frame, misses);
+  if (checked < frames_needed)
+    fail($sformatf(
+         "channel %0d: %0d frames checked from frame %0d, %0d needed",
+         channel,
+         checked,
+         first_frame,
+         frames_needed
+         ));
+  if (misses > misses_allowed)
+    fail($sformatf(
+         "channel %0d: %0d frames called wrong, at most %0d allowed",
+         channel,
+         misses,
+         misses_allowed
+         ));
+endtask
+
+// Print the confusion matrix and the identification rate of the checked frames
+function automatic real report_confusion();
+  string line;
+  real rate;
+  $display("blind: confusion matrix, rows sent, columns reported (QPSK 8PSK 16QAM 64QAM)");
+  for (int sent = 0; sent < 4; sent++) begin
+    line = "";
+    for (int reported = 0; reported < 4; reported++)
+      line = {line, $sformatf(" %5d", blind_confusion[sent][reported])};
+    $display("blind:   %s%s", constellation_name(sent), line);
+  end
+  rate = blind_frames == 0 ? 0.0 : real'(blind_correct) / real'(blind_frames);
+  $display("blind: %0d of %0d frames identified, %0.2f %%", blind_correct, blind_frames,
+           100.0 * rate);
+  return rate;
+endfunction
+
+// Frame lock, no slip and no loss on a blind channel
+task automatic check_blind_lock(input int channel);
+  logic [31:0] lock_count;
+  if (slip_reports[channel] != 0)
+    fail($sformatf("channel %0d: %0d slips reported, none forced", channel, slip_reports[channel]));
+  if (frame_lock_drops[channel] != 0)
+    fail($sformatf("channel %0d lost frame lock %0d times", channel, frame_lock_drops[channel]));
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
+  if (lock_count !== 32'h0)
+    fail($sformatf(
+         "channel %0d: LOCK_COUNT reads %08x, no slip or loss expected", channel, lock_count));
+endtask
+
+// Log the classifier registers of a channel for the comparison with the model
+task automatic log_blind_registers(input int file, input int channel);
+  logic [31:0] value;
+  read_register(channel_address(channel, STATUS_OFFSET), value);
+  $fdisplay(file, "%04x STATUS %0d %08x", channel_address(channel, STATUS_OFFSET), channel, value);
+  read_register(channel_address(channel, CLASS_COUNT_OFFSET), value);
+  $fdisplay(file, "%04x CLASS_COUNT %0d %08x", channel_address(channel, CLASS_COUNT_OFFSET),
+            channel, value);
+  read_register(channel_address(channel, EVENT_OFFSET), value);
+  $fdisplay(file, "%04x EVENT %0d %08x", channel_address(channel, EVENT_OFFSET), channel, value);
+  read_register(channel_address(channel, SNR_OFFSET), value);
+  $fdisplay(file, "%04x SNR %0d %08x", channel_address(channel, SNR_OFFSET), channel, value);
+  read_register(channel_address(channel, FREQ_OFFSET), value);
+  $fdisplay(file, "%04x FREQ %0d %08x", channel_address(channel, FREQ_OFFSET), channel, value);
+endtask
+
+// Read the classifier registers of the blind channels once the run is idle
+task automatic write_blind_registers(input int channels[$]);
+  int file;
+  file = $fopen({run_dir, "/registers.log"}, "w");
+  $fdisplay(file, "# registers read once idle: address name channel value");
+  foreach (channels[i]) log_blind_registers(file, channels[i]);
+  $fclose(file);
+endtask
+
+// EVENT of a channel, then clear it
+task automatic take_events(input int channel, output logic [31:0] events);
+  read_register(channel_address(channel, EVENT_OFFSET), events);
+  write_register(channel_address(channel, EVENT_OFFSET), 32'h3F);
+endtask
+
+// Blind QPSK tracking a frequency offset, switched to 64-QAM and back without notice
+task automatic scenario_blind_switch();
+  tb_carrier carrier;
+  int channel;
+  int switch_frame;
+  int back_frame;
+  int last_frame;
+  int channels[$];
+  logic [31:0] events;
+  channel = plusarg_int("channel", 3);
+  switch_frame = plusarg_int("switch_frame", 5);
+  back_frame = plusarg_int("back_frame", 9);
+  last_frame = plusarg_int("last_frame", 14);
+  carrier = make_carrier(channel, 100.0, CONST_QPSK);
+  queue_frames(carrier, CONST_QPSK, switch_frame - 1);
+  queue_frames(carrier, CONST_64QAM, back_frame - switch_frame);
+  queue_frames(carrier, CONST_QPSK, last_frame + 20 - back_frame);
+  carrier.freq_offset = plusarg_real("freq", 0.005);
+  carrier.initial_phase = plusarg_real("phase", 20.0) * PI / 180.0;
+  carrier.frame_offset = plusarg_int("frame_offset", 1300);
+  start_blind_channel(channel, 0);
+  skip_frames[channel] = plusarg_int("skip", 1);
+  frame_report[channel] = 1;
+  $display("blind switch: channel %0d sends QPSK, 64-QAM from frame %0d, QPSK from frame %0d",
+           channel, switch_frame, back_frame);
+  run_source(0);
+
+  // Clear the events of acquisition in the frame before each switch
+  wait_samples(channel, sample_at(carrier, switch_frame - 1, 700));
+  take_events(channel, events);
+  $display("blind switch: EVENT %08x before the switch to 64-QAM", events);
+  wait_samples(channel, sample_at(carrier, back_frame - 1, 700));
+  take_events(channel, events);
+  $display("blind switch: EVENT %08x before the switch back", events);
+  if ((events & EVENT_CHANGE) == 0)
+    fail($sformatf("channel %0d: no constellation change event for the switch to 64-QAM", channel
+         ));
+  if ((events & EVENT_AMBIGUITY) != 0)
+    fail($sformatf("channel %0d: ambiguity event at 64-QAM and %0.1f dB", channel, esn0_db));
+  wait_samples(channel, sample_at(carrier, last_frame, 700));
+  check_counts();
+  read_register(channel_address(channel, EVENT_OFFSET), events);
+  if ((events & EVENT_CHANGE) == 0)
+    fail($sformatf("channel %0d: no constellation change event for the switch back", channel));
+  if ((events & EVENT_AMBIGUITY) != 0)
+    fail($sformatf("channel %0d: ambiguity event after the switch back", channel));
+  check_channel_status(channel, CONST_QPSK);
+  check_blind_frames(channel, 0, plusarg_int("frames", 8), 0, ser_limit);
+  check_blind_lock(channel);
+  void'(report_confusion());
+  if (blind_confusion[CONST_64QAM][CONST_64QAM] < 2)
+    fail($sformatf("channel %0d: %0d 64-QAM frames identified, two needed", channel,
+                   blind_confusion[CONST_64QAM][CONST_64QAM]));
+  if (blind_confusion[CONST_QPSK][CONST_QPSK] < 2)
+    fail($sformatf("channel %0d: %0d QPSK frames identified, two needed", channel,
+                   blind_confusion[CONST_QPSK][CONST_QPSK]));
+  channels.push_back(channel);
+  write_blind_registers(channels);
+endtask
+
+// Blind 8PSK carriers from random initial phases, one of them exactly 22.5 degrees off
+task automatic scenario_blind_8psk();
+  tb_carrier carrier;
+  int count;
+  int channels[$];
+  real phases[$];
+  count = plusarg_int("channels", 8);
+  phases.push_back(22.5);
+  phases.push_back(plusarg_real("second_phase", 67.5));
+  for (int c = 0; c < count; c++) begin
+    carrier = make_carrier(c, 400.0 / real'(count), CONST_8PSK);
+    if (c < phases.size()) carrier.initial_phase = phases[c] * PI / 180.0;
+    carrier.freq_offset = 0.0;
+    start_blind_channel(c, 0);
+    skip_frames[c]  = plusarg_int("skip", 1);
+    frame_report[c] = 1;
+    $display("blind 8PSK: channel %0d starts at %0.2f degrees", c,
+             carrier.initial_phase * 180.0 / PI);
+    channels.push_back(c);
+  end
+  run_source(run_cycles);
+  check_counts();
+  for (int c = 0; c < count; c++) begin
+    check_channel_status(c, CONST_8PSK);
+    check_blind_frames(c, 0, plusarg_int("frames", 2), 0, ser_limit);
+    check_blind_lock(c);
+  end
+  void'(report_confusion());
+  write_blind_registers(channels);
+endtask
+
+// Blind channel whose frequency estimate sums four pilot blocks
+task automatic scenario_blind_freq_blocks();
+  tb_carrier carrier;
+  int channel;
+  int channels[$];
+  int blocks_log2;
+  logic [31:0] freq;
+  channel = plusarg_int("channel", 5);
+  blocks_log2 = plusarg_int("blocks_log2", 2);
+  carrier = make_carrier(channel, 100.0, CONST_16QAM);
+  queue_frames(carrier, CONST_QPSK, 1);
+  queue_frames(carrier, CONST_64QAM, 1);
+  queue_frames(carrier, CONST_8PSK, 1);
+  carrier.freq_offset = plusarg_real("freq", 0.02);
+  start_blind_channel(channel, blocks_log2);
+  skip_frames[channel] = plusarg_int("skip", (1 << blocks_log2) + 1);
+  frame_report[channel] = 1;
+  $display("blind blocks: channel %0d at a frequency offset of %0.4f, estimate over %0d blocks",
+           channel, carrier.freq_offset, 1 << blocks_log2);
+  run_source(run_cycles);
+  check_counts();
+  read_register(channel_address(channel, FREQ_OFFSET), freq);
+  $display("blind blocks: FREQ %08x after the handoff", freq);
+  check_channel_status(channel, -1);
+  check_blind_frames(channel, 0, plusarg_int("frames", 3), 0, ser_limit);
+  check_blind_lock(channel);
+  void'(report_confusion());
+  channels.push_back(channel);
+  write_blind_registers(channels);
+endtask
+
+// Blind channels cycling through every constellation at its operating Es/N0
+task automatic scenario_blind_cycle();
+  tb_carrier carrier;
+  int count;
+  int channels[$];
+  real rate;
+  real rate_limit;
+  count = plusarg_int("channels", 8);
+  rate_limit = plusarg_real("rate_limit", 0.964);
+  for (int c = 0; c < count; c++) begin
+    carrier = make_carrier(c, 400.0 / real'(count), CONST_QPSK);
+    for (int k = 1; k < 4; k++) carrier.constellation_sequence.push_back(k);
+    foreach (BLIND_OPERATING_ESN0[k]) carrier.esn0_sequence.push_back(BLIND_OPERATING_ESN0[k]);
+    start_blind_channel(c, 0);
+    skip_frames[c]  = plusarg_int("skip", 1);
+    frame_report[c] = 1;
+    channels.push_back(c);
+  end
+  $display("blind cycle: %0d channels, QPSK at 10 dB, 8PSK at 14, 16-QAM at 17, 64-QAM at 23",
+           count);
+  run_source(run_cycles);
+  check_counts();
+  for (int c = 0; c < count; c++) begin
+    check_blind_frames(c, 0, plusarg_int("frames", 4), count * 100, plusarg_real("ser", 2.0e-2));
+    check_blind_lock(c);
+  end
+  rate = report_confusion();
+  for (int k = 0; k < 4; k++) begin
+    int row;
+    row = 0;
+    for (int r = 0; r < 4; r++) row += blind_confusion[k][r];
+    if (row == 0) fail($sformatf("no %s frame was checked", constellation_name(k)));
+  end
+  if (rate < rate_limit)
+    fail($sformatf(
+         "%0.2f %% of the frames identified, under the %0.2f %% of the classifier study",
+         100.0 * rate,
+         100.0 * rate_limit
+         ));
+  write_blind_registers(channels);
+endtask
+
+// One frame's payload at low Es/N0 ends without a winner and keeps the previous constellation
+task automatic scenario_blind_ambiguous();
+  tb_carrier carrier;
+  int channel;
+  int low_frame;
+  int channels[$];
+  logic [31:0] events;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  logic [31:0] status;
+  channel = plusarg_int("channel", 2);
+  low_frame = plusarg_int("low_frame", 4);
+  carrier = make_carrier(channel, 100.0, CONST_16QAM);
+  queue_frames(carrier, CONST_16QAM, low_frame - 1);
+  queue_frames(carrier, CONST_QPSK, 1);
+  queue_frames(carrier, CONST_16QAM, 30);
+  carrier.payload_esn0_frame = low_frame;
+  carrier.payload_esn0_db = plusarg_real("low_esn0", 0.0);
+  start_blind_channel(channel, 0);
+  skip_frames[channel] = plusarg_int("skip", 1);
+  frame_report[channel] = 1;
+  $display("blind ambiguity: channel %0d sends 16-QAM, frame %0d QPSK at %0.1f dB", channel,
+           low_frame, carrier.payload_esn0_db);
+  run_source(0);
+
+  // Clear the events of acquisition before the low frame
+  wait_samples(channel, sample_at(carrier, low_frame - 1, 700));
+  take_events(channel, events);
+  read_register(channel_address(channel, CLASS_COUNT_OFFSET), count_before);
+  $display("blind ambiguity: EVENT %08x and CLASS_COUNT %08x before the low frame", events,
+           count_before);
+  wait_samples(channel, sample_at(carrier, low_frame, 700));
+  take_events(channel, events);
+  read_register(channel_address(channel, CLASS_COUNT_OFFSET), count_after);
+  $display("blind ambiguity: EVENT %08x and CLASS_COUNT %08x in the low frame", events,
+           count_after);
+  if ((events & EVENT_AMBIGUITY) == 0)
+    fail($sformatf("channel %0d: no ambiguity event in the low frame", channel));
+  if ((events & EVENT_CHANGE) != 0)
+    fail($sformatf("channel %0d: a constellation change without a winner", channel));
+  if (count_after == count_before)
+    fail($sformatf("channel %0d: CLASS_COUNT stays %08x through an ambiguous frame", channel,
+                   count_after));
+  read_register(channel_address(channel, STATUS_OFFSET), status);
+  $display("blind ambiguity: STATUS %08x in the low frame", status);
+  if (int'(status[4:3]) != CONST_16QAM)
+    fail($sformatf("channel %0d: STATUS %08x reports %s in the low frame, 16-QAM kept expected",
+                   channel, status, constellation_name(int'(status[4:3]))));
+  wait_samples(channel, sample_at(carrier, low_frame + plusarg_int("frames_after", 4), 700));
+  check_counts();
+  check_channel_status(channel, CONST_16QAM);
+
+  // The low frame rarely matches its labels, and if it does it must have kept 16-QAM
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    if (matched_frames[channel][i] != low_frame) continue;
+    if (matched_reported[channel][i] != CONST_16QAM)
+      fail($sformatf(
+           "channel %0d low frame %0d reported as %s, 16-QAM kept expected",
+           channel,
+           low_frame,
+           constellation_name(
+               matched_reported[channel][i]
+           )
+           ));
+    matched_frames[channel][i] = -1;
+  end
+  if (frames_unmatched[channel] > 1)
+    fail($sformatf("channel %0d: %0d frames match no transmitted frame, only the low one may",
+                   channel, frames_unmatched[channel]));
+  check_blind_frames(channel, 0, plusarg_int("frames", 6), 0, ser_limit);
+  void'(report_confusion());
+  channels.push_back(channel);
+  write_blind_registers(channels);
+endtask
+
+// Blind channel 9 alone or among 63 channels that change constellation and are reconfigured
+task automatic scenario_blind_isolation();
+  tb_carrier carrier;
+  int channel;
+  int shared;
+  longint samples;
+  int channels[$];
+  channel = 9;
+  shared  = plusarg_int("shared", 0);
+  samples = longint'(plusarg_int("samples", 9 * 2 * FRAME_LENGTH));
+  carrier = make_carrier(channel, plusarg_real("rate", 100.0), CONST_16QAM);
+  queue_frames(carrier, CONST_QPSK, 1);
+  queue_frames(carrier, CONST_64QAM, 1);
+  queue_frames(carrier, CONST_8PSK, 1);
+  u_channelizer.schedule.limit(channel, samples);
+  start_blind_channel(channel, 0);
+  skip_frames[channel] = plusarg_int("skip", 1);
+  frame_report[channel] = 1;
+  if (shared != 0) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (c == channel) continue;
+      carrier = make_carrier(c, fill_rate(100.0, NUM_CHANNELS - 1), c % 4);
+      carrier.random_constellations = 4'hF;
+      if (c % 3 == 0) start_blind_channel(c, 0);
+      else start_channel(c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
+    end
+  end
+  u_channelizer.running = 1;
+  if (shared != 0) begin
+    fork
+      reconfigure_others(channel);
+    join_none
+  end
+  wait_samples(channel, samples);
+  background_stop = 1;
+  $display("blind isolation: channel %0d took %0d samples, %0d reconfigurations of other channels",
+           channel, u_channelizer.accepted[channel], background_actions);
+  wait_cycles(1000);
+  check_counts();
+  check_blind_frames(channel, 0, plusarg_int("frames", 4), 0, ser_limit);
+  check_blind_lock(channel);
+  channels.push_back(channel);
+  write_blind_registers(channels);
+endtask
