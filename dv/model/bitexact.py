@@ -430,18 +430,37 @@ def phase_error(w_i, w_q, config, flags, locked=0):
     return clamp((x + 16) >> 5, -512, 511)
 
 
-def blind_error(w_i, w_q, config, flags, locked=0):
-    """Error word with a blind channel's payload coasting until its verdict
-    applies, and the winner's decision after it."""
-    if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
-        return phase_error(w_i, w_q, config, flags, locked)
-    if not flags.get("class_applied"):
-        return 0
+def winner_config(config, flags):
+    """Configuration of a classified blind pass, as if its winner were announced."""
     winner = Config()
     winner.__dict__.update(config.__dict__)
     winner.mode = flags["class_constellation"] + MODE_QPSK
-    winner.hierarchical = 0
-    return phase_error(w_i, w_q, winner, flags, locked)
+    return winner
+
+
+def blind_coasts(config, flags):
+    return (config.mode == MODE_BLIND and bool(flags.get("frame_lock")) and not flags.get("pilot")
+            and not flags.get("class_applied"))
+
+
+def blind_error(w_i, w_q, config, flags, locked=0):
+    """Error word with a blind channel's payload coasting until its verdict
+    applies, and the winner's decisions after it."""
+    if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
+        return phase_error(w_i, w_q, config, flags, locked)
+    if blind_coasts(config, flags):
+        return 0
+    return phase_error(w_i, w_q, winner_config(config, flags), flags, locked)
+
+
+def blind_lock_update(state, error, count, config, flags, loop_hold=0):
+    """Lock detector with a blind channel's coasting payload left out and its
+    classified payload judged with the winner's thresholds."""
+    if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
+        return lock_update(state, error, count, config, flags, loop_hold)
+    if blind_coasts(config, flags):
+        return None
+    return lock_update(state, error, count, winner_config(config, flags), flags, loop_hold)
 
 
 # Lock detector thresholds (enter, mean, leave), and those of the acquisition sets
@@ -752,7 +771,8 @@ class ChannelModel:
         self.snr_report = 0
         self.beat_phase_lock = 0
         self.classes = cl.ClassTrack()
-        self.verdict = None
+        self.verdict = 0
+        self.winner_found = False
 
     def sample_pass(self, word, sample_count, config, loop_hold, commit_pending):
         """Returns (beats, commit_apply_count or None, record)."""
@@ -770,7 +790,7 @@ class ChannelModel:
 
     def status_word(self, enable, commit, restart, drain):
         """STATUS register once the channel is idle."""
-        verdict = 0 if self.verdict is None else (self.verdict << 12) | (1 << 14)
+        verdict = (self.verdict << 12) | (int(self.winner_found) << 14)
         return (enable | (int(self.frame.locked) << 1) | (self.beat_phase_lock << 2)
                 | (self.output.current << 3) | (self.frame.rotation << 5) | (commit << 8)
                 | (restart << 9) | (drain << 10) | (int(self.output.fill == HOLD_DEPTH) << 11)
@@ -814,7 +834,7 @@ class ChannelModel:
         phase_lock = self.lock.locked
         error = blind_error(rotated_i, rotated_q, config, flags, phase_lock)
         derotator_write_error(self.derotator, count, error)
-        lock_update(self.lock, error, count, config, flags, loop_hold)
+        blind_lock_update(self.lock, error, count, config, flags, loop_hold)
 
         # Power for gain control and the output section
         power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)
@@ -826,6 +846,7 @@ class ChannelModel:
 
     def note_verdict(self, event):
         self.verdict = event["constellation"]
+        self.winner_found |= not event["ambiguous"]
         if event["change"]:
             self.class_changes += 1
         if event["ambiguous"]:

@@ -9,6 +9,8 @@ TOP_TIMEOUT ?= $(TEST_TIMEOUT)
 
 TOP_RESULTS = build/plant/result $(foreach c,$(TOP_CASES),build/top/$(c)/result) build/top/isolation/result
 TOP_VERILATOR_RESULTS = $(foreach c,$(TOP_CASES),build/top-verilator/$(c)/result) build/top-verilator/isolation/result
+TOP_RESULTS += build/top/blind_isolation/result
+TOP_VERILATOR_RESULTS += build/top-verilator/blind_isolation/result
 
 # Further seeds of the isolation pair, each pair compared like the first
 TOP_ISOLATION_SEEDS ?= $(patsubst top_isolation_alone_%,%,$(filter top_isolation_alone_%,$(TOP_CASES)))
@@ -56,6 +58,17 @@ build/top-verilator/isolation_%/result: build/top-verilator/top_isolation_alone_
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
 	  'python3 dv/top/compare_channel.py 9 build/top-verilator/top_isolation_alone_$* build/top-verilator/top_isolation_shared_$*'
+
+# Compare the blind channel of the two blind isolation runs
+build/top/blind_isolation/result: build/top/top_blind_isolation_alone/result build/top/top_blind_isolation_shared/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py 9 build/top/top_blind_isolation_alone build/top/top_blind_isolation_shared'
+
+build/top-verilator/blind_isolation/result: build/top-verilator/top_blind_isolation_alone/result build/top-verilator/top_blind_isolation_shared/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py 9 build/top-verilator/top_blind_isolation_alone build/top-verilator/top_blind_isolation_shared'
 
 test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@scripts/test_summary.sh "Top-level tests in Verilator" $^
