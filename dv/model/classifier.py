@@ -168,7 +168,7 @@ def frame_pass(track, frame, flags, mode, freq_blocks_log2, symbol_i, symbol_q):
     position = flags["frame_position"]
 
     # Flags from the word the pass read
-    if mode in ANNOUNCED:
+    if mode in ANNOUNCED and locked:
         flags["class_applied"] = 1
         flags["class_constellation"] = ANNOUNCED[mode]
     elif mode == MODE_BLIND and locked:

@@ -313,7 +313,7 @@ package tb_plant_pkg;
       if (frame == payload_esn0_frame && frame_position(symbol) >= PILOT_LENGTH)
         return payload_esn0_db;
       if (esn0_sequence.size() == 0) return esn0_db;
-      return esn0_sequence[int'(frame % longint'(esn0_sequence.size()))];
+      return esn0_sequence[int'(frame%longint'(esn0_sequence.size()))];
     endfunction
 
     // Generate the next symbol into the ring

@@ -34,8 +34,7 @@ function automatic void queue_frames(input tb_carrier carrier, input int constel
 endfunction
 
 // Sample count of a channel at a transmitted frame position
-function automatic longint sample_at(input tb_carrier carrier, input int frame,
-                                     input int position);
+function automatic longint sample_at(input tb_carrier carrier, input int frame, input int position);
   return 2 * symbol_at(carrier, frame, position);
 endfunction
 
@@ -90,8 +89,9 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
            limit
            ));
   end
-  $display("blind: channel %0d, %0d frames checked from frame %0d, %0d called wrong, %0d of them the first",
-           channel, checked, first_frame, misses + first_misses, first_misses);
+  $display(
+      "blind: channel %0d, %0d frames checked from frame %0d, %0d called wrong, %0d of them the first",
+      channel, checked, first_frame, misses + first_misses, first_misses);
   if (checked < frames_needed)
     fail($sformatf(
          "channel %0d: %0d frames checked from frame %0d, %0d needed",
@@ -114,12 +114,12 @@ endtask
 // Print the confusion matrix and the identification rate of the checked frames
 function automatic real report_confusion();
   string line;
-  real rate;
+  real   rate;
   $display("blind: confusion matrix, rows sent, columns reported (QPSK 8PSK 16QAM 64QAM)");
   for (int sent = 0; sent < 4; sent++) begin
     line = "";
     for (int reported = 0; reported < 4; reported++)
-      line = {line, $sformatf(" %5d", blind_confusion[sent][reported])};
+    line = {line, $sformatf(" %5d", blind_confusion[sent][reported])};
     $display("blind:   %s%s", constellation_name(sent), line);
   end
   rate = blind_frames == 0 ? 0.0 : real'(blind_correct) / real'(blind_frames);
@@ -189,11 +189,11 @@ task automatic scenario_blind_switch();
   queue_frames(carrier, CONST_QPSK, switch_frame - 1);
   queue_frames(carrier, CONST_64QAM, back_frame - switch_frame);
   queue_frames(carrier, CONST_QPSK, last_frame + 20 - back_frame);
-  carrier.freq_offset = plusarg_real("freq", 0.005);
+  carrier.freq_offset   = plusarg_real("freq", 0.005);
   carrier.initial_phase = plusarg_real("phase", 20.0) * PI / 180.0;
-  carrier.frame_offset = plusarg_int("frame_offset", 1300);
+  carrier.frame_offset  = plusarg_int("frame_offset", 1300);
   start_blind_channel(channel, 0);
-  skip_frames[channel] = plusarg_int("skip", 1);
+  skip_frames[channel]  = plusarg_int("skip", 1);
   frame_report[channel] = 1;
   $display("blind switch: channel %0d sends QPSK, 64-QAM from frame %0d, QPSK from frame %0d",
            channel, switch_frame, back_frame);
@@ -207,8 +207,7 @@ task automatic scenario_blind_switch();
   take_events(channel, events);
   $display("blind switch: EVENT %08x before the switch back", events);
   if ((events & EVENT_CHANGE) == 0)
-    fail($sformatf("channel %0d: no constellation change event for the switch to 64-QAM", channel
-         ));
+    fail($sformatf("channel %0d: no constellation change event for the switch to 64-QAM", channel));
   if ((events & EVENT_AMBIGUITY) != 0)
     fail($sformatf("channel %0d: ambiguity event at 64-QAM and %0.1f dB", channel, esn0_db));
   wait_samples(channel, sample_at(carrier, last_frame, 700));
@@ -223,11 +222,17 @@ task automatic scenario_blind_switch();
   check_blind_lock(channel);
   void'(report_confusion());
   if (blind_confusion[CONST_64QAM][CONST_64QAM] < 2)
-    fail($sformatf("channel %0d: %0d 64-QAM frames identified, two needed", channel,
-                   blind_confusion[CONST_64QAM][CONST_64QAM]));
+    fail($sformatf(
+         "channel %0d: %0d 64-QAM frames identified, two needed",
+         channel,
+         blind_confusion[CONST_64QAM][CONST_64QAM]
+         ));
   if (blind_confusion[CONST_QPSK][CONST_QPSK] < 2)
-    fail($sformatf("channel %0d: %0d QPSK frames identified, two needed", channel,
-                   blind_confusion[CONST_QPSK][CONST_QPSK]));
+    fail($sformatf(
+         "channel %0d: %0d QPSK frames identified, two needed",
+         channel,
+         blind_confusion[CONST_QPSK][CONST_QPSK]
+         ));
   channels.push_back(channel);
   write_blind_registers(channels);
 endtask
@@ -278,7 +283,7 @@ task automatic scenario_blind_freq_blocks();
   queue_frames(carrier, CONST_8PSK, 1);
   carrier.freq_offset = plusarg_real("freq", 0.02);
   start_blind_channel(channel, blocks_log2);
-  skip_frames[channel] = plusarg_int("skip", (1 << blocks_log2) + 1);
+  skip_frames[channel]  = plusarg_int("skip", (1 << blocks_log2) + 1);
   frame_report[channel] = 1;
   $display("blind blocks: channel %0d at a frequency offset of %0.4f, estimate over %0d blocks",
            channel, carrier.freq_offset, 1 << blocks_log2);
@@ -346,16 +351,16 @@ task automatic scenario_blind_ambiguous();
   logic [31:0] count_before;
   logic [31:0] count_after;
   logic [31:0] status;
-  channel = plusarg_int("channel", 2);
+  channel   = plusarg_int("channel", 2);
   low_frame = plusarg_int("low_frame", 4);
-  carrier = make_carrier(channel, 100.0, CONST_16QAM);
+  carrier   = make_carrier(channel, 100.0, CONST_16QAM);
   queue_frames(carrier, CONST_16QAM, low_frame - 1);
   queue_frames(carrier, CONST_QPSK, 1);
   queue_frames(carrier, CONST_16QAM, 30);
   carrier.payload_esn0_frame = low_frame;
   carrier.payload_esn0_db = plusarg_real("low_esn0", 0.0);
   start_blind_channel(channel, 0);
-  skip_frames[channel] = plusarg_int("skip", 1);
+  skip_frames[channel]  = plusarg_int("skip", 1);
   frame_report[channel] = 1;
   $display("blind ambiguity: channel %0d sends 16-QAM, frame %0d QPSK at %0.1f dB", channel,
            low_frame, carrier.payload_esn0_db);
@@ -377,13 +382,19 @@ task automatic scenario_blind_ambiguous();
   if ((events & EVENT_CHANGE) != 0)
     fail($sformatf("channel %0d: a constellation change without a winner", channel));
   if (count_after == count_before)
-    fail($sformatf("channel %0d: CLASS_COUNT stays %08x through an ambiguous frame", channel,
-                   count_after));
+    fail($sformatf(
+         "channel %0d: CLASS_COUNT stays %08x through an ambiguous frame", channel, count_after));
   read_register(channel_address(channel, STATUS_OFFSET), status);
   $display("blind ambiguity: STATUS %08x in the low frame", status);
   if (int'(status[4:3]) != CONST_16QAM)
-    fail($sformatf("channel %0d: STATUS %08x reports %s in the low frame, 16-QAM kept expected",
-                   channel, status, constellation_name(int'(status[4:3]))));
+    fail($sformatf(
+         "channel %0d: STATUS %08x reports %s in the low frame, 16-QAM kept expected",
+         channel,
+         status,
+         constellation_name(
+             int'(status[4:3])
+         )
+         ));
   wait_samples(channel, sample_at(carrier, low_frame + plusarg_int("frames_after", 4), 700));
   check_counts();
   check_channel_status(channel, CONST_16QAM);
@@ -409,8 +420,11 @@ task automatic scenario_blind_ambiguous();
     matched_frames[channel][i] = -1;
   end
   if (frames_unmatched[channel] > 1)
-    fail($sformatf("channel %0d: %0d frames match no transmitted frame, only the low one may",
-                   channel, frames_unmatched[channel]));
+    fail($sformatf(
+         "channel %0d: %0d frames match no transmitted frame, only the low one may",
+         channel,
+         frames_unmatched[channel]
+         ));
   check_blind_frames(channel, 0, plusarg_int("frames", 6), 0, ser_limit);
   void'(report_confusion());
   channels.push_back(channel);
@@ -433,7 +447,7 @@ task automatic scenario_blind_isolation();
   queue_frames(carrier, CONST_8PSK, 1);
   u_channelizer.schedule.limit(channel, samples);
   start_blind_channel(channel, 0);
-  skip_frames[channel] = plusarg_int("skip", 1);
+  skip_frames[channel]  = plusarg_int("skip", 1);
   frame_report[channel] = 1;
   if (shared != 0) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin

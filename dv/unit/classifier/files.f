@@ -1,0 +1,6 @@
+rtl/jd_pkg.sv
+rtl/jd_phase_decision.sv
+rtl/jd_classifier_score.sv
+rtl/jd_classifier.sv
+rtl/jd_classifier_checker.sv
+dv/unit/classifier/tb_classifier.sv

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+# Classifier windows and their expected results
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import classifier as cl  # noqa: E402
+import float_model as fm  # noqa: E402
+
+NAMES = fm.CONSTELLATIONS
+OPERATING = {"QPSK": 10.0, "8PSK": 14.0, "16QAM": 17.0, "64QAM": 23.0}
+
+# Residual phase of a window, up to the classifier's own offset on either side
+RESIDUALS_DEG = (-6.0, -3.0, -1.0, 0.0, 1.0, 3.0, 6.0)
+
+
+def words(symbols):
+    return (np.clip(np.round(symbols.real * 4096), -32768, 32767).astype(np.int64),
+            np.clip(np.round(symbols.imag * 4096), -32768, 32767).astype(np.int64))
+
+
+def draw(source, name, es_n0_db, residual_deg, count=cl.WINDOW):
+    _, symbols = fm.random_symbols(source, count, name)
+    if es_n0_db is not None:
+        symbols = symbols + fm.awgn(source, count, es_n0_db)
+    return symbols * np.exp(1j * np.deg2rad(residual_deg))
+
+
+def frame_lines(symbols_i, symbols_q, kept, known, label):
+    """Vector lines of one window: the frame line, then one line a symbol."""
+    e = cl.errors(symbols_i, symbols_q)
+    sums = e.sum(axis=1)
+    squares = (e * e).sum(axis=1)
+    winner = cl.verdict(sums, squares)
+    constellation = kept if winner is None else winner
+    ambiguous = int(winner is None)
+    change = int(winner is not None and known == 1 and winner != kept)
+    lines = [f"# {label}",
+             f"F {kept} {known} {-1 if winner is None else winner} {constellation} {ambiguous} {change} "
+             + " ".join(str(int(v)) for v in sums) + " " + " ".join(str(int(v)) for v in squares)]
+    for n in range(cl.WINDOW):
+        lines.append(f"S {int(symbols_i[n])} {int(symbols_q[n])} "
+                     + " ".join(str(int(e[k, n])) for k in range(cl.CANDIDATES)))
+    return lines, winner, cl.ranks(sums, squares)
+
+
+def margin_windows(source, low, high, wanted):
+    """Windows mixing two constellations whose handicapped scores of low and
+    high differ by exactly each of the wanted amounts, high minus low."""
+    found = {}
+    for _ in range(200000):
+        if len(found) == len(wanted):
+            break
+        share = source.uniform(1)[0]
+        phase = 6.0 * (source.uniform(1)[0] - 0.5)
+        es_n0 = 12.0 + 20.0 * source.uniform(1)[0]
+        first = draw(source, NAMES[high], es_n0, phase)
+        second = draw(source, NAMES[low], es_n0, phase)
+        mix = np.where(source.uniform(cl.WINDOW) < share, first, second)
+        symbols_i, symbols_q = words(mix)
+        e = cl.errors(symbols_i, symbols_q)
+        ranks = cl.ranks(e.sum(axis=1), (e * e).sum(axis=1))
+        if ranks[low] is None or ranks[high] is None:
+            continue
+        others = [r for k, r in enumerate(ranks) if k not in (low, high) and r is not None]
+        if others and max(others) >= min(ranks[low], ranks[high]):
+            continue
+        difference = ranks[high] - ranks[low]
+        if difference in wanted and difference not in found:
+            found[difference] = (symbols_i, symbols_q)
+    return found
+
+
+def main(argv):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("output", nargs="?", default=str(Path(__file__).with_name("vectors.txt")))
+    parser.add_argument("--seed", type=int, default=71)
+    args = parser.parse_args(argv)
+    source = fm.NoiseSource(args.seed)
+    lines = ["# Classifier unit vectors, written by dv/unit/classifier/make_vectors.py from "
+             "dv/model/classifier.py",
+             "# F kept known winner constellation ambiguous change E0 E1 E2 E3 Q0 Q1 Q2 Q3",
+             "# S I Q e0 e1 e2 e3"]
+    frames = 0
+    winners = np.zeros(5, dtype=int)
+
+    def add(symbols_i, symbols_q, label):
+        nonlocal frames
+        kept = int(source.integers(1, 4)[0])
+        known = int(source.integers(1, 2)[0])
+        out, winner, _ = frame_lines(symbols_i, symbols_q, kept, known, label)
+        lines.extend(out)
+        winners[-1 if winner is None else winner] += 1
+        frames += 1
+
+    # Every candidate at its operating point, high Es/N0 and without noise, at each residual
+    for name in NAMES:
+        for es_n0 in (OPERATING[name], 30.0, None):
+            for residual in RESIDUALS_DEG:
+                add(*words(draw(source, name, es_n0, residual)),
+                    f"{name} at {es_n0} dB, residual {residual} deg")
+    print(f"make_vectors: {frames} windows of every candidate", flush=True)
+
+    # Scores on either side of every margin and on it
+    for low in range(cl.CANDIDATES):
+        for high in range(low + 1, cl.CANDIDATES):
+            found = margin_windows(source, low, high, (-1, 0, 1))
+            if len(found) != 3:
+                print(f"make_vectors: FAILED: margin windows of {low} and {high}: {sorted(found)}")
+                return 1
+            for difference, (symbols_i, symbols_q) in sorted(found.items()):
+                add(symbols_i, symbols_q, f"candidates {low} and {high}, R difference {difference}")
+    print(f"make_vectors: {frames} windows with the margin windows", flush=True)
+
+    # No positive sum: turned back past the offset, noise only, all zero
+    for residual in (-10.0, -15.0, -20.0):
+        for name in NAMES:
+            add(*words(draw(source, name, 25.0, residual)), f"{name} turned {residual} deg")
+    for _ in range(4):
+        noise = fm.awgn(source, cl.WINDOW, -10.0)
+        add(*words(noise), "noise only")
+    zero = np.zeros(cl.WINDOW, dtype=np.int64)
+    add(zero, zero, "all zero")
+
+    # Words at the ends of the range
+    for name in NAMES:
+        big = draw(source, name, 20.0, 2.0) * 7.5
+        add(*words(big), f"{name} at 7.5 times unit amplitude")
+    edge = np.array([32767, -32768] * (cl.WINDOW // 2), dtype=np.int64)
+    add(edge, edge[::-1].copy(), "full-scale words")
+
+    # Random mixtures
+    for _ in range(16):
+        name = NAMES[int(source.integers(1, 4)[0])]
+        symbols = draw(source, name, 8.0 + 25.0 * source.uniform(1)[0],
+                       16.0 * (source.uniform(1)[0] - 0.5))
+        add(*words(symbols), f"random {name}")
+
+    Path(args.output).write_text("\n".join(lines) + "\n")
+    print(f"make_vectors: {frames} windows written to {args.output}, winners QPSK {winners[0]}, "
+          f"8PSK {winners[1]}, 16-QAM {winners[2]}, 64-QAM {winners[3]}, none {winners[4]}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
