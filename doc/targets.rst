@@ -531,3 +531,137 @@ signal band. At u = 0 the strobe is the sample itself, with its full noise.
 The Lagrange figures include the same effect. The measurement covers the
 interpolator alone, on ideal symbol instants, and the timing loop, the
 history rounding to 10 bits and the fixed-point recursion are not part of it.
+
+Constellation classification
+----------------------------
+
+The classifier's rule was chosen in the parameter chapter from a study in
+real arithmetic. ``make build/model/confusion/result``, part of
+``make test-model`` and so of ``make test``, repeats that study on the
+bit-accurate classifier of ``dv/model/classifier.py``. It draws the windows of
+the study with the same seeds (2,000 frames of 128 symbols per point, a
+residual phase held over each window with 1 or 2 degrees rms), quantizes them
+to the derotator's Q4.12 words and lets the integer classifier call them. It
+runs in about 10 seconds.
+
+A point fails when its correct share lies below the parameter chapter's
+figure for its row by more than three standard deviations of the difference
+of two draws of 2,000 frames. The table gives the worst point of each row
+from one run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transmitted
+     - Residual (rms)
+     - Worst point
+     - Correct, bit-accurate
+     - Parameter chapter
+     - Lowest accepted
+     - Verdict
+   * - QPSK
+     - 1 degree
+     - 10 dB
+     - 99.40 %
+     - 99.35 %
+     - 98.59 %
+     - pass
+   * - QPSK
+     - 2 degrees
+     - 10 dB
+     - 96.35 %
+     - 96.40 %
+     - 94.63 %
+     - pass
+   * - 8PSK
+     - 1 degree
+     - 14 dB
+     - 100.00 %
+     - 100 %
+     - 99.58 %
+     - pass
+   * - 8PSK
+     - 2 degrees
+     - 14 dB
+     - 99.05 %
+     - 99.05 %
+     - 98.13 %
+     - pass
+   * - 16-QAM
+     - 1 degree
+     - 17 dB
+     - 99.95 %
+     - 99.95 %
+     - 99.53 %
+     - pass
+   * - 16-QAM
+     - 2 degrees
+     - 17 dB
+     - 98.90 %
+     - 98.90 %
+     - 97.91 %
+     - pass
+   * - 64-QAM
+     - 1 degree
+     - 23 dB
+     - 99.80 %
+     - 99.80 %
+     - 99.38 %
+     - pass
+   * - 64-QAM
+     - 2 degrees
+     - 23 dB
+     - 98.45 %
+     - 98.45 %
+     - 97.28 %
+     - pass
+
+Over all five points of each row at 2 degrees rms, the calls were (per cent of
+10,000 frames per row):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transmitted
+     - No winner
+     - QPSK
+     - 8PSK
+     - 16-QAM
+     - 64-QAM
+   * - QPSK
+     - 0.10
+     - 98.98
+     - 0.51
+     - 0.27
+     - 0.14
+   * - 8PSK
+     - 0.06
+     - 0.14
+     - 99.67
+     - 0.04
+     - 0.09
+   * - 16-QAM
+     - 0.01
+     - 0.20
+     - 0.17
+     - 99.52
+     - 0.10
+   * - 64-QAM
+     - 0.04
+     - 0.31
+     - 0.09
+     - 0.78
+     - 98.78
+
+At 1 degree rms every row is called right in 99.86 % of the frames or more.
+The integer classifier and the real-valued rule give different verdicts in 43
+of the 80,000 windows, all of them near a margin, where the log table of the
+score rounds.
+
+Because both draw the same noise, the shares match the chapter's to within a
+few frames. They measure the classifier alone, with the residual phase of the
+study. The identification rate of the whole channel, with the loop coasting
+through the window, is measured on the design by the ``top_blind_cycle``
+scenario (``make build/top/top_blind_cycle/result``), which prints its
+confusion matrix. That scenario has not been run against a design that
+contains the classifier yet.

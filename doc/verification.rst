@@ -59,6 +59,13 @@ Each run writes into ``build/top/NAME/``:
      - with ``+symbols`` only, every transmitted symbol and its label
    * - ``expected.log``, ``status.log``
      - the model's beats and counters, written by ``dv/model/run_model.py``
+   * - ``verdicts.log``
+     - the model's classifier verdicts, one line per classified frame with the
+       channel, the symbol, the verdict and the final sums
+   * - ``registers.log``
+     - written by the blind scenarios only, the registers of each blind
+       channel read once the run is idle (STATUS, CLASS_COUNT, EVENT, SNR,
+       FREQ)
    * - ``simulation.log``
      - the simulator's, the model's and the comparison's output
 
@@ -79,9 +86,11 @@ drawn per frame, and is never announced. The channel model applies a
 raised-cosine pulse (roll-off 0.35) at two samples per symbol, a fractional
 timing offset that drifts with a sampling clock offset, a carrier frequency
 offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
-(measured at the symbol-spaced samples). A quarter-turn slip can be forced at
-any symbol, and a carrier can be silenced (every sample zero) for a span of
-its samples. Every random number comes from a per-carrier xorshift generator
+(measured at the symbol-spaced samples). The Es/N0 can also follow a list,
+one value per frame, and the payload of one chosen frame can be given an
+Es/N0 of its own. A quarter-turn slip can be forced at any symbol, and a
+carrier can be silenced (every sample zero) for a span of its samples. Every
+random number comes from a per-carrier xorshift generator
 seeded from the test seed, so a run gives the same samples in both simulators
 and a carrier gives the same samples whatever the other carriers do.
 
@@ -251,9 +260,9 @@ Scenarios
      - every commit bit-exact with the model, frame lock seen in the probe
        trial, COMMIT read at the end of each trial where the rule fixes it
 
-Every scenario is also compared bit-exactly with the model. The isolation
-check compares the two runs with ``dv/top/compare_channel.py`` and ignores the
-cycle column.
+The blind scenarios are listed under `Blind channels`_. Every scenario is
+also compared bit-exactly with the model. The isolation check compares the two
+runs with ``dv/top/compare_channel.py`` and ignores the cycle column.
 
 Further seeds
 ~~~~~~~~~~~~~
@@ -427,19 +436,103 @@ pilot therefore holds for the fixed seed and frame offsets of
 just after the first pilot symbol of a locked frame, and it prints every
 event with its distance from the frame start.
 
-Planned for the classifier
---------------------------
+Blind channels
+--------------
 
-These cases wait for the classifier and will become scenarios with it:
+A blind channel (CFG_MODE constellation mode 0) is never told its payload
+constellation. From pilot block B+1 after frame lock, B being the pilot
+blocks of the frequency estimate, the classifier scores the first 128 payload
+symbols of every frame, and the winner applies from frame position 166 to the
+end of the frame and, through the hold buffer, to every payload beat. The blind scenarios check, on every
+checked frame of a blind channel, that the constellation reported in TUSER is
+the transmitted one, that a frame called right carries it on every payload
+beat, and that its payload symbol error rate stays under the scenario's limit.
+A frame that matches no transmitted frame counts as called wrong. The first
+locked frame is skipped, because it carries the frequency handoff and is not
+classified.
 
-* a blind 8PSK carrier whose loop settles 22.5 degrees off under the blind
-  decision must be identified as 8PSK within the first frame after lock;
-* a frequency estimate averaged over four pilot blocks on a blind channel
-  must be handed off unchanged by the classification windows in between;
-* every constellation change at a frame boundary on a blind channel, QPSK to
-  64-QAM among them, must be demapped with the new constellation from the
-  first payload symbol of the changed frame (``top_mix`` holds two such
-  channels today and fails for want of the classifier).
+Each blind scenario also writes ``registers.log``, and the comparison checks
+STATUS, CLASS_COUNT, SNR and FREQ of every blind channel bit for bit against
+``status.log``, and EVENT bits 4 and 5 where the model can tell them. A W1C
+write of EVENT close to a verdict's report makes those bits unpredictable,
+and they are then left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Scenario
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_blind_switch_64qam``
+     - a blind QPSK carrier at 26 dB tracking a frequency offset of 0.005,
+       which turns to 64-QAM at frame 5 and back to QPSK at frame 9 without
+       any register write
+     - every checked frame called right, EVENT bit 4 set by each switch and
+       bit 5 never, two frames or more of each constellation, STATUS and FREQ
+       at the end, no slip, no frame lock loss, LOCK_COUNT zero
+   * - ``top_blind_8psk``
+     - eight blind 8PSK carriers at 20 dB, 50 Msample/s each, from random
+       initial phases, channel 0 at exactly 22.5 degrees and channel 1 at
+       67.5 degrees
+     - every checked frame after each channel's first classified frame called
+       8PSK, the first classified frame printed only, STATUS, no slip
+   * - ``top_blind_8psk_first``
+     - the same run
+     - as above, and the first classified frame of every channel called 8PSK
+   * - ``top_blind_freq_blocks``
+     - a blind channel at a frequency offset of 0.02 with the estimate over
+       four pilot blocks (CFG_MODE[13:12] = 2), its constellation changing at
+       every frame
+     - FREQ within 1e-3 cycle per symbol of the offset and equal to the
+       model's, so the classification windows left the four-block sum alone,
+       every frame from block 5 on called right
+   * - ``top_blind_cycle``
+     - eight blind channels at 50 Msample/s cycling QPSK, 8PSK, 16-QAM and
+       64-QAM at 10, 14, 17 and 23 dB, each frame at its constellation's
+       Es/N0
+     - the confusion matrix and the identification rate over all checked
+       frames, which must reach the 96.40 % of the parameter chapter's worst
+       point, every constellation checked at least once
+   * - ``top_blind_ambiguous``
+     - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
+       payload at -5 dB
+     - EVENT bit 5 raised and CLASS_COUNT changed during frame 4, EVENT bit 4
+       clear, STATUS reporting 16-QAM in frame 4, at most the low frame and
+       the one after it called wrong
+   * - ``top_blind_isolation_alone``, ``top_blind_isolation_shared``
+     - blind channel 9 cycling 16-QAM, QPSK, 64-QAM and 8PSK, alone at
+       80 Msample/s and at 100 Msample/s among 63 channels (every third one
+       blind) whose carriers change constellation at random frames and which
+       are reconfigured, restarted, drained and disabled at random
+     - channel 9's beats identical in both runs (``blind_isolation``), every
+       checked frame after the first classified one called right
+
+In ``top_blind_8psk``, ``top_blind_ambiguous`` and the isolation pair the
+first classified frame of a channel is excused (``+first_misses=1``). Its
+window starts from the phase that the pilots alone have set. The pilot step
+resolves that phase in steps of 22.5 degrees only, and the loop coasts through
+the window, so in the model's runs the window of a channel's first classified
+frame can lie more than 6 degrees off, beyond the classifier's offset and far
+beyond the 1 or 2 degrees rms of the classifier study. ``top_blind_8psk_first`` keeps the check and fails on the
+model as well, so it stands in the known failures. In ``top_blind_ambiguous``
+the frame after the low one also starts from such a phase, because the kept
+16-QAM decisions ran the rest of the low frame at -5 dB.
+
+Classifier unit test
+--------------------
+
+The unit testbench ``dv/unit/classifier`` drives ``jd_classifier`` alone with
+140 windows from ``vectors.txt``, which ``make_vectors.py`` writes from the
+bit-accurate classifier. The windows cover every candidate at its operating
+Es/N0, at 30 dB and without noise, at residual phases from -6 to +6 degrees,
+pairs of candidates whose handicapped scores differ by -1, 0 and +1, windows
+without a positive sum, and words that saturate the turn and clamp the error.
+They run on four channels at the four-cycle spacing or wider, and the
+testbench returns each channel's union word as the frame sync would. Four
+cycles after every window pass the union write must equal the running sums of
+the model, and after every verdict pass the verdict word and the class event
+must equal the model's. The folder's ``README.rst`` gives the details.
 
 Targets (b) and (c)
 -------------------

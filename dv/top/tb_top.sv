@@ -260,6 +260,7 @@ module tb_top;
   int matched_mismatches[NUM_CHANNELS][$];
   int matched_unlocked[NUM_CHANNELS][$];
   int matched_reported[NUM_CHANNELS][$];
+  int matched_order[NUM_CHANNELS][$];
   longint symbol_shift[NUM_CHANNELS];
   bit symbol_shift_known[NUM_CHANNELS];
   int frame_lock_drops[NUM_CHANNELS];
@@ -687,6 +688,7 @@ module tb_top;
     matched_mismatches[channel].push_back(mismatches);
     matched_unlocked[channel].push_back(unlocked);
     matched_reported[channel].push_back(reported);
+    matched_order[channel].push_back(frames_checked[channel]);
     symbol_shift[channel] = best_first - frame_start_index[channel];
     symbol_shift_known[channel] = 1;
     if (frame_report[channel]) begin

@@ -12,6 +12,7 @@ localparam real BLIND_OPERATING_ESN0[4] = '{10.0, 14.0, 17.0, 23.0};
 int blind_confusion[4][4];
 int blind_frames;
 int blind_correct;
+int blind_unmatched;
 
 // Blind mode with the frequency estimate over 2^blocks_log2 pilot blocks
 function automatic logic [31:0] blind_mode_word(input int blocks_log2);
@@ -38,33 +39,40 @@ function automatic longint sample_at(input tb_carrier carrier, input int frame, 
   return 2 * symbol_at(carrier, frame, position);
 endfunction
 
-// Check the matched frames of a blind channel from one transmitted frame on
+// Check the frames of a blind channel from one transmitted frame on. A frame that matches no
+// transmitted frame counts as called wrong. With +first_misses=1 the first checked frame is only
+// printed, because its window starts from the phase that the pilots alone have set.
 task automatic check_blind_frames(input int channel, input longint first_frame,
                                   input int frames_needed, input int misses_allowed,
                                   input real limit);
   int checked;
   int misses;
-  int first_misses;
   int sent;
   int reported;
+  int order;
+  bit excused;
+  bit seen[int];
   longint frame;
   checked = 0;
-  misses = 0;
-  first_misses = 0;
+  misses  = 0;
   for (int i = 0; i < matched_frames[channel].size(); i++) begin
     frame = matched_frames[channel][i];
+    order = matched_order[channel][i];
+    seen[order] = 1;
     if (frame < first_frame) continue;
     sent = matched_constellations[channel][i];
     reported = matched_reported[channel][i];
+    excused = order == 1 && plusarg_int("first_misses", 0) > 0;
+    $display(
+        "blind: channel %0d frame %0d checked (transmitted frame %0d) sent %s, reported %s, %0d label errors%s",
+        channel, order, frame, constellation_name(sent), constellation_name(reported),
+        matched_errors[channel][i], excused ? ", first frame excused" : "");
+    if (excused) continue;
     checked++;
     blind_frames++;
     blind_confusion[sent][reported]++;
-    $display("blind: channel %0d transmitted frame %0d sent %s, reported %s, %0d label errors",
-             channel, frame, constellation_name(sent), constellation_name(reported),
-             matched_errors[channel][i]);
     if (sent != reported) begin
-      if (checked == 1) first_misses++;
-      else misses++;
+      misses++;
       continue;
     end
     blind_correct++;
@@ -89,22 +97,26 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
            limit
            ));
   end
-  $display(
-      "blind: channel %0d, %0d frames checked from frame %0d, %0d called wrong, %0d of them the first",
-      channel, checked, first_frame, misses + first_misses, first_misses);
+
+  // Count the checked frames that matched nothing
+  for (int n = 1; n <= frames_checked[channel]; n++) begin
+    if (seen.exists(n)) continue;
+    excused = n == 1 && plusarg_int("first_misses", 0) > 0;
+    $display("blind: channel %0d frame %0d checked matches no transmitted frame%s", channel, n,
+             excused ? ", first frame excused" : "");
+    if (excused) continue;
+    checked++;
+    blind_frames++;
+    blind_unmatched++;
+    misses++;
+  end
+  $display("blind: channel %0d, %0d frames checked, %0d called wrong or unmatched", channel,
+           checked, misses);
   if (checked < frames_needed)
-    fail($sformatf(
-         "channel %0d: %0d frames checked from frame %0d, %0d needed",
-         channel,
-         checked,
-         first_frame,
-         frames_needed
-         ));
-  if (first_misses > plusarg_int("first_misses", 0))
-    fail($sformatf("channel %0d: the first classified frame called wrong", channel));
+    fail($sformatf("channel %0d: %0d frames checked, %0d needed", channel, checked, frames_needed));
   if (misses > misses_allowed)
     fail($sformatf(
-         "channel %0d: %0d frames after the first called wrong, at most %0d allowed",
+         "channel %0d: %0d frames called wrong or unmatched, at most %0d allowed",
          channel,
          misses,
          misses_allowed
@@ -122,6 +134,7 @@ function automatic real report_confusion();
     line = {line, $sformatf(" %5d", blind_confusion[sent][reported])};
     $display("blind:   %s%s", constellation_name(sent), line);
   end
+  $display("blind:   %0d frames matched no transmitted frame", blind_unmatched);
   rate = blind_frames == 0 ? 0.0 : real'(blind_correct) / real'(blind_frames);
   $display("blind: %0d of %0d frames identified, %0.2f %%", blind_correct, blind_frames,
            100.0 * rate);
@@ -400,15 +413,8 @@ task automatic scenario_blind_ambiguous();
   check_channel_status(channel, CONST_16QAM);
 
   // The low frame rarely matches its labels, and if it does it must have kept 16-QAM
-  // The frame after it starts from the phase the kept decisions left at low Es/N0, so it is only printed
   for (int i = 0; i < matched_frames[channel].size(); i++) begin
-    if (matched_frames[channel][i] == low_frame + 1) begin
-      $display("blind ambiguity: frame %0d after the low frame reported as %s, not checked",
-               low_frame + 1, constellation_name(matched_reported[channel][i]));
-      matched_frames[channel][i] = -1;
-    end
-    if (matched_frames[channel][i] != low_frame) continue;
-    if (matched_reported[channel][i] != CONST_16QAM)
+    if (matched_frames[channel][i] == low_frame && matched_reported[channel][i] != CONST_16QAM)
       fail($sformatf(
            "channel %0d low frame %0d reported as %s, 16-QAM kept expected",
            channel,
@@ -417,15 +423,11 @@ task automatic scenario_blind_ambiguous();
                matched_reported[channel][i]
            )
            ));
-    matched_frames[channel][i] = -1;
   end
-  if (frames_unmatched[channel] > 1)
-    fail($sformatf(
-         "channel %0d: %0d frames match no transmitted frame, only the low one may",
-         channel,
-         frames_unmatched[channel]
-         ));
-  check_blind_frames(channel, 0, plusarg_int("frames", 6), 0, ser_limit);
+
+  // The low frame counts as called wrong, and so may the next, which starts from the phase that
+  // the kept decisions left at low Es/N0
+  check_blind_frames(channel, 0, plusarg_int("frames", 6), 2, ser_limit);
   void'(report_confusion());
   channels.push_back(channel);
   write_blind_registers(channels);
