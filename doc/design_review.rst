@@ -22,7 +22,7 @@ First review
    * - Classifier at a 10-degree offset with W = 32 and an unsigned score calls 64-QAM right in only about half the frames at 20 dB, calls QPSK at high SNR 16-QAM, and never sees an 8PSK-to-QPSK change.
      - High
      - Signed score, an offset of 6 degrees, W = 128 and a margin of 0.25 per order step, with ties to the lower order, fixed from the model's confusion matrix (parameter chapter). The classifier itself is not built yet.
-     - ``dv/model/analysis.py`` (confusion matrix). ``top_mix`` runs blind channels with constellation changes and fails until the classifier exists.
+     - ``dv/model/analysis.py`` and the confusion test on the bit-accurate classifier (``make build/model/confusion/result``, targets chapter), ``classifier`` unit test (every candidate, both sides of every margin, ties, no winner), ``top_blind_switch_64qam``, ``top_blind_cycle`` (confusion matrix on the design), ``top_mix``
    * - Hold buffer without a fill state returns never-written or stale symbols after reset and restart, and loses the last K symbols when a channel stops.
      - High
      - Per-channel fill count that suppresses output until K symbols are in, and K drain passes on disable and by command.
@@ -54,7 +54,7 @@ First review
    * - SNR estimated before the constellation is known overstates the noise by several dB.
      - High
      - Payload symbols update the noise estimate only once the frame's constellation is known, pilots always do.
-     - ``output`` unit test (noise estimate within 0.5 dB, pilots only in blind mode), every top-level scenario's beats against the model. Blind payload updates wait for the classifier.
+     - ``output`` unit test (noise estimate within 0.5 dB, blind payload only after the verdict), every top-level scenario's beats against the model, SNR of every blind channel against the model in the ``top_blind_*`` scenarios
    * - A slip in frame f is seen only at the pilots of frame f+1.
      - Medium
      - The frame-start beat of frame f+1 reports the slip of the previous frame.
@@ -78,7 +78,7 @@ Second review
    * - A blind 8PSK carrier under the blind 4-QAM decision settles 22.5 degrees off, the pilot rotation rounds to 45 or 90 degrees, and the 8PSK candidate then scores negative in every frame.
      - High
      - A blind channel's pilot angle is resolved in 22.5-degree steps.
-     - ``frame`` unit test (blind rotation in 22.5-degree steps). The classifier that would then score 8PSK is not built.
+     - ``frame`` unit test (blind rotation in 22.5-degree steps), ``top_blind_8psk`` (eight blind 8PSK carriers from random phases, one at exactly 22.5 degrees, called 8PSK from their second classified frame on). ``top_blind_8psk_first`` asks for the first classified frame as well and fails, in the model too, on the 22.5-degree carrier and one other.
    * - The frequency handoff overwrites the pending phase step in a shared slot on slow carriers, so the frame runs 90 degrees off depending on spacing.
      - High
      - The phase step has its own slot, separate from the frequency handoff.
@@ -90,7 +90,7 @@ Second review
    * - The classifier overwrites a frequency sum that spans several pilot blocks, because both live in the shared union.
      - High
      - The union belongs to the frequency estimator from frame lock until its handoff, and classification starts after it.
-     - The rule stands in the frame and frequency chapters. ``freq`` unit test (averaging over several blocks). The classifier is not built.
+     - The rule stands in the frame, frequency and classifier chapters. ``freq`` unit test (averaging over several blocks), ``top_blind_freq_blocks`` (blind channel with the estimate over four pilot blocks and a new constellation every frame, FREQ against the offset and bit-exact against the model)
    * - A restart discards a committed configuration that waited for a frame start.
      - High
      - A commit pending at a restart is applied when the restart completes, before the first new sample is issued.
