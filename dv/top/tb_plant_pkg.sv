@@ -305,15 +305,17 @@ package tb_plant_pkg;
       return (symbol + longint'(frame_offset)) / longint'(FRAME_LENGTH);
     endfunction
 
-    // Es/N0 of a transmitted symbol
+    // Es/N0 of a transmitted symbol, the list indexed through a plain int for Verilator
     function real esn0_at(input longint symbol);
       longint frame;
+      int index;
       if (symbol < 0) symbol = 0;
       frame = frame_number(symbol);
       if (frame == payload_esn0_frame && frame_position(symbol) >= PILOT_LENGTH)
         return payload_esn0_db;
       if (esn0_sequence.size() == 0) return esn0_db;
-      return esn0_sequence[int'(frame%longint'(esn0_sequence.size()))];
+      index = int'(frame % longint'(esn0_sequence.size()));
+      return esn0_sequence[index];
     endfunction
 
     // Generate the next symbol into the ring

@@ -370,7 +370,7 @@ task automatic scenario_blind_ambiguous();
   queue_frames(carrier, CONST_16QAM, low_frame - 1);
   queue_frames(carrier, CONST_QPSK, 1);
   queue_frames(carrier, CONST_16QAM, 30);
-  carrier.payload_esn0_frame = low_frame;
+  carrier.payload_esn0_frame = longint'(low_frame);
   carrier.payload_esn0_db = plusarg_real("low_esn0", 0.0);
   start_blind_channel(channel, 0);
   skip_frames[channel]  = plusarg_int("skip", 1);
@@ -414,7 +414,7 @@ task automatic scenario_blind_ambiguous();
 
   // The low frame rarely matches its labels, and if it does it must have kept 16-QAM
   for (int i = 0; i < matched_frames[channel].size(); i++) begin
-    if (matched_frames[channel][i] == low_frame && matched_reported[channel][i] != CONST_16QAM)
+    if (matched_frames[channel][i] == longint'(low_frame) && matched_reported[channel][i] != CONST_16QAM)
       fail($sformatf(
            "channel %0d low frame %0d reported as %s, 16-QAM kept expected",
            channel,
@@ -455,7 +455,7 @@ task automatic scenario_blind_isolation();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (c == channel) continue;
       carrier = make_carrier(c, fill_rate(100.0, NUM_CHANNELS - 1), c % 4);
-      carrier.random_constellations = 4'hF;
+      carrier.random_constellations = 15;
       if (c % 3 == 0) start_blind_channel(c, 0);
       else start_channel(c, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
     end
