@@ -740,12 +740,72 @@ def test_classifier_agreement():
     return f"{same} of {frames} noisy windows called as in real arithmetic"
 
 
+# Blind channel through the whole channel model
+def test_blind_channel():
+    source = fm.NoiseSource(34)
+    sent = ["QPSK", "QPSK", "QPSK", "16QAM", "8PSK", "64QAM", "QPSK", "16QAM"]
+    pilots = fm.points("QPSK")[list(fm.PILOT_LABELS)]
+    frames = []
+    for name in sent:
+        _, payload = fm.random_symbols(source, fm.PAYLOAD_LENGTH, name)
+        frames.append(np.concatenate((pilots, payload)))
+    start = 900
+    symbols = np.concatenate(frames)[start:]
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (0.4 + 2 * np.pi * 1e-4 * n))
+    samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
+    words = fm.sample_words(samples, 0.25)
+    channel = bx.ChannelModel(0)
+    config = bx.Config(mode_word=0x00000620)
+    beats = []
+    verdicts = []
+    starts = 0
+    coasting = 0
+    for count, word in enumerate(words):
+        out, _, record = channel.sample_pass(int(word), count % 256, config, 0, 0)
+        beats.extend(out)
+        if record is None:
+            continue
+        flags = record["flags"]
+        starts += flags["frame_start"]
+        if flags["frame_lock"] and not flags["pilot"] and not flags["class_applied"]:
+            check(record["error"] == 0, f"error {record['error']} while coasting")
+            coasting += 1
+        if flags["class_applied"]:
+            check(flags["frame_position"] >= cl.APPLY_POSITION, "verdict applied before position 166")
+        if record["class_event"] is not None:
+            verdicts.append((starts, record["class_event"]["constellation"]))
+
+    # Each verdict after the first names the frame it was found in. The first
+    # window starts from the phase the pilots alone have set and is only reported.
+    check(len(verdicts) >= 4, f"{len(verdicts)} verdicts")
+    first_frame = 1
+    for frame, winner in verdicts[1:]:
+        check(fm.CONSTELLATIONS[winner] == sent[first_frame + frame],
+              f"frame {frame} called {fm.CONSTELLATIONS[winner]}, sent {sent[first_frame + frame]}")
+    first = (f"first classified frame called {fm.CONSTELLATIONS[verdicts[0][1]]}, "
+             f"sent {sent[first_frame + verdicts[0][0]]}")
+
+    # Every payload beat of a classified frame carries that frame's winner
+    called = dict(verdicts)
+    frame = 0
+    checked = 0
+    for _, tuser in beats:
+        frame += tuser & 1
+        if (tuser >> 5) & 1 and not (tuser >> 1) & 1 and frame in called:
+            check((tuser >> 2) & 3 == called[frame], f"beat of frame {frame} in {(tuser >> 2) & 3}")
+            checked += 1
+    check(checked > 3 * fm.PAYLOAD_LENGTH, f"{checked} payload beats checked")
+    return (f"{len(verdicts) - 1} frames called as sent, {first}, {coasting} coasting symbols at "
+            f"error 0, {checked} payload beats in their frame's winner")
+
+
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
          test_run_model, test_lock_hold, test_farrow, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
-         test_classifier_margins, test_classifier_agreement, test_classifier_log]
+         test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel]
 
 
 def main():

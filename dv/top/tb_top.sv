@@ -261,6 +261,8 @@ module tb_top;
   int matched_unlocked[NUM_CHANNELS][$];
   int matched_reported[NUM_CHANNELS][$];
   int matched_order[NUM_CHANNELS][$];
+  longint unmatched_starts[NUM_CHANNELS][$];
+  int unmatched_reported[NUM_CHANNELS][$];
   longint symbol_shift[NUM_CHANNELS];
   bit symbol_shift_known[NUM_CHANNELS];
   int frame_lock_drops[NUM_CHANNELS];
@@ -658,6 +660,8 @@ module tb_top;
     frames_checked[channel]++;
     if (best_first < 0 || best_errors > FRAME_LENGTH / 4) begin
       frames_unmatched[channel]++;
+      unmatched_starts[channel].push_back(frame_start_index[channel]);
+      unmatched_reported[channel].push_back(int'(frame_constellations[channel][FRAME_LENGTH-1]));
       if (first_failure_reported[channel] < 3) begin
         first_failure_reported[channel]++;
         $display(

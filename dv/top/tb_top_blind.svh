@@ -98,17 +98,33 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
            ));
   end
 
-  // Count the checked frames that matched nothing
+  // Count the checked frames that matched nothing, placed by the symbol shift of the matched ones
   for (int n = 1; n <= frames_checked[channel]; n++) begin
+    int u;
     if (seen.exists(n)) continue;
+    u = n - 1;
+    for (int i = 0; i < matched_order[channel].size(); i++) begin
+      if (matched_order[channel][i] < n) u--;
+    end
     excused = n == 1 && plusarg_int("first_misses", 0) > 0;
-    $display("blind: channel %0d frame %0d checked matches no transmitted frame%s", channel, n,
-             excused ? ", first frame excused" : "");
+    sent = -1;
+    reported = -1;
+    if (u >= 0 && u < unmatched_starts[channel].size() && symbol_shift_known[channel]) begin
+      sent = u_channelizer.carriers[channel].constellation_at(
+          unmatched_starts[channel][u] + symbol_shift[channel] + PILOT_LENGTH);
+      reported = unmatched_reported[channel][u];
+    end
+    $display(
+        "blind: channel %0d frame %0d checked matches no transmitted frame, sent %s, reported %s%s",
+        channel, n, sent < 0 ? "unknown" : constellation_name(sent),
+        reported < 0 ? "unknown" : constellation_name(reported),
+        excused ? ", first frame excused" : "");
     if (excused) continue;
     checked++;
     blind_frames++;
-    blind_unmatched++;
     misses++;
+    if (sent >= 0 && reported >= 0) blind_confusion[sent][reported]++;
+    else blind_unmatched++;
   end
   $display("blind: channel %0d, %0d frames checked, %0d called wrong or unmatched", channel,
            checked, misses);
@@ -134,7 +150,8 @@ function automatic real report_confusion();
     line = {line, $sformatf(" %5d", blind_confusion[sent][reported])};
     $display("blind:   %s%s", constellation_name(sent), line);
   end
-  $display("blind:   %0d frames matched no transmitted frame", blind_unmatched);
+  $display("blind:   %0d frames matched no transmitted frame and could not be placed",
+           blind_unmatched);
   rate = blind_frames == 0 ? 0.0 : real'(blind_correct) / real'(blind_frames);
   $display("blind: %0d of %0d frames identified, %0.2f %%", blind_correct, blind_frames,
            100.0 * rate);
