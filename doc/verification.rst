@@ -447,9 +447,10 @@ end of the frame and, through the hold buffer, to every payload beat. The blind 
 checked frame of a blind channel, that the constellation reported in TUSER is
 the transmitted one, that a frame called right carries it on every payload
 beat, and that its payload symbol error rate stays under the scenario's limit.
-A frame that matches no transmitted frame counts as called wrong. The first
-locked frame is skipped, because it carries the frequency handoff and is not
-classified.
+A frame that matches no transmitted frame counts as called wrong, and it
+enters the confusion matrix under the constellation sent at its place, which
+the symbol shift of the matched frames gives. The first locked frame is
+skipped, because it carries the frequency handoff and is not classified.
 
 Each blind scenario also writes ``registers.log``, and the comparison checks
 STATUS, CLASS_COUNT, SNR and FREQ of every blind channel bit for bit against
