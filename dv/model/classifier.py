@@ -10,13 +10,18 @@ APPLY_POSITION = STORE_POSITION + 1
 ERROR_LIMIT = 31
 HANDICAP = 64
 
+# Map the announced modes to their constellations
+MODE_BLIND = 0
+ANNOUNCED = {1: 0, 2: 1, 3: 2, 4: 3}
+
 # Turn by +6 degrees, Q.12
 TURN_COS = 4074
 TURN_SIN = 428
 
-# Mantissa table of the log2 score, 8 fractional bits
+# Tabulate the mantissa of the log2 score, 8 fractional bits
 LOG_TABLE = [int(256 * np.log2(1 + m / 64) + 0.5) for m in range(64)]
 
+# Place the full decisions in Q4.12
 QPSK_LEVEL = 2896
 PSK_AXIS = 4096
 QAM16_THRESHOLD = 2591
@@ -148,10 +153,6 @@ class ClassTrack:
         self.applied = False
         self.window = ClassifierState()
         self.winner = None
-
-
-MODE_BLIND = 0
-ANNOUNCED = {1: 0, 2: 1, 3: 2, 4: 3}
 
 
 def classification_pass(frame, flags, mode, freq_blocks_log2):
