@@ -392,8 +392,11 @@ The units report status per pass. The registers keep the latest report of each
 channel. A report is registered on arrival, so the status register, the event
 bit and the counter it touches change at the end of the cycle after the report
 arrives. Reports from different units can arrive in the same cycle, for the
-same or different channels, and each is kept. When a W1C write and a new event
-meet on one bit in one cycle, the bit stays set.
+same or different channels, and each is kept. A W1C write of EVENT clears a
+bit at the edge that starts its write cycle. A report that sets the same bit
+and arrives two cycles before the write cycle or later leaves the bit set, and
+one that arrives three or more cycles before the write cycle is cleared by the
+write.
 
 INPUT_COUNT and DISCARD_COUNT include a sample from the third cycle after its
 handshake on the sample input, and OUTPUT_COUNT includes a beat from the second
@@ -432,8 +435,8 @@ applies, a few symbols after STATUS[13:12].
 The frame sync reports at most one verdict per cycle. A verdict can meet, in
 the same cycle, reports of other units for the same or other channels, a
 W1C write of EVENT or a write of EVENT_MASK. Each is kept: the event bits of
-all reports are set together, a count is never lost, and a W1C write clears
-only the bits that no report of that cycle sets. Verdicts of one channel in
+all reports are set together, a count is never lost, and a W1C write keeps
+the bits that a report sets as given above. Verdicts of one channel in
 consecutive cycles are each counted. A restart clears STATUS bits 12 to 14
 only once no pass of the channel is in flight, so a verdict is never lost to
 the clear and never lands after it.
@@ -469,6 +472,17 @@ decides. The sample-input timing of the other channels has no effect on the
 outcome. The ingress, scheduler and egress chapter of the microarchitecture
 describes how the request reaches frame sync and comes back.
 
+The applying sample is fixed once a symbol has decided, and it is not moved
+when frame lock is found in the 32 samples that follow. On a channel that
+acquires frame lock in that time, the commit therefore lands in the payload
+of the frame that brings frame lock, not at a frame start. At two samples per
+symbol, a symbol without frame lock at sample n and frame lock found at
+pilot 35 by sample n + 10 put the applying sample at frame position 46, the
+eleventh payload symbol of that frame. That frame is never classified, so
+every classified frame is processed with one configuration throughout. If
+your test needs the new configuration from a frame start, write COMMIT while
+the channel has frame lock.
+
 The other rules of the copy are these:
 
 * A commit copies the shadow as it is in the cycle of the copy. If you write
@@ -482,11 +496,15 @@ The other rules of the copy are these:
   applying sample of the first copy.
 * A CFG write performed at the same edge as a copy is not part of that copy.
   It stays in the shadow for the next commit.
-* While ENABLE is 0, a pending commit is copied at the end of the first cycle
-  in which COMMIT reads 1.
+* A pending commit is copied at the end of the first cycle in which ENABLE
+  reads 0 and COMMIT reads 1, without waiting for a sample. A commit pending
+  when ENABLE is written to 0 is therefore copied at the end of that write's
+  write cycle, and one written while ENABLE reads 0 at the end of its own
+  write cycle.
 * When a channel's restart completes, a pending commit is copied at the same
   edge as the clear of its frame lock, and a request seen by earlier samples
-  is dropped.
+  is dropped. The numbering of rule 1 restarts at 0, and nothing of a commit
+  applied before the restart affects the next one.
 * A channel that is enabled but receives no samples keeps COMMIT at 1.
 
 Restart, disable and drain are specified in the ingress, scheduler and egress

@@ -118,34 +118,56 @@ producer sets the apply count to its own pass's count plus the slot's lead.
      - frame sync
      - derotator
      - ``STEP_LEAD_SYMBOLS`` symbols
-   * - Configuration commit
-     - frame sync (frame start)
-     - ingress
-     - ``COMMIT_LEAD_SAMPLES`` samples
 
 The values of the leads are constants of ``jd_pkg`` and are given in the
 units' chapters. An assertion checks that no slot is written after the pass
 that was due to apply it has read it.
 
+The configuration commit is not a pending slot, although frame sync also
+schedules it by a count. A slot write replaces the pending value, while the
+ingress takes only the first request of each commit and ignores the rest,
+and requests from passes queued before an apply can still arrive after it.
+The ingress therefore keeps its own per-channel commit record, with its own
+assertions, and the slot assertion does not apply to it. The record is
+specified in the ingress, scheduler and egress chapter.
+
 Context budget
 --------------
 
-The context of one channel is at most 640 bits. The budget is split by owner
-as below, and the ``ctx_budget`` unit test sums the packed struct widths of the
-package and reports the total beside the limit.
+The context of one channel is at most 640 bits. It is the state that a
+channel carries from one of its passes to the next and that no other channel
+can use meanwhile:
+
+* every context bank of the units,
+* the error queues of timing recovery and the phase loop (``ERROR_SLOTS``
+  errors each),
+* the pending slots (gain, frequency handoff and phase step), value, apply
+  count and pending flag,
+* the ingress's per-channel flops: the sample count and the commit record.
+
+The register file (shadow and active configuration, CTRL, status mirror,
+counters and events) is host state and is not counted, and neither is the
+hold buffer's symbol RAM, which delays the output by ``HOLD_DEPTH`` symbols
+and holds no loop state. The ingress's count of passes in flight is not
+counted either, because it only tracks the shared pipeline and returns to
+zero whenever the channel's passes have retired.
+
+The budget is split by owner as below. The ``ctx_budget`` unit test sums the
+packed struct widths of the package for exactly the items above and reports
+the total beside the limit.
 
 .. list-table::
    :header-rows: 1
 
    * - Owner
      - Budget (bits)
-   * - Ingress sample count
-     - 8
-   * - Gain control
+   * - Ingress (sample count 8, commit record 8)
+     - 16
+   * - Gain control (bank and gain slot)
      - 56
-   * - Timing recovery
+   * - Timing recovery (banks and error queue)
      - 190
-   * - Derotator and phase loop
+   * - Derotator and phase loop (bank, error queue, frequency and step slots)
      - 118
    * - Lock detector (``lock_ctx_t``: mean 10, second moment 12, lock
        state 1, count 4)
@@ -153,12 +175,12 @@ package and reports the total beside the limit.
    * - Frame sync and classifier (track 38, pilot 34, of which the
        classifier's winner 2, known flag 1 and window arming 1)
      - 74
-   * - SNR and hold buffer
+   * - SNR and hold buffer (banks)
      - 39
    * - Shared union
      - 120
    * - Total
-     - 632
+     - 640
 
 Three groups of fields are never live at the same time and share one 120-bit
 union: the differential pilot history (only before frame lock), the lag-one

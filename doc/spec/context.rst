@@ -421,7 +421,9 @@ Context budgets
 The table gives the storage that a bank of each owner's budget width would
 get at 64 channels, counted from the rules above. The flop count includes the
 bank's write register, forwarding registers, valid bits and, for flop arrays,
-the array and its read register.
+the array and its read register. The ingress has no bank. Its sample count
+and commit record are 16 flops per channel, read and written in the lookup
+stage, and its row gives those flops.
 
 .. list-table::
    :header-rows: 1
@@ -432,10 +434,10 @@ the array and its read register.
      - Macros
      - Flops
    * - Ingress
-     - 8
-     - 512
+     - 16
+     - 1,024
      - none
-     - 616
+     - 1,024
    * - Gain control
      - 56
      - 3,584
@@ -479,9 +481,10 @@ flops up to 16-bit errors and has 257 × (``WIDTH`` + 1) flops (2,827 for the
 10-bit phase error). A pending slot of a ``WIDTH``-bit value and a
 ``COUNT_WIDTH``-bit count at 64 channels has 66 × (``WIDTH`` +
 ``COUNT_WIDTH``) + ``COUNT_WIDTH`` + 73 flops while its array stays in flops
-(1,665 for the 16-bit gain with an 8-bit count). Every figure in this section
-was confirmed by counting the flops and macros of each configuration after
-elaboration in Yosys.
+(1,665 for the 16-bit gain with an 8-bit count). Every bank figure in this
+section was confirmed by counting the flops and macros of each configuration
+after elaboration in Yosys. The ingress row is counted from the widths of
+``sample_count_t`` and ``commit_record_t``.
 
 Assertions
 ----------

@@ -121,11 +121,12 @@ scheduled apply:
    strobe) that carries ``commit_pending`` and either has no frame lock or is
    at frame position 0. The request holds ``apply_count``, the pass's
    ``sample_count`` plus ``COMMIT_LEAD_SAMPLES`` (32), modulo 256.
-3. The ingress takes a request if the channel's COMMIT reads 1, no apply is
-   scheduled for the channel, and the request's pass was queued after the
-   channel's last applying sample (see below). Other requests are ignored.
-   The first request taken therefore comes from the first frame pass that
-   carries the flag and has no frame lock or starts a frame.
+3. The ingress takes a request if the channel's COMMIT reads 1, its commit
+   record (below) is not in state ``SCHEDULED``, no sample of the channel
+   applies a commit in that cycle, and the request is not stale. Other
+   requests are ignored. The first request taken therefore comes from the
+   first frame pass that carries the flag and has no frame lock or starts a
+   frame.
 4. The queued sample of the channel whose ``sample_count`` equals
    ``apply_count`` applies the commit. It carries the shadow as it is in its
    lookup cycle, and the registers copy the shadow to the active
@@ -138,26 +139,108 @@ and later ones are kept for the next commit. The outcome depends only on the
 write cycle, the channel's lookup cycles and the frame flags of its symbols,
 as stated in the Jayapura-DEMOD interface.
 
+Commit record
+~~~~~~~~~~~~~
+
+The ingress keeps one commit record per channel in flops
+(``commit_record_t``, 8 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``state``
+     - 2
+     - ``IDLE``, ``SCHEDULED`` (a request was taken and its apply is
+       scheduled) or ``WINDOW`` (the channel applied a commit and stale
+       requests may still arrive)
+   * - ``count``
+     - 6
+     - in ``SCHEDULED``, the taken request's ``apply_count`` modulo 64, and
+       in ``WINDOW``, the ``sample_count`` of the last applying sample modulo
+       64
+
+The distances below are taken modulo 64 and are negative when bit 5 is set.
+The record changes at the end of a cycle as follows, the first matching row
+winning:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event in the cycle
+     - New record
+   * - reset, or the channel's clear (``ingress_ctx_clear``)
+     - ``IDLE``
+   * - a queued sample of the channel applies the commit
+     - ``WINDOW``, ``count`` = the sample's ``sample_count``
+   * - COMMIT reads 0 in state ``SCHEDULED``
+     - ``IDLE``
+   * - a request for the channel is taken
+     - ``SCHEDULED``, ``count`` = ``apply_count``
+   * - a sample of the channel is queued in state ``WINDOW`` with bit 5 of
+       ``sample_count`` - ``count`` set (the 32nd sample after the apply)
+     - ``IDLE``
+
+A sample applies the commit if it is queued while COMMIT reads 1, the record
+is in state ``SCHEDULED`` and ``sample_count`` - ``count`` is not negative. A
+request is stale if the record is in state ``WINDOW`` and its pass count
+(``apply_count`` - 32) - ``count`` is negative. The window is left with the
+32nd sample queued after the applying sample, and a request is never taken in
+the cycle of an apply.
+
 Passes queued before an applying sample may still carry ``commit_pending`` =
-1 and reach frame sync after the apply. To keep their requests from
-scheduling a later commit, the ingress keeps the ``sample_count`` of the
-channel's last applying sample, and until 64 more samples of the channel have
-been queued, it ignores a request whose pass count (``apply_count`` minus 32)
-lies before it, modulo 256. The request of such a pass reaches the ingress
-before the lookup of the 32nd sample after the pass, for the reason given
-below, so it always arrives inside the window.
+1 and reach frame sync after the apply, and the window keeps their requests
+from scheduling a second commit. Such a pass precedes the applying sample by
+at most 31 samples, and its request reaches the ingress before the lookup of
+the 32nd sample after the pass, so it always arrives inside the window and
+its distance is negative. A fresh request comes from a pass after the
+applying sample, and inside the window its distance is 1 to 31, so it is
+taken. Outside the window the record is ``IDLE`` and every request is taken.
+The window and the modulo-64 count are invisible at the ports as long as
+every request is in time.
+
+Reset and the channel clear return the record to ``IDLE``, so a commit written
+after a restart is decided by the restarted channel's samples alone, whatever
+the sample count of the last apply before the restart. The clear is sent only
+once no pass of the channel is in flight, so no stale request can follow it.
 
 A commit request must reach the ingress before the lookup cycle of the
 sample with ``apply_count``. The lead of 32 samples covers the latency from
 issue to frame sync at the four-cycle spacing plus the nine samples of one
 channel that can wait between the input and the issue. A late request is
-reported by an assertion, and the commit is then applied by the next sample.
+reported by an assertion. If it is late by fewer than 32 samples, the commit
+is applied by the next sample of the channel.
+
+``jd_ingress_checker`` checks the record with its own assertions, against a
+full 8-bit count of the channel's samples since its last apply:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Rule
+   * - ``commit_request_in_time``
+     - a request that arrives while COMMIT reads 1 arrives before the lookup
+       of the sample with its ``apply_count``
+   * - ``commit_apply_scheduled``
+     - a sample applies a commit only in state ``SCHEDULED``, and its 8-bit
+       ``sample_count`` equals the ``apply_count`` of the request taken last
+   * - ``commit_stale_ignored``
+     - a request whose pass precedes the channel's last applying sample is
+       never taken
+   * - ``commit_record_cleared``
+     - the record is ``IDLE`` in the cycle after the channel's clear
 
 The registers copy a pending commit on their own in two cases. While ENABLE
-is 0, they copy it at the end of the first cycle in which COMMIT reads 1,
-because a disabled channel has no samples to carry it. When the channel's
-clear is sent, they copy it at the same edge as the clear of the frame lock,
-and the ingress drops any scheduled apply (see `Restart`_).
+is 0, they copy it at the end of every cycle in which ENABLE reads 0 and
+COMMIT reads 1, because a disabled channel has no samples to carry it. When
+the channel's clear is sent, they copy it at the same edge as the clear of the
+frame lock, and the ingress returns the record to ``IDLE``.
 
 Restart
 -------
@@ -176,8 +259,8 @@ lowest channel number goes first. The clear goes to every context bank,
 deferred-update slot and the hold buffer, which return the channel to its
 default state, and to the registers, which clear RESTART, the channel's status
 mirror and frame lock, and copy a pending commit at the end of the clear's
-cycle. The ingress resets the channel's sample count and any scheduled commit
-apply. Samples whose lookup cycle follows the clear's cycle are processed
+cycle. The ingress resets the channel's sample count and its commit record.
+Samples whose lookup cycle follows the clear's cycle are processed
 again from sample count 0 with the new configuration.
 
 The clear's cycle depends on when the channel's last pass retires. It is sent
