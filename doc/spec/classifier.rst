@@ -57,8 +57,10 @@ The flags carry the new verdict from position 166 on (``CLASS_APPLY_POSITION``),
 three symbols after the last window symbol and well before position 179, which
 the output section needs. Every step is tied to a frame position and not to a
 cycle, so the result does not depend on the spacing of the channel's passes.
-The conditions above cannot change inside a payload, because a configuration
-commit lands within the pilot block, frame lock is lost only at pilot 35 and
+The conditions above cannot change inside a classified payload, because a
+commit on a locked channel lands within the pilot block, one on an unlocked
+channel lands at the latest in the payload of the frame that brings frame
+lock, which is never classified, frame lock is lost only at pilot 35 and
 ``armed`` changes only at position 0. ``loop_hold`` does not stop the
 classifier. A handoff that ``loop_hold`` suppresses is made at the next
 position 35 with ``loop_hold`` clear, as the frequency acquisition chapter
