@@ -78,71 +78,72 @@ module jd_ingress
   endfunction
 
   // Lookup stage
-  logic                             sample_valid_s1;
-  sample_t                          sample_data_s1;
-  channel_t                         sample_channel_s1;
-  logic                             handshake_s0;
-  logic                             in_range_s1;
-  channel_t                         lookup_index_s1;
-  logic                             discard_s1;
-  logic                             queue_write_s1;
-  sample_count_t                    sample_count_s1;
-  logic                             commit_due_s1;
-  logic                             commit_apply_s1;
-  queue_entry_t                     entry_s1;
-  sample_count_t                    apply_distance_s1;
+  logic                              sample_valid_s1;
+  sample_t                           sample_data_s1;
+  channel_t                          sample_channel_s1;
+  logic                              handshake_s0;
+  logic                              in_range_s1;
+  channel_t                          lookup_index_s1;
+  logic                              discard_s1;
+  logic                              queue_write_s1;
+  sample_count_t                     sample_count_s1;
+  logic                              commit_due_s1;
+  logic                              commit_apply_s1;
+  logic                              commit_window_end_s1;
+  queue_entry_t                      entry_s1;
+  commit_record_t                    lookup_record_s1;
+  commit_count_t                     apply_distance_s1;
 
   // Commit requests from frame sync
-  channel_t                         request_index;
-  sample_count_t                    request_distance;
-  logic                             request_stale;
-  logic                             request_take;
+  channel_t                          request_index;
+  commit_record_t                    request_record;
+  commit_count_t                     request_distance;
+  logic                              request_stale;
+  logic                              request_take;
 
   // Per-channel ingress state
-  sample_count_t                    sample_count           [    CHANNELS];
-  logic          [    CHANNELS-1:0] commit_scheduled;
-  logic          [    CHANNELS-1:0] commit_guard;
-  sample_count_t                    commit_apply_count     [    CHANNELS];
-  credit_count_t                    in_flight              [    CHANNELS];
+  sample_count_t                     sample_count           [    CHANNELS];
+  commit_record_t                    commit_record          [    CHANNELS];
+  credit_count_t                     in_flight              [    CHANNELS];
 
   // Queue
-  queue_entry_t                     queue_entry            [ QUEUE_DEPTH];
-  logic          [ QUEUE_DEPTH-1:0] queue_valid;
-  queue_count_t                     queue_count;
-  logic          [ QUEUE_DEPTH-1:0] queue_eligible;
-  logic          [ QUEUE_DEPTH-1:0] queue_select_onehot;
-  logic          [ QUEUE_DEPTH-1:0] queue_shift;
-  queue_index_t                     queue_select_index;
-  logic                             queue_issue;
-  queue_index_t                     queue_write_position;
-  logic          [    CHANNELS-1:0] queued_channels;
+  queue_entry_t                      queue_entry            [ QUEUE_DEPTH];
+  logic           [ QUEUE_DEPTH-1:0] queue_valid;
+  queue_count_t                      queue_count;
+  logic           [ QUEUE_DEPTH-1:0] queue_eligible;
+  logic           [ QUEUE_DEPTH-1:0] queue_select_onehot;
+  logic           [ QUEUE_DEPTH-1:0] queue_shift;
+  queue_index_t                      queue_select_index;
+  logic                              queue_issue;
+  queue_index_t                      queue_write_position;
+  logic           [    CHANNELS-1:0] queued_channels;
 
   // Spacing and credits
-  logic          [RECENT_DEPTH-1:0] recent_valid;
-  channel_t                         recent_channel         [RECENT_DEPTH];
-  credit_count_t                    credit_count;
-  logic                             credit_available;
+  logic           [RECENT_DEPTH-1:0] recent_valid;
+  channel_t                          recent_channel         [RECENT_DEPTH];
+  credit_count_t                     credit_count;
+  logic                              credit_available;
 
   // Drain engine
-  logic                             drain_active;
-  channel_t                         drain_channel;
-  drain_count_t                     drain_remaining;
-  chan_config_t                     drain_configuration;
-  logic                             drain_loop_hold;
-  logic          [    CHANNELS-1:0] drain_candidates;
-  logic                             drain_issue;
-  logic                             drain_last;
+  logic                              drain_active;
+  channel_t                          drain_channel;
+  drain_count_t                      drain_remaining;
+  chan_config_t                      drain_configuration;
+  logic                              drain_loop_hold;
+  logic           [    CHANNELS-1:0] drain_candidates;
+  logic                              drain_issue;
+  logic                              drain_last;
 
   // Clear engine
-  logic          [    CHANNELS-1:0] clear_candidates;
+  logic           [    CHANNELS-1:0] clear_candidates;
 
   // Issue
-  logic                             issue_valid;
-  channel_t                         issue_channel;
-  queue_entry_t                     drain_entry;
-  logic                             ingress_agc_pass_valid;
-  logic                             issue_drain;
-  queue_entry_t                     issue_entry;
+  logic                              issue_valid;
+  channel_t                          issue_channel;
+  queue_entry_t                      drain_entry;
+  logic                              ingress_agc_pass_valid;
+  logic                              issue_drain;
+  queue_entry_t                      issue_entry;
 
   // Check a channel against the last three issues
   function automatic logic recently_issued(input channel_t channel,
@@ -186,11 +187,16 @@ module jd_ingress
 
   // Decide whether this sample applies the commit
   assign sample_count_s1 = sample_count[lookup_index_s1];
-  assign apply_distance_s1 = sample_count_s1 - commit_apply_count[lookup_index_s1];
-  assign commit_due_s1 = commit_scheduled[lookup_index_s1]
-      && !apply_distance_s1[SAMPLE_COUNT_WIDTH-1];
+  assign lookup_record_s1 = commit_record[lookup_index_s1];
+  assign apply_distance_s1 = commit_count_t'(sample_count_s1) - lookup_record_s1.count;
+  assign commit_due_s1 = lookup_record_s1.state == COMMIT_SCHEDULED
+      && !apply_distance_s1[COMMIT_COUNT_WIDTH-1];
   assign commit_apply_s1 = queue_write_s1 && regs_ingress_commit_pending[lookup_index_s1]
       && commit_due_s1;
+
+  // Close the stale-request window with the 32nd sample after the apply
+  assign commit_window_end_s1 = queue_write_s1 && lookup_record_s1.state == COMMIT_WINDOW
+      && apply_distance_s1[COMMIT_COUNT_WIDTH-1];
 
   always_comb begin
     entry_s1.channel = sample_channel_s1;
@@ -236,46 +242,42 @@ module jd_ingress
   end
 
   // Take the first commit request of each commit. A request from a pass
-  // queued before the last apply can arrive after it, so for 64 samples after
-  // an apply the ingress drops requests whose pass count lies before it.
+  // queued before the last apply can arrive after it, so inside the window
+  // the ingress drops requests whose pass count lies before the apply.
   assign request_index = (32'(frame_ingress_commit_request.channel) < CHANNELS)
       ? frame_ingress_commit_request.channel : '0;
-  assign request_distance = frame_ingress_commit_request.apply_count
-      - sample_count_t'(COMMIT_LEAD_SAMPLES) - commit_apply_count[request_index];
-  assign request_stale = commit_guard[request_index] && request_distance[SAMPLE_COUNT_WIDTH-1];
+  assign request_record = commit_record[request_index];
+  assign request_distance = commit_count_t'(frame_ingress_commit_request.apply_count
+      - sample_count_t'(COMMIT_LEAD_SAMPLES)) - request_record.count;
+  assign request_stale = request_record.state == COMMIT_WINDOW
+      && request_distance[COMMIT_COUNT_WIDTH-1];
   assign request_take = frame_ingress_commit_request.valid
       && 32'(frame_ingress_commit_request.channel) < CHANNELS
-      && regs_ingress_commit_pending[request_index] && !commit_scheduled[request_index]
-      && !request_stale;
+      && regs_ingress_commit_pending[request_index]
+      && request_record.state != COMMIT_SCHEDULED && !request_stale
+      && !(commit_apply_s1 && lookup_index_s1 == request_index);
 
-  // Schedule commits per channel
+  // Update the commit record per channel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_scheduled <= '0;
-      commit_guard <= '0;
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        commit_apply_count[c] <= '0;
+        commit_record[c] <= '{state: COMMIT_IDLE, count: '0};
       end
     end else begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
-          commit_scheduled[c] <= 1'b0;
-          commit_guard[c] <= 1'b0;
+          commit_record[c].state <= COMMIT_IDLE;
         end else if (commit_apply_s1 && lookup_index_s1 == channel_t'(c)) begin
-          commit_scheduled[c] <= 1'b0;
-          commit_guard[c] <= 1'b1;
-          commit_apply_count[c] <= sample_count_s1;
-        end else begin
-          if (!regs_ingress_commit_pending[c]) begin
-            commit_scheduled[c] <= 1'b0;
-          end else if (request_take && request_index == channel_t'(c)) begin
-            commit_scheduled[c]   <= 1'b1;
-            commit_apply_count[c] <= frame_ingress_commit_request.apply_count;
-          end
-          if (queue_write_s1 && lookup_index_s1 == channel_t'(c)
-              && apply_distance_s1[SAMPLE_COUNT_WIDTH-2]) begin
-            commit_guard[c] <= 1'b0;
-          end
+          commit_record[c].state <= COMMIT_WINDOW;
+          commit_record[c].count <= commit_count_t'(sample_count_s1);
+        end else if (commit_record[c].state == COMMIT_SCHEDULED
+                     && !regs_ingress_commit_pending[c]) begin
+          commit_record[c].state <= COMMIT_IDLE;
+        end else if (request_take && request_index == channel_t'(c)) begin
+          commit_record[c].state <= COMMIT_SCHEDULED;
+          commit_record[c].count <= commit_count_t'(frame_ingress_commit_request.apply_count);
+        end else if (commit_window_end_s1 && lookup_index_s1 == channel_t'(c)) begin
+          commit_record[c].state <= COMMIT_IDLE;
         end
       end
     end

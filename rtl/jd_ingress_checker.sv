@@ -24,9 +24,13 @@ module jd_ingress_checker
     input channel_t                                lookup_index_s1,
     input logic            [         CHANNELS-1:0] queued_channels,
     input logic            [         CHANNELS-1:0] regs_ingress_commit_pending,
-    input sample_count_t                           sample_count                 [CHANNELS],
-    input logic            [     CREDIT_WIDTH-1:0] in_flight                    [CHANNELS],
+    input sample_count_t                           sample_count                     [CHANNELS],
+    input logic            [     CREDIT_WIDTH-1:0] in_flight                        [CHANNELS],
     input commit_request_t                         frame_ingress_commit_request,
+    input logic                                    request_take,
+    input commit_record_t                          commit_record                    [CHANNELS],
+    input logic                                    ingress_regs_commit_apply_valid,
+    input channel_t                                ingress_regs_commit_apply_channel,
     input logic                                    egress_ingress_retire_valid,
     input channel_t                                egress_ingress_retire_channel,
     input channel_clear_t                          ingress_ctx_clear
@@ -40,12 +44,21 @@ module jd_ingress_checker
   assign unused_fields = ^{ingress_agc_pass, queue_select_onehot};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic          [RECENT_DEPTH-1:0] recent_valid;
-  channel_t                         recent_channel [RECENT_DEPTH];
-  sample_count_t                    expected_count [    CHANNELS];
-  sample_count_t                    next_count;
-  sample_count_t                    apply_distance;
-  logic                             recent_hit;
+  logic           [RECENT_DEPTH-1:0] recent_valid;
+  channel_t                          recent_channel         [RECENT_DEPTH];
+  sample_count_t                     expected_count         [    CHANNELS];
+  sample_count_t                     next_count;
+  sample_count_t                     apply_distance;
+  logic                              recent_hit;
+
+  // Commit record model, with full 8-bit counts
+  sample_count_t                     taken_count            [    CHANNELS];
+  sample_count_t                     since_apply            [    CHANNELS];
+  logic           [    CHANNELS-1:0] apply_seen;
+  sample_count_t                     request_pass;
+  sample_count_t                     request_age;
+  logic                              request_precedes_apply;
+  channel_clear_t                    clear_s1;
 
   // Track the last three issued channels
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,6 +103,43 @@ module jd_ingress_checker
   assign next_count = sample_count[frame_ingress_commit_request.channel]
       + sample_count_t'(queue_write_s1 && lookup_index_s1 == frame_ingress_commit_request.channel);
   assign apply_distance = frame_ingress_commit_request.apply_count - next_count;
+
+  // Record the taken requests and the samples since each channel's apply
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_seen <= '0;
+      clear_s1   <= '0;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        taken_count[c] <= '0;
+        since_apply[c] <= '0;
+      end
+    end else begin
+      clear_s1 <= ingress_ctx_clear;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if (request_take && frame_ingress_commit_request.channel == channel_t'(c)) begin
+          taken_count[c] <= frame_ingress_commit_request.apply_count;
+        end
+        if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
+          apply_seen[c] <= 1'b0;
+        end else if (ingress_regs_commit_apply_valid
+                     && ingress_regs_commit_apply_channel == channel_t'(c)) begin
+          apply_seen[c]  <= 1'b1;
+          since_apply[c] <= '0;
+        end else if (queue_write_s1 && lookup_index_s1 == channel_t'(c)
+                     && since_apply[c] != '1) begin
+          since_apply[c] <= since_apply[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Judge a request against the last apply by the samples queued since
+  assign request_pass = frame_ingress_commit_request.apply_count
+      - sample_count_t'(COMMIT_LEAD_SAMPLES);
+  assign request_age = sample_count[frame_ingress_commit_request.channel] - request_pass;
+  assign request_precedes_apply = apply_seen[frame_ingress_commit_request.channel]
+      && !request_age[SAMPLE_COUNT_WIDTH-1]
+      && 32'(request_age) > 32'(since_apply[frame_ingress_commit_request.channel]) + 1;
 
   // Spacing and order
   issue_spacing :
@@ -156,6 +206,39 @@ module jd_ingress_checker
         frame_ingress_commit_request.channel
     );
 
+  // Commit record
+  commit_apply_scheduled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_regs_commit_apply_valid
+      |-> commit_record[ingress_regs_commit_apply_channel].state == COMMIT_SCHEDULED
+      && sample_count[ingress_regs_commit_apply_channel]
+      == taken_count[ingress_regs_commit_apply_channel])
+  else
+    $error(
+        "channel %0d applied a commit at sample %0d, scheduled for %0d",
+        ingress_regs_commit_apply_channel,
+        sample_count[ingress_regs_commit_apply_channel],
+        taken_count[ingress_regs_commit_apply_channel]
+    );
+
+  commit_stale_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_ingress_commit_request.valid && request_precedes_apply |-> !request_take)
+  else
+    $error(
+        "channel %0d took a request from sample %0d, before its last apply",
+        frame_ingress_commit_request.channel,
+        request_pass
+    );
+
+  commit_record_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_s1.valid |-> commit_record[clear_s1.channel].state == COMMIT_IDLE);
+
+  commit_window_entered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_ingress_commit_request.valid && request_precedes_apply);
+
   // Traffic seen
   queue_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) queue_issue && !queue_select_onehot[0]);
@@ -175,27 +258,31 @@ bind jd_ingress jd_ingress_checker #(
     .CREDIT_WIDTH     (CREDIT_WIDTH),
     .QUEUE_COUNT_WIDTH(QUEUE_COUNT_WIDTH)
 ) u_checker (
-    .clk                          (clk),
-    .rst_n                        (rst_n),
-    .chz_dmd_tdata                (chz_dmd_tdata),
-    .chz_dmd_tdest                (chz_dmd_tdest),
-    .chz_dmd_tvalid               (chz_dmd_tvalid),
-    .dmd_chz_tready               (dmd_chz_tready),
-    .ingress_agc_pass             (ingress_agc_pass),
-    .issue_valid                  (issue_valid),
-    .credit_count                 (credit_count),
-    .queue_count                  (queue_count),
-    .queue_valid                  (queue_valid),
-    .queue_write_s1               (queue_write_s1),
-    .queue_issue                  (queue_issue),
-    .queue_select_onehot          (queue_select_onehot),
-    .lookup_index_s1              (lookup_index_s1),
-    .queued_channels              (queued_channels),
-    .regs_ingress_commit_pending  (regs_ingress_commit_pending),
-    .sample_count                 (sample_count),
-    .in_flight                    (in_flight),
-    .frame_ingress_commit_request (frame_ingress_commit_request),
-    .egress_ingress_retire_valid  (egress_ingress_retire_valid),
-    .egress_ingress_retire_channel(egress_ingress_retire_channel),
-    .ingress_ctx_clear            (ingress_ctx_clear)
+    .clk                              (clk),
+    .rst_n                            (rst_n),
+    .chz_dmd_tdata                    (chz_dmd_tdata),
+    .chz_dmd_tdest                    (chz_dmd_tdest),
+    .chz_dmd_tvalid                   (chz_dmd_tvalid),
+    .dmd_chz_tready                   (dmd_chz_tready),
+    .ingress_agc_pass                 (ingress_agc_pass),
+    .issue_valid                      (issue_valid),
+    .credit_count                     (credit_count),
+    .queue_count                      (queue_count),
+    .queue_valid                      (queue_valid),
+    .queue_write_s1                   (queue_write_s1),
+    .queue_issue                      (queue_issue),
+    .queue_select_onehot              (queue_select_onehot),
+    .lookup_index_s1                  (lookup_index_s1),
+    .queued_channels                  (queued_channels),
+    .regs_ingress_commit_pending      (regs_ingress_commit_pending),
+    .sample_count                     (sample_count),
+    .in_flight                        (in_flight),
+    .frame_ingress_commit_request     (frame_ingress_commit_request),
+    .request_take                     (request_take),
+    .commit_record                    (commit_record),
+    .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
+    .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
+    .egress_ingress_retire_valid      (egress_ingress_retire_valid),
+    .egress_ingress_retire_channel    (egress_ingress_retire_channel),
+    .ingress_ctx_clear                (ingress_ctx_clear)
 );

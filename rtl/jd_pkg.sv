@@ -385,12 +385,28 @@ package jd_pkg;
     sample_count_t apply_count;
   } commit_request_t;
 
+  // Ingress commit record per channel
+  // The count keeps six bits, enough to tell a stale request (up to 31 samples
+  // before the last apply) from a fresh one inside a 32-sample window.
+  localparam int unsigned COMMIT_COUNT_WIDTH = $clog2(COMMIT_LEAD_SAMPLES) + 1;
+  localparam int unsigned COMMIT_WINDOW_SAMPLES = 1 << (COMMIT_COUNT_WIDTH - 1);
+  typedef logic [COMMIT_COUNT_WIDTH-1:0] commit_count_t;
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_SCHEDULED,
+    COMMIT_WINDOW
+  } commit_state_e;
+  typedef struct packed {
+    commit_state_e state;
+    commit_count_t count;
+  } commit_record_t;
+
   // ---------------------------------------------------------------------------
   // Context banks, bits per channel
   // Each section below is owned by one unit and changed only with it. The
   // budgets split the 640-bit limit and are not raised to fit a design.
   // ---------------------------------------------------------------------------
-  localparam int unsigned INGRESS_CONTEXT_BUDGET = 8;
+  localparam int unsigned INGRESS_CONTEXT_BUDGET = 16;
   localparam int unsigned AGC_CONTEXT_BUDGET = 56;
   localparam int unsigned TIMING_CONTEXT_BUDGET = 190;
   localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 118;
@@ -400,7 +416,7 @@ package jd_pkg;
   localparam int unsigned UNION_CONTEXT_BUDGET = 120;
 
   // Ingress
-  localparam int unsigned INGRESS_CONTEXT_BITS = SAMPLE_COUNT_WIDTH;
+  localparam int unsigned INGRESS_CONTEXT_BITS = SAMPLE_COUNT_WIDTH + $bits(commit_record_t);
 
   // Gain control
   localparam int unsigned AGC_LATENCY = 6;
