@@ -352,6 +352,21 @@ module ingress_harness
     end
   end
 
+  // Check the commit record
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        assert (u_ingress.commit_record[c].state inside {COMMIT_IDLE, COMMIT_SCHEDULED,
+                                                         COMMIT_WINDOW});
+        assert (!cleared_s1[c] || u_ingress.commit_record[c].state == COMMIT_IDLE);
+      end
+      assert (!ingress_regs_commit_apply_valid
+          || u_ingress.commit_record[ingress_regs_commit_apply_channel].state == COMMIT_SCHEDULED);
+      assert (!(u_ingress.request_take && ingress_regs_commit_apply_valid
+          && frame_ingress_commit_request.channel == ingress_regs_commit_apply_channel));
+    end
+  end
+
   // Reach the second sample issued after the first
   always_comb begin
     cover (rst_n && queue_pass && pass_mark == MARK_SECOND && first_issued);

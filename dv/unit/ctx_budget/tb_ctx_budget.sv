@@ -10,7 +10,7 @@ module tb_ctx_budget;
   } bank_t;
 
   // Sum the bank structs
-  localparam int unsigned INGRESS_BITS = $bits(sample_count_t);
+  localparam int unsigned INGRESS_BITS = $bits(sample_count_t) + $bits(commit_record_t);
   localparam int unsigned AGC_SLOT_BITS = $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t);
   localparam int unsigned AGC_BITS = AGC_SLOT_BITS + $bits(agc_power_ctx_t);
   localparam int unsigned TIMING_QUEUE_BITS = ERROR_SLOTS * $bits(timing_error_t);
@@ -23,8 +23,9 @@ module tb_ctx_budget;
   localparam int unsigned LOCK_BITS = $bits(lock_ctx_t);
   localparam int unsigned UNION_BITS = $bits(union_ctx_t);
 
-  bank_t       banks  [$];
+  bank_t       banks        [$];
   int unsigned total;
+  int unsigned budget_total;
   int unsigned errors;
   string       note;
 
@@ -37,7 +38,7 @@ module tb_ctx_budget;
 
   initial begin
     // List the banks
-    banks.push_back('{"ingress", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 1'b0});
+    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 1'b0});
     banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 1'b0});
@@ -48,7 +49,8 @@ module tb_ctx_budget;
 
     // Print each bank beside its budget
     $display("%s %6s %8s", padded("Bank", 26), "Bits", "Budget");
-    total  = 0;
+    total = 0;
+    budget_total = 0;
     errors = 0;
     foreach (banks[i]) begin
       note = banks[i].reserved ? "  reserved width, no struct yet" : "";
@@ -58,8 +60,10 @@ module tb_ctx_budget;
         errors++;
       end
       total += banks[i].bits;
+      budget_total += banks[i].budget;
     end
-    $display("%s %6d %8d", padded("total", 26), total, CONTEXT_BITS_LIMIT);
+    $display("%s %6d %8d", padded("total", 26), total, budget_total);
+    $display("%s %6s %8d", padded("limit", 26), "", CONTEXT_BITS_LIMIT);
 
     // Check the total against the limit and the package
     if (CONTEXT_BITS_LIMIT != 640) begin
@@ -68,6 +72,10 @@ module tb_ctx_budget;
     end
     if (total > 640) begin
       $display("error: %0d bits per channel is over the 640-bit limit", total);
+      errors++;
+    end
+    if (budget_total > CONTEXT_BITS_LIMIT) begin
+      $display("error: the budgets sum to %0d, over the limit", budget_total);
       errors++;
     end
     if (total != CONTEXT_BITS_TOTAL) begin
