@@ -11,6 +11,7 @@ module tb_ingress;
   localparam int WINDOW_HALF = 12;
   localparam int WINDOW_DELAYS = 57;
   localparam int WINDOW_SLOTS = 720;
+  localparam int RESTART_CHANNEL = 62;
 
   typedef struct {
     channel_t channel;
@@ -1015,6 +1016,67 @@ module tb_ingress;
     wait_idle();
   endtask
 
+  // Queue samples of one channel every fourth transfer among three others
+  task automatic run_channel_samples(input int channel, input int count);
+    int other = channel - 3;
+    source_hold = 1;
+    for (int slot = 0; slot < 4 * count; slot++) begin
+      channel_t source_channel;
+      if (slot % 4 == 0) begin
+        source_channel = channel_t'(channel);
+      end else begin
+        source_channel = channel_t'(other);
+        other = other == channel - 1 ? channel - 3 : other + 1;
+      end
+      source_queue.push_back('{channel: source_channel, data: $urandom, gap: 0});
+    end
+    source_hold = 0;
+    while (source_queue.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Apply a commit at sample 40, restart ten samples later while passes that
+  // carried it may still send requests, and commit again after the clear. The
+  // new commit is decided by sample 0 of the restarted channel and applies at
+  // sample 32, whatever the sample count of the apply before the restart.
+  task automatic test_commit_after_restart();
+    int channel = RESTART_CHANNEL;
+    int unsigned unlocked_before = unlocked_applies;
+    logic [31:0] data;
+    $display("[%0d] commit after a restart inside the stale-request window", cycle);
+    axi_write(channel_address(channel, 'h00), 32'h201);
+    wait_command_done(channel);
+
+    // Decide the first commit at sample 8, applying at sample 40
+    run_channel_samples(channel, 8);
+    check(model_index[channel] == 8, $sformatf(
+          "channel %0d looked up %0d samples, expected 8", channel, model_index[channel]));
+    axi_write(channel_address(channel, 'h08), 32'h5151, 1);
+    axi_write(channel_address(channel, 'h00), 32'h101, 1);
+    run_channel_samples(channel, 43);
+    check(!model_commit_pending[channel] && model_apply_index[channel] == 40, $sformatf(
+          "first commit applied at sample %0d, expected 40", model_apply_index[channel]));
+
+    // Restart ten samples after the apply, then commit the next shadow
+    axi_write(channel_address(channel, 'h00), 32'h201, 1);
+    wait_command_done(channel);
+    axi_write(channel_address(channel, 'h08), 32'h5252, 1);
+    axi_write(channel_address(channel, 'h00), 32'h101, 1);
+    run_channel_samples(channel, 80);
+    wait_idle();
+    $display("[%0d] second commit applied at sample %0d of the restarted channel", cycle,
+             model_apply_index[channel]);
+    check(!model_commit_pending[channel] && model_apply_index[channel] == COMMIT_LEAD_SAMPLES,
+          $sformatf(
+          "commit after the restart applied at sample %0d, expected %0d",
+          model_apply_index[channel],
+          COMMIT_LEAD_SAMPLES
+          ));
+    check(unlocked_applies == unlocked_before + 2, "a commit around the restart was not applied");
+    axi_read(channel_address(channel, 'h00), data);
+    check(data[8] == 1'b0, "COMMIT still reads 1 after the commit following the restart");
+  endtask
+
   // Reset in traffic and access every port in the first cycle after it
   task automatic test_reset_in_traffic();
     logic [31:0] data;
@@ -1125,6 +1187,7 @@ module tb_ingress;
     test_drain_command();
     test_frame_commit();
     test_commit_lock_window();
+    test_commit_after_restart();
     check_counts();
     test_reset_in_traffic();
     enable_all();
@@ -1136,7 +1199,7 @@ module tb_ingress;
         cycle, clears_seen, drains_seen, requests_seen, frame_applies, unlocked_applies,
         lookup_applies);
     check(
-        clears_seen == 10 + window_trials && drains_seen == 5 && frame_applies >= 8
+        clears_seen == 12 + window_trials && drains_seen == 5 && frame_applies >= 8
             && unlocked_applies >= 1 && lookup_applies == frame_applies + unlocked_applies,
         "a scenario did not reach its restart, drain or commit");
     if (errors == 0) begin

@@ -124,6 +124,20 @@ module tb_regs;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Trace the controls of the disable cases, labelled by the cycle that ends
+  localparam int DISABLE_CHANNELS[3] = '{44, 45, 46};
+  bit [2:0] trace_enable[int unsigned];
+  bit [2:0] trace_commit[int unsigned];
+  chan_config_t trace_active[int unsigned][3];
+
+  always @(posedge clk) begin
+    foreach (DISABLE_CHANNELS[k]) begin
+      trace_enable[cycle][k] = regs_ingress_enable[DISABLE_CHANNELS[k]];
+      trace_commit[cycle][k] = regs_ingress_commit_pending[DISABLE_CHANNELS[k]];
+      trace_active[cycle][k] = regs_ingress_config_active[DISABLE_CHANNELS[k]];
+    end
+  end
+
   jd_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -589,6 +603,72 @@ module tb_regs;
     read_expect(channel_address(8, 'h20), 32'h1);
   endtask
 
+  // Copy a pending commit when ENABLE reads 0. Case 0 clears ENABLE under a
+  // pending commit, case 1 writes COMMIT to a disabled channel, and case 2
+  // clears ENABLE and sets COMMIT in one write. Each copy must land at the end
+  // of the write cycle, the first in which ENABLE reads 0 and COMMIT reads 1.
+  task automatic test_commit_while_disabled();
+    logic [1:0] response;
+    int unsigned write_cycle;
+    chan_config_t old_config;
+    chan_config_t expected;
+    $display("[%0d] commit copied in the first cycle with ENABLE 0 and COMMIT 1", cycle);
+    foreach (DISABLE_CHANNELS[k]) begin
+      int channel = DISABLE_CHANNELS[k];
+
+      // Leave the channel enabled or disabled with the shadow written
+      write_ok(channel_address(channel, 'h00), k == 1 ? 32'h0 : 32'h1);
+      frame_report(channel, 1'b1, 1'b1, 1'b0, 1'b0, 3'd0);
+      write_ok(channel_address(channel, 'h08), 32'(16'h6060 + 16'(k)));
+      old_config = regs_ingress_config_active[channel];
+      expected = old_config;
+      expected.phase_alpha = 8'(8'h60 + k);
+      expected.phase_beta = 8'h60;
+      if (k == 0) begin
+        write_ok(channel_address(channel, 'h00), 32'h101);
+        repeat (4) @(negedge clk);
+        check(
+            regs_ingress_commit_pending[channel] && regs_ingress_config_active[channel] == old_config,
+            "commit of an enabled channel copied without its sample");
+      end
+
+      // Write the command and find the copy in the trace
+      axi_write(channel_address(channel, 'h00), k == 0 ? 32'h0 : 32'h100, 4'hF, response,
+                write_cycle);
+      repeat (2) @(posedge clk);
+      check(response == OKAY, "disable write refused");
+      check(
+          !trace_enable[write_cycle][k] && trace_commit[write_cycle][k]
+                && trace_active[write_cycle][k] == old_config,
+          $sformatf(
+          "case %0d: ENABLE %0d, COMMIT %0d or the copy early in write cycle %0d",
+          k,
+          trace_enable[write_cycle][k],
+          trace_commit[write_cycle][k],
+          write_cycle
+          ));
+      check(
+          k == 1 || (trace_enable[write_cycle-1][k] && (k == 2 || trace_commit[write_cycle-1][k])),
+          $sformatf("case %0d: the cycle old_config the write cycle does not hold the old state", k
+          ));
+      check(!trace_commit[write_cycle+1][k] && trace_active[write_cycle+1][k] == expected,
+            $sformatf("case %0d: commit not copied at the end of write cycle %0d", k, write_cycle));
+
+      // Complete the drain and restart of a disable
+      if (k != 1) begin
+        @(negedge clk);
+        ingress_regs_drain_done_valid   <= 1'b1;
+        ingress_regs_drain_done_channel <= channel_t'(channel);
+        @(negedge clk);
+        idle_units();
+        ingress_ctx_clear <= '{valid: 1'b1, channel: channel_t'(channel)};
+        @(negedge clk);
+        idle_units();
+      end
+      read_expect(channel_address(channel, 'h00), 32'h0);
+    end
+  endtask
+
   // Write COMMIT in every cycle of a window around a change of frame lock. The
   // registers must leave the copy to the applying sample whatever the mirror
   // says, so the commit stays pending until the ingress apply.
@@ -719,6 +799,50 @@ module tb_regs;
     axi_write(channel_address(12, 'h38), 32'h8, 4'hF, response, write_cycle);
     read_expect(channel_address(12, 'h38), 32'h0);
     read_expect(channel_address(12, 'h34), 32'h0001_0003);
+  endtask
+
+  // Present a slip report at every cycle around the write cycle of a W1C write
+  // of its EVENT bit. A report two cycles before the write cycle or later must
+  // leave the bit set, and an earlier one must be cleared by the write.
+  task automatic test_w1c_boundary();
+    int channel = 47;
+    logic [1:0] response;
+    logic [31:0] data;
+    int unsigned write_cycle;
+    int unsigned report_cycle;
+    bit offsets_seen[int];
+    $display("[%0d] W1C write against a report at every offset", cycle);
+    write_ok(channel_address(channel, 'h00), 32'h1);
+    for (int trial = 0; trial < 60; trial++) begin
+      int offset;
+      bit expected;
+      write_ok(channel_address(channel, 'h38), 32'h3F);
+      read_expect(channel_address(channel, 'h38), 32'h0);
+      fork
+        axi_write(channel_address(channel, 'h38), 32'h8, 4'hF, response, write_cycle);
+        begin
+          repeat (trial % 9) @(posedge clk);
+          report_cycle = cycle + 1;
+          frame_report(channel, 1'b0, 1'b0, 1'b0, 1'b1, 3'd0);
+        end
+      join
+      repeat (4) @(posedge clk);
+      offset = int'(report_cycle) - int'(write_cycle);
+      offsets_seen[offset] = 1;
+      expected = offset >= -2;
+      axi_read(channel_address(channel, 'h38), data, response);
+      check(data[3] == expected, $sformatf(
+            "report %0d cycles from the W1C write cycle leaves EVENT bit 3 at %0d, expected %0d",
+            offset,
+            data[3],
+            expected
+            ));
+    end
+    for (int offset = -4; offset <= 0; offset++) begin
+      check(offsets_seen.exists(offset), $sformatf(
+            "no report %0d cycles from the W1C write cycle", offset));
+    end
+    write_ok(channel_address(channel, 'h38), 32'h3F);
   endtask
 
   // Check the interrupt path
@@ -1157,7 +1281,9 @@ module tb_regs;
     test_unmapped();
     test_commit();
     test_commit_lock_window();
+    test_commit_while_disabled();
     test_commands_and_events();
+    test_w1c_boundary();
     test_interrupt();
     test_status();
     test_classifier();
