@@ -141,8 +141,8 @@ can use meanwhile:
 * every context bank of the units,
 * the error queues of timing recovery and the phase loop (``ERROR_SLOTS``
   errors each),
-* the pending slots (gain, frequency handoff and phase step), value, apply
-  count and pending flag,
+* the pending slots (gain, frequency handoff and phase step) with their
+  value, apply count and pending flag,
 * the ingress's per-channel flops: the sample count and the commit record.
 
 The register file (shadow and active configuration, CTRL, status mirror,
