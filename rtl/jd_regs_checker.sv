@@ -23,7 +23,10 @@ module jd_regs_checker
     input logic           [                1:0]      dmd_host_rresp,
     input logic                                      dmd_host_rvalid,
     input logic                                      host_dmd_rready,
+    input logic           [       CHANNELS-1:0]      enable,
     input logic           [       CHANNELS-1:0]      commit_pending,
+    input chan_config_t   [       CHANNELS-1:0]      config_shadow,
+    input chan_config_t   [       CHANNELS-1:0]      config_active,
     input logic           [       CHANNELS-1:0]      restart_busy,
     input logic           [       CHANNELS-1:0]      drain_busy,
     input logic                                      ingress_regs_commit_apply_valid,
@@ -83,6 +86,16 @@ module jd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_regs_commit_apply_valid |-> commit_pending[ingress_regs_commit_apply_channel]);
 
+  // Copy a disabled channel's commit at the end of the first cycle with ENABLE 0
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_disabled_commit
+    disabled_commit_copied :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_pending[c] && !enable[c] |=> config_active[c] == $past(
+        config_shadow[c]
+    ))
+    else $error("channel %0d kept a commit pending while disabled", c);
+  end
+
   drain_done_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_regs_drain_done_valid |-> drain_busy[ingress_regs_drain_done_channel]);
@@ -134,7 +147,10 @@ bind jd_regs jd_regs_checker #(
     .dmd_host_rresp                   (dmd_host_rresp),
     .dmd_host_rvalid                  (dmd_host_rvalid),
     .host_dmd_rready                  (host_dmd_rready),
+    .enable                           (enable),
     .commit_pending                   (commit_pending),
+    .config_shadow                    (config_shadow),
+    .config_active                    (config_active),
     .restart_busy                     (restart_busy),
     .drain_busy                       (drain_busy),
     .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
