@@ -138,3 +138,51 @@ Low marks a fault of the text that leaves the design's behaviour open.
      - Low
      - No change of design. Each chapter now states which level a magnitude on a threshold takes (inner in the SNR unit, outer in the phase detector).
      - ``output`` unit test (thresholds case) and ``phase`` unit test (symbols on every threshold)
+
+Commit rule review
+------------------
+
+The commit rule, under which the outcome depends only on the order of the
+commit's write response and the channel's samples, was reviewed in the same
+way and at the same time as the classifier plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - The register chapter and the commit chapter disagree: one still copies a commit at once on an unlocked channel and reserves offset 0x1C, the other schedules the copy 32 samples after the first symbol that sees it and maps CLASS_COUNT there.
+     - High
+     - One interface chapter holds both the classifier registers and the new commit rule. The copy at once is kept only for a disabled channel.
+     - ``regs`` unit test (commit on an unlocked channel, CLASS_COUNT), ``top_commit_acquire``
+   * - A channel that is enabled but never gains frame lock would keep COMMIT at 1, because the frame chapter sends a commit request only at a locked frame start.
+     - High
+     - The frame sync sends the request from every symbol without frame lock as well as from a frame start, and its checker accepts both.
+     - ``frame`` unit test (requests from unlocked symbols), ``top_commit_acquire``
+   * - The commit is listed as a pending slot, whose later write replaces the earlier one, while the ingress keeps the first request and stale requests from passes queued before an apply arrive after it.
+     - High
+     - The commit leaves the slot table. The ingress keeps a per-channel commit record (idle, scheduled, window and a 6-bit count) with its own state table and assertions.
+     - ``ingress`` unit test (commit in every cycle of a window around lock acquisition and loss, stale requests), ingress proof (four commit-record invariants)
+   * - After a restart the record of the last apply survives, so a commit after the restart is taken from sample 41 instead of sample 1 and lands at 73 instead of 33.
+     - High
+     - The channel clear and the reset return the record to idle. The design already did so, and the chapter now says it.
+     - ``ingress`` unit test (apply at 40, ten samples queued, restart, commit lands at 32). A copy of the design without the clear also passes this case, because the window has closed by then, so the test shows the case but cannot catch that fault.
+   * - A commit on an unlocked channel can land in the payload of the frame that brings frame lock (near position 46), not at a frame start.
+     - Medium
+     - Kept and documented in the interface chapter. That frame is never classified, so the classifier is not affected.
+     - ``top_commit_acquire`` (every commit offset around acquisition bit-exact with the model)
+   * - The per-channel commit record is not counted in the context budget, which then exceeds 640 bits.
+     - Medium
+     - The specification lists what the 640 bits cover, the record is shrunk to 8 bits and counted, and ``ctx_budget`` sums exactly that list (638 bits).
+     - ``ctx_budget`` unit test
+   * - "While ENABLE is 0, a pending commit is copied in the first cycle in which COMMIT reads 1" has two readings for a commit already pending when ENABLE falls.
+     - Low
+     - The copy is made at the end of every cycle in which ENABLE reads 0 and COMMIT reads 1.
+     - ``regs`` unit test (three cases), checker assertion ``disabled_commit_copied``
+   * - The W1C rule does not say from which cycle a report that meets a write is counted.
+     - Low
+     - A report arriving in the write cycle W minus 2 or later leaves its bit set, one arriving in W minus 3 or earlier is cleared.
+     - ``regs`` unit test (reports at offsets -4 to 0 around the write)
