@@ -532,7 +532,7 @@ Loop gains
 The loop gains follow equation (2.58) of the thesis (section 2.5) from BL·Ts,
 the damping and the detector gain Ke. A gain byte g moves the phase by
 g × e / 8 cycle for a detector output e, so a loop gain of x radians is the
-byte nearest to 4x/π. For BL·Ts = 10\ :sup:`-3` and damping 0.707:
+byte nearest in ratio to 4x/π. For BL·Ts = 10\ :sup:`-3` and damping 0.707:
 
 .. list-table::
    :header-rows: 1
@@ -569,7 +569,12 @@ byte nearest to 4x/π. For BL·Ts = 10\ :sup:`-3` and damping 0.707:
      - 1.07 × 10\ :sup:`-3`
 
 The loop bandwidth includes the loop delay of three symbols and is computed
-from the impulse response of the linearized loop.
+from the impulse response of the linearized loop. Quantization moves the
+damping as well. The 16-QAM e3 pair has a damping of 0.747 and a BL·Ts of
+1.065 × 10\ :sup:`-3` at the measured Ke of 1.264, and it is the pair with
+which target (c) is measured at the standard damping. The pair 0xAB and 0x32,
+chosen before for the BL·Ts nearest 10\ :sup:`-3`, has a damping of only
+0.623, and its loop overshoots after a pull-in from far off lock.
 
 Accuracy of the floating-point loop
 -----------------------------------

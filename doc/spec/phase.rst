@@ -318,8 +318,10 @@ The lock detector keeps an exponential average M of the clipped detector
 output and an average S of its square per channel, and takes
 V = S - M\ :sup:`2` as the variance of the detector (thesis, section 3.7,
 VBLD). A channel becomes locked only after eight ticks of 64 symbols in which
-both the mean and the variance stay low, and loses the lock after 16 symbols of
-high variance. The mean follows the S-curve and so measures the phase error
+both the mean and the variance stay low. It loses the lock when the variance
+is high at three ticks in a row with no lower variance in between, so a short
+noise burst does not hand a hierarchical channel back to its acquisition
+decisions. The mean follows the S-curve and so measures the phase error
 itself, which the variance alone cannot do under full decisions, where every
 symbol of a QPSK channel gives the same error at any phase error and a QAM
 channel beyond the first discontinuity of its S-curve gives small errors.
@@ -352,7 +354,7 @@ The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 27 bits, which is
      - lock state L
    * - ``count``
      - 4
-     - C, lock ticks while unlocked, loud symbols while locked
+     - C, quiet ticks while unlocked, loud ticks while locked
 
 A read that returns not valid (after reset or a channel clear) gives the
 default context M = 0, S = 4095, L = 0 and C = 0. The full second moment
@@ -384,8 +386,9 @@ context and reports no event. In the rules below, ⌊x⌋ is the floor and all v
    * L = 0: a pass that is not quiet sets C = 0. A quiet tick with C = 7
      sets L = 1 and C = 0 (lock acquired). Any other quiet tick increments
      C, and a quiet pass that is not a tick leaves C alone.
-   * L = 1: a pass that is not loud sets C = 0. A loud pass with C = 15 sets
-     L = 0 and C = 0 (lock lost). Any other loud pass increments C.
+   * L = 1: a pass that is not loud sets C = 0. A loud tick with C = 2 sets
+     L = 0 and C = 0 (lock lost). Any other loud tick increments C, and a
+     loud pass that is not a tick leaves C alone.
 
 4. Smooth, rounding half up. The mean uses the shift k = 8 (a time constant
    of 256 symbols) when the pass uses the hierarchical or nested decision
@@ -404,13 +407,35 @@ errors up to symbol n-1, and the decision of symbol n uses the state written
 by symbol n-1 (or by the latest earlier symbol that wrote, after pilots and
 held symbols). Step 5 exists because the variance of the hierarchical
 decision is above T\ :sub:`leave` of the full one. Without the restart the
-channel would lose the lock 16 symbols after it gained it.
+channel would lose the lock within 192 symbols after it gained it.
 
 The thresholds are selected by the pass's constellation
 (``class_constellation`` for a classified blind pass, codes 5 to 7 as QPSK)
 and by whether the channel uses hierarchical decisions before lock
 (``hierarchical`` set on a 16-QAM or 64-QAM channel), from the table of the
 detector and classifier parameters chapter.
+
+Loss and bursts
+~~~~~~~~~~~~~~~
+
+A locked channel whose variance V reaches T\ :sub:`leave` and stays there
+loses the lock at the third tick from that pass on, 128 to 191 symbol
+passes later. Passes that write nothing (pilots under frame lock, loop
+hold) are not counted, and a tick that falls on one of them is skipped. V
+reaches T\ :sub:`leave` within a few symbols of a loss of carrier or of a
+jump to a phase error of 45 degrees, so you can expect the loss event within
+200 written symbols of such a change. A slip of a whole quadrant leaves the
+variance of the full decision low once the loop has settled, and is reported
+by the slip detection of the frame sync instead.
+
+A burst that keeps V at or above T\ :sub:`leave` for at most 128 passes in
+a row never costs the lock, because a pass below T\ :sub:`leave` clears C.
+A clipped error (\|e\| = 31) moves S by ⌊(3844 - S + 32) / 64⌋, and S then
+falls back by a factor of 63/64 a symbol. For the tightest set (64-QAM,
+T\ :sub:`leave` = 102) with S below 70 before the burst, which holds at
+20 dB and above, a burst of up to five symbols at any noise level therefore
+keeps the lock, and bursts from six clipped symbols on can cost it,
+depending on where the ticks fall.
 
 Limits
 ~~~~~~
@@ -425,7 +450,7 @@ hierarchical decisions may not reach lock at 17 dB. A blind channel has a
 lock state only while it is classified, because the variance detector needs
 the constellation. When the winner changes from one frame to the next, the
 lock state carries over, and the new constellation's thresholds take the
-channel out of lock within 16 loud symbols if its decisions do not fit.
+channel out of lock at the third loud tick if its decisions do not fit.
 
 Pipeline
 --------
@@ -574,13 +599,6 @@ decisions after lock, and at least one lock acquired and one lost. Passes that
 are not blind carry random class fields, which must not change their
 decisions.
 
-The unit testbench ``dv/unit/lock`` interleaves a 16-QAM channel at 20 dB and
-a 64-QAM channel at 25 dB, both with hierarchical decisions, each at the
-four-cycle spacing, with pilot blocks under frame lock. The phase error is
-synthetic (a decay from 30 and -15 degrees, a 45 degree jump, a return). Every
-error word, phase lock flag and lock event must equal the integer model, and
-the events must fall in these windows of symbols.
-
 The unit testbench ``dv/unit/lock`` has two parts. The first holds the phase
 error of 48 channels at once, one decision set, Es/N0 and angle per channel,
 and runs each for 4,000 symbols after a channel clear. It covers every
@@ -613,11 +631,11 @@ in these windows of symbols.
    * - noise burst at 0 dB for 300 symbols with ``loop_hold`` set
      - no loss, lock state unchanged
    * - 45 degree jump on both channels
-     - loss within 16 to 400 symbols
+     - loss within 128 to 400 symbols
    * - the phase decays back
      - lock again within 448 to 3,000 symbols
    * - noise burst at 0 dB for 300 symbols on the 16-QAM channel
-     - loss within 16 to 300 symbols, lock again 448 to 3,000 symbols after
+     - loss within 128 to 300 symbols, lock again 448 to 3,000 symbols after
        the burst, the other channel unchanged
    * - channel clear
      - the channel restarts unlocked and locks again within 448 to 2,000
@@ -626,8 +644,8 @@ in these windows of symbols.
      - the state returns to the default context
    * - V exactly on T\ :sub:`enter` with ticks counted
      - not quiet, the count restarts
-   * - V exactly on T\ :sub:`leave` with loud symbols counted
-     - loud, the count goes on
+   * - V exactly on T\ :sub:`leave` with loud ticks counted
+     - loud, the count is kept, and goes on at a tick
 
 For the last two cases a third channel is driven with symbols of the inner
 16-QAM square whose error words the testbench chooses, so that the model's
