@@ -38,7 +38,7 @@ module jd_lock_detector
   localparam int unsigned TICK_SHIFT = 6;
   localparam int MEAN_LIMIT = (1 << (LOCK_MEAN_WIDTH - 1)) - 1;
   localparam int unsigned LOCK_TICKS = 8;
-  localparam int unsigned UNLOCK_COUNT = 16;
+  localparam int unsigned LOSS_TICKS = 3;
 
   typedef logic [LOCK_MOMENT_WIDTH-1:0] moment_t;
   typedef logic signed [ERROR_WIDTH-1:0] lock_error_t;
@@ -242,15 +242,18 @@ module jd_lock_detector
     next_s4 = ctx[4];
     acquired_s4 = 1'b0;
     lost_s4 = 1'b0;
+    // Count loud ticks only, so that a short noise burst cannot reach the loss
     if (ctx[4].locked) begin
       if (!loud_s4) begin
         next_s4.count = '0;
-      end else if (ctx[4].count == LOCK_COUNT_WIDTH'(UNLOCK_COUNT - 1)) begin
-        next_s4.locked = 1'b0;
-        next_s4.count = '0;
-        lost_s4 = 1'b1;
-      end else begin
-        next_s4.count = ctx[4].count + 1'b1;
+      end else if (info[4].tick) begin
+        if (ctx[4].count == LOCK_COUNT_WIDTH'(LOSS_TICKS - 1)) begin
+          next_s4.locked = 1'b0;
+          next_s4.count = '0;
+          lost_s4 = 1'b1;
+        end else begin
+          next_s4.count = ctx[4].count + 1'b1;
+        end
       end
     end else if (!quiet_s4) begin
       next_s4.count = '0;

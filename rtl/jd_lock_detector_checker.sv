@@ -21,7 +21,7 @@ module jd_lock_detector_checker
   localparam int unsigned WARM_CYCLES = WRITE_DELAY + 1;
   localparam int MEAN_LIMIT = 511;
   localparam int unsigned LOCK_TICKS = 8;
-  localparam int unsigned UNLOCK_COUNT = 16;
+  localparam int unsigned LOSS_TICKS = 3;
 
   logic counted_s0;
   logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
@@ -58,7 +58,7 @@ module jd_lock_detector_checker
   written_state_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       bank_write_s5 |-> written_mean <= MEAN_LIMIT && written_mean >= -MEAN_LIMIT
-      && written_count < UNLOCK_COUNT && (next_s5.locked || written_count < LOCK_TICKS))
+      && (next_s5.locked ? written_count < LOSS_TICKS : written_count < LOCK_TICKS))
   else $error("lock detector writes mean %0d count %0d", written_mean, written_count);
 
   // Hold a blind channel at the default state
