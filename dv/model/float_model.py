@@ -220,7 +220,7 @@ class LockDetector:
 
     TICK = 64
     LOCK_TICKS = 8
-    UNLOCK_COUNT = 16
+    LOSS_TICKS = 3
     MEAN_LIMIT = 511 / 1024
 
     def __init__(self, rows, name, hierarchical):
@@ -240,9 +240,9 @@ class LockDetector:
         tick = index % self.TICK == 0
         locked = self.locked
         acquired = ~locked & quiet & tick & (self.count == self.LOCK_TICKS - 1)
-        lost = locked & loud & (self.count == self.UNLOCK_COUNT - 1)
+        lost = locked & loud & tick & (self.count == self.LOSS_TICKS - 1)
         step_up = np.where(acquired | lost, 0, self.count + 1)
-        self.count = np.where(locked, np.where(loud, step_up, 0),
+        self.count = np.where(locked, np.where(~loud, 0, np.where(tick, step_up, self.count)),
                               np.where(~quiet, 0, np.where(tick, step_up, self.count)))
 
         # Smooth the clipped error, slower on the acquisition decision

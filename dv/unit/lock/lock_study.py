@@ -17,7 +17,7 @@ ACQUISITION_SHIFT = 8
 TRACKING_SHIFT = 6
 TICK_PERIOD = 64
 LOCK_TICKS = 8
-UNLOCK_COUNT = 16
+LOSS_TICKS = 3
 
 # Thresholds and angles of the parameters chapter
 SETS = {
@@ -83,9 +83,9 @@ def run_detector(acquisition, full, entry):
         # Move the lock state
         tick = n % TICK_PERIOD == 0
         acquired = ~locked & quiet & tick & (count == LOCK_TICKS - 1)
-        lost = locked & loud & (count == UNLOCK_COUNT - 1)
+        lost = locked & loud & tick & (count == LOSS_TICKS - 1)
         step_up = np.where(acquired | lost, 0, count + 1)
-        count = np.where(locked, np.where(loud, step_up, 0),
+        count = np.where(locked, np.where(~loud, 0, np.where(tick, step_up, count)),
                          np.where(~quiet, 0, np.where(tick, step_up, count)))
 
         # Smooth, slower on the acquisition set

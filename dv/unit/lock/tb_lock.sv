@@ -349,6 +349,7 @@ module tb_lock;
   task automatic test_threshold_edges();
     bit landed;
     int count_before;
+    int most_ticks;
     channels[2] = new_channel("16-QAM edges", 6'd17, MODEL_16QAM, 20.0, 0.0);
 
     $display("tb_lock: variance exactly on the entry threshold while counting ticks");
@@ -362,15 +363,40 @@ module tb_lock;
     check(channels[2].model.count == 0, "a variance on the entry threshold counts as quiet");
     while (!channels[2].model.locked) hold_variance(2, 700, 1);
 
-    $display("tb_lock: variance exactly on the exit threshold while counting loud symbols");
+    $display("tb_lock: variance above the exit threshold across two ticks keeps the lock");
+    while (channels[2].symbols % TICK_PERIOD != 40) hold_variance(2, 200, 1);
+    most_ticks = 0;
+    for (int count = 0; count < 100; count++) begin
+      hold_variance(2, 450, 1);
+      if (channels[2].model.count > most_ticks) most_ticks = channels[2].model.count;
+    end
+    while (variance_of(channels[2].model) >= 328) hold_variance(2, 200, 1);
+    hold_variance(2, 200, 1);
+    check(
+        most_ticks == LOSS_TICKS - 1 && channels[2].model.locked
+          && channels[2].model.count == 0 && channels[2].lost_at.size() == 0,
+        $sformatf(
+        "loud run over two ticks: %0d loud ticks counted, locked %0b",
+        most_ticks,
+        channels[2].model.locked
+        ));
+
+    $display("tb_lock: variance exactly on the exit threshold at a tick with loud ticks counted");
     while (channels[2].model.count == 0) hold_variance(2, 600, 1);
-    land_on(2, 328, 1, 12, landed);
-    check(landed && channels[2].model.count > 0,
-          "variance never landed on the exit threshold with loud symbols counted");
+    landed = 1'b0;
+    for (int count = 0; count < 2 * TICK_PERIOD && !landed; count++) begin
+      bit hit;
+      send_word(2, steer(2, 328, 1, hit));
+      landed = hit && channels[2].symbols % TICK_PERIOD == 0;
+    end
+    check(landed && channels[2].model.locked && channels[2].model.count > 0,
+          "variance never landed on the exit threshold before a tick with loud ticks counted");
     count_before = channels[2].model.count;
     send_word(2, steer(2, 500, 1, landed));
-    check(channels[2].model.count == count_before + 1,
-          "a variance on the exit threshold is not loud");
+    check(
+        count_before == LOSS_TICKS - 1 ? !channels[2].model.locked
+          : channels[2].model.count == count_before + 1,
+        "a variance on the exit threshold is not loud at a tick");
     while (channels[2].model.locked) hold_variance(2, 500, 1);
     repeat (OUTPUT_DELAY + 4) next_cycle();
     $display("tb_lock: %s acquired at %0d, lost at %0d", channels[2].name,
@@ -643,7 +669,7 @@ module tb_lock;
     for (int index = 0; index < STREAMS; index++) channels[index].phase = 45.0;
     run(400, 1.0, quiet);
     for (int index = 0; index < STREAMS; index++) begin
-      expect_within(index, "lock lost", channels[index].lost_at, 1, mark + 16, mark + 400);
+      expect_within(index, "lock lost", channels[index].lost_at, 1, mark + 128, mark + 400);
     end
 
     $display("tb_lock: the phase returns and the lock comes back");
@@ -659,7 +685,7 @@ module tb_lock;
     burst = '{0.0, -1000.0};
     run(300, 0.0, burst);
     run(3000, 0.0, quiet);
-    expect_within(0, "lock lost", channels[0].lost_at, 2, mark + 16, mark + 300);
+    expect_within(0, "lock lost", channels[0].lost_at, 2, mark + 128, mark + 300);
     expect_within(0, "lock acquired", channels[0].acquired_at, 3, mark + 300 + 448,
                   mark + 300 + 3000);
     check(channels[1].lost_at.size() == 1, "burst on one channel moves the other");

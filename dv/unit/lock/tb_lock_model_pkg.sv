@@ -15,7 +15,7 @@ package tb_lock_model_pkg;
   localparam int MOMENT_DEFAULT = 4095;
   localparam int TICK_PERIOD = 64;
   localparam int LOCK_TICKS = 8;
-  localparam int UNLOCK_COUNT = 16;
+  localparam int LOSS_TICKS = 3;
 
   typedef struct {
     int mean;
@@ -95,12 +95,14 @@ package tb_lock_model_pkg;
     if (state.locked) begin
       if (!loud) begin
         state.count = 0;
-      end else if (state.count == UNLOCK_COUNT - 1) begin
-        state.locked = 1'b0;
-        state.count = 0;
-        lost = 1'b1;
-      end else begin
-        state.count++;
+      end else if (symbol_count % TICK_PERIOD == 0) begin
+        if (state.count == LOSS_TICKS - 1) begin
+          state.locked = 1'b0;
+          state.count = 0;
+          lost = 1'b1;
+        end else begin
+          state.count++;
+        end
       end
     end else if (!quiet) begin
       state.count = 0;
