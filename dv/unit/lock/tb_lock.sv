@@ -648,6 +648,10 @@ module tb_lock;
     $display("tb_lock: a 4-symbol noise burst keeps the lock");
     burst = '{0.0, 0.0};
     run(4, 0.0, burst);
+    for (int index = 0; index < STREAMS; index++) begin
+      $display("tb_lock: %s variance %0d after the burst", channels[index].name, variance_of(
+               channels[index].model));
+    end
     run(500, 0.0, quiet);
     for (int index = 0; index < STREAMS; index++) begin
       check(channels[index].lost_at.size() == 0, "short burst breaks the lock");
