@@ -40,8 +40,9 @@ BOUND_LIMIT_DB = 1.0
 LOCK_DETECTOR = "e3"
 LOCK_DAMPING = 1.25
 LOCK_DAMPING_RANGE = (1.1, 1.4)
-# Each case runs its own trials: the gains of the measurement and the damping of the gain equation
-LOCK_CASES = (("damped", LOCK_DAMPING, LOCK_DAMPING_RANGE), ("standard", 1 / np.sqrt(2), (0.6, 0.85)))
+# Each case runs its own trials: the gains of the measurement, and the gain equation at damping 0.707
+# with each gain rounded to its nearest byte, as the loop gain table of the parameters chapter does
+LOCK_CASES = (("damped", LOCK_DAMPING, LOCK_DAMPING_RANGE), ("standard", 1 / np.sqrt(2), None))
 LOCK_TRIALS = 1000
 LOCK_ES_N0_DB = 20.0
 LOCK_LENGTH = 4000
@@ -88,8 +89,22 @@ def register_candidates(value):
     return found
 
 
+def nearest_gains(ke, target_damping):
+    """Gain bytes nearest in ratio to each gain of the equation."""
+    alpha, beta = fm.loop_gains(BL_TS, target_damping, ke)
+    alpha_byte, alpha_gain = min(register_candidates(alpha), key=lambda entry: abs(np.log(entry[1] / alpha)))
+    beta_byte, beta_gain = min(register_candidates(beta), key=lambda entry: abs(np.log(entry[1] / beta)))
+    bandwidth = noise_bandwidth(alpha_gain, beta_gain, ke)
+    return {"score": abs(np.log(bandwidth / BL_TS)), "alpha_byte": alpha_byte, "beta_byte": beta_byte,
+            "alpha": alpha_gain, "beta": beta_gain, "bandwidth": bandwidth,
+            "damping": alpha_gain * ke / (2 * np.sqrt(beta_gain * ke)), "ke": ke}
+
+
 def choose_gains(ke, target_damping, damping_range):
-    """Gain bytes whose loop lies nearest BL*Ts = 1e-3 with a damping in range."""
+    """Gain bytes whose loop lies nearest BL*Ts = 1e-3 with a damping in range,
+    or without a range the bytes nearest the gains of the equation."""
+    if damping_range is None:
+        return nearest_gains(ke, target_damping)
     alpha, beta = fm.loop_gains(BL_TS, target_damping, ke)
     best = None
     for alpha_byte, alpha_gain in register_candidates(alpha):
