@@ -644,9 +644,11 @@ in these windows of symbols.
      - the state returns to the default context
    * - V exactly on T\ :sub:`enter` with ticks counted
      - not quiet, the count restarts
+   * - V held above T\ :sub:`leave` over two ticks, then below it
+     - two loud ticks counted, no loss, the count restarts
    * - V exactly on T\ :sub:`leave` with loud ticks counted
      - loud, the count is kept, and goes on at a tick
 
-For the last two cases a third channel is driven with symbols of the inner
+For the last three cases a third channel is driven with symbols of the inner
 16-QAM square whose error words the testbench chooses, so that the model's
-variance lands exactly on each threshold.
+variance lands exactly on each threshold or stays at the level chosen.
