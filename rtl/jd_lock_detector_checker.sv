@@ -13,6 +13,7 @@ module jd_lock_detector_checker
     input logic        bank_write_s5,
     input channel_t    bank_write_channel_s5,
     input lock_ctx_t   next_s5,
+    input logic        tick_s5,
     input lock_event_t lock_registers_event_s5
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -79,6 +80,12 @@ module jd_lock_detector_checker
       && next_s5.moment == (lock_registers_event_s5.acquired ? '0 : '1))
   else $error("lock event does not match the written lock state");
 
+  // Lose the lock only at a tick
+  loss_at_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_registers_event_s5.valid && lock_registers_event_s5.lost |-> tick_s5)
+  else $error("lock lost on a symbol that is not a tick");
+
 endmodule
 
 bind jd_lock_detector jd_lock_detector_checker u_checker (
@@ -91,5 +98,6 @@ bind jd_lock_detector jd_lock_detector_checker u_checker (
     .bank_write_s5           (bank_write_s5),
     .bank_write_channel_s5   (info[5].channel),
     .next_s5                 (next_s5),
+    .tick_s5                 (info[5].tick),
     .lock_registers_event_s5 (lock_registers_event_s5)
 );
