@@ -431,21 +431,25 @@ def phase_error(w_i, w_q, config, flags, locked=0):
 
 
 def winner_config(config, flags):
-    """Configuration of a classified blind pass, as if its winner were announced."""
+    """Configuration of a blind pass under frame lock, as if its known
+    constellation, or QPSK while none is known, were announced."""
     winner = Config()
     winner.__dict__.update(config.__dict__)
-    winner.mode = flags["class_constellation"] + MODE_QPSK
+    if flags.get("class_applied"):
+        winner.mode = flags["class_constellation"] + MODE_QPSK
+    else:
+        winner.mode = MODE_QPSK
     return winner
 
 
 def blind_coasts(config, flags):
     return (config.mode == MODE_BLIND and bool(flags.get("frame_lock")) and not flags.get("pilot")
-            and not flags.get("class_applied"))
+            and bool(flags.get("class_window")))
 
 
 def blind_error(w_i, w_q, config, flags, locked=0):
-    """Error word with a blind channel's payload coasting until its verdict
-    applies, and the winner's decisions after it."""
+    """Error word of a blind channel: coasting over the classification window,
+    the known constellation's decisions elsewhere and QPSK while none is known."""
     if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
         return phase_error(w_i, w_q, config, flags, locked)
     if blind_coasts(config, flags):
@@ -454,8 +458,9 @@ def blind_error(w_i, w_q, config, flags, locked=0):
 
 
 def blind_lock_update(state, error, count, config, flags, loop_hold=0):
-    """Lock detector with a blind channel's coasting payload left out and its
-    classified payload judged with the winner's thresholds."""
+    """Lock detector of a blind channel: the default context without frame
+    lock, nothing over the window, and otherwise the thresholds of the known
+    constellation or of QPSK."""
     if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
         return lock_update(state, error, count, config, flags, loop_hold)
     if blind_coasts(config, flags):
@@ -709,7 +714,7 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     if position is None or position >= PILOT_LENGTH or state.handed_off:
         return None
     blocks = 1 << config.freq_blocks_log2
-    if state.blocks < 1 or state.blocks > blocks:
+    if state.blocks < 1:
         return None
     z = strip_pilot(rotated_i >> 4, rotated_q >> 4, PILOT_QUADRANTS[position], 12)
     if position == 0:
@@ -728,7 +733,7 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     state.freq_sum = (clamp(state.freq_sum[0] + (real >> 6), -limit, limit),
                       clamp(state.freq_sum[1] + (imag >> 6), -limit, limit))
     state.freq_previous = z
-    if position != 35 or state.blocks != blocks or not locked_after or loop_hold:
+    if position != 35 or state.blocks < blocks or not locked_after or loop_hold:
         return None
 
     # Normalize and take the angle
@@ -828,7 +833,7 @@ class ChannelModel:
         if handoff is not None:
             derotator_write_handoff(self.derotator, handoff[0], handoff[1])
         class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
-                                    config.freq_blocks_log2, rotated_i, rotated_q)
+                                    rotated_i, rotated_q)
         if class_event is not None:
             self.note_verdict(class_event)
         phase_lock = self.lock.locked

@@ -150,39 +150,41 @@ class ClassTrack:
     def __init__(self):
         self.constellation = 0
         self.known = False
-        self.applied = False
+        self.armed = False
         self.window = ClassifierState()
         self.winner = None
 
 
-def classification_pass(frame, flags, mode, freq_blocks_log2):
-    """A payload pass of a classified frame, judged on the track word the pass read."""
-    return (mode == MODE_BLIND and bool(flags["frame_lock"]) and frame.handed_off
-            and frame.blocks > (1 << freq_blocks_log2))
+def window_open(track, flags, mode):
+    """A pass of a classified frame, judged on the track word the pass read."""
+    return mode == MODE_BLIND and bool(flags["frame_lock"]) and track.armed
 
 
-def frame_pass(track, frame, flags, mode, freq_blocks_log2, symbol_i, symbol_q):
-    """Class flags and classifier work of one frame pass. Sets class_applied
-    and class_constellation in flags from the stored fields and returns the
-    class event of a verdict pass, else None."""
+def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
+    """Class flags and classifier work of one frame pass. Sets class_window,
+    class_applied and class_constellation in flags from the word the pass
+    read, and returns the class event of a verdict pass, else None."""
     locked = bool(flags["frame_lock"])
     position = flags["frame_position"]
+    classified = window_open(track, flags, mode)
 
     # Flags from the word the pass read
+    flags["class_window"] = 0
+    flags["class_applied"] = 0
+    flags["class_constellation"] = 0
     if mode in ANNOUNCED and locked:
         flags["class_applied"] = 1
         flags["class_constellation"] = ANNOUNCED[mode]
     elif mode == MODE_BLIND and locked:
-        flags["class_applied"] = int(track.applied and position != 0)
+        inside = classified and FIRST_POSITION <= position <= STORE_POSITION
+        flags["class_window"] = int(inside)
+        flags["class_applied"] = int(track.known and not inside)
         flags["class_constellation"] = track.constellation
-    else:
-        flags["class_applied"] = 0
-        flags["class_constellation"] = 0
 
     # Window, verdict and store passes
     event = None
     store = False
-    if classification_pass(frame, flags, mode, freq_blocks_log2):
+    if classified:
         if position == FIRST_POSITION:
             track.window = ClassifierState()
         if FIRST_POSITION <= position < VERDICT_POSITION:
@@ -197,18 +199,17 @@ def frame_pass(track, frame, flags, mode, freq_blocks_log2, symbol_i, symbol_q):
         elif position == STORE_POSITION:
             store = True
 
-    # Track bank update, rows in order
+    # Class fields of the track word
     if mode in ANNOUNCED:
         track.constellation = ANNOUNCED[mode]
         track.known = True
-        track.applied = False
-    elif mode != MODE_BLIND or not locked:
-        track.applied = False
-    elif store:
-        if track.winner is not None:
-            track.constellation = track.winner
-            track.known = True
-        track.applied = track.known
+    elif store and track.winner is not None:
+        track.constellation = track.winner
+        track.known = True
+
+    # Arm at a frame start after the handoff, disarm without frame lock
+    if not locked:
+        track.armed = False
     elif position == 0:
-        track.applied = False
+        track.armed = bool(frame.handed_off)
     return event
