@@ -26,6 +26,17 @@ EVENT_AMBIGUITY = 0x20
 # its own logged cycle is at least c + 1.
 WRITE_TO_SAMPLE = 1
 
+# A class event reaches the registers within these bounds of the handshake of
+# the verdict's sample (issue after 3, gain control 6, timing 12, frame sync
+# 14), the upper one allowing for a full ingress queue.
+REPORT_EARLIEST = 35
+REPORT_LATEST = REPORT_EARLIEST + 160
+
+# A W1C write logged at cycle c has its write cycle at c + 1. A report
+# arriving two cycles before the write cycle or later keeps its bit.
+W1C_WRITE_CYCLE = 1
+W1C_KEEPS = -2
+
 # A phase detector report reaches SCURVE_SUM well within this many cycles of
 # the sample's handshake, including the wait of a full ingress queue.
 SCURVE_QUIET = 256
@@ -33,6 +44,62 @@ SCURVE_QUIET = 256
 
 class ModelError(Exception):
     pass
+
+
+# Ingress commit record, one per channel
+RECORD_IDLE, RECORD_SCHEDULED, RECORD_WINDOW = range(3)
+RECORD_MODULO = 64
+
+
+def record_negative(distance):
+    return bool(distance % RECORD_MODULO & (RECORD_MODULO >> 1))
+
+
+class CommitRecord:
+    """State and 6-bit count of the ingress commit record."""
+
+    def __init__(self):
+        self.state = RECORD_IDLE
+        self.count = 0
+
+    def clear(self):
+        self.state = RECORD_IDLE
+        self.count = 0
+
+    def applies(self, commit, sample_count):
+        """A sample queued with COMMIT reading 1 applies in SCHEDULED once its
+        count is not before the request's."""
+        return (bool(commit) and self.state == RECORD_SCHEDULED
+                and not record_negative(sample_count - self.count))
+
+    def queue(self, commit, sample_count):
+        """Update for a queued sample. Returns True when the sample applies."""
+        if self.applies(commit, sample_count):
+            self.state = RECORD_WINDOW
+            self.count = sample_count % RECORD_MODULO
+            return True
+        if self.state == RECORD_WINDOW and record_negative(sample_count - self.count):
+            self.state = RECORD_IDLE
+        return False
+
+    def stale(self, apply_count):
+        pass_count = apply_count - bx.COMMIT_LEAD_SAMPLES
+        return self.state == RECORD_WINDOW and record_negative(pass_count - self.count)
+
+    def request(self, commit, apply_count, applied_now=False):
+        """Take a request if COMMIT reads 1, none is scheduled, no sample
+        applies in the cycle and the request is not stale."""
+        if (not commit or self.state == RECORD_SCHEDULED or applied_now
+                or self.stale(apply_count)):
+            return False
+        self.state = RECORD_SCHEDULED
+        self.count = apply_count % RECORD_MODULO
+        return True
+
+    def commit_cleared(self):
+        """COMMIT reads 0 in SCHEDULED, after a copy by the registers."""
+        if self.state == RECORD_SCHEDULED:
+            self.state = RECORD_IDLE
 
 
 def log(text):
@@ -97,7 +164,7 @@ class Channel:
         self.shadow = dict(CFG_RESET)
         self.active = bx.Config()
         self.sample_count = 0
-        self.commit_apply = None
+        self.record = CommitRecord()
         self.restart_cycle = -1
         self.drain_cycle = -1
         self.shadow_written = []
@@ -115,17 +182,19 @@ class Channel:
 
     def class_event_bits(self):
         """EVENT bits 4 and 5 once idle, and the mask of the bits the logs
-        decide. A W1C write close to a verdict's report may or may not clear it."""
+        decide. The model knows a verdict's arrival only within the report
+        bounds, so a W1C write near it leaves the bit undecided."""
         value = 0
         unknown = 0
         for cycle, bits in self.class_events:
             for bit in (EVENT_CHANGE, EVENT_AMBIGUITY):
                 if not bits & bit:
                     continue
-                clears = [w for w, data in self.event_clears if data & bit]
-                if any(w > cycle + STATUS_LATEST for w in clears):
+                keeps = [w + W1C_WRITE_CYCLE + W1C_KEEPS for w, data in self.event_clears
+                         if data & bit]
+                if any(cycle + REPORT_LATEST < first for first in keeps):
                     continue
-                if any(w >= cycle + STATUS_EARLIEST for w in clears):
+                if any(cycle + REPORT_EARLIEST < first for first in keeps):
                     unknown |= bit
                 else:
                     value |= bit
@@ -217,7 +286,7 @@ class Runner:
 
     def finish_commit(self, channel, cycle, how):
         channel.commit = 0
-        channel.commit_apply = None
+        channel.record.commit_cleared()
         if channel.commit_trace is not None:
             channel.commit_trace["apply"] = (cycle, how)
             channel.commit_trace = None
@@ -261,7 +330,7 @@ class Runner:
         channel.model.clear()
         channel.restart = 0
         channel.sample_count = 0
-        channel.commit_apply = None
+        channel.record.clear()
         channel.last_frame_lock = 0
 
     # Samples
@@ -286,7 +355,8 @@ class Runner:
         channel.last_sample = cycle
         config = channel.active
         commit_pending = channel.commit
-        if channel.commit and channel.commit_apply == channel.sample_count:
+        applied_now = channel.record.queue(channel.commit, channel.sample_count)
+        if applied_now:
             # The applying sample carries the shadow and clears the request
             config = channel.shadow_config()
             channel.active = config
@@ -304,9 +374,9 @@ class Runner:
                 flags = record["flags"]
                 channel.scurve_pilots += int(bool(flags["frame_lock"] and flags["pilot"]))
 
-        # The first symbol that sees the request unlocked or at a frame start schedules the apply
-        if apply_count is not None and channel.commit and channel.commit_apply is None:
-            channel.commit_apply = apply_count
+        # Take the request of a symbol that sees the commit unlocked or at a frame start
+        if apply_count is not None and channel.record.request(channel.commit, apply_count,
+                                                              applied_now):
             if channel.commit_trace is not None:
                 channel.commit_trace["request"] = (cycle, channel.sample_count, record["flags"])
         channel.sample_count = (channel.sample_count + 1) % 256
