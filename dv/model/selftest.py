@@ -760,31 +760,45 @@ def test_blind_channel():
     beats = []
     verdicts = []
     starts = 0
-    coasting = 0
+    handoff_frame = None
+    window = 0
+    tracked = 0
     for count, word in enumerate(words):
+        handed_off = channel.frame.handed_off
         out, _, record = channel.sample_pass(int(word), count % 256, config, 0, 0)
         beats.extend(out)
         if record is None:
             continue
         flags = record["flags"]
         starts += flags["frame_start"]
-        if flags["frame_lock"] and not flags["pilot"] and not flags["class_applied"]:
-            check(record["error"] == 0, f"error {record['error']} while coasting")
-            coasting += 1
-        if flags["class_applied"]:
-            check(flags["frame_position"] >= cl.APPLY_POSITION, "verdict applied before position 166")
+        if channel.frame.handed_off and not handed_off:
+            handoff_frame = starts
+        payload = flags["frame_lock"] and not flags["pilot"]
+        position = flags["frame_position"]
+        if flags["class_window"]:
+            check(record["error"] == 0, f"error {record['error']} in the window")
+            check(cl.FIRST_POSITION <= position <= cl.STORE_POSITION, f"window at {position}")
+            check(not flags["class_applied"], "window and applied together")
+            window += 1
+        elif payload:
+            tracked += int(record["error"] != 0)
         if record["class_event"] is not None:
+            check(position == cl.VERDICT_POSITION, f"verdict at position {position}")
             verdicts.append((starts, record["class_event"]["constellation"]))
 
-    # Each verdict after the first names the frame it was found in. The first
-    # window starts from the phase the pilots alone have set and is only reported.
+    # The first verdict comes in the frame after the one that carried the handoff
+    check(handoff_frame is not None, "no frequency handoff")
     check(len(verdicts) >= 4, f"{len(verdicts)} verdicts")
+    check(verdicts[0][0] == handoff_frame + 1,
+          f"first verdict in frame {verdicts[0][0]}, handoff in frame {handoff_frame}")
+    check(window == 130 * len(verdicts), f"{window} window symbols for {len(verdicts)} verdicts")
+    check(tracked > 2 * fm.PAYLOAD_LENGTH, f"{tracked} tracked payload symbols")
+
+    # Every verdict, the first included, names the frame it was found in
     first_frame = 1
-    for frame, winner in verdicts[1:]:
+    for frame, winner in verdicts:
         check(fm.CONSTELLATIONS[winner] == sent[first_frame + frame],
               f"frame {frame} called {fm.CONSTELLATIONS[winner]}, sent {sent[first_frame + frame]}")
-    first = (f"first classified frame called {fm.CONSTELLATIONS[verdicts[0][1]]}, "
-             f"sent {sent[first_frame + verdicts[0][0]]}")
 
     # Every payload beat of a classified frame carries that frame's winner
     called = dict(verdicts)
@@ -796,8 +810,254 @@ def test_blind_channel():
             check((tuser >> 2) & 3 == called[frame], f"beat of frame {frame} in {(tuser >> 2) & 3}")
             checked += 1
     check(checked > 3 * fm.PAYLOAD_LENGTH, f"{checked} payload beats checked")
-    return (f"{len(verdicts) - 1} frames called as sent, {first}, {coasting} coasting symbols at "
-            f"error 0, {checked} payload beats in their frame's winner")
+    return (f"{len(verdicts)} frames called as sent from the frame after the handoff, {window} "
+            f"window symbols at error 0, {tracked} tracked payload symbols, {checked} payload "
+            f"beats in their frame's winner")
+
+
+class FakeFrame:
+    def __init__(self):
+        self.handed_off = False
+
+
+def class_flags(locked, position):
+    return {"frame_lock": int(locked), "frame_position": position}
+
+
+# Track bank fields of the classifier: armed, kept class fields and the flag table
+def test_class_track():
+    track = cl.ClassTrack()
+    frame = FakeFrame()
+    zero = (0, 0)
+
+    # Locked blind frame before the handoff: no window, QPSK not applied
+    for position in range(0, 200):
+        flags = class_flags(True, position)
+        check(cl.frame_pass(track, frame, flags, cl.MODE_BLIND, *zero) is None, "event unarmed")
+        check((flags["class_window"], flags["class_applied"]) == (0, 0), f"flags at {position}")
+    check(not track.armed, "armed without a handoff")
+
+    # Handoff in mid-frame arms only at the next frame start
+    frame.handed_off = True
+    flags = class_flags(True, 300)
+    cl.frame_pass(track, frame, flags, cl.MODE_BLIND, *zero)
+    check(not track.armed and flags["class_window"] == 0, "armed before the frame start")
+    cl.frame_pass(track, frame, class_flags(True, 0), cl.MODE_BLIND, *zero)
+    check(track.armed, "not armed by the frame start after the handoff")
+
+    # Classified frame of clean 16-QAM symbols
+    source = fm.NoiseSource(5)
+    w_i, w_q, _ = window_words(source, "16QAM")
+    events = []
+    seen = {}
+    for position in range(1, 200):
+        flags = class_flags(True, position)
+        k = position - cl.FIRST_POSITION
+        value = (int(w_i[k]), int(w_q[k])) if 0 <= k < cl.WINDOW else zero
+        event = cl.frame_pass(track, frame, flags, cl.MODE_BLIND, *value)
+        if event is not None:
+            events.append((position, event))
+        seen[position] = (flags["class_window"], flags["class_applied"], flags["class_constellation"])
+    check(len(events) == 1 and events[0][0] == cl.VERDICT_POSITION, f"events {events}")
+    check(events[0][1]["constellation"] == 2 and not events[0][1]["change"], f"event {events[0]}")
+    check(seen[35] == (0, 0, 0) and seen[36] == (1, 0, 0) and seen[165] == (1, 0, 0),
+          f"window flags {seen[35]} {seen[36]} {seen[165]}")
+    check(seen[166] == (0, 1, 2), f"flags at 166 {seen[166]}")
+
+    # Loss of lock and detection keep the class fields but disarm
+    flags = class_flags(False, 0)
+    cl.frame_pass(track, frame, flags, cl.MODE_BLIND, *zero)
+    check(flags["class_applied"] == 0 and flags["class_constellation"] == 0, f"unlocked {flags}")
+    check(not track.armed and track.known and track.constellation == 2, "class fields lost")
+    frame.handed_off = False
+    flags = class_flags(True, 40)
+    cl.frame_pass(track, frame, flags, cl.MODE_BLIND, *zero)
+    check((flags["class_window"], flags["class_applied"], flags["class_constellation"]) == (0, 1, 2),
+          f"reacquired flags {flags}")
+
+    # Unused modes carry zero flags and keep the fields
+    flags = class_flags(True, 40)
+    cl.frame_pass(track, frame, flags, 6, *zero)
+    check((flags["class_applied"], flags["class_constellation"]) == (0, 0), f"mode 6 flags {flags}")
+    check(track.known and track.constellation == 2, "mode 6 changed the fields")
+
+    # An announced mode writes its constellation, even without frame lock
+    announced = cl.ClassTrack()
+    flags = class_flags(False, 10)
+    cl.frame_pass(announced, frame, flags, 4, *zero)
+    check(announced.known and announced.constellation == 3, "announced 64-QAM not stored")
+    flags = class_flags(True, 40)
+    cl.frame_pass(announced, frame, flags, cl.MODE_BLIND, *zero)
+    check(flags["class_applied"] == 1 and flags["class_constellation"] == 3,
+          f"blind after announced {flags}")
+    return ("armed at the frame start after the handoff, window flags at 36 to 165, verdict at "
+            "164 applied from 166, class fields kept through loss of lock and unused modes, "
+            "announced constellation known")
+
+
+# Frequency handoff at the first pilot 35 with blocks at least B
+def handoff_block(log2_change, change_block, hold_blocks, frames=10):
+    state = bx.FrameState()
+    config = bx.Config(mode_word=0x00000620 | (2 << 12))
+    handoffs = []
+    for block in range(0, frames):
+        state.blocks = min(block, 15)
+        if block == change_block:
+            config.freq_blocks_log2 = log2_change
+        for position in range(bx.PILOT_LENGTH):
+            angle = 2 * np.pi * 0.01 * (block * bx.FRAME_LENGTH + position)
+            i = int(round(4096 * np.cos(angle + np.pi / 4)))
+            q = int(round(4096 * np.sin(angle + np.pi / 4)))
+            label = bx.PILOT_QUADRANTS[position]
+            i, q = [(i, q), (q, -i), (-i, -q), (-q, i)][label]
+            i, q = [(i, q), (-q, i), (-i, -q), (q, -i)][label]
+            hold = int(block in hold_blocks)
+            result = bx.freq_estimate(state, position, position, i, q, config, hold, True)
+            if result is not None:
+                handoffs.append((block, position, result[0]))
+    return handoffs
+
+
+def test_freq_handoff():
+    constant = handoff_block(2, -1, ())
+    lowered = handoff_block(0, 3, ())
+    raised = handoff_block(3, 3, ())
+    held = handoff_block(2, -1, (4, 5))
+    check([h[:2] for h in constant] == [(4, 35)], f"B = 4 hands off at {constant}")
+    check([h[:2] for h in lowered] == [(3, 35)], f"B lowered to 1 in block 3 hands off at {lowered}")
+    check([h[:2] for h in raised] == [(8, 35)], f"B raised to 8 in block 3 hands off at {raised}")
+    check([h[:2] for h in held] == [(6, 35)], f"held through blocks 4 and 5 hands off at {held}")
+
+    # Saturate the 22-bit sum on a long hold
+    state = bx.FrameState()
+    config = bx.Config(mode_word=0x00000620)
+    state.blocks = 1
+    limit = (1 << 21) - 1
+    for position in range(bx.PILOT_LENGTH):
+        label = bx.PILOT_QUADRANTS[position]
+        i, q = [(32767, 32767), (32767, -32768), (-32768, -32768), (-32768, 32767)][label]
+        bx.freq_estimate(state, position, position, i, q, config, 1, True)
+    for _ in range(80):
+        for position in range(1, bx.PILOT_LENGTH):
+            label = bx.PILOT_QUADRANTS[position]
+            i, q = [(32767, 32767), (32767, -32768), (-32768, -32768), (-32768, 32767)][label]
+            bx.freq_estimate(state, position, position, i, q, config, 1, True)
+    check(max(abs(v) for v in state.freq_sum) == limit, f"sum {state.freq_sum}")
+    return ("B = 4 at block 4, lowered to 1 in block 3 at block 3, raised to 8 in block 3 at "
+            "block 8, held through blocks 4 and 5 at block 6, sum saturated at 2^21 - 1")
+
+
+# Lock detector of a blind channel under and without frame lock
+def test_blind_lock():
+    config = bx.Config(mode_word=0x00000620)
+    qpsk = bx.Config(mode_word=0x00000621)
+    payload = {"frame_lock": 1, "pilot": 0, "pilot_label": 0, "class_window": 0,
+               "class_applied": 0, "class_constellation": 2}
+    blind = bx.LockState()
+    reference = bx.LockState()
+    events = []
+    for n in range(1500):
+        error = 20 if n % 2 else -20
+        event = bx.blind_lock_update(blind, error, n % 256, config, payload)
+        check(event == bx.lock_update(reference, error, n % 256, qpsk, payload),
+              f"symbol {n} differs from the QPSK detector")
+        events.append(event)
+    check(vars(blind) == vars(reference) and blind.locked, "unknown constellation not judged as QPSK")
+
+    # The window leaves the word alone
+    before = vars(blind).copy()
+    window = dict(payload, class_window=1)
+    for n in range(200):
+        check(bx.blind_lock_update(blind, 400, n % 256, config, window) is None, "event in window")
+        check(bx.blind_error(2896, 0, config, window) == 0, "nonzero error in the window")
+    check(vars(blind) == before, "window changed the lock word")
+
+    # Known winner uses its own thresholds
+    known = dict(payload, class_applied=1)
+    winner = bx.Config(mode_word=0x00000623)
+    twin = bx.LockState()
+    twin.__dict__.update(vars(blind))
+    for n in range(300):
+        check(bx.blind_lock_update(blind, 60, n % 256, config, known)
+              == bx.lock_update(twin, 60, n % 256, winner, known), f"16-QAM symbol {n}")
+
+    # Without frame lock the default context is written
+    unlocked = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    bx.blind_lock_update(blind, 0, 0, config, unlocked)
+    check(vars(blind) == vars(bx.LockState()), f"unlocked word {vars(blind)}")
+    return ("unknown constellation judged with QPSK thresholds and locks, window writes nothing, "
+            "known winner with its own, default context without frame lock")
+
+
+# Ingress commit record, row by row
+def test_commit_record():
+    import run_model as rm
+    record = rm.CommitRecord()
+    check(record.request(1, 40), "request not taken in IDLE")
+    check(record.state == rm.RECORD_SCHEDULED and record.count == 40, "not SCHEDULED")
+    check(not record.request(1, 50), "second request taken while SCHEDULED")
+    check(not record.queue(1, 39), "sample before the apply count applied")
+    check(record.queue(1, 42), "late sample within 32 not applied")
+    check(record.state == rm.RECORD_WINDOW and record.count == 42, "not WINDOW")
+
+    # Stale and fresh requests inside the window
+    check(not record.request(1, 42 - 1 + rm.bx.COMMIT_LEAD_SAMPLES), "stale request taken")
+    check(record.state == rm.RECORD_WINDOW, "stale request changed the record")
+    for count in range(43, 42 + 32):
+        record.queue(0, count)
+    check(record.state == rm.RECORD_WINDOW, "window closed early")
+    record.queue(0, 42 + 32)
+    check(record.state == rm.RECORD_IDLE, "window open after its 32nd sample")
+    record.state, record.count = rm.RECORD_WINDOW, 42
+    check(record.request(1, 43 + rm.bx.COMMIT_LEAD_SAMPLES), "fresh request refused")
+    check(not record.request(0, 200), "request taken with COMMIT clear")
+
+    # COMMIT cleared, a clear and a request in the cycle of an apply
+    record.commit_cleared()
+    check(record.state == rm.RECORD_IDLE, "SCHEDULED kept with COMMIT clear")
+    record.state = rm.RECORD_WINDOW
+    record.clear()
+    check(record.state == rm.RECORD_IDLE, "clear left the record")
+    check(not record.request(1, 10, applied_now=True), "request taken in the cycle of an apply")
+    check(record.request(1, 250) and record.queue(1, 250 + 256), "count taken modulo 64")
+    return "IDLE, SCHEDULED and WINDOW rows, stale and fresh requests, late samples, clear"
+
+
+# Register-side copies, restart and W1C timing of EVENT
+def test_commit_copies():
+    import run_model as rm
+    host = [(20, "W", 0x10C4, 0x623, 0), (30, "W", 0x10C0, 0x100, 0),
+            (40, "W", 0x1100, 0x001, 0), (50, "W", 0x1104, 0x622, 0), (60, "W", 0x1100, 0x101, 0),
+            (70, "W", 0x1104, 0x621, 0), (80, "W", 0x1100, 0x100, 0)]
+    runner = rm.Runner([], host, {"reset_cycles": ""})
+    runner.run()
+    check(runner.channels[3].active.mode == bx.MODE_16QAM, "disabled commit not copied")
+    check(runner.channels[4].active.mode == bx.MODE_QPSK, "commit pending at disable not copied")
+    applied = [trace["apply"] for trace in runner.commits]
+    check(applied == [(30, "copied while disabled"), (80, "copied while disabled")],
+          f"copies {applied}")
+
+    # Restart forgets the record
+    channel = runner.channels[5]
+    channel.record.state, channel.record.count = rm.RECORD_WINDOW, 7
+    channel.commit = 1
+    channel.restart = 1
+    runner.clear(channel, 100)
+    check(channel.record.state == rm.RECORD_IDLE and channel.commit == 0, "restart kept the record")
+
+    # Report two cycles before the write cycle or later keeps its bit
+    channel = rm.Channel(0)
+    verdict = 1000
+    channel.class_events = [(verdict, rm.EVENT_AMBIGUITY)]
+    cases = ((rm.REPORT_EARLIEST + 2, (rm.EVENT_AMBIGUITY, 0x30), "earliest report at W-2 cleared"),
+             (rm.REPORT_EARLIEST + 3, (0, 0x10), "report that may arrive at W-3 decided"),
+             (rm.REPORT_LATEST + 2, (0, 0x10), "report that may arrive at W-2 decided"),
+             (rm.REPORT_LATEST + 3, (0, 0x30), "latest report at W-3 kept"))
+    for distance, expected, text in cases:
+        channel.event_clears = [(verdict + distance - rm.W1C_WRITE_CYCLE, 0x3F)]
+        check(channel.class_event_bits() == expected, f"{text}: {channel.class_event_bits()}")
+    return ("copy on a COMMIT written while disabled and on ENABLE written to 0, restart clears "
+            "the record, EVENT kept from W-2 and cleared from W-3")
 
 
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
@@ -805,7 +1065,9 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
          test_run_model, test_lock_hold, test_farrow, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
-         test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel]
+         test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
+         test_class_track, test_freq_handoff, test_blind_lock, test_commit_record,
+         test_commit_copies]
 
 
 def main():
