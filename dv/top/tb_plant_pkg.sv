@@ -193,6 +193,7 @@ package tb_plant_pkg;
     real esn0_sequence[$];
     longint payload_esn0_frame;
     real payload_esn0_db;
+    real window_turn;
 
     // State
     real pulse_table[PULSE_POINTS];
@@ -237,6 +238,7 @@ package tb_plant_pkg;
       mute_length = -1;
       payload_esn0_frame = -1;
       payload_esn0_db = 0.0;
+      window_turn = 0.0;
       symbols_made = 0;
       samples_made = 0;
       phase_noise = 0.0;
@@ -334,6 +336,17 @@ package tb_plant_pkg;
         label = data_rng.below(1 << bits_per_symbol(constellation));
       end
       map_label(constellation, label, re, im);
+
+      // Turn the classification window of the set-apart frame
+      if (window_turn != 0.0 && frame_number(
+              symbols_made
+          ) == payload_esn0_frame && position >= PILOT_LENGTH &&
+              position < PILOT_LENGTH + 130) begin
+        real turned_re;
+        turned_re = re * $cos(window_turn) - im * $sin(window_turn);
+        im = re * $sin(window_turn) + im * $cos(window_turn);
+        re = turned_re;
+      end
       ring_re[int'(symbols_made%SYMBOL_RING)] = re;
       ring_im[int'(symbols_made%SYMBOL_RING)] = im;
       sent_label.push_back(byte'(label));

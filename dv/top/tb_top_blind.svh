@@ -40,8 +40,7 @@ function automatic longint sample_at(input tb_carrier carrier, input int frame, 
 endfunction
 
 // Check the frames of a blind channel from one transmitted frame on. A frame that matches no
-// transmitted frame counts as called wrong. With +first_misses=1 the first checked frame is only
-// printed, because its window starts from the phase that the pilots alone have set.
+// transmitted frame counts as called wrong.
 task automatic check_blind_frames(input int channel, input longint first_frame,
                                   input int frames_needed, input int misses_allowed,
                                   input real limit);
@@ -50,7 +49,6 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
   int sent;
   int reported;
   int order;
-  bit excused;
   bit seen[int];
   longint frame;
   checked = 0;
@@ -62,12 +60,10 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
     if (frame < first_frame) continue;
     sent = matched_constellations[channel][i];
     reported = matched_reported[channel][i];
-    excused = order == 1 && plusarg_int("first_misses", 0) > 0;
     $display(
-        "blind: channel %0d frame %0d checked (transmitted frame %0d) sent %s, reported %s, %0d label errors%s",
+        "blind: channel %0d frame %0d checked (transmitted frame %0d) sent %s, reported %s, %0d label errors",
         channel, order, frame, constellation_name(sent), constellation_name(reported),
-        matched_errors[channel][i], excused ? ", first frame excused" : "");
-    if (excused) continue;
+        matched_errors[channel][i]);
     checked++;
     blind_frames++;
     blind_confusion[sent][reported]++;
@@ -106,7 +102,6 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
     for (int i = 0; i < matched_order[channel].size(); i++) begin
       if (matched_order[channel][i] < n) u--;
     end
-    excused = n == 1 && plusarg_int("first_misses", 0) > 0;
     sent = -1;
     reported = -1;
     if (u >= 0 && u < unmatched_starts[channel].size() && symbol_shift_known[channel]) begin
@@ -115,11 +110,9 @@ task automatic check_blind_frames(input int channel, input longint first_frame,
       reported = unmatched_reported[channel][u];
     end
     $display(
-        "blind: channel %0d frame %0d checked matches no transmitted frame, sent %s, reported %s%s",
+        "blind: channel %0d frame %0d checked matches no transmitted frame, sent %s, reported %s",
         channel, n, sent < 0 ? "unknown" : constellation_name(sent),
-        reported < 0 ? "unknown" : constellation_name(reported),
-        excused ? ", first frame excused" : "");
-    if (excused) continue;
+        reported < 0 ? "unknown" : constellation_name(reported));
     checked++;
     blind_frames++;
     misses++;
@@ -389,11 +382,13 @@ task automatic scenario_blind_ambiguous();
   queue_frames(carrier, CONST_16QAM, 30);
   carrier.payload_esn0_frame = longint'(low_frame);
   carrier.payload_esn0_db = plusarg_real("low_esn0", 0.0);
+  carrier.window_turn = plusarg_real("low_turn", 0.0) * PI / 180.0;
   start_blind_channel(channel, 0);
   skip_frames[channel]  = plusarg_int("skip", 1);
   frame_report[channel] = 1;
-  $display("blind ambiguity: channel %0d sends 16-QAM, frame %0d QPSK at %0.1f dB", channel,
-           low_frame, carrier.payload_esn0_db);
+  $display(
+      "blind ambiguity: channel %0d sends 16-QAM, frame %0d QPSK at %0.1f dB, window turned %0.1f degrees",
+      channel, low_frame, carrier.payload_esn0_db, carrier.window_turn * 180.0 / PI);
   run_source(0);
 
   // Clear the events of acquisition before the low frame
