@@ -473,6 +473,7 @@ LOCK_THRESHOLDS = {MODE_QPSK: (819, 200, 1434), MODE_8PSK: (287, 130, 389),
                    MODE_16QAM: (102, 130, 328), MODE_64QAM: (48, 48, 102)}
 ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 100, 328), MODE_64QAM: (900, 48, 102)}
 LOCK_TICK = 64
+LOSS_TICKS = 3
 
 
 class LockState:
@@ -517,11 +518,11 @@ def lock_update(state, error, count, config, flags, loop_hold=0):
     else:
         if not loud:
             state.count = 0
-        elif state.count == 15:
+        elif tick and state.count == LOSS_TICKS - 1:
             state.locked = 0
             state.count = 0
             event = "lost"
-        else:
+        elif tick:
             state.count += 1
 
     # Smooth, and restart the averages at a change of decision set

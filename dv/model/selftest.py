@@ -989,6 +989,43 @@ def test_blind_lock():
             "known winner with its own, default context without frame lock")
 
 
+# Loss of lock at the third loud tick in a row
+def test_lock_loss():
+    config = bx.Config(mode_word=0x00000624)
+    flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    lock = bx.LockState()
+    lock.locked = 1
+    lock.moment = 4095
+    lost = None
+    for n in range(1, 400):
+        if bx.lock_update(lock, 124, n % 256, config, flags) == "lost":
+            lost = n
+            break
+    check(lost == 3 * bx.LOCK_TICK, f"lost at symbol {lost}, third tick {3 * bx.LOCK_TICK} expected")
+
+    # Five clipped symbols at 64-QAM from a quiet word keep the lock
+    lock = bx.LockState()
+    lock.locked = 1
+    lock.moment = 60
+    for n in range(1, 2000):
+        error = 124 if 100 <= n < 105 else 0
+        check(bx.lock_update(lock, error, n % 256, config, flags) is None, f"event at symbol {n}")
+
+    # The real-arithmetic detector loses at the same tick
+    detector = fm.LockDetector(1, "64QAM", False)
+    detector.locked[:] = True
+    detector.moment[:] = 1.0
+    lost_float = None
+    for n in range(1, 400):
+        _, gone = detector.update(np.array([31 / 32]), n)
+        if gone[0]:
+            lost_float = n
+            break
+    check(lost_float == 3 * fm.LockDetector.TICK, f"real-arithmetic loss at symbol {lost_float}")
+    return (f"loud word loses the lock at symbol {lost}, the third tick, in both models, and a "
+            f"burst of five clipped 64-QAM symbols keeps it")
+
+
 # Ingress commit record, row by row
 def test_commit_record():
     import run_model as rm
@@ -1066,7 +1103,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_run_model, test_lock_hold, test_farrow, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
-         test_class_track, test_freq_handoff, test_blind_lock, test_commit_record,
+         test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies]
 
 
