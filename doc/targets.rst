@@ -692,8 +692,49 @@ score rounds.
 
 Because both draw the same noise, the shares match the chapter's to within a
 few frames. They measure the classifier alone, with the residual phase of the
-study. The identification rate of the whole channel, with the loop coasting
-through the window, is measured on the design by the ``top_blind_cycle``
-scenario (``make build/top/top_blind_cycle/result``), which prints its
-confusion matrix. That scenario has not been run against a design that
-contains the classifier yet.
+study.
+
+The identification rate of the whole channel on the design is measured by the
+``top_blind_cycle`` scenario (``make build/top/top_blind_cycle/result``). Its
+eight blind channels cycle QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and
+23 dB, and the loop coasts only over each frame's classification window. One
+run (seed 86) checked 180 frames and printed this confusion matrix:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transmitted
+     - QPSK
+     - 8PSK
+     - 16-QAM
+     - 64-QAM
+   * - QPSK
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 8PSK
+     - 0
+     - 43
+     - 1
+     - 0
+   * - 16-QAM
+     - 0
+     - 0
+     - 40
+     - 0
+   * - 64-QAM
+     - 1
+     - 0
+     - 1
+     - 46
+
+The run identified 174 of 180 frames (96.67 %), which meets the 96.40 % of
+the parameter chapter's worst point. A frame whose labels match no
+transmitted frame counts as a miss and is placed in the matrix by the symbol
+shift of the matched frames, so the diagonal holds three such misses (two
+64-QAM and one QPSK frame). Four of the six misses are the first classified
+frame of a channel, each a 64-QAM frame at 23 dB. The scenario still fails,
+because channels 1 and 7 report one and two slips after frames called wrong
+(see the known failures). The beats of the run were bit-exact against the
+model with the loss rule of this branch's lock detector.

@@ -440,23 +440,29 @@ Blind channels
 --------------
 
 A blind channel (CFG_MODE constellation mode 0) is never told its payload
-constellation. From pilot block B+1 after frame lock, B being the pilot
-blocks of the frequency estimate, the classifier scores the first 128 payload
-symbols of every frame, and the winner applies from frame position 166 to the
-end of the frame and, through the hold buffer, to every payload beat. The blind scenarios check, on every
-checked frame of a blind channel, that the constellation reported in TUSER is
-the transmitted one, that a frame called right carries it on every payload
-beat, and that its payload symbol error rate stays under the scenario's limit.
-A frame that matches no transmitted frame counts as called wrong, and it
-enters the confusion matrix under the constellation sent at its place, which
-the symbol shift of the matched frames gives. The first locked frame is
-skipped, because it carries the frequency handoff and is not classified.
+constellation. Its frequency handoff comes at pilot 35 of block B after frame
+lock, B being the pilot blocks of the frequency estimate, and every frame that
+starts after the handoff is classified. The classifier scores the first 128
+payload symbols of the frame while the loop coasts over the window (frame
+positions 36 to 165), and the winner applies from position 166 to the end of
+the frame and, through the hold buffer, to every payload beat. Outside the
+window the loop tracks with the channel's latest winner, or with QPSK until
+it has one. The blind scenarios check, on every checked frame of a blind
+channel, that the constellation reported in TUSER is the transmitted one, that
+a frame called right carries it on every payload beat, and that its payload
+symbol error rate stays under the scenario's limit. A channel's first
+classified frame is checked like every other. A frame that matches no
+transmitted frame counts as called wrong, and it enters the confusion matrix
+under the constellation sent at its place, which the symbol shift of the
+matched frames gives. The first locked frame is skipped, because it carries
+the frequency handoff and is not classified.
 
 Each blind scenario also writes ``registers.log``, and the comparison checks
 STATUS, CLASS_COUNT, SNR and FREQ of every blind channel bit for bit against
 ``status.log``, and EVENT bits 4 and 5 where the model can tell them. A W1C
-write of EVENT close to a verdict's report makes those bits unpredictable,
-and they are then left out.
+write of EVENT close to a verdict's report can clear the bit or leave it, as
+the interface gives for a report two or three cycles before the write cycle,
+and the bit is then left out.
 
 .. list-table::
    :header-rows: 1
@@ -475,12 +481,13 @@ and they are then left out.
    * - ``top_blind_8psk``
      - eight blind 8PSK carriers at 20 dB, 50 Msample/s each, from random
        initial phases, channel 0 at exactly 22.5 degrees and channel 1 at
-       67.5 degrees
-     - every checked frame after each channel's first classified frame called
-       8PSK, the first classified frame printed only, STATUS, no slip
+       67.5 degrees (seed 84)
+     - every checked frame called 8PSK, the first classified one included,
+       STATUS, no slip
    * - ``top_blind_8psk_first``
-     - the same run
-     - as above, and the first classified frame of every channel called 8PSK
+     - the same scenario at seed 87, so that other initial phases start the
+       first classified frames
+     - as above
    * - ``top_blind_freq_blocks``
      - a blind channel at a frequency offset of 0.02 with the estimate over
        four pilot blocks (CFG_MODE[13:12] = 2), its constellation changing at
@@ -494,31 +501,65 @@ and they are then left out.
        Es/N0
      - the confusion matrix and the identification rate over all checked
        frames, which must reach the 96.40 % of the parameter chapter's worst
-       point, every constellation checked at least once
+       point, every constellation checked at least once, no slip
    * - ``top_blind_ambiguous``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
        payload at -5 dB
      - EVENT bit 5 raised and CLASS_COUNT changed during frame 4, EVENT bit 4
        clear, STATUS reporting 16-QAM in frame 4, at most the low frame and
        the one after it called wrong
+   * - ``top_blind_ambiguous_turned``
+     - the same carrier, with frame 4 at 25 dB and its window (positions 36
+       to 165) turned 9 degrees clockwise, which gives every candidate a
+       negative sum
+     - as above
    * - ``top_blind_isolation_alone``, ``top_blind_isolation_shared``
      - blind channel 9 cycling 16-QAM, QPSK, 64-QAM and 8PSK, alone at
        80 Msample/s and at 100 Msample/s among 63 channels (every third one
        blind) whose carriers change constellation at random frames and which
        are reconfigured, restarted, drained and disabled at random
      - channel 9's beats identical in both runs (``blind_isolation``), every
-       checked frame after the first classified one called right
+       checked frame called right
 
-In ``top_blind_8psk``, ``top_blind_ambiguous`` and the isolation pair the
-first classified frame of a channel is excused (``+first_misses=1``). Its
-window starts from the phase that the pilots alone have set. The pilot step
-resolves that phase in steps of 22.5 degrees only, and the loop coasts through
-the window, so in the model's runs the window of a channel's first classified
-frame can lie more than 6 degrees off, beyond the classifier's offset and far
-beyond the 1 or 2 degrees rms of the classifier study. ``top_blind_8psk_first`` keeps the check and fails on the
-model as well, so it stands in the known failures. In ``top_blind_ambiguous``
-the frame after the low one also starts from such a phase, because the kept
-16-QAM decisions ran the rest of the low frame at -5 dB.
+The low frame of ``top_blind_ambiguous`` is noise at -5 dB, and nothing in
+the classifier rule makes every sum of such a window negative. In the run at
+seed 95 the 8PSK candidate wins, in the model as in the design, so the
+scenario stands in the known failures. ``top_blind_ambiguous_turned`` reaches
+the ambiguous verdict by the turn instead, which the frame sync unit test uses
+too.
+
+Results on the design
+~~~~~~~~~~~~~~~~~~~~~
+
+The blind, mixed and commit scenarios were run in the simulator against the
+merged design, one at a time (``make build/top/<case>/result``). With the
+model's loss rule equal to that of this branch's lock detector (16 loud
+symbols), every run below was bit-exact against the model, and these
+scenario checks passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Runs
+     - Scenario checks
+   * - ``top_blind_switch_64qam``, ``top_blind_8psk``,
+       ``top_blind_8psk_first``, ``top_blind_freq_blocks``,
+       ``top_blind_ambiguous_turned``, the blind isolation pair and
+       ``blind_isolation``, ``top_mix``, ``top_mix_s2``, ``top_mix_s3``
+     - pass
+   * - ``top_commit_acquire``, ``top_commit_lose``, ``top_restart_commit``
+     - pass
+   * - ``top_blind_ambiguous``
+     - fail, the low frame is called 8PSK with a change event
+   * - ``top_blind_cycle``
+     - fail, 96.67 % identified, but one slip on channel 1 and two on
+       channel 7 after frames called wrong
+
+The model now has the revised loss rule (three loud ticks), and the lock
+detector in this branch does not. The runs whose blind or locked channels
+lose the phase lock then differ in the phase lock flag and the LLRs from the
+first loss on. The known failures list them with the first differing symbol.
 
 Classifier unit test
 --------------------
