@@ -559,7 +559,10 @@ scenario checks passed:
 The model now has the revised loss rule (three loud ticks), and the lock
 detector in this branch does not. The runs whose blind or locked channels
 lose the phase lock then differ in the phase lock flag and the LLRs from the
-first loss on. The known failures list them with the first differing symbol.
+first loss on, while their scenario checks give the same verdicts as above.
+The known failures list them with the first differing symbol. The same
+scenarios run on the Verilator build (``build/top-verilator/<case>/result``)
+gave the same verdicts and the same first differing symbols.
 
 Classifier unit test
 --------------------
