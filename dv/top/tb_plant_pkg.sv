@@ -327,6 +327,8 @@ package tb_plant_pkg;
       int  label;
       real re;
       real im;
+      real turned_re;
+      bit  in_window;
       position = frame_position(symbols_made);
       if (position < PILOT_LENGTH) begin
         constellation = CONST_QPSK;
@@ -338,11 +340,9 @@ package tb_plant_pkg;
       map_label(constellation, label, re, im);
 
       // Turn the classification window of the set-apart frame
-      if (window_turn != 0.0 && frame_number(
-              symbols_made
-          ) == payload_esn0_frame && position >= PILOT_LENGTH &&
-              position < PILOT_LENGTH + 130) begin
-        real turned_re;
+      in_window = frame_number(symbols_made) == payload_esn0_frame && position >= PILOT_LENGTH &&
+          position < PILOT_LENGTH + 130;
+      if (window_turn != 0.0 && in_window) begin
         turned_re = re * $cos(window_turn) - im * $sin(window_turn);
         im = re * $sin(window_turn) + im * $cos(window_turn);
         re = turned_re;
