@@ -21,7 +21,7 @@ First review
      - Covering test or run
    * - Classifier at a 10-degree offset with W = 32 and an unsigned score calls 64-QAM right in only about half the frames at 20 dB, calls QPSK at high SNR 16-QAM, and never sees an 8PSK-to-QPSK change.
      - High
-     - Signed score, an offset of 6 degrees, W = 128 and a margin of 0.25 per order step, with ties to the lower order, fixed from the model's confusion matrix (parameter chapter). The classifier itself is not built yet.
+     - Signed score, an offset of 6 degrees, W = 128 and a margin of 0.25 per order step, with ties to the lower order, fixed from the model's confusion matrix (parameter chapter).
      - ``dv/model/analysis.py`` and the confusion test on the bit-accurate classifier (``make build/model/confusion/result``, targets chapter), ``classifier`` unit test (every candidate, both sides of every margin, ties, no winner), ``top_blind_switch_64qam``, ``top_blind_cycle`` (confusion matrix on the design), ``top_mix``
    * - Hold buffer without a fill state returns never-written or stale symbols after reset and restart, and loses the last K symbols when a channel stops.
      - High
@@ -78,7 +78,7 @@ Second review
    * - A blind 8PSK carrier under the blind 4-QAM decision settles 22.5 degrees off, the pilot rotation rounds to 45 or 90 degrees, and the 8PSK candidate then scores negative in every frame.
      - High
      - A blind channel's pilot angle is resolved in 22.5-degree steps.
-     - ``frame`` unit test (blind rotation in 22.5-degree steps), ``top_blind_8psk`` (eight blind 8PSK carriers from random phases, one at exactly 22.5 degrees, called 8PSK from their second classified frame on). ``top_blind_8psk_first`` asks for the first classified frame as well and fails, in the model too, on the 22.5-degree carrier and one other.
+     - ``frame`` unit test (blind rotation in 22.5-degree steps), ``top_blind_8psk`` (eight blind 8PSK carriers from random phases, one at exactly 22.5 degrees, called 8PSK in every checked frame, the first classified frame included), ``top_blind_8psk_first`` (the same check from other initial phases).
    * - The frequency handoff overwrites the pending phase step in a shared slot on slow carriers, so the frame runs 90 degrees off depending on spacing.
      - High
      - The phase step has its own slot, separate from the frequency handoff.
