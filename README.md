@@ -27,7 +27,7 @@ over AXI4-Lite and raises one interrupt.
   | shadow /  |    |   |  derotator (CORDIC, 24-bit phase)       |   +-----------+
   | active    |    |   |  frame sync, slips, frequency estimate  |         ^
   | config,   |    |   |  phase detector e1..e5, hierarchical,   |   +-----------+
-  | status,   |    |   |  lock detector, SNR                     |-->| hold      |
+  | status,   |    |   |  lock detector, classifier, SNR         |-->| hold      |
   | IRQ       |    |   +-----------------------------------------+   | buffer    |
   +-----------+    |                                                   +-----------+
                    v
@@ -42,14 +42,14 @@ over AXI4-Lite and raises one interrupt.
 | AXI4-Stream input with an ingress queue that lets other channels pass a waiting one, four-cycle same-channel spacing, credits, discard and count of disabled channels | built, tested |
 | Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear | built, tested, bank proved |
 | Gain control with a log-domain gain through a pending slot | built, tested |
-| Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator, Gardner detector, second-order loop | built, tested |
+| Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
-| Phase detectors e1 to e5, full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and nested 64-QAM decisions, variance-based lock detector | built, tested |
+| Phase detectors e1 to e5, full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the error's variance and mean, with loss at the third loud tick | built, tested |
 | Frame sync: differential pilot acquisition, flywheel, quadrant resolution by a phase step at the first payload symbol, slip detection and reporting | built, tested |
 | Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop | built, tested |
+| Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
-| AXI4-Lite registers: shadow and active configuration applied at frame start, enable, restart, drain, loop hold, S-curve capture, status, counters, events and interrupt | built, tested |
-| Blind constellation identification (blind decision and classifier) | not built |
+| AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock and classifier counters, events and interrupt | built, tested |
 
 ## Running the checks
 
@@ -92,85 +92,80 @@ requirements.
 | (b) design against float model | phase-error variance at BL·Ts = 1e-3, same noise | within 0.008 dB (limit 0.5 dB) at QPSK 10 dB and 16-QAM 17 dB | `make test` (`test-targets`) |
 | (b) float model against BL·Ts/(Es/N0) | detector e1 | +0.30 dB at QPSK 10 dB, +0.27 dB at 16-QAM 17 dB (limit 1 dB) | `make test` (`test-targets`) |
 | (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
-| (c) lock trials, standard damping | as above at damping 0.747 (gain bytes 0x6A and 0x32, BL·Ts 1.065e-3) | 98.6 % (95 % required), median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
-| (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24) | `make synth` |
-| (d) context | bits per channel | 626 (limit 640) | `make test` (`ctx_budget`), `make synth` |
-| Invariant | channel output alone and among 63 reconfigured channels | bit-identical, 7,237 beats | `make test` (`top_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 21 scenarios bit-exact before the ring-based nested decision and the mean-gated lock detector, which the bit-accurate model does not follow yet; 20 pass their own checks, `top_mix` is a known failure | `make test` |
-| Coverage | lines and branches of the shipped RTL | 95.7 % lines, 92.8 % branches (limit 90 %), 14 of 14 cover points | `make coverage` |
-| Proofs | context bank, error queue, pending slot, egress FIFO, ingress | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 30 one-line faults | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +2 ps (derotator CORDIC) | `make synth` |
-| Layout | whole block routed, WC and BC | every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
-| Layout by unit | 11 unit tops | 10 routed and proved equal, `jd_egress` fails routing at its unit floorplan | `make pnr PNR_UNITS=...` |
+| (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
+| (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier | `make synth` |
+| (d) context | bits per channel | 638 (limit 640) | `make test` (`ctx_budget`), `make synth` |
+| Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 % | `make test` (`top_blind_cycle`) |
+| Blind identification on the model | 2,000 windows per point of the classifier study | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms) | `make test` (`build/model/confusion/result`) |
+| Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 66 scenarios bit-exact; `top_blind_ambiguous` and `top_blind_cycle` fail their own checks (known issues) | `make test` |
+| S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
+| Coverage | lines and branches of the shipped RTL | 95.8 % lines, 92.8 % branches (limit 90 %), 15 of 15 cover points | `make coverage` |
+| Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
+| Planted faults | 32 one-line faults | 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +17 ps (phase detector e1 products) | `make synth` |
+| Layout | whole block routed, WC and BC | measured before the classifier and the loop changes: every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
 
-The accuracy targets and the choice of loop gains behind them are described in
-`doc/targets.rst`, and the synthesis and layout figures in `syn/README.rst`.
+The accuracy targets, the classifier figures and the choice of loop gains
+behind them are described in `doc/targets.rst`, and the synthesis and layout
+figures in `syn/README.rst`.
 
 ## Known issues
 
-Each line is a missed target, a failing test or a feature not yet built.
-Failing tests stay in the suite and are listed in `dv/known_failures.tsv`,
-so that `make test` reports them without failing.
+Each line is a missed target, a failing test or a weakness. Failing tests
+stay in the suite and are listed in `dv/known_failures.tsv`, so that
+`make test` reports them without failing.
 
-- Blind constellation identification is not built: no blind decision set
-  beyond QPSK, no classifier, no pilot-based phase lock for blind channels.
-  Blind channels demap every payload symbol as QPSK, the SNR of a blind
-  channel is updated from pilots only, and EVENT bit 5 (classifier ambiguity)
-  reads 0. `top_mix`, whose blind channels change constellation, fails for
-  this reason.
-- The default detector e3 stays 1.14 dB above BL·Ts/(Es/N0) for 16-QAM at
-  17 dB, so target (b) is met with detector e1, which the reference documents
-  show reaching the bound.
-- Target (c) at the standard damping is met with the gain bytes nearest the
-  gain equation (0x6A and 0x32, damping 0.747, BL·Ts 6.5 % above 1e-3). The
-  pairs nearer 0.707 (0xAB and 0x32 at 0.623, 0xAB and 0xF5 at 0.666) lock
-  only about 90 to 93 % of the trials within 2,000 symbols.
-- `make pnr` fails: the whole block routes cleanly and meets timing at both
-  corners, but the equivalence check of the routed netlist ends with no answer
-  after 1,800 s (4,418 registers unpaired). Laid out alone, `jd_egress` ends
-  with 124 metal-4 violations at its register-file macro pins, which route
-  cleanly in the whole block. No gate-level simulation of the netlist has been
-  run yet.
+- `top_blind_ambiguous` fails its own checks. The classifier declares a frame
+  ambiguous only when no candidate's error sum is positive, so a noise-only
+  payload at -5 dB can still produce a winner (8PSK in this run) and a change
+  event. `top_blind_ambiguous_turned` reaches the ambiguous verdict. A floor
+  on the winner's score is not built.
+- `top_blind_cycle` identifies 96.67 % of its frames but reports slips on two
+  channels. After a frame called wrong the loop tracks its payload with the
+  wrong decisions, and the next pilot block corrects a 22.5-degree step that
+  counts as a slip.
+- Target (c) at a damping near 0.707 is met only with the gain pair nearest in
+  ratio (0x6A and 0x32, damping 0.747, BL·Ts 6.5 % above 1e-3). The pairs
+  nearer 0.707 lock 86.0 % to 93.4 % of the trials in the damping study of
+  `doc/targets.rst`.
+- The default detector e3 stays 1.21 dB above BL·Ts/(Es/N0) for 16-QAM
+  at 17 dB, so target (b) is met with detector e1, which the reference
+  documents show reaching the bound.
+- `make pnr` has not been run on the present RTL. Before the classifier and
+  the loop changes the whole block routed cleanly and met timing at both
+  corners, but the equivalence check of the routed netlist ended with no
+  answer after 1,800 s, and `jd_egress` laid out alone ended with 124 metal-4
+  violations at its register-file macro pins. No gate-level simulation of the
+  netlist has been run yet.
+- Most per-channel state still sits in flops: about 24,500 in the register
+  block (shadow and active configuration, status mirror, counters, S-curve
+  sums) and the context banks narrower than the RAM wrapper's 4,096-bit
+  limit. The configuration reaches the ingress as a bus of all 64 channels.
+  `make synth` counts 72,124 registers.
 - The port delays of the constraints (inputs 50 to 500 ps, outputs -30 to
   500 ps) are the team's choice, for want of an interface budget.
 - A drain issues its passes ahead of the ingress queue, one every four
   cycles, so during a drain TREADY can drop for up to about 1.43 × (100 − r)
   cycles for a channel of r Msample/s. No sample is lost.
-- Cubic Lagrange interpolation at two samples per symbol loses about 1.2 dB
-  of SNR on 64-QAM at 26 dB (interpolation error about −28 dB).
+- A commit on a channel without frame lock applies 32 samples after the first
+  symbol that sees it, so when frame lock arrives in between it can land in
+  the payload of the frame that brings lock, not at a frame start.
+- Changing `freq_blocks_log2` within a lock moves the first block whose pilot
+  step counts as a slip, because the slip rule compares the block count with
+  the B of the pass.
 - One pilot block leaves a frequency residual of about 4e-4 cycle per symbol
   at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging more
   blocks (CFG_MODE bits 13:12) reduces it.
-- The phase detector's e1 product has no terms for the six new decision
-  magnitudes of the nested 64-QAM decision (1999, 3223, 3685, 4469, 4813 and
-  5437), so e1 with nested decisions is wrong there and `unit/phase` fails on
-  both seeds.
-- A loss of lock is still judged on the variance alone, so a phase jump that
-  leaves the full decision's variance low is not reported. The loss waits for
-  three loud ticks in a row, so it is reported 128 to 191 symbols after the
-  variance rises, and a burst of six or more clipped symbols can still cost
-  the lock of a 64-QAM channel.
-- The nested 64-QAM decision adds a radius estimate and 8 ring comparisons to
-  the combinational decision stage. Synthesized alone, `jd_phase_detector`
-  meets the clock by the layout estimate with 30 ps to spare, but its worst
-  path before repair (-197 ps, from the 500 ps input budget of the port) now
-  ends at the decision register. The whole design has not been synthesized
-  with it.
-- The bit-accurate model still implements the former nested decision and lock
-  rules, so the model self-test and the top-level tests fail until it follows
-  the new specification. `top_qpsk` differs only in the phase lock flag (576
-  beats, the design locks later), and `top_64qam` also in the nested
-  decisions.
-- A commit written while a channel's frame lock is changing applies either at
-  once or at the next frame start, depending on internal status latency.
+- A loss of lock is judged on the variance alone, so a phase jump that leaves
+  the full decision's variance low (a QPSK jump below 45 degrees) is not
+  reported by the lock detector. Quadrant slips are reported by the frame
+  sync.
 - The ingress proof runs with a 4-entry queue (the design has 8), and the
   egress and ingress properties of nothing lost or duplicated exist only as
   proofs, not as concurrent assertions.
-- Line and branch coverage of `jd_phase_detector` is 80 % and 62 % on its own,
+- Line and branch coverage of `jd_phase_detector` is 71 % and 54 % on its own,
   and the cover points of the test plan are the checkers' cover properties,
   with no covergroup yet.
-- The register block keeps its mirror, counters and S-curve sums in about
-  24,500 flops.
-- Each top-level scenario runs one fixed seed, and `top_skip_pilot` places its
-  NCO stuff on the first pilot through a tuned seed.
+- `top_skip_pilot` places its NCO stuff on the first pilot through a tuned
+  seed.
