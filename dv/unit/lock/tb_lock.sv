@@ -450,6 +450,13 @@ module tb_lock;
     repeat (OUTPUT_DELAY + 4) next_cycle();
   endtask
 
+  // One held-phase case
+  typedef struct {
+    int  set;
+    real snr_db;
+    real angle;
+  } held_case_t;
+
   // Phase error held on many channels at once, each from the default context
   task automatic test_held();
     string set_names[HELD_SETS] = '{
@@ -472,11 +479,6 @@ module tb_lock;
     real never_degrees[HELD_SETS] = '{15.0, 10.0, 10.0, 10.0, 6.0, 6.0};
     real always_degrees[HELD_SETS] = '{6.0, 4.0, 4.0, 2.0, 1.0, 1.0};
     real snrs[2] = '{20.0, 30.0};
-    typedef struct {
-      int  set;
-      real snr_db;
-      real angle;
-    } held_case_t;
     held_case_t cases[$];
     real angles[$];
     real hang_up;

@@ -29,18 +29,8 @@ module tb_phase;
   localparam real NESTED_SECONDS[3] = '{0.0, 100.0, 250.0};
 
   // Points on the nested sector lines, 4S = 3L, 32S = L and 2S = L, one per ring with a sector
-  typedef struct {
-    real larger;
-    real smaller;
-  } sector_point_t;
-
-  localparam sector_point_t NESTED_SECTORS[5] = '{
-      '{larger: 1600.0, smaller: 1200.0},
-      '{larger: 2400.0, smaller: 1800.0},
-      '{larger: 3712.0, smaller: 116.0},
-      '{larger: 3800.0, smaller: 1900.0},
-      '{larger: 4800.0, smaller: 150.0}
-  };
+  localparam real NESTED_SECTOR_LARGER[5] = '{1600.0, 2400.0, 3712.0, 3800.0, 4800.0};
+  localparam real NESTED_SECTOR_SMALLER[5] = '{1200.0, 1800.0, 116.0, 1900.0, 150.0};
   localparam real SECOND_COMPONENTS[6] = '{600.0, 1300.0, 2000.0, 2700.0, 3300.0, 4500.0};
   localparam real FINE_STEP = 0.02;
   // A step of the mean e3 output larger than this, in signal units, counts as a discontinuity.
@@ -854,12 +844,12 @@ module tb_phase;
         end
       end
     end
-    foreach (NESTED_SECTORS[index]) begin
+    foreach (NESTED_SECTOR_LARGER[index]) begin
       for (int offset = -1; offset <= 1; offset++) begin
-        drive_open(4, 2, 1'b1, NESTED_SECTORS[index].larger / ONE,
-                   (NESTED_SECTORS[index].smaller + offset) / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
-        drive_open(4, 3, 1'b1, -(NESTED_SECTORS[index].smaller + offset) / ONE,
-                   NESTED_SECTORS[index].larger / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+        drive_open(4, 2, 1'b1, NESTED_SECTOR_LARGER[index] / ONE,
+                   (NESTED_SECTOR_SMALLER[index] + offset) / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+        drive_open(4, 3, 1'b1, -(NESTED_SECTOR_SMALLER[index] + offset) / ONE,
+                   NESTED_SECTOR_LARGER[index] / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
       end
     end
 

@@ -128,7 +128,7 @@ module tb_regs;
   localparam int DISABLE_CHANNELS[3] = '{44, 45, 46};
   bit [2:0] trace_enable[int unsigned];
   bit [2:0] trace_commit[int unsigned];
-  chan_config_t trace_active[int unsigned][3];
+  chan_config_t [2:0] trace_active[int unsigned];
 
   always @(posedge clk) begin
     foreach (DISABLE_CHANNELS[k]) begin
@@ -612,6 +612,8 @@ module tb_regs;
     int unsigned write_cycle;
     chan_config_t old_config;
     chan_config_t expected;
+    chan_config_t active_in_write;
+    chan_config_t active_after_write;
     $display("[%0d] commit copied in the first cycle with ENABLE 0 and COMMIT 1", cycle);
     foreach (DISABLE_CHANNELS[k]) begin
       int channel = DISABLE_CHANNELS[k];
@@ -637,9 +639,11 @@ module tb_regs;
                 write_cycle);
       repeat (2) @(posedge clk);
       check(response == OKAY, "disable write refused");
+      active_in_write = trace_active[write_cycle][k];
+      active_after_write = trace_active[write_cycle+1][k];
       check(
           !trace_enable[write_cycle][k] && trace_commit[write_cycle][k]
-                && trace_active[write_cycle][k] == old_config,
+                && active_in_write == old_config,
           $sformatf(
           "case %0d: ENABLE %0d, COMMIT %0d or the copy early in write cycle %0d",
           k,
@@ -649,10 +653,9 @@ module tb_regs;
           ));
       check(
           k == 1 || (trace_enable[write_cycle-1][k] && (k == 2 || trace_commit[write_cycle-1][k])),
-          $sformatf("case %0d: the cycle old_config the write cycle does not hold the old state", k
-          ));
-      check(!trace_commit[write_cycle+1][k] && trace_active[write_cycle+1][k] == expected,
-            $sformatf("case %0d: commit not copied at the end of write cycle %0d", k, write_cycle));
+          $sformatf("case %0d: the cycle before the write cycle does not hold the old state", k));
+      check(!trace_commit[write_cycle+1][k] && active_after_write == expected, $sformatf(
+            "case %0d: commit not copied at the end of write cycle %0d", k, write_cycle));
 
       // Complete the drain and restart of a disable
       if (k != 1) begin
