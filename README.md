@@ -100,7 +100,7 @@ requirements.
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 66 scenarios bit-exact; `top_blind_ambiguous` and `top_blind_cycle` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL | 95.8 % lines, 92.8 % branches (limit 90 %), 15 of 15 cover points | `make coverage` |
+| Coverage | lines and branches of the shipped RTL | 96.0 % lines, 93.3 % branches (limit 90 %), 15 of 15 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 32 one-line faults | 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +17 ps (phase detector e1 products) | `make synth` |
