@@ -48,21 +48,6 @@ module jd_frame_sync
     logic [1:0]                  freq_blocks_log2;
   } pass_info_t;
 
-  // Map an announced mode to its constellation
-  function automatic logic announced(constellation_mode_e mode);
-    return (mode == MODE_QPSK) || (mode == MODE_8PSK) || (mode == MODE_16QAM)
-        || (mode == MODE_64QAM);
-  endfunction
-
-  function automatic constellation_e announced_constellation(constellation_mode_e mode);
-    unique case (mode)
-      MODE_8PSK: return CONST_8PSK;
-      MODE_16QAM: return CONST_16QAM;
-      MODE_64QAM: return CONST_64QAM;
-      default: return CONST_QPSK;
-    endcase
-  endfunction
-
   // Pilot labels and differential labels, zero past the pilot block
   function automatic logic [1:0] pilot_quadrant(logic [1:0] label);
     return {label[1], label[1] ^ label[0]};
@@ -334,9 +319,9 @@ module jd_frame_sync
         flags_s9.class_window = class_coast_s9;
         flags_s9.class_applied = class_state_s9.known & ~class_coast_s9;
         flags_s9.class_constellation = class_state_s9.constellation;
-      end else if (announced(info_pipe[9].mode)) begin
+      end else if (mode_announced(info_pipe[9].mode)) begin
         flags_s9.class_applied = 1'b1;
-        flags_s9.class_constellation = announced_constellation(info_pipe[9].mode);
+        flags_s9.class_constellation = mode_constellation(info_pipe[9].mode);
       end
     end
   end
@@ -409,8 +394,8 @@ module jd_frame_sync
   always_ff @(posedge clk) begin
     if (frame_pipe[9]) begin
       class_state_s10 <= class_state_s9;
-      announced_s10 <= announced(info_pipe[9].mode);
-      announced_constellation_s10 <= announced_constellation(info_pipe[9].mode);
+      announced_s10 <= mode_announced(info_pipe[9].mode);
+      announced_constellation_s10 <= mode_constellation(info_pipe[9].mode);
       class_first_s10 <= (position_s9 == position_t'(CLASS_WINDOW_FIRST));
     end
   end

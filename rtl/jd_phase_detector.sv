@@ -186,13 +186,8 @@ module jd_phase_detector
   assign unlocked_blind_s0 = blind_s0 && !frame_detector_flags_s0.frame_lock;
 
   always_comb begin
-    constellation_s0 = CONST_QPSK;
-    unique case (derotator_detector_pass_s0.configuration.constellation_mode)
-      MODE_8PSK: constellation_s0 = CONST_8PSK;
-      MODE_16QAM: constellation_s0 = CONST_16QAM;
-      MODE_64QAM: constellation_s0 = CONST_64QAM;
-      default: constellation_s0 = CONST_QPSK;
-    endcase
+    constellation_s0 =
+        mode_constellation(derotator_detector_pass_s0.configuration.constellation_mode);
     if (classified_s0) begin
       constellation_s0 = frame_detector_flags_s0.class_constellation;
     end

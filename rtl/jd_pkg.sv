@@ -79,6 +79,21 @@ package jd_pkg;
     MODE_64QAM = 3'd4
   } constellation_mode_e;
 
+  // Constellation of an announced mode, QPSK for blind and the unused codes
+  function automatic constellation_e mode_constellation(input constellation_mode_e mode);
+    unique case (mode)
+      MODE_8PSK: return CONST_8PSK;
+      MODE_16QAM: return CONST_16QAM;
+      MODE_64QAM: return CONST_64QAM;
+      default: return CONST_QPSK;
+    endcase
+  endfunction
+
+  function automatic logic mode_announced(input constellation_mode_e mode);
+    return (mode == MODE_QPSK) || (mode == MODE_8PSK) || (mode == MODE_16QAM)
+        || (mode == MODE_64QAM);
+  endfunction
+
   typedef enum logic [2:0] {
     DETECTOR_E1 = 3'd0,
     DETECTOR_E2 = 3'd1,

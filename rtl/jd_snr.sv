@@ -123,32 +123,12 @@ module jd_snr
 
   // Pick the constellation, the classifier's for a blind channel
   always_comb begin
-    unique case (derotator_snr_pass_s10.configuration.constellation_mode)
-      MODE_QPSK: begin
-        constellation_s10 = CONST_QPSK;
-        known_s10 = 1'b1;
-      end
-      MODE_8PSK: begin
-        constellation_s10 = CONST_8PSK;
-        known_s10 = 1'b1;
-      end
-      MODE_16QAM: begin
-        constellation_s10 = CONST_16QAM;
-        known_s10 = 1'b1;
-      end
-      MODE_64QAM: begin
-        constellation_s10 = CONST_64QAM;
-        known_s10 = 1'b1;
-      end
-      MODE_BLIND: begin
-        constellation_s10 = frame_snr_flags_s10.class_constellation;
-        known_s10 = frame_snr_flags_s10.class_applied;
-      end
-      default: begin
-        constellation_s10 = CONST_QPSK;
-        known_s10 = 1'b0;
-      end
-    endcase
+    constellation_s10 = mode_constellation(derotator_snr_pass_s10.configuration.constellation_mode);
+    known_s10 = mode_announced(derotator_snr_pass_s10.configuration.constellation_mode);
+    if (derotator_snr_pass_s10.configuration.constellation_mode == MODE_BLIND) begin
+      constellation_s10 = frame_snr_flags_s10.class_constellation;
+      known_s10 = frame_snr_flags_s10.class_applied;
+    end
   end
 
   assign pass_s[FIRST_STAGE] = '{
