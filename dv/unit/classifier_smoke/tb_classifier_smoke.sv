@@ -1,6 +1,7 @@
 // Classifier smoke testbench
 module tb_classifier_smoke;
   import jd_pkg::*;
+  import tb_frame_pkg::constellation_point;
 
   localparam int CHANNELS = 8;
   localparam int FRAMES = 4;
@@ -235,31 +236,7 @@ module tb_classifier_smoke;
     int label;
     complex_t symbol;
     label = int'($urandom % 64);
-    case (sent_of(
-        channel
-    ))
-      0: begin
-        i = (label & 1) ? -1.0 : 1.0;
-        q = (label & 2) ? -1.0 : 1.0;
-        level = 1.0 / $sqrt(2.0);
-      end
-      1: begin
-        angle = (label % 8) * PI / 4.0;
-        i = $cos(angle);
-        q = $sin(angle);
-        level = 1.0;
-      end
-      2: begin
-        i = 2.0 * (label % 4) - 3.0;
-        q = 2.0 * ((label >> 2) % 4) - 3.0;
-        level = 1.0 / $sqrt(10.0);
-      end
-      default: begin
-        i = 2.0 * (label % 8) - 7.0;
-        q = 2.0 * ((label >> 3) % 8) - 7.0;
-        level = 1.0 / $sqrt(42.0);
-      end
-    endcase
+    constellation_point(sent_of(channel), label, i, q, level);
     angle = RESIDUAL_DEGREES[channel] * PI / 180.0;
     symbol.i = signal_t'($rtoi(4096.0 * level * (i * $cos(angle) - q * $sin(angle))) +
                          int'($urandom % (2 * NOISE + 1)) - NOISE);

@@ -12,6 +12,35 @@ package tb_frame_pkg;
     return 2 * int'(label[1]) + int'(mixed);
   endfunction
 
+  // Point of a constellation label before scaling, and the scale to unit energy
+  function automatic void constellation_point(input int constellation, input int label,
+                                              output real i, output real q, output real level);
+    real angle;
+    case (constellation)
+      0: begin
+        i = (label & 1) ? -1.0 : 1.0;
+        q = (label & 2) ? -1.0 : 1.0;
+        level = 1.0 / $sqrt(2.0);
+      end
+      1: begin
+        angle = (label % 8) * PI / 4.0;
+        i = $cos(angle);
+        q = $sin(angle);
+        level = 1.0;
+      end
+      2: begin
+        i = 2.0 * (label % 4) - 3.0;
+        q = 2.0 * ((label >> 2) % 4) - 3.0;
+        level = 1.0 / $sqrt(10.0);
+      end
+      default: begin
+        i = 2.0 * (label % 8) - 7.0;
+        q = 2.0 * ((label >> 3) % 8) - 7.0;
+        level = 1.0 / $sqrt(42.0);
+      end
+    endcase
+  endfunction
+
   function automatic real uniform();
     return (real'($urandom) + 0.5) / 4294967296.0;
   endfunction

@@ -19,4 +19,5 @@ dv/macros/tb_sram_macro_model.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
+dv/unit/frame/tb_frame_pkg.sv
 dv/unit/frame_class/tb_frame_class.sv

@@ -1,6 +1,8 @@
 // Frame sync classification testbench
 module tb_frame_class;
   import jd_pkg::*;
+  import tb_frame_pkg::constellation_point;
+  import tb_frame_pkg::label_quadrant;
 
   localparam int CHANNELS = 10;
   localparam int RECORD_DEPTH = 32;
@@ -124,10 +126,6 @@ module tb_frame_class;
     $display("error: cycle %0d: %s", cycle, message);
   endfunction
 
-  function automatic int label_quadrant(int label);
-    return 2 * (label >> 1) + ((label >> 1) ^ (label & 1));
-  endfunction
-
   // Payload constellation of a frame
   function automatic int payload_of(int c, int frame);
     unique case (c)
@@ -159,7 +157,7 @@ module tb_frame_class;
     label = int'($urandom % 64);
     turn = 0.0;
     if (position < PILOT_LENGTH) begin
-      angle = (45.0 + 90.0 * label_quadrant(int'(PILOT_LABELS[position]))) * PI / 180.0;
+      angle = (45.0 + 90.0 * label_quadrant(PILOT_LABELS[position])) * PI / 180.0;
       if (!pilots_on[c]) angle = (45.0 + 90.0 * (label % 4)) * PI / 180.0;
       i = $cos(angle);
       q = $sin(angle);
@@ -167,29 +165,7 @@ module tb_frame_class;
     end else begin
       constellation = payload_of(c, tx_frames[c]);
       if (c == TURNED && tx_frames[c] == TURNED_FRAME) turn = -9.0;
-      unique case (constellation)
-        0: begin
-          i = (label & 1) ? -1.0 : 1.0;
-          q = (label & 2) ? -1.0 : 1.0;
-          level = 1.0 / $sqrt(2.0);
-        end
-        1: begin
-          angle = (label % 8) * PI / 4.0;
-          i = $cos(angle);
-          q = $sin(angle);
-          level = 1.0;
-        end
-        2: begin
-          i = 2.0 * (label % 4) - 3.0;
-          q = 2.0 * ((label >> 2) % 4) - 3.0;
-          level = 1.0 / $sqrt(10.0);
-        end
-        default: begin
-          i = 2.0 * (label % 8) - 7.0;
-          q = 2.0 * ((label >> 3) % 8) - 7.0;
-          level = 1.0 / $sqrt(42.0);
-        end
-      endcase
+      constellation_point(constellation, label, i, q, level);
       if (position == CLASS_WINDOW_FIRST) begin
         window_constellation[c] = constellation;
         window_turn[c] = turn;
