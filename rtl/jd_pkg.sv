@@ -351,6 +351,47 @@ package jd_pkg;
     constellation_e constellation;
   } class_event_t;
 
+  // Status row of one channel in the register block's status RAM
+  localparam int unsigned HALF_COUNT_WIDTH = 16;
+  typedef logic [HALF_COUNT_WIDTH-1:0] half_count_t;
+  typedef struct packed {
+    logic [31:0]                  symbol_count;
+    half_count_t                  slips;
+    half_count_t                  lock_losses;
+    half_count_t                  class_changes;
+    half_count_t                  ambiguous_frames;
+    logic [31:0]                  scurve_sum;
+    logic [31:0]                  scurve_count;
+    logic                         frame_lock;
+    logic                         phase_lock;
+    constellation_e               constellation;
+    logic [ROTATION_WIDTH-1:0]    rotation;
+    logic                         hold_filled;
+    logic                         winner_found;
+    constellation_e               class_constellation;
+    logic [NOISE_WIDTH-1:0]       noise;
+    llr_scale_t                   llr_scale;
+    logic [FREQ_STATUS_WIDTH-1:0] freq;
+    gain_t                        gain;
+  } status_row_t;
+
+  // Event bits of the EVENT register
+  localparam int unsigned EVENT_WIDTH = 6;
+  localparam int unsigned EVENT_FRAME_LOCK_ACQUIRED = 0;
+  localparam int unsigned EVENT_FRAME_LOCK_LOST = 1;
+  localparam int unsigned EVENT_PHASE_LOCK_LOST = 2;
+  localparam int unsigned EVENT_SLIP = 3;
+  localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
+  localparam int unsigned EVENT_AMBIGUITY = 5;
+  typedef logic [EVENT_WIDTH-1:0] event_bits_t;
+
+  // Configuration read of the ingress at issue, answered in the next cycle
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    logic     copy;
+  } config_read_t;
+
   // Deferred-update writes from producers to the slots of their consumers
   typedef struct packed {
     logic          valid;

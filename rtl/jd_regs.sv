@@ -67,11 +67,6 @@ module jd_regs
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h4A44_0100;
-  localparam int unsigned EVENT_WIDTH = 6;
-  localparam int unsigned EVENT_PHASE_LOCK_LOST = 2;
-  localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
-  localparam int unsigned EVENT_AMBIGUITY = 5;
-  localparam int unsigned HALF_COUNT_WIDTH = 16;
   localparam logic [1:0] RESPONSE_OKAY = 2'b00;
   localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
 

@@ -41,8 +41,6 @@ module jd_regs_checker
     input logic           [       CHANNELS-1:0][5:0] event_flags
 );
 
-  localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
-  localparam int unsigned EVENT_AMBIGUITY = 5;
 
 
   // Responses held until taken
