@@ -10,6 +10,8 @@ PERIOD_PS = 2500
 MULTIPLIER_LIMIT = 24
 MULTIPLIER_WIDTH_LIMIT = 16
 CONTEXT_BITS_LIMIT = 640
+PER_CHANNEL_FLOPS_LIMIT = 8192
+REGISTER_CELL = re.compile(r"^\s*((?:ASYNC_)?DFF\w*_ASAP7\w*)\s+\\?(\S+)\s*\(", re.MULTILINE)
 NEAR_SLACK_PS = 100
 PATHS_SHOWN = 5
 
@@ -111,6 +113,31 @@ def read_multipliers(folder):
     return multipliers
 
 
+# Count the registers of the per-channel flop arrays named in the design's list
+def read_per_channel_flops(folder, top, list_path, registers):
+    listing = []
+    for number, line in enumerate(read(list_path).splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 2:
+            raise Missing(f"{list_path}:{number} is not a pattern and a reason separated by a tab")
+        listing.append((re.compile(fields[0]), fields[0], fields[1]))
+    names = [match.group(2) for match in REGISTER_CELL.finditer(read(folder / f"{top}.v"))]
+    if len(names) != registers:
+        raise Missing(f"{folder / (top + '.v')} holds {len(names)} registers, the log {registers}")
+    counts = {pattern: 0 for _, pattern, _ in listing}
+    for name in names:
+        for expression, pattern, _ in listing:
+            if expression.search(name):
+                counts[pattern] += 1
+                break
+    stale = [pattern for pattern, count in counts.items() if count == 0]
+    if stale:
+        raise Missing(f"{list_path} names arrays that the netlist lacks: {', '.join(stale)}")
+    return [(pattern, reason, counts[pattern]) for _, pattern, reason in listing]
+
+
 def read_context_bits(path):
     text = read(path)
     return int(find(r"context_bits = (\d+)", text, path).group(1))
@@ -119,6 +146,7 @@ def read_context_bits(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--whole", action="store_true")
+    parser.add_argument("--per-channel", type=Path)
     parser.add_argument("folder", type=Path)
     parser.add_argument("tops", nargs="+")
     arguments = parser.parse_args()
@@ -137,6 +165,11 @@ def main():
             figures[top] = read_synthesis(arguments.folder / top / "synthesis")
             figures[top]["multipliers"] = read_multipliers(arguments.folder / top / "multipliers")
         context_bits = read_context_bits(arguments.folder / "context_bits.txt")
+        per_channel = None
+        if arguments.per_channel:
+            top = arguments.tops[0]
+            per_channel = read_per_channel_flops(arguments.folder / top / "synthesis", top,
+                                                 arguments.per_channel, figures[top]["registers"])
     except Missing as error:
         print(f"synth: report section missing: {error}")
         return 1
@@ -200,6 +233,17 @@ def main():
     say(f"Context bits per channel: {context_bits} of at most {CONTEXT_BITS_LIMIT}")
     if context_bits > CONTEXT_BITS_LIMIT:
         failures.append(f"{context_bits} context bits exceed {CONTEXT_BITS_LIMIT}")
+
+    # Count the per-channel flop arrays
+    if per_channel is not None:
+        say()
+        say("Per-channel flop arrays outside the RAM macros")
+        for pattern, reason, count in per_channel:
+            say(f"  {count:>6}  {pattern}  ({reason})")
+        total = sum(count for _, _, count in per_channel)
+        say(f"  total {total} of at most {PER_CHANNEL_FLOPS_LIMIT}")
+        if total > PER_CHANNEL_FLOPS_LIMIT:
+            failures.append(f"{total} per-channel flops exceed {PER_CHANNEL_FLOPS_LIMIT}")
 
     say()
     for failure in failures:
