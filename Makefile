@@ -148,7 +148,7 @@ CLEAN_DIRS += $(SYNTH_DIR)
 
 .PHONY: synth synth-units
 synth: $(call synth_outputs,$(TOP)) $(SYNTH_DIR)/context_bits.txt
-	@$(SYNTH_REPORT) --whole $(SYNTH_DIR) $(TOP)
+	@$(SYNTH_REPORT) --whole --per-channel syn/per_channel_flops.tsv $(SYNTH_DIR) $(TOP)
 
 synth-units: $(call synth_outputs,$(SYNTH_UNITS)) $(SYNTH_DIR)/context_bits.txt
 	@$(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_UNITS)
