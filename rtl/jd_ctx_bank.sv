@@ -71,7 +71,8 @@ module jd_ctx_bank #(
       .read_data    (ram_read_data_s1),
       .write_enable (ram_write_s1),
       .write_address(ram_write_channel_s1[INDEX_WIDTH-1:0]),
-      .write_data   (ram_write_data_s1)
+      .write_data   (ram_write_data_s1),
+      .write_mask   ('1)
   );
 
   // Set valid bits on writes, then apply the clear

@@ -60,7 +60,8 @@ module jd_ctx_slot #(
       .read_data    (ram_entry_s1),
       .write_enable (producer_slot_write),
       .write_address(write_index),
-      .write_data   (write_entry)
+      .write_data   (write_entry),
+      .write_mask   ('1)
   );
 
   // Match the read against this cycle's write, the due read before it and the clear

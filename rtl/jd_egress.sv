@@ -90,7 +90,8 @@ module jd_egress
       .read_data    (ram_read_data),
       .write_enable (beat_valid_s1),
       .write_address(write_pointer),
-      .write_data   (beat_s1)
+      .write_data   (beat_s1),
+      .write_mask   ('1)
   );
 
   // Read when the output register has room for the word

@@ -10,10 +10,11 @@ module jd_ram_1r1w #(
     output logic [        WIDTH-1:0] read_data,
     input  logic                     write_enable,
     input  logic [ADDRESS_WIDTH-1:0] write_address,
-    input  logic [        WIDTH-1:0] write_data
+    input  logic [        WIDTH-1:0] write_data,
+    input  logic [        WIDTH-1:0] write_mask
 );
 
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam int unsigned MACRO_MIN_WIDTH = 16;
 
   // Register-file macros of the PDK
   localparam int unsigned MACRO_KINDS = 3;
@@ -42,13 +43,17 @@ module jd_ram_1r1w #(
   endfunction
   /* verilator coverage_on */
 
-  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flops
+  if (WIDTH < MACRO_MIN_WIDTH) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
 
-    // Write the array
+    // Write the masked bits
     always_ff @(posedge clk) begin
       if (write_enable) begin
-        memory[write_address] <= write_data;
+        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          if (write_mask[bit_index]) begin
+            memory[write_address][bit_index] <= write_data[bit_index];
+          end
+        end
       end
     end
 
@@ -75,12 +80,12 @@ module jd_ram_1r1w #(
     logic [ROW_WIDTH-1:0] read_row;
     logic [ROW_WIDTH-1:0] write_row;
     logic [PADDED_WIDTH-1:0] write_data_padded;
+    logic [PADDED_WIDTH-1:0] write_mask_padded;
     logic [ROWS-1:0][PADDED_WIDTH-1:0] row_read_data;
     // The padding bits of the last column are never read.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [PADDED_WIDTH-1:0] read_data_padded;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [TILE_WIDTH-1:0] write_mask;
 
     // Split the addresses into row and word
     assign read_address_full = FULL_ADDRESS_WIDTH'(read_address);
@@ -88,7 +93,7 @@ module jd_ram_1r1w #(
     assign read_row = read_address_full[FULL_ADDRESS_WIDTH-1-:ROW_WIDTH];
     assign write_row = write_address_full[FULL_ADDRESS_WIDTH-1-:ROW_WIDTH];
     assign write_data_padded = PADDED_WIDTH'(write_data);
-    assign write_mask = '1;
+    assign write_mask_padded = PADDED_WIDTH'(write_mask);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_read_enable;
@@ -108,7 +113,7 @@ module jd_ram_1r1w #(
               .wen_in   (row_write_enable),
               .waddr_in (write_address_full[TILE_ADDRESS_WIDTH-1:0]),
               .wdata_in (write_data_padded[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (write_mask)
+              .wmask_in (write_mask_padded[column*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (KIND == 1) begin : g_regfile_64x64
           fakeregfile_64x64 u_macro (
@@ -120,7 +125,7 @@ module jd_ram_1r1w #(
               .wen_in   (row_write_enable),
               .waddr_in (write_address_full[TILE_ADDRESS_WIDTH-1:0]),
               .wdata_in (write_data_padded[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (write_mask)
+              .wmask_in (write_mask_padded[column*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_regfile_128x64
           fakeregfile_128x64 u_macro (
@@ -132,7 +137,7 @@ module jd_ram_1r1w #(
               .wen_in   (row_write_enable),
               .waddr_in (write_address_full[TILE_ADDRESS_WIDTH-1:0]),
               .wdata_in (write_data_padded[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (write_mask)
+              .wmask_in (write_mask_padded[column*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end

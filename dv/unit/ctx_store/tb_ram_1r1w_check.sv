@@ -30,7 +30,8 @@ module tb_ram_1r1w_check #(
       .read_data    (read_data),
       .write_enable (write_enable),
       .write_address(write_address),
-      .write_data   (write_data)
+      .write_data   (write_data),
+      .write_mask   ('1)
   );
 
   logic [WIDTH-1:0] model[DEPTH];
