@@ -10,4 +10,8 @@ rtl/jd_agc_sample.sv
 rtl/jd_agc_power.sv
 rtl/jd_agc.sv
 rtl/jd_agc_checker.sv
+dv/macros/tb_regfile_macro_model.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_128x64.sv
 dv/unit/agc_slot/tb_agc_slot.sv

@@ -12,4 +12,8 @@ rtl/jd_cordic_rotate_stage.sv
 rtl/jd_cordic_rotate.sv
 rtl/jd_phase_loop.sv
 rtl/jd_derotator.sv
+dv/macros/tb_regfile_macro_model.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_128x64.sv
 dv/unit/derotator/tb_derotator.sv

@@ -7,5 +7,9 @@ rtl/jd_lock_detector.sv
 rtl/jd_lock_detector_checker.sv
 rtl/jd_phase_detector.sv
 rtl/jd_phase_detector_checker.sv
+dv/macros/tb_regfile_macro_model.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_128x64.sv
 dv/unit/lock/tb_lock_model_pkg.sv
 dv/unit/lock/tb_lock.sv
