@@ -25,48 +25,55 @@ module jd_ctx_queue #(
 
   localparam int unsigned INDEX_WIDTH = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned SLOT_WIDTH = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int unsigned ENTRIES = NUM_CHANNELS * SLOTS;
-  localparam int unsigned ENTRY_WIDTH = INDEX_WIDTH + SLOT_WIDTH;
+  localparam int unsigned ROW_WIDTH = SLOTS * WIDTH;
 
   if ((SLOTS & (SLOTS - 1)) != 0 || SLOTS < 2) begin : g_slots_check
     $error("jd_ctx_queue needs a power-of-two SLOTS of at least 2");
   end
 
-  logic [ENTRY_WIDTH-1:0] read_entry;
-  logic [ENTRY_WIDTH-1:0] write_entry;
+  logic [INDEX_WIDTH-1:0] read_index;
+  logic [SLOT_WIDTH-1:0] read_slot;
+  logic [INDEX_WIDTH-1:0] write_index;
+  logic [SLOT_WIDTH-1:0] write_slot;
   logic [INDEX_WIDTH-1:0] clear_index;
+  logic [ROW_WIDTH-1:0] write_row;
+  logic [ROW_WIDTH-1:0] write_row_mask;
   logic [NUM_CHANNELS-1:0][SLOTS-1:0] slot_valid;
   logic [NUM_CHANNELS-1:0][SLOTS-1:0] slot_valid_next;
   logic read_valid_s1;
-  logic [WIDTH-1:0] ram_read_data_s1;
+  logic [SLOT_WIDTH-1:0] read_slot_s1;
+  logic [SLOTS-1:0][WIDTH-1:0] ram_read_row_s1;
 
-  // Address one word per channel and slot
-  assign read_entry = {
-    consumer_queue_channel[INDEX_WIDTH-1:0], consumer_queue_count[SLOT_WIDTH-1:0]
-  };
-  assign write_entry = {
-    producer_queue_channel[INDEX_WIDTH-1:0], producer_queue_count[SLOT_WIDTH-1:0]
-  };
+  // Address one row per channel, one slot per symbol
+  assign read_index = consumer_queue_channel[INDEX_WIDTH-1:0];
+  assign read_slot = consumer_queue_count[SLOT_WIDTH-1:0];
+  assign write_index = producer_queue_channel[INDEX_WIDTH-1:0];
+  assign write_slot = producer_queue_count[SLOT_WIDTH-1:0];
   assign clear_index = ingress_ctx_clear.channel[INDEX_WIDTH-1:0];
 
+  // Write the error into its slot of the row
+  assign write_row = {SLOTS{producer_queue_error}};
+  assign write_row_mask = ROW_WIDTH'({WIDTH{1'b1}}) << (write_slot * WIDTH);
+
   jd_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(ENTRIES)
+      .WIDTH(ROW_WIDTH),
+      .DEPTH(NUM_CHANNELS)
   ) u_ram (
       .clk          (clk),
       .read_enable  (consumer_queue_read),
-      .read_address (read_entry),
-      .read_data    (ram_read_data_s1),
+      .read_address (read_index),
+      .read_data    (ram_read_row_s1),
       .write_enable (producer_queue_write),
-      .write_address(write_entry),
-      .write_data   (producer_queue_error)
+      .write_address(write_index),
+      .write_data   (write_row),
+      .write_mask   (write_row_mask)
   );
 
   // Mark written slots, then apply the clear
   always_comb begin
     slot_valid_next = slot_valid;
     if (producer_queue_write) begin
-      slot_valid_next[write_entry[ENTRY_WIDTH-1-:INDEX_WIDTH]][write_entry[SLOT_WIDTH-1:0]] = 1'b1;
+      slot_valid_next[write_index][write_slot] = 1'b1;
     end
     if (ingress_ctx_clear.valid) begin
       slot_valid_next[clear_index] = '0;
@@ -86,11 +93,17 @@ module jd_ctx_queue #(
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
     end else begin
-      read_valid_s1 <= consumer_queue_read
-          && slot_valid[read_entry[ENTRY_WIDTH-1-:INDEX_WIDTH]][read_entry[SLOT_WIDTH-1:0]];
+      read_valid_s1 <= consumer_queue_read && slot_valid[read_index][read_slot];
     end
   end
 
-  assign queue_consumer_error = ram_read_data_s1 & {WIDTH{read_valid_s1}};
+  always_ff @(posedge clk) begin
+    if (consumer_queue_read) begin
+      read_slot_s1 <= read_slot;
+    end
+  end
+
+  // Pick the slot of the read from the row
+  assign queue_consumer_error = ram_read_row_s1[read_slot_s1] & {WIDTH{read_valid_s1}};
 
 endmodule
