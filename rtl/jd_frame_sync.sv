@@ -85,10 +85,11 @@ module jd_frame_sync
   logic             [            CORDIC_ANGLE_WIDTH-1:0] angle_full_s4;
   angle_t           [TRACK_READ_STAGE+1:ANGLE_LATENCY+1] angle_pipe;
 
-  // Track bank and stage 9
-  frame_track_ctx_t                                      track_data_s9;
-  logic                                                  track_valid_s9;
+  // Frame bank and stage 9
+  frame_ctx_t                                            frame_data_s9;
+  logic                                                  frame_valid_s9;
   frame_track_ctx_t                                      track_ctx_s9;
+  frame_pilot_ctx_t                                      pilot_ctx_s9;
   angle_t                                                angle_s9;
   angle_t                                                delta_s9;
   logic             [                               1:0] label_s9;
@@ -129,6 +130,8 @@ module jd_frame_sync
   logic                                                  lose_s13;
   logic                                                  detect_s13;
   frame_track_ctx_t                                      track_write_data_s13;
+  frame_pilot_ctx_t                                      pilot_write_data_s13;
+  frame_ctx_t                                            frame_write_data_s13;
 
   position_t                                             position_s10;
 
@@ -243,23 +246,24 @@ module jd_frame_sync
     end
   end
 
-  // Read the track bank at stage 8
+  // Read the track and pilot fields at stage 8
   jd_ctx_bank #(
-      .WIDTH($bits(frame_track_ctx_t))
-  ) u_track_bank (
+      .WIDTH($bits(frame_ctx_t))
+  ) u_frame_bank (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .owner_bank_read         (frame_pipe[TRACK_READ_STAGE]),
       .owner_bank_read_channel (info_pipe[TRACK_READ_STAGE].channel),
-      .bank_owner_read_data    (track_data_s9),
-      .bank_owner_read_valid   (track_valid_s9),
+      .bank_owner_read_data    (frame_data_s9),
+      .bank_owner_read_valid   (frame_valid_s9),
       .owner_bank_write        (frame_pipe[13]),
       .owner_bank_write_channel(info_pipe[13].channel),
-      .owner_bank_write_data   (track_write_data_s13),
+      .owner_bank_write_data   (frame_write_data_s13),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 
-  assign track_ctx_s9 = track_valid_s9 ? track_data_s9 : '0;
+  assign track_ctx_s9 = frame_valid_s9 ? frame_data_s9.track : '0;
+  assign pilot_ctx_s9 = frame_valid_s9 ? frame_data_s9.pilot : '0;
   assign angle_s9 = angle_pipe[9];
 
   // Decide the differential label to the nearest quarter turn
@@ -490,6 +494,12 @@ module jd_frame_sync
     end
   end
 
+  // Write the whole word on every frame pass
+  // The pilot fields go back unchanged outside the pilot block. A write of the
+  // track fields alone would set the shared valid bit over pilot fields left
+  // from before a clear.
+  assign frame_write_data_s13 = '{track: track_write_data_s13, pilot: pilot_write_data_s13};
+
   // Shared union, read at stage 9 and written at stage 14
   jd_ctx_bank #(
       .WIDTH($bits(union_ctx_t))
@@ -569,10 +579,8 @@ module jd_frame_sync
   jd_frame_sync_pilot u_pilot (
       .clk                            (clk),
       .rst_n                          (rst_n),
-      .ingress_ctx_clear              (ingress_ctx_clear),
-      .track_pilot_read_s8            (frame_pipe[TRACK_READ_STAGE]),
-      .track_pilot_channel_s8         (info_pipe[TRACK_READ_STAGE].channel),
       .track_pilot_frame_s9           (frame_pipe[9]),
+      .track_pilot_context_s9         (pilot_ctx_s9),
       .track_pilot_locked_s9          (locked_s9),
       .track_pilot_position_s9        (position_s9),
       .track_pilot_block_s9           (block_s9),
@@ -585,6 +593,7 @@ module jd_frame_sync
       .pilot_track_slip_s9            (pilot_slip_s9),
       .pilot_track_rotation_s13       (rotation_s13),
       .pilot_track_slip_event_s13     (slip_event_s13),
+      .pilot_track_context_s13        (pilot_write_data_s13),
       .frame_derotator_step_s13       (frame_derotator_step_s13)
   );
 

@@ -4,10 +4,8 @@ module jd_frame_sync_pilot
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    input  channel_clear_t                              ingress_ctx_clear,
-    input  logic                                        track_pilot_read_s8,
-    input  channel_t                                    track_pilot_channel_s8,
     input  logic                                        track_pilot_frame_s9,
+    input  frame_pilot_ctx_t                            track_pilot_context_s9,
     input  logic                                        track_pilot_locked_s9,
     input  logic                [FRAME_COUNT_WIDTH-1:0] track_pilot_position_s9,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] track_pilot_block_s9,
@@ -20,6 +18,7 @@ module jd_frame_sync_pilot
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
     output logic                                        pilot_track_slip_event_s13,
+    output frame_pilot_ctx_t                            pilot_track_context_s13,
     output phase_step_write_t                           frame_derotator_step_s13
 );
 
@@ -59,19 +58,15 @@ module jd_frame_sync_pilot
 
   localparam quadrant_table_t PILOT_QUADRANTS = pilot_quadrants();
 
-  frame_pilot_ctx_t pilot_ctx_data_s9;
-  logic pilot_ctx_valid_s9;
   frame_pilot_ctx_t pilot_ctx_s9;
   logic accumulate_s9;
   logic resolve_s9;
-  logic write_s9;
   magnitude_t magnitude_i_s9;
   magnitude_t magnitude_q_s9;
 
   logic frame_s10;
   logic accumulate_s10;
   logic resolve_s10;
-  logic write_s10;
   logic load_s10;
   logic [1:0] quadrant_s10;
   frame_pilot_ctx_t pilot_ctx_s10;
@@ -96,7 +91,6 @@ module jd_frame_sync_pilot
 
   logic frame_s11;
   logic resolve_s11;
-  logic write_s11;
   frame_pilot_ctx_t pilot_ctx_s11;
   logic vertical_s11;
   magnitude_t minor_s11;
@@ -113,7 +107,6 @@ module jd_frame_sync_pilot
 
   logic frame_s12;
   logic resolve_s12;
-  logic write_s12;
   frame_pilot_ctx_t pilot_ctx_s12;
   logic vertical_s12;
   logic [TAN_COUNT-1:0] crossings_s12;
@@ -133,8 +126,6 @@ module jd_frame_sync_pilot
   rotation_t rotation_s12;
   logic slip_s12;
 
-  logic write_s13;
-  channel_t channel_s13;
   frame_pilot_ctx_t pilot_ctx_s13;
 
   // Negate with saturation at the most negative value
@@ -174,29 +165,13 @@ module jd_frame_sync_pilot
     return product;
   endfunction
 
-  jd_ctx_bank #(
-      .WIDTH($bits(frame_pilot_ctx_t))
-  ) u_pilot_bank (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .owner_bank_read         (track_pilot_read_s8),
-      .owner_bank_read_channel (track_pilot_channel_s8),
-      .bank_owner_read_data    (pilot_ctx_data_s9),
-      .bank_owner_read_valid   (pilot_ctx_valid_s9),
-      .owner_bank_write        (write_s13),
-      .owner_bank_write_channel(channel_s13),
-      .owner_bank_write_data   (pilot_ctx_s13),
-      .ingress_ctx_clear       (ingress_ctx_clear)
-  );
-
-  // Start from the default context when the word is not valid
-  assign pilot_ctx_s9 = pilot_ctx_valid_s9 ? pilot_ctx_data_s9 : '0;
+  // Take the pilot fields of the frame bank word
+  assign pilot_ctx_s9 = track_pilot_context_s9;
 
   assign accumulate_s9 = track_pilot_frame_s9 & track_pilot_locked_s9
       & (track_pilot_position_s9 < FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
   assign resolve_s9 = track_pilot_frame_s9 & track_pilot_locked_s9
       & (track_pilot_position_s9 == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
-  assign write_s9 = accumulate_s9 | resolve_s9;
 
   // Report the stored slip only after the first pilot block since lock
   assign pilot_track_slip_s9 = (track_pilot_block_s9 != '0) ? pilot_ctx_s9.slip : '0;
@@ -209,12 +184,10 @@ module jd_frame_sync_pilot
       frame_s10      <= 1'b0;
       accumulate_s10 <= 1'b0;
       resolve_s10    <= 1'b0;
-      write_s10      <= 1'b0;
     end else begin
       frame_s10      <= track_pilot_frame_s9;
       accumulate_s10 <= accumulate_s9;
       resolve_s10    <= resolve_s9;
-      write_s10      <= write_s9;
     end
   end
 
@@ -286,11 +259,9 @@ module jd_frame_sync_pilot
     if (!rst_n) begin
       frame_s11   <= 1'b0;
       resolve_s11 <= 1'b0;
-      write_s11   <= 1'b0;
     end else begin
       frame_s11   <= frame_s10;
       resolve_s11 <= resolve_s10;
-      write_s11   <= write_s10;
     end
   end
 
@@ -327,11 +298,9 @@ module jd_frame_sync_pilot
     if (!rst_n) begin
       frame_s12   <= 1'b0;
       resolve_s12 <= 1'b0;
-      write_s12   <= 1'b0;
     end else begin
       frame_s12   <= frame_s11;
       resolve_s12 <= resolve_s11;
-      write_s12   <= write_s11;
     end
   end
 
@@ -393,11 +362,9 @@ module jd_frame_sync_pilot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_s13                  <= 1'b0;
       pilot_track_slip_event_s13 <= 1'b0;
       frame_derotator_step_s13   <= '0;
     end else begin
-      write_s13                      <= write_s12;
       pilot_track_slip_event_s13     <= resolve_s12 & slip_s12;
       frame_derotator_step_s13.valid <= resolve_s12 & step_enable_s12 & (step_s12 != '0);
       if (resolve_s12) begin
@@ -410,7 +377,6 @@ module jd_frame_sync_pilot
 
   always_ff @(posedge clk) begin
     if (frame_s12) begin
-      channel_s13   <= channel_s12;
       pilot_ctx_s13 <= pilot_ctx_s12;
       if (resolve_s12) begin
         pilot_ctx_s13.rotation <= rotation_s12;
@@ -420,5 +386,6 @@ module jd_frame_sync_pilot
   end
 
   assign pilot_track_rotation_s13 = pilot_ctx_s13.rotation;
+  assign pilot_track_context_s13  = pilot_ctx_s13;
 
 endmodule

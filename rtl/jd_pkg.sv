@@ -663,7 +663,11 @@ package jd_pkg;
     logic [ROTATION_WIDTH-1:0]         rotation;
     logic [ROTATION_WIDTH-1:0]         slip;
   } frame_pilot_ctx_t;
-  localparam int unsigned FRAME_CONTEXT_BITS = $bits(frame_track_ctx_t) + $bits(frame_pilot_ctx_t);
+  typedef struct packed {
+    frame_track_ctx_t track;
+    frame_pilot_ctx_t pilot;
+  } frame_ctx_t;
+  localparam int unsigned FRAME_CONTEXT_BITS = $bits(frame_ctx_t);
 
   // SNR and output
   localparam int unsigned HOLD_DEPTH = 143;
