@@ -11,6 +11,7 @@ module tb_ctx_queue_agent #(
     input  int unsigned producer_latency,
     output int unsigned errors,
     output int unsigned reads,
+    output int unsigned row_checks,
     output logic        busy
 );
 
@@ -25,6 +26,8 @@ module tb_ctx_queue_agent #(
     longint unsigned read_cycle;
     longint unsigned write_cycle;
     logic [WIDTH-1:0] expected;
+    logic [SLOTS-1:0][WIDTH-1:0] row;
+    logic [SLOTS-1:0] row_known;
   } symbol_t;
 
   logic consumer_queue_read;
@@ -64,6 +67,10 @@ module tb_ctx_queue_agent #(
   int unsigned nonzero_reads;
   int unsigned clears;
   bit first_cycle;
+
+  // RAM row of every channel, kept through clears and resets like the RAM
+  logic [SLOTS-1:0][WIDTH-1:0] ram_rows[NUM_CHANNELS];
+  logic [SLOTS-1:0] ram_known[NUM_CHANNELS];
 
   function automatic logic [WIDTH-1:0] random_error();
     logic [63:0] wide = {$urandom, $urandom};
@@ -154,6 +161,8 @@ module tb_ctx_queue_agent #(
       symbol.write_cycle = cycle + longint'(producer_latency);
       symbol.expected = (symbols_since_clear[channel] >= SLOTS)
           ? history[channel][COUNT_WIDTH'(count - SLOTS)] : '0;
+      symbol.row = ram_rows[channel];
+      symbol.row_known = ram_known[channel];
       history[channel][count] = symbol.error;
       symbols_since_clear[channel]++;
       next_count[channel] = count + 1'b1;
@@ -174,6 +183,34 @@ module tb_ctx_queue_agent #(
     end
   endtask
 
+  // Store this cycle's write in the row model after the read took its copy
+  task automatic record_write();
+    int unsigned channel;
+    int unsigned slot;
+    if (producer_queue_write) begin
+      channel = int'(producer_queue_channel);
+      slot = int'(producer_queue_count) % SLOTS;
+      ram_rows[channel][slot] = producer_queue_error;
+      ram_known[channel][slot] = 1'b1;
+    end
+  endtask
+
+  // Check that the RAM row holds every slot of the channel in its place
+  task automatic check_row(input symbol_t symbol);
+    logic [SLOTS-1:0][WIDTH-1:0] row;
+    row = u_queue.u_ram.read_data;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (symbol.row_known[slot]) begin
+        row_checks++;
+        if (row[slot] !== symbol.row[slot]) begin
+          errors++;
+          $error("%s cycle %0d channel %0d: RAM row slot %0d holds %h, expected %h", NAME, cycle,
+                 symbol.channel, slot, row[slot], symbol.row[slot]);
+        end
+      end
+    end
+  endtask
+
   task automatic check_cycle();
     foreach (in_flight[index]) begin
       if (in_flight[index].read_cycle + 1 == cycle) begin
@@ -186,6 +223,7 @@ module tb_ctx_queue_agent #(
         if (in_flight[index].expected != '0) begin
           nonzero_reads++;
         end
+        check_row(in_flight[index]);
       end
     end
     while (in_flight.size() > 0 && in_flight[0].write_cycle <= cycle
@@ -200,6 +238,8 @@ module tb_ctx_queue_agent #(
     cycle = 0;
     nonzero_reads = 0;
     clears = 0;
+    row_checks = 0;
+    foreach (ram_known[channel]) ram_known[channel] = '0;
     first_cycle = 1'b1;
     busy = 1'b0;
     forget_everything();
@@ -213,6 +253,7 @@ module tb_ctx_queue_agent #(
         first_cycle = 1'b1;
       end else begin
         drive_cycle();
+        record_write();
         #1;
         check_cycle();
         first_cycle = 1'b0;
@@ -222,8 +263,9 @@ module tb_ctx_queue_agent #(
   end
 
   final begin
-    $display("%s: %0d reads, %0d with a stored error, %0d clears, %0d errors", NAME, reads,
-             nonzero_reads, clears, errors);
+    $display(
+        "%s: %0d reads, %0d with a stored error, %0d clears, %0d RAM row slots checked, %0d errors",
+        NAME, reads, nonzero_reads, clears, row_checks, errors);
   end
 
 endmodule

@@ -3,9 +3,9 @@ module tb_ctx_store;
 
   localparam int unsigned PHASE_CYCLES = 4000;
   localparam int unsigned BANKS = 4;
-  localparam int unsigned QUEUES = 2;
+  localparam int unsigned QUEUES = 3;
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned RAMS = 12;
+  localparam int unsigned RAMS = 13;
   localparam int unsigned QUEUE_LATENCIES[5] = '{15, 0, 7, 1, 15};
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
@@ -17,19 +17,20 @@ module tb_ctx_store;
   int unsigned bank_passes[BANKS];
   int unsigned queue_errors[QUEUES];
   int unsigned queue_reads[QUEUES];
+  int unsigned queue_row_checks[QUEUES];
   logic [QUEUES-1:0] queue_busy;
   int unsigned slot_errors[SLOTS];
   int unsigned slot_reads[SLOTS];
   int unsigned ram_errors[RAMS];
   int unsigned ram_reads[RAMS];
 
-  // Banks at 4 and 64 channels, writing at R+2 and R+5
+  // Banks at 4 and 64 channels, writing at R+2 and R+5, words in flops and register files
   tb_ctx_bank_owner #(
-      .WIDTH       (16),
+      .WIDTH       (12),
       .NUM_CHANNELS(4),
       .WRITE_STAGE (2),
       .SPACING     (1),
-      .NAME        ("bank 4ch R+2")
+      .NAME        ("bank 4ch R+2 flops")
   ) u_bank_4_r2 (
       .clk   (clk),
       .rst_n (rst_n),
@@ -80,7 +81,7 @@ module tb_ctx_store;
       .passes(bank_passes[3])
   );
 
-  // Error queues at the four-cycle spacing
+  // Error queues at the four-cycle spacing, rows in register files and in flops
   tb_ctx_queue_agent #(
       .WIDTH       (12),
       .NUM_CHANNELS(4),
@@ -92,6 +93,7 @@ module tb_ctx_store;
       .producer_latency(producer_latency),
       .errors          (queue_errors[0]),
       .reads           (queue_reads[0]),
+      .row_checks      (queue_row_checks[0]),
       .busy            (queue_busy[0])
   );
 
@@ -106,15 +108,32 @@ module tb_ctx_store;
       .producer_latency(producer_latency),
       .errors          (queue_errors[1]),
       .reads           (queue_reads[1]),
+      .row_checks      (queue_row_checks[1]),
       .busy            (queue_busy[1])
+  );
+
+  tb_ctx_queue_agent #(
+      .WIDTH       (3),
+      .NUM_CHANNELS(8),
+      .NAME        ("queue 8ch flops")
+  ) u_queue_flops (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .producer_latency(producer_latency),
+      .errors          (queue_errors[2]),
+      .reads           (queue_reads[2]),
+      .row_checks      (queue_row_checks[2]),
+      .busy            (queue_busy[2])
   );
 
   // Pending slots, back to back and at the four-cycle spacing
   tb_ctx_slot_agent #(
-      .WIDTH       (16),
+      .WIDTH       (6),
       .NUM_CHANNELS(4),
+      .COUNT_WIDTH (6),
       .SPACING     (1),
-      .NAME        ("slot 4ch")
+      .NAME        ("slot 4ch flops")
   ) u_slot_4 (
       .clk   (clk),
       .rst_n (rst_n),
@@ -136,9 +155,9 @@ module tb_ctx_store;
       .reads (slot_reads[1])
   );
 
-  // RAM wrappers in flops and in every macro tiling
+  // RAM wrappers in flops and in every macro tiling, on both sides of 16 bits
   tb_ram_1r1w_check #(
-      .WIDTH(16),
+      .WIDTH(15),
       .DEPTH(64),
       .NAME ("1r1w flops")
   ) u_ram_1r1w_flops (
@@ -146,6 +165,17 @@ module tb_ctx_store;
       .run   (run),
       .errors(ram_errors[0]),
       .reads (ram_reads[0])
+  );
+
+  tb_ram_1r1w_check #(
+      .WIDTH(16),
+      .DEPTH(64),
+      .NAME ("1r1w regfile 16 bits")
+  ) u_ram_1r1w_16 (
+      .clk   (clk),
+      .run   (run),
+      .errors(ram_errors[12]),
+      .reads (ram_reads[12])
   );
 
   tb_ram_1r1w_check #(
@@ -269,6 +299,15 @@ module tb_ctx_store;
       .reads (ram_reads[11])
   );
 
+  // Name the storage each wrapper chose, so a wrong choice fails the build
+  initial begin
+    $display("tb_ctx_store: 15-bit RAM in flops of %0d words, 16-bit RAM in macro kind %0d",
+             $size(u_ram_1r1w_flops.u_ram.g_flops.memory), u_ram_1r1w_16.u_ram.g_macros.KIND);
+    $display("tb_ctx_store: queue rows of %0d bits in flops, of %0d bits in macro kind %0d",
+             $bits(u_queue_flops.u_queue.u_ram.read_data),
+             $bits(u_queue_4.u_queue.u_ram.read_data), u_queue_4.u_queue.u_ram.g_macros.KIND);
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -310,6 +349,7 @@ module tb_ctx_store;
     int unsigned errors;
     int unsigned passes;
     int unsigned queue_total;
+    int unsigned row_total;
     int unsigned slot_total;
     int unsigned ram_total;
     run = 1'b0;
@@ -338,6 +378,7 @@ module tb_ctx_store;
     errors = 0;
     passes = 0;
     queue_total = 0;
+    row_total = 0;
     slot_total = 0;
     ram_total = 0;
     foreach (bank_errors[index]) begin
@@ -347,6 +388,7 @@ module tb_ctx_store;
     foreach (queue_errors[index]) begin
       errors += queue_errors[index];
       queue_total += queue_reads[index];
+      row_total += queue_row_checks[index];
     end
     foreach (slot_errors[index]) begin
       errors += slot_errors[index];
@@ -356,9 +398,11 @@ module tb_ctx_store;
       errors += ram_errors[index];
       ram_total += ram_reads[index];
     end
-    $display("tb_ctx_store: %0d bank passes, %0d queue reads, %0d slot reads, %0d RAM reads",
-             passes, queue_total, slot_total, ram_total);
-    if (errors == 0 && passes > 0 && queue_total > 0 && slot_total > 0 && ram_total > 0) begin
+    $display(
+        "tb_ctx_store: %0d bank passes, %0d queue reads, %0d queue row slots, %0d slot reads, %0d RAM reads",
+        passes, queue_total, row_total, slot_total, ram_total);
+    if (errors == 0 && passes > 0 && queue_total > 0 && row_total > 0 && slot_total > 0
+        && ram_total > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

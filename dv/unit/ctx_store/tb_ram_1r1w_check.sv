@@ -19,6 +19,7 @@ module tb_ram_1r1w_check #(
   logic write_enable;
   logic [ADDRESS_WIDTH-1:0] write_address;
   logic [WIDTH-1:0] write_data;
+  logic [WIDTH-1:0] write_mask;
 
   jd_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -31,15 +32,16 @@ module tb_ram_1r1w_check #(
       .write_enable (write_enable),
       .write_address(write_address),
       .write_data   (write_data),
-      .write_mask   ('1)
+      .write_mask   (write_mask)
   );
 
   logic [WIDTH-1:0] model[DEPTH];
-  bit model_written[DEPTH];
+  logic [WIDTH-1:0] model_known[DEPTH];
   bit check_now;
-  bit check_known;
+  logic [WIDTH-1:0] check_known;
   logic [WIDTH-1:0] expected;
   int unsigned same_address;
+  int unsigned masked_writes;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WORDS32*32-1:0] wide;
@@ -49,25 +51,44 @@ module tb_ram_1r1w_check #(
     return wide[WIDTH-1:0];
   endfunction
 
+  // Mask every bit, random bits or one field of up to 16 bits
+  function automatic logic [WIDTH-1:0] random_mask();
+    int unsigned kind = $urandom_range(2);
+    int unsigned field_width;
+    int unsigned field_low;
+    if (kind == 0) begin
+      return '1;
+    end
+    if (kind == 1) begin
+      return random_word();
+    end
+    field_width = $urandom_range((WIDTH < 16) ? WIDTH : 16, 1);
+    field_low   = $urandom_range(WIDTH - field_width);
+    return (((WIDTH)'(1) << field_width) - 1'b1) << field_low;
+  endfunction
+
   initial begin
     errors = 0;
     reads = 0;
     same_address = 0;
+    masked_writes = 0;
     check_now = 1'b0;
-    check_known = 1'b0;
+    check_known = '0;
     read_enable = 1'b0;
     read_address = '0;
     write_enable = 1'b0;
     write_address = '0;
     write_data = '0;
-    foreach (model_written[index]) model_written[index] = 1'b0;
+    write_mask = '0;
+    foreach (model_known[index]) model_known[index] = '0;
     forever begin
       @(negedge clk);
 
-      // Check the last word read, which the wrapper holds until the next read
-      if (check_now && check_known && read_data !== expected) begin
+      // Check the written bits of the last word read, held until the next read
+      if (check_now && (read_data & check_known) !== (expected & check_known)) begin
         errors++;
-        $error("%s: read data %h, expected %h", NAME, read_data, expected);
+        $error("%s: read data %h, expected %h in the bits %h", NAME, read_data, expected,
+               check_known);
       end
 
       // Present a random read and write, sometimes to one address
@@ -77,9 +98,10 @@ module tb_ram_1r1w_check #(
       write_address = ($urandom_range(99) < 20) ? read_address :
           ADDRESS_WIDTH'($urandom_range(DEPTH - 1));
       write_data = random_word();
+      write_mask = random_mask();
       if (read_enable) begin
         check_now = 1'b1;
-        check_known = model_written[read_address];
+        check_known = model_known[read_address];
         expected = model[read_address];
         reads++;
         if (write_enable && write_address == read_address) begin
@@ -87,15 +109,19 @@ module tb_ram_1r1w_check #(
         end
       end
       if (write_enable) begin
-        model[write_address] = write_data;
-        model_written[write_address] = 1'b1;
+        model[write_address] = (model[write_address] & ~write_mask) | (write_data & write_mask);
+        model_known[write_address] |= write_mask;
+        if (write_mask != '1) begin
+          masked_writes++;
+        end
       end
     end
   end
 
   final begin
-    $display("%s (%0d x %0d): %0d reads, %0d with a write to the same address, %0d errors", NAME,
-             DEPTH, WIDTH, reads, same_address, errors);
+    $display(
+        "%s (%0d x %0d): %0d reads, %0d with a write to the same address, %0d masked writes, %0d errors",
+        NAME, DEPTH, WIDTH, reads, same_address, masked_writes, errors);
   end
 
 endmodule
