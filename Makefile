@@ -178,6 +178,16 @@ $(SYNTH_DIR)/context_bits.txt: FORCE
 	@$(call CONTEXT_BITS_EVAL,rtl/jd_pkg.sv,syn/jd_context_bits.sv,$@) >/dev/null 2>&1 \
 	  || { rm -f $@; echo "synth: Yosys cannot evaluate the context bits"; exit 1; }
 
+# Count the flops and macros of every context store instance at 64 channels
+CTX_STORAGE_DIR = build/ctx
+CLEAN_DIRS += $(CTX_STORAGE_DIR)
+
+.PHONY: ctx-storage
+ctx-storage:
+	@mkdir -p $(CTX_STORAGE_DIR)
+	@python3 scripts/ctx_storage.py --yosys $(YOSYS) --libraries $(ASAP7_LIB_DIR) \
+	  --output $(CTX_STORAGE_DIR)/storage.txt
+
 # Lay out the whole design, or each unit top, with the router and prove it, outside CI
 PNR_DIR = build/pnr
 PNR_UNITS ?= $(TOP)
