@@ -7,9 +7,11 @@ holds the fields that one unit reads and writes back on every pass. An error
 queue (``jd_ctx_queue``) carries per-symbol loop errors from a downstream
 producer back to the upstream loop update. A pending slot (``jd_ctx_slot``)
 carries a block-rate value, such as a new gain or a phase step, to the pass at
-which the consumer applies it. All three keep their words in RAM wrappers
-(``jd_ram_1r1w``, ``jd_ram_1rw``), which place arrays above 4,096 bits in the
-PDK's SRAM macros and smaller arrays in flops.
+which the consumer applies it. All three keep their words in the two-port RAM
+wrapper ``jd_ram_1r1w``, which places words of 16 bits or more in the PDK's
+register-file macros and narrower words in flops. Only the valid bits, the
+queue slot flags, the pending flags and words narrower than 16 bits stay in
+flops.
 
 The storage keeps no notion of a pass. It sees reads and writes addressed by
 channel, and the rules below say exactly which value a read returns. Channel
@@ -136,6 +138,63 @@ two passes A and B of one channel at the minimum spacing with the write at R+5.
 An owner need not write on every pass. A pass without a write leaves the word
 unchanged, and the next pass reads the newest earlier write.
 
+Merged banks
+~~~~~~~~~~~~
+
+Two parts of one unit's context share one bank when the unit reads both at the
+same stage and writes both at the same stage. The word is then a packed struct
+of ``jd_pkg`` with one field per part, and the bank has one valid bit, one
+write register and one set of forwarding paths. The owner must write the whole
+word whenever it writes either part, putting back the part that the pass did
+not change as it was read (or its default when the word was not valid). A
+write of one part alone after a clear would set the shared valid bit over the
+other part's stale RAM bits, so a masked half-word write is not allowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 20 32
+
+   * - Parts
+     - Read stages
+     - Write stages
+     - Storage
+   * - frame sync track and pilot fields
+     - Y8, Y8
+     - Y13, Y13
+     - one bank of ``frame_ctx_t`` (38 + 34 bits)
+   * - gain control gain and power
+     - sample 0, Y13
+     - sample 2, Y15
+     - two banks
+   * - timing NCO and Gardner detector
+     - timing 0, timing 11
+     - timing 5, timing 13
+     - two banks
+   * - SNR and hold buffer
+     - Y17, Y24
+     - Y22, Y26
+     - two banks
+
+The frame bank is written by every frame pass at Y13. A pass that neither adds
+to the pilot sum nor resolves the rotation writes the pilot fields back as it
+read them. This keeps the outputs bit-exact with two separate banks, because
+the default of both parts is the all-zero word.
+
+The other three pairs stay apart because their stages differ:
+
+* The gain bank is read by every sample pass in the issue cycle (sample
+  stage 0), while the power bank is read when the power measure of a symbol
+  arrives at Y13, 31 cycles after its pass was issued. One bank would need
+  two read ports and two write ports.
+* The NCO bank is read by every sample pass at timing stage 0 and written at
+  stage 5. The Gardner bank is read at stage 11, once the interpolant of the
+  pass is known, and written at stage 13.
+* The SNR bank is read at Y17 and written at Y22, and the hold buffer bank is
+  read at Y24 and written at Y26.
+
+These pairs keep two banks, because a merge would move one part's read or
+write away from the stage at which the unit computes that part.
+
 Structure
 ~~~~~~~~~
 
@@ -224,9 +283,18 @@ least 16 cycles after the read of symbol n, because consecutive symbol passes
 of a channel are at least ``MIN_SPACING`` cycles apart. The first
 ``SLOTS`` symbols after a clear receive zero.
 
-The errors are stored in a ``jd_ram_1r1w`` of ``NUM_CHANNELS`` × ``SLOTS``
-words addressed by channel and slot, and a valid flop per slot marks the
-written ones.
+The errors of one channel are stored in one row of a ``jd_ram_1r1w`` of
+``NUM_CHANNELS`` rows of ``SLOTS`` × ``WIDTH`` bits, addressed by channel.
+Slot k occupies bits k·``WIDTH`` to (k+1)·``WIDTH`` - 1 of the row, so the
+10-bit phase error of symbol n lies in bits 10·(n mod 4) to 10·(n mod 4) + 9.
+The producer writes the error replicated into every slot position with a write
+mask that selects the slot of its symbol, so the other slots of the row are
+left as they are. The consumer reads the whole row in cycle t, and the slot
+n mod ``SLOTS`` of the read, registered in cycle t, selects the error from the
+row in the data cycle. A valid flop per slot marks the written ones and gates
+the selected error to zero. Because the RAM returns the old row for a row
+written in the read cycle, a write presented in cycle t is seen by reads from
+cycle t+1 on, as the rules above require.
 
 Pending slot
 ------------
@@ -369,6 +437,8 @@ RAM wrappers
      - registered word, held until the next read
    * - ``write_enable``, ``write_address``, ``write_data``
      - write in cycle t
+   * - ``write_mask[WIDTH-1:0]``
+     - bits of the word that the write changes, the others keep their value
 
 .. list-table::
    :header-rows: 1
@@ -385,14 +455,20 @@ RAM wrappers
 
 A ``jd_ram_1r1w`` read of an address that is written in the same cycle
 returns the old word. Addresses must be below ``DEPTH``. Neither wrapper has a
-reset, and the contents after power-up are unknown.
+reset, and the contents after power-up are unknown. A ``jd_ram_1r1w`` user
+that always writes whole words ties ``write_mask`` to all ones.
 
-An array of ``WIDTH`` × ``DEPTH`` bits up to 4,096 bits is built from flops.
-A larger one is tiled from one macro type of the PDK, as many columns as the
-width needs and as many rows as the depth needs. The macro type is the one
-with the smallest total footprint, counted with the 2 um placement halo around
-each macro. Rows are selected by the upper address bits, and the read row is
-registered to select the read data in cycle t+1.
+A ``jd_ram_1r1w`` of a ``WIDTH`` below 16 bits is built from flops, whatever
+its depth. A ``WIDTH`` of 16 bits or more is tiled from register-file macros.
+A ``jd_ram_1rw`` array of ``WIDTH`` × ``DEPTH`` bits up to 4,096 bits is
+built from flops and a larger one is tiled from SRAM macros. A tiling uses
+one macro type of the PDK, as many columns as the width needs and as many
+rows as the depth needs. The macro type is the one with the smallest total
+footprint, counted with the 2 um placement halo around each macro. Rows are
+selected by the upper address bits, and the read row is registered to select
+the read data in cycle t+1. The write mask of a ``jd_ram_1r1w`` goes to the
+macros' ``wmask_in`` column by column, and the padding bits of the last
+column are never written.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +477,7 @@ registered to select the read data in cycle t+1.
      - Macro types
    * - ``jd_ram_1r1w``
      - ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
-       (one read and one write port, write mask tied high)
+       (one read and one write port, per-bit write mask)
    * - ``jd_ram_1rw``
      - ``fakeram7_64x21``, ``_64x25``, ``_64x28``, ``_64x256``, ``_128x64``,
        ``_256x32``, ``_256x34``, ``_256x256``, ``_2048x39`` (one port)
@@ -415,76 +491,172 @@ address returns the old word. A one-port macro reads into ``rd_out`` on an
 edge with ``ce_in`` high and ``we_in`` low, writes on an edge with both high,
 and leaves ``rd_out`` unchanged on a write.
 
-Context budgets
----------------
+Storage and flops
+-----------------
 
-The table gives the storage that a bank of each owner's budget width would
-get at 64 channels, counted from the rules above. The flop count includes the
-bank's write register, forwarding registers, valid bits and, for flop arrays,
-the array and its read register. The ingress has no bank. Its sample count
-and commit record are 16 flops per channel, read and written in the lookup
-stage, and its row gives those flops.
+The table gives the storage of every bank, queue and slot of the design at 64
+channels. The word of a queue is its row of four errors, and that of a slot
+is its value and apply count. The flop count includes the write register,
+the forwarding registers, the valid bits or flags and the read control, and
+for a word in flops also the array and its read register. ``make
+ctx-storage`` measures the table. It elaborates each instance's configuration
+in Yosys with the widths of ``jd_pkg``, maps the flop arrays to flops and
+counts the flop cells and the macros (``proc; flatten; memory; opt; techmap;
+stat``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Owner
-     - Bits
+   * - Storage
+     - Word bits
      - Array bits
      - Macros
      - Flops
-   * - Ingress
-     - 16
-     - 1,024
+   * - Gain control, gain bank
+     - 10
+     - 640
      - none
-     - 1,024
-   * - Gain control
-     - 56
-     - 3,584
+     - 750
+   * - Gain control, power bank
+     - 33
+     - 2,112
+     - 1 × ``fakeregfile_64x64``
+     - 146
+   * - Gain control, gain slot
+     - 12
+     - 768
      - none
-     - 3,832
-   * - Timing recovery
-     - 190
-     - 12,160
-     - 3 × ``fakeregfile_64x64``
-     - 460
-   * - Derotator and phase loop
-     - 118
-     - 7,552
+     - 871
+   * - Timing recovery, NCO bank
+     - 121
+     - 7,744
      - 2 × ``fakeregfile_64x64``
-     - 316
-   * - Lock detector
+     - 322
+   * - Timing recovery, Gardner bank
+     - 33
+     - 2,112
+     - 1 × ``fakeregfile_64x64``
+     - 146
+   * - Timing recovery, error queue
+     - 36
+     - 2,304
+     - 1 × ``fakeregfile_64x64``
+     - 259
+   * - Derotator bank
+     - 52
+     - 3,328
+     - 1 × ``fakeregfile_64x64``
+     - 184
+   * - Phase loop, error queue
+     - 40
+     - 2,560
+     - 1 × ``fakeregfile_64x64``
+     - 259
+   * - Derotator, frequency handoff slot
+     - 17
+     - 1,088
+     - 1 × ``fakeregfile_64x64``
+     - 95
+   * - Derotator, phase step slot
+     - 7
+     - 448
+     - none
+     - 538
+   * - Lock detector bank
      - 27
      - 1,728
-     - none
-     - 1,889
-   * - Frame and slip
-     - 74
-     - 4,736
+     - 1 × ``fakeregfile_64x64``
+     - 134
+   * - Frame sync, frame bank
+     - 72
+     - 4,608
      - 2 × ``fakeregfile_64x64``
-     - 228
-   * - SNR and output
-     - 39
-     - 2,496
-     - none
-     - 2,693
-   * - Shared union
+     - 224
+   * - Frame sync, union bank
      - 120
      - 7,680
      - 2 × ``fakeregfile_64x64``
      - 320
+   * - SNR bank
+     - 15
+     - 960
+     - none
+     - 1,085
+   * - Hold buffer bank
+     - 24
+     - 1,536
+     - 1 × ``fakeregfile_64x64``
+     - 128
+   * - Total
+     -
+     - 39,616
+     - 14 × ``fakeregfile_64x64``
+     - 5,461
+
+With the previous rule (flops up to 4,096 array bits) and separate track and
+pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
+the same script on the earlier sources. The ingress's sample count and
+commit record are not in the table. They are 16 flops per channel (1,024 in
+all) inside ``jd_ingress``, counted from the widths of ``sample_count_t`` and
+``commit_record_t``.
 
 A bank of ``WIDTH`` bits at 64 channels has 80 + 67 × ``WIDTH`` flops when
-its array stays in flops and 80 + 2 × ``WIDTH`` flops beside its macros
-otherwise. An error queue at 64 channels and four slots keeps its array in
-flops up to 16-bit errors and has 257 × (``WIDTH`` + 1) flops (2,827 for the
-10-bit phase error). A pending slot of a ``WIDTH``-bit value and a
-``COUNT_WIDTH``-bit count at 64 channels has 66 × (``WIDTH`` +
-``COUNT_WIDTH``) + ``COUNT_WIDTH`` + 73 flops while its array stays in flops
-(1,665 for the 16-bit gain with an 8-bit count). Every bank figure in this
-section was confirmed by counting the flops and macros of each configuration
-after elaboration in Yosys. The ingress row is counted from the widths of
-``sample_count_t`` and ``commit_record_t``.
+its word is narrower than 16 bits and 80 + 2 × ``WIDTH`` flops beside its
+macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
+1 + log\ :sub:`2` ``SLOTS`` flops (259 for four slots). A pending slot of a
+``WIDTH``-bit value and a ``COUNT_WIDTH``-bit count has 66 × (``WIDTH`` +
+``COUNT_WIDTH``) + ``COUNT_WIDTH`` + 73 flops when the two are narrower than
+16 bits together and ``WIDTH`` + 2 × ``COUNT_WIDTH`` + 73 flops otherwise.
+
+Per-channel flop arrays
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These arrays indexed by channel stay in flops outside the macros, 5,184 bits
+in all. A valid bit, slot flag or pending flag is cleared by reset, and the
+channel clear changes it in the same cycle as an owner's write, which a RAM
+with one write port and no reset cannot do. Words narrower than 16 bits stay
+in flops by the wrapper's rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Array
+     - Bits per channel
+     - Bits
+     - Reason
+   * - Valid bits of the ten banks
+     - 10
+     - 640
+     - valid bit
+   * - Slot flags of the two error queues
+     - 8
+     - 512
+     - slot flag
+   * - Pending flags of the gain, frequency handoff and phase step slots
+     - 3
+     - 192
+     - slot flag
+   * - Gain bank word (``agc_gain_ctx_t``)
+     - 10
+     - 640
+     - word narrower than 16 bits
+   * - Gain slot value and apply count
+     - 12
+     - 768
+     - word narrower than 16 bits
+   * - Phase step slot value and apply count
+     - 7
+     - 448
+     - word narrower than 16 bits
+   * - SNR bank word (``snr_ctx_t``)
+     - 15
+     - 960
+     - word narrower than 16 bits
+   * - Ingress sample count and commit record
+     - 16
+     - 1,024
+     - read and written in the lookup cycle of every sample by ``jd_ingress``
 
 Assertions
 ----------
@@ -536,8 +708,18 @@ sets to have the producer-late and written-after-due failures counted in
 Verification
 ------------
 
-The unit testbench ``dv/unit/ctx_store`` drives banks, queues and slots at 4
-and 64 channels against a sequential per-channel reference kept in the
-testbench, and the RAM wrappers at flop and macro sizes against an array
-model. The formal proof in ``formal/ctx_bank`` shows at four channels that the
-bank returns the newest written word (see *Formal proofs*).
+The unit testbench ``dv/unit/ctx_store`` drives banks, queues and slots at 4,
+8 and 64 channels against a sequential per-channel reference kept in the
+testbench, with words in flops and in register files, and the RAM wrappers at
+flop and macro sizes against an array model. The two-port wrapper is driven
+with random write masks (all ones, random bits and single fields) and checked
+on both sides of the 16-bit limit. In the data cycle of every queue read the
+testbench also compares the whole RAM row with its own row model, so each
+slot must sit at its place in the row. The testbench fails to build if a
+wrapper picks flops or macros against the rule.
+
+The formal proofs in ``formal/ctx_bank``, ``formal/ctx_queue`` and
+``formal/ctx_slot`` show at four channels that the bank returns the newest
+written word, that the queue returns the error of symbol n - ``SLOTS`` and
+that the slot is due exactly once (see *Formal proofs*). The bank and queue
+proofs run once with the words in flops and once in a register-file macro.

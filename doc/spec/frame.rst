@@ -92,12 +92,15 @@ one channel must be at least four cycles apart.
 Context
 -------
 
-The unit owns three banks. The track bank is read at Y8 and written at Y13,
-the pilot bank is read at Y8 and written at Y13, and the union bank is read at
-Y9 and written at Y14. A channel whose bank word is not valid (after reset or a
-clear) starts from the all-zero word, which is the search state.
+The unit owns two banks. The frame bank (``frame_ctx_t``) holds the track
+fields and the pilot fields of the tables below in one word. It is read at Y8
+and written at Y13 by every frame pass, and a pass that neither adds to the
+pilot sum nor resolves the rotation writes the pilot fields back as it read
+them. The union bank is read at Y9 and written at Y14. A channel whose bank
+word is not valid (after reset or a clear) starts from the all-zero word,
+which is the search state.
 
-.. list-table:: Track bank (``frame_track_ctx_t``)
+.. list-table:: Track fields (``frame_track_ctx_t``)
    :header-rows: 1
    :widths: 22 10 68
 
@@ -136,7 +139,7 @@ clear) starts from the all-zero word, which is the search state.
      - 1
      - ``class_constellation`` is a winner or an announced constellation
 
-.. list-table:: Pilot bank (``frame_pilot_ctx_t``)
+.. list-table:: Pilot fields (``frame_pilot_ctx_t``)
    :header-rows: 1
    :widths: 22 10 68
 
@@ -153,8 +156,8 @@ clear) starts from the all-zero word, which is the search state.
      - 3
      - slip found at the last pilot block, in report units
 
-The frame sync uses 72 of its 74 bits per channel (38 in the track bank and 34
-in the pilot bank). ``armed`` and the two class fields belong to the
+The frame sync uses 72 of its 74 bits per channel (38 track and 34 pilot
+bits). ``armed`` and the two class fields belong to the
 classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
@@ -177,7 +180,7 @@ Pipeline
    * - Y1 to Y4
      - symbol angle, two CORDIC iterations per stage
    * - Y8
-     - track and pilot bank reads
+     - frame bank read
    * - Y9
      - differential label and match, next position, flags, union read,
        magnitudes of the pilot sum
@@ -189,7 +192,7 @@ Pipeline
    * - Y12
      - window count and threshold, sector and rotation step
    * - Y13
-     - lock decision and track bank write, step write and pilot bank write
+     - lock decision, step write and frame bank write
    * - Y14
      - union write, status
 
@@ -210,7 +213,7 @@ differential label of the pass is
    delta = (angle - previous angle) mod 256
    q     = ((delta + 32) mod 256) >> 6
 
-where the previous angle is the ``angle`` field of the track bank. Every frame
+where the previous angle is the ``angle`` track field. Every frame
 pass stores its own angle, in every state.
 
 Acquisition
@@ -228,7 +231,7 @@ from being taken as labels.
 
 A pass detects the pilot block when f is 35 before the pass and the match
 count is at least ``FRAME_DETECT_THRESHOLD`` (24). The pass is then taken as
-pilot 35. It keeps its own all-zero flags, and the track bank is written with
+pilot 35. It keeps its own all-zero flags, and the track fields are written with
 position 36, ``locked`` 1, its own ``angle``, the ``class_constellation`` and
 ``class_known`` that it read, and every other field 0. A pass that does not
 detect writes f + 1 (saturating at 35). The transition from
@@ -277,7 +280,7 @@ For a locked frame pass at position p, ``frame_flags_t`` holds:
    * - ``frame_position``
      - p
    * - ``slip``
-     - the ``slip`` field of the pilot bank when p = 36 and ``blocks`` is not 0,
+     - the ``slip`` pilot field when p = 36 and ``blocks`` is not 0,
        else 0
 
 The fields ``class_window``, ``class_applied`` and ``class_constellation`` of a
@@ -392,7 +395,7 @@ A frame pass whose ``commit_pending`` is set emits ``commit_request_t`` at
 Y10 if it has no frame lock or is a locked pass at position 0. The request
 holds its channel and ``apply_count = sample_count + COMMIT_LEAD_SAMPLES``
 (mod 256). The frame lock is the one of the pass's own flags, read from the
-track bank, and the ingress takes only the first request of each commit.
+frame bank, and the ingress takes only the first request of each commit.
 
 Status
 ------
