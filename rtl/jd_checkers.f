@@ -16,3 +16,4 @@ rtl/jd_regs_checker.sv
 rtl/jd_snr_checker.sv
 rtl/jd_timing_checker.sv
 rtl/jd_timing_nco_checker.sv
+rtl/jd_regs_status_checker.sv
