@@ -117,30 +117,32 @@ module jd_regs_status_checker
     end
   end
 
-  // Check that a delayed report names the retiring channel
-  function automatic logic names_retirement(input tag_t tag);
-    return !tag.valid || tag.channel == egress_regs_retire_channel;
-  endfunction
+  // Compare every delayed report with the retiring channel
+  logic aligned_agree;
+
+  always_comb begin
+    tag_t aligned[8];
+    aligned = '{
+        agc_tag[RETIRE_STAGE],
+        timing_tag[RETIRE_STAGE],
+        phase_tag[RETIRE_STAGE],
+        frame_tag[RETIRE_STAGE],
+        verdict_tag[RETIRE_STAGE],
+        lock_tag[RETIRE_STAGE],
+        snr_tag[RETIRE_STAGE],
+        hold_tag[RETIRE_STAGE]
+    };
+    aligned_agree = 1'b1;
+    foreach (aligned[k]) begin
+      if (aligned[k].valid && aligned[k].channel != egress_regs_retire_channel) begin
+        aligned_agree = 1'b0;
+      end
+    end
+  end
 
   // Aligned reports of one cycle belong to one pass
   aligned_same_channel :
-  assert property (@(posedge clk) disable iff (!rst_n) names_retirement(
-      agc_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      timing_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      phase_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      frame_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      verdict_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      lock_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      snr_tag[RETIRE_STAGE]
-  ) && names_retirement(
-      hold_tag[RETIRE_STAGE]
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) aligned_agree)
   else $error("aligned reports name another channel than the retiring pass");
 
   aligned_update_channel :
