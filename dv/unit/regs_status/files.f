@@ -1,0 +1,9 @@
+rtl/jd_pkg.sv
+rtl/jd_ram_1r1w.sv
+rtl/jd_regs_status.sv
+rtl/jd_regs_status_checker.sv
+dv/macros/tb_regfile_macro_model.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_128x64.sv
+dv/unit/regs_status/tb_regs_status.sv
