@@ -1,0 +1,2 @@
+-f dv/top/top_files.f
+dv/unit/regs_status/report_offsets.sv
