@@ -137,9 +137,9 @@ module jd_regs_status
   logic                                          scurve_release_s63;
 
   // RAM writes of both copies
-  logic                                          status_write;
-  channel_t                                      status_write_channel;
-  status_row_t                                   status_write_data;
+  logic                                          status_ram_write_s63;
+  channel_t                                      status_ram_channel_s63;
+  status_row_t                                   status_ram_data_s63;
 
   // Pending clears per channel
   logic            [               CHANNELS-1:0] mirror_clear;
@@ -430,9 +430,9 @@ module jd_regs_status
   end
 
   // Write both copies, the sweep with zero rows
-  assign status_write = update_s63 || init_valid;
-  assign status_write_channel = init_valid ? init_channel : channel_s63;
-  assign status_write_data = init_valid ? '0 : row_s63;
+  assign status_ram_write_s63 = update_s63 || init_valid;
+  assign status_ram_channel_s63 = init_valid ? init_channel : channel_s63;
+  assign status_ram_data_s63 = init_valid ? '0 : row_s63;
 
   jd_ram_1r1w #(
       .WIDTH($bits(status_row_t)),
@@ -442,9 +442,9 @@ module jd_regs_status
       .read_enable  (update_s61),
       .read_address (channel_s61),
       .read_data    (status_a_read_data_s62),
-      .write_enable (status_write),
-      .write_address(status_write_channel),
-      .write_data   (status_write_data)
+      .write_enable (status_ram_write_s63),
+      .write_address(status_ram_channel_s63),
+      .write_data   (status_ram_data_s63)
   );
 
   jd_ram_1r1w #(
@@ -455,9 +455,9 @@ module jd_regs_status
       .read_enable  (host_read_valid),
       .read_address (host_read_channel),
       .read_data    (status_b_read_data_r1),
-      .write_enable (status_write),
-      .write_address(status_write_channel),
-      .write_data   (status_write_data)
+      .write_enable (status_ram_write_s63),
+      .write_address(status_ram_channel_s63),
+      .write_data   (status_ram_data_s63)
   );
 
   // Keep the clears of the host read's cycle with its data

@@ -39,8 +39,8 @@ module jd_regs_status_checker
     input logic           mirror_clear_seen_s62,
     input logic           mirror_release_s63,
     input logic           scurve_release_s63,
-    input logic           status_write,
-    input channel_t       status_write_channel
+    input logic           status_ram_write_s63,
+    input channel_t       status_ram_channel_s63
 );
 
   localparam int unsigned FREQ_CARRIED_WIDTH = FREQ_INTEGRATOR_WIDTH;
@@ -222,7 +222,7 @@ module jd_regs_status_checker
 
   update_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_s63 |-> status_write && status_write_channel == channel_s63)
+      update_s63 |-> status_ram_write_s63 && status_ram_channel_s63 == channel_s63)
   else $error("update without its RAM write");
 
   // Traffic seen
@@ -278,6 +278,6 @@ bind jd_regs_status jd_regs_status_checker #(
     .mirror_clear_seen_s62     (mirror_clear_seen_s62),
     .mirror_release_s63        (mirror_release_s63),
     .scurve_release_s63        (scurve_release_s63),
-    .status_write              (status_write),
-    .status_write_channel      (status_write_channel)
+    .status_ram_write_s63      (status_ram_write_s63),
+    .status_ram_channel_s63    (status_ram_channel_s63)
 );

@@ -261,8 +261,8 @@ sets a bit of the channel at the end of its cycle, the mirror-clear bit and the
 S-curve-clear bit. The mirror fields are ``frame_lock``, ``phase_lock``,
 ``constellation``, ``rotation``, ``hold_filled``, ``winner_found``,
 ``class_constellation``, ``noise``, ``llr_scale``, ``freq`` and ``gain``. The
-S-curve fields are ``scurve_sum`` and ``scurve_count``. The counters are never
-cleared.
+S-curve fields are ``scurve_sum`` and ``scurve_count``. The other counters are
+cleared only by the sweep after reset.
 
 While a bit is set, the fields it covers read zero to the host and are taken as
 zero by the next update of the channel. An update that sees a bit set at its

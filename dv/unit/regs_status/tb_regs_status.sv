@@ -732,17 +732,22 @@ module tb_regs_status;
   endtask
 
   // Write a row into both copies through the module's own write port
+  channel_t preload_channel;
+  status_row_t preload_row;
+
   task automatic preload(input channel_t channel, input status_row_t row);
     @(negedge clk);
     running = 1'b0;
     idle_inputs();
-    force u_dut.status_write = 1'b1;
-    force u_dut.status_write_channel = channel;
-    force u_dut.status_write_data = row;
+    force u_dut.status_ram_write_s63 = 1'b1;
+    preload_channel = channel;
+    preload_row = row;
+    force u_dut.status_ram_channel_s63 = preload_channel;
+    force u_dut.status_ram_data_s63 = preload_row;
     @(negedge clk);
-    release u_dut.status_write;
-    release u_dut.status_write_channel;
-    release u_dut.status_write_data;
+    release u_dut.status_ram_write_s63;
+    release u_dut.status_ram_channel_s63;
+    release u_dut.status_ram_data_s63;
     model_row[channel] = row;
     running = 1'b1;
   endtask
