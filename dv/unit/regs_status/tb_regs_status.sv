@@ -170,8 +170,8 @@ module tb_regs_status;
     end
   endfunction
 
-  function automatic int chance(input int percent);
-    return int'($urandom_range(99) < percent);
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
   endfunction
 
   // Model: the fields a channel clear takes to zero
@@ -288,8 +288,8 @@ module tb_regs_status;
       pass.lock_acquired = 1'b1;
       pass.frame_lock = 1'b1;
     end
-    pass.slip = event_heavy ? 1'b1 : bit'(chance(10));
-    pass.verdict = event_heavy ? 1'b1 : bit'(chance(15));
+    pass.slip = event_heavy ? 1'b1 : chance(10);
+    pass.verdict = event_heavy ? 1'b1 : chance(15);
     kind = $urandom_range(2);
     pass.change = kind == 0;
     pass.ambiguous = kind == 1;
@@ -298,13 +298,13 @@ module tb_regs_status;
       pass.ambiguous = cycle % 2 == 1;
     end
     pass.verdict_constellation = constellation_e'($urandom_range(3));
-    pass.phase_event = bit'(chance(15));
+    pass.phase_event = chance(15);
     pass.phase_lost = 1'($urandom_range(1));
     pass.noise = 16'($urandom_range(16'h7FFF));
     pass.llr_scale = llr_scale_t'($urandom);
     pass.constellation = constellation_e'($urandom_range(3));
     pass.hold_filled = 1'($urandom_range(1));
-    pass.beat = bit'(chance(75));
+    pass.beat = chance(75);
     pass.phase_lock = 1'($urandom_range(1));
     return pass;
   endfunction
