@@ -86,8 +86,8 @@ module jd_regs_status
 
   // Reports of one pass, aligned at its retirement
   typedef struct packed {
-    logic sample;
-    logic            symbol;
+    logic            sample_pass;
+    logic            symbol_pass;
     gain_t           gain;
     phase_report_t   phase;
     frame_report_t   frame;
@@ -100,6 +100,13 @@ module jd_regs_status
     logic            retire;
     logic            retire_phase_lock;
   } pass_reports_t;
+
+  // Report fields on arrival
+  phase_report_t                                 phase_report_s32;
+  frame_report_t                                 frame_report_s32;
+  verdict_report_t                               verdict_report_s32;
+  snr_report_t                                   snr_report_s42;
+  hold_report_t                                  hold_report_s44;
 
   // Delay lines, indexed by stage
   logic            [RETIRE_STAGE:TIMING_STAGE+1] sample_s;
@@ -212,11 +219,11 @@ module jd_regs_status
     logic frame_report;
     logic verdict_report;
     updated = row;
-    frame_report = reports.symbol;
+    frame_report = reports.symbol_pass;
     verdict_report = reports.verdict;
 
     // Count
-    if (reports.symbol) begin
+    if (reports.symbol_pass) begin
       updated.symbol_count = row.symbol_count + 1'b1;
     end
     updated.slips = saturate_increment(row.slips, frame_report && reports.frame.slip);
@@ -226,16 +233,16 @@ module jd_regs_status
         saturate_increment(row.class_changes, verdict_report && reports.verdict_data.change);
     updated.ambiguous_frames =
         saturate_increment(row.ambiguous_frames, verdict_report && reports.verdict_data.ambiguous);
-    if (reports.symbol && reports.phase.loop_hold) begin
+    if (reports.symbol_pass && reports.phase.loop_hold) begin
       updated.scurve_sum   = row.scurve_sum + 32'(signed'(reports.phase.error));
       updated.scurve_count = row.scurve_count + 1'b1;
     end
 
     // Overwrite the mirror
-    if (reports.sample) begin
+    if (reports.sample_pass) begin
       updated.gain = reports.gain;
     end
-    if (reports.symbol) begin
+    if (reports.symbol_pass) begin
       updated.freq = FREQ_STATUS_WIDTH'(signed'(reports.phase.freq));
       updated.frame_lock = reports.frame.frame_lock;
       updated.rotation = reports.frame.rotation;
@@ -259,10 +266,10 @@ module jd_regs_status
   function automatic event_bits_t raise_events(input pass_reports_t reports);
     event_bits_t raised;
     raised = '0;
-    raised[EVENT_FRAME_LOCK_ACQUIRED] = reports.symbol && reports.frame.lock_acquired;
-    raised[EVENT_FRAME_LOCK_LOST] = reports.symbol && reports.frame.lock_lost;
+    raised[EVENT_FRAME_LOCK_ACQUIRED] = reports.symbol_pass && reports.frame.lock_acquired;
+    raised[EVENT_FRAME_LOCK_LOST] = reports.symbol_pass && reports.frame.lock_lost;
     raised[EVENT_PHASE_LOCK_LOST] = reports.phase_lock_lost;
-    raised[EVENT_SLIP] = reports.symbol && reports.frame.slip;
+    raised[EVENT_SLIP] = reports.symbol_pass && reports.frame.slip;
     raised[EVENT_CONSTELLATION_CHANGE] = reports.verdict && reports.verdict_data.change;
     raised[EVENT_AMBIGUITY] = reports.verdict && reports.verdict_data.ambiguous;
     return raised;
@@ -292,55 +299,48 @@ module jd_regs_status
     end
   end
 
-  // Delay the report data, which is read only with its flag
-  always_ff @(posedge clk) begin
-    gain_s <= {gain_s[RETIRE_STAGE-1:AGC_STAGE+1], agc_regs_status.gain};
-    phase_report_s <= {
-      phase_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1],
-      phase_report_t
-'{
+  // Select the delayed fields of each report
+  assign phase_report_s32 = '{
           loop_hold: phase_regs_status.loop_hold,
           error: phase_regs_status.error,
           freq: phase_regs_status.freq[FREQ_CARRIED_WIDTH-1:0]
-      }
-    };
-    frame_report_s <= {
-      frame_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1],
-      frame_report_t
-'{
+      };
+  assign frame_report_s32 = '{
           frame_lock: frame_regs_status.frame_lock,
           rotation: frame_regs_status.rotation,
           lock_acquired: frame_regs_status.lock_acquired,
           lock_lost: frame_regs_status.lock_lost,
           slip: frame_regs_status.slip
-      }
-    };
-    verdict_report_s <= {
-      verdict_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1],
-      verdict_report_t
-'{
+      };
+  assign verdict_report_s32 = '{
           change: frame_regs_class_event.change,
           ambiguous: frame_regs_class_event.ambiguous,
           constellation: frame_regs_class_event.constellation
-      }
-    };
-    snr_report_s <= {
-      snr_report_s[RETIRE_STAGE-1:SNR_STAGE+1],
-      snr_report_t
-'{noise: snr_regs_status.noise[NOISE_CARRIED_WIDTH-1:0], llr_scale: snr_regs_status.llr_scale}
-    };
-    hold_report_s <= {
-      hold_report_s[RETIRE_STAGE-1:OUTPUT_STAGE+1],
-      hold_report_t
-'{constellation: output_regs_status.constellation, hold_filled: output_regs_status.hold_filled}
-    };
+      };
+  assign snr_report_s42 = '{
+          noise: snr_regs_status.noise[NOISE_CARRIED_WIDTH-1:0],
+          llr_scale: snr_regs_status.llr_scale
+      };
+  assign hold_report_s44 = '{
+          constellation: output_regs_status.constellation,
+          hold_filled: output_regs_status.hold_filled
+      };
+
+  // Delay the report data, which is read only with its flag
+  always_ff @(posedge clk) begin
+    gain_s <= {gain_s[RETIRE_STAGE-1:AGC_STAGE+1], agc_regs_status.gain};
+    phase_report_s <= {phase_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1], phase_report_s32};
+    frame_report_s <= {frame_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1], frame_report_s32};
+    verdict_report_s <= {verdict_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1], verdict_report_s32};
+    snr_report_s <= {snr_report_s[RETIRE_STAGE-1:SNR_STAGE+1], snr_report_s42};
+    hold_report_s <= {hold_report_s[RETIRE_STAGE-1:OUTPUT_STAGE+1], hold_report_s44};
   end
 
   // Gather the pass at its retirement
   // Every retiring pass drives the egress retirement channel, with or without a beat.
   assign reports_s61 = '{
-          sample : sample_s[RETIRE_STAGE],
-          symbol: symbol_s[RETIRE_STAGE],
+          sample_pass: sample_s[RETIRE_STAGE],
+          symbol_pass: symbol_s[RETIRE_STAGE],
           gain: gain_s[RETIRE_STAGE],
           phase: phase_report_s[RETIRE_STAGE],
           frame: frame_report_s[RETIRE_STAGE],
