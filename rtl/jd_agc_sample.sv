@@ -34,12 +34,12 @@ module jd_agc_sample
   localparam int signed SIGNAL_MIN = -(2 ** (SIGNAL_WIDTH - 1));
 
   typedef struct packed {
-    logic          drain;
-    channel_t      channel;
-    sample_count_t sample_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
+    logic           drain;
+    channel_t       channel;
+    sample_count_t  sample_count;
+    logic           loop_hold;
+    logic           commit_pending;
+    gained_config_t configuration;
   } pass_info_t;
 
   typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
@@ -112,7 +112,7 @@ module jd_agc_sample
           sample_count: ingress_agc_pass_s0.sample_count,
           loop_hold: ingress_agc_pass_s0.loop_hold,
           commit_pending: ingress_agc_pass_s0.commit_pending,
-          configuration: ingress_agc_pass_s0.configuration
+          configuration: gained_config(ingress_agc_pass_s0.configuration)
       };
 
   for (genvar stage = 1; stage <= STAGES; stage++) begin : g_stage

@@ -26,14 +26,14 @@ module jd_derotator
   localparam handoff_sum_t HANDOFF_ROUNDING = handoff_sum_t'(1) <<< (HANDOFF_FRAC_BITS - 1);
 
   typedef struct packed {
-    logic          drain;
-    logic          strobe;
-    channel_t      channel;
-    sample_count_t sample_count;
-    symbol_count_t symbol_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
+    logic           drain;
+    logic           strobe;
+    channel_t       channel;
+    sample_count_t  sample_count;
+    symbol_count_t  symbol_count;
+    logic           loop_hold;
+    logic           commit_pending;
+    symbol_config_t configuration;
   } pass_info_t;
 
   logic update_s0;
@@ -280,7 +280,7 @@ module jd_derotator
         symbol_count: info[LAST_STAGE].symbol_count,
         loop_hold: info[LAST_STAGE].loop_hold,
         commit_pending: info[LAST_STAGE].commit_pending,
-        configuration: info[LAST_STAGE].configuration,
+        configuration: rotated_config(info[LAST_STAGE].configuration),
         symbol: update[LAST_STAGE] ? cordic_derotator_symbol_s10 : '0
     };
   end

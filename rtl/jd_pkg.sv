@@ -119,7 +119,7 @@ package jd_pkg;
   } loop_gain_t;
 
   // ---------------------------------------------------------------------------
-  // Channel configuration (shadow, active and carried by every pass)
+  // Channel configuration (shadow, active and the issued pass)
   // ---------------------------------------------------------------------------
   localparam int unsigned GAIN_WIDTH = 16;
   localparam int unsigned GAIN_FRAC_BITS = 12;
@@ -161,6 +161,96 @@ package jd_pkg;
   // Pass bundles between sections
   // ---------------------------------------------------------------------------
 
+  // Configuration fields that each section hands on. Gain control takes the
+  // initial gain, timing recovery the timing loop gains, the derotator the
+  // phase loop gains and frame sync its miss limit and frequency blocks. The
+  // gain target, block code and freeze go on to the SNR unit, which returns
+  // them to gain control with its power measurement.
+  typedef struct packed {
+    constellation_mode_e constellation_mode;
+    detector_e           detector;
+    logic                hierarchical;
+    logic [2:0]          frame_miss_limit;
+    logic [1:0]          freq_blocks_log2;
+    logic                gain_freeze;
+    loop_gain_t          phase_alpha;
+    loop_gain_t          phase_beta;
+    loop_gain_t          timing_alpha;
+    loop_gain_t          timing_beta;
+    logic [7:0]          gain_target;
+    logic [2:0]          gain_block_code;
+  } gained_config_t;
+
+  typedef struct packed {
+    constellation_mode_e constellation_mode;
+    detector_e           detector;
+    logic                hierarchical;
+    logic [2:0]          frame_miss_limit;
+    logic [1:0]          freq_blocks_log2;
+    logic                gain_freeze;
+    loop_gain_t          phase_alpha;
+    loop_gain_t          phase_beta;
+    logic [7:0]          gain_target;
+    logic [2:0]          gain_block_code;
+  } symbol_config_t;
+
+  typedef struct packed {
+    constellation_mode_e constellation_mode;
+    detector_e           detector;
+    logic                hierarchical;
+    logic                gain_freeze;
+    logic [7:0]          gain_target;
+    logic [2:0]          gain_block_code;
+  } rotated_config_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Drop the initial gain after gain control
+  function automatic gained_config_t gained_config(input chan_config_t configuration);
+    gained_config_t trimmed;
+    trimmed.constellation_mode = configuration.constellation_mode;
+    trimmed.detector = configuration.detector;
+    trimmed.hierarchical = configuration.hierarchical;
+    trimmed.frame_miss_limit = configuration.frame_miss_limit;
+    trimmed.freq_blocks_log2 = configuration.freq_blocks_log2;
+    trimmed.gain_freeze = configuration.gain_freeze;
+    trimmed.phase_alpha = configuration.phase_alpha;
+    trimmed.phase_beta = configuration.phase_beta;
+    trimmed.timing_alpha = configuration.timing_alpha;
+    trimmed.timing_beta = configuration.timing_beta;
+    trimmed.gain_target = configuration.gain_target;
+    trimmed.gain_block_code = configuration.gain_block_code;
+    return trimmed;
+  endfunction
+
+  // Drop the timing loop gains after timing recovery
+  function automatic symbol_config_t symbol_config(input gained_config_t configuration);
+    symbol_config_t trimmed;
+    trimmed.constellation_mode = configuration.constellation_mode;
+    trimmed.detector = configuration.detector;
+    trimmed.hierarchical = configuration.hierarchical;
+    trimmed.frame_miss_limit = configuration.frame_miss_limit;
+    trimmed.freq_blocks_log2 = configuration.freq_blocks_log2;
+    trimmed.gain_freeze = configuration.gain_freeze;
+    trimmed.phase_alpha = configuration.phase_alpha;
+    trimmed.phase_beta = configuration.phase_beta;
+    trimmed.gain_target = configuration.gain_target;
+    trimmed.gain_block_code = configuration.gain_block_code;
+    return trimmed;
+  endfunction
+
+  // Drop the phase loop gains and the frame sync fields after the derotator
+  function automatic rotated_config_t rotated_config(input symbol_config_t configuration);
+    rotated_config_t trimmed;
+    trimmed.constellation_mode = configuration.constellation_mode;
+    trimmed.detector = configuration.detector;
+    trimmed.hierarchical = configuration.hierarchical;
+    trimmed.gain_freeze = configuration.gain_freeze;
+    trimmed.gain_target = configuration.gain_target;
+    trimmed.gain_block_code = configuration.gain_block_code;
+    return trimmed;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Ingress to gain control
   typedef struct packed {
     logic            valid;
@@ -181,22 +271,22 @@ package jd_pkg;
     sample_count_t    sample_count;
     logic             loop_hold;
     logic             commit_pending;
-    chan_config_t     configuration;
+    gained_config_t   configuration;
     complex_t sample;
   } gained_pass_t;
 
   // Timing recovery to the symbol section
   typedef struct packed {
-    logic          valid;
-    logic          drain;
-    logic          strobe;
-    channel_t      channel;
-    sample_count_t sample_count;
-    symbol_count_t symbol_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
-    complex_t      symbol;
+    logic           valid;
+    logic           drain;
+    logic           strobe;
+    channel_t       channel;
+    sample_count_t  sample_count;
+    symbol_count_t  symbol_count;
+    logic           loop_hold;
+    logic           commit_pending;
+    symbol_config_t configuration;
+    complex_t       symbol;
   } symbol_pass_t;
 
   // Frame position of a symbol, from frame sync
@@ -223,16 +313,16 @@ package jd_pkg;
   // symbol section (phase detector, frequency estimator, SNR)
   localparam int unsigned DEROTATOR_LATENCY = 10;
   typedef struct packed {
-    logic          valid;
-    logic          drain;
-    logic          strobe;
-    channel_t      channel;
-    sample_count_t sample_count;
-    symbol_count_t symbol_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
-    complex_t      symbol;
+    logic            valid;
+    logic            drain;
+    logic            strobe;
+    channel_t        channel;
+    sample_count_t   sample_count;
+    symbol_count_t   symbol_count;
+    logic            loop_hold;
+    logic            commit_pending;
+    rotated_config_t configuration;
+    complex_t        symbol;
   } rotated_pass_t;
 
   // Symbol section to output section

@@ -17,12 +17,12 @@ module jd_timing
   localparam int unsigned GARDNER_STAGE = 11;
 
   typedef struct packed {
-    logic          drain;
-    channel_t      channel;
-    sample_count_t sample_count;
-    logic          loop_hold;
-    logic          commit_pending;
-    chan_config_t  configuration;
+    logic           drain;
+    channel_t       channel;
+    sample_count_t  sample_count;
+    logic           loop_hold;
+    logic           commit_pending;
+    symbol_config_t configuration;
   } pass_info_t;
 
   logic                [          STAGES:0] valid_s;
@@ -69,7 +69,7 @@ module jd_timing
           sample_count: agc_timing_pass_s0.sample_count,
           loop_hold: agc_timing_pass_s0.loop_hold,
           commit_pending: agc_timing_pass_s0.commit_pending,
-          configuration: agc_timing_pass_s0.configuration
+          configuration: symbol_config(agc_timing_pass_s0.configuration)
       };
 
   for (genvar stage = 1; stage <= STAGES; stage++) begin : g_stage

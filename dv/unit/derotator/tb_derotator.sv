@@ -243,8 +243,8 @@ module tb_derotator;
             && pass_out.symbol_count == output_expect.pass.symbol_count
             && pass_out.loop_hold == output_expect.pass.loop_hold
             && pass_out.commit_pending == output_expect.pass.commit_pending
-            && pass_out.configuration == output_expect.pass.configuration,
-            "output pass fields differ from the input pass");
+            && pass_out.configuration == rotated_config(
+            output_expect.pass.configuration), "output pass fields differ from the input pass");
         if (output_expect.update) begin
           check_rotation(output_expect.pass, pass_out.symbol, output_expect.phase);
           check(longint'(freq_out) == output_expect.freq,
@@ -299,7 +299,7 @@ module tb_derotator;
     pass.symbol_count = symbol_count_t'(next_count[channel]);
     pass.loop_hold = hold;
     pass.commit_pending = 1'($urandom);
-    pass.configuration = configuration;
+    pass.configuration = symbol_config(gained_config(configuration));
     pass.symbol = symbol;
     pass_in = pass;
     if (update) begin

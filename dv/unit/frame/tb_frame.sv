@@ -374,7 +374,7 @@ module tb_frame;
     pass.valid = 1'b1;
     pass.channel = channel_t'(c);
     pass.sample_count = sample_count_t'(sample_counts[c]);
-    pass.configuration = configs[c];
+    pass.configuration = symbol_config(gained_config(configs[c]));
     sample_counts[c]++;
     record.rotated = '0;
     record.rotated.valid = 1'b1;
@@ -416,7 +416,7 @@ module tb_frame;
         symbol_count: pass.symbol_count,
         loop_hold: 1'b0,
         commit_pending: pass.commit_pending,
-        configuration: pass.configuration,
+        configuration: rotated_config(pass.configuration),
         symbol: '{i: quantize(i_rotated), q: quantize(q_rotated)}
     };
     expect_pass(c, tp, pilot, record);

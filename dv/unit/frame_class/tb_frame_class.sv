@@ -324,7 +324,7 @@ module tb_frame_class;
     pass.channel = channel_t'(c);
     pass.symbol_count = symbol_count_t'(symbol_counts[c]);
     pass.sample_count = sample_count_t'(2 * symbol_counts[c]);
-    pass.configuration = configs[c];
+    pass.configuration = symbol_config(gained_config(configs[c]));
     pass.symbol = symbol;
     symbol_counts[c]++;
 
@@ -338,7 +338,7 @@ module tb_frame_class;
         symbol_count: pass.symbol_count,
         loop_hold: pass.loop_hold,
         commit_pending: 1'b0,
-        configuration: pass.configuration,
+        configuration: rotated_config(pass.configuration),
         symbol: symbol
     };
     expect_pass(c, tp, pilot, record);

@@ -223,7 +223,7 @@ module tb_frame_step;
     pass.sample_count = sample_count_t'(2 * symbol);
     pass.symbol_count = symbol_count_t'(symbol);
     pass.loop_hold = (frame == carriers[index].held_frame) && (position == RESOLVE_POSITION);
-    pass.configuration = CONFIG_RESET;
+    pass.configuration = symbol_config(gained_config(CONFIG_RESET));
     pass.configuration.constellation_mode = MODE_QPSK;
     pass.symbol = point(label, carriers[index].turns);
     // Lock comes at pilot 35 of the first frame, so later frames resolve
@@ -259,7 +259,18 @@ module tb_frame_step;
     end
   end
 
-  assign rotated_in = rotated_pass_t'(delay_line[PASS_DELAY-1]);
+  assign rotated_in = '{
+          valid: delay_line[PASS_DELAY-1].valid,
+          drain: delay_line[PASS_DELAY-1].drain,
+          strobe: delay_line[PASS_DELAY-1].strobe,
+          channel: delay_line[PASS_DELAY-1].channel,
+          sample_count: delay_line[PASS_DELAY-1].sample_count,
+          symbol_count: delay_line[PASS_DELAY-1].symbol_count,
+          loop_hold: delay_line[PASS_DELAY-1].loop_hold,
+          commit_pending: delay_line[PASS_DELAY-1].commit_pending,
+          configuration: rotated_config(delay_line[PASS_DELAY-1].configuration),
+          symbol: delay_line[PASS_DELAY-1].symbol
+      };
 
   // Count cycles and match every step write with the queue
   always @(posedge clk) begin

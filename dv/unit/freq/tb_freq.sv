@@ -134,7 +134,7 @@ module tb_freq;
     pass.valid = 1'b1;
     pass.channel = channel_t'(c);
     pass.sample_count = sample_count_t'(sample_counts[c]);
-    pass.configuration = configs[c];
+    pass.configuration = symbol_config(gained_config(configs[c]));
     sample_counts[c]++;
     if ($urandom_range(3) == 0) return pass;
     carriers[c].next(i_value, q_value, tp, pilot);
@@ -158,7 +158,7 @@ module tb_freq;
         symbol_count: pass.symbol_count,
         loop_hold: pass.loop_hold,
         commit_pending: pass.commit_pending,
-        configuration: pass.configuration,
+        configuration: rotated_config(pass.configuration),
         symbol: pass.symbol
     }
     ;

@@ -90,7 +90,7 @@ module tb_targets;
     pass.channel = channel_t'(channel);
     pass.symbol_count = symbol_count_t'(count);
     pass.sample_count = sample_count_t'(2 * count);
-    pass.configuration = CONFIG_RESET;
+    pass.configuration = symbol_config(gained_config(CONFIG_RESET));
     pass.configuration.phase_beta = loop_gain_t'(config_word[7:0]);
     pass.configuration.phase_alpha = loop_gain_t'(config_word[15:8]);
     pass.configuration.detector = detector_e'(config_word[18:16]);

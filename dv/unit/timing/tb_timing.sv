@@ -185,7 +185,7 @@ module tb_timing;
         sample_count: issued_count[channel],
         loop_hold: 1'b0,
         commit_pending: 1'b0,
-        configuration: configuration,
+        configuration: gained_config(configuration),
         sample : drain ? '0 : sample
     };
     if (dump_file != 0) begin
