@@ -58,10 +58,11 @@ module jd_demod_top
   logic                [NUM_CHANNELS-1:0] regs_ingress_commit_pending;
   logic                [NUM_CHANNELS-1:0] regs_ingress_restart_busy;
   logic                [NUM_CHANNELS-1:0] regs_ingress_drain_busy;
-  chan_config_t        [NUM_CHANNELS-1:0] regs_ingress_config_active;
-  chan_config_t        [NUM_CHANNELS-1:0] regs_ingress_config_shadow;
-  logic                                   ingress_regs_commit_apply_valid;
-  channel_t                               ingress_regs_commit_apply_channel;
+  logic                                   regs_ingress_ready;
+  logic                                   ingress_ready;
+  config_read_t                           ingress_regs_config_read;
+  chan_config_t                           regs_ingress_config;
+  logic                [NUM_CHANNELS-1:0] ingress_regs_busy;
   logic                                   ingress_regs_drain_done_valid;
   channel_t                               ingress_regs_drain_done_channel;
   logic                                   ingress_regs_sample_accepted;
@@ -110,36 +111,38 @@ module jd_demod_top
       .rst_sync_n(rst_sync_n)
   );
 
+  // Open the input once the context and the register RAMs are ready
+  assign ingress_ready = ContextReady && regs_ingress_ready;
+
   // Issue
   jd_ingress #(
       .CHANNELS(NUM_CHANNELS)
   ) u_ingress (
-      .clk                              (clk),
-      .rst_n                            (rst_sync_n),
-      .chz_dmd_tdata                    (chz_dmd_tdata),
-      .chz_dmd_tdest                    (chz_dmd_tdest),
-      .chz_dmd_tvalid                   (chz_dmd_tvalid),
-      .dmd_chz_tready                   (dmd_chz_tready),
-      .ctx_ingress_ready                (ContextReady),
-      .regs_ingress_enable              (regs_ingress_enable),
-      .regs_ingress_loop_hold           (regs_ingress_loop_hold),
-      .regs_ingress_commit_pending      (regs_ingress_commit_pending),
-      .regs_ingress_restart_busy        (regs_ingress_restart_busy),
-      .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_config_active       (regs_ingress_config_active),
-      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
-      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
-      .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
-      .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
-      .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
-      .ingress_regs_sample_discarded    (ingress_regs_sample_discarded),
-      .frame_ingress_commit_request     (frame_ingress_commit),
-      .egress_ingress_retire_valid      (egress_ingress_retire_valid),
-      .egress_ingress_retire_channel    (egress_ingress_retire_channel),
-      .egress_ingress_credit_return     (egress_ingress_credit_return),
-      .ingress_agc_pass                 (ingress_agc_pass),
-      .ingress_ctx_clear                (ingress_ctx_clear)
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .chz_dmd_tdata                  (chz_dmd_tdata),
+      .chz_dmd_tdest                  (chz_dmd_tdest),
+      .chz_dmd_tvalid                 (chz_dmd_tvalid),
+      .dmd_chz_tready                 (dmd_chz_tready),
+      .ctx_ingress_ready              (ingress_ready),
+      .regs_ingress_enable            (regs_ingress_enable),
+      .regs_ingress_loop_hold         (regs_ingress_loop_hold),
+      .regs_ingress_commit_pending    (regs_ingress_commit_pending),
+      .regs_ingress_restart_busy      (regs_ingress_restart_busy),
+      .regs_ingress_drain_busy        (regs_ingress_drain_busy),
+      .ingress_regs_config_read       (ingress_regs_config_read),
+      .regs_ingress_config            (regs_ingress_config),
+      .ingress_regs_busy              (ingress_regs_busy),
+      .ingress_regs_drain_done_valid  (ingress_regs_drain_done_valid),
+      .ingress_regs_drain_done_channel(ingress_regs_drain_done_channel),
+      .ingress_regs_sample_accepted   (ingress_regs_sample_accepted),
+      .ingress_regs_sample_discarded  (ingress_regs_sample_discarded),
+      .frame_ingress_commit_request   (frame_ingress_commit),
+      .egress_ingress_retire_valid    (egress_ingress_retire_valid),
+      .egress_ingress_retire_channel  (egress_ingress_retire_channel),
+      .egress_ingress_credit_return   (egress_ingress_credit_return),
+      .ingress_agc_pass               (ingress_agc_pass),
+      .ingress_ctx_clear              (ingress_ctx_clear)
   );
 
   // Sample section
@@ -257,55 +260,55 @@ module jd_demod_top
   jd_regs #(
       .CHANNELS(NUM_CHANNELS)
   ) u_regs (
-      .clk                              (clk),
-      .rst_n                            (rst_sync_n),
-      .ctx_regs_ready                   (ContextReady),
-      .host_dmd_awaddr                  (host_dmd_awaddr),
-      .host_dmd_awprot                  (host_dmd_awprot),
-      .host_dmd_awvalid                 (host_dmd_awvalid),
-      .dmd_host_awready                 (dmd_host_awready),
-      .host_dmd_wdata                   (host_dmd_wdata),
-      .host_dmd_wstrb                   (host_dmd_wstrb),
-      .host_dmd_wvalid                  (host_dmd_wvalid),
-      .dmd_host_wready                  (dmd_host_wready),
-      .dmd_host_bresp                   (dmd_host_bresp),
-      .dmd_host_bvalid                  (dmd_host_bvalid),
-      .host_dmd_bready                  (host_dmd_bready),
-      .host_dmd_araddr                  (host_dmd_araddr),
-      .host_dmd_arprot                  (host_dmd_arprot),
-      .host_dmd_arvalid                 (host_dmd_arvalid),
-      .dmd_host_arready                 (dmd_host_arready),
-      .dmd_host_rdata                   (dmd_host_rdata),
-      .dmd_host_rresp                   (dmd_host_rresp),
-      .dmd_host_rvalid                  (dmd_host_rvalid),
-      .host_dmd_rready                  (host_dmd_rready),
-      .dmd_host_irq                     (dmd_host_irq),
-      .regs_ingress_enable              (regs_ingress_enable),
-      .regs_ingress_loop_hold           (regs_ingress_loop_hold),
-      .regs_ingress_commit_pending      (regs_ingress_commit_pending),
-      .regs_ingress_restart_busy        (regs_ingress_restart_busy),
-      .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_config_active       (regs_ingress_config_active),
-      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
-      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
-      .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
-      .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
-      .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
-      .ingress_regs_sample_discarded    (ingress_regs_sample_discarded),
-      .ingress_ctx_clear                (ingress_ctx_clear),
-      .agc_regs_status                  (agc_regs_status),
-      .timing_regs_status               (timing_regs_status),
-      .phase_regs_status                (phase_regs_status),
-      .frame_regs_status                (frame_regs_status),
-      .snr_regs_status                  (snr_regs_status),
-      .output_regs_status               (output_regs_status),
-      .frame_regs_class_event           (frame_regs_class_event),
-      .phase_regs_lock                  (phase_regs_lock),
-      .egress_regs_retire_valid         (egress_regs_retire_valid),
-      .egress_regs_retire_channel       (egress_regs_retire_channel),
-      .egress_regs_retire_phase_lock    (egress_regs_retire_phase_lock),
-      .egress_regs_beat_sent            (egress_regs_beat_sent)
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .ctx_regs_ready                 (ContextReady),
+      .host_dmd_awaddr                (host_dmd_awaddr),
+      .host_dmd_awprot                (host_dmd_awprot),
+      .host_dmd_awvalid               (host_dmd_awvalid),
+      .dmd_host_awready               (dmd_host_awready),
+      .host_dmd_wdata                 (host_dmd_wdata),
+      .host_dmd_wstrb                 (host_dmd_wstrb),
+      .host_dmd_wvalid                (host_dmd_wvalid),
+      .dmd_host_wready                (dmd_host_wready),
+      .dmd_host_bresp                 (dmd_host_bresp),
+      .dmd_host_bvalid                (dmd_host_bvalid),
+      .host_dmd_bready                (host_dmd_bready),
+      .host_dmd_araddr                (host_dmd_araddr),
+      .host_dmd_arprot                (host_dmd_arprot),
+      .host_dmd_arvalid               (host_dmd_arvalid),
+      .dmd_host_arready               (dmd_host_arready),
+      .dmd_host_rdata                 (dmd_host_rdata),
+      .dmd_host_rresp                 (dmd_host_rresp),
+      .dmd_host_rvalid                (dmd_host_rvalid),
+      .host_dmd_rready                (host_dmd_rready),
+      .dmd_host_irq                   (dmd_host_irq),
+      .regs_ingress_enable            (regs_ingress_enable),
+      .regs_ingress_loop_hold         (regs_ingress_loop_hold),
+      .regs_ingress_commit_pending    (regs_ingress_commit_pending),
+      .regs_ingress_restart_busy      (regs_ingress_restart_busy),
+      .regs_ingress_drain_busy        (regs_ingress_drain_busy),
+      .regs_ingress_ready             (regs_ingress_ready),
+      .ingress_regs_config_read       (ingress_regs_config_read),
+      .regs_ingress_config            (regs_ingress_config),
+      .ingress_regs_busy              (ingress_regs_busy),
+      .ingress_regs_drain_done_valid  (ingress_regs_drain_done_valid),
+      .ingress_regs_drain_done_channel(ingress_regs_drain_done_channel),
+      .ingress_regs_sample_accepted   (ingress_regs_sample_accepted),
+      .ingress_regs_sample_discarded  (ingress_regs_sample_discarded),
+      .ingress_ctx_clear              (ingress_ctx_clear),
+      .agc_regs_status                (agc_regs_status),
+      .timing_regs_status             (timing_regs_status),
+      .phase_regs_status              (phase_regs_status),
+      .frame_regs_status              (frame_regs_status),
+      .snr_regs_status                (snr_regs_status),
+      .output_regs_status             (output_regs_status),
+      .frame_regs_class_event         (frame_regs_class_event),
+      .phase_regs_lock                (phase_regs_lock),
+      .egress_regs_retire_valid       (egress_regs_retire_valid),
+      .egress_regs_retire_channel     (egress_regs_retire_channel),
+      .egress_regs_retire_phase_lock  (egress_regs_retire_phase_lock),
+      .egress_regs_beat_sent          (egress_regs_beat_sent)
   );
 
 endmodule

@@ -21,10 +21,9 @@ module jd_ingress
     input  logic         [CHANNELS-1:0] regs_ingress_commit_pending,
     input  logic         [CHANNELS-1:0] regs_ingress_restart_busy,
     input  logic         [CHANNELS-1:0] regs_ingress_drain_busy,
-    input  chan_config_t [CHANNELS-1:0] regs_ingress_config_active,
-    input  chan_config_t [CHANNELS-1:0] regs_ingress_config_shadow,
-    output logic                        ingress_regs_commit_apply_valid,
-    output channel_t                    ingress_regs_commit_apply_channel,
+    output config_read_t                ingress_regs_config_read,
+    input  chan_config_t                regs_ingress_config,
+    output logic         [CHANNELS-1:0] ingress_regs_busy,
     output logic                        ingress_regs_drain_done_valid,
     output channel_t                    ingress_regs_drain_done_channel,
     output logic                        ingress_regs_sample_accepted,
@@ -59,7 +58,7 @@ module jd_ingress
     sample_count_t   sample_count;
     logic            loop_hold;
     logic            commit_pending;
-    chan_config_t    configuration;
+    logic            copy;
     sample_t sample;
   } queue_entry_t;
 
@@ -117,6 +116,7 @@ module jd_ingress
   logic                              queue_issue;
   queue_index_t                      queue_write_position;
   logic           [    CHANNELS-1:0] queued_channels;
+  logic           [    CHANNELS-1:0] copy_channels;
 
   // Spacing and credits
   logic           [RECENT_DEPTH-1:0] recent_valid;
@@ -128,8 +128,8 @@ module jd_ingress
   logic                              drain_active;
   channel_t                          drain_channel;
   drain_count_t                      drain_remaining;
-  chan_config_t                      drain_configuration;
   logic                              drain_loop_hold;
+  logic           [    CHANNELS-1:0] copy_waiting;
   logic           [    CHANNELS-1:0] drain_candidates;
   logic                              drain_issue;
   logic                              drain_last;
@@ -140,10 +140,14 @@ module jd_ingress
   // Issue
   logic                              issue_valid;
   channel_t                          issue_channel;
+  logic                              issue_copy;
   queue_entry_t                      drain_entry;
   logic                              ingress_agc_pass_valid;
   logic                              issue_drain;
+  // The copy flag ends at the read port
+  /* verilator lint_off UNUSEDSIGNAL */
   queue_entry_t                      issue_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Check a channel against the last three issues
   function automatic logic recently_issued(input channel_t channel,
@@ -192,7 +196,7 @@ module jd_ingress
   assign commit_due_s1 = lookup_record_s1.state == COMMIT_SCHEDULED
       && !apply_distance_s1[COMMIT_COUNT_WIDTH-1];
   assign commit_apply_s1 = queue_write_s1 && regs_ingress_commit_pending[lookup_index_s1]
-      && commit_due_s1;
+      && commit_due_s1 && !copy_channels[lookup_index_s1];
 
   // Close the stale-request window with the 32nd sample after the apply
   assign commit_window_end_s1 = queue_write_s1 && lookup_record_s1.state == COMMIT_WINDOW
@@ -202,9 +206,9 @@ module jd_ingress
     entry_s1.channel = sample_channel_s1;
     entry_s1.sample_count = sample_count_s1;
     entry_s1.loop_hold = regs_ingress_loop_hold[lookup_index_s1];
-    entry_s1.commit_pending = regs_ingress_commit_pending[lookup_index_s1] && !commit_apply_s1;
-    entry_s1.configuration = commit_apply_s1 ? regs_ingress_config_shadow[lookup_index_s1]
-                                             : regs_ingress_config_active[lookup_index_s1];
+    entry_s1.commit_pending = regs_ingress_commit_pending[lookup_index_s1] && !commit_apply_s1
+        && !copy_channels[lookup_index_s1];
+    entry_s1.copy = commit_apply_s1;
     entry_s1.sample = sample_data_s1;
   end
 
@@ -218,11 +222,6 @@ module jd_ingress
       ingress_regs_sample_discarded <= discard_s1;
     end
   end
-
-  // Request the copy to the active configuration at the edge that ends the
-  // lookup, so that later samples of the channel read the new value.
-  assign ingress_regs_commit_apply_valid   = commit_apply_s1;
-  assign ingress_regs_commit_apply_channel = sample_channel_s1;
 
   // Count samples per channel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,23 +282,39 @@ module jd_ingress
     end
   end
 
-  // Mark the channels held in the queue
+  // Mark the channels held in the queue and those with a copy queued
   always_comb begin
     queued_channels = '0;
+    copy_channels   = '0;
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       if (queue_valid[i] && 32'(queue_entry[i].channel) < CHANNELS) begin
         queued_channels[queue_entry[i].channel] = 1'b1;
+        if (queue_entry[i].copy) begin
+          copy_channels[queue_entry[i].channel] = 1'b1;
+        end
       end
     end
   end
 
-  // Find the oldest eligible queue entry
+  // Report the channels busy in the ingress to the copy engine
+  always_comb begin
+    ingress_regs_busy = queued_channels;
+    if (drain_active) begin
+      ingress_regs_busy[drain_channel] = 1'b1;
+    end
+  end
+
+  // Find the oldest eligible queue entry. A clear's commit copy takes the
+  // shadow read in the clear cycle, so a channel with a copy queued waits for
+  // one cycle. Its older and younger entries wait with it to keep their order.
   assign credit_available = credit_count != '0;
 
   always_comb begin
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       queue_eligible[i] = queue_valid[i] && credit_available &&
-          !recently_issued(queue_entry[i].channel, recent_valid, recent_channel);
+          !recently_issued(queue_entry[i].channel, recent_valid, recent_channel) &&
+          !(ingress_ctx_clear.valid && 32'(queue_entry[i].channel) < CHANNELS &&
+            copy_channels[queue_entry[i].channel]);
     end
   end
 
@@ -326,6 +341,14 @@ module jd_ingress
   assign queue_issue = !drain_issue && |queue_select_onehot;
   assign issue_valid = drain_issue || queue_issue;
   assign issue_channel = drain_issue ? drain_channel : queue_entry[queue_select_index].channel;
+  assign issue_copy = queue_issue && queue_entry[queue_select_index].copy;
+
+  // Read the pass's configuration, the shadow for a commit copy
+  assign ingress_regs_config_read = '{
+          valid: issue_valid,
+          channel: issue_channel,
+          copy: issue_copy
+      };
 
   // Collapse the queue behind the issued entry and append the new sample
   always_comb begin
@@ -419,9 +442,12 @@ module jd_ingress
     end
   end
 
-  // Pick the next channel to drain
+  // Pick the next channel to drain. A disabled channel with COMMIT set waits
+  // for the register block's copy, so that all its drain passes read one word.
+  assign copy_waiting = regs_ingress_commit_pending & ~regs_ingress_enable;
+
   always_comb begin
-    drain_candidates = regs_ingress_drain_busy;
+    drain_candidates = regs_ingress_drain_busy & ~copy_waiting;
     if (ingress_regs_drain_done_valid) begin
       drain_candidates[ingress_regs_drain_done_channel] = 1'b0;
     end
@@ -456,7 +482,6 @@ module jd_ingress
 
   always_ff @(posedge clk) begin
     if (!drain_active && |drain_candidates) begin
-      drain_configuration <= regs_ingress_config_active[lowest_channel(drain_candidates)];
       drain_loop_hold <= regs_ingress_loop_hold[lowest_channel(drain_candidates)];
     end
   end
@@ -466,7 +491,7 @@ module jd_ingress
     drain_entry.sample_count = sample_count[drain_channel];
     drain_entry.loop_hold = drain_loop_hold;
     drain_entry.commit_pending = 1'b0;
-    drain_entry.configuration = drain_configuration;
+    drain_entry.copy = 1'b0;
     drain_entry.sample = '0;
   end
 
@@ -493,7 +518,8 @@ module jd_ingress
     end
   end
 
-  // Register the issued pass
+  // Register the issued pass, whose configuration word arrives from the
+  // register block's read port in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingress_agc_pass_valid <= 1'b0;
@@ -516,7 +542,7 @@ module jd_ingress
     ingress_agc_pass.sample_count = issue_entry.sample_count;
     ingress_agc_pass.loop_hold = issue_entry.loop_hold;
     ingress_agc_pass.commit_pending = issue_entry.commit_pending;
-    ingress_agc_pass.configuration = issue_entry.configuration;
+    ingress_agc_pass.configuration = regs_ingress_config;
     ingress_agc_pass.sample = issue_entry.sample;
   end
 

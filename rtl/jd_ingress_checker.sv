@@ -24,13 +24,17 @@ module jd_ingress_checker
     input channel_t                                lookup_index_s1,
     input logic            [         CHANNELS-1:0] queued_channels,
     input logic            [         CHANNELS-1:0] regs_ingress_commit_pending,
-    input sample_count_t                           sample_count                     [CHANNELS],
-    input logic            [     CREDIT_WIDTH-1:0] in_flight                        [CHANNELS],
+    input logic            [         CHANNELS-1:0] regs_ingress_enable,
+    input sample_count_t                           sample_count                 [CHANNELS],
+    input logic            [     CREDIT_WIDTH-1:0] in_flight                    [CHANNELS],
     input commit_request_t                         frame_ingress_commit_request,
     input logic                                    request_take,
-    input commit_record_t                          commit_record                    [CHANNELS],
-    input logic                                    ingress_regs_commit_apply_valid,
-    input channel_t                                ingress_regs_commit_apply_channel,
+    input commit_record_t                          commit_record                [CHANNELS],
+    input logic                                    commit_apply_s1,
+    input config_read_t                            ingress_regs_config_read,
+    input logic            [         CHANNELS-1:0] ingress_regs_busy,
+    input logic                                    drain_active,
+    input channel_t                                drain_channel,
     input logic                                    egress_ingress_retire_valid,
     input channel_t                                egress_ingress_retire_channel,
     input channel_clear_t                          ingress_ctx_clear
@@ -59,6 +63,11 @@ module jd_ingress_checker
   sample_count_t                     request_age;
   logic                              request_precedes_apply;
   channel_clear_t                    clear_s1;
+
+  // Commit copies between the applying sample's lookup and its issue
+  logic           [    CHANNELS-1:0] copy_outstanding;
+  logic           [    CHANNELS-1:0] copy_waiting_s1;
+  logic                              drain_active_s1;
 
   // Track the last three issued channels
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,13 +130,32 @@ module jd_ingress_checker
         end
         if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
           apply_seen[c] <= 1'b0;
-        end else if (ingress_regs_commit_apply_valid
-                     && ingress_regs_commit_apply_channel == channel_t'(c)) begin
+        end else if (commit_apply_s1 && lookup_index_s1 == channel_t'(c)) begin
           apply_seen[c]  <= 1'b1;
           since_apply[c] <= '0;
         end else if (queue_write_s1 && lookup_index_s1 == channel_t'(c)
                      && since_apply[c] != '1) begin
           since_apply[c] <= since_apply[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow each applying sample from its lookup to the issue that copies it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_outstanding <= '0;
+      copy_waiting_s1  <= '0;
+      drain_active_s1  <= 1'b0;
+    end else begin
+      copy_waiting_s1 <= regs_ingress_commit_pending & ~regs_ingress_enable;
+      drain_active_s1 <= drain_active;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if (commit_apply_s1 && lookup_index_s1 == channel_t'(c)) begin
+          copy_outstanding[c] <= 1'b1;
+        end else if (ingress_regs_config_read.valid && ingress_regs_config_read.copy
+                     && ingress_regs_config_read.channel == channel_t'(c)) begin
+          copy_outstanding[c] <= 1'b0;
         end
       end
     end
@@ -209,17 +237,46 @@ module jd_ingress_checker
   // Commit record
   commit_apply_scheduled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_regs_commit_apply_valid
-      |-> commit_record[ingress_regs_commit_apply_channel].state == COMMIT_SCHEDULED
-      && sample_count[ingress_regs_commit_apply_channel]
-      == taken_count[ingress_regs_commit_apply_channel])
+      commit_apply_s1
+      |-> commit_record[lookup_index_s1].state == COMMIT_SCHEDULED
+      && sample_count[lookup_index_s1] == taken_count[lookup_index_s1])
   else
     $error(
         "channel %0d applied a commit at sample %0d, scheduled for %0d",
-        ingress_regs_commit_apply_channel,
-        sample_count[ingress_regs_commit_apply_channel],
-        taken_count[ingress_regs_commit_apply_channel]
+        lookup_index_s1,
+        sample_count[lookup_index_s1],
+        taken_count[lookup_index_s1]
     );
+
+  // Commit copies at issue
+  copy_applied_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_apply_s1 |-> !copy_outstanding[lookup_index_s1])
+  else $error("channel %0d applied a second commit before the first was copied", lookup_index_s1);
+
+  copy_issue_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_regs_config_read.valid && ingress_regs_config_read.copy
+      |-> copy_outstanding[ingress_regs_config_read.channel]
+      && regs_ingress_commit_pending[ingress_regs_config_read.channel]);
+
+  copy_not_in_clear_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_regs_config_read.valid && ingress_regs_config_read.copy |-> !ingress_ctx_clear.valid)
+  else $error("channel %0d copied its commit in a clear cycle", ingress_regs_config_read.channel);
+
+  drain_start_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_active && !drain_active_s1 |-> !copy_waiting_s1[drain_channel])
+  else $error("channel %0d started a drain with a commit copy pending", drain_channel);
+
+  busy_while_copy_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (copy_outstanding & ~ingress_regs_busy) == '0);
+
+  read_with_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_regs_config_read.valid == issue_valid);
 
   commit_stale_ignored :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -250,6 +307,10 @@ module jd_ingress_checker
   channel_cleared :
   cover property (@(posedge clk) disable iff (!rst_n) ingress_ctx_clear.valid);
 
+  copy_issued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ingress_regs_config_read.valid && ingress_regs_config_read.copy);
+
 endmodule
 
 bind jd_ingress jd_ingress_checker #(
@@ -258,31 +319,35 @@ bind jd_ingress jd_ingress_checker #(
     .CREDIT_WIDTH     (CREDIT_WIDTH),
     .QUEUE_COUNT_WIDTH(QUEUE_COUNT_WIDTH)
 ) u_checker (
-    .clk                              (clk),
-    .rst_n                            (rst_n),
-    .chz_dmd_tdata                    (chz_dmd_tdata),
-    .chz_dmd_tdest                    (chz_dmd_tdest),
-    .chz_dmd_tvalid                   (chz_dmd_tvalid),
-    .dmd_chz_tready                   (dmd_chz_tready),
-    .ingress_agc_pass                 (ingress_agc_pass),
-    .issue_valid                      (issue_valid),
-    .credit_count                     (credit_count),
-    .queue_count                      (queue_count),
-    .queue_valid                      (queue_valid),
-    .queue_write_s1                   (queue_write_s1),
-    .queue_issue                      (queue_issue),
-    .queue_select_onehot              (queue_select_onehot),
-    .lookup_index_s1                  (lookup_index_s1),
-    .queued_channels                  (queued_channels),
-    .regs_ingress_commit_pending      (regs_ingress_commit_pending),
-    .sample_count                     (sample_count),
-    .in_flight                        (in_flight),
-    .frame_ingress_commit_request     (frame_ingress_commit_request),
-    .request_take                     (request_take),
-    .commit_record                    (commit_record),
-    .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-    .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
-    .egress_ingress_retire_valid      (egress_ingress_retire_valid),
-    .egress_ingress_retire_channel    (egress_ingress_retire_channel),
-    .ingress_ctx_clear                (ingress_ctx_clear)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .chz_dmd_tdata                (chz_dmd_tdata),
+    .chz_dmd_tdest                (chz_dmd_tdest),
+    .chz_dmd_tvalid               (chz_dmd_tvalid),
+    .dmd_chz_tready               (dmd_chz_tready),
+    .ingress_agc_pass             (ingress_agc_pass),
+    .issue_valid                  (issue_valid),
+    .credit_count                 (credit_count),
+    .queue_count                  (queue_count),
+    .queue_valid                  (queue_valid),
+    .queue_write_s1               (queue_write_s1),
+    .queue_issue                  (queue_issue),
+    .queue_select_onehot          (queue_select_onehot),
+    .lookup_index_s1              (lookup_index_s1),
+    .queued_channels              (queued_channels),
+    .regs_ingress_commit_pending  (regs_ingress_commit_pending),
+    .regs_ingress_enable          (regs_ingress_enable),
+    .sample_count                 (sample_count),
+    .in_flight                    (in_flight),
+    .frame_ingress_commit_request (frame_ingress_commit_request),
+    .request_take                 (request_take),
+    .commit_record                (commit_record),
+    .commit_apply_s1              (commit_apply_s1),
+    .ingress_regs_config_read     (ingress_regs_config_read),
+    .ingress_regs_busy            (ingress_regs_busy),
+    .drain_active                 (drain_active),
+    .drain_channel                (drain_channel),
+    .egress_ingress_retire_valid  (egress_ingress_retire_valid),
+    .egress_ingress_retire_channel(egress_ingress_retire_channel),
+    .ingress_ctx_clear            (ingress_ctx_clear)
 );

@@ -12,6 +12,9 @@ module tb_ingress;
   localparam int WINDOW_DELAYS = 57;
   localparam int WINDOW_SLOTS = 720;
   localparam int RESTART_CHANNEL = 62;
+  localparam int COPY_CHANNEL = 33;
+  localparam int COPY_RESTART_FIRST = 54;
+  localparam int COPY_TRIALS = 8;
 
   typedef struct {
     channel_t channel;
@@ -23,7 +26,7 @@ module tb_ingress;
     sample_count_t sample_count;
     logic loop_hold;
     logic commit_pending;
-    chan_config_t configuration;
+    logic copy;
     sample_t sample;
   } expected_pass_t;
 
@@ -88,10 +91,10 @@ module tb_ingress;
   logic [NUM_CHANNELS-1:0] regs_ingress_commit_pending;
   logic [NUM_CHANNELS-1:0] regs_ingress_restart_busy;
   logic [NUM_CHANNELS-1:0] regs_ingress_drain_busy;
-  chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_active;
-  chan_config_t [NUM_CHANNELS-1:0] regs_ingress_config_shadow;
-  logic ingress_regs_commit_apply_valid;
-  channel_t ingress_regs_commit_apply_channel;
+  logic regs_ingress_ready;
+  config_read_t ingress_regs_config_read;
+  chan_config_t regs_ingress_config;
+  logic [NUM_CHANNELS-1:0] ingress_regs_busy;
   logic ingress_regs_drain_done_valid;
   channel_t ingress_regs_drain_done_channel;
   logic ingress_regs_sample_accepted;
@@ -126,6 +129,9 @@ module tb_ingress;
   bit [NUM_CHANNELS-1:0] model_restart_busy;
   bit [NUM_CHANNELS-1:0] model_drain_busy;
   bit [NUM_CHANNELS-1:0] model_decided;
+  bit [NUM_CHANNELS-1:0] model_copy_queued;
+  bit [NUM_CHANNELS-1:0] model_drain_open;
+  chan_config_t model_drain_config[NUM_CHANNELS];
   int model_apply_index[NUM_CHANNELS];
   int model_index[NUM_CHANNELS];
   sample_count_t model_sample_count[NUM_CHANNELS];
@@ -159,6 +165,10 @@ module tb_ingress;
   int unsigned unlocked_applies = 0;
   int unsigned lookup_applies = 0;
   int unsigned window_trials = 0;
+  int unsigned copy_issues = 0;
+  int unsigned copies_reset = 0;
+  int unsigned clear_copy_waits = 0;
+  int unsigned engine_copies = 0;
   int unsigned stall_cycles = 0;
   int unsigned transfers = 0;
   bit measure = 0;
@@ -174,82 +184,81 @@ module tb_ingress;
   );
 
   jd_regs u_regs (
-      .clk                              (clk),
-      .rst_n                            (rst_sync_n),
-      .ctx_regs_ready                   (1'b1),
-      .host_dmd_awaddr                  (host_dmd_awaddr),
-      .host_dmd_awprot                  (host_dmd_awprot),
-      .host_dmd_awvalid                 (host_dmd_awvalid),
-      .dmd_host_awready                 (dmd_host_awready),
-      .host_dmd_wdata                   (host_dmd_wdata),
-      .host_dmd_wstrb                   (host_dmd_wstrb),
-      .host_dmd_wvalid                  (host_dmd_wvalid),
-      .dmd_host_wready                  (dmd_host_wready),
-      .dmd_host_bresp                   (dmd_host_bresp),
-      .dmd_host_bvalid                  (dmd_host_bvalid),
-      .host_dmd_bready                  (host_dmd_bready),
-      .host_dmd_araddr                  (host_dmd_araddr),
-      .host_dmd_arprot                  (host_dmd_arprot),
-      .host_dmd_arvalid                 (host_dmd_arvalid),
-      .dmd_host_arready                 (dmd_host_arready),
-      .dmd_host_rdata                   (dmd_host_rdata),
-      .dmd_host_rresp                   (dmd_host_rresp),
-      .dmd_host_rvalid                  (dmd_host_rvalid),
-      .host_dmd_rready                  (host_dmd_rready),
-      .dmd_host_irq                     (dmd_host_irq),
-      .regs_ingress_enable              (regs_ingress_enable),
-      .regs_ingress_loop_hold           (regs_ingress_loop_hold),
-      .regs_ingress_commit_pending      (regs_ingress_commit_pending),
-      .regs_ingress_restart_busy        (regs_ingress_restart_busy),
-      .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_config_active       (regs_ingress_config_active),
-      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
-      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
-      .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
-      .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
-      .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
-      .ingress_regs_sample_discarded    (ingress_regs_sample_discarded),
-      .ingress_ctx_clear                (ingress_ctx_clear),
-      .agc_regs_status                  ('0),
-      .timing_regs_status               ('0),
-      .phase_regs_status                ('0),
-      .frame_regs_status                (frame_regs_status),
-      .snr_regs_status                  ('0),
-      .output_regs_status               ('0),
-      .egress_regs_retire_valid         (egress_regs_retire_valid),
-      .egress_regs_retire_channel       (egress_regs_retire_channel),
-      .egress_regs_retire_phase_lock    (egress_regs_retire_phase_lock),
-      .egress_regs_beat_sent            (egress_regs_beat_sent)
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .ctx_regs_ready                 (1'b1),
+      .host_dmd_awaddr                (host_dmd_awaddr),
+      .host_dmd_awprot                (host_dmd_awprot),
+      .host_dmd_awvalid               (host_dmd_awvalid),
+      .dmd_host_awready               (dmd_host_awready),
+      .host_dmd_wdata                 (host_dmd_wdata),
+      .host_dmd_wstrb                 (host_dmd_wstrb),
+      .host_dmd_wvalid                (host_dmd_wvalid),
+      .dmd_host_wready                (dmd_host_wready),
+      .dmd_host_bresp                 (dmd_host_bresp),
+      .dmd_host_bvalid                (dmd_host_bvalid),
+      .host_dmd_bready                (host_dmd_bready),
+      .host_dmd_araddr                (host_dmd_araddr),
+      .host_dmd_arprot                (host_dmd_arprot),
+      .host_dmd_arvalid               (host_dmd_arvalid),
+      .dmd_host_arready               (dmd_host_arready),
+      .dmd_host_rdata                 (dmd_host_rdata),
+      .dmd_host_rresp                 (dmd_host_rresp),
+      .dmd_host_rvalid                (dmd_host_rvalid),
+      .host_dmd_rready                (host_dmd_rready),
+      .dmd_host_irq                   (dmd_host_irq),
+      .regs_ingress_enable            (regs_ingress_enable),
+      .regs_ingress_loop_hold         (regs_ingress_loop_hold),
+      .regs_ingress_commit_pending    (regs_ingress_commit_pending),
+      .regs_ingress_restart_busy      (regs_ingress_restart_busy),
+      .regs_ingress_drain_busy        (regs_ingress_drain_busy),
+      .regs_ingress_ready             (regs_ingress_ready),
+      .ingress_regs_config_read       (ingress_regs_config_read),
+      .regs_ingress_config            (regs_ingress_config),
+      .ingress_regs_busy              (ingress_regs_busy),
+      .ingress_regs_drain_done_valid  (ingress_regs_drain_done_valid),
+      .ingress_regs_drain_done_channel(ingress_regs_drain_done_channel),
+      .ingress_regs_sample_accepted   (ingress_regs_sample_accepted),
+      .ingress_regs_sample_discarded  (ingress_regs_sample_discarded),
+      .ingress_ctx_clear              (ingress_ctx_clear),
+      .agc_regs_status                ('0),
+      .timing_regs_status             ('0),
+      .phase_regs_status              ('0),
+      .frame_regs_status              (frame_regs_status),
+      .snr_regs_status                ('0),
+      .output_regs_status             ('0),
+      .egress_regs_retire_valid       (egress_regs_retire_valid),
+      .egress_regs_retire_channel     (egress_regs_retire_channel),
+      .egress_regs_retire_phase_lock  (egress_regs_retire_phase_lock),
+      .egress_regs_beat_sent          (egress_regs_beat_sent)
   );
 
   jd_ingress u_ingress (
-      .clk                              (clk),
-      .rst_n                            (rst_sync_n),
-      .chz_dmd_tdata                    (chz_dmd_tdata),
-      .chz_dmd_tdest                    (chz_dmd_tdest),
-      .chz_dmd_tvalid                   (chz_dmd_tvalid),
-      .dmd_chz_tready                   (dmd_chz_tready),
-      .ctx_ingress_ready                (1'b1),
-      .regs_ingress_enable              (regs_ingress_enable),
-      .regs_ingress_loop_hold           (regs_ingress_loop_hold),
-      .regs_ingress_commit_pending      (regs_ingress_commit_pending),
-      .regs_ingress_restart_busy        (regs_ingress_restart_busy),
-      .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_config_active       (regs_ingress_config_active),
-      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
-      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
-      .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
-      .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
-      .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
-      .ingress_regs_sample_discarded    (ingress_regs_sample_discarded),
-      .frame_ingress_commit_request     (frame_ingress_commit_request),
-      .egress_ingress_retire_valid      (egress_ingress_retire_valid),
-      .egress_ingress_retire_channel    (egress_ingress_retire_channel),
-      .egress_ingress_credit_return     (egress_ingress_credit_return),
-      .ingress_agc_pass                 (ingress_agc_pass),
-      .ingress_ctx_clear                (ingress_ctx_clear)
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .chz_dmd_tdata                  (chz_dmd_tdata),
+      .chz_dmd_tdest                  (chz_dmd_tdest),
+      .chz_dmd_tvalid                 (chz_dmd_tvalid),
+      .dmd_chz_tready                 (dmd_chz_tready),
+      .ctx_ingress_ready              (regs_ingress_ready),
+      .regs_ingress_enable            (regs_ingress_enable),
+      .regs_ingress_loop_hold         (regs_ingress_loop_hold),
+      .regs_ingress_commit_pending    (regs_ingress_commit_pending),
+      .regs_ingress_restart_busy      (regs_ingress_restart_busy),
+      .regs_ingress_drain_busy        (regs_ingress_drain_busy),
+      .ingress_regs_config_read       (ingress_regs_config_read),
+      .regs_ingress_config            (regs_ingress_config),
+      .ingress_regs_busy              (ingress_regs_busy),
+      .ingress_regs_drain_done_valid  (ingress_regs_drain_done_valid),
+      .ingress_regs_drain_done_channel(ingress_regs_drain_done_channel),
+      .ingress_regs_sample_accepted   (ingress_regs_sample_accepted),
+      .ingress_regs_sample_discarded  (ingress_regs_sample_discarded),
+      .frame_ingress_commit_request   (frame_ingress_commit_request),
+      .egress_ingress_retire_valid    (egress_ingress_retire_valid),
+      .egress_ingress_retire_channel  (egress_ingress_retire_channel),
+      .egress_ingress_credit_return   (egress_ingress_credit_return),
+      .ingress_agc_pass               (ingress_agc_pass),
+      .ingress_ctx_clear              (ingress_ctx_clear)
   );
 
   jd_egress u_egress (
@@ -433,6 +442,9 @@ module tb_ingress;
     model_restart_busy = '0;
     model_drain_busy = '0;
     model_decided = '0;
+    copies_reset += $countones(model_copy_queued);
+    model_copy_queued = '0;
+    model_drain_open  = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       model_apply_index[c] = 0;
       model_index[c] = 0;
@@ -470,17 +482,16 @@ module tb_ingress;
         && index == model_apply_index[channel];
     pass.sample_count = model_sample_count[channel];
     pass.loop_hold = model_loop_hold[channel];
-    pass.commit_pending = model_commit_pending[channel] && !apply;
-    pass.configuration = apply ? model_shadow[channel] : model_active[channel];
+    pass.commit_pending = model_commit_pending[channel] && !apply && !model_copy_queued[channel];
+    pass.copy = apply;
     pass.sample = data;
     if (apply) begin
       lookup_applies++;
       if (lock_at(channel, index - COMMIT_LEAD_SAMPLES)) frame_applies++;
       else unlocked_applies++;
-      model_active[channel] = model_shadow[channel];
-      model_commit_pending[channel] = 0;
+      model_copy_queued[channel] = 1;
       model_decided[channel] = 0;
-    end else if (model_commit_pending[channel] && !model_decided[channel] && commit_point(
+    end else if (pass.commit_pending && !model_decided[channel] && commit_point(
             channel, index
         )) begin
       model_decided[channel] = 1;
@@ -500,6 +511,12 @@ module tb_ingress;
     if (!rst_n || !rst_sync_n) begin
       model_reset();
     end else begin
+      // Check the passes and beats of this cycle. A pass read its
+      // configuration in the previous cycle, so it is checked before this
+      // cycle's write, and a COMMIT set by that write survives the copy.
+      model_issue();
+      model_output();
+
       // Take the host write whose response appears in this cycle
       if (dmd_host_bvalid && write_open) begin
         write_open = 0;
@@ -513,18 +530,19 @@ module tb_ingress;
         lookup_pending = 0;
       end
 
-      // Check the passes and beats of this cycle
-      model_issue();
-      model_output();
-
-      // Copy at once while disabled
+      // Copy while disabled once no sample of the channel waits. While a
+      // drain is requested, the copy is left to the clear or to the first
+      // drain pass (see model_issue).
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (model_commit_pending[c] && !model_enable[c]) begin
+        if (model_commit_pending[c] && !model_enable[c] && !model_drain_busy[c]
+            && expected_passes[c].size() == 0) begin
           model_active[c] = model_shadow[c];
           model_commit_pending[c] = 0;
           model_decided[c] = 0;
+          engine_copies++;
         end
       end
+      if (ingress_ctx_clear.valid && u_ingress.copy_channels != '0) clear_copy_waits++;
 
       // Complete drains and restarts seen at the ingress outputs
       if (ingress_regs_drain_done_valid) begin
@@ -534,6 +552,7 @@ module tb_ingress;
               "channel %0d drained with %0d passes", c, drain_passes_seen[c]));
         drain_passes_seen[c] = 0;
         model_drain_busy[c]  = 0;
+        model_drain_open[c]  = 0;
         drains_seen++;
       end
       if (ingress_ctx_clear.valid) begin
@@ -550,6 +569,7 @@ module tb_ingress;
         clears_seen++;
         lock_changes[c].delete();
         lookup_cycle[c].delete();
+        check(!model_copy_queued[c], $sformatf("clear of channel %0d with a copy queued", c));
         if (model_commit_pending[c]) begin
           model_active[c] = model_shadow[c];
           model_commit_pending[c] = 0;
@@ -583,6 +603,28 @@ module tb_ingress;
         check(model_drain_busy[c], $sformatf("drain pass for channel %0d", c));
         check(expected_passes[c].size() == 0, $sformatf(
               "drain pass ahead of queued samples of channel %0d", c));
+
+        // A disabled channel's commit may have been copied before its drain
+        // started, or is left for the clear. Both are allowed, but every
+        // drain pass must then carry the same word.
+        if (!model_drain_open[c]) begin
+          if (model_commit_pending[c] && !model_enable[c]
+              && ingress_agc_pass.configuration == model_shadow[c]) begin
+            model_active[c] = model_shadow[c];
+            model_commit_pending[c] = 0;
+            model_decided[c] = 0;
+            engine_copies++;
+          end
+          model_drain_open[c]   = 1;
+          model_drain_config[c] = model_active[c];
+        end
+        check(ingress_agc_pass.configuration == model_drain_config[c], $sformatf(
+              "channel %0d drain pass %0d configuration 0x%h, expected 0x%h",
+              c,
+              drain_passes_seen[c],
+              ingress_agc_pass.configuration,
+              model_drain_config[c]
+              ));
         drain_passes_seen[c]++;
         expected_beats[c].push_back('{drain: 1'b1, sample_count: ingress_agc_pass.sample_count,
                                     sample : '0});
@@ -590,7 +632,19 @@ module tb_ingress;
         check(0, $sformatf("channel %0d issued a sample the model does not hold", c));
       end else begin
         expected_pass_t pass;
+        chan_config_t   expected_configuration;
         pass = expected_passes[c].pop_front();
+
+        // Copy the shadow at the applying sample's issue
+        if (pass.copy) begin
+          check(model_commit_pending[c], $sformatf(
+                "channel %0d copies a commit that is not pending", c));
+          model_active[c] = model_shadow[c];
+          model_commit_pending[c] = 0;
+          model_copy_queued[c] = 0;
+          copy_issues++;
+        end
+        expected_configuration = model_active[c];
         check(ingress_agc_pass.sample_count == pass.sample_count, $sformatf(
               "channel %0d sample count %0d, expected %0d",
               c,
@@ -608,12 +662,12 @@ module tb_ingress;
               ingress_agc_pass.commit_pending,
               pass.commit_pending
               ));
-        check(ingress_agc_pass.configuration == pass.configuration, $sformatf(
+        check(ingress_agc_pass.configuration == expected_configuration, $sformatf(
               "channel %0d sample %0d configuration 0x%h, expected 0x%h",
               c,
               pass.sample_count,
               ingress_agc_pass.configuration,
-              pass.configuration
+              expected_configuration
               ));
       end
     end
@@ -856,6 +910,8 @@ module tb_ingress;
 
   // Disable and re-enable with a commit pending
   task automatic test_disable_with_commit();
+    logic [31:0] data;
+    int polls;
     $display("[%0d] disable and re-enable with a commit pending", cycle);
     set_frame_lock(9, 1);
     add_random_traffic(400, 12, 1);
@@ -874,6 +930,21 @@ module tb_ingress;
     axi_write(channel_address(10, 'h00), 32'h100);
     axi_write(channel_address(10, 'h00), 32'h1);
     wait_command_done(10);
+    add_random_traffic(400, 12, 1);
+    wait_idle();
+
+    // Commit while disabled and idle, copied before the channel is enabled again
+    axi_write(channel_address(11, 'h00), 32'h0);
+    wait_command_done(11);
+    axi_write(channel_address(11, 'h08), 32'h2727);
+    axi_write(channel_address(11, 'h00), 32'h100, 1);
+    polls = 0;
+    do begin
+      axi_read(channel_address(11, 'h00), data);
+      polls++;
+    end while (data[8] && polls < 10);
+    check(!data[8], "COMMIT of a disabled idle channel still reads 1 after ten reads");
+    axi_write(channel_address(11, 'h00), 32'h1);
     add_random_traffic(400, 12, 1);
     wait_idle();
   endtask
@@ -1077,6 +1148,40 @@ module tb_ingress;
     check(data[8] == 1'b0, "COMMIT still reads 1 after the commit following the restart");
   endtask
 
+  // Restart an idle channel at a growing delay after the lookup before a
+  // commit's applying sample, so that its clear meets the copy at issue
+  task automatic test_copy_at_clear();
+    int channel = COPY_CHANNEL;
+    int other = COPY_CHANNEL + 1;
+    int unsigned waits_before = clear_copy_waits;
+    $display("[%0d] commit copies around channel clears", cycle);
+    source_hold = 1;
+    for (int slot = 0; slot < 4 * 60 * COPY_TRIALS; slot++) begin
+      channel_t source_channel;
+      if (slot % 4 == 0) begin
+        source_channel = channel_t'(channel);
+      end else begin
+        source_channel = channel_t'(other);
+        other = other == channel + 8 ? channel + 1 : other + 1;
+      end
+      source_queue.push_back('{channel: source_channel, data: $urandom, gap: 0});
+    end
+    source_hold = 0;
+    for (int trial = 0; trial < COPY_TRIALS; trial++) begin
+      int target;
+      axi_write(channel_address(channel, 'h08), 32'h3100 | 32'(trial), 1);
+      axi_write(channel_address(channel, 'h00), 32'h101, 1);
+      while (!model_decided[channel]) @(posedge clk);
+      target = model_apply_index[channel];
+      while (model_index[channel] < target - 1) @(posedge clk);
+      repeat (trial) @(posedge clk);
+      axi_write(channel_address(COPY_RESTART_FIRST + trial, 'h00), 32'h201, 1);
+      while (model_commit_pending[channel]) @(posedge clk);
+    end
+    wait_idle();
+    $display("[%0d] %0d clear cycles with a copy queued", cycle, clear_copy_waits - waits_before);
+  endtask
+
   // Reset in traffic and access every port in the first cycle after it
   task automatic test_reset_in_traffic();
     logic [31:0] data;
@@ -1188,6 +1293,7 @@ module tb_ingress;
     test_frame_commit();
     test_commit_lock_window();
     test_commit_after_restart();
+    test_copy_at_clear();
     check_counts();
     test_reset_in_traffic();
     enable_all();
@@ -1198,10 +1304,14 @@ module tb_ingress;
         "[%0d] events: %0d clears, %0d drains, %0d commit requests, %0d frame-start applies, %0d applies without frame lock, %0d applies in all",
         cycle, clears_seen, drains_seen, requests_seen, frame_applies, unlocked_applies,
         lookup_applies);
+    $display("[%0d] copies: %0d at issue, %0d while disabled, %0d clear cycles with a copy queued",
+             cycle, copy_issues, engine_copies, clear_copy_waits);
     check(
-        clears_seen == 12 + window_trials && drains_seen == 5 && frame_applies >= 8
+        clears_seen == 13 + COPY_TRIALS + window_trials && drains_seen == 6 && frame_applies >= 8
             && unlocked_applies >= 1 && lookup_applies == frame_applies + unlocked_applies,
         "a scenario did not reach its restart, drain or commit");
+    check(copy_issues + copies_reset == lookup_applies && engine_copies >= 1,
+          "an applying sample did not copy its commit at issue, or no disabled copy was made");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
