@@ -16,8 +16,7 @@ module ingress_harness
     input logic            [      CHANNELS-1:0] regs_ingress_commit_pending,
     input logic            [      CHANNELS-1:0] regs_ingress_restart_busy,
     input logic            [      CHANNELS-1:0] regs_ingress_drain_busy,
-    input chan_config_t    [      CHANNELS-1:0] regs_ingress_config_active,
-    input chan_config_t    [      CHANNELS-1:0] regs_ingress_config_shadow,
+    input chan_config_t                         regs_ingress_config,
     input commit_request_t                      frame_ingress_commit_request,
     input logic                                 egress_ingress_retire_valid,
     input channel_t                             egress_ingress_retire_channel,
@@ -33,8 +32,8 @@ module ingress_harness
   localparam logic [1:0] MARK_SECOND = 2'b10;
 
   logic dmd_chz_tready;
-  logic ingress_regs_commit_apply_valid;
-  channel_t ingress_regs_commit_apply_channel;
+  config_read_t ingress_regs_config_read;
+  logic [CHANNELS-1:0] ingress_regs_busy;
   logic ingress_regs_drain_done_valid;
   channel_t ingress_regs_drain_done_channel;
   logic ingress_regs_sample_accepted;
@@ -58,10 +57,9 @@ module ingress_harness
       .regs_ingress_commit_pending      (regs_ingress_commit_pending),
       .regs_ingress_restart_busy        (regs_ingress_restart_busy),
       .regs_ingress_drain_busy          (regs_ingress_drain_busy),
-      .regs_ingress_config_active       (regs_ingress_config_active),
-      .regs_ingress_config_shadow       (regs_ingress_config_shadow),
-      .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-      .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
+      .ingress_regs_config_read         (ingress_regs_config_read),
+      .regs_ingress_config              (regs_ingress_config),
+      .ingress_regs_busy                (ingress_regs_busy),
       .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
       .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
       .ingress_regs_sample_accepted     (ingress_regs_sample_accepted),
@@ -360,16 +358,45 @@ module ingress_harness
                                                          COMMIT_WINDOW});
         assert (!cleared_s1[c] || u_ingress.commit_record[c].state == COMMIT_IDLE);
       end
-      assert (!ingress_regs_commit_apply_valid
-          || u_ingress.commit_record[ingress_regs_commit_apply_channel].state == COMMIT_SCHEDULED);
-      assert (!(u_ingress.request_take && ingress_regs_commit_apply_valid
-          && frame_ingress_commit_request.channel == ingress_regs_commit_apply_channel));
+      assert (!u_ingress.commit_apply_s1
+          || u_ingress.commit_record[u_ingress.lookup_index_s1].state == COMMIT_SCHEDULED);
+      assert (!(u_ingress.request_take && u_ingress.commit_apply_s1
+          && frame_ingress_commit_request.channel == u_ingress.lookup_index_s1));
     end
   end
 
-  // Reach the second sample issued after the first
+  // Leave the shadow read to the clear's copy in a clear cycle, and start no
+  // drain of a disabled channel whose commit the registers have yet to copy
+  logic [CHANNELS-1:0] copy_waiting_s1;
+  logic drain_active_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_waiting_s1 <= '0;
+      drain_active_s1 <= 1'b0;
+    end else begin
+      copy_waiting_s1 <= regs_ingress_commit_pending & ~regs_ingress_enable;
+      drain_active_s1 <= u_ingress.drain_active;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!(ingress_regs_config_read.valid && ingress_regs_config_read.copy
+          && ingress_ctx_clear.valid));
+      assert (!(u_ingress.drain_active && !drain_active_s1
+          && copy_waiting_s1[u_ingress.drain_channel[INDEX_WIDTH-1:0]]));
+      assert (!u_ingress.drain_active || ingress_regs_busy[u_ingress.drain_channel[INDEX_WIDTH-1:0]]);
+      assert ((u_ingress.queued_channels & ~ingress_regs_busy) == '0);
+    end
+  end
+
+  // Reach the second sample issued after the first, and a clear while a
+  // commit copy waits in the queue
   always_comb begin
     cover (rst_n && queue_pass && pass_mark == MARK_SECOND && first_issued);
+    cover (rst_n && ingress_ctx_clear.valid && u_ingress.copy_channels != '0
+        && u_ingress.credit_available);
   end
 
 endmodule
