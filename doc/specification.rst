@@ -3,8 +3,9 @@ Jayapura-DEMOD microarchitecture
 
 Jayapura-DEMOD demodulates up to 64 carriers in one time-shared pipeline that
 runs at 400 MHz. Every accepted input sample makes exactly one pass through the
-pipeline. The pass carries its channel number, the channel's configuration and
-the channel's sample count, and every unit on the way reads the channel's loop
+pipeline. The pass carries its channel number, the configuration fields that
+its remaining units read and the channel's sample count, and every unit on the
+way reads the channel's loop
 state from its context bank, updates it and writes it back. No datapath is
 duplicated per channel.
 
@@ -44,6 +45,50 @@ stages.
 Timing recovery produces at most one symbol per pass. A pass whose ``strobe``
 bit is clear carries no symbol and changes no symbol-rate state. A drain pass
 carries no sample, changes no loop state and only reads the hold buffer.
+
+Pass configuration
+~~~~~~~~~~~~~~~~~~
+
+The ingress reads the channel's configuration from the register block when it
+issues a pass, and the word becomes the issued pass's ``configuration``. Each
+section hands on only the fields that the units after it read, so the field
+narrows along the pipeline. The types are packed structs of ``jd_pkg``, and
+the functions ``gained_config``, ``symbol_config`` and ``rotated_config``
+form each from the one before. Dropping a field changes no value that a unit
+reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 22 30
+
+   * - Pass
+     - From and to
+     - Configuration type
+     - Fields
+   * - ``issue_pass_t``
+     - ingress to gain control
+     - ``chan_config_t``, 72 bits
+     - every field
+   * - ``gained_pass_t``
+     - gain control to timing recovery
+     - ``gained_config_t``, 56 bits
+     - every field but ``gain_initial``
+   * - ``symbol_pass_t``
+     - timing recovery to the derotator and frame sync (Y0)
+     - ``symbol_config_t``, 40 bits
+     - as above, without ``timing_alpha`` and ``timing_beta``
+   * - ``rotated_pass_t``
+     - derotator to the phase detector, frequency estimator, SNR unit and
+       frame sync (Y10)
+     - ``rotated_config_t``, 19 bits
+     - ``constellation_mode``, ``detector``, ``hierarchical``,
+       ``gain_freeze``, ``gain_target``, ``gain_block_code``
+
+The gain target, block code and freeze travel past gain control because the
+SNR unit returns them to it with its power measurement (``power_measure_t``).
+The phase loop gains end at the derotator, and the frame miss limit and the
+frequency block count end at frame sync, which takes them from the symbol
+pass at Y0.
 
 Symbol section timing
 ~~~~~~~~~~~~~~~~~~~~~

@@ -13,7 +13,8 @@ In this chapter, the *handshake cycle* of a sample is the cycle in which
 is the cycle after it. The *write cycle* of a register write is the first cycle
 in which ``dmd_host_bvalid`` is high, as defined in the Jayapura-DEMOD
 interface. The *issue cycle* of a pass is the cycle in which it is valid on the
-ingress output toward gain control.
+ingress output toward gain control, and its *selection cycle* is the cycle
+before, in which the scheduler picks it and reads its configuration.
 
 Acceptance
 ----------
@@ -41,14 +42,17 @@ Otherwise the sample is queued together with what the lookup found:
        or the channel's last clear, modulo 256
    * - ``loop_hold``
      - CTRL.LOOP_HOLD
-   * - ``configuration``
-     - the active configuration, or the shadow if this sample applies a commit
    * - ``commit_pending``
-     - CTRL.COMMIT, or 0 if this sample applies the commit
+     - CTRL.COMMIT, or 0 if this sample applies the commit or a sample of the
+       channel that applies one is still in the queue
+   * - ``copy``
+     - 1 if this sample applies the commit (kept in the queue, not in the pass)
    * - ``sample``
      - TDATA
 
 The first queued sample after reset or after a clear has ``sample_count`` 0.
+The queue holds no configuration. The pass takes it from the register block
+when it is issued (below).
 
 Queue and issue
 ---------------
@@ -73,6 +77,23 @@ Two passes of one channel are therefore issued at least four cycles apart
 (``MIN_SPACING``), and samples of one channel are issued in the order they
 were accepted. A sample that waits for its spacing does not block samples of
 other channels behind it.
+
+Configuration read
+~~~~~~~~~~~~~~~~~~
+
+In the selection cycle of every pass, drain passes included, the ingress
+presents ``ingress_regs_config_read`` with the pass's channel. The register
+block reads the channel's row of the active configuration RAM, or of the
+shadow if ``copy`` is set, and the word arrives on ``regs_ingress_config`` in
+the issue cycle from the RAM's output register. The ingress passes it on as
+the pass's ``configuration`` without a flop of its own, so the read adds no
+cycle to the issue path, and the other pass fields are registered at the end
+of the selection cycle to line up with it. A pass therefore carries the active
+configuration as it is in its selection cycle.
+
+A channel's active configuration changes only by a commit copy, and every
+copy is made while no pass of the channel can be selected (see below), so
+every pass between two copies of a channel reads the same word.
 
 A carrier whose samples arrive at least four transfers apart on average, for
 example with gaps alternating between 3 and 5 transfers, runs at its input
@@ -128,16 +149,33 @@ scheduled apply:
    first frame pass that carries the flag and has no frame lock or starts a
    frame.
 4. The queued sample of the channel whose ``sample_count`` equals
-   ``apply_count`` applies the commit. It carries the shadow as it is in its
-   lookup cycle, and the registers copy the shadow to the active
-   configuration at the end of that cycle.
+   ``apply_count`` applies the commit, and its queue entry carries ``copy``.
+   COMMIT stays set meanwhile.
+5. In the applying sample's selection cycle the ingress reads the shadow
+   instead of the active configuration. The pass carries the shadow word,
+   the register block writes it to the active configuration in the next cycle
+   and clears COMMIT at the edge that ends the selection cycle. A COMMIT
+   write performed at that edge wins, and COMMIT stays set for a new commit.
 
 Every later sample of the channel carries the new active configuration, and
-every earlier one the old, whatever their issue cycles. Shadow writes whose
-write cycle is at or before the applying sample's lookup cycle are included,
-and later ones are kept for the next commit. The outcome depends only on the
-write cycle, the channel's lookup cycles and the frame flags of its symbols,
-as stated in the Jayapura-DEMOD interface.
+every earlier one the old, because the channel's samples are issued in
+order. Shadow writes whose write cycle is at or before the applying sample's
+selection cycle are included, and later ones stay in the shadow for the next
+commit. Which sample applies the commit depends only on the write cycle of
+COMMIT, the channel's lookup cycles and the frame flags of its symbols, as
+stated in the Jayapura-DEMOD interface.
+
+Samples of the channel looked up while the applying sample is in the queue,
+including its selection cycle, carry ``commit_pending`` = 0, so frame sync
+sends no request for a commit that is already being applied. A sample does
+not apply a commit while an entry of its channel with ``copy`` is in the
+queue, so one channel never has two copies queued.
+
+In a cycle in which the ingress presents a channel clear, the register block
+uses the shadow read for the clear's own commit copy. The scheduler then
+holds back every queued sample of a channel that has an entry with ``copy``
+in the queue. Its older and younger samples wait with it to keep their order,
+and other channels are issued as usual. The wait is one cycle per clear.
 
 Commit record
 ~~~~~~~~~~~~~
@@ -186,7 +224,8 @@ winning:
      - ``IDLE``
 
 A sample applies the commit if it is queued while COMMIT reads 1, the record
-is in state ``SCHEDULED`` and ``sample_count`` - ``count`` is not negative. A
+is in state ``SCHEDULED``, ``sample_count`` - ``count`` is not negative and no
+entry of the channel with ``copy`` is in the queue. A
 request is stale if the record is in state ``WINDOW`` and its pass count
 (``apply_count`` - 32) - ``count`` is negative. The window is left with the
 32nd sample queued after the applying sample, and a request is never taken in
@@ -216,7 +255,8 @@ reported by an assertion. If it is late by fewer than 32 samples, the commit
 is applied by the next sample of the channel.
 
 ``jd_ingress_checker`` checks the record with its own assertions, against a
-full 8-bit count of the channel's samples since its last apply:
+full 8-bit count of the channel's samples since its last apply, and the
+commit copies at issue:
 
 .. list-table::
    :header-rows: 1
@@ -235,12 +275,38 @@ full 8-bit count of the channel's samples since its last apply:
        never taken
    * - ``commit_record_cleared``
      - the record is ``IDLE`` in the cycle after the channel's clear
+   * - ``copy_applied_once``
+     - a sample applies a commit only if the channel's last applying sample
+       has been selected
+   * - ``copy_issue_applied``
+     - a read with ``copy`` belongs to an applying sample and is made while
+       COMMIT reads 1
+   * - ``copy_not_in_clear_cycle``
+     - no read with ``copy`` in a cycle in which a clear is presented
+   * - ``drain_start_after_copy``
+     - no drain starts for a channel whose COMMIT read 1 and ENABLE read 0 in
+       the cycle before
+   * - ``busy_while_copy_queued``
+     - a channel with an applying sample in the queue is busy
 
-The registers copy a pending commit on their own in two cases. While ENABLE
-is 0, they copy it at the end of every cycle in which ENABLE reads 0 and
-COMMIT reads 1, because a disabled channel has no samples to carry it. When
-the channel's clear is sent, they copy it at the same edge as the clear of the
-frame lock, and the ingress returns the record to ``IDLE``.
+The register block copies a pending commit on its own in two cases. While
+ENABLE reads 0 and COMMIT reads 1, its copy engine copies the channel once
+``ingress_regs_busy`` is low for it, because a disabled channel has no samples
+to carry the commit. When the channel's clear is sent, it copies in the
+clear's cycle, and the ingress returns the record to ``IDLE``. The bounds of
+both are given in the Jayapura-DEMOD interface.
+
+Busy channels
+~~~~~~~~~~~~~
+
+``ingress_regs_busy`` has one bit per channel, high while a sample of the
+channel is in the queue or the drain engine serves the channel. It is decoded
+in the same cycle from the queue and drain flops, is not registered and has no
+combinational path from an ingress input. The copy engine must not copy a
+busy channel, so that no copy lands between a channel's queued samples or
+within its drain. In turn, the drain engine does not take a channel whose
+COMMIT reads 1 while its ENABLE reads 0, and waits for the engine's copy to
+clear COMMIT.
 
 Restart
 -------
@@ -258,10 +324,10 @@ One clear is sent per cycle. If several channels are ready in one cycle, the
 lowest channel number goes first. The clear goes to every context bank,
 deferred-update slot and the hold buffer, which return the channel to its
 default state, and to the registers, which clear RESTART, the channel's status
-mirror and frame lock, and copy a pending commit at the end of the clear's
-cycle. The ingress resets the channel's sample count and its commit record.
-Samples whose lookup cycle follows the clear's cycle are processed
-again from sample count 0 with the new configuration.
+mirror and frame lock, and copy a pending commit in the clear's cycle. The
+ingress resets the channel's sample count and its commit record. Samples whose
+lookup cycle follows the clear's cycle are processed again from sample count 0
+with the new configuration.
 
 The clear's cycle depends on when the channel's last pass retires. It is sent
 at the earliest 63 cycles after the issue cycle of the channel's last pass, and
@@ -276,13 +342,16 @@ Writing CTRL.DRAIN sets the channel's drain flag. Samples whose lookup cycle is
 at or after the write cycle are discarded, because a drain pass between two
 samples would break the hold buffer's order. Samples queued earlier are issued
 before the first drain pass. The drain engine serves one channel at a time,
-the lowest channel number with DRAIN set first. It issues ``HOLD_DEPTH`` (143)
+the lowest channel number with DRAIN set first, leaving out channels with a
+commit copy pending (COMMIT reads 1 and ENABLE reads 0). It issues
+``HOLD_DEPTH`` (143)
 drain passes for the channel under the spacing and credit rules, with
 priority over the queue. DRAIN reads 0 from the cycle after the issue cycle
 of the K-th drain pass. A drain pass carries ``drain`` = 1, no sample (zero),
 ``commit_pending`` = 0, the channel's next ``sample_count`` (which it does not
-advance), and the active configuration and LOOP_HOLD as they were when the
-engine took the channel.
+advance), LOOP_HOLD as it was when the engine took the channel, and the active
+configuration read in its selection cycle. No copy of the channel is made
+during the drain, so all its drain passes carry the same word.
 
 A drain issues at most one pass every four cycles, so it takes at least 572
 cycles. The channel's own samples are discarded meanwhile and leave their issue
@@ -294,10 +363,12 @@ lost.
 
 Writing ENABLE from 1 to 0 sets DRAIN and RESTART in the same write. The
 channel's queued samples are issued, then its K drain passes, then the clear
-once they have retired. A commit written while ENABLE reads 0 is copied at
-once by the registers. If you write ENABLE back to 1 before the clear,
-samples are still discarded until DRAIN and RESTART read 0, and a commit
-pending across the whole sequence is copied at the latest at the clear.
+once they have retired. A commit written while ENABLE reads 0 is copied by
+the register block's copy engine once the channel has no sample in the queue
+and no drain in progress, and before its drain starts. If you write ENABLE
+back to 1 before that copy, the commit stays pending. Samples are still
+discarded until DRAIN and RESTART read 0, and a commit pending across the
+whole sequence is copied at the latest at the clear.
 
 Egress
 ------
@@ -329,18 +400,24 @@ A vector with one bit per channel is written as [64].
      - Type and meaning
    * - ``ctx_ingress_ready``
      - in
-     - context valid bits cleared, TREADY stays low until it is set
+     - context valid bits cleared and the register block's initialization
+       sweep done (``regs_ingress_ready``, combined at the top), TREADY stays
+       low until it is set
    * - ``regs_ingress_enable``, ``_loop_hold``, ``_commit_pending``,
        ``_restart_busy``, ``_drain_busy``
      - in
      - [64], CTRL bits
-   * - ``regs_ingress_config_active``, ``regs_ingress_config_shadow``
-     - in
-     - ``chan_config_t`` [64]
-   * - ``ingress_regs_commit_apply_valid``, ``_channel``
+   * - ``ingress_regs_config_read``
      - out
-     - copy the channel's shadow at the end of this cycle (from the lookup
-       stage, not registered)
+     - ``config_read_t`` {``valid``, ``channel``, ``copy``}, in the selection
+       cycle, not registered
+   * - ``regs_ingress_config``
+     - in
+     - ``chan_config_t``, the word read in the previous cycle
+   * - ``ingress_regs_busy``
+     - out
+     - [64], channel has a queued sample or a drain in progress, not
+       registered
    * - ``ingress_regs_drain_done_valid``, ``_channel``
      - out
      - clear DRAIN of the channel
@@ -397,13 +474,16 @@ A vector with one bit per channel is written as [64].
      - in
      - context valid bits cleared, the AXI4-Lite ready signals stay low until
        it is set
+   * - ``regs_ingress_ready``
+     - out
+     - initialization sweep done
    * - ``agc_regs_status``, ``timing_regs_status``, ``phase_regs_status``,
        ``frame_regs_status``, ``snr_regs_status``, ``output_regs_status``
      - in
      - the status structs of the package
    * - ``ingress_ctx_clear``
      - in
-     - clears RESTART and the status mirror, applies a pending commit
+     - clears RESTART and the status mirror, copies a pending commit
    * - other ``regs_ingress_*``, ``ingress_regs_*`` and ``egress_regs_*``
      - 
      - counterparts of the ports above
