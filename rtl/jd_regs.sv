@@ -30,16 +30,16 @@ module jd_regs
     input  logic                       host_dmd_rready,
     output logic                       dmd_host_irq,
 
-    // Channel controls toward the ingress
+    // Channel controls and configuration toward the ingress
+    output logic                          regs_ingress_ready,
     output logic           [CHANNELS-1:0] regs_ingress_enable,
     output logic           [CHANNELS-1:0] regs_ingress_loop_hold,
     output logic           [CHANNELS-1:0] regs_ingress_commit_pending,
     output logic           [CHANNELS-1:0] regs_ingress_restart_busy,
     output logic           [CHANNELS-1:0] regs_ingress_drain_busy,
-    output chan_config_t   [CHANNELS-1:0] regs_ingress_config_active,
-    output chan_config_t   [CHANNELS-1:0] regs_ingress_config_shadow,
-    input  logic                          ingress_regs_commit_apply_valid,
-    input  channel_t                      ingress_regs_commit_apply_channel,
+    input  config_read_t                  ingress_regs_config_read,
+    output chan_config_t                  regs_ingress_config,
+    input  logic           [CHANNELS-1:0] ingress_regs_busy,
     input  logic                          ingress_regs_drain_done_valid,
     input  channel_t                      ingress_regs_drain_done_channel,
     input  logic                          ingress_regs_sample_accepted,
@@ -54,10 +54,7 @@ module jd_regs
     input snr_status_t    snr_regs_status,
     input output_status_t output_regs_status,
     input class_event_t   frame_regs_class_event,
-    // Only a lost phase lock raises an event
-    /* verilator lint_off UNUSEDSIGNAL */
     input lock_event_t    phase_regs_lock,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retired beats and output count from the egress
     input logic     egress_regs_retire_valid,
@@ -67,8 +64,6 @@ module jd_regs
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h4A44_0100;
-  localparam logic [1:0] RESPONSE_OKAY = 2'b00;
-  localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
 
   // Word offsets of the global registers
   localparam logic [9:0] GLOBAL_ID = 10'h000;
@@ -109,307 +104,173 @@ module jd_regs
   localparam int unsigned CTRL_DRAIN = 10;
 
   typedef struct packed {
-    logic [AXIL_ADDR_WIDTH-1:0] address;
-    logic                       global_block;
-    channel_t                   channel;
-    channel_offset_e            offset;
-    logic                       mapped;
+    logic            global_block;
+    logic [9:0]      word;
+    channel_t        channel;
+    channel_offset_e offset;
+    logic            mapped;
+    logic            config_word;
+    logic            status_word;
   } decoded_address_t;
 
-  typedef struct packed {
-    logic                         frame_lock;
-    logic                         phase_lock;
-    constellation_e               constellation;
-    logic [ROTATION_WIDTH-1:0]    rotation;
-    logic                         hold_filled;
-    logic                         winner_found;
-    constellation_e               class_constellation;
-    logic [NOISE_WIDTH-1:0]       noise;
-    llr_scale_t                   llr_scale;
-    logic [FREQ_STATUS_WIDTH-1:0] freq;
-    gain_t                        gain;
-  } mirror_t;
-
-  typedef struct packed {
-    logic [31:0]                 symbol_count;
-    logic [HALF_COUNT_WIDTH-1:0] slips;
-    logic [HALF_COUNT_WIDTH-1:0] lock_losses;
-    logic [HALF_COUNT_WIDTH-1:0] class_changes;
-    logic [HALF_COUNT_WIDTH-1:0] ambiguous_frames;
-    logic [31:0]                 scurve_sum;
-    logic [31:0]                 scurve_count;
-  } counters_t;
-
-  // Decode a byte address
+  // Decode a byte address. The two low address bits are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic decoded_address_t decode(input logic [AXIL_ADDR_WIDTH-1:0] address);
     decoded_address_t decoded;
-    logic [9:0] word;
-    decoded.address = address;
     decoded.global_block = address[13:12] == 2'd0;
+    decoded.word = address[11:2];
     decoded.channel = address[11:6];
     decoded.offset = channel_offset_e'(address[5:2]);
-    word = address[11:2];
     if (decoded.global_block) begin
-      decoded.mapped = word inside {GLOBAL_ID, GLOBAL_CAPABILITY, GLOBAL_IRQ_STATUS,
+      decoded.mapped = decoded.word inside {GLOBAL_ID, GLOBAL_CAPABILITY, GLOBAL_IRQ_STATUS,
           GLOBAL_IRQ_ENABLE, GLOBAL_IRQ_CHANNEL_LO, GLOBAL_IRQ_CHANNEL_HI,
           GLOBAL_DISCARD_COUNT, GLOBAL_INPUT_COUNT, GLOBAL_OUTPUT_COUNT};
     end else begin
       decoded.mapped = address[13:12] == 2'd1 && 32'(decoded.channel) < CHANNELS;
     end
+    decoded.config_word = decoded.mapped && !decoded.global_block
+        && decoded.offset inside {CHANNEL_CFG_MODE, CHANNEL_CFG_PHASE_LOOP,
+                                  CHANNEL_CFG_TIMING_LOOP, CHANNEL_CFG_GAIN};
+    decoded.status_word = decoded.mapped && !decoded.global_block
+        && decoded.offset inside {[CHANNEL_SCURVE_SUM : CHANNEL_LOCK_COUNT]};
     return decoded;
   endfunction
-
-  // Register images of the configuration. Each image takes the whole
-  // configuration and uses only its own fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [31:0] mode_word(input chan_config_t configuration);
-    logic [31:0] word;
-    word = '0;
-    word[2:0] = configuration.constellation_mode;
-    word[6:4] = configuration.detector;
-    word[8] = configuration.hierarchical;
-    word[11:9] = configuration.frame_miss_limit;
-    word[13:12] = configuration.freq_blocks_log2;
-    word[16] = configuration.gain_freeze;
-    return word;
-  endfunction
-
-  function automatic logic [31:0] loop_word(input loop_gain_t alpha, input loop_gain_t beta);
-    return {16'd0, beta, alpha};
-  endfunction
-
-  function automatic logic [31:0] gain_word(input chan_config_t configuration);
-    return {
-      5'd0, configuration.gain_block_code, configuration.gain_target, configuration.gain_initial
-    };
-  endfunction
-
-  // Merge the strobed bytes of a write
-  function automatic logic [31:0] merge(input logic [31:0] old_word, input logic [31:0] data,
-                                        input logic [AXIL_STRB_WIDTH-1:0] strobe);
-    logic [31:0] word;
-    for (int unsigned b = 0; b < AXIL_STRB_WIDTH; b++) begin
-      word[8*b+:8] = strobe[b] ? data[8*b+:8] : old_word[8*b+:8];
-    end
-    return word;
-  endfunction
-
-  function automatic chan_config_t write_config(
-      input chan_config_t configuration, input channel_offset_e offset, input logic [31:0] data,
-      input logic [AXIL_STRB_WIDTH-1:0] strobe);
-    chan_config_t updated;
-    logic [31:0] word;
-    updated = configuration;
-    case (offset)
-      CHANNEL_CFG_MODE: begin
-        word = merge(mode_word(configuration), data, strobe);
-        updated.constellation_mode = constellation_mode_e'(word[2:0]);
-        updated.detector = detector_e'(word[6:4]);
-        updated.hierarchical = word[8];
-        updated.frame_miss_limit = word[11:9];
-        updated.freq_blocks_log2 = word[13:12];
-        updated.gain_freeze = word[16];
-      end
-      CHANNEL_CFG_PHASE_LOOP: begin
-        word = merge(loop_word(configuration.phase_alpha, configuration.phase_beta), data, strobe);
-        updated.phase_alpha = word[7:0];
-        updated.phase_beta = word[15:8];
-      end
-      CHANNEL_CFG_TIMING_LOOP: begin
-        word =
-            merge(loop_word(configuration.timing_alpha, configuration.timing_beta), data, strobe);
-        updated.timing_alpha = word[7:0];
-        updated.timing_beta = word[15:8];
-      end
-      CHANNEL_CFG_GAIN: begin
-        word = merge(gain_word(configuration), data, strobe);
-        updated.gain_initial = word[15:0];
-        updated.gain_target = word[23:16];
-        updated.gain_block_code = word[26:24];
-      end
-      default: begin
-      end
-    endcase
-    return updated;
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Write channel
-  logic                                                     ready;
-  logic                                                     write_address_held;
-  logic                                                     write_data_held;
-  logic             [ AXIL_ADDR_WIDTH-1:0]                  write_address;
-  logic             [ AXIL_DATA_WIDTH-1:0]                  write_data;
-  logic             [ AXIL_STRB_WIDTH-1:0]                  write_strobe;
-  logic                                                     write_perform;
-  decoded_address_t                                         write_decoded;
-  logic                                                     write_global;
-  logic                                                     write_channel_block;
-  logic             [        CHANNELS-1:0]                  write_channel_hit;
+  // Sweep
+  logic                                   sweep_active;
+  channel_t                               sweep_channel;
+  logic                                   sweep_done;
+  logic                                   ports_open;
 
-  // Read channel
-  logic                                                     read_address_held;
-  logic             [ AXIL_ADDR_WIDTH-1:0]                  read_address;
-  logic                                                     read_perform;
-  decoded_address_t                                         read_decoded;
-  logic             [                31:0]                  read_word;
+  // Host accesses
+  logic                                   write_perform;
+  logic             [AXIL_ADDR_WIDTH-1:0] write_address;
+  logic             [AXIL_DATA_WIDTH-1:0] write_data;
+  logic             [AXIL_STRB_WIDTH-1:0] write_strobe;
+  decoded_address_t                       write_decoded;
+  logic                                   write_global;
+  logic             [       CHANNELS-1:0] write_channel_hit;
+  logic                                   write_config;
+  logic                                   read_pending;
+  logic             [AXIL_ADDR_WIDTH-1:0] read_address;
+  decoded_address_t                       read_decoded;
+  logic                                   read_perform;
+  logic                                   config_read_grant;
+  logic             [AXIL_DATA_WIDTH-1:0] config_read_data_s1;
+  logic             [AXIL_DATA_WIDTH-1:0] read_flop_word;
+  logic             [AXIL_DATA_WIDTH-1:0] read_flop_word_s1;
+  logic                                   read_status_s1;
+  logic                                   read_config_s1;
+  channel_offset_e                        read_offset_s1;
+  logic             [AXIL_DATA_WIDTH-1:0] read_status_word_s1;
+  logic             [AXIL_DATA_WIDTH-1:0] read_word_s1;
 
-  // Per-channel state
-  logic             [        CHANNELS-1:0]                  enable;
-  logic             [        CHANNELS-1:0]                  loop_hold;
-  logic             [        CHANNELS-1:0]                  commit_pending;
-  logic             [        CHANNELS-1:0]                  restart_busy;
-  logic             [        CHANNELS-1:0]                  drain_busy;
-  chan_config_t     [        CHANNELS-1:0]                  config_shadow;
-  chan_config_t     [        CHANNELS-1:0]                  config_active;
-  mirror_t          [        CHANNELS-1:0]                  mirror;
-  counters_t        [        CHANNELS-1:0]                  counters;
-  logic             [        CHANNELS-1:0][EVENT_WIDTH-1:0] event_flags;
-  logic             [        CHANNELS-1:0][EVENT_WIDTH-1:0] event_mask;
-  logic             [        CHANNELS-1:0]                  commit_apply;
-  logic             [        CHANNELS-1:0]                  clear_hit;
-
-  // Registered status reports
-  agc_status_t                                              agc_status_s1;
-  timing_status_t                                           timing_status_s1;
-  phase_status_t                                            phase_status_s1;
-  frame_status_t                                            frame_status_s1;
-  snr_status_t                                              snr_status_s1;
-  output_status_t                                           output_status_s1;
-  class_event_t                                             class_event_s1;
-  logic                                                     lock_lost_s1;
-  channel_t                                                 lock_channel_s1;
-  logic                                                     retire_valid_s1;
-  channel_t                                                 retire_channel_s1;
-  logic                                                     retire_phase_lock_s1;
-
-  // Shared counter updates
-  logic             [                31:0]                  symbol_count_next;
-  logic             [HALF_COUNT_WIDTH-1:0]                  slips_next;
-  logic             [HALF_COUNT_WIDTH-1:0]                  lock_losses_next;
-  logic             [HALF_COUNT_WIDTH-1:0]                  class_changes_next;
-  logic             [HALF_COUNT_WIDTH-1:0]                  ambiguous_frames_next;
-  logic             [                31:0]                  scurve_sum_next;
-  logic             [                31:0]                  scurve_count_next;
-  logic             [     EVENT_WIDTH-1:0]                  frame_events;
-  logic             [     EVENT_WIDTH-1:0]                  class_events;
+  // Channel controls and events
+  logic             [       CHANNELS-1:0] enable;
+  logic             [       CHANNELS-1:0] loop_hold;
+  logic             [       CHANNELS-1:0] commit_pending;
+  logic             [       CHANNELS-1:0] restart_busy;
+  logic             [       CHANNELS-1:0] drain_busy;
+  logic             [       CHANNELS-1:0] ctrl_written;
+  logic             [AXIL_DATA_WIDTH-1:0] ctrl_word;
+  logic                                   copy_valid;
+  channel_t                               copy_channel;
+  event_bits_t      [       CHANNELS-1:0] event_flags;
+  event_bits_t      [       CHANNELS-1:0] event_mask;
+  logic                                   scurve_clear_valid;
+  logic                                   status_events_valid;
+  channel_t                               status_events_channel;
+  event_bits_t                            status_events_raised;
+  status_row_t                            status_host_read_data;
 
   // Global state
-  logic                                                     irq_enable;
-  logic             [                31:0]                  discard_count;
-  logic             [                31:0]                  input_count;
-  logic             [                31:0]                  output_count;
-  logic             [        CHANNELS-1:0]                  irq_channels;
-  logic                                                     irq_pending;
+  logic                                   irq_enable;
+  logic             [               31:0] discard_count;
+  logic             [               31:0] input_count;
+  logic             [               31:0] output_count;
+  logic             [       CHANNELS-1:0] irq_channels;
+  logic                                   irq_pending;
 
-  // Protection types and the address bits above the word are not decoded.
+  // Protection types and the status flag of a write are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                     unused_inputs;
-  assign unused_inputs = ^{host_dmd_awprot, host_dmd_arprot, read_decoded.address};
+  logic                                   unused_inputs;
+  assign unused_inputs = ^{host_dmd_awprot, host_dmd_arprot, write_decoded.status_word};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Open the ports once the context is ready
+  // Sweep the RAMs once after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready <= 1'b0;
+      sweep_active <= 1'b1;
+      sweep_channel <= '0;
+      sweep_done <= 1'b0;
+      ports_open <= 1'b0;
     end else begin
-      ready <= ctx_regs_ready;
+      if (sweep_active) begin
+        sweep_channel <= sweep_channel + 1'b1;
+        if (32'(sweep_channel) == CHANNELS - 1) begin
+          sweep_active <= 1'b0;
+          sweep_done   <= 1'b1;
+        end
+      end
+      ports_open <= ctx_regs_ready && (sweep_done
+          || (sweep_active && 32'(sweep_channel) == CHANNELS - 1));
     end
   end
 
-  // Accept the write address and data independently
-  assign dmd_host_awready = ready && !write_address_held && !dmd_host_bvalid;
-  assign dmd_host_wready = ready && !write_data_held && !dmd_host_bvalid;
-  assign write_perform = write_address_held && write_data_held && !dmd_host_bvalid;
+  assign regs_ingress_ready = sweep_done;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_address_held <= 1'b0;
-      write_data_held <= 1'b0;
-      dmd_host_bvalid <= 1'b0;
-      dmd_host_bresp <= RESPONSE_OKAY;
-    end else begin
-      if (host_dmd_awvalid && dmd_host_awready) begin
-        write_address_held <= 1'b1;
-      end else if (write_perform) begin
-        write_address_held <= 1'b0;
-      end
-      if (host_dmd_wvalid && dmd_host_wready) begin
-        write_data_held <= 1'b1;
-      end else if (write_perform) begin
-        write_data_held <= 1'b0;
-      end
-      if (write_perform) begin
-        dmd_host_bvalid <= 1'b1;
-        dmd_host_bresp  <= write_decoded.mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
-      end else if (host_dmd_bready) begin
-        dmd_host_bvalid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_dmd_awvalid && dmd_host_awready) begin
-      write_address <= host_dmd_awaddr;
-    end
-    if (host_dmd_wvalid && dmd_host_wready) begin
-      write_data   <= host_dmd_wdata;
-      write_strobe <= host_dmd_wstrb;
-    end
-  end
+  // Host port
+  jd_regs_axil u_axil (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ports_open      (ports_open),
+      .host_dmd_awaddr (host_dmd_awaddr),
+      .host_dmd_awvalid(host_dmd_awvalid),
+      .dmd_host_awready(dmd_host_awready),
+      .host_dmd_wdata  (host_dmd_wdata),
+      .host_dmd_wstrb  (host_dmd_wstrb),
+      .host_dmd_wvalid (host_dmd_wvalid),
+      .dmd_host_wready (dmd_host_wready),
+      .dmd_host_bresp  (dmd_host_bresp),
+      .dmd_host_bvalid (dmd_host_bvalid),
+      .host_dmd_bready (host_dmd_bready),
+      .host_dmd_araddr (host_dmd_araddr),
+      .host_dmd_arvalid(host_dmd_arvalid),
+      .dmd_host_arready(dmd_host_arready),
+      .dmd_host_rdata  (dmd_host_rdata),
+      .dmd_host_rresp  (dmd_host_rresp),
+      .dmd_host_rvalid (dmd_host_rvalid),
+      .host_dmd_rready (host_dmd_rready),
+      .write_perform   (write_perform),
+      .write_address   (write_address),
+      .write_data      (write_data),
+      .write_strobe    (write_strobe),
+      .write_error     (!write_decoded.mapped),
+      .read_pending    (read_pending),
+      .read_address    (read_address),
+      .read_perform    (read_perform),
+      .read_error      (!read_decoded.mapped),
+      .read_word_s1    (read_word_s1)
+  );
 
   // Decode the write
   assign write_decoded = decode(write_address);
   assign write_global = write_perform && write_decoded.mapped && write_decoded.global_block;
-  assign write_channel_block = write_perform && write_decoded.mapped && !write_decoded.global_block;
+  assign write_config = write_perform && write_decoded.config_word;
+  assign ctrl_word = write_data & {{16{1'b0}}, {8{write_strobe[1]}}, {8{write_strobe[0]}}};
 
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      write_channel_hit[c] = write_channel_block && write_decoded.channel == channel_t'(c);
+      write_channel_hit[c] = write_perform && write_decoded.mapped && !write_decoded.global_block
+          && write_decoded.channel == channel_t'(c);
+      ctrl_written[c] = write_channel_hit[c] && write_decoded.offset == CHANNEL_CTRL;
     end
   end
 
-  // Register the status reports
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      agc_status_s1 <= '0;
-      timing_status_s1 <= '0;
-      phase_status_s1 <= '0;
-      frame_status_s1 <= '0;
-      snr_status_s1 <= '0;
-      output_status_s1 <= '0;
-      class_event_s1 <= '0;
-      lock_lost_s1 <= 1'b0;
-      lock_channel_s1 <= '0;
-      retire_valid_s1 <= 1'b0;
-      retire_channel_s1 <= '0;
-      retire_phase_lock_s1 <= 1'b0;
-    end else begin
-      agc_status_s1 <= agc_regs_status;
-      timing_status_s1 <= timing_regs_status;
-      phase_status_s1 <= phase_regs_status;
-      frame_status_s1 <= frame_regs_status;
-      snr_status_s1 <= snr_regs_status;
-      output_status_s1 <= output_regs_status;
-      class_event_s1 <= frame_regs_class_event;
-      lock_lost_s1 <= phase_regs_lock.valid && phase_regs_lock.lost;
-      lock_channel_s1 <= phase_regs_lock.channel;
-      retire_valid_s1 <= egress_regs_retire_valid;
-      retire_channel_s1 <= egress_regs_retire_channel;
-      retire_phase_lock_s1 <= egress_regs_retire_phase_lock;
-    end
-  end
-
-  // Decide the commit copies of this cycle
-  always_comb begin
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      clear_hit[c] = ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c);
-      commit_apply[c] = commit_pending[c] && (!enable[c] || clear_hit[c]
-          || (ingress_regs_commit_apply_valid
-              && ingress_regs_commit_apply_channel == channel_t'(c)));
-    end
-  end
+  // Report LOOP_HOLD written from 0 to 1 in the cycle of the write
+  assign scurve_clear_valid = ctrl_written[write_decoded.channel] && write_strobe[0]
+      && ctrl_word[CTRL_LOOP_HOLD] && !loop_hold[write_decoded.channel];
 
   // Update the channel controls
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,29 +282,25 @@ module jd_regs
       drain_busy <= '0;
     end else begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        logic written;
-        logic [31:0] ctrl_word;
-        written   = write_channel_hit[c] && write_decoded.offset == CHANNEL_CTRL;
-        ctrl_word = write_data & {{16{1'b0}}, {8{write_strobe[1]}}, {8{write_strobe[0]}}};
-        if (written && write_strobe[0]) begin
+        logic disabled;
+        disabled = ctrl_written[c] && write_strobe[0] && enable[c] && !ctrl_word[CTRL_ENABLE];
+        if (ctrl_written[c] && write_strobe[0]) begin
           enable[c] <= ctrl_word[CTRL_ENABLE];
           loop_hold[c] <= ctrl_word[CTRL_LOOP_HOLD];
         end
 
         // Let a new request win over a completion in the same cycle
-        if (written && ctrl_word[CTRL_COMMIT]) begin
+        if (ctrl_written[c] && ctrl_word[CTRL_COMMIT]) begin
           commit_pending[c] <= 1'b1;
-        end else if (commit_apply[c]) begin
+        end else if (copy_valid && copy_channel == channel_t'(c)) begin
           commit_pending[c] <= 1'b0;
         end
-        if (written && (ctrl_word[CTRL_RESTART]
-            || (write_strobe[0] && enable[c] && !ctrl_word[CTRL_ENABLE]))) begin
+        if (ctrl_written[c] && (ctrl_word[CTRL_RESTART] || disabled)) begin
           restart_busy[c] <= 1'b1;
-        end else if (clear_hit[c]) begin
+        end else if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
           restart_busy[c] <= 1'b0;
         end
-        if (written && (ctrl_word[CTRL_DRAIN]
-            || (write_strobe[0] && enable[c] && !ctrl_word[CTRL_ENABLE]))) begin
+        if (ctrl_written[c] && (ctrl_word[CTRL_DRAIN] || disabled)) begin
           drain_busy[c] <= 1'b1;
         end else if (ingress_regs_drain_done_valid
             && ingress_regs_drain_done_channel == channel_t'(c)) begin
@@ -453,152 +310,77 @@ module jd_regs
     end
   end
 
-  // Write the shadow and copy it on a commit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned c = 0; c < CHANNELS; c++) begin
-        config_shadow[c] <= CONFIG_RESET;
-        config_active[c] <= CONFIG_RESET;
-      end
-    end else begin
-      for (int unsigned c = 0; c < CHANNELS; c++) begin
-        if (write_channel_hit[c] && write_decoded.offset inside {CHANNEL_CFG_MODE,
-            CHANNEL_CFG_PHASE_LOOP, CHANNEL_CFG_TIMING_LOOP, CHANNEL_CFG_GAIN}) begin
-          config_shadow[c] <=
-              write_config(config_shadow[c], write_decoded.offset, write_data, write_strobe);
-        end
-        if (commit_apply[c]) begin
-          config_active[c] <= config_shadow[c];
-        end
-      end
-    end
-  end
+  // Configuration RAMs
+  jd_regs_config #(
+      .CHANNELS(CHANNELS)
+  ) u_config (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .init_valid              (sweep_active),
+      .init_channel            (sweep_channel),
+      .host_write_valid        (write_config),
+      .host_write_channel      (write_decoded.channel),
+      .host_write_field        (2'(write_decoded.offset - CHANNEL_CFG_MODE)),
+      .host_write_data         (write_data),
+      .host_write_strobe       (write_strobe),
+      .host_read_request       (read_pending && read_decoded.config_word),
+      .host_read_channel       (read_decoded.channel),
+      .host_read_field         (2'(read_decoded.offset - CHANNEL_CFG_MODE)),
+      .host_read_grant         (config_read_grant),
+      .host_read_data_s1       (config_read_data_s1),
+      .enable                  (enable),
+      .commit_pending          (commit_pending),
+      .ingress_regs_config_read(ingress_regs_config_read),
+      .regs_ingress_config     (regs_ingress_config),
+      .ingress_regs_busy       (ingress_regs_busy),
+      .ingress_ctx_clear       (ingress_ctx_clear),
+      .copy_valid              (copy_valid),
+      .copy_channel            (copy_channel)
+  );
 
-  // Collect the events of this cycle
-  assign frame_events = {
-    2'b00, frame_status_s1.slip, 1'b0, frame_status_s1.lock_lost, frame_status_s1.lock_acquired
-  };
-  always_comb begin
-    class_events = '0;
-    class_events[EVENT_CONSTELLATION_CHANGE] = class_event_s1.change;
-    class_events[EVENT_AMBIGUITY] = class_event_s1.ambiguous;
-  end
+  // Status RAM
+  jd_regs_status #(
+      .CHANNELS(CHANNELS)
+  ) u_status (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .init_valid                   (sweep_active),
+      .init_channel                 (sweep_channel),
+      .agc_regs_status              (agc_regs_status),
+      .timing_regs_status           (timing_regs_status),
+      .phase_regs_status            (phase_regs_status),
+      .frame_regs_status            (frame_regs_status),
+      .snr_regs_status              (snr_regs_status),
+      .output_regs_status           (output_regs_status),
+      .frame_regs_class_event       (frame_regs_class_event),
+      .phase_regs_lock              (phase_regs_lock),
+      .egress_regs_retire_valid     (egress_regs_retire_valid),
+      .egress_regs_retire_channel   (egress_regs_retire_channel),
+      .egress_regs_retire_phase_lock(egress_regs_retire_phase_lock),
+      .ingress_ctx_clear            (ingress_ctx_clear),
+      .scurve_clear_valid           (scurve_clear_valid),
+      .scurve_clear_channel         (write_decoded.channel),
+      .host_read_valid              (read_perform && read_decoded.status_word),
+      .host_read_channel            (read_decoded.channel),
+      .status_host_read_data        (status_host_read_data),
+      .status_events_valid          (status_events_valid),
+      .status_events_channel        (status_events_channel),
+      .status_events_raised         (status_events_raised)
+  );
 
-  // Update the status mirror
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mirror <= '0;
-    end else begin
-      for (int unsigned c = 0; c < CHANNELS; c++) begin
-        if (clear_hit[c]) begin
-          mirror[c] <= '0;
-        end else begin
-          if (agc_status_s1.valid && agc_status_s1.channel == channel_t'(c)) begin
-            mirror[c].gain <= agc_status_s1.gain;
-          end
-          if (phase_status_s1.valid && phase_status_s1.channel == channel_t'(c)) begin
-            mirror[c].freq <= phase_status_s1.freq;
-          end
-          if (frame_status_s1.valid && frame_status_s1.channel == channel_t'(c)) begin
-            mirror[c].frame_lock <= frame_status_s1.frame_lock;
-            mirror[c].rotation   <= frame_status_s1.rotation;
-          end
-          if (snr_status_s1.valid && snr_status_s1.channel == channel_t'(c)) begin
-            mirror[c].noise <= snr_status_s1.noise;
-            mirror[c].llr_scale <= snr_status_s1.llr_scale;
-          end
-          if (output_status_s1.valid && output_status_s1.channel == channel_t'(c)) begin
-            mirror[c].constellation <= output_status_s1.constellation;
-            mirror[c].hold_filled   <= output_status_s1.hold_filled;
-          end
-          if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
-            mirror[c].winner_found <= mirror[c].winner_found || !class_event_s1.ambiguous;
-            mirror[c].class_constellation <= class_event_s1.constellation;
-          end
-          if (retire_valid_s1 && retire_channel_s1 == channel_t'(c)) begin
-            mirror[c].phase_lock <= retire_phase_lock_s1;
-          end
-        end
-      end
-    end
-  end
-
-  // Compute the counter updates once for the reporting channel
-  assign symbol_count_next = counters[timing_status_s1.channel].symbol_count + 1'b1;
-  assign slips_next = counters[frame_status_s1.channel].slips
-      + HALF_COUNT_WIDTH'(&counters[frame_status_s1.channel].slips == 1'b0);
-  assign lock_losses_next = counters[frame_status_s1.channel].lock_losses
-      + HALF_COUNT_WIDTH'(&counters[frame_status_s1.channel].lock_losses == 1'b0);
-  assign class_changes_next = counters[class_event_s1.channel].class_changes
-      + HALF_COUNT_WIDTH'(&counters[class_event_s1.channel].class_changes == 1'b0);
-  assign ambiguous_frames_next = counters[class_event_s1.channel].ambiguous_frames
-      + HALF_COUNT_WIDTH'(&counters[class_event_s1.channel].ambiguous_frames == 1'b0);
-  assign scurve_sum_next = counters[phase_status_s1.channel].scurve_sum
-      + 32'(signed'(phase_status_s1.error));
-  assign scurve_count_next = counters[phase_status_s1.channel].scurve_count + 1'b1;
-
-  // Update the counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned c = 0; c < CHANNELS; c++) begin
-        counters[c] <= '0;
-      end
-    end else begin
-      for (int unsigned c = 0; c < CHANNELS; c++) begin
-        if (timing_status_s1.valid && timing_status_s1.strobe
-            && timing_status_s1.channel == channel_t'(c)) begin
-          counters[c].symbol_count <= symbol_count_next;
-        end
-        if (frame_status_s1.valid && frame_status_s1.channel == channel_t'(c)) begin
-          if (frame_status_s1.slip) begin
-            counters[c].slips <= slips_next;
-          end
-          if (frame_status_s1.lock_lost) begin
-            counters[c].lock_losses <= lock_losses_next;
-          end
-        end
-        if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
-          if (class_event_s1.change) begin
-            counters[c].class_changes <= class_changes_next;
-          end
-          if (class_event_s1.ambiguous) begin
-            counters[c].ambiguous_frames <= ambiguous_frames_next;
-          end
-        end
-
-        // Clear the S-curve sums when LOOP_HOLD is written from 0 to 1
-        if (write_channel_hit[c] && write_decoded.offset == CHANNEL_CTRL && write_strobe[0]
-            && write_data[CTRL_LOOP_HOLD] && !loop_hold[c]) begin
-          counters[c].scurve_sum   <= '0;
-          counters[c].scurve_count <= '0;
-        end else if (phase_status_s1.valid && phase_status_s1.loop_hold
-            && phase_status_s1.channel == channel_t'(c)) begin
-          counters[c].scurve_sum   <= scurve_sum_next;
-          counters[c].scurve_count <= scurve_count_next;
-        end
-      end
-    end
-  end
-
-  // Set events, then let the host clear them
+  // Set events from the updates, then let the host clear them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_flags <= '0;
       event_mask  <= '0;
     end else begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        logic [EVENT_WIDTH-1:0] raised;
-        logic [EVENT_WIDTH-1:0] cleared;
+        event_bits_t raised;
+        event_bits_t cleared;
         raised  = '0;
         cleared = '0;
-        if (frame_status_s1.valid && frame_status_s1.channel == channel_t'(c)) begin
-          raised = raised | frame_events;
-        end
-        if (class_event_s1.valid && class_event_s1.channel == channel_t'(c)) begin
-          raised = raised | class_events;
-        end
-        if (lock_lost_s1 && lock_channel_s1 == channel_t'(c)) begin
-          raised[EVENT_PHASE_LOCK_LOST] = 1'b1;
+        if (status_events_valid && status_events_channel == channel_t'(c)) begin
+          raised = status_events_raised;
         end
         if (write_channel_hit[c] && write_decoded.offset == CHANNEL_EVENT && write_strobe[0]) begin
           cleared = write_data[EVENT_WIDTH-1:0];
@@ -635,7 +417,7 @@ module jd_regs
       input_count <= '0;
       output_count <= '0;
     end else begin
-      if (write_global && write_decoded.address[11:2] == GLOBAL_IRQ_ENABLE && write_strobe[0]) begin
+      if (write_global && write_decoded.word == GLOBAL_IRQ_ENABLE && write_strobe[0]) begin
         irq_enable <= write_data[0];
       end
       if (ingress_regs_sample_discarded && discard_count != '1) begin
@@ -650,100 +432,92 @@ module jd_regs
     end
   end
 
-  // Accept one read at a time
-  assign dmd_host_arready = ready && !read_address_held && !dmd_host_rvalid;
-  assign read_perform = read_address_held && !dmd_host_rvalid;
+  // Perform a read at once, or a CFG read once the shadow read port is free
+  assign read_decoded = decode(read_address);
+  assign read_perform = read_pending && (!read_decoded.config_word || config_read_grant);
+
+  // Sample the flops in the read cycle
+  always_comb begin
+    channel_t c;
+    c = read_decoded.channel;
+    read_flop_word = '0;
+    if (read_decoded.mapped && read_decoded.global_block) begin
+      case (read_decoded.word)
+        GLOBAL_ID: read_flop_word = BLOCK_ID;
+        GLOBAL_CAPABILITY: read_flop_word = {16'(HOLD_DEPTH), 8'(LOOP_DELAY), 8'(CHANNELS)};
+        GLOBAL_IRQ_STATUS: read_flop_word = 32'(irq_pending);
+        GLOBAL_IRQ_ENABLE: read_flop_word = 32'(irq_enable);
+        GLOBAL_IRQ_CHANNEL_LO: read_flop_word = 32'(64'(irq_channels));
+        GLOBAL_IRQ_CHANNEL_HI: read_flop_word = 32'(64'(irq_channels) >> 32);
+        GLOBAL_DISCARD_COUNT: read_flop_word = discard_count;
+        GLOBAL_INPUT_COUNT: read_flop_word = input_count;
+        GLOBAL_OUTPUT_COUNT: read_flop_word = output_count;
+        default: read_flop_word = '0;
+      endcase
+    end else if (read_decoded.mapped) begin
+      case (read_decoded.offset)
+        CHANNEL_CTRL, CHANNEL_STATUS: begin
+          read_flop_word[CTRL_ENABLE] = enable[c];
+          read_flop_word[CTRL_LOOP_HOLD] = loop_hold[c] && read_decoded.offset == CHANNEL_CTRL;
+          read_flop_word[CTRL_COMMIT] = commit_pending[c];
+          read_flop_word[CTRL_RESTART] = restart_busy[c];
+          read_flop_word[CTRL_DRAIN] = drain_busy[c];
+        end
+        CHANNEL_EVENT: read_flop_word = 32'(event_flags[c]);
+        CHANNEL_EVENT_MASK: read_flop_word = 32'(event_mask[c]);
+        default: read_flop_word = '0;
+      endcase
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_address_held <= 1'b0;
-      dmd_host_rvalid <= 1'b0;
-      dmd_host_rresp <= RESPONSE_OKAY;
-      dmd_host_rdata <= '0;
-    end else begin
-      if (host_dmd_arvalid && dmd_host_arready) begin
-        read_address_held <= 1'b1;
-      end else if (read_perform) begin
-        read_address_held <= 1'b0;
-      end
-      if (read_perform) begin
-        dmd_host_rvalid <= 1'b1;
-        dmd_host_rresp  <= read_decoded.mapped ? RESPONSE_OKAY : RESPONSE_SLVERR;
-        dmd_host_rdata  <= read_word;
-      end else if (host_dmd_rready) begin
-        dmd_host_rvalid <= 1'b0;
-      end
+      read_flop_word_s1 <= '0;
+      read_status_s1 <= 1'b0;
+      read_config_s1 <= 1'b0;
+      read_offset_s1 <= CHANNEL_CTRL;
+    end else if (read_perform) begin
+      read_flop_word_s1 <= read_flop_word;
+      read_status_s1 <= read_decoded.status_word;
+      read_config_s1 <= read_decoded.config_word;
+      read_offset_s1 <= read_decoded.offset;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (host_dmd_arvalid && dmd_host_arready) begin
-      read_address <= host_dmd_araddr;
-    end
+  // Select the status field in the cycle after the read
+  always_comb begin
+    status_row_t row;
+    row = status_host_read_data;
+    read_status_word_s1 = '0;
+    case (read_offset_s1)
+      CHANNEL_SCURVE_SUM: read_status_word_s1 = row.scurve_sum;
+      CHANNEL_SCURVE_COUNT: read_status_word_s1 = row.scurve_count;
+      CHANNEL_CLASS_COUNT: read_status_word_s1 = {row.ambiguous_frames, row.class_changes};
+      CHANNEL_STATUS: begin
+        read_status_word_s1[1] = row.frame_lock;
+        read_status_word_s1[2] = row.phase_lock;
+        read_status_word_s1[4:3] = row.constellation;
+        read_status_word_s1[7:5] = row.rotation;
+        read_status_word_s1[11] = row.hold_filled;
+        read_status_word_s1[13:12] = row.class_constellation;
+        read_status_word_s1[14] = row.winner_found;
+      end
+      CHANNEL_SNR: read_status_word_s1 = {row.llr_scale, row.noise};
+      CHANNEL_FREQ: read_status_word_s1 = row.freq;
+      CHANNEL_GAIN: read_status_word_s1 = 32'(row.gain);
+      CHANNEL_SYMBOL_COUNT: read_status_word_s1 = row.symbol_count;
+      CHANNEL_LOCK_COUNT: read_status_word_s1 = {row.lock_losses, row.slips};
+      default: read_status_word_s1 = '0;
+    endcase
   end
-
-  // Select the read word
-  assign read_decoded = decode(read_address);
 
   always_comb begin
-    channel_t c;
-    c = (32'(read_decoded.channel) < CHANNELS) ? read_decoded.channel : '0;
-    read_word = '0;
-    if (!read_decoded.mapped) begin
-      read_word = '0;
-    end else if (read_decoded.global_block) begin
-      case (read_address[11:2])
-        GLOBAL_ID: read_word = BLOCK_ID;
-        GLOBAL_CAPABILITY: read_word = {16'(HOLD_DEPTH), 8'(LOOP_DELAY), 8'(CHANNELS)};
-        GLOBAL_IRQ_STATUS: read_word = 32'(irq_pending);
-        GLOBAL_IRQ_ENABLE: read_word = 32'(irq_enable);
-        GLOBAL_IRQ_CHANNEL_LO: read_word = 32'(64'(irq_channels));
-        GLOBAL_IRQ_CHANNEL_HI: read_word = 32'(64'(irq_channels) >> 32);
-        GLOBAL_DISCARD_COUNT: read_word = discard_count;
-        GLOBAL_INPUT_COUNT: read_word = input_count;
-        GLOBAL_OUTPUT_COUNT: read_word = output_count;
-        default: read_word = '0;
-      endcase
+    if (read_config_s1) begin
+      read_word_s1 = config_read_data_s1;
+    end else if (read_status_s1) begin
+      read_word_s1 = read_flop_word_s1 | read_status_word_s1;
     end else begin
-      case (read_decoded.offset)
-        CHANNEL_CTRL: begin
-          read_word[CTRL_ENABLE] = enable[c];
-          read_word[CTRL_LOOP_HOLD] = loop_hold[c];
-          read_word[CTRL_COMMIT] = commit_pending[c];
-          read_word[CTRL_RESTART] = restart_busy[c];
-          read_word[CTRL_DRAIN] = drain_busy[c];
-        end
-        CHANNEL_CFG_MODE: read_word = mode_word(config_shadow[c]);
-        CHANNEL_CFG_PHASE_LOOP:
-        read_word = loop_word(config_shadow[c].phase_alpha, config_shadow[c].phase_beta);
-        CHANNEL_CFG_TIMING_LOOP:
-        read_word = loop_word(config_shadow[c].timing_alpha, config_shadow[c].timing_beta);
-        CHANNEL_CFG_GAIN: read_word = gain_word(config_shadow[c]);
-        CHANNEL_SCURVE_SUM: read_word = counters[c].scurve_sum;
-        CHANNEL_SCURVE_COUNT: read_word = counters[c].scurve_count;
-        CHANNEL_STATUS: begin
-          read_word[0] = enable[c];
-          read_word[1] = mirror[c].frame_lock;
-          read_word[2] = mirror[c].phase_lock;
-          read_word[4:3] = mirror[c].constellation;
-          read_word[7:5] = mirror[c].rotation;
-          read_word[8] = commit_pending[c];
-          read_word[9] = restart_busy[c];
-          read_word[10] = drain_busy[c];
-          read_word[11] = mirror[c].hold_filled;
-          read_word[13:12] = mirror[c].class_constellation;
-          read_word[14] = mirror[c].winner_found;
-        end
-        CHANNEL_SNR: read_word = {mirror[c].llr_scale, mirror[c].noise};
-        CHANNEL_FREQ: read_word = mirror[c].freq;
-        CHANNEL_GAIN: read_word = 32'(mirror[c].gain);
-        CHANNEL_SYMBOL_COUNT: read_word = counters[c].symbol_count;
-        CHANNEL_LOCK_COUNT: read_word = {counters[c].lock_losses, counters[c].slips};
-        CHANNEL_CLASS_COUNT: read_word = {counters[c].ambiguous_frames, counters[c].class_changes};
-        CHANNEL_EVENT: read_word = 32'(event_flags[c]);
-        CHANNEL_EVENT_MASK: read_word = 32'(event_mask[c]);
-        default: read_word = '0;
-      endcase
+      read_word_s1 = read_flop_word_s1;
     end
   end
 
@@ -753,7 +527,5 @@ module jd_regs
   assign regs_ingress_commit_pending = commit_pending;
   assign regs_ingress_restart_busy = restart_busy;
   assign regs_ingress_drain_busy = drain_busy;
-  assign regs_ingress_config_active = config_active;
-  assign regs_ingress_config_shadow = config_shadow;
 
 endmodule

@@ -1,0 +1,263 @@
+// Shadow and active configuration RAMs
+module jd_regs_config
+  import jd_pkg::*;
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Initialization sweep
+    input logic     init_valid,
+    input channel_t init_channel,
+
+    // Host CFG accesses, field 0 to 3 for CFG_MODE to CFG_GAIN
+    input  logic                           host_write_valid,
+    input  channel_t                       host_write_channel,
+    input  logic     [                1:0] host_write_field,
+    input  logic     [AXIL_DATA_WIDTH-1:0] host_write_data,
+    input  logic     [AXIL_STRB_WIDTH-1:0] host_write_strobe,
+    input  logic                           host_read_request,
+    input  channel_t                       host_read_channel,
+    input  logic     [                1:0] host_read_field,
+    output logic                           host_read_grant,
+    output logic     [AXIL_DATA_WIDTH-1:0] host_read_data_s1,
+
+    // Channel controls
+    input logic [CHANNELS-1:0] enable,
+    input logic [CHANNELS-1:0] commit_pending,
+
+    // Ingress
+    input  config_read_t                  ingress_regs_config_read,
+    output chan_config_t                  regs_ingress_config,
+    input  logic           [CHANNELS-1:0] ingress_regs_busy,
+    input  channel_clear_t                ingress_ctx_clear,
+
+    // Shadow read of a copy in this cycle
+    output logic     copy_valid,
+    output channel_t copy_channel
+);
+
+  // Row layout, the register images side by side
+  localparam int unsigned MODE_BITS = 17;
+  localparam int unsigned LOOP_BITS = 16;
+  localparam int unsigned GAIN_BITS = 27;
+  localparam int unsigned MODE_LSB = 0;
+  localparam int unsigned PHASE_LSB = MODE_LSB + MODE_BITS;
+  localparam int unsigned TIMING_LSB = PHASE_LSB + LOOP_BITS;
+  localparam int unsigned GAIN_LSB = TIMING_LSB + LOOP_BITS;
+  localparam int unsigned ROW_WIDTH = GAIN_LSB + GAIN_BITS;
+
+  // Defined bits of each image
+  localparam logic [MODE_BITS-1:0] MODE_DEFINED = 17'h13F77;
+  localparam logic [LOOP_BITS-1:0] LOOP_DEFINED = '1;
+  localparam logic [GAIN_BITS-1:0] GAIN_DEFINED = '1;
+
+  typedef logic [ROW_WIDTH-1:0] config_row_t;
+
+  // Convert between the row and the configuration
+  function automatic config_row_t row_of(input chan_config_t configuration);
+    logic [MODE_BITS-1:0] mode;
+    logic [LOOP_BITS-1:0] phase;
+    logic [LOOP_BITS-1:0] timing;
+    logic [GAIN_BITS-1:0] gain;
+    mode = '0;
+    mode[2:0] = configuration.constellation_mode;
+    mode[6:4] = configuration.detector;
+    mode[8] = configuration.hierarchical;
+    mode[11:9] = configuration.frame_miss_limit;
+    mode[13:12] = configuration.freq_blocks_log2;
+    mode[16] = configuration.gain_freeze;
+    phase = {configuration.phase_beta, configuration.phase_alpha};
+    timing = {configuration.timing_beta, configuration.timing_alpha};
+    gain = {configuration.gain_block_code, configuration.gain_target, configuration.gain_initial};
+    return {gain, timing, phase, mode};
+  endfunction
+
+  // The unused mode bits stay zero in the row.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chan_config_t config_of(input config_row_t row);
+    chan_config_t configuration;
+    logic [MODE_BITS-1:0] mode;
+    mode = row[MODE_LSB+:MODE_BITS];
+    configuration.constellation_mode = constellation_mode_e'(mode[2:0]);
+    configuration.detector = detector_e'(mode[6:4]);
+    configuration.hierarchical = mode[8];
+    configuration.frame_miss_limit = mode[11:9];
+    configuration.freq_blocks_log2 = mode[13:12];
+    configuration.gain_freeze = mode[16];
+    configuration.phase_alpha = row[PHASE_LSB+:8];
+    configuration.phase_beta = row[PHASE_LSB+8+:8];
+    configuration.timing_alpha = row[TIMING_LSB+:8];
+    configuration.timing_beta = row[TIMING_LSB+8+:8];
+    configuration.gain_initial = row[GAIN_LSB+:GAIN_WIDTH];
+    configuration.gain_target = row[GAIN_LSB+16+:8];
+    configuration.gain_block_code = row[GAIN_LSB+24+:3];
+    return configuration;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam config_row_t RESET_ROW = row_of(CONFIG_RESET);
+
+  // Place a host word in its field of the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic config_row_t field_row(input logic [1:0] field,
+                                            input logic [AXIL_DATA_WIDTH-1:0] word);
+    case (field)
+      2'd0: return ROW_WIDTH'(word[MODE_BITS-1:0]) << MODE_LSB;
+      2'd1: return ROW_WIDTH'(word[LOOP_BITS-1:0]) << PHASE_LSB;
+      2'd2: return ROW_WIDTH'(word[LOOP_BITS-1:0]) << TIMING_LSB;
+      default: return ROW_WIDTH'(word[GAIN_BITS-1:0]) << GAIN_LSB;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [AXIL_DATA_WIDTH-1:0] field_word(input logic [1:0] field,
+                                                            input config_row_t row);
+    case (field)
+      2'd0: return AXIL_DATA_WIDTH'(row[MODE_LSB+:MODE_BITS]);
+      2'd1: return AXIL_DATA_WIDTH'(row[PHASE_LSB+:LOOP_BITS]);
+      2'd2: return AXIL_DATA_WIDTH'(row[TIMING_LSB+:LOOP_BITS]);
+      default: return AXIL_DATA_WIDTH'(row[GAIN_LSB+:GAIN_BITS]);
+    endcase
+  endfunction
+
+  function automatic channel_t lowest_channel(input logic [CHANNELS-1:0] candidates);
+    logic [CHANNELS-1:0] lowest_onehot;
+    channel_t channel;
+    lowest_onehot = candidates & (~candidates + CHANNELS'(1));
+    channel = '0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      if (lowest_onehot[c]) begin
+        channel = channel | channel_t'(c);
+      end
+    end
+    return channel;
+  endfunction
+
+  localparam logic [AXIL_DATA_WIDTH-1:0] DEFINED_WORD[4] = '{
+      AXIL_DATA_WIDTH'(MODE_DEFINED),
+      AXIL_DATA_WIDTH'(LOOP_DEFINED),
+      AXIL_DATA_WIDTH'(LOOP_DEFINED),
+      AXIL_DATA_WIDTH'(GAIN_DEFINED)
+  };
+
+  logic                              issue_copy;
+  logic                              clear_copy;
+  logic                              engine_copy;
+  logic        [       CHANNELS-1:0] engine_candidates;
+  channel_t                          engine_channel;
+  logic        [AXIL_DATA_WIDTH-1:0] host_write_bits;
+
+  logic                              shadow_read_enable;
+  channel_t                          shadow_read_address;
+  config_row_t                       shadow_read_data;
+  logic                              shadow_write_enable;
+  channel_t                          shadow_write_address;
+  config_row_t                       shadow_write_data;
+  config_row_t                       shadow_write_mask;
+
+  logic                              active_read_enable;
+  config_row_t                       active_read_data;
+  logic                              active_write_enable;
+  channel_t                          active_write_address;
+  config_row_t                       active_write_data;
+
+  logic                              copy_s1;
+  channel_t                          copy_channel_s1;
+  logic                              issue_copy_s1;
+  logic        [                1:0] host_read_field_s1;
+
+  // Share the shadow read port: issue copy, clear copy, engine copy, host read
+  assign issue_copy = ingress_regs_config_read.valid && ingress_regs_config_read.copy;
+  assign clear_copy = ingress_ctx_clear.valid && commit_pending[ingress_ctx_clear.channel]
+      && !issue_copy;
+  assign engine_candidates = commit_pending & ~enable & ~ingress_regs_busy;
+  assign engine_channel = lowest_channel(engine_candidates);
+  assign engine_copy = |engine_candidates && !issue_copy && !clear_copy;
+  assign host_read_grant = host_read_request && !issue_copy && !clear_copy && !engine_copy;
+
+  assign copy_valid = issue_copy || clear_copy || engine_copy;
+  always_comb begin
+    if (issue_copy) begin
+      copy_channel = ingress_regs_config_read.channel;
+    end else if (clear_copy) begin
+      copy_channel = ingress_ctx_clear.channel;
+    end else begin
+      copy_channel = engine_channel;
+    end
+  end
+
+  assign shadow_read_enable = copy_valid || host_read_grant;
+  assign shadow_read_address = copy_valid ? copy_channel : host_read_channel;
+
+  // Write the host's bytes of one field, or a reset row during the sweep
+  assign host_write_bits = DEFINED_WORD[host_write_field] & {
+      {8{host_write_strobe[3]}},
+      {8{host_write_strobe[2]}},
+      {8{host_write_strobe[1]}},
+      {8{host_write_strobe[0]}}
+  };
+  assign shadow_write_enable = init_valid || host_write_valid;
+  assign shadow_write_address = init_valid ? init_channel : host_write_channel;
+  assign shadow_write_data = init_valid ? RESET_ROW : field_row(host_write_field, host_write_data);
+  assign shadow_write_mask = init_valid ? '1 : field_row(host_write_field, host_write_bits);
+
+  jd_ram_1r1w #(
+      .WIDTH(ROW_WIDTH),
+      .DEPTH(CHANNELS)
+  ) u_shadow (
+      .clk          (clk),
+      .read_enable  (shadow_read_enable),
+      .read_address (shadow_read_address),
+      .read_data    (shadow_read_data),
+      .write_enable (shadow_write_enable),
+      .write_address(shadow_write_address),
+      .write_data   (shadow_write_data),
+      .write_mask   (shadow_write_mask)
+  );
+
+  // Track the shadow word's user into the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_s1 <= 1'b0;
+      copy_channel_s1 <= '0;
+      issue_copy_s1 <= 1'b0;
+      host_read_field_s1 <= '0;
+    end else begin
+      copy_s1 <= copy_valid;
+      issue_copy_s1 <= issue_copy;
+      if (copy_valid) begin
+        copy_channel_s1 <= copy_channel;
+      end
+      if (host_read_grant) begin
+        host_read_field_s1 <= host_read_field;
+      end
+    end
+  end
+
+  // Read the active row at issue, write it with a copied shadow row
+  assign active_read_enable = ingress_regs_config_read.valid && !ingress_regs_config_read.copy;
+  assign active_write_enable = init_valid || copy_s1;
+  assign active_write_address = init_valid ? init_channel : copy_channel_s1;
+  assign active_write_data = init_valid ? RESET_ROW : shadow_read_data;
+
+  jd_ram_1r1w #(
+      .WIDTH(ROW_WIDTH),
+      .DEPTH(CHANNELS)
+  ) u_active (
+      .clk          (clk),
+      .read_enable  (active_read_enable),
+      .read_address (ingress_regs_config_read.channel),
+      .read_data    (active_read_data),
+      .write_enable (active_write_enable),
+      .write_address(active_write_address),
+      .write_data   (active_write_data),
+      .write_mask   ('1)
+  );
+
+  // Answer the issue read and the host read
+  assign regs_ingress_config = config_of(issue_copy_s1 ? shadow_read_data : active_read_data);
+  assign host_read_data_s1   = field_word(host_read_field_s1, shadow_read_data);
+
+endmodule
