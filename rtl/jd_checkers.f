@@ -13,6 +13,7 @@ rtl/jd_ingress_checker.sv
 rtl/jd_lock_detector_checker.sv
 rtl/jd_phase_detector_checker.sv
 rtl/jd_regs_checker.sv
+rtl/jd_regs_config_checker.sv
 rtl/jd_snr_checker.sv
 rtl/jd_timing_checker.sv
 rtl/jd_timing_nco_checker.sv

@@ -4,44 +4,48 @@ module jd_regs_checker
 #(
     parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic           [AXIL_ADDR_WIDTH-1:0]      host_dmd_awaddr,
-    input logic                                      host_dmd_awvalid,
-    input logic                                      dmd_host_awready,
-    input logic           [AXIL_DATA_WIDTH-1:0]      host_dmd_wdata,
-    input logic           [AXIL_STRB_WIDTH-1:0]      host_dmd_wstrb,
-    input logic                                      host_dmd_wvalid,
-    input logic                                      dmd_host_wready,
-    input logic           [                1:0]      dmd_host_bresp,
-    input logic                                      dmd_host_bvalid,
-    input logic                                      host_dmd_bready,
-    input logic           [AXIL_ADDR_WIDTH-1:0]      host_dmd_araddr,
-    input logic                                      host_dmd_arvalid,
-    input logic                                      dmd_host_arready,
-    input logic           [AXIL_DATA_WIDTH-1:0]      dmd_host_rdata,
-    input logic           [                1:0]      dmd_host_rresp,
-    input logic                                      dmd_host_rvalid,
-    input logic                                      host_dmd_rready,
-    input logic           [       CHANNELS-1:0]      enable,
-    input logic           [       CHANNELS-1:0]      commit_pending,
-    input chan_config_t   [       CHANNELS-1:0]      config_shadow,
-    input chan_config_t   [       CHANNELS-1:0]      config_active,
-    input logic           [       CHANNELS-1:0]      restart_busy,
-    input logic           [       CHANNELS-1:0]      drain_busy,
-    input logic                                      ingress_regs_commit_apply_valid,
-    input channel_t                                  ingress_regs_commit_apply_channel,
-    input logic                                      ingress_regs_drain_done_valid,
-    input channel_t                                  ingress_regs_drain_done_channel,
-    input channel_clear_t                            ingress_ctx_clear,
-    // Only the channel and the event bits of a verdict are checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input class_event_t                              class_event_s1,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [       CHANNELS-1:0][5:0] event_flags
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic           [AXIL_ADDR_WIDTH-1:0] host_dmd_awaddr,
+    input logic                                 host_dmd_awvalid,
+    input logic                                 dmd_host_awready,
+    input logic           [AXIL_DATA_WIDTH-1:0] host_dmd_wdata,
+    input logic           [AXIL_STRB_WIDTH-1:0] host_dmd_wstrb,
+    input logic                                 host_dmd_wvalid,
+    input logic                                 dmd_host_wready,
+    input logic           [                1:0] dmd_host_bresp,
+    input logic                                 dmd_host_bvalid,
+    input logic                                 host_dmd_bready,
+    input logic           [AXIL_ADDR_WIDTH-1:0] host_dmd_araddr,
+    input logic                                 host_dmd_arvalid,
+    input logic                                 dmd_host_arready,
+    input logic           [AXIL_DATA_WIDTH-1:0] dmd_host_rdata,
+    input logic           [                1:0] dmd_host_rresp,
+    input logic                                 dmd_host_rvalid,
+    input logic                                 host_dmd_rready,
+    input logic                                 sweep_active,
+    input channel_t                             sweep_channel,
+    input logic                                 sweep_done,
+    input logic                                 ports_open,
+    input logic           [       CHANNELS-1:0] enable,
+    input logic           [       CHANNELS-1:0] commit_pending,
+    input logic           [       CHANNELS-1:0] restart_busy,
+    input logic           [       CHANNELS-1:0] drain_busy,
+    input logic           [       CHANNELS-1:0] ctrl_written,
+    input logic           [AXIL_DATA_WIDTH-1:0] ctrl_word,
+    input logic                                 copy_valid,
+    input channel_t                             copy_channel,
+    input logic                                 config_read_valid,
+    input logic                                 ingress_regs_drain_done_valid,
+    input channel_t                             ingress_regs_drain_done_channel,
+    input channel_clear_t                       ingress_ctx_clear,
+    input logic                                 status_events_valid,
+    input channel_t                             status_events_channel,
+    input event_bits_t                          status_events_raised,
+    input event_bits_t    [       CHANNELS-1:0] event_flags
 );
 
-
+  localparam int unsigned CTRL_COMMIT = 8;
 
   // Responses held until taken
   write_response_held :
@@ -79,21 +83,52 @@ module jd_regs_checker
       host_dmd_araddr
   ));
 
-  // Completions only for commands in progress
-  apply_when_pending :
+  // Sweep one channel a cycle, then open the ports
+  sweep_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_regs_commit_apply_valid |-> commit_pending[ingress_regs_commit_apply_channel]);
+      sweep_active && 32'(sweep_channel) < CHANNELS - 1
+      |=> sweep_active && sweep_channel == $past(
+      sweep_channel
+  ) + 1'b1);
 
-  // Copy a disabled channel's commit at the end of the first cycle with ENABLE 0
-  for (genvar c = 0; c < CHANNELS; c++) begin : g_disabled_commit
-    disabled_commit_copied :
+  sweep_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_active && 32'(sweep_channel) == CHANNELS - 1 |=> !sweep_active && sweep_done);
+
+  sweep_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |-> !sweep_active);
+
+  ports_closed_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_done |-> !ports_open && !dmd_host_awready && !dmd_host_wready && !dmd_host_arready);
+
+  no_config_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) config_read_valid |-> sweep_done);
+
+  no_clear_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_ctx_clear.valid |-> sweep_done);
+
+  // Copy only a pending commit
+  copy_when_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> commit_pending[copy_channel]);
+
+  // Clear COMMIT at the edge that ends the copy's shadow read, a new request winning
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_commit
+    commit_cleared_by_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_pending[c] && !enable[c] |=> config_active[c] == $past(
-        config_shadow[c]
-    ))
-    else $error("channel %0d kept a commit pending while disabled", c);
+        copy_valid && copy_channel == channel_t'(c)
+        && !(ctrl_written[c] && ctrl_word[CTRL_COMMIT]) |=> !commit_pending[c]);
+
+    commit_kept_by_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_written[c] && ctrl_word[CTRL_COMMIT] |=> commit_pending[c]);
+
+    commit_cleared_only_by_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_pending[c] && !(copy_valid && copy_channel == channel_t'(c)) |=> commit_pending[c]);
   end
 
+  // Completions only for commands in progress
   drain_done_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_regs_drain_done_valid |-> drain_busy[ingress_regs_drain_done_channel]);
@@ -102,60 +137,65 @@ module jd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_ctx_clear.valid |-> restart_busy[ingress_ctx_clear.channel]);
 
-  // Keep every verdict in EVENT, whatever the host clears in the same cycle
-  class_change_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      class_event_s1.valid && class_event_s1.change
-      |=> event_flags[$past(
-      class_event_s1.channel
-  )][EVENT_CONSTELLATION_CHANGE]);
-
-  class_ambiguity_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      class_event_s1.valid && class_event_s1.ambiguous
-      |=> event_flags[$past(
-      class_event_s1.channel
-  )][EVENT_AMBIGUITY]);
+  // Keep every raised event, whatever the host clears in the same cycle
+  events_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) status_events_valid |=> (event_flags[$past(
+      status_events_channel
+  )] & $past(
+      status_events_raised
+  )) == $past(
+      status_events_raised
+  ));
 
   // Traffic seen
   write_and_read_together :
   cover property (@(posedge clk) disable iff (!rst_n) dmd_host_bvalid && dmd_host_rvalid);
+
+  commit_copied_while_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_valid && !enable[copy_channel]);
 
 endmodule
 
 bind jd_regs jd_regs_checker #(
     .CHANNELS(CHANNELS)
 ) u_checker (
-    .clk                              (clk),
-    .rst_n                            (rst_n),
-    .host_dmd_awaddr                  (host_dmd_awaddr),
-    .host_dmd_awvalid                 (host_dmd_awvalid),
-    .dmd_host_awready                 (dmd_host_awready),
-    .host_dmd_wdata                   (host_dmd_wdata),
-    .host_dmd_wstrb                   (host_dmd_wstrb),
-    .host_dmd_wvalid                  (host_dmd_wvalid),
-    .dmd_host_wready                  (dmd_host_wready),
-    .dmd_host_bresp                   (dmd_host_bresp),
-    .dmd_host_bvalid                  (dmd_host_bvalid),
-    .host_dmd_bready                  (host_dmd_bready),
-    .host_dmd_araddr                  (host_dmd_araddr),
-    .host_dmd_arvalid                 (host_dmd_arvalid),
-    .dmd_host_arready                 (dmd_host_arready),
-    .dmd_host_rdata                   (dmd_host_rdata),
-    .dmd_host_rresp                   (dmd_host_rresp),
-    .dmd_host_rvalid                  (dmd_host_rvalid),
-    .host_dmd_rready                  (host_dmd_rready),
-    .enable                           (enable),
-    .commit_pending                   (commit_pending),
-    .config_shadow                    (config_shadow),
-    .config_active                    (config_active),
-    .restart_busy                     (restart_busy),
-    .drain_busy                       (drain_busy),
-    .ingress_regs_commit_apply_valid  (ingress_regs_commit_apply_valid),
-    .ingress_regs_commit_apply_channel(ingress_regs_commit_apply_channel),
-    .ingress_regs_drain_done_valid    (ingress_regs_drain_done_valid),
-    .ingress_regs_drain_done_channel  (ingress_regs_drain_done_channel),
-    .ingress_ctx_clear                (ingress_ctx_clear),
-    .class_event_s1                   (class_event_s1),
-    .event_flags                      (event_flags)
+    .clk                            (clk),
+    .rst_n                          (rst_n),
+    .host_dmd_awaddr                (host_dmd_awaddr),
+    .host_dmd_awvalid               (host_dmd_awvalid),
+    .dmd_host_awready               (dmd_host_awready),
+    .host_dmd_wdata                 (host_dmd_wdata),
+    .host_dmd_wstrb                 (host_dmd_wstrb),
+    .host_dmd_wvalid                (host_dmd_wvalid),
+    .dmd_host_wready                (dmd_host_wready),
+    .dmd_host_bresp                 (dmd_host_bresp),
+    .dmd_host_bvalid                (dmd_host_bvalid),
+    .host_dmd_bready                (host_dmd_bready),
+    .host_dmd_araddr                (host_dmd_araddr),
+    .host_dmd_arvalid               (host_dmd_arvalid),
+    .dmd_host_arready               (dmd_host_arready),
+    .dmd_host_rdata                 (dmd_host_rdata),
+    .dmd_host_rresp                 (dmd_host_rresp),
+    .dmd_host_rvalid                (dmd_host_rvalid),
+    .host_dmd_rready                (host_dmd_rready),
+    .sweep_active                   (sweep_active),
+    .sweep_channel                  (sweep_channel),
+    .sweep_done                     (sweep_done),
+    .ports_open                     (ports_open),
+    .enable                         (enable),
+    .commit_pending                 (commit_pending),
+    .restart_busy                   (restart_busy),
+    .drain_busy                     (drain_busy),
+    .ctrl_written                   (ctrl_written),
+    .ctrl_word                      (ctrl_word),
+    .copy_valid                     (copy_valid),
+    .copy_channel                   (copy_channel),
+    .config_read_valid              (ingress_regs_config_read.valid),
+    .ingress_regs_drain_done_valid  (ingress_regs_drain_done_valid),
+    .ingress_regs_drain_done_channel(ingress_regs_drain_done_channel),
+    .ingress_ctx_clear              (ingress_ctx_clear),
+    .status_events_valid            (status_events_valid),
+    .status_events_channel          (status_events_channel),
+    .status_events_raised           (status_events_raised),
+    .event_flags                    (event_flags)
 );
