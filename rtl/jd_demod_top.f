@@ -37,6 +37,8 @@ rtl/jd_hold_buffer.sv
 rtl/jd_demapper_8psk.sv
 rtl/jd_demapper.sv
 rtl/jd_egress.sv
+rtl/jd_regs_axil.sv
+rtl/jd_regs_config.sv
 rtl/jd_regs_status.sv
 rtl/jd_regs.sv
 rtl/jd_demod_top.sv
