@@ -100,13 +100,35 @@ port accepts a transfer: ``dmd_chz_tready``, ``dmd_host_awready``,
 ``dmd_host_wready`` and ``dmd_host_arready`` are low, and ``dmd_dec_tvalid``,
 ``dmd_host_bvalid``, ``dmd_host_rvalid`` and ``dmd_host_irq`` are low. The
 release of ``rst_n`` passes through a two-flop synchronizer, so the internal
-reset ends at the second rising edge after ``rst_n`` goes high. The ready
-signals are registered and rise at the first rising edge after the internal
-reset ends, provided that the context store has cleared its valid bits. A
-transfer that you present in the first cycle after reset therefore waits one
-or more cycles and is then accepted normally. Reset clears the ingress queue,
-the egress FIFO, every register to the value in the register tables, every
-counter and every pending command. Passes in flight are lost.
+reset ends at the second rising edge after ``rst_n`` goes high. In this
+section, cycle 0 is the cycle that begins at that edge.
+
+The configuration and status words are kept in RAMs without a reset. After
+the internal reset ends, the block writes every channel's CFG registers with
+their reset values and every status word with zero, one channel per cycle, in
+cycles 0 to 63. The ports stay closed during this sweep and open as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Port
+     - First cycle that can carry a handshake
+   * - ``dmd_host_awready``, ``dmd_host_wready``, ``dmd_host_arready``
+     - cycle 64, the cycle that begins at the 66th rising edge after
+       ``rst_n`` goes high
+   * - ``dmd_chz_tready``
+     - cycle 65
+   * - ``dmd_dec_tvalid``
+     - no beat before the first sample has passed the pipeline
+
+A transfer that you present earlier waits and is then accepted normally. If
+``rst_n`` is asserted again during the sweep, the sweep starts over, and the
+cycles above are counted from the end of the new internal reset.
+
+Reset clears the ingress queue, the egress FIFO, every register to the value
+in the register tables, every counter and every pending command. Passes in
+flight are lost.
 
 Sample input
 ------------
@@ -139,10 +161,38 @@ that same edge. A written value is therefore in force from the first cycle in
 which BVALID is high, which is called the *write cycle* below. A new address
 or data is not accepted while a write is held or its response is waiting.
 
-A read address is accepted when no read response is waiting. The read samples
-the registers in the cycle after the AR handshake, and ``dmd_host_rvalid``
-rises at the end of that cycle. A counter or status that changes at the end of
-the sampled cycle is therefore not yet seen by the read.
+A read address is accepted when no read is in progress and no read response
+is waiting. The read takes the registers as they are in its *read cycle*, and
+``dmd_host_rvalid`` rises at the end of the cycle after the read cycle, so
+RVALID is first high two cycles after the read cycle. A value changed at the
+edge that begins the read cycle is seen, and one changed at the edge that ends
+it is not. A write is therefore seen by a read whose read cycle is at or after
+the write's write cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Register
+     - Read cycle, counted from the AR handshake cycle h
+   * - global registers, CTRL, EVENT, EVENT_MASK, status and counter
+       registers
+     - h + 1, so RVALID is first high in h + 3
+   * - CFG_MODE, CFG_PHASE_LOOP, CFG_TIMING_LOOP, CFG_GAIN
+     - the first cycle from h + 1 on in which no configuration copy is made
+       (see `Commit, restart and drain`_), so RVALID is first high in h + 3
+       or later
+
+A configuration copy takes the RAM port that CFG reads use, for one cycle per
+copy. Every copy clears a COMMIT bit that was set, so a CFG read waits at most
+one cycle for each channel whose COMMIT reads 1 in cycle h + 1, plus one cycle
+for each COMMIT write performed while it waits. Without COMMIT writes during
+the wait, a CFG read is delayed by at most 64 cycles.
+
+With RREADY and BREADY held high, the block takes a read every four cycles
+and a write every three cycles, and a read and a write can be in progress at
+the same time. Only CFG reads can be slower, by the delay above. Writes are
+never delayed by the block's own activity.
 
 The low two address bits are ignored, and ``awprot``, ``arprot`` and byte
 strobes on read-only registers are ignored. In read-write registers, only the
@@ -388,15 +438,21 @@ restart.
 Status and counters
 -------------------
 
-The units report status per pass. The registers keep the latest report of each
-channel. A report is registered on arrival, so the status register, the event
-bit and the counter it touches change at the end of the cycle after the report
-arrives. Reports from different units can arrive in the same cycle, for the
-same or different channels, and each is kept. A W1C write of EVENT clears a
-bit at the edge that starts its write cycle. A report that sets the same bit
-and arrives two cycles before the write cycle or later leaves the bit set, and
-one that arrives three or more cycles before the write cycle is cleared by the
-write.
+The units report status per pass, and the block applies every report of one
+pass together, in one status update of the channel (the pass's *update*). An
+update reads the channel's status word in its update read cycle u and writes
+it in its update write cycle w. Both are fixed offsets from the pass's issue
+cycle, given in the status chapter of the microarchitecture. Updates of one
+channel are at least four cycles apart, and every report is applied, whatever
+else happens in the same cycle. The status registers, counters and S-curve
+sums change at the edge that ends w, so a read sees the update if its read
+cycle is after w. The update also raises the EVENT bits of its reports at the
+edge that ends w.
+
+A W1C write of EVENT clears the written bits at the edge that begins its write
+cycle W. A bit raised by an update whose write cycle is W − 1 or later stays
+set, and one raised by an update whose write cycle is W − 2 or earlier is
+cleared by the write.
 
 INPUT_COUNT and DISCARD_COUNT include a sample from the third cycle after its
 handshake on the sample input, and OUTPUT_COUNT includes a beat from the second
@@ -404,13 +460,16 @@ cycle after its handshake on the symbol output.
 
 When a channel's restart completes (the channel clear), the channel's status
 mirror is cleared: STATUS bits 1 to 7 and 11 to 14, SNR, FREQ and GAIN read
-zero. SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and
-EVENT_MASK are kept.
+zero from the first read cycle in which CTRL.RESTART reads 0, and a read whose
+read cycle is earlier returns the values before the clear. The next update of
+the channel starts from zero in these fields. SYMBOL_COUNT, LOCK_COUNT,
+CLASS_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and EVENT_MASK are kept.
 
 SCURVE_SUM adds the error of every phase detector report whose pass was
 accepted with LOOP_HOLD set, and SCURVE_COUNT counts them. When LOOP_HOLD is
-written from 0 to 1, both are cleared at the write, and a report in the same
-cycle is dropped.
+written from 0 to 1 with write cycle W, both read zero from W on. An update
+whose read cycle is W or later starts from zero and adds its error, and the
+error of an update whose read cycle is before W is dropped.
 
 Classifier verdicts
 ~~~~~~~~~~~~~~~~~~~
@@ -432,14 +491,12 @@ event. STATUS[4:3] gives the constellation of the latest symbol in the hold
 buffer and follows a blind channel's verdict from the symbol at which it
 applies, a few symbols after STATUS[13:12].
 
-The frame sync reports at most one verdict per cycle. A verdict can meet, in
-the same cycle, reports of other units for the same or other channels, a
-W1C write of EVENT or a write of EVENT_MASK. Each is kept: the event bits of
-all reports are set together, a count is never lost, and a W1C write keeps
-the bits that a report sets as given above. Verdicts of one channel in
-consecutive cycles are each counted. A restart clears STATUS bits 12 to 14
-only once no pass of the channel is in flight, so a verdict is never lost to
-the clear and never lands after it.
+A verdict is applied by its pass's update together with the pass's other
+reports, so its event bits are raised with theirs and its counts are never
+lost. A W1C write of EVENT in the same cycle keeps the raised bits as given
+above. A restart clears STATUS bits 12 to 14 only once no pass of the channel
+is in flight, so a verdict is never lost to the clear and never lands after
+it.
 
 Commit, restart and drain
 -------------------------
@@ -447,9 +504,10 @@ Commit, restart and drain
 The shadow configuration (CFG_MODE to CFG_GAIN) is written by you at any time
 and has no effect until a commit copies it to the channel's active
 configuration. While ENABLE is 1, the copy is made by one of the channel's
-samples, the applying sample, at the end of its lookup cycle (the cycle after
-its handshake on the sample input). The applying sample and every later sample
-use the new configuration, and every earlier sample uses the old one. The
+samples, the applying sample, in its issue cycle (the cycle in which the
+ingress issues it and reads its configuration, as the ingress chapter of the
+microarchitecture defines it). The applying sample and every later sample use
+the new configuration, and every earlier sample uses the old one. The
 applying sample is found from the write cycle of the COMMIT write and the
 channel's samples alone:
 
@@ -483,28 +541,41 @@ every classified frame is processed with one configuration throughout. If
 your test needs the new configuration from a frame start, write COMMIT while
 the channel has frame lock.
 
-The other rules of the copy are these:
+Every copy (at issue, at a channel clear, or without a sample while ENABLE
+reads 0) reads the shadow in one cycle, the *copy cycle*, and COMMIT reads 0
+from the cycle after it. The rules are these:
 
-* A commit copies the shadow as it is in the cycle of the copy. If you write
-  the shadow again while COMMIT is pending, the later value is copied, and
-  there is one copy.
-* A COMMIT write while COMMIT reads 1 has no further effect, and the applying
-  sample stays the one of the first write.
-* A COMMIT write whose write cycle is the cycle after a copy (the write
-  performed at the same edge as the copy) leaves COMMIT set, so the new
-  request is applied by a second copy. Its first sample is the one after the
-  applying sample of the first copy.
-* A CFG write performed at the same edge as a copy is not part of that copy.
-  It stays in the shadow for the next commit.
-* A pending commit is copied at the end of the first cycle in which ENABLE
-  reads 0 and COMMIT reads 1, without waiting for a sample. A commit pending
-  when ENABLE is written to 0 is therefore copied at the end of that write's
-  write cycle, and one written while ENABLE reads 0 at the end of its own
-  write cycle.
-* When a channel's restart completes, a pending commit is copied at the same
-  edge as the clear of its frame lock, and a request seen by earlier samples
-  is dropped. The numbering of rule 1 restarts at 0, and nothing of a commit
-  applied before the restart affects the next one.
+* A copy takes the shadow with every CFG write whose write cycle is at or
+  before the copy cycle. A CFG write whose write cycle is the cycle after the
+  copy cycle is not part of the copy. It stays in the shadow for the next
+  commit, although COMMIT reads 0.
+* COMMIT reads 1 from the write cycle of the COMMIT write until the copy
+  cycle. A COMMIT write while COMMIT reads 1 has no further effect, and the
+  applying sample stays the one of the first write.
+* A COMMIT write whose write cycle is the cycle after the copy cycle leaves
+  COMMIT set, so the new request is applied by a second copy. While ENABLE is
+  1, the first sample that sees it is the first one looked up after the copy
+  cycle.
+* The copy at issue is made in the applying sample's issue cycle, and the
+  configuration of that pass is the copied shadow.
+* When a channel's restart completes, a pending commit is copied in the cycle
+  of the channel clear, so COMMIT reads 0 from the same cycle as RESTART. A
+  request seen by earlier samples is dropped. The numbering of rule 1 restarts
+  at 0, and nothing of a commit applied before the restart affects the next
+  one.
+* While ENABLE reads 0, a pending commit is copied without a sample, in the
+  first cycle in which ENABLE reads 0, COMMIT reads 1, the channel has no
+  sample in the ingress queue and no drain in progress, no lower channel meets
+  the same conditions, and no copy at issue or at a channel clear is made.
+  Samples looked up with ENABLE at 0 are discarded, so the wait is for the
+  samples queued before ENABLE was written to 0, plus one cycle for every
+  other copy made meanwhile.
+* A drain does not start while such a copy is pending. When you write ENABLE
+  from 1 to 0 with COMMIT pending, the commit is therefore copied after the
+  channel's queued samples have been issued and before its first drain pass,
+  and the drain passes use the new configuration.
+* If you write ENABLE to 1 before the copy without a sample is made, the
+  commit stays pending and is applied by an applying sample as above.
 * A channel that is enabled but receives no samples keeps COMMIT at 1.
 
 Restart, disable and drain are specified in the ingress, scheduler and egress
