@@ -176,6 +176,7 @@ module jd_regs
   logic             [AXIL_DATA_WIDTH-1:0] ctrl_word;
   logic                                   copy_valid;
   channel_t                               copy_channel;
+  logic             [       CHANNELS-1:0] copy_onehot;
   event_bits_t      [       CHANNELS-1:0] event_flags;
   event_bits_t      [       CHANNELS-1:0] event_mask;
   logic                                   scurve_clear_valid;
@@ -292,7 +293,7 @@ module jd_regs
         // Let a new request win over a completion in the same cycle
         if (ctrl_written[c] && ctrl_word[CTRL_COMMIT]) begin
           commit_pending[c] <= 1'b1;
-        end else if (copy_valid && copy_channel == channel_t'(c)) begin
+        end else if (copy_onehot[c]) begin
           commit_pending[c] <= 1'b0;
         end
         if (ctrl_written[c] && (ctrl_word[CTRL_RESTART] || disabled)) begin
@@ -335,7 +336,8 @@ module jd_regs
       .ingress_regs_busy       (ingress_regs_busy),
       .ingress_ctx_clear       (ingress_ctx_clear),
       .copy_valid              (copy_valid),
-      .copy_channel            (copy_channel)
+      .copy_channel            (copy_channel),
+      .copy_onehot             (copy_onehot)
   );
 
   // Status RAM

@@ -34,8 +34,9 @@ module jd_regs_config
     input  channel_clear_t                ingress_ctx_clear,
 
     // Shadow read of a copy in this cycle
-    output logic     copy_valid,
-    output channel_t copy_channel
+    output logic                    copy_valid,
+    output channel_t                copy_channel,
+    output logic     [CHANNELS-1:0] copy_onehot
 );
 
   // Row layout, the register images side by side
@@ -122,13 +123,21 @@ module jd_regs_config
     endcase
   endfunction
 
-  function automatic channel_t lowest_channel(input logic [CHANNELS-1:0] candidates);
-    logic [CHANNELS-1:0] lowest_onehot;
+  // Keep the lowest set bit, with a prefix OR of the bits below each bit
+  function automatic logic [CHANNELS-1:0] lowest_onehot(input logic [CHANNELS-1:0] candidates);
+    logic [CHANNELS-1:0] below;
+    below = candidates << 1;
+    for (int unsigned shift = 1; shift < CHANNELS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return candidates & ~below;
+  endfunction
+
+  function automatic channel_t channel_of(input logic [CHANNELS-1:0] onehot);
     channel_t channel;
-    lowest_onehot = candidates & (~candidates + CHANNELS'(1));
     channel = '0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      if (lowest_onehot[c]) begin
+      if (onehot[c]) begin
         channel = channel | channel_t'(c);
       end
     end
@@ -146,6 +155,7 @@ module jd_regs_config
   logic                              clear_copy;
   logic                              engine_copy;
   logic        [       CHANNELS-1:0] engine_candidates;
+  logic        [       CHANNELS-1:0] engine_onehot;
   channel_t                          engine_channel;
   logic        [AXIL_DATA_WIDTH-1:0] host_write_bits;
 
@@ -173,7 +183,8 @@ module jd_regs_config
   assign clear_copy = ingress_ctx_clear.valid && commit_pending[ingress_ctx_clear.channel]
       && !issue_copy;
   assign engine_candidates = commit_pending & ~enable & ~ingress_regs_busy;
-  assign engine_channel = lowest_channel(engine_candidates);
+  assign engine_onehot = lowest_onehot(engine_candidates);
+  assign engine_channel = channel_of(engine_onehot);
   assign engine_copy = |engine_candidates && !issue_copy && !clear_copy;
   assign host_read_grant = host_read_request && !issue_copy && !clear_copy && !engine_copy;
 
@@ -181,10 +192,13 @@ module jd_regs_config
   always_comb begin
     if (issue_copy) begin
       copy_channel = ingress_regs_config_read.channel;
+      copy_onehot  = CHANNELS'(1) << ingress_regs_config_read.channel;
     end else if (clear_copy) begin
       copy_channel = ingress_ctx_clear.channel;
+      copy_onehot  = CHANNELS'(1) << ingress_ctx_clear.channel;
     end else begin
       copy_channel = engine_channel;
+      copy_onehot  = engine_onehot;
     end
   end
 

@@ -22,6 +22,7 @@ module jd_regs_config_checker
     input channel_t                    engine_channel,
     input logic                        copy_valid,
     input channel_t                    copy_channel,
+    input logic         [CHANNELS-1:0] copy_onehot,
     input logic                        copy_s1,
     input channel_t                    copy_channel_s1,
     input logic                        active_read_enable,
@@ -73,6 +74,11 @@ module jd_regs_config_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_copy |-> (engine_candidates & ((CHANNELS'(1) << engine_channel) - 1'b1)) == '0);
 
+  // Name the copied channel in both forms
+  copy_onehot_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_onehot == (copy_valid ? CHANNELS'(1) << copy_channel : '0));
+
   // Write the active row in the cycle after every copy
   active_written_after_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -123,6 +129,7 @@ bind jd_regs_config jd_regs_config_checker #(
     .engine_channel          (engine_channel),
     .copy_valid              (copy_valid),
     .copy_channel            (copy_channel),
+    .copy_onehot             (copy_onehot),
     .copy_s1                 (copy_s1),
     .copy_channel_s1         (copy_channel_s1),
     .active_read_enable      (active_read_enable),
