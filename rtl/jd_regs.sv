@@ -174,8 +174,6 @@ module jd_regs
   logic             [       CHANNELS-1:0] drain_busy;
   logic             [       CHANNELS-1:0] ctrl_written;
   logic             [AXIL_DATA_WIDTH-1:0] ctrl_word;
-  logic                                   copy_valid;
-  channel_t                               copy_channel;
   logic             [       CHANNELS-1:0] copy_onehot;
   event_bits_t      [       CHANNELS-1:0] event_flags;
   event_bits_t      [       CHANNELS-1:0] event_mask;
@@ -335,8 +333,6 @@ module jd_regs
       .regs_ingress_config     (regs_ingress_config),
       .ingress_regs_busy       (ingress_regs_busy),
       .ingress_ctx_clear       (ingress_ctx_clear),
-      .copy_valid              (copy_valid),
-      .copy_channel            (copy_channel),
       .copy_onehot             (copy_onehot)
   );
 

@@ -33,8 +33,7 @@ module jd_regs_checker
     input logic           [       CHANNELS-1:0] drain_busy,
     input logic           [       CHANNELS-1:0] ctrl_written,
     input logic           [AXIL_DATA_WIDTH-1:0] ctrl_word,
-    input logic                                 copy_valid,
-    input channel_t                             copy_channel,
+    input logic           [       CHANNELS-1:0] copy_onehot,
     input logic                                 config_read_valid,
     input logic                                 ingress_regs_drain_done_valid,
     input channel_t                             ingress_regs_drain_done_channel,
@@ -110,14 +109,13 @@ module jd_regs_checker
 
   // Copy only a pending commit
   copy_when_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> commit_pending[copy_channel]);
+  assert property (@(posedge clk) disable iff (!rst_n) (copy_onehot & ~commit_pending) == '0);
 
   // Clear COMMIT at the edge that ends the copy's shadow read, a new request winning
   for (genvar c = 0; c < CHANNELS; c++) begin : g_commit
     commit_cleared_by_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        copy_valid && copy_channel == channel_t'(c)
-        && !(ctrl_written[c] && ctrl_word[CTRL_COMMIT]) |=> !commit_pending[c]);
+        copy_onehot[c] && !(ctrl_written[c] && ctrl_word[CTRL_COMMIT]) |=> !commit_pending[c]);
 
     commit_kept_by_request :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,7 +123,7 @@ module jd_regs_checker
 
     commit_cleared_only_by_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_pending[c] && !(copy_valid && copy_channel == channel_t'(c)) |=> commit_pending[c]);
+        commit_pending[c] && !copy_onehot[c] |=> commit_pending[c]);
   end
 
   // Completions only for commands in progress
@@ -152,7 +150,7 @@ module jd_regs_checker
   cover property (@(posedge clk) disable iff (!rst_n) dmd_host_bvalid && dmd_host_rvalid);
 
   commit_copied_while_disabled :
-  cover property (@(posedge clk) disable iff (!rst_n) copy_valid && !enable[copy_channel]);
+  cover property (@(posedge clk) disable iff (!rst_n) |(copy_onehot & ~enable));
 
 endmodule
 
@@ -188,8 +186,7 @@ bind jd_regs jd_regs_checker #(
     .drain_busy                     (drain_busy),
     .ctrl_written                   (ctrl_written),
     .ctrl_word                      (ctrl_word),
-    .copy_valid                     (copy_valid),
-    .copy_channel                   (copy_channel),
+    .copy_onehot                    (copy_onehot),
     .config_read_valid              (ingress_regs_config_read.valid),
     .ingress_regs_drain_done_valid  (ingress_regs_drain_done_valid),
     .ingress_regs_drain_done_channel(ingress_regs_drain_done_channel),

@@ -33,10 +33,8 @@ module jd_regs_config
     input  logic           [CHANNELS-1:0] ingress_regs_busy,
     input  channel_clear_t                ingress_ctx_clear,
 
-    // Shadow read of a copy in this cycle
-    output logic                    copy_valid,
-    output channel_t                copy_channel,
-    output logic     [CHANNELS-1:0] copy_onehot
+    // Channel whose shadow row a copy reads in this cycle
+    output logic [CHANNELS-1:0] copy_onehot
 );
 
   // Row layout, the register images side by side
@@ -156,6 +154,8 @@ module jd_regs_config
   logic                              engine_copy;
   logic        [       CHANNELS-1:0] engine_candidates;
   logic        [       CHANNELS-1:0] engine_onehot;
+  logic                              copy_valid;
+  channel_t                          copy_channel;
   channel_t                          engine_channel;
   logic        [AXIL_DATA_WIDTH-1:0] host_write_bits;
 
