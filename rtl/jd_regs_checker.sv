@@ -82,10 +82,11 @@ module jd_regs_checker
       host_dmd_araddr
   ));
 
-  // Sweep one channel a cycle, then open the ports
+  // Sweep one channel a cycle, then open the ports. The sampled reset keeps the edge that
+  // releases a synchronized reset out, because the flops do not count at that edge.
   sweep_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_active && 32'(sweep_channel) < CHANNELS - 1
+      rst_n && sweep_active && 32'(sweep_channel) < CHANNELS - 1
       |=> sweep_active && sweep_channel == $past(
       sweep_channel
   ) + 1'b1);
