@@ -504,12 +504,12 @@ Commit, restart and drain
 The shadow configuration (CFG_MODE to CFG_GAIN) is written by you at any time
 and has no effect until a commit copies it to the channel's active
 configuration. While ENABLE is 1, the copy is made by one of the channel's
-samples, the applying sample, in its issue cycle (the cycle in which the
-ingress issues it and reads its configuration, as the ingress chapter of the
-microarchitecture defines it). The applying sample and every later sample use
-the new configuration, and every earlier sample uses the old one. The
-applying sample is found from the write cycle of the COMMIT write and the
-channel's samples alone:
+samples, the applying sample, in its selection cycle (the cycle in which the
+ingress picks it for issue and reads its configuration, one cycle before its
+issue cycle, as the ingress chapter of the microarchitecture defines them).
+The applying sample and every later sample use the new configuration, and
+every earlier sample uses the old one. The applying sample is found from the
+write cycle of the COMMIT write and the channel's samples alone:
 
 1. Number the channel's accepted samples from 0, counting from reset or the
    last completed restart, modulo 256. Samples discarded by the ingress are
@@ -556,8 +556,8 @@ from the cycle after it. The rules are these:
   COMMIT set, so the new request is applied by a second copy. While ENABLE is
   1, the first sample that sees it is the first one looked up after the copy
   cycle.
-* The copy at issue is made in the applying sample's issue cycle, and the
-  configuration of that pass is the copied shadow.
+* The copy at issue is made in the applying sample's selection cycle, and
+  the configuration of that pass is the copied shadow.
 * When a channel's restart completes, a pending commit is copied in the cycle
   of the channel clear, so COMMIT reads 0 from the same cycle as RESTART. A
   request seen by earlier samples is dropped. The numbering of rule 1 restarts

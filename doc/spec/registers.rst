@@ -88,10 +88,11 @@ mask has the bits of the written register's image whose byte strobe is set,
 less the bits that the register does not define. Host CFG writes never wait.
 
 The ingress presents ``ingress_regs_config_read`` {valid, channel, copy} in
-its issue cycle t and takes ``regs_ingress_config`` in t+1. Without the copy
-flag, t reads the active row. With it, t reads the shadow row, the pass takes
-the shadow word, and the active row is written with it in t+1. The channel's
-next issue is at least four cycles later, so it reads the new active row.
+the selection cycle t of every pass and takes ``regs_ingress_config`` in t+1,
+the pass's issue cycle. Without the copy flag, t reads the active row. With
+it, t reads the shadow row, the pass takes the shadow word, and the active row
+is written with it in t+1. The channel's next issue is at least four cycles
+later, so it reads the new active row.
 
 Copies
 ------
@@ -107,7 +108,7 @@ the copy cycle, unless a COMMIT write is performed in that cycle.
    * - Copy
      - Copy cycle
    * - at issue
-     - the issue cycle of a copy-flagged queue entry
+     - the selection cycle of a copy-flagged queue entry
    * - at a clear
      - the cycle of ``ingress_ctx_clear`` when COMMIT of that channel is set
    * - engine
@@ -214,7 +215,7 @@ toward the ingress and the units are these, with the types of
      - [64], CTRL bits
    * - ``ingress_regs_config_read``
      - in
-     - ``config_read_t``, configuration read in the issue cycle t
+     - ``config_read_t``, configuration read in the selection cycle t
    * - ``regs_ingress_config``
      - out
      - ``chan_config_t``, the word read in t, valid in t+1
@@ -273,7 +274,7 @@ modules:
    * - ``active_read_not_written``
      - the active row read at issue is not written in the same cycle
    * - ``no_issue_copy_in_clear``
-     - no copy-flagged issue in a cycle with a channel clear
+     - no copy-flagged configuration read in a cycle with a channel clear
    * - ``engine_copy_idle``, ``engine_copy_lowest``
      - the engine copies the lowest channel with COMMIT set, ENABLE clear
        and no queued sample or drain
