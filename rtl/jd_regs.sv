@@ -468,13 +468,15 @@ module jd_regs
     end
   end
 
+  // Load the read every cycle it waits, which keeps the port grant off these enables. A
+  // waiting read holds one address, and only a CFG read waits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_flop_word_s1 <= '0;
       read_status_s1 <= 1'b0;
       read_config_s1 <= 1'b0;
       read_offset_s1 <= CHANNEL_CTRL;
-    end else if (read_perform) begin
+    end else if (read_pending) begin
       read_flop_word_s1 <= read_flop_word;
       read_status_s1 <= read_decoded.status_word;
       read_config_s1 <= read_decoded.config_word;
