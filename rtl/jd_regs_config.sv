@@ -47,7 +47,7 @@ module jd_regs_config
   localparam int unsigned GAIN_LSB = TIMING_LSB + LOOP_BITS;
   localparam int unsigned ROW_WIDTH = GAIN_LSB + GAIN_BITS;
 
-  // Defined bits of each image
+  // Defined bits of each image, CFG_MODE bits 3, 7, 14 and 15 reserved
   localparam logic [MODE_BITS-1:0] MODE_DEFINED = 17'h13F77;
   localparam logic [LOOP_BITS-1:0] LOOP_DEFINED = '1;
   localparam logic [GAIN_BITS-1:0] GAIN_DEFINED = '1;
