@@ -201,6 +201,26 @@ module tb_regs_config;
     check({what, " ingress ready"}, 64'(regs_ingress_ready), 64'd1);
   endtask
 
+  // Perform a write in the cycle in which a disabled channel's copy is released
+  task automatic same_edge_write(input logic [13:0] address, input logic [31:0] data,
+                                 input int channel);
+    host_dmd_awaddr  = address;
+    host_dmd_wdata   = data;
+    host_dmd_wstrb   = 4'hF;
+    host_dmd_awvalid = 1'b1;
+    host_dmd_wvalid  = 1'b1;
+    while (!(dmd_host_awready && dmd_host_wready)) step();
+    step();
+    host_dmd_awvalid = 1'b0;
+    host_dmd_wvalid = 1'b0;
+    ingress_regs_busy[channel] = 1'b0;
+    #1;
+    check("write performed with the copy", 64'({u_dut.write_perform, u_dut.copy_onehot[channel]}),
+          64'b11);
+    step();
+    check("write response", 64'(dmd_host_bvalid), 64'd1);
+  endtask
+
   chan_config_t word;
   chan_config_t expected_config;
   logic [31:0] data;
@@ -316,6 +336,27 @@ module tb_regs_config;
     for (int c = 20; c < 23; c++) begin
       check("COMMIT cleared by the engine", 64'(regs_ingress_commit_pending[c]), 64'd0);
     end
+
+    $display("checking a CFG write and a COMMIT write at the edge of a copy");
+    ingress_regs_busy[30] = 1'b1;
+    ingress_regs_busy[31] = 1'b1;
+    host_write(channel_address(30, OFFSET_CTRL), CTRL_COMMIT);
+    host_write(channel_address(31, OFFSET_CTRL), CTRL_COMMIT);
+    same_edge_write(channel_address(30, OFFSET_CFG_MODE), 32'h0000_0623, 30);
+    check("COMMIT cleared by the copy", 64'(regs_ingress_commit_pending[30]), 64'd0);
+    expect_read(channel_address(30, OFFSET_CFG_MODE), 32'h0000_0623,
+                "CFG write kept in the shadow");
+    issue_read(30, 1'b0, word);
+    check("CFG write left out of the copy", 64'(word), 64'(CONFIG_RESET));
+    ingress_regs_busy[31] = 1'b1;
+    same_edge_write(channel_address(31, OFFSET_CTRL), CTRL_COMMIT, 31);
+    ingress_regs_busy[31] = 1'b1;
+    step();
+    check("COMMIT written at the copy's edge stays set", 64'(regs_ingress_commit_pending[31]),
+          64'd1);
+    ingress_regs_busy[31] = 1'b0;
+    step();
+    check("second copy clears COMMIT", 64'(regs_ingress_commit_pending[31]), 64'd0);
 
     $display("checking a status read and a CTRL read");
     expect_read(channel_address(12, OFFSET_CTRL), CTRL_ENABLE, "CTRL after the restart");
