@@ -278,6 +278,8 @@ modules:
    * - ``engine_copy_idle``, ``engine_copy_lowest``
      - the engine copies the lowest channel with COMMIT set, ENABLE clear
        and no queued sample or drain
+   * - ``copy_onehot_matches``
+     - the one-hot copy vector that clears COMMIT names the copied channel
    * - ``active_written_after_copy``
      - the active row of the copied channel is written in the cycle after
        the copy cycle
