@@ -116,7 +116,7 @@ the copy cycle, unless a COMMIT write is performed in that cycle.
        set, ENABLE clear and ``ingress_regs_busy`` clear, for the lowest such
        channel
 
-The ingress never issues a copy-flagged entry in a cycle in which it sends a
+The ingress never selects a copy-flagged entry in a cycle in which it sends a
 channel clear, so the copy at a clear always gets the port. It also holds
 ``ingress_regs_busy`` for a channel with a queued sample or a drain in
 progress, and it does not start a drain of a channel whose engine copy is
