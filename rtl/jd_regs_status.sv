@@ -444,7 +444,8 @@ module jd_regs_status
       .read_data    (status_a_read_data_s62),
       .write_enable (status_ram_write_s63),
       .write_address(status_ram_channel_s63),
-      .write_data   (status_ram_data_s63)
+      .write_data   (status_ram_data_s63),
+      .write_mask   ('1)
   );
 
   jd_ram_1r1w #(
@@ -457,7 +458,8 @@ module jd_regs_status
       .read_data    (status_b_read_data_r1),
       .write_enable (status_ram_write_s63),
       .write_address(status_ram_channel_s63),
-      .write_data   (status_ram_data_s63)
+      .write_data   (status_ram_data_s63),
+      .write_mask   ('1)
   );
 
   // Keep the clears of the host read's cycle with its data

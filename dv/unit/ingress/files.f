@@ -5,8 +5,12 @@ dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/jd_reset_sync.sv
+rtl/jd_regs_axil.sv
+rtl/jd_regs_config.sv
+rtl/jd_regs_status.sv
 rtl/jd_regs.sv
 rtl/jd_regs_checker.sv
+rtl/jd_regs_config_checker.sv
 rtl/jd_ingress.sv
 rtl/jd_ingress_checker.sv
 rtl/jd_egress.sv
