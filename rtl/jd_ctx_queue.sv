@@ -37,7 +37,7 @@ module jd_ctx_queue #(
   logic [SLOT_WIDTH-1:0] write_slot;
   logic [INDEX_WIDTH-1:0] clear_index;
   logic [ROW_WIDTH-1:0] write_row;
-  logic [ROW_WIDTH-1:0] write_row_mask;
+  logic [SLOTS-1:0][WIDTH-1:0] write_row_mask;
   logic [NUM_CHANNELS-1:0][SLOTS-1:0] slot_valid;
   logic [NUM_CHANNELS-1:0][SLOTS-1:0] slot_valid_next;
   logic read_valid_s1;
@@ -45,15 +45,20 @@ module jd_ctx_queue #(
   logic [SLOTS-1:0][WIDTH-1:0] ram_read_row_s1;
 
   // Address one row per channel, one slot per symbol
-  assign read_index = consumer_queue_channel[INDEX_WIDTH-1:0];
-  assign read_slot = consumer_queue_count[SLOT_WIDTH-1:0];
+  assign read_index  = consumer_queue_channel[INDEX_WIDTH-1:0];
+  assign read_slot   = consumer_queue_count[SLOT_WIDTH-1:0];
   assign write_index = producer_queue_channel[INDEX_WIDTH-1:0];
-  assign write_slot = producer_queue_count[SLOT_WIDTH-1:0];
+  assign write_slot  = producer_queue_count[SLOT_WIDTH-1:0];
   assign clear_index = ingress_ctx_clear.channel[INDEX_WIDTH-1:0];
 
   // Write the error into its slot of the row
-  assign write_row = {SLOTS{producer_queue_error}};
-  assign write_row_mask = ROW_WIDTH'({WIDTH{1'b1}}) << (write_slot * WIDTH);
+  assign write_row   = {SLOTS{producer_queue_error}};
+
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      write_row_mask[k] = {WIDTH{write_slot == SLOT_WIDTH'(k)}};
+    end
+  end
 
   jd_ram_1r1w #(
       .WIDTH(ROW_WIDTH),
