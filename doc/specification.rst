@@ -176,6 +176,23 @@ The ingress therefore keeps its own per-channel commit record, with its own
 assertions, and the slot assertion does not apply to it. The record is
 specified in the ingress, scheduler and egress chapter.
 
+Register block
+--------------
+
+The register block keeps every channel's host state in register-file RAMs:
+the shadow and active configuration (``jd_regs_config``) and the status
+mirror, counters and S-curve sums (``jd_regs_status``). The ingress reads the
+active configuration once per pass, at issue. Every status report of a pass
+is applied in one read-modify-write of the channel's status row when the pass
+retires, so the status RAM takes one update per cycle and two channels that
+report in the same cycle never compete for it. A second copy of the status
+RAM serves host reads. Only the controls that the ingress scans every cycle
+(CTRL), the events with their masks and interrupt flags, and two pending-clear
+bits per channel stay in flops. The RAMs are initialized by a sweep after
+reset, before any port opens. The register block chapter
+(``doc/spec/registers.rst``) and the status chapter (``doc/spec/status.rst``)
+give the details.
+
 Context budget
 --------------
 
