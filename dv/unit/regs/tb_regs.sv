@@ -120,6 +120,28 @@ module tb_regs;
   logic egress_regs_retire_phase_lock;
   logic egress_regs_beat_sent;
 
+  tb_axil_if u_host (.clk(clk));
+
+  assign host_dmd_awaddr  = u_host.awaddr;
+  assign host_dmd_awprot  = u_host.awprot;
+  assign host_dmd_awvalid = u_host.awvalid;
+  assign u_host.awready   = dmd_host_awready;
+  assign host_dmd_wdata   = u_host.wdata;
+  assign host_dmd_wstrb   = u_host.wstrb;
+  assign host_dmd_wvalid  = u_host.wvalid;
+  assign u_host.wready    = dmd_host_wready;
+  assign u_host.bresp     = dmd_host_bresp;
+  assign u_host.bvalid    = dmd_host_bvalid;
+  assign host_dmd_bready  = u_host.bready;
+  assign host_dmd_araddr  = u_host.araddr;
+  assign host_dmd_arprot  = u_host.arprot;
+  assign host_dmd_arvalid = u_host.arvalid;
+  assign u_host.arready   = dmd_host_arready;
+  assign u_host.rdata     = dmd_host_rdata;
+  assign u_host.rresp     = dmd_host_rresp;
+  assign u_host.rvalid    = dmd_host_rvalid;
+  assign host_dmd_rready  = u_host.rready;
+
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -227,84 +249,30 @@ module tb_regs;
   endtask
 
   task automatic idle_host();
-    host_dmd_awaddr  <= '0;
-    host_dmd_awprot  <= '0;
-    host_dmd_awvalid <= 1'b0;
-    host_dmd_wdata   <= '0;
-    host_dmd_wstrb   <= '0;
-    host_dmd_wvalid  <= 1'b0;
-    host_dmd_bready  <= 1'b0;
-    host_dmd_araddr  <= '0;
-    host_dmd_arprot  <= '0;
-    host_dmd_arvalid <= 1'b0;
-    host_dmd_rready  <= 1'b0;
+    u_host.awaddr  <= '0;
+    u_host.awprot  <= '0;
+    u_host.awvalid <= 1'b0;
+    u_host.wdata   <= '0;
+    u_host.wstrb   <= '0;
+    u_host.wvalid  <= 1'b0;
+    u_host.bready  <= 1'b0;
+    u_host.araddr  <= '0;
+    u_host.arprot  <= '0;
+    u_host.arvalid <= 1'b0;
+    u_host.rready  <= 1'b0;
   endtask
 
-  // Write with random gaps between address and data, return the write cycle
+  // Write and return the first cycle with BVALID
   task automatic axi_write(input int unsigned address, input logic [31:0] data,
                            input logic [3:0] strobe, output logic [1:0] response,
                            output int unsigned write_cycle);
-    bit address_done = 0;
-    bit data_done = 0;
-    int address_delay = $urandom_range(0, 2);
-    int data_delay = $urandom_range(0, 2);
-    host_dmd_bready <= 1'b0;
-    while (!(address_done && data_done)) begin
-      if (!address_done && address_delay == 0) begin
-        host_dmd_awaddr  <= 14'(address);
-        host_dmd_awprot  <= 3'($urandom);
-        host_dmd_awvalid <= 1'b1;
-      end
-      if (!data_done && data_delay == 0) begin
-        host_dmd_wdata  <= data;
-        host_dmd_wstrb  <= strobe;
-        host_dmd_wvalid <= 1'b1;
-      end
-      @(posedge clk);
-      if (host_dmd_awvalid && dmd_host_awready) begin
-        address_done = 1;
-        host_dmd_awvalid <= 1'b0;
-      end
-      if (host_dmd_wvalid && dmd_host_wready) begin
-        data_done = 1;
-        host_dmd_wvalid <= 1'b0;
-      end
-      address_delay = address_delay > 0 ? address_delay - 1 : 0;
-      data_delay = data_delay > 0 ? data_delay - 1 : 0;
-    end
-    write_cycle = 0;
-    while (1) begin
-      if (dmd_host_bvalid && write_cycle == 0) begin
-        write_cycle = cycle;
-      end
-      if (dmd_host_bvalid && host_dmd_bready) begin
-        response = dmd_host_bresp;
-        break;
-      end
-      host_dmd_bready <= dmd_host_bvalid || ($urandom_range(0, 1) == 1);
-      @(posedge clk);
-    end
-    host_dmd_bready <= 1'b0;
+    u_host.write(14'(address), data, response, strobe);
+    write_cycle = int'(u_host.write_response_cycle);
   endtask
 
   task automatic axi_read(input int unsigned address, output logic [31:0] data,
                           output logic [1:0] response);
-    host_dmd_araddr  <= 14'(address);
-    host_dmd_arprot  <= 3'($urandom);
-    host_dmd_arvalid <= 1'b1;
-    host_dmd_rready  <= 1'b0;
-    do @(posedge clk); while (!dmd_host_arready);
-    host_dmd_arvalid <= 1'b0;
-    while (1) begin
-      if (dmd_host_rvalid && host_dmd_rready) begin
-        data = dmd_host_rdata;
-        response = dmd_host_rresp;
-        break;
-      end
-      host_dmd_rready <= dmd_host_rvalid || ($urandom_range(0, 1) == 1);
-      @(posedge clk);
-    end
-    host_dmd_rready <= 1'b0;
+    u_host.read(14'(address), data, response);
   endtask
 
   task automatic write_ok(input int unsigned address, input logic [31:0] data);
@@ -525,21 +493,21 @@ module tb_regs;
     // Let a COMMIT written at the edge of an apply stay pending
     write_ok(channel_address(5, 'h04), 32'h0000_0622);
     write_ok(channel_address(5, 'h00), 32'h101);
-    host_dmd_awaddr  <= 14'(channel_address(5, 'h00));
-    host_dmd_awvalid <= 1'b1;
-    host_dmd_wdata   <= 32'h101;
-    host_dmd_wstrb   <= 4'hF;
-    host_dmd_wvalid  <= 1'b1;
+    u_host.awaddr  <= 14'(channel_address(5, 'h00));
+    u_host.awvalid <= 1'b1;
+    u_host.wdata   <= 32'h101;
+    u_host.wstrb   <= 4'hF;
+    u_host.wvalid  <= 1'b1;
     do @(negedge clk); while (!u_dut.write_perform);
-    host_dmd_awvalid <= 1'b0;
-    host_dmd_wvalid <= 1'b0;
+    u_host.awvalid <= 1'b0;
+    u_host.wvalid <= 1'b0;
     ingress_regs_commit_apply_valid <= 1'b1;
     ingress_regs_commit_apply_channel <= 6'd5;
     @(negedge clk);
     idle_units();
-    host_dmd_bready <= 1'b1;
+    u_host.bready <= 1'b1;
     repeat (2) @(negedge clk);
-    host_dmd_bready <= 1'b0;
+    u_host.bready <= 1'b0;
     expected = CONFIG_RESET;
     expected.constellation_mode = MODE_8PSK;
     check(regs_ingress_config_active[5] == expected,
@@ -776,11 +744,11 @@ module tb_regs;
     // Keep an event raised in the cycle of its clear
     frame_report(12, 1'b1, 1'b0, 1'b0, 1'b1, 3'd0);
     @(negedge clk);
-    host_dmd_awaddr <= 14'(channel_address(12, 'h38));
-    host_dmd_awvalid <= 1'b1;
-    host_dmd_wdata <= 32'h8;
-    host_dmd_wstrb <= 4'hF;
-    host_dmd_wvalid <= 1'b1;
+    u_host.awaddr <= 14'(channel_address(12, 'h38));
+    u_host.awvalid <= 1'b1;
+    u_host.wdata <= 32'h8;
+    u_host.wstrb <= 4'hF;
+    u_host.wvalid <= 1'b1;
     frame_regs_status <= '{
         valid: 1'b1,
         channel: 6'd12,
@@ -792,12 +760,12 @@ module tb_regs;
     };
     @(negedge clk);
     check(u_dut.write_perform && u_dut.frame_status_s1.valid, "event and clear not aligned");
-    host_dmd_awvalid  <= 1'b0;
-    host_dmd_wvalid   <= 1'b0;
+    u_host.awvalid <= 1'b0;
+    u_host.wvalid <= 1'b0;
     frame_regs_status <= '0;
-    host_dmd_bready   <= 1'b1;
+    u_host.bready <= 1'b1;
     repeat (2) @(negedge clk);
-    host_dmd_bready <= 1'b0;
+    u_host.bready <= 1'b0;
     read_expect(channel_address(12, 'h38), 32'h8);
     axi_write(channel_address(12, 'h38), 32'h8, 4'hF, response, write_cycle);
     read_expect(channel_address(12, 'h38), 32'h0);
@@ -988,11 +956,11 @@ module tb_regs;
   task automatic clear_with_verdict(input int channel, input logic [31:0] clear_bits,
                                     input bit change, input bit ambiguous);
     @(negedge clk);
-    host_dmd_awaddr <= 14'(channel_address(channel, 'h38));
-    host_dmd_awvalid <= 1'b1;
-    host_dmd_wdata <= clear_bits;
-    host_dmd_wstrb <= 4'hF;
-    host_dmd_wvalid <= 1'b1;
+    u_host.awaddr <= 14'(channel_address(channel, 'h38));
+    u_host.awvalid <= 1'b1;
+    u_host.wdata <= clear_bits;
+    u_host.wstrb <= 4'hF;
+    u_host.wvalid <= 1'b1;
     frame_regs_class_event <= '{
         valid: 1'b1,
         channel: channel_t'(channel),
@@ -1002,12 +970,12 @@ module tb_regs;
     };
     @(negedge clk);
     check(u_dut.write_perform && u_dut.class_event_s1.valid, "verdict and clear not aligned");
-    host_dmd_awvalid <= 1'b0;
-    host_dmd_wvalid <= 1'b0;
+    u_host.awvalid <= 1'b0;
+    u_host.wvalid <= 1'b0;
     frame_regs_class_event <= '0;
-    host_dmd_bready <= 1'b1;
+    u_host.bready <= 1'b1;
     repeat (2) @(negedge clk);
-    host_dmd_bready <= 1'b0;
+    u_host.bready <= 1'b0;
   endtask
 
   // Check the classifier's counts, events and status
@@ -1215,13 +1183,13 @@ module tb_regs;
     int unsigned write_cycle;
     $display("[%0d] reset in traffic", cycle);
     write_ok(channel_address(3, 'h3C), 32'h15);
-    host_dmd_awaddr  <= 14'(channel_address(3, 'h04));
-    host_dmd_awvalid <= 1'b1;
-    host_dmd_wdata   <= 32'h0000_0622;
-    host_dmd_wstrb   <= 4'hF;
-    host_dmd_wvalid  <= 1'b1;
-    host_dmd_araddr  <= 14'(channel_address(3, 'h3C));
-    host_dmd_arvalid <= 1'b1;
+    u_host.awaddr  <= 14'(channel_address(3, 'h04));
+    u_host.awvalid <= 1'b1;
+    u_host.wdata   <= 32'h0000_0622;
+    u_host.wstrb   <= 4'hF;
+    u_host.wvalid  <= 1'b1;
+    u_host.araddr  <= 14'(channel_address(3, 'h3C));
+    u_host.arvalid <= 1'b1;
     @(posedge clk);
     rst_n <= 1'b0;
     for (int i = 0; i < 6; i++) begin
@@ -1230,15 +1198,15 @@ module tb_regs;
       check(!dmd_host_bvalid && !dmd_host_rvalid && !dmd_host_irq, "response during reset");
     end
     idle_host();
-    host_dmd_awaddr <= 14'(channel_address(3, 'h04));
-    host_dmd_awvalid <= 1'b1;
-    host_dmd_wdata <= 32'h0000_0622;
-    host_dmd_wstrb <= 4'hF;
-    host_dmd_wvalid <= 1'b1;
-    host_dmd_araddr <= 14'(channel_address(3, 'h3C));
-    host_dmd_arvalid <= 1'b1;
-    host_dmd_bready <= 1'b1;
-    host_dmd_rready <= 1'b1;
+    u_host.awaddr <= 14'(channel_address(3, 'h04));
+    u_host.awvalid <= 1'b1;
+    u_host.wdata <= 32'h0000_0622;
+    u_host.wstrb <= 4'hF;
+    u_host.wvalid <= 1'b1;
+    u_host.araddr <= 14'(channel_address(3, 'h3C));
+    u_host.arvalid <= 1'b1;
+    u_host.bready <= 1'b1;
+    u_host.rready <= 1'b1;
     rst_n <= 1'b1;
     while (!rst_sync_n) begin
       @(posedge clk);
@@ -1248,15 +1216,15 @@ module tb_regs;
     fork
       begin
         do @(posedge clk); while (!dmd_host_awready);
-        host_dmd_awvalid <= 1'b0;
+        u_host.awvalid <= 1'b0;
       end
       begin
         do @(posedge clk); while (!dmd_host_wready);
-        host_dmd_wvalid <= 1'b0;
+        u_host.wvalid <= 1'b0;
       end
       begin
         do @(posedge clk); while (!dmd_host_arready);
-        host_dmd_arvalid <= 1'b0;
+        u_host.arvalid <= 1'b0;
         do @(posedge clk); while (!dmd_host_rvalid);
         check(dmd_host_rdata == 32'h0 && dmd_host_rresp == OKAY, "first read after reset");
       end
@@ -1276,6 +1244,9 @@ module tb_regs;
 
   initial begin
     $display("tb_regs: start");
+    u_host.configure($urandom, 2);
+    u_host.ready_delay_max = 1;
+    u_host.random_prot = 1;
     rst_n = 1'b0;
     reset_dut();
     test_header();
