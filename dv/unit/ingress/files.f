@@ -15,4 +15,6 @@ rtl/jd_ingress.sv
 rtl/jd_ingress_checker.sv
 rtl/jd_egress.sv
 rtl/jd_egress_checker.sv
+dv/common/tb_axil_host_pkg.sv
+dv/common/tb_axil_if.sv
 dv/unit/ingress/tb_ingress.sv

@@ -1,6 +1,7 @@
 // Ingress and egress testbench
 module tb_ingress;
   import jd_pkg::*;
+  import tb_axil_host_pkg::*;
 
   localparam int FRAME_SYNC_LATENCY = 40;
   localparam int FRAME_SAMPLES = 64;
@@ -702,55 +703,45 @@ module tb_ingress;
   endtask
 
   // Host access
+  tb_axil_if u_host (.clk(clk));
+
+  assign host_dmd_awaddr  = u_host.awaddr;
+  assign host_dmd_awprot  = u_host.awprot;
+  assign host_dmd_awvalid = u_host.awvalid;
+  assign u_host.awready   = dmd_host_awready;
+  assign host_dmd_wdata   = u_host.wdata;
+  assign host_dmd_wstrb   = u_host.wstrb;
+  assign host_dmd_wvalid  = u_host.wvalid;
+  assign u_host.wready    = dmd_host_wready;
+  assign u_host.bresp     = dmd_host_bresp;
+  assign u_host.bvalid    = dmd_host_bvalid;
+  assign host_dmd_bready  = u_host.bready;
+  assign host_dmd_araddr  = u_host.araddr;
+  assign host_dmd_arprot  = u_host.arprot;
+  assign host_dmd_arvalid = u_host.arvalid;
+  assign u_host.arready   = dmd_host_arready;
+  assign u_host.rdata     = dmd_host_rdata;
+  assign u_host.rresp     = dmd_host_rresp;
+  assign u_host.rvalid    = dmd_host_rvalid;
+  assign host_dmd_rready  = u_host.rready;
+
   task automatic axi_write(input int unsigned address, input logic [31:0] data, input bit fast = 0);
-    bit address_done = 0;
-    bit data_done = 0;
-    int address_delay = fast ? 0 : $urandom_range(0, 2);
-    int data_delay = fast ? 0 : $urandom_range(0, 2);
+    logic [1:0] response;
     write_address = address;
     write_data = data;
     write_open = 1;
-    host_dmd_bready <= fast;
-    while (!(address_done && data_done)) begin
-      if (!address_done && address_delay == 0) begin
-        host_dmd_awaddr  <= 14'(address);
-        host_dmd_awvalid <= 1'b1;
-      end
-      if (!data_done && data_delay == 0) begin
-        host_dmd_wdata  <= data;
-        host_dmd_wstrb  <= 4'hF;
-        host_dmd_wvalid <= 1'b1;
-      end
-      @(posedge clk);
-      if (host_dmd_awvalid && dmd_host_awready) begin
-        address_done = 1;
-        host_dmd_awvalid <= 1'b0;
-      end
-      if (host_dmd_wvalid && dmd_host_wready) begin
-        data_done = 1;
-        host_dmd_wvalid <= 1'b0;
-      end
-      address_delay = address_delay > 0 ? address_delay - 1 : 0;
-      data_delay = data_delay > 0 ? data_delay - 1 : 0;
-    end
-    while (!(dmd_host_bvalid && host_dmd_bready)) begin
-      host_dmd_bready <= dmd_host_bvalid || fast || ($urandom_range(0, 1) == 1);
-      @(posedge clk);
-    end
-    check(dmd_host_bresp == 2'b00, $sformatf("write 0x%04h refused", address));
-    host_dmd_bready <= 1'b0;
+    u_host.valid_delay_max = fast ? 0 : 2;
+    u_host.ready_delay_max = fast ? 0 : 1;
+    u_host.write(14'(address), data, response);
+    check(response == RESP_OKAY, $sformatf("write 0x%04h refused", address));
     @(negedge clk);
   endtask
 
   task automatic axi_read(input int unsigned address, output logic [31:0] data);
-    host_dmd_araddr  <= 14'(address);
-    host_dmd_arvalid <= 1'b1;
-    host_dmd_rready  <= 1'b1;
-    do @(posedge clk); while (!dmd_host_arready);
-    host_dmd_arvalid <= 1'b0;
-    do @(posedge clk); while (!dmd_host_rvalid);
-    data = dmd_host_rdata;
-    host_dmd_rready <= 1'b0;
+    logic [1:0] response;
+    u_host.valid_delay_max = 0;
+    u_host.ready_delay_max = 0;
+    u_host.read(14'(address), data, response);
   endtask
 
   function automatic int unsigned channel_address(input int channel, input int unsigned offset);
@@ -1196,15 +1187,15 @@ module tb_ingress;
     source_queue.delete();
     source_queue.push_back('{channel: 6'd3, data: 32'hCAFE_0003, gap: 0});
     source_queue.push_back('{channel: 6'd3, data: 32'hCAFE_0004, gap: 0});
-    host_dmd_awaddr  <= 14'(channel_address(3, 'h00));
-    host_dmd_awvalid <= 1'b1;
-    host_dmd_wdata   <= 32'h1;
-    host_dmd_wstrb   <= 4'hF;
-    host_dmd_wvalid  <= 1'b1;
-    host_dmd_bready  <= 1'b1;
-    host_dmd_araddr  <= 14'(channel_address(3, 'h04));
-    host_dmd_arvalid <= 1'b1;
-    host_dmd_rready  <= 1'b1;
+    u_host.awaddr  <= 14'(channel_address(3, 'h00));
+    u_host.awvalid <= 1'b1;
+    u_host.wdata   <= 32'h1;
+    u_host.wstrb   <= 4'hF;
+    u_host.wvalid  <= 1'b1;
+    u_host.bready  <= 1'b1;
+    u_host.araddr  <= 14'(channel_address(3, 'h04));
+    u_host.arvalid <= 1'b1;
+    u_host.rready  <= 1'b1;
     write_address = channel_address(3, 'h00);
     write_data = 32'h1;
     write_open = 1;
@@ -1216,15 +1207,15 @@ module tb_ingress;
     fork
       begin
         do @(posedge clk); while (!(host_dmd_awvalid && dmd_host_awready));
-        host_dmd_awvalid <= 1'b0;
+        u_host.awvalid <= 1'b0;
       end
       begin
         do @(posedge clk); while (!(host_dmd_wvalid && dmd_host_wready));
-        host_dmd_wvalid <= 1'b0;
+        u_host.wvalid <= 1'b0;
       end
       begin
         do @(posedge clk); while (!(host_dmd_arvalid && dmd_host_arready));
-        host_dmd_arvalid <= 1'b0;
+        u_host.arvalid <= 1'b0;
         do @(posedge clk); while (!dmd_host_rvalid);
         check(dmd_host_rdata == 32'h621, "first read after reset");
       end
@@ -1233,8 +1224,8 @@ module tb_ingress;
         @(posedge clk);
       end
     join
-    host_dmd_bready <= 1'b0;
-    host_dmd_rready <= 1'b0;
+    u_host.bready <= 1'b0;
+    u_host.rready <= 1'b0;
     wait_idle();
     axi_read(32'h024, data);
     check(data == model_inputs && model_inputs >= 2, $sformatf(
@@ -1268,17 +1259,7 @@ module tb_ingress;
   initial begin
     $display("tb_ingress: start");
     rst_n = 1'b0;
-    host_dmd_awaddr = '0;
-    host_dmd_awprot = '0;
-    host_dmd_awvalid = 1'b0;
-    host_dmd_wdata = '0;
-    host_dmd_wstrb = '0;
-    host_dmd_wvalid = 1'b0;
-    host_dmd_bready = 1'b0;
-    host_dmd_araddr = '0;
-    host_dmd_arprot = '0;
-    host_dmd_arvalid = 1'b0;
-    host_dmd_rready = 1'b0;
+    u_host.configure($urandom, 0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
