@@ -1,0 +1,916 @@
+// Register block tests
+
+localparam int ACCESS_RO = 0;
+localparam int ACCESS_RW = 1;
+localparam int ACCESS_RW1C = 2;
+localparam int ACCESS_CTRL = 3;
+
+int write_lag;
+int read_lag;
+bit traffic_on = 0;
+bit offsets_seen[string];
+
+function automatic logic [13:0] channel_address(input int channel, input int offset);
+  return 14'h1000 + 14'(channel * 'h40) + 14'(offset);
+endfunction
+
+task automatic write_register(input logic [13:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe = 4'hF);
+  logic [1:0] response;
+  u_host.write(address, data, response, strobe);
+endtask
+
+task automatic read_register(input logic [13:0] address, output logic [31:0] data);
+  logic [1:0] response;
+  u_host.read(address, data, response);
+endtask
+
+task automatic set_host_delays(input int valid_limit, input int ready_limit);
+  u_host.valid_delay_max = valid_limit;
+  u_host.ready_delay_max = ready_limit;
+endtask
+
+// Next free pass cycle for a channel, one pass a cycle
+function automatic longint next_anchor(input int channel, input longint earliest);
+  longint anchor;
+  anchor = earliest;
+  if (anchor < longint'(cycle) + 2) anchor = longint'(cycle) + 2;
+  if (anchor <= last_anchor) anchor = last_anchor + 1;
+  if (anchor < last_pass_cycle[channel] + SPACING) anchor = last_pass_cycle[channel] + SPACING;
+  last_anchor = anchor;
+  return anchor;
+endfunction
+
+function automatic pass_t quiet_pass(input int channel, input bit strobe);
+  pass_t pass;
+  pass = random_pass(channel, strobe);
+  pass.lock_acquired = 1'b0;
+  pass.lock_lost = 1'b0;
+  pass.slip = 1'b0;
+  pass.verdict_valid = 1'b0;
+  pass.change = 1'b0;
+  pass.ambiguous = 1'b0;
+  pass.lock_event_valid = 1'b0;
+  pass.phase_lock_lost = 1'b0;
+  return pass;
+endfunction
+
+function automatic void note_offset(input string name, input int offset);
+  offsets_seen[$sformatf("%s %0d", name, offset)] = 1;
+endfunction
+
+function automatic void require_offsets(input string name, input int low, input int high);
+  for (int offset = low; offset <= high; offset++) begin
+    if (!offsets_seen.exists($sformatf("%s %0d", name, offset)))
+      fail($sformatf("%s: no trial at offset %0d", name, offset));
+  end
+endfunction
+
+// Reset, hold the bus through the sweep and access every port at its first cycle
+task automatic apply_reset(input int length);
+  u_host.cancel();
+  clear_schedule();
+  @(negedge clk);
+  rst_n = 1'b0;
+  clear_schedule();
+  repeat (length) @(negedge clk);
+  clear_schedule();
+  rst_n = 1'b1;
+endtask
+
+task automatic wait_ready();
+  while (!(rst_sync_n && longint'(cycle) - release_cycle >= READY_FIRST_CYCLE && !model_in_reset))
+    @(posedge clk);
+endtask
+
+// Present a write and a read in the first cycle after reset and after the sweep
+task automatic test_first_cycles(input int pass_channel);
+  logic [31:0] data;
+  logic [1:0] write_response;
+  logic [1:0] read_response;
+  longint first_ready;
+  $display("[%0d] accesses in the first cycle after reset", cycle);
+  set_host_delays(0, 0);
+  @(posedge rst_sync_n);
+  fork
+    u_host.write(channel_address(2, 'h0C), 32'h0000_5A5A, write_response);
+    u_host.read(channel_address(2, 'h3C), data, read_response);
+  join
+  first_ready = release_cycle + READY_FIRST_CYCLE;
+  check(u_host.write_accept_cycle == first_ready, $sformatf(
+        "write presented at the reset release accepted in cycle %0d, first ready cycle %0d",
+        u_host.write_accept_cycle,
+        first_ready
+        ));
+  check(u_host.read_accept_cycle == first_ready, $sformatf(
+        "read presented at the reset release accepted in cycle %0d, first ready cycle %0d",
+        u_host.read_accept_cycle,
+        first_ready
+        ));
+  check(write_response === RESP_OKAY && read_response === RESP_OKAY,
+        "first accesses after reset refused");
+endtask
+
+// Reset again and access every port in the first cycle after the sweep
+task automatic test_first_after_sweep(input int channel);
+  logic [31:0] data;
+  logic [1:0] write_response;
+  logic [1:0] read_response;
+  longint first_ready;
+  longint anchor;
+  pass_t pass;
+  $display("[%0d] accesses in the first cycle after the sweep", cycle);
+  apply_reset(3);
+  set_host_delays(0, 0);
+  @(posedge rst_sync_n);
+  repeat (2) @(negedge clk);
+  first_ready = release_cycle + READY_FIRST_CYCLE;
+  schedule_config_read(first_ready, channel, 1'b0);
+  pass   = random_pass(channel, 1'b1);
+  anchor = next_anchor(channel, first_ready);
+  check(anchor == first_ready, "first pass not placed in the first ready cycle");
+  schedule_pass(pass, anchor);
+  while (longint'(cycle) < first_ready - 1) @(posedge clk);
+  fork
+    u_host.write(channel_address(channel, 'h3C), 32'h0000_0015, write_response);
+    u_host.read(channel_address(channel, 'h04), data, read_response);
+  join
+  check(u_host.write_accept_cycle == first_ready && u_host.read_accept_cycle == first_ready,
+        $sformatf(
+        "accesses presented in the first ready cycle %0d accepted in cycles %0d and %0d",
+        first_ready,
+        u_host.write_accept_cycle,
+        u_host.read_accept_cycle
+        ));
+  settle();
+  read_register(channel_address(channel, 'h2C), data);
+  check(data == {16'h0, pass.gain}, "first pass after the sweep not in GAIN");
+endtask
+
+// Compare the software header with the register tables
+task automatic test_header();
+  $display("[%0d] header against the register tables", cycle);
+  check(jd_map_global_count() == 9, "global register count");
+  check(jd_map_channel_count() == 16, "channel register count");
+  for (int i = 0; i < jd_map_global_count(); i++) begin
+    check(register_value(-1, jd_map_global(i, 0)) == jd_map_global(i, 2), $sformatf(
+          "model reset of global %03x differs from the header", jd_map_global(i, 0)));
+  end
+  for (int i = 0; i < jd_map_channel_count(); i++) begin
+    check(register_value(5, jd_map_channel(i, 0)) == jd_map_channel(i, 2), $sformatf(
+          "model reset of channel offset %02x differs from the header", jd_map_channel(i, 0)));
+  end
+  check(jd_map_channel_address(63, 'h3C) == 'h1FFC, "last channel address");
+  check(jd_map_constant(0) == NUM_CHANNELS, "channel count");
+endtask
+
+// Read every register of a few channels and the globals
+task automatic test_reset_values();
+  int channels[6] = '{0, 1, 31, 32, 62, 63};
+  logic [31:0] data;
+  $display("[%0d] reset values", cycle);
+  for (int i = 0; i < jd_map_global_count(); i++) read_register(14'(jd_map_global(i, 0)), data);
+  foreach (channels[k]) begin
+    for (int i = 0; i < jd_map_channel_count(); i++)
+    read_register(channel_address(channels[k], jd_map_channel(i, 0)), data);
+  end
+  for (int c = 0; c < NUM_CHANNELS; c++) schedule_config_read(longint'(cycle) + 2 + c, c, 1'b0);
+  repeat (NUM_CHANNELS + 4) @(posedge clk);
+endtask
+
+// Write ones and zeros to every register of a channel
+task automatic test_access_types();
+  int channels[3] = '{0, 21, 63};
+  logic [31:0] data;
+  foreach (channels[k]) begin
+    $display("[%0d] access types, channel %0d", cycle, channels[k]);
+    for (int i = 0; i < jd_map_global_count(); i++) begin
+      write_register(14'(jd_map_global(i, 0)), 32'hFFFF_FFFF);
+      read_register(14'(jd_map_global(i, 0)), data);
+      write_register(14'(jd_map_global(i, 0)), 32'h0);
+      read_register(14'(jd_map_global(i, 0)), data);
+    end
+    for (int i = 0; i < jd_map_channel_count(); i++) begin
+      logic [13:0] address;
+      address = channel_address(channels[k], jd_map_channel(i, 0));
+      if (jd_map_channel(i, 1) == ACCESS_CTRL) continue;
+      write_register(address, 32'hFFFF_FFFF);
+      read_register(address, data);
+      write_register(address, 32'h0);
+      read_register(address, data);
+      write_register(address, jd_map_channel(i, 2));
+    end
+
+    // Set ENABLE and LOOP_HOLD alone, then disable
+    write_register(channel_address(channels[k], 'h00), 32'h3);
+    read_register(channel_address(channels[k], 'h00), data);
+    read_register(channel_address(channels[k], 'h20), data);
+    write_register(channel_address(channels[k], 'h00), 32'h0);
+    read_register(channel_address(channels[k], 'h00), data);
+    check(data == 32'h600, $sformatf("disable reads CTRL %08x, expected DRAIN and RESTART", data));
+    complete_disable(channels[k]);
+    read_register(channel_address(channels[k], 'h00), data);
+  end
+endtask
+
+// Play the ingress's drain and restart of a disabled channel
+task automatic complete_disable(input int channel);
+  busy_level[channel] = 1'b1;
+  repeat (3) @(posedge clk);
+  schedule_drain_done(longint'(cycle) + 2, channel);
+  repeat (3) @(posedge clk);
+  busy_level[channel] = 1'b0;
+  schedule_clear(longint'(cycle) + 3, channel);
+  repeat (5) @(posedge clk);
+endtask
+
+task automatic test_unmapped();
+  int unsigned addresses[12] = '{
+      'h008,
+      'h00C,
+      'h02C,
+      'h030,
+      'h100,
+      'hFFC,
+      'h040,
+      'h3FC,
+      'h2000,
+      'h2004,
+      'h3FFC,
+      'h2FC0
+  };
+  logic [31:0] data;
+  $display("[%0d] unmapped addresses", cycle);
+  foreach (addresses[i]) begin
+    read_register(14'(addresses[i]), data);
+    write_register(14'(addresses[i]), 32'hFFFF_FFFF);
+    read_register(14'(addresses[i] + 1), data);
+  end
+  read_register(channel_address(0, 'h04), data);
+  read_register(channel_address(63, 'h3C), data);
+endtask
+
+// Write CFG registers with every strobe pattern
+task automatic test_strobes();
+  logic [31:0] data;
+  $display("[%0d] CFG writes with byte strobes", cycle);
+  for (int strobe = 0; strobe < 16; strobe++) begin
+    int channel;
+    int offset;
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    offset  = 'h04 + 4 * $urandom_range(0, 3);
+    write_register(channel_address(channel, offset), $urandom, 4'(strobe));
+    read_register(channel_address(channel, offset), data);
+    write_register(channel_address(channel, 'h3C), $urandom, 4'(strobe));
+    read_register(channel_address(channel, 'h3C), data);
+  end
+  for (int i = 0; i < 200; i++) begin
+    int channel;
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    write_register(channel_address(channel, 'h04 + 4 * $urandom_range(0, 3)), $urandom,
+                   4'($urandom));
+    read_register(channel_address(channel, 'h04 + 4 * $urandom_range(0, 3)), data);
+  end
+endtask
+
+// Commit the shadow of disabled channels through the engine
+task automatic commit_disabled(input int channel);
+  write_register(channel_address(channel, 'h00), 32'h100);
+  while (regs_ingress_commit_pending[channel]) @(posedge clk);
+endtask
+
+// Read the active word at issue, with and without the copy flag
+task automatic test_config_reads();
+  logic [31:0] data;
+  $display("[%0d] configuration reads at issue", cycle);
+  for (int c = 0; c < NUM_CHANNELS; c += 3) commit_disabled(c);
+  for (int i = 0; i < 600; i++) begin
+    schedule_config_read(longint'(cycle) + 2, $urandom_range(0, NUM_CHANNELS - 1), 1'b0);
+    @(posedge clk);
+  end
+  repeat (4) @(posedge clk);
+
+  // Copy the shadow at issue and read the new active word at the next issue
+  $display("[%0d] copy flag at issue", cycle);
+  for (int trial = 0; trial < 12; trial++) begin
+    int channel;
+    longint issue_cycle;
+    channel = 8 + trial;
+    write_register(channel_address(channel, 'h00), 32'h1);
+    write_register(channel_address(channel, 'h08), $urandom);
+    write_register(channel_address(channel, 'h00), 32'h101);
+    busy_level[channel] = 1'b1;
+    schedule_config_read(longint'(cycle) + 2, channel, 1'b0);
+
+    // A CFG write after the COMMIT write is taken by the copy
+    if (trial % 2 == 1) write_register(channel_address(channel, 'h0C), $urandom);
+    issue_cycle = longint'(cycle) + 2 + trial % 3;
+    schedule_config_read(issue_cycle, channel, 1'b1);
+    schedule_config_read(issue_cycle + SPACING, channel, 1'b0);
+    schedule_config_read(issue_cycle + 2 * SPACING, channel, 1'b0);
+    wait_cycle(issue_cycle + 2 * SPACING + 2);
+    busy_level[channel] = 1'b0;
+    read_register(channel_address(channel, 'h00), data);
+    check(!data[8], "COMMIT still set after the copy at issue");
+  end
+endtask
+
+// Calibrate the write cycle and read sample cycle of a host access started after an edge
+task automatic calibrate();
+  logic [31:0] data;
+  longint start;
+  set_host_delays(0, 0);
+  @(posedge clk);
+  start = longint'(cycle);
+  write_register(channel_address(1, 'h3C), 32'h0);
+  write_lag = int'(u_host.write_response_cycle - start);
+  @(posedge clk);
+  start = longint'(cycle);
+  read_register(channel_address(1, 'h3C), data);
+  read_lag = int'(u_host.read_accept_cycle + READ_SAMPLE_DELAY - start);
+  $display("[%0d] host write cycle %0d cycles and read sample %0d cycles after the start", cycle,
+           write_lag, read_lag);
+endtask
+
+// A host CFG or COMMIT write whose write cycle is near the copy cycle of a copy at issue
+task automatic test_copy_against_cfg_write();
+  longint start;
+  longint issue_cycle;
+  int channel;
+  $display("[%0d] host CFG and COMMIT writes against a copy at issue", cycle);
+  channel = 40;
+  write_register(channel_address(channel, 'h00), 32'h1);
+  busy_level[channel] = 1'b1;
+  for (int trial = 0; trial < 28; trial++) begin
+    int offset;
+    bit commit_write;
+    offset = trial % 7 - 3;
+    commit_write = trial >= 14;
+    write_register(channel_address(channel, 'h10), $urandom);
+    write_register(channel_address(channel, 'h00), 32'h101);
+    start = longint'(cycle) + 10;
+    issue_cycle = start + write_lag + offset;
+    schedule_config_read(issue_cycle, channel, 1'b1);
+    schedule_config_read(issue_cycle + SPACING, channel, 1'b0);
+    wait_cycle(start);
+    if (commit_write) begin
+      write_register(channel_address(channel, 'h00), 32'h101);
+      note_offset("COMMIT write against copy", int'(u_host.write_response_cycle - issue_cycle));
+    end else begin
+      write_register(channel_address(channel, 'h10), $urandom, 4'($urandom_range(1, 15)));
+      note_offset("CFG write against copy", int'(u_host.write_response_cycle - issue_cycle));
+    end
+    wait_cycle(issue_cycle + SPACING + 2);
+
+    // Apply a request left pending by a second copy
+    if (regs_ingress_commit_pending[channel]) begin
+      schedule_config_read(longint'(cycle) + 2, channel, 1'b1);
+      schedule_config_read(longint'(cycle) + 2 + SPACING, channel, 1'b0);
+      repeat (SPACING + 4) @(posedge clk);
+    end
+  end
+  busy_level[channel] = 1'b0;
+  require_offsets("CFG write against copy", -2, 2);
+  require_offsets("COMMIT write against copy", -2, 2);
+endtask
+
+// Copy at the channel clear, with and without a pending commit
+task automatic test_clear_copy();
+  logic [31:0] data;
+  longint clear_cycle;
+  $display("[%0d] copy at the channel clear", cycle);
+  for (int trial = 0; trial < 8; trial++) begin
+    int channel;
+    channel = 24 + trial;
+    write_register(channel_address(channel, 'h00), 32'h1);
+    write_register(channel_address(channel, 'h04), $urandom);
+    write_register(channel_address(channel, 'h10), $urandom);
+    if (trial % 2 == 0) write_register(channel_address(channel, 'h00), 32'h101);
+    write_register(channel_address(channel, 'h00), 32'h201);
+    busy_level[channel] = 1'b1;
+    repeat (4) @(posedge clk);
+    busy_level[channel] = 1'b0;
+    clear_cycle = longint'(cycle) + 3;
+    schedule_clear(clear_cycle, channel);
+    schedule_config_read(clear_cycle + 2, channel, 1'b0);
+    schedule_config_read(clear_cycle + 2 + SPACING, channel, 1'b0);
+    if (trial >= 4) schedule_config_read(clear_cycle, (channel + 1) % NUM_CHANNELS, 1'b0);
+    wait_cycle(clear_cycle + SPACING + 4);
+    read_register(channel_address(channel, 'h00), data);
+    read_register(channel_address(channel, 'h20), data);
+  end
+endtask
+
+// Engine copies of disabled channels, held off by busy channels and by the shadow port
+task automatic test_engine_copy();
+  logic [31:0] data;
+  longint start;
+  int channels[6] = '{50, 51, 52, 53, 54, 55};
+  $display("[%0d] engine copies of disabled channels", cycle);
+  foreach (channels[k]) begin
+    write_register(channel_address(channels[k], 'h04), $urandom);
+    write_register(channel_address(channels[k], 'h08), $urandom);
+  end
+
+  // Hold every channel busy, then free them in reverse order
+  foreach (channels[k]) busy_level[channels[k]] = 1'b1;
+  repeat (2) @(posedge clk);
+  foreach (channels[k]) write_register(channel_address(channels[k], 'h00), 32'h100);
+  repeat (20) @(posedge clk);
+  foreach (channels[k]) begin
+    check(regs_ingress_commit_pending[channels[k]], $sformatf(
+          "channel %0d copied by the engine while busy", channels[k]));
+  end
+  for (int k = 5; k >= 0; k--) begin
+    busy_level[channels[k]] = 1'b0;
+    repeat (k % 3) @(posedge clk);
+  end
+  repeat (30) @(posedge clk);
+
+  // Keep the shadow port busy with copies at issue while the engine waits
+  $display("[%0d] engine copies against copies at issue and host CFG reads", cycle);
+  foreach (channels[k]) busy_level[channels[k]] = 1'b1;
+  for (int c = 40; c < 48; c++) begin
+    write_register(channel_address(c, 'h00), 32'h101);
+    busy_level[c] = 1'b1;
+  end
+  foreach (channels[k]) begin
+    write_register(channel_address(channels[k], 'h0C), $urandom);
+    write_register(channel_address(channels[k], 'h00), 32'h100);
+  end
+  start = longint'(cycle) + 4;
+  for (int i = 0; i < 8; i++) schedule_config_read(start + i, 40 + i, 1'b1);
+  wait_cycle(start - 2);
+  foreach (channels[k]) busy_level[channels[k]] = 1'b0;
+  fork
+    for (int i = 0; i < 12; i++) read_register(channel_address(channels[i%6], 'h0C), data);
+  join
+  wait_cycle(start + 30);
+  for (int c = 40; c < 48; c++) busy_level[c] = 1'b0;
+  foreach (channels[k]) begin
+    check(!regs_ingress_commit_pending[channels[k]], $sformatf(
+          "channel %0d not copied by the engine", channels[k]));
+    schedule_config_read(longint'(cycle) + 2 + k, channels[k], 1'b0);
+  end
+  repeat (10) @(posedge clk);
+
+  // Disable under a pending commit, then drain and restart
+  $display("[%0d] disable with a commit pending", cycle);
+  write_register(channel_address(56, 'h00), 32'h1);
+  write_register(channel_address(56, 'h10), $urandom);
+  write_register(channel_address(56, 'h00), 32'h101);
+  write_register(channel_address(56, 'h00), 32'h0);
+  while (regs_ingress_commit_pending[56]) @(posedge clk);
+  complete_disable(56);
+  schedule_config_read(longint'(cycle) + 2, 56, 1'b0);
+  repeat (4) @(posedge clk);
+  read_register(channel_address(56, 'h00), data);
+endtask
+
+// Raise every event, clear them, and drive the interrupt through the mask
+task automatic test_events();
+  logic [31:0] data;
+  pass_t pass;
+  $display("[%0d] events, EVENT_MASK and the interrupt", cycle);
+  for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
+    int channel;
+    channel = 12 + bit_index;
+    pass = quiet_pass(channel, 1'b1);
+    case (bit_index)
+      EVENT_FRAME_LOCK_ACQUIRED: pass.lock_acquired = 1'b1;
+      EVENT_FRAME_LOCK_LOST: pass.lock_lost = 1'b1;
+      EVENT_PHASE_LOCK_LOST: begin
+        pass.lock_event_valid = 1'b1;
+        pass.phase_lock_lost  = 1'b1;
+      end
+      EVENT_SLIP: pass.slip = 1'b1;
+      EVENT_CONSTELLATION_CHANGE: begin
+        pass.verdict_valid = 1'b1;
+        pass.change = 1'b1;
+      end
+      default: begin
+        pass.verdict_valid = 1'b1;
+        pass.ambiguous = 1'b1;
+      end
+    endcase
+    schedule_pass(pass, next_anchor(channel, 0));
+  end
+  settle();
+  for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
+    read_register(channel_address(12 + bit_index, 'h38), data);
+    check(data == (32'd1 << bit_index), $sformatf(
+          "channel %0d EVENT %08x, expected bit %0d", 12 + bit_index, data, bit_index));
+  end
+
+  // Mask in one channel at a time and watch IRQ_STATUS, IRQ_CHANNEL and the pin
+  write_register(14'h014, 32'h1);
+  for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
+    write_register(channel_address(12 + bit_index, 'h3C), 32'h3F & ~(32'd1 << bit_index));
+    read_register(14'h010, data);
+    write_register(channel_address(12 + bit_index, 'h3C), 32'd1 << bit_index);
+    read_register(14'h010, data);
+    read_register(14'h018, data);
+    check(data[12+bit_index], "IRQ_CHANNEL_LO misses a masked-in event");
+    write_register(14'h014, 32'h0);
+    repeat (3) @(posedge clk);
+    write_register(14'h014, 32'h1);
+    write_register(channel_address(12 + bit_index, 'h38), 32'd1 << bit_index);
+    read_register(14'h010, data);
+    write_register(channel_address(12 + bit_index, 'h3C), 32'h0);
+  end
+
+  // Events of a high channel in IRQ_CHANNEL_HI
+  pass = quiet_pass(45, 1'b1);
+  pass.slip = 1'b1;
+  schedule_pass(pass, next_anchor(45, 0));
+  write_register(channel_address(45, 'h3C), 32'h8);
+  settle();
+  read_register(14'h01C, data);
+  check(data == 32'h0000_2000, $sformatf("IRQ_CHANNEL_HI %08x with channel 45 raised", data));
+  write_register(channel_address(45, 'h38), 32'h3F);
+  write_register(channel_address(45, 'h3C), 32'h0);
+  write_register(14'h014, 32'h0);
+endtask
+
+// W1C write of an EVENT bit against a raise of the same bit near its write cycle
+task automatic test_w1c_race();
+  logic [31:0] data;
+  longint start;
+  longint anchor;
+  pass_t pass;
+  int channel;
+  $display("[%0d] W1C write against a raise of the same bit", cycle);
+  channel = 47;
+  set_host_delays(0, 0);
+  for (int trial = 0; trial < 24; trial++) begin
+    int offset;
+    int bit_index;
+    offset = trial % 8 - 4;
+    bit_index = trial % 2 == 0 ? EVENT_SLIP : EVENT_FRAME_LOCK_ACQUIRED;
+
+    // Raise the bit first so that the write has something to clear
+    pass = quiet_pass(channel, 1'b1);
+    pass.slip = 1'b1;
+    pass.lock_acquired = 1'b1;
+    schedule_pass(pass, next_anchor(channel, 0));
+    settle();
+
+    // Write 1 to clear while another pass raises the bit near the write cycle
+    start  = longint'(cycle) + UPDATE_READ_OFFSET + UPDATE_WRITE_DELAY + 10;
+    anchor = start + write_lag + offset - UPDATE_READ_OFFSET - UPDATE_WRITE_DELAY;
+    pass   = quiet_pass(channel, 1'b1);
+    if (bit_index == EVENT_SLIP) pass.slip = 1'b1;
+    else pass.lock_acquired = 1'b1;
+    check(next_anchor(channel, anchor) == anchor, "raise not placed where planned");
+    schedule_pass(pass, anchor);
+    wait_cycle(start);
+    write_register(channel_address(channel, 'h38), 32'd1 << bit_index);
+    note_offset("raise against W1C", int'(update_write_cycle(anchor
+                ) - u_host.write_response_cycle));
+    settle();
+    read_register(channel_address(channel, 'h38), data);
+    write_register(channel_address(channel, 'h38), 32'h3F);
+  end
+  require_offsets("raise against W1C", -2, 1);
+  set_host_delays(2, 2);
+endtask
+
+// Every channel reports in consecutive cycles, each count checked exactly
+task automatic test_counters_all_channels();
+  logic [31:0] data;
+  longint anchor;
+  int symbols[NUM_CHANNELS];
+  int slips[NUM_CHANNELS];
+  int losses[NUM_CHANNELS];
+  int changes[NUM_CHANNELS];
+  int ambiguous[NUM_CHANNELS];
+  int rounds;
+  pass_t pass;
+  $display("[%0d] counters with every channel reporting in consecutive cycles", cycle);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    read_register(channel_address(c, 'h30), data);
+    symbols[c] = int'(data);
+    read_register(channel_address(c, 'h34), data);
+    slips[c]  = int'(data[15:0]);
+    losses[c] = int'(data[31:16]);
+    read_register(channel_address(c, 'h1C), data);
+    changes[c]   = int'(data[15:0]);
+    ambiguous[c] = int'(data[31:16]);
+  end
+  rounds = 40;
+  anchor = longint'(cycle) + 4;
+  for (int round = 0; round < rounds; round++) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      pass = random_pass(c, (round + c) % 3 != 0);
+      check(next_anchor(c, anchor) == anchor, "pass not placed in consecutive cycles");
+      schedule_pass(pass, anchor);
+      anchor++;
+      symbols[c] += pass.strobe;
+      if (pass.strobe) begin
+        slips[c] += pass.slip;
+        losses[c] += pass.lock_lost;
+        changes[c] += pass.change;
+        ambiguous[c] += pass.ambiguous;
+      end
+    end
+    wait_cycle(anchor - 120);
+  end
+  wait_cycle(anchor);
+  settle();
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    read_register(channel_address(c, 'h30), data);
+    check(data == 32'(symbols[c]), $sformatf(
+          "channel %0d SYMBOL_COUNT %0d, counted %0d", c, data, symbols[c]));
+    read_register(channel_address(c, 'h34), data);
+    check(data == {16'(losses[c]), 16'(slips[c])}, $sformatf(
+          "channel %0d LOCK_COUNT %08x, counted %0d losses and %0d slips",
+          c,
+          data,
+          losses[c],
+          slips[c]
+          ));
+    read_register(channel_address(c, 'h1C), data);
+    check(data == {16'(ambiguous[c]), 16'(changes[c])}, $sformatf(
+          "channel %0d CLASS_COUNT %08x, counted %0d ambiguous and %0d changes",
+          c,
+          data,
+          ambiguous[c],
+          changes[c]
+          ));
+    read_register(channel_address(c, 'h14), data);
+    read_register(channel_address(c, 'h18), data);
+    read_register(channel_address(c, 'h20), data);
+    read_register(channel_address(c, 'h24), data);
+    read_register(channel_address(c, 'h28), data);
+    read_register(channel_address(c, 'h38), data);
+    write_register(channel_address(c, 'h38), 32'h3F);
+  end
+endtask
+
+// Host reads of a status word around the cycle of the update that writes it
+task automatic test_status_read_race();
+  logic [31:0] data;
+  longint start;
+  longint anchor;
+  pass_t pass;
+  int channel;
+  $display("[%0d] host reads against the update of the same word", cycle);
+  channel = 33;
+  set_host_delays(0, 0);
+  for (int trial = 0; trial < 30; trial++) begin
+    int offset;
+    int word;
+    offset = trial % 6 - 3;
+    word   = trial / 6;
+    start  = longint'(cycle) + UPDATE_READ_OFFSET + UPDATE_WRITE_DELAY + 10;
+    anchor = start + read_lag - offset - UPDATE_READ_OFFSET - UPDATE_WRITE_DELAY;
+    pass   = random_pass(channel, 1'b1);
+    check(next_anchor(channel, anchor) == anchor, "update not placed where planned");
+    schedule_pass(pass, anchor);
+    wait_cycle(start);
+    case (word)
+      0: read_register(channel_address(channel, 'h2C), data);
+      1: read_register(channel_address(channel, 'h20), data);
+      2: read_register(channel_address(channel, 'h30), data);
+      3: read_register(channel_address(channel, 'h24), data);
+      default: read_register(channel_address(channel, 'h34), data);
+    endcase
+    note_offset("read against update",
+                int'(u_host.read_accept_cycle + READ_SAMPLE_DELAY - update_write_cycle(anchor)));
+    settle();
+  end
+  require_offsets("read against update", -2, 2);
+  set_host_delays(2, 2);
+endtask
+
+// Mirror clear at a channel clear against updates in flight
+task automatic test_mirror_clear_race();
+  logic [31:0] data;
+  longint clear_cycle;
+  pass_t pass;
+  int channel;
+  $display("[%0d] mirror clear against updates in flight", cycle);
+  channel = 34;
+  for (int trial = 0; trial < 16; trial++) begin
+    longint anchor;
+    int offset;
+    offset = trial % 8 - 4;
+    pass   = random_pass(channel, 1'b1);
+    schedule_pass(pass, next_anchor(channel, 0));
+    settle();
+
+    // Clear the channel near the read of a later update
+    anchor = next_anchor(channel, longint'(cycle) + 8);
+    pass   = random_pass(channel, trial % 2 == 0);
+    schedule_pass(pass, anchor);
+    clear_cycle = anchor + UPDATE_READ_OFFSET + offset;
+    write_register(channel_address(channel, 'h00), 32'h201);
+    wait_cycle(clear_cycle - 4);
+    schedule_clear(clear_cycle, channel);
+    note_offset("clear against update read", offset);
+    fork
+      begin
+        for (int k = 0; k < 6; k++) read_register(channel_address(channel, 'h20), data);
+      end
+      begin
+        for (int k = 0; k < 6; k++) schedule_config_read(clear_cycle + 1 + k, channel, 1'b0);
+      end
+    join
+    settle();
+    read_register(channel_address(channel, 'h24), data);
+    read_register(channel_address(channel, 'h28), data);
+    read_register(channel_address(channel, 'h2C), data);
+    pass = quiet_pass(channel, 1'b0);
+    schedule_pass(pass, next_anchor(channel, 0));
+    settle();
+    read_register(channel_address(channel, 'h20), data);
+    read_register(channel_address(channel, 'h2C), data);
+    read_register(channel_address(channel, 'h30), data);
+  end
+  require_offsets("clear against update read", -4, 3);
+endtask
+
+// S-curve clear at LOOP_HOLD 0 to 1 against updates in flight
+task automatic test_scurve_clear_race();
+  logic [31:0] data;
+  longint start;
+  pass_t pass;
+  int channel;
+  $display("[%0d] S-curve clear against updates in flight", cycle);
+  channel = 35;
+  set_host_delays(0, 0);
+  write_register(channel_address(channel, 'h00), 32'h1);
+  for (int trial = 0; trial < 24; trial++) begin
+    longint anchor;
+    int offset;
+    offset = trial % 8 - 5;
+
+    // Accumulate a few errors under LOOP_HOLD
+    write_register(channel_address(channel, 'h00), 32'h3);
+    for (int k = 0; k < 3; k++) begin
+      pass = quiet_pass(channel, 1'b1);
+      pass.loop_hold = 1'b1;
+      schedule_pass(pass, next_anchor(channel, 0));
+    end
+    settle();
+    read_register(channel_address(channel, 'h14), data);
+    write_register(channel_address(channel, 'h00), 32'h1);
+
+    // Write LOOP_HOLD from 0 to 1 near the update of a held pass
+    start = longint'(cycle) + UPDATE_READ_OFFSET + 10;
+    anchor = start + write_lag + offset - UPDATE_READ_OFFSET;
+    pass = quiet_pass(channel, 1'b1);
+    pass.loop_hold = 1'b1;
+    check(next_anchor(channel, anchor) == anchor, "held pass not placed where planned");
+    schedule_pass(pass, anchor);
+    pass.error = phase_error_t'($urandom);
+    schedule_pass(pass, next_anchor(channel, anchor + SPACING));
+    wait_cycle(start);
+    write_register(channel_address(channel, 'h00), 32'h3);
+    note_offset("LOOP_HOLD against update read",
+                int'(anchor + UPDATE_READ_OFFSET - u_host.write_response_cycle));
+    for (int k = 0; k < 4; k++) read_register(channel_address(channel, 'h14), data);
+    settle();
+    read_register(channel_address(channel, 'h14), data);
+    read_register(channel_address(channel, 'h18), data);
+    write_register(channel_address(channel, 'h00), 32'h1);
+  end
+  require_offsets("LOOP_HOLD against update read", -2, 2);
+  set_host_delays(2, 2);
+endtask
+
+// Saturate the lock and classifier counts
+task automatic test_saturation();
+  logic [31:0] data;
+  longint anchor;
+  pass_t pass;
+  $display("[%0d] counter saturation", cycle);
+  anchor = longint'(cycle) + 4;
+  for (int round = 0; round < 65540; round++) begin
+    for (int k = 0; k < 4; k++) begin
+      pass = quiet_pass(60 + k, 1'b1);
+      case (k)
+        0: begin
+          pass.slip = 1'b1;
+          pass.lock_lost = 1'b1;
+        end
+        1: begin
+          pass.verdict_valid = 1'b1;
+          pass.change = 1'b1;
+        end
+        2: begin
+          pass.verdict_valid = 1'b1;
+          pass.ambiguous = 1'b1;
+        end
+        default: ;
+      endcase
+      void'(next_anchor(60 + k, anchor));
+      schedule_pass(pass, anchor);
+      anchor++;
+    end
+    if (round % 16 == 0) wait_cycle(anchor - 100);
+    if (round % 16384 == 0) $display("[%0d] saturation round %0d", cycle, round);
+  end
+  wait_cycle(anchor);
+  settle();
+  read_register(channel_address(60, 'h34), data);
+  check(data == 32'hFFFF_FFFF, $sformatf("LOCK_COUNT %08x after 65540 slips and losses", data));
+  read_register(channel_address(61, 'h1C), data);
+  check(data == 32'h0000_FFFF, $sformatf("CLASS_COUNT %08x after 65540 changes", data));
+  read_register(channel_address(62, 'h1C), data);
+  check(data == 32'hFFFF_0000, $sformatf("CLASS_COUNT %08x after 65540 ambiguous verdicts", data));
+  read_register(channel_address(63, 'h30), data);
+  for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h3F);
+endtask
+
+// Background traffic of passes, samples and configuration reads
+task automatic run_traffic(input int cycles);
+  longint anchor;
+  for (int i = 0; i < cycles && traffic_on; i++) begin
+    int channel;
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    if ($urandom_range(0, 2) != 0) begin
+      anchor = next_anchor(channel, 0);
+      if (anchor < longint'(cycle) + 100) schedule_pass(random_pass(channel, 1'($urandom)), anchor);
+    end
+    if ($urandom_range(0, 3) == 0) schedule_samples(longint'(cycle) + 2, 1'b1, 1'($urandom), 1'b0);
+    @(posedge clk);
+  end
+endtask
+
+task automatic run_host_traffic(input int accesses);
+  logic [31:0] data;
+  for (int i = 0; i < accesses && traffic_on; i++) begin
+    int channel;
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    case ($urandom_range(
+        0, 4
+    ))
+      0: write_register(channel_address(channel, 'h04 + 4 * $urandom_range(0, 3)), $urandom);
+      1: write_register(channel_address(channel, 'h3C), $urandom);
+      default: read_register(channel_address(channel, 4 * $urandom_range(0, 15)), data);
+    endcase
+  end
+endtask
+
+// Read every register of every channel
+task automatic read_everything();
+  logic [31:0] data;
+  for (int i = 0; i < jd_map_global_count(); i++) read_register(14'(jd_map_global(i, 0)), data);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int offset = 0; offset < 'h40; offset += 4)
+    read_register(channel_address(c, offset), data);
+  end
+endtask
+
+// Reset in the middle of the sweep and in traffic after it
+task automatic test_reset_in_traffic();
+  $display("[%0d] reset in traffic", cycle);
+  traffic_on = 1;
+  fork
+    run_traffic(3000);
+    run_host_traffic(400);
+    begin
+      repeat (1500) @(posedge clk);
+      traffic_on = 0;
+      apply_reset(5);
+    end
+  join
+  traffic_on = 0;
+
+  // Reset again in the middle of the sweep
+  $display("[%0d] reset in the middle of the sweep", cycle);
+  @(posedge rst_sync_n);
+  repeat (SWEEP_ROWS / 2) @(posedge clk);
+  apply_reset(4);
+  wait_ready();
+  $display("[%0d] every register after the sweep", cycle);
+  set_host_delays(2, 2);
+  read_everything();
+  for (int c = 0; c < NUM_CHANNELS; c++) schedule_config_read(longint'(cycle) + 2 + c, c, 1'b0);
+  repeat (NUM_CHANNELS + 4) @(posedge clk);
+endtask
+
+task automatic run_tests();
+  apply_reset(4);
+  test_first_cycles(3);
+  test_header();
+  test_reset_values();
+  test_access_types();
+  test_unmapped();
+  test_strobes();
+  test_config_reads();
+  calibrate();
+  test_copy_against_cfg_write();
+  test_clear_copy();
+  test_engine_copy();
+  test_events();
+  test_w1c_race();
+  test_counters_all_channels();
+  test_status_read_race();
+  test_mirror_clear_race();
+  test_scurve_clear_race();
+  test_saturation();
+  test_reset_in_traffic();
+  test_first_after_sweep(7);
+endtask
