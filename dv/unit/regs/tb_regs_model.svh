@@ -129,11 +129,6 @@ bit model_ready;
 longint model_last_write_cycle;
 longint model_last_read_sample;
 
-// Host writes that take effect at the end of their write cycle
-bit shadow_write_now = 0;
-int shadow_write_channel;
-cfg_image_t shadow_write_image;
-
 // Engine copies
 longint engine_copies = 0;
 longint engine_wait[NUM_CHANNELS];
@@ -459,13 +454,7 @@ function automatic void host_write(input logic [13:0] address, input logic [31:0
       image = model_shadow[channel];
       mask = mask & CFG_WRITABLE[(offset>>2)-1];
       image[(offset>>2)-1] = (image[(offset>>2)-1] & ~mask) | (data & mask);
-      if (CFG_WRITE_DELAY == 0) begin
-        record_shadow(channel, image);
-      end else begin
-        shadow_write_now = 1;
-        shadow_write_channel = channel;
-        shadow_write_image = image;
-      end
+      record_shadow(channel, image);
     end
     'h38: begin
       if (strobe[0])
@@ -860,8 +849,6 @@ always @(posedge clk) begin
         mirror_set_cycle[c]   = longint'(cycle) + 1;
       end
     end
-    if (shadow_write_now) record_shadow(shadow_write_channel, shadow_write_image);
-    shadow_write_now = 0;
 
     // Global counters
     for (int i = COUNT_DELAY - 1; i > 0; i--) begin

@@ -13,6 +13,7 @@ typedef struct packed {
   output_status_t hold;
   class_event_t   verdict;
   lock_event_t    lock;
+  logic           retire_channel_valid;
   logic           retire_valid;
   channel_t       retire_channel;
   logic           retire_phase_lock;
@@ -28,7 +29,9 @@ typedef struct packed {
 // One pass with the reports of every unit
 typedef struct packed {
   channel_t                     channel;
+  logic                         drain;
   logic                         strobe;
+  logic                         beat;
   gain_t                        gain;
   logic                         loop_hold;
   phase_error_t                 error;
@@ -142,14 +145,14 @@ function automatic pass_t random_pass(input int channel, input bit strobe);
   pass.gain = gain_t'($urandom);
   pass.error = phase_error_t'($urandom);
   pass.loop_hold = 1'($urandom);
-  pass.freq = $urandom;
+  pass.freq = 32'(signed'(28'($urandom)));
   pass.frame_valid = strobe;
   pass.frame_lock = 1'($urandom);
   pass.rotation = 3'($urandom);
   pass.lock_acquired = $urandom_range(0, 7) == 0;
   pass.lock_lost = $urandom_range(0, 7) == 0;
   pass.slip = $urandom_range(0, 5) == 0;
-  pass.noise = 16'($urandom);
+  pass.noise = 16'(15'($urandom));
   pass.llr_scale = 16'($urandom);
   pass.constellation = constellation_e'($urandom_range(0, 3));
   pass.hold_filled = 1'($urandom);
@@ -160,10 +163,11 @@ function automatic pass_t random_pass(input int channel, input bit strobe);
   pass.lock_event_valid = strobe && $urandom_range(0, 7) == 0;
   pass.phase_lock_lost = pass.lock_event_valid && 1'($urandom);
   pass.phase_lock = 1'($urandom);
+  pass.beat = strobe && $urandom_range(0, 3) != 0;
   return pass;
 endfunction
 
-// Put a pass's reports on the ports at the offsets of their units
+// Put a pass's reports on the ports at the cycles of their units after the issue
 function automatic void schedule_pass(input pass_t pass, input longint anchor);
   int slot;
   int channel;
@@ -179,8 +183,31 @@ function automatic void schedule_pass(input pass_t pass, input longint anchor);
   last_pass_cycle[channel] = anchor;
   passes_scheduled++;
 
+  // Every pass retires, with a beat or without
+  slot = slot_of(anchor + RETIRE_OFFSET);
+  if (stim[slot].retire_channel_valid) $fatal(1, "tb_regs: two passes issued in cycle %0d", anchor);
+  stim[slot].retire_channel_valid = 1'b1;
+  stim[slot].retire_valid = pass.beat;
+  stim[slot].retire_channel = pass.channel;
+  stim[slot].retire_phase_lock = pass.beat && pass.phase_lock;
+  if (pass.beat) begin
+    slot = slot_of(anchor + BEAT_OFFSET);
+    stim[slot].beat_sent = 1'b1;
+  end
+
+  // A drain pass reports only from the hold buffer
+  if (pass.drain) begin
+    slot = slot_of(anchor + OUTPUT_OFFSET);
+    stim[slot].hold = '{
+        valid: 1'b1,
+        channel: pass.channel,
+        constellation: pass.constellation,
+        hold_filled: pass.hold_filled
+    };
+    return;
+  end
+
   slot = slot_of(anchor + AGC_OFFSET);
-  if (stim[slot].agc.valid) $fatal(1, "tb_regs: two passes at anchor %0d", anchor);
   stim[slot].agc = '{valid: 1'b1, channel: pass.channel, gain: pass.gain};
   slot = slot_of(anchor + TIMING_OFFSET);
   stim[slot].timing = '{valid: 1'b1, channel: pass.channel, strobe: pass.strobe};
@@ -194,18 +221,16 @@ function automatic void schedule_pass(input pass_t pass, input longint anchor);
       error: pass.error,
       freq: pass.freq
   };
-  if (pass.frame_valid) begin
-    slot = slot_of(anchor + FRAME_OFFSET);
-    stim[slot].frame = '{
-        valid: 1'b1,
-        channel: pass.channel,
-        frame_lock: pass.frame_lock,
-        rotation: pass.rotation,
-        lock_acquired: pass.lock_acquired,
-        lock_lost: pass.lock_lost,
-        slip: pass.slip
-    };
-  end
+  slot = slot_of(anchor + FRAME_OFFSET);
+  stim[slot].frame = '{
+      valid: 1'b1,
+      channel: pass.channel,
+      frame_lock: pass.frame_lock,
+      rotation: pass.rotation,
+      lock_acquired: pass.lock_acquired,
+      lock_lost: pass.lock_lost,
+      slip: pass.slip
+  };
   if (pass.verdict_valid) begin
     slot = slot_of(anchor + CLASS_OFFSET);
     stim[slot].verdict = '{
@@ -239,11 +264,15 @@ function automatic void schedule_pass(input pass_t pass, input longint anchor);
       constellation: pass.constellation,
       hold_filled: pass.hold_filled
   };
-  slot = slot_of(anchor + RETIRE_OFFSET);
-  stim[slot].retire_valid = 1'b1;
-  stim[slot].retire_channel = pass.channel;
-  stim[slot].retire_phase_lock = pass.phase_lock;
-  stim[slot].beat_sent = 1'b1;
+endfunction
+
+// Drain pass with a random hold buffer report
+function automatic pass_t drain_pass(input int channel);
+  pass_t pass;
+  pass = random_pass(channel, 1'b0);
+  pass.drain = 1'b1;
+  pass.beat = 1'($urandom);
+  return pass;
 endfunction
 
 // Cycle in which a pass of this anchor has its status written

@@ -332,6 +332,33 @@ task automatic calibrate();
            write_lag, read_lag);
 endtask
 
+// Back-to-back host accesses with the ready signals held high
+task automatic test_host_rate();
+  logic [31:0] data;
+  longint write_cycles[$];
+  longint read_cycles[$];
+  $display("[%0d] host access rate", cycle);
+  set_host_delays(0, 0);
+  fork
+    for (int i = 0; i < 8; i++) begin
+      write_register(channel_address(i, 'h3C), 32'(i));
+      write_cycles.push_back(u_host.write_response_cycle);
+    end
+    for (int i = 0; i < 8; i++) begin
+      read_register(channel_address(i, 'h24), data);
+      read_cycles.push_back(u_host.read_accept_cycle);
+    end
+  join
+  for (int i = 1; i < 8; i++) begin
+    check(write_cycles[i] - write_cycles[i-1] == 3, $sformatf(
+          "write cycles %0d and %0d of back-to-back writes", write_cycles[i-1], write_cycles[i]));
+    check(read_cycles[i] - read_cycles[i-1] == 4, $sformatf(
+          "read handshakes %0d and %0d of back-to-back reads", read_cycles[i-1], read_cycles[i]));
+  end
+  for (int i = 0; i < 8; i++) write_register(channel_address(i, 'h3C), 32'h0);
+  set_host_delays(2, 2);
+endtask
+
 // A host CFG or COMMIT write whose write cycle is near the copy cycle of a copy at issue
 task automatic test_copy_against_cfg_write();
   longint start;
@@ -604,6 +631,7 @@ task automatic test_counters_all_channels();
       pass = random_pass(c, (round + c) % 3 != 0);
       check(next_anchor(c, anchor) == anchor, "pass not placed in consecutive cycles");
       schedule_pass(pass, anchor);
+      schedule_samples(anchor, 1'b1, c % 5 == 0, 1'b0);
       anchor++;
       symbols[c] += pass.strobe;
       if (pass.strobe) begin
@@ -617,6 +645,9 @@ task automatic test_counters_all_channels();
   end
   wait_cycle(anchor);
   settle();
+  read_register(14'h020, data);
+  read_register(14'h024, data);
+  read_register(14'h028, data);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     read_register(channel_address(c, 'h30), data);
     check(data == 32'(symbols[c]), $sformatf(
@@ -831,7 +862,9 @@ task automatic run_traffic(input int cycles);
     channel = $urandom_range(0, NUM_CHANNELS - 1);
     if ($urandom_range(0, 2) != 0) begin
       anchor = next_anchor(channel, 0);
-      if (anchor < longint'(cycle) + 100) schedule_pass(random_pass(channel, 1'($urandom)), anchor);
+      if (anchor < longint'(cycle) + 100)
+        schedule_pass($urandom_range(0, 9) == 0 ? drain_pass(channel) : random_pass(
+                      channel, 1'($urandom)), anchor);
     end
     if ($urandom_range(0, 3) == 0) schedule_samples(longint'(cycle) + 2, 1'b1, 1'($urandom), 1'b0);
     @(posedge clk);
@@ -901,6 +934,7 @@ task automatic run_tests();
   test_strobes();
   test_config_reads();
   calibrate();
+  test_host_rate();
   test_copy_against_cfg_write();
   test_clear_copy();
   test_engine_copy();
