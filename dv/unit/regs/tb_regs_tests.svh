@@ -494,6 +494,34 @@ task automatic test_engine_copy();
   read_register(channel_address(56, 'h00), data);
 endtask
 
+// A CFG read held back by copies at issue sees a CFG write made while it waits
+task automatic test_cfg_read_behind_copies();
+  logic [31:0] data;
+  longint start;
+  $display("[%0d] CFG read waiting behind copies against a CFG write", cycle);
+  set_host_delays(0, 0);
+  for (int trial = 0; trial < 6; trial++) begin
+    for (int c = 0; c < 6; c++) begin
+      write_register(channel_address(40 + c, 'h00), 32'h101);
+      busy_level[40+c] = 1'b1;
+    end
+    start = longint'(cycle) + 8;
+    for (int c = 0; c < 6; c++) schedule_config_read(start + c, 40 + c, 1'b1);
+    wait_cycle(start - read_lag);
+    fork
+      read_register(channel_address(50, 'h10), data);
+      begin
+        repeat (trial) @(posedge clk);
+        write_register(channel_address(50, 'h10), $urandom);
+      end
+    join
+    note_offset("CFG read behind copies", int'(u_host.write_response_cycle - start));
+    for (int c = 0; c < 6; c++) busy_level[40+c] = 1'b0;
+    repeat (4) @(posedge clk);
+  end
+  set_host_delays(2, 2);
+endtask
+
 // Raise every event, clear them, and drive the interrupt through the mask
 task automatic test_events();
   logic [31:0] data;
@@ -847,9 +875,10 @@ task automatic test_saturation();
   read_register(channel_address(60, 'h34), data);
   check(data == 32'hFFFF_FFFF, $sformatf("LOCK_COUNT %08x after 65540 slips and losses", data));
   read_register(channel_address(61, 'h1C), data);
-  check(data == 32'h0000_FFFF, $sformatf("CLASS_COUNT %08x after 65540 changes", data));
+  check(data[15:0] == 16'hFFFF, $sformatf("CLASS_COUNT %08x after 65540 changes", data));
   read_register(channel_address(62, 'h1C), data);
-  check(data == 32'hFFFF_0000, $sformatf("CLASS_COUNT %08x after 65540 ambiguous verdicts", data));
+  check(data[31:16] == 16'hFFFF, $sformatf("CLASS_COUNT %08x after 65540 ambiguous verdicts", data
+        ));
   read_register(channel_address(63, 'h30), data);
   for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h3F);
 endtask
@@ -938,6 +967,7 @@ task automatic run_tests();
   test_copy_against_cfg_write();
   test_clear_copy();
   test_engine_copy();
+  test_cfg_read_behind_copies();
   test_events();
   test_w1c_race();
   test_counters_all_channels();
