@@ -190,8 +190,15 @@ module tb_regs;
     run_tests();
     repeat (8) @(posedge clk);
     u_host.summary();
-    $display("tb_regs: %0d host reads compared, %0d configuration words compared", reads_compared,
-             config_reads_compared);
+    $display(
+        "tb_regs: %0d host reads and %0d configuration words compared, %0d passes, %0d updates, %0d engine copies",
+        reads_compared, config_reads_compared, passes_scheduled, updates_applied, engine_copies);
+
+    // Fail a run that compared too little to mean anything
+    check(reads_compared >= 2500 && config_reads_compared >= 800,
+          "fewer host reads or configuration words compared than the tests make");
+    check(updates_applied >= 262_000 && engine_copies >= 20,
+          "fewer status updates or engine copies than the tests make");
     if (errors == 0 && u_host.errors == 0) begin
       $display("TEST PASSED");
     end else begin
