@@ -66,7 +66,7 @@ function automatic void require_offsets(input string name, input int low, input 
   end
 endfunction
 
-// Reset, hold the bus through the sweep and access every port at its first cycle
+// Assert rst_n and drop the accesses and reports in flight
 task automatic apply_reset(input int length);
   u_host.cancel();
   clear_schedule();
@@ -83,8 +83,8 @@ task automatic wait_ready();
     @(posedge clk);
 endtask
 
-// Present a write and a read in the first cycle after reset and after the sweep
-task automatic test_first_cycles(input int pass_channel);
+// Present a write and a read in the first cycle after reset
+task automatic test_first_cycles();
   logic [31:0] data;
   logic [1:0] write_response;
   logic [1:0] read_response;
@@ -285,7 +285,10 @@ task automatic test_config_reads();
   $display("[%0d] configuration reads at issue", cycle);
   for (int c = 0; c < NUM_CHANNELS; c += 3) commit_disabled(c);
   for (int i = 0; i < 600; i++) begin
-    schedule_config_read(longint'(cycle) + 2, $urandom_range(0, NUM_CHANNELS - 1), 1'b0);
+    int channel;
+    if (i % NUM_CHANNELS == 0) channel = $urandom_range(0, NUM_CHANNELS - 1);
+    channel = (channel + 37) % NUM_CHANNELS;
+    schedule_config_read(longint'(cycle) + 2, channel, 1'b0);
     @(posedge clk);
   end
   repeat (4) @(posedge clk);
@@ -300,11 +303,13 @@ task automatic test_config_reads();
     write_register(channel_address(channel, 'h08), $urandom);
     write_register(channel_address(channel, 'h00), 32'h101);
     busy_level[channel] = 1'b1;
-    schedule_config_read(longint'(cycle) + 2, channel, 1'b0);
+    issue_cycle = longint'(cycle) + 2;
+    schedule_config_read(issue_cycle, channel, 1'b0);
 
     // A CFG write after the COMMIT write is taken by the copy
     if (trial % 2 == 1) write_register(channel_address(channel, 'h0C), $urandom);
-    issue_cycle = longint'(cycle) + 2 + trial % 3;
+    issue_cycle = issue_cycle + SPACING + trial % 3;
+    if (issue_cycle < longint'(cycle) + 2) issue_cycle = longint'(cycle) + 2;
     schedule_config_read(issue_cycle, channel, 1'b1);
     schedule_config_read(issue_cycle + SPACING, channel, 1'b0);
     schedule_config_read(issue_cycle + 2 * SPACING, channel, 1'b0);
@@ -500,7 +505,7 @@ task automatic test_cfg_read_behind_copies();
   longint start;
   $display("[%0d] CFG read waiting behind copies against a CFG write", cycle);
   set_host_delays(0, 0);
-  for (int trial = 0; trial < 6; trial++) begin
+  for (int trial = 0; trial < 9; trial++) begin
     for (int c = 0; c < 6; c++) begin
       write_register(channel_address(40 + c, 'h00), 32'h101);
       busy_level[40+c] = 1'b1;
@@ -519,6 +524,7 @@ task automatic test_cfg_read_behind_copies();
     for (int c = 0; c < 6; c++) busy_level[40+c] = 1'b0;
     repeat (4) @(posedge clk);
   end
+  require_offsets("CFG read behind copies", 1, 9);
   set_host_delays(2, 2);
 endtask
 
@@ -955,7 +961,7 @@ endtask
 
 task automatic run_tests();
   apply_reset(4);
-  test_first_cycles(3);
+  test_first_cycles();
   test_header();
   test_reset_values();
   test_access_types();
