@@ -84,7 +84,11 @@ module tb_regs;
 
   always #1 clk = ~clk;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  // Publish the cycle number at the falling edge, so that every process woken by a rising
+  // edge reads the number of the cycle that this edge ends, in both simulators
+  int unsigned rising_edges = 0;
+  always @(posedge clk) rising_edges <= rising_edges + 1;
+  always @(negedge clk) cycle <= rising_edges;
 
   tb_axil_if u_host (.clk(clk));
 

@@ -139,13 +139,15 @@ end
 // Draw a pass with random reports
 function automatic pass_t random_pass(input int channel, input bit strobe);
   pass_t pass;
+  logic [27:0] freq;
   pass = '0;
   pass.channel = channel_t'(channel);
   pass.strobe = strobe;
   pass.gain = gain_t'($urandom);
   pass.error = phase_error_t'($urandom);
   pass.loop_hold = 1'($urandom);
-  pass.freq = 32'(signed'(28'($urandom)));
+  freq = 28'($urandom);
+  pass.freq = {{4{freq[27]}}, freq};
   pass.frame_valid = strobe;
   pass.frame_lock = 1'($urandom);
   pass.rotation = 3'($urandom);

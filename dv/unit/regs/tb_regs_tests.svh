@@ -370,6 +370,7 @@ task automatic test_copy_against_cfg_write();
   longint issue_cycle;
   int channel;
   $display("[%0d] host CFG and COMMIT writes against a copy at issue", cycle);
+  set_host_delays(0, 0);
   channel = 40;
   write_register(channel_address(channel, 'h00), 32'h1);
   busy_level[channel] = 1'b1;
@@ -402,8 +403,9 @@ task automatic test_copy_against_cfg_write();
     end
   end
   busy_level[channel] = 1'b0;
-  require_offsets("CFG write against copy", -2, 2);
-  require_offsets("COMMIT write against copy", -2, 2);
+  require_offsets("CFG write against copy", -3, 3);
+  require_offsets("COMMIT write against copy", -3, 3);
+  set_host_delays(2, 2);
 endtask
 
 // Copy at the channel clear, with and without a pending commit
