@@ -5,50 +5,51 @@ interface tb_axil_if (
   import tb_axil_host_pkg::*;
 
   // Bus
-  logic            [ADDRESS_WIDTH-1:0] awaddr;
-  logic            [              2:0] awprot;
-  logic                                awvalid;
-  logic                                awready;
-  logic            [             31:0] wdata;
-  logic            [              3:0] wstrb;
-  logic                                wvalid;
-  logic                                wready;
-  logic            [              1:0] bresp;
-  logic                                bvalid;
-  logic                                bready;
-  logic            [ADDRESS_WIDTH-1:0] araddr;
-  logic            [              2:0] arprot;
-  logic                                arvalid;
-  logic                                arready;
-  logic            [             31:0] rdata;
-  logic            [              1:0] rresp;
-  logic                                rvalid;
-  logic                                rready;
+  logic [ADDRESS_WIDTH-1:0] awaddr;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [ADDRESS_WIDTH-1:0] araddr;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
 
   // Settings
-  int                                  valid_delay_max = 0;
-  int                                  ready_delay_max = 0;
-  bit                                  random_prot = 0;
-  bit                                  verbose = 0;
-  int                                  log_file = 0;
+  int valid_delay_max = 0;
+  int ready_delay_max = 0;
+  bit random_prot = 0;
+  bit verbose = 0;
+  int log_file = 0;
 
   // Results
-  int                                  writes = 0;
-  int                                  reads = 0;
-  int                                  errors = 0;
+  int writes = 0;
+  int reads = 0;
+  int errors = 0;
+
   // Cycles of the last access: the later of the AW and W handshakes, the
   // first with BVALID, the AR handshake and the first with RVALID
-  longint                              write_accept_cycle = 0;
-  longint                              write_response_cycle = 0;
-  longint                              read_accept_cycle = 0;
-  longint                              read_data_cycle = 0;
+  longint write_accept_cycle = 0;
+  longint write_response_cycle = 0;
+  longint read_accept_cycle = 0;
+  longint read_data_cycle = 0;
 
-  longint unsigned                     random_state = seed_state(1);
-  longint                              cycle = 0;
-  longint                              rising_edges = 0;
-  int                                  generation = 0;
-  bit                                  write_busy = 0;
-  bit                                  read_busy = 0;
+  bit [63:0] random_state = seed_state(1);
+  longint cycle = 0;
+  longint rising_edges = 0;
+  int generation = 0;
+  bit write_busy = 0;
+  bit read_busy = 0;
 
   // Publish the edge count at the falling edge, so that a task woken by a
   // rising edge reads a settled number whatever the order of the processes
