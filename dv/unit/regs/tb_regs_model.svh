@@ -47,12 +47,8 @@ typedef struct packed {
 
 // Host read waiting for its data
 typedef struct packed {
-  logic        valid;
   logic [13:0] address;
   longint      accept_cycle;
-  logic        ready;
-  logic [31:0] data;
-  logic [1:0]  response;
 } host_read_t;
 
 // Host read returned, to be compared once the shadow port use is known
@@ -126,8 +122,6 @@ bit model_in_reset = 1;
 bit reset_seen = 0;
 longint release_cycle = 0;
 bit model_ready;
-longint model_last_write_cycle;
-longint model_last_read_sample;
 
 // Engine copies
 longint engine_copies = 0;
@@ -138,7 +132,6 @@ int engine_wait_limit = 200;
 int reads_compared = 0;
 int config_reads_compared = 0;
 int updates_applied = 0;
-bit model_checks_on = 1;
 
 function automatic chan_config_t image_config(input cfg_image_t image);
   chan_config_t value;
@@ -645,30 +638,27 @@ always @(posedge clk) begin
       check(aw_held && w_held, "write response without address and data");
       host_write(aw_address, w_data, w_strobe);
       aw_held = 0;
-      w_held = 0;
-      model_last_write_cycle = longint'(cycle);
+      w_held  = 0;
     end
 
-    // Ready after the sweep
+    // Compare the ready outputs, controls and COMMIT bits of this cycle
     if (longint'(cycle) - release_cycle >= READY_FIRST_CYCLE) model_ready = 1;
-    if (model_checks_on) begin
-      if (regs_ingress_ready !== model_ready)
-        fail($sformatf(
-             "regs_ingress_ready %0d in cycle %0d after the reset release, expected %0d",
-             regs_ingress_ready,
-             longint'(cycle) - release_cycle,
-             model_ready
-             ));
-      if (!model_ready && (dmd_host_awready || dmd_host_wready || dmd_host_arready))
-        fail($sformatf(
-             "AXI4-Lite ready in cycle %0d after the reset release, before the sweep ends",
-             longint'(cycle) - release_cycle
-             ));
-      check_outputs();
-      check_commit();
-    end
+    if (regs_ingress_ready !== model_ready)
+      fail($sformatf(
+           "regs_ingress_ready %0d in cycle %0d after the reset release, expected %0d",
+           regs_ingress_ready,
+           longint'(cycle) - release_cycle,
+           model_ready
+           ));
+    if (!model_ready && (dmd_host_awready || dmd_host_wready || dmd_host_arready))
+      fail($sformatf(
+           "AXI4-Lite ready in cycle %0d after the reset release, before the sweep ends",
+           longint'(cycle) - release_cycle
+           ));
+    check_outputs();
+    check_commit();
 
-    // Word of the configuration read of the previous cycle
+    // Compare the word of last cycle's configuration read
     if (config_expected_valid) begin
       config_reads_compared++;
       if (regs_ingress_config !== config_expected)
@@ -681,14 +671,14 @@ always @(posedge clk) begin
       config_expected_valid = 0;
     end
 
-    // Active RAM writes of copies
+    // Land the active RAM writes of copies
     slot = int'(cycle % BUCKETS);
     if (active_write_cycle[slot] == longint'(cycle)) begin
       model_active[active_write_channel[slot]] = active_write_image[slot];
       active_write_cycle[slot] = -1;
     end
 
-    // Configuration read at issue
+    // Take the configuration read at issue
     copy_channel = -1;
     if (ingress_regs_config_read.valid) begin
       channel = int'(ingress_regs_config_read.channel);
@@ -704,7 +694,7 @@ always @(posedge clk) begin
       end
     end
 
-    // Channel clear with its copy
+    // Copy at a channel clear
     if (ingress_ctx_clear.valid) begin
       channel = int'(ingress_ctx_clear.channel);
       mirror_set[channel] = 1'b1;
@@ -714,7 +704,7 @@ always @(posedge clk) begin
       end
     end
 
-    // Engine copy of the lowest waiting disabled channel
+    // Copy the lowest waiting disabled channel
     if (copy_channel < 0) begin
       for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
         if (model_commit[c] && !model_enable[c] && !ingress_regs_busy[c]) copy_channel = c;
@@ -727,7 +717,7 @@ always @(posedge clk) begin
       copy_cleared[copy_channel] = 1'b1;
     end
 
-    // Host read sampled in this cycle
+    // Sample the host read of this read cycle
     if (ar_pending && longint'(cycle) == read_now.accept_cycle + READ_SAMPLE_DELAY) begin
       read_sampled = 1;
       if (!address_mapped(read_now.address, channel, offset)) begin
@@ -787,7 +777,7 @@ always @(posedge clk) begin
       store_pass(pass);
     end
 
-    // Status update reads
+    // Read the row of this cycle's update
     pass = aligned[cycle%BUCKETS];
     if (pass.valid && pass.read_cycle == longint'(cycle)) begin
       channel = int'(pass.channel);
@@ -811,7 +801,7 @@ always @(posedge clk) begin
       aligned[cycle%BUCKETS].valid = 1'b0;
     end
 
-    // Interrupt registers follow EVENT and EVENT_MASK of this cycle
+    // Register the interrupt flags from EVENT and EVENT_MASK
     model_irq_pin = model_irq_enable && model_irq_status;
     model_irq_status = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -819,14 +809,14 @@ always @(posedge clk) begin
       if (model_irq_channels[c]) model_irq_status = 1;
     end
 
-    // Command completions, and COMMIT cleared at the end of every copy cycle
+    // Complete commands and clear COMMIT after each copy cycle
     if (ingress_regs_drain_done_valid) model_drain[ingress_regs_drain_done_channel] = 0;
     if (ingress_ctx_clear.valid) model_restart[ingress_ctx_clear.channel] = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (copy_cleared[c]) model_commit[c] = 0;
     end
 
-    // Status writes at the end of their write cycle
+    // Write the row of this cycle's update
     update = updates[cycle%BUCKETS];
     for (int c = 0; c < NUM_CHANNELS; c++) raised_last_edge[c] = '0;
     if (update.valid && update.write_cycle == longint'(cycle)) begin
@@ -842,7 +832,7 @@ always @(posedge clk) begin
       updates_applied++;
     end
 
-    // Clear bits set in this cycle win over the clear of an update
+    // Set the clear bits, which win over an update's release
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (mirror_set[c]) begin
         model_mirror_clear[c] = 1;
@@ -850,7 +840,7 @@ always @(posedge clk) begin
       end
     end
 
-    // Global counters
+    // Count samples and beats
     for (int i = COUNT_DELAY - 1; i > 0; i--) begin
       count_line_accepted[i] = count_line_accepted[i-1];
       count_line_discarded[i] = count_line_discarded[i-1];
@@ -864,7 +854,7 @@ always @(posedge clk) begin
       model_discards += 32'd1;
     model_outputs += 32'(count_line_beats[COUNT_DELAY-1]);
 
-    // Engine copies must come while the channel waits
+    // Watch for an engine copy that never comes
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (model_commit[c] && !model_enable[c] && !ingress_regs_busy[c]) begin
         engine_wait[c]++;
@@ -875,7 +865,7 @@ always @(posedge clk) begin
       end
     end
 
-    // Host bus handshakes of this cycle
+    // Follow the host handshakes
     monitor_host();
     compare_config_reads();
   end
