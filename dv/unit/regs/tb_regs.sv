@@ -25,6 +25,7 @@ module tb_regs;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic rst_sync_n;
+  logic ctx_ready = 1'b1;
   int unsigned cycle = 0;
   int errors = 0;
   int error_limit = 40;

@@ -147,6 +147,49 @@ task automatic test_first_after_sweep(input int channel);
   check(data == {16'h0, pass.gain}, "first pass after the sweep not in GAIN");
 endtask
 
+// Hold the context store's ready low past the sweep and keep the host port closed
+task automatic test_context_ready();
+  logic [31:0] data;
+  logic [1:0] write_response;
+  logic [1:0] read_response;
+  longint ready_cycle;
+  longint first_open;
+  $display("[%0d] host port closed until the context store is ready", cycle);
+  first_open = -1;
+  ctx_ready  = 1'b0;
+  apply_reset(4);
+  set_host_delays(0, 0);
+  @(posedge rst_sync_n);
+  repeat (2) @(negedge clk);
+  ready_cycle = release_cycle + READY_FIRST_CYCLE + 40;
+  fork
+    u_host.write(channel_address(9, 'h3C), 32'h0000_0021, write_response);
+    u_host.read(channel_address(9, 'h08), data, read_response);
+    begin
+      while (longint'(cycle) < ready_cycle - 1) begin
+        @(posedge clk);
+        if ((dmd_host_awready || dmd_host_wready || dmd_host_arready) && first_open < 0)
+          first_open = longint'(cycle);
+      end
+      ctx_ready <= 1'b1;
+    end
+  join
+  check(first_open < 0, $sformatf(
+        "host port open in cycle %0d after the reset release with the context store not ready",
+        first_open - release_cycle
+        ));
+  check(
+      u_host.write_accept_cycle >= ready_cycle && u_host.write_accept_cycle <= ready_cycle + 2
+          && u_host.read_accept_cycle >= ready_cycle && u_host.read_accept_cycle <= ready_cycle + 2,
+      $sformatf(
+      "accesses accepted in cycles %0d and %0d, the context store ready from cycle %0d",
+      u_host.write_accept_cycle,
+      u_host.read_accept_cycle,
+      ready_cycle
+      ));
+  set_host_delays(2, 2);
+endtask
+
 // Compare the software header with the register tables
 task automatic test_header();
   $display("[%0d] header against the register tables", cycle);
@@ -985,4 +1028,5 @@ task automatic run_tests();
   test_saturation();
   test_reset_in_traffic();
   test_first_after_sweep(7);
+  test_context_ready();
 endtask
