@@ -49,12 +49,14 @@ typedef struct packed {
 typedef struct packed {
   logic [13:0] address;
   longint      accept_cycle;
+  longint      valid_cycle;
 } host_read_t;
 
 // Host read returned, to be compared once the shadow port use is known
 typedef struct packed {
   logic [13:0] address;
   longint      accept_cycle;
+  longint      valid_cycle;
   longint      data_cycle;
   logic [31:0] data;
 } config_host_read_t;
@@ -100,6 +102,8 @@ bit shadow_port_busy[longint];
 // Host bus monitor
 bit aw_held;
 logic [13:0] aw_address;
+longint aw_cycle;
+longint w_cycle;
 bit w_held;
 logic [31:0] w_data;
 logic [3:0] w_strobe;
@@ -107,7 +111,6 @@ bit b_waiting;
 logic [1:0] expected_bresp;
 bit ar_pending;
 host_read_t read_now;
-bit read_sampled;
 logic [31:0] read_expected;
 logic [1:0] read_expected_response;
 config_host_read_t config_reads[$];
@@ -401,7 +404,6 @@ function automatic void model_reset();
   b_waiting = 0;
   ar_pending = 0;
   read_now = '0;
-  read_sampled = 0;
   config_expected_valid = 0;
   model_ready = 0;
 endfunction
@@ -522,12 +524,14 @@ function automatic void monitor_host();
     check(!aw_held, "second write address accepted while one is held");
     aw_held = 1;
     aw_address = host_dmd_awaddr;
+    aw_cycle = longint'(cycle);
   end
   if (host_dmd_wvalid && dmd_host_wready) begin
     check(!w_held, "second write data accepted while one is held");
     w_held   = 1;
     w_data   = host_dmd_wdata;
     w_strobe = host_dmd_wstrb;
+    w_cycle  = longint'(cycle);
   end
   if (dmd_host_bvalid) begin
     b_waiting = !host_dmd_bready;
@@ -544,16 +548,23 @@ function automatic void monitor_host();
   end else begin
     b_waiting = 0;
   end
+  if (dmd_host_rvalid && ar_pending && read_now.valid_cycle < 0)
+    read_now.valid_cycle = longint'(cycle);
   if (dmd_host_rvalid && host_dmd_rready) begin
     check(ar_pending, "read data without a read address");
     if (address_mapped(read_now.address, channel, offset) && config_offset(channel, offset)) begin
       check(dmd_host_rresp === RESP_OKAY, $sformatf(
             "read of %04x answered %s", read_now.address, response_name(dmd_host_rresp)));
       config_reads.push_back('{address: read_now.address, accept_cycle: read_now.accept_cycle,
-                             data_cycle: longint'(cycle), data: dmd_host_rdata});
+                             valid_cycle: read_now.valid_cycle, data_cycle: longint'(cycle),
+                             data: dmd_host_rdata});
     end else begin
-      check(read_sampled, $sformatf(
-            "read of %04x returned before its sample cycle", read_now.address));
+      check(read_now.valid_cycle == read_now.accept_cycle + READ_SAMPLE_DELAY + 2, $sformatf(
+            "read of %04x accepted in cycle %0d has RVALID from cycle %0d",
+            read_now.address,
+            read_now.accept_cycle,
+            read_now.valid_cycle
+            ));
       reads_compared++;
       if (dmd_host_rdata !== read_expected || dmd_host_rresp !== read_expected_response)
         fail($sformatf(
@@ -575,9 +586,9 @@ function automatic void monitor_host();
   if (host_dmd_arvalid && dmd_host_arready) begin
     check(!ar_pending, "second read address accepted while one is waiting");
     ar_pending = 1;
-    read_sampled = 0;
     read_now.address = host_dmd_araddr;
     read_now.accept_cycle = longint'(cycle);
+    read_now.valid_cycle = -1;
   end
 endfunction
 
@@ -595,6 +606,12 @@ function automatic void compare_config_reads();
     while (shadow_port_busy.exists(sample_cycle)) sample_cycle++;
     image = shadow_at(channel, sample_cycle);
     reads_compared++;
+    check(entry.valid_cycle == sample_cycle + 2, $sformatf(
+          "read of %04x performed in cycle %0d has RVALID from cycle %0d",
+          entry.address,
+          sample_cycle,
+          entry.valid_cycle
+          ));
     if (entry.data !== image[(offset>>2)-1])
       fail($sformatf(
            "read of %04x accepted in cycle %0d gave %08x, expected %08x (shadow in cycle %0d)",
@@ -636,6 +653,12 @@ always @(posedge clk) begin
     // Perform the write whose response rises in this cycle
     if (dmd_host_bvalid && !b_waiting) begin
       check(aw_held && w_held, "write response without address and data");
+      check(longint'(cycle) == (aw_cycle > w_cycle ? aw_cycle : w_cycle) + 2, $sformatf(
+            "write with handshakes in cycles %0d and %0d has BVALID from cycle %0d",
+            aw_cycle,
+            w_cycle,
+            cycle
+            ));
       host_write(aw_address, w_data, w_strobe);
       aw_held = 0;
       w_held  = 0;
@@ -719,7 +742,6 @@ always @(posedge clk) begin
 
     // Sample the host read of this read cycle
     if (ar_pending && longint'(cycle) == read_now.accept_cycle + READ_SAMPLE_DELAY) begin
-      read_sampled = 1;
       if (!address_mapped(read_now.address, channel, offset)) begin
         read_expected = 32'h0;
         read_expected_response = RESP_SLVERR;
