@@ -966,6 +966,154 @@ task automatic run_host_traffic(input int accesses);
   end
 endtask
 
+// Play the ingress for the random mix: passes with configuration reads and
+// copies, drains and clears, on the first MIX_CHANNELS channels
+localparam int MIX_CHANNELS = 16;
+longint mix_busy_until[MIX_CHANNELS];
+longint mix_clear_until[MIX_CHANNELS];
+bit mix_draining[MIX_CHANNELS];
+bit mix_clear_cycles[longint];
+int mix_counts[4];
+
+task automatic run_ingress_mix(input int cycles);
+  longint now;
+  longint action_cycle;
+  longint anchor;
+  int channel;
+  pass_t pass;
+  for (int c = 0; c < MIX_CHANNELS; c++) begin
+    mix_busy_until[c] = 0;
+    mix_clear_until[c] = 0;
+    mix_draining[c] = 0;
+  end
+  mix_clear_cycles.delete();
+  for (int i = 0; i < cycles && traffic_on; i++) begin
+    @(posedge clk);
+    now = longint'(cycle);
+    action_cycle = now + 3;
+
+    // Release the busy flags whose samples have issued or whose drain is done
+    for (int c = 0; c < MIX_CHANNELS; c++) begin
+      if (mix_busy_until[c] != 0 && mix_busy_until[c] <= now) begin
+        busy_level[c] = 1'b0;
+        mix_busy_until[c] = 0;
+        mix_draining[c] = 0;
+      end
+    end
+
+    // Clear a restarting channel once its passes have retired
+    channel = $urandom_range(0, MIX_CHANNELS - 1);
+    if (regs_ingress_restart_busy[channel] && !regs_ingress_drain_busy[channel]
+        && mix_busy_until[channel] == 0 && mix_clear_until[channel] <= now
+        && last_pass_cycle[channel] + RETIRE_OFFSET + 4 < action_cycle
+        && !copy_read_at(
+            action_cycle
+        )) begin
+      schedule_clear(action_cycle, channel);
+      mix_clear_cycles[action_cycle] = 1;
+      mix_clear_until[channel] = action_cycle + 1;
+      mix_counts[0]++;
+      continue;
+    end
+
+    // Drain a channel unless an engine copy of it is pending
+    if (regs_ingress_drain_busy[channel] && mix_busy_until[channel] == 0
+        && mix_clear_until[channel] <= now
+        && !(regs_ingress_commit_pending[channel] && !regs_ingress_enable[channel])) begin
+      busy_level[channel]   = 1'b1;
+      mix_draining[channel] = 1;
+      for (int k = 0; k < 2; k++) begin
+        anchor = next_anchor(channel, action_cycle + 1);
+        schedule_config_read(anchor - 1, channel, 1'b0);
+        schedule_pass(drain_pass(channel), anchor);
+      end
+      schedule_drain_done(anchor + 1, channel);
+      mix_busy_until[channel] = anchor + 3;
+      mix_counts[1]++;
+      continue;
+    end
+
+    // Issue a sample of an enabled channel, with the copy when COMMIT is set
+    if (regs_ingress_enable[channel] && mix_busy_until[channel] == 0
+        && mix_clear_until[channel] <= now && $urandom_range(
+            0, 1
+        ) == 0) begin
+      bit copy;
+      anchor = next_anchor(channel, action_cycle + 1);
+      copy = regs_ingress_commit_pending[channel] && $urandom_range(0, 2) == 0 &&
+          !mix_clear_cycles.exists(anchor - 1);
+      busy_level[channel] = 1'b1;
+      schedule_config_read(anchor - 1, channel, copy);
+      pass = $urandom_range(0, 5) == 0 ? random_pass(channel, 1'b1) :
+          quiet_pass(channel, 1'($urandom));
+      schedule_pass(pass, anchor);
+      if ($urandom_range(0, 3) == 0) schedule_samples(anchor - 2, 1'b1, 1'b0, 1'b0);
+      mix_busy_until[channel] = anchor + 1;
+      mix_counts[copy?3 : 2]++;
+    end
+  end
+endtask
+
+// Copy-flagged configuration read scheduled for a cycle
+function automatic bit copy_read_at(input longint at_cycle);
+  int slot;
+  slot = int'(at_cycle % STIM_SLOTS);
+  return stim_cycle[slot] == at_cycle && stim[slot].config_read.valid && stim[slot].config_read.copy;
+endfunction
+
+// Random host accesses to the channels of the mix
+task automatic run_host_mix(input int accesses);
+  logic [31:0] data;
+  for (int i = 0; i < accesses && traffic_on; i++) begin
+    int channel;
+    channel = $urandom_range(0, MIX_CHANNELS - 1);
+    case ($urandom_range(
+        0, 9
+    ))
+      0: write_register(channel_address(channel, 'h00), 32'h1 | ($urandom & 32'h702));
+      1: write_register(channel_address(channel, 'h00), $urandom & 32'h703);
+      2:
+      write_register(channel_address(channel, 'h04 + 4 * $urandom_range(0, 3)), $urandom,
+                     4'($urandom));
+      3: write_register(channel_address(channel, 'h38), $urandom);
+      4: write_register(channel_address(channel, 'h3C), $urandom);
+      5: write_register(14'h014, $urandom);
+      default: begin
+        if ($urandom_range(0, 4) == 0) read_register(14'h010 + 14'(4 * $urandom_range(0, 6)), data);
+        else read_register(channel_address(channel, 4 * $urandom_range(0, 15)), data);
+      end
+    endcase
+  end
+endtask
+
+// Mix host accesses, passes, copies, drains and clears on a few channels
+task automatic test_random_mix(input int cycles);
+  logic [31:0] data;
+  $display("[%0d] random mix on %0d channels", cycle, MIX_CHANNELS);
+  foreach (mix_counts[i]) mix_counts[i] = 0;
+  set_host_delays(2, 2);
+  traffic_on = 1;
+  fork
+    run_ingress_mix(cycles);
+    begin
+      run_host_mix(cycles / 6);
+      traffic_on = 0;
+    end
+  join
+  traffic_on = 0;
+  settle();
+  for (int c = 0; c < MIX_CHANNELS; c++) busy_level[c] = 1'b0;
+  repeat (8) @(posedge clk);
+  for (int c = 0; c < MIX_CHANNELS; c++) begin
+    for (int offset = 0; offset < 'h40; offset += 4)
+    read_register(channel_address(c, offset), data);
+  end
+  $display("[%0d] random mix: %0d clears, %0d drains, %0d passes, %0d copies at issue", cycle,
+           mix_counts[0], mix_counts[1], mix_counts[2], mix_counts[3]);
+  check(mix_counts[0] >= 5 && mix_counts[1] >= 5 && mix_counts[3] >= 5,
+        "the random mix made too few clears, drains or copies at issue");
+endtask
+
 // Read every register of every channel
 task automatic read_everything();
   logic [31:0] data;
@@ -1026,6 +1174,7 @@ task automatic run_tests();
   test_mirror_clear_race();
   test_scurve_clear_race();
   test_saturation();
+  test_random_mix(30000);
   test_reset_in_traffic();
   test_first_after_sweep(7);
   test_context_ready();

@@ -23,5 +23,7 @@ localparam int BEAT_OFFSET = 64;
 localparam int UPDATE_READ_OFFSET = RETIRE_OFFSET;
 localparam int UPDATE_WRITE_DELAY = 2;
 
-// Global counters include a port pulse from the second cycle after it
-localparam int COUNT_DELAY = 2;
+// Global counters include a port pulse from the cycle after it. The egress
+// registers its beat pulse and OUTPUT_COUNT includes a beat from the second
+// cycle after its handshake, which leaves one cycle to the register block.
+localparam int COUNT_DELAY = 1;
