@@ -838,6 +838,33 @@ task automatic test_mirror_clear_race();
     read_register(channel_address(channel, 'h30), data);
   end
   require_offsets("clear against update read", -4, 3);
+
+  // Clear again while an update that saw the first clear is in flight
+  $display("[%0d] second mirror clear while the first is being released", cycle);
+  for (int trial = 0; trial < 6; trial++) begin
+    longint anchor;
+    longint first_clear;
+    int offset;
+    offset = trial % 3;
+    write_register(channel_address(channel, 'h00), 32'h201);
+    first_clear = longint'(cycle) + 3;
+    schedule_clear(first_clear, channel);
+    anchor = next_anchor(channel, first_clear + 2);
+    schedule_pass(random_pass(channel, 1'b1), anchor);
+    wait_cycle(first_clear + 1);
+    write_register(channel_address(channel, 'h00), 32'h201);
+    wait_cycle(anchor + UPDATE_READ_OFFSET + offset - 3);
+    schedule_clear(anchor + UPDATE_READ_OFFSET + offset, channel);
+    note_offset("second clear against update read", offset);
+    settle();
+    read_register(channel_address(channel, 'h20), data);
+    read_register(channel_address(channel, 'h24), data);
+    schedule_pass(quiet_pass(channel, 1'b1), next_anchor(channel, 0));
+    settle();
+    read_register(channel_address(channel, 'h20), data);
+    read_register(channel_address(channel, 'h28), data);
+  end
+  require_offsets("second clear against update read", 0, 2);
 endtask
 
 // S-curve clear at LOOP_HOLD 0 to 1 against updates in flight
@@ -886,6 +913,36 @@ task automatic test_scurve_clear_race();
     write_register(channel_address(channel, 'h00), 32'h1);
   end
   require_offsets("LOOP_HOLD against update read", -2, 2);
+
+  // Write LOOP_HOLD 0 to 1 again while an update that saw the first write is in flight
+  $display("[%0d] second LOOP_HOLD write while the first clear is being released", cycle);
+  for (int trial = 0; trial < 6; trial++) begin
+    longint anchor;
+    int offset;
+    offset = 1 + trial % 3;
+    start = longint'(cycle) + UPDATE_READ_OFFSET + 10;
+    anchor = start + 3 * write_lag - offset - UPDATE_READ_OFFSET;
+    pass = quiet_pass(channel, 1'b1);
+    pass.loop_hold = 1'b1;
+    check(next_anchor(channel, anchor) == anchor, "held pass not placed where planned");
+    schedule_pass(pass, anchor);
+    wait_cycle(start);
+    write_register(channel_address(channel, 'h00), 32'h3);
+    write_register(channel_address(channel, 'h00), 32'h1);
+    write_register(channel_address(channel, 'h00), 32'h3);
+    note_offset("second LOOP_HOLD against update read",
+                int'(u_host.write_response_cycle - anchor - UPDATE_READ_OFFSET));
+    settle();
+    read_register(channel_address(channel, 'h14), data);
+    read_register(channel_address(channel, 'h18), data);
+    pass.error = phase_error_t'($urandom);
+    schedule_pass(pass, next_anchor(channel, 0));
+    settle();
+    read_register(channel_address(channel, 'h14), data);
+    read_register(channel_address(channel, 'h18), data);
+    write_register(channel_address(channel, 'h00), 32'h1);
+  end
+  require_offsets("second LOOP_HOLD against update read", 1, 3);
   set_host_delays(2, 2);
 endtask
 
