@@ -122,7 +122,7 @@ module tb_regs;
   jd_regs u_dut (
       .clk                            (clk),
       .rst_n                          (rst_sync_n),
-      .ctx_regs_ready                 (1'b1),
+      .ctx_regs_ready                 (ctx_ready),
       .host_dmd_awaddr                (host_dmd_awaddr),
       .host_dmd_awprot                (host_dmd_awprot),
       .host_dmd_awvalid               (host_dmd_awvalid),
