@@ -840,14 +840,15 @@ class ChannelModel:
         phase_lock = self.lock.locked
         error = blind_error(rotated_i, rotated_q, config, flags, phase_lock)
         derotator_write_error(self.derotator, count, error)
-        blind_lock_update(self.lock, error, count, config, flags, loop_hold)
+        lock_event = blind_lock_update(self.lock, error, count, config, flags, loop_hold)
 
         # Power for gain control and the output section
         power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)
         agc_power(self.agc, power, sample_count, config)
         record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
                   "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
-                  "class_event": class_event}
+                  "class_event": class_event, "lock_event": lock_event, "frame_events": events,
+                  "slip": slip}
         return commit_apply, record
 
     def note_verdict(self, event):
