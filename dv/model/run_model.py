@@ -1,5 +1,6 @@
 # Model run from the testbench logs
 import argparse
+import bisect
 import os
 import sys
 
@@ -17,9 +18,17 @@ CFG_RESET = {CFG_MODE: 0x00000621, CFG_PHASE_LOOP: 0x00002E26, CFG_TIMING_LOOP: 
              CFG_GAIN: 0x02001000}
 CFG_MASK = {CFG_MODE: 0x00013F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0x0000FFFF,
             CFG_GAIN: 0x07FFFFFF}
+STATUS = 0x20
+CLASS_COUNT = 0x1C
+LOCK_COUNT = 0x34
 EVENT = 0x38
+EVENT_FRAME_ACQUIRED = 0x01
+EVENT_FRAME_LOST = 0x02
+EVENT_PHASE_LOST = 0x04
+EVENT_SLIP = 0x08
 EVENT_CHANGE = 0x10
 EVENT_AMBIGUITY = 0x20
+EVENT_BITS = 0x3F
 
 # A write logged at cycle c is in force from cycle c + 2, and a sample logged
 # at cycle c is looked up in cycle c + 1, so the sample sees the write when
@@ -36,6 +45,33 @@ REPORT_LATEST = REPORT_EARLIEST + 160
 # arriving two cycles before the write cycle or later keeps its bit.
 W1C_WRITE_CYCLE = 1
 W1C_KEEPS = -2
+
+# Issue cycle of a sample that meets an empty queue and a free channel
+ISSUE_EARLIEST = 3
+MIN_SPACING = 4
+
+# Edge at which a report changes the registers, counted from the issue cycle
+# of its pass. The frame sync reports at Y14 and the lock detector at Y15,
+# Y0 is 18 cycles after issue, and a report is registered in the cycle after
+# it arrives. A read logged at cycle r samples the registers in cycle r + 1,
+# so it sees the changes at edges up to r. A W1C write logged at cycle h has
+# its write cycle at h + 2 and clears at edge h + 1, and a report whose change
+# falls on that edge or later keeps its bit.
+REPORT_EDGE = {"frame": 33, "lock": 34, "class": 33}
+W1C_CLEAR_EDGE = 1
+
+# A phase detector report is added to the S-curve registers by an update that
+# reads the sum in one cycle and writes it at the end of another, both counted
+# from the issue cycle. LOOP_HOLD written from 0 to 1 with write cycle W,
+# logged at W - 2, makes both read zero from W on, and drops the error of an
+# update whose read cycle is before W.
+SCURVE_READ_CYCLE = 33
+SCURVE_WRITE_EDGE = 33
+SCURVE_CLEAR_CYCLE = 2
+
+# Without the issue cycle, a report's edge is known only up to the wait of a
+# full ingress queue.
+QUEUE_WAIT_LIMIT = 160
 
 # A phase detector report reaches SCURVE_SUM well within this many cycles of
 # the sample's handshake, including the wait of a full ingress queue.
@@ -179,6 +215,10 @@ class Channel:
         self.last_sample = -SCURVE_QUIET
         self.class_events = []
         self.event_clears = []
+        self.reports = []
+        self.w1c_edges = []
+        self.scurve_reports = []
+        self.scurve_clears = []
 
     def class_event_bits(self):
         """EVENT bits 4 and 5 once idle, and the mask of the bits the logs
@@ -201,6 +241,65 @@ class Channel:
         mask = (EVENT_CHANGE | EVENT_AMBIGUITY) & ~(unknown & ~value)
         return value, mask
 
+    def add_report(self, low, high, events=0, slips=0, losses=0, changes=0, ambiguous=0):
+        """A status report whose register change falls between two edges."""
+        self.reports.append((low, high, events, slips, losses, changes, ambiguous))
+
+    def event_word(self, edge=None):
+        """EVENT after an edge (after every report when None), and the mask
+        of the bits that the logs decide."""
+        value = 0
+        undecided = 0
+        for low, high, events, *_ in self.reports:
+            if edge is not None and low > edge:
+                continue
+            for bit in range(6):
+                if not events >> bit & 1:
+                    continue
+                clears = [w for w, data in self.w1c_edges
+                          if data >> bit & 1 and (edge is None or w <= edge)]
+                counted = edge is None or high <= edge
+                if any(w > high for w in clears):
+                    continue
+                if counted and not any(w > low for w in clears):
+                    value |= 1 << bit
+                else:
+                    undecided |= 1 << bit
+        return value, EVENT_BITS & ~(undecided & ~value)
+
+    def counts(self, edge=None):
+        """Slips, frame lock losses, changes and ambiguous verdicts counted
+        by an edge, and whether the logs decide them."""
+        totals = [0, 0, 0, 0]
+        decided = True
+        for low, high, _, *steps in self.reports:
+            if edge is None or high <= edge:
+                totals = [t + s for t, s in zip(totals, steps)]
+            elif low <= edge and any(steps):
+                decided = False
+        return [min(t, 0xFFFF) for t in totals], decided
+
+    def scurve_words(self, edge):
+        """SCURVE_SUM and SCURVE_COUNT seen by a read in the cycle after an
+        edge, or None where the logs do not decide them."""
+        clears = [c for c in self.scurve_clears if c <= edge + 1]
+        last = clears[-1] if clears else None
+        total = 0
+        count = 0
+        for read_low, read_high, write_low, write_high, error in self.scurve_reports:
+            if write_low > edge:
+                continue
+            if write_high > edge:
+                return None
+            if last is not None:
+                if read_high < last:
+                    continue
+                if read_low < last:
+                    return None
+            total += error
+            count += 1
+        return total & 0xFFFFFFFF, count & 0xFFFFFFFF
+
     def shadow_config(self):
         return bx.Config(self.shadow[CFG_MODE], self.shadow[CFG_PHASE_LOOP],
                          self.shadow[CFG_TIMING_LOOP], self.shadow[CFG_GAIN])
@@ -210,6 +309,41 @@ class Channel:
         if flags["frame_lock"] != self.last_frame_lock:
             self.lock_changes.append((cycle, flags["frame_lock"]))
             self.last_frame_lock = flags["frame_lock"]
+
+
+def issue_cycles(inputs, resets):
+    """Issue cycle of every sample by its handshake cycle, from the queue
+    rules of the ingress: the oldest queued sample whose channel was not
+    issued in the previous three cycles, from the third cycle after its
+    handshake on. It takes every logged sample as queued, no drain pass and
+    free credits, which holds for a run with a ready sink and no discards."""
+    issue = {}
+    lows = sorted(low for low, _ in resets)
+    queue = []
+    last = {}
+    cycle = None
+    position = 0
+    while position < len(inputs) or queue:
+        if not queue:
+            cycle = max(cycle or 0, inputs[position][0] + ISSUE_EARLIEST)
+        while position < len(inputs) and inputs[position][0] + ISSUE_EARLIEST <= cycle:
+            queue.append((inputs[position][0], inputs[position][1]))
+            position += 1
+
+        # A reset between two cycles loses the queue
+        epoch = bisect.bisect_right(lows, cycle)
+        if queue and bisect.bisect_right(lows, queue[0][0]) != epoch:
+            queue = [entry for entry in queue if bisect.bisect_right(lows, entry[0]) == epoch]
+            last = {}
+            continue
+        for index, (handshake, channel) in enumerate(queue):
+            if cycle - last.get(channel, -MIN_SPACING) >= MIN_SPACING:
+                issue[handshake] = cycle
+                last[channel] = cycle
+                del queue[index]
+                break
+        cycle += 1
+    return issue
 
 
 class Runner:
@@ -230,6 +364,15 @@ class Runner:
             raise ModelError("meta.txt: reset_cycles has an odd number of edges")
         self.resets = list(zip(resets[0::2], resets[1::2]))
 
+        # Issue cycles are exact only where the run declares a ready sink
+        self.exact = meta.get("status_reads") == "exact"
+        self.epoch_exact = self.exact
+        self.issue = {}
+        if self.exact:
+            self.issue = issue_cycles([row for row in inputs if row[1] < bx.NUM_CHANNELS],
+                                      self.resets)
+        self.status_reads = []
+
     def block(self, channel, reason):
         text = f"unpredictable {channel.number} {len(channel.beats)} epoch {self.epoch}: {reason}"
         if text not in self.blocked:
@@ -243,6 +386,7 @@ class Runner:
         offset = address & 0x3F
         if offset == EVENT:
             channel.event_clears.append((cycle, data))
+            channel.w1c_edges.append((cycle + W1C_CLEAR_EDGE, data & EVENT_BITS))
             return
         if offset in CFG_RESET:
             channel.shadow[offset] = data & CFG_MASK[offset]
@@ -263,6 +407,7 @@ class Runner:
             channel.scurve_count = 0
             channel.scurve_pilots = 0
             channel.scurve_known = channel.last_sample + SCURVE_QUIET <= cycle
+            channel.scurve_clears.append(cycle + SCURVE_CLEAR_CYCLE)
         channel.loop_hold = hold
         if data & (1 << 9):
             channel.restart = 1
@@ -292,6 +437,7 @@ class Runner:
             channel.commit_trace = None
 
     def run_drain(self, channel, cycle):
+        self.epoch_exact = False
         config = channel.active
         for _ in range(bx.HOLD_DEPTH):
             beat = channel.model.drain_pass(config)
@@ -302,13 +448,21 @@ class Runner:
     def read(self, cycle, address, data):
         """A read of CTRL that shows RESTART or DRAIN clear proves that the
         clear or the drain has completed. A read of the S-curve registers is
-        compared once the channel has been quiet long enough."""
+        compared once the channel has been quiet long enough, and a read of
+        LOCK_COUNT, CLASS_COUNT or EVENT wherever the logs decide it."""
+        if 0x1000 <= address < 0x2000 and (address & 0x3F) in (LOCK_COUNT, CLASS_COUNT, EVENT):
+            self.predict_read(cycle, self.channels[(address - 0x1000) >> 6], address & 0x3F, data)
         if 0x1000 <= address < 0x2000 and (address & 0x3F) in (SCURVE_SUM, SCURVE_COUNT):
             channel = self.channels[(address - 0x1000) >> 6]
             offset = address & 0x3F
             model = channel.scurve_sum if offset == SCURVE_SUM else channel.scurve_count
             name = "SCURVE_SUM" if offset == SCURVE_SUM else "SCURVE_COUNT"
             comparable = channel.scurve_known and channel.last_sample + SCURVE_QUIET <= cycle
+            words = channel.scurve_words(cycle)
+            self.status_reads.append({"cycle": cycle, "channel": channel.number, "name": name,
+                                      "seen": data,
+                                      "expected": 0 if words is None else words[offset == SCURVE_COUNT],
+                                      "mask": 0 if words is None else 0xFFFFFFFF})
             self.scurve_reads.append({"cycle": cycle, "channel": channel.number, "name": name,
                                       "seen": data, "model": channel.scurve_sum,
                                       "model_count": channel.scurve_count,
@@ -320,6 +474,21 @@ class Runner:
                 channel.drain = 0
             if channel.restart and not (data >> 9) & 1 and not channel.drain:
                 self.clear(channel, cycle)
+
+    def predict_read(self, cycle, channel, offset, data):
+        """Register value that a read logged at a cycle must return."""
+        (slips, losses, changes, ambiguous), decided = channel.counts(cycle)
+        if offset == EVENT:
+            expected, mask = channel.event_word(cycle)
+            name = "EVENT"
+        elif offset == LOCK_COUNT:
+            expected, mask = losses << 16 | slips, 0xFFFFFFFF if decided else 0
+            name = "LOCK_COUNT"
+        else:
+            expected, mask = ambiguous << 16 | changes, 0xFFFFFFFF if decided else 0
+            name = "CLASS_COUNT"
+        self.status_reads.append({"cycle": cycle, "channel": channel.number, "name": name,
+                                  "seen": data, "expected": expected, "mask": mask})
 
     def clear(self, channel, cycle):
         if channel.commit:
@@ -348,9 +517,11 @@ class Runner:
                 self.block(channel, f"sample at cycle {cycle} while a drain or restart may "
                                     f"have completed, hold samples until CTRL reads them clear")
             self.counters["DISCARD_COUNT"] += 1
+            self.epoch_exact = False
             return
         if not channel.enable:
             self.counters["DISCARD_COUNT"] += 1
+            self.epoch_exact = False
             return
         channel.last_sample = cycle
         config = channel.active
@@ -365,6 +536,7 @@ class Runner:
         beats, apply_count, record = channel.model.sample_pass(data, channel.sample_count, config,
                                                                channel.loop_hold, commit_pending)
         if record is not None:
+            self.note_reports(channel, cycle, record)
             channel.note_flags(cycle, record["flags"])
             if record["class_event"] is not None:
                 self.note_verdict(channel, cycle, record["class_event"])
@@ -383,6 +555,39 @@ class Runner:
         for beat in beats:
             self.emit(channel, beat)
 
+    def note_reports(self, channel, cycle, record):
+        """Keep the event and counter reports of a symbol pass with the edges
+        at which they can change the registers."""
+        issue = self.issue.get(cycle) if self.epoch_exact else None
+        if issue is None:
+            issue_range = (cycle + ISSUE_EARLIEST, cycle + ISSUE_EARLIEST + QUEUE_WAIT_LIMIT)
+        else:
+            issue_range = (issue, issue)
+
+        def edges(kind):
+            return issue_range[0] + REPORT_EDGE[kind], issue_range[1] + REPORT_EDGE[kind]
+
+        if channel.loop_hold:
+            channel.scurve_reports.append((issue_range[0] + SCURVE_READ_CYCLE,
+                                           issue_range[1] + SCURVE_READ_CYCLE,
+                                           issue_range[0] + SCURVE_WRITE_EDGE,
+                                           issue_range[1] + SCURVE_WRITE_EDGE, record["error"]))
+        events = record["frame_events"]
+        bits = ((EVENT_FRAME_ACQUIRED if events["lock_acquired"] else 0)
+                | (EVENT_FRAME_LOST if events["lock_lost"] else 0)
+                | (EVENT_SLIP if record["slip"] else 0))
+        if bits:
+            channel.add_report(*edges("frame"), events=bits, slips=int(bool(record["slip"])),
+                               losses=int(events["lock_lost"]))
+        if record["lock_event"] == "lost":
+            channel.add_report(*edges("lock"), events=EVENT_PHASE_LOST)
+        verdict = record["class_event"]
+        if verdict is not None:
+            bits = ((EVENT_CHANGE if verdict["change"] else 0)
+                    | (EVENT_AMBIGUITY if verdict["ambiguous"] else 0))
+            channel.add_report(*edges("class"), events=bits, changes=int(bool(verdict["change"])),
+                               ambiguous=int(bool(verdict["ambiguous"])))
+
     def note_verdict(self, channel, cycle, event):
         bits = (EVENT_CHANGE if event["change"] else 0) | (EVENT_AMBIGUITY if event["ambiguous"] else 0)
         channel.class_events.append((cycle, bits))
@@ -396,6 +601,7 @@ class Runner:
 
     def reset(self):
         self.epoch += 1
+        self.epoch_exact = self.exact
         for channel in self.channels:
             channel.model = bx.ChannelModel(channel.number)
             channel.reset_registers()
@@ -470,6 +676,50 @@ def check_scurve_reads(runner):
     return failures
 
 
+def check_status_reads(runner):
+    """Compare the LOCK_COUNT, CLASS_COUNT, EVENT and S-curve reads of a run
+    whose issue cycles are exact, under the mask of the bits the logs decide."""
+    if not runner.exact:
+        return 0
+    failures = 0
+    checked = 0
+    for read in runner.status_reads:
+        if read["mask"] == 0:
+            continue
+        checked += 1
+        if (read["seen"] ^ read["expected"]) & read["mask"]:
+            failures += 1
+            if failures <= 30:
+                log(f"run_model: case: channel {read['channel']}, {read['name']} read at cycle "
+                    f"{read['cycle']}: expected {read['expected']:08x} under mask "
+                    f"{read['mask']:08x}, seen {read['seen']:08x}")
+    log(f"run_model: {checked} of {len(runner.status_reads)} LOCK_COUNT, CLASS_COUNT, EVENT and "
+        f"S-curve reads compared, {failures} differ")
+    if checked == 0:
+        log("run_model: FAILED: the run declares exact status reads, but none was compared")
+        return 1
+    return failures
+
+
+def report_boundaries(runner):
+    """Count the host writes that fall within two cycles of the rule's
+    boundary, which tells how closely a run met its updates."""
+    if not runner.exact:
+        return
+    w1c = 0
+    holds = 0
+    for channel in runner.channels:
+        for edge, data in channel.w1c_edges:
+            w1c += any(abs(low - edge) <= 2 for low, high, events, *_ in channel.reports
+                       if low == high and events & data)
+        for clear in channel.scurve_clears:
+            holds += any(abs(read_low - clear) <= 2
+                         for read_low, read_high, *_ in channel.scurve_reports
+                         if read_low == read_high)
+    log(f"run_model: {w1c} W1C writes of EVENT and {holds} LOOP_HOLD clears within two cycles "
+        f"of an update")
+
+
 def write_outputs(runner, run_dir):
     with open(os.path.join(run_dir, "expected.log"), "w") as handle:
         handle.write("# expected beats: channel epoch index tdata tuser, written by dv/model/run_model.py\n")
@@ -486,8 +736,6 @@ def write_outputs(runner, run_dir):
             handle.write(f"{name} {value & 0xFFFFFFFF:08x}\n")
         for channel in runner.channels:
             model = channel.model
-            if not model.symbol_total:
-                continue
             base = 0x1000 + 0x40 * channel.number
             handle.write(f"{base + 0x30:04x} SYMBOL_COUNT {channel.number} "
                          f"{model.symbol_total & 0xFFFFFFFF:08x}\n")
@@ -501,6 +749,8 @@ def write_outputs(runner, run_dir):
             handle.write(f"{base + 0x1c:04x} CLASS_COUNT {channel.number} {model.class_count():08x}\n")
             value, mask = channel.class_event_bits()
             handle.write(f"{base + EVENT:04x} EVENT_CLASS {channel.number} {value:08x} {mask:08x}\n")
+            value, mask = channel.event_word()
+            handle.write(f"{base + EVENT:04x} EVENT {channel.number} {value:08x} {mask:08x}\n")
     with open(os.path.join(run_dir, "verdicts.log"), "w") as handle:
         handle.write("# classifier verdicts: channel epoch symbol cycle constellation ambiguous change "
                      "E0..E3 Q0..Q3, written by dv/model/run_model.py\n")
@@ -531,6 +781,18 @@ def main():
         log(f"run_model: {text}")
     report_commits(runner, args.run_dir)
     failures = check_scurve_reads(runner)
+    failures += check_status_reads(runner)
+    report_boundaries(runner)
+    for channel in runner.channels:
+        (slips, losses, changes, ambiguous), _ = channel.counts()
+        model = channel.model
+        if (slips, losses, changes, ambiguous) != (min(model.slips, 0xFFFF),
+                                                   min(model.lock_losses, 0xFFFF),
+                                                   min(model.class_changes, 0xFFFF),
+                                                   min(model.class_ambiguous, 0xFFFF)):
+            log(f"run_model: FAILED: channel {channel.number}: the reports count "
+                f"{slips} {losses} {changes} {ambiguous}, the channel model disagrees")
+            failures += 1
     if os.path.exists(os.path.join(args.run_dir, "scurve.txt")):
         try:
             failures += scurve.check_windows(args.run_dir, runner.scurve_reads,
