@@ -213,6 +213,10 @@ module tb_top;
   longint cycle = 0;
   longint reset_cycles[$];
 
+  // Set by a scenario whose sink is always ready and which drains no channel, so the model
+  // can place every status report in its cycle
+  bit status_reads_exact = 0;
+
   // Channel state seen by the testbench
   bit enabled[NUM_CHANNELS];
   bit ever_enabled[NUM_CHANNELS];
@@ -309,7 +313,11 @@ module tb_top;
 
   // Commit a channel's configuration while disabled, then enable it
   task automatic start_channel(input int channel, input int mode, input int hierarchical_on);
-    write_register(channel_address(channel, CFG_MODE_OFFSET), mode_word(mode, hierarchical_on));
+    start_channel_word(channel, mode_word(mode, hierarchical_on));
+  endtask
+
+  task automatic start_channel_word(input int channel, input logic [31:0] mode_value);
+    write_register(channel_address(channel, CFG_MODE_OFFSET), mode_value);
     write_register(channel_address(channel, CFG_GAIN_OFFSET), 32'h0200_0000 | 32'(initial_gain));
     write_register(channel_address(channel, CTRL_OFFSET), CTRL_COMMIT);
     write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE);
@@ -955,6 +963,7 @@ module tb_top;
     $fdisplay(meta, "reset_cycles=%s", reset_text());
     $fdisplay(meta, "input_beats=%0d", u_channelizer.accepted_total);
     $fdisplay(meta, "output_beats=%0d", beats_total);
+    if (status_reads_exact) $fdisplay(meta, "status_reads=exact");
     $fclose(meta);
   endtask
 
