@@ -841,6 +841,7 @@ endtask
 `include "tb_top_scurve.svh"
 `include "tb_top_commit.svh"
 `include "tb_top_blind.svh"
+`include "tb_top_status.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -868,6 +869,9 @@ task automatic run_scenario();
     "blind_cycle": scenario_blind_cycle();
     "blind_ambiguous": scenario_blind_ambiguous();
     "blind_isolation": scenario_blind_isolation();
+    "together": scenario_together();
+    "collide": scenario_collide();
+    "reset_sweep": scenario_reset_sweep();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
