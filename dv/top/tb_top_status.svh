@@ -163,12 +163,29 @@ bit collide_slip_seen[NUM_CHANNELS];
 int collide_straddled = 0;
 bit collide_reading = 0;
 
-// Sample count of channel 0 at which the sweeps of a frame start. A symbol peaks PULSE_SPAN
-// symbols after the plant's sample of its index, so the slip updates of pilot 32 land about 90
-// cycles after this count on channel 0 and one cycle later on each further channel.
+// Cycles from a sample's handshake to the read cycle and to the write cycle of its status update,
+// with an idle queue
+localparam int COLLIDE_UPDATE_READ = 36;
+localparam int COLLIDE_UPDATE_WRITE = 36;
+
+// Channel 0's sample with the slip report of pilot 32 arrives about 62 cycles after the count of
+// collide_landing, as seen in the first runs of this case. The sweeps start 98 cycles before its
+// update.
+localparam int COLLIDE_SAMPLE_AFTER_COUNT = 62;
+localparam int COLLIDE_LEAD_CYCLES = 98;
+
+// Sample count of channel 0 near pilot 32 of a frame. A symbol peaks PULSE_SPAN symbols after the
+// plant's sample of its index.
 function automatic longint collide_landing(input int frame);
   return 2 * (symbol_at(u_channelizer.carriers[0], frame, 32) - PULSE_SPAN) + 1;
 endfunction
+
+// Wait until the sweeps of a frame start, the updates of channels 0, 4, ... then following one a
+// cycle
+task automatic collide_wait_landing(input int frame);
+  wait_samples(0, collide_landing(frame));
+  wait_cycles(COLLIDE_SAMPLE_AFTER_COUNT + COLLIDE_UPDATE_WRITE - COLLIDE_LEAD_CYCLES);
+endtask
 
 // Channel whose update lands k-th. The schedule takes the channels in the order of their first
 // due slot (channel mod 4), so channels 0, 4, ..., 60 land first, then 1, 5, ..., 61.
@@ -218,7 +235,7 @@ endtask
 // Back-to-back reads of LOCK_COUNT and EVENT across the landing of every channel's slip
 task automatic collide_reads(input int frame);
   int straddled_before;
-  wait_samples(0, collide_landing(frame));
+  collide_wait_landing(frame);
   straddled_before = collide_straddled;
   collide_reading  = 1;
   fork
@@ -237,7 +254,7 @@ task automatic collide_w1c(input int frame, input int shift);
   wait_samples(0, collide_landing(frame) - 600);
   for (int c = 0; c < NUM_CHANNELS; c++)
     write_register(channel_address(c, EVENT_OFFSET), EVENT_ALL);
-  wait_samples(0, collide_landing(frame));
+  collide_wait_landing(frame);
   wait_cycles(shift);
   collide_reading = 1;
   fork
@@ -272,9 +289,6 @@ task automatic collide_w1c(input int frame, input int shift);
   if (first_cleared <= 0)
     fail($sformatf("frame %0d: the W1C sweep does not straddle the updates", frame));
 endtask
-
-// Cycles from a sample's handshake to the read cycle of its update, with an idle queue
-localparam int COLLIDE_UPDATE_READ = 36;
 
 // Wait for the handshake of a sample of one channel, returning its cycle
 task automatic collide_wait_sample(input int channel, output longint handshake);
