@@ -259,6 +259,33 @@ Scenarios
        the loss on a silenced pilot block
      - every commit bit-exact with the model, frame lock seen in the probe
        trial, COMMIT read at the end of each trial where the rule fixes it
+   * - ``top_slip_together``, ``top_cut_together``
+     - all 64 channels at 6.25 Msample/s with frames and symbols aligned
+       (QPSK, 8PSK, hierarchical 16-QAM and blind), a quarter-turn slip at
+       one transmitted symbol, or a payload at 0 dB followed by a silenced
+       pilot block with a frame miss limit of one, so the 64 updates fall in
+       consecutive cycles
+     - one slip or one frame lock loss on every announced channel, and
+       STATUS, SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, EVENT, SNR, FREQ and
+       GAIN of every channel equal to the model once idle
+   * - ``top_status_collide``
+     - as ``top_slip_together`` with four slips a frame apart: reads of
+       LOCK_COUNT and EVENT back to back across the first landing, W1C
+       writes of the slip bit swept across the next three at three shifts,
+       and LOOP_HOLD written from 0 to 1 at nine offsets from an S-curve
+       update of each channel
+     - LOCK_COUNT never goes back or skips, the slip bit is kept on the
+       channels written before their update and cleared on the others,
+       every read of LOCK_COUNT, CLASS_COUNT, EVENT, SCURVE_SUM and
+       SCURVE_COUNT equal to the model in its read cycle
+   * - ``top_reset_sweep``
+     - eight channels reset in traffic three times, once again in the middle
+       of the initialization sweep, with a write, a read and a sample offered
+       from cycle 0 of the sweep count or from cycle 64
+     - first handshakes in cycle 64 on AW, W and AR and in cycle 65 on the
+       sample input, CFG, STATUS and LOCK_COUNT as the sweep leaves them,
+       the write read back, counts and registers after the last reset equal
+       to the model
 
 The blind scenarios are listed under `Blind channels`_. Every scenario is
 also compared bit-exactly with the model. The isolation check compares the two
