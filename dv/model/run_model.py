@@ -36,9 +36,9 @@ EVENT_BITS = 0x3F
 WRITE_TO_SAMPLE = 1
 
 # A class event reaches the registers within these bounds of the handshake of
-# the verdict's sample (issue after 3, gain control 6, timing 12, frame sync
-# 14), the upper one allowing for a full ingress queue.
-REPORT_EARLIEST = 35
+# the verdict's sample (issue after 3, the update written at the end of the
+# 63rd cycle after issue), the upper one allowing for a full ingress queue.
+REPORT_EARLIEST = 65
 REPORT_LATEST = REPORT_EARLIEST + 160
 
 # A W1C write logged at cycle c has its write cycle at c + 1. A report
@@ -51,13 +51,13 @@ ISSUE_EARLIEST = 3
 MIN_SPACING = 4
 
 # Edge at which a report changes the registers, counted from the issue cycle
-# of its pass. The frame sync reports at Y14 and the lock detector at Y15,
-# Y0 is 18 cycles after issue, and a report is registered in the cycle after
-# it arrives. A read logged at cycle r samples the registers in cycle r + 1,
-# so it sees the changes at edges up to r. A W1C write logged at cycle h has
-# its write cycle at h + 2 and clears at edge h + 1, and a report whose change
-# falls on that edge or later keeps its bit.
-REPORT_EDGE = {"frame": 33, "lock": 34, "class": 33}
+# of its pass. Every report of a pass is applied by one update, which reads
+# the status word when the pass retires, 61 cycles after issue, and writes it
+# at the end of the 63rd. A read logged at cycle r has its read cycle at
+# r + 1, so it sees the changes at edges up to r. A W1C write logged at cycle
+# h has its write cycle at h + 2 and clears at edge h + 1, and a report whose
+# change falls on that edge or later keeps its bit.
+REPORT_EDGE = {"frame": 63, "lock": 63, "class": 63}
 W1C_CLEAR_EDGE = 1
 
 # A phase detector report is added to the S-curve registers by an update that
@@ -65,8 +65,8 @@ W1C_CLEAR_EDGE = 1
 # from the issue cycle. LOOP_HOLD written from 0 to 1 with write cycle W,
 # logged at W - 2, makes both read zero from W on, and drops the error of an
 # update whose read cycle is before W.
-SCURVE_READ_CYCLE = 33
-SCURVE_WRITE_EDGE = 33
+SCURVE_READ_CYCLE = 61
+SCURVE_WRITE_EDGE = 63
 SCURVE_CLEAR_CYCLE = 2
 
 # Without the issue cycle, a report's edge is known only up to the wait of a

@@ -165,8 +165,8 @@ bit collide_reading = 0;
 
 // Cycles from a sample's handshake to the read cycle and to the write cycle of its status update,
 // with an idle queue
-localparam int COLLIDE_UPDATE_READ = 36;
-localparam int COLLIDE_UPDATE_WRITE = 36;
+localparam int COLLIDE_UPDATE_READ = 64;
+localparam int COLLIDE_UPDATE_WRITE = 66;
 
 // Channel 0's sample with the slip report of pilot 32 arrives about 62 cycles after the count of
 // collide_landing, as seen in the first runs of this case. The sweeps start 98 cycles before its
