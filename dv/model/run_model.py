@@ -719,6 +719,19 @@ def report_boundaries(runner):
     log(f"run_model: {w1c} W1C writes of EVENT and {holds} LOOP_HOLD clears within two cycles "
         f"of an update")
 
+    # Group the slip and frame lock loss updates of all channels into bursts
+    for name, bit in (("slip", EVENT_SLIP), ("frame lock loss", EVENT_FRAME_LOST)):
+        edges = sorted(low for channel in runner.channels
+                       for low, high, events, *_ in channel.reports if events & bit)
+        bursts = []
+        for edge in edges:
+            if bursts and edge - bursts[-1][1] <= QUEUE_WAIT_LIMIT:
+                bursts[-1] = (bursts[-1][0], edge, bursts[-1][2] + 1)
+            else:
+                bursts.append((edge, edge, 1))
+        for first, last, count in bursts:
+            log(f"run_model: {count} {name} updates in cycles {first} to {last}")
+
 
 def write_outputs(runner, run_dir):
     with open(os.path.join(run_dir, "expected.log"), "w") as handle:
