@@ -716,8 +716,15 @@ def report_boundaries(runner):
             holds += any(abs(read_low - clear) <= 2
                          for read_low, read_high, *_ in channel.scurve_reports
                          if read_low == read_high)
+    same = 0
+    for read in runner.status_reads:
+        channel = runner.channels[read["channel"]]
+        writes = [low for low, high, events, *steps in channel.reports if low == high]
+        if read["name"].startswith("SCURVE"):
+            writes = [low for _, _, low, high, _ in channel.scurve_reports if low == high]
+        same += read["cycle"] + 1 in writes
     log(f"run_model: {w1c} W1C writes of EVENT and {holds} LOOP_HOLD clears within two cycles "
-        f"of an update")
+        f"of an update, {same} reads in the write cycle of an update")
 
     # Group the slip and frame lock loss updates of all channels into bursts
     for name, bit in (("slip", EVENT_SLIP), ("frame lock loss", EVENT_FRAME_LOST)):
