@@ -384,22 +384,34 @@ task automatic watch_ports(input longint limit);
   bit valid[4];
   bit ready[4];
   bit done;
+  longint now;
   foreach (first_handshake[i]) begin
     first_valid[i] = -1;
     first_handshake[i] = -1;
   end
   done = 0;
-  while (!done && sweep_cycle(
-      edge_index($time)
-  ) < limit) begin
+  now  = sweep_cycle(edge_index($time));
+  while (!done && now < limit) begin
     @(posedge clk);
+    now = sweep_cycle(edge_index($time));
+
+    // Check that no output is valid before the ports open
+    if (now < SWEEP_HOST_OPEN && (dmd_dec_tvalid || dmd_host_bvalid || dmd_host_rvalid ||
+                                  dmd_host_irq))
+      fail($sformatf(
+           "cycle %0d of the sweep count: output valid %0d, BVALID %0d, RVALID %0d, interrupt %0d",
+           now,
+           dmd_dec_tvalid,
+           dmd_host_bvalid,
+           dmd_host_rvalid,
+           dmd_host_irq
+           ));
     valid = '{host_dmd_awvalid, host_dmd_wvalid, host_dmd_arvalid, chz_dmd_tvalid};
     ready = '{dmd_host_awready, dmd_host_wready, dmd_host_arready, dmd_chz_tready};
     done  = 1;
     foreach (valid[i]) begin
-      if (valid[i] && first_valid[i] < 0) first_valid[i] = sweep_cycle(edge_index($time));
-      if (valid[i] && ready[i] && first_handshake[i] < 0)
-        first_handshake[i] = sweep_cycle(edge_index($time));
+      if (valid[i] && first_valid[i] < 0) first_valid[i] = now;
+      if (valid[i] && ready[i] && first_handshake[i] < 0) first_handshake[i] = now;
       done &= first_handshake[i] >= 0;
     end
   end
