@@ -279,11 +279,12 @@ Scenarios
        every read of LOCK_COUNT, CLASS_COUNT, EVENT, SCURVE_SUM and
        SCURVE_COUNT equal to the model in its read cycle
    * - ``top_reset_sweep``
-     - eight channels reset in traffic three times, once again in the middle
-       of the initialization sweep, with a write, a read and a sample offered
-       from cycle 0 of the sweep count or from cycle 64
+     - eight channels reset in traffic three times, the second time again in
+       the middle of its initialization sweep, with a write, a read and a
+       sample offered from cycle 0 of the sweep count or from cycle 64
      - first handshakes in cycle 64 on AW, W and AR and in cycle 65 on the
-       sample input, CFG, STATUS and LOCK_COUNT as the sweep leaves them,
+       sample input, no output valid before cycle 64, CFG, STATUS and
+       LOCK_COUNT as the sweep leaves them,
        the write read back, counts and registers after the last reset equal
        to the model
 
