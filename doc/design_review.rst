@@ -186,3 +186,58 @@ way and at the same time as the classifier plan.
      - Low
      - A report arriving in the write cycle W minus 2 or later leaves its bit set, one arriving in W minus 3 or earlier is cleared.
      - ``regs`` unit test (reports at offsets -4 to 0 around the write)
+
+Register and context store review
+---------------------------------
+
+The plan that moves the register block's per-channel state and the narrow
+context banks into register-file macros was reviewed from the requirements,
+the plan and the interface as built. The plan reads a channel's
+configuration from RAM at issue, applies every status report of a pass in one
+read-modify-write of a status row at retirement, keeps a second copy of the
+status RAM for host reads and initializes the RAMs by a sweep after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - COMMIT was cleared at the applying sample's lookup but the shadow was read at its issue, so a CFG write made while the sample waited in the queue (COMMIT already reading 0) was copied without a commit.
+     - High
+     - COMMIT stays set until the copy, which is made when the flagged entry issues. Entries looked up while a copy-flagged entry of the channel is queued carry no commit request.
+     - ``regs`` unit test (copy flag at issue, CFG and COMMIT writes against a copy at issue), ``regs_config`` unit test, ``ingress`` unit test (copies at issue, no second apply while a copy is queued), ingress proof, ``top_commit_acquire``, ``top_commit_lose`` and ``top_restart_commit`` bit-exact with the model
+   * - COMMIT cleared one cycle after the shadow read of a copy, so a CFG write performed in that cycle was neither copied nor left with COMMIT reading 1.
+     - High
+     - Every copy clears COMMIT at the edge that ends its shadow read. A COMMIT write at that edge wins and leaves it set.
+     - ``regs_config`` unit test (a CFG write and a COMMIT write at the edge of a copy), ``regs`` unit test, checker assertion on the COMMIT clear at every copy
+   * - A commit written while ENABLE reads 0 waits for the copy engine behind other copies. If ENABLE is written 1 first, the commit is no longer copied at once.
+     - Medium
+     - Kept. The interface gives the engine's bound, and a commit still pending when ENABLE is written 1 follows the sample rule.
+     - ``regs_config`` unit test (a CFG write and a COMMIT write at the edge of a copy), ``regs`` unit test, checker assertion on the COMMIT clear at every copyB
+   * - A host read of a status word masked the pending mirror and S-curve clears with their value one cycle after the RAM read, so a read that met the clearing update returned pre-restart values.
+     - High
+     - The pending bits are sampled in the RAM read cycle and travel with the data.
+     - ``regs_status`` unit test (host reads in the write cycle of their row, clears against updates in flight), ``regs`` unit test (mirror clear against updates in flight)
+   * - A LOOP_HOLD 0-to-1 write between an update's read and its write was lost, because the update cleared the pending bit it had seen.
+     - Medium
+     - An update clears a pending bit only if no new set took effect after its read.
+     - ``regs`` unit test (second mirror clear and second LOOP_HOLD write while the first clear is being released), ``regs_status`` unit test, ``top_status_collide`` (LOOP_HOLD 0 to 1 at nine offsets around an S-curve update on every channel)
+   * - A CFG read delayed by copies on the shadow read port returned a write performed after its AR handshake.
+     - Low
+     - Kept and stated. A CFG read is performed in the first cycle in which the port is free, and returns the writes performed before that cycle.
+     - ``regs`` unit test (CFG read waiting behind copies against a CFG write), ``regs_config`` unit test (CFG read delayed by engine copies)
+   * - A copy made while a drain runs would change the configuration of later drain passes.
+     - Medium
+     - The engine copy waits while the channel has a queued sample or a drain in progress, and the ingress does not start a drain with an engine copy pending.
+     - ingress proof (no drain start with an engine copy pending), ``ingress`` unit test (every drain pass carries the same configuration word)
+   * - Read latency, the first cycle after reset at which each port accepts a transfer, and the cycle at which a report counts were changed by the plan without being restated.
+     - Medium
+     - The interface chapter restates them, with reports counted from the pass's update.
+     - ``regs`` unit test (BVALID and RVALID cycles of every access, accesses in the first cycle after reset and after the sweep, reset in the middle of the sweep), ``top_reset_sweep``, ``top_status_collide`` (every status read predicted by the model in its read cycle)
+   * - Masked half-writes of a merged bank after a clear would set the valid bit over stale RAM, and SNR (Y22) and the hold buffer bank (Y26) do not share stages.
+     - Low
+     - Merged banks always write the whole word. Banks are merged only where read and write stages match.
+     - ``ctx_store`` unit test (masked writes on both sides of the 16-bit limit, queue row layout), ``frame``, ``frame_class`` and ``frame_step`` unit tests, bank and queue proofs with their words in a register-file macro
