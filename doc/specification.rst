@@ -249,7 +249,7 @@ union: the differential pilot history (only before frame lock), the lag-one
 frequency fields (from frame lock until the frequency handoff) and the
 classifier's sums and verdict (from the first frame that starts after the
 handoff). The classifier keeps its winner and the bit that opens its window in
-four bits of the frame sync's track bank and has no bank of its own, so the
+four bits of the frame sync's frame bank and has no bank of its own, so the
 frame sync row includes it.
 
 Constellation classification
@@ -266,7 +266,7 @@ units.
   carrier 22.5 degrees off, where the 8PSK candidate would score negative.
 * The classification window is payload positions 36 to 163 (W = 128) of every
   frame that starts after the frequency handoff of the lock. The frame sync
-  marks such a frame with the ``armed`` bit of its track bank, set by the
+  marks such a frame with the ``armed`` bit of its frame bank, set by the
   frame-start pass, because the window's sums share the union with the
   lag-one frequency sum, which must survive until the handoff even when it
   spans several pilot blocks. The handoff comes at the first pilot 35 whose
@@ -276,7 +276,7 @@ units.
   chapter, at an offset of 6 degrees, with a margin of 0.25 (log2) per order
   step for a higher order and ties to the lower order. Without a clear winner
   the previous constellation is kept and the ambiguity event is raised.
-* The verdict is stored in the frame sync's track bank by the pass at
+* The verdict is stored in the frame sync's frame bank by the pass at
   position 165, and ``frame_flags_t`` carries it in ``class_constellation``
   from position 166 to the end of the frame. A winner is kept through a loss
   of frame lock and forgotten only by a channel clear or a reset.

@@ -12,7 +12,7 @@ timing that make it exact.
 
 The classifier sits inside the frame sync, beside the frequency estimator,
 because its sums live in the shared context union and the frame sync owns that
-bank. The winner of a frame is kept in the frame sync's track bank, and the
+bank. The winner of a frame is kept in the frame sync's frame bank, and the
 frame sync places it in ``frame_flags_t`` of every pass. The classifier uses no
 multiplier.
 
@@ -51,7 +51,7 @@ Within a classified frame, three kinds of pass take part:
        the union and reports the class event
    * - store pass
      - 165
-     - reads the verdict from the union and stores it in the track bank
+     - reads the verdict from the union and stores it in the frame bank
 
 The flags carry the new verdict from position 166 on (``CLASS_APPLY_POSITION``),
 three symbols after the last window symbol and well before position 179, which
@@ -190,7 +190,7 @@ Verdict
 ~~~~~~~
 
 The verdict pass reads the channel's stored constellation c and the flag
-``class_known`` k from the track bank (see below). With a winner w the
+``class_known`` k from the frame bank (see below). With a winner w the
 verdict is w. Without one the verdict is ambiguous and keeps c.
 
 .. list-table:: Class event (``class_event_t``)
@@ -216,7 +216,7 @@ a change.
 Stored state and flags
 ----------------------
 
-The track bank (``frame_track_ctx_t``) holds two fields for the classifier
+The track fields of the frame bank (``frame_track_ctx_t``) hold two fields for the classifier
 and the ``armed`` bit that opens its window. A channel whose word is not valid
 starts with all of them at zero.
 
@@ -420,7 +420,7 @@ Stage sN of this unit is cycle YN of the symbol section, as in the frame sync.
 The frame sync presents the event on its own port ``frame_regs_class_event_s14``
 in the same cycle. Its other outputs, and the timing of ``frame_symbol_flags_s10``,
 are unchanged. The store pass takes the verdict word from the union read of
-its own pass at Y10 and writes the track bank at Y13.
+its own pass at Y10 and writes the frame bank at Y13.
 
 Pipeline
 --------
@@ -432,7 +432,7 @@ Pipeline
    * - Stage
      - Operation
    * - Y8
-     - track bank read (frame sync)
+     - frame bank read (frame sync)
    * - Y9
      - class flags, pass kind, union read (frame sync)
    * - Y10
@@ -444,7 +444,7 @@ Pipeline
      - e3 numerators, rounding and clamp, the six pairwise comparisons of
        R\ :sub:`k`
    * - Y13
-     - squares and accumulation, winner and verdict, track bank write
+     - squares and accumulation, winner and verdict, frame bank write
        (frame sync)
    * - Y14
      - union write, class event
@@ -457,7 +457,7 @@ four-cycle spacing.
 Context and area
 ----------------
 
-The classifier adds four bits to the track bank (``class_constellation``,
+The classifier adds four bits to the track fields of the frame bank (``class_constellation``,
 ``class_known`` and ``armed``), which brings the frame sync to 72 of its 74
 bits. Its sums and its verdict live in the 120-bit union, and it has no
 bank, queue or slot of its own. It uses no multiplier. The turn and the

@@ -30,7 +30,7 @@ already summed, the handoff comes at the next pilot 35 and spans every block
 since block 1, and if you raise it before the handoff the sum goes on to the
 new block B.
 
-A handoff sets ``handed_off`` in the frame sync's track bank, and no pilot is
+A handoff sets ``handed_off`` in the frame sync's frame bank, and no pilot is
 summed while it is set, so there is exactly one handoff per frame lock and a
 later change of B never starts a second estimate. A pilot 35 at or beyond
 block B with ``loop_hold`` set makes no handoff and leaves ``handed_off``
