@@ -50,6 +50,7 @@ over AXI4-Lite and raises one interrupt.
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock and classifier counters, events and interrupt | built, tested |
+| Register block in RAM: configuration read by the ingress at issue, one status update per pass at retirement, a second status copy for host reads, initialization sweep after reset | built, tested |
 
 ## Running the checks
 
@@ -93,17 +94,19 @@ requirements.
 | (b) float model against BL·Ts/(Es/N0) | detector e1 | +0.30 dB at QPSK 10 dB, +0.27 dB at 16-QAM 17 dB (limit 1 dB) | `make test` (`test-targets`) |
 | (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
-| (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier | `make synth` |
+| (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier or the register block | `make synth` |
 | (d) context | bits per channel | 638 (limit 640) | `make test` (`ctx_budget`), `make synth` |
+| Channel state in RAM | per-channel flop bits outside the RAM macros | 6,848 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
 | Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 % | `make test` (`top_blind_cycle`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms) | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 66 scenarios bit-exact; `top_blind_ambiguous` and `top_blind_cycle` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 70 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous` and `top_blind_cycle` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL | 96.0 % lines, 93.3 % branches (limit 90 %), 15 of 15 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 32 one-line faults | 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +17 ps (phase detector e1 products) | `make synth` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +56 ps (8PSK demapper projections) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 125,713 cells, 27,959 registers, 38,145 um2 (63 macros) | `make synth` |
 | Layout | whole block routed, WC and BC | measured before the classifier and the loop changes: every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
@@ -132,17 +135,23 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The default detector e3 stays 1.21 dB above BL·Ts/(Es/N0) for 16-QAM
   at 17 dB, so target (b) is met with detector e1, which the reference
   documents show reaching the bound.
-- `make pnr` has not been run on the present RTL. Before the classifier and
-  the loop changes the whole block routed cleanly and met timing at both
+- `make pnr` has not been run on the present RTL, which places 63 macros
+  where the last layout had 41. Before the classifier and the loop changes the whole block routed cleanly and met timing at both
   corners, but the equivalence check of the routed netlist ended with no
   answer after 1,800 s, and `jd_egress` laid out alone ended with 124 metal-4
   violations at its register-file macro pins. No gate-level simulation of the
   netlist has been run yet.
-- Most per-channel state still sits in flops: about 24,500 in the register
-  block (shadow and active configuration, status mirror, counters, S-curve
-  sums) and the context banks narrower than the RAM wrapper's 4,096-bit
-  limit. The configuration reaches the ingress as a bus of all 64 channels.
-  `make synth` counts 72,124 registers.
+- The per-channel flop count of `make synth` covers the arrays listed in
+  `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
+  array that is not added to the list is not counted.
+- The status RAM's update aligns the units' reports with the retirement of
+  their pass through 3,130 flops of delay lines. A status word, event or
+  count therefore changes some 60 cycles after the unit that reports it, and
+  a host read takes three cycles from the address handshake to RVALID.
+- A commit written while ENABLE reads 0 is copied by the register block's
+  copy engine once the channel has no queued sample and no drain and the
+  shadow read port is free. If ENABLE is written 1 before that, the commit
+  follows the sample rule.
 - The port delays of the constraints (inputs 50 to 500 ps, outputs -30 to
   500 ps) are the team's choice, for want of an interface budget.
 - A drain issues its passes ahead of the ingress queue, one every four
