@@ -187,7 +187,9 @@ channel in one cycle, which a RAM with one read port cannot serve:
      - mirror clear and S-curve clear, set by a clear or a LOOP_HOLD write
        without a RAM write
 
-The block holds 1,280 bits of per-channel flops in all.
+The block holds 1,280 bits of per-channel flops in all. Every one of these
+fields is also narrower than 16 bits, the width below which the RAM wrapper
+keeps a word in flops anyway.
 
 Unit ports
 ----------
