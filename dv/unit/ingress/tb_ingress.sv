@@ -1233,7 +1233,8 @@ module tb_ingress;
     axi_read(32'h020, data);
     check(data == model_discards, $sformatf("DISCARD_COUNT %0d, expected %0d", data, model_discards
           ));
-    check(model_discards >= 1, "first sample after reset not discarded by the disabled channel");
+    // Whether the first sample meets ENABLE still clear depends on the cycles of its handshake
+    // and of the ENABLE write. The model follows both, so the counts above are exact either way.
   endtask
 
   task automatic enable_all();

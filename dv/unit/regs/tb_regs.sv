@@ -23,7 +23,7 @@ module tb_regs;
   `include "tb_regs_timing.svh"
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic rst_sync_n;
   logic ctx_ready = 1'b1;
   int unsigned cycle = 0;
@@ -187,6 +187,8 @@ module tb_regs;
   `include "tb_regs_tests.svh"
 
   initial begin
+    // Fall at time zero, so that asynchronous resets act before the first clock edge
+    rst_n = 1'b0;
     $display("tb_regs: start");
     u_host.configure($urandom, 2);
     u_host.ready_delay_max = 2;
