@@ -102,9 +102,9 @@ requirements.
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 70 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous` and `top_blind_cycle` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL | 96.0 % lines, 93.3 % branches (limit 90 %), 15 of 15 cover points | `make coverage` |
-| Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record | all proved, four unbounded, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 32 one-line faults | 29 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Coverage | lines and branches of the shipped RTL | 96.1 % lines, 94.4 % branches (limit 90 %), 25 of 25 cover points | `make coverage` |
+| Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
+| Planted faults | 36 one-line faults | 33 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +56 ps (8PSK demapper projections) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 125,713 cells, 27,959 registers, 38,145 um2 (63 macros) | `make synth` |
 | Layout | whole block routed, WC and BC | measured before the classifier and the loop changes: every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
@@ -173,7 +173,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The ingress proof runs with a 4-entry queue (the design has 8), and the
   egress and ingress properties of nothing lost or duplicated exist only as
   proofs, not as concurrent assertions.
-- Line and branch coverage of `jd_phase_detector` is 71 % and 54 % on its own,
+- Line coverage of `jd_regs_config` is 73 %. The lines counted as never run
+  are the bodies of its row conversion functions, which Verilator's line
+  coverage does not count where they are called.
+- Line and branch coverage of `jd_phase_detector` is 70 % and 52 % on its own,
   and the cover points of the test plan are the checkers' cover properties,
   with no covergroup yet.
 - `top_skip_pilot` places its NCO stuff on the first pilot through a tuned
