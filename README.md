@@ -173,9 +173,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The ingress proof runs with a 4-entry queue (the design has 8), and the
   egress and ingress properties of nothing lost or duplicated exist only as
   proofs, not as concurrent assertions.
-- Line coverage of `jd_regs_config` is 73 %. The lines counted as never run
-  are the bodies of its row conversion functions, which Verilator's line
-  coverage does not count where they are called.
+- Line coverage of `jd_regs_config` is 73 %. Every line counted as never run
+  is in the bodies of its row conversion functions (`row_of`, `field_row`,
+  `field_word`), although the register tests check the values they produce.
+  Why Verilator's line coverage misses them has not been looked into.
 - Line and branch coverage of `jd_phase_detector` is 70 % and 52 % on its own,
   and the cover points of the test plan are the checkers' cover properties,
   with no covergroup yet.
