@@ -1,5 +1,6 @@
 --timescale 1ps/1ps
 +incdir+dv/top
++incdir+dv/common
 dv/top/tb_plant_pkg.sv
 dv/top/tb_stream_checker.sv
 dv/top/tb_channelizer.sv

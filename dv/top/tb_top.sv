@@ -166,25 +166,7 @@ module tb_top;
 
   tb_axil_if u_host (.clk(clk));
 
-  assign host_dmd_awaddr  = u_host.awaddr;
-  assign host_dmd_awprot  = u_host.awprot;
-  assign host_dmd_awvalid = u_host.awvalid;
-  assign u_host.awready   = dmd_host_awready;
-  assign host_dmd_wdata   = u_host.wdata;
-  assign host_dmd_wstrb   = u_host.wstrb;
-  assign host_dmd_wvalid  = u_host.wvalid;
-  assign u_host.wready    = dmd_host_wready;
-  assign u_host.bresp     = dmd_host_bresp;
-  assign u_host.bvalid    = dmd_host_bvalid;
-  assign host_dmd_bready  = u_host.bready;
-  assign host_dmd_araddr  = u_host.araddr;
-  assign host_dmd_arprot  = u_host.arprot;
-  assign host_dmd_arvalid = u_host.arvalid;
-  assign u_host.arready   = dmd_host_arready;
-  assign u_host.rdata     = dmd_host_rdata;
-  assign u_host.rresp     = dmd_host_rresp;
-  assign u_host.rvalid    = dmd_host_rvalid;
-  assign host_dmd_rready  = u_host.rready;
+  `include "tb_axil_connect.svh"
 
   initial clk = 1'b0;
   always #(CLOCK_PERIOD / 2) clk = ~clk;

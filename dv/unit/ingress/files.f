@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/jd_pkg.sv
 rtl/jd_ram_1r1w.sv
 dv/macros/tb_regfile_macro_model.sv

@@ -15,4 +15,5 @@ rtl/jd_regs_status_checker.sv
 dv/common/tb_axil_host_pkg.sv
 dv/common/tb_axil_if.sv
 +incdir+dv/unit/regs
++incdir+dv/common
 dv/unit/regs/tb_regs.sv
