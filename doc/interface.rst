@@ -54,7 +54,7 @@ Ports
      - 9
      - [0] frame start, [1] pilot, [3:2] constellation (0 QPSK, 1 8PSK,
        2 16-QAM, 3 64-QAM), [4] phase lock, [5] frame lock, [8:6] slip of the
-       previous frame
+       previous frame (see `Slips and false-lock corrections`_)
    * - ``dmd_dec_tdest``
      - out
      - 6
@@ -176,7 +176,7 @@ the write's write cycle.
    * - Register
      - Read cycle, counted from the AR handshake cycle h
    * - global registers, CTRL, EVENT, EVENT_MASK, status and counter
-       registers
+       registers, CORRECTION_COUNT
      - h + 1, so RVALID is first high in h + 3
    * - CFG_MODE, CFG_PHASE_LOOP, CFG_TIMING_LOOP, CFG_GAIN
      - the first cycle from h + 1 on in which no configuration copy is made
@@ -261,6 +261,12 @@ Global registers
      - RO
      - 0
      - output beats, wraps
+   * - 0x100 + 4 × *c*
+     - CORRECTION_COUNT
+     - RO
+     - 0
+     - [15:0] false-lock corrections of channel *c* (0 to 63), saturates at
+       0xFFFF, [31:16] read zero
 
 IRQ_STATUS and the IRQ_CHANNEL registers are computed from EVENT and
 EVENT_MASK and registered, so they follow a change of either one cycle later.
@@ -354,18 +360,19 @@ The registers of channel *c* are placed at 0x1000 + 0x40 × *c*.
      - LOCK_COUNT
      - RO
      - 0
-     - [15:0] slips, [31:16] frame lock losses, each saturating
+     - [15:0] slips, [31:16] frame lock losses, each saturating at 0xFFFF
    * - 0x38
      - EVENT
      - RW1C
      - 0
      - [0] frame lock acquired, [1] frame lock lost, [2] phase lock lost,
-       [3] slip, [4] constellation change, [5] classifier ambiguity
+       [3] slip, [4] constellation change, [5] classifier ambiguity, [6]
+       false-lock correction
    * - 0x3C
      - EVENT_MASK
      - RW
      - 0
-     - [5:0] interrupt mask, one bit per EVENT bit
+     - [6:0] interrupt mask, one bit per EVENT bit
 
 A loop gain byte is a mantissa in [7:5] times 2 to the power of minus the
 exponent in [4:0]. The reset values of the CFG registers are those of
@@ -420,7 +427,8 @@ restart.
    * - 4:3
      - constellation in use (0 QPSK, 1 8PSK, 2 16-QAM, 3 64-QAM)
    * - 7:5
-     - pilot rotation
+     - rotation resolved at the latest pilot block, in report units (see
+       `Slips and false-lock corrections`_)
    * - 8
      - commit pending (CTRL.COMMIT)
    * - 9
@@ -463,13 +471,54 @@ mirror is cleared: STATUS bits 1 to 7 and 11 to 14, SNR, FREQ and GAIN read
 zero from the first read cycle in which CTRL.RESTART reads 0, and a read whose
 read cycle is earlier returns the values before the clear. The next update of
 the channel starts from zero in these fields. SYMBOL_COUNT, LOCK_COUNT,
-CLASS_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and EVENT_MASK are kept.
+CLASS_COUNT, CORRECTION_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and EVENT_MASK
+are kept. Only a reset clears SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT and
+CORRECTION_COUNT.
 
 SCURVE_SUM adds the error of every phase detector report whose pass was
 accepted with LOOP_HOLD set, and SCURVE_COUNT counts them. When LOOP_HOLD is
 written from 0 to 1 with write cycle W, both read zero from W on. An update
 whose read cycle is W or later starts from zero and adds its error, and the
 error of an update whose read cycle is before W is dropped.
+
+Slips and false-lock corrections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frame sync resolves the carrier rotation at every pilot block of a channel
+with frame lock and corrects it by a phase step at the first payload symbol.
+The step is resolved to 90 degrees for QPSK and the unused mode codes, to 45
+degrees for 8PSK, and to 22.5 degrees for 16-QAM, 64-QAM and blind channels.
+The steps of the first B + 1 pilot blocks after frame lock, with B = 2 to the
+power of CFG_MODE[13:12], are acquisition and are neither counted nor raised.
+A later step that is not zero is one of these:
+
+* a slip, when it is a multiple of the symmetry angle of the constellation
+  that the previous frame was demapped with (90 degrees for QPSK, 16-QAM and
+  64-QAM, 45 degrees for 8PSK). For a blind channel this is the latest
+  classifier winner, which STATUS[13:12] shows after each verdict. Before
+  its first winner since the last restart, a blind channel uses the
+  constellation of the announced mode that it ran in last, or QPSK if it has
+  run in none. A slip raises EVENT bit 3, increments LOCK_COUNT[15:0] and is
+  reported on the next frame-start beat in TUSER[8:6],
+* a false-lock correction otherwise. It raises EVENT bit 6 and increments
+  CORRECTION_COUNT, and TUSER[8:6] of the next frame-start beat reads 0.
+
+The slip in TUSER[8:6] and the rotation in STATUS[7:5] are given in report
+units, 90 degrees for QPSK, 16-QAM, 64-QAM and the unused codes, and 45
+degrees for 8PSK and blind channels, modulo a full turn. STATUS[7:5] holds
+the step of the latest pilot block rounded to the nearest report unit, a tie
+away from zero (a 22.5-degree step of a blind channel reads 1, a 45-degree
+step of a 16-QAM channel reads 1 and a 22.5-degree one reads 0). A slip is a
+whole number of report units and TUSER[8:6] carries it exactly. The
+arithmetic is given in the frame sync chapter of the microarchitecture.
+
+Announced QPSK and 8PSK channels resolve only multiples of their symmetry
+angle and therefore report no corrections. A channel with LOOP_HOLD set
+reports its steps the same way but does not correct them, so the same step is
+normally reported again at the next pilot block. Both counts stop at 0xFFFF.
+They are status counters and follow the update and read rules above, so a
+read whose read cycle is after an update's write cycle w sees its count, and
+a read in w or earlier does not.
 
 Classifier verdicts
 ~~~~~~~~~~~~~~~~~~~

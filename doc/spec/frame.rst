@@ -3,7 +3,7 @@ Frame sync
 
 The frame sync (``jd_frame_sync``) finds each carrier's pilot blocks, counts
 the channel's symbols through the frame, resolves the carrier rotation from
-the pilots and reports slips. It also hosts the frequency estimator
+the pilots and reports slips and false-lock corrections. It also hosts the frequency estimator
 (``jd_freq_est``, see the frequency acquisition chapter), because both use the
 shared context union and a bank has one owner.
 
@@ -154,7 +154,8 @@ which is the search state.
      - rotation resolved at the last pilot block, in report units
    * - ``slip``
      - 3
-     - slip found at the last pilot block, in report units
+     - slip found at the last pilot block, in report units, 0 after a
+       correction
 
 The frame sync uses 72 of its 74 bits per channel (38 track and 34 pilot
 bits). ``armed`` and the two class fields belong to the
@@ -341,30 +342,57 @@ in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
          31 - s8     if sum_i >= 0 and sum_q <  0
    r32 = (s32 - 4) mod 32
 
-The rotation step in units of 22.5 degrees depends on the channel's
-``configuration.constellation_mode``:
+The rotation step k, in units of 22.5 degrees (0 to 15), is r32 rounded to
+the resolution of the channel's ``configuration.constellation_mode``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 34 14 34 18
 
    * - Mode
-     - Step
-     - Report units
-   * - QPSK, 16-QAM, 64-QAM and unused codes
+     - Resolution
+     - Step k
+     - Report unit
+   * - QPSK and unused codes
+     - 90 degrees
      - 4 * (((r32 + 4) >> 3) mod 4)
      - 90 degrees
    * - 8PSK
+     - 45 degrees
      - 2 * (((r32 + 2) >> 2) mod 8)
      - 45 degrees
+   * - 16-QAM, 64-QAM
+     - 22.5 degrees
+     - ((r32 + 1) >> 1) mod 16
+     - 90 degrees
    * - blind
+     - 22.5 degrees
      - ((r32 + 1) >> 1) mod 16
      - 45 degrees
 
-The step in report units is step >> 2 for 90-degree units and step >> 1 for
-45-degree units. In blind mode an odd step is rounded away from zero first, as
-a signed value in -7..8: (step + 1) >> 1 for step below 8 and (step - 1) >> 1
-for step above 8, taken mod 8. The pass stores this value in ``rotation``.
+The 16-QAM and 64-QAM modes resolve at 22.5 degrees so that a loop left at a
+false lock point of the full decision can be pulled back. A correction leaves
+a residual of at most 11.25 degrees plus the error of the pilot sum, which
+lies inside the 16.88-degree first discontinuity of the 16-QAM S-curve. The
+first discontinuity of the full 64-QAM decision lies closer to zero, so there
+the return depends on where the false lock point lies. QPSK and 8PSK
+decisions have no stable point off their
+symmetry grid, and they keep the coarse resolution to avoid steps caused by
+noise on the pilot sum at low Es/N0. The blind mode resolves at 22.5 degrees
+because the QPSK decision of a blind channel can hold an 8PSK carrier 22.5
+degrees off.
+
+The pass stores the step in report units in ``rotation``. With R = 2 for a
+90-degree unit and R = 1 for a 45-degree unit, and n = 1 when k is 9 or more
+(a negative step, -7 to -1) and 0 otherwise,
+
+.. code-block:: text
+
+   rotation = ((k + 2^(R-1) - n) >> R) mod 2^(4-R)
+
+This rounds the step, taken as a signed value in -7..8, to the nearest report
+unit with a tie away from zero. It is exact for every step that is a multiple
+of the report unit.
 
 When the step is not zero and ``loop_hold`` is clear, the pass writes
 ``phase_step_write_t`` with its channel, the step, and
@@ -376,17 +404,71 @@ The first payload symbol reaches the derotator's slot read (its stage s0) at
 least 16 cycles after pilot 32 entered, so the write is three cycles early at
 the minimum spacing.
 
-Slips
------
+Slips and corrections
+---------------------
 
 Let B = 2^``configuration.freq_blocks_log2``. With a constant B the frequency
 handoff happens in block B after lock, so the rotations resolved in blocks 1
-to B+1 are acquisition. From block B+2 on (``blocks`` > B + 1), a nonzero step
-is a slip. The comparison takes the B of the pass, so a change of B within a
-lock moves the first block whose step counts as a slip.
-The pass stores the step in report units in the ``slip`` field, and asserts
-``slip`` in its status. Otherwise it stores 0. The rotation is corrected in
-either case.
+to B+1 are acquisition. They are corrected and reported as neither a slip nor
+a correction. The comparison takes the B of the pass, so a change of B within
+a lock moves the first block whose step is reported.
+
+From block B+2 on (``blocks`` > B + 1), a step k that is not zero is
+classified against the symmetry step S of the constellation that the pass
+carries in its own ``class_constellation`` flag. That is the announced
+constellation for modes 1 to 4, the ``class_constellation`` track field for a
+blind channel, and QPSK for unused codes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constellation
+     - S (22.5 degrees)
+     - Symmetry angle
+   * - QPSK, 16-QAM, 64-QAM
+     - 4
+     - 90 degrees
+   * - 8PSK
+     - 2
+     - 45 degrees
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Step
+     - ``slip`` field
+     - Status ``slip``
+     - Status ``correction``
+   * - k = 0
+     - 0
+     - 0
+     - 0
+   * - k mod S = 0
+     - ``rotation``
+     - 1
+     - 0
+   * - k mod S ≠ 0
+     - 0
+     - 0
+     - 1
+
+A step that is a multiple of the symmetry angle is a slip, because the
+payload of the frame was demapped with a symmetric copy of the constellation.
+Any other step is a false-lock correction. At most one of the two is reported
+per pilot block, and both are corrected at the first payload symbol like any
+other step. A pass with ``loop_hold`` set classifies and reports its step as
+usual but writes no step, so the same step is found again at the next pilot
+block.
+
+For a blind channel the track field holds the latest winner, which is the
+constellation that the frame before the pilot block was demapped with from
+position 166 on. An ambiguous verdict keeps the field, so the symmetry of the
+kept constellation applies. A blind channel without a known constellation
+tracks with the QPSK decision and the field reads QPSK, so its symmetry is 90
+degrees. The announced QPSK and 8PSK modes resolve only multiples of their
+symmetry step, so they report no corrections.
 
 Commit request
 --------------
@@ -418,6 +500,8 @@ Every frame pass emits ``frame_status_t`` at Y14:
      - the pass dropped frame lock
    * - ``slip``
      - the pass found a slip
+   * - ``correction``
+     - the pass found a false-lock correction
 
 Checks
 ------
@@ -432,9 +516,10 @@ request goes to the ingress and the status goes to the registers.
 ``jd_frame_sync_checker`` is bound to the unit. It asserts that the Y10 pass
 matches the Y0 pass that entered ten cycles earlier, that frame passes of one
 channel are at least four cycles apart, that the flags follow the table above,
-that a commit request comes only with a frame start, and that steps and
+that a commit request comes only with a frame start, that steps and
 handoffs are written only for frame passes of a locked channel, with the
-apply counts given above.
+apply counts given above, and that no status carries both ``slip`` and
+``correction``.
 
 Unit test
 ---------
@@ -466,9 +551,17 @@ come from the transmitted frame positions and carrier phases.
      - step and apply count for QPSK, 16-QAM, 64-QAM, 8PSK and blind carriers
        at phases across the circle, and no write for a zero step
    * - slips
-     - a turn of 90, -90, 45, 22.5 or -22.5 degrees between pilot blocks is
-       corrected, reported once in the status and on the next first payload
-       symbol, and a turn within acquisition is corrected but not counted
+     - a turn of 90 or -90 degrees between pilot blocks on QPSK, 16-QAM,
+       64-QAM and blind carriers, and of 45 degrees on 8PSK carriers and on
+       blind carriers whose latest winner is 8PSK, is corrected and reported
+       once as a slip in the status and on the next first payload symbol
+   * - corrections
+     - a turn of 22.5, -22.5 or 45 degrees between pilot blocks on 16-QAM,
+       64-QAM and blind QPSK carriers, and of 22.5 degrees on blind 8PSK
+       carriers, is corrected and reported once as a correction, with a slip
+       field of 0 on the next first payload symbol
+   * - steps in acquisition
+     - a turn within acquisition is corrected and reported as neither
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other

@@ -143,13 +143,17 @@ sweep counter to channel 0.
 Host reads
 ----------
 
-A read of a flop register (global registers, CTRL, EVENT, EVENT_MASK) is
-performed in the cycle after the AR handshake. The flop word is registered in
-that cycle. A status word is read from copy B of the status RAM in the same
-cycle, with ``host_read_valid``, and a CFG word from the shadow RAM in the
-cycle the port grants it. In the next cycle the word is selected from the
-registered flop word, the status row or the configuration field, and it is
-registered into RDATA, so RVALID rises two cycles after the read cycle.
+A read of a flop register (the global registers other than CORRECTION_COUNT,
+CTRL, EVENT, EVENT_MASK) is performed in the cycle after the AR handshake. The
+flop word is registered in that cycle. A status word is read from copy B of
+the status RAM in the same cycle, with ``host_read_valid``, and a CFG word
+from the shadow RAM in the cycle the port grants it. CORRECTION_COUNT at
+global offset 0x100 + 4 × c is a status word of channel c (address bits
+[7:2]). It is read from copy B like the channel status registers and returns
+the row's ``corrections`` field in bits 15:0, with bits 31:16 zero. In the
+next cycle the word is selected from the registered flop word, the status row
+or the configuration field, and it is registered into RDATA, so RVALID rises
+two cycles after the read cycle.
 STATUS combines the CTRL flops of the read cycle (bits 0 and 8 to 10) with
 the status row. A new AR handshake is accepted once the response has been
 taken.
@@ -173,11 +177,11 @@ channel in one cycle, which a RAM with one read port cannot serve:
        searched for the drain, the clear and the engine copy in the same
        cycle
    * - EVENT
-     - 384
+     - 448
      - raised by an update and cleared by a W1C write in the same cycle,
        for any two channels
    * - EVENT_MASK
-     - 384
+     - 448
      - ANDed with EVENT of every channel in every cycle for the interrupt
    * - interrupt flags
      - 64
@@ -187,9 +191,11 @@ channel in one cycle, which a RAM with one read port cannot serve:
      - mirror clear and S-curve clear, set by a clear or a LOOP_HOLD write
        without a RAM write
 
-The block holds 1,280 bits of per-channel flops in all. Every one of these
-fields is also narrower than 16 bits, the width below which the RAM wrapper
-keeps a word in flops anyway.
+The block holds 1,408 bits of per-channel flops in all, seven EVENT and seven
+EVENT_MASK bits per channel among them. Every one of these fields is also
+narrower than 16 bits, the width below which the RAM wrapper keeps a word in
+flops anyway. The false-lock correction count is kept in the status row
+rather than in flops, for the reasons given in the status chapter.
 
 Unit ports
 ----------

@@ -101,7 +101,7 @@ I+61.
      - ``frame_regs_status_s14``
      - I+32
      - 29
-     - lock, rotation, acquired, lost, slip (7)
+     - lock, rotation, acquired, lost, slip, correction (8)
    * - ``frame_regs_class_event``
      - ``frame_regs_class_event_s14``
      - I+32
@@ -157,8 +157,8 @@ a report comes with another, the flag of one stands for both. The timing strobe
 at I+18 marks the symbol passes, which are the passes with a phase, frame and
 SNR report, and the gain is taken on each pass with a timing report. The
 frequency is delayed at the 28 bits of the phase loop's integrator and
-sign-extended again, and the noise at its 15 bits. The delay lines hold 3,130
-flops in all, counted from their declarations.
+sign-extended again, and the noise at its 15 bits. The delay lines hold 3,159
+flops in all, counted from the widths above.
 
 The update takes its channel from ``egress_regs_retire_channel``, which the
 egress drives with the channel of each retiring pass, with or without a beat. A
@@ -207,6 +207,8 @@ changes these fields.
      - plus 1 on a symbol pass (timing strobe), wraps at 32 bits
    * - ``slips``
      - plus 1 on a frame report with slip, stops at 0xFFFF
+   * - ``corrections``
+     - plus 1 on a frame report with correction, stops at 0xFFFF
    * - ``lock_losses``
      - plus 1 on a frame report with lock lost, stops at 0xFFFF
    * - ``class_changes``
@@ -252,6 +254,8 @@ update are raised from its reports alone.
      - verdict with change
    * - 5, classifier ambiguity
      - ambiguous verdict
+   * - 6, false-lock correction
+     - frame report with correction
 
 Pending clears
 --------------
@@ -323,6 +327,9 @@ Row layout
    * - Field
      - Bits
      - Register
+   * - ``corrections``
+     - 266:251
+     - CORRECTION_COUNT[15:0]
    * - ``symbol_count``
      - 250:219
      - SYMBOL_COUNT
@@ -378,10 +385,20 @@ Row layout
      - 15:0
      - GAIN[15:0]
 
-Each copy is one ``jd_ram_1r1w`` of 64 rows of 251 bits, which the wrapper
-tiles into four 64 by 64 register-file macros. Whole rows are written, so the
+Each copy is one ``jd_ram_1r1w`` of 64 rows of 267 bits, which the wrapper
+tiles into five 64 by 64 register-file macros. Whole rows are written, so the
 write mask is not used. The only per-channel flops of the block are the 64
 mirror-clear and 64 S-curve-clear bits.
+
+The correction count sits at the top of the row so that every other field
+keeps its bits. It is kept in the row because it changes only with a frame
+report and is read by the host like LOCK_COUNT, so the update and the host
+read already serve it. The row then needs a fifth macro in each copy, ten
+status macros in all instead of eight, and 53 bits of each row are left
+unused. Held in flops instead, the 64 counts would add 1,024 per-channel
+flops and two 16-bit 64-way multiplexers (one for the update, one for host
+reads), and the per-channel flops of the design would reach 8,000 of their
+limit of 8,192.
 
 Checks
 ------
@@ -403,7 +420,8 @@ The bound checker ``jd_regs_status_checker`` asserts that
 The unit test ``dv/unit/regs_status`` drives the reports at the cycles of the
 alignment table and checks the events of each update and each host read against
 its own model of the rules above. It runs 64 channels in consecutive cycles,
-four channels at the four-cycle spacing with every event, rows preloaded one
+four channels at the four-cycle spacing with every event (the correction
+included), rows preloaded one
 step below saturation and wrap, random traffic with drain passes, clears in
 the cycles around an update and host reads in the write cycle of their row,
 and a reset in traffic followed by a new sweep. Run it with
