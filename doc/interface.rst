@@ -218,8 +218,9 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - 0x4A440100
-     - block identifier
+     - 0x4A440200
+     - block identifier, 0x4A44 in [31:16] and the register map version
+       (2) in [15:8]
    * - 0x004
      - CAPABILITY
      - RO
@@ -487,19 +488,17 @@ Slips and false-lock corrections
 Frame sync resolves the carrier rotation at every pilot block of a channel
 with frame lock and corrects it by a phase step at the first payload symbol.
 The step is resolved to 90 degrees for QPSK and the unused mode codes, to 45
-degrees for 8PSK, and to 22.5 degrees for 16-QAM, 64-QAM and blind channels.
-The steps of the first B + 1 pilot blocks after frame lock, with B = 2 to the
-power of CFG_MODE[13:12], are acquisition and are neither counted nor raised.
-A later step that is not zero is one of these:
+degrees for 8PSK, and to 22.5 degrees for 16-QAM, 64-QAM and blind channels,
+in the configuration that pilot 32 of the block is processed with. The steps
+of the first B + 1 pilot blocks after frame lock, with B = 2 to the power of
+CFG_MODE[13:12], are acquisition and are neither counted nor raised. A later
+step that is not zero is one of these:
 
 * a slip, when it is a multiple of the symmetry angle of the constellation
   that the previous frame was demapped with (90 degrees for QPSK, 16-QAM and
-  64-QAM, 45 degrees for 8PSK). For a blind channel this is the latest
-  classifier winner, which STATUS[13:12] shows after each verdict. Before
-  its first winner since the last restart, a blind channel uses the
-  constellation of the announced mode that it ran in last, or QPSK if it has
-  run in none. A slip raises EVENT bit 3, increments LOCK_COUNT[15:0] and is
-  reported on the next frame-start beat in TUSER[8:6],
+  64-QAM, 45 degrees for 8PSK). A slip raises EVENT bit 3, increments
+  LOCK_COUNT[15:0] and is reported on the next frame-start beat in
+  TUSER[8:6],
 * a false-lock correction otherwise. It raises EVENT bit 6 and increments
   CORRECTION_COUNT, and TUSER[8:6] of the next frame-start beat reads 0.
 
@@ -512,8 +511,26 @@ step of a 16-QAM channel reads 1 and a 22.5-degree one reads 0). A slip is a
 whole number of report units and TUSER[8:6] carries it exactly. The
 arithmetic is given in the frame sync chapter of the microarchitecture.
 
+The symmetry angle and the report unit are those of the configuration in
+force at the frame-start symbol of the pilot block, which is the
+configuration of the previous frame. A commit that applies within the pilot
+block (rule 4 of `Commit, restart and drain`_ places it near pilot 16 when
+the channel is locked) changes the resolution of that block but not its
+symmetry or unit. For example, a 45-degree step on a channel committed from
+8PSK to 16-QAM at that frame start is a slip of 1 in 45-degree units, and a
+45-degree step on a channel committed from 16-QAM to 8PSK is a correction.
+
+For a blind channel the constellation is the latest classifier winner, which
+STATUS[13:12] shows after each verdict. A blind channel that has had no
+winner since the last restart uses the constellation of the announced mode
+it was committed from, when that commit was made after the last restart.
+Otherwise it uses QPSK, because a restart clears the kept constellation. A
+channel that runs blind from reset or from a restart therefore classifies
+against 90 degrees until its first winner.
+
 Announced QPSK and 8PSK channels resolve only multiples of their symmetry
-angle and therefore report no corrections. A channel with LOOP_HOLD set
+angle and therefore report no corrections. The one exception is the pilot
+block in which a commit to 8PSK from QPSK, 16-QAM or 64-QAM applies. A channel with LOOP_HOLD set
 reports its steps the same way but does not correct them, so the same step is
 normally reported again at the next pilot block. Both counts stop at 0xFFFF.
 They are status counters and follow the update and read rules above, so a

@@ -458,8 +458,9 @@ Context and area
 ----------------
 
 The classifier adds four bits to the track fields of the frame bank (``class_constellation``,
-``class_known`` and ``armed``), which brings the frame sync to 72 of its 74
-bits. Its sums and its verdict live in the 120-bit union, and it has no
+``class_known`` and ``armed``). With the two pilot bits that keep the
+symmetry and report unit of each frame (see the frame sync chapter), the
+frame sync uses all 74 of its bits. Its sums and its verdict live in the 120-bit union, and it has no
 bank, queue or slot of its own. It uses no multiplier. The turn and the
 squares are shifts, adds and a small table.
 

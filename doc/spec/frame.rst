@@ -156,8 +156,16 @@ which is the search state.
      - 3
      - slip found at the last pilot block, in report units, 0 after a
        correction
+   * - ``octant_symmetry``
+     - 1
+     - the frame's constellation has 45-degree symmetry (8PSK), stored at
+       position 0
+   * - ``octant_unit``
+     - 1
+     - the frame's report unit is 45 degrees (8PSK and blind modes), stored
+       at position 0
 
-The frame sync uses 72 of its 74 bits per channel (38 track and 34 pilot
+The frame sync uses all 74 of its bits per channel (38 track and 36 pilot
 bits). ``armed`` and the two class fields belong to the
 classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
@@ -328,6 +336,14 @@ A negation saturates (-512 becomes 511). Position 0 loads the sum with the
 term, positions 1 to 31 add it, and each 14-bit sum saturates at +-8191. The
 result points at the residual rotation plus 45 degrees.
 
+The pass at position 0 also stores ``octant_symmetry``, set when its own
+``class_constellation`` flag is 8PSK, and ``octant_unit``, set when its
+``configuration.constellation_mode`` is 8PSK or blind. A commit applies no
+earlier than 32 samples after the frame-start symbol (about pilot 16 at two
+samples per symbol), so these bits keep the configuration that the previous
+frame was demapped with, while the pass at position 32 may already carry a
+new one.
+
 The locked pass at position 32 reads the finished sum and finds its sector s32
 in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
 
@@ -343,7 +359,8 @@ in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
    r32 = (s32 - 4) mod 32
 
 The rotation step k, in units of 22.5 degrees (0 to 15), is r32 rounded to
-the resolution of the channel's ``configuration.constellation_mode``:
+the resolution of the ``configuration.constellation_mode`` of the pass at
+position 32:
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +369,7 @@ the resolution of the channel's ``configuration.constellation_mode``:
    * - Mode
      - Resolution
      - Step k
-     - Report unit
+     - Report unit (``octant_unit``)
    * - QPSK and unused codes
      - 90 degrees
      - 4 * (((r32 + 4) >> 3) mod 4)
@@ -382,9 +399,11 @@ noise on the pilot sum at low Es/N0. The blind mode resolves at 22.5 degrees
 because the QPSK decision of a blind channel can hold an 8PSK carrier 22.5
 degrees off.
 
-The pass stores the step in report units in ``rotation``. With R = 2 for a
-90-degree unit and R = 1 for a 45-degree unit, and n = 1 when k is 9 or more
-(a negative step, -7 to -1) and 0 otherwise,
+The pass stores the step in report units in ``rotation``. The report unit is
+the one stored at position 0, so it follows the table above only when the
+mode did not change within the pilot block. With R = 1 when ``octant_unit``
+is set (45 degrees) and R = 2 otherwise (90 degrees), and n = 1 when k is 9
+or more (a negative step, -7 to -1) and 0 otherwise,
 
 .. code-block:: text
 
@@ -414,24 +433,25 @@ a correction. The comparison takes the B of the pass, so a change of B within
 a lock moves the first block whose step is reported.
 
 From block B+2 on (``blocks`` > B + 1), a step k that is not zero is
-classified against the symmetry step S of the constellation that the pass
-carries in its own ``class_constellation`` flag. That is the announced
-constellation for modes 1 to 4, the ``class_constellation`` track field for a
-blind channel, and QPSK for unused codes:
+classified against the symmetry step S stored in ``octant_symmetry`` by the
+pass at position 0 of the same pilot block. That pass took it from its own
+``class_constellation`` flag, which is the announced constellation for modes
+1 to 4, the ``class_constellation`` track field for a blind channel, and QPSK
+for unused codes:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 25 35
 
-   * - Constellation
+   * - Constellation at position 0
+     - ``octant_symmetry``
      - S (22.5 degrees)
-     - Symmetry angle
    * - QPSK, 16-QAM, 64-QAM
-     - 4
-     - 90 degrees
+     - 0
+     - 4 (90 degrees)
    * - 8PSK
-     - 2
-     - 45 degrees
+     - 1
+     - 2 (45 degrees)
 
 .. list-table::
    :header-rows: 1
@@ -465,10 +485,22 @@ block.
 For a blind channel the track field holds the latest winner, which is the
 constellation that the frame before the pilot block was demapped with from
 position 166 on. An ambiguous verdict keeps the field, so the symmetry of the
-kept constellation applies. A blind channel without a known constellation
-tracks with the QPSK decision and the field reads QPSK, so its symmetry is 90
-degrees. The announced QPSK and 8PSK modes resolve only multiples of their
-symmetry step, so they report no corrections.
+kept constellation applies. A commit from an announced mode to blind leaves
+the announced constellation in the field until the first winner. A restart
+clears the frame bank, so a blind channel has no known constellation until
+its first winner after it, tracks with the QPSK decision, and its field reads
+QPSK, with a symmetry of 90 degrees.
+
+Because the resolution comes from the pass at position 32 and the symmetry
+and report unit from the pass at position 0, a commit that applies within
+the pilot block is resolved with the new mode and classified with the old
+one. A commit from 8PSK to 16-QAM resolves a 45-degree slip as k = 2, which
+is a multiple of the stored S = 2 and is reported as a slip of 1 in
+45-degree units. A commit from 16-QAM to 8PSK resolves a loop held at the
+30-degree false point of 16-QAM as k = 2, which is not a multiple of the stored S = 4
+and is a correction. Every slip is therefore a whole number of report units.
+Without such a commit, the announced QPSK and 8PSK modes resolve only
+multiples of their symmetry step, so they report no corrections.
 
 Commit request
 --------------
@@ -524,9 +556,13 @@ apply counts given above, and that no status carries both ``slip`` and
 Unit test
 ---------
 
-The testbench in ``dv/unit/frame`` drives 21 carriers at 10 dB Es/N0 (40 dB
-for the five carriers that sit a few degrees inside a rounding boundary)
-through the unit, each from a random frame position, with random idle cycles,
+The testbench in ``dv/unit/frame`` drives its carriers through the unit at
+10 dB Es/N0, with these exceptions. The 16-QAM and 64-QAM carriers run at
+17 dB and 23 dB, or at 10 dB only when they sit within 1 degree of a multiple
+of 22.5 degrees, because their rounding boundaries lie every 22.5 degrees.
+Every carrier that sits within a few degrees of a rounding boundary of its
+mode (an odd multiple of 11.25 degrees for 16-QAM, 64-QAM and blind carriers)
+runs at 40 dB. Each carrier starts from a random frame position, with random idle cycles,
 passes without a strobe and drain passes, and with passes of one channel four
 or more cycles apart. Its derotator model applies the written phase steps at
 their apply count and ignores the frequency handoffs, so the residual rotation
@@ -560,6 +596,11 @@ come from the transmitted frame positions and carrier phases.
        64-QAM and blind QPSK carriers, and of 22.5 degrees on blind 8PSK
        carriers, is corrected and reported once as a correction, with a slip
        field of 0 on the next first payload symbol
+   * - commit in the pilot block
+     - an 8PSK carrier committed to 16-QAM at pilot 16 of the block after a
+       45-degree turn reports a slip of 1 in 45-degree units, and a 16-QAM
+       carrier committed to 8PSK at pilot 16 of the block after a 45-degree
+       turn reports a correction with a rotation of 1 in 90-degree units
    * - steps in acquisition
      - a turn within acquisition is corrected and reported as neither
    * - commit
