@@ -155,6 +155,7 @@ module jd_frame_sync
   frame_track_ctx_t                                      base_next_s10;
   logic             [                ROTATION_WIDTH-1:0] rotation_s13;
   logic                                                  slip_event_s13;
+  logic                                                  correction_event_s13;
 
   // Union bank
   union_ctx_t                                            union_data_s10;
@@ -577,24 +578,26 @@ module jd_frame_sync
   end
 
   jd_frame_sync_pilot u_pilot (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .track_pilot_frame_s9           (frame_pipe[9]),
-      .track_pilot_context_s9         (pilot_ctx_s9),
-      .track_pilot_locked_s9          (locked_s9),
-      .track_pilot_position_s9        (position_s9),
-      .track_pilot_block_s9           (block_s9),
-      .track_pilot_mode_s9            (info_pipe[9].mode),
-      .track_pilot_freq_blocks_log2_s9(freq_blocks_log2_s9),
-      .track_pilot_loop_hold_s9       (info_pipe[9].loop_hold),
-      .track_pilot_channel_s9         (info_pipe[9].channel),
-      .track_pilot_symbol_count_s9    (info_pipe[9].symbol_count),
-      .derotator_pilot_symbol_s10     (derotator_frame_pass_s10.symbol),
-      .pilot_track_slip_s9            (pilot_slip_s9),
-      .pilot_track_rotation_s13       (rotation_s13),
-      .pilot_track_slip_event_s13     (slip_event_s13),
-      .pilot_track_context_s13        (pilot_write_data_s13),
-      .frame_derotator_step_s13       (frame_derotator_step_s13)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .track_pilot_frame_s9            (frame_pipe[9]),
+      .track_pilot_context_s9          (pilot_ctx_s9),
+      .track_pilot_locked_s9           (locked_s9),
+      .track_pilot_position_s9         (position_s9),
+      .track_pilot_block_s9            (block_s9),
+      .track_pilot_mode_s9             (info_pipe[9].mode),
+      .track_pilot_constellation_s9    (flags_s9.class_constellation),
+      .track_pilot_freq_blocks_log2_s9 (freq_blocks_log2_s9),
+      .track_pilot_loop_hold_s9        (info_pipe[9].loop_hold),
+      .track_pilot_channel_s9          (info_pipe[9].channel),
+      .track_pilot_symbol_count_s9     (info_pipe[9].symbol_count),
+      .derotator_pilot_symbol_s10      (derotator_frame_pass_s10.symbol),
+      .pilot_track_slip_s9             (pilot_slip_s9),
+      .pilot_track_rotation_s13        (rotation_s13),
+      .pilot_track_slip_event_s13      (slip_event_s13),
+      .pilot_track_correction_event_s13(correction_event_s13),
+      .pilot_track_context_s13         (pilot_write_data_s13),
+      .frame_derotator_step_s13        (frame_derotator_step_s13)
   );
 
   // Report the outcome of every frame pass
@@ -610,6 +613,7 @@ module jd_frame_sync
         frame_regs_status_s14.lock_acquired <= detect_s13;
         frame_regs_status_s14.lock_lost     <= lose_s13;
         frame_regs_status_s14.slip          <= slip_event_s13;
+        frame_regs_status_s14.correction    <= correction_event_s13;
       end
     end
   end

@@ -227,6 +227,14 @@ module jd_frame_sync_checker
     && (!frame_regs_status_s14.lock_acquired || frame_regs_status_s14.frame_lock)
     && (!frame_regs_status_s14.lock_lost || !frame_regs_status_s14.frame_lock));
 
+  // A resolved step is a slip, a correction or neither, only under lock
+  a_status_step_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_regs_status_s14.valid
+    |-> !(frame_regs_status_s14.slip && frame_regs_status_s14.correction)
+    && (!(frame_regs_status_s14.slip || frame_regs_status_s14.correction)
+    || frame_regs_status_s14.frame_lock));
+
   // One member of the union is written per pass
   a_union_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

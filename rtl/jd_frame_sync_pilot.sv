@@ -10,6 +10,7 @@ module jd_frame_sync_pilot
     input  logic                [FRAME_COUNT_WIDTH-1:0] track_pilot_position_s9,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] track_pilot_block_s9,
     input  constellation_mode_e                         track_pilot_mode_s9,
+    input  constellation_e                              track_pilot_constellation_s9,
     input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
     input  logic                                        track_pilot_loop_hold_s9,
     input  channel_t                                    track_pilot_channel_s9,
@@ -18,6 +19,7 @@ module jd_frame_sync_pilot
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
     output logic                                        pilot_track_slip_event_s13,
+    output logic                                        pilot_track_correction_event_s13,
     output frame_pilot_ctx_t                            pilot_track_context_s13,
     output phase_step_write_t                           frame_derotator_step_s13
 );
@@ -61,6 +63,7 @@ module jd_frame_sync_pilot
   frame_pilot_ctx_t pilot_ctx_s9;
   logic accumulate_s9;
   logic resolve_s9;
+  logic store_s9;
   magnitude_t magnitude_i_s9;
   magnitude_t magnitude_q_s9;
 
@@ -122,9 +125,12 @@ module jd_frame_sync_pilot
   sector_t sector_s12;
   sector_t residual_s12;
   step_t step_s12;
+  logic negative_step_s12;
   step_t rounded_step_s12;
   rotation_t rotation_s12;
+  logic symmetric_s12;
   logic slip_s12;
+  logic correction_s12;
 
   frame_pilot_ctx_t pilot_ctx_s13;
 
@@ -173,6 +179,10 @@ module jd_frame_sync_pilot
   assign resolve_s9 = track_pilot_frame_s9 & track_pilot_locked_s9
       & (track_pilot_position_s9 == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
 
+  // Keep the symmetry and report unit of the frame start. A commit applies
+  // about 16 pilots later, so pilot 32 may already run with the new mode.
+  assign store_s9 = accumulate_s9 & (track_pilot_position_s9 == '0);
+
   // Report the stored slip only after the first pilot block since lock
   assign pilot_track_slip_s9 = (track_pilot_block_s9 != '0) ? pilot_ctx_s9.slip : '0;
 
@@ -197,6 +207,11 @@ module jd_frame_sync_pilot
       load_s10 <= (track_pilot_position_s9 == '0);
       quadrant_s10 <= PILOT_QUADRANTS[LABEL_INDEX_WIDTH'(track_pilot_position_s9)];
       pilot_ctx_s10 <= pilot_ctx_s9;
+      if (store_s9) begin
+        pilot_ctx_s10.octant_symmetry <= (track_pilot_constellation_s9 == CONST_8PSK);
+        pilot_ctx_s10.octant_unit <= (track_pilot_mode_s9 == MODE_8PSK)
+            | (track_pilot_mode_s9 == MODE_BLIND);
+      end
       vertical_s10 <= ~(magnitude_q_s9 <= magnitude_i_s9);
       major_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_i_s9 : magnitude_q_s9;
       minor_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_q_s9 : magnitude_i_s9;
@@ -336,37 +351,42 @@ module jd_frame_sync_pilot
 
   assign residual_s12 = sector_s12 - sector_t'(4);
 
-  // Round to the constellation's symmetry step
+  // Round to the resolution of the mode
   always_comb begin
     unique case (mode_s12)
       MODE_8PSK: step_s12 = {3'((residual_s12 + sector_t'(2)) >> 2), 1'b0};
-      MODE_BLIND: step_s12 = 4'((residual_s12 + sector_t'(1)) >> 1);
+      MODE_BLIND, MODE_16QAM, MODE_64QAM: step_s12 = 4'((residual_s12 + sector_t'(1)) >> 1);
       default: step_s12 = {2'((residual_s12 + sector_t'(4)) >> 3), 2'b00};
     endcase
   end
 
-  // Express the step in report units, a blind odd step rounded away from zero
+  // Round to the stored report unit, a tie away from zero
+  assign negative_step_s12 = step_s12[PHASE_STEP_WIDTH-1] & (step_s12[PHASE_STEP_WIDTH-2:0] != '0);
+
   always_comb begin
-    rounded_step_s12 = step_s12;
-    if (step_s12[0]) begin
-      rounded_step_s12 = step_s12[PHASE_STEP_WIDTH-1] ? step_s12 - step_t'(1) : step_s12 + step_t'(1);
+    if (pilot_ctx_s12.octant_unit) begin
+      rounded_step_s12 = step_s12 + step_t'(1) - step_t'(negative_step_s12);
+      rotation_s12 = rotation_t'(rounded_step_s12 >> 1);
+    end else begin
+      rounded_step_s12 = step_s12 + step_t'(2) - step_t'(negative_step_s12);
+      rotation_s12 = rotation_t'(rounded_step_s12 >> 2);
     end
-    unique case (mode_s12)
-      MODE_8PSK: rotation_s12 = 3'(step_s12 >> 1);
-      MODE_BLIND: rotation_s12 = 3'(rounded_step_s12 >> 1);
-      default: rotation_s12 = 3'(step_s12 >> 2);
-    endcase
   end
 
-  assign slip_s12 = slip_allowed_s12 & (step_s12 != '0);
+  // Split a reported step into slip and correction by the stored symmetry
+  assign symmetric_s12 = pilot_ctx_s12.octant_symmetry ? ~step_s12[0] : (step_s12[1:0] == 2'b00);
+  assign slip_s12 = slip_allowed_s12 & (step_s12 != '0) & symmetric_s12;
+  assign correction_s12 = slip_allowed_s12 & (step_s12 != '0) & ~symmetric_s12;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pilot_track_slip_event_s13 <= 1'b0;
-      frame_derotator_step_s13   <= '0;
+      pilot_track_slip_event_s13       <= 1'b0;
+      pilot_track_correction_event_s13 <= 1'b0;
+      frame_derotator_step_s13         <= '0;
     end else begin
-      pilot_track_slip_event_s13     <= resolve_s12 & slip_s12;
-      frame_derotator_step_s13.valid <= resolve_s12 & step_enable_s12 & (step_s12 != '0);
+      pilot_track_slip_event_s13       <= resolve_s12 & slip_s12;
+      pilot_track_correction_event_s13 <= resolve_s12 & correction_s12;
+      frame_derotator_step_s13.valid   <= resolve_s12 & step_enable_s12 & (step_s12 != '0);
       if (resolve_s12) begin
         frame_derotator_step_s13.channel     <= channel_s12;
         frame_derotator_step_s13.apply_count <= apply_count_s12;

@@ -415,6 +415,7 @@ package jd_pkg;
     logic                      lock_acquired;
     logic                      lock_lost;
     logic                      slip;
+    logic                      correction;
   } frame_status_t;
 
   localparam int unsigned NOISE_WIDTH = 16;
@@ -752,6 +753,8 @@ package jd_pkg;
     logic signed [PILOT_SUM_WIDTH-1:0] sum_q;
     logic [ROTATION_WIDTH-1:0]         rotation;
     logic [ROTATION_WIDTH-1:0]         slip;
+    logic                              octant_symmetry;
+    logic                              octant_unit;
   } frame_pilot_ctx_t;
   typedef struct packed {
     frame_track_ctx_t track;

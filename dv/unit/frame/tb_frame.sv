@@ -3,9 +3,7 @@ module tb_frame;
   import jd_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int NUM_CARRIERS = 21;
-  localparam real ES_N0_DB = 10.0;
-  localparam real CLEAN_ES_N0_DB = 40.0;
+  localparam int NUM_CARRIERS = 28;
   localparam int RUN_FRAMES = 9;
   localparam int SLIP_FRAME = 6;
   localparam int SLIP_POSITION = 700;
@@ -26,6 +24,7 @@ module tb_frame;
     bit check_step;
     int step;
     bit slip_event;
+    bit correction_event;
     int slip;
     bit check_slip;
     int rotation;
@@ -44,6 +43,8 @@ module tb_frame;
     bit block_ok;
     int rotation;
     int slip;
+    bit octant_symmetry;
+    bit octant_unit;
   } expect_t;
 
   logic clk;
@@ -79,6 +80,9 @@ module tb_frame;
   bit check_rotation[NUM_CARRIERS];
   real slip_degrees[NUM_CARRIERS];
   bit slip_done[NUM_CARRIERS];
+  int slip_kind[NUM_CARRIERS];
+  constellation_mode_e commit_mode[NUM_CARRIERS];
+  bit commit_done[NUM_CARRIERS];
   bit early_done;
   int frames_sent[NUM_CARRIERS];
   real derotation[NUM_CARRIERS];
@@ -95,6 +99,7 @@ module tb_frame;
   int acquired[NUM_CARRIERS];
   int lost[NUM_CARRIERS];
   int slips[NUM_CARRIERS];
+  int corrections[NUM_CARRIERS];
   int steps_seen[NUM_CARRIERS];
   int steps_expected[NUM_CARRIERS];
   int commits_seen;
@@ -122,14 +127,26 @@ module tb_frame;
     $error("%s", message);
   endfunction
 
-  function automatic int report_units(int step, constellation_mode_e mode);
+  // Round a step to the nearest report unit as a signed angle, a tie away from zero
+  function automatic int report_units(int step, bit octant_unit);
     int signed_step;
-    if (mode == MODE_8PSK) return step / 2;
-    if (mode == MODE_BLIND) begin
-      signed_step = (step % 2 == 0) ? step : (step < 8) ? step + 1 : step - 1;
-      return (signed_step / 2) % 8;
-    end
-    return step / 4;
+    int per_unit;
+    int rounded;
+    signed_step = (step >= 9) ? step - 16 : step;
+    per_unit = octant_unit ? 2 : 4;
+    rounded = (2 * signed_step + ((signed_step < 0) ? -per_unit : per_unit)) / (2 * per_unit);
+    return (rounded + 8) % (16 / per_unit);
+  endfunction
+
+  // Constellation of a pass's class flag, which gives the symmetry of its frame
+  function automatic int pass_constellation(int c, constellation_mode_e mode);
+    case (mode)
+      MODE_8PSK: return 1;
+      MODE_16QAM: return 2;
+      MODE_64QAM: return 3;
+      MODE_BLIND: return class_constellation[c];
+      default: return 0;
+    endcase
   endfunction
 
   // Set up the carriers of the test
@@ -155,7 +172,14 @@ module tb_frame;
         MODE_8PSK,
         MODE_BLIND,
         MODE_QPSK,
-        MODE_8PSK
+        MODE_8PSK,
+        MODE_16QAM,
+        MODE_64QAM,
+        MODE_16QAM,
+        MODE_16QAM,
+        MODE_64QAM,
+        MODE_BLIND,
+        MODE_BLIND
     };
     real phases[NUM_CARRIERS] = '{
         100.0,
@@ -164,7 +188,7 @@ module tb_frame;
         0.0,
         45.0,
         -45.0,
-        170.0,
+        157.0,
         0.0,
         -170.0,
         -80.0,
@@ -172,13 +196,20 @@ module tb_frame;
         100.0,
         67.5,
         -112.5,
-        -10.0,
+        -22.0,
         0.0,
         50.0,
         25.0,
         14.0,
         -50.0,
-        -24.0
+        -24.0,
+        0.5,
+        22.0,
+        0.0,
+        14.0,
+        -8.5,
+        0.0,
+        0.0
     };
     real offsets[NUM_CARRIERS] = '{
         0.0,
@@ -201,6 +232,13 @@ module tb_frame;
         0.0,
         0.0,
         0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
         0.0
     };
     real slip_sizes[NUM_CARRIERS] = '{
@@ -218,46 +256,118 @@ module tb_frame;
         0.0,
         0.0,
         -22.5,
+        45.0,
         0.0,
         0.0,
         0.0,
         0.0,
         0.0,
         0.0,
-        0.0
+        22.5,
+        -22.5,
+        45.0,
+        0.0,
+        0.0,
+        45.0,
+        22.5
+    };
+    // Outcome of each turn by the symmetry rules: 0 none, 1 slip, 2 correction
+    int kinds[NUM_CARRIERS] = '{
+        1,
+        0,
+        0,
+        0,
+        1,
+        2,
+        1,
+        0,
+        0,
+        0,
+        1,
+        0,
+        0,
+        2,
+        2,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        2,
+        2,
+        2,
+        0,
+        0,
+        1,
+        2
+    };
+    real es_n0_db[NUM_CARRIERS] = '{
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        17.0,
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        10.0,
+        23.0,
+        10.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        17.0,
+        23.0,
+        17.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0
     };
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       // Offset carriers start at a random phase
       if (offsets[c] != 0.0) phases[c] = 360.0 * uniform() - 180.0;
-      // The last carriers sit a few degrees inside a rounding boundary, so they run nearly noise-free
-      carriers[c] = new(
-          c,
-          modes[c],
-          phases[c],
-          offsets[c],
-          (c >= 16) ? CLEAN_ES_N0_DB : ES_N0_DB,
-          $urandom_range(
-              FRAME_LENGTH - 1
-          )
-      );
+      // Carriers a few degrees inside a rounding boundary run at 40 dB, and 16-QAM and 64-QAM
+      // carriers at their operating points within a degree of the 22.5-degree grid
+      carriers[c] =
+          new(c, modes[c], phases[c], offsets[c], es_n0_db[c], $urandom_range(FRAME_LENGTH - 1));
+
+      // Send 8PSK payloads on the last two blind carriers, so they are classified 8PSK
+      if (c >= 26) carriers[c].payload_8psk = 1'b1;
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = modes[c];
       configs[c].frame_miss_limit = (c == 3) ? 3'd2 : 3'd3;
       configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
       check_rotation[c] = (offsets[c] == 0.0);
       slip_degrees[c] = slip_sizes[c];
+      slip_kind[c] = kinds[c];
+      commit_mode[c] = modes[c];
       expects[c] = '{default: 0};
       $display("carrier %0d: mode %s phase %0.1f offset %0.3f start position %0d", c,
                modes[c].name(), phases[c], offsets[c], carriers[c].position);
     end
+
+    // Commit a new mode at pilot 16 of the block that resolves the turn
+    commit_mode[4]  = MODE_16QAM;
+    commit_mode[23] = MODE_8PSK;
   endfunction
 
   // Advance the expected frame sync state by one frame pass
   function automatic void expect_pass(int c, int tp, bit pilot, inout record_t record);
     expect_t e;
     int block_length;
+    constellation_mode_e mode;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
+    mode = record.rotated.configuration.constellation_mode;
 
     if (pilot && tp == 0) e.run = 1;
     else if (pilot && tp == e.run) e.run++;
@@ -279,19 +389,23 @@ module tb_frame;
       record.locked   = 1'b1;
       record.position = e.position;
       if (e.position == 0) begin
-        e.blocks   = (e.blocks < 15) ? e.blocks + 1 : 15;
+        e.blocks = (e.blocks < 15) ? e.blocks + 1 : 15;
         e.block_ok = 1'b1;
-        armed[c]   = handed_off[c];
+        armed[c] = handed_off[c];
+        e.octant_symmetry = (pass_constellation(c, mode) == 1);
+        e.octant_unit = (mode == MODE_8PSK) || (mode == MODE_BLIND);
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
-      record.class_window = (configs[c].constellation_mode == MODE_BLIND) && armed[c]
+      record.class_window = (mode == MODE_BLIND) && armed[c]
           && e.position >= CLASS_WINDOW_FIRST && e.position < CLASS_APPLY_POSITION;
       if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
-        record.step =
-            expected_step(carriers[c].phase_degrees - derotation[c], configs[c].constellation_mode);
-        record.rotation = report_units(record.step, configs[c].constellation_mode);
-        record.slip_event = (e.blocks > block_length + 1) && (record.step != 0);
+        record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
+        record.rotation = report_units(record.step, e.octant_unit);
+        if (e.blocks > block_length + 1 && record.step != 0) begin
+          if (record.step % (e.octant_symmetry ? 2 : 4) == 0) record.slip_event = 1'b1;
+          else record.correction_event = 1'b1;
+        end
         e.rotation = record.rotation;
         e.slip = record.slip_event ? record.rotation : 0;
       end
@@ -313,7 +427,7 @@ module tb_frame;
           end
         end
       end
-      record.class_verdict = (configs[c].constellation_mode == MODE_BLIND) && armed[c]
+      record.class_verdict = (mode == MODE_BLIND) && armed[c]
           && (e.position == CLASS_VERDICT_POSITION);
       if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
     end
@@ -346,6 +460,12 @@ module tb_frame;
       carriers[c].phase_degrees += slip_degrees[c];
       slip_done[c] = 1'b1;
       $display("carrier %0d: carrier slips by %0.1f degrees", c, slip_degrees[c]);
+    end
+    if (commit_mode[c] != configs[c].constellation_mode && !commit_done[c]
+        && frames_sent[c] == SLIP_FRAME + 1 && carriers[c].position == 16) begin
+      configs[c].constellation_mode = commit_mode[c];
+      commit_done[c] = 1'b1;
+      $display("carrier %0d: commit to %s at pilot 16", c, commit_mode[c].name());
     end
   endfunction
 
@@ -481,7 +601,7 @@ module tb_frame;
     bit applied;
     int constellation;
     c = int'(record.rotated.channel);
-    unique case (configs[c].constellation_mode)
+    unique case (constellation_mode_e'(record.rotated.configuration.constellation_mode))
       MODE_QPSK: begin
         applied = 1'b1;
         constellation = 0;
@@ -617,6 +737,10 @@ module tb_frame;
       slips[c]++;
       $display("channel %0d: slip of %0d reported", c, status.rotation);
     end
+    if (status.correction) begin
+      corrections[c]++;
+      $display("channel %0d: false-lock correction reported, rotation %0d", c, status.rotation);
+    end
     if (status.lock_acquired != record.lock_acquired)
       fail($sformatf(
            "channel %0d: lock_acquired %0d, expected %0d",
@@ -631,6 +755,13 @@ module tb_frame;
       if (status.slip != record.slip_event)
         fail($sformatf(
              "channel %0d: slip event %0d, expected %0d", c, status.slip, record.slip_event));
+      if (status.correction != record.correction_event)
+        fail($sformatf(
+             "channel %0d: correction event %0d, expected %0d",
+             c,
+             status.correction,
+             record.correction_event
+             ));
       if (int'(status.rotation) != record.rotation)
         fail($sformatf(
              "channel %0d: rotation %0d, expected %0d", c, status.rotation, record.rotation));
@@ -703,13 +834,18 @@ module tb_frame;
 
     // Judge the scenario totals
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      $display("channel %0d: acquired %0d lost %0d slips %0d steps %0d of %0d expected", c,
-               acquired[c], lost[c], slips[c], steps_seen[c], steps_expected[c]);
+      $display(
+          "channel %0d: acquired %0d lost %0d slips %0d corrections %0d steps %0d of %0d expected",
+          c, acquired[c], lost[c], slips[c], corrections[c], steps_seen[c], steps_expected[c]);
       if (acquired[c] != ((c == 3) ? 2 : 1))
         fail($sformatf("channel %0d: acquired %0d times", c, acquired[c]));
       if (lost[c] != ((c == 3) ? 1 : 0)) fail($sformatf("channel %0d: lost %0d times", c, lost[c]));
-      if (check_rotation[c] && slips[c] != (slip_degrees[c] != 0.0 ? 1 : 0))
+      if (check_rotation[c] && slips[c] != ((slip_kind[c] == 1) ? 1 : 0))
         fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
+      if (check_rotation[c] && corrections[c] != ((slip_kind[c] == 2) ? 1 : 0))
+        fail($sformatf("channel %0d: %0d corrections reported", c, corrections[c]));
+      if ((c == 4 || c == 23) && !commit_done[c])
+        fail($sformatf("channel %0d: commit within the pilot block never made", c));
       if (check_rotation[c] && steps_seen[c] != steps_expected[c])
         fail($sformatf(
              "channel %0d: %0d steps written, %0d expected", c, steps_seen[c], steps_expected[c]));

@@ -66,11 +66,12 @@ package tb_frame_pkg;
     return wrapped;
   endfunction
 
-  // Expected rotation step of a residual angle, by the mode's symmetry
+  // Expected rotation step of a residual angle, by the mode's resolution
   function automatic int expected_step(real residual_degrees, constellation_mode_e mode);
     real unit;
     int  steps;
-    unit  = (mode == MODE_8PSK) ? 45.0 : (mode == MODE_BLIND) ? 22.5 : 90.0;
+    unit = (mode == MODE_8PSK) ? 45.0
+        : (mode inside {MODE_BLIND, MODE_16QAM, MODE_64QAM}) ? 22.5 : 90.0;
     steps = $rtoi($floor(wrap_degrees(residual_degrees) / unit + 0.5));
     return (steps * $rtoi(unit / 22.5) + 64) % 16;
   endfunction

@@ -114,6 +114,7 @@ module tb_frame_class;
   int ambiguous_seen;
   int changes_seen;
   int steps_seen;
+  int step_reports_seen;
   int handoffs_seen;
   int handoffs_expected;
   int verdicts[CHANNELS];
@@ -443,6 +444,7 @@ module tb_frame_class;
     ambiguous_seen = 0;
     changes_seen = 0;
     steps_seen = 0;
+    step_reports_seen = 0;
     handoffs_seen = 0;
     handoffs_expected = 0;
     clear_done = 1'b0;
@@ -488,6 +490,8 @@ module tb_frame_class;
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       // Blocks without pilots resolve a random rotation, which this testbench does not apply
       if (step_write.valid && step_write.channel != channel_t'(OUTAGE)) steps_seen++;
+      if (status.valid && (status.slip || status.correction) && status.channel != channel_t'(OUTAGE))
+        step_reports_seen++;
 
       // Clear the stopped channel once its passes have left
       clear <= '0;
@@ -542,6 +546,8 @@ module tb_frame_class;
              flag_checks, events_seen, events_expected, ambiguous_seen, changes_seen);
     if (steps_seen != 0)
       fail($sformatf("%0d phase steps on carriers with their pilots and no rotation", steps_seen));
+    if (step_reports_seen != 0)
+      fail($sformatf("%0d slips or corrections on carriers without rotation", step_reports_seen));
     $display(
         "%0d handoffs of %0d expected, verdicts of the lowered, raised and held carriers %0d %0d %0d",
         handoffs_seen, handoffs_expected, verdicts[LOWERED], verdicts[RAISED], verdicts[HELD]);
