@@ -446,6 +446,7 @@ package jd_pkg;
   localparam int unsigned HALF_COUNT_WIDTH = 16;
   typedef logic [HALF_COUNT_WIDTH-1:0] half_count_t;
   typedef struct packed {
+    half_count_t                  corrections;
     logic [31:0]                  symbol_count;
     half_count_t                  slips;
     half_count_t                  lock_losses;
@@ -467,13 +468,14 @@ package jd_pkg;
   } status_row_t;
 
   // Event bits of the EVENT register
-  localparam int unsigned EVENT_WIDTH = 6;
+  localparam int unsigned EVENT_WIDTH = 7;
   localparam int unsigned EVENT_FRAME_LOCK_ACQUIRED = 0;
   localparam int unsigned EVENT_FRAME_LOCK_LOST = 1;
   localparam int unsigned EVENT_PHASE_LOCK_LOST = 2;
   localparam int unsigned EVENT_SLIP = 3;
   localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
   localparam int unsigned EVENT_AMBIGUITY = 5;
+  localparam int unsigned EVENT_FALSE_LOCK_CORRECTION = 6;
   typedef logic [EVENT_WIDTH-1:0] event_bits_t;
 
   // Configuration read of the ingress at issue, answered in the next cycle

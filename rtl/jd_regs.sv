@@ -63,7 +63,7 @@ module jd_regs
     input logic     egress_regs_beat_sent
 );
 
-  localparam logic [31:0] BLOCK_ID = 32'h4A44_0100;
+  localparam logic [31:0] BLOCK_ID = 32'h4A44_0200;
 
   // Word offsets of the global registers
   localparam logic [9:0] GLOBAL_ID = 10'h000;
@@ -75,6 +75,9 @@ module jd_regs
   localparam logic [9:0] GLOBAL_DISCARD_COUNT = 10'h008;
   localparam logic [9:0] GLOBAL_INPUT_COUNT = 10'h009;
   localparam logic [9:0] GLOBAL_OUTPUT_COUNT = 10'h00A;
+
+  // CORRECTION_COUNT of channel c is global word 0x040 + c
+  localparam logic [3:0] GLOBAL_CORRECTION_PAGE = 4'h1;
 
   // Word offsets within a channel block
   typedef enum logic [3:0] {
@@ -111,6 +114,7 @@ module jd_regs
     logic            mapped;
     logic            config_word;
     logic            status_word;
+    logic            correction_word;
   } decoded_address_t;
 
   // Decode a byte address. The two low address bits are ignored.
@@ -119,20 +123,22 @@ module jd_regs
     decoded_address_t decoded;
     decoded.global_block = address[13:12] == 2'd0;
     decoded.word = address[11:2];
-    decoded.channel = address[11:6];
+    decoded.correction_word = decoded.global_block && address[11:8] == GLOBAL_CORRECTION_PAGE
+        && 32'(address[7:2]) < CHANNELS;
+    decoded.channel = decoded.global_block ? address[7:2] : address[11:6];
     decoded.offset = channel_offset_e'(address[5:2]);
     if (decoded.global_block) begin
-      decoded.mapped = decoded.word inside {GLOBAL_ID, GLOBAL_CAPABILITY, GLOBAL_IRQ_STATUS,
-          GLOBAL_IRQ_ENABLE, GLOBAL_IRQ_CHANNEL_LO, GLOBAL_IRQ_CHANNEL_HI,
-          GLOBAL_DISCARD_COUNT, GLOBAL_INPUT_COUNT, GLOBAL_OUTPUT_COUNT};
+      decoded.mapped = decoded.correction_word || decoded.word inside {GLOBAL_ID,
+          GLOBAL_CAPABILITY, GLOBAL_IRQ_STATUS, GLOBAL_IRQ_ENABLE, GLOBAL_IRQ_CHANNEL_LO,
+          GLOBAL_IRQ_CHANNEL_HI, GLOBAL_DISCARD_COUNT, GLOBAL_INPUT_COUNT, GLOBAL_OUTPUT_COUNT};
     end else begin
       decoded.mapped = address[13:12] == 2'd1 && 32'(decoded.channel) < CHANNELS;
     end
     decoded.config_word = decoded.mapped && !decoded.global_block
         && decoded.offset inside {CHANNEL_CFG_MODE, CHANNEL_CFG_PHASE_LOOP,
                                   CHANNEL_CFG_TIMING_LOOP, CHANNEL_CFG_GAIN};
-    decoded.status_word = decoded.mapped && !decoded.global_block
-        && decoded.offset inside {[CHANNEL_SCURVE_SUM : CHANNEL_LOCK_COUNT]};
+    decoded.status_word = decoded.correction_word || (decoded.mapped && !decoded.global_block
+        && decoded.offset inside {[CHANNEL_SCURVE_SUM : CHANNEL_LOCK_COUNT]});
     return decoded;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -162,6 +168,7 @@ module jd_regs
   logic             [AXIL_DATA_WIDTH-1:0] read_flop_word_s1;
   logic                                   read_status_s1;
   logic                                   read_config_s1;
+  logic                                   read_correction_s1;
   channel_offset_e                        read_offset_s1;
   logic             [AXIL_DATA_WIDTH-1:0] read_status_word_s1;
   logic             [AXIL_DATA_WIDTH-1:0] read_word_s1;
@@ -194,7 +201,9 @@ module jd_regs
   // Protection types and the status flag of a write are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                   unused_inputs;
-  assign unused_inputs = ^{host_dmd_awprot, host_dmd_arprot, write_decoded.status_word};
+  assign unused_inputs = ^{
+    host_dmd_awprot, host_dmd_arprot, write_decoded.status_word, write_decoded.correction_word
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Sweep the RAMs once after reset
@@ -475,11 +484,13 @@ module jd_regs
       read_flop_word_s1 <= '0;
       read_status_s1 <= 1'b0;
       read_config_s1 <= 1'b0;
+      read_correction_s1 <= 1'b0;
       read_offset_s1 <= CHANNEL_CTRL;
     end else if (read_pending) begin
       read_flop_word_s1 <= read_flop_word;
       read_status_s1 <= read_decoded.status_word;
       read_config_s1 <= read_decoded.config_word;
+      read_correction_s1 <= read_decoded.correction_word;
       read_offset_s1 <= read_decoded.offset;
     end
   end
@@ -509,6 +520,11 @@ module jd_regs
       CHANNEL_LOCK_COUNT: read_status_word_s1 = {row.lock_losses, row.slips};
       default: read_status_word_s1 = '0;
     endcase
+
+    // Take the correction count of a global read over the offset's field
+    if (read_correction_s1) begin
+      read_status_word_s1 = 32'(row.corrections);
+    end
   end
 
   always_comb begin

@@ -41,7 +41,13 @@ module jd_regs_checker
     input logic                                 status_events_valid,
     input channel_t                             status_events_channel,
     input event_bits_t                          status_events_raised,
-    input event_bits_t    [       CHANNELS-1:0] event_flags
+    input event_bits_t    [       CHANNELS-1:0] event_flags,
+    input logic                                 read_correction_s1,
+    input logic                                 read_status_s1,
+    // Only the upper half of the read word is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           [AXIL_DATA_WIDTH-1:0] read_word_s1
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CTRL_COMMIT = 8;
@@ -146,6 +152,11 @@ module jd_regs_checker
       status_events_raised
   ));
 
+  // Read CORRECTION_COUNT from the status row, its upper half zero
+  correction_read_from_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_correction_s1 |-> read_status_s1 && read_word_s1[AXIL_DATA_WIDTH-1:HALF_COUNT_WIDTH] == '0);
+
   // Traffic seen
   write_and_read_together :
   cover property (@(posedge clk) disable iff (!rst_n) dmd_host_bvalid && dmd_host_rvalid);
@@ -195,5 +206,8 @@ bind jd_regs jd_regs_checker #(
     .status_events_valid            (status_events_valid),
     .status_events_channel          (status_events_channel),
     .status_events_raised           (status_events_raised),
-    .event_flags                    (event_flags)
+    .event_flags                    (event_flags),
+    .read_correction_s1             (read_correction_s1),
+    .read_status_s1                 (read_status_s1),
+    .read_word_s1                   (read_word_s1)
 );

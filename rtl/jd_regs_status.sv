@@ -66,6 +66,7 @@ module jd_regs_status
     logic                      lock_acquired;
     logic                      lock_lost;
     logic                      slip;
+    logic                      correction;
   } frame_report_t;
 
   typedef struct packed {
@@ -227,6 +228,8 @@ module jd_regs_status
       updated.symbol_count = row.symbol_count + 1'b1;
     end
     updated.slips = saturate_increment(row.slips, frame_report && reports.frame.slip);
+    updated.corrections =
+        saturate_increment(row.corrections, frame_report && reports.frame.correction);
     updated.lock_losses =
         saturate_increment(row.lock_losses, frame_report && reports.frame.lock_lost);
     updated.class_changes =
@@ -272,6 +275,7 @@ module jd_regs_status
     raised[EVENT_SLIP] = reports.symbol_pass && reports.frame.slip;
     raised[EVENT_CONSTELLATION_CHANGE] = reports.verdict && reports.verdict_data.change;
     raised[EVENT_AMBIGUITY] = reports.verdict && reports.verdict_data.ambiguous;
+    raised[EVENT_FALSE_LOCK_CORRECTION] = reports.symbol_pass && reports.frame.correction;
     return raised;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -310,7 +314,8 @@ module jd_regs_status
           rotation: frame_regs_status.rotation,
           lock_acquired: frame_regs_status.lock_acquired,
           lock_lost: frame_regs_status.lock_lost,
-          slip: frame_regs_status.slip
+          slip: frame_regs_status.slip,
+          correction: frame_regs_status.correction
       };
   assign verdict_report_s32 = '{
           change: frame_regs_class_event.change,

@@ -37,6 +37,12 @@ module jd_regs_status_checker
     input logic           update_s63,
     input channel_t       channel_s63,
     input logic           mirror_clear_seen_s62,
+    // Only the correction count of the rows is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input status_row_t    stored_s62,
+    input status_row_t    row_next_s62,
+    input event_bits_t    events_next_s62,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic           mirror_release_s63,
     input logic           scurve_release_s63,
     input logic           status_ram_write_s63,
@@ -220,6 +226,20 @@ module jd_regs_status_checker
       && !timing_regs_status.valid && !output_regs_status.valid)
   else $error("traffic during the initialization sweep");
 
+  // A frame report is a slip, a correction or neither
+  frame_step_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_regs_status.valid |-> !(frame_regs_status.slip && frame_regs_status.correction))
+  else $error("frame report with both a slip and a correction");
+
+  // The correction count moves only with its event, by one, and stops at its top
+  corrections_follow_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_s62 |-> row_next_s62.corrections
+      == ((events_next_s62[EVENT_FALSE_LOCK_CORRECTION] && stored_s62.corrections != '1)
+      ? stored_s62.corrections + 1'b1 : stored_s62.corrections))
+  else $error("correction count does not follow the correction event");
+
   update_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_s63 |-> status_ram_write_s63 && status_ram_channel_s63 == channel_s63)
@@ -276,6 +296,9 @@ bind jd_regs_status jd_regs_status_checker #(
     .update_s63                (update_s63),
     .channel_s63               (channel_s63),
     .mirror_clear_seen_s62     (mirror_clear_seen_s62),
+    .stored_s62                (stored_s62),
+    .row_next_s62              (row_next_s62),
+    .events_next_s62           (events_next_s62),
     .mirror_release_s63        (mirror_release_s63),
     .scurve_release_s63        (scurve_release_s63),
     .status_ram_write_s63      (status_ram_write_s63),

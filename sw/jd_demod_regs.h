@@ -12,8 +12,11 @@
 #define JD_DEMOD_DISCARD_COUNT        0x020u
 #define JD_DEMOD_INPUT_COUNT          0x024u
 #define JD_DEMOD_OUTPUT_COUNT         0x028u
+#define JD_DEMOD_CORRECTION_COUNT(channel) (0x100u + 4u * (unsigned)(channel))
 
-#define JD_DEMOD_ID_VALUE             0x4A440100u
+/* ID: 0x4A44 and register map version 2, which adds CORRECTION_COUNT and EVENT bit 6 */
+#define JD_DEMOD_ID_VALUE             0x4A440200u
+#define JD_DEMOD_ID_VERSION(v)        (((v) >> 8) & 0xFFu)
 #define JD_DEMOD_CAPABILITY_CHANNELS(v)     ((v) & 0xFFu)
 #define JD_DEMOD_CAPABILITY_LOOP_DELAY(v)   (((v) >> 8) & 0xFFu)
 #define JD_DEMOD_CAPABILITY_HOLD_DEPTH(v)   (((v) >> 16) & 0xFFFFu)
@@ -98,13 +101,14 @@
 #define JD_DEMOD_STATUS_CLASSIFIED_MASK     (0x3u << 12)
 #define JD_DEMOD_STATUS_WINNER_FOUND        (1u << 14)
 
-/* SNR, CLASS_COUNT and LOCK_COUNT */
+/* SNR, CLASS_COUNT, LOCK_COUNT and CORRECTION_COUNT */
 #define JD_DEMOD_SNR_NOISE_MASK       0x0000FFFFu
 #define JD_DEMOD_SNR_LLR_SCALE_SHIFT  16u
 #define JD_DEMOD_LOCK_SLIPS_MASK      0x0000FFFFu
 #define JD_DEMOD_LOCK_LOSSES_SHIFT    16u
 #define JD_DEMOD_CLASS_CHANGES_MASK   0x0000FFFFu
 #define JD_DEMOD_CLASS_AMBIGUOUS_SHIFT 16u
+#define JD_DEMOD_CORRECTIONS_MASK     0x0000FFFFu
 
 /* EVENT and EVENT_MASK */
 #define JD_DEMOD_EVENT_FRAME_LOCK_ACQUIRED  (1u << 0)
@@ -113,7 +117,8 @@
 #define JD_DEMOD_EVENT_SLIP                 (1u << 3)
 #define JD_DEMOD_EVENT_CONSTELLATION_CHANGE (1u << 4)
 #define JD_DEMOD_EVENT_AMBIGUITY            (1u << 5)
-#define JD_DEMOD_EVENT_ALL                  0x3Fu
+#define JD_DEMOD_EVENT_FALSE_LOCK_CORRECTION (1u << 6)
+#define JD_DEMOD_EVENT_ALL                  0x7Fu
 
 /* Reset values */
 #define JD_DEMOD_CAPABILITY_RESET     0x008F0340u

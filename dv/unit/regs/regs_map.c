@@ -24,6 +24,8 @@ static const map_entry_t global_map[] = {
     {JD_DEMOD_DISCARD_COUNT, ACCESS_RO, 0u, 0u},
     {JD_DEMOD_INPUT_COUNT, ACCESS_RO, 0u, 0u},
     {JD_DEMOD_OUTPUT_COUNT, ACCESS_RO, 0u, 0u},
+    {JD_DEMOD_CORRECTION_COUNT(0), ACCESS_RO, 0u, 0u},
+    {JD_DEMOD_CORRECTION_COUNT(63), ACCESS_RO, 0u, 0u},
 };
 
 static const map_entry_t channel_map[] = {

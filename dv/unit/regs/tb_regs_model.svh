@@ -180,7 +180,8 @@ function automatic bit address_mapped(input logic [13:0] address, output int cha
     offset  = int'(word[5:0]);
     return 1;
   end
-  return word == 14'h000 || word == 14'h004 || (word >= 14'h010 && word <= 14'h028);
+  return word == 14'h000 || word == 14'h004 || (word >= 14'h010 && word <= 14'h028)
+      || (word >= 14'h100 && word <= 14'h1FC);
 endfunction
 
 // Shadow image of a channel as it was stored in a given cycle
@@ -236,8 +237,12 @@ endfunction
 function automatic logic [31:0] register_value(input int channel, input int offset);
   status_row_t row;
   if (channel < 0) begin
+    // CORRECTION_COUNT of channel (offset - 0x100) / 4
+    if (offset >= 'h100 && offset <= 'h1FC) begin
+      return {16'h0, visible_row((offset - 'h100) >> 2).corrections};
+    end
     case (offset)
-      'h000:   return 32'h4A44_0100;
+      'h000:   return 32'h4A44_0200;
       'h004:   return 32'h008F_0340;
       'h010:   return 32'(model_irq_status);
       'h014:   return 32'(model_irq_enable);
@@ -314,6 +319,8 @@ function automatic status_row_t apply_reports(input status_row_t base, input pas
     raised[EVENT_FRAME_LOCK_ACQUIRED] = pass.frame.lock_acquired;
     raised[EVENT_FRAME_LOCK_LOST] = pass.frame.lock_lost;
     raised[EVENT_SLIP] = pass.frame.slip;
+    row.corrections = saturating_add(row.corrections, pass.frame.correction);
+    raised[6] = pass.frame.correction;
   end
   if (pass.lock.valid) raised[EVENT_PHASE_LOCK_LOST] = pass.lock.lost;
   if (pass.verdict.valid) begin

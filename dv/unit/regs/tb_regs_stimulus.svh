@@ -42,6 +42,7 @@ typedef struct packed {
   logic                         lock_acquired;
   logic                         lock_lost;
   logic                         slip;
+  logic                         correction;
   logic [NOISE_WIDTH-1:0]       noise;
   llr_scale_t                   llr_scale;
   constellation_e               constellation;
@@ -154,6 +155,7 @@ function automatic pass_t random_pass(input int channel, input bit strobe);
   pass.lock_acquired = $urandom_range(0, 7) == 0;
   pass.lock_lost = $urandom_range(0, 7) == 0;
   pass.slip = $urandom_range(0, 5) == 0;
+  pass.correction = !pass.slip && $urandom_range(0, 5) == 0;
   pass.noise = 16'(15'($urandom));
   pass.llr_scale = 16'($urandom);
   pass.constellation = constellation_e'($urandom_range(0, 3));
@@ -231,7 +233,8 @@ function automatic void schedule_pass(input pass_t pass, input longint anchor);
       rotation: pass.rotation,
       lock_acquired: pass.lock_acquired,
       lock_lost: pass.lock_lost,
-      slip: pass.slip
+      slip: pass.slip,
+      correction: pass.correction
   };
   if (pass.verdict_valid) begin
     slot = slot_of(anchor + CLASS_OFFSET);

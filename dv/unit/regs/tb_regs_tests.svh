@@ -47,6 +47,7 @@ function automatic pass_t quiet_pass(input int channel, input bit strobe);
   pass.lock_acquired = 1'b0;
   pass.lock_lost = 1'b0;
   pass.slip = 1'b0;
+  pass.correction = 1'b0;
   pass.verdict_valid = 1'b0;
   pass.change = 1'b0;
   pass.ambiguous = 1'b0;
@@ -193,7 +194,7 @@ endtask
 // Compare the software header with the register tables
 task automatic test_header();
   $display("[%0d] header against the register tables", cycle);
-  check(jd_map_global_count() == 9, "global register count");
+  check(jd_map_global_count() == 11, "global register count");
   check(jd_map_channel_count() == 16, "channel register count");
   for (int i = 0; i < jd_map_global_count(); i++) begin
     check(register_value(-1, jd_map_global(i, 0)) == jd_map_global(i, 2), $sformatf(
@@ -273,7 +274,7 @@ task automatic test_unmapped();
       'h00C,
       'h02C,
       'h030,
-      'h100,
+      'h200,
       'hFFC,
       'h040,
       'h3FC,
@@ -594,6 +595,7 @@ task automatic test_events();
         pass.verdict_valid = 1'b1;
         pass.change = 1'b1;
       end
+      6: pass.correction = 1'b1;
       default: begin
         pass.verdict_valid = 1'b1;
         pass.ambiguous = 1'b1;
@@ -611,7 +613,7 @@ task automatic test_events();
   // Mask in one channel at a time and watch IRQ_STATUS, IRQ_CHANNEL and the pin
   write_register(14'h014, 32'h1);
   for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
-    write_register(channel_address(12 + bit_index, 'h3C), 32'h3F & ~(32'd1 << bit_index));
+    write_register(channel_address(12 + bit_index, 'h3C), 32'h7F & ~(32'd1 << bit_index));
     read_register(14'h010, data);
     write_register(channel_address(12 + bit_index, 'h3C), 32'd1 << bit_index);
     read_register(14'h010, data);
@@ -633,7 +635,7 @@ task automatic test_events();
   settle();
   read_register(14'h01C, data);
   check(data == 32'h0000_2000, $sformatf("IRQ_CHANNEL_HI %08x with channel 45 raised", data));
-  write_register(channel_address(45, 'h38), 32'h3F);
+  write_register(channel_address(45, 'h38), 32'h7F);
   write_register(channel_address(45, 'h3C), 32'h0);
   write_register(14'h014, 32'h0);
 endtask
@@ -675,7 +677,7 @@ task automatic test_w1c_race();
                 ) - u_host.write_response_cycle));
     settle();
     read_register(channel_address(channel, 'h38), data);
-    write_register(channel_address(channel, 'h38), 32'h3F);
+    write_register(channel_address(channel, 'h38), 32'h7F);
   end
   require_offsets("raise against W1C", -2, 1);
   set_host_delays(2, 2);
@@ -687,6 +689,7 @@ task automatic test_counters_all_channels();
   longint anchor;
   int symbols[NUM_CHANNELS];
   int slips[NUM_CHANNELS];
+  int corrections[NUM_CHANNELS];
   int losses[NUM_CHANNELS];
   int changes[NUM_CHANNELS];
   int ambiguous[NUM_CHANNELS];
@@ -699,6 +702,8 @@ task automatic test_counters_all_channels();
     read_register(channel_address(c, 'h34), data);
     slips[c]  = int'(data[15:0]);
     losses[c] = int'(data[31:16]);
+    read_register(14'h100 + 14'(4 * c), data);
+    corrections[c] = int'(data[15:0]);
     read_register(channel_address(c, 'h1C), data);
     changes[c]   = int'(data[15:0]);
     ambiguous[c] = int'(data[31:16]);
@@ -715,6 +720,7 @@ task automatic test_counters_all_channels();
       symbols[c] += pass.strobe;
       if (pass.strobe) begin
         slips[c] += pass.slip;
+        corrections[c] += pass.correction;
         losses[c] += pass.lock_lost;
         changes[c] += pass.change;
         ambiguous[c] += pass.ambiguous;
@@ -739,6 +745,9 @@ task automatic test_counters_all_channels();
           losses[c],
           slips[c]
           ));
+    read_register(14'h100 + 14'(4 * c), data);
+    check(data == 32'(corrections[c]), $sformatf(
+          "CORRECTION_COUNT of channel %0d %08x, counted %0d", c, data, corrections[c]));
     read_register(channel_address(c, 'h1C), data);
     check(data == {16'(ambiguous[c]), 16'(changes[c])}, $sformatf(
           "channel %0d CLASS_COUNT %08x, counted %0d ambiguous and %0d changes",
@@ -753,7 +762,7 @@ task automatic test_counters_all_channels();
     read_register(channel_address(c, 'h24), data);
     read_register(channel_address(c, 'h28), data);
     read_register(channel_address(c, 'h38), data);
-    write_register(channel_address(c, 'h38), 32'h3F);
+    write_register(channel_address(c, 'h38), 32'h7F);
   end
 endtask
 
@@ -767,7 +776,7 @@ task automatic test_status_read_race();
   $display("[%0d] host reads against the update of the same word", cycle);
   channel = 33;
   set_host_delays(0, 0);
-  for (int trial = 0; trial < 30; trial++) begin
+  for (int trial = 0; trial < 36; trial++) begin
     int offset;
     int word;
     offset = trial % 6 - 3;
@@ -783,7 +792,8 @@ task automatic test_status_read_race();
       1: read_register(channel_address(channel, 'h20), data);
       2: read_register(channel_address(channel, 'h30), data);
       3: read_register(channel_address(channel, 'h24), data);
-      default: read_register(channel_address(channel, 'h34), data);
+      4: read_register(channel_address(channel, 'h34), data);
+      default: read_register(14'h100 + 14'(4 * channel), data);
     endcase
     note_offset("read against update",
                 int'(u_host.read_accept_cycle + READ_SAMPLE_DELAY - update_write_cycle(anchor)));
@@ -969,7 +979,7 @@ task automatic test_saturation();
           pass.verdict_valid = 1'b1;
           pass.ambiguous = 1'b1;
         end
-        default: ;
+        default: pass.correction = 1'b1;
       endcase
       void'(next_anchor(60 + k, anchor));
       schedule_pass(pass, anchor);
@@ -987,8 +997,10 @@ task automatic test_saturation();
   read_register(channel_address(62, 'h1C), data);
   check(data[31:16] == 16'hFFFF, $sformatf("CLASS_COUNT %08x after 65540 ambiguous verdicts", data
         ));
+  read_register(14'h1FC, data);
+  check(data == 32'h0000_FFFF, $sformatf("CORRECTION_COUNT %08x after 65540 corrections", data));
   read_register(channel_address(63, 'h30), data);
-  for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h3F);
+  for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h7F);
 endtask
 
 // Background traffic of passes, samples and configuration reads

@@ -361,7 +361,7 @@ module tb_regs_config;
     $display("checking a status read and a CTRL read");
     expect_read(channel_address(12, OFFSET_CTRL), CTRL_ENABLE, "CTRL after the restart");
     expect_read(channel_address(3, 6'h30), 32'h0, "SYMBOL_COUNT after the sweep");
-    expect_read(14'h000, 32'h4A44_0100, "ID");
+    expect_read(14'h000, 32'h4A44_0200, "ID");
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -36,6 +36,7 @@ module tb_regs_status;
     bit             lock_acquired;
     bit             lock_lost;
     bit             slip;
+    bit             correction;
     bit             verdict;
     bit             change;
     bit             ambiguous;
@@ -222,6 +223,7 @@ module tb_regs_status;
       next.noise = pass.noise;
       next.llr_scale = pass.llr_scale;
       next.slips = model_saturate(row.slips, pass.slip);
+      next.corrections = model_saturate(row.corrections, pass.correction);
       next.lock_losses = model_saturate(row.lock_losses, pass.lock_lost);
       if (pass.loop_hold) begin
         longint sum;
@@ -255,6 +257,7 @@ module tb_regs_status;
       raised[3] = pass.slip;
       raised[4] = pass.verdict && pass.change;
       raised[5] = pass.verdict && pass.ambiguous;
+      raised[6] = pass.correction;
     end
     return raised;
   endfunction
@@ -288,7 +291,9 @@ module tb_regs_status;
       pass.lock_acquired = 1'b1;
       pass.frame_lock = 1'b1;
     end
-    pass.slip = event_heavy ? 1'b1 : chance(10);
+    // Alternate a heavy channel's slips and corrections, which never come together
+    pass.slip = event_heavy ? 1'((cycle / MIN_SPACING) % 2 == 0) : chance(10);
+    pass.correction = event_heavy ? !pass.slip : !pass.slip && chance(10);
     pass.verdict = event_heavy ? 1'b1 : chance(15);
     kind = $urandom_range(2);
     pass.change = kind == 0;
@@ -372,7 +377,8 @@ module tb_regs_status;
         rotation: 3'($urandom),
         lock_acquired: 1'b1,
         lock_lost: 1'b1,
-        slip: 1'b1
+        slip: 1'b1,
+        correction: 1'b1
     };
     frame_regs_class_event <= '{
         valid: 1'b0,
@@ -430,7 +436,8 @@ module tb_regs_status;
           rotation: pass.rotation,
           lock_acquired: pass.lock_acquired,
           lock_lost: pass.lock_lost,
-          slip: pass.slip
+          slip: pass.slip,
+          correction: pass.correction
       };
       if (pass.verdict) begin
         frame_regs_class_event <= '{
@@ -772,6 +779,7 @@ module tb_regs_status;
       row = '0;
       row.symbol_count = 32'hFFFF_FFFF - 32'(c);
       row.slips = 16'hFFFF - 16'(c);
+      row.corrections = 16'hFFFF - 16'(c);
       row.lock_losses = 16'hFFFE;
       row.class_changes = 16'hFFFF - 16'(c);
       row.ambiguous_frames = 16'hFFFD;
