@@ -568,10 +568,10 @@ stat``).
      - 1 × ``fakeregfile_64x64``
      - 134
    * - Frame sync, frame bank
-     - 72
-     - 4,608
+     - 74
+     - 4,736
      - 2 × ``fakeregfile_64x64``
-     - 224
+     - 228
    * - Frame sync, union bank
      - 120
      - 7,680
@@ -589,9 +589,9 @@ stat``).
      - 128
    * - Total
      -
-     - 39,616
+     - 39,744
      - 14 × ``fakeregfile_64x64``
-     - 5,461
+     - 5,465
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
