@@ -530,9 +530,10 @@ against 90 degrees until its first winner.
 
 Announced QPSK and 8PSK channels resolve only multiples of their symmetry
 angle and therefore report no corrections. The one exception is the pilot
-block in which a commit to 8PSK from QPSK, 16-QAM or 64-QAM applies. A channel with LOOP_HOLD set
-reports its steps the same way but does not correct them, so the same step is
-normally reported again at the next pilot block. Both counts stop at 0xFFFF.
+block in which a commit to 8PSK from QPSK, 16-QAM or 64-QAM applies. A
+channel with LOOP_HOLD set reports its steps the same way but does not
+correct them, so the same step is normally reported again at the next pilot
+block. Both counts stop at 0xFFFF.
 They are status counters and follow the update and read rules above, so a
 read whose read cycle is after an update's write cycle w sees its count, and
 a read in w or earlier does not.

@@ -497,8 +497,9 @@ the pilot block is resolved with the new mode and classified with the old
 one. A commit from 8PSK to 16-QAM resolves a 45-degree slip as k = 2, which
 is a multiple of the stored S = 2 and is reported as a slip of 1 in
 45-degree units. A commit from 16-QAM to 8PSK resolves a loop held at the
-30-degree false point of 16-QAM as k = 2, which is not a multiple of the stored S = 4
-and is a correction. Every slip is therefore a whole number of report units.
+30-degree false point of 16-QAM as k = 2, which is not a multiple of the
+stored S = 4 and is a correction. Every slip is therefore a whole number of
+report units.
 Without such a commit, the announced QPSK and 8PSK modes resolve only
 multiples of their symmetry step, so they report no corrections.
 
