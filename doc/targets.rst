@@ -738,3 +738,126 @@ frame of a channel, each a 64-QAM frame at 23 dB. The scenario still fails,
 because channels 1 and 7 report one and two slips after frames called wrong
 (see the known failures). The beats of the run were bit-exact against the
 model with the loss rule of this branch's lock detector.
+
+Ambiguous windows
+~~~~~~~~~~~~~~~~~
+
+The ceiling on the winner's error (Constellation classifier, Ceiling) was
+measured on the bit-accurate classifier with
+``python3 dv/model/ambiguity_study.py`` (run from ``dv/model``, about 20
+seconds). It draws the windows of the classifier study with the same seeds
+and 2,000 windows a point, and scores each one twice: at the drawn level
+(unit symbol energy plus the noise, as the gain control leaves a window
+whose level has just changed) and scaled to unit mean power (as a settled
+gain control leaves it). It then draws windows without an identifiable
+constellation: complex Gaussian noise at unit power and at 4.16 (the power of
+a QPSK payload at -5 dB under the gain of a clean signal), and QPSK at -5, 0
+and 5 dB with 2 degrees rms. Every figure in this section comes from that
+script. The ceilings were tested against the requirements' operating
+points, and no figure below is a limit.
+
+At every point of the classifier study, in both scalings, the ceilings left
+the share of correct calls exactly as it was, because no correctly called
+window lies above its ceiling. Some wrong calls became ambiguous. At the
+operating points the calls were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transmitted, Es/N0, residual
+     - Correct
+     - Ambiguous
+     - Wrong
+     - Ambiguous without the ceiling
+   * - QPSK, 10 dB, 1 degree
+     - 99.40 %
+     - 0.00 %
+     - 0.60 %
+     - 0.00 %
+   * - QPSK, 10 dB, 2 degrees
+     - 96.35 %
+     - 0.45 %
+     - 3.20 %
+     - 0.45 %
+   * - 8PSK, 14 dB, 1 degree
+     - 100.00 %
+     - 0.00 %
+     - 0.00 %
+     - 0.00 %
+   * - 8PSK, 14 dB, 2 degrees
+     - 99.05 %
+     - 0.55 %
+     - 0.40 %
+     - 0.25 %
+   * - 16-QAM, 17 dB, 1 degree
+     - 99.95 %
+     - 0.00 %
+     - 0.05 %
+     - 0.00 %
+   * - 16-QAM, 17 dB, 2 degrees
+     - 98.90 %
+     - 0.10 %
+     - 1.00 %
+     - 0.05 %
+   * - 64-QAM, 23 dB, 1 degree
+     - 99.80 %
+     - 0.00 %
+     - 0.20 %
+     - 0.00 %
+   * - 64-QAM, 23 dB, 2 degrees
+     - 98.45 %
+     - 0.25 %
+     - 1.30 %
+     - 0.05 %
+
+The rows are at the drawn level. Scaled to unit power they differ by 0.3
+point at most (QPSK 10 dB, 2 degrees, 96.65 % correct and 0.35 %
+ambiguous). Over all 80 point and scaling pairs the highest ambiguous share
+of a window that carries a constellation was 0.55 % (8PSK at 14 dB, 2
+degrees rms).
+
+Windows without an identifiable constellation ended ambiguous in these
+shares:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Drawn level
+     - Scaled to unit power
+     - Without the ceiling, drawn level
+   * - noise only, unit power
+     - 81.30 %
+     - drawn at unit power
+     - 17.20 %
+   * - noise only, power 4.16
+     - 100.00 %
+     - not drawn
+     - 35.25 %
+   * - QPSK, -5 dB
+     - 100.00 %
+     - 79.70 %
+     - 31.50 %
+   * - QPSK, 0 dB
+     - 100.00 %
+     - 69.15 %
+     - 15.55 %
+   * - QPSK, 5 dB
+     - 62.75 %
+     - 9.30 %
+     - 1.30 %
+
+The noise-only payload of ``top_blind_ambiguous`` arrives at the level of the
+frames before it, which is the drawn level of the -5 dB row. There the window
+nearest to a confirmed winner still lay 179/256 octave (2.1 dB) above its
+ceiling. A gain control that has settled on a noise payload leaves about one
+window in five with a winner. The rule has not been run on the design yet,
+so the top-level figures of ``top_blind_cycle`` and ``top_blind_ambiguous``
+are still those of the rule without a ceiling.
+
+With the ceiling, ``dv/model/confusion.py`` must print for every point, after
+the present fields, the ambiguous share as ``ambiguous X.XX %``, and after
+the matrices one line per set of noise-only windows, drawn as in the study
+script (unit power seed 4100, power 4.16 seed 4101, 2,000 windows each), in
+the form ``confusion: noise at power P, ambiguous X.XX %``. Its pass
+criterion stays the correct share of each point.

@@ -6,8 +6,10 @@ blind channel once per frame. It turns every derotated payload symbol of its
 window by +6 degrees, runs four e3 detectors on the turned symbol with full
 QPSK, 8PSK, 16-QAM and 64-QAM decisions, sums each detector's output and its
 square over W = 128 symbols, and picks the candidate with the best handicapped
-score. The rule and its numbers come from the detector and classifier
-parameters chapter. This chapter gives the arithmetic, the word widths and the
+score. The winner is confirmed only when its error power over the window is
+at or below a ceiling of its own, so that a window without an identifiable
+constellation ends ambiguous. The rule and its numbers come from the detector
+and classifier parameters chapter. This chapter gives the arithmetic, the word widths and the
 timing that make it exact.
 
 The classifier sits inside the frame sync, beside the frequency estimator,
@@ -144,8 +146,58 @@ margin of 0.25 per order step. T, first entry T[0]:
    150 154 157 161 165 169 172 176 179 183 186 190 193 197 200 203
    207 210 213 216 220 223 226 229 232 235 238 241 244 247 250 253
 
-The winner is the eligible candidate with the largest R\ :sub:`k`. When two
-are equal the lower k wins. When no candidate is eligible there is no winner.
+The winner w is the eligible candidate with the largest R\ :sub:`k`. When
+two are equal the lower k wins. When no candidate is eligible there is no
+winner.
+
+Ceiling
+~~~~~~~
+
+The winner is confirmed when the log of its square sum does not exceed the
+ceiling C\ :sub:`w` of its candidate:
+
+.. code-block:: text
+
+   confirmed = L(Q_w) <= C_w
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 26 28
+
+   * - Candidate k
+     - C\ :sub:`k`
+     - Mean e² over the window (signal units²)
+     - Same test on Q\ :sub:`k`
+   * - 0, QPSK
+     - 3840
+     - 2\ :sup:`-2`
+     - Q < 33,280
+   * - 1, 8PSK
+     - 3584
+     - 2\ :sup:`-3`
+     - Q < 16,640
+   * - 2, 16-QAM
+     - 3584
+     - 2\ :sup:`-3`
+     - Q < 16,640
+   * - 3, 64-QAM
+     - 3136
+     - 2\ :sup:`-4.75`
+     - Q < 4,928
+
+L(Q) is the same 8-fraction-bit log as in the score, and equality confirms.
+Each ceiling is C = 4352 + 256·log2(P) for the mean square P of the third
+column, because Q is the sum of 128 squares in units of 2\ :sup:`-10`. The last column is the
+exact equivalent of the test, since L is monotonic. Only the winner is tested.
+A winner above its ceiling is not replaced by the runner-up, and the frame has
+no winner. The ceilings are fixed and not programmable. The parameter chapter
+gives the reason for each value.
+
+The gain control holds the symbol energy at one signal unit², so Q is a
+decision-directed measure of the noise in the window. A window of noise alone,
+or of a signal too weak for any candidate, leaves every candidate's errors
+large, while a constellation at or above its operating point keeps the
+correct candidate's errors well below its ceiling.
 
 Word widths
 ~~~~~~~~~~~
@@ -190,8 +242,10 @@ Verdict
 ~~~~~~~
 
 The verdict pass reads the channel's stored constellation c and the flag
-``class_known`` k from the frame bank (see below). With a winner w the
-verdict is w. Without one the verdict is ambiguous and keeps c.
+``class_known`` k from the frame bank (see below). With a confirmed winner w
+the verdict is w. Without a winner, or with one above its ceiling, the verdict
+is ambiguous and keeps c. The rest of this chapter calls a confirmed winner
+simply the winner.
 
 .. list-table:: Class event (``class_event_t``)
    :header-rows: 1
@@ -206,9 +260,9 @@ verdict is w. Without one the verdict is ambiguous and keeps c.
    * - ``constellation``
      - w with a winner, c without
    * - ``ambiguous``
-     - no winner
+     - no confirmed winner
    * - ``change``
-     - a winner, k = 1 and w ≠ c
+     - a confirmed winner, k = 1 and w ≠ c
 
 The first winner after a reset or a channel clear is therefore not counted as
 a change.
@@ -439,13 +493,14 @@ Pipeline
      - turn, leading ones and mantissas of the final sums, new class fields
        of a store pass (frame sync)
    * - Y11
-     - four full decisions and differences, log table and R\ :sub:`k`
+     - four full decisions and differences, log table and R\ :sub:`k`, the
+       four comparisons of L(Q\ :sub:`k`) with C\ :sub:`k`
    * - Y12
      - e3 numerators, rounding and clamp, the six pairwise comparisons of
        R\ :sub:`k`
    * - Y13
-     - squares and accumulation, winner and verdict, frame bank write
-       (frame sync)
+     - squares and accumulation, winner, the ceiling flag of the winner and
+       verdict, frame bank write (frame sync)
    * - Y14
      - union write, class event
 
@@ -460,8 +515,10 @@ Context and area
 The classifier adds four bits to the track fields of the frame bank (``class_constellation``,
 ``class_known`` and ``armed``), which brings the frame sync to 72 of its 74
 bits. Its sums and its verdict live in the 120-bit union, and it has no
-bank, queue or slot of its own. It uses no multiplier. The turn and the
-squares are shifts, adds and a small table.
+bank, queue or slot of its own. The ceiling test uses the square sums that
+the verdict pass already reads, so it adds no context bit. It uses no
+multiplier. The turn and the squares are shifts, adds and a small table, and
+the ceilings are four comparisons with constants.
 
 Checks
 ------
@@ -478,7 +535,9 @@ Checks
   ``ambiguous`` and ``change`` never both set and ``change`` only with a
   constellation different from the kept one,
 * an ambiguous event reports the kept constellation, every event carries the
-  channel of its pass, and the verdict word written with it matches the event.
+  channel of its pass, and the verdict word written with it matches the event,
+* an event that is not ambiguous comes from a verdict pass whose winner passed
+  its ceiling.
 
 ``jd_frame_sync_checker`` asserts that at most one member of the union is
 written per pass, that the class fields of the flags follow the table of this
@@ -501,6 +560,15 @@ the first. It then scores 4,000 verdict passes in consecutive cycles on random
 sums whose scores lie within about 0.07 (log2) of one another's margin, one in
 eight with an exact tie of R\ :sub:`k` between neighbours, and compares every
 event and verdict word.
+
+For the ceiling, the smoke test must also score, for each candidate, sums
+that make it the winner with Q\ :sub:`k` at the last value under its ceiling
+and at the first value above it (33,279 and 33,280 for QPSK, 16,639 and
+16,640 for 8PSK and 16-QAM, 4,927 and 4,928 for 64-QAM), a tie of
+R\ :sub:`k` in which the lower candidate wins above its ceiling while the
+higher one lies below its own, which ends ambiguous, and a channel of
+complex Gaussian noise at unit power, with every event compared with its
+reference.
 
 The frame sync test ``dv/unit/frame`` checks the class fields of every locked
 pass and every class event against the rules above, with the verdicts taken

@@ -466,8 +466,11 @@ frame it accumulates, for each candidate k (0 QPSK, 1 8PSK, 2 16-QAM, 3
 and the winner is the candidate with the largest log2(S\ :sub:`k`) − 0.25 k
 among those with S\ :sub:`k` > 0, the lower order winning a tie. A
 higher-order candidate therefore needs a score 2\ :sup:`0.25` times (about
-1.19 times) larger per step of order. When no score is positive, there is no
-winner, the previous constellation is kept and the ambiguity is counted.
+1.19 times) larger per step of order. The winner is kept only if its mean
+squared error Σe²/W stays at or under a ceiling of its candidate (see
+Ambiguity ceiling below). When no score is positive, or the winner's error
+lies above its ceiling, there is no winner, the previous constellation is
+kept and the ambiguity is counted.
 
 The study drew 2,000 frames per point, with a residual loop phase error held
 over the window and drawn with 1 or 2 degrees rms. The sweep covered offsets
@@ -525,6 +528,88 @@ The worst point is QPSK at 10 dB with 2 degrees rms, where 2.0 % of the
 frames are called 8PSK. W = 128 and the hold depth K = 143 leave 15 symbols
 for the classifier latency, of which the classifier uses 2 (its verdict
 applies from position 166).
+
+Ambiguity ceiling
+~~~~~~~~~~~~~~~~~
+
+The score S\ :sub:`k` alone cannot tell a weak constellation from a window of
+noise. Noise gives every candidate an error mean near zero, yet one of the
+four sums is positive in most windows (83 % of the unit-power noise windows
+below have a winner without a ceiling), and the study points at 2 degrees rms
+reach scores as low as those of noise. The gain control, however,
+holds the symbol energy at one signal unit², and the decision thresholds sit
+at fixed levels, so the mean squared e3 error of the winning candidate is a
+decision-directed noise measure with a known value at each operating point.
+A window of noise leaves it large for every candidate. The classifier
+therefore confirms the winner k only when Σe²/W is at most P\ :sub:`k`:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Winner
+     - P\ :sub:`k` (signal units²)
+     - Largest Σe²/W of a correct window in the study, from L(Q)
+   * - QPSK
+     - 2\ :sup:`-2` = 0.250
+     - 0.217 (10 dB, 2 degrees rms)
+   * - 8PSK
+     - 2\ :sup:`-3` = 0.125
+     - 0.111 (14 dB, 2 degrees rms)
+   * - 16-QAM
+     - 2\ :sup:`-3` = 0.125
+     - 0.107 (25 dB, 2 degrees rms)
+   * - 64-QAM
+     - 2\ :sup:`-4.75` = 0.037
+     - 0.030 (27.5 dB, 2 degrees rms)
+
+Each ceiling lies 0.17 to 0.33 octave (0.5 to 1.0 dB) above the largest error
+of a correctly called window over all study points, with the windows taken
+both at the drawn level and scaled to unit mean power, as a settled gain
+control leaves them. A lower ceiling makes more noise windows ambiguous but
+starts to drop correct calls at QPSK 10 dB. The 64-QAM ceiling is a quarter
+octave above 2\ :sup:`-5`, which left 0.08 octave of room.
+
+The rule was chosen with ``dv/model/ambiguity_study.py``, which runs the
+bit-accurate classifier on the study's windows (same seeds, 2,000 windows a
+point) and on windows without an identifiable constellation. It compared
+four statistics of the winner, each with a floor or a ceiling:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic
+     - Setting
+     - Correct calls lost, worst point
+     - Noise windows ambiguous (unit power, 4.16 power)
+   * - handicapped score R
+     - at least 0
+     - 0.55 % (QPSK 10 dB)
+     - 66.7 %, 77.0 %
+   * - handicapped score R
+     - at least 512 (2 in log2)
+     - 4.30 % (QPSK 10 dB)
+     - 95.5 %, 96.1 %
+   * - sum L(E), the winner's sum against the fixed power
+     - at least 1024
+     - 0.05 % (QPSK 10 dB)
+     - 21.1 %, 37.8 %
+   * - margin of R over the runner-up
+     - at least 16
+     - 0.40 % (QPSK 10 dB)
+     - 18.6 %, 38.1 %
+   * - square sum L(Q), the chosen rule
+     - ceilings above
+     - none
+     - 81.3 %, 100 %
+
+A floor on the score or the sum cannot separate the two, because both
+statistics of noise overlap those of the correct calls at 2 degrees rms. The
+margin fails by construction at high Es/N0, where the 8PSK decision of a QPSK
+point equals the QPSK decision and the margin is exactly the handicap of 0.25.
+A floor on the pilot block's correlation energy was not measured, because the
+pilots are sent at the carrier's own level whatever the payload carries, so
+it cannot mark a payload of noise. The measured figures of the chosen rule
+are given in the loop accuracy targets chapter.
 
 Loop gains
 ----------
