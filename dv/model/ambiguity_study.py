@@ -20,9 +20,32 @@ RANK_FLOORS = (0, 128, 256, 384, 512, 640, 768)
 SUM_FLOORS = (1024, 1280, 1536, 1792, 2048)
 MARGIN_FLOORS = (16, 32, 64, 128, 256)
 
-# Ceiling on log2 of the winner's square sum, per candidate
+# Ceiling on log2 of the winner's square sum, per candidate, first draft
 CEILINGS = (3840, 3584, 3584, 3136)
 CEILING_STEPS = (-64, -32, 0, 32, 64)
+
+# Chosen rule: the same ceilings and a level ceiling on the 8PSK square sum
+CHOSEN_CEILINGS = CEILINGS
+LEVEL_CANDIDATE = 1
+LEVEL_CEILING = 3712
+LEVEL_STEPS = (3648, 3680, 3712, 3744, 3776, 3840)
+RAISE_STEPS = ((0, 0, 0, 0), (32, 0, 32, 0), (32, 0, 32, 32), (32, 32, 64, 32),
+               (64, 64, 128, 64))
+
+# Wider box: gain errors within one gain step, steps inside the window, 3 degrees
+GAIN_STEP_DB = 20 * 31 / 128 * np.log10(2)
+GAIN_ERRORS_DB = (-GAIN_STEP_DB, -GAIN_STEP_DB / 2, GAIN_STEP_DB / 2, GAIN_STEP_DB)
+STEP_SYMBOLS = (32, 64, 96)
+WIDE_JITTERS_DEG = (1.0, 2.0, 3.0)
+WIDE_SEED = 5000
+
+# Noise relative to the gain, and the gain control after a payload drop
+NOISE_LEVELS_DB = tuple(range(-20, 8, 2))
+NOISE_LEVEL_SEED = 4300
+DROP_SEED = 4400
+GAIN_BLOCK = 64
+GAIN_LEAD_SYMBOLS = 8
+DROP_FRAMES = 2
 
 NO_VALUE = -(1 << 20)
 
@@ -51,6 +74,7 @@ def measure(windows):
     frames = sums.shape[1]
     data = {name: np.full(frames, NO_VALUE, dtype=np.int64) for name in ("rank", "sum", "square", "margin")}
     data["winner"] = np.full(frames, -1, dtype=np.int64)
+    data["level"] = np.array([log_or_zero(int(q)) for q in squares[LEVEL_CANDIDATE]], dtype=np.int64)
     for f in range(frames):
         winner = cl.verdict(sums[:, f], squares[:, f])
         if winner is None:
@@ -63,6 +87,17 @@ def measure(windows):
         data["square"][f] = cl.log_score(int(squares[winner, f]))
         data["margin"][f] = ranks[winner] - max(others) if others else -NO_VALUE
     return data
+
+
+def log_or_zero(value):
+    """L(x) of the specification, with L(0) = 0."""
+    return cl.log_score(value) if value > 0 else 0
+
+
+def confirmed(data, ceilings=CHOSEN_CEILINGS, level=LEVEL_CEILING):
+    """Windows whose winner passes its own ceiling and the level test."""
+    ceiling = np.asarray(ceilings)[np.maximum(data["winner"], 0)]
+    return (data["winner"] >= 0) & (data["square"] <= ceiling) & (data["level"] <= level)
 
 
 def kept(data, rule, value):
@@ -88,6 +123,130 @@ def sweep(signals, empty, rule, values):
                 worst = (lost, f"{truth} {es_n0:.1f} dB {jitter:.0f} deg {gain}")
         shares = " / ".join(f"{100 * np.mean(~kept(data, rule, value)):5.1f}" for data in empty.values())
         log(f"  {str(value):24s}  {100 * worst[0]:5.2f} % ({worst[1]:24s})  {shares}")
+
+
+def apply_gain(windows, gain_db):
+    """Windows under a gain error in dB, constant or per symbol."""
+    return windows * 10 ** (np.asarray(gain_db) / 20)
+
+
+def step_profile(step_db, at):
+    """Gain in dB per window symbol for one gain step at symbol at."""
+    profile = np.zeros(cl.WINDOW)
+    profile[at:] = step_db
+    return profile
+
+
+def gain_transient(powers, offset):
+    """Gain in dB per frame position under the gain control's block rule: at
+    the end of every block of GAIN_BLOCK symbols it steps by a quarter of the
+    block's power error, at most GAIN_STEP_DB, and the step applies
+    GAIN_LEAD_SYMBOLS later. The gain is settled at 0 dB before position 0."""
+    length = len(powers)
+    gain = np.zeros(length)
+    for end in range(length):
+        if (end - offset) % GAIN_BLOCK != GAIN_BLOCK - 1:
+            continue
+        first = max(0, end - GAIN_BLOCK + 1)
+        seen = np.concatenate((np.ones(GAIN_BLOCK - (end + 1 - first)),
+                               powers[first:end + 1] * 10 ** (gain[first:end + 1] / 10)))
+        step = float(np.clip(-10 * np.log10(np.mean(seen)) / 4, -GAIN_STEP_DB, GAIN_STEP_DB))
+        gain[min(end + GAIN_LEAD_SYMBOLS, length):] += step
+    return gain
+
+
+def drop_windows(es_n0_db, frames, seed, frame_index):
+    """Noise windows after a carrier keeps its pilots and drops its payload,
+    the gain settled on the carrier before. Frame 0 is the first frame of
+    noise. In later frames the gain starts at the noise level and the pilot
+    block at the carrier's level pulls it down again."""
+    source = fm.NoiseSource(seed)
+    noise_power = 10 ** (-es_n0_db / 10)
+    carrier = 1.0 + noise_power
+    if frame_index == 0:
+        pilot, payload = 1.0, noise_power / carrier
+    else:
+        pilot, payload = carrier / noise_power, 1.0
+    powers = np.concatenate((np.full(cl.FIRST_POSITION, pilot), np.full(cl.WINDOW, payload)))
+    offsets = source.integers(frames, GAIN_BLOCK)
+    noise = source.complex_noise(frames * cl.WINDOW, payload).reshape(frames, cl.WINDOW)
+    gains = np.array([gain_transient(powers, int(o))[cl.FIRST_POSITION:] for o in offsets])
+    return apply_gain(noise, gains)
+
+
+def wide_points(frames):
+    """Operating points under gain errors, gain steps and residuals beyond
+    the study's box."""
+    signals = {}
+    for truth, es_n0 in analysis.OPERATING_POINT.items():
+        index = fm.CONSTELLATIONS.index(truth)
+        for jitter in WIDE_JITTERS_DEG:
+            seed = WIDE_SEED + int(es_n0 * 10) + 7 * index + int(jitter * 1000)
+            windows = confusion.draw_windows(truth, es_n0, jitter, frames, seed)
+            signals[(truth, es_n0, jitter, "nominal")] = measure(windows)
+            for error in GAIN_ERRORS_DB:
+                signals[(truth, es_n0, jitter, f"gain {error:+.2f} dB")] = measure(apply_gain(windows, error))
+            for at in STEP_SYMBOLS:
+                for sign in (-1, 1):
+                    profile = step_profile(sign * GAIN_STEP_DB, at)
+                    signals[(truth, es_n0, jitter, f"step {sign * GAIN_STEP_DB:+.2f} dB at {at}")] = \
+                        measure(apply_gain(windows, profile))
+    return signals
+
+
+def empty_rows(frames):
+    """Noise at fixed levels relative to the gain, settled unit-power noise
+    and the frames after a payload drop."""
+    rows = {}
+    for level in NOISE_LEVELS_DB:
+        windows = noise_windows(frames, 10 ** (level / 10), NOISE_LEVEL_SEED + level + 100)
+        rows[f"noise {level:+d} dB"] = measure(windows)
+    rows["noise settled"] = measure(settle(noise_windows(frames, 1.0, NOISE_SEED)))
+    for truth, es_n0 in analysis.OPERATING_POINT.items():
+        for frame_index in range(DROP_FRAMES):
+            seed = DROP_SEED + int(es_n0 * 10) + 100 * frame_index
+            label = f"drop {truth} {es_n0:.0f} dB frame {frame_index + 1}"
+            rows[label] = measure(drop_windows(es_n0, frames, seed, frame_index))
+    return rows
+
+
+def rates(data, truth, rule):
+    """Correct and ambiguous shares of one point under one rule."""
+    index = fm.CONSTELLATIONS.index(truth)
+    if rule == "old":
+        survive = data["winner"] >= 0
+    elif rule == "ceiling":
+        survive = kept(data, "square", CEILINGS)
+    else:
+        survive = confirmed(data)
+    return float(np.mean((data["winner"] == index) & survive)), float(np.mean(~survive))
+
+
+def rule_sweep(signals, wide, rows):
+    """Worst correct call lost in the study box and in the wider box, and the
+    confirmed share of the empty rows, for each pair of ceiling raise and
+    level ceiling."""
+    log("ambiguity: chosen form, raise of the ceilings and level ceiling on L(Q_1)")
+    log("  raise               level  lost study  lost wider box (worst point)              "
+        "confirmed: worst fixed noise / settled / worst drop")
+    for raise_by in RAISE_STEPS:
+        ceilings = tuple(c + r for c, r in zip(CEILINGS, raise_by))
+        for level in LEVEL_STEPS:
+            losses = []
+            for group in (signals, wide):
+                worst = (0.0, "none")
+                for (truth, es_n0, jitter, gain), data in group.items():
+                    correct = data["winner"] == fm.CONSTELLATIONS.index(truth)
+                    lost = float(np.mean(correct & ~confirmed(data, ceilings, level)))
+                    if lost > worst[0]:
+                        worst = (lost, f"{truth} {es_n0:.0f} dB {jitter:.0f} deg {gain}")
+                losses.append(worst)
+            fixed = max(np.mean(confirmed(d, ceilings, level)) for k, d in rows.items() if k.startswith("noise ") and k != "noise settled")
+            settled = np.mean(confirmed(rows["noise settled"], ceilings, level))
+            drop = max(np.mean(confirmed(d, ceilings, level)) for k, d in rows.items() if k.startswith("drop"))
+            log(f"  {str(raise_by):18s}  {level:5d}  {100 * losses[0][0]:5.2f} %    "
+                f"{100 * losses[1][0]:5.2f} % ({losses[1][1]:36s})  "
+                f"{100 * fixed:5.2f} / {100 * settled:5.2f} / {100 * drop:5.2f} %")
 
 
 def main():
@@ -166,6 +325,39 @@ def main():
         log(f"  {label:22s} ambiguous {100 * np.mean(~kept(data, 'square', CEILINGS)):6.2f} %  "
             f"present {100 * np.mean(data['winner'] < 0):6.2f} %  "
             f"least L(Q) over the ceiling {int(headroom.min()):5d}")
+
+    # Widen the box and draw the noise rows
+    wide = wide_points(frames)
+    log("ambiguity: drew the wider box")
+    rows = empty_rows(frames)
+    log("ambiguity: drew the noise rows")
+    rule_sweep(signals, wide, rows)
+
+    # Compare the three rules at the operating points and in the wider box
+    log(f"ambiguity: chosen rule, ceilings {CHOSEN_CEILINGS}, L(Q_{LEVEL_CANDIDATE}) at most {LEVEL_CEILING}")
+    log("  point                                        correct: old / ceiling / chosen    "
+        "ambiguous: old / ceiling / chosen")
+    for group in (signals, wide):
+        for (truth, es_n0, jitter, gain), data in group.items():
+            if group is signals and es_n0 != analysis.OPERATING_POINT[truth]:
+                continue
+            shares = [rates(data, truth, rule) for rule in ("old", "ceiling", "chosen")]
+            log(f"  {truth:6s} {es_n0:4.1f} dB {jitter:.0f} deg {gain:24s}  "
+                + " / ".join(f"{100 * s[0]:6.2f}" for s in shares) + " %   "
+                + " / ".join(f"{100 * s[1]:6.2f}" for s in shares) + " %")
+    lost = 0
+    for (truth, es_n0, jitter, gain), data in signals.items():
+        correct = data["winner"] == fm.CONSTELLATIONS.index(truth)
+        lost += int(np.sum(correct & ~confirmed(data)))
+    log(f"ambiguity: chosen rule loses {lost} correct windows over the study's "
+        f"{len(signals)} point and scaling pairs")
+    log("  window                          ambiguous: old / ceiling / chosen   chosen confirmed as "
+        "QPSK / 8PSK / 16QAM / 64QAM")
+    for label, data in list(empty.items()) + list(rows.items()):
+        survive = [data["winner"] >= 0, kept(data, "square", CEILINGS), confirmed(data)]
+        spread = [np.mean(survive[2] & (data["winner"] == k)) for k in range(cl.CANDIDATES)]
+        log(f"  {label:30s}  " + " / ".join(f"{100 * np.mean(~s):6.2f}" for s in survive) + " %   "
+            + " / ".join(f"{100 * v:5.2f}" for v in spread) + " %")
     log("ambiguity: done")
     return 0
 
