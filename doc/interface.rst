@@ -477,12 +477,15 @@ Classifier verdicts
 The classifier of a blind channel (CFG_MODE constellation mode 0) reports one
 verdict per classified frame, at the end of its classification window. A
 verdict carries the constellation that the rest of the frame is demapped with,
-and two flags. A verdict has a winner when the best candidate's mean squared
-error over the window lies at or under the ceiling of its constellation
-(Constellation classifier, Ceiling). It is ambiguous when there is no winner,
-and it then carries the channel's previous constellation. A payload of noise
-therefore ends ambiguous in most frames and raises no change (Carrier loop
-accuracy targets, Ambiguous windows). It is a change when there is a winner and the
+and two flags. A verdict has a winner when the best candidate's squared error
+over the window lies under the ceiling of its constellation and the 8PSK
+candidate's squared error lies under the level ceiling (Constellation
+classifier, Ceiling). It is ambiguous when there is no winner, and it then
+carries the channel's previous constellation. A payload of noise that is 6 dB
+or more under the gain's target, or 2 dB or more above it, ends ambiguous in
+practically every frame. Noise within a few dB of the target still yields a
+winner in up to about 30 % of its frames, and such a frame can raise a
+change (Carrier loop accuracy targets, Ambiguous windows). It is a change when there is a winner and the
 channel already had a winner or an announced constellation since the last
 reset or restart, different from the new winner. Every verdict writes
 STATUS[13:12], and a verdict with a winner sets STATUS[14]. A change sets EVENT

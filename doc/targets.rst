@@ -742,120 +742,164 @@ model with the loss rule of this branch's lock detector.
 Ambiguous windows
 ~~~~~~~~~~~~~~~~~
 
-The ceiling on the winner's error (Constellation classifier, Ceiling) was
+The ceilings of the classifier (Constellation classifier, Ceiling) were
 measured on the bit-accurate classifier with
-``python3 dv/model/ambiguity_study.py`` (run from ``dv/model``, about 20
-seconds). It draws the windows of the classifier study with the same seeds
-and 2,000 windows a point, and scores each one twice: at the drawn level
-(unit symbol energy plus the noise, as the gain control leaves a window
-whose level has just changed) and scaled to unit mean power (as a settled
-gain control leaves it). It then draws windows without an identifiable
-constellation: complex Gaussian noise at unit power and at 4.16 (the power of
-a QPSK payload at -5 dB under the gain of a clean signal), and QPSK at -5, 0
-and 5 dB with 2 degrees rms. Every figure in this section comes from that
-script. The ceilings were tested against the requirements' operating
-points, and no figure below is a limit.
+``python3 dv/model/ambiguity_study.py`` (run from ``dv/model``, about a
+minute). It draws the windows of the classifier study with the same seeds
+and 2,000 windows a point, and scores each one at the drawn level (unit
+symbol energy plus the noise) and scaled to unit mean power (as a settled
+gain control leaves it). It then widens the box at the four operating points
+with a gain error of half and one full gain-control step (0.73 and 1.46 dB,
+either sign), a step of 1.46 dB at symbol 32, 64 or 96 of the window, and 1,
+2 and 3 degrees rms. Last, it draws windows without an identifiable
+constellation: complex Gaussian noise from -20 to +6 dB relative to the
+gain's target, noise scaled to unit power, and the first two frames after a
+carrier at its operating point keeps its pilots and drops its payload, with
+the gain control of the gain control chapter (a quarter of the block's error
+per 64-symbol block, at most 1.46 dB, from a random block phase). Every
+figure in this section comes from that script. The ceilings were tested
+against the requirements' operating points, and no figure below is a limit.
 
-At every point of the classifier study, in both scalings, the ceilings left
-the share of correct calls exactly as it was, because no correctly called
-window lies above its ceiling. Some wrong calls became ambiguous. At the
-operating points the calls were:
+The rule leaves the share of correct calls at every point of the classifier
+study, in both scalings, exactly as the score alone gives it. At the
+operating points the calls at the drawn level were:
 
 .. list-table::
    :header-rows: 1
 
    * - Transmitted, Es/N0, residual
-     - Correct
-     - Ambiguous
-     - Wrong
-     - Ambiguous without the ceiling
+     - Correct, score alone
+     - Ambiguous, score alone
+     - Correct, with the ceilings
+     - Ambiguous, with the ceilings
    * - QPSK, 10 dB, 1 degree
      - 99.40 %
      - 0.00 %
-     - 0.60 %
+     - 99.40 %
      - 0.00 %
    * - QPSK, 10 dB, 2 degrees
      - 96.35 %
      - 0.45 %
-     - 3.20 %
+     - 96.35 %
      - 0.45 %
    * - 8PSK, 14 dB, 1 degree
      - 100.00 %
      - 0.00 %
-     - 0.00 %
+     - 100.00 %
      - 0.00 %
    * - 8PSK, 14 dB, 2 degrees
      - 99.05 %
-     - 0.55 %
-     - 0.40 %
      - 0.25 %
+     - 99.05 %
+     - 0.55 %
    * - 16-QAM, 17 dB, 1 degree
      - 99.95 %
      - 0.00 %
-     - 0.05 %
+     - 99.95 %
      - 0.00 %
    * - 16-QAM, 17 dB, 2 degrees
      - 98.90 %
-     - 0.10 %
-     - 1.00 %
      - 0.05 %
+     - 98.90 %
+     - 0.10 %
    * - 64-QAM, 23 dB, 1 degree
      - 99.80 %
      - 0.00 %
-     - 0.20 %
+     - 99.80 %
      - 0.00 %
    * - 64-QAM, 23 dB, 2 degrees
      - 98.45 %
-     - 0.25 %
-     - 1.30 %
      - 0.05 %
+     - 98.45 %
+     - 0.25 %
 
-The rows are at the drawn level. Scaled to unit power they differ by 0.3
-point at most (QPSK 10 dB, 2 degrees, 96.65 % correct and 0.35 %
-ambiguous). Over all 80 point and scaling pairs the highest ambiguous share
-of a window that carries a constellation was 0.55 % (8PSK at 14 dB, 2
-degrees rms).
+Over all 80 point and scaling pairs the highest ambiguous share of a window
+that carries a constellation was 0.55 % (8PSK at 14 dB, 2 degrees rms). In
+the wider box the rule costs QPSK, 8PSK and 16-QAM at most 0.20 point with 1
+or 2 degrees rms (16-QAM at 17 dB under a gain 1.46 dB high, 98.35 % against
+98.55 %), and at 3 degrees rms up to 2.45 points of QPSK and 3.60 points of
+16-QAM under a gain 1.46 dB high. 64-QAM loses up to 7.75 points under a gain
+that is too high, where the score alone already calls at most 87 % correctly
+and a full step calls 8.20 %.
 
 Windows without an identifiable constellation ended ambiguous in these
-shares:
+shares, each over 2,000 windows. The noise rows are at a fixed level relative
+to the gain's target, and each drop row gives the range over the four
+operating points:
 
 .. list-table::
    :header-rows: 1
 
    * - Window
-     - Drawn level
-     - Scaled to unit power
-     - Without the ceiling, drawn level
-   * - noise only, unit power
-     - 81.30 %
-     - drawn at unit power
-     - 17.20 %
-   * - noise only, power 4.16
+     - Score alone
+     - Winner's ceiling only
+     - Both ceilings
+   * - noise, -20 to -8 dB
+     - 4.65 to 10.80 %
+     - 39.70 to 55.25 %
      - 100.00 %
-     - not drawn
-     - 35.25 %
-   * - QPSK, -5 dB
+   * - noise, -6 dB
+     - 5.05 %
+     - 39.75 %
+     - 99.95 %
+   * - noise, -4 dB
+     - 6.15 %
+     - 38.60 %
+     - 94.45 %
+   * - noise, -2 dB
+     - 10.10 %
+     - 43.95 %
+     - 72.60 %
+   * - noise, 0 dB
+     - 15.70 %
+     - 80.25 %
+     - 85.45 %
+   * - noise, +2 dB
+     - 23.65 %
+     - 99.80 %
+     - 99.90 %
+   * - noise, +4 and +6 dB
+     - 29.00, 35.05 %
      - 100.00 %
-     - 79.70 %
+     - 100.00 %
+   * - noise scaled to unit power
+     - 17.40 %
+     - 81.65 %
+     - 86.60 %
+   * - first frame after a payload drop
+     - 4.95 to 10.30 %
+     - 43.20 to 51.90 %
+     - 100.00 %
+   * - second frame after a payload drop
+     - 10.00 to 11.85 %
+     - 46.15 to 49.75 %
+     - 73.10 to 73.90 %
+   * - QPSK, -5 dB, drawn level
      - 31.50 %
-   * - QPSK, 0 dB
      - 100.00 %
+     - 100.00 %
+   * - QPSK, -5 dB, scaled to unit power
+     - 13.10 %
+     - 79.70 %
+     - 84.70 %
+   * - QPSK, 0 dB, scaled to unit power
+     - 8.15 %
      - 69.15 %
-     - 15.55 %
-   * - QPSK, 5 dB
-     - 62.75 %
-     - 9.30 %
-     - 1.30 %
+     - 71.50 %
 
-The noise-only payload of ``top_blind_ambiguous`` arrives at the level of the
-frames before it, which is the drawn level of the -5 dB row. There the window
-nearest to a confirmed winner still lay 179/256 octave (2.1 dB) above its
-ceiling. A gain control that has settled on a noise payload leaves about one
-window in five with a winner. The rule has not been run on the design yet,
-so the top-level figures of ``top_blind_cycle`` and ``top_blind_ambiguous``
-are still those of the rule without a ceiling.
+Noise within about 4 dB under to 1 dB over the gain's target is the case that
+the rule does not settle. There up to 27.4 % of the windows (at -2 dB) and
+13.4 % of the noise windows scaled to unit power still have a confirmed
+winner, mostly QPSK or 16-QAM, and a confirmed winner that differs from the
+stored constellation raises a change. A sustained payload of noise reaches
+this level from its second frame on, where 26.1 to 26.9 % of the windows are
+confirmed. The first frame after a payload drop ends ambiguous in every
+window at all four operating points. The rule has not been run on the design
+or the full channel model yet, so the top-level figures of
+``top_blind_cycle`` and ``top_blind_ambiguous`` are still those of the rule
+without a ceiling.
 
-With the ceiling, ``dv/model/confusion.py`` must print for every point, after
+With the ceilings, ``dv/model/confusion.py`` must print for every point, after
 the present fields, the ambiguous share as ``ambiguous X.XX %``, and after
 the matrices one line per set of noise-only windows, drawn as in the study
 script (unit power seed 4100, power 4.16 seed 4101, 2,000 windows each), in

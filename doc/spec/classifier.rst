@@ -7,8 +7,9 @@ window by +6 degrees, runs four e3 detectors on the turned symbol with full
 QPSK, 8PSK, 16-QAM and 64-QAM decisions, sums each detector's output and its
 square over W = 128 symbols, and picks the candidate with the best handicapped
 score. The winner is confirmed only when its error power over the window is
-at or below a ceiling of its own, so that a window without an identifiable
-constellation ends ambiguous. The rule and its numbers come from the detector
+at or below a ceiling of its own and the 8PSK candidate's error power shows
+that the window is not far weaker than the gain's target, so that a window
+without an identifiable constellation ends ambiguous in most frames. The rule and its numbers come from the detector
 and classifier parameters chapter. This chapter gives the arithmetic, the word widths and the
 timing that make it exact.
 
@@ -153,51 +154,68 @@ winner.
 Ceiling
 ~~~~~~~
 
-The winner is confirmed when the log of its square sum does not exceed the
-ceiling C\ :sub:`w` of its candidate:
+The winner is confirmed only when two tests on the square sums hold. Its own
+square sum must not exceed the ceiling C\ :sub:`w` of its candidate, and the
+square sum of the 8PSK candidate (Q\ :sub:`1`) must not exceed the level
+ceiling D, whichever candidate won:
 
 .. code-block:: text
 
-   confirmed = L(Q_w) <= C_w
+   confirmed = L(Q_w) <= C_w  and  L(Q_1) <= D
+
+L is the log of the score with L(0) = 0, so a square sum of zero passes. Both
+comparisons are unsigned and 13 bits wide. L(Q) reaches 4,328 and lies at or
+above 4,096 for every Q from 65,536 up, so it must never be compared as a
+signed 13-bit value. Equality confirms. These integer tests are the rule.
+Because L is monotonic, each is exactly a test on Q itself:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 26 28
+   :widths: 30 14 26 30
 
-   * - Candidate k
-     - C\ :sub:`k`
-     - Mean e² over the window (signal units²)
-     - Same test on Q\ :sub:`k`
-   * - 0, QPSK
-     - 3840
-     - 2\ :sup:`-2`
-     - Q < 33,280
-   * - 1, 8PSK
-     - 3584
-     - 2\ :sup:`-3`
-     - Q < 16,640
-   * - 2, 16-QAM
-     - 3584
-     - 2\ :sup:`-3`
-     - Q < 16,640
-   * - 3, 64-QAM
-     - 3136
-     - 2\ :sup:`-4.75`
-     - Q < 4,928
+   * - Test
+     - Ceiling
+     - Same test on Q
+     - Mean e² over the window (signal units², approximate)
+   * - winner 0, QPSK
+     - C\ :sub:`0` = 3840
+     - Q\ :sub:`0` < 33,280
+     - 0.254
+   * - winner 1, 8PSK
+     - C\ :sub:`1` = 3584
+     - Q\ :sub:`1` < 16,640
+     - 0.127
+   * - winner 2, 16-QAM
+     - C\ :sub:`2` = 3584
+     - Q\ :sub:`2` < 16,640
+     - 0.127
+   * - winner 3, 64-QAM
+     - C\ :sub:`3` = 3136
+     - Q\ :sub:`3` < 4,928
+     - 0.038
+   * - level, any winner
+     - D = 3712
+     - Q\ :sub:`1` < 23,296
+     - 0.178
 
-L(Q) is the same 8-fraction-bit log as in the score, and equality confirms.
-Each ceiling is C = 4352 + 256·log2(P) for the mean square P of the third
-column, because Q is the sum of 128 squares in units of 2\ :sup:`-10`. The last column is the
-exact equivalent of the test, since L is monotonic. Only the winner is tested.
-A winner above its ceiling is not replaced by the runner-up, and the frame has
-no winner. The ceilings are fixed and not programmable. The parameter chapter
-gives the reason for each value.
+The mean squares are the Q bounds divided by 128 · 1024 and are given only as
+a guide. Only the winner is tested against its own ceiling. A winner that
+fails either test is not replaced by the runner-up, and the frame has no
+winner. In a tie of R\ :sub:`k` the lower candidate wins and alone is tested,
+so a tie whose lower candidate fails its ceiling is ambiguous even when the
+higher one would pass. The ceilings are fixed and not programmable. The
+parameter chapter gives the reason for each value and the gain error and
+residual phase under which they were measured.
 
-The gain control holds the symbol energy at one signal unit², so Q is a
-decision-directed measure of the noise in the window. A window of noise alone,
-or of a signal too weak for any candidate, leaves every candidate's errors
-large, while a constellation at or above its operating point keeps the
-correct candidate's errors well below its ceiling.
+The two tests bound the window's level from both sides. The gain control
+holds the symbol energy at one signal unit², so the winner's square sum is a
+decision-directed noise measure, and a window louder than the gain's target
+fails the winner's ceiling. The 8PSK decisions on the axes lie at unit
+radius and are not symmetric in I and Q. For a symbol near an axis the 8PSK
+error therefore tends to ±1 (clamped to ±31/32) as the symbol's magnitude
+falls, while the other candidates' errors shrink with it. A window weaker than
+the gain's target, such as a payload of noise under a gain still set by the
+carrier, fails the level ceiling.
 
 Word widths
 ~~~~~~~~~~~
@@ -243,8 +261,8 @@ Verdict
 
 The verdict pass reads the channel's stored constellation c and the flag
 ``class_known`` k from the frame bank (see below). With a confirmed winner w
-the verdict is w. Without a winner, or with one above its ceiling, the verdict
-is ambiguous and keeps c. The rest of this chapter calls a confirmed winner
+the verdict is w. Without a winner, or with one that fails a test of the
+Ceiling section, the verdict is ambiguous and keeps c. The rest of this chapter calls a confirmed winner
 simply the winner.
 
 .. list-table:: Class event (``class_event_t``)
@@ -494,13 +512,14 @@ Pipeline
        of a store pass (frame sync)
    * - Y11
      - four full decisions and differences, log table and R\ :sub:`k`, the
-       four comparisons of L(Q\ :sub:`k`) with C\ :sub:`k`
+       four comparisons of L(Q\ :sub:`k`) with C\ :sub:`k` and the
+       comparison of L(Q\ :sub:`1`) with D
    * - Y12
      - e3 numerators, rounding and clamp, the six pairwise comparisons of
        R\ :sub:`k`
    * - Y13
-     - squares and accumulation, winner, the ceiling flag of the winner and
-       verdict, frame bank write (frame sync)
+     - squares and accumulation, winner, the ceiling flag of the winner, the
+       level flag and verdict, frame bank write (frame sync)
    * - Y14
      - union write, class event
 
@@ -518,7 +537,7 @@ bits. Its sums and its verdict live in the 120-bit union, and it has no
 bank, queue or slot of its own. The ceiling test uses the square sums that
 the verdict pass already reads, so it adds no context bit. It uses no
 multiplier. The turn and the squares are shifts, adds and a small table, and
-the ceilings are four comparisons with constants.
+the ceilings are five comparisons with constants.
 
 Checks
 ------
@@ -536,8 +555,10 @@ Checks
   constellation different from the kept one,
 * an ambiguous event reports the kept constellation, every event carries the
   channel of its pass, and the verdict word written with it matches the event,
-* an event that is not ambiguous comes from a verdict pass whose winner passed
-  its ceiling.
+* an event that is not ambiguous comes from a verdict pass whose square sums,
+  as the pass read them from the union, pass both tests of the Ceiling
+  section for the event's constellation. The checker compares Q itself with
+  its own constants of the last column, and never uses the design's flags.
 
 ``jd_frame_sync_checker`` asserts that at most one member of the union is
 written per pass, that the class fields of the flags follow the table of this
@@ -561,14 +582,16 @@ sums whose scores lie within about 0.07 (log2) of one another's margin, one in
 eight with an exact tie of R\ :sub:`k` between neighbours, and compares every
 event and verdict word.
 
-For the ceiling, the smoke test must also score, for each candidate, sums
-that make it the winner with Q\ :sub:`k` at the last value under its ceiling
-and at the first value above it (33,279 and 33,280 for QPSK, 16,639 and
-16,640 for 8PSK and 16-QAM, 4,927 and 4,928 for 64-QAM), a tie of
+For the ceilings, the smoke test also scores sums that make each candidate
+the winner with Q\ :sub:`k` at the last value under its ceiling and at the
+first value above it (33,279 and 33,280 for QPSK, 16,639 and 16,640 for 8PSK
+and 16-QAM, 4,927 and 4,928 for 64-QAM), each with Q\ :sub:`1` both at
+23,295 and at 23,296 (except for the 8PSK winner, whose own ceiling is the
+lower one), a winner with Q\ :sub:`k` of 65,536 or more, and a tie of
 R\ :sub:`k` in which the lower candidate wins above its ceiling while the
-higher one lies below its own, which ends ambiguous, and a channel of
-complex Gaussian noise at unit power, with every event compared with its
-reference.
+higher one lies below its own. It also runs a channel of complex Gaussian
+noise at unit power and one at -10 dB. Every event is compared with its
+reference, which applies both tests as integer comparisons on Q.
 
 The frame sync test ``dv/unit/frame`` checks the class fields of every locked
 pass and every class event against the rules above, with the verdicts taken

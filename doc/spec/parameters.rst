@@ -467,10 +467,11 @@ and the winner is the candidate with the largest log2(S\ :sub:`k`) − 0.25 k
 among those with S\ :sub:`k` > 0, the lower order winning a tie. A
 higher-order candidate therefore needs a score 2\ :sup:`0.25` times (about
 1.19 times) larger per step of order. The winner is kept only if its mean
-squared error Σe²/W stays at or under a ceiling of its candidate (see
-Ambiguity ceiling below). When no score is positive, or the winner's error
-lies above its ceiling, there is no winner, the previous constellation is
-kept and the ambiguity is counted.
+squared error stays under a ceiling of its candidate and the 8PSK
+candidate's mean squared error stays under a level ceiling (see Ambiguity
+ceilings below). When no score is positive, or the winner fails either
+ceiling, there is no winner, the previous constellation is kept and the
+ambiguity is counted.
 
 The study drew 2,000 frames per point, with a residual loop phase error held
 over the window and drawn with 1 or 2 degrees rms. The sweep covered offsets
@@ -529,45 +530,68 @@ frames are called 8PSK. W = 128 and the hold depth K = 143 leave 15 symbols
 for the classifier latency, of which the classifier uses 2 (its verdict
 applies from position 166).
 
-Ambiguity ceiling
-~~~~~~~~~~~~~~~~~
+Ambiguity ceilings
+~~~~~~~~~~~~~~~~~~
 
 The score S\ :sub:`k` alone cannot tell a weak constellation from a window of
 noise. Noise gives every candidate an error mean near zero, yet one of the
 four sums is positive in most windows (83 % of the unit-power noise windows
 below have a winner without a ceiling), and the study points at 2 degrees rms
-reach scores as low as those of noise. The gain control, however,
-holds the symbol energy at one signal unit², and the decision thresholds sit
-at fixed levels, so the mean squared e3 error of the winning candidate is a
+reach scores as low as those of noise. The gain control, however, holds the
+symbol energy at one signal unit², and the decision thresholds sit at fixed
+levels, so the mean squared e3 error of the winning candidate is a
 decision-directed noise measure with a known value at each operating point.
-A window of noise leaves it large for every candidate. The classifier
-therefore confirms the winner k only when Σe²/W is at most P\ :sub:`k`:
+Noise at or above the gain's target leaves it large for every candidate.
+Noise weaker than the target does not, because every symmetric decision
+scales its error with the symbol. The 8PSK candidate's axis decisions lie at
+unit radius, so its error grows as the window's level falls. The classifier
+therefore confirms the winner k only when its own square sum is under a
+ceiling and the 8PSK square sum is under a level ceiling. The integer tests
+are given in the classifier chapter (Ceiling), and the mean squares below are
+approximate:
 
 .. list-table::
    :header-rows: 1
 
-   * - Winner
-     - P\ :sub:`k` (signal units²)
-     - Largest Σe²/W of a correct window in the study, from L(Q)
-   * - QPSK
-     - 2\ :sup:`-2` = 0.250
+   * - Test
+     - Ceiling, as a mean e² (signal units²)
+     - Largest value of a correct window in the study
+   * - QPSK winner
+     - 0.254 (2\ :sup:`-2` · 65/64)
      - 0.217 (10 dB, 2 degrees rms)
-   * - 8PSK
-     - 2\ :sup:`-3` = 0.125
+   * - 8PSK winner
+     - 0.127 (2\ :sup:`-3` · 65/64)
      - 0.111 (14 dB, 2 degrees rms)
-   * - 16-QAM
-     - 2\ :sup:`-3` = 0.125
+   * - 16-QAM winner
+     - 0.127 (2\ :sup:`-3` · 65/64)
      - 0.107 (25 dB, 2 degrees rms)
-   * - 64-QAM
-     - 2\ :sup:`-4.75` = 0.037
+   * - 64-QAM winner
+     - 0.038 (2\ :sup:`-4.75`, rounded up to the table)
      - 0.030 (27.5 dB, 2 degrees rms)
+   * - level, 8PSK square sum for any winner
+     - 0.178 (2\ :sup:`-2.5`, rounded up to the table)
+     - 0.168 (64-QAM, 23 dB, 1 degree rms)
 
-Each ceiling lies 0.17 to 0.33 octave (0.5 to 1.0 dB) above the largest error
-of a correctly called window over all study points, with the windows taken
-both at the drawn level and scaled to unit mean power, as a settled gain
-control leaves them. A lower ceiling makes more noise windows ambiguous but
-starts to drop correct calls at QPSK 10 dB. The 64-QAM ceiling is a quarter
-octave above 2\ :sup:`-5`, which left 0.08 octave of room.
+Each winner's ceiling lies 0.17 to 0.33 octave (0.5 to 1.0 dB) above the
+largest error of a correctly called window over all study points, with the
+windows taken both at the drawn level and scaled to unit mean power, as a
+settled gain control leaves them. The level ceiling is the lowest multiple of
+1/8 octave that drops no correct call of the study. One step lower (3680)
+drops 0.10 % of the 64-QAM windows at 23 dB, and one step higher (3744)
+confirms 16 % of the noise windows 4 dB under the target instead of 5.5 %.
+
+The ceilings assume a gain within one gain-control step (1.46 dB) of its
+target and a residual of at most 2 degrees rms. In that box no correct call
+of QPSK, 8PSK or 16-QAM is lost by more than 0.20 point. The 64-QAM calls
+lose up to 7.75 points, all under a gain that is too high, where the score
+alone already calls at most 87 % of the 64-QAM windows correctly (0.20 point
+lost at +0.73 dB, where the score calls 86.50 %). With 3 degrees rms and a gain high by a full step, up to 2.45
+points of QPSK and 3.60 points of 16-QAM calls are lost. Raising the
+ceilings by 1/8 octave would recover most of these, but it would confirm 4
+to 6 points more of the noise windows at the target's level, so the ceilings
+were kept. The largest 8PSK square sum of a correct window in that box lies
+2/256 octave under the level ceiling (64-QAM at 23 dB with a gain step down
+at symbol 32). The figures are those of the loop accuracy targets chapter.
 
 The rule was chosen with ``dv/model/ambiguity_study.py``, which runs the
 bit-accurate classifier on the study's windows (same seeds, 2,000 windows a
@@ -597,10 +621,14 @@ four statistics of the winner, each with a floor or a ceiling:
      - at least 16
      - 0.40 % (QPSK 10 dB)
      - 18.6 %, 38.1 %
-   * - square sum L(Q), the chosen rule
+   * - square sum L(Q) of the winner
      - ceilings above
      - none
      - 81.3 %, 100 %
+   * - the same and the 8PSK square sum, the chosen rule
+     - ceilings above
+     - none
+     - 86.3 %, 100 %
 
 A floor on the score or the sum cannot separate the two, because both
 statistics of noise overlap those of the correct calls at 2 degrees rms. The
@@ -608,8 +636,12 @@ margin fails by construction at high Es/N0, where the 8PSK decision of a QPSK
 point equals the QPSK decision and the margin is exactly the handicap of 0.25.
 A floor on the pilot block's correlation energy was not measured, because the
 pilots are sent at the carrier's own level whatever the payload carries, so
-it cannot mark a payload of noise. The measured figures of the chosen rule
-are given in the loop accuracy targets chapter.
+it cannot mark a payload of noise. A flag from the gain control, set when
+its last block inside the window was near the target, would also mark a weak
+window, but it would have to travel in every pass structure from the gain
+control through timing recovery and the derotator to the frame sync, and
+the 8PSK square sum is already at hand in the verdict pass. The measured
+figures of the chosen rule are given in the loop accuracy targets chapter.
 
 Loop gains
 ----------
