@@ -9,6 +9,7 @@ module jd_classifier_checker
     input logic                                     frame_class_first_s10,
     input logic                                     frame_class_verdict_s10,
     input constellation_e                           frame_class_kept_s10,
+    input union_classifier_t                        bank_class_data_s10,
     input logic                                     class_bank_write_s14,
     input union_classifier_t                        class_bank_data_s14,
     input class_event_t                             class_regs_event_s14,
@@ -21,16 +22,25 @@ module jd_classifier_checker
   localparam int unsigned SUM_LIMIT = CLASS_ERROR_LIMIT * CLASS_WINDOW_LENGTH;
   localparam int unsigned SQUARE_LIMIT = CLASS_ERROR_LIMIT * CLASS_ERROR_LIMIT * CLASS_WINDOW_LENGTH;
 
+  // First square sums that fail each ceiling, written as plain bounds on Q
+  localparam int unsigned QUIET_BOUND[CLASS_CANDIDATES] = '{33280, 16640, 16640, 4928};
+  localparam int unsigned LEVEL_BOUND = 23296;
+  localparam int unsigned LEVEL_CANDIDATE = 1;
+
   constellation_e kept_history[WRITE_DELAY];
   channel_t channel_history[WRITE_DELAY];
+  class_sums_t [CLASS_CANDIDATES-1:0] sums_history[WRITE_DELAY];
+  int unsigned confirmed_square;
 
   // Delay the kept constellation and the channel to the event
   always_ff @(posedge clk) begin
     kept_history[0] <= frame_class_kept_s10;
     channel_history[0] <= channel_s10;
+    sums_history[0] <= bank_class_data_s10.sums;
     for (int stage = 1; stage < WRITE_DELAY; stage++) begin
       kept_history[stage] <= kept_history[stage-1];
       channel_history[stage] <= channel_history[stage-1];
+      sums_history[stage] <= sums_history[stage-1];
     end
   end
 
@@ -91,6 +101,15 @@ module jd_classifier_checker
     && (!class_regs_event_s14.ambiguous
         || class_regs_event_s14.constellation == kept_history[WRITE_DELAY-1]));
 
+  // Recompute both ceiling tests from the sums the verdict pass read
+  assign confirmed_square = int'(sums_history[WRITE_DELAY-1][class_regs_event_s14.constellation].square_sum);
+
+  a_confirmed_ceilings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    class_regs_event_s14.valid && !class_regs_event_s14.ambiguous
+    |-> confirmed_square < QUIET_BOUND[class_regs_event_s14.constellation]
+    && int'(sums_history[WRITE_DELAY-1][LEVEL_CANDIDATE].square_sum) < int'(LEVEL_BOUND));
+
   a_verdict_word :
   assert property (@(posedge clk) disable iff (!rst_n)
     class_regs_event_s14.valid
@@ -109,6 +128,7 @@ bind jd_classifier jd_classifier_checker u_checker (
     .frame_class_first_s10  (frame_class_first_s10),
     .frame_class_verdict_s10(frame_class_verdict_s10),
     .frame_class_kept_s10   (frame_class_kept_s10),
+    .bank_class_data_s10    (bank_class_data_s10),
     .class_bank_write_s14   (class_bank_write_s14),
     .class_bank_data_s14    (class_bank_data_s14),
     .class_regs_event_s14   (class_regs_event_s14),

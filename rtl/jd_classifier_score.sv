@@ -19,14 +19,14 @@ module jd_classifier_score
   localparam int unsigned TABLE_SIZE = 1 << MANTISSA_WIDTH;
   localparam int unsigned SUM_MAGNITUDE_WIDTH = CLASS_SUM_WIDTH - 1;
   localparam int unsigned EXPONENT_WIDTH = $clog2(CLASS_SQUARE_WIDTH);
-  localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + TABLE_WIDTH;
+  localparam int unsigned LOG_WIDTH = CLASS_LOG_WIDTH;
   localparam int unsigned SCORE_WIDTH = LOG_WIDTH + 2;
   localparam int unsigned MARGIN = 64;
   localparam int unsigned PAIRS = CLASS_CANDIDATES * (CLASS_CANDIDATES - 1) / 2;
 
   typedef logic [EXPONENT_WIDTH-1:0] exponent_t;
   typedef logic [MANTISSA_WIDTH-1:0] mantissa_t;
-  typedef logic [LOG_WIDTH-1:0] log_t;
+  typedef class_log_t log_t;
   typedef logic signed [SCORE_WIDTH-1:0] score_t;
 
   typedef struct packed {
@@ -121,14 +121,20 @@ module jd_classifier_score
   float_t [CLASS_CANDIDATES-1:0] sum_float_s11;
   float_t [CLASS_CANDIDATES-1:0] square_float_s11;
   score_t [CLASS_CANDIDATES-1:0] score_s11;
+  logic [CLASS_CANDIDATES-1:0] quiet_s11;
+  logic level_s11;
 
   logic [CLASS_CANDIDATES-1:0] eligible_s12;
   score_t [CLASS_CANDIDATES-1:0] score_s12;
   logic [PAIRS-1:0] above_s12;
+  logic [CLASS_CANDIDATES-1:0] quiet_s12;
+  logic level_s12;
 
   logic [CLASS_CANDIDATES-1:0] eligible_s13;
   logic [PAIRS-1:0] above_s13;
   logic [CLASS_CANDIDATES-1:0] wins_s13;
+  logic [CLASS_CANDIDATES-1:0] quiet_s13;
+  logic level_s13;
   logic winner_found_s13;
   constellation_e winner_s13;
 
@@ -223,10 +229,19 @@ module jd_classifier_score
     )) - score_t'(MARGIN * k);
   end
 
+  // Test each square sum against its ceiling and the 8PSK sum against the level
+  for (genvar k = 0; k < CLASS_CANDIDATES; k++) begin : g_ceiling
+    assign quiet_s11[k] = to_log(square_float_s11[k]) <= CLASS_CEILINGS[k];
+  end
+
+  assign level_s11 = to_log(square_float_s11[CLASS_LEVEL_CANDIDATE]) <= CLASS_LEVEL_CEILING;
+
   always_ff @(posedge clk) begin
     if (verdict_pipe[1]) begin
       eligible_s12 <= eligible_s11;
       score_s12    <= score_s11;
+      quiet_s12    <= quiet_s11;
+      level_s12    <= level_s11;
     end
   end
 
@@ -244,6 +259,8 @@ module jd_classifier_score
     if (verdict_pipe[2]) begin
       eligible_s13 <= eligible_s12;
       above_s13    <= above_s12;
+      quiet_s13    <= quiet_s12;
+      level_s13    <= level_s12;
     end
   end
 
@@ -272,7 +289,8 @@ module jd_classifier_score
     end
   end
 
-  assign winner_found_s13 = |eligible_s13;
+  // Confirm the winner only under both ceilings
+  assign winner_found_s13 = |(wins_s13 & quiet_s13) && level_s13;
 
   // Register the verdict and its event
   always_ff @(posedge clk or negedge rst_n) begin

@@ -820,6 +820,17 @@ package jd_pkg;
   localparam int unsigned CLASS_SQUARE_WIDTH = 17;
   localparam int unsigned CLASS_VERDICT_BITS = 3;
   typedef logic signed [CLASS_ERROR_WIDTH-1:0] class_error_t;
+
+  // Confirmation ceilings on log2 of the square sums, unsigned, 8 fraction bits
+  // Candidate 0 sits in the low field. The level ceiling applies to the
+  // 8PSK square sum whichever candidate wins.
+  localparam int unsigned CLASS_LOG_WIDTH = 13;
+  typedef logic [CLASS_LOG_WIDTH-1:0] class_log_t;
+  localparam class_log_t [CLASS_CANDIDATES-1:0] CLASS_CEILINGS = {
+    13'd3136, 13'd3584, 13'd3584, 13'd3840
+  };
+  localparam int unsigned CLASS_LEVEL_CANDIDATE = 1;
+  localparam class_log_t CLASS_LEVEL_CEILING = 13'd3712;
   typedef struct packed {
     logic signed [CLASS_SUM_WIDTH-1:0] error_sum;
     logic [CLASS_SQUARE_WIDTH-1:0]     square_sum;
