@@ -16,6 +16,14 @@ OPERATING = {"QPSK": 10.0, "8PSK": 14.0, "16QAM": 17.0, "64QAM": 23.0}
 # Residual phase of a window, up to the classifier's own offset on either side
 RESIDUALS_DEG = (-6.0, -3.0, -1.0, 0.0, 1.0, 3.0, 6.0)
 
+# First square sums that fail the ceilings of the classifier chapter
+QUIET_BOUNDS = (33280, 16640, 16640, 4928)
+LEVEL_CANDIDATE = 1
+LEVEL_BOUND = 23296
+
+# Distance from a bound that counts as next to it
+NEAR_SQUARES = 400
+
 
 def words(symbols):
     return (np.clip(np.round(symbols.real * 4096), -32768, 32767).astype(np.int64),
@@ -29,12 +37,21 @@ def draw(source, name, es_n0_db, residual_deg, count=cl.WINDOW):
     return symbols * np.exp(1j * np.deg2rad(residual_deg))
 
 
+def confirmed(winner, squares):
+    """Winner of the score if it passes both ceilings, else None."""
+    if winner is None:
+        return None
+    if int(squares[winner]) >= QUIET_BOUNDS[winner] or int(squares[LEVEL_CANDIDATE]) >= LEVEL_BOUND:
+        return None
+    return winner
+
+
 def frame_lines(symbols_i, symbols_q, kept, known, label):
     """Vector lines of one window: the frame line, then one line a symbol."""
     e = cl.errors(symbols_i, symbols_q)
     sums = e.sum(axis=1)
     squares = (e * e).sum(axis=1)
-    winner = cl.verdict(sums, squares)
+    winner = confirmed(cl.verdict(sums, squares), squares)
     constellation = kept if winner is None else winner
     ambiguous = int(winner is None)
     change = int(winner is not None and known == 1 and winner != kept)
@@ -45,6 +62,41 @@ def frame_lines(symbols_i, symbols_q, kept, known, label):
         lines.append(f"S {int(symbols_i[n])} {int(symbols_q[n])} "
                      + " ".join(str(int(e[k, n])) for k in range(cl.CANDIDATES)))
     return lines, winner, cl.ranks(sums, squares)
+
+
+def ceiling_windows(source, candidate):
+    """Windows whose score winner is the candidate, with its own square sum
+    and the 8PSK square sum each just under and just over its bound. The
+    candidate's constellation is drawn at a random level and Es/N0 until
+    every case is found."""
+    wanted = ["own under", "own over"] + ([] if candidate == LEVEL_CANDIDATE else ["level under", "level over"])
+    found = {}
+    for _ in range(200000):
+        if len(found) == len(wanted):
+            break
+        level = 0.5 + 1.0 * source.uniform(1)[0]
+        es_n0 = 4.0 + 26.0 * source.uniform(1)[0]
+        phase = 4.0 * (source.uniform(1)[0] - 0.5)
+        symbols_i, symbols_q = words(level * draw(source, NAMES[candidate], es_n0, phase))
+        e = cl.errors(symbols_i, symbols_q)
+        squares = (e * e).sum(axis=1)
+        if cl.verdict(e.sum(axis=1), squares) != candidate:
+            continue
+        own = int(squares[candidate]) - QUIET_BOUNDS[candidate]
+        level_gap = int(squares[LEVEL_CANDIDATE]) - LEVEL_BOUND
+        cases = []
+        if -NEAR_SQUARES <= own < 0 and level_gap < 0:
+            cases.append("own under")
+        if 0 <= own < NEAR_SQUARES and level_gap < 0:
+            cases.append("own over")
+        if candidate != LEVEL_CANDIDATE and own < 0:
+            if -NEAR_SQUARES <= level_gap < 0:
+                cases.append("level under")
+            if 0 <= level_gap < NEAR_SQUARES:
+                cases.append("level over")
+        for case in cases:
+            found.setdefault(case, (symbols_i, symbols_q))
+    return found, wanted
 
 
 def margin_windows(source, low, high, wanted):
@@ -114,6 +166,21 @@ def main(argv):
             for difference, (symbols_i, symbols_q) in sorted(found.items()):
                 add(symbols_i, symbols_q, f"candidates {low} and {high}, R difference {difference}")
     print(f"make_vectors: {frames} windows with the margin windows", flush=True)
+
+    # Both sides of every ceiling and of the level ceiling
+    for candidate in range(cl.CANDIDATES):
+        found, wanted = ceiling_windows(source, candidate)
+        if len(found) != len(wanted):
+            print(f"make_vectors: FAILED: ceiling windows of {candidate}: {sorted(found)}")
+            return 1
+        for case in wanted:
+            add(*found[case], f"{NAMES[candidate]} winner, {case} its bound")
+    print(f"make_vectors: {frames} windows with the ceiling windows", flush=True)
+
+    # Noise under, at and over the gain's target
+    for power_db in (-20.0, -10.0, -4.0, 0.0, 0.0, 0.0, 6.0):
+        noise = source.complex_noise(cl.WINDOW, 10 ** (power_db / 10))
+        add(*words(noise), f"noise at {power_db:+.0f} dB")
 
     # No positive sum: turned back past the offset, noise only, all zero
     for residual in (-10.0, -15.0, -20.0):
