@@ -589,9 +589,12 @@ and 16-QAM, 4,927 and 4,928 for 64-QAM), each with Q\ :sub:`1` both at
 23,295 and at 23,296 (except for the 8PSK winner, whose own ceiling is the
 lower one), a winner with Q\ :sub:`k` of 65,536 or more, and a tie of
 R\ :sub:`k` in which the lower candidate wins above its ceiling while the
-higher one lies below its own. It also runs a channel of complex Gaussian
-noise at unit power and one at -10 dB. Every event is compared with its
-reference, which applies both tests as integer comparisons on Q.
+higher one lies below its own. Every event is compared with its reference,
+which applies both tests as integer comparisons on Q. The classifier unit
+test (``dv/unit/classifier``) adds windows of symbols that put every
+candidate's square sum and the 8PSK square sum just under and just over
+their bounds, and windows of complex Gaussian noise from -20 to +6 dB
+relative to unit power.
 
 The frame sync test ``dv/unit/frame`` checks the class fields of every locked
 pass and every class event against the rules above, with the verdicts taken

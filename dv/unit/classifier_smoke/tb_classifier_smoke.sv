@@ -13,6 +13,11 @@ module tb_classifier_smoke;
   localparam int RANDOM_VERDICTS = 4000;
   localparam int SUM_MAX = 31 * 128;
   localparam int SQUARE_MAX = 31 * 31 * 128;
+
+  // First square sums that fail the ceilings, from the classifier chapter
+  localparam int QUIET_BOUND[4] = '{33280, 16640, 16640, 4928};
+  localparam int LEVEL_BOUND = 23296;
+  localparam int QUIET_SUM_MAX = 300;
   localparam real PI = 3.14159265358979;
 
   // Transmitted constellation and residual phase of each channel. Channel 6 sits
@@ -82,6 +87,9 @@ module tb_classifier_smoke;
   int changes;
   int random_checked;
   int random_ties;
+  int random_confirmed;
+  sums_t directed[$];
+  bit directed_winner[$];
   int cycle;
 
   initial begin
@@ -184,7 +192,8 @@ module tb_classifier_smoke;
       end
     end
     result.valid = 1'b1;
-    result.winner = (best >= 0);
+    result.winner = (best >= 0) && (sums.energy[best] < QUIET_BOUND[best])
+        && (sums.energy[1] < LEVEL_BOUND);
     result.constellation = result.winner ? best : channel_kept;
     result.change = result.winner && channel_known && (best != channel_kept);
     return result;
@@ -202,12 +211,18 @@ module tb_classifier_smoke;
     real target;
     int pair;
     int scale;
-    sums.total[0] = $urandom_range(1, SUM_MAX);
-    sums.energy[0] = $urandom_range((sums.total[0] * sums.total[0] + 127) / 128, SQUARE_MAX);
+    int limit;
+    int low;
+
+    // Keep half of the draws under the ceilings, so that their winners show
+    limit = $urandom_range(1) ? QUIET_SUM_MAX : SUM_MAX;
+    sums.total[0] = $urandom_range(1, limit);
+    low = (sums.total[0] * sums.total[0] + 127) / 128;
+    sums.energy[0] = $urandom_range(low, (limit == SUM_MAX) ? SQUARE_MAX : low * 16);
     base = real'(sums.total[0]) * real'(sums.total[0]) / real'(sums.energy[0]);
     for (int k = 1; k < 4; k++) begin
       target = base * $pow(2.0, 0.25 * k) * (0.95 + 0.1 * (real'($urandom_range(1000)) / 1000.0));
-      sums.total[k] = $urandom_range(1, SUM_MAX);
+      sums.total[k] = $urandom_range(1, limit);
       sums.energy[k] =
           clamp($rtoi(real'(sums.total[k]) * real'(sums.total[k]) / target + 0.5), 1, SQUARE_MAX);
     end
@@ -225,6 +240,46 @@ module tb_classifier_smoke;
       random_ties++;
     end
     return sums;
+  endfunction
+
+  // Add one directed verdict with the outcome the chapter gives it
+  function automatic void add_directed(int total[4], int energy[4], bit winner);
+    sums_t sums;
+    sums.total  = total;
+    sums.energy = energy;
+    directed.push_back(sums);
+    directed_winner.push_back(winner);
+  endfunction
+
+  // Place every candidate on both sides of its ceiling and of the level ceiling
+  function automatic void build_directed();
+    int total [4];
+    int energy[4];
+    for (int w = 0; w < 4; w++) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int level_side = 0; level_side < 2; level_side++) begin
+          if (w == 1 && level_side == 1) continue;
+          total = '{-7, -7, -7, -7};
+          energy = '{900, 900, 900, 900};
+          total[w] = 200;
+          energy[w] = QUIET_BOUND[w] - 1 + side;
+          if (w != 1) energy[1] = LEVEL_BOUND - 1 + level_side;
+          add_directed(total, energy, side == 0 && level_side == 0);
+        end
+      end
+    end
+
+    // Reject a winner whose log square sum reaches 4,096 or more
+    total  = '{2900, -7, -7, -7};
+    energy = '{70000, 900, 900, 900};
+    add_directed(total, energy, 1'b0);
+
+    // Tie of 16-QAM and 64-QAM: the lower order wins above its ceiling
+    total  = '{-5, -5, 456, 210};
+    energy = '{1000, 20000, 16640, 3000};
+    add_directed(total, energy, 1'b0);
+    total = '{-5, -5, -5, 210};
+    add_directed(total, energy, 1'b1);
   endfunction
 
   // Draw a symbol of the channel's constellation with its residual phase
@@ -418,9 +473,12 @@ module tb_classifier_smoke;
     end
 
     // Score random sums on verdict passes in consecutive cycles
-    $display("classifier smoke: %0d verdicts on random sums", RANDOM_VERDICTS);
+    build_directed();
+    $display("classifier smoke: %0d directed verdicts at the ceilings, then %0d on random sums",
+             directed.size(), RANDOM_VERDICTS - directed.size());
     random_checked = 0;
     random_ties = 0;
+    random_confirmed = 0;
     for (int n = 0; n < RANDOM_VERDICTS + CHECK; n++) begin
       @(negedge clk);
       for (int d = CHECK; d > 0; d--) expected_verdict[d] = expected_verdict[d-1];
@@ -430,7 +488,7 @@ module tb_classifier_smoke;
       first_s10 = 1'b0;
       verdict_s10 = 1'b0;
       if (n < RANDOM_VERDICTS) begin
-        next = random_sums();
+        next = (n < directed.size()) ? directed[n] : random_sums();
         for (int k = 0; k < 4; k++) begin
           bank_s10.sums[k].error_sum  = CLASS_SUM_WIDTH'(next.total[k]);
           bank_s10.sums[k].square_sum = CLASS_SQUARE_WIDTH'(next.energy[k]);
@@ -443,6 +501,9 @@ module tb_classifier_smoke;
         verdict_s10 = 1'b1;
         verdict = score(next, int'(kept_s10), known_s10);
         verdict.channel = n % CHANNELS;
+        if (n < directed.size() && verdict.winner != directed_winner[n])
+          fail($sformatf("directed verdict %0d: reference winner %0d", n, verdict.winner));
+        if (verdict.winner) random_confirmed++;
         expected_verdict[0] = verdict;
       end
       @(posedge clk);
@@ -468,7 +529,8 @@ module tb_classifier_smoke;
         fail($sformatf("random verdict %0d: write or event without a pass", n - CHECK));
       end
     end
-    $display("%0d random verdicts checked, %0d with a forced tie", random_checked, random_ties);
+    $display("%0d verdicts checked, %0d confirmed, %0d with a forced tie", random_checked,
+             random_confirmed, random_ties);
     if (random_checked != RANDOM_VERDICTS) fail("a random verdict is missing");
 
     repeat (WRITE_DELAY + 2) @(posedge clk);
