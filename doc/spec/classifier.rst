@@ -163,7 +163,8 @@ ceiling D, whichever candidate won:
 
    confirmed = L(Q_w) <= C_w  and  L(Q_1) <= D
 
-L is the log of the score with L(0) = 0, so a square sum of zero passes. Both
+L is the log2 function of the score with L(0) = 0, so a square sum of zero
+passes. Both
 comparisons are unsigned and 13 bits wide. L(Q) reaches 4,328 and lies at or
 above 4,096 for every Q from 65,536 up, so it must never be compared as a
 signed 13-bit value. Equality confirms. These integer tests are the rule.
@@ -201,7 +202,8 @@ Because L is monotonic, each is exactly a test on Q itself:
 The mean squares are the Q bounds divided by 128 · 1024 and are given only as
 a guide. Only the winner is tested against its own ceiling. A winner that
 fails either test is not replaced by the runner-up, and the frame has no
-winner. In a tie of R\ :sub:`k` the lower candidate wins and alone is tested,
+winner. For an 8PSK winner the level test follows from its own ceiling. In
+a tie of R\ :sub:`k` the lower candidate wins and alone is tested,
 so a tie whose lower candidate fails its ceiling is ambiguous even when the
 higher one would pass. The ceilings are fixed and not programmable. The
 parameter chapter gives the reason for each value and the gain error and
