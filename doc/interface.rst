@@ -194,9 +194,33 @@ and a write every three cycles, and a read and a write can be in progress at
 the same time. Only CFG reads can be slower, by the delay above. Writes are
 never delayed by the block's own activity.
 
-The low two address bits are ignored, and ``awprot``, ``arprot`` and byte
-strobes on read-only registers are ignored. In read-write registers, only the
-bytes whose ``wstrb`` bit is set are written. An access to an unmapped address
+The low two address bits are ignored, and so are ``awprot`` and ``arprot``.
+A write changes only the bytes whose ``wstrb`` bit is set, in every register,
+as the table below gives. A write with ``wstrb`` zero changes nothing and is
+answered as any other write to its address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Register
+     - Effect of ``wstrb``
+   * - CFG_MODE, CFG_PHASE_LOOP, CFG_TIMING_LOOP, CFG_GAIN
+     - each byte whose strobe bit is set is written, and the other bytes keep
+       their value
+   * - CTRL
+     - ENABLE and LOOP_HOLD are written only if ``wstrb[0]`` is set, together
+       with what their change does (a disable sets DRAIN and RESTART, and
+       LOOP_HOLD from 0 to 1 clears the S-curve sums). COMMIT, RESTART and
+       DRAIN are requested only if ``wstrb[1]`` is set.
+   * - EVENT
+     - the bits written with 1 are cleared only if ``wstrb[0]`` is set
+   * - EVENT_MASK, IRQ_ENABLE
+     - written only if ``wstrb[0]`` is set
+   * - read-only registers
+     - no effect with any strobe
+
+An access to an unmapped address
 (any global offset not listed, a reserved per-channel offset, or a channel at
 or above 64, that is an address at or above 0x2000) returns SLVERR, reads
 return zero and writes have no effect. A write to a mapped read-only register

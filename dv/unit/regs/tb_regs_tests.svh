@@ -316,6 +316,72 @@ task automatic test_strobes();
   end
 endtask
 
+// Write every register with byte strobes beyond CFG: CTRL, EVENT, EVENT_MASK and IRQ_ENABLE
+task automatic test_control_strobes();
+  logic [31:0] data;
+  pass_t pass;
+  int channel;
+  $display("[%0d] CTRL, EVENT, EVENT_MASK and IRQ_ENABLE writes with byte strobes", cycle);
+  for (int strobe = 0; strobe < 16; strobe++) begin
+    channel = 30 + strobe % 4;
+
+    // Set ENABLE and LOOP_HOLD, which byte 0 holds
+    write_register(channel_address(channel, 'h00), 32'hFFFF_F8FF, 4'(strobe));
+    read_register(channel_address(channel, 'h00), data);
+    check(data == (strobe[0] ? 32'h3 : 32'h0), $sformatf(
+          "CTRL %08x after ENABLE and LOOP_HOLD written with strobe %04b", data, 4'(strobe)));
+
+    // Clear ENABLE with byte 0, which sets DRAIN and RESTART whatever byte 1 holds
+    write_register(channel_address(channel, 'h00), 32'h0, 4'(strobe));
+    read_register(channel_address(channel, 'h00), data);
+    check(data == (strobe[0] ? 32'h600 : 32'h0), $sformatf(
+          "CTRL %08x after a disable written with strobe %04b", data, 4'(strobe)));
+    if (strobe[0]) complete_disable(channel);
+
+    // Request COMMIT, RESTART and DRAIN, which byte 1 holds, with ENABLE clear. Keep the channel
+    // busy meanwhile, so that the engine cannot copy before the read.
+    busy_level[channel] = 1'b1;
+    write_register(channel_address(channel, 'h00), 32'hFFFF_FFFC, 4'(strobe));
+    read_register(channel_address(channel, 'h00), data);
+    check(data == (strobe[1] ? 32'h700 : 32'h0), $sformatf(
+          "CTRL %08x after COMMIT, RESTART and DRAIN written with strobe %04b", data, 4'(strobe)));
+    if (strobe[1]) complete_disable(channel);
+    busy_level[channel] = 1'b0;
+    while (regs_ingress_commit_pending[channel]) @(posedge clk);
+    read_register(channel_address(channel, 'h00), data);
+    check(data == 32'h0, $sformatf("CTRL %08x once the commands are done", data));
+
+    // Clear a raised slip with byte 0 of EVENT
+    write_register(channel_address(channel, 'h38), 32'h3F);
+    pass = quiet_pass(channel, 1'b1);
+    pass.slip = 1'b1;
+    schedule_pass(pass, next_anchor(channel, 0));
+    settle();
+    write_register(channel_address(channel, 'h38), 32'hFFFF_FFFF, 4'(strobe));
+    read_register(channel_address(channel, 'h38), data);
+    check(data == (strobe[0] ? 32'h0 : 32'h8), $sformatf(
+          "EVENT %08x after a W1C write with strobe %04b", data, 4'(strobe)));
+    write_register(channel_address(channel, 'h38), 32'h3F);
+
+    // Set EVENT_MASK and IRQ_ENABLE, each in byte 0
+    write_register(channel_address(channel, 'h3C), 32'hFFFF_FFFF, 4'(strobe));
+    read_register(channel_address(channel, 'h3C), data);
+    check(data == (strobe[0] ? 32'h3F : 32'h0), $sformatf(
+          "EVENT_MASK %08x after a write with strobe %04b", data, 4'(strobe)));
+    write_register(channel_address(channel, 'h3C), 32'h0);
+    write_register(14'h014, 32'hFFFF_FFFF, 4'(strobe));
+    read_register(14'h014, data);
+    check(data == 32'(strobe[0]), $sformatf(
+          "IRQ_ENABLE %08x after a write with strobe %04b", data, 4'(strobe)));
+    write_register(14'h014, 32'h0);
+
+    // Write the read-only registers, which ignore the write with any strobe
+    write_register(channel_address(channel, 'h30), 32'hFFFF_FFFF, 4'(strobe));
+    write_register(14'h020, 32'hFFFF_FFFF, 4'(strobe));
+    read_register(14'h020, data);
+  end
+endtask
+
 // Commit the shadow of disabled channels through the engine
 task automatic commit_disabled(input int channel);
   write_register(channel_address(channel, 'h00), 32'h100);
@@ -1217,6 +1283,7 @@ task automatic run_tests();
   test_access_types();
   test_unmapped();
   test_strobes();
+  test_control_strobes();
   test_config_reads();
   calibrate();
   test_host_rate();
