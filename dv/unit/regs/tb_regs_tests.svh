@@ -1057,6 +1057,118 @@ task automatic test_saturation();
   for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h3F);
 endtask
 
+// Write one status row into both copies of the status RAM and into the model. The row of 251 bits
+// spans four 64-bit register-file macros, which is the only build of the wrapper at 64 channels.
+function automatic void preload_status(input int channel, input status_row_t row);
+  logic [255:0] padded;
+  padded = 256'(row);
+  u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[0].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[63:0];
+  u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[1].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[127:64];
+  u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[2].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[191:128];
+  u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[3].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[255:192];
+  u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[0].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[63:0];
+  u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[1].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[127:64];
+  u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[2].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[191:128];
+  u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[3].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[255:192];
+  model_row[channel] = row;
+endfunction
+
+// Take every counter across its limit from a preloaded value
+task automatic test_counter_limits();
+  localparam int CHANNELS = 2;
+  localparam int PASSES = 4;
+  logic [31:0] data;
+  status_row_t row;
+  pass_t pass;
+  int channel;
+  longint anchor;
+  logic [31:0] sum_start[CHANNELS] = '{32'h7FFF_FFF0, 32'h8000_0010};
+  int error_step[CHANNELS] = '{255, -256};
+  $display("[%0d] counters across their limits from preloaded rows", cycle);
+
+  // Release any clear that waits for the next update, then let the channels go idle
+  for (int k = 0; k < CHANNELS; k++) schedule_pass(quiet_pass(40 + k, 1'b0), next_anchor(40 + k, 0));
+  settle();
+
+  // Preload two below every limit
+  for (int k = 0; k < CHANNELS; k++) begin
+    channel = 40 + k;
+    row = model_row[channel];
+    row.symbol_count = 32'hFFFF_FFFE;
+    row.scurve_sum = sum_start[k];
+    row.scurve_count = 32'hFFFF_FFFE;
+    row.slips = 16'hFFFE;
+    row.lock_losses = 16'hFFFE;
+    row.class_changes = 16'hFFFE;
+    row.ambiguous_frames = 16'hFFFE;
+    preload_status(channel, row);
+    read_register(channel_address(channel, 'h30), data);
+    check(data == 32'hFFFF_FFFE, $sformatf("SYMBOL_COUNT %08x after the preload", data));
+  end
+
+  // Step every counter four times: symbols, loop-hold errors, slips with lock losses, and
+  // verdicts that alternate between a change and an ambiguity
+  anchor = longint'(cycle) + 4;
+  for (int n = 0; n < PASSES; n++) begin
+    for (int k = 0; k < CHANNELS; k++) begin
+      channel = 40 + k;
+      pass = quiet_pass(channel, 1'b1);
+      pass.loop_hold = 1'b1;
+      pass.error = phase_error_t'(error_step[k]);
+      pass.slip = 1'b1;
+      pass.lock_lost = 1'b1;
+      pass.verdict_valid = 1'b1;
+      pass.change = n % 2 == 0;
+      pass.ambiguous = n % 2 == 1;
+      anchor = next_anchor(channel, anchor);
+      schedule_pass(pass, anchor);
+    end
+  end
+  wait_cycle(anchor);
+  settle();
+
+  // SYMBOL_COUNT, SCURVE_SUM and SCURVE_COUNT wrap, the halves of LOCK_COUNT and CLASS_COUNT stop
+  for (int k = 0; k < CHANNELS; k++) begin
+    channel = 40 + k;
+    read_register(channel_address(channel, 'h30), data);
+    check(data == 32'h2, $sformatf("channel %0d SYMBOL_COUNT %08x, expected a wrap to 2", channel,
+                                   data));
+    read_register(channel_address(channel, 'h14), data);
+    check(data == sum_start[k] + 32'(PASSES * error_step[k]), $sformatf(
+          "channel %0d SCURVE_SUM %08x, expected a wrap to %08x", channel, data,
+          sum_start[k] + 32'(PASSES * error_step[k])));
+    read_register(channel_address(channel, 'h18), data);
+    check(data == 32'h2, $sformatf("channel %0d SCURVE_COUNT %08x, expected a wrap to 2", channel,
+                                   data));
+    read_register(channel_address(channel, 'h34), data);
+    check(data == 32'hFFFF_FFFF, $sformatf("channel %0d LOCK_COUNT %08x, expected both halves at 0xFFFF",
+                                           channel, data));
+    read_register(channel_address(channel, 'h1C), data);
+    check(data == 32'hFFFF_FFFF, $sformatf(
+          "channel %0d CLASS_COUNT %08x, expected both halves at 0xFFFF", channel, data));
+    write_register(channel_address(channel, 'h38), 32'h3F);
+  end
+
+  // Preload the global counters in the flops and the model with no count in flight
+  repeat (COUNT_DELAY + 2) @(posedge clk);
+  @(negedge clk);
+  u_dut.discard_count = 32'hFFFF_FFFD;
+  u_dut.input_count = 32'hFFFF_FFFD;
+  u_dut.output_count = 32'hFFFF_FFFD;
+  model_discards = 32'hFFFF_FFFD;
+  model_inputs = 32'hFFFF_FFFD;
+  model_outputs = 32'hFFFF_FFFD;
+  for (int n = 0; n < 5; n++) schedule_samples(longint'(cycle) + 3 + 2 * n, 1'b1, 1'b1, 1'b1);
+  repeat (20) @(posedge clk);
+  read_register(14'h020, data);
+  check(data == 32'hFFFF_FFFF, $sformatf("DISCARD_COUNT %08x, expected to stop at 0xFFFFFFFF", data
+        ));
+  read_register(14'h024, data);
+  check(data == 32'h2, $sformatf("INPUT_COUNT %08x, expected a wrap to 2", data));
+  read_register(14'h028, data);
+  check(data == 32'h2, $sformatf("OUTPUT_COUNT %08x, expected a wrap to 2", data));
+endtask
+
 // Background traffic of passes, samples and configuration reads
 task automatic run_traffic(input int cycles);
   longint anchor;
@@ -1298,6 +1410,7 @@ task automatic run_tests();
   test_mirror_clear_race();
   test_scurve_clear_race();
   test_saturation();
+  test_counter_limits();
   test_random_mix(30000);
   test_reset_in_traffic();
   test_first_after_sweep(7);
