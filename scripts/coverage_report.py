@@ -36,15 +36,43 @@ def line_numbers(fields):
     return numbers
 
 
+def function_lines(source, name):
+    # Line numbers from the header of a named function to its endfunction
+    header = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+    for start, line in enumerate(source, 1):
+        if header.search(line):
+            for end in range(start, len(source) + 1):
+                if re.match(r"^\s*endfunction\b", source[end - 1]):
+                    return list(range(start, end + 1))
+    return []
+
+
+def returning_items(source, name):
+    # Case items of a named function whose statement is a return, label and statement lines
+    lines = set()
+    body = function_lines(source, name)
+    for number in body:
+        line = source[number - 1].split("//")[0]
+        if re.match(r"^\s*return\b", line) and number - 1 in body \
+                and source[number - 2].split("//")[0].rstrip().endswith(":"):
+            lines.update((number - 1, number))
+        elif re.match(r"^\s*[^\s].*:\s*return\b", line):
+            lines.add(number)
+    return lines
+
+
 def read_exclusions(path, shipped):
-    # Columns: file, kind (line, branch or pragma), source text, reason
+    # Columns: file, kind, source text or function name, reason. The kinds line, branch and pragma
+    # name one line by its text. The kind function takes a whole function, and returns the case
+    # items of a function that end in a return, each as line and branch.
     exclusions = []
     faults = []
+    kinds = ("line", "branch", "pragma", "function", "returns")
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.startswith("#"):
             continue
         columns = [column.strip() for column in raw.split("\t") if column.strip()]
-        if len(columns) != 4 or columns[1] not in ("line", "branch", "pragma"):
+        if len(columns) != 4 or columns[1] not in kinds:
             faults.append(f"{path}:{number}: needs file, kind, source text and reason")
             continue
         file, kind, text, reason = columns
@@ -52,9 +80,14 @@ def read_exclusions(path, shipped):
             faults.append(f"{path}:{number}: {file} is not shipped")
             continue
         source = Path(file).read_text().splitlines()
-        lines = {index for index, line in enumerate(source, 1) if line.strip() == text}
+        if kind == "function":
+            lines = set(function_lines(source, text))
+        elif kind == "returns":
+            lines = returning_items(source, text)
+        else:
+            lines = {index for index, line in enumerate(source, 1) if line.strip() == text}
         if not lines:
-            faults.append(f"{path}:{number}: text not found in {file}")
+            faults.append(f"{path}:{number}: {text} not found in {file}")
             continue
         exclusions.append((file, kind, lines, reason))
     return exclusions, faults
@@ -99,7 +132,7 @@ def main():
 
     excluded = collections.defaultdict(set)
     for file, kind, lines, _ in exclusions:
-        for name in ("line", "branch") if kind == "pragma" else (kind,):
+        for name in ("line", "branch") if kind in ("pragma", "function", "returns") else (kind,):
             excluded[(file, name)] |= lines
 
     # Merge the points of every instance by source position
