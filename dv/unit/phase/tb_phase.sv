@@ -102,6 +102,22 @@ module tb_phase;
   bit clear_sweep;
   bit rare_hold;
 
+  // Cover bins: detector, decision set and error sign, clamp hits, and the decision magnitudes e1
+  // multiplies by
+  localparam int DECISION_SETS = 7;
+  localparam string SET_NAMES[DECISION_SETS] = '{
+      "QPSK",
+      "8PSK",
+      "16-QAM",
+      "64-QAM",
+      "hierarchical 16-QAM",
+      "nested 64-QAM",
+      "blind"
+  };
+  int sign_hits[5][DECISION_SETS][2];
+  int clamp_hits[5][2];
+  int e1_levels[int];
+
   // Closed loop through the real derotator
   symbol_pass_t loop_pass;
   rotated_pass_t loop_rotated;
@@ -438,6 +454,106 @@ module tb_phase;
     );
   endfunction
 
+  // Decision set of a pass that updates the loop, or -1 for pilots and unused codes
+  function automatic int decision_set(input rotated_pass_t pass, input frame_flags_t flags,
+                                      input bit locked);
+    int code;
+    if (flags.frame_lock && flags.pilot) return -1;
+    code = decision_code(pass, flags);
+    if (code == 0) return 6;
+    if (code > 4) return -1;
+    if (pass.configuration.hierarchical && !locked && code >= 3) return code + 1;
+    return code - 1;
+  endfunction
+
+  // Record the cover bins of one pass from the model's decision and error word
+  function automatic void note_bins(input rotated_pass_t pass, input frame_flags_t flags,
+                                    input bit locked, input int exact);
+    int set;
+    int detector;
+    int a_i;
+    int a_q;
+    bit pilot;
+    detector = int'(pass.configuration.detector);
+    if (detector > 4) return;
+    if (exact == 511) clamp_hits[detector][0]++;
+    if (exact == -512) clamp_hits[detector][1]++;
+    set = decision_set(pass, flags, locked);
+    if (set >= 0 && exact != 0) sign_hits[detector][set][exact > 0 ? 0 : 1]++;
+    if (detector == 0) begin
+      pilot = flags.frame_lock && flags.pilot;
+      tb_lock_model_pkg::decide(decision_code(pass, flags),
+                                pass.configuration.hierarchical && !locked, pilot,
+                                int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q),
+                                a_i, a_q);
+      e1_levels[a_i < 0 ? -a_i : a_i]++;
+      e1_levels[a_q < 0 ? -a_q : a_q]++;
+    end
+  endfunction
+
+  // Every magnitude that a decision set of the model can give, from a grid over the plane
+  function automatic void model_levels(output int levels[int]);
+    int a_i;
+    int a_q;
+    levels.delete();
+    for (int mode = 0; mode <= 4; mode++) begin
+      for (int hierarchical = 0; hierarchical <= 1; hierarchical++) begin
+        for (int w_i = -8000; w_i <= 8000; w_i += 25) begin
+          for (int w_q = -8000; w_q <= 8000; w_q += 25) begin
+            tb_lock_model_pkg::decide(mode, 1'(hierarchical), 1'b0, 0, w_i, w_q, a_i, a_q);
+            levels[a_i < 0 ? -a_i : a_i] = 1;
+            levels[a_q < 0 ? -a_q : a_q] = 1;
+          end
+        end
+      end
+    end
+    for (int label = 0; label < 4; label++) begin
+      tb_lock_model_pkg::decide(1, 1'b0, 1'b1, label, 0, 0, a_i, a_q);
+      levels[a_i < 0 ? -a_i : a_i] = 1;
+      levels[a_q < 0 ? -a_q : a_q] = 1;
+    end
+  endfunction
+
+  // Fail on any cover bin that the run did not reach
+  function automatic void check_bins();
+    int levels[int];
+    int missed;
+    string names[5] = '{"e1", "e2", "e3", "e4", "e5"};
+    missed = 0;
+    for (int detector = 0; detector < 5; detector++) begin
+      for (int set = 0; set < DECISION_SETS; set++) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          if (sign_hits[detector][set][sign] == 0) begin
+            missed++;
+            check(1'b0, $sformatf("no %s error of %s under %s decisions",
+                                  sign == 0 ? "positive" : "negative", names[detector],
+                                  SET_NAMES[set]));
+          end
+        end
+      end
+    end
+
+    // Only e1, e2 and e3 can reach the clamp, e4 stays within 340 and e5 within 256
+    for (int detector = 0; detector < 3; detector++) begin
+      check(clamp_hits[detector][0] > 0 && clamp_hits[detector][1] > 0, $sformatf(
+            "%s clamped %0d times at 511 and %0d times at -512", names[detector],
+            clamp_hits[detector][0], clamp_hits[detector][1]));
+    end
+    model_levels(levels);
+    foreach (levels[level]) begin
+      if (!e1_levels.exists(level)) begin
+        missed++;
+        check(1'b0, $sformatf("e1 never multiplied by the decision magnitude %0d", level));
+      end
+    end
+    foreach (e1_levels[level]) begin
+      check(levels.exists(level), $sformatf("e1 used the magnitude %0d, which no decision set gives",
+                                            level));
+    end
+    $display("tb_phase: %0d sign bins of 5 detectors and %0d decision sets, %0d e1 magnitudes, %0d missed",
+             5 * DECISION_SETS * 2, DECISION_SETS, levels.num(), missed);
+  endfunction
+
   // Check the open-loop outputs of this cycle
   task automatic monitor();
     expect_t head;
@@ -551,6 +667,7 @@ module tb_phase;
     if (strobe && !drain) begin
       locked = open_model[pass.channel].locked;
       exact  = exact_error(pass, flags, locked);
+      note_bins(pass, flags, locked, exact);
       lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), lock_code(pass, flags),
                   hierarchical, coasts(pass, flags) || pass.loop_hold, acquired, lost);
 
@@ -862,6 +979,12 @@ module tb_phase;
       end
     end
 
+    // Drive e1 past its limits, which a QPSK decision reaches near 23,300
+    for (int value = 23100; value <= 23500; value++) begin
+      drive_open(1, 0, 1'b0, 100.0 / ONE, value / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+      drive_open(1, 0, 1'b0, 100.0 / ONE, -value / ONE, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+    end
+
     $display("tb_phase: unused constellation codes take the QPSK decision");
     for (int count = 0; count < 600; count++) begin
       drive_open(5 + int'($urandom_range(2)), int'($urandom_range(4)), 1'b0, real'($urandom_range(
@@ -1156,6 +1279,7 @@ module tb_phase;
     test_blind_frames();
     $display("tb_phase: closed-loop acquisition through the derotator");
     test_loop();
+    check_bins();
 
     $display("tb_phase: %0d checks, %0d failed", checks, errors);
     if (errors == 0) begin
