@@ -900,16 +900,16 @@ module tb_phase;
                  sign_margin >= MARGIN, error_word(value), -1);
     end
 
-    $display("tb_phase: blind mode without frame lock takes the QPSK decision");
+    $display("tb_phase: blind mode without frame lock takes the QPSK decision, e1 to e5");
     constellation(2, points);
     for (int count = 0; count < 4000; count++) begin
       angle = real'($urandom_range(3599)) / 10.0 - 180.0;
       rotate(points[$urandom_range(15)], angle, rotated_i, rotated_q);
       decide(0, rotated_i, rotated_q, decision_i, decision_q, distance);
-      value = detect(2, rotated_i, rotated_q, decision_i, decision_q, sign_margin);
+      value = detect(count % 5, rotated_i, rotated_q, decision_i, decision_q, sign_margin);
       flags = '0;
       flags.pilot = 1'($urandom);
-      drive_open(0, 2, 1'b0, rotated_i, rotated_q, flags, 1'b1, 1'b0,
+      drive_open(0, count % 5, 1'b0, rotated_i, rotated_q, flags, 1'b1, 1'b0,
                  distance >= MARGIN && sign_margin >= MARGIN, error_word(value), -1);
     end
 
