@@ -324,6 +324,9 @@ task automatic test_control_strobes();
   $display("[%0d] CTRL, EVENT, EVENT_MASK and IRQ_ENABLE writes with byte strobes", cycle);
   for (int strobe = 0; strobe < 16; strobe++) begin
     channel = 30 + strobe % 4;
+    check(regs_ingress_enable[channel] == 1'b0 && regs_ingress_restart_busy[channel] == 1'b0
+          && regs_ingress_drain_busy[channel] == 1'b0, $sformatf(
+          "channel %0d is not idle and disabled before the strobe writes", channel));
 
     // Set ENABLE and LOOP_HOLD, which byte 0 holds
     write_register(channel_address(channel, 'h00), 32'hFFFF_F8FF, 4'(strobe));
@@ -363,7 +366,9 @@ task automatic test_control_strobes();
           "EVENT %08x after a W1C write with strobe %04b", data, 4'(strobe)));
     write_register(channel_address(channel, 'h38), 32'h3F);
 
-    // Set EVENT_MASK and IRQ_ENABLE, each in byte 0
+    // Set EVENT_MASK and IRQ_ENABLE from zero, each in byte 0
+    write_register(channel_address(channel, 'h3C), 32'h0);
+    write_register(14'h014, 32'h0);
     write_register(channel_address(channel, 'h3C), 32'hFFFF_FFFF, 4'(strobe));
     read_register(channel_address(channel, 'h3C), data);
     check(data == (strobe[0] ? 32'h3F : 32'h0), $sformatf(
