@@ -30,6 +30,7 @@ module tb_top;
   localparam logic [13:0] CTRL_OFFSET = 14'h00;
   localparam logic [13:0] CFG_MODE_OFFSET = 14'h04;
   localparam logic [13:0] CFG_PHASE_LOOP_OFFSET = 14'h08;
+  localparam logic [13:0] CFG_TIMING_LOOP_OFFSET = 14'h0C;
   localparam logic [13:0] CFG_GAIN_OFFSET = 14'h10;
   localparam logic [13:0] STATUS_OFFSET = 14'h20;
   localparam logic [13:0] FREQ_OFFSET = 14'h28;

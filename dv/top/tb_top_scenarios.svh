@@ -764,38 +764,69 @@ endtask
 // Channels of the skip scenario
 localparam int SKIP_CHANNELS = 4;
 
-// Skips and stuffs of the timing NCO landing on the first pilot symbol under frame lock
+// Place the timing events of a carrier on the first pilot symbol of every frame. Symbol n lies at
+// sample position (n - PULSE_SPAN - timing_offset) * step. A step of 2 -+ events / FRAME_LENGTH
+// makes the fraction of that position wrap events times a frame, always at the same frame
+// positions, and the NCO stuffs or skips where it wraps. The timing offset puts the fraction
+// before the first pilot symbol in the middle of that window.
+function automatic void place_timing_events(input tb_carrier carrier, input int events,
+                                            input real direction);
+  real move;
+  real step;
+  real position;
+  real wanted;
+  real shift;
+  longint first_pilot;
+  move = real'(events) / real'(FRAME_LENGTH);
+  step = 2.0 - direction * move;
+  carrier.clock_offset_ppm = (2.0 / step - 1.0) * 1.0e6;
+  first_pilot = symbol_at(carrier, 1, 0);
+  position = real'(first_pilot - 1 - PULSE_SPAN) * step;
+  wanted = direction > 0.0 ? move / 2.0 : 1.0 - move / 2.0;
+  shift = position - wanted - $floor(position - wanted);
+  carrier.timing_offset = shift / step;
+endfunction
+
+// Skips and stuffs of the timing NCO placed on the first pilot symbol under frame lock
 task automatic scenario_skip_pilot();
   tb_carrier carrier;
   int constellations[SKIP_CHANNELS] = '{CONST_QPSK, CONST_16QAM, CONST_8PSK, CONST_QPSK};
-  real signs[SKIP_CHANNELS] = '{1.0, -1.0, 1.0, -1.0};
-  string offset_names[SKIP_CHANNELS] = '{
-      "frame_offset",
-      "second_frame_offset",
-      "third_frame_offset",
-      "fourth_frame_offset"
-  };
+  real directions[SKIP_CHANNELS] = '{1.0, -1.0, 1.0, -1.0};
   int channels;
+  int events;
   int on_pilot;
   int near_start;
   int locked_events;
   int total_on_pilot;
   int total_near;
   int total_locked;
+  int frames_placed;
+  int frames_missed;
+  int expected_gap;
+  int plant_frames;
+  int window;
+  bit placed;
+  longint start;
+  longint nearest;
+  longint distance;
   logic [31:0] lock_count;
-  logic [31:0] events;
+  logic [31:0] lock_events;
+  logic [31:0] timing_loop;
   channels = plusarg_int("channels", SKIP_CHANNELS);
+  events = plusarg_int("events_per_frame", 12);
+  window = plusarg_int("window", 12);
+  if (!$value$plusargs("timing_loop=%h", timing_loop)) timing_loop = 32'h0000_3027;
 
-  // Slide the sample grid by half a symbol a frame, stuffing on even channels and skipping on odd
+  // Stuff on even channels and skip on odd ones, events times a frame
   for (int c = 0; c < channels; c++) begin
     carrier = make_carrier(c, 100.0, constellations[c]);
-    carrier.clock_offset_ppm = signs[c] * 1.0e6 / (real'(2 * FRAME_LENGTH) - signs[c]);
-    carrier.frame_offset = plusarg_int(offset_names[c], carrier.frame_offset);
+    place_timing_events(carrier, events, directions[c]);
+    write_register(channel_address(c, CFG_TIMING_LOOP_OFFSET), timing_loop);
     start_channel(c, constellations[c] + 1, constellations[c] >= CONST_16QAM ? 1 : 0);
     skip_frames[c]   = ACQUISITION_FRAMES;
     frame_report[c]  = 1;
     rhythm_period[c] = 400.0 / 100.0;
-    $display("skip: channel %0d %s at %0.3f ppm, timing offset %0.4f symbol, frame offset %0d", c,
+    $display("skip: channel %0d %s at %0.3f ppm, timing offset %0.6f symbol, frame offset %0d", c,
              constellation_name(constellations[c]), carrier.clock_offset_ppm,
              carrier.timing_offset, carrier.frame_offset);
   end
@@ -804,6 +835,8 @@ task automatic scenario_skip_pilot();
   total_on_pilot = 0;
   total_near = 0;
   total_locked = 0;
+  frames_placed = 0;
+  frames_missed = 0;
   for (int c = 0; c < channels; c++) begin
     check_channel_status(c, constellations[c]);
     expect_decisions(c, plusarg_int("frames", 3), ser_limit, 0, 0);
@@ -811,31 +844,70 @@ task automatic scenario_skip_pilot();
     total_on_pilot += on_pilot;
     total_near += near_start;
     total_locked += locked_events;
+
+    // Expect the plant's event exactly before the first pilot symbol of every frame it made
+    carrier = u_channelizer.carriers[c];
+    expected_gap = directions[c] > 0.0 ? 1 : 3;
+    plant_frames = 0;
+    for (int f = 1; symbol_at(carrier, f + 1, 0) < carrier.symbols_made; f++) begin
+      placed = 0;
+      foreach (carrier.timing_event_symbols[i]) begin
+        if (carrier.timing_event_symbols[i] == symbol_at(carrier, f, 0)
+            && carrier.timing_event_gaps[i] == expected_gap)
+          placed = 1;
+      end
+      plant_frames++;
+      if (!placed)
+        fail($sformatf("channel %0d: the plant grid has no %s before the first pilot of frame %0d",
+                       c, gap_name(expected_gap), f));
+    end
+    if (plant_frames < 3)
+      fail($sformatf("channel %0d: %0d frames made, too few to place events", c, plant_frames));
+
+    // Expect the NCO's event of the same kind within the jitter window of the first pilot
+    // symbol of every locked frame, and count the frames where it lands on that symbol
+    for (int f = 1; f < locked_starts[c].size(); f++) begin
+      start = locked_starts[c][f];
+      nearest = FRAME_LENGTH;
+      foreach (rhythm_symbols[c][i]) begin
+        if (rhythm_gaps[c][i] != expected_gap) continue;
+        if (rhythm_symbols[c][i] < start) distance = start - rhythm_symbols[c][i];
+        else if (rhythm_symbols[c][i] > start + 1) distance = rhythm_symbols[c][i] - start - 1;
+        else distance = 0;
+        if (distance < nearest) nearest = distance;
+      end
+      $display("skip: channel %0d frame at beat %0d, nearest NCO %s %0d symbols from the first pilot",
+               c, start, gap_name(expected_gap), nearest);
+      if (nearest == 0) frames_placed++;
+      if (nearest > window) begin
+        frames_missed++;
+        fail($sformatf("channel %0d: no NCO %s within %0d symbols of the first pilot at beat %0d", c,
+                       gap_name(expected_gap), window, start));
+      end
+    end
     if (slip_reports[c] != 0)
       fail($sformatf("channel %0d: %0d slips reported, none forced", c, slip_reports[c]));
     if (frame_lock_drops[c] != 0)
       fail($sformatf("channel %0d lost frame lock %0d times", c, frame_lock_drops[c]));
     read_register(channel_address(c, LOCK_COUNT_OFFSET), lock_count);
-    read_register(channel_address(c, EVENT_OFFSET), events);
-    if (lock_count !== 32'h0 || events[1] !== 1'b0 || events[3] !== 1'b0)
+    read_register(channel_address(c, EVENT_OFFSET), lock_events);
+    if (lock_count !== 32'h0 || lock_events[1] !== 1'b0 || lock_events[3] !== 1'b0)
       fail($sformatf(
            "channel %0d: LOCK_COUNT %08x and EVENT %08x show a slip or a loss of frame lock",
            c,
            lock_count,
-           events
+           lock_events
            ));
   end
   $display(
       "skip: %0d skips and stuffs under frame lock, %0d within a symbol of a frame start, %0d on the first pilot symbol",
       total_locked, total_near, total_on_pilot);
-  if (total_on_pilot < plusarg_int("on_pilot", 1))
-    fail($sformatf(
-         "%0d skips or stuffs fell on a first pilot symbol under frame lock, %0d needed",
-         total_on_pilot,
-         plusarg_int(
-             "on_pilot", 1
-         )
-         ));
+  $display(
+      "skip: %0d locked frames with the NCO event on the first pilot symbol, %0d outside %0d symbols of it",
+      frames_placed, frames_missed, window);
+  if (frames_placed < plusarg_int("on_pilot", 1))
+    fail($sformatf("%0d locked frames with the NCO event on the first pilot symbol, %0d needed",
+                   frames_placed, plusarg_int("on_pilot", 1)));
 endtask
 
 `include "tb_top_scurve.svh"
