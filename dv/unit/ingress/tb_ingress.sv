@@ -363,13 +363,14 @@ module tb_ingress;
     end
   end
 
-  // Source of samples
+  // Source of samples. Drop a transfer held when rst_n falls and keep TVALID low until reset
+  // ends, as the AXI4-Stream reset rule asks, so that no stale sample is the first after reset.
   initial begin
     chz_dmd_tvalid = 1'b0;
     chz_dmd_tdata  = '0;
     chz_dmd_tdest  = '0;
     forever begin
-      if (source_queue.size() == 0 || source_hold) begin
+      if (!rst_n || source_queue.size() == 0 || source_hold) begin
         chz_dmd_tvalid <= 1'b0;
         @(posedge clk);
       end else begin
@@ -379,10 +380,12 @@ module tb_ingress;
           chz_dmd_tvalid <= 1'b0;
           @(posedge clk);
         end
-        chz_dmd_tvalid <= 1'b1;
-        chz_dmd_tdest  <= transfer.channel;
-        chz_dmd_tdata  <= transfer.data;
-        do @(posedge clk); while (!dmd_chz_tready);
+        if (rst_n) begin
+          chz_dmd_tvalid <= 1'b1;
+          chz_dmd_tdest  <= transfer.channel;
+          chz_dmd_tdata  <= transfer.data;
+          do @(posedge clk); while (!dmd_chz_tready && rst_n);
+        end
       end
     end
   end
@@ -1209,14 +1212,14 @@ module tb_ingress;
     u_host.bready <= 1'b0;
     u_host.rready <= 1'b0;
     wait_idle();
+    // Expect both samples kept, because the first is accepted in cycle 65 and looked up in cycle
+    // 66, after the ENABLE write of cycle 64 is in force from cycle 65
     axi_read(32'h024, data);
-    check(data == model_inputs && model_inputs >= 2, $sformatf(
-          "INPUT_COUNT after reset %0d, expected %0d", data, model_inputs));
+    check(data == model_inputs && model_inputs == 2, $sformatf(
+          "INPUT_COUNT after reset %0d, model %0d, expected 2", data, model_inputs));
     axi_read(32'h020, data);
-    check(data == model_discards, $sformatf("DISCARD_COUNT %0d, expected %0d", data, model_discards
-          ));
-    // Whether the first sample meets ENABLE still clear depends on the cycles of its handshake
-    // and of the ENABLE write. The model follows both, so the counts above are exact either way.
+    check(data == model_discards && model_discards == 0, $sformatf(
+          "DISCARD_COUNT after reset %0d, model %0d, expected 0", data, model_discards));
   endtask
 
   task automatic enable_all();
