@@ -236,13 +236,15 @@ Scenarios
        to 64-QAM with hierarchical decisions in the same way
      - as above
    * - ``top_skip_pilot``
-     - four channels at 100 Msample/s (QPSK and 8PSK at +338.9 ppm, 16-QAM
-       and QPSK at -338.6 ppm), so the sample grid slides half a symbol a
-       frame and the timing NCO must stuff or skip about once a frame, with the
-       frame offsets chosen to bring these events to the frame start
-     - every skip and stuff reported with its distance from the frame start,
-       at least one next to the first pilot symbol under frame lock, no slip,
-       no frame lock loss, LOCK_COUNT zero, frame starts 1,476 beats apart
+     - four channels at 100 Msample/s (QPSK and 8PSK at +4081.6 ppm, 16-QAM
+       and QPSK at -4048.6 ppm), so the sample grid slides twelve samples a
+       frame and the timing NCO must stuff or skip twelve times a frame, with
+       each timing offset computed to put one of these events on the first
+       pilot symbol of every frame, CFG_TIMING_LOOP 0x2B25
+     - the plant's stuff or skip exactly before the first pilot symbol of
+       every frame, the NCO's within 12 symbols of it in every locked frame
+       and on it in at least one, no slip, no frame lock loss, LOCK_COUNT
+       zero, frame starts 1,476 beats apart
 
    * - ``top_scurve_*``
      - five carriers at 80 Msample/s with the loops held from the first
@@ -456,13 +458,34 @@ after a skip and one after a stuff. A beat carries the symbol 143 symbols
 before the beat of symbol n is a skip or stuff just before symbol n + 143. The
 frame starts on the port give that symbol's frame position.
 
-The events of the design fall within some tens of symbols of the plant's,
-because the timing loop jitters, and a skipping channel near the boundary
-often skips and stuffs several times in a row. The placement on the first
-pilot therefore holds for the fixed seed and frame offsets of
-``top_skip_pilot`` only. The scenario fails if no event lands just before or
-just after the first pilot symbol of a locked frame, and it prints every
-event with its distance from the frame start.
+The scenario places these events by computation rather than by a tuned
+seed. The plant takes a sample every 0.5 (1 + ppm × 10\ :sup:`-6`) symbols,
+so symbol n lies at the sample position
+x(n) = (n − 8 − timing offset) × s with s = 2 / (1 + ppm × 10\ :sup:`-6`),
+8 being the pulse span of the plant. A timing NCO that follows the carrier
+strobes in the first sample at or after x(n), so it stuffs before symbol n
+when s < 2 and the fraction of x(n − 1) is at most 2 − s, and skips when
+s > 2 and that fraction exceeds 3 − s. The scenario sets s = 2 ∓ 12 / 1,476,
+so the fraction moves by 12 / 1,476 a symbol and wraps twelve times a frame at
+the same frame positions, and chooses the timing offset that puts the
+fraction before the first pilot symbol in the middle of the stuff or skip
+window. The rate offset of about 0.41 % lies inside the ±0.78 % range of the
+NCO integrator, and CFG_TIMING_LOOP 0x2B25 (alpha 2\ :sup:`-5`, beta
+2\ :sup:`-11`) lets the loop pull it in. With the reset gains the channels
+lost frame lock, and with beta 2\ :sup:`-12` some seeds still lost it once
+while the loop pulled in.
+
+The plant's record must show the event exactly before the first pilot symbol
+of every frame. The design's events follow the plant's within the jitter of
+the timing loop, which at this slide moves them by a few symbols, so the
+scenario asks for the NCO's event of the same kind within 12 symbols of the
+first pilot symbol of every locked frame, and exactly next to it (the gap
+before frame position 0 or 1) in at least one locked frame. With seed 1 the
+24 locked frames had their nearest event 0 to 9 symbols from the first pilot
+symbol, and 7 exactly on it. Seeds 2 to 5, run by hand with the same
+settings, gave 0 to 9 symbols and 5 to 11 frames exactly on it. The window of
+12 symbols is a bound of this testbench, not of the specification. It stands
+for a timing error of 0.05 symbol at this slide.
 
 Blind channels
 --------------
@@ -606,6 +629,78 @@ testbench returns each channel's union word as the frame sync would. Four
 cycles after every window pass the union write must equal the running sums of
 the model, and after every verdict pass the verdict word and the class event
 must equal the model's. The folder's ``README.rst`` gives the details.
+
+Phase detector unit test
+------------------------
+
+The unit testbench ``dv/unit/phase`` drives ``jd_phase_detector`` open loop
+and, through the real derotator, closed loop. Every error word is compared
+with the integer rules of the lock model package and, away from decision
+boundaries, with real arithmetic. Beside these checks the testbench keeps
+cover bins that it fills from the model, not from the design, and the run
+fails if one stays empty:
+
+* a positive and a negative error of every detector e1 to e5 under every
+  decision set (full QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM,
+  nested 64-QAM and blind),
+* the clamp at 511 and at -512 for e1, e2 and e3 (e4 stays within 340 and e5
+  within 256, so they never reach it),
+* every decision magnitude that the model's decision sets give, each
+  multiplied by e1 at least once.
+
+On its own (``make build/coverage/unit/phase/1/result`` and ``.../2/result``,
+merged), the test covers 107 of 152 lines (70.4 %) and 43 of 83 branches
+(51.8 %) of ``jd_phase_detector`` without exclusions, and every line and
+branch with them. Every line it misses is a case item of ``level_code`` or
+``scale_by_level`` whose statement is a ``return``. Verilator places a case item's counter after the
+item's statements, so a returning item never reaches its counter and reads
+zero although it runs. The coverage exclusions list these items with that
+reason, and the third bin above shows from the model's side that they run.
+The item for the magnitude 3997 is the exception, because no decision set
+gives it, so it never runs. The same effect and the elaboration-only
+``row_of`` account for every line that ``jd_regs_config`` misses. Its own test
+(``make build/coverage/unit/regs_config/1/result``) covers 64 of 88 lines and
+20 of 28 branches without exclusions, and every line and branch with them.
+
+Register unit test
+------------------
+
+Beyond the register map, timing and races, the register testbench
+``dv/unit/regs`` checks two rules of the interface chapter against its cycle
+model.
+
+Every strobe pattern is written to CTRL, EVENT, EVENT_MASK, IRQ_ENABLE and to
+two read-only registers, and each result is compared with the strobe rules of
+the interface chapter as well as with the model. While COMMIT, RESTART and
+DRAIN are written the channel is held busy, so that the copy engine cannot
+clear COMMIT before it is read.
+
+Every counter is taken across its limit from a preloaded value. The testbench
+writes a status row two steps below every limit into both copies of the
+status RAM model and into the cycle model, then drives four passes that step
+each counter. SYMBOL_COUNT, SCURVE_SUM (upward and downward) and
+SCURVE_COUNT must wrap, and both halves of LOCK_COUNT and CLASS_COUNT must stop
+at 0xFFFF. DISCARD_COUNT, INPUT_COUNT and OUTPUT_COUNT are preloaded in their
+flops three steps below the limit and stepped five times, and only
+DISCARD_COUNT must stop. The preload names the macro models of the status
+RAM, so it builds only while that RAM uses four 64-bit register-file macros,
+which is the case at 64 channels. CORRECTION_COUNT is not yet in the RTL and is
+not covered.
+
+Ingress reset case
+------------------
+
+The ingress testbench asserts reset in mid-traffic and presents a sample and
+an ENABLE write for one channel while reset is active. The source follows the
+AXI4-Stream reset rule, so a transfer that it holds when reset is asserted is
+dropped and TVALID stays low until reset ends. The ENABLE write is then taken
+in cycle 64 after reset and is in force from cycle 65, the first sample is
+accepted in cycle 65 and looked up in cycle 66, and the test expects both
+samples kept: INPUT_COUNT 2 and DISCARD_COUNT 0, in both simulators. The
+source used to keep the transfer that it held across the reset. That stale
+sample was then the first one accepted, and it was discarded unless its
+channel was the one being enabled. Its channel came from the random traffic
+before the reset, which differs between the two simulators.
 
 Targets (b) and (c)
 -------------------
