@@ -813,8 +813,8 @@ task automatic scenario_skip_pilot();
   logic [31:0] lock_events;
   logic [31:0] timing_loop;
   channels = plusarg_int("channels", SKIP_CHANNELS);
-  events = plusarg_int("events_per_frame", 12);
-  window = plusarg_int("window", 12);
+  events   = plusarg_int("events_per_frame", 12);
+  window   = plusarg_int("window", 12);
   if (!$value$plusargs("timing_loop=%h", timing_loop)) timing_loop = 32'h0000_3027;
 
   // Stuff on even channels and skip on odd ones, events times a frame
@@ -852,14 +852,21 @@ task automatic scenario_skip_pilot();
     for (int f = 1; symbol_at(carrier, f + 1, 0) < carrier.symbols_made; f++) begin
       placed = 0;
       foreach (carrier.timing_event_symbols[i]) begin
-        if (carrier.timing_event_symbols[i] == symbol_at(carrier, f, 0)
-            && carrier.timing_event_gaps[i] == expected_gap)
+        if (carrier.timing_event_symbols[i] == symbol_at(
+                carrier, f, 0
+            ) && carrier.timing_event_gaps[i] == expected_gap)
           placed = 1;
       end
       plant_frames++;
       if (!placed)
-        fail($sformatf("channel %0d: the plant grid has no %s before the first pilot of frame %0d",
-                       c, gap_name(expected_gap), f));
+        fail($sformatf(
+             "channel %0d: the plant grid has no %s before the first pilot of frame %0d",
+             c,
+             gap_name(
+                 expected_gap
+             ),
+             f
+             ));
     end
     if (plant_frames < 3)
       fail($sformatf("channel %0d: %0d frames made, too few to place events", c, plant_frames));
@@ -867,7 +874,7 @@ task automatic scenario_skip_pilot();
     // Expect the NCO's event of the same kind within the jitter window of the first pilot
     // symbol of every locked frame, and count the frames where it lands on that symbol
     for (int f = 1; f < locked_starts[c].size(); f++) begin
-      start = locked_starts[c][f];
+      start   = locked_starts[c][f];
       nearest = FRAME_LENGTH;
       foreach (rhythm_symbols[c][i]) begin
         if (rhythm_gaps[c][i] != expected_gap) continue;
@@ -876,13 +883,21 @@ task automatic scenario_skip_pilot();
         else distance = 0;
         if (distance < nearest) nearest = distance;
       end
-      $display("skip: channel %0d frame at beat %0d, nearest NCO %s %0d symbols from the first pilot",
-               c, start, gap_name(expected_gap), nearest);
+      $display(
+          "skip: channel %0d frame at beat %0d, nearest NCO %s %0d symbols from the first pilot",
+          c, start, gap_name(expected_gap), nearest);
       if (nearest == 0) frames_placed++;
       if (nearest > window) begin
         frames_missed++;
-        fail($sformatf("channel %0d: no NCO %s within %0d symbols of the first pilot at beat %0d", c,
-                       gap_name(expected_gap), window, start));
+        fail($sformatf(
+             "channel %0d: no NCO %s within %0d symbols of the first pilot at beat %0d",
+             c,
+             gap_name(
+                 expected_gap
+             ),
+             window,
+             start
+             ));
       end
     end
     if (slip_reports[c] != 0)
@@ -906,8 +921,13 @@ task automatic scenario_skip_pilot();
       "skip: %0d locked frames with the NCO event on the first pilot symbol, %0d outside %0d symbols of it",
       frames_placed, frames_missed, window);
   if (frames_placed < plusarg_int("on_pilot", 1))
-    fail($sformatf("%0d locked frames with the NCO event on the first pilot symbol, %0d needed",
-                   frames_placed, plusarg_int("on_pilot", 1)));
+    fail($sformatf(
+         "%0d locked frames with the NCO event on the first pilot symbol, %0d needed",
+         frames_placed,
+         plusarg_int(
+             "on_pilot", 1
+         )
+         ));
 endtask
 
 `include "tb_top_scurve.svh"

@@ -479,15 +479,14 @@ module tb_phase;
     if (exact == 511) clamp_hits[detector][0]++;
     if (exact == -512) clamp_hits[detector][1]++;
     set = decision_set(pass, flags, locked);
-    if (set >= 0 && exact != 0) sign_hits[detector][set][exact > 0 ? 0 : 1]++;
+    if (set >= 0 && exact != 0) sign_hits[detector][set][int'(exact<0)]++;
     if (detector == 0) begin
       pilot = flags.frame_lock && flags.pilot;
-      tb_lock_model_pkg::decide(decision_code(pass, flags),
-                                pass.configuration.hierarchical && !locked, pilot,
-                                int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q),
-                                a_i, a_q);
-      e1_levels[a_i < 0 ? -a_i : a_i]++;
-      e1_levels[a_q < 0 ? -a_q : a_q]++;
+      tb_lock_model_pkg::decide(
+          decision_code(pass, flags), pass.configuration.hierarchical && !locked, pilot,
+          int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+      e1_levels[tb_lock_model_pkg::magnitude(a_i)]++;
+      e1_levels[tb_lock_model_pkg::magnitude(a_q)]++;
     end
   endfunction
 
@@ -501,16 +500,16 @@ module tb_phase;
         for (int w_i = -8000; w_i <= 8000; w_i += 25) begin
           for (int w_q = -8000; w_q <= 8000; w_q += 25) begin
             tb_lock_model_pkg::decide(mode, 1'(hierarchical), 1'b0, 0, w_i, w_q, a_i, a_q);
-            levels[a_i < 0 ? -a_i : a_i] = 1;
-            levels[a_q < 0 ? -a_q : a_q] = 1;
+            levels[tb_lock_model_pkg::magnitude(a_i)] = 1;
+            levels[tb_lock_model_pkg::magnitude(a_q)] = 1;
           end
         end
       end
     end
     for (int label = 0; label < 4; label++) begin
       tb_lock_model_pkg::decide(1, 1'b0, 1'b1, label, 0, 0, a_i, a_q);
-      levels[a_i < 0 ? -a_i : a_i] = 1;
-      levels[a_q < 0 ? -a_q : a_q] = 1;
+      levels[tb_lock_model_pkg::magnitude(a_i)] = 1;
+      levels[tb_lock_model_pkg::magnitude(a_q)] = 1;
     end
   endfunction
 
@@ -525,9 +524,12 @@ module tb_phase;
         for (int sign = 0; sign < 2; sign++) begin
           if (sign_hits[detector][set][sign] == 0) begin
             missed++;
-            check(1'b0, $sformatf("no %s error of %s under %s decisions",
-                                  sign == 0 ? "positive" : "negative", names[detector],
-                                  SET_NAMES[set]));
+            check(1'b0, $sformatf(
+                  "no %s error of %s under %s decisions",
+                  sign == 0 ? "positive" : "negative",
+                  names[detector],
+                  SET_NAMES[set]
+                  ));
           end
         end
       end
@@ -536,8 +538,11 @@ module tb_phase;
     // Only e1, e2 and e3 can reach the clamp, e4 stays within 340 and e5 within 256
     for (int detector = 0; detector < 3; detector++) begin
       check(clamp_hits[detector][0] > 0 && clamp_hits[detector][1] > 0, $sformatf(
-            "%s clamped %0d times at 511 and %0d times at -512", names[detector],
-            clamp_hits[detector][0], clamp_hits[detector][1]));
+            "%s clamped %0d times at 511 and %0d times at -512",
+            names[detector],
+            clamp_hits[detector][0],
+            clamp_hits[detector][1]
+            ));
     end
     model_levels(levels);
     foreach (levels[level]) begin
@@ -547,11 +552,12 @@ module tb_phase;
       end
     end
     foreach (e1_levels[level]) begin
-      check(levels.exists(level), $sformatf("e1 used the magnitude %0d, which no decision set gives",
-                                            level));
+      check(levels.exists(level), $sformatf(
+            "e1 used the magnitude %0d, which no decision set gives", level));
     end
-    $display("tb_phase: %0d sign bins of 5 detectors and %0d decision sets, %0d e1 magnitudes, %0d missed",
-             5 * DECISION_SETS * 2, DECISION_SETS, levels.num(), missed);
+    $display(
+        "tb_phase: %0d sign bins of 5 detectors and %0d decision sets, %0d e1 magnitudes, %0d missed",
+        5 * DECISION_SETS * 2, DECISION_SETS, levels.num(), missed);
   endfunction
 
   // Check the open-loop outputs of this cycle

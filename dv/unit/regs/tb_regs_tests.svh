@@ -324,9 +324,10 @@ task automatic test_control_strobes();
   $display("[%0d] CTRL, EVENT, EVENT_MASK and IRQ_ENABLE writes with byte strobes", cycle);
   for (int strobe = 0; strobe < 16; strobe++) begin
     channel = 30 + strobe % 4;
-    check(regs_ingress_enable[channel] == 1'b0 && regs_ingress_restart_busy[channel] == 1'b0
-          && regs_ingress_drain_busy[channel] == 1'b0, $sformatf(
-          "channel %0d is not idle and disabled before the strobe writes", channel));
+    check(
+        regs_ingress_enable[channel] == 1'b0 && regs_ingress_restart_busy[channel] == 1'b0
+          && regs_ingress_drain_busy[channel] == 1'b0,
+        $sformatf("channel %0d is not idle and disabled before the strobe writes", channel));
 
     // Set ENABLE and LOOP_HOLD, which byte 0 holds
     write_register(channel_address(channel, 'h00), 32'hFFFF_F8FF, 4'(strobe));
@@ -1092,7 +1093,8 @@ task automatic test_counter_limits();
   $display("[%0d] counters across their limits from preloaded rows", cycle);
 
   // Release any clear that waits for the next update, then let the channels go idle
-  for (int k = 0; k < CHANNELS; k++) schedule_pass(quiet_pass(40 + k, 1'b0), next_anchor(40 + k, 0));
+  for (int k = 0; k < CHANNELS; k++)
+    schedule_pass(quiet_pass(40 + k, 1'b0), next_anchor(40 + k, 0));
   settle();
 
   // Preload two below every limit
@@ -1136,18 +1138,21 @@ task automatic test_counter_limits();
   for (int k = 0; k < CHANNELS; k++) begin
     channel = 40 + k;
     read_register(channel_address(channel, 'h30), data);
-    check(data == 32'h2, $sformatf("channel %0d SYMBOL_COUNT %08x, expected a wrap to 2", channel,
-                                   data));
+    check(data == 32'h2, $sformatf(
+          "channel %0d SYMBOL_COUNT %08x, expected a wrap to 2", channel, data));
     read_register(channel_address(channel, 'h14), data);
     check(data == sum_start[k] + 32'(PASSES * error_step[k]), $sformatf(
-          "channel %0d SCURVE_SUM %08x, expected a wrap to %08x", channel, data,
-          sum_start[k] + 32'(PASSES * error_step[k])));
+          "channel %0d SCURVE_SUM %08x, expected a wrap to %08x",
+          channel,
+          data,
+          sum_start[k] + 32'(PASSES * error_step[k])
+          ));
     read_register(channel_address(channel, 'h18), data);
-    check(data == 32'h2, $sformatf("channel %0d SCURVE_COUNT %08x, expected a wrap to 2", channel,
-                                   data));
+    check(data == 32'h2, $sformatf(
+          "channel %0d SCURVE_COUNT %08x, expected a wrap to 2", channel, data));
     read_register(channel_address(channel, 'h34), data);
-    check(data == 32'hFFFF_FFFF, $sformatf("channel %0d LOCK_COUNT %08x, expected both halves at 0xFFFF",
-                                           channel, data));
+    check(data == 32'hFFFF_FFFF, $sformatf(
+          "channel %0d LOCK_COUNT %08x, expected both halves at 0xFFFF", channel, data));
     read_register(channel_address(channel, 'h1C), data);
     check(data == 32'hFFFF_FFFF, $sformatf(
           "channel %0d CLASS_COUNT %08x, expected both halves at 0xFFFF", channel, data));
