@@ -357,7 +357,7 @@ task automatic test_control_strobes();
     check(data == 32'h0, $sformatf("CTRL %08x once the commands are done", data));
 
     // Clear a raised slip with byte 0 of EVENT
-    write_register(channel_address(channel, 'h38), 32'h3F);
+    write_register(channel_address(channel, 'h38), 32'h7F);
     pass = quiet_pass(channel, 1'b1);
     pass.slip = 1'b1;
     schedule_pass(pass, next_anchor(channel, 0));
@@ -366,14 +366,14 @@ task automatic test_control_strobes();
     read_register(channel_address(channel, 'h38), data);
     check(data == (strobe[0] ? 32'h0 : 32'h8), $sformatf(
           "EVENT %08x after a W1C write with strobe %04b", data, 4'(strobe)));
-    write_register(channel_address(channel, 'h38), 32'h3F);
+    write_register(channel_address(channel, 'h38), 32'h7F);
 
     // Set EVENT_MASK and IRQ_ENABLE from zero, each in byte 0
     write_register(channel_address(channel, 'h3C), 32'h0);
     write_register(14'h014, 32'h0);
     write_register(channel_address(channel, 'h3C), 32'hFFFF_FFFF, 4'(strobe));
     read_register(channel_address(channel, 'h3C), data);
-    check(data == (strobe[0] ? 32'h3F : 32'h0), $sformatf(
+    check(data == (strobe[0] ? 32'h7F : 32'h0), $sformatf(
           "EVENT_MASK %08x after a write with strobe %04b", data, 4'(strobe)));
     write_register(channel_address(channel, 'h3C), 32'h0);
     write_register(14'h014, 32'hFFFF_FFFF, 4'(strobe));
@@ -1168,7 +1168,7 @@ task automatic test_counter_limits();
     read_register(channel_address(channel, 'h1C), data);
     check(data == 32'hFFFF_FFFF, $sformatf(
           "channel %0d CLASS_COUNT %08x, expected both halves at 0xFFFF", channel, data));
-    write_register(channel_address(channel, 'h38), 32'h3F);
+    write_register(channel_address(channel, 'h38), 32'h7F);
   end
 
   // Preload the global counters in the flops and the model with no count in flight
