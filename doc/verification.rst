@@ -659,8 +659,7 @@ branch with them. Every line it misses is a case item of ``level_code`` or
 item's statements, so a returning item never reaches its counter and reads
 zero although it runs. The coverage exclusions list these items with that
 reason, and the third bin above shows from the model's side that they run.
-The item for the magnitude 3997 is the exception, because no decision set
-gives it, so it never runs. The same effect and the elaboration-only
+The same effect and the elaboration-only
 ``row_of`` account for every line that ``jd_regs_config`` misses. Its own test
 (``make build/coverage/unit/regs_config/1/result``) covers 64 of 88 lines and
 20 of 28 branches without exclusions, and every line and branch with them.

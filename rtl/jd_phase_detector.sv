@@ -64,13 +64,12 @@ module jd_phase_detector
     LEVEL_2528 = 5'd10,
     LEVEL_2591 = 5'd11,
     LEVEL_3792 = 5'd12,
-    LEVEL_3997 = 5'd13,
-    LEVEL_1999 = 5'd14,
-    LEVEL_3223 = 5'd15,
-    LEVEL_3685 = 5'd16,
-    LEVEL_4469 = 5'd17,
-    LEVEL_4813 = 5'd18,
-    LEVEL_5437 = 5'd19
+    LEVEL_1999 = 5'd13,
+    LEVEL_3223 = 5'd14,
+    LEVEL_3685 = 5'd15,
+    LEVEL_4469 = 5'd16,
+    LEVEL_4813 = 5'd17,
+    LEVEL_5437 = 5'd18
   } level_e;
 
   logic update_s0;
@@ -126,7 +125,6 @@ module jd_phase_detector
       16'sd2528, -16'sd2528: return LEVEL_2528;
       16'sd2591, -16'sd2591: return LEVEL_2591;
       16'sd3792, -16'sd3792: return LEVEL_3792;
-      16'sd3997, -16'sd3997: return LEVEL_3997;
       16'sd1999, -16'sd1999: return LEVEL_1999;
       16'sd3223, -16'sd3223: return LEVEL_3223;
       16'sd3685, -16'sd3685: return LEVEL_3685;
@@ -154,7 +152,6 @@ module jd_phase_detector
       LEVEL_2528: return (wide <<< 11) + (wide <<< 9) - (wide <<< 5);
       LEVEL_2591: return (wide <<< 11) + (wide <<< 9) + (wide <<< 5) - wide;
       LEVEL_3792: return (wide <<< 12) - (wide <<< 8) - (wide <<< 5) - (wide <<< 4);
-      LEVEL_3997: return (wide <<< 12) - (wide <<< 7) + (wide <<< 5) - (wide <<< 1) - wide;
       LEVEL_1999: return (wide <<< 11) - (wide <<< 5) - (wide <<< 4) - wide;
       LEVEL_3223:
       return (wide <<< 11) + (wide <<< 10) + (wide <<< 7) + (wide <<< 4) + (wide <<< 3) - wide;
