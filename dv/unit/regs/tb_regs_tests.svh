@@ -1075,19 +1075,21 @@ task automatic test_saturation();
   for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h7F);
 endtask
 
-// Write one status row into both copies of the status RAM and into the model. The row of 251 bits
-// spans four 64-bit register-file macros, which is the only build of the wrapper at 64 channels.
+// Write one status row into both copies of the status RAM and into the model. The row of 267 bits
+// spans five 64-bit register-file macros, which is the only build of the wrapper at 64 channels.
 function automatic void preload_status(input int channel, input status_row_t row);
-  logic [255:0] padded;
-  padded = 256'(row);
+  logic [319:0] padded;
+  padded = 320'(row);
   u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[0].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[63:0];
   u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[1].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[127:64];
   u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[2].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[191:128];
   u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[3].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[255:192];
+  u_dut.u_status.u_status_a.g_macros.g_row[0].g_column[4].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[319:256];
   u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[0].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[63:0];
   u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[1].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[127:64];
   u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[2].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[191:128];
   u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[3].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[255:192];
+  u_dut.u_status.u_status_b.g_macros.g_row[0].g_column[4].g_regfile_64x64.u_macro.u_model.memory[channel] = padded[319:256];
   model_row[channel] = row;
 endfunction
 
@@ -1120,13 +1122,14 @@ task automatic test_counter_limits();
     row.lock_losses = 16'hFFFE;
     row.class_changes = 16'hFFFE;
     row.ambiguous_frames = 16'hFFFE;
+    row.corrections = 16'hFFFE;
     preload_status(channel, row);
     read_register(channel_address(channel, 'h30), data);
     check(data == 32'hFFFF_FFFE, $sformatf("SYMBOL_COUNT %08x after the preload", data));
   end
 
-  // Step every counter four times: symbols, loop-hold errors, slips with lock losses, and
-  // verdicts that alternate between a change and an ambiguity
+  // Step every counter four times: symbols, loop-hold errors, lock losses, two slips then two
+  // corrections, and verdicts that alternate between a change and an ambiguity
   anchor = longint'(cycle) + 4;
   for (int n = 0; n < PASSES; n++) begin
     for (int k = 0; k < CHANNELS; k++) begin
@@ -1134,7 +1137,8 @@ task automatic test_counter_limits();
       pass = quiet_pass(channel, 1'b1);
       pass.loop_hold = 1'b1;
       pass.error = phase_error_t'(error_step[k]);
-      pass.slip = 1'b1;
+      pass.slip = n < 2;
+      pass.correction = n >= 2;
       pass.lock_lost = 1'b1;
       pass.verdict_valid = 1'b1;
       pass.change = n % 2 == 0;
@@ -1168,6 +1172,9 @@ task automatic test_counter_limits();
     read_register(channel_address(channel, 'h1C), data);
     check(data == 32'hFFFF_FFFF, $sformatf(
           "channel %0d CLASS_COUNT %08x, expected both halves at 0xFFFF", channel, data));
+    read_register(14'h100 + 14'(4 * channel), data);
+    check(data == 32'h0000_FFFF, $sformatf(
+          "channel %0d CORRECTION_COUNT %08x, expected 0xFFFF", channel, data));
     write_register(channel_address(channel, 'h38), 32'h7F);
   end
 
