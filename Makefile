@@ -245,6 +245,12 @@ $(COVERAGE_DIR)/unit/%/result: $$(call seed_build,$$@)
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TEST_TIMEOUT) \
 	  '$(call VERILATOR_COVERAGE_RUN,$(<D),$(notdir $*),$(@D)/coverage.dat)' 'test -x $(<D)/simulation || { cat $<; false; }'
 
+# Start the top-level coverage build ahead of the tests and on every core, since it is the longest
+# single job of the checks
+.PHONY: coverage-build
+coverage-build: $(COVERAGE_DIR)/top/build.log
+$(COVERAGE_DIR)/top/build.log: VERILATOR_BUILD_JOBS = $(JOBS)
+
 $(COVERAGE_DIR)/top/build.log: FORCE
 	@mkdir -p $(@D)
 	@rm -f $(@D)/simulation

@@ -59,10 +59,12 @@ NumPy and SciPy that are missing, stops if a tool that the flow names is not
 installed, and then runs exactly
 
 ```
-make --keep-going lint test elab coverage formal mutants
+make --keep-going coverage-build lint test elab coverage formal mutants
 ```
 
-You can run `make lint test elab` alone for the quicker checks. `make
+The first goal, `coverage-build`, only starts the top-level coverage build
+early, because it is the longest single job. You can run `make lint test elab`
+alone for the quicker checks. `make
 coverage`, `make formal` and `make mutants` give the coverage, the proofs and
 the planted-fault table. A test listed in `dv/known_failures.tsv` is reported
 as a known failure by `make test` and `make coverage` and does not fail them,
