@@ -39,9 +39,13 @@ module jd_ctx_queue_checker #(
 
   // Expected error of the read from the writes seen so far
   logic [WIDTH-1:0] stored_error[ENTRIES];
+  logic [COUNT_WIDTH-1:0] stored_count[ENTRIES];
   logic [ENTRIES-1:0] stored_valid;
   logic read_s1;
   logic [WIDTH-1:0] expected_error_s1;
+  logic expected_valid_s1;
+  logic [COUNT_WIDTH-1:0] expected_count_s1;
+  logic [COUNT_WIDTH-1:0] read_count_s1;
 
   assign read_entry = int'(consumer_queue_channel) * SLOTS + int'(consumer_queue_count) % SLOTS;
   assign write_entry = int'(producer_queue_channel) * SLOTS + int'(producer_queue_count) % SLOTS;
@@ -64,6 +68,9 @@ module jd_ctx_queue_checker #(
       read_s1 <= consumer_queue_read;
       if (consumer_queue_read) begin
         expected_error_s1 <= stored_valid[read_entry] ? stored_error[read_entry] : '0;
+        expected_valid_s1 <= stored_valid[read_entry];
+        expected_count_s1 <= stored_count[read_entry];
+        read_count_s1 <= consumer_queue_count;
         outstanding[read_entry] <= 1'b1;
         outstanding_count[read_entry] <= consumer_queue_count;
         outstanding_cycle[read_entry] <= cycle;
@@ -71,6 +78,7 @@ module jd_ctx_queue_checker #(
       if (producer_queue_write) begin
         outstanding[write_entry]  <= 1'b0;
         stored_error[write_entry] <= producer_queue_error;
+        stored_count[write_entry] <= producer_queue_count;
         stored_valid[write_entry] <= 1'b1;
       end
       if (ingress_ctx_clear.valid) begin
@@ -138,6 +146,16 @@ module jd_ctx_queue_checker #(
         $sampled(
             expected_error_s1
         )
+    );
+
+  read_count_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_s1 && expected_valid_s1 |-> expected_count_s1 == read_count_s1 - COUNT_WIDTH'(SLOTS))
+  else
+    $error(
+        "error queue returned the error of symbol %0d at symbol %0d",
+        expected_count_s1,
+        read_count_s1
     );
 
   // Traffic seen

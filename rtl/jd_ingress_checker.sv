@@ -13,8 +13,11 @@ module jd_ingress_checker
     input channel_t                                chz_dmd_tdest,
     input logic                                    chz_dmd_tvalid,
     input logic                                    dmd_chz_tready,
+    input logic                                    ingress_regs_sample_accepted,
+    input logic                                    ingress_regs_sample_discarded,
     input issue_pass_t                             ingress_agc_pass,
     input logic                                    issue_valid,
+    input logic                                    drain_issue,
     input logic            [     CREDIT_WIDTH-1:0] credit_count,
     input logic            [QUEUE_COUNT_WIDTH-1:0] queue_count,
     input logic            [      QUEUE_DEPTH-1:0] queue_valid,
@@ -41,6 +44,17 @@ module jd_ingress_checker
 );
 
   localparam int unsigned RECENT_DEPTH = MIN_SPACING - 1;
+  localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
+
+  // The issue bound counts the specification's eight queue entries at the
+  // four-cycle spacing, whatever depth the unit is built with.
+  localparam int unsigned SPEC_QUEUE_ENTRIES = 8;
+  localparam int unsigned ISSUE_BOUND = MIN_SPACING * SPEC_QUEUE_ENTRIES;
+
+  // Waiting samples per channel, more than the queue and the issue register hold
+  localparam int unsigned RING_DEPTH = 16;
+  localparam int unsigned RING_INDEX_WIDTH = $clog2(RING_DEPTH);
+  localparam int unsigned RING_COUNT_WIDTH = RING_INDEX_WIDTH + 1;
 
   // The checker reads only the pass header and the first queue slot.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -48,26 +62,51 @@ module jd_ingress_checker
   assign unused_fields = ^{ingress_agc_pass, queue_select_onehot};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic           [RECENT_DEPTH-1:0] recent_valid;
-  channel_t                          recent_channel         [RECENT_DEPTH];
-  sample_count_t                     expected_count         [    CHANNELS];
-  sample_count_t                     next_count;
-  sample_count_t                     apply_distance;
-  logic                              recent_hit;
+  logic           [    RECENT_DEPTH-1:0] recent_valid;
+  channel_t                              recent_channel         [ RECENT_DEPTH];
+  sample_count_t                         expected_count         [     CHANNELS];
+  sample_count_t                         next_count;
+  sample_count_t                         apply_distance;
+  logic                                  recent_hit;
 
   // Commit record model, with full 8-bit counts
-  sample_count_t                     taken_count            [    CHANNELS];
-  sample_count_t                     since_apply            [    CHANNELS];
-  logic           [    CHANNELS-1:0] apply_seen;
-  sample_count_t                     request_pass;
-  sample_count_t                     request_age;
-  logic                              request_precedes_apply;
-  channel_clear_t                    clear_s1;
+  sample_count_t                         taken_count            [     CHANNELS];
+  sample_count_t                         since_apply            [     CHANNELS];
+  logic           [        CHANNELS-1:0] apply_seen;
+  sample_count_t                         request_pass;
+  sample_count_t                         request_age;
+  logic                                  request_precedes_apply;
+  channel_clear_t                        clear_s1;
+
+  // Counted samples from the handshake to the pass
+  logic                                  handshake;
+  logic                                  handshake_s1;
+  logic                                  handshake_s2;
+  logic           [  IN_TDATA_WIDTH-1:0] data_s1;
+  logic           [  IN_TDATA_WIDTH-1:0] data_s2;
+  channel_t                              channel_s1;
+  channel_t                              channel_s2;
+  logic                                  counted;
+  logic                                  queue_pass;
+  logic           [  IN_TDATA_WIDTH-1:0] ring_data              [CHANNEL_CODES] [RING_DEPTH];
+  int unsigned                           ring_open_cycles       [CHANNEL_CODES] [RING_DEPTH];
+  logic           [RING_INDEX_WIDTH-1:0] ring_read              [CHANNEL_CODES];
+  logic           [RING_INDEX_WIDTH-1:0] ring_write             [CHANNEL_CODES];
+  logic           [RING_COUNT_WIDTH-1:0] ring_count             [CHANNEL_CODES];
+  logic           [  IN_TDATA_WIDTH-1:0] head_data;
+  logic           [RING_COUNT_WIDTH-1:0] head_count;
+
+  // Cycles that count toward the issue bound, and the oldest overdue channel
+  int unsigned                           open_cycles;
+  logic                                  open_cycle;
+  logic                                  overdue;
+  channel_t                              overdue_channel;
+  int unsigned                           overdue_wait;
 
   // Commit copies between the applying sample's lookup and its issue
-  logic           [    CHANNELS-1:0] copy_outstanding;
-  logic           [    CHANNELS-1:0] copy_waiting_s1;
-  logic                              drain_active_s1;
+  logic           [        CHANNELS-1:0] copy_outstanding;
+  logic           [        CHANNELS-1:0] copy_waiting_s1;
+  logic                                  drain_active_s1;
 
   // Track the last three issued channels
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,6 +128,92 @@ module jd_ingress_checker
     recent_hit = 1'b0;
     for (int unsigned k = 0; k < RECENT_DEPTH; k++) begin
       recent_hit = recent_hit || (recent_valid[k] && recent_channel[k] == ingress_agc_pass.channel);
+    end
+  end
+
+  // Follow each sample from its handshake to its accept and discard flags
+  assign handshake = chz_dmd_tvalid && dmd_chz_tready;
+  assign counted = ingress_regs_sample_accepted && !ingress_regs_sample_discarded;
+  assign queue_pass = ingress_agc_pass.valid && !ingress_agc_pass.drain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handshake_s1 <= 1'b0;
+      handshake_s2 <= 1'b0;
+      data_s1 <= '0;
+      data_s2 <= '0;
+      channel_s1 <= '0;
+      channel_s2 <= '0;
+    end else begin
+      handshake_s1 <= handshake;
+      handshake_s2 <= handshake_s1;
+      data_s1 <= chz_dmd_tdata;
+      data_s2 <= data_s1;
+      channel_s1 <= chz_dmd_tdest;
+      channel_s2 <= channel_s1;
+    end
+  end
+
+  // Count the cycles in which the scheduler can issue from the queue. A cycle
+  // without a credit, with a drain pass or with a clear is left out, because
+  // a credit and a drain pass are the specification's own limits and a clear
+  // holds back a channel whose commit copy is queued.
+  assign open_cycle = credit_count != '0 && !drain_issue && !ingress_ctx_clear.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_cycles <= 0;
+    end else if (open_cycle) begin
+      open_cycles <= open_cycles + 1;
+    end
+  end
+
+  // Queue every counted sample on its channel, then take it off at its pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CHANNEL_CODES; c++) begin
+        ring_read[c]  <= '0;
+        ring_write[c] <= '0;
+        ring_count[c] <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < CHANNEL_CODES; c++) begin
+        ring_count[c] <= ring_count[c]
+            + RING_COUNT_WIDTH'(counted && channel_s2 == channel_t'(c))
+            - RING_COUNT_WIDTH'(queue_pass && ingress_agc_pass.channel == channel_t'(c)
+            && ring_count[c] != '0);
+      end
+      if (counted) begin
+        ring_write[channel_s2] <= ring_write[channel_s2] + 1'b1;
+      end
+      if (queue_pass && ring_count[ingress_agc_pass.channel] != '0) begin
+        ring_read[ingress_agc_pass.channel] <= ring_read[ingress_agc_pass.channel] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counted) begin
+      ring_data[channel_s2][ring_write[channel_s2]] <= data_s2;
+      ring_open_cycles[channel_s2][ring_write[channel_s2]] <= open_cycles;
+    end
+  end
+
+  assign head_data  = ring_data[ingress_agc_pass.channel][ring_read[ingress_agc_pass.channel]];
+  assign head_count = ring_count[ingress_agc_pass.channel];
+
+  // Find a channel whose oldest sample has waited past the bound
+  always_comb begin
+    overdue = 1'b0;
+    overdue_channel = '0;
+    overdue_wait = 0;
+    for (int unsigned c = 0; c < CHANNEL_CODES; c++) begin
+      if (ring_count[c] != '0 && !(queue_pass && ingress_agc_pass.channel == channel_t'(c))
+          && open_cycles - ring_open_cycles[c][ring_read[c]] >= ISSUE_BOUND) begin
+        overdue = 1'b1;
+        overdue_channel = channel_t'(c);
+        overdue_wait = open_cycles - ring_open_cycles[c][ring_read[c]];
+      end
     end
   end
 
@@ -184,6 +309,70 @@ module jd_ingress_checker
         ingress_agc_pass.channel,
         ingress_agc_pass.sample_count,
         expected_count[ingress_agc_pass.channel]
+    );
+
+  // Every counted sample issued once, in order, and no pass without one
+  accept_follows_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_regs_sample_accepted == handshake_s2
+      && (!ingress_regs_sample_discarded || ingress_regs_sample_accepted))
+  else
+    $error(
+        "accept flag %0b two cycles after handshake %0b", ingress_regs_sample_accepted, handshake_s2
+    );
+
+  pass_channel_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_agc_pass.valid |-> int'(ingress_agc_pass.channel) < CHANNELS)
+  else $error("pass of channel %0d", ingress_agc_pass.channel);
+
+  pass_has_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pass |-> head_count != '0)
+  else $error("channel %0d issued a pass with no counted sample waiting", ingress_agc_pass.channel);
+
+  pass_sample_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pass && head_count != '0 |-> ingress_agc_pass.sample == head_data)
+  else
+    $error(
+        "channel %0d issued sample %h, oldest counted sample %h",
+        ingress_agc_pass.channel,
+        ingress_agc_pass.sample,
+        head_data
+    );
+
+  drain_after_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_agc_pass.valid && ingress_agc_pass.drain |-> head_count == '0)
+  else
+    $error(
+        "channel %0d drain pass ahead of %0d counted samples", ingress_agc_pass.channel, head_count
+    );
+
+  clear_after_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid |-> ring_count[ingress_ctx_clear.channel] == '0)
+  else
+    $error(
+        "channel %0d cleared with %0d counted samples not issued",
+        ingress_ctx_clear.channel,
+        ring_count[ingress_ctx_clear.channel]
+    );
+
+  sample_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted |-> 32'(ring_count[channel_s2]) < RING_DEPTH)
+  else $error("channel %0d holds %0d counted samples not issued", channel_s2, RING_DEPTH);
+
+  // Progress within the bound
+  issue_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue)
+  else
+    $error(
+        "channel %0d oldest sample waited %0d open cycles, bound %0d",
+        overdue_channel,
+        overdue_wait,
+        ISSUE_BOUND
     );
 
   // Credits
@@ -292,6 +481,25 @@ module jd_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_s1.valid |-> commit_record[clear_s1.channel].state == COMMIT_IDLE);
 
+  commit_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_record[lookup_index_s1].state inside {COMMIT_IDLE, COMMIT_SCHEDULED, COMMIT_WINDOW}
+      && commit_record[frame_ingress_commit_request.channel].state
+      inside {COMMIT_IDLE, COMMIT_SCHEDULED, COMMIT_WINDOW});
+
+  request_not_in_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_take && commit_apply_s1 |-> frame_ingress_commit_request.channel != lookup_index_s1)
+  else $error("channel %0d took a request in the cycle of its apply", lookup_index_s1);
+
+  // Busy channels
+  busy_while_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_active |-> ingress_regs_busy[drain_channel]);
+
+  busy_while_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued_channels & ~ingress_regs_busy) == '0);
+
   commit_window_entered :
   cover property (@(posedge clk) disable iff (!rst_n)
       frame_ingress_commit_request.valid && request_precedes_apply);
@@ -325,8 +533,11 @@ bind jd_ingress jd_ingress_checker #(
     .chz_dmd_tdest                (chz_dmd_tdest),
     .chz_dmd_tvalid               (chz_dmd_tvalid),
     .dmd_chz_tready               (dmd_chz_tready),
+    .ingress_regs_sample_accepted (ingress_regs_sample_accepted),
+    .ingress_regs_sample_discarded(ingress_regs_sample_discarded),
     .ingress_agc_pass             (ingress_agc_pass),
     .issue_valid                  (issue_valid),
+    .drain_issue                  (drain_issue),
     .credit_count                 (credit_count),
     .queue_count                  (queue_count),
     .queue_valid                  (queue_valid),
