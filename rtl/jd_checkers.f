@@ -18,3 +18,5 @@ rtl/jd_snr_checker.sv
 rtl/jd_timing_checker.sv
 rtl/jd_timing_nco_checker.sv
 rtl/jd_regs_status_checker.sv
+rtl/jd_demod_top_checker.sv
+rtl/jd_demod_flow_checker.sv
