@@ -148,8 +148,10 @@ module jd_ctx_queue_checker #(
         )
     );
 
+  // A late producer leaves the older error in its slot, which the late-producer
+  // test counts through the two assertions above only.
   read_count_lag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || late_expected)
       read_s1 && expected_valid_s1 |-> expected_count_s1 == read_count_s1 - COUNT_WIDTH'(SLOTS))
   else
     $error(
