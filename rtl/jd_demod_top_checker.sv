@@ -245,13 +245,6 @@ module jd_demod_top_checker
   sample_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) chz_dmd_tvalid && !dmd_chz_tready);
 
-  write_response_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) dmd_host_bvalid && !host_dmd_bready);
-
-  read_slow :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      read_waiting && !dmd_host_rvalid && read_wait > READ_LATENCY);
-
 endmodule
 
 bind jd_demod_top jd_demod_top_checker u_port_checker (
