@@ -15,6 +15,9 @@ MACRO_MODELS = $(wildcard $(MACRO_DIR)/*.sv)
 MACRO_MODULES = $(basename $(notdir $(wildcard $(MACRO_DIR)/fake*.sv)))
 TEST_TIMEOUT ?= 900
 TEST_ROOT ?= dv
+
+# Extra plusargs for one run, as the negative assertion tests give them
+RUN_ARGS ?=
 CLEAN_DIRS = build/lint build/elab build/test build/verilator build/mutants
 FORMAT_FILES ?= $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
 
@@ -105,7 +108,7 @@ run_dpi = $(call test_dpi,$(call run_part,$(1),1),$(call run_part,$(1),2))
 
 build/test/%/result: FORCE
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TEST_TIMEOUT) \
-	  '$(call SIM_RUN,$(call run_list,$*),$(call run_top,$*),$(call run_part,$*,3),$(call run_start,$*),$(call run_dpi,$*))' \
+	  '$(call SIM_RUN,$(call run_list,$*),$(call run_top,$*),$(call run_part,$*,3),$(call run_start,$*),$(call run_dpi,$*)) $(RUN_ARGS)' \
 	  '$(call SIM_COMPILE,$(call run_list,$*),$(call run_top,$*),,,$(call run_dpi,$*))'
 
 # Build one test in Verilator
@@ -120,7 +123,7 @@ build/verilator/%/build.log: FORCE
 # Run one seed of a Verilator build
 build/verilator/%/result: $$(call seed_build,$$@)
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TEST_TIMEOUT) \
-	  '$(call VERILATOR_RUN,$(<D),$(call run_part,$*,3))' 'test -x $(<D)/simulation || { cat $<; false; }'
+	  '$(call VERILATOR_RUN,$(<D),$(call run_part,$*,3)) $(RUN_ARGS)' 'test -x $(<D)/simulation || { cat $<; false; }'
 
 # Run every seed of one unit test
 unit-%: $$(call test_runs,unit,$$*,test)
@@ -132,6 +135,11 @@ format-check:
 	@status=0; for file in $(FORMAT_FILES); do $(FORMAT_CHECK) $$file || status=1; done; \
 	  test $$status -eq 0 || { echo "format-check: files above need formatting"; exit 1; }
 	@echo "format-check: $(words $(FORMAT_FILES)) files formatted"
+
+# Show that every listed assertion fires on its planted fault, in both simulators
+.PHONY: negative
+negative:
+	@python3 dv/assertions/negative.py
 
 # Run the planted faults of the listed units
 mutants:

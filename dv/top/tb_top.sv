@@ -177,6 +177,7 @@ module tb_top;
   string pilot_file;
   longint unsigned seed;
   longint run_cycles;
+  int host_delay;
   longint watchdog_cycles;
   real esn0_db;
   real ser_limit;
@@ -991,6 +992,7 @@ module tb_top;
     if (!$value$plusargs("pilot_file=%s", pilot_file))
       pilot_file = "dv/tests/cases/pilot_sequence.hex";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 60000;
+    if (!$value$plusargs("host_delay=%d", host_delay)) host_delay = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = run_cycles * 2 + 50000;
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 25.0;
     if (!$value$plusargs("ser=%f", ser_limit)) ser_limit = 1.0e-3;
@@ -1035,7 +1037,7 @@ module tb_top;
     u_host.log_file = host_log;
     u_channelizer.schedule = new(seed);
     u_decoder.configure(seed, 1000);
-    u_host.configure(seed, 0);
+    u_host.configure(seed, host_delay);
     $display("top: test %s, seed %0d, %0d cycles, logs in %s", test_name, seed, run_cycles,
              run_dir);
 

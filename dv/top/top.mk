@@ -35,7 +35,7 @@ test-top: $(TOP_RESULTS)
 build/top/top_%/result: FORCE
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
-	  '$(call SIM_RUN,$(TOP_FILES),tb_top,$(call top_seed,top_$*),u_dut) +out=$(@D) $(call top_args,top_$*); $(call top_check_after,top_$*,top)' \
+	  '$(call SIM_RUN,$(TOP_FILES),tb_top,$(call top_seed,top_$*),u_dut) +out=$(@D) $(call top_args,top_$*) $(RUN_ARGS); $(call top_check_after,top_$*,top)' \
 	  '$(call SIM_COMPILE,$(TOP_FILES),tb_top)'
 
 # Compare the isolated channel of the two isolation runs
@@ -82,7 +82,7 @@ build/top-verilator/build.log: FORCE
 build/top-verilator/top_%/result: build/top-verilator/build.log
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
-	  '$(call VERILATOR_RUN,build/top-verilator,$(call top_seed,top_$*)) +out=$(@D) $(call top_args,top_$*); $(call top_check_after,top_$*,top-verilator)' \
+	  '$(call VERILATOR_RUN,build/top-verilator,$(call top_seed,top_$*)) +out=$(@D) $(call top_args,top_$*) $(RUN_ARGS); $(call top_check_after,top_$*,top-verilator)' \
 	  'test -x build/top-verilator/simulation'
 
 # Plant self-test, no design needed
