@@ -31,7 +31,7 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal \
 VERILATOR_RUN = $(1)/simulation +verilator+seed+$(2) +verilator+rand+reset+2
 
 # Keep a Verilator run going past its first failed assertion
-VERILATOR_KEEP_GOING = +verilator+error+limit+10000
+VERILATOR_KEEP_GOING = +verilator+error+limit+1000000
 
 # Lint one build
 # $(1) file list, $(2) top, $(3) extra file lists, $(4) macro model folder, $(5) extra waivers
