@@ -634,6 +634,171 @@ Neither scenario has a case file, and neither measurement is part of
 the model and a run length of about 110,000 symbols for (b) and 4,000 symbols
 per trial for (c).
 
+Assertions
+----------
+
+Most units carry a checker module in ``rtl/``, bound into the unit by
+``rtl/jd_checkers.f``, so the same concurrent assertions run in the unit
+tests and the top-level tests in both simulators. Two checkers are bound to
+``jd_demod_top`` itself. ``jd_demod_top_checker`` reads only the ports and
+checks both sides of every handshake, so that a fault of a testbench driver
+shows as well as one of the block. ``jd_demod_flow_checker`` counts samples,
+passes, symbol strobes and beats per channel from the top level's internal
+nets. The properties that the proofs hold are listed with their concurrent
+twins in ``formal/README.rst``. The sequences are written with counters and
+auxiliary flops in the checkers, without ``or``, ``within`` or ``[->N]``,
+because Verilator does not check those operators.
+
+End-to-end properties
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``pass_from_sample``, ``drain_after_every_sample``,
+       ``clear_after_every_sample``
+     - A channel issues at most as many sample passes as it has counted
+       samples (accepted and not discarded), and exactly as many when its
+       first drain pass is issued and when it is cleared.
+   * - ``pass_has_sample``, ``pass_sample_in_order`` (ingress checker)
+     - Every sample pass carries the oldest counted sample of its channel not
+       yet issued, bit for bit.
+   * - ``beat_from_symbol``, ``beats_complete_when_idle``
+     - The checker keeps the hold buffer's fill per channel from the symbol
+       strobes and drain passes at the timing output, with K = 143. Each
+       strobe of a full buffer and each drain pass of a nonempty one expects
+       one beat. No beat enters the egress beyond that count, and when the
+       channel's last pass in flight retires the counts are equal.
+   * - ``beat_sent_once``, ``beat_in_order`` (egress checker)
+     - No channel sends more beats than entered the egress, and every beat
+       leaves whole and in entry order.
+   * - ``issue_within_bound`` (ingress checker)
+     - A counted sample is issued within 32 open cycles of the cycle its
+       accept flag is set, where an open cycle has a credit free, no drain
+       pass selected and no channel clear.
+   * - ``beat_on_port_in_time`` (egress checker)
+     - The oldest beat in the egress is valid on the port from the fourth
+       cycle after its entry on, so it leaves in any cycle in which TREADY is
+       high.
+   * - ``read_response_in_time``, ``write_response_next_cycle``
+     - RVALID rises no later than 67 cycles after the AR handshake, plus one
+       cycle for each write completed while the read waits. BVALID rises in
+       the cycle after the write address and data are both held.
+
+The issue bound follows from the scheduling rules of the ingress chapter:
+eight queue entries, the oldest eligible one first and four cycles between
+passes of one channel. Its worst case is eight samples of one channel queued
+just after a pass of that channel, and the last of them is selected 31 cycles
+after its accept flag. Cycles without a credit and cycles that issue a drain pass are
+not counted, because both rules of the chapter take them from the queue. A
+clear cycle is not counted either, because the ingress holds a channel with a
+commit copy queued for that cycle, which the chapter does not state. The egress
+chapter gives four cycles as the earliest latency and one beat per cycle to a
+ready sink, and the checker takes the four cycles as the latest for the
+oldest beat. The read bound is the interface's h + 3 with at most 64 cycles
+of configuration copies, and it allows one cycle for every write completed
+during the wait, which covers the COMMIT writes.
+
+Port protocol
+~~~~~~~~~~~~~
+
+``jd_demod_top_checker`` asserts that the block keeps each output beat and
+each host response unchanged until its handshake, takes one write and one
+read at a time, answers each request once and never before it, keeps its
+ready outputs low in reset and during the initialization sweep (cycles 64 and
+65 of the interface) and holds every valid and IRQ output low in reset. On
+the driver side it asserts that the channelizer and the host hold VALID and
+the payload until READY, and that no valid or ready input is unknown out of
+reset. The last check can only fire in the simulator, because Verilator has
+no unknown values.
+
+Negative tests
+~~~~~~~~~~~~~~
+
+``dv/assertions/negative.tsv`` lists deliberate faults, each with the file,
+the text it replaces, the new text, the test that runs it and the assertions
+that must fire. ``make negative`` runs ``dv/assertions/negative.py``, which
+copies the repository under ``build/assertions/`` once per group of faults
+that share a test build, plants every fault of the group behind its own
+plusarg (``+negative_ID``), and runs the test first without a fault and then
+once per fault in the simulator and in Verilator. A fault passes only if every
+named assertion appears in the log of that run. A build error, a time-out, or
+a clean run that fails or fires a named assertion makes it fail. The logs are
+kept in ``build/assertions/logs/`` and the verdicts in
+``build/assertions/summary.tsv``. The Verilator runs continue past the first
+failed assertion, so every assertion that fires is in the log. Such a run
+can then end with its own test passed, which is why the verdict is taken from
+the log and not from the test's result.
+
+The target is not part of ``make test``, because its three Verilator builds
+of planted copies alone take longer than the CI budget on a shared machine.
+
+The table below gives the last results, from runs of the unit and top-level
+groups on their own while other jobs loaded the eight cores. The times are
+wall-clock and include the Verilator builds of the planted copies, which took
+about 8 minutes for a unit and over 40 minutes for the top level on that
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 18 18 20
+
+   * - Group and tests
+     - Faults
+     - Simulator
+     - Verilator
+     - Time (simulator, Verilator)
+   * - ``unit/ingress/1`` (ingress and egress)
+     - 22
+     - 22 fire
+     - 22 fire
+     - 12 min, 25 min for both unit groups
+   * - ``unit/ctx_store/1`` (bank, queue, slot)
+     - 9
+     - 9 fire
+     - 9 fire
+     - included above
+   * - ``top_reset``, ``top_reset`` with ``+host_delay=3``,
+       ``top_backpressure``, ``top_restart_commit``
+     - 20
+     - 20 fire
+     - 20 fire
+     - 27 min, 42 min
+
+Every clean run passed and fired none of the named assertions. In the
+Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
+reached the error limit of that time (10,000) before
+``beats_complete_when_idle`` fired. With the present limit of a million the
+same fault, rerun on the same build, fired it eight times, as in the
+simulator. ``make negative`` runs the six copies in parallel, so it takes
+about as long as the top-level Verilator group, some 45 minutes on a loaded
+machine.
+
+These assertions have no negative test:
+
+* ``pass_channel_range`` and the channel range checks of the context store
+  cannot fire at 64 channels, because the 6-bit channel field has no code out
+  of range.
+* ``request_not_in_apply`` and ``clear_after_samples``: the ingress unit test
+  never presents a commit request in the cycle of its channel's apply, and
+  its restarts find the channel's queue empty, so no one-line fault reaches
+  them.
+* ``commit_record_cleared``: the clear's branch of the commit record shares
+  its line with the sample count's, so a one-line fault cannot take it alone.
+* ``drain_after_every_sample``: none of the top-level cases of the table
+  drains a channel. The unit twin ``drain_after_samples`` is shown.
+* ``write_one_at_a_time`` and ``read_one_at_a_time`` need a fault in the block
+  and an eager host at once, because the host models wait for each response.
+* ``inputs_known`` has no row, and cannot fire in Verilator.
+* ``producer_in_time``, ``read_not_overtaking`` and ``write_ahead_of_due`` are
+  shown by the unit test ``ctx_store_late``, which drives late producers and
+  counts the failures that it expects.
+* ``sample_ring_room`` only guards the checker's own storage of 16 waiting
+  samples per channel.
+
 Reporting a failure
 -------------------
 
