@@ -137,6 +137,8 @@ format-check:
 	@echo "format-check: $(words $(FORMAT_FILES)) files formatted"
 
 # Show that every listed assertion fires on its planted fault, in both simulators
+CLEAN_DIRS += build/assertions
+
 .PHONY: negative
 negative:
 	@python3 dv/assertions/negative.py
