@@ -10,6 +10,9 @@ APPLY_POSITION = STORE_POSITION + 1
 ERROR_LIMIT = 31
 HANDICAP = 64
 
+# Ceiling on the log2 square sum of a winner, 8 fractional bits
+CEILINGS = (3840, 3584, 3584, 3136)
+
 # Map the announced modes to their constellations
 MODE_BLIND = 0
 ANNOUNCED = {1: 0, 2: 1, 3: 2, 4: 3}
@@ -109,8 +112,9 @@ def ranks(sums, squares):
 
 
 def verdict(sums, squares):
-    """Winner of one window (0 QPSK, 1 8PSK, 2 16-QAM, 3 64-QAM) or None when
-    no sum is positive. The lower order wins a tie."""
+    """Best candidate of one window by its score alone (0 QPSK, 1 8PSK,
+    2 16-QAM, 3 64-QAM), or None when no sum is positive. The lower order
+    wins a tie."""
     best = None
     best_rank = None
     for candidate, rank in enumerate(ranks(sums, squares)):
@@ -120,9 +124,24 @@ def verdict(sums, squares):
     return best
 
 
+def below_ceiling(candidate, squares):
+    """The candidate's log2 square sum is at or under its ceiling."""
+    return log_score(int(squares[candidate])) <= CEILINGS[candidate]
+
+
+def confirmed_verdict(sums, squares):
+    """Winner of one window: the best candidate when it lies at or under its
+    ceiling, else None. A best candidate above its ceiling is not replaced by
+    the runner-up."""
+    best = verdict(sums, squares)
+    if best is None or not below_ceiling(best, squares):
+        return None
+    return best
+
+
 def classify_window(symbols_i, symbols_q):
     sums, squares = window_sums(symbols_i, symbols_q)
-    return verdict(sums, squares), sums, squares
+    return confirmed_verdict(sums, squares), sums, squares
 
 
 class ClassifierState:
@@ -190,7 +209,7 @@ def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
         if FIRST_POSITION <= position < VERDICT_POSITION:
             track.window.add(symbol_i, symbol_q)
         elif position == VERDICT_POSITION:
-            track.winner = verdict(track.window.sums, track.window.squares)
+            track.winner = confirmed_verdict(track.window.sums, track.window.squares)
             kept = track.constellation
             event = {"constellation": kept if track.winner is None else track.winner,
                      "ambiguous": track.winner is None,

@@ -19,6 +19,10 @@ CHAPTER_SHARES = {
 CHAPTER_FRAMES = 2000
 SIGNAL_UNIT = 4096
 
+# Windows of noise alone, drawn as in the ambiguity study: unit power and the
+# power of a QPSK payload at -5 dB under the gain of a clean signal
+NOISE_SETS = ((1.0, 4100), (1.0 + 10 ** 0.5, 4101))
+
 
 def log(text):
     print(text, flush=True)
@@ -35,6 +39,11 @@ def draw_windows(name, es_n0_db, jitter_deg, frames, seed):
     return (table[labels] + noise) * np.exp(1j * residual[:, None])
 
 
+def noise_windows(frames, power, seed):
+    source = fm.NoiseSource(seed)
+    return source.complex_noise(frames * cl.WINDOW, power).reshape(frames, cl.WINDOW)
+
+
 def float_verdicts(windows):
     turned = windows * np.exp(1j * np.deg2rad(fm.CLASS_OFFSET_DEG))
     sums = np.zeros((4, len(windows)))
@@ -43,7 +52,8 @@ def float_verdicts(windows):
         e = fm.detector(turned, fm.decide_full(turned, candidate), "e3")
         sums[index] = e.sum(axis=1)
         squares[index] = (e * e).sum(axis=1)
-    return np.array([fm.classify(sums[:, f], squares[:, f]) for f in range(len(windows))])
+    return np.array([fm.classify(sums[:, f], squares[:, f], ceilings=fm.CLASS_CEILINGS)
+                     for f in range(len(windows))])
 
 
 def exact_verdicts(windows):
@@ -52,7 +62,7 @@ def exact_verdicts(windows):
     sums, squares = cl.window_sums(words_i, words_q)
     verdicts = []
     for f in range(len(windows)):
-        winner = cl.verdict(sums[:, f], squares[:, f])
+        winner = cl.confirmed_verdict(sums[:, f], squares[:, f])
         verdicts.append(-1 if winner is None else winner)
     return np.array(verdicts)
 
@@ -85,6 +95,7 @@ def main():
                 disagreements += differing
                 spread = np.bincount(exact + 1, minlength=5) / len(exact)
                 share = float(np.mean(exact == index))
+                ambiguous = float(np.mean(exact < 0))
                 limit = CHAPTER_SHARES[(truth, jitter)]
                 low = limit - tolerance(limit, args.frames)
                 verdict = "ok" if share >= low else "LOW"
@@ -95,7 +106,8 @@ def main():
                     f"(chapter {100 * limit:6.2f} %, lowest accepted {100 * low:6.2f} %)  "
                     "none/QPSK/8PSK/16QAM/64QAM "
                     + " ".join(f"{100 * v:5.1f}" for v in spread)
-                    + f"  {differing} verdicts differ from real arithmetic  {verdict}")
+                    + f"  {differing} verdicts differ from real arithmetic  {verdict}"
+                    + f"  ambiguous {100 * ambiguous:.2f} %")
 
     # Print the matrix per residual over all points
     for jitter in analysis.JITTERS_DEG:
@@ -104,6 +116,11 @@ def main():
         for truth in analysis.CLASSIFIER_POINTS:
             row = rows[(truth, jitter)]
             log(f"  {truth:6s} " + " ".join(f"{100 * v / row.sum():6.2f}" for v in row))
+
+    # Report the ambiguous share of windows without a constellation, which has no limit
+    for power, seed in NOISE_SETS:
+        exact = exact_verdicts(noise_windows(args.frames, power, seed))
+        log(f"confusion: noise at power {power:.2f}, ambiguous {100 * np.mean(exact < 0):.2f} %")
     total = sum(len(p) for p in analysis.CLASSIFIER_POINTS.values()) * len(analysis.JITTERS_DEG)
     log(f"confusion: {disagreements} of {total * args.frames} verdicts differ from real arithmetic")
     if failures:

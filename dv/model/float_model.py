@@ -554,6 +554,9 @@ CLASS_OFFSET_DEG = 6.0
 CLASS_WINDOW = 128
 CLASS_MARGIN = 0.25
 
+# Ceiling on the winner's mean squared e3 error, signal units squared
+CLASS_CEILINGS = (2.0 ** -2, 2.0 ** -3, 2.0 ** -3, 2.0 ** -4.75)
+
 
 def classifier_sums(window):
     """Sums of e3 and of its square per candidate over a window of derotated
@@ -568,10 +571,11 @@ def classifier_sums(window):
     return sums, squares
 
 
-def classify(sums, squares, margin=CLASS_MARGIN):
+def classify(sums, squares, margin=CLASS_MARGIN, ceilings=None):
     """Index of the winning candidate, or -1 when no score is positive. The
     largest log2 score less the margin per order step wins, the lower order on
-    a tie."""
+    a tie. With ceilings, a winner whose mean squared error over the window
+    lies above its ceiling gives -1 as well."""
     best = -1
     best_rank = None
     for index in range(len(sums)):
@@ -581,4 +585,6 @@ def classify(sums, squares, margin=CLASS_MARGIN):
         if best_rank is None or rank > best_rank:
             best = index
             best_rank = rank
+    if ceilings is not None and best >= 0 and squares[best] / CLASS_WINDOW > ceilings[best]:
+        return -1
     return best

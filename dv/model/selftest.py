@@ -895,6 +895,87 @@ def test_class_track():
             "announced constellation known")
 
 
+# Ceiling on the winner's square sum
+CEILING_EDGES = ((33279, 33280), (16639, 16640), (16639, 16640), (4927, 4928))
+
+
+def test_classifier_ceiling():
+    # Each candidate wins on both sides of its ceiling, and only the lower side confirms it
+    for candidate, (below, above) in enumerate(CEILING_EDGES):
+        check(cl.log_score(below) <= cl.CEILINGS[candidate] < cl.log_score(above),
+              f"candidate {candidate}: L({below}) and L({above}) against {cl.CEILINGS[candidate]}")
+        for square, confirmed in ((below, True), (above, False)):
+            sums = [-100] * cl.CANDIDATES
+            squares = [60000] * cl.CANDIDATES
+            sums[candidate] = 3000
+            squares[candidate] = square
+            check(cl.verdict(sums, squares) == candidate, f"candidate {candidate} lost its score")
+            got = cl.confirmed_verdict(sums, squares)
+            check(got == (candidate if confirmed else None),
+                  f"candidate {candidate} with Q {square}: verdict {got}")
+
+    # A tie won by the lower order above its ceiling ends ambiguous, the higher is not taken
+    sums = [-1, 83, 64, -1]
+    squares = [100, 2 * 3000, 3000, 100]
+    ranks = cl.ranks(sums, squares)
+    check(ranks[1] == ranks[2] and cl.verdict(sums, squares) == 1, f"no tie won by 8PSK: {ranks}")
+    check(cl.below_ceiling(1, squares) and cl.confirmed_verdict(sums, squares) == 1,
+          "8PSK under its ceiling not confirmed")
+    sums = [-1, 140, 108, -1]
+    squares = [100, 20000, 10000, 100]
+    ranks = cl.ranks(sums, squares)
+    check(ranks[1] == ranks[2] and cl.verdict(sums, squares) == 1, f"no scaled tie: {ranks}")
+    check(not cl.below_ceiling(1, squares) and cl.below_ceiling(2, squares),
+          f"ceilings of the scaled tie: L {cl.log_score(squares[1])} and {cl.log_score(squares[2])}")
+    check(cl.confirmed_verdict(sums, squares) is None, "the runner-up replaced a winner above its ceiling")
+
+    # A window above its ceiling gives an ambiguous event that keeps the stored constellation
+    track = cl.ClassTrack()
+    track.constellation = 2
+    track.known = True
+    track.armed = True
+    frame = FakeFrame()
+    frame.handed_off = True
+    source = fm.NoiseSource(4100)
+    for _ in range(20):
+        noise = source.complex_noise(cl.WINDOW, 1.0)
+        w_i = np.clip(np.round(noise.real * 4096), -32768, 32767).astype(np.int64)
+        w_q = np.clip(np.round(noise.imag * 4096), -32768, 32767).astype(np.int64)
+        sums, squares = cl.window_sums(w_i, w_q)
+        best = cl.verdict(sums, squares)
+        if best is not None and not cl.below_ceiling(best, squares):
+            break
+    check(best is not None and not cl.below_ceiling(best, squares),
+          "no noise window of seed 4100 has a best candidate above its ceiling")
+    events = []
+    for position in range(cl.FIRST_POSITION, cl.APPLY_POSITION + 1):
+        k = position - cl.FIRST_POSITION
+        value = (int(w_i[k]), int(w_q[k])) if k < cl.WINDOW else (0, 0)
+        event = cl.frame_pass(track, frame, class_flags(True, position), cl.MODE_BLIND, *value)
+        if event is not None:
+            events.append(event)
+    check(len(events) == 1 and events[0]["ambiguous"] and not events[0]["change"]
+          and events[0]["constellation"] == 2, f"noise window event {events}")
+    check(track.constellation == 2 and track.known, "an ambiguous verdict changed the class fields")
+
+    # Noise alone at unit power and at the power of a -5 dB payload under a clean gain
+    shares = []
+    for power, seed in ((1.0, 4100), (1.0 + 10 ** 0.5, 4101)):
+        source = fm.NoiseSource(seed)
+        noise = source.complex_noise(200 * cl.WINDOW, power).reshape(200, cl.WINDOW)
+        w_i = np.clip(np.round(noise.real * 4096), -32768, 32767).astype(np.int64)
+        w_q = np.clip(np.round(noise.imag * 4096), -32768, 32767).astype(np.int64)
+        sums, squares = cl.window_sums(w_i, w_q)
+        verdicts = [cl.confirmed_verdict(sums[:, f], squares[:, f]) for f in range(200)]
+        shares.append(sum(v is None for v in verdicts) / 200)
+        for f, verdict in enumerate(verdicts):
+            if verdict is not None:
+                check(cl.below_ceiling(verdict, squares[:, f]), "a confirmed winner above its ceiling")
+    return (f"both sides of every ceiling, a tie above the ceiling ends ambiguous, a noise window "
+            f"keeps 16-QAM, noise ambiguous in {100 * shares[0]:.1f} % and {100 * shares[1]:.1f} % "
+            f"of 200 windows")
+
+
 # Frequency handoff at the first pilot 35 with blocks at least B
 def handoff_block(log2_change, change_block, hold_blocks, frames=10):
     state = bx.FrameState()
@@ -1104,7 +1185,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
-         test_commit_copies]
+         test_commit_copies, test_classifier_ceiling]
 
 
 def main():
