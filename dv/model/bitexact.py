@@ -661,29 +661,34 @@ def frame_sector(sum_i, sum_q):
 
 
 def rotation_step(sum_i, sum_q, mode):
-    """Step in 22.5-degree units and its value in report units."""
+    """Step in 22.5-degree units at the mode's resolution and its value in
+    report units, rounded to the nearest unit with a tie away from zero."""
     r32 = (frame_sector(sum_i, sum_q) - 4) % 32
     if mode == MODE_8PSK:
         step = 2 * (((r32 + 2) >> 2) % 8)
-        return step, step >> 1
-    if mode == MODE_BLIND:
+    elif mode in (MODE_16QAM, MODE_64QAM, MODE_BLIND):
         step = ((r32 + 1) >> 1) % 16
-        if step % 2 == 0:
-            report = step >> 1
-        elif step < 8:
-            report = (step + 1) >> 1
-        else:
-            report = (step - 1) >> 1
-        return step, report % 8
-    step = 4 * (((r32 + 4) >> 3) % 4)
-    return step, step >> 2
+    else:
+        step = 4 * (((r32 + 4) >> 3) % 4)
+    unit_log2 = 1 if mode in (MODE_8PSK, MODE_BLIND) else 2
+    negative = int(step >= 9)
+    report = ((step + (1 << (unit_log2 - 1)) - negative) >> unit_log2) % (1 << (4 - unit_log2))
+    return step, report
 
 
-def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold):
-    """Pilot sum, quadrant resolution and slip of a locked frame pass.
-    Returns a phase step write (step, apply_count) or None, and the slip flag."""
+def symmetry_step(constellation):
+    """Symmetry angle of a constellation in 22.5-degree units."""
+    return 2 if constellation == CONST_8PSK else 4
+
+
+def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold,
+                 constellation=CONST_QPSK):
+    """Pilot sum, quadrant resolution, slip and false-lock correction of a
+    locked frame pass. The constellation is the one the pass carries in its
+    class flag. Returns a phase step write (step, apply_count) or None, the
+    slip flag and the correction flag."""
     if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
-        return None, False
+        return None, False, False
     if position < PILOT_RESOLVE_LENGTH:
         term = strip_pilot(rotated_i >> 6, rotated_q >> 6, PILOT_QUADRANTS[position], 10)
         if position == 0:
@@ -691,22 +696,24 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         else:
             state.sum_i = clamp(state.sum_i + term[0], -8191, 8191)
             state.sum_q = clamp(state.sum_q + term[1], -8191, 8191)
-        return None, False
+        return None, False, False
 
     # Resolve the rotation at position 32
     step, report = rotation_step(state.sum_i, state.sum_q, config.mode)
     state.rotation = report
     slip = False
+    correction = False
     blocks_needed = (1 << config.freq_blocks_log2) + 1
     if state.blocks > blocks_needed and step != 0:
-        state.slip = report
-        slip = True
-    else:
-        state.slip = 0
+        if step % symmetry_step(constellation) == 0:
+            slip = True
+        else:
+            correction = True
+    state.slip = report if slip else 0
     write = None
     if step != 0 and not loop_hold:
         write = (step, (count + STEP_LEAD_SYMBOLS) % 256)
-    return write, slip
+    return write, slip, correction
 
 
 def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after):
@@ -761,6 +768,7 @@ class ChannelModel:
         self.clear()
         self.symbol_total = 0
         self.slips = 0
+        self.corrections = 0
         self.lock_losses = 0
         self.class_changes = 0
         self.class_ambiguous = 0
@@ -824,11 +832,12 @@ class ChannelModel:
         # Derotate, then the units that take the derotated symbol
         rotated_i, rotated_q, _, self.freq = derotator_symbol(self.derotator, count, symbol_i,
                                                               symbol_q, config, loop_hold)
-        step, slip = frame_pilots(self.frame, position, count, rotated_i, rotated_q, config, loop_hold)
+        step, slip, correction = frame_pilots(self.frame, position, count, rotated_i, rotated_q,
+                                              config, loop_hold, self.pass_constellation(config))
         if step is not None:
             derotator_write_step(self.derotator, step[0], step[1])
-        if slip:
-            self.slips += 1
+        self.slips += int(slip)
+        self.corrections += int(correction)
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
                                 self.frame.locked)
         if handoff is not None:
@@ -848,8 +857,18 @@ class ChannelModel:
         record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
                   "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
                   "class_event": class_event, "lock_event": lock_event, "frame_events": events,
-                  "slip": slip}
+                  "slip": slip, "correction": correction}
         return commit_apply, record
+
+    def pass_constellation(self, config):
+        """Constellation of a locked pass's class flag, taken before the pass
+        updates the track word: the announced one, a blind channel's kept
+        winner, or QPSK for the unused codes."""
+        if config.mode in cl.ANNOUNCED:
+            return cl.ANNOUNCED[config.mode]
+        if config.mode == MODE_BLIND:
+            return self.classes.constellation
+        return CONST_QPSK
 
     def note_verdict(self, event):
         self.verdict = event["constellation"]
@@ -1146,7 +1165,8 @@ def run_unit_vectors(unit, lines):
             hold, commit_pending = values[10:12]
             state = states.setdefault(channel, FrameState())
             flags, _, position = frame_track(state, si, sq, config)
-            step, _ = frame_pilots(state, position, count, ri, rq, config, hold)
+            constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
+            step, _, _ = frame_pilots(state, position, count, ri, rq, config, hold, constellation)
             handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)

@@ -126,7 +126,8 @@ def read_registers(path):
 # Model register names and the testbench reads they are checked against
 REGISTER_CHECKS = {"STATUS": "STATUS", "CLASS_COUNT": "CLASS_COUNT", "SNR": "SNR", "FREQ": "FREQ",
                    "EVENT_CLASS": "EVENT", "EVENT": "EVENT", "SYMBOL_COUNT": "SYMBOL_COUNT",
-                   "LOCK_COUNT": "LOCK_COUNT", "GAIN": "GAIN"}
+                   "LOCK_COUNT": "LOCK_COUNT", "GAIN": "GAIN",
+                   "CORRECTION_COUNT": "CORRECTION_COUNT", "EVENT_MASK": "EVENT_MASK"}
 
 
 def compare_registers(run_dir):

@@ -28,7 +28,12 @@ EVENT_PHASE_LOST = 0x04
 EVENT_SLIP = 0x08
 EVENT_CHANGE = 0x10
 EVENT_AMBIGUITY = 0x20
-EVENT_BITS = 0x3F
+EVENT_CORRECTION = 0x40
+EVENT_BITS = 0x7F
+EVENT_MASK = 0x3C
+
+# CORRECTION_COUNT of channel c is a global register at 0x100 + 4c
+CORRECTION_BASE = 0x100
 
 # A write logged at cycle c is in force from cycle c + 2, and a sample logged
 # at cycle c is looked up in cycle c + 1, so the sample sees the write when
@@ -215,6 +220,7 @@ class Channel:
         self.last_sample = -SCURVE_QUIET
         self.class_events = []
         self.event_clears = []
+        self.event_mask = 0
         self.reports = []
         self.w1c_edges = []
         self.scurve_reports = []
@@ -241,9 +247,10 @@ class Channel:
         mask = (EVENT_CHANGE | EVENT_AMBIGUITY) & ~(unknown & ~value)
         return value, mask
 
-    def add_report(self, low, high, events=0, slips=0, losses=0, changes=0, ambiguous=0):
+    def add_report(self, low, high, events=0, slips=0, losses=0, changes=0, ambiguous=0,
+                   corrections=0):
         """A status report whose register change falls between two edges."""
-        self.reports.append((low, high, events, slips, losses, changes, ambiguous))
+        self.reports.append((low, high, events, slips, losses, changes, ambiguous, corrections))
 
     def event_word(self, edge=None):
         """EVENT after an edge (after every report when None), and the mask
@@ -253,7 +260,7 @@ class Channel:
         for low, high, events, *_ in self.reports:
             if edge is not None and low > edge:
                 continue
-            for bit in range(6):
+            for bit in range(EVENT_BITS.bit_length()):
                 if not events >> bit & 1:
                     continue
                 clears = [w for w, data in self.w1c_edges
@@ -268,9 +275,9 @@ class Channel:
         return value, EVENT_BITS & ~(undecided & ~value)
 
     def counts(self, edge=None):
-        """Slips, frame lock losses, changes and ambiguous verdicts counted
-        by an edge, and whether the logs decide them."""
-        totals = [0, 0, 0, 0]
+        """Slips, frame lock losses, changes, ambiguous verdicts and false-lock
+        corrections counted by an edge, and whether the logs decide them."""
+        totals = [0, 0, 0, 0, 0]
         decided = True
         for low, high, _, *steps in self.reports:
             if edge is None or high <= edge:
@@ -388,6 +395,9 @@ class Runner:
             channel.event_clears.append((cycle, data))
             channel.w1c_edges.append((cycle + W1C_CLEAR_EDGE, data & EVENT_BITS))
             return
+        if offset == EVENT_MASK:
+            channel.event_mask = data & EVENT_BITS
+            return
         if offset in CFG_RESET:
             channel.shadow[offset] = data & CFG_MASK[offset]
             channel.shadow_written.append(cycle)
@@ -449,9 +459,13 @@ class Runner:
         """A read of CTRL that shows RESTART or DRAIN clear proves that the
         clear or the drain has completed. A read of the S-curve registers is
         compared once the channel has been quiet long enough, and a read of
-        LOCK_COUNT, CLASS_COUNT or EVENT wherever the logs decide it."""
+        LOCK_COUNT, CLASS_COUNT, EVENT or CORRECTION_COUNT wherever the logs
+        decide it."""
         if 0x1000 <= address < 0x2000 and (address & 0x3F) in (LOCK_COUNT, CLASS_COUNT, EVENT):
             self.predict_read(cycle, self.channels[(address - 0x1000) >> 6], address & 0x3F, data)
+        if CORRECTION_BASE <= address < CORRECTION_BASE + 4 * bx.NUM_CHANNELS and address % 4 == 0:
+            self.predict_read(cycle, self.channels[(address - CORRECTION_BASE) >> 2],
+                              CORRECTION_BASE, data)
         if 0x1000 <= address < 0x2000 and (address & 0x3F) in (SCURVE_SUM, SCURVE_COUNT):
             channel = self.channels[(address - 0x1000) >> 6]
             offset = address & 0x3F
@@ -477,8 +491,11 @@ class Runner:
 
     def predict_read(self, cycle, channel, offset, data):
         """Register value that a read logged at a cycle must return."""
-        (slips, losses, changes, ambiguous), decided = channel.counts(cycle)
-        if offset == EVENT:
+        (slips, losses, changes, ambiguous, corrections), decided = channel.counts(cycle)
+        if offset == CORRECTION_BASE:
+            expected, mask = corrections, 0xFFFFFFFF if decided else 0
+            name = "CORRECTION_COUNT"
+        elif offset == EVENT:
             expected, mask = channel.event_word(cycle)
             name = "EVENT"
         elif offset == LOCK_COUNT:
@@ -575,10 +592,12 @@ class Runner:
         events = record["frame_events"]
         bits = ((EVENT_FRAME_ACQUIRED if events["lock_acquired"] else 0)
                 | (EVENT_FRAME_LOST if events["lock_lost"] else 0)
-                | (EVENT_SLIP if record["slip"] else 0))
+                | (EVENT_SLIP if record["slip"] else 0)
+                | (EVENT_CORRECTION if record["correction"] else 0))
         if bits:
             channel.add_report(*edges("frame"), events=bits, slips=int(bool(record["slip"])),
-                               losses=int(events["lock_lost"]))
+                               losses=int(events["lock_lost"]),
+                               corrections=int(bool(record["correction"])))
         if record["lock_event"] == "lost":
             channel.add_report(*edges("lock"), events=EVENT_PHASE_LOST)
         verdict = record["class_event"]
@@ -693,8 +712,8 @@ def check_status_reads(runner):
                 log(f"run_model: case: channel {read['channel']}, {read['name']} read at cycle "
                     f"{read['cycle']}: expected {read['expected']:08x} under mask "
                     f"{read['mask']:08x}, seen {read['seen']:08x}")
-    log(f"run_model: {checked} of {len(runner.status_reads)} LOCK_COUNT, CLASS_COUNT, EVENT and "
-        f"S-curve reads compared, {failures} differ")
+    log(f"run_model: {checked} of {len(runner.status_reads)} LOCK_COUNT, CLASS_COUNT, EVENT, "
+        f"CORRECTION_COUNT and S-curve reads compared, {failures} differ")
     if checked == 0:
         log("run_model: FAILED: the run declares exact status reads, but none was compared")
         return 1
@@ -767,6 +786,10 @@ def write_outputs(runner, run_dir):
             handle.write(f"{base + 0x28:04x} FREQ {channel.number} {model.freq & 0xFFFFFFFF:08x}\n")
             handle.write(f"{base + 0x2c:04x} GAIN {channel.number} {model.gain:08x}\n")
             handle.write(f"{base + 0x1c:04x} CLASS_COUNT {channel.number} {model.class_count():08x}\n")
+            handle.write(f"{CORRECTION_BASE + 4 * channel.number:04x} CORRECTION_COUNT "
+                         f"{channel.number} {min(model.corrections, 0xFFFF):08x}\n")
+            handle.write(f"{base + EVENT_MASK:04x} EVENT_MASK {channel.number} "
+                         f"{channel.event_mask:08x}\n")
             value, mask = channel.class_event_bits()
             handle.write(f"{base + EVENT:04x} EVENT_CLASS {channel.number} {value:08x} {mask:08x}\n")
             value, mask = channel.event_word()
@@ -804,14 +827,13 @@ def main():
     failures += check_status_reads(runner)
     report_boundaries(runner)
     for channel in runner.channels:
-        (slips, losses, changes, ambiguous), _ = channel.counts()
+        counted, _ = channel.counts()
         model = channel.model
-        if (slips, losses, changes, ambiguous) != (min(model.slips, 0xFFFF),
-                                                   min(model.lock_losses, 0xFFFF),
-                                                   min(model.class_changes, 0xFFFF),
-                                                   min(model.class_ambiguous, 0xFFFF)):
+        if counted != [min(model.slips, 0xFFFF), min(model.lock_losses, 0xFFFF),
+                       min(model.class_changes, 0xFFFF), min(model.class_ambiguous, 0xFFFF),
+                       min(model.corrections, 0xFFFF)]:
             log(f"run_model: FAILED: channel {channel.number}: the reports count "
-                f"{slips} {losses} {changes} {ambiguous}, the channel model disagrees")
+                f"{' '.join(str(v) for v in counted)}, the channel model disagrees")
             failures += 1
     if os.path.exists(os.path.join(args.run_dir, "scurve.txt")):
         try:

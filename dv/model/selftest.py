@@ -976,6 +976,87 @@ def test_classifier_ceiling():
             f"of 200 windows")
 
 
+# Slip and false-lock correction at the pilot block
+def resolved_step(residual_deg, resolution_deg):
+    """Step in 22.5-degree units that undoes a residual rotation, from the
+    nearest multiple of the resolution, written in real arithmetic."""
+    steps = round(residual_deg / resolution_deg)
+    return int(steps * resolution_deg / 22.5) % 16
+
+
+def report_units(step, unit_deg):
+    """A step in 22.5-degree units rounded to the nearest report unit, a tie
+    away from zero, taken as a signed value in -7..8."""
+    signed = step - 16 if step > 8 else step
+    units = abs(signed) * 22.5 / unit_deg
+    rounded = int(units + 0.5)
+    return (rounded if signed >= 0 else -rounded) % int(360 / unit_deg)
+
+
+def pilot_sum(residual_deg):
+    angle = np.deg2rad(residual_deg + 45.0)
+    return int(round(4000 * np.cos(angle))), int(round(4000 * np.sin(angle)))
+
+
+def test_slip_correction():
+    modes = {bx.MODE_QPSK: (90.0, 90.0), bx.MODE_8PSK: (45.0, 45.0), bx.MODE_16QAM: (22.5, 90.0),
+             bx.MODE_64QAM: (22.5, 90.0), bx.MODE_BLIND: (22.5, 45.0), 6: (90.0, 90.0)}
+    checked = 0
+
+    # Resolution and report units in the middle of every sector
+    for mode, (resolution, unit) in modes.items():
+        for sector in range(32):
+            residual = sector * 11.25 + 5.625
+            step, report = bx.rotation_step(*pilot_sum(residual), mode)
+            want = resolved_step(residual, resolution)
+            check(step == want, f"mode {mode} at {residual} degrees: step {step}, {want} expected")
+            check(report == report_units(step, unit),
+                  f"mode {mode} step {step}: report {report}, {report_units(step, unit)} expected")
+            checked += 1
+
+    # Slip or correction against the symmetry of the pass's constellation
+    cases = (
+        (bx.MODE_QPSK, bx.CONST_QPSK, 90.0, "slip", 1),
+        (bx.MODE_16QAM, bx.CONST_16QAM, 90.0, "slip", 1),
+        (bx.MODE_64QAM, bx.CONST_64QAM, -90.0, "slip", 3),
+        (bx.MODE_8PSK, bx.CONST_8PSK, 90.0, "slip", 2),
+        (bx.MODE_8PSK, bx.CONST_8PSK, -45.0, "slip", 7),
+        (bx.MODE_BLIND, bx.CONST_QPSK, 90.0, "slip", 2),
+        (bx.MODE_BLIND, bx.CONST_8PSK, 45.0, "slip", 1),
+        (bx.MODE_BLIND, bx.CONST_16QAM, 180.0, "slip", 4),
+        (bx.MODE_16QAM, bx.CONST_16QAM, 22.5, "correction", 0),
+        (bx.MODE_16QAM, bx.CONST_16QAM, 45.0, "correction", 0),
+        (bx.MODE_64QAM, bx.CONST_64QAM, -22.5, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_QPSK, 45.0, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_QPSK, 22.5, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_8PSK, 22.5, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_64QAM, -45.0, "correction", 0),
+        (bx.MODE_QPSK, bx.CONST_QPSK, 22.5, "none", 0),
+        (bx.MODE_8PSK, bx.CONST_8PSK, 22.5, "none", 0),
+    )
+    for mode, constellation, turn, outcome, slip_field in cases:
+        for blocks, hold in ((3, 0), (3, 1), (2, 0)):
+            config = bx.Config()
+            config.mode = mode
+            config.freq_blocks_log2 = 0
+            state = bx.FrameState()
+            state.blocks = blocks
+            state.sum_i, state.sum_q = pilot_sum(turn)
+            write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
+                                                      config, hold, constellation)
+            reported = "slip" if slip else "correction" if correction else "none"
+            expected = outcome if blocks > 2 else "none"
+            label = f"mode {mode}, constellation {constellation}, {turn} degrees, block {blocks}"
+            check(reported == expected, f"{label}, hold {hold}: {reported}, {expected} expected")
+            check(state.slip == (slip_field if expected == "slip" else 0),
+                  f"{label}: slip field {state.slip}")
+            check((write is None) == (hold == 1 or outcome == "none"),
+                  f"{label}, hold {hold}: step write {write}")
+            checked += 1
+    return (f"{checked} resolutions and pilot blocks: slips on the symmetry grid, corrections off "
+            "it, neither in acquisition, no step under loop hold")
+
+
 # Frequency handoff at the first pilot 35 with blocks at least B
 def handoff_block(log2_change, change_block, hold_blocks, frames=10):
     state = bx.FrameState()
@@ -1185,7 +1266,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
-         test_commit_copies, test_classifier_ceiling]
+         test_commit_copies, test_classifier_ceiling, test_slip_correction]
 
 
 def main():
