@@ -842,12 +842,15 @@ endtask
 `include "tb_top_commit.svh"
 `include "tb_top_blind.svh"
 `include "tb_top_status.svh"
+`include "tb_top_correction.svh"
 
 task automatic run_scenario();
   case (test_name)
     "single": scenario_single();
     "mix": scenario_mix();
     "slip": scenario_slip();
+    "slip_turn": scenario_slip_turn();
+    "false_lock": scenario_false_lock();
     "throughput": scenario_throughput();
     "fast": scenario_fast();
     "backpressure": scenario_backpressure();

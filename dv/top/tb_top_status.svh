@@ -43,6 +43,11 @@ task automatic log_status_registers(input int file, input int channel);
     $fdisplay(file, "%04x %s %0d %08x", channel_address(channel, offsets[i]), names[i], channel,
               value);
   end
+  read_register(channel_address(channel, EVENT_MASK_OFFSET), value);
+  $fdisplay(file, "%04x EVENT_MASK %0d %08x", channel_address(channel, EVENT_MASK_OFFSET), channel,
+            value);
+  read_register(correction_address(channel), value);
+  $fdisplay(file, "%04x CORRECTION_COUNT %0d %08x", correction_address(channel), channel, value);
 endtask
 
 // Read the status registers of every channel once the run is idle
