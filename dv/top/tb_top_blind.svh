@@ -178,6 +178,14 @@ task automatic log_blind_registers(input int file, input int channel);
   $fdisplay(file, "%04x SNR %0d %08x", channel_address(channel, SNR_OFFSET), channel, value);
   read_register(channel_address(channel, FREQ_OFFSET), value);
   $fdisplay(file, "%04x FREQ %0d %08x", channel_address(channel, FREQ_OFFSET), channel, value);
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), value);
+  $fdisplay(file, "%04x LOCK_COUNT %0d %08x", channel_address(channel, LOCK_COUNT_OFFSET), channel,
+            value);
+  read_register(channel_address(channel, EVENT_MASK_OFFSET), value);
+  $fdisplay(file, "%04x EVENT_MASK %0d %08x", channel_address(channel, EVENT_MASK_OFFSET), channel,
+            value);
+  read_register(correction_address(channel), value);
+  $fdisplay(file, "%04x CORRECTION_COUNT %0d %08x", correction_address(channel), channel, value);
 endtask
 
 // Read the classifier registers of the blind channels once the run is idle
@@ -322,13 +330,115 @@ task automatic scenario_blind_freq_blocks();
   write_blind_registers(channels);
 endtask
 
+// Counts read in mid payload of every transmitted frame of the cycling channels
+localparam int CYCLE_POLL_POSITION = 700;
+localparam int CYCLE_POLL_LATEST = 1400;
+longint cycle_poll_frames[NUM_CHANNELS][$];
+int cycle_poll_corrections[NUM_CHANNELS][$];
+int cycle_poll_ambiguous[NUM_CHANNELS][$];
+
+// Read CORRECTION_COUNT and CLASS_COUNT of every channel once in each transmitted frame, in the
+// order in which the channels reach the poll position, until the run's cycles are spent
+task automatic poll_cycle_counts(input int count, input longint last_cycle);
+  tb_carrier carrier;
+  longint next_frame[NUM_CHANNELS];
+  longint target;
+  longint best_target;
+  longint position;
+  int best;
+  logic [31:0] corrections;
+  logic [31:0] classes;
+  for (int c = 0; c < count; c++) begin
+    carrier = u_channelizer.carriers[c];
+    next_frame[c] = 0;
+    while (symbol_at(carrier, int'(next_frame[c]), CYCLE_POLL_POSITION) < 0) next_frame[c]++;
+  end
+  forever begin
+    best = -1;
+    best_target = 0;
+    for (int c = 0; c < count; c++) begin
+      target = sample_at(u_channelizer.carriers[c], int'(next_frame[c]), CYCLE_POLL_POSITION);
+      if (best < 0 || target < best_target) begin
+        best = c;
+        best_target = target;
+      end
+    end
+    while (u_channelizer.accepted[best] < best_target && cycle < last_cycle) @(posedge clk);
+    if (cycle >= last_cycle) break;
+    read_register(correction_address(best), corrections);
+    read_register(channel_address(best, CLASS_COUNT_OFFSET), classes);
+    carrier  = u_channelizer.carriers[best];
+    position = u_channelizer.accepted[best] / 2 - symbol_at(carrier, int'(next_frame[best]), 0);
+    if (position > CYCLE_POLL_LATEST)
+      fail($sformatf(
+           "channel %0d: counts of frame %0d read at frame position %0d, after the poll window",
+           best,
+           next_frame[best],
+           position
+           ));
+    cycle_poll_frames[best].push_back(next_frame[best]);
+    cycle_poll_corrections[best].push_back(int'(corrections));
+    cycle_poll_ambiguous[best].push_back(int'(classes[31:16]));
+    next_frame[best]++;
+  end
+endtask
+
+// A false-lock correction at the pilot block of frame f must follow a frame f - 1 that the
+// classifier called wrong or ambiguous. A frame that matched no transmitted frame counts as
+// called wrong.
+function automatic int check_cycle_corrections(input int channel);
+  longint frame;
+  int corrections;
+  int total;
+  bit ambiguous;
+  bit matched;
+  bit right;
+  total = 0;
+  for (int i = 1; i < cycle_poll_frames[channel].size(); i++) begin
+    frame = cycle_poll_frames[channel][i];
+    corrections = cycle_poll_corrections[channel][i] - cycle_poll_corrections[channel][i-1];
+    if (corrections == 0) continue;
+    total += corrections;
+    ambiguous = i >= 2 && cycle_poll_ambiguous[channel][i-1] != cycle_poll_ambiguous[channel][i-2];
+    matched = 0;
+    right = 0;
+    for (int m = 0; m < matched_frames[channel].size(); m++) begin
+      if (matched_frames[channel][m] != frame - 1) continue;
+      matched = 1;
+      right   = matched_reported[channel][m] == matched_constellations[channel][m];
+    end
+    $display(
+        "blind cycle: channel %0d, %0d corrections at the pilots of transmitted frame %0d, frame %0d %s%s",
+        channel, corrections, frame, frame - 1,
+        !matched ? "matched no transmitted frame" : right ? "called right" : "called wrong",
+        ambiguous ? " and ambiguous" : "");
+    if (corrections > 1)
+      fail($sformatf(
+           "channel %0d: %0d corrections at the pilot block of transmitted frame %0d, one at most",
+           channel,
+           corrections,
+           frame
+           ));
+    if (matched && right && !ambiguous)
+      fail($sformatf(
+           "channel %0d: a false-lock correction at transmitted frame %0d after frame %0d was called right",
+           channel,
+           frame,
+           frame - 1
+           ));
+  end
+  return total;
+endfunction
+
 // Blind channels cycling through every constellation at its operating Es/N0
 task automatic scenario_blind_cycle();
   tb_carrier carrier;
   int count;
   int channels[$];
+  int corrections;
   real rate;
   real rate_limit;
+  longint last_cycle;
   count = plusarg_int("channels", 8);
   rate_limit = plusarg_real("rate_limit", 0.964);
   for (int c = 0; c < count; c++) begin
@@ -342,12 +452,18 @@ task automatic scenario_blind_cycle();
   end
   $display("blind cycle: %0d channels, QPSK at 10 dB, 8PSK at 14, 16-QAM at 17, 64-QAM at 23",
            count);
-  run_source(run_cycles);
+  last_cycle = cycle + run_cycles;
+  run_source(0);
+  poll_cycle_counts(count, last_cycle);
+  while (cycle < last_cycle) @(posedge clk);
   check_counts();
+  corrections = 0;
   for (int c = 0; c < count; c++) begin
     check_blind_frames(c, 0, plusarg_int("frames", 4), count * 100, plusarg_real("ser", 2.0e-2));
     check_blind_lock(c);
+    corrections += check_cycle_corrections(c);
   end
+  $display("blind cycle: %0d false-lock corrections in all", corrections);
   rate = report_confusion();
   for (int k = 0; k < 4; k++) begin
     int row;
