@@ -196,6 +196,6 @@ task automatic scenario_false_lock();
          frames_unmatched[channel] - (late_errors < 0 ? 1 : 0)
          ));
   check_slip_counts(channel, 0, 0, 1);
-  write_channel_registers(channel);
   check_correction_interrupt(channel);
+  write_channel_registers(channel);
 endtask
