@@ -266,8 +266,9 @@ Scenarios
        pilot block with a frame miss limit of one, so the 64 updates fall in
        consecutive cycles
      - one slip or one frame lock loss on every announced channel, and
-       STATUS, SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, EVENT, SNR, FREQ and
-       GAIN of every channel equal to the model once idle
+       STATUS, SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, EVENT, EVENT_MASK,
+       SNR, FREQ, GAIN and CORRECTION_COUNT of every channel equal to the
+       model once idle
    * - ``top_status_collide``
      - as ``top_slip_together`` with four slips a frame apart: reads of
        LOCK_COUNT and EVENT back to back across the first landing, W1C
@@ -486,11 +487,11 @@ matched frames gives. The first locked frame is skipped, because it carries
 the frequency handoff and is not classified.
 
 Each blind scenario also writes ``registers.log``, and the comparison checks
-STATUS, CLASS_COUNT, SNR and FREQ of every blind channel bit for bit against
-``status.log``, and EVENT bits 4 and 5 where the model can tell them. A W1C
-write of EVENT close to a verdict's report can clear the bit or leave it, as
-the interface gives for a report two or three cycles before the write cycle,
-and the bit is then left out.
+STATUS, CLASS_COUNT, SNR, FREQ, LOCK_COUNT, EVENT_MASK and CORRECTION_COUNT of
+every blind channel bit for bit against ``status.log``, and the EVENT bits
+where the model can tell them. A W1C write of EVENT close to a verdict's
+report can clear the bit or leave it, as the interface gives for a report two
+or three cycles before the write cycle, and the bit is then left out.
 
 .. list-table::
    :header-rows: 1
@@ -529,10 +530,13 @@ and the bit is then left out.
        Es/N0
      - the confusion matrix and the identification rate over all checked
        frames, which must reach the 96.40 % of the parameter chapter's worst
-       point, every constellation checked at least once, no slip
-   * - ``top_blind_ambiguous``
+       point, every constellation checked at least once, no slip, and a
+       false-lock correction only at the pilot block after a frame called
+       wrong or ambiguous (see `Slips and false-lock corrections`_)
+   * - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``,
+       ``top_blind_ambiguous_s3``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
-       payload at -5 dB
+       payload at -5 dB, at seeds 95, 96 and 97
      - EVENT bit 5 raised and CLASS_COUNT changed during frame 4, EVENT bit 4
        clear, STATUS reporting 16-QAM in frame 4, at most the low frame and
        the one after it called wrong
@@ -549,12 +553,12 @@ and the bit is then left out.
      - channel 9's beats identical in both runs (``blind_isolation``), every
        checked frame called right
 
-The low frame of ``top_blind_ambiguous`` is noise at -5 dB, and nothing in
-the classifier rule makes every sum of such a window negative. In the run at
-seed 95 the 8PSK candidate wins, in the model as in the design, so the
-scenario stands in the known failures. ``top_blind_ambiguous_turned`` reaches
-the ambiguous verdict by the turn instead, which the frame sync unit test uses
-too.
+The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
+often has a candidate with a positive sum, so the verdict depends on the
+ceiling on the winner's square sum (Constellation classifier, Ceiling). With
+the ceiling the model calls the low frame ambiguous at all three seeds.
+``top_blind_ambiguous_turned`` reaches the ambiguous verdict by the turn
+instead, which the frame sync unit test uses too.
 
 Results on the design
 ~~~~~~~~~~~~~~~~~~~~~
@@ -591,6 +595,108 @@ first loss on, while their scenario checks give the same verdicts as above.
 The known failures list them with the first differing symbol. The same
 scenarios run on the Verilator build (``build/top-verilator/<case>/result``)
 gave the same verdicts and the same first differing symbols.
+
+Slips and false-lock corrections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frame sync splits every step that it resolves after acquisition into a
+slip, when the step is a multiple of the symmetry angle of the pass's
+constellation, and a false-lock correction otherwise (Frame sync, Slips and
+corrections). The scenarios of ``dv/top/tb_top_correction.svh`` turn the
+carrier of one announced channel (channel 6, 100 Msample/s) by a set angle at
+one transmitted symbol. The plant's carrier takes the angle as
+``slip_angle``, a quarter turn unless the scenario sets it. Each scenario
+reads LOCK_COUNT, CORRECTION_COUNT and EVENT once idle and writes the
+channel's status registers to ``registers.log``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Scenario
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_slip``
+     - announced QPSK, a quarter turn at position 700 of frame 5
+     - as listed above
+   * - ``top_slip_16qam``, ``top_slip_64qam``
+     - announced 16-QAM (hierarchical, 20 dB) or 64-QAM (nested, 26 dB), a
+       quarter turn at position 700 of frame 5
+     - one slip of one 90-degree unit on the next frame-start beat,
+       LOCK_COUNT[15:0] one, CORRECTION_COUNT zero, EVENT bit 3 set and bit 6
+       clear, every frame but the turned one clean
+   * - ``top_slip_8psk``
+     - announced 8PSK at 18 dB, a quarter turn
+     - as above with a slip of two 45-degree units
+   * - ``top_slip_8psk_eighth``
+     - announced 8PSK at 18 dB, a turn of -45 degrees
+     - as above with a slip of seven 45-degree units
+   * - ``top_false_lock``
+     - announced 16-QAM with full decisions at 40 dB, no frequency offset or
+       phase noise, a step of 24 degrees at position 1300 of frame 5
+     - at least 100 payload label errors in the stepped frame, the next
+       frame clean, no slip on the output, LOCK_COUNT[15:0] zero,
+       CORRECTION_COUNT one, EVENT bit 6 set and bit 3 clear, the interrupt
+       raised through EVENT_MASK bit 6 and dropped by the W1C clear
+
+``top_slip_together`` covers the quarter turn on QPSK, 8PSK and hierarchical
+16-QAM at 25 dB. It checks LOCK_COUNT and EVENT of the announced channels
+itself, and the comparison checks CORRECTION_COUNT of every channel against
+the model.
+
+The false lock point of ``top_false_lock`` was taken from the model's
+S-curves. The noiseless e3 S-curve of the full 16-QAM decision in the
+floating-point model (``float_model.s_curve_noiseless``, the curve behind
+``analysis.py``) jumps at 20.78 degrees and crosses zero upward again at
+23.17 degrees, which is a stable point. The noisy curve of
+``float_model.s_curve``, which ``scurve.py`` uses, keeps that crossing at
+35 dB and above and loses it at 32 dB and below. The bit-accurate detector
+(``bitexact.phase_error``) averaged over 4,000 symbols at 40 dB crosses at
+23.1 degrees with its jump at 21.1 degrees. The basin below the point is
+therefore only 2 degrees wide, and the error there is loud. With steps of 30
+and 24 degrees at position 700 the loop left the point after about 150 and
+350 symbols, before the next pilot block. The scenario therefore steps the
+carrier by 24 degrees 176 symbols before the next pilot block, which resolves
+a rotation of one 22.5-degree unit.
+
+In ``top_blind_cycle`` the testbench reads CORRECTION_COUNT and CLASS_COUNT
+of every channel at position 700 of every transmitted frame, in the order in
+which the channels reach it, and fails a read that lands after position
+1400. A rise of CORRECTION_COUNT between the reads of frames f - 1 and f
+belongs to the pilot block of frame f. It is allowed when frame f - 1 was
+called wrong, matched no transmitted frame, or raised CLASS_COUNT[31:16]
+between the reads of frames f - 2 and f - 1. More than one correction at one
+pilot block fails.
+
+Before the design has the ceiling and the correction, these cases were run in
+the simulator against the present design (``make build/top/<case>/result``).
+Every read of CORRECTION_COUNT is answered with SLVERR, EVENT_MASK keeps six
+bits, and the runs whose model output depends on the new rules differ from it,
+so each new case and every scenario that writes ``registers.log`` fails until
+the design follows. The model's own output was checked against the transmitted
+symbols of each new case, by an ad hoc comparison of ``expected.log`` with the
+symbol log of a run with ``+symbols``. With it, ``top_false_lock`` has 136
+payload label errors in the stepped frame, one correction and a clean frame
+after it, and the slip cases give one slip of the expected units, no
+correction and every other frame clean.
+
+In ``top_blind_cycle`` the present design reports one slip on channel 1 and
+two on channel 7. The model turns the step of -22.5 degrees on channel 1,
+after a frame called wrong, into a correction, and the step of -112.5 degrees
+at block 3 of channel 7, after an ambiguous frame, into a correction as well.
+The step of -90 degrees at block 4 of channel 7 stays a slip. It follows a
+QPSK frame at 10 dB that was itself ambiguous, and the channel had no winner
+yet, so QPSK's symmetry applies. The scenario is therefore expected to keep
+failing its no-slip check.
+
+The model's output of the three ``top_blind_ambiguous`` seeds, checked the
+same way, calls every low frame ambiguous and keeps 16-QAM. At seed 96 the
+frame after the low one is called QPSK and no further frame is missed, so the
+scenario is expected to pass. At seed 95 the frame after the low one is called
+16-QAM but has 140 payload label errors at positions 36 to 370, while the
+gain control recovers from the noise, so the limit on a frame called right is
+expected to fail it. At seed 97 the channel loses frame lock and slips after
+the low frame, and four frames match nothing.
 
 Classifier unit test
 --------------------
