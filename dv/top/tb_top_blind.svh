@@ -200,7 +200,7 @@ endtask
 // EVENT of a channel, then clear it
 task automatic take_events(input int channel, output logic [31:0] events);
   read_register(channel_address(channel, EVENT_OFFSET), events);
-  write_register(channel_address(channel, EVENT_OFFSET), 32'h3F);
+  write_register(channel_address(channel, EVENT_OFFSET), 32'h7F);
 endtask
 
 // Blind QPSK tracking a frequency offset, switched to 64-QAM and back without notice

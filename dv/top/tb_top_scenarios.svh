@@ -38,7 +38,7 @@ task automatic check_interrupt(input int channel);
   if (value !== 32'h1 << (channel % 32))
     fail($sformatf("IRQ_CHANNEL reads %08x, only channel %0d has an event", value, channel));
   if (dmd_host_irq !== 1'b1) fail("interrupt is low with a masked-in event and IRQ_ENABLE set");
-  write_register(channel_address(channel, EVENT_OFFSET), 32'h3F);
+  write_register(channel_address(channel, EVENT_OFFSET), 32'h7F);
   wait_cycles(4);
   if (dmd_host_irq !== 1'b0) fail("interrupt is still high after every event was cleared");
   read_register(IRQ_STATUS_ADDRESS, value);

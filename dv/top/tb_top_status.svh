@@ -2,7 +2,7 @@
 
 localparam logic [31:0] EVENT_FRAME_LOST = 32'h02;
 localparam logic [31:0] EVENT_SLIP = 32'h08;
-localparam logic [31:0] EVENT_ALL = 32'h3F;
+localparam logic [31:0] EVENT_ALL = 32'h7F;
 
 // Symbols before the first frame start, the same on every channel
 localparam int TOGETHER_LEAD_SYMBOLS = 200;
