@@ -4,6 +4,7 @@ import sys
 
 import numpy as np
 
+import bitexact as bx
 import float_model as fm
 
 OPERATING_POINT = {"QPSK": 10.0, "8PSK": 14.0, "16QAM": 17.0, "64QAM": 23.0}
@@ -254,6 +255,56 @@ def classifier_study(frames, quick):
     return best[1], table
 
 
+# False lock points of the full decision
+def crossings(angles, curve):
+    """Angles where a curve changes sign, upward (stable for the loop) or
+    downward."""
+    found = []
+    for index in range(len(angles) - 1):
+        if (curve[index] < 0) != (curve[index + 1] < 0):
+            kind = "stable" if curve[index + 1] > curve[index] else "falls"
+            found.append((kind, (angles[index] + angles[index + 1]) / 2))
+    return found
+
+
+def bitexact_scurve(mode, angles, es_n0_db, count, seed):
+    """Mean error word of the bit-accurate phase detector, locked and under
+    full decisions, over random points turned by each angle."""
+    name = {bx.MODE_16QAM: "16QAM", bx.MODE_64QAM: "64QAM"}[mode]
+    config = bx.Config()
+    config.mode = mode
+    config.hierarchical = 0
+    flags = {"frame_lock": 1, "pilot": 0}
+    source = fm.NoiseSource(seed)
+    symbols = fm.points(name)[source.integers(count, len(fm.points(name)))]
+    noise = fm.awgn(source, count, es_n0_db)
+    means = []
+    for angle in angles:
+        turned = symbols * np.exp(1j * np.deg2rad(angle)) + noise
+        words_i = np.round(turned.real * 4096).astype(int)
+        words_q = np.round(turned.imag * 4096).astype(int)
+        means.append(np.mean([bx.phase_error(int(i), int(q), config, flags, 1)
+                              for i, q in zip(words_i, words_q)]))
+    return np.array(means)
+
+
+def false_lock_table(count, bitexact_count):
+    log("16-QAM e3 under full decisions, sign changes of the S-curve from 10 to 45 degrees")
+    angles = np.arange(10.0, 45.0, 0.05)
+    curve = fm.s_curve_noiseless("16QAM", "e3", np.deg2rad(angles))
+    log("  noiseless: " + ", ".join(f"{kind} at {angle:.2f}" for kind, angle in crossings(angles, curve)))
+    angles = np.arange(18.0, 30.0, 0.1)
+    for es_n0 in (40.0, 35.0, 32.0):
+        curve, _ = fm.s_curve("16QAM", "e3", np.deg2rad(angles), es_n0, count, 11)
+        found = crossings(angles, curve)
+        log(f"  {es_n0:.0f} dB: " + (", ".join(f"{kind} at {angle:.2f}" for kind, angle in found)
+                                     or f"no sign change, smallest mean {curve.min():+.4f}"))
+    angles = np.arange(19.0, 27.0, 0.1)
+    curve = bitexact_scurve(bx.MODE_16QAM, angles, 40.0, bitexact_count, 12)
+    log("  bit-accurate detector, 40 dB: "
+        + ", ".join(f"{kind} at {angle:.2f}" for kind, angle in crossings(angles, curve)))
+
+
 # Register gains for BL*Ts = 1e-3
 def gains_table():
     log("Loop gain bytes for BL*Ts 1e-3, damping 0.707")
@@ -272,7 +323,8 @@ def main():
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--curves", help="also write the noiseless S-curves to this CSV file")
     parser.add_argument("--section",
-                        choices=("scurve", "hier16", "hier64", "acquisition64", "classifier", "gains", "all"),
+                        choices=("scurve", "hier16", "hier64", "acquisition64", "classifier", "gains",
+                                 "falselock", "all"),
                         default="all")
     args = parser.parse_args()
     count = 40000 if args.quick else 400000
@@ -297,6 +349,8 @@ def main():
         acquisition64(200 if args.quick else 1000, args.quick)
     if args.section in ("gains", "all"):
         gains_table()
+    if args.section in ("falselock", "all"):
+        false_lock_table(count // 4, 4000)
     if args.section in ("classifier", "all"):
         choice, table = classifier_study(frames, args.quick)
         worst, rates = table[choice]
