@@ -645,19 +645,20 @@ itself, and the comparison checks CORRECTION_COUNT of every channel against
 the model.
 
 The false lock point of ``top_false_lock`` was taken from the model's
-S-curves. The noiseless e3 S-curve of the full 16-QAM decision in the
-floating-point model (``float_model.s_curve_noiseless``, the curve behind
-``analysis.py``) jumps at 20.78 degrees and crosses zero upward again at
-23.17 degrees, which is a stable point. The noisy curve of
-``float_model.s_curve``, which ``scurve.py`` uses, keeps that crossing at
-35 dB and above and loses it at 32 dB and below. The bit-accurate detector
-(``bitexact.phase_error``) averaged over 4,000 symbols at 40 dB crosses at
-23.1 degrees with its jump at 21.1 degrees. The basin below the point is
-therefore only 2 degrees wide, and the error there is loud. With steps of 30
-and 24 degrees at position 700 the loop left the point after about 150 and
-350 symbols, before the next pilot block. The scenario therefore steps the
-carrier by 24 degrees 176 symbols before the next pilot block, which resolves
-a rotation of one 22.5-degree unit.
+S-curves, which ``python3 analysis.py --section falselock`` prints from
+``dv/model`` (about 10 seconds). The noiseless e3 S-curve of the full 16-QAM
+decision in the floating-point model falls below zero at its jump at 20.78
+degrees and crosses zero upward again at 23.18 degrees, which is a stable
+point of the loop. The noisy curve of ``float_model.s_curve``, which
+``scurve.py`` uses, keeps that crossing at 35 and 40 dB (23.15 degrees) and
+loses it at 32 dB. The bit-accurate detector (``bitexact.phase_error``),
+averaged over 4,000 symbols at 40 dB, falls below zero at 21.15 degrees and
+crosses upward at 22.95 degrees. The basin below the point is therefore about
+2 degrees wide, and the error there is loud. With steps of 30 and 24 degrees
+at position 700 the loop left the point after about 150 and 350 symbols,
+before the next pilot block. The scenario therefore steps the carrier by 24
+degrees 176 symbols before the next pilot block, which resolves a rotation of
+one 22.5-degree unit.
 
 In ``top_blind_cycle`` the testbench reads CORRECTION_COUNT and CLASS_COUNT
 of every channel at position 700 of every transmitted frame, in the order in

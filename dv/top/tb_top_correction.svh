@@ -108,11 +108,12 @@ task automatic scenario_slip_turn();
 endtask
 
 // An announced 16-QAM carrier with full decisions whose phase steps late in a payload onto a
-// false lock point. The bit-accurate e3 detector of the full decision, averaged at 40 dB, crosses
-// zero upward at 23.1 degrees with its jump at 21.1, so the basin below the point is 2 degrees
-// wide and the loop, loud there, leaves it within a few hundred symbols. The step is therefore
-// 24 degrees at position 1300, with no frequency offset or phase noise, which holds the loop at
-// the point until the next pilot block resolves one 22.5-degree unit.
+// false lock point. The bit-accurate e3 detector of the full decision, averaged at 40 dB, falls
+// below zero at 21.15 degrees and crosses upward at 22.95 (analysis.py, section falselock), so
+// the basin below the point is 2 degrees wide and the loop, loud there, leaves it within a few
+// hundred symbols. The step is therefore 24 degrees at position 1300, with no frequency offset
+// or phase noise, which holds the loop at the point until the next pilot block resolves one
+// 22.5-degree unit.
 task automatic scenario_false_lock();
   tb_carrier carrier;
   int channel;
