@@ -618,7 +618,7 @@ channel's status registers to ``registers.log``.
      - Checks beyond the common ones
    * - ``top_slip``
      - announced QPSK, a quarter turn at position 700 of frame 5
-     - as listed above
+     - as listed above, and CORRECTION_COUNT zero with EVENT bit 6 clear
    * - ``top_slip_16qam``, ``top_slip_64qam``
      - announced 16-QAM (hierarchical, 20 dB) or 64-QAM (nested, 26 dB), a
        quarter turn at position 700 of frame 5

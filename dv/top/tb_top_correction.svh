@@ -47,6 +47,21 @@ task automatic check_slip_counts(input int channel, input int slips, input int s
          ));
 endtask
 
+// A slip must leave CORRECTION_COUNT and EVENT bit 6 alone
+task automatic check_no_correction(input int channel);
+  logic [31:0] correction_count;
+  logic [31:0] events;
+  read_register(correction_address(channel), correction_count);
+  read_register(channel_address(channel, EVENT_OFFSET), events);
+  if (correction_count !== 32'h0 || (events & EVENT_CORRECTION) != 0)
+    fail($sformatf(
+         "channel %0d: CORRECTION_COUNT %08x and EVENT %08x show a correction for a slip",
+         channel,
+         correction_count,
+         events
+         ));
+endtask
+
 // Expect a masked-in correction to raise the interrupt, and its clear to drop it
 task automatic check_correction_interrupt(input int channel);
   logic [31:0] value;

@@ -145,6 +145,7 @@ task automatic scenario_slip();
   if (lock_count[15:0] !== 16'd1)
     fail($sformatf(
          "channel %0d: LOCK_COUNT counts %0d slips for one forced", channel, lock_count[15:0]));
+  check_no_correction(channel);
 endtask
 
 // Fill rates of n slow carriers
