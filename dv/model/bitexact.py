@@ -587,6 +587,8 @@ class FrameState:
         self.sum_q = 0
         self.rotation = 0
         self.slip = 0
+        self.octant_symmetry = False
+        self.octant_unit = False
         self.window = [0] * 35
         self.freq_previous = (0, 0)
         self.freq_sum = (0, 0)
@@ -660,9 +662,11 @@ def frame_sector(sum_i, sum_q):
     return 31 - s8
 
 
-def rotation_step(sum_i, sum_q, mode):
+def rotation_step(sum_i, sum_q, mode, octant_unit=None):
     """Step in 22.5-degree units at the mode's resolution and its value in
-    report units, rounded to the nearest unit with a tie away from zero."""
+    report units, rounded to the nearest unit with a tie away from zero. The
+    report unit is 45 degrees with octant_unit and 90 degrees without, and
+    follows the mode when it is not given."""
     r32 = (frame_sector(sum_i, sum_q) - 4) % 32
     if mode == MODE_8PSK:
         step = 2 * (((r32 + 2) >> 2) % 8)
@@ -670,7 +674,9 @@ def rotation_step(sum_i, sum_q, mode):
         step = ((r32 + 1) >> 1) % 16
     else:
         step = 4 * (((r32 + 4) >> 3) % 4)
-    unit_log2 = 1 if mode in (MODE_8PSK, MODE_BLIND) else 2
+    if octant_unit is None:
+        octant_unit = mode in (MODE_8PSK, MODE_BLIND)
+    unit_log2 = 1 if octant_unit else 2
     negative = int(step >= 9)
     report = ((step + (1 << (unit_log2 - 1)) - negative) >> unit_log2) % (1 << (4 - unit_log2))
     return step, report
@@ -685,10 +691,15 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
                  constellation=CONST_QPSK):
     """Pilot sum, quadrant resolution, slip and false-lock correction of a
     locked frame pass. The constellation is the one the pass carries in its
-    class flag. Returns a phase step write (step, apply_count) or None, the
-    slip flag and the correction flag."""
+    class flag. The frame start keeps the symmetry and report unit of its own
+    configuration, so the block is classified with the configuration that the
+    previous frame was demapped with. Returns a phase step write
+    (step, apply_count) or None, the slip flag and the correction flag."""
     if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
         return None, False, False
+    if position == 0:
+        state.octant_symmetry = constellation == CONST_8PSK
+        state.octant_unit = config.mode in (MODE_8PSK, MODE_BLIND)
     if position < PILOT_RESOLVE_LENGTH:
         term = strip_pilot(rotated_i >> 6, rotated_q >> 6, PILOT_QUADRANTS[position], 10)
         if position == 0:
@@ -699,13 +710,14 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         return None, False, False
 
     # Resolve the rotation at position 32
-    step, report = rotation_step(state.sum_i, state.sum_q, config.mode)
+    step, report = rotation_step(state.sum_i, state.sum_q, config.mode, state.octant_unit)
     state.rotation = report
     slip = False
     correction = False
     blocks_needed = (1 << config.freq_blocks_log2) + 1
+    symmetry = symmetry_step(CONST_8PSK if state.octant_symmetry else CONST_QPSK)
     if state.blocks > blocks_needed and step != 0:
-        if step % symmetry_step(constellation) == 0:
+        if step % symmetry == 0:
             slip = True
         else:
             correction = True

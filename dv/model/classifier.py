@@ -10,8 +10,11 @@ APPLY_POSITION = STORE_POSITION + 1
 ERROR_LIMIT = 31
 HANDICAP = 64
 
-# Ceiling on the log2 square sum of a winner, 8 fractional bits
+# Ceiling on the log2 square sum of a winner, and on that of the 8PSK
+# candidate whatever won, 8 fractional bits
 CEILINGS = (3840, 3584, 3584, 3136)
+LEVEL_CANDIDATE = 1
+LEVEL_CEILING = 3712
 
 # Map the announced modes to their constellations
 MODE_BLIND = 0
@@ -93,7 +96,9 @@ def window_sums(symbols_i, symbols_q):
 
 def log_score(value):
     """log2 of a positive integer with 8 fractional bits, from its leading
-    one and the six bits below it."""
+    one and the six bits below it, and 0 for 0."""
+    if value == 0:
+        return 0
     lead = value.bit_length() - 1
     mantissa = ((value << 6) >> lead) & 63
     return 256 * lead + LOG_TABLE[mantissa]
@@ -129,12 +134,18 @@ def below_ceiling(candidate, squares):
     return log_score(int(squares[candidate])) <= CEILINGS[candidate]
 
 
+def level_kept(squares):
+    """The 8PSK candidate's log2 square sum is at or under the level
+    ceiling, so the window is not far weaker than the gain's target."""
+    return log_score(int(squares[LEVEL_CANDIDATE])) <= LEVEL_CEILING
+
+
 def confirmed_verdict(sums, squares):
     """Winner of one window: the best candidate when it lies at or under its
-    ceiling, else None. A best candidate above its ceiling is not replaced by
-    the runner-up."""
+    ceiling and the window passes the level ceiling, else None. A best
+    candidate that fails is not replaced by the runner-up."""
     best = verdict(sums, squares)
-    if best is None or not below_ceiling(best, squares):
+    if best is None or not below_ceiling(best, squares) or not level_kept(squares):
         return None
     return best
 

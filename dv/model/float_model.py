@@ -554,8 +554,10 @@ CLASS_OFFSET_DEG = 6.0
 CLASS_WINDOW = 128
 CLASS_MARGIN = 0.25
 
-# Ceiling on the winner's mean squared e3 error, signal units squared
-CLASS_CEILINGS = (2.0 ** -2, 2.0 ** -3, 2.0 ** -3, 2.0 ** -4.75)
+# Ceilings on the winner's mean squared e3 error and on that of the 8PSK
+# candidate, signal units squared, equal to the integer tests on the square sum
+CLASS_CEILINGS = (33280 / 2 ** 17, 16640 / 2 ** 17, 16640 / 2 ** 17, 4928 / 2 ** 17)
+CLASS_LEVEL_CEILING = 23296 / 2 ** 17
 
 
 def classifier_sums(window):
@@ -575,7 +577,8 @@ def classify(sums, squares, margin=CLASS_MARGIN, ceilings=None):
     """Index of the winning candidate, or -1 when no score is positive. The
     largest log2 score less the margin per order step wins, the lower order on
     a tie. With ceilings, a winner whose mean squared error over the window
-    lies above its ceiling gives -1 as well."""
+    reaches its ceiling, or a window whose 8PSK error reaches the level
+    ceiling, gives -1 as well."""
     best = -1
     best_rank = None
     for index in range(len(sums)):
@@ -585,6 +588,7 @@ def classify(sums, squares, margin=CLASS_MARGIN, ceilings=None):
         if best_rank is None or rank > best_rank:
             best = index
             best_rank = rank
-    if ceilings is not None and best >= 0 and squares[best] / CLASS_WINDOW > ceilings[best]:
+    if ceilings is not None and best >= 0 and (squares[best] / CLASS_WINDOW >= ceilings[best]
+                                               or squares[1] / CLASS_WINDOW >= CLASS_LEVEL_CEILING):
         return -1
     return best

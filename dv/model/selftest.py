@@ -897,22 +897,35 @@ def test_class_track():
 
 # Ceiling on the winner's square sum
 CEILING_EDGES = ((33279, 33280), (16639, 16640), (16639, 16640), (4927, 4928))
+LEVEL_EDGE = (23295, 23296)
 
 
 def test_classifier_ceiling():
     # Each candidate wins on both sides of its ceiling, and only the lower side confirms it
+    check(cl.log_score(LEVEL_EDGE[0]) <= cl.LEVEL_CEILING < cl.log_score(LEVEL_EDGE[1]),
+          f"L({LEVEL_EDGE[0]}) and L({LEVEL_EDGE[1]}) against {cl.LEVEL_CEILING}")
+    check(cl.log_score(0) == 0, "L(0) is not 0")
     for candidate, (below, above) in enumerate(CEILING_EDGES):
         check(cl.log_score(below) <= cl.CEILINGS[candidate] < cl.log_score(above),
               f"candidate {candidate}: L({below}) and L({above}) against {cl.CEILINGS[candidate]}")
-        for square, confirmed in ((below, True), (above, False)):
-            sums = [-100] * cl.CANDIDATES
-            squares = [60000] * cl.CANDIDATES
-            sums[candidate] = 3000
-            squares[candidate] = square
-            check(cl.verdict(sums, squares) == candidate, f"candidate {candidate} lost its score")
-            got = cl.confirmed_verdict(sums, squares)
-            check(got == (candidate if confirmed else None),
-                  f"candidate {candidate} with Q {square}: verdict {got}")
+        levels = (None,) if candidate == cl.LEVEL_CANDIDATE else LEVEL_EDGE
+        for square, confirmed in ((below, True), (above, False), (65536, False)):
+            for level in levels:
+                sums = [-100] * cl.CANDIDATES
+                squares = [60000] * cl.CANDIDATES
+                sums[candidate] = 3000
+                squares[candidate] = square
+                if level is not None:
+                    squares[cl.LEVEL_CANDIDATE] = level
+                kept = confirmed and level != LEVEL_EDGE[1]
+                check(cl.verdict(sums, squares) == candidate, f"candidate {candidate} lost its score")
+                got = cl.confirmed_verdict(sums, squares)
+                check(got == (candidate if kept else None),
+                      f"candidate {candidate} with Q {square} and 8PSK Q {level}: verdict {got}")
+
+    # An 8PSK square sum of zero passes the level ceiling
+    check(cl.confirmed_verdict([3000, -1, -1, -1], [1000, 0, 100, 100]) == 0,
+          "a zero 8PSK square sum failed the level ceiling")
 
     # A tie won by the lower order above its ceiling ends ambiguous, the higher is not taken
     sums = [-1, 83, 64, -1]
@@ -1041,6 +1054,8 @@ def test_slip_correction():
             config.freq_blocks_log2 = 0
             state = bx.FrameState()
             state.blocks = blocks
+            state.octant_symmetry = constellation == bx.CONST_8PSK
+            state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
             state.sum_i, state.sum_q = pilot_sum(turn)
             write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
                                                       config, hold, constellation)
@@ -1053,8 +1068,30 @@ def test_slip_correction():
             check((write is None) == (hold == 1 or outcome == "none"),
                   f"{label}, hold {hold}: step write {write}")
             checked += 1
+
+    # A commit within the pilot block resolves with the new mode and classifies with the old one
+    for before, after, constellation, outcome, rotation in (
+            (bx.MODE_8PSK, bx.MODE_16QAM, bx.CONST_8PSK, "slip", 1),
+            (bx.MODE_16QAM, bx.MODE_8PSK, bx.CONST_16QAM, "correction", 1)):
+        state = bx.FrameState()
+        state.blocks = 3
+        first = bx.Config()
+        first.mode = before
+        first.freq_blocks_log2 = 0
+        bx.frame_pilots(state, 0, 100, 0, 0, first, 0, constellation)
+        state.sum_i, state.sum_q = pilot_sum(45.0)
+        second = bx.Config()
+        second.mode = after
+        second.freq_blocks_log2 = 0
+        _, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 132, 0, 0, second, 0,
+                                              bx.CONST_QPSK)
+        reported = "slip" if slip else "correction" if correction else "none"
+        check(reported == outcome and state.rotation == rotation,
+              f"commit from mode {before} to {after}: {reported}, rotation {state.rotation}")
+        checked += 1
     return (f"{checked} resolutions and pilot blocks: slips on the symmetry grid, corrections off "
-            "it, neither in acquisition, no step under loop hold")
+            "it, neither in acquisition, no step under loop hold, a commit in the block "
+            "classified with the frame start's symmetry and unit")
 
 
 # Frequency handoff at the first pilot 35 with blocks at least B
