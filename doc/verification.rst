@@ -555,8 +555,8 @@ or three cycles before the write cycle, and the bit is then left out.
 
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
-ceiling on the winner's square sum (Constellation classifier, Ceiling). With
-the ceiling the model calls the low frame ambiguous at all three seeds.
+ceilings on the square sums (Constellation classifier, Ceiling). With the
+ceilings the model calls the low frame ambiguous at all three seeds.
 ``top_blind_ambiguous_turned`` reaches the ambiguous verdict by the turn
 instead, which the frame sync unit test uses too.
 
@@ -693,11 +693,11 @@ failing its no-slip check.
 The model's output of the three ``top_blind_ambiguous`` seeds, checked the
 same way, calls every low frame ambiguous and keeps 16-QAM. At seed 96 the
 frame after the low one is called QPSK and no further frame is missed, so the
-scenario is expected to pass. At seed 95 the frame after the low one is called
-16-QAM but has 140 payload label errors at positions 36 to 370, while the
-gain control recovers from the noise, so the limit on a frame called right is
-expected to fail it. At seed 97 the channel loses frame lock and slips after
-the low frame, and four frames match nothing.
+scenario is expected to pass. At seed 95 the frame after the low one is
+ambiguous as well and keeps 16-QAM, but it has 140 payload label errors at
+positions 36 to 370 while the gain, halved by the noise, recovers. The limit
+on a frame called right is expected to fail it. At seed 97 the channel loses
+frame lock and slips after the low frame, and four frames match nothing.
 
 Classifier unit test
 --------------------
