@@ -669,35 +669,61 @@ called wrong, matched no transmitted frame, or raised CLASS_COUNT[31:16]
 between the reads of frames f - 2 and f - 1. More than one correction at one
 pilot block fails.
 
-Before the design has the ceiling and the correction, these cases were run in
-the simulator against the present design (``make build/top/<case>/result``).
-Every read of CORRECTION_COUNT is answered with SLVERR, EVENT_MASK keeps six
-bits, and the runs whose model output depends on the new rules differ from it,
-so each new case and every scenario that writes ``registers.log`` fails until
-the design follows. The model's own output was checked against the transmitted
-symbols of each new case, by an ad hoc comparison of ``expected.log`` with the
-symbol log of a run with ``+symbols``. With it, ``top_false_lock`` has 136
-payload label errors in the stepped frame, one correction and a clean frame
-after it, and the slip cases give one slip of the expected units, no
-correction and every other frame clean.
+The cases were run in the simulator against the design with the classifier
+ceilings and the false-lock correction (``make build/top/<case>/result``).
+Every run was bit-exact against the model, with the registers read once idle
+equal to ``status.log``:
 
-In ``top_blind_cycle`` the present design reports one slip on channel 1 and
-two on channel 7. The model turns the step of -22.5 degrees on channel 1,
-after a frame called wrong, into a correction, and the step of -112.5 degrees
-at block 3 of channel 7, after an ambiguous frame, into a correction as well.
-The step of -90 degrees at block 4 of channel 7 stays a slip. It follows a
-QPSK frame at 10 dB that was itself ambiguous, and the channel had no winner
-yet, so QPSK's symmetry applies. The scenario is therefore expected to keep
-failing its no-slip check.
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
 
-The model's output of the three ``top_blind_ambiguous`` seeds, checked the
-same way, calls every low frame ambiguous and keeps 16-QAM. At seed 96 the
-frame after the low one is called QPSK and no further frame is missed, so the
-scenario is expected to pass. At seed 95 the frame after the low one is
-ambiguous as well and keeps 16-QAM, but it has 140 payload label errors at
-positions 36 to 370 while the gain, halved by the noise, recovers. The limit
-on a frame called right is expected to fail it. At seed 97 the channel loses
-frame lock and slips after the low frame, and four frames match nothing.
+   * - Runs
+     - Scenario checks
+   * - ``top_false_lock``, ``top_slip``, ``top_slip_16qam``,
+       ``top_slip_64qam``, ``top_slip_8psk``, ``top_slip_8psk_eighth``,
+       ``top_blind_ambiguous_s2``
+     - pass
+   * - ``top_blind_ambiguous``
+     - fail, the frame after the low one has 140 payload label errors
+   * - ``top_blind_ambiguous_s3``
+     - fail, frame lock lost after the low frame, four frames unmatched
+   * - ``top_blind_cycle``
+     - fail, 96.67 % identified and both corrections allowed, but one slip
+       on channel 7
+
+The scenarios whose outcome the new rules can change were run the same way
+and passed: the 16-QAM and 64-QAM cases at their first seed and at seeds 2
+and 3, ``top_switch_qam``, ``top_switch_64qam``, the three ``top_mix``
+seeds, ``top_skip_pilot``, ``top_hangup``, ``top_slip_together``,
+``top_cut_together``, ``top_status_collide``, ``top_reset_sweep``, every
+other blind scenario with ``blind_isolation``, the first isolation pair with
+``isolation``, the three commit scenarios, ``top_scurve_hier16_high``,
+``top_scurve_nested64_high`` and ``top_qpsk``. The other scenarios were not
+run against it. Against the design without the new rules, every read of
+CORRECTION_COUNT is answered with SLVERR and ID reads map version 1, so
+every scenario fails there.
+
+The model's output was also checked against the transmitted symbols of each
+new case before the design was run, by an ad hoc comparison of
+``expected.log`` with the symbol log of a run with ``+symbols``, and it gave
+the verdicts that the design then gave.
+
+Without the correction, ``top_blind_cycle`` reported one slip on channel 1
+and two on channel 7. With it, the step of -22.5 degrees on channel 1, after
+a frame called wrong, and the step of -112.5 degrees at block 3 of channel 7,
+after an ambiguous frame, are corrections. The step of -90 degrees at block 4
+of channel 7 stays a slip. It follows a QPSK frame at 10 dB that was itself
+ambiguous, and the channel had no winner yet, so QPSK's symmetry applies and
+the scenario fails its no-slip check.
+
+All three ``top_blind_ambiguous`` seeds call the low frame ambiguous and keep
+16-QAM. At seed 96 the frame after the low one is called QPSK and no further
+frame is missed. At seed 95 the frame after the low one is ambiguous as well
+and keeps 16-QAM, but it has 140 payload label errors at positions 36 to 370
+while the gain, halved by the noise, recovers, and the limit on a frame
+called right fails the scenario. At seed 97 the channel loses frame lock and
+slips after the low frame, and four frames match nothing.
 
 Classifier unit test
 --------------------
