@@ -582,11 +582,9 @@ scenario checks passed:
      - pass
    * - ``top_commit_acquire``, ``top_commit_lose``, ``top_restart_commit``
      - pass
-   * - ``top_blind_ambiguous``
-     - fail, the low frame is called 8PSK with a change event
-   * - ``top_blind_cycle``
-     - fail, 96.67 % identified, but one slip on channel 1 and two on
-       channel 7 after frames called wrong
+   * - ``top_blind_ambiguous``, ``top_blind_cycle``
+     - fail, see `Slips and false-lock corrections`_ for the runs with the
+       classifier ceilings and the false-lock correction
 
 The model now has the revised loss rule (three loud ticks), and the lock
 detector in this branch does not. The runs whose blind or locked channels
