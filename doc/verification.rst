@@ -690,17 +690,18 @@ equal to ``status.log``:
      - fail, 96.67 % identified and both corrections allowed, but one slip
        on channel 7
 
-The scenarios whose outcome the new rules can change were run the same way
-and passed: the 16-QAM and 64-QAM cases at their first seed and at seeds 2
-and 3, ``top_switch_qam``, ``top_switch_64qam``, the three ``top_mix``
-seeds, ``top_skip_pilot``, ``top_hangup``, ``top_slip_together``,
-``top_cut_together``, ``top_status_collide``, ``top_reset_sweep``, every
-other blind scenario with ``blind_isolation``, the first isolation pair with
+The scenarios whose outcome the new rules can change, and a few others, were
+run the same way and passed: the 16-QAM and 64-QAM cases at their first seed
+and at seeds 2 and 3, ``top_switch_qam``, ``top_switch_64qam``, the three
+``top_mix`` seeds, ``top_skip_pilot``, ``top_hangup``, ``top_slip_together``,
+``top_cut_together``, ``top_status_collide``, ``top_reset_sweep``, every other
+blind scenario with ``blind_isolation``, the first isolation pair with
 ``isolation``, the three commit scenarios, ``top_scurve_hier16_high``,
-``top_scurve_nested64_high`` and ``top_qpsk``. The other scenarios were not
-run against it. Against the design without the new rules, every read of
-CORRECTION_COUNT is answered with SLVERR and ID reads map version 1, so
-every scenario fails there.
+``top_scurve_nested64_high``, ``top_scurve_16qam_high``, ``top_qpsk``,
+``top_8psk``, ``top_switch_qam_s2``, ``top_backpressure`` and the three
+``top_reset`` seeds. The other scenarios were not run against it. Against the
+design without the new rules, every read of CORRECTION_COUNT is answered with
+SLVERR and ID reads map version 1, so every scenario fails there.
 
 The model's output was also checked against the transmitted symbols of each
 new case before the design was run, by an ad hoc comparison of
