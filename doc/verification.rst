@@ -703,6 +703,15 @@ blind scenario with ``blind_isolation``, the first isolation pair with
 design without the new rules, every read of CORRECTION_COUNT is answered with
 SLVERR and ID reads map version 1, so every scenario fails there.
 
+The ten runs of the first table were repeated on the Verilator build
+(``make build/top-verilator/<case>/result``) with the same verdicts, every
+one bit-exact. So were ``top_16qam``, ``top_64qam``, ``top_switch_qam``,
+``top_switch_64qam``, ``top_mix``, ``top_reset_sweep``,
+``top_slip_together``, ``top_status_collide``, ``top_blind_switch_64qam``,
+``top_blind_8psk``, ``top_blind_freq_blocks``,
+``top_blind_ambiguous_turned`` and the blind isolation pair with
+``blind_isolation``, which all passed.
+
 The model's output was also checked against the transmitted symbols of each
 new case before the design was run, by an ad hoc comparison of
 ``expected.log`` with the symbol log of a run with ``+symbols``, and it gave
