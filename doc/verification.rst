@@ -268,8 +268,9 @@ Scenarios
        pilot block with a frame miss limit of one, so the 64 updates fall in
        consecutive cycles
      - one slip or one frame lock loss on every announced channel, and
-       STATUS, SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, EVENT, SNR, FREQ and
-       GAIN of every channel equal to the model once idle
+       STATUS, SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT, EVENT, EVENT_MASK,
+       SNR, FREQ, GAIN and CORRECTION_COUNT of every channel equal to the
+       model once idle
    * - ``top_status_collide``
      - as ``top_slip_together`` with four slips a frame apart: reads of
        LOCK_COUNT and EVENT back to back across the first landing, W1C
@@ -509,11 +510,11 @@ matched frames gives. The first locked frame is skipped, because it carries
 the frequency handoff and is not classified.
 
 Each blind scenario also writes ``registers.log``, and the comparison checks
-STATUS, CLASS_COUNT, SNR and FREQ of every blind channel bit for bit against
-``status.log``, and EVENT bits 4 and 5 where the model can tell them. A W1C
-write of EVENT close to a verdict's report can clear the bit or leave it, as
-the interface gives for a report two or three cycles before the write cycle,
-and the bit is then left out.
+STATUS, CLASS_COUNT, SNR, FREQ, LOCK_COUNT, EVENT_MASK and CORRECTION_COUNT of
+every blind channel bit for bit against ``status.log``, and the EVENT bits
+where the model can tell them. A W1C write of EVENT close to a verdict's
+report can clear the bit or leave it, as the interface gives for a report two
+or three cycles before the write cycle, and the bit is then left out.
 
 .. list-table::
    :header-rows: 1
@@ -552,10 +553,13 @@ and the bit is then left out.
        Es/N0
      - the confusion matrix and the identification rate over all checked
        frames, which must reach the 96.40 % of the parameter chapter's worst
-       point, every constellation checked at least once, no slip
-   * - ``top_blind_ambiguous``
+       point, every constellation checked at least once, no slip, and a
+       false-lock correction only at the pilot block after a frame called
+       wrong or ambiguous (see `Slips and false-lock corrections`_)
+   * - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``,
+       ``top_blind_ambiguous_s3``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
-       payload at -5 dB
+       payload at -5 dB, at seeds 95, 96 and 97
      - EVENT bit 5 raised and CLASS_COUNT changed during frame 4, EVENT bit 4
        clear, STATUS reporting 16-QAM in frame 4, at most the low frame and
        the one after it called wrong
@@ -572,12 +576,12 @@ and the bit is then left out.
      - channel 9's beats identical in both runs (``blind_isolation``), every
        checked frame called right
 
-The low frame of ``top_blind_ambiguous`` is noise at -5 dB, and nothing in
-the classifier rule makes every sum of such a window negative. In the run at
-seed 95 the 8PSK candidate wins, in the model as in the design, so the
-scenario stands in the known failures. ``top_blind_ambiguous_turned`` reaches
-the ambiguous verdict by the turn instead, which the frame sync unit test uses
-too.
+The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
+often has a candidate with a positive sum, so the verdict depends on the
+ceilings on the square sums (Constellation classifier, Ceiling). With the
+ceilings the model calls the low frame ambiguous at all three seeds.
+``top_blind_ambiguous_turned`` reaches the ambiguous verdict by the turn
+instead, which the frame sync unit test uses too.
 
 Results on the design
 ~~~~~~~~~~~~~~~~~~~~~
@@ -601,11 +605,9 @@ scenario checks passed:
      - pass
    * - ``top_commit_acquire``, ``top_commit_lose``, ``top_restart_commit``
      - pass
-   * - ``top_blind_ambiguous``
-     - fail, the low frame is called 8PSK with a change event
-   * - ``top_blind_cycle``
-     - fail, 96.67 % identified, but one slip on channel 1 and two on
-       channel 7 after frames called wrong
+   * - ``top_blind_ambiguous``, ``top_blind_cycle``
+     - fail, see `Slips and false-lock corrections`_ for the runs with the
+       classifier ceilings and the false-lock correction
 
 The model now has the revised loss rule (three loud ticks), and the lock
 detector in this branch does not. The runs whose blind or locked channels
@@ -614,6 +616,145 @@ first loss on, while their scenario checks give the same verdicts as above.
 The known failures list them with the first differing symbol. The same
 scenarios run on the Verilator build (``build/top-verilator/<case>/result``)
 gave the same verdicts and the same first differing symbols.
+
+Slips and false-lock corrections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frame sync splits every step that it resolves after acquisition into a
+slip, when the step is a multiple of the symmetry angle of the pass's
+constellation, and a false-lock correction otherwise (Frame sync, Slips and
+corrections). The scenarios of ``dv/top/tb_top_correction.svh`` turn the
+carrier of one announced channel (channel 6, 100 Msample/s) by a set angle at
+one transmitted symbol. The plant's carrier takes the angle as
+``slip_angle``, a quarter turn unless the scenario sets it. Each scenario
+reads LOCK_COUNT, CORRECTION_COUNT and EVENT once idle and writes the
+channel's status registers to ``registers.log``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Scenario
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_slip``
+     - announced QPSK, a quarter turn at position 700 of frame 5
+     - as listed above, and CORRECTION_COUNT zero with EVENT bit 6 clear
+   * - ``top_slip_16qam``, ``top_slip_64qam``
+     - announced 16-QAM (hierarchical, 20 dB) or 64-QAM (nested, 26 dB), a
+       quarter turn at position 700 of frame 5
+     - one slip of one 90-degree unit on the next frame-start beat,
+       LOCK_COUNT[15:0] one, CORRECTION_COUNT zero, EVENT bit 3 set and bit 6
+       clear, every frame but the turned one clean
+   * - ``top_slip_8psk``
+     - announced 8PSK at 18 dB, a quarter turn
+     - as above with a slip of two 45-degree units
+   * - ``top_slip_8psk_eighth``
+     - announced 8PSK at 18 dB, a turn of -45 degrees
+     - as above with a slip of seven 45-degree units
+   * - ``top_false_lock``
+     - announced 16-QAM with full decisions at 40 dB, no frequency offset or
+       phase noise, a step of 24 degrees at position 1300 of frame 5
+     - at least 100 payload label errors in the stepped frame, the next
+       frame clean, no slip on the output, LOCK_COUNT[15:0] zero,
+       CORRECTION_COUNT one, EVENT bit 6 set and bit 3 clear, the interrupt
+       raised through EVENT_MASK bit 6 and dropped by the W1C clear
+
+``top_slip_together`` covers the quarter turn on QPSK, 8PSK and hierarchical
+16-QAM at 25 dB. It checks LOCK_COUNT and EVENT of the announced channels
+itself, and the comparison checks CORRECTION_COUNT of every channel against
+the model.
+
+The false lock point of ``top_false_lock`` was taken from the model's
+S-curves, which ``python3 analysis.py --section falselock`` prints from
+``dv/model`` (about 10 seconds). The noiseless e3 S-curve of the full 16-QAM
+decision in the floating-point model falls below zero at its jump at 20.78
+degrees and crosses zero upward again at 23.18 degrees, which is a stable
+point of the loop. The noisy curve of ``float_model.s_curve``, which
+``scurve.py`` uses, keeps that crossing at 35 and 40 dB (23.15 degrees) and
+loses it at 32 dB. The bit-accurate detector (``bitexact.phase_error``),
+averaged over 4,000 symbols at 40 dB, falls below zero at 21.15 degrees and
+crosses upward at 22.95 degrees. The basin below the point is therefore about
+2 degrees wide, and the error there is loud. With steps of 30 and 24 degrees
+at position 700 the loop left the point after about 150 and 350 symbols,
+before the next pilot block. The scenario therefore steps the carrier by 24
+degrees 176 symbols before the next pilot block, which resolves a rotation of
+one 22.5-degree unit.
+
+In ``top_blind_cycle`` the testbench reads CORRECTION_COUNT and CLASS_COUNT
+of every channel at position 700 of every transmitted frame, in the order in
+which the channels reach it, and fails a read that lands after position
+1400. A rise of CORRECTION_COUNT between the reads of frames f - 1 and f
+belongs to the pilot block of frame f. It is allowed when frame f - 1 was
+called wrong, matched no transmitted frame, or raised CLASS_COUNT[31:16]
+between the reads of frames f - 2 and f - 1. More than one correction at one
+pilot block fails.
+
+The cases were run in the simulator against the design with the classifier
+ceilings and the false-lock correction (``make build/top/<case>/result``).
+Every run was bit-exact against the model, with the registers read once idle
+equal to ``status.log``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Runs
+     - Scenario checks
+   * - ``top_false_lock``, ``top_slip``, ``top_slip_16qam``,
+       ``top_slip_64qam``, ``top_slip_8psk``, ``top_slip_8psk_eighth``,
+       ``top_blind_ambiguous_s2``
+     - pass
+   * - ``top_blind_ambiguous``
+     - fail, the frame after the low one has 140 payload label errors
+   * - ``top_blind_ambiguous_s3``
+     - fail, frame lock lost after the low frame, four frames unmatched
+   * - ``top_blind_cycle``
+     - fail, 96.67 % identified and both corrections allowed, but one slip
+       on channel 7
+
+The scenarios whose outcome the new rules can change, and a few others, were
+run the same way and passed: the 16-QAM and 64-QAM cases at their first seed
+and at seeds 2 and 3, ``top_switch_qam``, ``top_switch_64qam``, the three
+``top_mix`` seeds, ``top_skip_pilot``, ``top_hangup``, ``top_slip_together``,
+``top_cut_together``, ``top_status_collide``, ``top_reset_sweep``, every other
+blind scenario with ``blind_isolation``, the first isolation pair with
+``isolation``, the three commit scenarios, ``top_scurve_hier16_high``,
+``top_scurve_nested64_high``, ``top_scurve_16qam_high``, ``top_qpsk``,
+``top_8psk``, ``top_switch_qam_s2``, ``top_backpressure`` and the three
+``top_reset`` seeds. The other scenarios were not run against it. Against the
+design without the new rules, every read of CORRECTION_COUNT is answered with
+SLVERR and ID reads map version 1, so every scenario fails there.
+
+The ten runs of the first table were repeated on the Verilator build
+(``make build/top-verilator/<case>/result``) with the same verdicts, every
+one bit-exact. So were ``top_16qam``, ``top_64qam``, ``top_switch_qam``,
+``top_switch_64qam``, ``top_mix``, ``top_reset_sweep``,
+``top_slip_together``, ``top_status_collide``, ``top_blind_switch_64qam``,
+``top_blind_8psk``, ``top_blind_freq_blocks``,
+``top_blind_ambiguous_turned`` and the blind isolation pair with
+``blind_isolation``, which all passed.
+
+The model's output was also checked against the transmitted symbols of each
+new case before the design was run, by an ad hoc comparison of
+``expected.log`` with the symbol log of a run with ``+symbols``, and it gave
+the verdicts that the design then gave.
+
+Without the correction, ``top_blind_cycle`` reported one slip on channel 1
+and two on channel 7. With it, the step of -22.5 degrees on channel 1, after
+a frame called wrong, and the step of -112.5 degrees at block 3 of channel 7,
+after an ambiguous frame, are corrections. The step of -90 degrees at block 4
+of channel 7 stays a slip. It follows a QPSK frame at 10 dB that was itself
+ambiguous, and the channel had no winner yet, so QPSK's symmetry applies and
+the scenario fails its no-slip check.
+
+All three ``top_blind_ambiguous`` seeds call the low frame ambiguous and keep
+16-QAM. At seed 96 the frame after the low one is called QPSK and no further
+frame is missed. At seed 95 the frame after the low one is ambiguous as well
+and keeps 16-QAM, but it has 140 payload label errors at positions 36 to 370
+while the gain, halved by the noise, recovers, and the limit on a frame
+called right fails the scenario. At seed 97 the channel loses frame lock and
+slips after the low frame, and four frames match nothing.
 
 Classifier unit test
 --------------------

@@ -895,6 +895,205 @@ def test_class_track():
             "announced constellation known")
 
 
+# Ceiling on the winner's square sum
+CEILING_EDGES = ((33279, 33280), (16639, 16640), (16639, 16640), (4927, 4928))
+LEVEL_EDGE = (23295, 23296)
+
+
+def test_classifier_ceiling():
+    # Each candidate wins on both sides of its ceiling, and only the lower side confirms it
+    check(cl.log_score(LEVEL_EDGE[0]) <= cl.LEVEL_CEILING < cl.log_score(LEVEL_EDGE[1]),
+          f"L({LEVEL_EDGE[0]}) and L({LEVEL_EDGE[1]}) against {cl.LEVEL_CEILING}")
+    check(cl.log_score(0) == 0, "L(0) is not 0")
+    for candidate, (below, above) in enumerate(CEILING_EDGES):
+        check(cl.log_score(below) <= cl.CEILINGS[candidate] < cl.log_score(above),
+              f"candidate {candidate}: L({below}) and L({above}) against {cl.CEILINGS[candidate]}")
+        levels = (None,) if candidate == cl.LEVEL_CANDIDATE else LEVEL_EDGE
+        for square, confirmed in ((below, True), (above, False), (65536, False)):
+            for level in levels:
+                sums = [-100] * cl.CANDIDATES
+                squares = [60000] * cl.CANDIDATES
+                sums[candidate] = 3000
+                squares[candidate] = square
+                if level is not None:
+                    squares[cl.LEVEL_CANDIDATE] = level
+                kept = confirmed and level != LEVEL_EDGE[1]
+                check(cl.verdict(sums, squares) == candidate, f"candidate {candidate} lost its score")
+                got = cl.confirmed_verdict(sums, squares)
+                check(got == (candidate if kept else None),
+                      f"candidate {candidate} with Q {square} and 8PSK Q {level}: verdict {got}")
+
+    # An 8PSK square sum of zero passes the level ceiling
+    check(cl.confirmed_verdict([3000, -1, -1, -1], [1000, 0, 100, 100]) == 0,
+          "a zero 8PSK square sum failed the level ceiling")
+
+    # A tie won by the lower order above its ceiling ends ambiguous, the higher is not taken
+    sums = [-1, 83, 64, -1]
+    squares = [100, 2 * 3000, 3000, 100]
+    ranks = cl.ranks(sums, squares)
+    check(ranks[1] == ranks[2] and cl.verdict(sums, squares) == 1, f"no tie won by 8PSK: {ranks}")
+    check(cl.below_ceiling(1, squares) and cl.confirmed_verdict(sums, squares) == 1,
+          "8PSK under its ceiling not confirmed")
+    sums = [-1, 140, 108, -1]
+    squares = [100, 20000, 10000, 100]
+    ranks = cl.ranks(sums, squares)
+    check(ranks[1] == ranks[2] and cl.verdict(sums, squares) == 1, f"no scaled tie: {ranks}")
+    check(not cl.below_ceiling(1, squares) and cl.below_ceiling(2, squares),
+          f"ceilings of the scaled tie: L {cl.log_score(squares[1])} and {cl.log_score(squares[2])}")
+    check(cl.confirmed_verdict(sums, squares) is None, "the runner-up replaced a winner above its ceiling")
+
+    # A window above its ceiling gives an ambiguous event that keeps the stored constellation
+    track = cl.ClassTrack()
+    track.constellation = 2
+    track.known = True
+    track.armed = True
+    frame = FakeFrame()
+    frame.handed_off = True
+    source = fm.NoiseSource(4100)
+    for _ in range(20):
+        noise = source.complex_noise(cl.WINDOW, 1.0)
+        w_i = np.clip(np.round(noise.real * 4096), -32768, 32767).astype(np.int64)
+        w_q = np.clip(np.round(noise.imag * 4096), -32768, 32767).astype(np.int64)
+        sums, squares = cl.window_sums(w_i, w_q)
+        best = cl.verdict(sums, squares)
+        if best is not None and not cl.below_ceiling(best, squares):
+            break
+    check(best is not None and not cl.below_ceiling(best, squares),
+          "no noise window of seed 4100 has a best candidate above its ceiling")
+    events = []
+    for position in range(cl.FIRST_POSITION, cl.APPLY_POSITION + 1):
+        k = position - cl.FIRST_POSITION
+        value = (int(w_i[k]), int(w_q[k])) if k < cl.WINDOW else (0, 0)
+        event = cl.frame_pass(track, frame, class_flags(True, position), cl.MODE_BLIND, *value)
+        if event is not None:
+            events.append(event)
+    check(len(events) == 1 and events[0]["ambiguous"] and not events[0]["change"]
+          and events[0]["constellation"] == 2, f"noise window event {events}")
+    check(track.constellation == 2 and track.known, "an ambiguous verdict changed the class fields")
+
+    # Noise alone at unit power and at the power of a -5 dB payload under a clean gain
+    shares = []
+    for power, seed in ((1.0, 4100), (1.0 + 10 ** 0.5, 4101)):
+        source = fm.NoiseSource(seed)
+        noise = source.complex_noise(200 * cl.WINDOW, power).reshape(200, cl.WINDOW)
+        w_i = np.clip(np.round(noise.real * 4096), -32768, 32767).astype(np.int64)
+        w_q = np.clip(np.round(noise.imag * 4096), -32768, 32767).astype(np.int64)
+        sums, squares = cl.window_sums(w_i, w_q)
+        verdicts = [cl.confirmed_verdict(sums[:, f], squares[:, f]) for f in range(200)]
+        shares.append(sum(v is None for v in verdicts) / 200)
+        for f, verdict in enumerate(verdicts):
+            if verdict is not None:
+                check(cl.below_ceiling(verdict, squares[:, f]), "a confirmed winner above its ceiling")
+    return (f"both sides of every ceiling, a tie above the ceiling ends ambiguous, a noise window "
+            f"keeps 16-QAM, noise ambiguous in {100 * shares[0]:.1f} % and {100 * shares[1]:.1f} % "
+            f"of 200 windows")
+
+
+# Slip and false-lock correction at the pilot block
+def resolved_step(residual_deg, resolution_deg):
+    """Step in 22.5-degree units that undoes a residual rotation, from the
+    nearest multiple of the resolution, written in real arithmetic."""
+    steps = round(residual_deg / resolution_deg)
+    return int(steps * resolution_deg / 22.5) % 16
+
+
+def report_units(step, unit_deg):
+    """A step in 22.5-degree units rounded to the nearest report unit, a tie
+    away from zero, taken as a signed value in -7..8."""
+    signed = step - 16 if step > 8 else step
+    units = abs(signed) * 22.5 / unit_deg
+    rounded = int(units + 0.5)
+    return (rounded if signed >= 0 else -rounded) % int(360 / unit_deg)
+
+
+def pilot_sum(residual_deg):
+    angle = np.deg2rad(residual_deg + 45.0)
+    return int(round(4000 * np.cos(angle))), int(round(4000 * np.sin(angle)))
+
+
+def test_slip_correction():
+    modes = {bx.MODE_QPSK: (90.0, 90.0), bx.MODE_8PSK: (45.0, 45.0), bx.MODE_16QAM: (22.5, 90.0),
+             bx.MODE_64QAM: (22.5, 90.0), bx.MODE_BLIND: (22.5, 45.0), 6: (90.0, 90.0)}
+    checked = 0
+
+    # Resolution and report units in the middle of every sector
+    for mode, (resolution, unit) in modes.items():
+        for sector in range(32):
+            residual = sector * 11.25 + 5.625
+            step, report = bx.rotation_step(*pilot_sum(residual), mode)
+            want = resolved_step(residual, resolution)
+            check(step == want, f"mode {mode} at {residual} degrees: step {step}, {want} expected")
+            check(report == report_units(step, unit),
+                  f"mode {mode} step {step}: report {report}, {report_units(step, unit)} expected")
+            checked += 1
+
+    # Slip or correction against the symmetry of the pass's constellation
+    cases = (
+        (bx.MODE_QPSK, bx.CONST_QPSK, 90.0, "slip", 1),
+        (bx.MODE_16QAM, bx.CONST_16QAM, 90.0, "slip", 1),
+        (bx.MODE_64QAM, bx.CONST_64QAM, -90.0, "slip", 3),
+        (bx.MODE_8PSK, bx.CONST_8PSK, 90.0, "slip", 2),
+        (bx.MODE_8PSK, bx.CONST_8PSK, -45.0, "slip", 7),
+        (bx.MODE_BLIND, bx.CONST_QPSK, 90.0, "slip", 2),
+        (bx.MODE_BLIND, bx.CONST_8PSK, 45.0, "slip", 1),
+        (bx.MODE_BLIND, bx.CONST_16QAM, 180.0, "slip", 4),
+        (bx.MODE_16QAM, bx.CONST_16QAM, 22.5, "correction", 0),
+        (bx.MODE_16QAM, bx.CONST_16QAM, 45.0, "correction", 0),
+        (bx.MODE_64QAM, bx.CONST_64QAM, -22.5, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_QPSK, 45.0, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_QPSK, 22.5, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_8PSK, 22.5, "correction", 0),
+        (bx.MODE_BLIND, bx.CONST_64QAM, -45.0, "correction", 0),
+        (bx.MODE_QPSK, bx.CONST_QPSK, 22.5, "none", 0),
+        (bx.MODE_8PSK, bx.CONST_8PSK, 22.5, "none", 0),
+    )
+    for mode, constellation, turn, outcome, slip_field in cases:
+        for blocks, hold in ((3, 0), (3, 1), (2, 0)):
+            config = bx.Config()
+            config.mode = mode
+            config.freq_blocks_log2 = 0
+            state = bx.FrameState()
+            state.blocks = blocks
+            state.octant_symmetry = constellation == bx.CONST_8PSK
+            state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
+            state.sum_i, state.sum_q = pilot_sum(turn)
+            write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
+                                                      config, hold, constellation)
+            reported = "slip" if slip else "correction" if correction else "none"
+            expected = outcome if blocks > 2 else "none"
+            label = f"mode {mode}, constellation {constellation}, {turn} degrees, block {blocks}"
+            check(reported == expected, f"{label}, hold {hold}: {reported}, {expected} expected")
+            check(state.slip == (slip_field if expected == "slip" else 0),
+                  f"{label}: slip field {state.slip}")
+            check((write is None) == (hold == 1 or outcome == "none"),
+                  f"{label}, hold {hold}: step write {write}")
+            checked += 1
+
+    # A commit within the pilot block resolves with the new mode and classifies with the old one
+    for before, after, constellation, outcome, rotation in (
+            (bx.MODE_8PSK, bx.MODE_16QAM, bx.CONST_8PSK, "slip", 1),
+            (bx.MODE_16QAM, bx.MODE_8PSK, bx.CONST_16QAM, "correction", 1)):
+        state = bx.FrameState()
+        state.blocks = 3
+        first = bx.Config()
+        first.mode = before
+        first.freq_blocks_log2 = 0
+        bx.frame_pilots(state, 0, 100, 0, 0, first, 0, constellation)
+        state.sum_i, state.sum_q = pilot_sum(45.0)
+        second = bx.Config()
+        second.mode = after
+        second.freq_blocks_log2 = 0
+        _, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 132, 0, 0, second, 0,
+                                              bx.CONST_QPSK)
+        reported = "slip" if slip else "correction" if correction else "none"
+        check(reported == outcome and state.rotation == rotation,
+              f"commit from mode {before} to {after}: {reported}, rotation {state.rotation}")
+        checked += 1
+    return (f"{checked} resolutions and pilot blocks: slips on the symmetry grid, corrections off "
+            "it, neither in acquisition, no step under loop hold, a commit in the block "
+            "classified with the frame start's symmetry and unit")
+
+
 # Frequency handoff at the first pilot 35 with blocks at least B
 def handoff_block(log2_change, change_block, hold_blocks, frames=10):
     state = bx.FrameState()
@@ -1104,7 +1303,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
-         test_commit_copies]
+         test_commit_copies, test_classifier_ceiling, test_slip_correction]
 
 
 def main():

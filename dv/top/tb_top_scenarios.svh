@@ -38,7 +38,7 @@ task automatic check_interrupt(input int channel);
   if (value !== 32'h1 << (channel % 32))
     fail($sformatf("IRQ_CHANNEL reads %08x, only channel %0d has an event", value, channel));
   if (dmd_host_irq !== 1'b1) fail("interrupt is low with a masked-in event and IRQ_ENABLE set");
-  write_register(channel_address(channel, EVENT_OFFSET), 32'h3F);
+  write_register(channel_address(channel, EVENT_OFFSET), 32'h7F);
   wait_cycles(4);
   if (dmd_host_irq !== 1'b0) fail("interrupt is still high after every event was cleared");
   read_register(IRQ_STATUS_ADDRESS, value);
@@ -145,6 +145,7 @@ task automatic scenario_slip();
   if (lock_count[15:0] !== 16'd1)
     fail($sformatf(
          "channel %0d: LOCK_COUNT counts %0d slips for one forced", channel, lock_count[15:0]));
+  check_no_correction(channel);
 endtask
 
 // Fill rates of n slow carriers
@@ -934,12 +935,15 @@ endtask
 `include "tb_top_commit.svh"
 `include "tb_top_blind.svh"
 `include "tb_top_status.svh"
+`include "tb_top_correction.svh"
 
 task automatic run_scenario();
   case (test_name)
     "single": scenario_single();
     "mix": scenario_mix();
     "slip": scenario_slip();
+    "slip_turn": scenario_slip_turn();
+    "false_lock": scenario_false_lock();
     "throughput": scenario_throughput();
     "fast": scenario_fast();
     "backpressure": scenario_backpressure();

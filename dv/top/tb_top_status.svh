@@ -2,7 +2,7 @@
 
 localparam logic [31:0] EVENT_FRAME_LOST = 32'h02;
 localparam logic [31:0] EVENT_SLIP = 32'h08;
-localparam logic [31:0] EVENT_ALL = 32'h3F;
+localparam logic [31:0] EVENT_ALL = 32'h7F;
 
 // Symbols before the first frame start, the same on every channel
 localparam int TOGETHER_LEAD_SYMBOLS = 200;
@@ -43,6 +43,11 @@ task automatic log_status_registers(input int file, input int channel);
     $fdisplay(file, "%04x %s %0d %08x", channel_address(channel, offsets[i]), names[i], channel,
               value);
   end
+  read_register(channel_address(channel, EVENT_MASK_OFFSET), value);
+  $fdisplay(file, "%04x EVENT_MASK %0d %08x", channel_address(channel, EVENT_MASK_OFFSET), channel,
+            value);
+  read_register(correction_address(channel), value);
+  $fdisplay(file, "%04x CORRECTION_COUNT %0d %08x", correction_address(channel), channel, value);
 endtask
 
 // Read the status registers of every channel once the run is idle
