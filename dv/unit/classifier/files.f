@@ -1,3 +1,4 @@
++incdir+dv/unit/classifier
 rtl/jd_pkg.sv
 rtl/jd_phase_decision.sv
 rtl/jd_classifier_score.sv

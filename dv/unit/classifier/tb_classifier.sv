@@ -74,6 +74,8 @@ module tb_classifier;
       .class_regs_event_s14    (class_regs_event_s14)
   );
 
+  `include "tb_classifier_coverage.svh"
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -258,6 +260,7 @@ module tb_classifier;
     item.ambiguous = current.ambiguous;
     item.change = current.change;
     winners_seen[current.winner<0?4 : current.winner]++;
+    cover_verdict(current);
     changes_seen += current.change;
     pass = make_pass(channel, $urandom_range(65535) - 32768, $urandom_range(65535) - 32768);
     symbol_index[lane] = 0;

@@ -1,3 +1,4 @@
++incdir+dv/unit/phase
 rtl/jd_pkg.sv
 rtl/jd_cordic_rotate_table_pkg.sv
 rtl/jd_ram_1r1w.sv

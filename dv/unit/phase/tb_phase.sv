@@ -553,6 +553,7 @@ module tb_phase;
       exact  = exact_error(pass, flags, locked);
       lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), lock_code(pass, flags),
                   hierarchical, coasts(pass, flags) || pass.loop_hold, acquired, lost);
+      cover_phase_pass(pass, flags, locked, acquired, lost);
 
       // Expect a zero error where the loop coasts
       if (coasts(pass, flags)) begin
@@ -1124,6 +1125,8 @@ module tb_phase;
             ));
     end
   endtask
+
+  `include "tb_phase_coverage.svh"
 
   initial begin
     cycle = 0;
