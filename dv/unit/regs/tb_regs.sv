@@ -168,6 +168,7 @@ module tb_regs;
   `include "tb_regs_model.svh"
   `include "tb_regs_stimulus.svh"
   `include "tb_regs_tests.svh"
+  `include "tb_regs_coverage.svh"
 
   initial begin
     // Fall at time zero, so that asynchronous resets act before the first clock edge

@@ -427,6 +427,7 @@ function automatic void host_write(input logic [13:0] address, input logic [31:0
   end
   case (offset)
     'h00: begin
+      cover_control_write(channel, data, strobe);
       if (strobe[0]) begin
         if (model_enable[channel] && !data[0]) begin
           model_drain[channel]   = 1;

@@ -57,6 +57,7 @@ endfunction
 
 function automatic void note_offset(input string name, input int offset);
   offsets_seen[$sformatf("%s %0d", name, offset)] = 1;
+  cover_collision(name, offset);
 endfunction
 
 function automatic void require_offsets(input string name, input int low, input int high);
