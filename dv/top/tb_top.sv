@@ -978,6 +978,7 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_coverage.svh"
   `include "tb_top_scenarios.svh"
 
   initial begin
