@@ -185,6 +185,7 @@ package tb_plant_pkg;
     int constellation_sequence[$];
     int random_constellations;
     longint slip_symbols[$];
+    int slip_eighths;
     bit noise_off;
     longint mute_sample;
     longint mute_length;
@@ -243,6 +244,7 @@ package tb_plant_pkg;
       samples_made = 0;
       phase_noise = 0.0;
       slips_applied = 0;
+      slip_eighths = 2;
       clipped = 0;
       symbol_log = 0;
       sample_log = 0;
@@ -452,7 +454,8 @@ package tb_plant_pkg;
       end
 
       // Rotate by the carrier phase
-      phase = initial_phase + 2.0 * PI * freq_offset * t + phase_noise + real'(slips_applied) * PI / 2.0;
+      phase = initial_phase + 2.0 * PI * freq_offset * t + phase_noise
+          + real'(slips_applied * slip_eighths) * PI / 4.0;
       last_phase = phase;
       out_re = sum_re * $cos(phase) - sum_im * $sin(phase);
       out_im = sum_re * $sin(phase) + sum_im * $cos(phase);

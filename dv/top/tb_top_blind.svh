@@ -323,6 +323,9 @@ task automatic scenario_blind_freq_blocks();
 endtask
 
 // Blind channels cycling through every constellation at its operating Es/N0
+// Detectors e1, e2, e4 and e5
+localparam int OTHER_DETECTORS[4] = '{0, 1, 3, 4};
+
 task automatic scenario_blind_cycle();
   tb_carrier carrier;
   int count;
@@ -334,8 +337,13 @@ task automatic scenario_blind_cycle();
   for (int c = 0; c < count; c++) begin
     carrier = make_carrier(c, 400.0 / real'(count), CONST_QPSK);
     for (int k = 1; k < 4; k++) carrier.constellation_sequence.push_back(k);
-    foreach (BLIND_OPERATING_ESN0[k]) carrier.esn0_sequence.push_back(BLIND_OPERATING_ESN0[k]);
-    start_blind_channel(c, 0);
+    foreach (BLIND_OPERATING_ESN0[k])
+      carrier.esn0_sequence.push_back(BLIND_OPERATING_ESN0[k] + plusarg_real("esn0_offset", 0.0));
+
+    // Give the channels the detectors other than e3 in turn when asked
+    if (plusarg_int("other_detectors", 0) != 0)
+      start_channel_word(c, (blind_mode_word(0) & ~32'h70) | (32'(OTHER_DETECTORS[c%4]) << 4));
+    else start_blind_channel(c, 0);
     skip_frames[c]  = plusarg_int("skip", 1);
     frame_report[c] = 1;
     channels.push_back(c);

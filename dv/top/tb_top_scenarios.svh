@@ -117,34 +117,49 @@ endtask
 task automatic scenario_slip();
   tb_carrier carrier;
   int channel;
+  int channels;
+  int eighths;
+  int expected;
   longint slip_symbol;
   logic [31:0] lock_count;
-  channel = 6;
-  carrier = make_carrier(channel, 100.0, CONST_QPSK);
-  slip_symbol = symbol_at(carrier, plusarg_int("slip_frame", 5), 700);
-  carrier.slip_symbols.push_back(slip_symbol);
-  start_channel(channel, CONST_QPSK + 1, 0);
-  skip_frames[channel] = ACQUISITION_FRAMES;
-  $display("slip: quarter turn forced on channel %0d at transmitted symbol %0d", channel,
-           slip_symbol);
+
+  // Channel k slips by k + 1 times the set step, in eighths of a turn
+  channels = plusarg_int("slip_channels", 1);
+  eighths  = plusarg_int("slip_eighths", 2);
+  for (int k = 0; k < channels; k++) begin
+    channel = 6 + k;
+    carrier = make_carrier(channel, plusarg_real("rate", 100.0), constellation);
+    carrier.slip_eighths = eighths * (k + 1) % 8;
+    slip_symbol = symbol_at(carrier, plusarg_int("slip_frame", 5), 700);
+    carrier.slip_symbols.push_back(slip_symbol);
+    start_channel(channel, constellation + 1, 0);
+    skip_frames[channel] = ACQUISITION_FRAMES;
+    $display("slip: %0d eighths of a turn forced on channel %0d at transmitted symbol %0d",
+             carrier.slip_eighths, channel, slip_symbol);
+  end
   run_source(run_cycles);
   check_counts();
 
   // The slipped frame matches nothing, every other frame must be clean
-  expect_decisions(channel, 2, ser_limit, 1, 0);
-  if (slip_reports[channel] != 1 || slip_steps[channel] != 1) begin
-    fail($sformatf(
-         "channel %0d: %0d slip reports of %0d quarter turns for one forced quarter turn",
-         channel,
-         slip_reports[channel],
-         slip_steps[channel]
-         ));
+  for (int k = 0; k < channels; k++) begin
+    channel  = 6 + k;
+    expected = (eighths * (k + 1) % 8) / (constellation == CONST_8PSK ? 1 : 2);
+    expect_decisions(channel, 2, ser_limit, 1, 0);
+    if (slip_reports[channel] != 1 || slip_steps[channel] != expected) begin
+      fail($sformatf(
+           "channel %0d: %0d slip reports of %0d report units for one forced slip of %0d",
+           channel,
+           slip_reports[channel],
+           slip_steps[channel],
+           expected
+           ));
+    end
+    read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
+    $display("slip: LOCK_COUNT of channel %0d reads %08x", channel, lock_count);
+    if (lock_count[15:0] !== 16'd1)
+      fail($sformatf(
+           "channel %0d: LOCK_COUNT counts %0d slips for one forced", channel, lock_count[15:0]));
   end
-  read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
-  $display("slip: LOCK_COUNT of channel %0d reads %08x", channel, lock_count);
-  if (lock_count[15:0] !== 16'd1)
-    fail($sformatf(
-         "channel %0d: LOCK_COUNT counts %0d slips for one forced", channel, lock_count[15:0]));
 endtask
 
 // Fill rates of n slow carriers
@@ -223,6 +238,9 @@ task automatic scenario_fast();
   expect_decisions(0, plusarg_int("frames", 2), ser_limit, 0, 0);
 endtask
 
+// Sink ready levels in per mille of a backpressure sweep
+localparam int READY_STEPS[4] = '{900, 650, 400, 250};
+
 // Random backpressure on both streams and random host delays
 task automatic scenario_backpressure();
   tb_carrier carrier;
@@ -234,7 +252,16 @@ task automatic scenario_backpressure();
     carrier = make_carrier(8 * c + 1, 40.0, c % 4);
     start_channel(8 * c + 1, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
   end
-  run_source(run_cycles);
+
+  // Step the sink through lighter and heavier backpressure in equal parts of the run when asked
+  if (plusarg_int("ready_sweep", 0) != 0) begin
+    foreach (READY_STEPS[k]) begin
+      u_decoder.ready_per_mille = READY_STEPS[k];
+      run_source(run_cycles / $size(READY_STEPS));
+    end
+  end else begin
+    run_source(run_cycles);
+  end
   $display("backpressure: %0d input stall cycles, %0d output stall cycles",
            u_channelizer.stall_cycles, u_decoder.stall_cycles);
   if (u_decoder.stall_cycles == 0) fail("the sink never held the output back");
@@ -541,8 +568,10 @@ task automatic commit_switch(input int channel, input int from, input int target
 endtask
 
 // Check every matched frame of a channel around its switch
-task automatic check_switch(input int channel, input int switch_frame, input int target);
+task automatic check_switch(input int channel, input int switch_frame, input int target,
+                           input int back_frame, input int original);
   int frames_before;
+  int expected;
   int frames_after;
   longint frame;
   logic [31:0] lock_count;
@@ -552,7 +581,8 @@ task automatic check_switch(input int channel, input int switch_frame, input int
     frame = matched_frames[channel][i];
     if (frame >= switch_frame) begin
       frames_after++;
-      if (matched_constellations[channel][i] != target)
+      expected = back_frame > 0 && frame >= back_frame ? original : target;
+      if (matched_constellations[channel][i] != expected)
         fail($sformatf(
              "channel %0d transmitted frame %0d: the plant sent %s, not %s",
              channel,
@@ -561,7 +591,7 @@ task automatic check_switch(input int channel, input int switch_frame, input int
                  matched_constellations[channel][i]
              ),
              constellation_name(
-                 target
+                 expected
              )
              ));
       if (matched_mismatches[channel][i] != 0)
@@ -571,7 +601,7 @@ task automatic check_switch(input int channel, input int switch_frame, input int
              frame,
              matched_mismatches[channel][i],
              constellation_name(
-                 target
+                 expected
              )
              ));
       if (real'(matched_errors[channel][i]) > ser_limit * real'(PAYLOAD_LENGTH))
@@ -592,7 +622,7 @@ task automatic check_switch(input int channel, input int switch_frame, input int
              matched_mismatches[channel][i]
              ));
     end
-    if (frame != switch_frame && matched_unlocked[channel][i] != 0)
+    if (frame != switch_frame && frame != back_frame && matched_unlocked[channel][i] != 0)
       fail($sformatf(
            "channel %0d transmitted frame %0d: %0d beats without phase lock",
            channel,
@@ -634,6 +664,7 @@ task automatic scenario_switch();
   longint triggers[2];
   int count;
   int switch_frame;
+  int back_frame;
   int first;
   channels[0] = plusarg_int("channel", 3);
   channels[1] = plusarg_int("second_channel", 4);
@@ -646,6 +677,7 @@ task automatic scenario_switch();
   offsets[0] = plusarg_int("frame_offset", 1300);
   offsets[1] = plusarg_int("second_frame_offset", 1000);
   switch_frame = plusarg_int("switch_frame", 5);
+  back_frame = plusarg_int("back_frame", -1);
   count = targets[1] < 0 ? 1 : 2;
   for (int i = 0; i < count; i++) begin
     carrier = make_carrier(channels[i], 100.0, constellation);
@@ -653,7 +685,8 @@ task automatic scenario_switch();
       carrier.constellation_sequence.push_back(constellation);
     end
     for (int f = 0; f < SWITCH_FRAMES_AFTER; f++) begin
-      carrier.constellation_sequence.push_back(targets[i]);
+      carrier.constellation_sequence.push_back(
+          back_frame > 0 && switch_frame + f >= back_frame ? constellation : targets[i]);
     end
     carrier.esn0_db = levels[i];
     carrier.freq_offset = plusarg_real("freq", 0.0);
@@ -679,12 +712,26 @@ task automatic scenario_switch();
     wait_samples(channels[i], triggers[i]);
     commit_switch(channels[i], constellation, targets[i]);
   end
+
+  // Switch back in the same way when asked
+  if (back_frame > 0) begin
+    for (int i = 0; i < count; i++) begin
+      triggers[i] = 2 * symbol_at(u_channelizer.carriers[channels[i]], back_frame - 1, 700);
+    end
+    first = count == 2 && triggers[1] < triggers[0] ? 1 : 0;
+    for (int k = 0; k < count; k++) begin
+      int i;
+      i = k == 0 ? first : 1 - first;
+      wait_samples(channels[i], triggers[i]);
+      commit_switch(channels[i], targets[i], constellation);
+    end
+  end
   while (cycle < run_cycles) @(posedge clk);
   check_counts();
   for (int i = 0; i < count; i++) begin
-    check_channel_status(channels[i], targets[i]);
+    check_channel_status(channels[i], back_frame > 0 ? constellation : targets[i]);
     expect_decisions(channels[i], plusarg_int("frames", 3), ser_limit, 0, 0);
-    check_switch(channels[i], switch_frame, targets[i]);
+    check_switch(channels[i], switch_frame, targets[i], back_frame, constellation);
   end
 endtask
 
@@ -748,6 +795,7 @@ task automatic report_timing_events(input int channel, output int on_pilot, outp
         locked ? "frame locked" : "outside the locked frames", nearest);
     if (!locked) continue;
     locked_events++;
+    cover_timing_step(rhythm_gaps[channel][i], offset);
     if (offset >= -1 && offset <= 2) near_start++;
     if (offset == 0 || offset == 1) begin
       on_pilot++;

@@ -540,6 +540,14 @@ task automatic scenario_reset_sweep();
   present_accesses("offered after the sweep", SWEEP_CYCLES, SWEEP_HOST_OPEN, SWEEP_SAMPLE_OPEN);
   start_reset_channels();
   wait_cycles(run_cycles / 4);
+
+  // Reset once the pipeline has emptied, transfers offered from cycle 0
+  hold_source();
+  wait_cycles(4 * jd_pkg::PASS_LATENCY);
+  apply_reset(length);
+  present_accesses("after a reset when idle", 0, SWEEP_HOST_OPEN, SWEEP_SAMPLE_OPEN);
+  start_reset_channels();
+  wait_cycles(run_cycles / 4);
   check_counts();
   write_status_registers();
 endtask
