@@ -119,7 +119,7 @@ function automatic int cover_register_of(input logic [13:0] address, output int 
   channel = -1;
   if (word >= 14'h2000) return COVER_REG_UNMAPPED;
   if (word >= 14'h1000) begin
-    channel = int'((word - 14'h1000) >> 6);
+    channel = int'(word[11:6]);
     return COVER_REG_CHANNEL + int'(word[5:2]);
   end
   case (word)
