@@ -2,20 +2,30 @@
 # Coverage report of the shipped RTL
 import argparse
 import collections
+import fnmatch
 import re
 import sys
 from pathlib import Path
 
 
-def read_points(path):
+def read_points(path, faults):
     points = []
     with open(path, encoding="latin-1") as data:
-        for raw in data:
-            if not raw.startswith("C '"):
+        for number, raw in enumerate(data, 1):
+            line = raw.rstrip("\n")
+            if line.startswith("# SystemC::Coverage") or not line.strip():
                 continue
-            body, count = raw.rstrip("\n").rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if item)
-            points.append((fields, int(count)))
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            fields = None
+            if match:
+                try:
+                    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+                except ValueError:
+                    fields = None
+            if fields is None or "t" not in fields and "h" not in fields and "f" not in fields:
+                faults.append(f"{path}:{number}: unparsed coverage line")
+                continue
+            points.append((fields, int(match.group(2))))
     return points
 
 
@@ -60,6 +70,62 @@ def read_exclusions(path, shipped):
     return exclusions, faults
 
 
+def read_ignored(path):
+    # Columns: covergroup and cross, bin pattern over the crossed bins, reason
+    ignored = []
+    faults = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        columns = [column.strip() for column in raw.split("\t") if column.strip()]
+        if len(columns) != 3 or columns[0].count(".") != 1:
+            faults.append(f"{path}:{number}: needs covergroup.cross, bin pattern and reason")
+            continue
+        ignored.append({"cross": columns[0], "pattern": columns[1], "reason": columns[2], "used": 0})
+    return ignored, faults
+
+
+def defined_covergroups(folder):
+    names = {}
+    for file in sorted(Path(folder).rglob("*.sv*")):
+        for line in file.read_text(encoding="latin-1").splitlines():
+            match = re.match(r"\s*covergroup\s+(\w+)", line)
+            if match:
+                names[match.group(1)] = str(file)
+    return names
+
+
+def covergroup_bins(points, ignored, faults):
+    # Sum each bin over instances and runs, keyed by covergroup, coverpoint or cross, and bin
+    bins = collections.OrderedDict()
+    for fields, count in points:
+        if fields.get("t") != "covergroup":
+            continue
+        path = fields.get("h", "")
+        parts = path.split(".")
+        if len(parts) < 3:
+            faults.append(f"covergroup point without a group, point and bin: {path}")
+            continue
+        group, point, name = parts[0], parts[1], ".".join(parts[2:])
+        key = (group, point, name)
+        if key not in bins:
+            kind = fields.get("bin_type", "")
+            reason = ""
+            if kind in ("ignore", "illegal"):
+                reason = f"{kind}_bins of the covergroup"
+            elif fields.get("cross") == "1":
+                crossed = fields.get("Cb", "")
+                for entry in ignored:
+                    if entry["cross"] == f"{group}.{point}" and fnmatch.fnmatchcase(crossed, entry["pattern"]):
+                        entry["used"] += 1
+                        kind = "ignore"
+                        reason = entry["reason"]
+                        break
+            bins[key] = {"count": 0, "kind": kind, "reason": reason, "file": fields.get("f", "")}
+        bins[key]["count"] += count
+    return bins
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -70,6 +136,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--ignored", required=True)
+    parser.add_argument("--testbenches", required=True)
     parser.add_argument("merged")
     args = parser.parse_args()
 
@@ -83,7 +151,7 @@ def main():
     shipped = read_list(args.list)
     if not shipped:
         faults.append(f"{args.list} names no source")
-    points = read_points(args.merged)
+    points = read_points(args.merged, faults)
     if not points:
         faults.append(f"{args.merged} holds no coverage point")
     exclusions, exclusion_faults = read_exclusions(args.exclusions, shipped)
@@ -155,9 +223,9 @@ def main():
     if not exclusions:
         say("  none")
 
-    # Cover points of the checkers and testbenches
+    # Cover properties of the checkers
     say()
-    say("Cover points")
+    say("Cover properties of the checkers, reported only")
     hit_total = 0
     point_total = 0
     for file in sorted(cover_hit):
@@ -168,8 +236,47 @@ def main():
         missed = sorted(name for name, seen in names.items() if not seen)
         say(f"  {file:<38} {hit:>3}/{len(names):<3} hit" + (f", missed: {' '.join(missed)}" if missed else ""))
     say(f"  {'Total':<38} {hit_total:>3}/{point_total:<3} hit, {point_total - hit_total} missed")
-    if not point_total:
-        faults.append("no cover point was counted")
+
+    # Covergroup bins of the test plan
+    ignored, ignored_faults = read_ignored(args.ignored)
+    faults += ignored_faults
+    bins = covergroup_bins(points, ignored, faults)
+    for entry in ignored:
+        if not entry["used"]:
+            faults.append(f"{args.ignored}: {entry['cross']} {entry['pattern']} matches no bin")
+    say()
+    say("Covergroup bins (hits summed over every passing run)")
+    groups = collections.OrderedDict()
+    for (group, point, name), value in sorted(bins.items()):
+        groups.setdefault(group, []).append((point, name, value))
+    required_total = 0
+    required_hit = 0
+    for group, entries in groups.items():
+        required = [e for e in entries if not e[2]["kind"]]
+        hit = [e for e in required if e[2]["count"] > 0]
+        required_total += len(required)
+        required_hit += len(hit)
+        say(f"  {group}: {len(hit)} of {len(required)} bins hit")
+        for point, name, value in entries:
+            if value["kind"]:
+                state = "ignored" if value["kind"] == "ignore" else value["kind"]
+                say(f"    {point}.{name:<40} {value['count']:>10}  {state}: {value['reason']}")
+            else:
+                say(f"    {point}.{name:<40} {value['count']:>10}" + ("" if value["count"] else "  MISSED"))
+                if not value["count"]:
+                    faults.append(f"{group}.{point}.{name} is not hit")
+        if not any(e[2]["count"] > 0 for e in entries):
+            faults.append(f"{group} is defined but no passing run samples it")
+        # An ignored cross bin that is hit shows a sampling fault or a case thought impossible
+        for point, name, value in entries:
+            if value["kind"] == "ignore" and value["count"] and value["reason"] != "ignore_bins of the covergroup":
+                faults.append(f"{group}.{point}.{name} is listed as ignored but was hit {value['count']} times")
+    for group, file in defined_covergroups(args.testbenches).items():
+        if group not in groups:
+            faults.append(f"{group} of {file} has no coverage data, so no passing run builds it")
+    say(f"  Total: {required_hit} of {required_total} bins hit, {required_total - required_hit} missed")
+    if not required_total:
+        faults.append("no covergroup bin was counted")
 
     # Judge against the target
     say()
@@ -180,7 +287,7 @@ def main():
     for fault in faults:
         say(f"coverage: {fault}")
     if not faults:
-        say(f"coverage: lines and branches meet the target of {args.target:g}%")
+        say(f"coverage: lines and branches meet the target of {args.target:g}%, every covergroup bin is hit")
     Path(args.report).write_text("\n".join(output) + "\n")
     return 1 if faults else 0
 
