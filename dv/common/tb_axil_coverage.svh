@@ -74,10 +74,7 @@ covergroup cg_host_access;
   }
   cp_direction: coverpoint cover_access_write {bins read = {0}; bins write = {1};}
   cp_response: coverpoint cover_access_response {
-    bins okay = {0};
-    bins slverr = {2};
-    ignore_bins exokay = {1};
-    ignore_bins decerr = {3};
+    bins okay = {0}; bins slverr = {2}; ignore_bins exokay = {1}; ignore_bins decerr = {3};
   }
   x_register_direction: cross cp_register, cp_direction;
   x_response_direction: cross cp_response, cp_direction;
@@ -85,14 +82,11 @@ endgroup
 
 covergroup cg_host_collision;
   cp_write_order: coverpoint cover_write_order iff (cover_access_write) {
-    bins address_first = {0};
-    bins data_first = {1};
-    bins same_cycle = {2};
+    bins address_first = {0}; bins data_first = {1}; bins same_cycle = {2};
   }
   cp_read_write_overlap: coverpoint cover_overlap {bins overlap = {1};}
   cp_config_read_latency: coverpoint cover_read_latency iff (!cover_access_write && cover_read_config) {
-    bins at_three = {3};
-    bins behind_copies = {[4:$]};
+    bins at_three = {3}; bins behind_copies = {[4 : $]};
   }
 endgroup
 
@@ -151,8 +145,8 @@ always @(posedge clk) begin
         && (cover_ar_pending || u_host.arvalid);
     if (cover_overlap) begin
       cover_access_write = 1;
-      cover_write_order = -1;
-      cover_read_config = 0;
+      cover_write_order  = -1;
+      cover_read_config  = 0;
       cover_host_collision.sample();
     end
 
@@ -199,10 +193,10 @@ always @(posedge clk) begin
       cover_aw_edge = cover_edges;
     end
     if (u_host.wvalid && u_host.wready) begin
-      cover_w_held = 1;
-      cover_w_data = u_host.wdata;
+      cover_w_held   = 1;
+      cover_w_data   = u_host.wdata;
       cover_w_strobe = u_host.wstrb;
-      cover_w_edge = cover_edges;
+      cover_w_edge   = cover_edges;
     end
     if (u_host.arvalid && u_host.arready) begin
       cover_ar_pending = 1;

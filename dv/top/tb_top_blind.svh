@@ -338,7 +338,7 @@ task automatic scenario_blind_cycle();
     carrier = make_carrier(c, 400.0 / real'(count), CONST_QPSK);
     for (int k = 1; k < 4; k++) carrier.constellation_sequence.push_back(k);
     foreach (BLIND_OPERATING_ESN0[k])
-      carrier.esn0_sequence.push_back(BLIND_OPERATING_ESN0[k] + plusarg_real("esn0_offset", 0.0));
+    carrier.esn0_sequence.push_back(BLIND_OPERATING_ESN0[k] + plusarg_real("esn0_offset", 0.0));
 
     // Give the channels the detectors other than e3 in turn when asked
     if (plusarg_int("other_detectors", 0) != 0)

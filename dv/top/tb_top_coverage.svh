@@ -61,17 +61,10 @@ bit cover_port_open[4];
 
 covergroup cg_decision;
   cp_constellation: coverpoint cover_constellation {
-    bins qpsk = {0};
-    bins psk8 = {1};
-    bins qam16 = {2};
-    bins qam64 = {3};
+    bins qpsk = {0}; bins psk8 = {1}; bins qam16 = {2}; bins qam64 = {3};
   }
   cp_detector: coverpoint cover_detector {
-    bins e1 = {0};
-    bins e2 = {1};
-    bins e3 = {2};
-    bins e4 = {3};
-    bins e5 = {4};
+    bins e1 = {0}; bins e2 = {1}; bins e3 = {2}; bins e4 = {3}; bins e5 = {4};
   }
   cp_decision_set: coverpoint cover_decision_set {
     bins full = {COVER_SET_FULL};
@@ -79,7 +72,7 @@ covergroup cg_decision;
     bins nested = {COVER_SET_NESTED};
     bins blind = {COVER_SET_BLIND};
   }
-  x_constellation_detector_set: cross cp_constellation, cp_detector, cp_decision_set {
+  x_constellation_detector_set: cross cp_constellation, cp_detector, cp_decision_set{
     ignore_bins hierarchical_other =
         binsof (cp_decision_set.hierarchical) && !binsof (cp_constellation.qam16);
     ignore_bins nested_other = binsof (cp_decision_set.nested) && !binsof (cp_constellation.qam64);
@@ -88,16 +81,10 @@ endgroup
 
 covergroup cg_transition;
   cp_from: coverpoint cover_previous {
-    bins qpsk = {0};
-    bins psk8 = {1};
-    bins qam16 = {2};
-    bins qam64 = {3};
+    bins qpsk = {0}; bins psk8 = {1}; bins qam16 = {2}; bins qam64 = {3};
   }
   cp_to: coverpoint cover_constellation {
-    bins qpsk = {0};
-    bins psk8 = {1};
-    bins qam16 = {2};
-    bins qam64 = {3};
+    bins qpsk = {0}; bins psk8 = {1}; bins qam16 = {2}; bins qam64 = {3};
   }
   cp_kind: coverpoint cover_blind {bins announced = {0}; bins blind = {1};}
   x_from_to_kind: cross cp_from, cp_to, cp_kind;
@@ -153,10 +140,7 @@ endgroup
 covergroup cg_timing_event;
   cp_gap: coverpoint cover_timing_gap {bins stuff = {1}; bins skip = {3};}
   cp_position: coverpoint cover_timing_position {
-    bins first_pilot = {0};
-    bins pilot = {1};
-    bins first_payload = {2};
-    bins payload = {3};
+    bins first_pilot = {0}; bins pilot = {1}; bins first_payload = {2}; bins payload = {3};
   }
   x_gap_position: cross cp_gap, cp_position;
 endgroup
@@ -209,9 +193,9 @@ function automatic void cover_output_beat(input int channel, input logic [8:0] u
   frame_lock = user[5];
   mode = cover_active_mode[channel];
   if (frame_start) begin
-    cover_start_locked[channel] = frame_lock;
+    cover_start_locked[channel]   = frame_lock;
     cover_start_tracking[channel] = cover_last_phase_lock[channel] && phase_lock;
-    cover_payload_next[channel] = frame_lock;
+    cover_payload_next[channel]   = frame_lock;
     if (user[8:6] != 3'd0) begin
       cover_slip_size = int'(user[8:6]) * (mode[2:0] == 3'd0 || mode[2:0] == 3'd2 ? 45 : 90);
       cover_slip.sample();
@@ -258,7 +242,9 @@ function automatic void cover_reset_channels();
   end
 endfunction
 
-initial cover_reset_channels();
+initial begin
+  cover_reset_channels();
+end
 
 // Sample the streams and the ports after each reset
 always @(posedge clk) begin
@@ -307,8 +293,7 @@ always @(posedge clk) begin
       cover_input.sample();
     end
     if (dmd_dec_tvalid) cover_traffic_edge = cover_edges;
-    if (dmd_dec_tvalid && dec_dmd_tready)
-      cover_output_beat(int'(dmd_dec_tdest), dmd_dec_tuser);
+    if (dmd_dec_tvalid && dec_dmd_tready) cover_output_beat(int'(dmd_dec_tdest), dmd_dec_tuser);
 
     // Output stall and input idle shares over windows
     cover_window_cycles++;

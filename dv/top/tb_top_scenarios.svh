@@ -569,7 +569,7 @@ endtask
 
 // Check every matched frame of a channel around its switch
 task automatic check_switch(input int channel, input int switch_frame, input int target,
-                           input int back_frame, input int original);
+                            input int back_frame, input int original);
   int frames_before;
   int expected;
   int frames_after;

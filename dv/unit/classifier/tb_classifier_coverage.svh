@@ -10,11 +10,7 @@ int cover_outcome;
 
 covergroup cg_class_verdict;
   cp_winner: coverpoint cover_winner {
-    bins qpsk = {0};
-    bins psk8 = {1};
-    bins qam16 = {2};
-    bins qam64 = {3};
-    bins none = {-1};
+    bins qpsk = {0}; bins psk8 = {1}; bins qam16 = {2}; bins qam64 = {3}; bins none = {-1};
   }
   cp_outcome: coverpoint cover_outcome {
     bins first_winner = {COVER_OUTCOME_FIRST};
@@ -22,7 +18,7 @@ covergroup cg_class_verdict;
     bins change = {COVER_OUTCOME_CHANGE};
     bins ambiguous = {COVER_OUTCOME_AMBIGUOUS};
   }
-  x_winner_outcome: cross cp_winner, cp_outcome {
+  x_winner_outcome: cross cp_winner, cp_outcome{
     ignore_bins winner_ambiguous = binsof (cp_outcome.ambiguous) && !binsof (cp_winner.none);
     ignore_bins none_decided = binsof (cp_winner.none) && !binsof (cp_outcome.ambiguous);
   }

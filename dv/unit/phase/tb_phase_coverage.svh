@@ -16,11 +16,7 @@ bit cover_acquired;
 
 covergroup cg_phase_decision;
   cp_detector: coverpoint cover_detector {
-    bins e1 = {0};
-    bins e2 = {1};
-    bins e3 = {2};
-    bins e4 = {3};
-    bins e5 = {4};
+    bins e1 = {0}; bins e2 = {1}; bins e3 = {2}; bins e4 = {3}; bins e5 = {4};
   }
   cp_rule: coverpoint cover_rule {
     bins full = {COVER_RULE_FULL};
@@ -31,10 +27,7 @@ covergroup cg_phase_decision;
     bins blind_unclassified = {COVER_RULE_BLIND};
   }
   cp_decision: coverpoint cover_decision {
-    bins qpsk = {1};
-    bins psk8 = {2};
-    bins qam16 = {3};
-    bins qam64 = {4};
+    bins qpsk = {1}; bins psk8 = {2}; bins qam16 = {3}; bins qam64 = {4};
   }
   x_detector_rule: cross cp_detector, cp_rule;
   x_decision_rule: cross cp_decision, cp_rule;
@@ -43,10 +36,7 @@ endgroup
 covergroup cg_phase_lock;
   cp_event: coverpoint cover_acquired {bins lost = {0}; bins acquired = {1};}
   cp_thresholds: coverpoint cover_thresholds {
-    bins qpsk = {1};
-    bins psk8 = {2};
-    bins qam16 = {3};
-    bins qam64 = {4};
+    bins qpsk = {1}; bins psk8 = {2}; bins qam16 = {3}; bins qam64 = {4};
   }
   x_event_thresholds: cross cp_event, cp_thresholds;
 endgroup
@@ -69,7 +59,7 @@ function automatic void cover_phase_pass(input rotated_pass_t pass, input frame_
   else cover_rule = COVER_RULE_FULL;
   cover_phase_decision.sample();
   if (acquired || lost) begin
-    cover_acquired = acquired;
+    cover_acquired   = acquired;
     cover_thresholds = lock_code(pass, flags);
     cover_phase_lock.sample();
   end

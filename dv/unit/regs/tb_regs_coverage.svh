@@ -54,10 +54,7 @@ covergroup cg_regs_collision;
     bins at_plus_9 = {9};
   }
   cp_event_clear_against_raise: coverpoint cover_collision_offset iff (cover_collision_kind == 3) {
-    bins at_minus_2 = {-2};
-    bins at_minus_1 = {-1};
-    bins at_zero = {0};
-    bins at_plus_1 = {1};
+    bins at_minus_2 = {-2}; bins at_minus_1 = {-1}; bins at_zero = {0}; bins at_plus_1 = {1};
   }
   cp_read_against_update: coverpoint cover_collision_offset iff (cover_collision_kind == 4) {
     bins at_minus_2 = {-2};
@@ -77,9 +74,7 @@ covergroup cg_regs_collision;
     bins at_plus_3 = {3};
   }
   cp_second_mirror_clear: coverpoint cover_collision_offset iff (cover_collision_kind == 6) {
-    bins at_zero = {0};
-    bins at_plus_1 = {1};
-    bins at_plus_2 = {2};
+    bins at_zero = {0}; bins at_plus_1 = {1}; bins at_plus_2 = {2};
   }
   cp_loop_hold_against_update: coverpoint cover_collision_offset iff (cover_collision_kind == 7) {
     bins at_minus_2 = {-2};
@@ -89,9 +84,7 @@ covergroup cg_regs_collision;
     bins at_plus_2 = {2};
   }
   cp_second_loop_hold: coverpoint cover_collision_offset iff (cover_collision_kind == 8) {
-    bins at_plus_1 = {1};
-    bins at_plus_2 = {2};
-    bins at_plus_3 = {3};
+    bins at_plus_1 = {1}; bins at_plus_2 = {2}; bins at_plus_3 = {3};
   }
 endgroup
 
@@ -197,8 +190,12 @@ always @(negedge clk) begin
             cover_regs_event.sample();
           end
         end
-        counts = '{model_row[c].slips, model_row[c].lock_losses, model_row[c].class_changes,
-                   model_row[c].ambiguous_frames};
+        counts = '{
+            model_row[c].slips,
+            model_row[c].lock_losses,
+            model_row[c].class_changes,
+            model_row[c].ambiguous_frames
+        };
         for (int k = 0; k < 4; k++) begin
           if (counts[k] == 16'hFFFF && cover_last_count[c][k] == 16'hFFFF
               && raised_last_edge[c][k == 0 ? EVENT_SLIP : k == 1 ? EVENT_FRAME_LOCK_LOST
