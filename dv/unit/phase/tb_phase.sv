@@ -870,12 +870,47 @@ module tb_phase;
                  0, -1);
     end
 
+    $display("tb_phase: lock under hierarchical decisions with every detector, and its loss");
+    lock_and_lose();
+
     $display("tb_phase: drain and non-strobe passes give no error");
     for (int count = 0; count < 1000; count++) begin
       drive_open(1, int'($urandom_range(4)), 1'b0, 0.5, -0.5, '0, 1'($urandom), 1'b1, 1'b0, 0, -1);
       drive_open(1, int'($urandom_range(4)), 1'b0, 0.5, -0.5, '0, 1'b0, 1'($urandom), 1'b0, 0, -1);
     end
     drain_open();
+  endtask
+
+  // Lock every channel on clean symbols, then give the odd channels random words so they lose
+  // it. Even channels lock 16-QAM with e1, e2, e4 and e5 under full decisions and then go on
+  // with the hierarchical bit set, which keeps full decisions while locked. Odd channels take
+  // QPSK, 8PSK and 16-QAM with e3.
+  task automatic lock_and_lose();
+    int detectors[4] = '{0, 1, 3, 4};
+    point_t points[3][$];
+    point_t point;
+    int channel;
+    int mode;
+    bit later;
+    real symbol_i;
+    real symbol_q;
+    for (int index = 0; index < 3; index++) constellation(index, points[index]);
+    for (int count = 0; count < 64 * 1300; count++) begin
+      channel = int'((cycle + 1) % NUM_CHANNELS);
+      mode = channel % 2 == 0 ? 2 : (channel / 2) % 3;
+      later = count >= 64 * 900;
+      point = points[mode][$urandom_range(points[mode].size()-1)];
+      symbol_i = point.i;
+      symbol_q = point.q;
+      if (channel % 2 == 1 && later) begin
+        symbol_i = real'($urandom_range(4800)) / 2000.0 - 1.2;
+        symbol_q = real'($urandom_range(4800)) / 2000.0 - 1.2;
+      end
+      if (channel % 2 == 0)
+        drive_open(3, detectors[(channel/2)%4], later, symbol_i, symbol_q, '0, 1'b1, 1'b0, 1'b0, 0,
+                   -1);
+      else drive_open(mode + 1, 2, 1'b0, symbol_i, symbol_q, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+    end
   endtask
 
   // Start a blind frame, classified three times in four with a verdict that has a winner seven
