@@ -895,16 +895,16 @@ module tb_phase;
     real symbol_i;
     real symbol_q;
     for (int index = 0; index < 3; index++) constellation(index, points[index]);
-    for (int count = 0; count < 64 * 1300; count++) begin
+    for (int count = 0; count < 64 * 2000; count++) begin
       channel = int'((cycle + 1) % NUM_CHANNELS);
       mode = channel % 2 == 0 ? 2 : (channel / 2) % 3;
-      later = count >= 64 * 900;
+      later = count >= 64 * 1500;
       point = points[mode][$urandom_range(points[mode].size()-1)];
       symbol_i = point.i;
       symbol_q = point.q;
       if (channel % 2 == 1 && later) begin
-        symbol_i = real'($urandom_range(4800)) / 2000.0 - 1.2;
-        symbol_q = real'($urandom_range(4800)) / 2000.0 - 1.2;
+        symbol_i = real'($urandom_range(8000)) / 1000.0 - 4.0;
+        symbol_q = real'($urandom_range(8000)) / 1000.0 - 4.0;
       end
       if (channel % 2 == 0)
         drive_open(3, detectors[(channel/2)%4], later, symbol_i, symbol_q, '0, 1'b1, 1'b0, 1'b0, 0,
