@@ -253,6 +253,12 @@ task automatic scenario_backpressure();
     start_channel(8 * c + 1, c % 4 + 1, (c % 4) >= 2 ? 1 : 0);
   end
 
+  // Add a slow carrier on channel 2 when asked
+  if (plusarg_real("extra_rate", 0.0) > 0.0) begin
+    carrier = make_carrier(2, plusarg_real("extra_rate", 0.0), CONST_QPSK);
+    start_channel(2, CONST_QPSK + 1, 0);
+  end
+
   // Step the sink through lighter and heavier backpressure in equal parts of the run when asked
   if (plusarg_int("ready_sweep", 0) != 0) begin
     foreach (READY_STEPS[k]) begin
