@@ -183,6 +183,11 @@ Scenarios
      - a quarter-turn slip in mid payload of the sixth frame
      - one slip of one quarter turn on the next frame start, LOCK_COUNT
        counts one slip, every other frame clean
+   * - ``top_slip_sizes``
+     - seven 8PSK channels at 50 Msample/s, channel 6 + *k* slipping by
+       *k* + 1 eighths of a turn in mid payload of the sixth frame
+     - on each channel as above, with the slip field equal to the size in
+       45-degree units
    * - ``top_throughput``
      - 64 channels at 1.1 to 100 Msample/s summing to 400 Msample/s,
        always-ready sink
@@ -199,6 +204,11 @@ Scenarios
        the cycles it could send, host delays up to 4 cycles
      - every sample and beat counted, the sink stalled the output and the
        full egress held the input back
+   * - ``top_backpressure_sweep``
+     - as ``top_backpressure`` with the sink ready 90 %, 65 %, 40 % and 25 %
+       of cycles in four equal parts of the run (``+ready_sweep``), and a
+       QPSK carrier at 3 Msample/s on channel 2 (``+extra_rate``)
+     - as above
    * - ``top_burst``
      - bursts of 16 back-to-back samples, twice the ingress queue, on one of
        eight carriers
@@ -235,6 +245,15 @@ Scenarios
      - a forced QPSK channel tracking a frequency offset of 0.005, switched
        to 64-QAM with hierarchical decisions in the same way
      - as above
+   * - ``top_switch_back_qpsk``, ``top_switch_back_16qam``,
+       ``top_switch_back_64qam``
+     - two forced channels switched at frame 5 as above and back to their
+       first constellation at frame 7 by a second commit at position 700 of
+       frame 6 (``+back_frame``): QPSK to 8PSK and to 16-QAM, 16-QAM to
+       64-QAM and to 8PSK, 64-QAM to QPSK and to 8PSK, so that the three
+       cases and the two above make every one of the 12 changes
+     - as above, each frame in the constellation sent, phase lock on every
+       beat but in the two frames of the switches
    * - ``top_skip_pilot``
      - four channels at 100 Msample/s (QPSK and 8PSK at +338.9 ppm, 16-QAM
        and QPSK at -338.6 ppm), so the sample grid slides half a symbol a
@@ -280,8 +299,9 @@ Scenarios
        SCURVE_COUNT equal to the model in its read cycle
    * - ``top_reset_sweep``
      - eight channels reset in traffic three times, the second time again in
-       the middle of its initialization sweep, with a write, a read and a
-       sample offered from cycle 0 of the sweep count or from cycle 64
+       the middle of its initialization sweep, then once more with the
+       pipeline empty, with a write, a read and a sample offered from cycle 0
+       of the sweep count or from cycle 64
      - first handshakes in cycle 64 on AW, W and AR and in cycle 65 on the
        sample input, no output valid before cycle 64, CFG, STATUS and
        LOCK_COUNT as the sweep leaves them,
@@ -530,6 +550,13 @@ and the bit is then left out.
      - the confusion matrix and the identification rate over all checked
        frames, which must reach the 96.40 % of the parameter chapter's worst
        point, every constellation checked at least once, no slip
+   * - ``top_blind_detectors``
+     - four blind channels at 100 Msample/s as in ``top_blind_cycle``, with
+       the detectors e1, e2, e4 and e5 (``+other_detectors``)
+     - as in ``top_blind_cycle``
+   * - ``top_blind_detectors_high``
+     - the same with every Es/N0 6 dB higher (``+esn0_offset``)
+     - as in ``top_blind_cycle``
    * - ``top_blind_ambiguous``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
        payload at -5 dB
@@ -633,6 +660,200 @@ Neither scenario has a case file, and neither measurement is part of
 ``make test-top``. Their cases need the loop gain bytes for BL·Ts = 1e-3 from
 the model and a run length of about 110,000 symbols for (b) and 4,000 symbols
 per trial for (c).
+
+Functional coverage
+-------------------
+
+The cover points of this plan are covergroups, collected by ``make coverage``
+as ``dv/coverage/README.rst`` describes. The top-level testbench samples them
+from its own view of the block: the plant's settings, the host's transactions
+at the AXI4-Lite port and the beats at the stream ports. The configuration of
+a channel is the CFG_MODE value that the host last committed. Events inside
+a unit that the ports cannot show are sampled in the unit testbenches of the
+phase detector, the classifier and the register block, from their stimulus
+and their reference models. ``make coverage`` fails when a bin below has no
+hit in a passing run, so a scenario that fails its own checks adds nothing.
+The last column names the runs that hit each bin, and
+``build/coverage/report.txt`` gives every count.
+
+Decisions and constellation changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cg_decision`` is sampled at the first payload beat of every frame under
+frame lock, with the constellation from TUSER. ``cg_transition`` is sampled
+at the same beat when the previous frame was also locked and the channel
+tracked across the boundary, that is, phase lock was set on the last beat
+before the frame start and on the frame start itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_decision``
+     - constellation (QPSK, 8PSK, 16-QAM, 64-QAM) × detector (e1 to e5) ×
+       decision set (full, hierarchical 16-QAM, nested 64-QAM, blind), 50
+       bins. Hierarchical decisions with another constellation than 16-QAM
+       and nested ones with another than 64-QAM are ignored, because a
+       channel with the bit set takes the full decision for QPSK and 8PSK.
+     - full, hierarchical and nested: the ``top_scurve_*`` cases, one
+       detector a channel. Blind with e3: the blind scenarios and
+       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``
+       and ``top_blind_detectors_high`` only, which fail their own checks
+   * - ``cg_transition``
+     - from (4) × to (4) × announced or blind, each while tracking, 32 bins
+     - announced: ``top_switch_qam``, ``top_switch_64qam`` and the three
+       ``top_switch_back_*`` cases, which make all 12 changes, the 4 pairs
+       without a change by every announced scenario. Blind:
+       ``top_blind_switch_64qam``, the blind isolation pair, ``top_mix`` and
+       ``top_blind_freq_blocks``. No passing run makes the blind changes
+       from 8PSK and from 16-QAM to 64-QAM
+   * - ``cg_slip``
+     - slip size 45 to 315 degrees in steps of 45, from TUSER[8:6] in the
+       channel's units (45 degrees for 8PSK and blind channels, 90 for the
+       others)
+     - ``top_slip_sizes``, 90 degrees also ``top_slip`` and
+       ``top_slip_together``
+   * - ``cg_timing_event``
+     - skip or stuff × position of the symbol in its frame: first pilot
+       (positions 0 and 1), other pilots, first payload (36 and 37) and
+       payload, read from the beat spacing as under `Skips and stuffs`_
+     - ``top_skip_pilot``, the only scenario that times the beats. It
+       places no skip or stuff on the first payload symbols
+
+Streams and rates
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_input``
+     - symbol rate of the sample's carrier, from the channelizer's schedule:
+       0.5 to 1, 1 to 2, 2 to 5, 5 to 10, 10 to 25, 25 to 50 and exactly 50
+       Msym/s. Cycles since the same channel's last sample: under 4, 4,
+       5 to 7, 8 or more
+     - ``top_throughput`` (0.5 to 1 and 2 to 50 Msym/s),
+       ``top_backpressure_sweep`` (1 to 2 Msym/s), ``top_burst`` (under 4),
+       ``top_jitter`` (5 to 7), every 100 Msample/s carrier (4)
+   * - ``cg_stream``
+     - share of the cycles with TVALID high at the output that TREADY is
+       low, over windows of 1,024 cycles: none, under 25 %, 25 to 50 %,
+       50 to 75 %, 75 % or more. Share of idle input cycles while the source
+       runs: none, under 10 %, 10 to 50 %, 50 to 99.9 %, all
+     - ``top_backpressure_sweep`` (every stall level), ``top_throughput``
+       (no idle input), the single-channel cases (mostly idle). No scenario
+       holds every carrier back for a whole window while the source runs
+   * - ``cg_reset``
+     - reset phase (idle, in traffic, during the initialization sweep) ×
+       port (AW, W, AR, sample input) with a handshake in the first cycle
+       in which the port opens after the reset
+     - ``top_reset_sweep``, whose four resets are made in traffic, in the
+       sweep and idle. A reset counts as in traffic when a sample was taken
+       or an output beat was valid within 16 cycles before it. The output
+       port carries no beat before a sample has passed, so it has no bin
+
+Host port
+~~~~~~~~~
+
+``dv/common/tb_axil_coverage.svh`` watches the AXI4-Lite handshakes in both
+the top-level and the register testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_host_access``
+     - each of the 25 registers and unmapped addresses × read and write,
+       response OKAY and SLVERR × read and write. EXOKAY and DECERR are
+       ignored, because the block never answers them
+     - ``tb_regs`` (``test_access_types``, ``test_unmapped``), and the
+       register map check of every top-level run
+   * - ``cg_host_collision``
+     - write address before, after and in the same cycle as the write data,
+       a read in progress while a write is, a CFG read answered in
+       h + 3 and one delayed behind configuration copies
+     - ``tb_regs`` with its random host delays and
+       ``test_cfg_read_behind_copies``, ``top_backpressure``
+   * - ``cg_event_read``
+     - each EVENT bit 0 to 6 seen set in a read
+     - ``tb_regs`` (``test_events``), the status and blind scenarios. Bit 6
+       (false-lock correction) is not built yet
+
+Register block
+~~~~~~~~~~~~~~
+
+The register testbench places each collision of the interface chapter at a
+set offset from the internal event it meets, which its model knows, and
+samples the offsets that its tests record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_regs_collision``
+     - write cycle of COMMIT and of a CFG write from 3 cycles before to 3
+       after a copy cycle, CFG reads behind 1 to 9 copies, a W1C write of
+       EVENT from 2 cycles before to 1 after the update that raises the bit,
+       a status read from 2 before to 2 after the update write cycle, the
+       mirror clear from 4 before to 3 after an update read cycle and a
+       second clear 0 to 2 after, LOOP_HOLD written from 2 before to 2 after
+       an update read cycle and a second write 1 to 3 after
+     - ``test_copy_against_cfg_write``, ``test_cfg_read_behind_copies``,
+       ``test_w1c_race``, ``test_status_read_race``,
+       ``test_mirror_clear_race``, ``test_scurve_clear_race``
+   * - ``cg_regs_control``
+     - COMMIT written while pending, RESTART and DRAIN written while busy
+       and in the cycle of their completion
+     - ``test_random_mix``, ``test_engine_copy``, ``test_clear_copy``
+   * - ``cg_regs_event``, ``cg_regs_interrupt``
+     - each event source 0 to 6 raised by an update, and each with its
+       EVENT_MASK bit set while the interrupt is high
+     - ``test_events``. Source 6 (false-lock correction) is not built yet
+   * - ``cg_regs_saturation``
+     - a slip, a frame lock loss, a class change and an ambiguous verdict
+       counted while its 16-bit count reads 0xFFFF, and a discard while
+       DISCARD_COUNT reads 0xFFFFFFFF
+     - ``test_saturation``. No test reaches the 2\ :sup:`32` discards
+
+Phase detector and classifier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_phase_decision``
+     - detector × decision rule (full, hierarchical while acquiring,
+       hierarchical channel locked, pilot, blind window, blind without a
+       verdict), and decision constellation × rule, sampled on every strobe
+       pass of the open-loop detector
+     - ``tb_phase``. A hierarchical channel locked with e1, e2, e4 and e5
+       is reached by its lock and loss block, which locks these channels on
+       noiseless 16-QAM under full decisions and then sets the hierarchical
+       bit
+   * - ``cg_phase_lock``
+     - lock acquired or lost × threshold set (QPSK, 8PSK, 16-QAM, 64-QAM)
+     - ``tb_phase``, the losses of QPSK, 8PSK and 16-QAM by random words in
+       its lock and loss block
+   * - ``cg_class_verdict``
+     - winner (each candidate or none) × outcome (first winner, same as
+       kept, change, ambiguous)
+     - ``tb_classifier``
 
 Reporting a failure
 -------------------
