@@ -520,7 +520,8 @@ step that is not zero is one of these:
 
 * a slip, when it is a multiple of the symmetry angle of the constellation
   that the previous frame was demapped with (90 degrees for QPSK, 16-QAM and
-  64-QAM, 45 degrees for 8PSK). A slip raises EVENT bit 3, increments
+  64-QAM, 45 degrees for 8PSK) and that constellation was identified, as
+  given below for blind channels. A slip raises EVENT bit 3, increments
   LOCK_COUNT[15:0] and is reported on the next frame-start beat in
   TUSER[8:6],
 * a false-lock correction otherwise. It raises EVENT bit 6 and increments
@@ -546,11 +547,17 @@ symmetry or unit. For example, a 45-degree step on a channel committed from
 
 For a blind channel the constellation is the latest classifier winner, which
 STATUS[13:12] shows after each verdict. A blind channel that has had no
-winner since the last restart uses the constellation of the announced mode
-it was committed from, when that commit was made after the last restart.
-Otherwise it uses QPSK, because a restart clears the kept constellation. A
-channel that runs blind from reset or from a restart therefore classifies
-against 90 degrees until its first winner.
+winner since the last reset or restart uses the constellation of the
+announced mode it was committed from, when that commit was made after the
+last reset or restart. A blind channel that has had neither a winner nor an
+announced mode since the last reset or restart has never identified its
+constellation, and its payload was delivered without one. No symmetry
+applies to it, so every step that it reports after acquisition is a
+false-lock correction (EVENT bit 6, CORRECTION_COUNT, TUSER[8:6] reads 0)
+and never a slip, and STATUS[7:5] still gives the step in 45-degree units.
+The rule is taken with the mode in force at pilot 32, so a commit from such
+a channel to an announced mode that applies within the pilot block is
+classified against QPSK's 90 degrees.
 
 Announced QPSK and 8PSK channels resolve only multiples of their symmetry
 angle and therefore report no corrections. The one exception is the pilot

@@ -434,7 +434,8 @@ a lock moves the first block whose step is reported.
 
 From block B+2 on (``blocks`` > B + 1), a step k that is not zero is
 classified against the symmetry step S stored in ``octant_symmetry`` by the
-pass at position 0 of the same pilot block. That pass took it from its own
+pass at position 0 of the same pilot block, unless the channel has never
+identified its constellation (see below). That pass took it from its own
 ``class_constellation`` flag, which is the announced constellation for modes
 1 to 4, the ``class_constellation`` track field for a blind channel, and QPSK
 for unused codes:
@@ -465,11 +466,15 @@ for unused codes:
      - 0
      - 0
      - 0
-   * - k mod S = 0
+   * - k ≠ 0, blind with ``class_known`` 0
+     - 0
+     - 0
+     - 1
+   * - other k mod S = 0
      - ``rotation``
      - 1
      - 0
-   * - k mod S ≠ 0
+   * - other k mod S ≠ 0
      - 0
      - 0
      - 1
@@ -486,10 +491,27 @@ For a blind channel the track field holds the latest winner, which is the
 constellation that the frame before the pilot block was demapped with from
 position 166 on. An ambiguous verdict keeps the field, so the symmetry of the
 kept constellation applies. A commit from an announced mode to blind leaves
-the announced constellation in the field until the first winner. A restart
-clears the frame bank, so a blind channel has no known constellation until
-its first winner after it, tracks with the QPSK decision, and its field reads
-QPSK, with a symmetry of 90 degrees.
+the announced constellation in the field, and ``class_known`` set, until the
+first winner.
+
+A restart clears the frame bank, so a blind channel has no known
+constellation until its first winner after it and tracks with the QPSK
+decision. Its payload was then demapped without an identified constellation,
+and no symmetry applies. The pass at position 32 therefore takes the
+``class_known`` bit of its own track fields, and when its
+``configuration.constellation_mode`` is blind and that bit is 0, a step k
+that is not zero from block B+2 on is a correction and never a slip, whatever
+``octant_symmetry`` holds. The ``rotation`` field is written as usual, in
+45-degree units, and the ``slip`` field is 0. The bit reads the same at
+positions 0 and 32 of a blind pass, because it is set only by a winning
+verdict at position 164 or by a pass with an announced mode, and it is
+cleared only by a restart, which also drops frame lock. No stored bit is
+needed for it.
+
+A commit from such a channel to an announced mode that applies within the
+pilot block makes the pass at position 32 announced, so the rule above does
+not apply. That pass resolves with the new mode and classifies against the
+``octant_symmetry`` of position 0, which holds QPSK.
 
 Because the resolution comes from the pass at position 32 and the symmetry
 and report unit from the pass at position 0, a commit that applies within
