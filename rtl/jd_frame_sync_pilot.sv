@@ -11,6 +11,7 @@ module jd_frame_sync_pilot
     input  logic                [FRAME_BLOCK_WIDTH-1:0] track_pilot_block_s9,
     input  constellation_mode_e                         track_pilot_mode_s9,
     input  constellation_e                              track_pilot_constellation_s9,
+    input  logic                                        track_pilot_class_known_s9,
     input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
     input  logic                                        track_pilot_loop_hold_s9,
     input  channel_t                                    track_pilot_channel_s9,
@@ -79,6 +80,7 @@ module jd_frame_sync_pilot
   logic negative_i_s10;
   logic negative_q_s10;
   constellation_mode_e mode_s10;
+  logic unidentified_s10;
   logic slip_allowed_s10;
   logic step_enable_s10;
   channel_t channel_s10;
@@ -100,6 +102,7 @@ module jd_frame_sync_pilot
   logic negative_i_s11;
   logic negative_q_s11;
   constellation_mode_e mode_s11;
+  logic unidentified_s11;
   logic slip_allowed_s11;
   logic step_enable_s11;
   channel_t channel_s11;
@@ -116,6 +119,7 @@ module jd_frame_sync_pilot
   logic negative_i_s12;
   logic negative_q_s12;
   constellation_mode_e mode_s12;
+  logic unidentified_s12;
   logic slip_allowed_s12;
   logic step_enable_s12;
   channel_t channel_s12;
@@ -218,6 +222,7 @@ module jd_frame_sync_pilot
       negative_i_s10 <= pilot_ctx_s9.sum_i[PILOT_SUM_WIDTH-1];
       negative_q_s10 <= pilot_ctx_s9.sum_q[PILOT_SUM_WIDTH-1];
       mode_s10 <= track_pilot_mode_s9;
+      unidentified_s10 <= (track_pilot_mode_s9 == MODE_BLIND) & ~track_pilot_class_known_s9;
       slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
           > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1);
       step_enable_s10 <= ~track_pilot_loop_hold_s9;
@@ -294,6 +299,7 @@ module jd_frame_sync_pilot
       negative_i_s11   <= negative_i_s10;
       negative_q_s11   <= negative_q_s10;
       mode_s11         <= mode_s10;
+      unidentified_s11 <= unidentified_s10;
       slip_allowed_s11 <= slip_allowed_s10;
       step_enable_s11  <= step_enable_s10;
       channel_s11      <= channel_s10;
@@ -327,6 +333,7 @@ module jd_frame_sync_pilot
       negative_i_s12   <= negative_i_s11;
       negative_q_s12   <= negative_q_s11;
       mode_s12         <= mode_s11;
+      unidentified_s12 <= unidentified_s11;
       slip_allowed_s12 <= slip_allowed_s11;
       step_enable_s12  <= step_enable_s11;
       channel_s12      <= channel_s11;
@@ -373,10 +380,11 @@ module jd_frame_sync_pilot
     end
   end
 
-  // Split a reported step into slip and correction by the stored symmetry
+  // Split a reported step into slip and correction by the stored symmetry. A blind channel
+  // that has never identified its constellation has no symmetry, so its steps are corrections.
   assign symmetric_s12 = pilot_ctx_s12.octant_symmetry ? ~step_s12[0] : (step_s12[1:0] == 2'b00);
-  assign slip_s12 = slip_allowed_s12 & (step_s12 != '0) & symmetric_s12;
-  assign correction_s12 = slip_allowed_s12 & (step_s12 != '0) & ~symmetric_s12;
+  assign slip_s12 = slip_allowed_s12 & (step_s12 != '0) & symmetric_s12 & ~unidentified_s12;
+  assign correction_s12 = slip_allowed_s12 & (step_s12 != '0) & (~symmetric_s12 | unidentified_s12);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
