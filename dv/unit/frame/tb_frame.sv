@@ -3,7 +3,7 @@ module tb_frame;
   import jd_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int NUM_CARRIERS = 28;
+  localparam int NUM_CARRIERS = 30;
   localparam int RUN_FRAMES = 9;
   localparam int SLIP_FRAME = 6;
   localparam int SLIP_POSITION = 700;
@@ -12,6 +12,9 @@ module tb_frame;
   localparam int CLASS_DELAY = 15;
   // Blind carriers with a QPSK payload and no residual rotation once the pilots are resolved
   localparam int CLASS_QPSK_CARRIERS[3] = '{5, 12, 13};
+  // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
+  localparam int SILENT_CARRIER = 28;
+  localparam int WINNER_CARRIER = 29;
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -179,6 +182,8 @@ module tb_frame;
         MODE_16QAM,
         MODE_64QAM,
         MODE_BLIND,
+        MODE_BLIND,
+        MODE_BLIND,
         MODE_BLIND
     };
     real phases[NUM_CARRIERS] = '{
@@ -209,6 +214,8 @@ module tb_frame;
         14.0,
         -8.5,
         0.0,
+        0.0,
+        0.0,
         0.0
     };
     real offsets[NUM_CARRIERS] = '{
@@ -228,6 +235,8 @@ module tb_frame;
         0.0,
         0.0,
         -0.03,
+        0.0,
+        0.0,
         0.0,
         0.0,
         0.0,
@@ -269,9 +278,12 @@ module tb_frame;
         0.0,
         0.0,
         45.0,
-        22.5
+        22.5,
+        -90.0,
+        90.0
     };
-    // Outcome of each turn by the symmetry rules: 0 none, 1 slip, 2 correction
+    // Outcome of each turn by the symmetry rules: 0 none, 1 slip, 2 correction. A blind carrier
+    // without a winner has no symmetry, so its turn is a correction.
     int kinds[NUM_CARRIERS] = '{
         1,
         0,
@@ -300,7 +312,9 @@ module tb_frame;
         0,
         0,
         1,
-        2
+        2,
+        2,
+        1
     };
     real es_n0_db[NUM_CARRIERS] = '{
         10.0,
@@ -330,7 +344,9 @@ module tb_frame;
         40.0,
         40.0,
         40.0,
-        40.0
+        40.0,
+        40.0,
+        10.0
     };
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       // Offset carriers start at a random phase
@@ -341,7 +357,8 @@ module tb_frame;
           new(c, modes[c], phases[c], offsets[c], es_n0_db[c], $urandom_range(FRAME_LENGTH - 1));
 
       // Send 8PSK payloads on the last two blind carriers, so they are classified 8PSK
-      if (c >= 26) carriers[c].payload_8psk = 1'b1;
+      if (c == 26 || c == 27) carriers[c].payload_8psk = 1'b1;
+      if (c == SILENT_CARRIER) carriers[c].payload_silent = 1'b1;
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = modes[c];
       configs[c].frame_miss_limit = (c == 3) ? 3'd2 : 3'd3;
@@ -402,8 +419,11 @@ module tb_frame;
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
         record.rotation = report_units(record.step, e.octant_unit);
+        // Classify against the stored symmetry, or as a correction on a blind carrier that
+        // has had no winner
         if (e.blocks > block_length + 1 && record.step != 0) begin
-          if (record.step % (e.octant_symmetry ? 2 : 4) == 0) record.slip_event = 1'b1;
+          if (mode == MODE_BLIND && !class_known[c]) record.correction_event = 1'b1;
+          else if (record.step % (e.octant_symmetry ? 2 : 4) == 0) record.slip_event = 1'b1;
           else record.correction_event = 1'b1;
         end
         e.rotation = record.rotation;
@@ -844,6 +864,9 @@ module tb_frame;
         fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
       if (check_rotation[c] && corrections[c] != ((slip_kind[c] == 2) ? 1 : 0))
         fail($sformatf("channel %0d: %0d corrections reported", c, corrections[c]));
+      if ((c == SILENT_CARRIER && class_known[c]) || (c == WINNER_CARRIER && !class_known[c]))
+        fail($sformatf("channel %0d: winner %0d, the turn does not test its case", c, class_known[c]
+             ));
       if ((c == 4 || c == 23) && !commit_done[c])
         fail($sformatf("channel %0d: commit within the pilot block never made", c));
       if (check_rotation[c] && steps_seen[c] != steps_expected[c])

@@ -87,6 +87,7 @@ package tb_frame_pkg;
     int symbol_index;
     bit pilots_on;
     bit payload_8psk;
+    bit payload_silent;
 
     function new(int channel, constellation_mode_e mode, real phase_degrees, real offset,
                  real es_n0_db, int position);
@@ -99,6 +100,7 @@ package tb_frame_pkg;
       this.symbol_index = 0;
       this.pilots_on = 1'b1;
       this.payload_8psk = (mode == MODE_8PSK);
+      this.payload_silent = 1'b0;
     endfunction
 
     // Produce the next received symbol and advance the frame
@@ -117,8 +119,12 @@ package tb_frame_pkg;
       end
       carrier_angle = phase_degrees + 360.0 * offset * real'(symbol_index);
       angle = (angle + carrier_angle) * PI / 180.0;
-      i_value = $cos(angle) + noise_sigma * gaussian();
-      q_value = $sin(angle) + noise_sigma * gaussian();
+      i_value = noise_sigma * gaussian();
+      q_value = noise_sigma * gaussian();
+      if (symbol_pilot || !payload_silent) begin
+        i_value += $cos(angle);
+        q_value += $sin(angle);
+      end
       position = (position + 1) % FRAME_LENGTH;
       symbol_index++;
     endfunction
