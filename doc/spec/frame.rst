@@ -619,6 +619,11 @@ come from the transmitted frame positions and carrier phases.
        64-QAM and blind QPSK carriers, and of 22.5 degrees on blind 8PSK
        carriers, is corrected and reported once as a correction, with a slip
        field of 0 on the next first payload symbol
+   * - blind carrier without a winner
+     - a turn of -90 degrees on a blind carrier with a silent payload, whose
+       every verdict is ambiguous, is reported once as a correction with a
+       rotation of 6 in 45-degree units, while a turn of 90 degrees on
+       a blind carrier classified QPSK is a slip
    * - commit in the pilot block
      - an 8PSK carrier committed to 16-QAM at pilot 16 of the block after a
        45-degree turn reports a slip of 1 in 45-degree units, and a 16-QAM
