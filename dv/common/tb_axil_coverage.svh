@@ -12,6 +12,7 @@ localparam int COVER_REG_INPUT_COUNT = 7;
 localparam int COVER_REG_OUTPUT_COUNT = 8;
 localparam int COVER_REG_CHANNEL = 9;
 localparam int COVER_REG_UNMAPPED = 25;
+localparam int COVER_REG_CORRECTION_COUNT = 26;
 localparam int COVER_CHANNELS = 64;
 localparam int COVER_EVENT_BITS = 7;
 
@@ -70,6 +71,7 @@ covergroup cg_host_access;
     bins lock_count = {COVER_REG_CHANNEL + 13};
     bins event_bits = {COVER_REG_CHANNEL + 14};
     bins event_mask = {COVER_REG_CHANNEL + 15};
+    bins correction_count = {COVER_REG_CORRECTION_COUNT};
     bins unmapped = {COVER_REG_UNMAPPED};
   }
   cp_direction: coverpoint cover_access_write {bins read = {0}; bins write = {1};}
@@ -115,6 +117,10 @@ function automatic int cover_register_of(input logic [13:0] address, output int 
   if (word >= 14'h1000) begin
     channel = int'(word[11:6]);
     return COVER_REG_CHANNEL + int'(word[5:2]);
+  end
+  if (word >= 14'h100 && word < 14'h200) begin
+    channel = int'(word[7:2]);
+    return COVER_REG_CORRECTION_COUNT;
   end
   case (word)
     14'h000: return COVER_REG_ID;

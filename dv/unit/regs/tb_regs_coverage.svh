@@ -8,6 +8,7 @@ localparam int COVER_COUNT_LOSSES = 1;
 localparam int COVER_COUNT_CHANGES = 2;
 localparam int COVER_COUNT_AMBIGUOUS = 3;
 localparam int COVER_COUNT_DISCARDS = 4;
+localparam int COVER_COUNT_CORRECTIONS = 5;
 
 // Control writes that meet a command
 localparam int COVER_CONTROL_COMMIT_PENDING = 0;
@@ -21,7 +22,7 @@ int cover_collision_offset;
 int cover_source;
 int cover_counter;
 int cover_control;
-logic [15:0] cover_last_count[COVER_CHANNELS][4];
+logic [15:0] cover_last_count[COVER_CHANNELS][5];
 
 covergroup cg_regs_collision;
   cp_commit_against_copy: coverpoint cover_collision_offset iff (cover_collision_kind == 0) {
@@ -129,6 +130,7 @@ covergroup cg_regs_saturation;
     bins class_changes = {COVER_COUNT_CHANGES};
     bins ambiguous_verdicts = {COVER_COUNT_AMBIGUOUS};
     bins discards = {COVER_COUNT_DISCARDS};
+    bins corrections = {COVER_COUNT_CORRECTIONS};
   }
 endgroup
 
@@ -180,7 +182,7 @@ endfunction
 
 // Sample raised events, interrupt sources and held counts once the model has stepped
 always @(negedge clk) begin
-  logic [15:0] counts[4];
+  logic [15:0] counts[5];
   if (rst_sync_n && !model_in_reset) begin
     for (int c = 0; c < COVER_CHANNELS; c++) begin
       if (raised_last_edge[c] != '0) begin
@@ -194,13 +196,15 @@ always @(negedge clk) begin
             model_row[c].slips,
             model_row[c].lock_losses,
             model_row[c].class_changes,
-            model_row[c].ambiguous_frames
+            model_row[c].ambiguous_frames,
+            model_row[c].corrections
         };
-        for (int k = 0; k < 4; k++) begin
+        for (int k = 0; k < 5; k++) begin
           if (counts[k] == 16'hFFFF && cover_last_count[c][k] == 16'hFFFF
               && raised_last_edge[c][k == 0 ? EVENT_SLIP : k == 1 ? EVENT_FRAME_LOCK_LOST
-                                     : k == 2 ? EVENT_CONSTELLATION_CHANGE : EVENT_AMBIGUITY]) begin
-            cover_counter = k;
+                                     : k == 2 ? EVENT_CONSTELLATION_CHANGE
+                                     : k == 3 ? EVENT_AMBIGUITY : EVENT_FALSE_LOCK_CORRECTION]) begin
+            cover_counter = k == 4 ? COVER_COUNT_CORRECTIONS : k;
             cover_regs_saturation.sample();
           end
           cover_last_count[c][k] = counts[k];
