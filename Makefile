@@ -220,6 +220,7 @@ $(PNR_DIR)/%/result: $(SYNTH_DIR)/%/synthesis/synth.log
 # Measure coverage in Verilator on every unit and top-level test
 COVERAGE_DIR = build/coverage
 COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
+COVERAGE_KNOWN_MISSED ?= dv/coverage/known_missed_bins.tsv
 COVERAGE_IGNORED ?= dv/coverage/ignored_bins.tsv
 COVERAGE_TARGET ?= 90
 COVERAGE_UNIT_RESULTS = $(call test_runs,unit,$(UNIT_TESTS),coverage)
@@ -240,7 +241,7 @@ coverage: $(COVERAGE_RESULTS)
 	@$(call COVERAGE_ANNOTATE,$(COVERAGE_DIR)/annotated,$(COVERAGE_DIR)/merged.dat) >$(COVERAGE_DIR)/annotate.log 2>&1 \
 	  || { cat $(COVERAGE_DIR)/annotate.log; echo "coverage: the sources cannot be annotated"; exit 1; }
 	@python3 scripts/coverage_report.py --list $(TOP_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --ignored $(COVERAGE_IGNORED) --testbenches $(TEST_ROOT) \
+	  --ignored $(COVERAGE_IGNORED) --known-missed $(COVERAGE_KNOWN_MISSED) --testbenches $(TEST_ROOT) \
 	  --target $(COVERAGE_TARGET) --report $(COVERAGE_DIR)/report.txt $(COVERAGE_DIR)/merged.dat
 	@test "$$(cat $(COVERAGE_DIR)/runs.status)" = 0 \
 	  || { echo "coverage: a run fails that is not a known failure"; exit 1; }

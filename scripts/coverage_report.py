@@ -118,6 +118,23 @@ def read_ignored(path):
     return ignored, faults
 
 
+def read_known_missed(path):
+    # Columns: covergroup.coverpoint.bin and the reason it is not hit yet
+    known = {}
+    faults = []
+    if not path:
+        return known, faults
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        columns = [column.strip() for column in raw.split("\t") if column.strip()]
+        if len(columns) != 2 or columns[0].count(".") != 2:
+            faults.append(f"{path}:{number}: needs covergroup.coverpoint.bin and reason")
+            continue
+        known[columns[0]] = {"reason": columns[1], "used": False}
+    return known, faults
+
+
 def defined_covergroups(folder):
     names = {}
     for file in sorted(Path(folder).rglob("*.sv*")):
@@ -170,6 +187,7 @@ def main():
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--ignored", required=True)
+    parser.add_argument("--known-missed", default="", help="bins that are known not to be hit yet, with reasons")
     parser.add_argument("--testbenches", required=True)
     parser.add_argument("merged")
     args = parser.parse_args()
@@ -274,6 +292,9 @@ def main():
     ignored, ignored_faults = read_ignored(args.ignored)
     faults += ignored_faults
     bins = covergroup_bins(points, ignored, faults)
+    known, known_faults = read_known_missed(args.known_missed)
+    faults += known_faults
+    known_total = 0
     for entry in ignored:
         if not entry["used"]:
             faults.append(f"{args.ignored}: {entry['cross']} {entry['pattern']} matches no bin")
@@ -295,9 +316,18 @@ def main():
                 state = "ignored" if value["kind"] == "ignore" else value["kind"]
                 say(f"    {point}.{name:<40} {value['count']:>10}  {state}: {value['reason']}")
             else:
+                entry = known.get(f"{group}.{point}.{name}")
+                if entry:
+                    entry["used"] = True
+                if entry and not value["count"]:
+                    known_total += 1
+                    say(f"    {point}.{name:<40} {value['count']:>10}  MISSED, known: {entry['reason']}")
+                    continue
                 say(f"    {point}.{name:<40} {value['count']:>10}" + ("" if value["count"] else "  MISSED"))
                 if not value["count"]:
                     faults.append(f"{group}.{point}.{name} is not hit")
+                elif entry:
+                    faults.append(f"{group}.{point}.{name} is hit, so it leaves {args.known_missed}")
         if not any(e[2]["count"] > 0 for e in entries):
             faults.append(f"{group} is defined but no passing run samples it")
         # An ignored cross bin that is hit shows a sampling fault or a case thought impossible
@@ -307,7 +337,11 @@ def main():
     for group, file in defined_covergroups(args.testbenches).items():
         if group not in groups:
             faults.append(f"{group} of {file} has no coverage data, so no passing run builds it")
-    say(f"  Total: {required_hit} of {required_total} bins hit, {required_total - required_hit} missed")
+    for name, entry in known.items():
+        if not entry["used"]:
+            faults.append(f"{args.known_missed}: {name} matches no bin")
+    say(f"  Total: {required_hit} of {required_total} bins hit, {required_total - required_hit} missed, "
+        f"{known_total} of them known")
     if not required_total:
         faults.append("no covergroup bin was counted")
 
@@ -320,7 +354,8 @@ def main():
     for fault in faults:
         say(f"coverage: {fault}")
     if not faults:
-        say(f"coverage: lines and branches meet the target of {args.target:g}%, every covergroup bin is hit")
+        say(f"coverage: lines and branches meet the target of {args.target:g}%, every covergroup bin is hit"
+            + (f" but {known_total} known misses" if known_total else ""))
     Path(args.report).write_text("\n".join(output) + "\n")
     return 1 if faults else 0
 
