@@ -22,11 +22,11 @@ First review
    * - Classifier at a 10-degree offset with W = 32 and an unsigned score calls 64-QAM right in only about half the frames at 20 dB, calls QPSK at high SNR 16-QAM, and never sees an 8PSK-to-QPSK change.
      - High
      - Signed score, an offset of 6 degrees, W = 128 and a margin of 0.25 per order step, with ties to the lower order, fixed from the model's confusion matrix (parameter chapter).
-     - ``dv/model/analysis.py`` and the confusion test on the bit-accurate classifier (``make build/model/confusion/result``, targets chapter), ``classifier`` unit test (every candidate, both sides of every margin, ties, no winner), ``top_blind_switch_64qam``, ``top_blind_cycle`` (confusion matrix on the design), ``top_mix``
+     - ``dv/model/analysis.py`` and the confusion test on the bit-accurate classifier (``make build/model/confusion/result``, targets chapter), ``classifier`` unit test (every candidate, both sides of every margin, ties, no winner), ``top_blind_switch_64qam``, ``top_blind_cycle`` (confusion matrix on the design), ``top_mix``, the ``cg_transition`` covergroup (every change of constellation at a frame boundary, announced and blind)
    * - Hold buffer without a fill state returns never-written or stale symbols after reset and restart, and loses the last K symbols when a channel stops.
      - High
      - Per-channel fill count that suppresses output until K symbols are in, and K drain passes on disable and by command.
-     - ``output`` unit test (fill suppression after reset and clear, K drain passes), ``ingress`` unit test (drains on disable), ``top_isolation_shared`` and ``top_restart_commit`` with every beat compared to the model
+     - ``output`` unit test (fill suppression after reset and clear, K drain passes), ``ingress`` unit test (drains on disable), ``top_isolation_shared`` and ``top_restart_commit`` with every beat compared to the model, the flow checker's ``beat_from_symbol`` and ``beats_complete_when_idle`` (one beat for every symbol strobe once the buffer is filled)
    * - Block-rate pending slots with a lead of only D+1 symbols are read before the gain, commit or alignment is written, so output depends on spacing.
      - High
      - Each slot has its own lead in the consumer's units, and an assertion fires when a slot is written after it was due.
@@ -42,7 +42,7 @@ First review
    * - A restart with passes in flight lets old passes write state back after the valid bits clear.
      - High
      - The scheduler discards the channel's samples until none of its passes is in flight, then clears valid bits, slots and fill count.
-     - ``ingress`` unit test (restart at eight phases of a full-rate channel's spacing), ``top_isolation_shared``, the clear margin table of the context chapter
+     - ``ingress`` unit test (restart at eight phases of a full-rate channel's spacing), ``top_isolation_shared``, the clear margin table of the context chapter, the flow checker's ``clear_after_every_sample`` (a clear only once every counted sample has made its pass)
    * - Quadrant correction only at the output leaves the loop at 45 degrees after 8PSK, the hang-up point of QAM decisions.
      - High
      - The pilot-resolved rotation is a phase step on the accumulator at the first payload symbol, through its own pending slot.
@@ -58,7 +58,7 @@ First review
    * - A slip in frame f is seen only at the pilots of frame f+1.
      - Medium
      - The frame-start beat of frame f+1 reports the slip of the previous frame.
-     - ``top_slip`` (slip on the next frame start, counted once), ``output`` unit test (slip moved to the frame-start beat), ``frame`` unit test
+     - ``top_slip`` (slip on the next frame start, counted once), ``top_slip_sizes`` (8PSK slips of one to seven eighths of a turn), ``top_slip_16qam``, ``top_slip_64qam`` and ``top_slip_8psk``, ``output`` unit test (slip moved to the frame-start beat), ``frame`` unit test, the ``cg_slip`` covergroup
    * - Targets (b) and (c) need about 6 M RTL cycles.
      - Medium
      - Common random numbers between RTL and float model for (b), and for (c) the RTL where the budget allows, otherwise the bit-accurate model with the RTL checked bit-exact on at least 64 trials.
@@ -241,3 +241,77 @@ status RAM for host reads and initializes the RAMs by a sweep after reset.
      - Low
      - Merged banks always write the whole word. Banks are merged only where read and write stages match.
      - ``ctx_store`` unit test (masked writes on both sides of the 16-bit limit, queue row layout), ``frame``, ``frame_class`` and ``frame_step`` unit tests, bank and queue proofs with their words in a register-file macro
+
+Ambiguity rule review
+---------------------
+
+The change that lets the classifier declare a frame ambiguous when its window
+carries no identifiable constellation was reviewed from the requirements, the
+plan, the changed classifier and parameter chapters and the study behind their
+numbers. The reviewer reran the study on the bit-accurate classifier and added
+windows of noise at levels under the gain's target, gain errors and residual
+phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A payload of noise weaker than the gain's level (a carrier that keeps its pilots and drops its payload) is confirmed in 46 to 60 % of first frames by a ceiling on the winner's error alone, and raises a change in up to a third of them.
+     - High
+     - A second ceiling on the 8PSK square sum, whose error grows as the window falls below the gain's target, makes the test two-sided in level. Noise from 20 to 6 dB under the target and the first frame after a payload drop now end ambiguous in 99.95 to 100 % of windows. Noise within about 4 dB under to 1 dB over the target is still confirmed in up to 27 % of frames, which the classifier chapter states and the known issues list.
+     - ``classifier`` unit test (windows on both sides of the level ceiling, noise windows), ``classifier_smoke``, ``dv/model/ambiguity_study.py``, the confusion test (``make build/model/confusion/result``), ``top_blind_ambiguous_s2``
+   * - With the gain one step high, or more residual phase than the study used, the winner's ceiling removes a few correct calls (0.35 points at 16-QAM 17 dB, more at 64-QAM in gain transients).
+     - Medium
+     - The ceilings are kept and the classifier chapter states the tolerance they assume (gain within one step, residual phase at most 2 degrees rms). Raising them would confirm more noise windows. The study gives the losses beyond that tolerance.
+     - ``dv/model/ambiguity_study.py``, the confusion test, ``top_blind_cycle``
+   * - The parameter chapter tested the mean square error while the classifier chapter tested the integer log, and the two disagree on up to 511 values of a square sum.
+     - Low
+     - One integer rule, on the log of the square sum, with its exact bounds on the sums. The mean squares are given as approximate.
+     - ``classifier_smoke`` (every bound and its neighbour)
+   * - The width and signedness of the log compare were not stated, and a signed compare would confirm a quarter of loud noise windows.
+     - Low
+     - The log and the ceilings are unsigned and 13 bits wide.
+     - ``classifier_smoke`` (a QPSK winner with a square sum of 70,000)
+   * - The planned checker read the design's own ceiling flag, so it could not catch a wrong ceiling constant.
+     - Low
+     - The checker recomputes both tests from the sums it reads, against bounds of its own.
+     - ``jd_classifier_checker`` in the classifier tests
+
+False-lock correction review
+----------------------------
+
+The change that splits a pilot-resolved step into a slip, when it is a
+multiple of the constellation's symmetry, and a false-lock correction
+otherwise, was reviewed from the requirements, the plan and the changed frame,
+status and interface chapters. The reviewer recomputed the S-curves of the
+decision-directed detectors at the operating points to place the false lock
+points of 16-QAM and 64-QAM against the new 22.5-degree grid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A commit at a frame start applies inside the pilot block, so the pass that resolves the step would judge it by the new constellation. A real 45-degree slip of an 8PSK frame committed to 16-QAM would be reported as a correction, and a 16-QAM false lock committed to 8PSK as a 45-degree slip.
+     - Medium
+     - The pass at frame position 0 stores the symmetry of the frame's constellation and the report unit in the frame bank, and the resolving pass classifies and reports with them.
+     - ``frame`` unit test (carriers 4 and 23, commits in the pilot block)
+   * - The interface and the frame chapter gave a blind channel without a winner after a restart different symmetries.
+     - Low
+     - Both chapters now say that a blind channel that has never identified its constellation reports every step after acquisition as a correction. This rule was set after ``top_blind_cycle`` showed a quarter turn after two ambiguous frames counted as a slip under QPSK's symmetry.
+     - ``frame`` unit test (carriers 28 and 29), ``top_blind_cycle``
+   * - The frame unit test placed its 16-QAM and 64-QAM carriers near the new 11.25-degree rounding boundaries, where the pilot sum's noise would flip the step.
+     - Low
+     - The carriers sit within about 0.5 degree of the 22.5-degree grid or at 17 and 23 dB, and two carriers 2.75 degrees inside a boundary join the 40 dB set.
+     - ``frame`` unit test
+   * - The register map gained CORRECTION_COUNT and EVENT bit 6 with the ID unchanged, so a driver could not tell the builds apart.
+     - Low
+     - ID reads 0x4A440200, with the map version in bits 15 to 8.
+     - ``regs`` and ``regs_config`` unit tests, the ID check of every top-level case
