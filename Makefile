@@ -207,6 +207,9 @@ $(PNR_DIR)/%/result: $(SYNTH_DIR)/%/synthesis/synth.log
 	  '$(call PNR_RUN,pnr/config.mk,$(@D),$*,$(call pnr_netlist,$*),$(SYNTH_SDC),$(MACRO_MODULES))' \
 	  '$(call EQUIVALENCE_RUN,$*,$(call synth_list,$*),$(@D)/results/asap7/$*/base/6_final.v,$(SYNTH_DIR)/$*/synthesis/stages,$(@D)/equivalence,$(MACRO_MODULES))'
 
+# Run the synthesized netlist in the simulator, outside CI
+include dv/gate/gate.mk
+
 # Measure coverage in Verilator on every unit and top-level test
 COVERAGE_DIR = build/coverage
 COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt

@@ -2,7 +2,7 @@
 module tb_top;
   import tb_plant_pkg::*;
 
-  localparam int NUM_CHANNELS = 64;
+  localparam int NUM_CHANNELS = jd_pkg::NUM_CHANNELS;
   localparam int HOLD_DEPTH = jd_pkg::HOLD_DEPTH;
   localparam int DRAIN_ALLOWANCE = HOLD_DEPTH + 96;
   localparam real CORDIC_GAIN = 1.6468;
@@ -81,9 +81,8 @@ module tb_top;
   logic        host_dmd_rready;
   logic        dmd_host_irq;
 
-  jd_demod_top #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_dut (
+  // Take the block at its default size, the only one that a netlist has
+  jd_demod_top u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .chz_dmd_tdata   (chz_dmd_tdata),
