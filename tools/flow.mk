@@ -92,6 +92,16 @@ PNR_RUN = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(ORFS_HOME)/Makefile 
 EQUIVALENCE_RUN = tools/equivalence.sh $(1) $(2) $(3) $(4) $(5) \
   $(SYNTH_CELL_LIBS) $(call synth_macro_libs,$(6))
 
+# Simulate a netlist with the kit's cell models and no timing
+# $(1) file list, $(2) netlist, $(3) top, $(4) seed
+GATE_SIM_THREADS ?= 4
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_SIM_RUN = $(SIM) sim --threads $(GATE_SIM_THREADS) --build-threads $(GATE_SIM_THREADS) -nospecify \
+  -f $(1) $(2) $(ASAP7_CELL_MODELS) --top $(3) --seed $(4)
+
+# Compile a netlist testbench without running it
+GATE_SIM_COMPILE = $(SIM) sim --lint-only -nospecify -f $(1) $(2) $(ASAP7_CELL_MODELS) --top $(3)
+
 # Coverage in Verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 
