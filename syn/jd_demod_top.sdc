@@ -2,6 +2,12 @@
 
 # Give times in picoseconds and loads in femtofarads, the units of the ASAP7 cells
 set clock_period 2500
+
+# The channelizer, the decoder and the host bus are clocked by clk on the same
+# die. The maximum delays leave each of them a fifth of the cycle for its own
+# flop and the wire to the port. The minimum input delay is the fastest
+# clock-to-output of a flop right at the port, and the negative minimum output
+# delay stands for a receiving flop that needs 30 ps of hold and has no wire.
 set input_delay_max 500
 set input_delay_min 50
 set output_delay_max 500
@@ -11,15 +17,15 @@ set output_load 2.0
 # Channelizer clock
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Collect the synchronous inputs
-set data_inputs {}
+# Collect the inputs other than the clock
+set data_inputs [list]
 foreach port [all_inputs] {
-  if {[get_full_name $port] ni {clk rst_n}} {
+  if {[get_full_name $port] ne "clk"} {
     lappend data_inputs $port
   }
 }
 
-# Bound the stream and register ports on both edges
+# Bound every port on both edges, the reset included
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
