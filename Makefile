@@ -200,7 +200,8 @@ pnr:
 	@$(MAKE) JOBS=$(PNR_JOBS) pnr-results
 
 pnr-results: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/result)
-	@scripts/test_summary.sh "Layout and equivalence" $^
+	@scripts/test_summary.sh "Layout and equivalence" $^; \
+	  python3 pnr/signoff_report.py $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u))
 
 $(PNR_DIR)/%/result: $(SYNTH_DIR)/%/synthesis/synth.log
 	@pnr/run_unit.sh $@ $* $(@D) \

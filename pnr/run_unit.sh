@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Lay out and prove one unit
+# Lay out and prove one top
 set -uo pipefail
 
 result=$1
@@ -8,6 +8,7 @@ folder=$3
 layout_command=$4
 equivalence_command=$5
 reports=$folder/reports/asap7/$unit/base
+netlist=$folder/results/asap7/$unit/base/6_final.v
 start=$SECONDS
 
 mkdir -p "$folder"
@@ -34,32 +35,21 @@ stop_reason() {
 
 # Place and route
 echo "pnr: laying out $unit"
-rm -rf "$folder/results" "$folder/reports" "$folder/logs" "$folder/objects"
+rm -rf "$folder/results" "$folder/reports" "$folder/logs" "$folder/objects" \
+  "$folder/signoff.txt" "$folder/equivalence"
 if ! bash -c "$layout_command" >"$folder/layout.log" 2>&1; then
   finish FAIL "$(stop_reason), see $folder/layout.log"
 fi
+[[ -s $reports/signoff.txt ]] || finish FAIL "no sign-off figures in $reports"
+cp "$reports/signoff.txt" "$folder/signoff.txt"
+echo "pnr: $unit laid out: $(tr '\n' ' ' <"$folder/signoff.txt")"
 
-# Judge the sign-off figures
-figures=$reports/signoff.txt
-[[ -s $figures ]] || finish FAIL "no sign-off figures in $figures"
-cp "$figures" "$folder/signoff.txt"
-faults=()
-for name in setup_slack_WC hold_slack_WC setup_slack_BC hold_slack_BC; do
-  value=$(awk -v key="$name" '$1 == key {print $2}' "$figures")
-  [[ -n $value ]] || finish FAIL "$name is missing from $figures"
-  awk -v v="$value" 'BEGIN {exit !(v < 0)}' && faults+=("$name $value ps")
-done
-for name in wiring_faults route_violations; do
-  value=$(awk -v key="$name" '$1 == key {print $2}' "$figures")
-  [[ -n $value ]] || finish FAIL "$name is missing from $figures"
-  [[ $value == 0 ]] || faults+=("$name $value")
-done
-summary=$(tr '\n' ' ' <"$figures")
-[[ ${#faults[@]} -eq 0 ]] || finish FAIL "${faults[*]}"
-
-# Prove the routed netlist against the RTL
+# Prove the routed netlist against the RTL, whatever the figures say
+[[ -s $netlist ]] || finish FAIL "no routed netlist $netlist"
 echo "pnr: proving $unit"
-if ! bash -c "$equivalence_command" >"$folder/equivalence.log" 2>&1; then
-  finish FAIL "no equivalence proof, see $folder/equivalence.log; $summary"
-fi
-finish PASS "$summary equivalent"
+bash -c "$equivalence_command" >"$folder/equivalence.log" 2>&1
+echo "pnr: $unit proof: $(tail -n 1 "$folder/equivalence.log")"
+
+# Judge the layout and the proof together
+verdict=$(python3 pnr/signoff_report.py --quiet "$folder")
+finish "${verdict%%:*}" "${verdict#*: }"
