@@ -45,10 +45,24 @@ fi
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
-  echo "budget_wall_s: 1800"
+  echo "budget_wall_s: ${EQUIVALENCE_WALL_S:-1800}"
 } >"$folder/job.yaml"
 
 # Prove it; only exit 0 passes
-echo "equivalence: proving $top"
+echo "equivalence: proving $top within ${EQUIVALENCE_WALL_S:-1800} s"
 cd "$folder"
-eqcheck --config job.yaml
+start=$SECONDS
+status=0
+eqcheck --config job.yaml || status=$?
+
+# Write the verdict in words for the sign-off report
+case $status in
+  0) verdict=proved ;;
+  1) verdict=different ;;
+  2) verdict=undecided ;;
+  3 | 4) verdict=refused ;;
+  *) verdict=failed ;;
+esac
+printf 'equivalence %s\nequivalence_seconds %d\n' "$verdict" "$((SECONDS - start))" >equivalence.txt
+echo "equivalence: $top $verdict, exit $status"
+exit $status

@@ -8,6 +8,17 @@ foreach corner {WC BC} {
   lappend figures "hold_slack_$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
 
+# Count the ports that lack a minimum or maximum delay
+set ports_file $::env(REPORTS_DIR)/signoff_ports.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $ports_file
+set handle [open $ports_file r]
+set bare_ports 0
+foreach {match count} [regexp -all -inline {There (?:is|are) (\d+) (?:input|output) ports? missing} [read $handle]] {
+  incr bare_ports $count
+}
+close $handle
+lappend figures "ports_without_delays $bare_ports"
+
 # Check the wiring for opens
 lappend figures "wiring_faults [check_wiring]"
 
