@@ -2,7 +2,7 @@
 
 GATE_DIR = build/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)/synthesis/$(TOP).v
-GATE_CASES ?= top_backpressure
+GATE_CASES ?= top_backpressure top_mix
 GATE_TIMEOUT ?= 10800
 GATE_RESULTS = $(GATE_DIR)/reset/result $(foreach c,$(GATE_CASES),$(GATE_DIR)/$(c)/result)
 CLEAN_DIRS += $(GATE_DIR)
