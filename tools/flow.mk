@@ -76,6 +76,10 @@ CONTEXT_BITS_EVAL = TMPDIR=/tmp $(YOSYS) -q -p '\
 # Check the synthesis reports against the targets
 SYNTH_REPORT = python3 tools/synth_report.py
 
+# Synthesize one top with the listed modules kept whole, with their ports
+# $(1) to $(5) as above, $(6) modules kept
+SYNTH_KEPT_RUN = SYNTH_KEEP_MODULES="$(6)" $(call SYNTH_RUN,$(1),$(2),$(3),$(4),$(5))
+
 # Lay out one netlist with OpenROAD-flow-scripts on laypnr
 # $(1) settings, $(2) work folder, $(3) top, $(4) netlist, $(5) constraints, $(6) macro modules
 ORFS_HOME ?= $(or $(FLOW_HOME),/opt/orfs/flow)
@@ -101,6 +105,14 @@ GATE_SIM_RUN = $(SIM) sim --threads $(GATE_SIM_THREADS) --build-threads $(GATE_S
 
 # Compile a netlist testbench without running it
 GATE_SIM_COMPILE = $(SIM) sim --lint-only -nospecify -f $(1) $(2) $(ASAP7_CELL_MODELS) --top $(3)
+
+# Prove a routed netlist equal to a synthesized netlist
+# $(1) to $(6) as above, $(7) synthesized netlist
+EQUIVALENCE_NETLIST_RUN = EQUIVALENCE_GOLDEN=$(abspath $(7)) $(call EQUIVALENCE_RUN,$(1),$(2),$(3),$(4),$(5),$(6))
+
+# Prove a netlist equal to its RTL with the listed modules as boxes on both sides
+# $(1) to $(6) as above, $(7) modules
+EQUIVALENCE_BOXED_RUN = EQUIVALENCE_BOXES="$(7)" $(call EQUIVALENCE_RUN,$(1),$(2),$(3),$(4),$(5),$(6))
 
 # Coverage in Verilator
 VERILATOR_COVERAGE ?= verilator_coverage

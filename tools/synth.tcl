@@ -42,11 +42,15 @@ foreach library $libraries {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 
-# Read the design without its checkers
+# Read the design without its checkers, keeping the listed modules whole
 lassign [read_file_list $file_list] files includes
 set options [list -top $top -ignore_assertions]
 foreach folder [lsort -unique $includes] {
   lappend options -include $folder
+}
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && [string trim $::env(SYNTH_KEEP_MODULES)] ne ""} {
+  puts "synth: keeping the ports of $::env(SYNTH_KEEP_MODULES)"
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
 }
 read_rtl {*}$options $files
 set_design_rules -same_polarity
