@@ -192,7 +192,12 @@ ctx-storage:
 PNR_DIR = build/pnr
 PNR_UNITS ?= $(TOP)
 PNR_JOBS ?= 2
-pnr_netlist = $(SYNTH_DIR)/$(1)/synthesis/$(1).v
+PNR_KEEP_MODULES ?= jd_ingress jd_agc jd_timing jd_derotator jd_frame_sync jd_phase_detector \
+  jd_snr jd_hold_buffer jd_demapper jd_egress jd_regs
+pnr_keep = $(if $(filter $(1),$(TOP)),$(PNR_KEEP_MODULES))
+pnr_synth = $(SYNTH_DIR)/$(1)/layout
+pnr_routed = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+pnr_steps = $(if $(call pnr_keep,$(1)),layout $(call pnr_keep,$(1)) top,whole)
 CLEAN_DIRS += $(PNR_DIR)
 
 .PHONY: pnr pnr-results
@@ -203,10 +208,29 @@ pnr-results: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/result)
 	@scripts/test_summary.sh "Layout and equivalence" $^; \
 	  python3 pnr/signoff_report.py $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u))
 
-$(PNR_DIR)/%/result: $(SYNTH_DIR)/%/synthesis/synth.log
+# Synthesize a top for layout with its units kept whole, so that each can be proved alone
+.PRECIOUS: $(SYNTH_DIR)/%/layout/synth.log
+$(SYNTH_DIR)/%/layout/synth.log: FORCE $(if $(wildcard $(TOP_LIST)),,$(SYNTH_DIR)/units.f)
+	@test -f $(call synth_list,$*) || { echo "synth: $(call synth_list,$*) is missing"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "synth: synthesizing $* for layout, keeping $(or $(call pnr_keep,$*),no module) whole"
+	@$(call SYNTH_KEPT_RUN,$(call synth_list,$*),$*,$(SYNTH_SDC),$(@D),$(MACRO_MODULES),$(call pnr_keep,$*)) >$@ 2>&1 \
+	  || { tail -n 20 $@; echo "synth: synthesis of $* fails"; exit 1; }
+	@echo "synth: $* synthesized for layout"
+
+# Prove the routed netlist equal to the synthesized one, then each kept unit and the rest
+# of the top equal to the RTL, which together prove the routed netlist equal to the RTL
+pnr_proofs = mkdir -p $(2)/equivalence && printf "%s\n" $(call pnr_steps,$(1)) >$(2)/equivalence/steps.txt; \
+  $(if $(call pnr_keep,$(1)),\
+    $(call EQUIVALENCE_NETLIST_RUN,$(1),$(call synth_list,$(1)),$(call pnr_routed,$(1)),$(call pnr_synth,$(1))/stages,$(2)/equivalence/layout,$(MACRO_MODULES),$(call pnr_synth,$(1))/$(1).v); \
+    $(foreach m,$(call pnr_keep,$(1)),$(call EQUIVALENCE_RUN,$(m),$(call synth_list,$(1)),$(call pnr_synth,$(1))/$(1).v,$(call pnr_synth,$(1))/stages,$(2)/equivalence/$(m),$(MACRO_MODULES));) \
+    $(call EQUIVALENCE_BOXED_RUN,$(1),$(call synth_list,$(1)),$(call pnr_synth,$(1))/$(1).v,$(call pnr_synth,$(1))/stages,$(2)/equivalence/top,$(MACRO_MODULES),$(call pnr_keep,$(1))),\
+    $(call EQUIVALENCE_RUN,$(1),$(call synth_list,$(1)),$(call pnr_routed,$(1)),$(call pnr_synth,$(1))/stages,$(2)/equivalence/whole,$(MACRO_MODULES)))
+
+$(PNR_DIR)/%/result: $(SYNTH_DIR)/%/layout/synth.log
 	@pnr/run_unit.sh $@ $* $(@D) \
-	  '$(call PNR_RUN,pnr/config.mk,$(@D),$*,$(call pnr_netlist,$*),$(SYNTH_SDC),$(MACRO_MODULES))' \
-	  '$(call EQUIVALENCE_RUN,$*,$(call synth_list,$*),$(@D)/results/asap7/$*/base/6_final.v,$(SYNTH_DIR)/$*/synthesis/stages,$(@D)/equivalence,$(MACRO_MODULES))'
+	  '$(call PNR_RUN,pnr/config.mk,$(@D),$*,$(call pnr_synth,$*)/$*.v,$(SYNTH_SDC),$(MACRO_MODULES))' \
+	  '$(call pnr_proofs,$*,$(@D))'
 
 # Run the synthesized netlist in the simulator, outside CI
 include dv/gate/gate.mk

@@ -53,7 +53,6 @@ def judge(folder):
     """Return the figures of one layout and the faults found in them."""
     faults = []
     layout = read_figures(folder / "signoff.txt", LAYOUT_KEYS, faults)
-    proof = read_figures(folder / "equivalence" / "equivalence.txt", EQUIVALENCE_KEYS, faults)
     row = {"top": folder.name}
     for key in SLACK_KEYS:
         value = number(layout, key, float, faults)
@@ -65,10 +64,24 @@ def judge(folder):
         row[key] = value
         if value is not None and value != 0:
             faults.append(f"{key} is {value}")
-    row["equivalence"] = proof.get("equivalence")
-    row["seconds"] = number(proof, "equivalence_seconds", int, faults)
-    if row["equivalence"] is not None and row["equivalence"] != "proved":
-        faults.append(f"the equivalence proof ends as {row['equivalence']}")
+    # Require every proof that the run lists
+    steps_file = folder / "equivalence" / "steps.txt"
+    steps = steps_file.read_text().split() if steps_file.is_file() else []
+    if not steps:
+        faults.append(f"{steps_file} is missing or lists no proof")
+    proved = 0
+    seconds = 0
+    for step in steps:
+        proof = read_figures(folder / "equivalence" / step / "equivalence.txt",
+                             EQUIVALENCE_KEYS, faults)
+        seconds += number(proof, "equivalence_seconds", int, faults) or 0
+        verdict = proof.get("equivalence")
+        if verdict == "proved":
+            proved += 1
+        elif verdict is not None:
+            faults.append(f"the proof of {step} ends as {verdict}")
+    row["equivalence"] = f"{proved} of {len(steps)} proved" if steps else None
+    row["seconds"] = seconds if steps else None
     return row, faults
 
 
@@ -86,7 +99,7 @@ def main():
     # Print the figures of every top
     header = ("Top", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Bare ports", "Opens",
               "Violations", "Equivalence")
-    widths = (22, 9, 8, 9, 8, 10, 6, 10, 16)
+    widths = (22, 9, 8, 9, 8, 10, 6, 10, 26)
     if not arguments.quiet:
         print("\nLayout sign-off (slack in ps)")
         print(" ".join(h.ljust(w) if i == 0 else h.rjust(w)
