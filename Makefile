@@ -218,12 +218,13 @@ $(SYNTH_DIR)/%/layout/synth.log: FORCE $(if $(wildcard $(TOP_LIST)),,$(SYNTH_DIR
 	  || { tail -n 20 $@; echo "synth: synthesis of $* fails"; exit 1; }
 	@echo "synth: $* synthesized for layout"
 
-# Prove the routed netlist equal to the synthesized one, then each kept unit and the rest
-# of the top equal to the RTL, which together prove the routed netlist equal to the RTL
+# Prove the routed netlist equal to the synthesized one, then each kept module and the rest
+# of the top equal to the RTL with the other kept modules as boxes, which together prove the
+# routed netlist equal to the RTL
 pnr_proofs = mkdir -p $(2)/equivalence && printf "%s\n" $(call pnr_steps,$(1)) >$(2)/equivalence/steps.txt; \
   $(if $(call pnr_keep,$(1)),\
     $(call EQUIVALENCE_NETLIST_RUN,$(1),$(call synth_list,$(1)),$(call pnr_routed,$(1)),$(call pnr_synth,$(1))/stages,$(2)/equivalence/layout,$(MACRO_MODULES),$(call pnr_synth,$(1))/$(1).v); \
-    $(foreach m,$(call pnr_keep,$(1)),$(call EQUIVALENCE_RUN,$(m),$(call synth_list,$(1)),$(call pnr_synth,$(1))/$(1).v,$(call pnr_synth,$(1))/stages,$(2)/equivalence/$(m),$(MACRO_MODULES));) \
+    $(foreach m,$(call pnr_keep,$(1)),$(call EQUIVALENCE_BOXED_RUN,$(m),$(call synth_list,$(1)),$(call pnr_synth,$(1))/$(1).v,$(call pnr_synth,$(1))/stages,$(2)/equivalence/$(m),$(MACRO_MODULES),$(filter-out $(m),$(call pnr_keep,$(1))));) \
     $(call EQUIVALENCE_BOXED_RUN,$(1),$(call synth_list,$(1)),$(call pnr_synth,$(1))/$(1).v,$(call pnr_synth,$(1))/stages,$(2)/equivalence/top,$(MACRO_MODULES),$(call pnr_keep,$(1))),\
     $(call EQUIVALENCE_RUN,$(1),$(call synth_list,$(1)),$(call pnr_routed,$(1)),$(call pnr_synth,$(1))/stages,$(2)/equivalence/whole,$(MACRO_MODULES)))
 
