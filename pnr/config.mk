@@ -29,7 +29,10 @@ endif
 # Register-file and SRAM macros
 export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+# Leave room in front of the macros' pin edges. The pins of fakeregfile_128x64
+# sit 24 nm from the ends of its metal 4 supply straps, and with a 2 um halo
+# the router left violations there where two pin edges faced each other.
+export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow corner for the steps, both corners for timing
