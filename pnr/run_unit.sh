@@ -48,7 +48,7 @@ echo "pnr: $unit laid out: $(tr '\n' ' ' <"$folder/signoff.txt")"
 [[ -s $netlist ]] || finish FAIL "no routed netlist $netlist"
 echo "pnr: proving $unit"
 bash -c "$equivalence_command" >"$folder/equivalence.log" 2>&1
-echo "pnr: $unit proof: $(tail -n 1 "$folder/equivalence.log")"
+echo "pnr: $unit proofs ended, see $folder/equivalence.log"
 
 # Judge the layout and the proof together
 verdict=$(python3 pnr/signoff_report.py --quiet "$folder")
