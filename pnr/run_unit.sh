@@ -51,5 +51,6 @@ bash -c "$equivalence_command" >"$folder/equivalence.log" 2>&1
 echo "pnr: $unit proofs ended, see $folder/equivalence.log"
 
 # Judge the layout and the proof together
-verdict=$(python3 pnr/signoff_report.py --quiet "$folder")
+verdict=$(python3 pnr/signoff_report.py --quiet "$folder" 2>&1)
+[[ $verdict == PASS:* || $verdict == FAIL:* ]] || finish FAIL "the sign-off report ends with: ${verdict:-nothing}"
 finish "${verdict%%:*}" "${verdict#*: }"
