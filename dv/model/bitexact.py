@@ -688,10 +688,11 @@ def symmetry_step(constellation):
 
 
 def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold,
-                 constellation=CONST_QPSK):
+                 constellation=CONST_QPSK, class_known=True):
     """Pilot sum, quadrant resolution, slip and false-lock correction of a
     locked frame pass. The constellation is the one the pass carries in its
-    class flag. The frame start keeps the symmetry and report unit of its own
+    class flag, and class_known is the class_known track field that the pass
+    read. The frame start keeps the symmetry and report unit of its own
     configuration, so the block is classified with the configuration that the
     previous frame was demapped with. Returns a phase step write
     (step, apply_count) or None, the slip flag and the correction flag."""
@@ -716,8 +717,12 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     correction = False
     blocks_needed = (1 << config.freq_blocks_log2) + 1
     symmetry = symmetry_step(CONST_8PSK if state.octant_symmetry else CONST_QPSK)
+
+    # A blind channel without a winner or an announced constellation since its
+    # restart has no symmetry to slip on, so each of its steps is a correction
+    class_unknown = config.mode == MODE_BLIND and not class_known
     if state.blocks > blocks_needed and step != 0:
-        if step % symmetry == 0:
+        if step % symmetry == 0 and not class_unknown:
             slip = True
         else:
             correction = True
@@ -845,7 +850,8 @@ class ChannelModel:
         rotated_i, rotated_q, _, self.freq = derotator_symbol(self.derotator, count, symbol_i,
                                                               symbol_q, config, loop_hold)
         step, slip, correction = frame_pilots(self.frame, position, count, rotated_i, rotated_q,
-                                              config, loop_hold, self.pass_constellation(config))
+                                              config, loop_hold, self.pass_constellation(config),
+                                              self.classes.known)
         if step is not None:
             derotator_write_step(self.derotator, step[0], step[1])
         self.slips += int(slip)
@@ -1129,6 +1135,7 @@ def run_unit_vectors(unit, lines):
                   step apply handoff apply commit_apply
     """
     states = {}
+    announced = set()
     out = []
     for line in lines:
         fields = line.split()
@@ -1178,7 +1185,12 @@ def run_unit_vectors(unit, lines):
             state = states.setdefault(channel, FrameState())
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
-            step, _, _ = frame_pilots(state, position, count, ri, rq, config, hold, constellation)
+
+            # Only an announced pass makes the class known, because no classifier runs here
+            step, _, _ = frame_pilots(state, position, count, ri, rq, config, hold, constellation,
+                                      channel in announced)
+            if config.mode in MODE_CONSTELLATION:
+                announced.add(channel)
             handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)

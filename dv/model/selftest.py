@@ -1069,6 +1069,43 @@ def test_slip_correction():
                   f"{label}, hold {hold}: step write {write}")
             checked += 1
 
+    # A blind channel slips only once its class is known
+    for mode, constellation, turn, known, outcome in (
+            (bx.MODE_BLIND, bx.CONST_QPSK, 90.0, False, "correction"),
+            (bx.MODE_BLIND, bx.CONST_QPSK, -90.0, False, "correction"),
+            (bx.MODE_BLIND, bx.CONST_QPSK, 180.0, False, "correction"),
+            (bx.MODE_BLIND, bx.CONST_QPSK, 22.5, False, "correction"),
+            (bx.MODE_BLIND, bx.CONST_16QAM, 90.0, False, "correction"),
+            (bx.MODE_BLIND, bx.CONST_QPSK, -90.0, True, "slip"),
+            (bx.MODE_BLIND, bx.CONST_8PSK, -45.0, True, "slip"),
+            (bx.MODE_BLIND, bx.CONST_16QAM, 90.0, True, "slip"),
+            (bx.MODE_QPSK, bx.CONST_QPSK, -90.0, False, "slip"),
+            (bx.MODE_16QAM, bx.CONST_16QAM, 90.0, False, "slip")):
+        for blocks, hold in ((3, 0), (3, 1), (2, 0)):
+            config = bx.Config()
+            config.mode = mode
+            config.freq_blocks_log2 = 0
+            state = bx.FrameState()
+            state.blocks = blocks
+            state.octant_symmetry = constellation == bx.CONST_8PSK
+            state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
+            state.sum_i, state.sum_q = pilot_sum(turn)
+            write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
+                                                      config, hold, constellation, known)
+            reported = "slip" if slip else "correction" if correction else "none"
+            expected = outcome if blocks > 2 else "none"
+            unit = 45.0 if state.octant_unit else 90.0
+            want_field = report_units(resolved_step(turn, 22.5 if mode != bx.MODE_QPSK else 90.0),
+                                      unit)
+            label = (f"mode {mode}, constellation {constellation}, known {known}, {turn} degrees, "
+                     f"block {blocks}")
+            check(reported == expected, f"{label}, hold {hold}: {reported}, {expected} expected")
+            check(state.slip == (want_field if expected == "slip" else 0),
+                  f"{label}: slip field {state.slip}")
+            check(state.rotation == want_field, f"{label}: rotation {state.rotation}")
+            check((write is None) == (hold == 1), f"{label}, hold {hold}: step write {write}")
+            checked += 1
+
     # A commit within the pilot block resolves with the new mode and classifies with the old one
     for before, after, constellation, outcome, rotation in (
             (bx.MODE_8PSK, bx.MODE_16QAM, bx.CONST_8PSK, "slip", 1),
@@ -1090,8 +1127,9 @@ def test_slip_correction():
               f"commit from mode {before} to {after}: {reported}, rotation {state.rotation}")
         checked += 1
     return (f"{checked} resolutions and pilot blocks: slips on the symmetry grid, corrections off "
-            "it, neither in acquisition, no step under loop hold, a commit in the block "
-            "classified with the frame start's symmetry and unit")
+            "it, only corrections on a blind channel without a known class, neither in "
+            "acquisition, no step under loop hold, a commit in the block classified with the "
+            "frame start's symmetry and unit")
 
 
 # Frequency handoff at the first pilot 35 with blocks at least B
