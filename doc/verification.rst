@@ -730,15 +730,12 @@ equal to ``status.log``:
      - Scenario checks
    * - ``top_false_lock``, ``top_slip``, ``top_slip_16qam``,
        ``top_slip_64qam``, ``top_slip_8psk``, ``top_slip_8psk_eighth``,
-       ``top_blind_ambiguous_s2``
+       ``top_blind_ambiguous_s2``, ``top_blind_cycle``
      - pass
    * - ``top_blind_ambiguous``
      - fail, the frame after the low one has 140 payload label errors
    * - ``top_blind_ambiguous_s3``
      - fail, frame lock lost after the low frame, four frames unmatched
-   * - ``top_blind_cycle``
-     - fail, 96.67 % identified and both corrections allowed, but one slip
-       on channel 7
 
 The scenarios whose outcome the new rules can change, and a few others, were
 run the same way and passed: the 16-QAM and 64-QAM cases at their first seed
@@ -771,9 +768,10 @@ Without the correction, ``top_blind_cycle`` reported one slip on channel 1
 and two on channel 7. With it, the step of -22.5 degrees on channel 1, after
 a frame called wrong, and the step of -112.5 degrees at block 3 of channel 7,
 after an ambiguous frame, are corrections. The step of -90 degrees at block 4
-of channel 7 stays a slip. It follows a QPSK frame at 10 dB that was itself
-ambiguous, and the channel had no winner yet, so QPSK's symmetry applies and
-the scenario fails its no-slip check.
+of channel 7 follows a QPSK frame at 10 dB that was itself ambiguous, and the
+channel had no winner yet. A blind channel that has never identified its
+constellation reports every step as a correction, so this step is a
+correction too, and the scenario passes with no slip on any channel.
 
 All three ``top_blind_ambiguous`` seeds call the low frame ambiguous and keep
 16-QAM. At seed 96 the frame after the low one is called QPSK and no further
