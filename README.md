@@ -45,11 +45,11 @@ over AXI4-Lite and raises one interrupt.
 | Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5, full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the error's variance and mean, with loss at the third loud tick | built, tested |
-| Frame sync: differential pilot acquisition, flywheel, quadrant resolution by a phase step at the first payload symbol, slip detection and reporting | built, tested |
+| Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction | built, tested |
 | Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop | built, tested |
-| Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events | built, tested |
+| Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
-| AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock and classifier counters, events and interrupt | built, tested |
+| AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
 | Register block in RAM: configuration read by the ingress at issue, one status update per pass at retirement, a second status copy for host reads, initialization sweep after reset | built, tested |
 
 ## Running the checks
@@ -64,20 +64,25 @@ make --keep-going coverage-build lint test elab coverage formal mutants
 
 The first goal, `coverage-build`, only starts the top-level coverage build
 early, because it is the longest single job. You can run `make lint test elab`
-alone for the quicker checks. `make
-coverage`, `make formal` and `make mutants` give the coverage, the proofs and
-the planted-fault table. A test listed in `dv/known_failures.tsv` is reported
-as a known failure by `make test` and `make coverage` and does not fail them,
-and any other failing run does. `make synth` and `make pnr` give the synthesis
-figures and the layout and are not part of CI. `tools/README.rst` names the
-tool behind each step and holds their command lines, so the flow can move to
-other tools there.
+alone for the quicker checks. `make coverage`, `make formal` and `make
+mutants` give the coverage, the proofs and the planted-fault table. A test
+listed in `dv/known_failures.tsv` is reported as a known failure by `make
+test` and `make coverage` and does not fail them, and any other failing run
+does.
+
+Four targets are not part of CI. `make synth` gives the synthesis figures.
+`make pnr` lays out the whole block in one piece and proves the routed
+netlist unit by unit (`syn/README.rst`). `make gate` runs the synthesized
+netlist in the simulator. `make negative` plants a fault for each concurrent
+assertion that has one and checks that the assertion fires in both
+simulators. `tools/README.rst` names the tool behind each step and holds
+their command lines, so the flow can move to other tools there.
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | the design, `jd_demod_top.f` (the shipped build) and `jd_checkers.f` (bound assertion checkers) |
 | `doc/` | `interface.rst` (ports and registers), `specification.rst` and `spec/` (microarchitecture and arithmetic), `verification.rst`, `targets.rst`, `design_review.rst` |
-| `dv/` | unit testbenches, the top-level testbench and plant, the reference models, the planted faults |
+| `dv/` | unit testbenches, the top-level testbench and plant, the reference models, the planted faults, the negative assertion tests (`assertions/`) and the netlist runs (`gate/`) |
 | `sw/` | the register header for software |
 | `syn/`, `pnr/` | constraints and layout settings |
 | `formal/` | the proofs |
@@ -97,18 +102,18 @@ requirements.
 | (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
 | (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier or the register block | `make synth` |
-| (d) context | bits per channel | 638 (limit 640) | `make test` (`ctx_budget`), `make synth` |
-| Channel state in RAM | per-channel flop bits outside the RAM macros | 6,848 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
-| Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 % | `make test` (`top_blind_cycle`) |
-| Blind identification on the model | 2,000 windows per point of the classifier study | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms) | `make test` (`build/model/confusion/result`) |
+| (d) context | bits per channel | 640 (limit 640) | `make test` (`ctx_budget`), `make synth` |
+| Channel state in RAM | per-channel flop bits outside the RAM macros | 6,976 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
+| Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 %, no slip, every false-lock correction after a frame called wrong or ambiguous | `make test` (`top_blind_cycle`) |
+| Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 70 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous` and `top_blind_cycle` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous`, `top_blind_ambiguous_s3`, `top_blind_detectors` and `top_blind_detectors_high` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL | 96.1 % lines, 94.4 % branches (limit 90 %), 25 of 25 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 36 one-line faults | 33 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +56 ps (8PSK demapper projections) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 125,713 cells, 27,959 registers, 38,145 um2 (63 macros) | `make synth` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (derotator update to the phase detector's decisions) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 126,577 cells, 28,162 registers, 38,718 um2 (65 macros) | `make synth` |
 | Layout | whole block routed, WC and BC | measured before the classifier and the loop changes: every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
@@ -121,15 +126,43 @@ Each line is a missed target, a failing test or a weakness. Failing tests
 stay in the suite and are listed in `dv/known_failures.tsv`, so that
 `make test` reports them without failing.
 
-- `top_blind_ambiguous` fails its own checks. The classifier declares a frame
-  ambiguous only when no candidate's error sum is positive, so a noise-only
-  payload at -5 dB can still produce a winner (8PSK in this run) and a change
-  event. `top_blind_ambiguous_turned` reaches the ambiguous verdict. A floor
-  on the winner's score is not built.
-- `top_blind_cycle` identifies 96.67 % of its frames but reports slips on two
-  channels. After a frame called wrong the loop tracks its payload with the
-  wrong decisions, and the next pilot block corrects a 22.5-degree step that
-  counts as a slip.
+- `top_blind_ambiguous` (seed 95) and `top_blind_ambiguous_s3` (seed 97)
+  fail their own checks. The noise-only frame at -5 dB now ends ambiguous,
+  keeps 16-QAM and raises no change event, but the noise pulls the gain down
+  by about 6 dB, and the gain control recovers by at most one step per
+  64-symbol block. At seed 95 the next frame has 140 label errors in its
+  first 335 payload symbols, and at seed 97 the channel slips and loses
+  frame lock while the gain recovers. Seed 96 (`top_blind_ambiguous_s2`)
+  passes.
+- A payload of noise within about 4 dB under to 1 dB over the gain's target
+  still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
+  26 to 27 % from the second frame of a sustained noise payload), and such a
+  frame can raise a false constellation change. The classifier chapter gives
+  the figures of `dv/model/ambiguity_study.py`.
+- The classifier's ceilings assume a gain within one step of its target and
+  at most 2 degrees rms of residual phase. With 3 degrees and the gain one
+  step high they lose up to 2.45 points of QPSK and 3.60 points of 16-QAM
+  calls, and 64-QAM loses up to 7.75 points under a gain that is too high.
+- A blind frame called wrong is demapped with the wrong constellation, so its
+  payload is lost, and the loop, which tracks that payload with the wrong
+  decisions, needs a false-lock correction at the next pilot block
+  (`top_blind_cycle`, channels 1 and 7).
+- A blind channel that has never identified its constellation reports every
+  pilot step as a false-lock correction, because no symmetry applies, so a
+  real quadrant slip before its first winner is not reported as a slip.
+- `top_blind_detectors` and `top_blind_detectors_high` fail their own checks.
+  Blind channels that track with the detectors e1, e2, e4 and e5 at the
+  default loop gains identify 85.0 % and 92.5 % of their frames (96.40 % in
+  the parameter chapter), report slips on the e2 and e5 channels, and end
+  without phase lock on the e2, e4 and e5 channels. The cause has not been
+  analysed.
+- `top_false_lock` places its 24-degree carrier step at payload position 1300
+  with no frequency offset or phase noise, because the false lock point of
+  16-QAM under the default detector holds the loop only over a basin about
+  2 degrees wide, and the loop escapes within a few hundred symbols.
+- The context and the frame bank use all of their bits (640 of 640 per
+  channel, 74 of 74 in the frame bank), so new per-channel state needs a cut
+  elsewhere.
 - Target (c) at a damping near 0.707 is met only with the gain pair nearest in
   ratio (0x6A and 0x32, damping 0.747, BL·Ts 6.5 % above 1e-3). The pairs
   nearer 0.707 lock 86.0 % to 93.4 % of the trials in the damping study of
@@ -137,17 +170,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The default detector e3 stays 1.21 dB above BL·Ts/(Es/N0) for 16-QAM
   at 17 dB, so target (b) is met with detector e1, which the reference
   documents show reaching the bound.
-- `make pnr` has not been run on the present RTL, which places 63 macros
-  where the last layout had 41. Before the classifier and the loop changes the whole block routed cleanly and met timing at both
-  corners, but the equivalence check of the routed netlist ended with no
-  answer after 1,800 s, and `jd_egress` laid out alone ended with 124 metal-4
-  violations at its register-file macro pins. No gate-level simulation of the
-  netlist has been run yet.
+@@PNR@@
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
 - The status RAM's update aligns the units' reports with the retirement of
-  their pass through 3,130 flops of delay lines. A status word, event or
+  their pass through about 3,160 flops of delay lines (3,159 by the widths
+  of the status chapter's alignment table, not counted in the netlist). A status word, event or
   count therefore changes some 60 cycles after the unit that reports it, and
   a host read takes three cycles from the address handshake to RVALID.
 - A commit written while ENABLE reads 0 is copied by the register block's
@@ -172,15 +201,28 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the full decision's variance low (a QPSK jump below 45 degrees) is not
   reported by the lock detector. Quadrant slips are reported by the frame
   sync.
-- The ingress proof runs with a 4-entry queue (the design has 8), and the
-  egress and ingress properties of nothing lost or duplicated exist only as
-  proofs, not as concurrent assertions.
-- Line coverage of `jd_regs_config` is 73 %. Every line counted as never run
-  is in the bodies of its row conversion functions (`row_of`, `field_row`,
-  `field_word`), although the register tests check the values they produce.
-  Why Verilator's line coverage misses them has not been looked into.
-- Line and branch coverage of `jd_phase_detector` is 70 % and 52 % on its own,
-  and the cover points of the test plan are the checkers' cover properties,
-  with no covergroup yet.
-- `top_skip_pilot` places its NCO stuff on the first pilot through a tuned
-  seed.
+- The ingress proof runs with a 4-entry queue (the design has 8). Its
+  concurrent twins run at 8.
+- `make negative` plants 51 faults and shows that each named assertion
+  fires in both simulators. It runs outside CI, because it takes about 45
+  minutes. Eleven assertions have no negative test: `pass_channel_range` and
+  the context store's range checks cannot fire at 64 channels,
+  `request_not_in_apply` and `clear_after_samples` are not reached by the
+  unit test, `commit_record_cleared` shares its line with another clear,
+  `drain_after_every_sample` needs a top-level case that drains,
+  `write_one_at_a_time` and `read_one_at_a_time` need a fault on both sides
+  of the port, `inputs_known` fires only in the four-state simulator, and
+  `producer_in_time`, `read_not_overtaking` and `write_ahead_of_due` are
+  shown by the `ctx_store_late` unit test instead.
+- The ingress holds back a channel with a queued commit copy for one cycle
+  whenever a channel clear is sent, which the ingress chapter does not state.
+  The issue-bound assertion leaves clear cycles out for this reason. The
+  egress chapter gives 4 cycles as the earliest output latency, and the
+  output-bound assertion takes it as the latest for a ready sink.
+- Coverage excludes the case items that end in `return` in `jd_regs_config`
+  and `jd_phase_detector`, which Verilator never counts, and `row_of`, which
+  runs only at elaboration (`dv/coverage/exclusions.txt` gives each reason).
+- `top_skip_pilot` places the plant's NCO events exactly before the first
+  pilot symbol by computation. The design's own NCO event of the same kind
+  falls within 12 symbols of it, because of timing-loop jitter.
+@@COVERAGE@@
