@@ -3,7 +3,7 @@ module tb_frame;
   import jd_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int NUM_CARRIERS = 30;
+  localparam int NUM_CARRIERS = 32;
   localparam int RUN_FRAMES = 9;
   localparam int SLIP_FRAME = 6;
   localparam int SLIP_POSITION = 700;
@@ -15,6 +15,12 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
+  // Noise-free carriers that send one directed block before their first frame, whose
+  // differential labels match the pilot in exactly 24 and 23 of 35 labels
+  localparam int DIRECTED_CARRIERS[2] = '{30, 31};
+  localparam int DIRECTED_MATCHES[2] = '{24, 23};
+  // Detection threshold of the acquisition rule in the frame chapter
+  localparam int DETECT_THRESHOLD = 24;
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -122,6 +128,14 @@ module tb_frame;
   int class_qpsk_events;
   int class_qpsk_correct;
 
+  // Search window by the acquisition rule, for the directed carriers
+  bit window_model[NUM_CARRIERS];
+  int pilot_diff[PILOT_DIFF_LENGTH];
+  int model_window[NUM_CARRIERS][PILOT_DIFF_LENGTH];
+  int previous_quadrant[NUM_CARRIERS];
+  int directed_expected[NUM_CARRIERS];
+  bit directed_done[NUM_CARRIERS];
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -150,6 +164,70 @@ module tb_frame;
       MODE_BLIND: return class_constellation[c];
       default: return 0;
     endcase
+  endfunction
+
+  // Differential pilot labels D(k) = (m(k+1) - m(k)) mod 4 of the frame chapter
+  function automatic void build_pilot_diff();
+    for (int k = 0; k < PILOT_DIFF_LENGTH; k++)
+      pilot_diff[k] = (label_quadrant(PILOT_LABELS[k+1]) - label_quadrant(PILOT_LABELS[k]) + 4) % 4;
+  endfunction
+
+  // Lead-in and one block whose differential labels match D except at the given positions.
+  // Matches include every seventh label from the oldest and both ends of the window.
+  function automatic void build_directed(int c, int target);
+    int misses[$] = '{1, 3, 5, 9, 11, 16, 18, 24, 26, 31, 33};
+    int labels[PILOT_DIFF_LENGTH];
+    int m;
+    if (target == 23) misses.push_back(PILOT_DIFF_LENGTH - 1);
+    if (PILOT_DIFF_LENGTH - misses.size() != target)
+      fail($sformatf("carrier %0d: no directed block for %0d matches", c, target));
+    foreach (pilot_diff[k]) labels[k] = pilot_diff[k];
+    foreach (misses[n]) labels[misses[n]] = (pilot_diff[misses[n]] + 2) % 4;
+    // Three symbols in one quadrant, then the block
+    repeat (3) carriers[c].lead.push_back(0);
+    m = label_quadrant(PILOT_LABELS[0]);
+    carriers[c].lead.push_back(m);
+    foreach (labels[k]) begin
+      m = (m + labels[k]) % 4;
+      carriers[c].lead.push_back(m);
+    end
+    carriers[c].noise_sigma = 0.0;
+    carriers[c].position = PILOT_LENGTH;
+    window_model[c] = 1'b1;
+    directed_expected[c] = target;
+    $display("carrier %0d: directed block with %0d of %0d matches, then frames", c, target,
+             PILOT_DIFF_LENGTH);
+  endfunction
+
+  // Shift one frame pass into the model window and judge detection. An ideal QPSK symbol of
+  // quadrant m lies at 32 + 64*m in units of 1/256 cycle.
+  function automatic bit window_detect(int c, int search_count);
+    int quadrant;
+    int delta;
+    int label;
+    int match_count;
+    quadrant = carriers[c].quadrant;
+    if (quadrant < 0 || previous_quadrant[c] < 0) begin
+      label = -1;
+    end else begin
+      delta = ((32 + 64 * quadrant) - (32 + 64 * previous_quadrant[c]) + 256) % 256;
+      label = ((delta + 32) % 256) >> 6;
+    end
+    for (int k = 0; k < PILOT_DIFF_LENGTH - 1; k++) model_window[c][k] = model_window[c][k+1];
+    model_window[c][PILOT_DIFF_LENGTH-1] = label;
+    match_count = 0;
+    for (int k = 0; k < PILOT_DIFF_LENGTH; k++) if (model_window[c][k] == pilot_diff[k]) match_count++;
+    // Report the count at the end of the directed block
+    if (!directed_done[c] && carriers[c].lead.size() == 0) begin
+      directed_done[c] = 1'b1;
+      $display("carrier %0d: directed block ends with %0d matches, fill %0d, detect %0d", c,
+               match_count, search_count, search_count >= PILOT_DIFF_LENGTH
+               && match_count >= DETECT_THRESHOLD);
+      if (match_count != directed_expected[c] || search_count < PILOT_DIFF_LENGTH)
+        fail($sformatf("carrier %0d: directed block has %0d matches at fill %0d", c, match_count,
+                       search_count));
+    end
+    return search_count >= PILOT_DIFF_LENGTH && match_count >= DETECT_THRESHOLD;
   endfunction
 
   // Set up the carriers of the test
@@ -184,7 +262,9 @@ module tb_frame;
         MODE_BLIND,
         MODE_BLIND,
         MODE_BLIND,
-        MODE_BLIND
+        MODE_BLIND,
+        MODE_QPSK,
+        MODE_QPSK
     };
     real phases[NUM_CARRIERS] = '{
         100.0,
@@ -216,6 +296,8 @@ module tb_frame;
         0.0,
         0.0,
         0.0,
+        0.0,
+        0.0,
         0.0
     };
     real offsets[NUM_CARRIERS] = '{
@@ -235,6 +317,8 @@ module tb_frame;
         0.0,
         0.0,
         -0.03,
+        0.0,
+        0.0,
         0.0,
         0.0,
         0.0,
@@ -280,7 +364,9 @@ module tb_frame;
         45.0,
         22.5,
         -90.0,
-        90.0
+        90.0,
+        0.0,
+        0.0
     };
     // Outcome of each turn by the symmetry rules: 0 none, 1 slip, 2 correction. A blind carrier
     // without a winner has no symmetry, so its turn is a correction.
@@ -314,7 +400,9 @@ module tb_frame;
         1,
         2,
         2,
-        1
+        1,
+        0,
+        0
     };
     real es_n0_db[NUM_CARRIERS] = '{
         10.0,
@@ -346,7 +434,9 @@ module tb_frame;
         40.0,
         40.0,
         40.0,
-        10.0
+        10.0,
+        40.0,
+        40.0
     };
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       // Offset carriers start at a random phase
@@ -359,6 +449,9 @@ module tb_frame;
       // Send 8PSK payloads on the last two blind carriers, so they are classified 8PSK
       if (c == 26 || c == 27) carriers[c].payload_8psk = 1'b1;
       if (c == SILENT_CARRIER) carriers[c].payload_silent = 1'b1;
+      previous_quadrant[c] = -1;
+      foreach (DIRECTED_CARRIERS[k])
+        if (c == DIRECTED_CARRIERS[k]) build_directed(c, DIRECTED_MATCHES[k]);
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = modes[c];
       configs[c].frame_miss_limit = (c == 3) ? 3'd2 : 3'd3;
@@ -382,6 +475,7 @@ module tb_frame;
     expect_t e;
     int block_length;
     constellation_mode_e mode;
+    bit detect;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
     mode = record.rotated.configuration.constellation_mode;
@@ -392,8 +486,11 @@ module tb_frame;
 
     if (!e.locked) begin
       record.locked = 1'b0;
-      if (e.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1 && e.run == PILOT_LENGTH)
-      begin
+      if (window_model[c]) detect = window_detect(c, e.search_count);
+      else
+        detect = e.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1
+            && e.run == PILOT_LENGTH;
+      if (detect) begin
         record.lock_acquired = 1'b1;
         e.locked = 1'b1;
         e.position = PILOT_LENGTH;
@@ -451,6 +548,7 @@ module tb_frame;
           && (e.position == CLASS_VERDICT_POSITION);
       if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
     end
+    previous_quadrant[c] = carriers[c].quadrant;
     expects[c] = e;
   endfunction
 
@@ -802,6 +900,7 @@ module tb_frame;
     ingress_ctx_clear = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) last_issue[c] = -100;
     for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
+    build_pilot_diff();
     build_carriers();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

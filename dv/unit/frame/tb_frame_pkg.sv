@@ -88,6 +88,9 @@ package tb_frame_pkg;
     bit pilots_on;
     bit payload_8psk;
     bit payload_silent;
+    // Directed quadrant indices sent before the frame, and the quadrant of the last symbol
+    int lead[$];
+    int quadrant;
 
     function new(int channel, constellation_mode_e mode, real phase_degrees, real offset,
                  real es_n0_db, int position);
@@ -110,12 +113,20 @@ package tb_frame_pkg;
       real carrier_angle;
       symbol_position = position;
       symbol_pilot = pilots_on && (position < PILOT_LENGTH);
-      if (symbol_pilot) begin
-        angle = 45.0 + 90.0 * real'(label_quadrant(PILOT_LABELS[position]));
+      if (lead.size() > 0) begin
+        symbol_position = -1;
+        symbol_pilot = 1'b0;
+        quadrant = lead.pop_front();
+        angle = 45.0 + 90.0 * real'(quadrant);
+      end else if (symbol_pilot) begin
+        quadrant = label_quadrant(PILOT_LABELS[position]);
+        angle = 45.0 + 90.0 * real'(quadrant);
       end else if (payload_8psk) begin
+        quadrant = -1;
         angle = 45.0 * real'($urandom_range(7));
       end else begin
-        angle = 45.0 + 90.0 * real'($urandom_range(3));
+        quadrant = $urandom_range(3);
+        angle = 45.0 + 90.0 * real'(quadrant);
       end
       carrier_angle = phase_degrees + 360.0 * offset * real'(symbol_index);
       angle = (angle + carrier_angle) * PI / 180.0;
@@ -125,7 +136,7 @@ package tb_frame_pkg;
         i_value += $cos(angle);
         q_value += $sin(angle);
       end
-      position = (position + 1) % FRAME_LENGTH;
+      if (symbol_position >= 0) position = (position + 1) % FRAME_LENGTH;
       symbol_index++;
     endfunction
   endclass
