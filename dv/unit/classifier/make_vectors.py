@@ -24,6 +24,15 @@ LEVEL_BOUND = 23296
 # Distance from a bound that counts as next to it
 NEAR_SQUARES = 400
 
+# Log table, handicap and log ceilings of the classifier chapter
+LOG_TABLE = [int(np.floor(256 * np.log2(1 + m / 64) + 0.5)) for m in range(64)]
+HANDICAP = 64
+LOG_CEILINGS = (3840, 3584, 3584, 3136)
+LOG_LEVEL_CEILING = 3712
+
+# Windows tried per pool of symbols in the table sweep
+SWEEP_DRAWS = 400
+
 
 def words(symbols):
     return (np.clip(np.round(symbols.real * 4096), -32768, 32767).astype(np.int64),
@@ -62,6 +71,95 @@ def frame_lines(symbols_i, symbols_q, kept, known, label):
         lines.append(f"S {int(symbols_i[n])} {int(symbols_q[n])} "
                      + " ".join(str(int(e[k, n])) for k in range(cl.CANDIDATES)))
     return lines, winner, cl.ranks(sums, squares)
+
+
+def table_log(value, table):
+    """L(x) of the classifier chapter with the given table, L(0) = 0."""
+    if value == 0:
+        return 0
+    lead = value.bit_length() - 1
+    return 256 * lead + table[((value << 6) >> lead) & 63]
+
+
+def table_mantissa(value):
+    """Table entry that L(x) reads, None for 0."""
+    if value == 0:
+        return None
+    return ((value << 6) >> (value.bit_length() - 1)) & 63
+
+
+def table_verdict(sums, squares, table):
+    """Confirmed winner by the score and both ceilings with the given table,
+    None without one."""
+    best = None
+    best_rank = None
+    for k in range(cl.CANDIDATES):
+        if sums[k] <= 0:
+            continue
+        rank = 2 * table_log(sums[k], table) - table_log(squares[k], table) - HANDICAP * k
+        if best_rank is None or rank > best_rank:
+            best, best_rank = k, rank
+    if best is None:
+        return None
+    if (table_log(squares[best], table) > LOG_CEILINGS[best]
+            or table_log(squares[LEVEL_CANDIDATE], table) > LOG_LEVEL_CEILING):
+        return None
+    return best
+
+
+def table_turns(sums, squares):
+    """Table entries and steps (+1 or -1) that change the window's verdict."""
+    sums = [int(v) for v in sums]
+    squares = [int(v) for v in squares]
+    expected = table_verdict(sums, squares, LOG_TABLE)
+    entries = {table_mantissa(v) for v in sums + squares if v > 0}
+    turns = set()
+    for m in entries:
+        for step in (1, -1):
+            table = list(LOG_TABLE)
+            table[m] += step
+            if table_verdict(sums, squares, table) != expected:
+                turns.add((m, step))
+    return turns
+
+
+def table_windows(source):
+    """Windows whose verdict changes when one entry of the log table is one
+    higher or one lower, for every entry and both steps. Each window mixes
+    two constellations, or one at two levels, drawn from a pool of symbols
+    near the share where their scores meet."""
+    wanted = {(m, step) for m in range(64) for step in (1, -1)}
+    found = []
+    covered = set()
+    for pool in range(4000):
+        if covered == wanted:
+            break
+        low = int(source.integers(1, cl.CANDIDATES)[0])
+        high = int(source.integers(1, cl.CANDIDATES)[0])
+        es_n0 = 6.0 + 30.0 * source.uniform(1)[0]
+        phase = 8.0 * (source.uniform(1)[0] - 0.5)
+        level = 0.7 + 0.6 * source.uniform(2)
+        first = level[0] * draw(source, NAMES[high], es_n0, phase, 4 * cl.WINDOW)
+        second = level[1] * draw(source, NAMES[low], es_n0, phase, 4 * cl.WINDOW)
+        pool_i, pool_q = words(np.concatenate([first, second]))
+        e = cl.errors(pool_i, pool_q)
+        for _ in range(SWEEP_DRAWS):
+            count = int(source.integers(1, cl.WINDOW + 1)[0])
+            pick = np.concatenate([source.integers(count, 4 * cl.WINDOW),
+                                   4 * cl.WINDOW + source.integers(cl.WINDOW - count, 4 * cl.WINDOW)])
+            window = e[:, pick]
+            turns = table_turns(window.sum(axis=1), (window * window).sum(axis=1))
+            if turns - covered:
+                covered |= turns
+                found.append((pool_i[pick], pool_q[pick], turns))
+    # Keep the fewest windows that still cover every turn, largest first
+    kept = []
+    left = set(covered)
+    while left:
+        best = max(found, key=lambda window: len(window[2] & left))
+        kept.append((best[0], best[1], sorted(best[2] & left)))
+        left -= best[2]
+    return kept, sorted(wanted - covered)
 
 
 def ceiling_windows(source, candidate):
@@ -144,6 +242,11 @@ def main(argv):
         kept = int(source.integers(1, 4)[0])
         known = int(source.integers(1, 2)[0])
         out, winner, _ = frame_lines(symbols_i, symbols_q, kept, known, label)
+        # The model's verdict must follow the chapter's table and ceilings
+        e = cl.errors(symbols_i, symbols_q)
+        if table_verdict([int(v) for v in e.sum(axis=1)], [int(v) for v in (e * e).sum(axis=1)],
+                         LOG_TABLE) != winner:
+            raise SystemExit(f"make_vectors: FAILED: model and classifier chapter differ on {label}")
         lines.extend(out)
         winners[-1 if winner is None else winner] += 1
         frames += 1
@@ -205,6 +308,16 @@ def main(argv):
         symbols = draw(source, name, 8.0 + 25.0 * source.uniform(1)[0],
                        16.0 * (source.uniform(1)[0] - 0.5))
         add(*words(symbols), f"random {name}")
+
+    # A verdict that turns on each entry of the log table, one higher and one lower
+    found, missing = table_windows(source)
+    if missing:
+        print(f"make_vectors: FAILED: no window turns on log table entries {missing}")
+        return 1
+    for symbols_i, symbols_q, turns in found:
+        add(symbols_i, symbols_q, "log table, verdict turns on "
+            + ", ".join(f"T[{m}]{step:+d}" for m, step in turns))
+    print(f"make_vectors: {frames} windows with the log table sweep", flush=True)
 
     Path(args.output).write_text("\n".join(lines) + "\n")
     print(f"make_vectors: {frames} windows written to {args.output}, winners QPSK {winners[0]}, "
