@@ -145,8 +145,8 @@ def table_windows(source):
         e = cl.errors(pool_i, pool_q)
         for _ in range(SWEEP_DRAWS):
             count = int(source.integers(1, cl.WINDOW + 1)[0])
-            pick = np.concatenate([source.integers(count, 4 * cl.WINDOW),
-                                   4 * cl.WINDOW + source.integers(cl.WINDOW - count, 4 * cl.WINDOW)])
+            pick = np.concatenate([source.integers(count, 4 * cl.WINDOW), 4 * cl.WINDOW
+                                   + source.integers(cl.WINDOW - count, 4 * cl.WINDOW)])
             window = e[:, pick]
             turns = table_turns(window.sum(axis=1), (window * window).sum(axis=1))
             if turns - covered:

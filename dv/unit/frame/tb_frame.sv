@@ -168,8 +168,9 @@ module tb_frame;
 
   // Differential pilot labels D(k) = (m(k+1) - m(k)) mod 4 of the frame chapter
   function automatic void build_pilot_diff();
-    for (int k = 0; k < PILOT_DIFF_LENGTH; k++)
+    for (int k = 0; k < PILOT_DIFF_LENGTH; k++) begin
       pilot_diff[k] = (label_quadrant(PILOT_LABELS[k+1]) - label_quadrant(PILOT_LABELS[k]) + 4) % 4;
+    end
   endfunction
 
   // Lead-in and one block whose differential labels match D except at the given positions.
@@ -216,16 +217,19 @@ module tb_frame;
     for (int k = 0; k < PILOT_DIFF_LENGTH - 1; k++) model_window[c][k] = model_window[c][k+1];
     model_window[c][PILOT_DIFF_LENGTH-1] = label;
     match_count = 0;
-    for (int k = 0; k < PILOT_DIFF_LENGTH; k++) if (model_window[c][k] == pilot_diff[k]) match_count++;
+    for (int k = 0; k < PILOT_DIFF_LENGTH; k++) begin
+      if (model_window[c][k] == pilot_diff[k]) match_count++;
+    end
     // Report the count at the end of the directed block
     if (!directed_done[c] && carriers[c].lead.size() == 0) begin
       directed_done[c] = 1'b1;
       $display("carrier %0d: directed block ends with %0d matches, fill %0d, detect %0d", c,
-               match_count, search_count, search_count >= PILOT_DIFF_LENGTH
-               && match_count >= DETECT_THRESHOLD);
+               match_count, search_count,
+               search_count >= PILOT_DIFF_LENGTH && match_count >= DETECT_THRESHOLD);
       if (match_count != directed_expected[c] || search_count < PILOT_DIFF_LENGTH)
-        fail($sformatf("carrier %0d: directed block has %0d matches at fill %0d", c, match_count,
-                       search_count));
+        fail($sformatf(
+             "carrier %0d: directed block has %0d matches at fill %0d", c, match_count, search_count
+             ));
     end
     return search_count >= PILOT_DIFF_LENGTH && match_count >= DETECT_THRESHOLD;
   endfunction
@@ -450,8 +454,9 @@ module tb_frame;
       if (c == 26 || c == 27) carriers[c].payload_8psk = 1'b1;
       if (c == SILENT_CARRIER) carriers[c].payload_silent = 1'b1;
       previous_quadrant[c] = -1;
-      foreach (DIRECTED_CARRIERS[k])
+      foreach (DIRECTED_CARRIERS[k]) begin
         if (c == DIRECTED_CARRIERS[k]) build_directed(c, DIRECTED_MATCHES[k]);
+      end
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = modes[c];
       configs[c].frame_miss_limit = (c == 3) ? 3'd2 : 3'd3;
