@@ -785,14 +785,15 @@ Classifier unit test
 --------------------
 
 The unit testbench ``dv/unit/classifier`` drives ``jd_classifier`` alone with
-161 windows from ``vectors.txt``, which ``make_vectors.py`` writes from the
+222 windows from ``vectors.txt``, which ``make_vectors.py`` writes from the
 bit-accurate classifier's error words and score, applying the classifier
 chapter's ceilings itself. The windows cover every candidate at its operating
 Es/N0, at 30 dB and without noise, at residual phases from -6 to +6 degrees,
 pairs of candidates whose handicapped scores differ by -1, 0 and +1, every
 candidate's square sum and the 8PSK square sum just under and just over their
-bounds, noise from -20 to +6 dB, windows without a positive sum, and words
-that saturate the turn and clamp the error.
+bounds, noise from -20 to +6 dB, windows without a positive sum, words
+that saturate the turn and clamp the error, and for every entry of the log
+table, one higher and one lower, a window whose verdict changes with it.
 They run on four channels at the four-cycle spacing or wider, and the
 testbench returns each channel's union word as the frame sync would. Four
 cycles after every window pass the union write must equal the running sums of
