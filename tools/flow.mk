@@ -124,6 +124,19 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # $(1) file list, $(2) top, $(3) output folder, $(4) C files
 VERILATOR_COVERAGE_BUILD = $(call VERILATOR_BUILD,$(1),$(2),$(3),$(4)) --coverage-line --coverage-user
 
+# Build the top-level testbench in two steps, compiling the files of the testbench module itself
+# without optimization. Its initial block becomes one coroutine of about 300,000 lines, which
+# GCC takes over 25 minutes to compile at the default -Os and under 2 minutes at -O0, and that
+# code only waits on the clock between host accesses.
+# $(1) file list, $(2) top, $(3) output folder, $(4) extra options
+VERILATOR_TESTBENCH_OPT ?= -O0
+VERILATOR_TOP_BUILD = $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique -Mdir $(3) -o simulation --top-module $(2) -f $(1) $(4) \
+  && printf 'V$(2)_$(2)__%%.o: OPT_FAST = $(VERILATOR_TESTBENCH_OPT)\nV$(2)_$(2)__%%.o: VK_PCH_I_FAST =\n' \
+  >$(3)/testbench_options.mk \
+  && $(MAKE) --no-print-directory -C $(3) -f V$(2).mk -f testbench_options.mk -j $(VERILATOR_BUILD_JOBS)
+VERILATOR_COVERAGE_TOP_BUILD = $(call VERILATOR_TOP_BUILD,$(1),$(2),$(3),--coverage-line --coverage-user)
+
 # Run a coverage build
 # $(1) output folder, $(2) seed, $(3) coverage file
 VERILATOR_COVERAGE_RUN = $(call VERILATOR_RUN,$(1),$(2)) +verilator+coverage+file+$(3)
