@@ -297,7 +297,7 @@ $(COVERAGE_DIR)/top/build.log: FORCE
 	@mkdir -p $(@D)
 	@rm -f $(@D)/simulation
 	@echo "build    coverage/top"
-	@$(call VERILATOR_COVERAGE_BUILD,$(TOP_FILES),tb_top,$(@D)) >$@ 2>&1 || true
+	@$(call VERILATOR_COVERAGE_TOP_BUILD,$(TOP_FILES),tb_top,$(@D)) >$@ 2>&1 || true
 
 $(COVERAGE_DIR)/top/top_%/result: $(COVERAGE_DIR)/top/build.log
 	@mkdir -p $(@D) && rm -f $(@D)/coverage.dat

@@ -77,7 +77,7 @@ build/top-verilator/build.log: FORCE
 	@mkdir -p $(@D)
 	@rm -f $(@D)/simulation
 	@echo "build    top-verilator"
-	@$(call VERILATOR_BUILD,$(TOP_FILES),tb_top,$(@D)) >$@ 2>&1 || true
+	@$(call VERILATOR_TOP_BUILD,$(TOP_FILES),tb_top,$(@D)) >$@ 2>&1 || true
 
 build/top-verilator/top_%/result: build/top-verilator/build.log
 	@mkdir -p $(@D)
