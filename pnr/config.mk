@@ -35,6 +35,10 @@ export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
 
+# Keep vias off the pin column of the 128x64 register file, whose pins end
+# 24 nm from its supply straps (see macro_pin_access.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)macro_pin_access.tcl
+
 # Slow corner for the steps, both corners for timing
 export CORNER = WC
 export CORNERS = WC BC
