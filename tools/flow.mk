@@ -87,7 +87,7 @@ SYNTH_KEPT_RUN = SYNTH_KEEP_MODULES="$(6)" $(call SYNTH_RUN,$(1),$(2),$(3),$(4),
 # $(1) settings, $(2) work folder, $(3) top, $(4) netlist, $(5) constraints, $(6) macro modules
 ORFS_HOME ?= $(or $(FLOW_HOME),/opt/orfs/flow)
 PNR ?= laypnr
-PNR_THREADS ?= $(shell nproc)
+PNR_THREADS ?= 4
 PNR_RUN = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(ORFS_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) FLOW_HOME=$(ORFS_HOME) \
   DESIGN_NAME=$(3) PNR_NETLIST=$(abspath $(4)) PNR_SDC=$(abspath $(5)) PNR_MACROS="$(6)" \
