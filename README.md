@@ -111,10 +111,12 @@ requirements.
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL | 96.1 % lines, 94.4 % branches (limit 90 %), 25 of 25 cover points | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 36 one-line faults | 33 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Negative assertion tests | 51 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units) | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (derotator update to the phase detector's decisions) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 126,577 cells, 28,162 registers, 38,718 um2 (65 macros) | `make synth` |
-| Layout | whole block routed, WC and BC | measured before the classifier and the loop changes: every net routed, no router violation, setup +368 ps and hold +56 ps at WC, setup +1,414 ps and hold +15 ps at BC; the equivalence proof of the routed netlist ends with no answer | `make pnr` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs | `make pnr` |
+| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
 behind them are described in `doc/targets.rst`, and the synthesis and layout
@@ -170,7 +172,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The default detector e3 stays 1.21 dB above BL·Ts/(Es/N0) for 16-QAM
   at 17 dB, so target (b) is met with detector e1, which the reference
   documents show reaching the bound.
-@@PNR@@
+- `make pnr` routes cleanly only with a routing keep-out at the pin edge of
+  the egress FIFO's `fakeregfile_128x64` (`pnr/macro_pin_access.tcl`). The
+  macro's pins end 24 nm from its metal 4 supply straps, and without the
+  keep-out the router left 291 metal 4 violations there. A single
+  equivalence proof of the whole block ends with no answer after 1,800 s, so
+  the routed netlist is proved unit by unit. The netlist runs of `make gate`
+  have no timing and cover the netlist of `make synth`, not the routed one.
+  No design-rule check beyond the router's own and no LVS is run.
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
