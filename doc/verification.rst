@@ -1074,7 +1074,11 @@ a channel is the CFG_MODE value that the host last committed. Events inside
 a unit that the ports cannot show are sampled in the unit testbenches of the
 phase detector, the classifier and the register block, from their stimulus
 and their reference models. ``make coverage`` fails when a bin below has no
-hit in a passing run, so a scenario that fails its own checks adds nothing.
+hit in a passing run, so a scenario that fails its own checks adds nothing,
+unless the bin is listed with its reason in
+``dv/coverage/known_missed_bins.tsv``. Those 22 bins are reported as known
+misses, and the target fails once one of them is hit, so that the list only
+shrinks.
 The last column names the runs that hit each bin, and
 ``build/coverage/report.txt`` gives every count.
 

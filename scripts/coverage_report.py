@@ -355,7 +355,7 @@ def main():
         say(f"coverage: {fault}")
     if not faults:
         say(f"coverage: lines and branches meet the target of {args.target:g}%, every covergroup bin is hit"
-            + (f" but {known_total} known misses" if known_total else ""))
+            + (f" except {known_total} known misses" if known_total else ""))
     Path(args.report).write_text("\n".join(output) + "\n")
     return 1 if faults else 0
 

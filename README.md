@@ -109,7 +109,7 @@ requirements.
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous`, `top_blind_ambiguous_s3`, `top_blind_detectors` and `top_blind_detectors_high` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL | 96.1 % lines, 94.4 % branches (limit 90 %), 25 of 25 cover points | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Negative assertion tests | 51 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units) | `make negative` |
@@ -234,4 +234,11 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
-@@COVERAGE@@
+- 22 covergroup bins of the test plan are hit by no passing run and are
+  listed with their reasons in `dv/coverage/known_missed_bins.tsv`: the blind
+  decisions under e1, e2, e4 and e5 (reached only by the failing
+  `top_blind_detectors` cases), a DRAIN write in the completion cycle of a
+  drain in the register unit test, a whole sampling window of idle input, an
+  NCO skip or stuff on the first payload symbols, and a tracked blind change
+  from 8PSK to 64-QAM. The checker cover property `fifo_nearly_full` of the
+  egress is not reached either.
