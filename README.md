@@ -231,6 +231,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Coverage excludes the case items that end in `return` in `jd_regs_config`
   and `jd_phase_detector`, which Verilator never counts, and `row_of`, which
   runs only at elaboration (`dv/coverage/exclusions.txt` gives each reason).
+  Every unit has at least 90 % of its lines and branches, but five files stay
+  under 90 % in one figure: `jd_pkg.sv` (branches, the returning case items
+  of `mode_constellation`), `jd_frame_sync_window.sv` and `jd_classifier.sv`
+  (lines and branches, functions that run only at elaboration, not yet
+  excluded), `jd_gardner.sv` (branches, the saturation of the timing error is
+  never reached) and `jd_agc_exp_rom.sv` (branches, ROM entries of gains that
+  no test reaches).
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
