@@ -738,7 +738,7 @@ module tb_ingress;
     lock_changes[channel].push_back('{index: model_index[channel], lock: lock});
     frame_status_queue.push_back('{valid: 1'b1, channel: channel_t'(channel), frame_lock: lock,
                                  rotation: 3'd0, lock_acquired: lock, lock_lost: !lock,
-                                 slip: 1'b0});
+                                 slip: 1'b0, correction: 1'b0});
     repeat (4) @(posedge clk);
   endtask
 
