@@ -2,7 +2,11 @@
 
 TOP_FILES ?= dv/top/top_files.f
 TOP_CASE_DIR ?= dv/tests/cases
-TOP_CASES ?= $(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/top_*.args))))
+TOP_CASES_ALL = $(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/top_*.args))))
+
+# Start the longest cases first, so that they do not finish last
+TOP_SLOW_CASES ?= top_status_collide top_slip_together top_cut_together top_commit_lose top_blind_cycle
+TOP_CASES ?= $(filter $(TOP_SLOW_CASES),$(TOP_CASES_ALL)) $(filter-out $(TOP_SLOW_CASES),$(TOP_CASES_ALL))
 TOP_MODEL ?= python3 dv/model/run_model.py
 TOP_COMPARE ?= python3 dv/model/compare.py
 TOP_TIMEOUT ?= $(TEST_TIMEOUT)

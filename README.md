@@ -241,6 +241,11 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
+- A clean-clone `.ci/run` took 30 minutes 17 seconds on eight cores, against
+  the aim of 30 minutes. The longest single jobs were the top-level coverage
+  runs of `top_status_collide` (627 s) and `top_slip_together` (421 s), which
+  started last. They now start first (`TOP_SLOW_CASES` in `dv/top/top.mk`),
+  and the effect of that order has not been measured.
 - 22 covergroup bins of the test plan are hit by no passing run and are
   listed with their reasons in `dv/coverage/known_missed_bins.tsv`: the blind
   decisions under e1, e2, e4 and e5 (reached only by the failing
