@@ -20,10 +20,12 @@ SIM_RUN = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
 # Compile without running
 SIM_COMPILE = $(SIM) sim --lint-only -f $(1) $(5) --top $(2)
 
+# Options of every Verilator testbench build
+VERILATOR_OPTIONS = --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+
 # Build one testbench with Verilator
 # $(1) file list, $(2) top, $(3) output folder, $(4) C files
-VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal \
-  --x-assign unique --x-initial unique --build-jobs $(VERILATOR_BUILD_JOBS) \
+VERILATOR_BUILD = $(VERILATOR) --binary $(VERILATOR_OPTIONS) --build-jobs $(VERILATOR_BUILD_JOBS) \
   -Mdir $(3) -o simulation --top-module $(2) -f $(1) $(4)
 
 # Run a Verilator build
@@ -130,8 +132,8 @@ VERILATOR_COVERAGE_BUILD = $(call VERILATOR_BUILD,$(1),$(2),$(3),$(4)) --coverag
 # code only waits on the clock between host accesses.
 # $(1) file list, $(2) top, $(3) output folder, $(4) extra options
 VERILATOR_TESTBENCH_OPT ?= -O0
-VERILATOR_TOP_BUILD = $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal \
-  --x-assign unique --x-initial unique -Mdir $(3) -o simulation --top-module $(2) -f $(1) $(4) \
+VERILATOR_TOP_BUILD = $(VERILATOR) --cc --exe --main $(VERILATOR_OPTIONS) \
+  -Mdir $(3) -o simulation --top-module $(2) -f $(1) $(4) \
   && printf 'V$(2)_$(2)__%%.o: OPT_FAST = $(VERILATOR_TESTBENCH_OPT)\nV$(2)_$(2)__%%.o: VK_PCH_I_FAST =\n' \
   >$(3)/testbench_options.mk \
   && $(MAKE) --no-print-directory -C $(3) -f V$(2).mk -f testbench_options.mk -j $(VERILATOR_BUILD_JOBS)
