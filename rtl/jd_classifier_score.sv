@@ -141,21 +141,15 @@ module jd_classifier_score
   // Split a positive value into the leading-one index and six bits below it
   function automatic float_t to_float(input logic [CLASS_SQUARE_WIDTH-1:0] value);
     float_t result;
-    logic [(1<<EXPONENT_WIDTH)-1:0] padded;
     result = '0;
-    padded = (1 << EXPONENT_WIDTH)'(value);
     for (int bit_index = 0; bit_index < CLASS_SQUARE_WIDTH; bit_index++) begin
       if (value[bit_index]) begin
         result.exponent = exponent_t'(bit_index);
       end
     end
 
-    // Index a power-of-two vector, so that no exponent can read past its end
-    for (int place = 0; place < MANTISSA_WIDTH; place++) begin
-      if (int'(result.exponent) > place) begin
-        result.mantissa[MANTISSA_WIDTH-1-place] = padded[int'(result.exponent)-1-place];
-      end
-    end
+    // Shift the six bits below the leading one down, with zeros below the value
+    result.mantissa = mantissa_t'({value, mantissa_t'(0)} >> result.exponent);
     return result;
   endfunction
 
