@@ -831,6 +831,15 @@ The same effect and the elaboration-only
 (``make build/coverage/unit/regs_config/1/result``) covers 64 of 88 lines and
 20 of 28 branches without exclusions, and every line and branch with them.
 
+The functions ``pilot_differences`` and ``pilot_quadrant`` of
+``jd_frame_sync_window`` and ``square_table`` of ``jd_classifier`` also run
+only at elaboration and are excluded like ``row_of``. With these exclusions,
+the frame and classifier unit tests merged (``make coverage UNIT_TESTS="frame
+classifier" TOP_CASES=``, which fails its target because it leaves out the
+other tests) cover every line and branch of ``jd_frame_sync_window`` and
+every line and 25 of 28 branches of ``jd_classifier``. The three branches
+left are ``if`` arms that end in ``return``.
+
 Register unit test
 ------------------
 

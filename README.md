@@ -229,15 +229,22 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   egress chapter gives 4 cycles as the earliest output latency, and the
   output-bound assertion takes it as the latest for a ready sink.
 - Coverage excludes the case items that end in `return` in `jd_regs_config`
-  and `jd_phase_detector`, which Verilator never counts, and `row_of`, which
-  runs only at elaboration (`dv/coverage/exclusions.txt` gives each reason).
-  Every unit has at least 90 % of its lines and branches, but five files stay
-  under 90 % in one figure: `jd_pkg.sv` (branches, the returning case items
-  of `mode_constellation`), `jd_frame_sync_window.sv` and `jd_classifier.sv`
-  (lines and branches, functions that run only at elaboration, not yet
-  excluded), `jd_gardner.sv` (branches, the saturation of the timing error is
-  never reached) and `jd_agc_exp_rom.sv` (branches, ROM entries of gains that
-  no test reaches).
+  and `jd_phase_detector`, which Verilator never counts, and the functions
+  that run only at elaboration (`row_of`, `pilot_differences`,
+  `pilot_quadrant` and `square_table`). `dv/coverage/exclusions.txt` gives
+  each reason. In the last whole `make coverage`, every unit had at least
+  90 % of its lines and branches, but five files stayed under 90 % in one
+  figure: `jd_pkg.sv` (branches, the returning case items of
+  `mode_constellation`), `jd_gardner.sv` (branches, the saturation of the
+  timing error is never reached), `jd_agc_exp_rom.sv` (branches, ROM entries
+  of gains that no test reaches), and `jd_frame_sync_window.sv` and
+  `jd_classifier.sv`, whose elaboration functions were not yet excluded.
+  A whole `make coverage` has not been run with the new exclusions. The frame
+  and classifier unit tests alone give `jd_frame_sync_window.sv` 100 % of its
+  lines and branches and `jd_classifier.sv` 100 % of its lines and 89.3 % of
+  its branches. The three branches of `jd_classifier.sv` without a count are
+  `if` arms that end in `return` (the saturations of `round_turn` and the
+  zero sign of `signed_term`), which Verilator does not count either.
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
