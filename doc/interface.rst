@@ -150,6 +150,36 @@ TVALID rises until the cycle of its handshake. Beats of one channel leave in
 symbol order. Beats of different channels leave in the order their passes were
 issued. Every beat that leaves is counted in OUTPUT_COUNT.
 
+A beat is released by a later pass of its channel, the symbol pass K = 143
+symbols on or a drain pass (see the output chapter of the microarchitecture).
+It is valid on the port at the earliest 64 cycles after the issue cycle of
+that pass, which is itself at the earliest three cycles after the pass's
+sample handshake, so no beat comes sooner than 67 cycles after the handshake
+of the sample that releases it. The oldest beat inside the block is on the
+port from 64 cycles after its pass's issue at the latest, whatever TREADY
+does, and a beat is therefore valid from that cycle or from the cycle after
+the handshake of the beat ahead of it, whichever is later. For a sink that
+holds TREADY high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - TREADY
+     - Earliest
+     - Latest
+   * - high in every cycle since no beat was waiting in the block
+     - 64
+     - 64
+   * - high from the pass's issue on
+     - 64
+     - 190
+
+The figures count cycles from the issue cycle of the releasing pass. The
+latest figure applies after a stall, when up to 127 beats wait ahead, which
+then leave one per cycle. The issue cycle follows the queue rules of the
+ingress chapter.
+
 Control interface
 -----------------
 

@@ -949,31 +949,29 @@ End-to-end properties
      - No channel sends more beats than entered the egress, and every beat
        leaves whole and in entry order.
    * - ``issue_within_bound`` (ingress checker)
-     - A counted sample is issued within 32 open cycles of the cycle its
-       accept flag is set, where an open cycle has a credit free, no drain
-       pass selected and no channel clear.
-   * - ``beat_on_port_in_time`` (egress checker)
-     - The oldest beat in the egress is valid on the port from the fourth
-       cycle after its entry on, so it leaves in any cycle in which TREADY is
-       high.
+     - A counted sample is issued within 32 open cycles of its channel from
+       the cycle its accept flag is set. An open cycle has a credit free and
+       no drain pass selected, and is not a clear cycle while the channel has
+       a commit copy queued.
+   * - ``beat_not_early``, ``beat_on_port_in_time`` (egress checker)
+     - A beat on the port is the oldest in the egress and entered at least
+       four cycles before, and the oldest beat is valid on the port from the
+       fourth cycle after its entry on.
    * - ``read_response_in_time``, ``write_response_next_cycle``
      - RVALID rises no later than 67 cycles after the AR handshake, plus one
        cycle for each write completed while the read waits. BVALID rises in
        the cycle after the write address and data are both held.
 
-The issue bound follows from the scheduling rules of the ingress chapter:
-eight queue entries, the oldest eligible one first and four cycles between
-passes of one channel. Its worst case is eight samples of one channel queued
-just after a pass of that channel, and the last of them is selected 31 cycles
-after its accept flag. Cycles without a credit and cycles that issue a drain pass are
-not counted, because both rules of the chapter take them from the queue. A
-clear cycle is not counted either, because the ingress holds a channel with a
-commit copy queued for that cycle, which the chapter does not state. The egress
-chapter gives four cycles as the earliest latency and one beat per cycle to a
-ready sink, and the checker takes the four cycles as the latest for the
-oldest beat. The read bound is the interface's h + 3 with at most 64 cycles
-of configuration copies, and it allows one cycle for every write completed
-during the wait, which covers the COMMIT writes.
+The issue bound is the one of the ingress chapter (Queue and issue). The
+checker counts the open cycles of each channel on its own, so a clear cycle
+is left out only for the channel that the scheduler holds back in it. The
+two egress assertions check the output latency of the output chapter: a beat
+becomes valid in the fourth cycle after its entry or in the cycle after the
+handshake of the beat ahead of it, whichever is later, which gives both the
+earliest and the latest figure for a ready sink. The read bound is the
+interface's h + 3 with at most 64 cycles of configuration copies, and it
+allows one cycle for every write completed during the wait, which covers the
+COMMIT writes.
 
 Port protocol
 ~~~~~~~~~~~~~
@@ -1040,6 +1038,11 @@ machine.
      - 20 fire
      - 20 fire
      - 27 min, 42 min
+
+The fault ``egress_valid_early`` of ``beat_not_early`` was added after these
+runs and run alone (``python3 dv/assertions/negative.py --only
+egress_valid_early``): the clean ``unit/ingress/1`` passed and the fault fired
+``beat_not_early`` in the simulator and in Verilator.
 
 Every clean run passed and fired none of the named assertions. In the
 Verilator run of ``flow_beat_dropped`` the demapper checker's assertions

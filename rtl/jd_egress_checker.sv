@@ -27,7 +27,7 @@ module jd_egress_checker
 
   localparam int unsigned CREDIT_WIDTH = $clog2(EGRESS_DEPTH + 1);
 
-  // A beat is on the port four cycles after its entry when nothing is ahead of it
+  // Cycles from an entry to its beat on the port with nothing ahead of it
   localparam int unsigned BEAT_LATENCY = 4;
 
   // Beats in entry order, twice the FIFO so that an overfull FIFO is caught
@@ -151,7 +151,12 @@ module jd_egress_checker
       + 32'(retire_s1 && !beat_valid_s1) == EGRESS_DEPTH && 32'(credits) <= EGRESS_DEPTH)
   else $error("egress credits %0d and beats held %0d do not add up", credits, held);
 
-  // Progress within the bound
+  // Output latency, earliest and latest
+  beat_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dmd_dec_tvalid |-> held != '0 && head_age >= BEAT_LATENCY)
+  else $error("beat on the port %0d cycles after its entry", head_age);
+
   beat_on_port_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       held != '0 && head_age >= BEAT_LATENCY |-> dmd_dec_tvalid)

@@ -96,9 +96,10 @@ module jd_ingress_checker
   logic           [  IN_TDATA_WIDTH-1:0] head_data;
   logic           [RING_COUNT_WIDTH-1:0] head_count;
 
-  // Cycles that count toward the issue bound, and the oldest overdue channel
-  int unsigned                           open_cycles;
-  logic                                  open_cycle;
+  // Cycles that count toward the issue bound per channel, and the oldest overdue channel
+  int unsigned                           open_cycles            [CHANNEL_CODES];
+  logic                                  queue_open;
+  logic           [   CHANNEL_CODES-1:0] clear_held;
   logic                                  overdue;
   channel_t                              overdue_channel;
   int unsigned                           overdue_wait;
@@ -154,17 +155,24 @@ module jd_ingress_checker
     end
   end
 
-  // Count the cycles in which the scheduler can issue from the queue. A cycle
-  // without a credit, with a drain pass or with a clear is left out, because
-  // a credit and a drain pass are the specification's own limits and a clear
-  // holds back a channel whose commit copy is queued.
-  assign open_cycle = credit_count != '0 && !drain_issue && !ingress_ctx_clear.valid;
+  // Count the cycles in which the scheduler can issue each channel from the
+  // queue. A cycle without a credit or with a drain pass is left out for every
+  // channel. A clear cycle is left out only for a channel with a commit copy
+  // queued, because the scheduler holds back that channel alone.
+  assign queue_open = credit_count != '0 && !drain_issue;
+  assign clear_held = ingress_ctx_clear.valid ? CHANNEL_CODES'(copy_outstanding) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_cycles <= 0;
-    end else if (open_cycle) begin
-      open_cycles <= open_cycles + 1;
+      for (int unsigned c = 0; c < CHANNEL_CODES; c++) begin
+        open_cycles[c] <= 0;
+      end
+    end else if (queue_open) begin
+      for (int unsigned c = 0; c < CHANNEL_CODES; c++) begin
+        if (!clear_held[c]) begin
+          open_cycles[c] <= open_cycles[c] + 1;
+        end
+      end
     end
   end
 
@@ -195,7 +203,7 @@ module jd_ingress_checker
   always_ff @(posedge clk) begin
     if (counted) begin
       ring_data[channel_s2][ring_write[channel_s2]] <= data_s2;
-      ring_open_cycles[channel_s2][ring_write[channel_s2]] <= open_cycles;
+      ring_open_cycles[channel_s2][ring_write[channel_s2]] <= open_cycles[channel_s2];
     end
   end
 
@@ -209,10 +217,10 @@ module jd_ingress_checker
     overdue_wait = 0;
     for (int unsigned c = 0; c < CHANNEL_CODES; c++) begin
       if (ring_count[c] != '0 && !(queue_pass && ingress_agc_pass.channel == channel_t'(c))
-          && open_cycles - ring_open_cycles[c][ring_read[c]] >= ISSUE_BOUND) begin
+          && open_cycles[c] - ring_open_cycles[c][ring_read[c]] >= ISSUE_BOUND) begin
         overdue = 1'b1;
         overdue_channel = channel_t'(c);
-        overdue_wait = open_cycles - ring_open_cycles[c][ring_read[c]];
+        overdue_wait = open_cycles[c] - ring_open_cycles[c][ring_read[c]];
       end
     end
   end

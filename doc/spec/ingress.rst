@@ -70,13 +70,26 @@ drain pass first and then the queue:
 1. A drain pass of the channel being drained is issued if the channel was not
    issued in the previous three cycles, a credit is free, and no sample of
    the channel is in the queue.
-2. Otherwise the oldest queued sample is issued whose channel was not issued
-   in the previous three cycles, provided that a credit is free.
+2. Otherwise the oldest eligible queued sample is issued, provided that a
+   credit is free. A sample is eligible if its channel was not issued in the
+   previous three cycles and, in a cycle in which a channel clear
+   (``ingress_ctx_clear``) is presented, its channel has no entry with
+   ``copy`` in the queue.
 
 Two passes of one channel are therefore issued at least four cycles apart
 (``MIN_SPACING``), and samples of one channel are issued in the order they
 were accepted. A sample that waits for its spacing does not block samples of
-other channels behind it.
+other channels behind it. A clear holds back a channel with a commit copy
+queued for one cycle, together with the channel's older and younger samples,
+and other channels are issued as usual. The reason is given under
+`Configuration commit`_.
+
+The rules bound the time a sample spends in the queue. For each channel,
+count the cycles in which a credit is free, no drain pass is issued and the
+channel is not held back by a clear. Counted from the cycle after its lookup
+cycle, a sample is issued at the latest 32 of these cycles later
+(``MIN_SPACING`` times the eight queue entries). The worst case is eight
+samples of one channel queued just after a pass of that channel.
 
 Configuration read
 ~~~~~~~~~~~~~~~~~~
@@ -172,10 +185,9 @@ not apply a commit while an entry of its channel with ``copy`` is in the
 queue, so one channel never has two copies queued.
 
 In a cycle in which the ingress presents a channel clear, the register block
-uses the shadow read for the clear's own commit copy. The scheduler then
-holds back every queued sample of a channel that has an entry with ``copy``
-in the queue. Its older and younger samples wait with it to keep their order,
-and other channels are issued as usual. The wait is one cycle per clear.
+uses the shadow read for the clear's own commit copy. This is why the
+scheduler does not select a channel with an entry with ``copy`` in that
+cycle (see `Queue and issue`_).
 
 Commit record
 ~~~~~~~~~~~~~
@@ -378,9 +390,9 @@ there with ``retire`` = 1 and its channel in ``beat.tdest``. An entry with
 ``beat_valid`` = 1 is written into the egress FIFO (``EGRESS_DEPTH`` entries
 of 63 bits in a two-port RAM) and leaves on the output stream in entry order.
 Behind the RAM, a two-entry output register feeds the port, so the beat on the
-port is always held in a flop and a ready sink receives one beat per cycle. A
-beat is valid on the output port at the earliest four cycles after its entry is
-presented to the egress.
+port is always held in a flop and a ready sink receives one beat per cycle.
+The earliest and the latest cycle in which a beat is valid on the port are
+given in the output chapter (Output latency).
 
 Unit ports
 ----------

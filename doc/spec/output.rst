@@ -705,6 +705,43 @@ The SNR bank is read at Y17 and written at Y22, five cycles later, and the
 hold bank is read at Y24 and written at Y26, inside the window that the
 context store allows at the four-cycle spacing.
 
+Output latency
+--------------
+
+The egress (ingress, scheduler and egress chapter) registers the entry of
+Y42 at Y43 and writes its beat into the FIFO RAM at the end of that cycle.
+The RAM is read at Y44 at the earliest, the word is written into the output
+register at the end of Y45, and the beat is valid on the port from Y46. This is the earliest
+output latency: four cycles after the entry, and 64 cycles after the issue
+cycle of the pass that releases the beat.
+
+The FIFO is read whenever the output register has room for the word, so the
+oldest beat in the egress is valid on the port at the latest four cycles after
+its entry, whatever TREADY does. A beat therefore becomes valid exactly in the
+fourth cycle after its entry or in the cycle after the handshake of the beat
+ahead of it, whichever comes later. For a sink that holds TREADY high this
+gives the following figures, counted from the entry at Y42, where n is the
+number of beats waiting in the egress when the entry arrives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - TREADY
+     - Earliest
+     - Latest
+   * - high in every cycle since the egress last held no beat
+     - 4
+     - 4
+   * - high from the entry on
+     - 4
+     - the larger of 4 and n + 3, at most 130
+
+A sink that is always ready therefore sees every beat four cycles after its
+entry, at up to one beat per cycle. After a stall, the beats that waited
+leave one per cycle. The credits keep n at or below 127, because the entry's
+own pass holds one of the 128.
+
 Multipliers
 -----------
 

@@ -112,7 +112,7 @@ requirements.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Negative assertion tests | 51 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units) | `make negative` |
+| Negative assertion tests | 52 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units), and the fault added later for `beat_not_early` fires it in both (run alone with `dv/assertions/negative.py --only egress_valid_early`) | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (derotator update to the phase detector's decisions) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 126,577 cells, 28,162 registers, 38,718 um2 (65 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs | `make pnr` |
@@ -212,7 +212,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 51 faults and shows that each named assertion
+- `make negative` plants 52 faults and shows that each named assertion
   fires in both simulators. It runs outside CI, because it takes about 45
   minutes. Eleven assertions have no negative test: `pass_channel_range` and
   the context store's range checks cannot fire at 64 channels,
@@ -223,11 +223,6 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   of the port, `inputs_known` fires only in the four-state simulator, and
   `producer_in_time`, `read_not_overtaking` and `write_ahead_of_due` are
   shown by the `ctx_store_late` unit test instead.
-- The ingress holds back a channel with a queued commit copy for one cycle
-  whenever a channel clear is sent, which the ingress chapter does not state.
-  The issue-bound assertion leaves clear cycles out for this reason. The
-  egress chapter gives 4 cycles as the earliest output latency, and the
-  output-bound assertion takes it as the latest for a ready sink.
 - Coverage excludes the case items that end in `return` in `jd_regs_config`
   and `jd_phase_detector`, which Verilator never counts, and the functions
   that run only at elaboration (`row_of`, `pilot_differences`,
