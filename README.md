@@ -180,6 +180,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the routed netlist is proved unit by unit. The netlist runs of `make gate`
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
+- The equivalence references of `jd_agc`, `jd_derotator`, `jd_snr`,
+  `jd_regs` and `jd_phase_detector` hold an x of the RTL (an out-of-range
+  index in `jd_phase_detector`, an x constant in the others, as the findings
+  of the reference name them), so their unit proofs in `make pnr` let that x
+  take any value. The places in the RTL have not been traced yet. The
+  reference of `jd_frame_sync`, which holds the classifier, has none since
+  the classifier score takes its mantissa from a shift.
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
