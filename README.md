@@ -112,7 +112,7 @@ requirements.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Negative assertion tests | 51 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units) | `make negative` |
+| Negative assertion tests | 52 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units), and the fault added later for `beat_not_early` fires it in both (run alone with `dv/assertions/negative.py --only egress_valid_early`) | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (derotator update to the phase detector's decisions) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 126,577 cells, 28,162 registers, 38,718 um2 (65 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs | `make pnr` |
@@ -180,6 +180,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the routed netlist is proved unit by unit. The netlist runs of `make gate`
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
+- The equivalence references of `jd_agc`, `jd_derotator`, `jd_snr`,
+  `jd_regs` and `jd_phase_detector` hold an x of the RTL (an out-of-range
+  index in `jd_phase_detector`, an x constant in the others, as the findings
+  of the reference name them), so their unit proofs in `make pnr` let that x
+  take any value. The places in the RTL have not been traced yet. The
+  reference of `jd_frame_sync`, which holds the classifier, has none since
+  the classifier score takes its mantissa from a shift.
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
@@ -212,7 +219,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 51 faults and shows that each named assertion
+- `make negative` plants 52 faults and shows that each named assertion
   fires in both simulators. It runs outside CI, because it takes about 45
   minutes. Eleven assertions have no negative test: `pass_channel_range` and
   the context store's range checks cannot fire at 64 channels,
@@ -223,21 +230,23 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   of the port, `inputs_known` fires only in the four-state simulator, and
   `producer_in_time`, `read_not_overtaking` and `write_ahead_of_due` are
   shown by the `ctx_store_late` unit test instead.
-- The ingress holds back a channel with a queued commit copy for one cycle
-  whenever a channel clear is sent, which the ingress chapter does not state.
-  The issue-bound assertion leaves clear cycles out for this reason. The
-  egress chapter gives 4 cycles as the earliest output latency, and the
-  output-bound assertion takes it as the latest for a ready sink.
 - Coverage excludes the case items that end in `return` in `jd_regs_config`
-  and `jd_phase_detector`, which Verilator never counts, and `row_of`, which
-  runs only at elaboration (`dv/coverage/exclusions.txt` gives each reason).
-  Every unit has at least 90 % of its lines and branches, but five files stay
-  under 90 % in one figure: `jd_pkg.sv` (branches, the returning case items
-  of `mode_constellation`), `jd_frame_sync_window.sv` and `jd_classifier.sv`
-  (lines and branches, functions that run only at elaboration, not yet
-  excluded), `jd_gardner.sv` (branches, the saturation of the timing error is
-  never reached) and `jd_agc_exp_rom.sv` (branches, ROM entries of gains that
-  no test reaches).
+  and `jd_phase_detector`, which Verilator never counts, and the functions
+  that run only at elaboration (`row_of`, `pilot_differences`,
+  `pilot_quadrant` and `square_table`). `dv/coverage/exclusions.txt` gives
+  each reason. In the last whole `make coverage`, every unit had at least
+  90 % of its lines and branches, but five files stayed under 90 % in one
+  figure: `jd_pkg.sv` (branches, the returning case items of
+  `mode_constellation`), `jd_gardner.sv` (branches, the saturation of the
+  timing error is never reached), `jd_agc_exp_rom.sv` (branches, ROM entries
+  of gains that no test reaches), and `jd_frame_sync_window.sv` and
+  `jd_classifier.sv`, whose elaboration functions were not yet excluded.
+  A whole `make coverage` has not been run with the new exclusions. The frame
+  and classifier unit tests alone give `jd_frame_sync_window.sv` 100 % of its
+  lines and branches and `jd_classifier.sv` 100 % of its lines and 89.3 % of
+  its branches. The three branches of `jd_classifier.sv` without a count are
+  `if` arms that end in `return` (the saturations of `round_turn` and the
+  zero sign of `signed_term`), which Verilator does not count either.
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
