@@ -339,7 +339,8 @@ The registers of channel *c* are placed at 0x1000 + 0x40 × *c*.
      - RW
      - 0x02001000
      - shadow, [15:0] initial gain (Q4.12), [23:16] power target, [26:24]
-       block length code
+       block length code (blocks of 2\ :sup:`code+4` symbols, at most 1,024
+       under frame lock)
    * - 0x14
      - SCURVE_SUM
      - RO

@@ -164,7 +164,7 @@ other part's stale RAM bits, so a masked half-word write is not allowed.
      - one bank of ``frame_ctx_t`` (38 + 34 bits)
    * - gain control gain and power
      - sample 0, Y13
-     - sample 2, Y15
+     - sample 2, Y18
      - two banks
    * - timing NCO and Gardner detector
      - timing 0, timing 11
@@ -401,7 +401,7 @@ writes and their margin to the earliest clear.
      - Y22
      - 40
      - 23
-   * - Gain slot, from the gain control power side
+   * - Gain slot and power bank, from the gain control power side
      - Y18
      - 36
      - 27
@@ -526,7 +526,7 @@ stat``).
      - 12
      - 768
      - none
-     - 871
+     - 870
    * - Timing recovery, NCO bank
      - 121
      - 7,744
@@ -591,7 +591,7 @@ stat``).
      -
      - 39,744
      - 14 × ``fakeregfile_64x64``
-     - 5,465
+     - 5,464
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by

@@ -194,8 +194,9 @@ Power for gain control
 For every symbol pass with derotated symbol w = (I, Q), Q4.12, the unit sends
 ``power_measure_t`` at Y13 with
 ``power`` = min((I\ :sup:`2` + Q\ :sup:`2`) >> 14, 2\ :sup:`18` - 1) and the
-pass's ``sample_count`` and configuration fields ``gain_freeze``,
-``gain_target`` and ``gain_block_code``. The two squarers I\ :sup:`2` and
+pass's ``sample_count``, its configuration fields ``gain_freeze``,
+``gain_target`` and ``gain_block_code``, and the ``frame_lock`` and
+``frame_position`` of its frame flags. The two squarers I\ :sup:`2` and
 Q\ :sup:`2` are the only multipliers of the unit, and the noise estimate
 reuses their sum S = I\ :sup:`2` + Q\ :sup:`2`.
 
