@@ -315,3 +315,53 @@ points of 16-QAM and 64-QAM against the new 22.5-degree grid.
      - Low
      - ID reads 0x4A440200, with the map version in bits 15 to 8.
      - ``regs`` and ``regs_config`` unit tests, the ID check of every top-level case
+
+Gain control pilot step review
+------------------------------
+
+The change that lets the gain control correct a large level error from the
+pilots of a frame was reviewed from the requirements, the plan and the changed
+gain control, context, output, parameter and interface chapters. The reviewer
+recomputed the chapter's integer formulas over QPSK pilots with noise (the
+vote, the 16-pilot measure and both steps), without the loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - ``top_blind_ambiguous_s2`` passes today only because the frame after the noise payload is called wrong and is therefore not counted. With the pilot step the frame is called right and counted, and it has 179 label errors, so a passing test fails.
+     - High
+     - Not fixed in gain control. The gain is back within 0.2 dB by payload position 36, and the remaining errors follow the timing and phase loops, which the noise payload also moves (the bit-accurate model shows the same errors whatever the gain rule). The case is listed as a failing test and a known issue with this reason, beside ``top_blind_ambiguous`` and ``top_blind_ambiguous_s3``, until those loops recover after a noise payload.
+     - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``, ``top_blind_ambiguous_s3`` (known failures)
+   * - With ``gain_block_code`` 7, a free block that holds more than 1023 symbols when frame lock is acquired ends at the first locked measure and is normalized for 1024 symbols, so a settled channel takes a step of up to -16 (0.75 dB).
+     - Medium
+     - A block whose count has reached N is dropped without a step. A free block that holds exactly 1023 symbols ends there as a block of 1024.
+     - ``agc`` unit test (code 7, lock acquired at a count over 1023)
+   * - A commit that lowers ``gain_block_code`` in the middle of a block ends the block with the new N, so a settled channel takes a step of up to -32.
+     - Medium
+     - The same rule drops such a block without a step, with or without frame lock.
+     - ``agc`` unit test (code lowered from 6 to 0 in mid-block)
+   * - The plan gave the block step's error e as 12 bits. For a silent channel e reaches 2812, which wraps in 12 bits and steps the gain the wrong way.
+     - Medium
+     - The chapter states the range of e and a width of at least 13 bits. The design forms e in 14 bits.
+     - ``agc`` unit test (silent channel at code 5)
+   * - The per-symbol clamp of p at 2047 clips the pilots of a large excursion or of a high ``gain_target``, so the pilot step falls short and leaves the gain high by up to 3 dB.
+     - Medium
+     - The vote and the pilot sum use q = min((power + 4) >> 3, 32767), which 16 pilots sum without overflow in the 21 bits of the block field. The block average keeps its clamp, so a settled channel is unchanged.
+     - ``agc`` unit test (pilots at 15 dB above unit energy with a target of +6 dB)
+   * - The parameter chapter claimed the gain within one step at the start of every window after any excursion, but the vote misses most excursions of 3 dB.
+     - Medium
+     - Both chapters now state the condition: the frame after the excursion, with the vote taken (about 4 dB or more), and the blocks for smaller excursions. A vote on the sum of pilots 0 to 3 would need more than the two free bits of the power bank, so the single-pilot vote stays.
+     - Text only
+   * - The chapter counted one block step inside the classification window, which holds only from code 2 on.
+     - Low
+     - The chapter gives the count for codes 0, 1 and 2.
+     - Text only
+   * - The bound after an excursion left out ``gain_freeze`` and the clamp of L.
+     - Low
+     - Both conditions are stated with the bound.
+     - Text only

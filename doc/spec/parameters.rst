@@ -581,10 +581,12 @@ drops 0.10 % of the 64-QAM windows at 23 dB, and one step higher (3744)
 confirms 16 % of the noise windows 4 dB under the target instead of 5.5 %.
 
 The ceilings assume a gain within one gain-control step (1.46 dB) of its
-target and a residual of at most 2 degrees rms. The pilot step of the gain
-control chapter keeps the gain within one step of what the frame's own pilots
-ask for at the start of every window, also after a payload of noise or a
-step of the carrier's level, up to the error of its 16-pilot measure. In that box no correct call
+target and a residual of at most 2 degrees rms. After a payload of noise or a
+step of the carrier's level, the pilot step of the gain control chapter
+brings the gain back within one step of what the next frame's pilots ask for
+before its window, when the first pilots of that frame vote for it (an
+excursion of about 4 dB or more). A smaller excursion, and the window of the
+frame that carries the excursion, are left to the block average. In that box no correct call
 of QPSK, 8PSK or 16-QAM is lost by more than 0.20 point. The 64-QAM calls
 lose up to 7.75 points, all under a gain that is too high, where the score
 alone already calls at most 87 % of the 64-QAM windows correctly (0.20 point
