@@ -24,17 +24,17 @@ module jd_agc
   channel_t                                  slot_read_channel_s0;
   logic           [AGC_SLOT_COUNT_WIDTH-1:0] slot_read_count_s0;
   logic                                      slot_due_s1;
-  agc_step_t                                 slot_step_s1;
+  agc_slot_step_t                            slot_step_s1;
   logic                                      power_bank_read_p0;
   channel_t                                  power_bank_read_channel_p0;
   agc_power_ctx_t                            power_bank_read_data_p1;
   logic                                      power_bank_read_valid_p1;
-  logic                                      power_bank_write_p2;
-  channel_t                                  power_bank_write_channel_p2;
-  agc_power_ctx_t                            power_bank_write_data_p2;
+  logic                                      power_bank_write_p5;
+  channel_t                                  power_bank_write_channel_p5;
+  agc_power_ctx_t                            power_bank_write_data_p5;
   logic                                      slot_write_p5;
   channel_t                                  slot_write_channel_p5;
-  agc_step_t                                 slot_write_step_p5;
+  agc_slot_step_t                            slot_write_step_p5;
   logic           [AGC_SLOT_COUNT_WIDTH-1:0] slot_write_apply_count_p5;
 
   // Sample side
@@ -76,7 +76,7 @@ module jd_agc
 
   // Pending step from the power side
   jd_ctx_slot #(
-      .WIDTH       ($bits(agc_step_t)),
+      .WIDTH       ($bits(agc_slot_step_t)),
       .NUM_CHANNELS(CHANNELS),
       .COUNT_WIDTH (AGC_SLOT_COUNT_WIDTH)
   ) u_step_slot (
@@ -103,9 +103,9 @@ module jd_agc
       .agc_bank_read_channel_p0     (power_bank_read_channel_p0),
       .bank_agc_read_data_p1        (power_bank_read_data_p1),
       .bank_agc_read_valid_p1       (power_bank_read_valid_p1),
-      .agc_bank_write_p2            (power_bank_write_p2),
-      .agc_bank_write_channel_p2    (power_bank_write_channel_p2),
-      .agc_bank_write_data_p2       (power_bank_write_data_p2),
+      .agc_bank_write_p5            (power_bank_write_p5),
+      .agc_bank_write_channel_p5    (power_bank_write_channel_p5),
+      .agc_bank_write_data_p5       (power_bank_write_data_p5),
       .agc_slot_write_p5            (slot_write_p5),
       .agc_slot_write_channel_p5    (slot_write_channel_p5),
       .agc_slot_write_step_p5       (slot_write_step_p5),
@@ -122,9 +122,9 @@ module jd_agc
       .owner_bank_read_channel (power_bank_read_channel_p0),
       .bank_owner_read_data    (power_bank_read_data_p1),
       .bank_owner_read_valid   (power_bank_read_valid_p1),
-      .owner_bank_write        (power_bank_write_p2),
-      .owner_bank_write_channel(power_bank_write_channel_p2),
-      .owner_bank_write_data   (power_bank_write_data_p2),
+      .owner_bank_write        (power_bank_write_p5),
+      .owner_bank_write_channel(power_bank_write_channel_p5),
+      .owner_bank_write_data   (power_bank_write_data_p5),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 

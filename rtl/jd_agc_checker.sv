@@ -2,29 +2,35 @@
 module jd_agc_checker
   import jd_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           input_valid_s0,
-    input logic           input_drain_s0,
-    input channel_t       input_channel_s0,
-    input logic           output_valid_s6,
-    input logic           output_drain_s6,
-    input channel_t       output_channel_s6,
-    input complex_t       output_sample_s6,
-    input logic           status_valid_s6,
-    input gain_t          status_gain_s6,
-    input logic           measure_valid_p0,
-    input logic           gain_bank_read_s0,
-    input logic           gain_bank_write_s2,
-    input logic           slot_read_s0,
-    input logic           power_bank_write_p2,
-    input agc_power_ctx_t power_bank_write_data_p2,
-    input logic           slot_write_p5
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   input_valid_s0,
+    input logic                                   input_drain_s0,
+    input channel_t                               input_channel_s0,
+    input logic                                   output_valid_s6,
+    input logic                                   output_drain_s6,
+    input channel_t                               output_channel_s6,
+    input complex_t                               output_sample_s6,
+    input logic                                   status_valid_s6,
+    input gain_t                                  status_gain_s6,
+    input logic                                   measure_valid_p0,
+    input logic                                   measure_frame_lock_p0,
+    input logic           [FRAME_COUNT_WIDTH-1:0] measure_position_p0,
+    input logic                                   gain_bank_read_s0,
+    input logic                                   gain_bank_write_s2,
+    input logic                                   slot_read_s0,
+    input logic                                   power_bank_write_p5,
+    input agc_power_ctx_t                         power_bank_write_data_p5,
+    input logic                                   slot_write_p5,
+    input agc_slot_step_t                         slot_write_step_p5
 );
 
   localparam int unsigned DEPTH = AGC_LATENCY;
   localparam int unsigned GAIN_MIN = 256;
   localparam int unsigned GAIN_MAX = 65182;
+  localparam int unsigned SPLIT_COUNT_WIDTH = AGC_BLOCK_COUNT_WIDTH - 1;
+  localparam int unsigned SPLIT_SUM_WIDTH = AGC_ACCUMULATOR_WIDTH - 1;
+  localparam int signed COARSE_STEP_LIMIT = 3;
 
   typedef struct packed {
     logic     valid;
@@ -32,10 +38,13 @@ module jd_agc_checker
     logic     drain;
     channel_t channel;
     logic     measure;
-    logic     block_end;
+    logic     pilot_last;
+    logic     idle_last;
   } trace_t;
 
   logic             active_s0;
+  logic             block_cleared_p5;
+  logic             vote_cleared_p5;
   trace_t           now;
   trace_t [DEPTH:1] delayed;
   logic   [DEPTH:1] filled;
@@ -47,8 +56,35 @@ module jd_agc_checker
           drain: input_drain_s0,
           channel: input_channel_s0,
           measure: measure_valid_p0,
-          block_end: power_bank_write_p2 && power_bank_write_data_p2 == '0
+          pilot_last:
+          measure_valid_p0
+          &&
+          measure_frame_lock_p0
+          &&
+          measure_position_p0
+          ==
+          FRAME_COUNT_WIDTH
+          '(
+          GAIN_PILOT_LAST
+          ),
+          idle_last:
+          measure_valid_p0
+          &&
+          measure_frame_lock_p0
+          &&
+          measure_position_p0
+          ==
+          FRAME_COUNT_WIDTH
+          '(
+          GAIN_IDLE_LAST
+          )
       };
+
+  // Block fields of the power bank write, without the vote bits
+  assign block_cleared_p5 = power_bank_write_data_p5.block_count[SPLIT_COUNT_WIDTH-1:0] == '0
+      && power_bank_write_data_p5.accumulator[SPLIT_SUM_WIDTH-1:0] == '0;
+  assign vote_cleared_p5 = !power_bank_write_data_p5.block_count[SPLIT_COUNT_WIDTH]
+      && !power_bank_write_data_p5.accumulator[SPLIT_SUM_WIDTH];
 
   // Delay the inputs, marking which stages have seen a cycle out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,19 +134,40 @@ module jd_agc_checker
   else $error("gain %0d out of range", $sampled(status_gain_s6));
 
   // Power side
-  power_write_two_after_measure :
+  power_write_five_after_measure :
   assert property (@(posedge clk) disable iff (!rst_n)
-      filled[2] |-> power_bank_write_p2 == delayed[2].measure)
+      filled[5] |-> power_bank_write_p5 == delayed[5].measure)
   else $error("power bank write without its measure");
 
   slot_write_at_block_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_write_p5 |-> filled[3] && delayed[3].block_end)
+      slot_write_p5 |-> power_bank_write_p5 && block_cleared_p5)
   else $error("gain step written outside a block end");
+
+  coarse_step_at_pilot_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_write_p5 && slot_write_step_p5.coarse |-> filled[5] && delayed[5].pilot_last
+      && (slot_write_step_p5.step > agc_step_t'(COARSE_STEP_LIMIT)
+      || slot_write_step_p5.step < -agc_step_t'(COARSE_STEP_LIMIT)))
+  else
+    $error(
+        "coarse gain step %0d written outside the pilot end or inside the dead band",
+        $sampled(
+            slot_write_step_p5.step
+        )
+    );
+
+  vote_cleared_after_pilots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filled[5] && delayed[5].idle_last |-> power_bank_write_p5 && vote_cleared_p5)
+  else $error("pilot vote left set after frame position %0d", GAIN_IDLE_LAST);
 
   // Traffic seen
   step_written :
   cover property (@(posedge clk) disable iff (!rst_n) slot_write_p5);
+
+  pilot_step_written :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_write_p5 && slot_write_step_p5.coarse);
 
 endmodule
 
@@ -127,10 +184,13 @@ bind jd_agc jd_agc_checker u_checker (
     .status_valid_s6         (agc_regs_status_s6.valid),
     .status_gain_s6          (agc_regs_status_s6.gain),
     .measure_valid_p0        (snr_agc_power_p0.valid),
+    .measure_frame_lock_p0   (snr_agc_power_p0.frame_lock),
+    .measure_position_p0     (snr_agc_power_p0.frame_position),
     .gain_bank_read_s0       (gain_bank_read_s0),
     .gain_bank_write_s2      (gain_bank_write_s2),
     .slot_read_s0            (slot_read_s0),
-    .power_bank_write_p2     (power_bank_write_p2),
-    .power_bank_write_data_p2(power_bank_write_data_p2),
-    .slot_write_p5           (slot_write_p5)
+    .power_bank_write_p5     (power_bank_write_p5),
+    .power_bank_write_data_p5(power_bank_write_data_p5),
+    .slot_write_p5           (slot_write_p5),
+    .slot_write_step_p5      (slot_write_step_p5)
 );

@@ -2,23 +2,23 @@
 module jd_agc_sample
   import jd_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  issue_pass_t                              ingress_agc_pass_s0,
-    output logic                                     agc_bank_read_s0,
-    output channel_t                                 agc_bank_read_channel_s0,
-    input  agc_gain_ctx_t                            bank_agc_read_data_s1,
-    input  logic                                     bank_agc_read_valid_s1,
-    output logic                                     agc_bank_write_s2,
-    output channel_t                                 agc_bank_write_channel_s2,
-    output agc_gain_ctx_t                            agc_bank_write_data_s2,
-    output logic                                     agc_slot_read_s0,
-    output channel_t                                 agc_slot_read_channel_s0,
-    output logic          [AGC_SLOT_COUNT_WIDTH-1:0] agc_slot_read_count_s0,
-    input  logic                                     slot_agc_due_s1,
-    input  agc_step_t                                slot_agc_step_s1,
-    output gained_pass_t                             agc_timing_pass_s6,
-    output agc_status_t                              agc_regs_status_s6
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  issue_pass_t                               ingress_agc_pass_s0,
+    output logic                                      agc_bank_read_s0,
+    output channel_t                                  agc_bank_read_channel_s0,
+    input  agc_gain_ctx_t                             bank_agc_read_data_s1,
+    input  logic                                      bank_agc_read_valid_s1,
+    output logic                                      agc_bank_write_s2,
+    output channel_t                                  agc_bank_write_channel_s2,
+    output agc_gain_ctx_t                             agc_bank_write_data_s2,
+    output logic                                      agc_slot_read_s0,
+    output channel_t                                  agc_slot_read_channel_s0,
+    output logic           [AGC_SLOT_COUNT_WIDTH-1:0] agc_slot_read_count_s0,
+    input  logic                                      slot_agc_due_s1,
+    input  agc_slot_step_t                            slot_agc_step_s1,
+    output gained_pass_t                              agc_timing_pass_s6,
+    output agc_status_t                               agc_regs_status_s6
 );
 
   localparam int unsigned STAGES = AGC_LATENCY;
@@ -65,11 +65,12 @@ module jd_agc_sample
   log_sum_t                             default_log_s1;
   agc_log_gain_t                        default_log_gain_s1;
   agc_log_gain_t                        current_log_gain_s1;
+  log_sum_t                             slot_increment_s1;
 
   sample_t                              sample_s2;
   agc_log_gain_t                        current_log_gain_s2;
   logic                                 apply_step_s2;
-  agc_step_t                            step_s2;
+  log_sum_t                             increment_s2;
   log_sum_t                             stepped_log_s2;
   agc_log_gain_t                        next_log_gain_s2;
 
@@ -183,18 +184,21 @@ module jd_agc_sample
   assign current_log_gain_s1 = bank_agc_read_valid_s1 ? bank_agc_read_data_s1.log_gain
       : default_log_gain_s1;
 
+  // Scale a coarse step from the pilots by eight
+  assign slot_increment_s1 = slot_agc_step_s1.coarse
+      ? log_sum_t'(slot_agc_step_s1.step) <<< GAIN_COARSE_SHIFT : log_sum_t'(slot_agc_step_s1.step);
+
   always_ff @(posedge clk) begin
     if (active_s[1]) begin
       sample_s2 <= sample_s1;
       current_log_gain_s2 <= current_log_gain_s1;
       apply_step_s2 <= slot_agc_due_s1 && !info_s[1].configuration.gain_freeze;
-      step_s2 <= slot_agc_step_s1;
+      increment_s2 <= slot_increment_s1;
     end
   end
 
   // Apply a due step and write back
-  assign stepped_log_s2 = log_sum_t'(current_log_gain_s2)
-      + (apply_step_s2 ? log_sum_t'(step_s2) : '0);
+  assign stepped_log_s2 = log_sum_t'(current_log_gain_s2) + (apply_step_s2 ? increment_s2 : '0);
 
   always_comb begin
     if (stepped_log_s2 > log_sum_t'(LOG_GAIN_MAX)) begin

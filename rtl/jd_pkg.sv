@@ -515,13 +515,15 @@ package jd_pkg;
 
   localparam int unsigned POWER_WIDTH = 18;
   typedef struct packed {
-    logic                   valid;
-    channel_t               channel;
-    sample_count_t          sample_count;
-    logic                   gain_freeze;
-    logic [7:0]             gain_target;
-    logic [2:0]             gain_block_code;
-    logic [POWER_WIDTH-1:0] power;
+    logic                         valid;
+    channel_t                     channel;
+    sample_count_t                sample_count;
+    logic                         gain_freeze;
+    logic [7:0]                   gain_target;
+    logic [2:0]                   gain_block_code;
+    logic                         frame_lock;
+    logic [FRAME_COUNT_WIDTH-1:0] frame_position;
+    logic [POWER_WIDTH-1:0]       power;
   } power_measure_t;
 
   // Commit timing request from frame sync, applied by the ingress
@@ -573,15 +575,20 @@ package jd_pkg;
   localparam int unsigned AGC_LOG_WIDTH = 10;
   localparam int unsigned AGC_LOG_FRAC_BITS = 7;
   localparam int unsigned AGC_STEP_WIDTH = 6;
-  localparam int unsigned AGC_SLOT_COUNT_WIDTH = 6;
+  localparam int unsigned AGC_SLOT_COUNT_WIDTH = 5;
   localparam int unsigned AGC_POWER_WIDTH = 11;
+  localparam int unsigned AGC_PILOT_POWER_WIDTH = 15;
   localparam int unsigned AGC_ACCUMULATOR_WIDTH = 22;
   localparam int unsigned AGC_BLOCK_COUNT_WIDTH = 11;
   typedef logic signed [AGC_LOG_WIDTH-1:0] agc_log_gain_t;
   typedef logic signed [AGC_STEP_WIDTH-1:0] agc_step_t;
   typedef struct packed {agc_log_gain_t log_gain;} agc_gain_ctx_t;
   typedef struct packed {
-    agc_step_t                       step;
+    logic      coarse;
+    agc_step_t step;
+  } agc_slot_step_t;
+  typedef struct packed {
+    agc_slot_step_t                  step;
     logic [AGC_SLOT_COUNT_WIDTH-1:0] apply_count;
     logic                            pending;
   } agc_slot_ctx_t;
@@ -589,6 +596,20 @@ package jd_pkg;
     logic [AGC_BLOCK_COUNT_WIDTH-1:0] block_count;
     logic [AGC_ACCUMULATOR_WIDTH-1:0] accumulator;
   } agc_power_ctx_t;
+
+  // Pilot step under frame lock
+  // The vote state sits in the top bit of each power bank field at frame
+  // positions 0 to 35, which no block reaches because a locked block is at
+  // most 1024 symbols long.
+  localparam int unsigned GAIN_VOTE_LAST = 3;
+  localparam int unsigned GAIN_PILOT_FIRST = 4;
+  localparam int unsigned GAIN_PILOT_LAST = 19;
+  localparam int unsigned GAIN_IDLE_LAST = PILOT_LENGTH - 1;
+  localparam int unsigned GAIN_VOTES_NEEDED = 3;
+  localparam int unsigned GAIN_VOTE_MARGIN = 128;
+  localparam int unsigned GAIN_PILOT_DEAD_BAND = 62;
+  localparam int unsigned GAIN_COARSE_SHIFT = 3;
+  localparam int unsigned GAIN_LOCKED_BLOCK_CODE_MAX = 6;
   localparam int unsigned AGC_CONTEXT_BITS = $bits(
       agc_gain_ctx_t
   ) + $bits(

@@ -278,6 +278,8 @@ module jd_snr
           gain_freeze: gain_freeze_s13,
           gain_target: gain_target_s13,
           gain_block_code: gain_block_code_s13,
+          frame_lock: pass_s[13].frame.frame_lock,
+          frame_position: pass_s[13].frame.frame_position,
           power: POWER_WIDTH'(sum_square_s13 >> POWER_SHIFT)
       };
 
