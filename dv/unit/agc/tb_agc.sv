@@ -3,8 +3,15 @@ module tb_agc;
   import jd_pkg::*;
 
   localparam real CORDIC_GAIN = 1.6468;
-  localparam int SOURCES = 3;
+  localparam int SOURCES = 8;
   localparam int SAMPLES = 4000;
+  localparam int NEVER = -1;
+  localparam int FIRST_LOCKED_POSITION = 36;
+  localparam int SPLIT_LAST = 35;
+  localparam int VOTE_LAST = 3;
+  localparam int PILOT_FIRST = 4;
+  localparam int PILOT_LAST = 19;
+  localparam int LOCKED_CODE_MAX = 6;
   localparam int MEASURE_DELAY = 40;
   localparam int SETTLE_SAMPLES = 3000;
   localparam real GAIN_TOLERANCE = 0.015;
@@ -19,6 +26,14 @@ module tb_agc;
     bit  freeze;
     int  target;
     int  block_code;
+    // Frame lock from this measure on, at position 36
+    int  locked_from;
+    // Level factor from this sample on
+    int  step_at;
+    real step_gain;
+    // Block code from this sample on
+    int  code_at;
+    int  code_after;
   } source_t;
 
   typedef struct {
@@ -47,6 +62,8 @@ module tb_agc;
   int               model_apply         [NUM_CHANNELS];
   int               model_count         [NUM_CHANNELS];
   longint           model_sum           [NUM_CHANNELS];
+  int               model_vote          [NUM_CHANNELS];
+  int               measure_count       [NUM_CHANNELS];
   int               issued_count        [NUM_CHANNELS];
   int               strobe_phase        [NUM_CHANNELS];
   int               last_issue          [NUM_CHANNELS];
@@ -57,6 +74,9 @@ module tb_agc;
   int               errors;
   int               checked;
   int               steps_applied;
+  int               pilot_steps;
+  int               dropped_blocks;
+  int               votes_taken;
 
   jd_agc u_dut (
       .clk                (clk),
@@ -139,7 +159,7 @@ module tb_agc;
       end
       model_started[channel] = 1'b1;
     end
-    if (model_pending[channel] && model_apply[channel] == count % 64) begin
+    if (model_pending[channel] && model_apply[channel] == count % 32) begin
       model_pending[channel] = 1'b0;
       if (!configuration.gain_freeze) begin
         model_log_gain[channel] =
@@ -153,32 +173,92 @@ module tb_agc;
     expected_out[channel].push_back(scaled(sample.q, gain));
   endfunction
 
+  // Log of a block or pilot sum in Q.7, less the octave of its length
+  function automatic int mean_log(input longint sum, input int octaves);
+    return ((sum == 0) ? 0 : log_of(sum, 22)) - 128 * (octaves + 7);
+  endfunction
+
   // Run one power measure through the reference
   function automatic void model_power(input power_measure_t measure);
     int channel;
     int power;
-    int log_power;
+    int pilot_power;
+    int position;
+    int code;
+    int vote;
     int level_error;
+    int single_log;
+    bit split;
+    bit pilot_frame;
+    longint total;
     channel = int'(measure.channel);
-    power   = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
-    model_sum[channel] += power;
-    if (model_count[channel] >= (1 << (measure.gain_block_code + 4)) - 1) begin
-      if (model_sum[channel] == 0) begin
-        log_power = 0;
+    power = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
+    pilot_power = clamp((int'(measure.power) + 4) >> 3, 0, 32767);
+    position = int'(measure.frame_position);
+    split = measure.frame_lock && position <= SPLIT_LAST;
+    code = int'(measure.gain_block_code);
+    if (measure.frame_lock && code > LOCKED_CODE_MAX) code = LOCKED_CODE_MAX;
+    vote = split ? model_vote[channel] : 0;
+    pilot_frame = split && position >= PILOT_FIRST && vote == 3;
+
+    // Vote on a single pilot
+    if (split && position <= VOTE_LAST) begin
+      single_log  = ((pilot_power == 0) ? 0 : log_of(pilot_power, 15)) - 128 * 7;
+      level_error = 4 * int'(signed'(measure.gain_target)) - single_log;
+      if (position == 0) vote = 0;
+      if ((level_error > 128 || level_error < -128) && vote < 3) vote++;
+      model_vote[channel] = vote;
+    end else if (split) begin
+      model_vote[channel] = (pilot_frame && position < SPLIT_LAST) ? 3 : 0;
+    end else begin
+      model_vote[channel] = 0;
+    end
+
+    // Pilot section
+    if (pilot_frame) begin
+      if (position == PILOT_FIRST) begin
+        model_count[channel] = 1;
+        model_sum[channel]   = pilot_power;
+        votes_taken++;
+      end else if (position < PILOT_LAST) begin
+        model_count[channel]++;
+        model_sum[channel] += pilot_power;
+      end else if (position == PILOT_LAST) begin
+        total = model_sum[channel] + pilot_power;
+        model_count[channel] = 0;
+        model_sum[channel] = 0;
+        level_error = 4 * int'(signed'(measure.gain_target)) - mean_log(total, 4);
+        if (!measure.gain_freeze && (level_error > 62 || level_error < -62)) begin
+          model_step[channel] = 8 * clamp((level_error + 8) >>> 4, -32, 31);
+          model_apply[channel] = (int'(measure.sample_count) + int'(GAIN_LEAD_SAMPLES)) % 32;
+          model_pending[channel] = 1'b1;
+          pilot_steps++;
+        end
       end else begin
-        log_power = log_of(model_sum[channel], 22);
+        model_count[channel] = 0;
+        model_sum[channel]   = 0;
       end
-      log_power -= 128 * (int'(measure.gain_block_code) + 11);
-      level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
+      return;
+    end
+
+    // Block, dropped when it outgrew its length
+    total = model_sum[channel] + power;
+    if (model_count[channel] > (1 << (code + 4)) - 1) begin
+      model_count[channel] = 0;
+      model_sum[channel]   = 0;
+      dropped_blocks++;
+    end else if (model_count[channel] == (1 << (code + 4)) - 1) begin
+      level_error = 4 * int'(signed'(measure.gain_target)) - mean_log(total, code + 4);
       if (!measure.gain_freeze) begin
         model_step[channel] = clamp((level_error + 4) >>> 3, -32, 31);
-        model_apply[channel] = (int'(measure.sample_count) + int'(GAIN_LEAD_SAMPLES)) % 64;
+        model_apply[channel] = (int'(measure.sample_count) + int'(GAIN_LEAD_SAMPLES)) % 32;
         model_pending[channel] = 1'b1;
       end
       model_count[channel] = 0;
       model_sum[channel]   = 0;
     end else begin
       model_count[channel]++;
+      model_sum[channel] = total;
     end
   endfunction
 
@@ -221,8 +301,16 @@ module tb_agc;
         pending_measure_t entry;
         real power;
         int power_word;
+        int source;
+        bit locked;
+        int position;
         power = (real'(sample_i) ** 2 + real'(sample_q) ** 2) * CORDIC_GAIN ** 2 / 2.0 ** 14;
         power_word = (power > 262143.0) ? 262143 : $rtoi(power);
+        source = source_of(channel);
+        locked = sources[source].locked_from != NEVER
+            && measure_count[channel] >= sources[source].locked_from;
+        position = locked ? (FIRST_LOCKED_POSITION + measure_count[channel]
+            - sources[source].locked_from) % int'(FRAME_LENGTH) : 0;
         entry.due_cycle = cycle + MEASURE_DELAY - AGC_LATENCY;
         entry.measure = '{
             valid: 1'b1,
@@ -231,9 +319,12 @@ module tb_agc;
             gain_freeze: agc_timing_pass_s6.configuration.gain_freeze,
             gain_target: agc_timing_pass_s6.configuration.gain_target,
             gain_block_code: agc_timing_pass_s6.configuration.gain_block_code,
+            frame_lock: locked,
+            frame_position: FRAME_COUNT_WIDTH'(position),
             power: POWER_WIDTH'(power_word)
         };
         measures.push_back(entry);
+        measure_count[channel]++;
       end
       strobe_phase[channel] = 1 - strobe_phase[channel];
     end
@@ -249,21 +340,44 @@ module tb_agc;
     end
   end
 
+  // Find the source of a channel
+  function automatic int source_of(input int channel);
+    for (int s = 0; s < SOURCES; s++) begin
+      if (sources[s].channel == channel) return s;
+    end
+    return 0;
+  endfunction
+
+  // Level of a source at one of its samples
+  function automatic real level_of(input int source, input int count);
+    real amplitude;
+    amplitude = sources[source].amplitude;
+    if (sources[source].step_at != NEVER && count >= sources[source].step_at) begin
+      amplitude *= sources[source].step_gain;
+    end
+    return amplitude;
+  endfunction
+
   // Issue one pass in the coming cycle
   task automatic drive(input int source, input bit drain);
     chan_config_t configuration;
     sample_t sample;
     logic [31:0] bits;
     int channel;
+    real amplitude;
     channel = sources[source].channel;
     configuration = CONFIG_RESET;
     configuration.gain_initial = gain_t'(sources[source].gain_initial);
     configuration.gain_freeze = sources[source].freeze;
     configuration.gain_target = 8'(sources[source].target);
     configuration.gain_block_code = 3'(sources[source].block_code);
+    if (sources[source].code_at != NEVER && issued_count[channel] >= sources[source].code_at) begin
+      configuration.gain_block_code = 3'(sources[source].code_after);
+    end
+    amplitude = level_of(source, issued_count[channel]);
     bits = $urandom;
-    sample.i = sample_word_t'($rtoi((bits[3] ? 1.0 : -1.0) * sources[source].amplitude * 23170.0));
-    sample.q = sample_word_t'($rtoi((bits[11] ? 1.0 : -1.0) * sources[source].amplitude * 23170.0));
+    sample.i = sample_word_t'($rtoi((bits[3] ? 1.0 : -1.0) * amplitude * 23170.0));
+    sample.q = sample_word_t'($rtoi((bits[11] ? 1.0 : -1.0) * amplitude * 23170.0));
     if (cycle - last_issue[channel] < int'(MIN_SPACING)) begin
       fail($sformatf("testbench broke the spacing on channel %0d", channel));
     end
@@ -291,6 +405,9 @@ module tb_agc;
     errors = 0;
     checked = 0;
     steps_applied = 0;
+    pilot_steps = 0;
+    dropped_blocks = 0;
+    votes_taken = 0;
     cycle = 0;
     ingress_agc_pass_s0 = '0;
     snr_agc_power_p0 = '0;
@@ -300,18 +417,26 @@ module tb_agc;
       model_pending[channel] = 1'b0;
       model_count[channel] = 0;
       model_sum[channel] = 0;
+      model_vote[channel] = 0;
+      measure_count[channel] = 0;
       issued_count[channel] = 0;
       strobe_phase[channel] = 0;
       last_issue[channel] = -100;
       last_gain[channel] = 0;
     end
+    // Unlocked channels of the block average
     sources[0] = '{
         channel: 3,
         amplitude: 0.1,
         gain_initial: 4096,
         freeze: 1'b0,
         target: 0,
-        block_code: 0
+        block_code: 0,
+        locked_from: NEVER,
+        step_at: NEVER,
+        step_gain: 1.0,
+        code_at: NEVER,
+        code_after: 0
     };
     sources[1] = '{
         channel: 7,
@@ -319,7 +444,12 @@ module tb_agc;
         gain_initial: 12345,
         freeze: 1'b1,
         target: 0,
-        block_code: 1
+        block_code: 1,
+        locked_from: NEVER,
+        step_at: NEVER,
+        step_gain: 1.0,
+        code_at: NEVER,
+        code_after: 0
     };
     sources[2] = '{
         channel: 12,
@@ -327,13 +457,88 @@ module tb_agc;
         gain_initial: 40000,
         freeze: 1'b0,
         target: 32,
-        block_code: 2
+        block_code: 2,
+        locked_from: NEVER,
+        step_at: NEVER,
+        step_gain: 1.0,
+        code_at: NEVER,
+        code_after: 0
+    };
+    // Locked channels whose level steps by +12 dB and by +9 dB at a frame start, the
+    // second with a target of +6 dB, so that its pilots lie 15 dB above unit energy
+    sources[3] = '{
+        channel: 20,
+        amplitude: 0.1,
+        gain_initial: 4096,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 2,
+        locked_from: 100,
+        step_at: 2 * (100 + int'(PAYLOAD_LENGTH)),
+        step_gain: 3.981,
+        code_at: NEVER,
+        code_after: 0
+    };
+    sources[4] = '{
+        channel: 33,
+        amplitude: 0.2,
+        gain_initial: 4096,
+        freeze: 1'b0,
+        target: 64,
+        block_code: 2,
+        locked_from: 60,
+        step_at: 2 * (60 + int'(PAYLOAD_LENGTH)),
+        step_gain: 2.818,
+        code_at: NEVER,
+        code_after: 0
+    };
+    // A silent channel, whose block error exceeds 12 bits
+    sources[5] = '{
+        channel: 41,
+        amplitude: 0.0,
+        gain_initial: 4096,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 5,
+        locked_from: NEVER,
+        step_at: NEVER,
+        step_gain: 1.0,
+        code_at: NEVER,
+        code_after: 0
+    };
+    // Frame lock acquired in a 2048-symbol block at a count over 1023, and a
+    // block code lowered from 6 to 0 in mid-block, both settled
+    sources[6] = '{
+        channel: 50,
+        amplitude: 0.3,
+        gain_initial: 8291,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 7,
+        locked_from: 1500,
+        step_at: NEVER,
+        step_gain: 1.0,
+        code_at: NEVER,
+        code_after: 0
+    };
+    sources[7] = '{
+        channel: 58,
+        amplitude: 0.3,
+        gain_initial: 8291,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 6,
+        locked_from: NEVER,
+        step_at: NEVER,
+        step_gain: 1.0,
+        code_at: 2 * (1024 + 500),
+        code_after: 0
     };
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Three channels with random idles and drains
+    // Eight channels with random idles and drains
     $display("Gain control on %0d channels, %0d samples each", SOURCES, SAMPLES);
     total = 0;
     for (int s = 0; s < SOURCES; s++) begin
@@ -365,10 +570,19 @@ module tb_agc;
       real ideal;
       real settled;
       settled = last_gain[sources[s].channel] / 4096.0;
+      if (sources[s].amplitude == 0.0) begin
+        $display("channel %0d: silent, gain %.4f from %.4f", sources[s].channel, settled,
+                 sources[s].gain_initial / 4096.0);
+        if (settled < 1.5 * sources[s].gain_initial / 4096.0) begin
+          fail($sformatf("silent channel %0d lowers or keeps its gain", sources[s].channel));
+        end
+        continue;
+      end
       if (sources[s].freeze) begin
         ideal = sources[s].gain_initial / 4096.0;
       end else begin
-        ideal = 2.0 ** (sources[s].target / 64.0) / (CORDIC_GAIN * sources[s].amplitude);
+        ideal = 2.0 ** (sources[s].target / 64.0) /
+            (CORDIC_GAIN * level_of(s, issued_count[sources[s].channel] - 1));
       end
       $display("channel %0d: gain %.4f, ideal %.4f, initial %.4f", sources[s].channel, settled,
                ideal, sources[s].gain_initial / 4096.0);
@@ -379,8 +593,13 @@ module tb_agc;
       end
     end
     $display("%0d passes checked bit for bit, %0d gain steps applied", checked, steps_applied);
+    $display("%0d pilot sections taken, %0d pilot steps written, %0d blocks dropped", votes_taken,
+             pilot_steps, dropped_blocks);
     if (checked != SOURCES * SAMPLES || steps_applied < 20) begin
       fail("too few passes or gain steps checked");
+    end
+    if (pilot_steps < 2 || dropped_blocks < 2) begin
+      fail("the level steps or the outgrown blocks were not exercised");
     end
 
     if (errors == 0) begin

@@ -293,15 +293,17 @@ module tb_agc_slot;
     send_run(41, 90, -1, -1);
 
     // Apply an unfrozen step on both channels
+    // A block ends at a count already read, as in the pipeline, because the
+    // 5-bit apply count takes a lead of at most 16 over the last read.
     $display("tb_agc_slot: a due step applies when the pass is not frozen");
-    send_block(FIRST_CHANNEL, 95, 256);
-    send_block(SECOND_CHANNEL, 95, 1024);
+    send_block(FIRST_CHANNEL, 90, 256);
+    send_block(SECOND_CHANNEL, 90, 1024);
     send_run(91, 130, -1, -1);
 
     // Freeze the second channel at its due count
     $display("tb_agc_slot: a frozen due pass on the second channel");
-    send_block(SECOND_CHANNEL, 135, 64);
-    send_run(131, 170, -1, (135 + 16) % 64);
+    send_block(SECOND_CHANNEL, 130, 64);
+    send_run(131, 170, -1, (130 + 16) % 64);
 
     check(expect_queue.size() == 0, $sformatf("%0d passes never left", expect_queue.size()));
     check(due_frozen == 2, $sformatf("%0d frozen due passes, expected 2", due_frozen));

@@ -650,6 +650,8 @@ module tb_output;
           gain_freeze: pass.configuration.gain_freeze,
           gain_target: pass.configuration.gain_target,
           gain_block_code: pass.configuration.gain_block_code,
+          frame_lock: flags.frame_lock,
+          frame_position: flags.frame_position,
           power: POWER_WIDTH'(((sum >> 14) > 262143) ? 262143 : (sum >> 14))
       };
       power_queue.push_back(power_expect);
