@@ -335,7 +335,7 @@ vote, the 16-pilot measure and both steps), without the loops.
      - Covering test or run
    * - ``top_blind_ambiguous_s2`` passes today only because the frame after the noise payload is called wrong and is therefore not counted. With the pilot step the frame is called right and counted, and it has 179 label errors, so a passing test fails.
      - High
-     - Not fixed in gain control. The gain is back within 0.2 dB by payload position 36, and the remaining errors follow the timing and phase loops, which the noise payload also moves (the bit-accurate model shows the same errors whatever the gain rule). The case is listed as a failing test and a known issue with this reason, beside ``top_blind_ambiguous`` and ``top_blind_ambiguous_s3``, until those loops recover after a noise payload.
+     - Not fixed in gain control. The gain is back within 0.2 dB by payload position 36, and the remaining errors follow the timing and phase loops, which the noise payload also moves (the bit-accurate model shows the same errors whatever the gain rule). The case is listed as a failing test and a known issue with this reason, beside ``top_blind_ambiguous``, until those loops recover after a noise payload. ``top_blind_ambiguous_s3``, which slipped and lost frame lock before, passes its own checks with the pilot step.
      - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``, ``top_blind_ambiguous_s3`` (known failures)
    * - With ``gain_block_code`` 7, a free block that holds more than 1023 symbols when frame lock is acquired ends at the first locked measure and is normalized for 1024 symbols, so a settled channel takes a step of up to -16 (0.75 dB).
      - Medium

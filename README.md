@@ -41,7 +41,7 @@ over AXI4-Lite and raises one interrupt.
 | --- | --- |
 | AXI4-Stream input with an ingress queue that lets other channels pass a waiting one, four-cycle same-channel spacing, credits, discard and count of disabled channels | built, tested |
 | Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear | built, tested, bank proved |
-| Gain control with a log-domain gain through a pending slot | built, tested |
+| Gain control with a log-domain gain through a pending slot, and a one-shot correction from 16 pilots when the first pilots of a frame show a level error of about 4 dB or more | built, tested |
 | Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5, full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the error's variance and mean, with loss at the third loud tick | built, tested |
@@ -107,7 +107,7 @@ requirements.
 | Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 %, no slip, every false-lock correction after a frame called wrong or ambiguous | `make test` (`top_blind_cycle`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous`, `top_blind_ambiguous_s3`, `top_blind_detectors` and `top_blind_detectors_high` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact, with the registers read once idle matching the model, measured before the pilot step of the gain control (the three `top_blind_ambiguous` runs, which take it, differ from the model until the model follows the gain control chapter); `top_blind_ambiguous`, `top_blind_ambiguous_s2`, `top_blind_detectors` and `top_blind_detectors_high` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
@@ -128,21 +128,33 @@ Each line is a missed target, a failing test or a weakness. Failing tests
 stay in the suite and are listed in `dv/known_failures.tsv`, so that
 `make test` reports them without failing.
 
-- `top_blind_ambiguous` (seed 95) and `top_blind_ambiguous_s3` (seed 97)
-  fail their own checks. The noise-only frame at -5 dB now ends ambiguous,
-  keeps 16-QAM and raises no change event, but the noise pulls the gain down
-  by about 6 dB, and the gain control recovers by at most one step per
-  64-symbol block. At seed 95 the next frame has 140 label errors in its
-  first 335 payload symbols, and at seed 97 the channel slips and loses
-  frame lock while the gain recovers. Seed 96 (`top_blind_ambiguous_s2`)
-  passes.
+- `top_blind_ambiguous` (seed 95) and `top_blind_ambiguous_s2` (seed 96)
+  fail their own checks. The noise-only frame at -5 dB ends ambiguous and
+  keeps 16-QAM, and the pilot step of the gain control restores the gain
+  before the next frame's payload. The noise payload has also moved the
+  timing and phase loops, though. At seed 95 the next frame has 7 label
+  errors in its classification window, where the phase loop coasts on a
+  disturbed frequency integrator. At seed 96 the next frame has 179 label
+  errors. That test passed before the pilot step only because the frame was
+  called wrong and therefore not counted, so it is a regression of a passing
+  test. Seed 97 (`top_blind_ambiguous_s3`) now passes its own checks.
+- The pilot step is taken only when three of the pilots 0 to 3 each lie more
+  than 3 dB from the gain's target. A level excursion of 3 dB is taken in
+  only a quarter to a third of the frames and is left to the block average,
+  which can keep the gain more than one step off over most of the next
+  classification window. Below the operating points, single pilots cross the
+  threshold in a growing share of frames of a settled channel.
+- Under frame lock the block length of the gain control is at most 1,024
+  symbols (`gain_block_code` 7 acts as 6), because the pilot vote uses the
+  top bit of each power bank field.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
   still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
   26 to 27 % from the second frame of a sustained noise payload), and such a
   frame can raise a false constellation change. The classifier chapter gives
   the figures of `dv/model/ambiguity_study.py`.
 - The classifier's ceilings assume a gain within one step of its target and
-  at most 2 degrees rms of residual phase. With 3 degrees and the gain one
+  at most 2 degrees rms of residual phase. After a large level excursion the
+  pilot step provides the first, from the next frame on. With 3 degrees and the gain one
   step high they lose up to 2.45 points of QPSK and 3.60 points of 16-QAM
   calls, and 64-QAM loses up to 7.75 points under a gain that is too high.
 - A blind frame called wrong is demapped with the wrong constellation, so its
