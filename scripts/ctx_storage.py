@@ -18,7 +18,7 @@ STORAGE = [
     ("gain control, gain bank", "jd_ctx_bank", {"WIDTH": "$bits(agc_gain_ctx_t)"}),
     ("gain control, power bank", "jd_ctx_bank", {"WIDTH": "$bits(agc_power_ctx_t)"}),
     ("gain control, gain slot", "jd_ctx_slot",
-     {"WIDTH": "$bits(agc_step_t)", "COUNT_WIDTH": "AGC_SLOT_COUNT_WIDTH"}),
+     {"WIDTH": "$bits(agc_slot_step_t)", "COUNT_WIDTH": "AGC_SLOT_COUNT_WIDTH"}),
     ("timing, NCO bank", "jd_ctx_bank", {"WIDTH": "$bits(timing_nco_ctx_t)"}),
     ("timing, Gardner bank", "jd_ctx_bank", {"WIDTH": "$bits(timing_gardner_ctx_t)"}),
     ("timing, error queue", "jd_ctx_queue",
