@@ -144,6 +144,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   which can keep the gain more than one step off over most of the next
   classification window. Below the operating points, single pilots cross the
   threshold in a growing share of frames of a settled channel.
+- A pilot block that is silent while the payload is not, as in
+  `top_commit_lose`, is taken as a level drop, so the pilot step raises the
+  gain by up to 11.67 dB, which the block average then takes back at one
+  step per block.
 - Under frame lock the block length of the gain control is at most 1,024
   symbols (`gain_block_code` 7 acts as 6), because the pilot vote uses the
   top bit of each power bank field.
