@@ -109,14 +109,14 @@ requirements.
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact, with the registers read once idle matching the model, measured before the pilot step of the gain control (the three `top_blind_ambiguous` runs, which take it, differ from the model until the model follows the gain control chapter); `top_blind_ambiguous`, `top_blind_ambiguous_s2`, `top_blind_detectors` and `top_blind_detectors_high` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties, measured before the pilot step of the gain control | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived, measured before the pilot step of the gain control | `make mutants` |
 | Negative assertion tests | 51 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units) | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (derotator update to the phase detector's decisions) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 126,577 cells, 28,162 registers, 38,718 um2 (65 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs | `make pnr` |
-| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
+| Size | cells, registers and cell and macro area of the whole design | 127,556 cells, 28,401 registers, 38,864 um2 (65 macros) | `make synth` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs, measured before the pilot step of the gain control | `make pnr` |
+| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model, measured before the pilot step of the gain control | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
 behind them are described in `doc/targets.rst`, and the synthesis and layout
