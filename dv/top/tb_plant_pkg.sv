@@ -196,6 +196,10 @@ package tb_plant_pkg;
     real payload_esn0_db;
     real window_turn;
 
+    // Carrier level stepped from the first symbol of one frame on
+    longint level_step_frame;
+    real level_step_db;
+
     // State
     real pulse_table[PULSE_POINTS];
     real ring_re[SYMBOL_RING];
@@ -240,6 +244,8 @@ package tb_plant_pkg;
       payload_esn0_frame = -1;
       payload_esn0_db = 0.0;
       window_turn = 0.0;
+      level_step_frame = -1;
+      level_step_db = 0.0;
       symbols_made = 0;
       samples_made = 0;
       phase_noise = 0.0;
@@ -320,6 +326,13 @@ package tb_plant_pkg;
       if (esn0_sequence.size() == 0) return esn0_db;
       index = int'(frame % longint'(esn0_sequence.size()));
       return esn0_sequence[index];
+    endfunction
+
+    // Amplitude at a transmitted symbol, with the level step from its frame on
+    function real level_at(input longint symbol);
+      if (symbol < 0) symbol = 0;
+      if (level_step_frame < 0 || frame_number(symbol) < level_step_frame) return amplitude;
+      return amplitude * $pow(10.0, level_step_db / 20.0);
     endfunction
 
     // Generate the next symbol into the ring
@@ -421,6 +434,7 @@ package tb_plant_pkg;
       real out_re;
       real out_im;
       real noise_sigma;
+      real level;
       longint first;
       longint last;
       int level_i;
@@ -466,8 +480,10 @@ package tb_plant_pkg;
         out_im += noise_sigma * noise_rng.gaussian();
       end
 
-      level_i = quantize(out_re * amplitude);
-      level_q = quantize(out_im * amplitude);
+      // Scale signal and noise together, so a level step keeps the Es/N0
+      level   = level_at(longint'($floor(t)));
+      level_i = quantize(out_re * level);
+      level_q = quantize(out_im * level);
 
       // Silence the carrier from a set sample, for a set length or for good
       if (mute_sample >= 0 && samples_made >= mute_sample &&

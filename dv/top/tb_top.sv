@@ -892,7 +892,7 @@ module tb_top;
     read_register(channel_address(channel, FREQ_OFFSET), freq);
     read_register(channel_address(channel, GAIN_OFFSET), gain);
     measured_freq = real'($signed(freq)) / 2147483648.0;
-    ideal_gain = 4096.0 / (carrier.amplitude * CORDIC_GAIN);
+    ideal_gain = 4096.0 / (carrier.level_at(carrier.symbols_sent() - 1) * CORDIC_GAIN);
     $display(
         "status: channel %0d STATUS %08x, FREQ %0.6f cycle a symbol (set %0.6f), GAIN %0d (ideal %0.0f)",
         channel, status, measured_freq, carrier.freq_offset, gain[15:0], ideal_gain);
