@@ -89,7 +89,9 @@ offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
 (measured at the symbol-spaced samples). The Es/N0 can also follow a list,
 one value per frame, and the payload of one chosen frame can be given an
 Es/N0 of its own. A quarter-turn slip can be forced at any symbol, and a
-carrier can be silenced (every sample zero) for a span of its samples. Every
+carrier can be silenced (every sample zero) for a span of its samples. The
+carrier level can step by a set number of decibels from the first symbol of a
+chosen frame on, with the noise scaled alike, so the Es/N0 stays. Every
 random number comes from a per-carrier xorshift generator
 seeded from the test seed, so a run gives the same samples in both simulators
 and a carrier gives the same samples whatever the other carriers do.
@@ -595,6 +597,23 @@ or three cycles before the write cycle, and the bit is then left out.
        to 165) turned 9 degrees clockwise, which gives every candidate a
        negative sum
      - as above
+   * - ``top_blind_noise_64qam``
+     - a blind 64-QAM carrier at 26 dB whose frame 4 carries QPSK with its
+       payload at -5 dB (seed 103), without the classifier checks of the low
+       frame (``+class_checks=0``)
+     - only the low frame called wrong or unmatched, frames 5 and 6 delivered
+       and called right under the symbol error limit, STATUS and GAIN at the
+       end, no slip, no frame lock loss, LOCK_COUNT zero
+       (``+recovery_checks``)
+   * - ``top_level_step_up``, ``top_level_step_down``
+     - a blind 16-QAM carrier on channel 2 and an announced 16-QAM carrier
+       with hierarchical decisions on channel 3, both at 25 dB and 100
+       Msample/s, stepped by +6 dB from amplitude 0.125 or by -6 dB from
+       0.25 at the first pilot symbol of their frame 4 (seeds 101 and 102)
+     - every checked frame called right or in the announced constellation,
+       each under the symbol error limit, frames 4 and 5 delivered on both
+       channels, GAIN within 10 % of the stepped level's ideal, no slip, no
+       frame lock loss, LOCK_COUNT zero
    * - ``top_blind_isolation_alone``, ``top_blind_isolation_shared``
      - blind channel 9 cycling 16-QAM, QPSK, 64-QAM and 8PSK, alone at
        80 Msample/s and at 100 Msample/s among 63 channels (every third one
@@ -609,6 +628,19 @@ ceilings on the square sums (Constellation classifier, Ceiling). With the
 ceilings the model calls the low frame ambiguous at all three seeds.
 ``top_blind_ambiguous_turned`` reaches the ambiguous verdict by the turn
 instead, which the frame sync unit test uses too.
+
+The gain recovery cases ask more than ``top_blind_ambiguous``. After the low
+frame of ``top_blind_noise_64qam`` every frame must be delivered and called
+right, and the level step cases check the frame whose pilot block carries
+the step, so the gain must be back within the symbol error limit by the
+first payload symbol after that pilot block. The step is applied to the
+samples from the first pilot symbol of the frame on, after the pulse shaping,
+as a change of the channel's gain would be. On the design as it stands all
+three fail, bit-exact with the model: the step up leaves 10 and 21 payload
+label errors in frame 4 of the blind and the announced channel, the step
+down leaves frame 4 of the blind channel unmatched (reported as 64-QAM) and
+141 errors on the announced one, and after the noise payload frame 5 of the
+64-QAM carrier matches nothing and frame 6 still has 57 errors.
 
 Results on the design
 ~~~~~~~~~~~~~~~~~~~~~

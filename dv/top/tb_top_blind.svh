@@ -488,22 +488,37 @@ task automatic scenario_blind_cycle();
   write_blind_registers(channels);
 endtask
 
+// Require a channel's checked frames to cover a span of transmitted frames
+task automatic check_frames_cover(input int channel, input int first, input int last);
+  bit seen[longint];
+  foreach (matched_frames[channel][i]) seen[matched_frames[channel][i]] = 1;
+  for (int f = first; f <= last; f++) begin
+    if (!seen.exists(longint'(f)))
+      fail($sformatf(
+           "channel %0d: transmitted frame %0d was not delivered as a matching frame", channel, f));
+  end
+endtask
+
 // One frame's payload at low Es/N0 ends without a winner and keeps the previous constellation
 task automatic scenario_blind_ambiguous();
   tb_carrier carrier;
   int channel;
   int low_frame;
+  int kept;
+  bit class_checks;
   int channels[$];
   logic [31:0] events;
   logic [31:0] count_before;
   logic [31:0] count_after;
   logic [31:0] status;
-  channel   = plusarg_int("channel", 2);
-  low_frame = plusarg_int("low_frame", 4);
-  carrier   = make_carrier(channel, 100.0, CONST_16QAM);
-  queue_frames(carrier, CONST_16QAM, low_frame - 1);
+  channel      = plusarg_int("channel", 2);
+  low_frame    = plusarg_int("low_frame", 4);
+  kept         = plusarg_int("blind_constellation", CONST_16QAM);
+  class_checks = plusarg_int("class_checks", 1) != 0;
+  carrier      = make_carrier(channel, 100.0, kept);
+  queue_frames(carrier, kept, low_frame - 1);
   queue_frames(carrier, CONST_QPSK, 1);
-  queue_frames(carrier, CONST_16QAM, 30);
+  queue_frames(carrier, kept, 30);
   carrier.payload_esn0_frame = longint'(low_frame);
   carrier.payload_esn0_db = plusarg_real("low_esn0", 0.0);
   carrier.window_turn = plusarg_real("low_turn", 0.0) * PI / 180.0;
@@ -511,8 +526,9 @@ task automatic scenario_blind_ambiguous();
   skip_frames[channel]  = plusarg_int("skip", 1);
   frame_report[channel] = 1;
   $display(
-      "blind ambiguity: channel %0d sends 16-QAM, frame %0d QPSK at %0.1f dB, window turned %0.1f degrees",
-      channel, low_frame, carrier.payload_esn0_db, carrier.window_turn * 180.0 / PI);
+      "blind ambiguity: channel %0d sends %s, frame %0d QPSK at %0.1f dB, window turned %0.1f degrees",
+      channel, constellation_name(kept), low_frame, carrier.payload_esn0_db,
+      carrier.window_turn * 180.0 / PI);
   run_source(0);
 
   // Clear the events of acquisition before the low frame
@@ -524,48 +540,153 @@ task automatic scenario_blind_ambiguous();
   wait_samples(channel, sample_at(carrier, low_frame, 700));
   take_events(channel, events);
   read_register(channel_address(channel, CLASS_COUNT_OFFSET), count_after);
-  $display("blind ambiguity: EVENT %08x and CLASS_COUNT %08x in the low frame", events,
-           count_after);
-  if ((events & EVENT_AMBIGUITY) == 0)
-    fail($sformatf("channel %0d: no ambiguity event in the low frame", channel));
-  if ((events & EVENT_CHANGE) != 0)
-    fail($sformatf("channel %0d: a constellation change without a winner", channel));
-  if (count_after == count_before)
-    fail($sformatf(
-         "channel %0d: CLASS_COUNT stays %08x through an ambiguous frame", channel, count_after));
   read_register(channel_address(channel, STATUS_OFFSET), status);
-  $display("blind ambiguity: STATUS %08x in the low frame", status);
-  if (int'(status[4:3]) != CONST_16QAM)
-    fail($sformatf(
-         "channel %0d: STATUS %08x reports %s in the low frame, 16-QAM kept expected",
-         channel,
-         status,
-         constellation_name(
-             int'(status[4:3])
-         )
-         ));
+  $display("blind ambiguity: EVENT %08x, CLASS_COUNT %08x and STATUS %08x in the low frame",
+           events, count_after, status);
+
+  // Expect the classifier to keep the constellation through the low frame
+  if (class_checks) begin
+    if ((events & EVENT_AMBIGUITY) == 0)
+      fail($sformatf("channel %0d: no ambiguity event in the low frame", channel));
+    if ((events & EVENT_CHANGE) != 0)
+      fail($sformatf("channel %0d: a constellation change without a winner", channel));
+    if (count_after == count_before)
+      fail($sformatf(
+           "channel %0d: CLASS_COUNT stays %08x through an ambiguous frame", channel, count_after));
+    if (int'(status[4:3]) != kept)
+      fail($sformatf(
+           "channel %0d: STATUS %08x reports %s in the low frame, %s kept expected",
+           channel,
+           status,
+           constellation_name(
+               int'(status[4:3])
+           ),
+           constellation_name(
+               kept
+           )
+           ));
+  end
   wait_samples(channel, sample_at(carrier, low_frame + plusarg_int("frames_after", 4), 700));
   check_counts();
-  check_channel_status(channel, CONST_16QAM);
+  check_channel_status(channel, kept);
 
-  // The low frame rarely matches its labels, and if it does it must have kept 16-QAM
+  // The low frame rarely matches its labels, and if it does it must have kept its constellation
   for (int i = 0; i < matched_frames[channel].size(); i++) begin
-    if (matched_frames[channel][i] == longint'(low_frame) && matched_reported[channel][i] != CONST_16QAM)
+    if (class_checks && matched_frames[channel][i] == longint'(low_frame) &&
+        matched_reported[channel][i] != kept)
       fail($sformatf(
-           "channel %0d low frame %0d reported as %s, 16-QAM kept expected",
+           "channel %0d low frame %0d reported as %s, %s kept expected",
            channel,
            low_frame,
            constellation_name(
                matched_reported[channel][i]
+           ),
+           constellation_name(
+               kept
            )
            ));
   end
 
   // The low frame counts as called wrong, and so may the next, which starts from the phase that
-  // the kept decisions left at low Es/N0
-  check_blind_frames(channel, 0, plusarg_int("frames", 6), 2, ser_limit);
+  // the kept decisions left at low Es/N0, unless the case allows only the low frame
+  check_blind_frames(channel, 0, plusarg_int("frames", 6), plusarg_int("misses", 2), ser_limit);
+
+  // Expect the frames after the low one delivered, with no slip or loss, once the gain recovers
+  if (plusarg_int("recovery_checks", 0) != 0) begin
+    check_frames_cover(channel, low_frame + 1, low_frame + plusarg_int("frames_after", 4) - 1);
+    check_blind_lock(channel);
+  end
   void'(report_confusion());
   channels.push_back(channel);
+  write_blind_registers(channels);
+endtask
+
+// Check every frame of an announced channel from its first checked one
+task automatic check_announced_frames(input int channel, input int frames_needed, input real limit);
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    $display(
+        "level step: channel %0d transmitted frame %0d, %0d label errors, %0d beats without phase lock",
+        channel, matched_frames[channel][i], matched_errors[channel][i],
+        matched_unlocked[channel][i]);
+    if (real'(matched_errors[channel][i]) > limit * real'(PAYLOAD_LENGTH))
+      fail($sformatf(
+           "channel %0d transmitted frame %0d: %0d payload label errors, over the limit %0.2e",
+           channel,
+           matched_frames[channel][i],
+           matched_errors[channel][i],
+           limit
+           ));
+    if (matched_reported[channel][i] != matched_constellations[channel][i])
+      fail($sformatf(
+           "channel %0d transmitted frame %0d reported as %s",
+           channel,
+           matched_frames[channel][i],
+           constellation_name(
+               matched_reported[channel][i]
+           )
+           ));
+  end
+  if (frames_unmatched[channel] != 0)
+    fail($sformatf(
+         "channel %0d: %0d frames match no transmitted frame", channel, frames_unmatched[channel]));
+  if (matched_frames[channel].size() < frames_needed)
+    fail($sformatf(
+         "channel %0d: %0d frames checked, %0d needed",
+         channel,
+         matched_frames[channel].size(),
+         frames_needed
+         ));
+endtask
+
+// Carrier level stepped at a frame boundary on a blind and an announced 16-QAM channel
+task automatic scenario_level_step();
+  tb_carrier blind_carrier;
+  tb_carrier announced_carrier;
+  int blind;
+  int announced;
+  int step_frame;
+  int frames_after;
+  real step_db;
+  int channels[$];
+  blind                              = plusarg_int("channel", 2);
+  announced                          = plusarg_int("announced_channel", 3);
+  step_frame                         = plusarg_int("level_frame", 4);
+  step_db                            = plusarg_real("level_db", 6.0);
+  frames_after                       = plusarg_int("frames_after", 2);
+
+  // Step both carriers at their own frame boundary
+  blind_carrier                      = make_carrier(blind, 100.0, CONST_16QAM);
+  announced_carrier                  = make_carrier(announced, 100.0, CONST_16QAM);
+  blind_carrier.level_step_frame     = longint'(step_frame);
+  blind_carrier.level_step_db        = step_db;
+  announced_carrier.level_step_frame = longint'(step_frame);
+  announced_carrier.level_step_db    = step_db;
+  start_blind_channel(blind, 0);
+  start_channel(announced, CONST_16QAM + 1, 1);
+  skip_frames[blind] = plusarg_int("skip", 1);
+  skip_frames[announced] = ACQUISITION_FRAMES;
+  frame_report[blind] = 1;
+  frame_report[announced] = 1;
+  $display(
+      "level step: channels %0d (blind) and %0d (16-QAM) at amplitude %0.3f, stepped by %0.1f dB from frame %0d",
+      blind, announced, amplitude, step_db, step_frame);
+  run_source(0);
+  wait_samples(blind, sample_at(blind_carrier, step_frame + frames_after, 700));
+  wait_samples(announced, sample_at(announced_carrier, step_frame + frames_after, 700));
+  check_counts();
+
+  // Expect every frame from the step on to be delivered clean, with no slip or loss
+  check_channel_status(blind, CONST_16QAM);
+  check_channel_status(announced, CONST_16QAM);
+  check_blind_frames(blind, 0, plusarg_int("frames", frames_after), 0, ser_limit);
+  check_announced_frames(announced, plusarg_int("frames", frames_after), ser_limit);
+  check_frames_cover(blind, step_frame, step_frame + frames_after - 1);
+  check_frames_cover(announced, step_frame, step_frame + frames_after - 1);
+  check_blind_lock(blind);
+  check_blind_lock(announced);
+  void'(report_confusion());
+  channels.push_back(blind);
+  channels.push_back(announced);
   write_blind_registers(channels);
 endtask
 

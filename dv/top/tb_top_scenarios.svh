@@ -1019,6 +1019,7 @@ task automatic run_scenario();
     "blind_cycle": scenario_blind_cycle();
     "blind_ambiguous": scenario_blind_ambiguous();
     "blind_isolation": scenario_blind_isolation();
+    "level_step": scenario_level_step();
     "together": scenario_together();
     "collide": scenario_collide();
     "reset_sweep": scenario_reset_sweep();

@@ -136,6 +136,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   first 335 payload symbols, and at seed 97 the channel slips and loses
   frame lock while the gain recovers. Seed 96 (`top_blind_ambiguous_s2`)
   passes.
+- `top_level_step_up`, `top_level_step_down` (seeds 101 and 102) and
+  `top_blind_noise_64qam` (seed 103) fail their own checks for the same
+  cause, each bit-exact with the model. A carrier level step of +6 dB at a
+  frame start leaves 10 and 21 payload label errors in that frame on a blind
+  and an announced 16-QAM channel, and a step of -6 dB leaves the blind
+  frame unmatched and 141 errors on the announced one. After a noise payload
+  at -5 dB a blind 64-QAM channel loses the next frame and has 57 errors in
+  the one after.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
   still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
   26 to 27 % from the second frame of a sustained noise payload), and such a
