@@ -11,6 +11,11 @@ PILOT_LENGTH = 36
 PAYLOAD_LENGTH = 1440
 FRAME_LENGTH = PILOT_LENGTH + PAYLOAD_LENGTH
 GAIN_LEAD_SAMPLES = 16
+GAIN_APPLY_RANGE = 32
+GAIN_LOCKED_CODE_LIMIT = 6
+GAIN_VOTE_PILOTS = 4
+GAIN_PILOT_END = 19
+GAIN_PILOT_DEAD_BAND = 62
 COMMIT_LEAD_SAMPLES = 32
 FREQ_LEAD_SYMBOLS = 12
 STEP_LEAD_SYMBOLS = 4
@@ -93,6 +98,7 @@ class AgcState:
         self.log_gain = None
         self.slot_pending = False
         self.slot_step = 0
+        self.slot_coarse = False
         self.slot_apply = 0
         self.block_count = 0
         self.accumulator = 0
@@ -109,11 +115,12 @@ def agc_sample(state, sample_i, sample_q, sample_count, config):
     """Sample side of gain control. Returns the gained sample and the gain A."""
     log_gain = state.log_gain if state.log_gain is not None else agc_default_log_gain(config)
 
-    # Apply a due step
-    if state.slot_pending and state.slot_apply == sample_count % 64:
+    # Apply a due step, a pilot step in units of 8
+    if state.slot_pending and state.slot_apply == sample_count % GAIN_APPLY_RANGE:
         state.slot_pending = False
         if not config.gain_freeze:
-            log_gain = clamp(log_gain + state.slot_step, -512, 511)
+            increment = 8 * state.slot_step if state.slot_coarse else state.slot_step
+            log_gain = clamp(log_gain + increment, -512, 511)
     state.log_gain = log_gain
 
     # Convert to a linear gain and scale
@@ -126,28 +133,88 @@ def agc_sample(state, sample_i, sample_q, sample_count, config):
     return out_i, out_q, gain
 
 
-def agc_power(state, power, sample_count, config):
-    """Power side of gain control for one derotated strobe."""
-    rounded = min((power + 4) >> 3, 2047)
-    total = state.accumulator + rounded
-    length = 1 << (config.gain_block_code + 4)
-    last = state.block_count >= length - 1
-    if last:
-        state.block_count = 0
-        state.accumulator = 0
+def agc_pilot_vote(rounded, config):
+    """1 when a single pilot's rounded power lies more than 3 dB from the target."""
+    if rounded == 0:
+        log_power = -896
     else:
-        state.block_count += 1
-        state.accumulator = total
-    if last and not config.gain_freeze:
+        k, m = log2_parts(rounded, 11)
+        log_power = 128 * (k - 7) + LOG_TABLE[m]
+    return int(abs(4 * config.gain_target - log_power) > 128)
+
+
+def agc_write_step(state, step, coarse, sample_count):
+    state.slot_step = step
+    state.slot_coarse = coarse
+    state.slot_apply = (sample_count + GAIN_LEAD_SAMPLES) % GAIN_APPLY_RANGE
+    state.slot_pending = True
+
+
+def agc_block(state, count, total, rounded, length_code, sample_count, config):
+    """Block update of one measure. Returns the new (count, sum)."""
+    total += rounded
+    if count < (1 << (length_code + 4)) - 1:
+        return count + 1, total
+    if not config.gain_freeze:
         if total == 0:
-            log_power = 128 * (-config.gain_block_code - 11)
+            log_power = 128 * (-length_code - 11)
         else:
             k, m = log2_parts(total, 22)
-            log_power = 128 * (k - config.gain_block_code - 11) + LOG_TABLE[m]
+            log_power = 128 * (k - length_code - 11) + LOG_TABLE[m]
         error = 4 * config.gain_target - log_power
-        state.slot_step = clamp((error + 4) >> 3, -32, 31)
-        state.slot_apply = (sample_count + GAIN_LEAD_SAMPLES) % 64
-        state.slot_pending = True
+        agc_write_step(state, clamp((error + 4) >> 3, -32, 31), False, sample_count)
+    return 0, 0
+
+
+def agc_power(state, power, sample_count, config, frame_lock=0, frame_position=0):
+    """Power side of gain control for one derotated strobe, with the pilot state
+    v held in the top bits of the power bank word at frame positions 0 to 35."""
+    rounded = min((power + 4) >> 3, 2047)
+    if not frame_lock:
+        state.block_count, state.accumulator = agc_block(
+            state, state.block_count, state.accumulator, rounded, config.gain_block_code,
+            sample_count, config)
+        return
+    length_code = min(config.gain_block_code, GAIN_LOCKED_CODE_LIMIT)
+    if frame_position >= PILOT_LENGTH:
+        state.block_count, state.accumulator = agc_block(
+            state, state.block_count, state.accumulator, rounded, length_code, sample_count,
+            config)
+        return
+
+    # Split the word into the block and the pilot state
+    vote = ((state.block_count >> 10) & 1) << 1 | ((state.accumulator >> 21) & 1)
+    count = state.block_count & 0x3FF
+    total = state.accumulator & 0x1FFFFF
+    if frame_position < GAIN_VOTE_PILOTS:
+        count, total = agc_block(state, count, total, rounded, length_code, sample_count, config)
+        tally = agc_pilot_vote(rounded, config)
+        vote = tally if frame_position == 0 else min(vote + tally, 3)
+    elif vote != 3:
+        count, total = agc_block(state, count, total, rounded, length_code, sample_count, config)
+        vote = 0
+    elif frame_position == GAIN_VOTE_PILOTS:
+        count, total = 1, rounded
+    elif frame_position < GAIN_PILOT_END:
+        count, total = count + 1, total + rounded
+    elif frame_position == GAIN_PILOT_END:
+        total += rounded
+        if not config.gain_freeze:
+            if total == 0:
+                log_power = -1408
+            else:
+                k, m = log2_parts(total, 22)
+                log_power = 128 * (k - 11) + LOG_TABLE[m]
+            error = 4 * config.gain_target - log_power
+            if abs(error) > GAIN_PILOT_DEAD_BAND:
+                agc_write_step(state, clamp((error + 8) >> 4, -32, 31), True, sample_count)
+        count, total = 0, 0
+    else:
+        count, total = 0, 0
+        if frame_position == PILOT_LENGTH - 1:
+            vote = 0
+    state.block_count = ((vote >> 1) << 10) | count
+    state.accumulator = ((vote & 1) << 21) | total
 
 
 # Timing recovery
@@ -871,7 +938,8 @@ class ChannelModel:
 
         # Power for gain control and the output section
         power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)
-        agc_power(self.agc, power, sample_count, config)
+        agc_power(self.agc, power, sample_count, config, flags["frame_lock"],
+                  flags["frame_position"])
         record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
                   "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
                   "class_event": class_event, "lock_event": lock_event, "frame_events": events,

@@ -167,6 +167,168 @@ def test_agc_tables():
     return "tables and the unit gain of the reset configuration"
 
 
+# Power side of gain control, driven measure by measure
+def agc_measures(state, measures, config, lock=1):
+    """Run (position, power) measures and return the steps written, as
+    (index, step, coarse)."""
+    written = []
+    for index, (position, power) in enumerate(measures):
+        pending = (state.slot_pending, state.slot_step, state.slot_coarse, state.slot_apply)
+        state.slot_pending = False
+        bx.agc_power(state, power, index % 256, config, lock, position)
+        if state.slot_pending:
+            written.append((index, state.slot_step, state.slot_coarse))
+        else:
+            state.slot_pending, state.slot_step, state.slot_coarse, state.slot_apply = pending
+    return written
+
+
+def block_only_steps(measures, config):
+    """Steps of a block average that ignores the pilots."""
+    code = config.gain_block_code
+    steps = []
+    total = 0
+    count = 0
+    for index, (_, power) in enumerate(measures):
+        total += min((power + 4) >> 3, 2047)
+        count += 1
+        if count == 1 << (code + 4):
+            k, m = bx.log2_parts(total, 22)
+            error = 4 * config.gain_target - (128 * (k - code - 11) + bx.LOG_TABLE[m])
+            steps.append((index, min(max((error + 4) >> 3, -32), 31), False))
+            total = 0
+            count = 0
+    return steps
+
+
+def locked_frames(frames, pilot_power, payload_power, first_pilots=None):
+    """Measures of whole locked frames from position 0, pilots 0 to 3 at their own power."""
+    measures = []
+    for frame in range(frames):
+        for position in range(bx.FRAME_LENGTH):
+            if position < bx.GAIN_VOTE_PILOTS and first_pilots is not None:
+                power = first_pilots[frame][position]
+            elif position < bx.PILOT_LENGTH:
+                power = pilot_power[frame]
+            else:
+                power = payload_power[frame]
+            measures.append((position, power))
+    return measures
+
+
+def test_agc_pilot_step():
+    config = bx.Config()
+
+    # A settled channel, whose pilots never vote, writes the block average's steps
+    rng = np.random.default_rng(3)
+    measures = [(k % bx.FRAME_LENGTH, int(1024 * rng.uniform(0.6, 1.6))) for k in range(4 * 1476)]
+    got = agc_measures(bx.AgcState(), measures, config)
+    want = block_only_steps(measures, config)
+    check(got == want and len(got) == len(measures) // 64,
+          f"settled channel: {len(got)} steps, block average {len(want)}, first {got[:2]} {want[:2]}")
+
+    # Pilots 6.02 dB above the target take the pilot section and one coarse step of one octave
+    state = bx.AgcState()
+    measures = locked_frames(2, [1024, 4096], [1024, 1024])
+    got = agc_measures(state, measures, config)
+    pilot = [w for w in got if w[2]]
+    check(pilot == [(1476 + 19, -16, True)], f"pilot steps {pilot}")
+    inside = [w for w in got if 1476 + 4 <= w[0] < 1476 + 36 and not w[2]]
+    check(not inside, f"block steps inside the pilot section {inside}")
+    after = [w[0] - 1476 for w in got if w[0] > 1476 + 19]
+    check(after and after[0] == 36 + 63, f"first block after the section ends at {after[:1]}")
+
+    # Every level of the pilot step's range, both directions
+    for octaves in (-1.5, -1.0, -0.75, 0.75, 1.0, 2.0):
+        state = bx.AgcState()
+        level = int(round(1024 * 2 ** (2 * octaves)))
+        got = agc_measures(state, locked_frames(1, [level], [1024]), config)
+        pilot = [w for w in got if w[2]]
+        check(len(pilot) == 1 and abs(8 * pilot[0][1] + 128 * octaves) <= 4,
+              f"{octaves:+} octave: pilot steps {pilot}")
+
+    # The bank word keeps v in its top bits at positions 0 to 35 and clears it at 35
+    state = bx.AgcState()
+    for position in range(bx.PILOT_LENGTH):
+        bx.agc_power(state, 4096, position, config, 1, position)
+        vote = ((state.block_count >> 10) & 1) << 1 | ((state.accumulator >> 21) & 1)
+        want = min(position + 1, 3) if position < 35 else 0
+        check(vote == want, f"v = {vote} after position {position}, {want} expected")
+    check((state.block_count, state.accumulator) == (0, 0), "word after position 35")
+
+    # Two votes of four leave the block running through the pilots
+    first = [[4096, 4096, 1024, 1024]]
+    measures = locked_frames(1, [1024], [1024], first)
+    got = agc_measures(bx.AgcState(), measures, config)
+    check(got == block_only_steps(measures, config) and not any(w[2] for w in got),
+          f"two votes: {got[:3]}")
+
+    # Three votes and pilots within the dead band write no pilot step
+    first = [[4096, 4096, 4096, 1024]]
+    measures = locked_frames(1, [1300], [1024], first)
+    got = agc_measures(bx.AgcState(), measures, config)
+    check(not any(w[2] for w in got) and got[0][0] == 36 + 63,
+          f"dead band: {got[:2]}")
+
+    # Freeze takes the section but writes no step
+    frozen = bx.Config(mode_word=0x00010621)
+    got = agc_measures(bx.AgcState(), locked_frames(1, [4096], [4096]), frozen)
+    check(got == [], f"frozen channel wrote {got}")
+
+    # Block code 7 counts 1024 symbols under frame lock and 2048 without it
+    long_blocks = bx.Config(gain_word=0x07001000)
+    locked = agc_measures(bx.AgcState(), [(36 + k, 1024) for k in range(1024)], long_blocks)
+    free = agc_measures(bx.AgcState(), [(0, 1024)] * 2048, long_blocks, lock=0)
+    check(locked == [(1023, 0, False)] and free == [(2047, 0, False)],
+          f"code 7 blocks end at {locked} locked and {free} free")
+
+    # The sample side applies a coarse step eight times over, at the count modulo 32
+    state = bx.AgcState()
+    state.log_gain = 0
+    state.slot_pending, state.slot_step, state.slot_coarse = True, -16, True
+    state.slot_apply = (40 + bx.GAIN_LEAD_SAMPLES) % 32
+    gains = [bx.agc_sample(state, 0, 0, count, config)[2] for count in range(41, 58)]
+    check(gains[:-2] == [4096] * 15 and gains[-2:] == [2048, 2048], f"coarse step gains {gains}")
+    return ("block steps unchanged without a vote, one coarse step from -1.5 to +2 octaves, v kept "
+            "and cleared, dead band, freeze, code 7 under lock, coarse apply at count mod 32")
+
+
+# Carrier level stepped at a frame start, through the whole channel
+def test_agc_level_step():
+    results = []
+    for step_db in (6.0, -6.0):
+        source = fm.NoiseSource(11)
+        start = 700
+        _, symbols = fm.frame_symbols(source, 6, "QPSK", start=start)
+        samples = fm.waveform(symbols, delay=0.3) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
+        step_symbol = 4 * bx.FRAME_LENGTH - start
+        samples[2 * step_symbol:] *= 10 ** (step_db / 20)
+        amplitude = 0.125 if step_db > 0 else 0.25
+        words = fm.sample_words(samples, amplitude)
+        channel = bx.ChannelModel(0)
+        config = bx.Config(gain_word=0x02000000 | round(4096 / (amplitude * CORDIC_GAIN)))
+        gains = {}
+        symbol = 0
+        for count, word in enumerate(words):
+            _, record = channel.front(int(word), count % 256, config, 0, 0)
+            if record is None:
+                continue
+            symbol += 1
+            flags = record["flags"]
+            if flags["frame_lock"]:
+                frame = round((symbol + start - flags["frame_position"]) / bx.FRAME_LENGTH)
+                gains[(frame, flags["frame_position"])] = channel.agc.log_gain
+
+        # The gain at the first payload symbol of the stepped frame follows the step
+        before = gains[(3, 1475)]
+        after = gains[(4, 36)]
+        want = before - 128 * step_db / (20 * np.log10(2))
+        check(abs(after - want) <= 8,
+              f"{step_db:+} dB: L {before} before, {after} at position 36, {want:.1f} expected")
+        results.append(f"{step_db:+.0f} dB: L {before} to {after}")
+    return ", ".join(results) + " by payload position 36"
+
+
 # Clean QPSK carrier through the whole symbol path
 def test_channel_clean():
     source = fm.NoiseSource(5)
@@ -1335,7 +1497,7 @@ def test_commit_copies():
 
 
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
-         test_cordic_vector, test_agc_tables, test_demapper, test_noise_estimate, test_timing,
+         test_cordic_vector, test_agc_tables, test_agc_pilot_step, test_agc_level_step, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
          test_run_model, test_lock_hold, test_farrow, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
