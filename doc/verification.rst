@@ -832,6 +832,29 @@ cycles after every window pass the union write must equal the running sums of
 the model, and after every verdict pass the verdict word and the class event
 must equal the model's. The folder's ``README.rst`` gives the details.
 
+Gain control unit tests
+-----------------------
+
+``dv/unit/agc`` drives ``jd_agc`` alone on six channels with random idles
+and drains, and returns a power measure for every second output sample after
+40 cycles, as the SNR unit would. A reference written from the gain control
+chapter predicts the gain and both gained samples of every pass, and it keeps
+the power bank word as the chapter packs it, with the pilot state in its top
+bits at frame positions 0 to 35. Three channels run without frame lock, one
+of them with ``gain_freeze``. The other three take frame flags from a frame
+schedule of 260 strobes that starts at position 36, as frame lock does, and
+their level steps at the first pilot of frame 3: by +8 dB, by -9 dB with
+block code 7 (1,024 symbols under frame lock) and a loss of frame lock after
+position 35 of frame 5, and by +8 dB with ``gain_freeze``. The test asks for
+a pilot step at each unfrozen level step, a pilot section without a step on
+the frozen channel, and every settled gain within 1.5 % of its ideal value.
+The frames are shorter than the block's own frame, which the gain control
+cannot tell, because it reads only the position of each measure.
+
+``dv/unit/agc_slot`` sends whole blocks of equal powers to two channels and
+checks that a due step meets a frozen pass and is discarded, and that an
+unfrozen one applies at its count modulo 32.
+
 Phase detector unit test
 ------------------------
 

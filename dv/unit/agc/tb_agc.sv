@@ -3,7 +3,7 @@ module tb_agc;
   import jd_pkg::*;
 
   localparam real CORDIC_GAIN = 1.6468;
-  localparam int SOURCES = 3;
+  localparam int SOURCES = 6;
   localparam int SAMPLES = 4000;
   localparam int MEASURE_DELAY = 40;
   localparam int SETTLE_SAMPLES = 3000;
@@ -11,6 +11,12 @@ module tb_agc;
   localparam int LOG_MIN = -512;
   localparam int LOG_MAX = 511;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int APPLY_RANGE = 32;
+  localparam int VOTE_PILOTS = 4;
+  localparam int PILOT_END = 19;
+  localparam int DEAD_BAND = 62;
+  localparam int LOCKED_CODE_LIMIT = 6;
+  localparam int NO_FRAME = -1;
 
   typedef struct {
     int  channel;
@@ -19,6 +25,11 @@ module tb_agc;
     bit  freeze;
     int  target;
     int  block_code;
+    int  lock_strobe;
+    int  frame_length;
+    int  step_frame;
+    real step_db;
+    int  loss_frame;
   } source_t;
 
   typedef struct {
@@ -44,6 +55,7 @@ module tb_agc;
   int               model_log_gain      [NUM_CHANNELS];
   bit               model_pending       [NUM_CHANNELS];
   int               model_step          [NUM_CHANNELS];
+  bit               model_coarse        [NUM_CHANNELS];
   int               model_apply         [NUM_CHANNELS];
   int               model_count         [NUM_CHANNELS];
   longint           model_sum           [NUM_CHANNELS];
@@ -57,6 +69,11 @@ module tb_agc;
   int               errors;
   int               checked;
   int               steps_applied;
+  int               coarse_applied;
+  int               pilot_steps         [NUM_CHANNELS];
+  int               pilot_sections      [NUM_CHANNELS];
+  int               source_of           [NUM_CHANNELS];
+  int               strobe_count        [NUM_CHANNELS];
 
   jd_agc u_dut (
       .clk                (clk),
@@ -139,12 +156,16 @@ module tb_agc;
       end
       model_started[channel] = 1'b1;
     end
-    if (model_pending[channel] && model_apply[channel] == count % 64) begin
+    if (model_pending[channel] && model_apply[channel] == count % APPLY_RANGE) begin
       model_pending[channel] = 1'b0;
       if (!configuration.gain_freeze) begin
-        model_log_gain[channel] =
-            clamp(model_log_gain[channel] + model_step[channel], LOG_MIN, LOG_MAX);
+        model_log_gain[channel] = clamp(
+            model_log_gain[channel] + (model_coarse[channel] ? 8 : 1) * model_step[channel],
+            LOG_MIN,
+            LOG_MAX
+        );
         steps_applied++;
+        if (model_coarse[channel]) coarse_applied++;
       end
     end
     gain = linear_gain(model_log_gain[channel]);
@@ -153,33 +174,134 @@ module tb_agc;
     expected_out[channel].push_back(scaled(sample.q, gain));
   endfunction
 
-  // Run one power measure through the reference
-  function automatic void model_power(input power_measure_t measure);
+  // Make a step pending in the slot
+  function automatic void write_step(input int channel, input int step, input bit coarse,
+                                     input int count);
+    model_step[channel] = step;
+    model_coarse[channel] = coarse;
+    model_apply[channel] = (count + int'(GAIN_LEAD_SAMPLES)) % APPLY_RANGE;
+    model_pending[channel] = 1'b1;
+  endfunction
+
+  // Block update of one measure, with the block step at its end
+  function automatic void block_update(input power_measure_t measure, input int code,
+                                       input int power, inout int count, inout longint sum);
     int channel;
-    int power;
     int log_power;
     int level_error;
     channel = int'(measure.channel);
-    power   = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
-    model_sum[channel] += power;
-    if (model_count[channel] >= (1 << (measure.gain_block_code + 4)) - 1) begin
-      if (model_sum[channel] == 0) begin
-        log_power = 0;
-      end else begin
-        log_power = log_of(model_sum[channel], 22);
-      end
-      log_power -= 128 * (int'(measure.gain_block_code) + 11);
-      level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
-      if (!measure.gain_freeze) begin
-        model_step[channel] = clamp((level_error + 4) >>> 3, -32, 31);
-        model_apply[channel] = (int'(measure.sample_count) + int'(GAIN_LEAD_SAMPLES)) % 64;
-        model_pending[channel] = 1'b1;
-      end
-      model_count[channel] = 0;
-      model_sum[channel]   = 0;
-    end else begin
-      model_count[channel]++;
+    sum += power;
+    if (count < (1 << (code + 4)) - 1) begin
+      count++;
+      return;
     end
+    if (!measure.gain_freeze) begin
+      log_power   = sum == 0 ? -128 * (code + 11) : log_of(sum, 22) - 128 * (code + 11);
+      level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
+      write_step(channel, clamp((level_error + 4) >>> 3, -32, 31), 1'b0,
+                 int'(measure.sample_count));
+    end
+    count = 0;
+    sum   = 0;
+  endfunction
+
+  // Vote of one pilot, set when its power lies more than 3 dB from the target
+  function automatic int pilot_vote(input power_measure_t measure, input int power);
+    int log_power;
+    log_power = power == 0 ? -896 : log_of(power, 11) - 128 * 7;
+    return (4 * int'(signed'(measure.gain_target)) - log_power > 128
+            || log_power - 4 * int'(signed'(measure.gain_target)) > 128) ? 1 : 0;
+  endfunction
+
+  // Run one power measure through the reference. The power bank word is kept as the design
+  // keeps it, with the pilot state in the top bits of both fields at positions 0 to 35.
+  function automatic void model_power(input power_measure_t measure);
+    int channel;
+    int power;
+    int position;
+    int code;
+    int vote;
+    int count;
+    longint sum;
+    int log_power;
+    int level_error;
+    channel  = int'(measure.channel);
+    power    = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
+    position = int'(measure.frame_position);
+
+    // Read the word whole without frame lock and in the payload
+    if (!measure.frame_lock || position >= PILOT_LENGTH) begin
+      code  = measure.frame_lock && measure.gain_block_code > LOCKED_CODE_LIMIT ?
+          LOCKED_CODE_LIMIT : int'(measure.gain_block_code);
+      count = model_count[channel];
+      sum = model_sum[channel];
+      block_update(measure, code, power, count, sum);
+      model_count[channel] = count;
+      model_sum[channel]   = sum;
+      return;
+    end
+
+    // Split the word into the block and the pilot state
+    code  = measure.gain_block_code > LOCKED_CODE_LIMIT ?
+        LOCKED_CODE_LIMIT : int'(measure.gain_block_code);
+    vote = 2 * ((model_count[channel] >> 10) & 1) + int'((model_sum[channel] >> 21) & 1);
+    count = model_count[channel] & 1023;
+    sum = model_sum[channel] & 64'h1F_FFFF;
+    if (position < VOTE_PILOTS) begin
+      block_update(measure, code, power, count, sum);
+      vote = position == 0 ? pilot_vote(measure, power) :
+          clamp(vote + pilot_vote(measure, power), 0, 3);
+    end else if (vote != 3) begin
+      block_update(measure, code, power, count, sum);
+      vote = 0;
+    end else if (position == VOTE_PILOTS) begin
+      count = 1;
+      sum   = power;
+      pilot_sections[channel]++;
+    end else if (position < PILOT_END) begin
+      count++;
+      sum += power;
+    end else if (position == PILOT_END) begin
+      sum += power;
+      log_power   = sum == 0 ? -1408 : log_of(sum, 22) - 128 * 11;
+      level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
+      if (!measure.gain_freeze && (level_error > DEAD_BAND || level_error < -DEAD_BAND)) begin
+        write_step(channel, clamp((level_error + 8) >>> 4, -32, 31), 1'b1,
+                   int'(measure.sample_count));
+        pilot_steps[channel]++;
+      end
+      count = 0;
+      sum   = 0;
+    end else begin
+      count = 0;
+      sum   = 0;
+      if (position == PILOT_LENGTH - 1) vote = 0;
+    end
+    model_count[channel] = (vote >> 1) * 1024 + count;
+    model_sum[channel]   = longint'(vote & 1) * 64'h20_0000 + sum;
+  endfunction
+
+  // Frame position of a channel's strobe, or NO_FRAME without frame lock. Lock starts at
+  // position 36, where the frame sync first reports it, and a loss follows position 35.
+  function automatic int strobe_position(input int source, input int strobe);
+    int locked;
+    if (sources[source].lock_strobe < 0 || strobe < sources[source].lock_strobe) return NO_FRAME;
+    locked = strobe - sources[source].lock_strobe + PILOT_LENGTH;
+    if (sources[source].loss_frame >= 0 && locked >= sources[source].loss_frame * sources[source].frame_length + PILOT_LENGTH)
+      return NO_FRAME;
+    return locked % sources[source].frame_length;
+  endfunction
+
+  // Amplitude of a channel's samples, stepped from the first pilot of a frame on
+  function automatic real source_amplitude(input int source, input int strobe);
+    int locked;
+    if (sources[source].step_frame < 0 || sources[source].lock_strobe < 0
+        || strobe < sources[source].lock_strobe)
+      return sources[source].amplitude;
+    locked = strobe - sources[source].lock_strobe + PILOT_LENGTH;
+    if (locked / sources[source].frame_length < sources[source].step_frame)
+      return sources[source].amplitude;
+    return sources[source].amplitude * 10.0 ** (sources[source].step_db / 20.0);
   endfunction
 
   // Check every output pass against the reference
@@ -191,6 +313,7 @@ module tb_agc;
       int out_q;
       signal_t sample_i;
       signal_t sample_q;
+      int position;
       channel  = int'(agc_timing_pass_s6.channel);
       sample_i = agc_timing_pass_s6.sample.i;
       sample_q = agc_timing_pass_s6.sample.q;
@@ -224,16 +347,21 @@ module tb_agc;
         power = (real'(sample_i) ** 2 + real'(sample_q) ** 2) * CORDIC_GAIN ** 2 / 2.0 ** 14;
         power_word = (power > 262143.0) ? 262143 : $rtoi(power);
         entry.due_cycle = cycle + MEASURE_DELAY - AGC_LATENCY;
-        entry.measure = '{
-            valid: 1'b1,
-            channel: agc_timing_pass_s6.channel,
-            sample_count: agc_timing_pass_s6.sample_count,
-            gain_freeze: agc_timing_pass_s6.configuration.gain_freeze,
-            gain_target: agc_timing_pass_s6.configuration.gain_target,
-            gain_block_code: agc_timing_pass_s6.configuration.gain_block_code,
-            power: POWER_WIDTH'(power_word)
-        };
+        entry.measure = '0;
+        entry.measure.valid = 1'b1;
+        entry.measure.channel = agc_timing_pass_s6.channel;
+        entry.measure.sample_count = agc_timing_pass_s6.sample_count;
+        entry.measure.gain_freeze = agc_timing_pass_s6.configuration.gain_freeze;
+        entry.measure.gain_target = agc_timing_pass_s6.configuration.gain_target;
+        entry.measure.gain_block_code = agc_timing_pass_s6.configuration.gain_block_code;
+        entry.measure.power = POWER_WIDTH'(power_word);
+
+        // Give the strobe its frame flags from the channel's own frame schedule
+        position = strobe_position(source_of[channel], strobe_count[channel]);
+        entry.measure.frame_lock = position != NO_FRAME;
+        entry.measure.frame_position = position == NO_FRAME ? '0 : position;
         measures.push_back(entry);
+        strobe_count[channel]++;
       end
       strobe_phase[channel] = 1 - strobe_phase[channel];
     end
@@ -255,6 +383,7 @@ module tb_agc;
     sample_t sample;
     logic [31:0] bits;
     int channel;
+    real amplitude;
     channel = sources[source].channel;
     configuration = CONFIG_RESET;
     configuration.gain_initial = gain_t'(sources[source].gain_initial);
@@ -262,8 +391,9 @@ module tb_agc;
     configuration.gain_target = 8'(sources[source].target);
     configuration.gain_block_code = 3'(sources[source].block_code);
     bits = $urandom;
-    sample.i = sample_word_t'($rtoi((bits[3] ? 1.0 : -1.0) * sources[source].amplitude * 23170.0));
-    sample.q = sample_word_t'($rtoi((bits[11] ? 1.0 : -1.0) * sources[source].amplitude * 23170.0));
+    amplitude = source_amplitude(source, issued_count[channel] / 2);
+    sample.i = sample_word_t'($rtoi((bits[3] ? 1.0 : -1.0) * amplitude * 23170.0));
+    sample.q = sample_word_t'($rtoi((bits[11] ? 1.0 : -1.0) * amplitude * 23170.0));
     if (cycle - last_issue[channel] < int'(MIN_SPACING)) begin
       fail($sformatf("testbench broke the spacing on channel %0d", channel));
     end
@@ -291,6 +421,7 @@ module tb_agc;
     errors = 0;
     checked = 0;
     steps_applied = 0;
+    coarse_applied = 0;
     cycle = 0;
     ingress_agc_pass_s0 = '0;
     snr_agc_power_p0 = '0;
@@ -304,14 +435,25 @@ module tb_agc;
       strobe_phase[channel] = 0;
       last_issue[channel] = -100;
       last_gain[channel] = 0;
+      model_coarse[channel] = 1'b0;
+      pilot_steps[channel] = 0;
+      pilot_sections[channel] = 0;
+      source_of[channel] = 0;
+      strobe_count[channel] = 0;
     end
+    // Three channels without frame lock
     sources[0] = '{
         channel: 3,
         amplitude: 0.1,
         gain_initial: 4096,
         freeze: 1'b0,
         target: 0,
-        block_code: 0
+        block_code: 0,
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1
     };
     sources[1] = '{
         channel: 7,
@@ -319,7 +461,12 @@ module tb_agc;
         gain_initial: 12345,
         freeze: 1'b1,
         target: 0,
-        block_code: 1
+        block_code: 1,
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1
     };
     sources[2] = '{
         channel: 12,
@@ -327,13 +474,60 @@ module tb_agc;
         gain_initial: 40000,
         freeze: 1'b0,
         target: 32,
-        block_code: 2
+        block_code: 2,
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1
     };
+
+    // Three locked channels in short frames whose level steps at the first pilot of frame 3
+    sources[3] = '{
+        channel: 20,
+        amplitude: 0.1,
+        gain_initial: 24873,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 2,
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: 8.0,
+        loss_frame: -1
+    };
+    sources[4] = '{
+        channel: 33,
+        amplitude: 0.3,
+        gain_initial: 6972,
+        freeze: 1'b0,
+        target: -16,
+        block_code: 7,
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: -9.0,
+        loss_frame: 5
+    };
+    sources[5] = '{
+        channel: 50,
+        amplitude: 0.2,
+        gain_initial: 12436,
+        freeze: 1'b1,
+        target: 0,
+        block_code: 0,
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: 8.0,
+        loss_frame: -1
+    };
+    for (int s = 0; s < SOURCES; s++) source_of[sources[s].channel] = s;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Three channels with random idles and drains
+    // Six channels with random idles and drains
     $display("Gain control on %0d channels, %0d samples each", SOURCES, SAMPLES);
     total = 0;
     for (int s = 0; s < SOURCES; s++) begin
@@ -368,20 +562,31 @@ module tb_agc;
       if (sources[s].freeze) begin
         ideal = sources[s].gain_initial / 4096.0;
       end else begin
-        ideal = 2.0 ** (sources[s].target / 64.0) / (CORDIC_GAIN * sources[s].amplitude);
+        ideal = 2.0 ** (sources[s].target / 64.0) /
+            (CORDIC_GAIN * source_amplitude(s, SAMPLES / 2));
       end
-      $display("channel %0d: gain %.4f, ideal %.4f, initial %.4f", sources[s].channel, settled,
-               ideal, sources[s].gain_initial / 4096.0);
+      $display(
+          "channel %0d: gain %.4f, ideal %.4f, initial %.4f, %0d pilot sections, %0d pilot steps",
+          sources[s].channel, settled, ideal, sources[s].gain_initial / 4096.0,
+          pilot_sections[sources[s].channel], pilot_steps[sources[s].channel]);
       if (settled < ideal * (1.0 - GAIN_TOLERANCE) || settled > ideal * (1.0 + GAIN_TOLERANCE))
       begin
         fail($sformatf(
              "channel %0d settles at gain %.4f, ideal %.4f", sources[s].channel, settled, ideal));
       end
     end
-    $display("%0d passes checked bit for bit, %0d gain steps applied", checked, steps_applied);
+    $display("%0d passes checked bit for bit, %0d gain steps applied, %0d of them coarse", checked,
+             steps_applied, coarse_applied);
     if (checked != SOURCES * SAMPLES || steps_applied < 20) begin
       fail("too few passes or gain steps checked");
     end
+
+    // Expect a pilot step at each level step, and none on the frozen channel
+    if (pilot_steps[sources[3].channel] < 1 || pilot_steps[sources[4].channel] < 1
+        || coarse_applied < 2)
+      fail("a level step was not taken by a pilot step");
+    if (pilot_sections[sources[5].channel] < 1 || pilot_steps[sources[5].channel] != 0)
+      fail("the frozen channel took no pilot section or wrote a pilot step");
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -9,6 +9,7 @@ module tb_agc_slot;
   localparam int SECOND_CHANNEL = 40;
   localparam int SETTLE_CYCLES = 12;
   localparam int WATCHDOG_CYCLES = 20000;
+  localparam int APPLY_RANGE = 32;
 
   typedef struct {
     int               cycle;
@@ -145,7 +146,7 @@ module tb_agc_slot;
       log_gain = clamp(logarithm(value.gain_initial, 16) - 128 * 12, LOG_MIN, LOG_MAX);
     end
     // Apply a due step unless the pass is frozen, and retire it either way
-    if (model_pending[channel] && (count % 64) == model_apply[channel]) begin
+    if (model_pending[channel] && (count % APPLY_RANGE) == model_apply[channel]) begin
       model_pending[channel] = 1'b0;
       if (freeze) begin
         due_frozen++;
@@ -192,7 +193,7 @@ module tb_agc_slot;
       difference = 0 - log_power;
       model_pending[channel] = 1'b1;
       model_step[channel] = clamp((difference + 4) >>> 3, -32, 31);
-      model_apply[channel] = (count + int'(GAIN_LEAD_SAMPLES)) % 64;
+      model_apply[channel] = (count + int'(GAIN_LEAD_SAMPLES)) % APPLY_RANGE;
       model_count[channel] = 0;
       model_sum[channel] = 0;
     end else begin
@@ -215,9 +216,9 @@ module tb_agc_slot;
   task automatic send_run(input int first, input int last, input int frozen_first,
                           input int frozen_second);
     for (int count = first; count <= last; count++) begin
-      send_sample(FIRST_CHANNEL, count, (count % 64) == frozen_first);
+      send_sample(FIRST_CHANNEL, count, (count % APPLY_RANGE) == frozen_first);
       @(posedge clk);
-      send_sample(SECOND_CHANNEL, count, (count % 64) == frozen_second);
+      send_sample(SECOND_CHANNEL, count, (count % APPLY_RANGE) == frozen_second);
       @(posedge clk);
     end
     repeat (LATENCY + 2) @(posedge clk);
@@ -301,7 +302,7 @@ module tb_agc_slot;
     // Freeze the second channel at its due count
     $display("tb_agc_slot: a frozen due pass on the second channel");
     send_block(SECOND_CHANNEL, 135, 64);
-    send_run(131, 170, -1, (135 + 16) % 64);
+    send_run(131, 170, -1, (135 + 16) % APPLY_RANGE);
 
     check(expect_queue.size() == 0, $sformatf("%0d passes never left", expect_queue.size()));
     check(due_frozen == 2, $sformatf("%0d frozen due passes, expected 2", due_frozen));
