@@ -605,11 +605,14 @@ or three cycles before the write cycle, and the bit is then left out.
        and called right under the symbol error limit, STATUS and GAIN at the
        end, no slip, no frame lock loss, LOCK_COUNT zero
        (``+recovery_checks``)
-   * - ``top_level_step_up``, ``top_level_step_down``
+   * - ``top_level_step_up``, ``top_level_step_down``,
+       ``top_level_step_up_small``, ``top_level_step_down_small``
      - a blind 16-QAM carrier on channel 2 and an announced 16-QAM carrier
        with hierarchical decisions on channel 3, both at 25 dB and 100
        Msample/s, stepped by +6 dB from amplitude 0.125 or by -6 dB from
-       0.25 at the first pilot symbol of their frame 4 (seeds 101 and 102)
+       0.25 at the first pilot symbol of their frame 4 (seeds 101 and 102).
+       ``top_level_step_up_small`` and ``top_level_step_down_small`` step by
+       +3 dB from 0.177 and by -3 dB from 0.25 (seeds 104 and 105)
      - every checked frame called right or in the announced constellation,
        each under the symbol error limit, frames 4 and 5 delivered on both
        channels, GAIN within 10 % of the stepped level's ideal, no slip, no
@@ -640,7 +643,10 @@ three fail, bit-exact with the model: the step up leaves 10 and 21 payload
 label errors in frame 4 of the blind and the announced channel, the step
 down leaves frame 4 of the blind channel unmatched (reported as 64-QAM) and
 141 errors on the announced one, and after the noise payload frame 5 of the
-64-QAM carrier matches nothing and frame 6 still has 57 errors.
+64-QAM carrier matches nothing and frame 6 still has 57 errors. The step of
++3 dB passes. The step of -3 dB fails in the same way as the one of -6 dB,
+with frame 4 of the blind channel unmatched and 7 errors on the announced
+one.
 
 Results on the design
 ~~~~~~~~~~~~~~~~~~~~~

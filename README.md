@@ -143,7 +143,8 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   and an announced 16-QAM channel, and a step of -6 dB leaves the blind
   frame unmatched and 141 errors on the announced one. After a noise payload
   at -5 dB a blind 64-QAM channel loses the next frame and has 57 errors in
-  the one after.
+  the one after. `top_level_step_down_small` (seed 105) fails in the same
+  way with a step of -3 dB, while the step of +3 dB passes.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
   still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
   26 to 27 % from the second frame of a sustained noise payload), and such a
