@@ -841,21 +841,39 @@ must equal the model's. The folder's ``README.rst`` gives the details.
 Gain control unit tests
 -----------------------
 
-``dv/unit/agc`` drives ``jd_agc`` alone on six channels with random idles
+``dv/unit/agc`` drives ``jd_agc`` alone on nine channels with random idles
 and drains, and returns a power measure for every second output sample after
 40 cycles, as the SNR unit would. A reference written from the gain control
 chapter predicts the gain and both gained samples of every pass, and it keeps
 the power bank word as the chapter packs it, with the pilot state in its top
-bits at frame positions 0 to 35. Three channels run without frame lock, one
-of them with ``gain_freeze``. The other three take frame flags from a frame
-schedule of 260 strobes that starts at position 36, as frame lock does, and
-their level steps at the first pilot of frame 3: by +8 dB, by -9 dB with
-block code 7 (1,024 symbols under frame lock) and a loss of frame lock after
-position 35 of frame 5, and by +8 dB with ``gain_freeze``. The test asks for
-a pilot step at each unfrozen level step, a pilot section without a step on
-the frozen channel, and every settled gain within 1.5 % of its ideal value.
-The frames are shorter than the block's own frame, which the gain control
-cannot tell, because it reads only the position of each measure.
+bits at frame positions 0 to 35. Locked channels take frame flags from a
+frame schedule of 260 strobes that starts at position 36, as frame lock
+does. The frames are shorter than the block's own frame, which the gain
+control cannot tell, because it reads only the position of each measure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Channel
+     - Checks beyond the bit-exact passes and the settled gain (1.5 %)
+   * - three channels without frame lock, one frozen, one at a target of +3 dB
+     - none
+   * - locked, level +8 dB at the first pilot of frame 3
+     - a pilot step
+   * - block code 7, locked at strobe 1300, level -9 dB at frame 3, frame
+       lock lost after position 35 of frame 5
+     - the free block of 1300 symbols dropped without a step at lock, a pilot
+       step
+   * - locked and frozen, level +8 dB at frame 3
+     - a pilot section without a pilot step
+   * - silent, block code 5
+     - five steps of +31
+   * - locked at a target of +6 dB, level +9 dB at frame 3
+     - pilots at +15 dB measured above the block's clamp, a pilot step of
+       -23 to -25 (about -9 dB)
+   * - block code lowered from 6 to 0 with 500 symbols in the block
+     - the block dropped without a step
 
 ``dv/unit/agc_slot`` sends whole blocks of equal powers to two channels and
 checks that a due step meets a frozen pass and is discarded, and that an

@@ -133,12 +133,12 @@ def agc_sample(state, sample_i, sample_q, sample_count, config):
     return out_i, out_q, gain
 
 
-def agc_pilot_vote(rounded, config):
-    """1 when a single pilot's rounded power lies more than 3 dB from the target."""
-    if rounded == 0:
+def agc_pilot_vote(pilot, config):
+    """1 when a single pilot's power, with the wide clamp, lies more than 3 dB from the target."""
+    if pilot == 0:
         log_power = -896
     else:
-        k, m = log2_parts(rounded, 11)
+        k, m = log2_parts(pilot, 15)
         log_power = 128 * (k - 7) + LOG_TABLE[m]
     return int(abs(4 * config.gain_target - log_power) > 128)
 
@@ -151,9 +151,13 @@ def agc_write_step(state, step, coarse, sample_count):
 
 
 def agc_block(state, count, total, rounded, length_code, sample_count, config):
-    """Block update of one measure. Returns the new (count, sum)."""
+    """Block update of one measure. Returns the new (count, sum). A block that
+    already holds N symbols was started with a longer N and is dropped."""
     total += rounded
-    if count < (1 << (length_code + 4)) - 1:
+    length = 1 << (length_code + 4)
+    if count >= length:
+        return 0, 0
+    if count < length - 1:
         return count + 1, total
     if not config.gain_freeze:
         if total == 0:
@@ -170,6 +174,7 @@ def agc_power(state, power, sample_count, config, frame_lock=0, frame_position=0
     """Power side of gain control for one derotated strobe, with the pilot state
     v held in the top bits of the power bank word at frame positions 0 to 35."""
     rounded = min((power + 4) >> 3, 2047)
+    pilot = min((power + 4) >> 3, 32767)
     if not frame_lock:
         state.block_count, state.accumulator = agc_block(
             state, state.block_count, state.accumulator, rounded, config.gain_block_code,
@@ -188,17 +193,17 @@ def agc_power(state, power, sample_count, config, frame_lock=0, frame_position=0
     total = state.accumulator & 0x1FFFFF
     if frame_position < GAIN_VOTE_PILOTS:
         count, total = agc_block(state, count, total, rounded, length_code, sample_count, config)
-        tally = agc_pilot_vote(rounded, config)
+        tally = agc_pilot_vote(pilot, config)
         vote = tally if frame_position == 0 else min(vote + tally, 3)
     elif vote != 3:
         count, total = agc_block(state, count, total, rounded, length_code, sample_count, config)
         vote = 0
     elif frame_position == GAIN_VOTE_PILOTS:
-        count, total = 1, rounded
+        count, total = 1, pilot
     elif frame_position < GAIN_PILOT_END:
-        count, total = count + 1, total + rounded
+        count, total = count + 1, total + pilot
     elif frame_position == GAIN_PILOT_END:
-        total += rounded
+        total += pilot
         if not config.gain_freeze:
             if total == 0:
                 log_power = -1408

@@ -282,6 +282,30 @@ def test_agc_pilot_step():
     check(locked == [(1023, 0, False)] and free == [(2047, 0, False)],
           f"code 7 blocks end at {locked} locked and {free} free")
 
+    # A free block over 1023 symbols is dropped at the first locked measure, one of 1023 ends
+    for held, want in ((1500, []), (1024, []), (1023, [(0, 0, False)])):
+        state = bx.AgcState()
+        state.block_count, state.accumulator = held, 128 * held
+        got = agc_measures(state, [(36, 1024)], long_blocks)
+        check(got == want and (state.block_count, state.accumulator) == (0, 0),
+              f"free block of {held} at lock: {got}, word {state.block_count} {state.accumulator}")
+
+    # A commit that lowers the block code drops the block in progress without a step
+    state = bx.AgcState()
+    agc_measures(state, [(36 + k, 1024) for k in range(500)], bx.Config(gain_word=0x06001000))
+    got = agc_measures(state, [(536 + k, 1024) for k in range(17)], bx.Config(gain_word=0x00001000))
+    check(got == [(16, 0, False)], f"block code lowered in mid-block: {got}")
+
+    # A silent channel raises its gain at every block length
+    got = agc_measures(bx.AgcState(), [(0, 0)] * 512, bx.Config(gain_word=0x05001000), lock=0)
+    check(got == [(511, 31, False)], f"silent channel at code 5: {got}")
+
+    # Pilots 15 dB above unit energy against a target of +6 dB are measured unclipped
+    high = bx.Config(gain_word=0x02401000)
+    got = agc_measures(bx.AgcState(), locked_frames(1, [32382], [32382]), high)
+    pilot = [w for w in got if w[2]]
+    check(pilot == [(19, -24, True)], f"pilots at +15 dB, target +6 dB: {pilot}")
+
     # The sample side applies a coarse step eight times over, at the count modulo 32
     state = bx.AgcState()
     state.log_gain = 0
@@ -290,7 +314,8 @@ def test_agc_pilot_step():
     gains = [bx.agc_sample(state, 0, 0, count, config)[2] for count in range(41, 58)]
     check(gains[:-2] == [4096] * 15 and gains[-2:] == [2048, 2048], f"coarse step gains {gains}")
     return ("block steps unchanged without a vote, one coarse step from -1.5 to +2 octaves, v kept "
-            "and cleared, dead band, freeze, code 7 under lock, coarse apply at count mod 32")
+            "and cleared, dead band, freeze, code 7 under lock, long blocks dropped, silent channel, "
+            "unclipped pilots, coarse apply at count mod 32")
 
 
 # Carrier level stepped at a frame start, through the whole channel

@@ -3,8 +3,8 @@ module tb_agc;
   import jd_pkg::*;
 
   localparam real CORDIC_GAIN = 1.6468;
-  localparam int SOURCES = 6;
-  localparam int SAMPLES = 4000;
+  localparam int SOURCES = 9;
+  localparam int SAMPLES = 6000;
   localparam int MEASURE_DELAY = 40;
   localparam int SETTLE_SAMPLES = 3000;
   localparam real GAIN_TOLERANCE = 0.015;
@@ -30,6 +30,8 @@ module tb_agc;
     int  step_frame;
     real step_db;
     int  loss_frame;
+    int  code_change_strobe;
+    int  changed_code;
   } source_t;
 
   typedef struct {
@@ -73,6 +75,8 @@ module tb_agc;
   int               pilot_steps         [NUM_CHANNELS];
   int               pilot_sections      [NUM_CHANNELS];
   int               source_of           [NUM_CHANNELS];
+  int               dropped_blocks      [NUM_CHANNELS];
+  int               last_pilot_step     [NUM_CHANNELS];
   int               strobe_count        [NUM_CHANNELS];
 
   jd_agc u_dut (
@@ -191,6 +195,14 @@ module tb_agc;
     int level_error;
     channel = int'(measure.channel);
     sum += power;
+
+    // Drop a block that was started with a longer length
+    if (count >= (1 << (code + 4))) begin
+      dropped_blocks[channel]++;
+      count = 0;
+      sum   = 0;
+      return;
+    end
     if (count < (1 << (code + 4)) - 1) begin
       count++;
       return;
@@ -208,7 +220,7 @@ module tb_agc;
   // Vote of one pilot, set when its power lies more than 3 dB from the target
   function automatic int pilot_vote(input power_measure_t measure, input int power);
     int log_power;
-    log_power = power == 0 ? -896 : log_of(power, 11) - 128 * 7;
+    log_power = power == 0 ? -896 : log_of(power, 15) - 128 * 7;
     return (4 * int'(signed'(measure.gain_target)) - log_power > 128
             || log_power - 4 * int'(signed'(measure.gain_target)) > 128) ? 1 : 0;
   endfunction
@@ -218,6 +230,7 @@ module tb_agc;
   function automatic void model_power(input power_measure_t measure);
     int channel;
     int power;
+    int pilot;
     int position;
     int code;
     int vote;
@@ -227,6 +240,7 @@ module tb_agc;
     int level_error;
     channel  = int'(measure.channel);
     power    = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
+    pilot    = clamp((int'(measure.power) + 4) >> 3, 0, 32767);
     position = int'(measure.frame_position);
 
     // Read the word whole without frame lock and in the payload
@@ -249,26 +263,27 @@ module tb_agc;
     sum = model_sum[channel] & 64'h1F_FFFF;
     if (position < VOTE_PILOTS) begin
       block_update(measure, code, power, count, sum);
-      vote = position == 0 ? pilot_vote(measure, power) :
-          clamp(vote + pilot_vote(measure, power), 0, 3);
+      vote = position == 0 ? pilot_vote(measure, pilot) :
+          clamp(vote + pilot_vote(measure, pilot), 0, 3);
     end else if (vote != 3) begin
       block_update(measure, code, power, count, sum);
       vote = 0;
     end else if (position == VOTE_PILOTS) begin
       count = 1;
-      sum   = power;
+      sum   = pilot;
       pilot_sections[channel]++;
     end else if (position < PILOT_END) begin
       count++;
-      sum += power;
+      sum += pilot;
     end else if (position == PILOT_END) begin
-      sum += power;
+      sum += pilot;
       log_power   = sum == 0 ? -1408 : log_of(sum, 22) - 128 * 11;
       level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
       if (!measure.gain_freeze && (level_error > DEAD_BAND || level_error < -DEAD_BAND)) begin
         write_step(channel, clamp((level_error + 8) >>> 4, -32, 31), 1'b1,
                    int'(measure.sample_count));
         pilot_steps[channel]++;
+        last_pilot_step[channel] = model_step[channel];
       end
       count = 0;
       sum   = 0;
@@ -390,6 +405,9 @@ module tb_agc;
     configuration.gain_freeze = sources[source].freeze;
     configuration.gain_target = 8'(sources[source].target);
     configuration.gain_block_code = 3'(sources[source].block_code);
+    if (sources[source].code_change_strobe >= 0
+        && issued_count[channel] / 2 >= sources[source].code_change_strobe)
+      configuration.gain_block_code = 3'(sources[source].changed_code);
     bits = $urandom;
     amplitude = source_amplitude(source, issued_count[channel] / 2);
     sample.i = sample_word_t'($rtoi((bits[3] ? 1.0 : -1.0) * amplitude * 23170.0));
@@ -439,6 +457,8 @@ module tb_agc;
       pilot_steps[channel] = 0;
       pilot_sections[channel] = 0;
       source_of[channel] = 0;
+      dropped_blocks[channel] = 0;
+      last_pilot_step[channel] = 0;
       strobe_count[channel] = 0;
     end
     // Three channels without frame lock
@@ -453,7 +473,9 @@ module tb_agc;
         frame_length: 0,
         step_frame: -1,
         step_db: 0.0,
-        loss_frame: -1
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[1] = '{
         channel: 7,
@@ -466,7 +488,9 @@ module tb_agc;
         frame_length: 0,
         step_frame: -1,
         step_db: 0.0,
-        loss_frame: -1
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[2] = '{
         channel: 12,
@@ -479,7 +503,9 @@ module tb_agc;
         frame_length: 0,
         step_frame: -1,
         step_db: 0.0,
-        loss_frame: -1
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
 
     // Three locked channels in short frames whose level steps at the first pilot of frame 3
@@ -494,7 +520,9 @@ module tb_agc;
         frame_length: 260,
         step_frame: 3,
         step_db: 8.0,
-        loss_frame: -1
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[4] = '{
         channel: 33,
@@ -503,11 +531,13 @@ module tb_agc;
         freeze: 1'b0,
         target: -16,
         block_code: 7,
-        lock_strobe: 150,
+        lock_strobe: 1300,
         frame_length: 260,
         step_frame: 3,
         step_db: -9.0,
-        loss_frame: 5
+        loss_frame: 5,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[5] = '{
         channel: 50,
@@ -520,14 +550,64 @@ module tb_agc;
         frame_length: 260,
         step_frame: 3,
         step_db: 8.0,
-        loss_frame: -1
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
+    };
+
+    // A silent channel at code 5, a target of +6 dB with pilots stepped to +15 dB, and a
+    // block code lowered from 6 to 0 in mid-block
+    sources[6] = '{
+        channel: 41,
+        amplitude: 0.0,
+        gain_initial: 4096,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 5,
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
+    };
+    sources[7] = '{
+        channel: 60,
+        amplitude: 0.1,
+        gain_initial: 49737,
+        freeze: 1'b0,
+        target: 64,
+        block_code: 2,
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: 9.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
+    };
+    sources[8] = '{
+        channel: 45,
+        amplitude: 0.2,
+        gain_initial: 12436,
+        freeze: 1'b0,
+        target: 0,
+        block_code: 6,
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: 1524,
+        changed_code: 0
     };
     for (int s = 0; s < SOURCES; s++) source_of[sources[s].channel] = s;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Six channels with random idles and drains
+    // Nine channels with random idles and drains
     $display("Gain control on %0d channels, %0d samples each", SOURCES, SAMPLES);
     total = 0;
     for (int s = 0; s < SOURCES; s++) begin
@@ -561,6 +641,8 @@ module tb_agc;
       settled = last_gain[sources[s].channel] / 4096.0;
       if (sources[s].freeze) begin
         ideal = sources[s].gain_initial / 4096.0;
+      end else if (sources[s].amplitude == 0.0) begin
+        ideal = 2.0 ** (5.0 * 31.0 / 128.0);
       end else begin
         ideal = 2.0 ** (sources[s].target / 64.0) /
             (CORDIC_GAIN * source_amplitude(s, SAMPLES / 2));
@@ -587,6 +669,18 @@ module tb_agc;
       fail("a level step was not taken by a pilot step");
     if (pilot_sections[sources[5].channel] < 1 || pilot_steps[sources[5].channel] != 0)
       fail("the frozen channel took no pilot section or wrote a pilot step");
+
+    // Expect long blocks dropped, and pilots above the narrow clamp measured whole
+    $display("%0d blocks dropped at lock, %0d at the lowered code, pilot step %0d at +15 dB",
+             dropped_blocks[sources[4].channel], dropped_blocks[sources[8].channel],
+             last_pilot_step[sources[7].channel]);
+    if (dropped_blocks[sources[4].channel] != 1 || dropped_blocks[sources[8].channel] != 1)
+      fail("a block over its length was not dropped exactly once");
+    if (last_pilot_step[sources[7].channel] > -23 || last_pilot_step[sources[7].channel] < -25)
+      fail($sformatf(
+           "pilots at +15 dB against a +6 dB target give the step %0d, about -24 expected",
+           last_pilot_step[sources[7].channel]
+           ));
 
     if (errors == 0) begin
       $display("TEST PASSED");
