@@ -638,15 +638,20 @@ right, and the level step cases check the frame whose pilot block carries
 the step, so the gain must be back within the symbol error limit by the
 first payload symbol after that pilot block. The step is applied to the
 samples from the first pilot symbol of the frame on, after the pulse shaping,
-as a change of the channel's gain would be. On the design as it stands all
-three fail, bit-exact with the model: the step up leaves 10 and 21 payload
-label errors in frame 4 of the blind and the announced channel, the step
-down leaves frame 4 of the blind channel unmatched (reported as 64-QAM) and
-141 errors on the announced one, and after the noise payload frame 5 of the
-64-QAM carrier matches nothing and frame 6 still has 57 errors. The step of
-+3 dB passes. The step of -3 dB fails in the same way as the one of -6 dB,
-with frame 4 of the blind channel unmatched and 7 errors on the announced
-one.
+as a change of the channel's gain would be.
+
+Against the gain control with the pilot step, run in the simulator and in
+Verilator, every run of these cases was bit-exact with the model.
+``top_level_step_up``, ``top_level_step_down`` and
+``top_level_step_up_small`` pass. ``top_level_step_down_small`` fails,
+because single pilots 3 dB under the target lie on the threshold of the
+pilot vote, so the step is left to the blocks: frame 4 of the blind channel
+matches no transmitted frame and the announced one has 7 label errors.
+``top_blind_noise_64qam`` fails. The pilot step leaves the gain 15 to 19/128
+octave above its settled value at position 36 of frame 5, frame 5 matches no
+transmitted frame and frame 6 has 118 label errors. Before the pilot step
+every one of these cases but ``top_level_step_up_small`` failed, with 10 and 21 label
+errors in frame 4 after the step of +6 dB.
 
 Results on the design
 ~~~~~~~~~~~~~~~~~~~~~
@@ -818,6 +823,14 @@ and keeps 16-QAM, but it has 140 payload label errors at positions 36 to 370
 while the gain, halved by the noise, recovers, and the limit on a frame
 called right fails the scenario. At seed 97 the channel loses frame lock and
 slips after the low frame, and four frames match nothing.
+
+With the pilot step of the gain control the three seeds were run again in
+the simulator and in Verilator, bit-exact with the model. Seed 97 now
+passes, with no slip and no loss of frame lock. Seed 95 fails with 7 label
+errors in frame 5, and seed 96, which passed before, fails with 179, because
+its frame 5 is now called 16-QAM and counted. The pilot step leaves the gain
+at position 36 of frame 5 6 to 8/128 octave (seed 95) and 18 to 20/128 octave
+(seed 96) above the value it settles to later in that frame.
 
 Classifier unit test
 --------------------

@@ -151,15 +151,18 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Under frame lock the block length of the gain control is at most 1,024
   symbols (`gain_block_code` 7 acts as 6), because the pilot vote uses the
   top bit of each power bank field.
-- `top_level_step_up`, `top_level_step_down` (seeds 101 and 102) and
-  `top_blind_noise_64qam` (seed 103) fail their own checks for the same
-  cause, each bit-exact with the model. A carrier level step of +6 dB at a
-  frame start leaves 10 and 21 payload label errors in that frame on a blind
-  and an announced 16-QAM channel, and a step of -6 dB leaves the blind
-  frame unmatched and 141 errors on the announced one. After a noise payload
-  at -5 dB a blind 64-QAM channel loses the next frame and has 57 errors in
-  the one after. `top_level_step_down_small` (seed 105) fails in the same
-  way with a step of -3 dB, while the step of +3 dB passes.
+- `top_blind_noise_64qam` (seed 103) fails its own checks. After a noise
+  payload at -5 dB the pilot step leaves the gain of the blind 64-QAM
+  channel 0.7 to 0.9 dB above its settled value at the next frame's first
+  payload symbol, which the gain control chapter allows for strobes that the
+  noise mistimed. That frame matches no transmitted frame and the one after
+  has 118 label errors. After the noise frames of the 16-QAM cases the gain
+  is left 0.3 to 0.4 dB high at seed 95 and about 0.9 dB high at seed 96.
+- `top_level_step_down_small` (seed 105) fails its own checks. A step of
+  -3 dB at a frame start is not taken by the pilot vote, and the blocks
+  leave that frame unmatched on a blind 16-QAM channel and with 7 label
+  errors on an announced one. The steps of +6 dB and -6 dB
+  (`top_level_step_up`, `top_level_step_down`) and of +3 dB pass.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
   still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
   26 to 27 % from the second frame of a sustained noise payload), and such a
