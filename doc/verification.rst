@@ -829,8 +829,9 @@ the simulator and in Verilator, bit-exact with the model. Seed 97 now
 passes, with no slip and no loss of frame lock. Seed 95 fails with 7 label
 errors in frame 5, and seed 96, which passed before, fails with 179, because
 its frame 5 is now called 16-QAM and counted. The pilot step leaves the gain
-at position 36 of frame 5 6 to 8/128 octave (seed 95) and 18 to 20/128 octave
-(seed 96) above the value it settles to later in that frame.
+at payload position 36 of frame 5 between 6 and 8/128 octave (seed 95) and
+between 18 and 20/128 octave (seed 96) above the value it settles to later
+in that frame.
 
 Classifier unit test
 --------------------
