@@ -89,7 +89,9 @@ offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
 (measured at the symbol-spaced samples). The Es/N0 can also follow a list,
 one value per frame, and the payload of one chosen frame can be given an
 Es/N0 of its own. A quarter-turn slip can be forced at any symbol, and a
-carrier can be silenced (every sample zero) for a span of its samples. Every
+carrier can be silenced (every sample zero) for a span of its samples. The
+carrier level can step by a set number of decibels from the first symbol of a
+chosen frame on, with the noise scaled alike, so the Es/N0 stays. Every
 random number comes from a per-carrier xorshift generator
 seeded from the test seed, so a run gives the same samples in both simulators
 and a carrier gives the same samples whatever the other carriers do.
@@ -595,6 +597,26 @@ or three cycles before the write cycle, and the bit is then left out.
        to 165) turned 9 degrees clockwise, which gives every candidate a
        negative sum
      - as above
+   * - ``top_blind_noise_64qam``
+     - a blind 64-QAM carrier at 26 dB whose frame 4 carries QPSK with its
+       payload at -5 dB (seed 103), without the classifier checks of the low
+       frame (``+class_checks=0``)
+     - only the low frame called wrong or unmatched, frames 5 and 6 delivered
+       and called right under the symbol error limit, STATUS and GAIN at the
+       end, no slip, no frame lock loss, LOCK_COUNT zero
+       (``+recovery_checks``)
+   * - ``top_level_step_up``, ``top_level_step_down``,
+       ``top_level_step_up_small``, ``top_level_step_down_small``
+     - a blind 16-QAM carrier on channel 2 and an announced 16-QAM carrier
+       with hierarchical decisions on channel 3, both at 25 dB and 100
+       Msample/s, stepped by +6 dB from amplitude 0.125 or by -6 dB from
+       0.25 at the first pilot symbol of their frame 4 (seeds 101 and 102).
+       ``top_level_step_up_small`` and ``top_level_step_down_small`` step by
+       +3 dB from 0.177 and by -3 dB from 0.25 (seeds 104 and 105)
+     - every checked frame called right or in the announced constellation,
+       each under the symbol error limit, frames 4 and 5 delivered on both
+       channels, GAIN within 10 % of the stepped level's ideal, no slip, no
+       frame lock loss, LOCK_COUNT zero
    * - ``top_blind_isolation_alone``, ``top_blind_isolation_shared``
      - blind channel 9 cycling 16-QAM, QPSK, 64-QAM and 8PSK, alone at
        80 Msample/s and at 100 Msample/s among 63 channels (every third one
@@ -609,6 +631,27 @@ ceilings on the square sums (Constellation classifier, Ceiling). With the
 ceilings the model calls the low frame ambiguous at all three seeds.
 ``top_blind_ambiguous_turned`` reaches the ambiguous verdict by the turn
 instead, which the frame sync unit test uses too.
+
+The gain recovery cases ask more than ``top_blind_ambiguous``. After the low
+frame of ``top_blind_noise_64qam`` every frame must be delivered and called
+right, and the level step cases check the frame whose pilot block carries
+the step, so the gain must be back within the symbol error limit by the
+first payload symbol after that pilot block. The step is applied to the
+samples from the first pilot symbol of the frame on, after the pulse shaping,
+as a change of the channel's gain would be.
+
+Against the gain control with the pilot step, run in the simulator and in
+Verilator, every run of these cases was bit-exact with the model.
+``top_level_step_up``, ``top_level_step_down`` and
+``top_level_step_up_small`` pass. ``top_level_step_down_small`` fails,
+because single pilots 3 dB under the target lie on the threshold of the
+pilot vote, so the step is left to the blocks: frame 4 of the blind channel
+matches no transmitted frame and the announced one has 7 label errors.
+``top_blind_noise_64qam`` fails. The pilot step leaves the gain 15 to 19/128
+octave above its settled value at position 36 of frame 5, frame 5 matches no
+transmitted frame and frame 6 has 118 label errors. Before the pilot step
+every one of these cases but ``top_level_step_up_small`` failed, with 10 and 21 label
+errors in frame 4 after the step of +6 dB.
 
 Results on the design
 ~~~~~~~~~~~~~~~~~~~~~
@@ -781,6 +824,15 @@ while the gain, halved by the noise, recovers, and the limit on a frame
 called right fails the scenario. At seed 97 the channel loses frame lock and
 slips after the low frame, and four frames match nothing.
 
+With the pilot step of the gain control the three seeds were run again in
+the simulator and in Verilator, bit-exact with the model. Seed 97 now
+passes, with no slip and no loss of frame lock. Seed 95 fails with 7 label
+errors in frame 5, and seed 96, which passed before, fails with 179, because
+its frame 5 is now called 16-QAM and counted. The pilot step leaves the gain
+at payload position 36 of frame 5 between 6 and 8/128 octave (seed 95) and
+between 18 and 20/128 octave (seed 96) above the value it settles to later
+in that frame.
+
 Classifier unit test
 --------------------
 
@@ -799,6 +851,47 @@ testbench returns each channel's union word as the frame sync would. Four
 cycles after every window pass the union write must equal the running sums of
 the model, and after every verdict pass the verdict word and the class event
 must equal the model's. The folder's ``README.rst`` gives the details.
+
+Gain control unit tests
+-----------------------
+
+``dv/unit/agc`` drives ``jd_agc`` alone on nine channels with random idles
+and drains, and returns a power measure for every second output sample after
+40 cycles, as the SNR unit would. A reference written from the gain control
+chapter predicts the gain and both gained samples of every pass, and it keeps
+the power bank word as the chapter packs it, with the pilot state in its top
+bits at frame positions 0 to 35. Locked channels take frame flags from a
+frame schedule of 260 strobes that starts at position 36, as frame lock
+does. The frames are shorter than the block's own frame, which the gain
+control cannot tell, because it reads only the position of each measure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Channel
+     - Checks beyond the bit-exact passes and the settled gain (1.5 %)
+   * - three channels without frame lock, one frozen, one at a target of +3 dB
+     - none
+   * - locked, level +8 dB at the first pilot of frame 3
+     - a pilot step
+   * - block code 7, locked at strobe 1300, level -9 dB at frame 3, frame
+       lock lost after position 35 of frame 5
+     - the free block of 1300 symbols dropped without a step at lock, a pilot
+       step
+   * - locked and frozen, level +8 dB at frame 3
+     - a pilot section without a pilot step
+   * - silent, block code 5
+     - five steps of +31
+   * - locked at a target of +6 dB, level +9 dB at frame 3
+     - pilots at +15 dB measured above the block's clamp, a pilot step of
+       -23 to -25 (about -9 dB)
+   * - block code lowered from 6 to 0 with 500 symbols in the block
+     - the block dropped without a step
+
+``dv/unit/agc_slot`` sends whole blocks of equal powers to two channels and
+checks that a due step meets a frozen pass and is discarded, and that an
+unfrozen one applies at its count modulo 32.
 
 Phase detector unit test
 ------------------------

@@ -3,21 +3,20 @@ module tb_agc;
   import jd_pkg::*;
 
   localparam real CORDIC_GAIN = 1.6468;
-  localparam int SOURCES = 8;
-  localparam int SAMPLES = 4000;
-  localparam int NEVER = -1;
-  localparam int FIRST_LOCKED_POSITION = 36;
-  localparam int SPLIT_LAST = 35;
-  localparam int VOTE_LAST = 3;
-  localparam int PILOT_FIRST = 4;
-  localparam int PILOT_LAST = 19;
-  localparam int LOCKED_CODE_MAX = 6;
+  localparam int SOURCES = 9;
+  localparam int SAMPLES = 6000;
   localparam int MEASURE_DELAY = 40;
   localparam int SETTLE_SAMPLES = 3000;
   localparam real GAIN_TOLERANCE = 0.015;
   localparam int LOG_MIN = -512;
   localparam int LOG_MAX = 511;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int APPLY_RANGE = 32;
+  localparam int VOTE_PILOTS = 4;
+  localparam int PILOT_END = 19;
+  localparam int DEAD_BAND = 62;
+  localparam int LOCKED_CODE_LIMIT = 6;
+  localparam int NO_FRAME = -1;
 
   typedef struct {
     int  channel;
@@ -26,14 +25,13 @@ module tb_agc;
     bit  freeze;
     int  target;
     int  block_code;
-    // Frame lock from this measure on, at position 36
-    int  locked_from;
-    // Level factor from this sample on
-    int  step_at;
-    real step_gain;
-    // Block code from this sample on
-    int  code_at;
-    int  code_after;
+    int  lock_strobe;
+    int  frame_length;
+    int  step_frame;
+    real step_db;
+    int  loss_frame;
+    int  code_change_strobe;
+    int  changed_code;
   } source_t;
 
   typedef struct {
@@ -59,11 +57,10 @@ module tb_agc;
   int               model_log_gain      [NUM_CHANNELS];
   bit               model_pending       [NUM_CHANNELS];
   int               model_step          [NUM_CHANNELS];
+  bit               model_coarse        [NUM_CHANNELS];
   int               model_apply         [NUM_CHANNELS];
   int               model_count         [NUM_CHANNELS];
   longint           model_sum           [NUM_CHANNELS];
-  int               model_vote          [NUM_CHANNELS];
-  int               measure_count       [NUM_CHANNELS];
   int               issued_count        [NUM_CHANNELS];
   int               strobe_phase        [NUM_CHANNELS];
   int               last_issue          [NUM_CHANNELS];
@@ -74,9 +71,13 @@ module tb_agc;
   int               errors;
   int               checked;
   int               steps_applied;
-  int               pilot_steps;
-  int               dropped_blocks;
-  int               votes_taken;
+  int               coarse_applied;
+  int               pilot_steps         [NUM_CHANNELS];
+  int               pilot_sections      [NUM_CHANNELS];
+  int               source_of           [NUM_CHANNELS];
+  int               dropped_blocks      [NUM_CHANNELS];
+  int               last_pilot_step     [NUM_CHANNELS];
+  int               strobe_count        [NUM_CHANNELS];
 
   jd_agc u_dut (
       .clk                (clk),
@@ -159,12 +160,16 @@ module tb_agc;
       end
       model_started[channel] = 1'b1;
     end
-    if (model_pending[channel] && model_apply[channel] == count % 32) begin
+    if (model_pending[channel] && model_apply[channel] == count % APPLY_RANGE) begin
       model_pending[channel] = 1'b0;
       if (!configuration.gain_freeze) begin
-        model_log_gain[channel] =
-            clamp(model_log_gain[channel] + model_step[channel], LOG_MIN, LOG_MAX);
+        model_log_gain[channel] = clamp(
+            model_log_gain[channel] + (model_coarse[channel] ? 8 : 1) * model_step[channel],
+            LOG_MIN,
+            LOG_MAX
+        );
         steps_applied++;
+        if (model_coarse[channel]) coarse_applied++;
       end
     end
     gain = linear_gain(model_log_gain[channel]);
@@ -173,93 +178,145 @@ module tb_agc;
     expected_out[channel].push_back(scaled(sample.q, gain));
   endfunction
 
-  // Log of a block or pilot sum in Q.7, less the octave of its length
-  function automatic int mean_log(input longint sum, input int octaves);
-    return ((sum == 0) ? 0 : log_of(sum, 22)) - 128 * (octaves + 7);
+  // Make a step pending in the slot
+  function automatic void write_step(input int channel, input int step, input bit coarse,
+                                     input int count);
+    model_step[channel] = step;
+    model_coarse[channel] = coarse;
+    model_apply[channel] = (count + int'(GAIN_LEAD_SAMPLES)) % APPLY_RANGE;
+    model_pending[channel] = 1'b1;
   endfunction
 
-  // Run one power measure through the reference
+  // Block update of one measure, with the block step at its end
+  function automatic void block_update(input power_measure_t measure, input int code,
+                                       input int power, inout int count, inout longint sum);
+    int channel;
+    int log_power;
+    int level_error;
+    channel = int'(measure.channel);
+    sum += power;
+
+    // Drop a block that was started with a longer length
+    if (count >= (1 << (code + 4))) begin
+      dropped_blocks[channel]++;
+      count = 0;
+      sum   = 0;
+      return;
+    end
+    if (count < (1 << (code + 4)) - 1) begin
+      count++;
+      return;
+    end
+    if (!measure.gain_freeze) begin
+      log_power   = sum == 0 ? -128 * (code + 11) : log_of(sum, 22) - 128 * (code + 11);
+      level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
+      write_step(channel, clamp((level_error + 4) >>> 3, -32, 31), 1'b0,
+                 int'(measure.sample_count));
+    end
+    count = 0;
+    sum   = 0;
+  endfunction
+
+  // Vote of one pilot, set when its power lies more than 3 dB from the target
+  function automatic int pilot_vote(input power_measure_t measure, input int power);
+    int log_power;
+    log_power = power == 0 ? -896 : log_of(power, 15) - 128 * 7;
+    return (4 * int'(signed'(measure.gain_target)) - log_power > 128
+            || log_power - 4 * int'(signed'(measure.gain_target)) > 128) ? 1 : 0;
+  endfunction
+
+  // Run one power measure through the reference. The power bank word is kept as the design
+  // keeps it, with the pilot state in the top bits of both fields at positions 0 to 35.
   function automatic void model_power(input power_measure_t measure);
     int channel;
     int power;
-    int pilot_power;
+    int pilot;
     int position;
     int code;
     int vote;
+    int count;
+    longint sum;
+    int log_power;
     int level_error;
-    int single_log;
-    bit split;
-    bit pilot_frame;
-    longint total;
-    channel = int'(measure.channel);
-    power = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
-    pilot_power = clamp((int'(measure.power) + 4) >> 3, 0, 32767);
+    channel  = int'(measure.channel);
+    power    = clamp((int'(measure.power) + 4) >> 3, 0, 2047);
+    pilot    = clamp((int'(measure.power) + 4) >> 3, 0, 32767);
     position = int'(measure.frame_position);
-    split = measure.frame_lock && position <= SPLIT_LAST;
-    code = int'(measure.gain_block_code);
-    if (measure.frame_lock && code > LOCKED_CODE_MAX) code = LOCKED_CODE_MAX;
-    vote = split ? model_vote[channel] : 0;
-    pilot_frame = split && position >= PILOT_FIRST && vote == 3;
 
-    // Vote on a single pilot
-    if (split && position <= VOTE_LAST) begin
-      single_log  = ((pilot_power == 0) ? 0 : log_of(pilot_power, 15)) - 128 * 7;
-      level_error = 4 * int'(signed'(measure.gain_target)) - single_log;
-      if (position == 0) vote = 0;
-      if ((level_error > 128 || level_error < -128) && vote < 3) vote++;
-      model_vote[channel] = vote;
-    end else if (split) begin
-      model_vote[channel] = (pilot_frame && position < SPLIT_LAST) ? 3 : 0;
-    end else begin
-      model_vote[channel] = 0;
-    end
-
-    // Pilot section
-    if (pilot_frame) begin
-      if (position == PILOT_FIRST) begin
-        model_count[channel] = 1;
-        model_sum[channel]   = pilot_power;
-        votes_taken++;
-      end else if (position < PILOT_LAST) begin
-        model_count[channel]++;
-        model_sum[channel] += pilot_power;
-      end else if (position == PILOT_LAST) begin
-        total = model_sum[channel] + pilot_power;
-        model_count[channel] = 0;
-        model_sum[channel] = 0;
-        level_error = 4 * int'(signed'(measure.gain_target)) - mean_log(total, 4);
-        if (!measure.gain_freeze && (level_error > 62 || level_error < -62)) begin
-          model_step[channel] = 8 * clamp((level_error + 8) >>> 4, -32, 31);
-          model_apply[channel] = (int'(measure.sample_count) + int'(GAIN_LEAD_SAMPLES)) % 32;
-          model_pending[channel] = 1'b1;
-          pilot_steps++;
-        end
-      end else begin
-        model_count[channel] = 0;
-        model_sum[channel]   = 0;
-      end
+    // Read the word whole without frame lock and in the payload
+    if (!measure.frame_lock || position >= PILOT_LENGTH) begin
+      code  = measure.frame_lock && measure.gain_block_code > LOCKED_CODE_LIMIT ?
+          LOCKED_CODE_LIMIT : int'(measure.gain_block_code);
+      count = model_count[channel];
+      sum = model_sum[channel];
+      block_update(measure, code, power, count, sum);
+      model_count[channel] = count;
+      model_sum[channel]   = sum;
       return;
     end
 
-    // Block, dropped when it outgrew its length
-    total = model_sum[channel] + power;
-    if (model_count[channel] > (1 << (code + 4)) - 1) begin
-      model_count[channel] = 0;
-      model_sum[channel]   = 0;
-      dropped_blocks++;
-    end else if (model_count[channel] == (1 << (code + 4)) - 1) begin
-      level_error = 4 * int'(signed'(measure.gain_target)) - mean_log(total, code + 4);
-      if (!measure.gain_freeze) begin
-        model_step[channel] = clamp((level_error + 4) >>> 3, -32, 31);
-        model_apply[channel] = (int'(measure.sample_count) + int'(GAIN_LEAD_SAMPLES)) % 32;
-        model_pending[channel] = 1'b1;
+    // Split the word into the block and the pilot state
+    code  = measure.gain_block_code > LOCKED_CODE_LIMIT ?
+        LOCKED_CODE_LIMIT : int'(measure.gain_block_code);
+    vote = 2 * ((model_count[channel] >> 10) & 1) + int'((model_sum[channel] >> 21) & 1);
+    count = model_count[channel] & 1023;
+    sum = model_sum[channel] & 64'h1F_FFFF;
+    if (position < VOTE_PILOTS) begin
+      block_update(measure, code, power, count, sum);
+      vote = position == 0 ? pilot_vote(measure, pilot) :
+          clamp(vote + pilot_vote(measure, pilot), 0, 3);
+    end else if (vote != 3) begin
+      block_update(measure, code, power, count, sum);
+      vote = 0;
+    end else if (position == VOTE_PILOTS) begin
+      count = 1;
+      sum   = pilot;
+      pilot_sections[channel]++;
+    end else if (position < PILOT_END) begin
+      count++;
+      sum += pilot;
+    end else if (position == PILOT_END) begin
+      sum += pilot;
+      log_power   = sum == 0 ? -1408 : log_of(sum, 22) - 128 * 11;
+      level_error = 4 * int'(signed'(measure.gain_target)) - log_power;
+      if (!measure.gain_freeze && (level_error > DEAD_BAND || level_error < -DEAD_BAND)) begin
+        write_step(channel, clamp((level_error + 8) >>> 4, -32, 31), 1'b1,
+                   int'(measure.sample_count));
+        pilot_steps[channel]++;
+        last_pilot_step[channel] = model_step[channel];
       end
-      model_count[channel] = 0;
-      model_sum[channel]   = 0;
+      count = 0;
+      sum   = 0;
     end else begin
-      model_count[channel]++;
-      model_sum[channel] = total;
+      count = 0;
+      sum   = 0;
+      if (position == PILOT_LENGTH - 1) vote = 0;
     end
+    model_count[channel] = (vote >> 1) * 1024 + count;
+    model_sum[channel]   = longint'(vote & 1) * 64'h20_0000 + sum;
+  endfunction
+
+  // Frame position of a channel's strobe, or NO_FRAME without frame lock. Lock starts at
+  // position 36, where the frame sync first reports it, and a loss follows position 35.
+  function automatic int strobe_position(input int source, input int strobe);
+    int locked;
+    if (sources[source].lock_strobe < 0 || strobe < sources[source].lock_strobe) return NO_FRAME;
+    locked = strobe - sources[source].lock_strobe + PILOT_LENGTH;
+    if (sources[source].loss_frame >= 0 && locked >= sources[source].loss_frame * sources[source].frame_length + PILOT_LENGTH)
+      return NO_FRAME;
+    return locked % sources[source].frame_length;
+  endfunction
+
+  // Amplitude of a channel's samples, stepped from the first pilot of a frame on
+  function automatic real source_amplitude(input int source, input int strobe);
+    int locked;
+    if (sources[source].step_frame < 0 || sources[source].lock_strobe < 0
+        || strobe < sources[source].lock_strobe)
+      return sources[source].amplitude;
+    locked = strobe - sources[source].lock_strobe + PILOT_LENGTH;
+    if (locked / sources[source].frame_length < sources[source].step_frame)
+      return sources[source].amplitude;
+    return sources[source].amplitude * 10.0 ** (sources[source].step_db / 20.0);
   endfunction
 
   // Check every output pass against the reference
@@ -271,6 +328,7 @@ module tb_agc;
       int out_q;
       signal_t sample_i;
       signal_t sample_q;
+      int position;
       channel  = int'(agc_timing_pass_s6.channel);
       sample_i = agc_timing_pass_s6.sample.i;
       sample_q = agc_timing_pass_s6.sample.q;
@@ -301,30 +359,24 @@ module tb_agc;
         pending_measure_t entry;
         real power;
         int power_word;
-        int source;
-        bit locked;
-        int position;
         power = (real'(sample_i) ** 2 + real'(sample_q) ** 2) * CORDIC_GAIN ** 2 / 2.0 ** 14;
         power_word = (power > 262143.0) ? 262143 : $rtoi(power);
-        source = source_of(channel);
-        locked = sources[source].locked_from != NEVER
-            && measure_count[channel] >= sources[source].locked_from;
-        position = locked ? (FIRST_LOCKED_POSITION + measure_count[channel]
-            - sources[source].locked_from) % int'(FRAME_LENGTH) : 0;
         entry.due_cycle = cycle + MEASURE_DELAY - AGC_LATENCY;
-        entry.measure = '{
-            valid: 1'b1,
-            channel: agc_timing_pass_s6.channel,
-            sample_count: agc_timing_pass_s6.sample_count,
-            gain_freeze: agc_timing_pass_s6.configuration.gain_freeze,
-            gain_target: agc_timing_pass_s6.configuration.gain_target,
-            gain_block_code: agc_timing_pass_s6.configuration.gain_block_code,
-            frame_lock: locked,
-            frame_position: FRAME_COUNT_WIDTH'(position),
-            power: POWER_WIDTH'(power_word)
-        };
+        entry.measure = '0;
+        entry.measure.valid = 1'b1;
+        entry.measure.channel = agc_timing_pass_s6.channel;
+        entry.measure.sample_count = agc_timing_pass_s6.sample_count;
+        entry.measure.gain_freeze = agc_timing_pass_s6.configuration.gain_freeze;
+        entry.measure.gain_target = agc_timing_pass_s6.configuration.gain_target;
+        entry.measure.gain_block_code = agc_timing_pass_s6.configuration.gain_block_code;
+        entry.measure.power = POWER_WIDTH'(power_word);
+
+        // Give the strobe its frame flags from the channel's own frame schedule
+        position = strobe_position(source_of[channel], strobe_count[channel]);
+        entry.measure.frame_lock = position != NO_FRAME;
+        entry.measure.frame_position = position == NO_FRAME ? '0 : position;
         measures.push_back(entry);
-        measure_count[channel]++;
+        strobe_count[channel]++;
       end
       strobe_phase[channel] = 1 - strobe_phase[channel];
     end
@@ -340,24 +392,6 @@ module tb_agc;
     end
   end
 
-  // Find the source of a channel
-  function automatic int source_of(input int channel);
-    for (int s = 0; s < SOURCES; s++) begin
-      if (sources[s].channel == channel) return s;
-    end
-    return 0;
-  endfunction
-
-  // Level of a source at one of its samples
-  function automatic real level_of(input int source, input int count);
-    real amplitude;
-    amplitude = sources[source].amplitude;
-    if (sources[source].step_at != NEVER && count >= sources[source].step_at) begin
-      amplitude *= sources[source].step_gain;
-    end
-    return amplitude;
-  endfunction
-
   // Issue one pass in the coming cycle
   task automatic drive(input int source, input bit drain);
     chan_config_t configuration;
@@ -371,11 +405,11 @@ module tb_agc;
     configuration.gain_freeze = sources[source].freeze;
     configuration.gain_target = 8'(sources[source].target);
     configuration.gain_block_code = 3'(sources[source].block_code);
-    if (sources[source].code_at != NEVER && issued_count[channel] >= sources[source].code_at) begin
-      configuration.gain_block_code = 3'(sources[source].code_after);
-    end
-    amplitude = level_of(source, issued_count[channel]);
+    if (sources[source].code_change_strobe >= 0
+        && issued_count[channel] / 2 >= sources[source].code_change_strobe)
+      configuration.gain_block_code = 3'(sources[source].changed_code);
     bits = $urandom;
+    amplitude = source_amplitude(source, issued_count[channel] / 2);
     sample.i = sample_word_t'($rtoi((bits[3] ? 1.0 : -1.0) * amplitude * 23170.0));
     sample.q = sample_word_t'($rtoi((bits[11] ? 1.0 : -1.0) * amplitude * 23170.0));
     if (cycle - last_issue[channel] < int'(MIN_SPACING)) begin
@@ -405,9 +439,7 @@ module tb_agc;
     errors = 0;
     checked = 0;
     steps_applied = 0;
-    pilot_steps = 0;
-    dropped_blocks = 0;
-    votes_taken = 0;
+    coarse_applied = 0;
     cycle = 0;
     ingress_agc_pass_s0 = '0;
     snr_agc_power_p0 = '0;
@@ -417,14 +449,19 @@ module tb_agc;
       model_pending[channel] = 1'b0;
       model_count[channel] = 0;
       model_sum[channel] = 0;
-      model_vote[channel] = 0;
-      measure_count[channel] = 0;
       issued_count[channel] = 0;
       strobe_phase[channel] = 0;
       last_issue[channel] = -100;
       last_gain[channel] = 0;
+      model_coarse[channel] = 1'b0;
+      pilot_steps[channel] = 0;
+      pilot_sections[channel] = 0;
+      source_of[channel] = 0;
+      dropped_blocks[channel] = 0;
+      last_pilot_step[channel] = 0;
+      strobe_count[channel] = 0;
     end
-    // Unlocked channels of the block average
+    // Three channels without frame lock
     sources[0] = '{
         channel: 3,
         amplitude: 0.1,
@@ -432,11 +469,13 @@ module tb_agc;
         freeze: 1'b0,
         target: 0,
         block_code: 0,
-        locked_from: NEVER,
-        step_at: NEVER,
-        step_gain: 1.0,
-        code_at: NEVER,
-        code_after: 0
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[1] = '{
         channel: 7,
@@ -445,11 +484,13 @@ module tb_agc;
         freeze: 1'b1,
         target: 0,
         block_code: 1,
-        locked_from: NEVER,
-        step_at: NEVER,
-        step_gain: 1.0,
-        code_at: NEVER,
-        code_after: 0
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[2] = '{
         channel: 12,
@@ -458,87 +499,115 @@ module tb_agc;
         freeze: 1'b0,
         target: 32,
         block_code: 2,
-        locked_from: NEVER,
-        step_at: NEVER,
-        step_gain: 1.0,
-        code_at: NEVER,
-        code_after: 0
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
-    // Locked channels whose level steps by +12 dB and by +9 dB at a frame start, the
-    // second with a target of +6 dB, so that its pilots lie 15 dB above unit energy
+
+    // Three locked channels in short frames whose level steps at the first pilot of frame 3
     sources[3] = '{
         channel: 20,
         amplitude: 0.1,
-        gain_initial: 4096,
+        gain_initial: 24873,
         freeze: 1'b0,
         target: 0,
         block_code: 2,
-        locked_from: 100,
-        step_at: 2 * (100 + int'(PAYLOAD_LENGTH)),
-        step_gain: 3.981,
-        code_at: NEVER,
-        code_after: 0
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: 8.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[4] = '{
         channel: 33,
-        amplitude: 0.2,
-        gain_initial: 4096,
+        amplitude: 0.3,
+        gain_initial: 6972,
         freeze: 1'b0,
-        target: 64,
-        block_code: 2,
-        locked_from: 60,
-        step_at: 2 * (60 + int'(PAYLOAD_LENGTH)),
-        step_gain: 2.818,
-        code_at: NEVER,
-        code_after: 0
+        target: -16,
+        block_code: 7,
+        lock_strobe: 1300,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: -9.0,
+        loss_frame: 5,
+        code_change_strobe: -1,
+        changed_code: 0
     };
-    // A silent channel, whose block error exceeds 12 bits
     sources[5] = '{
+        channel: 50,
+        amplitude: 0.2,
+        gain_initial: 12436,
+        freeze: 1'b1,
+        target: 0,
+        block_code: 0,
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: 8.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
+    };
+
+    // A silent channel at code 5, a target of +6 dB with pilots stepped to +15 dB, and a
+    // block code lowered from 6 to 0 in mid-block
+    sources[6] = '{
         channel: 41,
         amplitude: 0.0,
         gain_initial: 4096,
         freeze: 1'b0,
         target: 0,
         block_code: 5,
-        locked_from: NEVER,
-        step_at: NEVER,
-        step_gain: 1.0,
-        code_at: NEVER,
-        code_after: 0
-    };
-    // Frame lock acquired in a 2048-symbol block at a count over 1023, and a
-    // block code lowered from 6 to 0 in mid-block, both settled
-    sources[6] = '{
-        channel: 50,
-        amplitude: 0.3,
-        gain_initial: 8291,
-        freeze: 1'b0,
-        target: 0,
-        block_code: 7,
-        locked_from: 1500,
-        step_at: NEVER,
-        step_gain: 1.0,
-        code_at: NEVER,
-        code_after: 0
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
     };
     sources[7] = '{
-        channel: 58,
-        amplitude: 0.3,
-        gain_initial: 8291,
+        channel: 60,
+        amplitude: 0.1,
+        gain_initial: 49737,
+        freeze: 1'b0,
+        target: 64,
+        block_code: 2,
+        lock_strobe: 150,
+        frame_length: 260,
+        step_frame: 3,
+        step_db: 9.0,
+        loss_frame: -1,
+        code_change_strobe: -1,
+        changed_code: 0
+    };
+    sources[8] = '{
+        channel: 45,
+        amplitude: 0.2,
+        gain_initial: 12436,
         freeze: 1'b0,
         target: 0,
         block_code: 6,
-        locked_from: NEVER,
-        step_at: NEVER,
-        step_gain: 1.0,
-        code_at: 2 * (1024 + 500),
-        code_after: 0
+        lock_strobe: -1,
+        frame_length: 0,
+        step_frame: -1,
+        step_db: 0.0,
+        loss_frame: -1,
+        code_change_strobe: 1524,
+        changed_code: 0
     };
+    for (int s = 0; s < SOURCES; s++) source_of[sources[s].channel] = s;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Eight channels with random idles and drains
+    // Nine channels with random idles and drains
     $display("Gain control on %0d channels, %0d samples each", SOURCES, SAMPLES);
     total = 0;
     for (int s = 0; s < SOURCES; s++) begin
@@ -570,37 +639,48 @@ module tb_agc;
       real ideal;
       real settled;
       settled = last_gain[sources[s].channel] / 4096.0;
-      if (sources[s].amplitude == 0.0) begin
-        $display("channel %0d: silent, gain %.4f from %.4f", sources[s].channel, settled,
-                 sources[s].gain_initial / 4096.0);
-        if (settled < 1.5 * sources[s].gain_initial / 4096.0) begin
-          fail($sformatf("silent channel %0d lowers or keeps its gain", sources[s].channel));
-        end
-        continue;
-      end
       if (sources[s].freeze) begin
         ideal = sources[s].gain_initial / 4096.0;
+      end else if (sources[s].amplitude == 0.0) begin
+        ideal = 2.0 ** (5.0 * 31.0 / 128.0);
       end else begin
         ideal = 2.0 ** (sources[s].target / 64.0) /
-            (CORDIC_GAIN * level_of(s, issued_count[sources[s].channel] - 1));
+            (CORDIC_GAIN * source_amplitude(s, SAMPLES / 2));
       end
-      $display("channel %0d: gain %.4f, ideal %.4f, initial %.4f", sources[s].channel, settled,
-               ideal, sources[s].gain_initial / 4096.0);
+      $display(
+          "channel %0d: gain %.4f, ideal %.4f, initial %.4f, %0d pilot sections, %0d pilot steps",
+          sources[s].channel, settled, ideal, sources[s].gain_initial / 4096.0,
+          pilot_sections[sources[s].channel], pilot_steps[sources[s].channel]);
       if (settled < ideal * (1.0 - GAIN_TOLERANCE) || settled > ideal * (1.0 + GAIN_TOLERANCE))
       begin
         fail($sformatf(
              "channel %0d settles at gain %.4f, ideal %.4f", sources[s].channel, settled, ideal));
       end
     end
-    $display("%0d passes checked bit for bit, %0d gain steps applied", checked, steps_applied);
-    $display("%0d pilot sections taken, %0d pilot steps written, %0d blocks dropped", votes_taken,
-             pilot_steps, dropped_blocks);
+    $display("%0d passes checked bit for bit, %0d gain steps applied, %0d of them coarse", checked,
+             steps_applied, coarse_applied);
     if (checked != SOURCES * SAMPLES || steps_applied < 20) begin
       fail("too few passes or gain steps checked");
     end
-    if (pilot_steps < 2 || dropped_blocks < 2) begin
-      fail("the level steps or the outgrown blocks were not exercised");
-    end
+
+    // Expect a pilot step at each level step, and none on the frozen channel
+    if (pilot_steps[sources[3].channel] < 1 || pilot_steps[sources[4].channel] < 1
+        || coarse_applied < 2)
+      fail("a level step was not taken by a pilot step");
+    if (pilot_sections[sources[5].channel] < 1 || pilot_steps[sources[5].channel] != 0)
+      fail("the frozen channel took no pilot section or wrote a pilot step");
+
+    // Expect long blocks dropped, and pilots above the narrow clamp measured whole
+    $display("%0d blocks dropped at lock, %0d at the lowered code, pilot step %0d at +15 dB",
+             dropped_blocks[sources[4].channel], dropped_blocks[sources[8].channel],
+             last_pilot_step[sources[7].channel]);
+    if (dropped_blocks[sources[4].channel] != 1 || dropped_blocks[sources[8].channel] != 1)
+      fail("a block over its length was not dropped exactly once");
+    if (last_pilot_step[sources[7].channel] > -23 || last_pilot_step[sources[7].channel] < -25)
+      fail($sformatf(
+           "pilots at +15 dB against a +6 dB target give the step %0d, about -24 expected",
+           last_pilot_step[sources[7].channel]
+           ));
 
     if (errors == 0) begin
       $display("TEST PASSED");
