@@ -365,6 +365,7 @@ class Runner:
         self.epoch = 0
         self.expected = []
         self.verdicts = []
+        self.trace = None
         self.counters = {"INPUT_COUNT": 0, "DISCARD_COUNT": 0, "OUTPUT_COUNT": 0}
         resets = [int(x) for x in meta.get("reset_cycles", "").split(",") if x.strip()]
         if len(resets) % 2:
@@ -553,6 +554,8 @@ class Runner:
         beats, apply_count, record = channel.model.sample_pass(data, channel.sample_count, config,
                                                                channel.loop_hold, commit_pending)
         if record is not None:
+            if self.trace is not None:
+                trace_symbol(self.trace, channel.number, record)
             self.note_reports(channel, cycle, record)
             channel.note_flags(cycle, record["flags"])
             if record["class_event"] is not None:
@@ -803,9 +806,19 @@ def write_outputs(runner, run_dir):
                          + " ".join(str(v) for v in event["sums"] + event["squares"]) + "\n")
 
 
+def trace_symbol(handle, channel, record):
+    """One line per derotated symbol for the detector study."""
+    flags = record["flags"]
+    handle.write(f"{channel} {int(bool(flags['frame_lock']))} {int(bool(flags['pilot']))} "
+                 f"{flags['frame_position']} {flags['pilot_label']} {int(bool(flags.get('class_window')))} "
+                 f"{int(bool(flags.get('class_applied')))} {flags.get('class_constellation', 0)} "
+                 f"{record['symbol'][0]} {record['symbol'][1]} {record['error']} {int(record['phase_lock'])}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run_dir")
+    parser.add_argument("--trace", help="write every derotated symbol with its flags to this file")
     args = parser.parse_args()
     log(f"run_model: reading {args.run_dir}")
     try:
@@ -815,7 +828,13 @@ def main():
         log(f"run_model: {len(inputs)} samples, {len(host)} host transactions, "
             f"{len(meta.get('reset_cycles', '').split(',')) // 2} resets")
         runner = Runner(inputs, host, meta)
+        if args.trace:
+            runner.trace = open(args.trace, "w")
+            runner.trace.write("# channel frame_lock pilot position pilot_label class_window "
+                               "class_applied class_constellation symbol_i symbol_q error phase_lock\n")
         runner.run()
+        if runner.trace is not None:
+            runner.trace.close()
     except (OSError, ModelError, NotImplementedError) as error:
         log(f"run_model: FAILED: {error}")
         return 2
