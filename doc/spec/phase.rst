@@ -9,7 +9,10 @@ of the thesis *Contribution à l'étude du problème de synchronisation de
 porteuse dans le contexte de la Radio Intelligente* (section 3.2), and writes
 the result into the derotator's error queue. The detector with sgn of the
 derotated sample (e3) is the default. All five detectors are built. Products
-with decision values and constants are sums of shifted copies.
+with decision values and constants are sums of shifted copies. The outputs of
+the three detectors built on sgn of the decision difference (e2, e4 and e5)
+are scaled by 1/8, so that the default loop gains suit every detector (see
+Detectors on blind channels).
 
 A forced 16-QAM or 64-QAM channel with ``configuration.hierarchical`` set
 acquires with the hierarchical decision of the thesis (section 3.7) or its
@@ -87,7 +90,9 @@ the frame. Every other blind payload symbol moves the loop. With
 ``class_applied`` set the detector decides with ``class_constellation`` as if
 that constellation had been configured, with hierarchical or nested decisions
 when ``hierarchical`` is set. With both flags clear no constellation is known,
-and the detector takes the QPSK decision. The loop therefore tracks through
+and the detector takes the QPSK decision. With e2, e4 or e5 selected it then
+forms e3 instead, because those detectors cannot follow a payload whose
+constellation is unknown. The loop therefore tracks through
 the frames before the first verdict and through a frame whose verdict is
 ambiguous, and the frequency handoff's residual cannot build up across
 frames.
@@ -114,7 +119,8 @@ channel's lock state L, in this order of priority.
      - known pilot
    * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
      - ``DECISION_BLIND``
-     - QPSK (the error is 0 with ``class_window`` set under frame lock)
+     - QPSK, with e3 in place of e2, e4 and e5 (the error is 0 with
+       ``class_window`` set under frame lock)
    * - ``hierarchical`` set, 16-QAM or 64-QAM
      - ``DECISION_HIERARCHICAL``
      - hierarchical or nested while L = 0, full while L = 1
@@ -293,29 +299,313 @@ selected by ``configuration.detector`` computes X.
      - clamp(⌊(X + 2\ :sup:`16`) / 2\ :sup:`17`\ ⌋)
    * - e2
      - wI × sgn(dQ) - wQ × sgn(dI)
-     - clamp(⌊(X + 2\ :sup:`4`) / 2\ :sup:`5`\ ⌋)
+     - clamp(⌊(X + 2\ :sup:`7`) / 2\ :sup:`8`\ ⌋)
    * - e3
      - sgn(wI) × dQ - sgn(wQ) × dI
      - clamp(⌊(X + 2\ :sup:`4`) / 2\ :sup:`5`\ ⌋)
    * - e4
      - aI × sgn(dQ) - aQ × sgn(dI)
-     - clamp(⌊(X + 2\ :sup:`4`) / 2\ :sup:`5`\ ⌋)
+     - clamp(⌊(X + 2\ :sup:`7`) / 2\ :sup:`8`\ ⌋)
    * - e5
      - sgn(wI) × sgn(dQ) - sgn(wQ) × sgn(dI)
-     - X × 128
+     - X × 16
 
 The clamp is to the 10-bit range [-512, 511]. E / 128 is therefore the
-detector output in signal units (1.0 = unit symbol amplitude), rounded half
-up, and the range covers ±4. The e1 product is of two Q4.12 words, hence the
-larger shift. The signs are chosen so that a positive E means that the symbol
-lies counterclockwise of its decision, and the loop then increases the
-derotation phase. Detector codes 5 to 7 select e3.
+output of e1 and e3 in signal units (1.0 = unit symbol amplitude), rounded
+half up, and the range covers ±4. For e2, e4 and e5, E / 128 is 1/8 of the
+detector output, rounded half up, so e5 gives one of -32, -16, 0, 16 and 32
+and \|E\| of e2 and e4 stays below 257. The e1 product is of two Q4.12 words,
+hence the larger shift. The signs are chosen so that a positive E means that
+the symbol lies counterclockwise of its decision, and the loop then increases
+the derotation phase. Detector codes 5 to 7 select e3.
+
+A pass in ``DECISION_BLIND`` with detector e2, e4 or e5 selected computes the
+e3 row instead, with the QPSK decision and without the 1/8 scale. Every other
+pass computes the selected row.
+
+Every pass also forms the e3 error word E\ :sub:`3` of the same symbol and the
+same decision (the row e3 above). It feeds the lock detector, whatever
+detector is selected, and equals E when e3 is selected or substituted.
+
+Detectors on blind channels
+---------------------------
+
+A blind channel runs every detector at the gains you program, and its
+payload constellation changes without notice, so the loop gains cannot be
+matched to the detector gain Ke of each frame. The 1/8 scale of e2, e4 and
+e5, the e3 substitution before a verdict and the e3 input of the lock
+detector keep every detector in phase lock at the default gains (0x26 and
+0x2E). The figures below come from the floating-point model with
+``python3 dv/model/detector_study.py`` and the section named in each table,
+at the operating points of the blind tests (QPSK 10 dB, 8PSK 14 dB, 16-QAM
+17 dB, 64-QAM 23 dB) and 6 dB higher. Ke is the slope of the S-curve at
+zero in signal units per radian. BL·Ts is that of the linearized loop with
+its delay of three symbols, and it follows Ke × α.
+
+.. list-table:: Detector gain Ke at the operating points (``gains``)
+   :header-rows: 1
+
+   * - Payload
+     - Detector
+     - QPSK decision
+     - Full decision
+     - Hierarchical or nested
+     - BL·Ts, unscaled
+     - BL·Ts, design
+   * - QPSK
+     - e1, e3
+     - 0.98, 1.38
+     - 0.98, 1.38
+     -
+     - 4.2, 5.7 × 10\ :sup:`-3`
+     - unchanged
+   * - QPSK
+     - e2, e4, e5
+     - 3.53, 3.54, 5.01
+     - 3.53, 3.54, 5.01
+     -
+     - 1.5, 1.5, 2.2 × 10\ :sup:`-2`
+     - 2.4, 2.4, 3.0 × 10\ :sup:`-3`
+   * - 8PSK
+     - e1, e3
+     - -1.17, -1.65
+     - 0.91, 1.08
+     -
+     - 4.0, 4.6 × 10\ :sup:`-3`
+     - unchanged
+   * - 8PSK
+     - e2, e4, e5
+     - -0.52, -1.15, -1.63
+     - 5.39, 5.39, 6.38
+     -
+     - 2.4, 2.4, 3.0 × 10\ :sup:`-2`
+     - 3.2, 3.2, 3.6 × 10\ :sup:`-3`
+   * - 16-QAM
+     - e1, e3
+     - 0.88, 1.24
+     - 0.98, 1.23
+     - 1.19, 1.57
+     - 4.2, 5.1 × 10\ :sup:`-3`
+     - unchanged
+   * - 16-QAM
+     - e2, e4, e5
+     - -0.41, 0.17, 0.25
+     - 7.92, 7.91, 10.04
+     - 5.08, 4.74, 6.73
+     - 4.0, 4.0, 5.8 × 10\ :sup:`-2`
+     - 4.3, 4.3, 5.2 × 10\ :sup:`-3`
+   * - 64-QAM
+     - e1, e3
+     - 0.85, 1.20
+     - 0.96, 1.19
+     - 0.92, 1.19
+     - 4.2, 5.0 × 10\ :sup:`-3`
+     - unchanged
+   * - 64-QAM
+     - e2, e4, e5
+     - 1.14, 1.48, 2.09
+     - 15.6, 15.6, 19.3
+     - 3.97, 3.98, 5.63
+     - 0.14, 0.14, 0.24
+     - 7.8, 7.8, 9.6 × 10\ :sup:`-3`
+
+The BL·Ts columns use the full decision. The detectors e2, e4 and e5 take
+sgn of the decision difference, whose mean changes by about 2 × p(0) × a × θ
+for a noise density p(0) at zero, so their Ke grows with Es/N0 and reaches
+31 (e2, e4) and 39 (e5) on 64-QAM at 29 dB. There Ke × α is 0.38 and 0.48,
+and the loop with its delay is unstable. The scale of 1/8 brings Ke within
+0.44 to 4.84 at every point of the table and 6 dB above it, so BL·Ts stays
+between 2.4 × 10\ :sup:`-3` and 2.1 × 10\ :sup:`-2` and the damping between
+0.59 and 1.95.
+
+The loop coasts over the 36 pilots and the classification window, 166
+symbols in all, on its frequency integrator. The classifier's study assumed a
+residual of at most 2 degrees rms over its window, and the loop has to be
+back inside the first step of the full S-curve (45 degrees for QPSK, 22.5
+for 8PSK, 16.88 for 16-QAM, 7.7 for 64-QAM) when the verdict applies. The
+phase that builds up comes from the integrator's own jitter, which grows with
+Ke × β, and from the plant's phase noise of 10\ :sup:`-6` rad² a symbol
+(0.74 degree rms over the coast).
+
+.. list-table:: Phase error over the coast, 400 trials a row (``coast``), degrees
+   :header-rows: 1
+
+   * - Payload
+     - Detector
+     - Tracking rms
+     - Window rms
+     - At position 165, rms and largest
+   * - QPSK
+     - e3
+     - 1.40
+     - 1.93
+     - 2.29, 7.30
+   * - QPSK
+     - e5 unscaled, scaled
+     - 3.25, 1.30
+     - 4.46, 1.82
+     - 5.24 and 14.79, 2.12 and 5.71
+   * - 8PSK
+     - e3
+     - 1.06
+     - 1.54
+     - 1.84, 6.43
+   * - 8PSK
+     - e5 unscaled, scaled
+     - 3.01, 1.16
+     - 4.08, 1.70
+     - 4.81 and 14.41, 2.01 and 6.13
+   * - 16-QAM
+     - e3
+     - 0.74
+     - 1.13
+     - 1.38, 3.97
+   * - 16-QAM
+     - e5 unscaled, scaled
+     - 2.56, 0.88
+     - 3.80, 1.31
+     - 4.49 and 16.82, 1.59 and 4.74
+   * - 64-QAM
+     - e3
+     - 0.48
+     - 0.85
+     - 1.08, 2.89
+   * - 64-QAM
+     - e2 unscaled, scaled
+     - 1.64, 0.53
+     - 2.25, 0.88
+     - 2.68 and 8.71, 1.11 and 3.31
+   * - 64-QAM
+     - e5 unscaled, scaled
+     - 2.26, 0.62
+     - 3.13, 1.00
+     - 3.70 and 12.72, 1.24 and 3.99
+
+Unscaled, e2, e4 and e5 leave 2.1 to 4.5 degrees rms over the window, and
+their worst trials end the coast beyond the first step of the 64-QAM S-curve
+and within 0.1 degree of the 16-QAM one. Scaled, every detector stays within
+0.25 degree rms of e3 over the window, at the operating points and 6 dB above
+them.
+
+Before the first verdict, and after an ambiguous one while no constellation
+is known, a blind channel decides with the QPSK rule on a payload of any
+constellation. The first table shows that e2, e4 and e5 then have a negative
+or nearly zero gain on 8PSK and 16-QAM, because sgn of the decision
+difference follows the amplitude of the QAM point and not its phase. No
+other decision that the block has serves every payload (``rules``):
+
+.. list-table:: Ke of e2, e4 and e5 by decision rule, lowest over the four payloads (``rules``)
+   :header-rows: 1
+
+   * - Decision rule
+     - e2
+     - e4
+     - e5
+   * - QPSK
+     - -0.52
+     - -1.15
+     - -1.62
+   * - 8PSK
+     - -3.80
+     - -3.70
+     - -4.67
+   * - 16-QAM full
+     - -3.99
+     - -3.98
+     - -5.63
+   * - 64-QAM full
+     - -2.81
+     - -2.81
+     - -3.59
+   * - 16-QAM hierarchical
+     - -2.09
+     - -1.36
+     - -3.10
+   * - 64-QAM nested
+     - 2.76
+     - 2.47
+     - 2.91
+
+The nested rule has a positive gain on every payload, but its pull-in on
+16-QAM is poor. From a random phase, the loop at the default gains with the
+scale of 1/8 ends 3,000 symbols later within 3 degrees in 83.0 % (e2),
+87.2 % (e4) and 40.8 % (e5) of 400 trials at 17 dB, and beyond 10 degrees in
+2.0 %, 1.2 % and 25.0 % (``pullin``). The e3 detector with the QPSK decision
+ends within 3 degrees in 97.8 % and never beyond 10 degrees. A blind channel
+with e2, e4 or e5 therefore forms e3 while no constellation is known. On
+8PSK the QPSK decision holds every detector near 22.5 degrees, which the
+frame sync removes with its phase step at the next pilot block, so the
+8PSK window is classified at the right phase.
+
+The lock thresholds of the parameter chapter were set on the e3 output. The
+clipped output of e2, e4 and e5 has a variance of 0.47 to 0.70 at zero phase
+error and at every operating point, 2 to 40 times T\ :sub:`enter`, so a
+channel with one of them never locked. The lock detector therefore takes
+E\ :sub:`3`. The clipped e1 output has half the variance of e3, so e1 met the
+thresholds at larger phase errors than θ\ :sub:`T`, and it also takes
+E\ :sub:`3` now.
+
+Failing runs
+~~~~~~~~~~~~
+
+Before this change, ``top_blind_detectors`` and ``top_blind_detectors_high``
+(seed 88, four blind channels with e1, e2, e4 and e5, each cycling QPSK,
+8PSK, 16-QAM and 64-QAM) went wrong first in the frame that carries the
+frequency handoff. Its payload is 16-QAM and no constellation is known, so
+it is decided with the QPSK rule. The phase error below was measured on the
+derotated symbols of the bit-accurate model (``python3
+dv/model/run_model.py <run> --trace <run>/symbols.txt`` after
+``make JOBS=2 build/top/top_blind_detectors/result``, then the ``run``
+section), with the fourth power of the last 300 payload symbols and of the
+last 64 window symbols.
+
+.. list-table:: First failure, seed 88
+   :header-rows: 1
+
+   * - Run, detector
+     - End of the 16-QAM payload under the QPSK decision (deg)
+     - End of the next window, 64-QAM (deg)
+     - First verdict
+   * - operating points, e1
+     - 1.9
+     - -5.8
+     - 64-QAM, right
+   * - operating points, e2
+     - 13.7
+     - 5.5
+     - ambiguous
+   * - operating points, e4
+     - -16.3
+     - -17.2
+     - ambiguous
+   * - operating points, e5
+     - -11.1
+     - -15.7
+     - ambiguous
+   * - 6 dB higher, e2
+     - 13.1
+     - 14.9
+     - 16-QAM, wrong
+   * - 6 dB higher, e4
+     - 28.5
+     - -0.7
+     - 64-QAM, right
+   * - 6 dB higher, e5
+     - -13.4
+     - -16.4
+     - ambiguous
+
+The later errors come from tracking with the full decision of a known
+constellation at the unscaled gain. At the operating points the e5 channel
+enters the window of a 16-QAM frame at -7.6 degrees and calls it 64-QAM, and
+6 dB higher it enters a 16-QAM window at -6.4 degrees and calls it QPSK.
+The e2, e4 and e5 channels never reported phase lock in either run.
 
 Lock detector
 -------------
 
-The lock detector keeps an exponential average M of the clipped detector
-output and an average S of its square per channel, and takes
+The lock detector keeps an exponential average M of the clipped e3 output
+E\ :sub:`3` and an average S of its square per channel, and takes
 V = S - M\ :sup:`2` as the variance of the detector (thesis, section 3.7,
 VBLD). A channel becomes locked only after eight ticks of 64 symbols in which
 both the mean and the variance stay low. It loses the lock when the variance
@@ -364,8 +654,8 @@ Update
 ~~~~~~
 
 Every symbol pass reads the channel's word (M, S, L, C) at s0. L selects the
-decision of this symbol. The pass then computes the new word from E of this
-symbol and writes it at s5. Symbols on which the loop coasts (pilots under
+decision of this symbol. The pass then computes the new word from E\ :sub:`3`
+of this symbol and writes it at s5. Symbols on which the loop coasts (pilots under
 frame lock and blind payload with ``class_window`` set) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
 through the loop hold keeps the decision set it started with, and a blind
@@ -375,8 +665,9 @@ symbol under frame lock updates the word with the thresholds of
 when it is clear. A blind symbol without frame lock writes the default
 context and reports no event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
-1. Clip the error: e = min(31, max(-31, ⌊E / 4⌋)), so e / 32 is the
-   detector output in signal units, limited to ±31/32.
+1. Clip the e3 error: e = min(31, max(-31, ⌊E\ :sub:`3` / 4⌋)), so e / 32
+   is the e3 output in signal units, limited to ±31/32. The thresholds were
+   set on the e3 output, so they hold for every selected detector.
 2. Judge the old word: V = S - ⌊M\ :sup:`2` / 256⌋ in units of
    2\ :sup:`-12`. The pass is quiet when V < T\ :sub:`enter` and
    \|M\| < T\ :sub:`mean`, and loud when V ≥ T\ :sub:`leave`.
@@ -465,13 +756,14 @@ Pipeline
      - decision mode, magnitudes, the acquisition and the full decision, lock
        bank read
    * - s1
-     - lock state L from the bank, differences, signs and the two terms for
-       both decisions, then the pair that L selects
+     - lock state L from the bank, differences, signs and the two terms of
+       the detector in use and of e3 for both decisions, then the pairs that
+       L selects
    * - s2
-     - X and the rounding constant, M\ :sup:`2`
+     - X, X\ :sub:`3` and their rounding constants, M\ :sup:`2`
    * - s3
-     - shift and clamp to E, clipped e and e\ :sup:`2`, variance V and
-       \|M\| against the thresholds
+     - shift and clamp to E and E\ :sub:`3`, clipped e and e\ :sup:`2`,
+       variance V and \|M\| against the thresholds
    * - s4
      - error write, status report and phase lock flag, new lock state and
        averages
@@ -503,7 +795,14 @@ The checker ``jd_phase_detector_checker`` is bound into every
    * - ``status_matches_write``
      - the status report carries the same channel and error as the write
    * - ``e5_values``
-     - with e5 selected, E is one of -256, -128, 0, 128, 256
+     - with e5 selected and a decision other than ``DECISION_BLIND``, E is
+       one of -32, -16, 0, 16, 32
+   * - ``scaled_range``
+     - with e2 or e4 selected and a decision other than ``DECISION_BLIND``,
+       \|E\| ≤ 256
+   * - ``lock_takes_e3``
+     - with e3 selected, or e2, e4 or e5 in ``DECISION_BLIND``, the error
+       that the lock detector takes equals E before the coast zeroes it
    * - ``coast_zero``
      - a pilot under frame lock, or a blind payload symbol under frame lock
        with ``class_window`` set, writes E = 0
@@ -529,7 +828,8 @@ by phase offsets across the whole circle, with no noise, through every
 detector and every decision set, the hierarchical and nested ones included.
 Each error word and phase lock flag must equal an integer model of this
 chapter (``dv/unit/lock/tb_lock_model_pkg.sv``), and each error word must lie
-within one LSB of the same detector computed in real arithmetic from the exact
+within one LSB of the same detector computed in real arithmetic (scaled by 1/8
+for e2, e4 and e5) from the exact
 constellation and the real thresholds (2, 2.23 and 3.3 in 16-QAM units, the
 true radius estimate, ring limits and sector slopes in 64-QAM units), except
 for points within 3 signal LSBs of a decision boundary or a sign change. The
