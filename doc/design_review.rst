@@ -315,3 +315,37 @@ points of 16-QAM and 64-QAM against the new 22.5-degree grid.
      - Low
      - ID reads 0x4A440200, with the map version in bits 15 to 8.
      - ``regs`` and ``regs_config`` unit tests, the ID check of every top-level case
+
+Blind detector review
+---------------------
+
+The change that scales e2, e4 and e5 by 1/8, lets a blind channel track with
+e3 in their place and feeds the lock detector with the e3 output was reviewed
+from the requirements, the plan and the changed phase and interface
+chapters. The reviewer recomputed the S-curves, the detector gains and the
+loop bandwidths with a floating-point loop of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A blind channel with e2, e4 or e5 that keeps a stored 16-QAM after an ambiguous verdict on a 64-QAM payload at 23 dB is driven 6.4 to 7.1 degrees rms off within the frame, a quarter of the trials beyond the first 64-QAM step, where e3 under the same decision ends at 1.1 degrees. The plan had e3 only while no constellation was known.
+     - High
+     - A blind channel with e2, e4 or e5 selected forms e3 on every symbol. The block stores only the winner, so it cannot tell a frame with a stale or wrong decision from the others, and the ``stale`` section of the detector study shows e2, e4 and e5 failing where e3 holds (64-QAM decided as 16-QAM, 16-QAM decided as QPSK). The pairs that fail for every detector, e3 included, are listed in the README's known issues.
+     - ``python3 dv/model/detector_study.py stale``, ``top_blind_detectors``, ``top_blind_detectors_high``, ``phase`` unit test (blind sweep with every detector)
+   * - The interface said that e3 replaces e2, e4 and e5 before the first winner after a reset or restart, while the classifier chapter lets an announced mode set ``class_known``, so a channel committed from announced to blind disagreed between the two chapters.
+     - Medium
+     - Gone with the fix above, because a blind channel with e2, e4 or e5 forms e3 whatever its class flags are. The interface now says so.
+     - ``phase`` unit test (blind sweep with random class flags)
+   * - SCURVE_SUM of a blind e2 channel under LOOP_HOLD would add unscaled e3 before the first winner and scaled e2 after it, and the interface gave only the scale.
+     - Low
+     - With the fix above a blind channel with e2, e4 or e5 adds e3 throughout. The SCURVE_SUM paragraph says so and points you to announced channels for the S-curves of e2, e4 and e5.
+     - ``top_scurve_*`` (announced channels)
+   * - The checker compares the lock input with E only where the two are equal, so an RTL that fed E instead of E\ :sub:`3` on e1 or on scaled passes would pass every assertion.
+     - Low
+     - The phase chapter's verification section requires lock sweeps with e1 and with announced e2, e4 and e5 whose lock events differ between the two inputs, which the unit test's integer model catches. No independent e3 is built into the checker, because it would repeat the detector's own terms.
+     - ``phase`` and ``lock`` unit tests

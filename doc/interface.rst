@@ -506,19 +506,19 @@ Detector selection
 CFG_MODE[6:4] selects the phase detector of the channel (codes 5 to 7 select
 e3). The detectors e2, e4 and e5 are scaled by 1/8, so the reset gains of
 CFG_PHASE_LOOP give every detector a loop bandwidth BL·Ts between
-2.4 × 10\ :sup:`-3` and 2.1 × 10\ :sup:`-2` at the operating points of the
-parameter chapter. A blind channel (constellation mode 0) with e2, e4 or e5
-selected tracks with e3 and the QPSK decision while it has no known
-constellation, that is, without frame lock, before its first classifier
-winner after a reset or restart, and through a frame whose verdict is
-ambiguous while none is known. It uses the selected detector from the first
-symbol decided with a known constellation. The phase lock of STATUS bit 2
+2.4 × 10\ :sup:`-3` and 2.0 × 10\ :sup:`-2` at the operating points of the
+parameter chapter and 6 dB above them. A blind channel (constellation mode 0)
+with e2, e4 or e5 selected tracks with e3 on every symbol, because those
+detectors cannot follow a payload decided with a constellation other than its
+own, which a blind channel cannot rule out. The phase lock of STATUS bit 2
 and of TUSER is judged on the e3 output of every channel, whatever detector
 is selected.
 
 SCURVE_SUM adds the error of every phase detector report whose pass was
 accepted with LOOP_HOLD set, and SCURVE_COUNT counts them. The errors of e2,
-e4 and e5 are 1/8 of the detector output in the units of e1 and e3. When LOOP_HOLD is
+e4 and e5 are 1/8 of the detector output in the units of e1 and e3. A
+blind channel with e2, e4 or e5 selected adds the unscaled e3 error, so you
+measure the S-curves of e2, e4 and e5 on announced channels. When LOOP_HOLD is
 written from 0 to 1 with write cycle W, both read zero from W on. An update
 whose read cycle is W or later starts from zero and adds its error, and the
 error of an update whose read cycle is before W is dropped.

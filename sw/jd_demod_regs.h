@@ -57,8 +57,8 @@
 /* CFG_MODE */
 #define JD_DEMOD_MODE_CONSTELLATION_SHIFT   0u
 #define JD_DEMOD_MODE_CONSTELLATION_MASK    (0x7u << 0)
-/* e2, e4 and e5 report 1/8 of their output, and a blind channel without a
- * known constellation tracks with e3 instead of them */
+/* e2, e4 and e5 report 1/8 of their output, and a blind channel tracks with
+ * e3 instead of them */
 #define JD_DEMOD_MODE_DETECTOR_SHIFT        4u
 #define JD_DEMOD_MODE_DETECTOR_MASK         (0x7u << 4)
 #define JD_DEMOD_MODE_HIERARCHICAL          (1u << 8)

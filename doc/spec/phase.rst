@@ -11,8 +11,9 @@ the result into the derotator's error queue. The detector with sgn of the
 derotated sample (e3) is the default. All five detectors are built. Products
 with decision values and constants are sums of shifted copies. The outputs of
 the three detectors built on sgn of the decision difference (e2, e4 and e5)
-are scaled by 1/8, so that the default loop gains suit every detector (see
-Detectors on blind channels).
+are scaled by 1/8, so that the default loop gains suit every detector. A
+blind channel with e2, e4 or e5 selected forms e3 instead (see Detectors on
+blind channels).
 
 A forced 16-QAM or 64-QAM channel with ``configuration.hierarchical`` set
 acquires with the hierarchical decision of the thesis (section 3.7) or its
@@ -90,9 +91,7 @@ the frame. Every other blind payload symbol moves the loop. With
 ``class_applied`` set the detector decides with ``class_constellation`` as if
 that constellation had been configured, with hierarchical or nested decisions
 when ``hierarchical`` is set. With both flags clear no constellation is known,
-and the detector takes the QPSK decision. With e2, e4 or e5 selected it then
-forms e3 instead, because those detectors cannot follow a payload whose
-constellation is unknown. The loop therefore tracks through
+and the detector takes the QPSK decision. The loop therefore tracks through
 the frames before the first verdict and through a frame whose verdict is
 ambiguous, and the frequency handoff's residual cannot build up across
 frames.
@@ -119,8 +118,7 @@ channel's lock state L, in this order of priority.
      - known pilot
    * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
      - ``DECISION_BLIND``
-     - QPSK, with e3 in place of e2, e4 and e5 (the error is 0 with
-       ``class_window`` set under frame lock)
+     - QPSK (the error is 0 with ``class_window`` set under frame lock)
    * - ``hierarchical`` set, 16-QAM or 64-QAM
      - ``DECISION_HIERARCHICAL``
      - hierarchical or nested while L = 0, full while L = 1
@@ -319,9 +317,10 @@ hence the larger shift. The signs are chosen so that a positive E means that
 the symbol lies counterclockwise of its decision, and the loop then increases
 the derotation phase. Detector codes 5 to 7 select e3.
 
-A pass in ``DECISION_BLIND`` with detector e2, e4 or e5 selected computes the
-e3 row instead, with the QPSK decision and without the 1/8 scale. Every other
-pass computes the selected row.
+A pass of a blind channel (``constellation_mode`` is ``MODE_BLIND``) with
+detector e2, e4 or e5 selected computes the e3 row instead, with the decision
+of its decision mode and without the 1/8 scale. Every other pass computes
+the selected row.
 
 Every pass also forms the e3 error word E\ :sub:`3` of the same symbol and the
 same decision (the row e3 above). It feeds the lock detector, whatever
@@ -332,15 +331,16 @@ Detectors on blind channels
 
 A blind channel runs every detector at the gains you program, and its
 payload constellation changes without notice, so the loop gains cannot be
-matched to the detector gain Ke of each frame. The 1/8 scale of e2, e4 and
-e5, the e3 substitution before a verdict and the e3 input of the lock
-detector keep every detector in phase lock at the default gains (0x26 and
-0x2E). The figures below come from the floating-point model with
-``python3 dv/model/detector_study.py`` and the section named in each table,
-at the operating points of the blind tests (QPSK 10 dB, 8PSK 14 dB, 16-QAM
-17 dB, 64-QAM 23 dB) and 6 dB higher. Ke is the slope of the S-curve at
-zero in signal units per radian. BL·Ts is that of the linearized loop with
-its delay of three symbols, and it follows Ke × α.
+matched to the detector gain Ke of each frame. Two rules keep every detector
+selection in phase lock at the default gains (0x26 and 0x2E): the 1/8 scale
+of e2, e4 and e5, and e3 in place of e2, e4 and e5 on a blind channel. The
+lock detector takes the e3 output on every channel. The figures below come
+from the floating-point model with ``python3 dv/model/detector_study.py`` and
+the section named in each table, at the operating points of the blind tests
+(QPSK 10 dB, 8PSK 14 dB, 16-QAM 17 dB, 64-QAM 23 dB) and 6 dB higher. Ke is
+the slope of the S-curve at zero in signal units per radian. BL·Ts is that
+of the linearized loop in which the error of symbol n turns symbol n+4, and
+it follows Ke × α.
 
 .. list-table:: Detector gain Ke at the operating points (``gains``)
    :header-rows: 1
@@ -351,72 +351,72 @@ its delay of three symbols, and it follows Ke × α.
      - Full decision
      - Hierarchical or nested
      - BL·Ts, unscaled
-     - BL·Ts, design
+     - BL·Ts, scaled
    * - QPSK
      - e1, e3
      - 0.98, 1.38
      - 0.98, 1.38
      -
-     - 4.2, 5.7 × 10\ :sup:`-3`
-     - unchanged
+     - 4.2, 5.6 × 10\ :sup:`-3`
+     -
    * - QPSK
      - e2, e4, e5
      - 3.53, 3.54, 5.01
      - 3.53, 3.54, 5.01
      -
-     - 1.5, 1.5, 2.2 × 10\ :sup:`-2`
+     - 1.4, 1.4, 2.0 × 10\ :sup:`-2`
      - 2.4, 2.4, 3.0 × 10\ :sup:`-3`
    * - 8PSK
      - e1, e3
      - -1.17, -1.65
      - 0.91, 1.08
      -
-     - 4.0, 4.6 × 10\ :sup:`-3`
-     - unchanged
+     - 3.9, 4.5 × 10\ :sup:`-3`
+     -
    * - 8PSK
      - e2, e4, e5
      - -0.52, -1.15, -1.63
      - 5.39, 5.39, 6.38
      -
-     - 2.4, 2.4, 3.0 × 10\ :sup:`-2`
+     - 2.2, 2.2, 2.7 × 10\ :sup:`-2`
      - 3.2, 3.2, 3.6 × 10\ :sup:`-3`
    * - 16-QAM
      - e1, e3
      - 0.88, 1.24
      - 0.98, 1.23
      - 1.19, 1.57
-     - 4.2, 5.1 × 10\ :sup:`-3`
-     - unchanged
+     - 4.2, 5.0 × 10\ :sup:`-3`
+     -
    * - 16-QAM
      - e2, e4, e5
      - -0.41, 0.17, 0.25
      - 7.92, 7.91, 10.04
      - 5.08, 4.74, 6.73
-     - 4.0, 4.0, 5.8 × 10\ :sup:`-2`
-     - 4.3, 4.3, 5.2 × 10\ :sup:`-3`
+     - 3.6, 3.6, 5.0 × 10\ :sup:`-2`
+     - 4.2, 4.2, 5.1 × 10\ :sup:`-3`
    * - 64-QAM
      - e1, e3
      - 0.85, 1.20
      - 0.96, 1.19
      - 0.92, 1.19
-     - 4.2, 5.0 × 10\ :sup:`-3`
-     - unchanged
+     - 4.1, 4.9 × 10\ :sup:`-3`
+     -
    * - 64-QAM
      - e2, e4, e5
      - 1.14, 1.48, 2.09
      - 15.6, 15.6, 19.3
      - 3.97, 3.98, 5.63
-     - 0.14, 0.14, 0.24
-     - 7.8, 7.8, 9.6 × 10\ :sup:`-3`
+     - 0.10, 0.10, 0.16
+     - 7.6, 7.6, 9.3 × 10\ :sup:`-3`
 
 The BL·Ts columns use the full decision. The detectors e2, e4 and e5 take
 sgn of the decision difference, whose mean changes by about 2 × p(0) × a × θ
-for a noise density p(0) at zero, so their Ke grows with Es/N0 and reaches
-31 (e2, e4) and 39 (e5) on 64-QAM at 29 dB. There Ke × α is 0.38 and 0.48,
-and the loop with its delay is unstable. The scale of 1/8 brings Ke within
-0.44 to 4.84 at every point of the table and 6 dB above it, so BL·Ts stays
-between 2.4 × 10\ :sup:`-3` and 2.1 × 10\ :sup:`-2` and the damping between
-0.59 and 1.95.
+for a noise density p(0) at zero, so their Ke grows with Es/N0. On 64-QAM at
+29 dB it reaches 31 (e2, e4) and 39 (e5). The loop then has a BL·Ts of 0.95
+with e2 and e4 and does not settle with e5. The scale of 1/8 brings Ke
+within 0.44 to 4.84 at every point of the table and 6 dB above it, so BL·Ts
+stays between 2.4 × 10\ :sup:`-3` and 2.0 × 10\ :sup:`-2` and the damping
+between 0.59 and 1.95.
 
 The loop coasts over the 36 pilots and the classification window, 166
 symbols in all, on its frequency integrator. The classifier's study assumed a
@@ -485,14 +485,16 @@ Unscaled, e2, e4 and e5 leave 2.1 to 4.5 degrees rms over the window, and
 their worst trials end the coast beyond the first step of the 64-QAM S-curve
 and within 0.1 degree of the 16-QAM one. Scaled, every detector stays within
 0.25 degree rms of e3 over the window, at the operating points and 6 dB above
-them.
+them. The scale is therefore enough for a channel whose decisions fit its
+payload, which is every announced channel.
 
-Before the first verdict, and after an ambiguous one while no constellation
-is known, a blind channel decides with the QPSK rule on a payload of any
-constellation. The first table shows that e2, e4 and e5 then have a negative
-or nearly zero gain on 8PSK and 16-QAM, because sgn of the decision
-difference follows the amplitude of the QAM point and not its phase. No
-other decision that the block has serves every payload (``rules``):
+A blind channel's decisions do not always fit. Before the first winner, and
+in a frame whose verdict is ambiguous while none is known, it decides with
+the QPSK rule on a payload of any constellation. The first table shows that
+e2, e4 and e5 then have a negative or nearly zero gain on 8PSK and 16-QAM,
+because sgn of the decision difference follows the amplitude of the QAM point
+and not its phase. No other decision that the block has serves every
+payload (``rules``):
 
 .. list-table:: Ke of e2, e4 and e5 by decision rule, lowest over the four payloads (``rules``)
    :header-rows: 1
@@ -531,11 +533,56 @@ The nested rule has a positive gain on every payload, but its pull-in on
 scale of 1/8 ends 3,000 symbols later within 3 degrees in 83.0 % (e2),
 87.2 % (e4) and 40.8 % (e5) of 400 trials at 17 dB, and beyond 10 degrees in
 2.0 %, 1.2 % and 25.0 % (``pullin``). The e3 detector with the QPSK decision
-ends within 3 degrees in 97.8 % and never beyond 10 degrees. A blind channel
-with e2, e4 or e5 therefore forms e3 while no constellation is known. On
-8PSK the QPSK decision holds every detector near 22.5 degrees, which the
-frame sync removes with its phase step at the next pilot block, so the
-8PSK window is classified at the right phase.
+ends within 3 degrees in 97.8 % and never beyond 10 degrees. On 8PSK the QPSK
+decision holds every detector near 22.5 degrees, which the frame sync
+removes with its phase step at the next pilot block.
+
+After an ambiguous verdict with a known constellation, and after a wrong
+verdict, a blind channel decides the rest of the frame (positions 166 to
+1,475) with a constellation that is not its payload's. The block cannot tell
+these frames from the others, because only the winner is stored. Where e3
+still holds the loop under such a decision, the scaled e2, e4 and e5 do not
+(``stale``, 400 trials from 0 degrees, phase at position 1,475):
+
+.. list-table:: Payload decided with another constellation (``stale``), degrees
+   :header-rows: 1
+
+   * - Payload, decision
+     - e1 rms
+     - e3 rms
+     - e2, e4, e5 rms
+     - Beyond 7.7, e3 and e2, e4, e5
+   * - 64-QAM at 23 dB, 16-QAM
+     - 0.93
+     - 1.12
+     - 6.76, 6.56, 7.02
+     - 0 %, and 29.0, 29.5, 32.8 %
+   * - 16-QAM at 17 dB, QPSK
+     - 1.92
+     - 2.20
+     - 10.63, 7.03, 7.78
+     - 0.2 %, and 71.8, 29.2, 31.5 %
+   * - 64-QAM at 23 dB, QPSK
+     - 2.48
+     - 2.99
+     - 2.47, 2.43, 2.86
+     - 2.0 %, and 0.2, 0.8, 1.5 %
+   * - 16-QAM at 17 dB, 64-QAM
+     - 10.70
+     - 11.90
+     - 11.45, 11.26, 16.43
+     - 98.2 %, and 95.0, 95.2, 98.5 %
+   * - QPSK at 10 dB, 64-QAM
+     - 5.68
+     - 5.55
+     - 9.37, 9.09, 9.34
+     - 16.8 %, and 41.5, 39.0, 44.0 %
+
+A blind channel therefore cannot track with e2, e4 or e5 under the decisions
+that the block can give it, and it forms e3 on every symbol when one of them
+is selected. e1 behaves like e3 in every case above and is kept. The last
+two rows fail for every detector and are listed in the README's known
+issues.
 
 The lock thresholds of the parameter chapter were set on the e3 output. The
 clipped output of e2, e4 and e5 has a variance of 0.47 to 0.70 at zero phase
@@ -548,9 +595,10 @@ E\ :sub:`3` now.
 Failing runs
 ~~~~~~~~~~~~
 
-Before this change, ``top_blind_detectors`` and ``top_blind_detectors_high``
-(seed 88, four blind channels with e1, e2, e4 and e5, each cycling QPSK,
-8PSK, 16-QAM and 64-QAM) went wrong first in the frame that carries the
+With the unscaled detectors and without the e3 rules of this section,
+``top_blind_detectors`` and ``top_blind_detectors_high`` (seed 88, four blind
+channels with e1, e2, e4 and e5, each cycling QPSK, 8PSK, 16-QAM and 64-QAM)
+went wrong first in the frame that carries the
 frequency handoff. Its payload is 16-QAM and no constellation is known, so
 it is decided with the QPSK rule. The phase error below was measured on the
 derotated symbols of the bit-accurate model (``python3
@@ -795,14 +843,13 @@ The checker ``jd_phase_detector_checker`` is bound into every
    * - ``status_matches_write``
      - the status report carries the same channel and error as the write
    * - ``e5_values``
-     - with e5 selected and a decision other than ``DECISION_BLIND``, E is
-       one of -32, -16, 0, 16, 32
+     - with e5 selected on a channel that is not blind, E is one of -32,
+       -16, 0, 16, 32
    * - ``scaled_range``
-     - with e2 or e4 selected and a decision other than ``DECISION_BLIND``,
-       \|E\| ≤ 256
+     - with e2 or e4 selected on a channel that is not blind, \|E\| ≤ 256
    * - ``lock_takes_e3``
-     - with e3 selected, or e2, e4 or e5 in ``DECISION_BLIND``, the error
-       that the lock detector takes equals E before the coast zeroes it
+     - with e3 selected, or e2, e4 or e5 on a blind channel, the error that
+       the lock detector takes equals E before the coast zeroes it
    * - ``coast_zero``
      - a pilot under frame lock, or a blind payload symbol under frame lock
        with ``class_window`` set, writes E = 0
@@ -835,7 +882,10 @@ true radius estimate, ring limits and sector slopes in 64-QAM units), except
 for points within 3 signal LSBs of a decision boundary or a sign change. The
 mean of the error words over the points (the S-curve) must lie within 1/128
 of the real S-curve at every angle with no such point. In these sweeps every
-channel is cleared between its passes, so none reaches lock.
+channel is cleared between its passes, so none reaches lock. The lock
+detector takes E\ :sub:`3` rather than E, which only the lock sweeps below can
+tell apart, so they must include channels with e1 and announced channels with
+e2, e4 and e5 whose lock events differ between the two inputs.
 
 The first step of the e3 S-curve beyond 0.1 degrees, in steps of 0.02
 degrees, must lie within 0.03 degrees of the value in the detector and

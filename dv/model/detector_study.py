@@ -51,6 +51,15 @@ def gain(payload, rule, kind, esn0, count=200000, step_deg=0.5):
     return (values[1] - values[0]) / (2 * step)
 
 
+def loop_bandwidth(ke):
+    """BL*Ts of the derotator's loop, infinite when it does not settle. The
+    error of symbol n turns symbol n+4, which is a delay of 2 in the terms of
+    noise_bandwidth."""
+    with np.errstate(all="ignore"):
+        bandwidth = fm.noise_bandwidth(ALPHA, BETA, ke, delay=fm.LOOP_DELAY - 1, length=100000)
+    return bandwidth if np.isfinite(bandwidth) else float("inf")
+
+
 def shift_of(kind, normalised):
     return NORMALISE_SHIFT if normalised and kind in SIGN_DETECTORS else 0
 
@@ -69,7 +78,7 @@ def section_gains(offset):
                 text += f", {rule_name(payload, True)} {gain(payload, rule_of(payload, True), kind, esn0):7.3f}"
             for normalised in (False, True):
                 scaled = full * 2.0**-shift_of(kind, normalised)
-                bandwidth = fm.noise_bandwidth(ALPHA, BETA, scaled) if scaled * ALPHA < 0.3 else float("inf")
+                bandwidth = loop_bandwidth(scaled)
                 text += f"; {'design' if normalised else 'before'} Ke {scaled:6.3f} BL*Ts {bandwidth:.2e}"
             log(text)
 
@@ -162,6 +171,23 @@ def section_pullin(offset, trials):
                 f"{np.mean(final > 10) * 100:5.1f} %")
 
 
+# Rest of a frame decided with a constellation other than the payload's
+def section_stale(trials):
+    log(f"Positions 166 to 1,475 decided with the stored constellation after an ambiguous or "
+        f"wrong verdict, from 0 degrees, {trials} trials, locked loop at the default gains")
+    cases = (("16QAM", "64QAM", 23.0), ("QPSK", "16QAM", 17.0), ("QPSK", "64QAM", 23.0),
+             ("64QAM", "16QAM", 17.0), ("64QAM", "QPSK", 10.0))
+    length = fm.PAYLOAD_LENGTH + PILOTS - COAST_END
+    for stored, payload, esn0 in cases:
+        for kind in fm.DETECTORS:
+            errors = closed_loop(payload, esn0, kind, shift_of(kind, True), rule_of(stored), trials,
+                                 length, 8, coast_from=length)
+            end = np.rad2deg(fm.wrap(errors[:, -1], np.pi / 2))
+            log(f"  {payload:6s} at {esn0:4.0f} dB decided as {stored:6s} {kind}: end rms "
+                f"{np.sqrt(np.mean(end**2)):5.2f}, largest {np.abs(end).max():5.2f} deg, beyond the "
+                f"first 64-QAM step (7.7 deg) {np.mean(np.abs(end) > 7.7) * 100:5.1f} %")
+
+
 # Frames of a top-level run from the model's symbol trace
 def section_run(run_dir):
     trace = os.path.join(run_dir, "symbols.txt")
@@ -197,7 +223,7 @@ def section_run(run_dir):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("section", choices=("gains", "rules", "coast", "pullin", "run"))
+    parser.add_argument("section", choices=("gains", "rules", "coast", "pullin", "stale", "run"))
     parser.add_argument("--offset", type=float, default=0.0, help="Es/N0 above the operating points")
     parser.add_argument("--trials", type=int, default=400)
     parser.add_argument("--run", help="top-level run directory with symbols.txt")
@@ -210,6 +236,8 @@ def main():
         section_coast(args.offset, args.trials)
     elif args.section == "pullin":
         section_pullin(args.offset, args.trials)
+    elif args.section == "stale":
+        section_stale(args.trials)
     else:
         if not args.run:
             log("detector_study: FAILED: the run section needs --run")

@@ -158,6 +158,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the parameter chapter), report slips on the e2 and e5 channels, and end
   without phase lock on the e2, e4 and e5 channels. The cause has not been
   analysed.
+- A blind frame whose verdict is ambiguous or wrong is decided, from position
+  166 to its end, with a constellation that is not its payload's. A 16-QAM
+  payload at 17 dB decided as 64-QAM ends 10.7 to 16.4 degrees rms off for
+  every detector, and a QPSK payload at 10 dB decided as 64-QAM 5.6 to 9.4
+  degrees rms off (`python3 dv/model/detector_study.py stale`). The pilot
+  step of the next frame removes only multiples of 22.5 degrees.
+- `noise_bandwidth` of the floating-point model applies the error of symbol n
+  to symbol n+5, one symbol later than the derotator, so the BL·Ts figures of
+  the parameter chapter's loop gains table are about 1.6 % high at the
+  default gains. The detector study calls it with the derotator's delay.
 - `top_false_lock` places its 24-degree carrier step at payload position 1300
   with no frequency offset or phase noise, because the false lock point of
   16-QAM under the default detector holds the loop only over a basin about
