@@ -30,7 +30,10 @@ module jd_phase_detector
   typedef logic signed [DIFFERENCE_WIDTH-1:0] difference_t;
   typedef logic signed [SUM_WIDTH-ERROR_SHIFT-1:0] shifted_t;
 
+  localparam int unsigned SCALE_SHIFT = 3;
+  localparam int unsigned SCALED_ERROR_SHIFT = ERROR_SHIFT + SCALE_SHIFT;
   localparam sum_t ROUNDING = sum_t'(1) <<< (ERROR_SHIFT - 1);
+  localparam sum_t SCALED_ROUNDING = sum_t'(1) <<< (SCALED_ERROR_SHIFT - 1);
   localparam shifted_t ERROR_MAX = shifted_t'((1 << (PHASE_ERROR_WIDTH - 1)) - 1);
   localparam shifted_t ERROR_MIN = -ERROR_MAX - 1;
 
@@ -83,6 +86,8 @@ module jd_phase_detector
   logic classified_s0;
   logic coast_s0;
   logic unlocked_blind_s0;
+  detector_e detector_s0;
+  logic scaled_s0;
   report_info_t info_s0;
   logic locked_s1;
 
@@ -95,18 +100,28 @@ module jd_phase_detector
   complex_t decision_full_s1;
   logic hierarchical_s1;
   detector_e detector_s1;
+  logic scaled_s1;
   terms_t terms_s1;
   terms_t terms_full_s1;
+  terms_t terms_e3_s1;
+  terms_t terms_e3_full_s1;
 
   term_t term_first_s2;
   term_t term_second_s2;
   logic negate_first_s2;
   logic negate_second_s2;
+  terms_t terms_e3_s2;
+  logic scaled_s2;
   sum_t sum_s2;
+  sum_t sum_e3_s2;
 
   sum_t sum_s3;
+  sum_t sum_e3_s3;
+  logic scaled_s3;
   shifted_t shifted_s3;
+  shifted_t shifted_e3_s3;
   phase_error_t error_s3;
+  phase_error_t error_e3_s3;
 
   phase_error_t error_s4;
 
@@ -182,6 +197,21 @@ module jd_phase_detector
   // Hold the lock statistics of a blind channel at the default until frame lock
   assign unlocked_blind_s0 = blind_s0 && !frame_detector_flags_s0.frame_lock;
 
+  // Track a blind channel with e3 in place of the detectors on sgn of the difference,
+  // because their decisions may belong to another constellation than the payload's
+  always_comb begin
+    detector_s0 = derotator_detector_pass_s0.configuration.detector;
+    scaled_s0   = 1'b0;
+    if (detector_s0 == DETECTOR_E2 || detector_s0 == DETECTOR_E4
+        || detector_s0 == DETECTOR_E5) begin
+      if (blind_s0) begin
+        detector_s0 = DETECTOR_E3;
+      end else begin
+        scaled_s0 = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     constellation_s0 =
         mode_constellation(derotator_detector_pass_s0.configuration.constellation_mode);
@@ -231,7 +261,7 @@ module jd_phase_detector
       .detector_lock_hierarchical_s0 (hierarchical_s0),
       .detector_lock_hold_s0         (coast_s0 || derotator_detector_pass_s0.loop_hold),
       .lock_detector_locked_s1       (locked_s1),
-      .detector_lock_error_s3        (error_s3),
+      .detector_lock_error_s3        (error_e3_s3),
       .lock_registers_event_s5       (detector_registers_lock_s5),
       .ingress_ctx_clear             (ingress_ctx_clear)
   );
@@ -261,7 +291,8 @@ module jd_phase_detector
       decision_s1 <= decision_s0;
       decision_full_s1 <= decision_full_s0;
       hierarchical_s1 <= hierarchical_s0;
-      detector_s1 <= derotator_detector_pass_s0.configuration.detector;
+      detector_s1 <= detector_s0;
+      scaled_s1 <= scaled_s0;
     end
   end
 
@@ -335,8 +366,14 @@ module jd_phase_detector
   assign terms_s1 = detector_terms(symbol_s1, decision_s1, detector_s1);
   assign terms_full_s1 = detector_terms(symbol_s1, decision_full_s1, detector_s1);
 
+  // Form e3 beside the detector in use, for the lock detector
+  assign terms_e3_s1 = detector_terms(symbol_s1, decision_s1, DETECTOR_E3);
+  assign terms_e3_full_s1 = detector_terms(symbol_s1, decision_full_s1, DETECTOR_E3);
+
   always_ff @(posedge clk) begin
     if (update[1]) begin
+      scaled_s2   <= scaled_s1;
+      terms_e3_s2 <= (hierarchical_s1 && locked_s1) ? terms_e3_full_s1 : terms_e3_s1;
       if (hierarchical_s1 && locked_s1) begin
         term_first_s2 <= terms_full_s1.first;
         term_second_s2 <= terms_full_s1.second;
@@ -353,25 +390,38 @@ module jd_phase_detector
 
   // Subtract the terms and add half an error LSB
   assign sum_s2 = (negate_first_s2 ? -sum_t'(term_first_s2) : sum_t'(term_first_s2))
-      - (negate_second_s2 ? -sum_t'(term_second_s2) : sum_t'(term_second_s2)) + ROUNDING;
+      - (negate_second_s2 ? -sum_t'(term_second_s2) : sum_t'(term_second_s2))
+      + (scaled_s2 ? SCALED_ROUNDING : ROUNDING);
+
+  assign sum_e3_s2 = (terms_e3_s2.negate_first ? -sum_t'(terms_e3_s2.first)
+                                                : sum_t'(terms_e3_s2.first))
+      - (terms_e3_s2.negate_second ? -sum_t'(terms_e3_s2.second) : sum_t'(terms_e3_s2.second))
+      + ROUNDING;
 
   always_ff @(posedge clk) begin
     if (update[2]) begin
       sum_s3 <= sum_s2;
+      sum_e3_s3 <= sum_e3_s2;
+      scaled_s3 <= scaled_s2;
     end
   end
 
-  // Drop to the error word and clamp
-  assign shifted_s3 = shifted_t'(sum_s3 >>> ERROR_SHIFT);
+  // Drop to the error words and clamp
+  assign shifted_s3 = scaled_s3 ? shifted_t'(sum_s3 >>> SCALED_ERROR_SHIFT)
+                                : shifted_t'(sum_s3 >>> ERROR_SHIFT);
+  assign shifted_e3_s3 = shifted_t'(sum_e3_s3 >>> ERROR_SHIFT);
 
-  always_comb begin
-    error_s3 = phase_error_t'(shifted_s3);
-    if (shifted_s3 > ERROR_MAX) begin
-      error_s3 = phase_error_t'(ERROR_MAX);
-    end else if (shifted_s3 < ERROR_MIN) begin
-      error_s3 = phase_error_t'(ERROR_MIN);
+  function automatic phase_error_t clamp_error(input shifted_t value);
+    if (value > ERROR_MAX) begin
+      return phase_error_t'(ERROR_MAX);
+    end else if (value < ERROR_MIN) begin
+      return phase_error_t'(ERROR_MIN);
     end
-  end
+    return phase_error_t'(value);
+  endfunction
+
+  assign error_s3 = clamp_error(shifted_s3);
+  assign error_e3_s3 = clamp_error(shifted_e3_s3);
 
   // Write a zero error while the loop coasts. Frame sync resolves the rotation
   // and the frequency from the pilots on the assumption that the loop does not

@@ -10,22 +10,34 @@ module jd_phase_detector_checker
     input frame_flags_t       frame_detector_flags_s0,
     input phase_error_write_t detector_derotator_error_s4,
     input phase_status_t      detector_registers_status_s4,
-    input logic               detector_output_phase_lock_s4
+    input logic               detector_output_phase_lock_s4,
+    input phase_error_t       detector_error_s3,
+    input phase_error_t       detector_lock_error_s3
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned REPORT_DELAY = 4;
+  localparam int unsigned LOCK_ERROR_DELAY = 3;
+  localparam phase_error_t SCALED_LIMIT = 10'sd256;
   localparam int unsigned WARM_CYCLES = REPORT_DELAY + 1;
 
   logic symbol_s0;
   logic e5_s0;
+  logic scaled_s0;
+  logic e3_in_use_s0;
+  logic blind_s0;
   logic coast_s0;
   logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
   logic warm;
 
   assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
-  assign e5_s0 = derotator_detector_pass_s0.configuration.detector == DETECTOR_E5;
+  assign blind_s0 = derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND;
+  assign e5_s0 = derotator_detector_pass_s0.configuration.detector == DETECTOR_E5 && !blind_s0;
+  assign scaled_s0 = (derotator_detector_pass_s0.configuration.detector == DETECTOR_E2
+      || derotator_detector_pass_s0.configuration.detector == DETECTOR_E4) && !blind_s0;
+  assign e3_in_use_s0 = derotator_detector_pass_s0.configuration.detector != DETECTOR_E1
+      && (blind_s0 || !(e5_s0 || scaled_s0));
   assign coast_s0 = frame_detector_flags_s0.frame_lock && (frame_detector_flags_s0.pilot
       || (derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND
       && frame_detector_flags_s0.class_window));
@@ -62,15 +74,34 @@ module jd_phase_detector_checker
       && detector_registers_status_s4.error == detector_derotator_error_s4.error)))
   else $error("phase detector status differs from its error write");
 
-  // Keep e5 to five values
+  // Keep the scaled e5 to five values
   e5_values :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
       detector_derotator_error_s4.valid && $past(
       e5_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error inside {-10'sd256, -10'sd128, 10'sd0, 10'sd128, 10'sd256})
+  ) |-> detector_derotator_error_s4.error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
   else
     $error(
-        "e5 error word %0d is not a multiple of 128 within 256", detector_derotator_error_s4.error
+        "e5 error word %0d is not a multiple of 16 within 32", detector_derotator_error_s4.error
+    );
+
+  // Keep the scaled e2 and e4 within their range
+  scaled_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      detector_derotator_error_s4.valid && $past(
+      scaled_s0, REPORT_DELAY
+  ) |-> detector_derotator_error_s4.error <= SCALED_LIMIT &&
+      detector_derotator_error_s4.error >= -SCALED_LIMIT)
+  else $error("scaled error word %0d beyond %0d", detector_derotator_error_s4.error, SCALED_LIMIT);
+
+  // Feed the lock detector the word that e3 gives
+  lock_takes_e3 :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm) $past(
+      symbol_s0 && e3_in_use_s0, LOCK_ERROR_DELAY
+  ) |-> detector_lock_error_s3 == detector_error_s3)
+  else
+    $error(
+        "lock error %0d differs from the e3 error %0d", detector_lock_error_s3, detector_error_s3
     );
 
   // Coast on pilots and on the blind classification window
@@ -96,5 +127,7 @@ bind jd_phase_detector jd_phase_detector_checker u_checker (
     .frame_detector_flags_s0      (frame_detector_flags_s0),
     .detector_derotator_error_s4  (detector_derotator_error_s4),
     .detector_registers_status_s4 (detector_registers_status_s4),
-    .detector_output_phase_lock_s4(detector_output_phase_lock_s4)
+    .detector_output_phase_lock_s4(detector_output_phase_lock_s4),
+    .detector_error_s3            (error_s3),
+    .detector_lock_error_s3       (error_e3_s3)
 );
