@@ -411,13 +411,16 @@ module jd_phase_detector
                                 : shifted_t'(sum_s3 >>> ERROR_SHIFT);
   assign shifted_e3_s3 = shifted_t'(sum_e3_s3 >>> ERROR_SHIFT);
 
+  // Assign a result rather than return from each branch, so that coverage counts every branch
   function automatic phase_error_t clamp_error(input shifted_t value);
+    phase_error_t clamped;
+    clamped = phase_error_t'(value);
     if (value > ERROR_MAX) begin
-      return phase_error_t'(ERROR_MAX);
+      clamped = phase_error_t'(ERROR_MAX);
     end else if (value < ERROR_MIN) begin
-      return phase_error_t'(ERROR_MIN);
+      clamped = phase_error_t'(ERROR_MIN);
     end
-    return phase_error_t'(value);
+    return clamped;
   endfunction
 
   assign error_s3 = clamp_error(shifted_s3);
