@@ -44,7 +44,7 @@ over AXI4-Lite and raises one interrupt.
 | Gain control with a log-domain gain through a pending slot, and a one-shot correction from 16 pilots when the first pilots of a frame show a level error of about 4 dB or more | built, tested |
 | Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
-| Phase detectors e1 to e5, full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the error's variance and mean, with loss at the third loud tick | built, tested |
+| Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean, with loss at the third loud tick | built, tested |
 | Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction | built, tested |
 | Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop | built, tested |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events | built, tested |
@@ -186,6 +186,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the parameter chapter), report slips on the e2 and e5 channels, and end
   without phase lock on the e2, e4 and e5 channels. The cause has not been
   analysed.
+- A blind frame whose verdict is ambiguous or wrong is decided, from position
+  166 to its end, with a constellation that is not its payload's. A 16-QAM
+  payload at 17 dB decided as 64-QAM ends 10.7 to 16.4 degrees rms off for
+  every detector, and a QPSK payload at 10 dB decided as 64-QAM 5.6 to 9.4
+  degrees rms off (`python3 dv/model/detector_study.py stale`). The pilot
+  step of the next frame removes only multiples of 22.5 degrees.
+- `noise_bandwidth` of the floating-point model applies the error of symbol n
+  to symbol n+5, one symbol later than the derotator, so the BL·Ts figures of
+  the parameter chapter's loop gains table are about 1.6 % high at the
+  default gains. The detector study calls it with the derotator's delay.
 - `top_false_lock` places its 24-degree carrier step at payload position 1300
   with no frequency offset or phase noise, because the false lock point of
   16-QAM under the default detector holds the loop only over a basin about
