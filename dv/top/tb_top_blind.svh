@@ -613,3 +613,164 @@ task automatic scenario_blind_isolation();
   channels.push_back(channel);
   write_blind_registers(channels);
 endtask
+
+// Blind mode with the detector e(detector + 1)
+function automatic logic [31:0] blind_detector_word(input int detector);
+  return (blind_mode_word(0) & ~32'h70) | (32'(detector) << 4);
+endfunction
+
+// Matched frames of a channel that were sent and reported in one constellation
+function automatic int frames_called(input int channel, input int constellation_sent);
+  int count;
+  count = 0;
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    if (matched_constellations[channel][i] == constellation_sent &&
+        matched_reported[channel][i] == constellation_sent)
+      count++;
+  end
+  return count;
+endfunction
+
+// Phase lock on every beat of the matched frames after a channel's first checked one, except in
+// one frame, over the last matched frame and in STATUS at the end
+task automatic check_blind_phase_lock(input int channel, input longint except_frame);
+  logic [31:0] status;
+  int last;
+  last = matched_frames[channel].size() - 1;
+  for (int i = 1; i <= last; i++) begin
+    if (matched_frames[channel][i] == except_frame || matched_unlocked[channel][i] == 0) continue;
+    fail($sformatf(
+         "channel %0d transmitted frame %0d: %0d beats without phase lock",
+         channel,
+         matched_frames[channel][i],
+         matched_unlocked[channel][i]
+         ));
+  end
+  if (last < 0) fail($sformatf("channel %0d: no matched frame to judge the phase lock", channel));
+  else if (matched_unlocked[channel][last] != 0)
+    fail($sformatf(
+         "channel %0d: %0d beats without phase lock in its last matched frame %0d",
+         channel,
+         matched_unlocked[channel][last],
+         matched_frames[channel][last]
+         ));
+  read_register(channel_address(channel, STATUS_OFFSET), status);
+  $display("blind phase lock: channel %0d STATUS %08x at the end", channel, status);
+  if (status[2] !== 1'b1)
+    fail($sformatf("channel %0d: STATUS %08x shows no phase lock at the end", channel, status));
+endtask
+
+// Number of detectors, e1 to e5, one blind channel each
+localparam int BLIND_DETECTORS = 5;
+
+// Blind channels with the detectors e1 to e5, tracking QPSK and switched to 64-QAM at a frame
+// boundary without notice
+task automatic scenario_blind_detector_switch();
+  tb_carrier carrier;
+  int switch_frame;
+  int last_frame;
+  int channels[$];
+  int best;
+  bit events_taken[BLIND_DETECTORS];
+  longint target;
+  longint best_target;
+  logic [31:0] events;
+  switch_frame = plusarg_int("switch_frame", 5);
+  last_frame   = plusarg_int("last_frame", 8);
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    carrier = make_carrier(c, 400.0 / real'(BLIND_DETECTORS), CONST_QPSK);
+    queue_frames(carrier, CONST_QPSK, switch_frame - 1);
+    queue_frames(carrier, CONST_64QAM, last_frame + 20 - switch_frame);
+    carrier.freq_offset  = (c % 2 == 0 ? 1.0 : -1.0) * plusarg_real("freq", 0.005);
+    carrier.frame_offset = 1300 - 150 * c;
+    start_channel_word(c, blind_detector_word(c));
+    skip_frames[c]  = plusarg_int("skip", 1);
+    frame_report[c] = 1;
+    events_taken[c] = 0;
+    channels.push_back(c);
+    $display(
+        "blind detector switch: channel %0d with e%0d sends QPSK, 64-QAM from frame %0d, at %0.1f dB, frequency offset %0.4f",
+        c, c + 1, switch_frame, carrier.esn0_db, carrier.freq_offset);
+  end
+  run_source(0);
+
+  // Clear the events of acquisition in the frame before the switch, earliest channel first
+  for (int k = 0; k < BLIND_DETECTORS; k++) begin
+    best = -1;
+    best_target = 0;
+    for (int c = 0; c < BLIND_DETECTORS; c++) begin
+      if (events_taken[c]) continue;
+      target = sample_at(u_channelizer.carriers[c], switch_frame - 1, 700);
+      if (best < 0 || target < best_target) begin
+        best = c;
+        best_target = target;
+      end
+    end
+    wait_samples(best, best_target);
+    take_events(best, events);
+    events_taken[best] = 1;
+    $display("blind detector switch: channel %0d EVENT %08x before the switch", best, events);
+  end
+
+  // Run every channel to the last frame
+  for (int c = 0; c < BLIND_DETECTORS; c++)
+    wait_samples(c, sample_at(u_channelizer.carriers[c], last_frame, 700));
+  check_counts();
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    read_register(channel_address(c, EVENT_OFFSET), events);
+    $display("blind detector switch: channel %0d EVENT %08x after the switch", c, events);
+    if ((events & EVENT_CHANGE) == 0)
+      fail($sformatf("channel %0d: no constellation change event for the switch to 64-QAM", c));
+    if ((events & EVENT_AMBIGUITY) != 0)
+      fail($sformatf("channel %0d: ambiguity event at %0.1f dB", c, esn0_db));
+    check_channel_status(c, CONST_64QAM);
+    check_blind_frames(c, 0, plusarg_int("frames", 5), 0, ser_limit);
+    check_blind_lock(c);
+    check_blind_phase_lock(c, longint'(switch_frame));
+    if (frames_called(c, CONST_QPSK) < 2)
+      fail($sformatf(
+           "channel %0d: %0d QPSK frames identified, two needed", c, frames_called(c, CONST_QPSK)));
+    if (frames_called(c, CONST_64QAM) < 2)
+      fail($sformatf(
+           "channel %0d: %0d 64-QAM frames identified, two needed", c, frames_called(c, CONST_64QAM)
+           ));
+  end
+  void'(report_confusion());
+  write_blind_registers(channels);
+endtask
+
+// Blind channels with the detectors e1 to e5, each carrier starting at the hang-up point of the
+// QPSK decision that a blind channel tracks with until its first winner
+task automatic scenario_blind_hangup();
+  tb_carrier carrier;
+  int channels[$];
+  logic [31:0] events;
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    carrier = make_carrier(c, 400.0 / real'(BLIND_DETECTORS), constellation);
+    carrier.freq_offset = 0.0;
+    carrier.phase_noise_variance = plusarg_real("phase_noise", 0.0);
+    carrier.initial_phase = plusarg_real("phase", 45.0) * PI / 180.0;
+    start_channel_word(c, blind_detector_word(c));
+    skip_frames[c]  = plusarg_int("skip", 1);
+    frame_report[c] = 1;
+    channels.push_back(c);
+    $display("blind hang-up: channel %0d with e%0d sends %s at %0.1f dB from %0.2f degrees", c,
+             c + 1, constellation_name(constellation), carrier.esn0_db,
+             carrier.initial_phase * 180.0 / PI);
+  end
+  run_source(run_cycles);
+  check_counts();
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    read_register(channel_address(c, EVENT_OFFSET), events);
+    $display("blind hang-up: channel %0d EVENT %08x at the end", c, events);
+    if ((events & (EVENT_CHANGE | EVENT_AMBIGUITY)) != 0)
+      fail($sformatf(
+           "channel %0d: EVENT %08x, no constellation change or ambiguity expected", c, events));
+    check_channel_status(c, constellation);
+    check_blind_frames(c, 0, plusarg_int("frames", 3), 0, ser_limit);
+    check_blind_lock(c);
+    check_blind_phase_lock(c, -1);
+  end
+  void'(report_confusion());
+  write_blind_registers(channels);
+endtask

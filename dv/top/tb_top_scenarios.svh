@@ -1017,6 +1017,8 @@ task automatic run_scenario();
     "blind_8psk": scenario_blind_8psk();
     "blind_freq_blocks": scenario_blind_freq_blocks();
     "blind_cycle": scenario_blind_cycle();
+    "blind_detector_switch": scenario_blind_detector_switch();
+    "blind_hangup": scenario_blind_hangup();
     "blind_ambiguous": scenario_blind_ambiguous();
     "blind_isolation": scenario_blind_isolation();
     "together": scenario_together();
