@@ -305,6 +305,21 @@ def false_lock_table(count, bitexact_count):
         + ", ".join(f"{kind} at {angle:.2f}" for kind, angle in crossings(angles, curve)))
 
 
+# Unstable zeros of the QPSK decision that a blind channel tracks with before its first winner
+def hangup_table(count):
+    log("QPSK decision of a blind channel at 20 dB, sign changes of the S-curve from -4 to 49 degrees")
+    angles = np.arange(-4.25, 49.0, 0.5)
+    for name in ("QPSK", "8PSK", "16QAM", "64QAM"):
+        source = fm.NoiseSource(13)
+        _, symbols = fm.random_symbols(source, count, name)
+        noise = fm.awgn(source, count, 20.0)
+        received = [symbols * np.exp(1j * np.deg2rad(angle)) + noise for angle in angles]
+        for kind in ("e1", "e2", "e3", "e4", "e5"):
+            curve = np.array([fm.detector(w, fm.decide_blind(w), kind).mean() for w in received])
+            found = crossings(angles, curve)
+            log(f"  {name:6s} {kind}: " + ", ".join(f"{sense} at {angle:.2f}" for sense, angle in found))
+
+
 # Register gains for BL*Ts = 1e-3
 def gains_table():
     log("Loop gain bytes for BL*Ts 1e-3, damping 0.707")
@@ -324,7 +339,7 @@ def main():
     parser.add_argument("--curves", help="also write the noiseless S-curves to this CSV file")
     parser.add_argument("--section",
                         choices=("scurve", "hier16", "hier64", "acquisition64", "classifier", "gains",
-                                 "falselock", "all"),
+                                 "falselock", "hangup", "all"),
                         default="all")
     args = parser.parse_args()
     count = 40000 if args.quick else 400000
@@ -351,6 +366,8 @@ def main():
         gains_table()
     if args.section in ("falselock", "all"):
         false_lock_table(count // 4, 4000)
+    if args.section in ("hangup", "all"):
+        hangup_table(count // 4)
     if args.section in ("classifier", "all"):
         choice, table = classifier_study(frames, args.quick)
         worst, rates = table[choice]
