@@ -583,6 +583,25 @@ or three cycles before the write cycle, and the bit is then left out.
    * - ``top_blind_detectors_high``
      - the same with every Es/N0 6 dB higher (``+esn0_offset``)
      - as in ``top_blind_cycle``
+   * - ``top_blind_detector_switch``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5, QPSK
+       carriers at 26 dB tracking frequency offsets of ±0.005, which turn to
+       64-QAM at frame 5 without any register write
+     - every checked frame called right, two frames or more of each
+       constellation, EVENT bit 4 set by the switch and bit 5 never, no slip,
+       no frame lock loss, LOCK_COUNT zero, phase lock on every beat of every
+       matched frame after the first but the frame of the switch, and in
+       STATUS at the end
+   * - ``top_blind_hangup``, ``top_blind_hangup_qpsk``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5,
+       16-QAM at 20 dB or QPSK at 14 dB, every carrier starting at 45 degrees
+       without frequency offset or phase noise
+     - every checked frame called right, EVENT bits 4 and 5 clear, no slip,
+       no frame lock loss, LOCK_COUNT zero, phase lock on every beat of every
+       matched frame after the first, and in STATUS at the end
+   * - ``top_blind_hangup_8psk``
+     - the same with 8PSK at 20 dB, every carrier starting at 0 degrees
+     - as above
    * - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``,
        ``top_blind_ambiguous_s3``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
@@ -602,6 +621,17 @@ or three cycles before the write cycle, and the bit is then left out.
        are reconfigured, restarted, drained and disabled at random
      - channel 9's beats identical in both runs (``blind_isolation``), every
        checked frame called right
+
+A blind channel decides with QPSK until its first winner, so the hang-up
+cases start every carrier at an unstable zero of the QPSK decision's S-curve
+on its payload, the same angle for all five detectors. For QPSK, 16-QAM and
+64-QAM payloads that is 45 degrees. On an 8PSK payload the QPSK decision
+falls through zero at 0 and 45 degrees for every detector, and e1 and e3
+have their stable point at 22.5 degrees. ``python3 analysis.py --section hangup`` prints these
+points from the floating-point model at 20 dB (``dv/model``, about 20
+seconds). The QPSK decision also falls through zero at 0 degrees for e2 on
+16-QAM, and at 19.5 degrees for e4 and e5 on 16-QAM, which hold a stable
+point at 26 degrees.
 
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
@@ -1106,8 +1136,9 @@ before the frame start and on the frame start itself.
        channel with the bit set takes the full decision for QPSK and 8PSK.
      - full, hierarchical and nested: the ``top_scurve_*`` cases, one
        detector a channel. Blind with e3: the blind scenarios and
-       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``
-       and ``top_blind_detectors_high`` only, which fail their own checks
+       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``,
+       ``top_blind_detectors_high``, ``top_blind_detector_switch`` and the
+       three ``top_blind_hangup`` cases only, which fail their own checks
    * - ``cg_transition``
      - from (4) × to (4) × announced or blind, each while tracking, 32 bins
      - announced: ``top_switch_qam``, ``top_switch_64qam`` and the three
