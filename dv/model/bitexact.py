@@ -405,29 +405,54 @@ def decide(w_i, w_q, mode, flags, acquisition=False):
     return _qam_component(w_i, mode), _qam_component(w_q, mode)
 
 
-def phase_error(w_i, w_q, config, flags, locked=0):
-    """Error word E of the selected detector, with the decision that the
-    lock state chooses."""
-    if flags.get("frame_lock") and flags.get("pilot"):
-        return 0
-    mode = config.mode if config.mode <= MODE_64QAM else MODE_QPSK
-    acquisition = uses_acquisition_set(config) and not locked
-    a_i, a_q = decide(w_i, w_q, mode, flags, acquisition)
+# Detector codes: e1 to e5 are 0 to 4, and codes 5 to 7 select e3
+DETECTOR_E3 = 2
+SCALED_DETECTORS = (1, 3, 4)
+
+
+def detector_row(detector, w_i, w_q, a_i, a_q):
+    """Error word E of one detector row for a symbol and its decision. The
+    rows of e2, e4 and e5 are scaled by 1/8."""
     d_i = w_i - a_i
     d_q = w_q - a_q
-    detector = config.detector if config.detector <= 4 else 2
     if detector == 0:
         x = a_i * w_q - a_q * w_i
         return clamp((x + (1 << 16)) >> 17, -512, 511)
     if detector == 1:
         x = w_i * sgn(d_q) - w_q * sgn(d_i)
-    elif detector == 2:
-        x = sgn(w_i) * d_q - sgn(w_q) * d_i
-    elif detector == 3:
+        return clamp((x + (1 << 7)) >> 8, -512, 511)
+    if detector == 3:
         x = a_i * sgn(d_q) - a_q * sgn(d_i)
-    else:
-        return (sgn(w_i) * sgn(d_q) - sgn(w_q) * sgn(d_i)) * 128
-    return clamp((x + 16) >> 5, -512, 511)
+        return clamp((x + (1 << 7)) >> 8, -512, 511)
+    if detector == 4:
+        return (sgn(w_i) * sgn(d_q) - sgn(w_q) * sgn(d_i)) * 16
+    x = sgn(w_i) * d_q - sgn(w_q) * d_i
+    return clamp((x + (1 << 4)) >> 5, -512, 511)
+
+
+def detector_words(w_i, w_q, config, flags, locked=0, blind=None):
+    """Error word E of the detector in use and the e3 word E3 of the same
+    symbol and decision, which the lock detector takes. A pass in
+    DECISION_BLIND (blind is None: the configured mode is blind) forms e3 in
+    place of e2, e4 and e5."""
+    if flags.get("frame_lock") and flags.get("pilot"):
+        return 0, 0
+    if blind is None:
+        blind = config.mode == MODE_BLIND
+    mode = config.mode if config.mode <= MODE_64QAM else MODE_QPSK
+    acquisition = uses_acquisition_set(config) and not locked
+    a_i, a_q = decide(w_i, w_q, mode, flags, acquisition)
+    detector = config.detector if config.detector <= 4 else DETECTOR_E3
+    if blind and detector in SCALED_DETECTORS:
+        detector = DETECTOR_E3
+    return (detector_row(detector, w_i, w_q, a_i, a_q),
+            detector_row(DETECTOR_E3, w_i, w_q, a_i, a_q))
+
+
+def phase_error(w_i, w_q, config, flags, locked=0, blind=None):
+    """Error word E of the selected detector, with the decision that the
+    lock state chooses."""
+    return detector_words(w_i, w_q, config, flags, locked, blind)[0]
 
 
 def winner_config(config, flags):
@@ -447,20 +472,26 @@ def blind_coasts(config, flags):
             and bool(flags.get("class_window")))
 
 
-def blind_error(w_i, w_q, config, flags, locked=0):
-    """Error word of a blind channel: coasting over the classification window,
-    the known constellation's decisions elsewhere and QPSK while none is known."""
+def blind_words(w_i, w_q, config, flags, locked=0):
+    """E and E3 of any pass: a blind channel coasts over the classification
+    window, decides with its known constellation elsewhere, and with QPSK in
+    DECISION_BLIND while none is known."""
     if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
-        return phase_error(w_i, w_q, config, flags, locked)
+        return detector_words(w_i, w_q, config, flags, locked)
     if blind_coasts(config, flags):
-        return 0
-    return phase_error(w_i, w_q, winner_config(config, flags), flags, locked)
+        return 0, 0
+    return detector_words(w_i, w_q, winner_config(config, flags), flags, locked,
+                          not flags.get("class_applied"))
+
+
+def blind_error(w_i, w_q, config, flags, locked=0):
+    return blind_words(w_i, w_q, config, flags, locked)[0]
 
 
 def blind_lock_update(state, error, count, config, flags, loop_hold=0):
-    """Lock detector of a blind channel: the default context without frame
-    lock, nothing over the window, and otherwise the thresholds of the known
-    constellation or of QPSK."""
+    """Lock detector of a blind channel on the e3 word: the default context
+    without frame lock, nothing over the window, and otherwise the thresholds
+    of the known constellation or of QPSK."""
     if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
         return lock_update(state, error, count, config, flags, loop_hold)
     if blind_coasts(config, flags):
@@ -485,8 +516,8 @@ class LockState:
 
 
 def lock_update(state, error, count, config, flags, loop_hold=0):
-    """Update of one symbol pass after its error word. Returns 'acquired',
-    'lost' or None."""
+    """Update of one symbol pass after its e3 word E3, whatever detector is
+    selected. Returns 'acquired', 'lost' or None."""
     if (flags["frame_lock"] and flags["pilot"]) or loop_hold:
         return None
     if config.mode == MODE_BLIND:
@@ -865,9 +896,9 @@ class ChannelModel:
         if class_event is not None:
             self.note_verdict(class_event)
         phase_lock = self.lock.locked
-        error = blind_error(rotated_i, rotated_q, config, flags, phase_lock)
+        error, error_e3 = blind_words(rotated_i, rotated_q, config, flags, phase_lock)
         derotator_write_error(self.derotator, count, error)
-        lock_event = blind_lock_update(self.lock, error, count, config, flags, loop_hold)
+        lock_event = blind_lock_update(self.lock, error_e3, count, config, flags, loop_hold)
 
         # Power for gain control and the output section
         power = min((rotated_i * rotated_i + rotated_q * rotated_q) >> 14, (1 << 18) - 1)

@@ -273,6 +273,19 @@ def detector(w, d, kind):
     raise ValueError(kind)
 
 
+# Scale of each detector in the error word. The rows built on sgn of the decision difference
+# are scaled by 1/8, so that the register gains suit every detector.
+DETECTOR_SCALE = {"e1": 1.0, "e2": 0.125, "e3": 1.0, "e4": 0.125, "e5": 0.125}
+
+
+def loop_detector(kind, name):
+    """Detector in use and its scale in the error word. A blind channel
+    without a known constellation forms e3 in place of e2, e4 and e5."""
+    if name == "BLIND" and DETECTOR_SCALE[kind] != 1.0:
+        return "e3", 1.0
+    return kind, DETECTOR_SCALE[kind]
+
+
 # Loop gains from the thesis, equation (2.58)
 def loop_gains(bl_ts, damping, ke):
     k = damping + 1 / (4 * damping)
@@ -403,7 +416,8 @@ class FloatReceiver:
     with the structure and the register gains of the bit-accurate model.
     Frame sync, the frequency estimator and the phase steps are left out, so
     give it carriers with a small frequency offset. Pilot decisions are used
-    where pilot labels are passed in per symbol."""
+    where pilot labels are passed in per symbol. The detector outputs are in
+    the units of the error word, so e2, e4 and e5 give 1/8 of their value."""
 
     def __init__(self, name, kind="e3", phase_gains=(0x26, 0x2E), timing_gains=(0x27, 0x30),
                  hierarchical=False, gain_block=64, log_gain=0.0):
@@ -421,6 +435,7 @@ class FloatReceiver:
         """Samples as Q1.15 values divided by 32768. Returns the derotated
         symbols, the phase estimate in radians and the detector outputs."""
         qpsk = points("QPSK")
+        kind, scale = loop_detector(self.kind, self.name)
         nco = 0.0
         integrator = 0.0
         history = [0j, 0j, 0j]
@@ -486,7 +501,7 @@ class FloatReceiver:
                 d = qpsk[pilot_labels[n]]
             else:
                 d = decide(np.array(w), self.name, self.hierarchical)
-            e = float(detector(np.array(w), np.array(d), self.kind))
+            e = scale * float(detector(np.array(w), np.array(d), kind))
             phase_queue[slot] = e
             symbols.append(w)
             estimates.append(2 * np.pi * phase)

@@ -49,7 +49,10 @@ def float_curve(mode, detector, hierarchical, esn0, offsets):
     use_hierarchical = bool(hierarchical) and name in ("16QAM", "64QAM")
     mean, variance = fm.s_curve(name, kind, np.deg2rad(offsets), esn0, MONTE_CARLO_SYMBOLS,
                                 MONTE_CARLO_SEED, use_hierarchical)
-    return mean, variance
+
+    # Take the error word's scale of e2, e4 and e5
+    scale = fm.DETECTOR_SCALE[kind]
+    return scale * mean, scale * scale * variance
 
 
 def check_windows(run_dir, reads, seed, log):
