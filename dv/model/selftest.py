@@ -741,7 +741,9 @@ def test_classifier_agreement():
 
 
 # Blind channel through the whole channel model
-def test_blind_channel():
+def blind_carrier(mode_word):
+    """A blind carrier through the whole channel model, checked as in
+    test_blind_channel. Returns the verdicts, the beats and a summary."""
     source = fm.NoiseSource(34)
     sent = ["QPSK", "QPSK", "QPSK", "16QAM", "8PSK", "64QAM", "QPSK", "16QAM"]
     pilots = fm.points("QPSK")[list(fm.PILOT_LABELS)]
@@ -756,7 +758,7 @@ def test_blind_channel():
     samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
     words = fm.sample_words(samples, 0.25)
     channel = bx.ChannelModel(0)
-    config = bx.Config(mode_word=0x00000620)
+    config = bx.Config(mode_word=mode_word)
     beats = []
     verdicts = []
     starts = 0
@@ -810,9 +812,145 @@ def test_blind_channel():
             check((tuser >> 2) & 3 == called[frame], f"beat of frame {frame} in {(tuser >> 2) & 3}")
             checked += 1
     check(checked > 3 * fm.PAYLOAD_LENGTH, f"{checked} payload beats checked")
-    return (f"{len(verdicts)} frames called as sent from the frame after the handoff, {window} "
-            f"window symbols at error 0, {tracked} tracked payload symbols, {checked} payload "
-            f"beats in their frame's winner")
+    summary = (f"{len(verdicts)} frames called as sent from the frame after the handoff, {window} "
+               f"window symbols at error 0, {tracked} tracked payload symbols, {checked} payload "
+               f"beats in their frame's winner")
+    return verdicts, beats, summary
+
+
+def test_blind_channel():
+    return blind_carrier(0x00000620)[2]
+
+
+# Blind carriers with the other detectors, tracked with e3 until the first winner
+def test_blind_detectors():
+    results = []
+    for code in (0, 1, 3, 4):
+        verdicts, beats, _ = blind_carrier(0x00000600 | (code << 4))
+
+        # Every payload beat from the second classified frame on carries phase lock
+        frame = 0
+        unlocked = 0
+        checked = 0
+        for _, tuser in beats:
+            frame += tuser & 1
+            if frame >= verdicts[1][0] and (tuser >> 5) & 1 and not (tuser >> 1) & 1:
+                unlocked += int(not (tuser >> 4) & 1)
+                checked += 1
+        check(checked > 2 * fm.PAYLOAD_LENGTH, f"e{code + 1}: {checked} payload beats checked")
+        check(unlocked == 0, f"e{code + 1}: {unlocked} of {checked} payload beats without phase lock")
+        results.append(f"e{code + 1} {len(verdicts)} frames")
+    return (f"every frame called as sent and phase lock on every payload beat from the second "
+            f"classified frame on: {', '.join(results)}")
+
+
+# Error words of every detector against real arithmetic, with the 1/8 scale of e2, e4 and e5
+def test_detector_scale():
+    source = fm.NoiseSource(52)
+    flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    compared = 0
+    worst = 0.0
+    for mode, name in enumerate(fm.CONSTELLATIONS, 1):
+        _, symbols = fm.random_symbols(source, 2000, name)
+        turns = np.exp(2j * np.pi * source.uniform(2000))
+        received = symbols * turns * (0.8 + 0.4 * source.uniform(2000))
+        for code, kind in enumerate(fm.DETECTORS):
+            config = bx.Config(mode_word=0x00000600 | (code << 4) | mode)
+            for value in received:
+                wi = int(round(value.real * 4096))
+                wq = int(round(value.imag * 4096))
+                ai, aq = bx.decide(wi, wq, mode, flags)
+                word = bx.phase_error(wi, wq, config, flags)
+                if kind == "e5":
+                    check(word in (-32, -16, 0, 16, 32), f"e5 word {word}")
+                if min(abs(wi), abs(wq), abs(wi - ai), abs(wq - aq)) < 3:
+                    continue
+                real = fm.detector(np.array(complex(wi, wq) / 4096), np.array(complex(ai, aq) / 4096),
+                                   kind) * fm.DETECTOR_SCALE[kind] * 128
+                check(abs(word - real) <= 0.5 + 1e-9, f"{name} {kind} ({wi}, {wq}): word {word}, real {real:.3f}")
+                worst = max(worst, abs(word - real))
+                compared += 1
+
+    # The scaled rows stay within 256 at the corners of the signal range
+    corners = (-32768, -32767, -1, 0, 1, 32767)
+    for code in (1, 3):
+        for mode in range(1, 5):
+            config = bx.Config(mode_word=0x00000600 | (code << 4) | mode)
+            for wi in corners:
+                for wq in corners:
+                    word = bx.phase_error(wi, wq, config, flags)
+                    check(abs(word) <= 256, f"e{code + 1} mode {mode} ({wi}, {wq}) gives {word}")
+    return (f"{compared} words within {worst:.3f} LSB of real arithmetic with e2, e4 and e5 at 1/8, "
+            f"e5 on its five values, e2 and e4 within 256 at the corners")
+
+
+# A blind pass without a known constellation forms e3 for e2, e4 and e5, and every pass gives
+# the lock detector its e3 word
+def test_blind_substitution():
+    source = fm.NoiseSource(53)
+    words = [(int(v.real), int(v.imag)) for v in
+             (source.gaussian(600) + 1j * source.gaussian(600)) * 3000]
+    unlocked = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    unknown = {"frame_lock": 1, "pilot": 0, "pilot_label": 0, "class_window": 0,
+               "class_applied": 0, "class_constellation": 3}
+    known = dict(unknown, class_applied=1)
+    window = dict(unknown, class_window=1)
+    qpsk_e3 = bx.Config(mode_word=0x00000621)
+    for code in range(8):
+        config = bx.Config(mode_word=0x00000600 | (code << 4))
+        qpsk = bx.Config(mode_word=0x00000601 | (code << 4))
+        for hierarchical in (0, 1):
+            announced = bx.Config(mode_word=0x00000604 | (code << 4) | (hierarchical << 8))
+            announced_e3 = bx.Config(mode_word=0x00000624 | (hierarchical << 8))
+            blind = bx.Config(mode_word=0x00000600 | (code << 4) | (hierarchical << 8))
+            for wi, wq in words:
+                reference = bx.phase_error(wi, wq, qpsk_e3, unlocked)
+                for flags in (unlocked, unknown):
+                    error, error_e3 = bx.blind_words(wi, wq, blind, flags)
+                    expected = (reference if code in bx.SCALED_DETECTORS
+                                else bx.phase_error(wi, wq, qpsk, unlocked))
+                    check(error == expected and error_e3 == reference,
+                          f"code {code} ({wi}, {wq}) without a known constellation: "
+                          f"{error}, {error_e3} against {expected}, {reference}")
+                for locked in (0, 1):
+                    error, error_e3 = bx.blind_words(wi, wq, blind, known, locked)
+                    check(error == bx.phase_error(wi, wq, announced, unlocked, locked)
+                          and error_e3 == bx.phase_error(wi, wq, announced_e3, unlocked, locked),
+                          f"code {code} ({wi}, {wq}) known 64-QAM, hierarchical {hierarchical}, "
+                          f"L {locked}: {error}, {error_e3}")
+                check(bx.blind_words(wi, wq, blind, window) == (0, 0), "nonzero word in the window")
+    return ("e2, e4 and e5 form e3 with the QPSK decision without a known constellation, e1 keeps "
+            "its row, a known constellation takes the selected scaled row, and the lock word is "
+            "e3 of the same decision")
+
+
+# Lock judged on the e3 word, whatever detector is selected
+def test_detector_lock():
+    results = []
+    for name, mode, es_n0 in (("QPSK", 1, 20.0), ("16QAM", 3, 20.0)):
+        source = fm.NoiseSource(54)
+        _, symbols = fm.random_symbols(source, 3000, name)
+        flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+        for degrees, expect_lock in ((0.0, True), (2.0, True), (20.0, False)):
+            received = symbols * np.exp(1j * np.deg2rad(degrees)) + fm.awgn(source, 3000, es_n0)
+            firsts = []
+            for code in range(5):
+                config = bx.Config(mode_word=0x00000600 | (code << 4) | mode)
+                lock = bx.LockState()
+                first = None
+                for n, value in enumerate(received):
+                    wi = int(round(value.real * 4096))
+                    wq = int(round(value.imag * 4096))
+                    _, error_e3 = bx.detector_words(wi, wq, config, flags, lock.locked)
+                    if bx.lock_update(lock, error_e3, n % 256, config, flags) == "acquired":
+                        first = n if first is None else first
+                firsts.append(first)
+            check(len(set(firsts)) == 1, f"{name} at {degrees} deg: lock at {firsts} by detector")
+            check((firsts[0] is not None) == expect_lock,
+                  f"{name} at {degrees} deg: lock at symbol {firsts[0]}")
+        results.append(name)
+    return (f"every detector locks at the same symbol as e3 at 0 and 2 degrees and none at 20 "
+            f"degrees: {', '.join(results)} at 20 dB")
 
 
 class FakeFrame:
@@ -1341,7 +1479,8 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
-         test_commit_copies, test_classifier_ceiling, test_slip_correction]
+         test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
+         test_blind_substitution, test_detector_lock, test_blind_detectors]
 
 
 def main():
