@@ -836,15 +836,16 @@ Phase detector unit test
 The unit testbench ``dv/unit/phase`` drives ``jd_phase_detector`` open loop
 and, through the real derotator, closed loop. Every error word is compared
 with the integer rules of the lock model package and, away from decision
-boundaries, with real arithmetic. Beside these checks the testbench keeps
+boundaries, with real arithmetic, and every phase lock flag and lock event
+with the package's lock detector fed the e3 word of the same decision. Beside these checks the testbench keeps
 cover bins that it fills from the model, not from the design, and the run
 fails if one stays empty:
 
 * a positive and a negative error of every detector e1 to e5 under every
   decision set (full QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM,
   nested 64-QAM and blind),
-* the clamp at 511 and at -512 for e1, e2 and e3 (e4 stays within 340 and e5
-  within 256, so they never reach it),
+* the clamp at 511 and at -512 for e1 and e3 (with their scale of 1/8, e2 and
+  e4 stay within 256 and e5 within 32, so they never reach it),
 * every decision magnitude that the model's decision sets give, each
   multiplied by e1 at least once.
 

@@ -66,7 +66,7 @@ package tb_lock_model_pkg;
     return int'(quotient);
   endfunction
 
-  // Advance one channel by one symbol with error word E, unless the symbol holds the state
+  // Advance one channel by one symbol with the e3 error word E3, unless the symbol holds the state
   function automatic void lock_update(
       inout lock_state_t state, input int error_word, input int symbol_count, input int mode,
       input bit hierarchical, input bit hold, output bit acquired, output bit lost);
@@ -251,23 +251,38 @@ package tb_lock_model_pkg;
     return value > 511 ? 511 : (value < -512 ? -512 : int'(value));
   endfunction
 
-  // Error word E of detector e1 to e5 (codes 0 to 4, others e3)
+  // Error word E of detector e1 to e5 (codes 0 to 4, others e3), with e2, e4 and e5 scaled by 1/8
   function automatic int error_word(input int detector, input int w_i, input int w_q, input int a_i,
                                     input int a_q);
     longint d_i;
     longint d_q;
     longint sum;
-    d_i = w_i - a_i;
-    d_q = w_q - a_q;
+    int shift;
+    d_i   = w_i - a_i;
+    d_q   = w_q - a_q;
+    shift = 5;
     unique case (detector)
       0: return clamp_word((longint'(a_i) * w_q - longint'(a_q) * w_i + 65536) >>> 17);
-      1: sum = w_i * integer_sign(d_q) - w_q * integer_sign(d_i);
-      3: sum = a_i * integer_sign(d_q) - a_q * integer_sign(d_i);
+      1: begin
+        sum   = w_i * integer_sign(d_q) - w_q * integer_sign(d_i);
+        shift = 8;
+      end
+      3: begin
+        sum   = a_i * integer_sign(d_q) - a_q * integer_sign(d_i);
+        shift = 8;
+      end
       4:
-      return 128 * (integer_sign(w_i) * integer_sign(d_q) - integer_sign(w_q) * integer_sign(d_i));
+      return 16 * (integer_sign(w_i) * integer_sign(d_q) - integer_sign(w_q) * integer_sign(d_i));
       default: sum = integer_sign(w_i) * d_q - integer_sign(w_q) * d_i;
     endcase
-    return clamp_word((sum + 16) >>> 5);
+    return clamp_word((sum + (longint'(1) << (shift - 1))) >>> shift);
+  endfunction
+
+  // Detector row of a pass, e3 in place of e2, e4 and e5 on a pass in DECISION_BLIND
+  function automatic int detector_in_use(input int detector, input bit blind_decision);
+    if (detector > 4) return 2;
+    if (blind_decision && (detector == 1 || detector == 3 || detector == 4)) return 2;
+    return detector;
   endfunction
 
 endpackage

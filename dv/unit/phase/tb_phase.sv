@@ -373,6 +373,11 @@ module tb_phase;
     endcase
   endfunction
 
+  // Scale of a detector row in the error word, 1/8 for e2, e4 and e5
+  function automatic real detector_scale(input int detector);
+    return detector == 1 || detector == 3 || detector == 4 ? 0.125 : 1.0;
+  endfunction
+
   function automatic int error_word(input real value);
     int word;
     word = int'($floor(value * ERROR_SCALE + 0.5));
@@ -437,20 +442,25 @@ module tb_phase;
         || (pass.configuration.constellation_mode == MODE_BLIND && flags.class_window));
   endfunction
 
-  // Error word from the integer rules, with the lock state of the channel
+  // Error word from the integer rules, with the lock state of the channel, and the e3 word of the
+  // same decision that the lock detector takes
   function automatic int exact_error(input rotated_pass_t pass, input frame_flags_t flags,
-                                     input bit locked);
+                                     input bit locked, output int exact_e3);
     int mode;
     int a_i;
     int a_q;
+    int detector;
     bit pilot;
     mode  = decision_code(pass, flags);
     pilot = flags.frame_lock && flags.pilot;
     tb_lock_model_pkg::decide(mode, pass.configuration.hierarchical && !locked, pilot,
                               int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q),
                               a_i, a_q);
+    detector = tb_lock_model_pkg::detector_in_use(int'(pass.configuration.detector),
+                                                  mode == MODE_BLIND && !pilot);
+    exact_e3 = tb_lock_model_pkg::error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
     return tb_lock_model_pkg::error_word(
-        int'(pass.configuration.detector), int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q
+        detector, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q
     );
   endfunction
 
@@ -535,8 +545,8 @@ module tb_phase;
       end
     end
 
-    // Only e1, e2 and e3 can reach the clamp, e4 stays within 340 and e5 within 256
-    for (int detector = 0; detector < 3; detector++) begin
+    // Only e1 and e3 can reach the clamp, the scaled e2 and e4 stay within 256 and e5 within 32
+    for (int detector = 0; detector < 3; detector += 2) begin
       check(clamp_hits[detector][0] > 0 && clamp_hits[detector][1] > 0, $sformatf(
             "%s clamped %0d times at 511 and %0d times at -512",
             names[detector],
@@ -645,6 +655,8 @@ module tb_phase;
     bit acquired;
     bit lost;
     int exact;
+    int exact_e3;
+    int lock_mode;
     next_cycle();
     pass = '0;
     pass.valid = 1'b1;
@@ -672,9 +684,10 @@ module tb_phase;
     open_freq  = freq_integrator_t'($urandom);
     if (strobe && !drain) begin
       locked = open_model[pass.channel].locked;
-      exact  = exact_error(pass, flags, locked);
+      exact  = exact_error(pass, flags, locked, exact_e3);
       note_bins(pass, flags, locked, exact);
-      lock_update(open_model[pass.channel], exact, int'(pass.symbol_count), lock_code(pass, flags),
+      lock_mode = lock_code(pass, flags);
+      lock_update(open_model[pass.channel], exact_e3, int'(pass.symbol_count), lock_mode,
                   hierarchical, coasts(pass, flags) || pass.loop_hold, acquired, lost);
       cover_phase_pass(pass, flags, locked, acquired, lost);
 
@@ -740,7 +753,8 @@ module tb_phase;
           foreach (points[point]) begin
             rotate(points[point], angle, rotated_i, rotated_q);
             decide(mode, rotated_i, rotated_q, decision_i, decision_q, distance);
-            value = detect(detector, rotated_i, rotated_q, decision_i, decision_q, sign_margin);
+            value = detect(detector, rotated_i, rotated_q, decision_i, decision_q, sign_margin) *
+                detector_scale(detector);
             curve_real[index] += value;
             if (distance >= MARGIN && sign_margin >= MARGIN) begin
               compared++;
@@ -888,6 +902,7 @@ module tb_phase;
     real value;
     real angle;
     int label;
+    int used;
     $display("tb_phase: pilot decisions under frame lock");
     for (int count = 0; count < 4000; count++) begin
       label = int'($urandom_range(3));
@@ -907,13 +922,15 @@ module tb_phase;
                  sign_margin >= MARGIN, error_word(value), -1);
     end
 
-    $display("tb_phase: blind mode without frame lock takes the QPSK decision, e1 to e5");
+    $display(
+        "tb_phase: blind mode without frame lock takes the QPSK decision, e1 and e3, and e3 for e2, e4 and e5");
     constellation(2, points);
     for (int count = 0; count < 4000; count++) begin
       angle = real'($urandom_range(3599)) / 10.0 - 180.0;
       rotate(points[$urandom_range(15)], angle, rotated_i, rotated_q);
       decide(0, rotated_i, rotated_q, decision_i, decision_q, distance);
-      value = detect(count % 5, rotated_i, rotated_q, decision_i, decision_q, sign_margin);
+      used = tb_lock_model_pkg::detector_in_use(count % 5, 1'b1);
+      value = detect(used, rotated_i, rotated_q, decision_i, decision_q, sign_margin);
       flags = '0;
       flags.pilot = 1'($urandom);
       drive_open(0, count % 5, 1'b0, rotated_i, rotated_q, flags, 1'b1, 1'b0,
