@@ -837,7 +837,11 @@ The unit testbench ``dv/unit/phase`` drives ``jd_phase_detector`` open loop
 and, through the real derotator, closed loop. Every error word is compared
 with the integer rules of the lock model package and, away from decision
 boundaries, with real arithmetic, and every phase lock flag and lock event
-with the package's lock detector fed the e3 word of the same decision. Beside these checks the testbench keeps
+with the package's lock detector fed the e3 word of the same decision. A
+directed block holds noiseless QPSK at 8 degrees on half the channels and at
+12 degrees on the other half, with every detector. On the e3 word every
+channel locks at 8 degrees and none at 12, while e1, e2 and e4 would lock at
+12 degrees on their own output and e5 never at 8. Beside these checks the testbench keeps
 cover bins that it fills from the model, not from the design, and the run
 fails if one stays empty:
 

@@ -949,8 +949,27 @@ def test_detector_lock():
             check((firsts[0] is not None) == expect_lock,
                   f"{name} at {degrees} deg: lock at symbol {firsts[0]}")
         results.append(name)
+
+    # Noiseless QPSK, where e1, e2 and e4 would lock at 12 degrees on their own output and e5
+    # never at 8
+    source = fm.NoiseSource(55)
+    _, symbols = fm.random_symbols(source, 2000, "QPSK")
+    flags = {"frame_lock": 0, "pilot": 0, "pilot_label": 0}
+    for degrees, expect_lock in ((8.0, True), (12.0, False)):
+        received = symbols * np.exp(1j * np.deg2rad(degrees))
+        for code in range(5):
+            config = bx.Config(mode_word=0x00000601 | (code << 4))
+            lock = bx.LockState()
+            for n, value in enumerate(received):
+                wi = int(round(value.real * 4096))
+                wq = int(round(value.imag * 4096))
+                _, error_e3 = bx.detector_words(wi, wq, config, flags, lock.locked)
+                bx.lock_update(lock, error_e3, n % 256, config, flags)
+            check(bool(lock.locked) == expect_lock,
+                  f"e{code + 1} noiseless QPSK at {degrees} deg: locked {lock.locked}")
     return (f"every detector locks at the same symbol as e3 at 0 and 2 degrees and none at 20 "
-            f"degrees: {', '.join(results)} at 20 dB")
+            f"degrees: {', '.join(results)} at 20 dB, and without noise every detector locks "
+            f"QPSK at 8 degrees and none at 12")
 
 
 class FakeFrame:

@@ -1019,6 +1019,9 @@ module tb_phase;
     $display("tb_phase: lock under hierarchical decisions with every detector, and its loss");
     lock_and_lose();
 
+    $display("tb_phase: lock judged on the e3 word with every detector");
+    lock_on_e3();
+
     $display("tb_phase: drain and non-strobe passes give no error");
     for (int count = 0; count < 1000; count++) begin
       drive_open(1, int'($urandom_range(4)), 1'b0, 0.5, -0.5, '0, 1'($urandom), 1'b1, 1'b0, 0, -1);
@@ -1057,6 +1060,43 @@ module tb_phase;
                    -1);
       else drive_open(mode + 1, 2, 1'b0, symbol_i, symbol_q, '0, 1'b1, 1'b0, 1'b0, 0, -1);
     end
+  endtask
+
+  // Hold noiseless QPSK at 8 degrees on half the channels and at 12 degrees on the other half, with
+  // every detector. On the e3 word every channel locks at 8 degrees and none at 12, while e1, e2
+  // and e4 would lock at 12 degrees on their own output and e5 never at 8.
+  task automatic lock_on_e3();
+    point_t points[$];
+    int channel;
+    int locked_near;
+    int locked_far;
+    real rotated_i;
+    real rotated_q;
+    constellation(0, points);
+    clear_sweep = 1'b1;
+    repeat (NUM_CHANNELS) next_cycle();
+    clear_sweep = 1'b0;
+    rare_hold   = 1'b1;
+    for (int count = 0; count < NUM_CHANNELS * 1200; count++) begin
+      channel = int'((cycle + 1) % NUM_CHANNELS);
+      rotate(points[$urandom_range(3)], channel < NUM_CHANNELS / 2 ? 8.0 : 12.0, rotated_i,
+             rotated_q);
+      drive_open(1, channel % 5, 1'b0, rotated_i, rotated_q, '0, 1'b1, 1'b0, 1'b0, 0, -1);
+    end
+    drain_open();
+    rare_hold   = 1'b0;
+
+    // Check that the model of the specification gives the intended split
+    locked_near = 0;
+    locked_far  = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (open_model[c].locked && c < NUM_CHANNELS / 2) locked_near++;
+      if (open_model[c].locked && c >= NUM_CHANNELS / 2) locked_far++;
+    end
+    $display("tb_phase: %0d of %0d channels locked at 8 degrees and %0d of %0d at 12 degrees",
+             locked_near, NUM_CHANNELS / 2, locked_far, NUM_CHANNELS / 2);
+    check(locked_near == NUM_CHANNELS / 2 && locked_far == 0,
+          "the lock model does not lock every channel at 8 degrees and none at 12");
   endtask
 
   // Start a blind frame, classified three times in four with a verdict that has a winner seven
