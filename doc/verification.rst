@@ -602,6 +602,16 @@ or three cycles before the write cycle, and the bit is then left out.
    * - ``top_blind_hangup_8psk``
      - the same with 8PSK at 20 dB, every carrier starting at 0 degrees
      - as above
+   * - ``top_blind_stale``, ``top_blind_stale_s2``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5,
+       16-QAM at 23 dB, 64-QAM from frame 4, whose window (positions 36 to
+       165) is turned 26 degrees clockwise, at seeds 110 and 111
+     - EVENT bit 5 raised and bit 4 clear in frame 4, the turned frame
+       reported as 16-QAM, every other checked frame called right, two
+       64-QAM frames or more, a change to 64-QAM afterwards and no further
+       ambiguity, no slip, no frame lock loss, LOCK_COUNT zero, phase lock
+       on every beat of every matched frame after the first but frames 4 and
+       5, and in STATUS at the end
    * - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``,
        ``top_blind_ambiguous_s3``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
@@ -632,6 +642,13 @@ points from the floating-point model at 20 dB (``dv/model``, about 20
 seconds). The QPSK decision also falls through zero at 0 degrees for e2 on
 16-QAM, and at 19.5 degrees for e4 and e5 on 16-QAM, which hold a stable
 point at 26 degrees.
+
+The stale cases keep a known 16-QAM through a frame of 64-QAM, whose payload
+the loop then tracks with the 16-QAM decision. A window of 64-QAM turned by 9
+degrees, as in ``top_blind_ambiguous_turned``, is often called 8PSK, so the
+window is turned by 26 degrees, which the bit-accurate classifier calls
+ambiguous in most windows at 23 dB. Seeds 110 and 111 are the first two from 105 at which the model calls
+the turned window of every channel ambiguous with 16-QAM kept.
 
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
@@ -1142,8 +1159,9 @@ before the frame start and on the frame start itself.
      - full, hierarchical and nested: the ``top_scurve_*`` cases, one
        detector a channel. Blind with e3: the blind scenarios and
        ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``,
-       ``top_blind_detectors_high``, ``top_blind_detector_switch`` and the
-       three ``top_blind_hangup`` cases only, which fail their own checks
+       ``top_blind_detectors_high``, ``top_blind_detector_switch``, the three
+       ``top_blind_hangup`` and the two ``top_blind_stale`` cases only, which
+       fail their own checks
    * - ``cg_transition``
      - from (4) × to (4) × announced or blind, each while tracking, 32 bins
      - announced: ``top_switch_qam``, ``top_switch_64qam`` and the three

@@ -632,13 +632,16 @@ function automatic int frames_called(input int channel, input int constellation_
 endfunction
 
 // Phase lock on every beat of the matched frames after a channel's first checked one, except in
-// one frame, over the last matched frame and in STATUS at the end
-task automatic check_blind_phase_lock(input int channel, input longint except_frame);
+// the transmitted frames from one to another, over the last matched frame and in STATUS at the end
+task automatic check_blind_phase_lock(input int channel, input longint except_from,
+                                      input longint except_to);
   logic [31:0] status;
   int last;
+  longint frame;
   last = matched_frames[channel].size() - 1;
   for (int i = 1; i <= last; i++) begin
-    if (matched_frames[channel][i] == except_frame || matched_unlocked[channel][i] == 0) continue;
+    frame = matched_frames[channel][i];
+    if ((frame >= except_from && frame <= except_to) || matched_unlocked[channel][i] == 0) continue;
     fail($sformatf(
          "channel %0d transmitted frame %0d: %0d beats without phase lock",
          channel,
@@ -663,6 +666,33 @@ endtask
 // Number of detectors, e1 to e5, one blind channel each
 localparam int BLIND_DETECTORS = 5;
 
+// Read and clear EVENT of every detector channel at one frame position, earliest channel first
+task automatic take_detector_events(input int frame, input int position,
+                                    output logic [31:0] events[BLIND_DETECTORS]);
+  bit taken[BLIND_DETECTORS];
+  int best;
+  longint target;
+  longint best_target;
+  for (int c = 0; c < BLIND_DETECTORS; c++) taken[c] = 0;
+  for (int k = 0; k < BLIND_DETECTORS; k++) begin
+    best = -1;
+    best_target = 0;
+    for (int c = 0; c < BLIND_DETECTORS; c++) begin
+      if (taken[c]) continue;
+      target = sample_at(u_channelizer.carriers[c], frame, position);
+      if (best < 0 || target < best_target) begin
+        best = c;
+        best_target = target;
+      end
+    end
+    wait_samples(best, best_target);
+    take_events(best, events[best]);
+    taken[best] = 1;
+    $display("blind detectors: channel %0d EVENT %08x at position %0d of frame %0d", best,
+             events[best], position, frame);
+  end
+endtask
+
 // Blind channels with the detectors e1 to e5, tracking QPSK and switched to 64-QAM at a frame
 // boundary without notice
 task automatic scenario_blind_detector_switch();
@@ -670,10 +700,7 @@ task automatic scenario_blind_detector_switch();
   int switch_frame;
   int last_frame;
   int channels[$];
-  int best;
-  bit events_taken[BLIND_DETECTORS];
-  longint target;
-  longint best_target;
+  logic [31:0] taken[BLIND_DETECTORS];
   logic [31:0] events;
   switch_frame = plusarg_int("switch_frame", 5);
   last_frame   = plusarg_int("last_frame", 8);
@@ -686,7 +713,6 @@ task automatic scenario_blind_detector_switch();
     start_channel_word(c, blind_detector_word(c));
     skip_frames[c]  = plusarg_int("skip", 1);
     frame_report[c] = 1;
-    events_taken[c] = 0;
     channels.push_back(c);
     $display(
         "blind detector switch: channel %0d with e%0d sends QPSK, 64-QAM from frame %0d, at %0.1f dB, frequency offset %0.4f",
@@ -694,23 +720,8 @@ task automatic scenario_blind_detector_switch();
   end
   run_source(0);
 
-  // Clear the events of acquisition in the frame before the switch, earliest channel first
-  for (int k = 0; k < BLIND_DETECTORS; k++) begin
-    best = -1;
-    best_target = 0;
-    for (int c = 0; c < BLIND_DETECTORS; c++) begin
-      if (events_taken[c]) continue;
-      target = sample_at(u_channelizer.carriers[c], switch_frame - 1, 700);
-      if (best < 0 || target < best_target) begin
-        best = c;
-        best_target = target;
-      end
-    end
-    wait_samples(best, best_target);
-    take_events(best, events);
-    events_taken[best] = 1;
-    $display("blind detector switch: channel %0d EVENT %08x before the switch", best, events);
-  end
+  // Clear the events of acquisition in the frame before the switch
+  take_detector_events(switch_frame - 1, 700, taken);
 
   // Run every channel to the last frame
   for (int c = 0; c < BLIND_DETECTORS; c++)
@@ -726,7 +737,7 @@ task automatic scenario_blind_detector_switch();
     check_channel_status(c, CONST_64QAM);
     check_blind_frames(c, 0, plusarg_int("frames", 5), 0, ser_limit);
     check_blind_lock(c);
-    check_blind_phase_lock(c, longint'(switch_frame));
+    check_blind_phase_lock(c, longint'(switch_frame), longint'(switch_frame));
     if (frames_called(c, CONST_QPSK) < 2)
       fail($sformatf(
            "channel %0d: %0d QPSK frames identified, two needed", c, frames_called(c, CONST_QPSK)));
@@ -769,7 +780,85 @@ task automatic scenario_blind_hangup();
     check_channel_status(c, constellation);
     check_blind_frames(c, 0, plusarg_int("frames", 3), 0, ser_limit);
     check_blind_lock(c);
-    check_blind_phase_lock(c, -1);
+    check_blind_phase_lock(c, -1, -1);
+  end
+  void'(report_confusion());
+  write_blind_registers(channels);
+endtask
+
+// Blind channels with the detectors e1 to e5 on 16-QAM, whose carriers turn to 64-QAM with the
+// window of the first 64-QAM frame turned so that its verdict is ambiguous. That frame keeps the
+// stored 16-QAM, and the next one must call 64-QAM.
+task automatic scenario_blind_stale();
+  tb_carrier carrier;
+  int stale_frame;
+  int last_frame;
+  int channels[$];
+  logic [31:0] events[BLIND_DETECTORS];
+  stale_frame = plusarg_int("stale_frame", 4);
+  last_frame  = plusarg_int("last_frame", 7);
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    carrier = make_carrier(c, 400.0 / real'(BLIND_DETECTORS), CONST_16QAM);
+    queue_frames(carrier, CONST_16QAM, stale_frame - 1);
+    queue_frames(carrier, CONST_64QAM, last_frame + 20 - stale_frame);
+    carrier.payload_esn0_frame = longint'(stale_frame);
+    carrier.payload_esn0_db = esn0_db;
+    carrier.window_turn = plusarg_real("turn", -9.0) * PI / 180.0;
+    carrier.frame_offset = 1300 - 150 * c;
+    start_channel_word(c, blind_detector_word(c));
+    skip_frames[c]  = plusarg_int("skip", 1);
+    frame_report[c] = 1;
+    channels.push_back(c);
+    $display(
+        "blind stale: channel %0d with e%0d sends 16-QAM, 64-QAM from frame %0d with its window turned %0.1f degrees, at %0.1f dB",
+        c, c + 1, stale_frame, carrier.window_turn * 180.0 / PI, carrier.esn0_db);
+  end
+  run_source(0);
+
+  // Expect the turned window to end ambiguous and keep 16-QAM
+  take_detector_events(stale_frame - 1, 700, events);
+  take_detector_events(stale_frame, 700, events);
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    if ((events[c] & EVENT_AMBIGUITY) == 0)
+      fail($sformatf("channel %0d: no ambiguity event in the turned frame", c));
+    if ((events[c] & EVENT_CHANGE) != 0)
+      fail($sformatf("channel %0d: a constellation change in the turned frame", c));
+  end
+  for (int c = 0; c < BLIND_DETECTORS; c++)
+    wait_samples(c, sample_at(u_channelizer.carriers[c], last_frame, 700));
+  check_counts();
+  for (int c = 0; c < BLIND_DETECTORS; c++) begin
+    read_register(channel_address(c, EVENT_OFFSET), events[c]);
+    $display("blind stale: channel %0d EVENT %08x at the end", c, events[c]);
+    if ((events[c] & EVENT_CHANGE) == 0)
+      fail($sformatf("channel %0d: no constellation change to 64-QAM after the turned frame", c));
+    if ((events[c] & EVENT_AMBIGUITY) != 0)
+      fail($sformatf("channel %0d: an ambiguity event after the turned frame", c));
+    check_channel_status(c, CONST_64QAM);
+
+    // The turned frame is demapped as 16-QAM and counts as called wrong
+    for (int i = 0; i < matched_frames[c].size(); i++) begin
+      if (matched_frames[c][i] == longint'(stale_frame) && matched_reported[c][i] != CONST_16QAM)
+        fail($sformatf(
+             "channel %0d turned frame %0d reported as %s, 16-QAM kept expected",
+             c,
+             stale_frame,
+             constellation_name(
+                 matched_reported[c][i]
+             )
+             ));
+    end
+    check_blind_frames(c, 0, plusarg_int("frames", 4), 1, ser_limit);
+    check_blind_lock(c);
+    check_blind_phase_lock(c, longint'(stale_frame), longint'(stale_frame + 1));
+    if (frames_called(c, CONST_64QAM) < 2)
+      fail($sformatf(
+           "channel %0d: %0d 64-QAM frames identified after the turned frame, two needed",
+           c,
+           frames_called(
+               c, CONST_64QAM
+           )
+           ));
   end
   void'(report_confusion());
   write_blind_registers(channels);

@@ -1019,6 +1019,7 @@ task automatic run_scenario();
     "blind_cycle": scenario_blind_cycle();
     "blind_detector_switch": scenario_blind_detector_switch();
     "blind_hangup": scenario_blind_hangup();
+    "blind_stale": scenario_blind_stale();
     "blind_ambiguous": scenario_blind_ambiguous();
     "blind_isolation": scenario_blind_isolation();
     "together": scenario_together();
