@@ -165,12 +165,20 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   From the hang-up point of the QPSK decision they also call frames of 16-QAM
   and 8PSK wrong, and the e5 channel on 8PSK reports a slip. The channels with
   e1 and e3 pass every check of the first four cases. The model now has the
-  phase detector chapter's 1/8 scale of e2, e4 and e5, its e3 substitution
-  and its lock on the e3 word, which the design does not have yet, so these
-  cases and `top_blind_detectors` differ from the model on the e1, e2, e4 and
-  e5 channels. The model calls the frame after the turned one of
-  `top_blind_stale` ambiguous again on the e2 channel, which tracked the
-  64-QAM payload of the turned frame with the kept 16-QAM decision.
+  phase detector chapter's 1/8 scale of e2, e4 and e5, e3 in their place on
+  blind channels and the lock on the e3 word, which the design does not have
+  yet, so these cases and `top_blind_detectors` differ from the model on the
+  e1, e2, e4 and e5 channels.
+- A blind frame whose verdict is ambiguous or wrong is decided, from position
+  166 to its end, with a constellation that is not its payload's. A 16-QAM
+  payload at 17 dB decided as 64-QAM ends 10.7 to 16.4 degrees rms off for
+  every detector, and a QPSK payload at 10 dB decided as 64-QAM 5.6 to 9.4
+  degrees rms off (`python3 dv/model/detector_study.py stale`). The pilot
+  step of the next frame removes only multiples of 22.5 degrees.
+- `noise_bandwidth` of the floating-point model applies the error of symbol n
+  to symbol n+5, one symbol later than the derotator, so the BL·Ts figures of
+  the parameter chapter's loop gains table are about 1.6 % high at the
+  default gains. The detector study calls it with the derotator's delay.
 - `top_false_lock` places its 24-degree carrier step at payload position 1300
   with no frequency offset or phase noise, because the false lock point of
   16-QAM under the default detector holds the loop only over a basin about
