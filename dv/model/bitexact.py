@@ -432,9 +432,9 @@ def detector_row(detector, w_i, w_q, a_i, a_q):
 
 def detector_words(w_i, w_q, config, flags, locked=0, blind=None):
     """Error word E of the detector in use and the e3 word E3 of the same
-    symbol and decision, which the lock detector takes. A pass in
-    DECISION_BLIND (blind is None: the configured mode is blind) forms e3 in
-    place of e2, e4 and e5."""
+    symbol and decision, which the lock detector takes. Every pass of a blind
+    channel (blind is None: the configured mode is blind) forms e3 in place
+    of e2, e4 and e5, with the decision of its decision mode."""
     if flags.get("frame_lock") and flags.get("pilot"):
         return 0, 0
     if blind is None:
@@ -474,14 +474,13 @@ def blind_coasts(config, flags):
 
 def blind_words(w_i, w_q, config, flags, locked=0):
     """E and E3 of any pass: a blind channel coasts over the classification
-    window, decides with its known constellation elsewhere, and with QPSK in
-    DECISION_BLIND while none is known."""
+    window, decides with its known constellation elsewhere and with QPSK
+    while none is known, and forms e3 in place of e2, e4 and e5."""
     if config.mode != MODE_BLIND or not flags.get("frame_lock") or flags.get("pilot"):
         return detector_words(w_i, w_q, config, flags, locked)
     if blind_coasts(config, flags):
         return 0, 0
-    return detector_words(w_i, w_q, winner_config(config, flags), flags, locked,
-                          not flags.get("class_applied"))
+    return detector_words(w_i, w_q, winner_config(config, flags), flags, locked, True)
 
 
 def blind_error(w_i, w_q, config, flags, locked=0):

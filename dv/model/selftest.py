@@ -884,8 +884,8 @@ def test_detector_scale():
             f"e5 on its five values, e2 and e4 within 256 at the corners")
 
 
-# A blind pass without a known constellation forms e3 for e2, e4 and e5, and every pass gives
-# the lock detector its e3 word
+# Every pass of a blind channel forms e3 for e2, e4 and e5, and every pass gives the lock
+# detector its e3 word
 def test_blind_substitution():
     source = fm.NoiseSource(53)
     words = [(int(v.real), int(v.imag)) for v in
@@ -914,14 +914,24 @@ def test_blind_substitution():
                           f"{error}, {error_e3} against {expected}, {reference}")
                 for locked in (0, 1):
                     error, error_e3 = bx.blind_words(wi, wq, blind, known, locked)
-                    check(error == bx.phase_error(wi, wq, announced, unlocked, locked)
-                          and error_e3 == bx.phase_error(wi, wq, announced_e3, unlocked, locked),
+                    expected_e3 = bx.phase_error(wi, wq, announced_e3, unlocked, locked)
+                    expected = (expected_e3 if code in bx.SCALED_DETECTORS
+                                else bx.phase_error(wi, wq, announced, unlocked, locked))
+                    check(error == expected and error_e3 == expected_e3,
                           f"code {code} ({wi}, {wq}) known 64-QAM, hierarchical {hierarchical}, "
                           f"L {locked}: {error}, {error_e3}")
+
+                # An announced channel keeps the scaled rows
+                error, error_e3 = bx.blind_words(wi, wq, announced, unlocked, 1)
+                check(error == bx.phase_error(wi, wq, announced, unlocked, 1)
+                      and error_e3 == bx.phase_error(wi, wq, announced_e3, unlocked, 1),
+                      f"code {code} ({wi}, {wq}) announced 64-QAM: {error}, {error_e3}")
+                if code in bx.SCALED_DETECTORS:
+                    check(abs(error) <= 256, f"code {code} announced word {error}")
                 check(bx.blind_words(wi, wq, blind, window) == (0, 0), "nonzero word in the window")
-    return ("e2, e4 and e5 form e3 with the QPSK decision without a known constellation, e1 keeps "
-            "its row, a known constellation takes the selected scaled row, and the lock word is "
-            "e3 of the same decision")
+    return ("a blind channel forms e3 for e2, e4 and e5 with the QPSK decision or that of its "
+            "known constellation, e1 keeps its row, an announced channel takes the scaled rows, "
+            "and the lock word is e3 of the same decision")
 
 
 # Lock judged on the e3 word, whatever detector is selected
