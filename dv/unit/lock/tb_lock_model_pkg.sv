@@ -278,10 +278,10 @@ package tb_lock_model_pkg;
     return clamp_word((sum + (longint'(1) << (shift - 1))) >>> shift);
   endfunction
 
-  // Detector row of a pass, e3 in place of e2, e4 and e5 on a pass in DECISION_BLIND
-  function automatic int detector_in_use(input int detector, input bit blind_decision);
+  // Detector row of a pass, e3 in place of e2, e4 and e5 on every pass of a blind channel
+  function automatic int detector_in_use(input int detector, input bit blind);
     if (detector > 4) return 2;
-    if (blind_decision && (detector == 1 || detector == 3 || detector == 4)) return 2;
+    if (blind && (detector == 1 || detector == 3 || detector == 4)) return 2;
     return detector;
   endfunction
 

@@ -456,8 +456,8 @@ module tb_phase;
     tb_lock_model_pkg::decide(mode, pass.configuration.hierarchical && !locked, pilot,
                               int'(flags.pilot_label), int'(pass.symbol.i), int'(pass.symbol.q),
                               a_i, a_q);
-    detector = tb_lock_model_pkg::detector_in_use(int'(pass.configuration.detector),
-                                                  mode == MODE_BLIND && !pilot);
+    detector = tb_lock_model_pkg::detector_in_use(
+        int'(pass.configuration.detector), pass.configuration.constellation_mode == MODE_BLIND);
     exact_e3 = tb_lock_model_pkg::error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
     return tb_lock_model_pkg::error_word(
         detector, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q
