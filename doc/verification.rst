@@ -445,7 +445,8 @@ exactly. For each window, ``dv/model/scurve.py`` then compares the mean
 error, SUM / (128 × COUNT) in signal units, with the S-curve of the
 floating-point model at the same Es/N0 and offset over 200,000 random symbols.
 The floating-point mean is scaled by the share of payload symbols in the
-window, because pilot symbols count with zero. The tolerance is
+window, because pilot symbols count with zero, and for e2, e4 and e5 by the
+1/8 of their error words, as is their standard deviation. The tolerance is
 
    0.01 + 4 σ √(1/N + 1/200000)
 
@@ -634,7 +635,8 @@ or three cycles before the write cycle, and the bit is then left out.
 
 A blind channel decides with QPSK until its first winner, so the hang-up
 cases start every carrier at an unstable zero of the QPSK decision's S-curve
-on its payload, the same angle for all five detectors. For QPSK, 16-QAM and
+on its payload, the same angle for all five detectors (a blind channel forms
+e3 in place of e2, e4 and e5, and e1 and e3 share these points). For QPSK, 16-QAM and
 64-QAM payloads that is 45 degrees. On an 8PSK payload the QPSK decision
 falls through zero at 0 and 45 degrees for every detector, and e1 and e3
 have their stable point at 22.5 degrees. ``python3 analysis.py --section hangup`` prints these
@@ -647,8 +649,33 @@ The stale cases keep a known 16-QAM through a frame of 64-QAM, whose payload
 the loop then tracks with the 16-QAM decision. A window of 64-QAM turned by 9
 degrees, as in ``top_blind_ambiguous_turned``, is often called 8PSK, so the
 window is turned by 26 degrees, which the bit-accurate classifier calls
-ambiguous in most windows at 23 dB. Seeds 110 and 111 are the first two from 105 at which the model calls
-the turned window of every channel ambiguous with 16-QAM kept.
+ambiguous in most windows at 23 dB. Seeds 110 and 111 were chosen because
+the model calls the turned window of every channel ambiguous there, with
+16-QAM kept.
+
+The blind detector cases were run against the design with the 1/8 scale of
+e2, e4 and e5, e3 in their place on blind channels and the lock on the e3
+output, in the simulator (``make build/top/<case>/result``) and in Verilator
+(``make build/top-verilator/<case>/result``). Every run was bit-exact with
+the model and passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Runs
+     - Frames identified
+   * - ``top_blind_detectors``, ``top_blind_detectors_high``
+     - 40 of 40 each, no slip and no false-lock correction
+   * - ``top_blind_detector_switch``
+     - 25 of 25
+   * - ``top_blind_hangup``, ``top_blind_hangup_qpsk``,
+       ``top_blind_hangup_8psk``
+     - 21 of 21, 22 of 22 and 22 of 22
+   * - ``top_blind_stale``, ``top_blind_stale_s2``
+     - 15 of 20 each, the five turned frames counted as called wrong
+   * - ``top_blind_cycle``
+     - 174 of 180, as before the change
 
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
@@ -1128,7 +1155,7 @@ phase detector, the classifier and the register block, from their stimulus
 and their reference models. ``make coverage`` fails when a bin below has no
 hit in a passing run, so a scenario that fails its own checks adds nothing,
 unless the bin is listed with its reason in
-``dv/coverage/known_missed_bins.tsv``. Those 22 bins are reported as known
+``dv/coverage/known_missed_bins.tsv``. Those 6 bins are reported as known
 misses, and the target fails once one of them is hit, so that the list only
 shrinks.
 The last column names the runs that hit each bin, and
@@ -1160,8 +1187,7 @@ before the frame start and on the frame start itself.
        detector a channel. Blind with e3: the blind scenarios and
        ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``,
        ``top_blind_detectors_high``, ``top_blind_detector_switch``, the three
-       ``top_blind_hangup`` and the two ``top_blind_stale`` cases only, which
-       fail their own checks
+       ``top_blind_hangup`` and the two ``top_blind_stale`` cases
    * - ``cg_transition``
      - from (4) × to (4) × announced or blind, each while tracking, 32 bins
      - announced: ``top_switch_qam``, ``top_switch_64qam`` and the three

@@ -105,11 +105,12 @@ requirements.
 | (d) context | bits per channel | 640 (limit 640) | `make test` (`ctx_budget`), `make synth` |
 | Channel state in RAM | per-channel flop bits outside the RAM macros | 6,976 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
 | Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 %, no slip, every false-lock correction after a frame called wrong or ambiguous | `make test` (`top_blind_cycle`) |
+| Blind identification with the other detectors | four blind channels with e1, e2, e4 and e5 cycling as above, at those Es/N0 and 6 dB higher | 40 of 40 frames at each level (100.00 %), no slip, no false-lock correction | `make test` (`top_blind_detectors`, `top_blind_detectors_high`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact, with the registers read once idle matching the model; `top_blind_ambiguous`, `top_blind_ambiguous_s3`, `top_blind_detectors` and `top_blind_detectors_high` fail their own checks (known issues). The blind detector corner cases added since fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact before the detector scale and the e3 rules, with the registers read once idle matching the model, and `top_blind_ambiguous` and `top_blind_ambiguous_s3` fail their own checks (known issues). With those rules, the scenarios that run e1, e2, e4 or e5 (`top_scurve_*`, `top_blind_detectors`, `top_blind_detectors_high`, `top_blind_detector_switch`, the three `top_blind_hangup` and the two `top_blind_stale` cases) and `top_blind_cycle` were run again, and every one is bit-exact and passes, the blind ones in both simulators. Of the others, `top_16qam`, `top_64qam`, `top_hangup`, `top_mix`, `top_switch_qam` and `top_blind_switch_64qam` were run again in the simulator and pass, and the rest were not run again | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties (before the blind detector change, after which 16 of the 22, the blind decisions under e1, e2, e4 and e5, are hit by passing runs and have left the list; `make coverage` not run again since) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Negative assertion tests | 51 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units) | `make negative` |
@@ -152,23 +153,6 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - A blind channel that has never identified its constellation reports every
   pilot step as a false-lock correction, because no symmetry applies, so a
   real quadrant slip before its first winner is not reported as a slip.
-- `top_blind_detectors` and `top_blind_detectors_high` fail their own checks.
-  Blind channels that track with the detectors e1, e2, e4 and e5 at the
-  default loop gains identify 85.0 % and 92.5 % of their frames (96.40 % in
-  the parameter chapter), report slips on the e2 and e5 channels, and end
-  without phase lock on the e2, e4 and e5 channels. The cause has not been
-  analysed.
-- `top_blind_detector_switch`, `top_blind_hangup`, `top_blind_hangup_qpsk`,
-  `top_blind_hangup_8psk`, `top_blind_stale` and `top_blind_stale_s2` fail
-  their own checks on the channels with the detectors e2, e4 and e5, which
-  show no phase lock in their checked frames.
-  From the hang-up point of the QPSK decision they also call frames of 16-QAM
-  and 8PSK wrong, and the e5 channel on 8PSK reports a slip. The channels with
-  e1 and e3 pass every check of the first four cases. The model now has the
-  phase detector chapter's 1/8 scale of e2, e4 and e5, e3 in their place on
-  blind channels and the lock on the e3 word, which the design does not have
-  yet, so these cases and `top_blind_detectors` differ from the model on the
-  e1, e2, e4 and e5 channels.
 - A blind frame whose verdict is ambiguous or wrong is decided, from position
   166 to its end, with a constellation that is not its payload's. A 16-QAM
   payload at 17 dB decided as 64-QAM ends 10.7 to 16.4 degrees rms off for
@@ -267,11 +251,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   runs of `top_status_collide` (627 s) and `top_slip_together` (421 s), which
   started last. They now start first (`TOP_SLOW_CASES` in `dv/top/top.mk`),
   and the effect of that order has not been measured.
-- 22 covergroup bins of the test plan are hit by no passing run and are
-  listed with their reasons in `dv/coverage/known_missed_bins.tsv`: the blind
-  decisions under e1, e2, e4 and e5 (reached only by the failing
-  blind detector cases), a DRAIN write in the completion cycle of a
-  drain in the register unit test, a whole sampling window of idle input, an
+- 6 covergroup bins of the test plan are hit by no passing run and are
+  listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a DRAIN
+  write in the completion cycle of a drain in the register unit test, a whole sampling window of idle input, an
   NCO skip or stuff on the first payload symbols, and a tracked blind change
   from 8PSK to 64-QAM. The checker cover property `fifo_nearly_full` of the
   egress is not reached either.
