@@ -447,7 +447,8 @@ exactly. For each window, ``dv/model/scurve.py`` then compares the mean
 error, SUM / (128 × COUNT) in signal units, with the S-curve of the
 floating-point model at the same Es/N0 and offset over 200,000 random symbols.
 The floating-point mean is scaled by the share of payload symbols in the
-window, because pilot symbols count with zero. The tolerance is
+window, because pilot symbols count with zero, and for e2, e4 and e5 by the
+1/8 of their error words, as is their standard deviation. The tolerance is
 
    0.01 + 4 σ √(1/N + 1/200000)
 
@@ -585,6 +586,35 @@ or three cycles before the write cycle, and the bit is then left out.
    * - ``top_blind_detectors_high``
      - the same with every Es/N0 6 dB higher (``+esn0_offset``)
      - as in ``top_blind_cycle``
+   * - ``top_blind_detector_switch``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5, QPSK
+       carriers at 26 dB tracking frequency offsets of ±0.005, which turn to
+       64-QAM at frame 5 without any register write
+     - every checked frame called right, two frames or more of each
+       constellation, EVENT bit 4 set by the switch and bit 5 never, no slip,
+       no frame lock loss, LOCK_COUNT zero, phase lock on every beat of every
+       matched frame after the first but the frame of the switch, and in
+       STATUS at the end
+   * - ``top_blind_hangup``, ``top_blind_hangup_qpsk``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5,
+       16-QAM at 20 dB or QPSK at 14 dB, every carrier starting at 45 degrees
+       without frequency offset or phase noise
+     - every checked frame called right, EVENT bits 4 and 5 clear, no slip,
+       no frame lock loss, LOCK_COUNT zero, phase lock on every beat of every
+       matched frame after the first, and in STATUS at the end
+   * - ``top_blind_hangup_8psk``
+     - the same with 8PSK at 20 dB, every carrier starting at 0 degrees
+     - as above
+   * - ``top_blind_stale``, ``top_blind_stale_s2``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5,
+       16-QAM at 23 dB, 64-QAM from frame 4, whose window (positions 36 to
+       165) is turned 26 degrees clockwise, at seeds 110 and 111
+     - EVENT bit 5 raised and bit 4 clear in frame 4, the turned frame
+       reported as 16-QAM, every other checked frame called right, two
+       64-QAM frames or more, a change to 64-QAM afterwards and no further
+       ambiguity, no slip, no frame lock loss, LOCK_COUNT zero, phase lock
+       on every beat of every matched frame after the first but frames 4 and
+       5, and in STATUS at the end
    * - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``,
        ``top_blind_ambiguous_s3``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
@@ -624,6 +654,50 @@ or three cycles before the write cycle, and the bit is then left out.
        are reconfigured, restarted, drained and disabled at random
      - channel 9's beats identical in both runs (``blind_isolation``), every
        checked frame called right
+
+A blind channel decides with QPSK until its first winner, so the hang-up
+cases start every carrier at an unstable zero of the QPSK decision's S-curve
+on its payload, the same angle for all five detectors (a blind channel forms
+e3 in place of e2, e4 and e5, and e1 and e3 share these points). For QPSK, 16-QAM and
+64-QAM payloads that is 45 degrees. On an 8PSK payload the QPSK decision
+falls through zero at 0 and 45 degrees for every detector, and e1 and e3
+have their stable point at 22.5 degrees. ``python3 analysis.py --section hangup`` prints these
+points from the floating-point model at 20 dB (``dv/model``, about 20
+seconds). The QPSK decision also falls through zero at 0 degrees for e2 on
+16-QAM, and at 19.5 degrees for e4 and e5 on 16-QAM, which hold a stable
+point at 26 degrees.
+
+The stale cases keep a known 16-QAM through a frame of 64-QAM, whose payload
+the loop then tracks with the 16-QAM decision. A window of 64-QAM turned by 9
+degrees, as in ``top_blind_ambiguous_turned``, is often called 8PSK, so the
+window is turned by 26 degrees, which the bit-accurate classifier calls
+ambiguous in most windows at 23 dB. Seeds 110 and 111 were chosen because
+the model calls the turned window of every channel ambiguous there, with
+16-QAM kept.
+
+The blind detector cases were run against the design with the 1/8 scale of
+e2, e4 and e5, e3 in their place on blind channels and the lock on the e3
+output, in the simulator (``make build/top/<case>/result``) and in Verilator
+(``make build/top-verilator/<case>/result``). Every run was bit-exact with
+the model and passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Runs
+     - Frames identified
+   * - ``top_blind_detectors``, ``top_blind_detectors_high``
+     - 40 of 40 each, no slip and no false-lock correction
+   * - ``top_blind_detector_switch``
+     - 25 of 25
+   * - ``top_blind_hangup``, ``top_blind_hangup_qpsk``,
+       ``top_blind_hangup_8psk``
+     - 21 of 21, 22 of 22 and 22 of 22
+   * - ``top_blind_stale``, ``top_blind_stale_s2``
+     - 15 of 20 each, the five turned frames counted as called wrong
+   * - ``top_blind_cycle``
+     - 174 of 180, as before the change
 
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
@@ -899,22 +973,30 @@ Phase detector unit test
 The unit testbench ``dv/unit/phase`` drives ``jd_phase_detector`` open loop
 and, through the real derotator, closed loop. Every error word is compared
 with the integer rules of the lock model package and, away from decision
-boundaries, with real arithmetic. Beside these checks the testbench keeps
+boundaries, with real arithmetic, and every phase lock flag and lock event
+with the package's lock detector fed the e3 word of the same decision. A
+directed block holds noiseless QPSK at 8 degrees on half the channels and at
+12 degrees on the other half, with every detector. On the e3 word every
+channel locks at 8 degrees and none at 12, while e1, e2 and e4 would lock at
+12 degrees on their own output and e5 never at 8. Beside these checks the testbench keeps
 cover bins that it fills from the model, not from the design, and the run
 fails if one stays empty:
 
 * a positive and a negative error of every detector e1 to e5 under every
   decision set (full QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM,
   nested 64-QAM and blind),
-* the clamp at 511 and at -512 for e1, e2 and e3 (e4 stays within 340 and e5
-  within 256, so they never reach it),
+* the clamp at 511 and at -512 for e1 and e3 (with their scale of 1/8, e2 and
+  e4 stay within 256 and e5 within 32, so they never reach it),
 * every decision magnitude that the model's decision sets give, each
   multiplied by e1 at least once.
 
 On its own (``make build/coverage/unit/phase/1/result`` and ``.../2/result``,
-merged), the test covers 107 of 152 lines (70.4 %) and 43 of 83 branches
-(51.8 %) of ``jd_phase_detector`` without exclusions, and every line and
-branch with them. Every line it misses is a case item of ``level_code`` or
+merged), the test covers 120 of 166 lines (72.3 %) and 50 of 89 branches
+(56.2 %) of ``jd_phase_detector`` without exclusions, and 120 of 123 lines
+and 50 of 51 branches with them, after the 1/8 scale and the e3 rules. The
+points it misses with the exclusions are a line point at line 415 and a
+branch point at line 417 of the detector, which no stimulus of the test
+reaches yet. Every other line it misses is a case item of ``level_code`` or
 ``scale_by_level`` whose statement is a ``return``. Verilator places a case item's counter after the
 item's statements, so a returning item never reaches its counter and reads
 zero although it runs. The coverage exclusions list these items with that
@@ -1181,7 +1263,7 @@ phase detector, the classifier and the register block, from their stimulus
 and their reference models. ``make coverage`` fails when a bin below has no
 hit in a passing run, so a scenario that fails its own checks adds nothing,
 unless the bin is listed with its reason in
-``dv/coverage/known_missed_bins.tsv``. Those 22 bins are reported as known
+``dv/coverage/known_missed_bins.tsv``. Those 6 bins are reported as known
 misses, and the target fails once one of them is hit, so that the list only
 shrinks.
 The last column names the runs that hit each bin, and
@@ -1211,8 +1293,9 @@ before the frame start and on the frame start itself.
        channel with the bit set takes the full decision for QPSK and 8PSK.
      - full, hierarchical and nested: the ``top_scurve_*`` cases, one
        detector a channel. Blind with e3: the blind scenarios and
-       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``
-       and ``top_blind_detectors_high`` only, which fail their own checks
+       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``,
+       ``top_blind_detectors_high``, ``top_blind_detector_switch``, the three
+       ``top_blind_hangup`` and the two ``top_blind_stale`` cases
    * - ``cg_transition``
      - from (4) × to (4) × announced or blind, each while tracking, 32 bins
      - announced: ``top_switch_qam``, ``top_switch_64qam`` and the three
