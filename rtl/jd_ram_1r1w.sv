@@ -46,13 +46,13 @@ module jd_ram_1r1w #(
   if (WIDTH < MACRO_MIN_WIDTH) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
 
-    // Write the masked bits
+    // Write whole words with the unmasked bits kept
+    // A write of single bits leaves the rest of the port's word undefined, and the
+    // equivalence reference holds that as an x.
     always_ff @(posedge clk) begin
-      if (write_enable) begin
-        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
-          if (write_mask[bit_index]) begin
-            memory[write_address][bit_index] <= write_data[bit_index];
-          end
+      for (int unsigned word = 0; word < DEPTH; word++) begin
+        if (write_enable && (write_address == ADDRESS_WIDTH'(word))) begin
+          memory[word] <= (memory[word] & ~write_mask) | (write_data & write_mask);
         end
       end
     end
