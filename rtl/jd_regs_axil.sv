@@ -45,6 +45,8 @@ module jd_regs_axil
 
   logic write_address_held;
   logic write_data_held;
+  logic write_address_taken;
+  logic write_data_taken;
   logic read_returning_s1;
   logic read_error_s1;
 
@@ -52,6 +54,8 @@ module jd_regs_axil
   assign dmd_host_awready = ports_open && !write_address_held && !dmd_host_bvalid;
   assign dmd_host_wready = ports_open && !write_data_held && !dmd_host_bvalid;
   assign write_perform = write_address_held && write_data_held && !dmd_host_bvalid;
+  assign write_address_taken = host_dmd_awvalid && dmd_host_awready;
+  assign write_data_taken = host_dmd_wvalid && dmd_host_wready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,15 +64,15 @@ module jd_regs_axil
       dmd_host_bvalid <= 1'b0;
       dmd_host_bresp <= RESPONSE_OKAY;
     end else begin
-      if (host_dmd_awvalid && dmd_host_awready) begin
-        write_address_held <= 1'b1;
-      end else if (write_perform) begin
-        write_address_held <= 1'b0;
+      // Set a held flag on its handshake and clear it on the write
+      // Keep each flag a single choice. The handshake and the write never meet, and as an if
+      // with an else-if they became a parallel choice with an x default in the equivalence
+      // reference.
+      if (write_address_taken || write_perform) begin
+        write_address_held <= write_address_taken;
       end
-      if (host_dmd_wvalid && dmd_host_wready) begin
-        write_data_held <= 1'b1;
-      end else if (write_perform) begin
-        write_data_held <= 1'b0;
+      if (write_data_taken || write_perform) begin
+        write_data_held <= write_data_taken;
       end
       if (write_perform) begin
         dmd_host_bvalid <= 1'b1;
@@ -80,10 +84,10 @@ module jd_regs_axil
   end
 
   always_ff @(posedge clk) begin
-    if (host_dmd_awvalid && dmd_host_awready) begin
+    if (write_address_taken) begin
       write_address <= host_dmd_awaddr;
     end
-    if (host_dmd_wvalid && dmd_host_wready) begin
+    if (write_data_taken) begin
       write_data   <= host_dmd_wdata;
       write_strobe <= host_dmd_wstrb;
     end
