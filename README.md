@@ -180,13 +180,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the routed netlist is proved unit by unit. The netlist runs of `make gate`
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
-- The equivalence references of `jd_agc`, `jd_derotator`, `jd_snr`,
-  `jd_regs` and `jd_phase_detector` hold an x of the RTL (an out-of-range
-  index in `jd_phase_detector`, an x constant in the others, as the findings
-  of the reference name them), so their unit proofs in `make pnr` let that x
-  take any value. The places in the RTL have not been traced yet. The
-  reference of `jd_frame_sync`, which holds the classifier, has none since
-  the classifier score takes its mantissa from a shift.
+- The equivalence reference of `jd_phase_detector` holds an x of the RTL,
+  so its unit proof in `make pnr` lets that x take any value. The x is the
+  read of the nested 64-QAM ring table in `jd_phase_decision`, whose 4-bit
+  ring index can name entries past the 9 of the table, although the ring
+  count never passes 8. The references of the other units hold none. Those
+  of `jd_agc`, `jd_derotator` and `jd_snr` lost theirs when the flop form of
+  `jd_ram_1r1w` began to write whole words, and that of `jd_regs` when the
+  AXI4-Lite write-held flags became one choice each.
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
