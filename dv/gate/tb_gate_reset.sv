@@ -6,7 +6,7 @@ module tb_gate_reset;
   localparam int HOST_OPEN_CYCLE = 64;
   localparam int STREAM_OPEN_CYCLE = 65;
   localparam int CHECK_CYCLES = 300;
-  localparam int HANDSHAKE_LIMIT = 100;
+  localparam int WATCHDOG_CYCLES = 2000;
 
   // Registers read once the ports are open
   localparam logic [13:0] ID_ADDRESS = 14'h000;
@@ -15,6 +15,7 @@ module tb_gate_reset;
   localparam logic [13:0] CHANNEL_STRIDE = 14'h040;
   localparam logic [13:0] CFG_MODE_OFFSET = 14'h04;
   localparam logic [31:0] CFG_MODE_RESET = 32'h0000_0621;
+  localparam int LAST_CHANNEL = 63;
 
   logic        clk;
   logic        rst_n;
@@ -82,6 +83,10 @@ module tb_gate_reset;
       .dmd_host_irq    (dmd_host_irq)
   );
 
+  tb_axil_if u_host (.clk(clk));
+
+  `include "tb_axil_connect.svh"
+
   initial clk = 1'b0;
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
@@ -129,61 +134,33 @@ module tb_gate_reset;
     end
   end
 
-  // Read one register over AXI4-Lite within a bounded number of cycles
-  task automatic read_register(input logic [13:0] address, output logic [31:0] data,
-                               output logic [1:0] response);
-    int waited;
-    @(negedge clk);
-    host_dmd_araddr = address;
-    host_dmd_arvalid = 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!dmd_host_arready && waited < HANDSHAKE_LIMIT);
-    if (!dmd_host_arready) fail($sformatf("no AR handshake for %04x", address));
-    @(negedge clk);
-    host_dmd_arvalid = 1'b0;
-    waited = 0;
-    while (!dmd_host_rvalid && waited < HANDSHAKE_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (!dmd_host_rvalid) fail($sformatf("no read response for %04x", address));
-    data = dmd_host_rdata;
-    response = dmd_host_rresp;
-    @(posedge clk);
-  endtask
+  // Stop a run whose host reads never complete
+  initial begin
+    repeat (RESET_CYCLES + WATCHDOG_CYCLES) @(posedge clk);
+    fail($sformatf("watchdog: no end within %0d cycles of reset", WATCHDOG_CYCLES));
+    $display("TEST FAILED (%0d errors)", error_count);
+    $finish;
+  end
 
   // Read a register and compare it with its reset value
   task automatic expect_register(input logic [13:0] address, input logic [31:0] expected);
     logic [31:0] data;
     logic [ 1:0] response;
-    read_register(address, data, response);
+    u_host.read(address, data, response);
     $display("gate: read %04x gives %08x, response %0d", address, data, response);
-    if (response !== 2'b00) fail($sformatf("read of %04x answered %b", address, response));
+    if (response !== tb_axil_host_pkg::RESP_OKAY)
+      fail($sformatf("read of %04x answered %b", address, response));
     if (data !== expected)
       fail($sformatf("read of %04x gave %08x, %08x expected", address, data, expected));
   endtask
 
   initial begin
-    // Drive every input known from the start, the design starts from x
+    // Drive the stream inputs known from the start, the design starts from x
     rst_n = 1'b0;
     chz_dmd_tdata = '0;
     chz_dmd_tdest = '0;
     chz_dmd_tvalid = 1'b0;
     dec_dmd_tready = 1'b1;
-    host_dmd_awaddr = '0;
-    host_dmd_awprot = '0;
-    host_dmd_awvalid = 1'b0;
-    host_dmd_wdata = '0;
-    host_dmd_wstrb = '0;
-    host_dmd_wvalid = 1'b0;
-    host_dmd_bready = 1'b1;
-    host_dmd_araddr = '0;
-    host_dmd_arprot = '0;
-    host_dmd_arvalid = 1'b0;
-    host_dmd_rready = 1'b1;
     $display("gate: reset asserted for %0d cycles", RESET_CYCLES);
 
     // Release the reset between edges
@@ -199,7 +176,9 @@ module tb_gate_reset;
     if (!stream_opened) fail("sample input not ready after the initialization sweep");
     expect_register(ID_ADDRESS, ID_VALUE);
     expect_register(CHANNEL_BASE + CFG_MODE_OFFSET, CFG_MODE_RESET);
-    expect_register(CHANNEL_BASE + 14'd63 * CHANNEL_STRIDE + CFG_MODE_OFFSET, CFG_MODE_RESET);
+    expect_register(CHANNEL_BASE + 14'(LAST_CHANNEL) * CHANNEL_STRIDE + CFG_MODE_OFFSET,
+                    CFG_MODE_RESET);
+    u_host.summary();
 
     // Keep checking up to the end
     wait (cycle == CHECK_CYCLES);
