@@ -2,6 +2,7 @@
 """Layout and equivalence sign-off report."""
 
 import argparse
+import math
 import sys
 from pathlib import Path
 
@@ -16,6 +17,8 @@ LAYOUT_KEYS = (
 )
 SLACK_KEYS = LAYOUT_KEYS[:4]
 COUNT_KEYS = LAYOUT_KEYS[4:]
+# The timer gives a slack of 1e30 or more where no path reaches a check
+UNTIMED_SLACK = 1e29
 EQUIVALENCE_KEYS = ("equivalence", "equivalence_seconds")
 
 
@@ -57,7 +60,11 @@ def judge(folder):
     for key in SLACK_KEYS:
         value = number(layout, key, float, faults)
         row[key] = value
-        if value is not None and value < 0:
+        if value is None:
+            continue
+        if not math.isfinite(value) or abs(value) >= UNTIMED_SLACK:
+            faults.append(f"{key} is {layout[key]}, which no timed path gives")
+        elif value < 0:
             faults.append(f"{key} is negative ({value:.1f} ps)")
     for key in COUNT_KEYS:
         value = number(layout, key, int, faults)
