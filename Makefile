@@ -215,8 +215,9 @@ pnr:
 	@$(MAKE) JOBS=$(PNR_JOBS) pnr-results
 
 pnr-results: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/result)
-	@scripts/test_summary.sh "Layout and equivalence" $^; \
-	  python3 pnr/signoff_report.py $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u))
+	@status=0; scripts/test_summary.sh "Layout and equivalence" $^ || status=1; \
+	  python3 pnr/signoff_report.py $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)) || status=1; \
+	  exit $$status
 
 # Synthesize a top for layout with its units kept whole, so that each can be proved alone
 .PRECIOUS: $(SYNTH_DIR)/%/layout/synth.log
