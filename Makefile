@@ -3,7 +3,8 @@
 include tools/flow.mk
 
 JOBS ?= $(shell nproc)
-MAKEFLAGS += --jobs=$(JOBS) --output-sync=target --no-print-directory
+OUTPUT_SYNC ?= target
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=$(OUTPUT_SYNC) --no-print-directory
 
 TOP ?= jd_demod_top
 TOP_LIST ?= rtl/$(TOP).f
@@ -211,8 +212,9 @@ pnr_steps = $(if $(call pnr_keep,$(1)),layout $(call pnr_keep,$(1)) top,whole)
 CLEAN_DIRS += $(PNR_DIR)
 
 .PHONY: pnr pnr-results
+# Print the layout's progress as it comes, since one layout and its proofs take some 20 minutes
 pnr:
-	@$(MAKE) JOBS=$(PNR_JOBS) pnr-results
+	@$(MAKE) JOBS=$(PNR_JOBS) OUTPUT_SYNC=none pnr-results
 
 pnr-results: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/result)
 	@status=0; scripts/test_summary.sh "Layout and equivalence" $^ || status=1; \
