@@ -157,3 +157,6 @@ SBY ?= sby
 # Run one task of a proof
 # $(1) work folder, $(2) proof file, $(3) task
 FORMAL_RUN = TMPDIR=/tmp $(SBY) -f -d $(1) $(2) $(3)
+
+# Tools of the release sign-off
+SIGNOFF_TOOLS = $(SYNTH) $(YOSYS) $(PNR) eqcheck $(SIM)
