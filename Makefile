@@ -249,6 +249,39 @@ $(PNR_DIR)/%/result: $(SYNTH_DIR)/%/layout/synth.log
 # Run the synthesized netlist in the simulator, outside CI
 include dv/gate/gate.mk
 
+# Run the release sign-off in one call, outside CI: synthesis, the netlist runs, then layout with
+# its proofs and report. The steps run one after another, so that the netlist runs take the
+# netlist of this synthesis and the layout keeps its threads, and every step runs even after
+# one fails.
+SIGNOFF_DIR = build/signoff
+SIGNOFF_STEPS ?= synth gate pnr
+SIGNOFF_JOBS ?= 2
+CLEAN_DIRS += $(SIGNOFF_DIR)
+
+.PHONY: signoff
+signoff:
+	@rm -rf $(SIGNOFF_DIR) && mkdir -p $(SIGNOFF_DIR)
+	@missing=; for tool in $(SIGNOFF_TOOLS); do command -v $$tool >/dev/null || missing="$$missing $$tool"; done; \
+	  test -f $(ORFS_HOME)/Makefile || missing="$$missing $(ORFS_HOME)/Makefile"; \
+	  test -z "$$missing" || { echo "signoff: missing$$missing"; exit 1; }
+	@echo "signoff: removing the netlists, layouts and runs of earlier calls"
+	@rm -rf $(SYNTH_DIR) $(PNR_DIR) $(GATE_DIR)
+	@start=$$(date +%s); failed=; \
+	  for step in $(SIGNOFF_STEPS); do \
+	    echo "signoff: make $$step"; \
+	    step_start=$$(date +%s); status=0; \
+	    $(MAKE) JOBS=$(SIGNOFF_JOBS) $$step || status=$$?; \
+	    printf '%s\t%s\t%d\n' "$$step" "$$(test $$status -eq 0 && echo PASS || echo FAIL)" \
+	      "$$(($$(date +%s) - step_start))" >>$(SIGNOFF_DIR)/steps.tsv; \
+	    test $$status -eq 0 || failed="$$failed $$step"; \
+	  done; \
+	  printf 'total\t%s\t%d\n' "$$(test -z "$$failed" && echo PASS || echo FAIL)" \
+	    "$$(($$(date +%s) - start))" >>$(SIGNOFF_DIR)/steps.tsv; \
+	  printf '\nRelease sign-off\n%-8s %-6s %6s\n' Step Result Time; \
+	  awk -F'\t' '{ printf "%-8s %-6s %4d s\n", $$1, $$2, $$3 }' $(SIGNOFF_DIR)/steps.tsv; \
+	  test -z "$$failed" || { echo "signoff: failed in$$failed"; exit 1; }
+	@echo "signoff: synthesis, layout, equivalence and netlist runs pass"
+
 # Measure coverage in Verilator on every unit and top-level test
 COVERAGE_DIR = build/coverage
 COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt

@@ -70,12 +70,13 @@ listed in `dv/known_failures.tsv` is reported as a known failure by `make
 test` and `make coverage` and does not fail them, and any other failing run
 does.
 
-Four targets are not part of CI. `make synth` gives the synthesis figures.
+Five targets are not part of CI. `make synth` gives the synthesis figures.
 `make pnr` lays out the whole block in one piece and proves the routed
 netlist unit by unit (`syn/README.rst`). `make gate` runs the synthesized
-netlist in the simulator. `make negative` plants a fault for each concurrent
-assertion that has one and checks that the assertion fires in both
-simulators. `tools/README.rst` names the tool behind each step and holds
+netlist in the simulator. `make signoff` runs these three for a release, one
+after another from a clean build, and fails if any of them fails. `make
+negative` plants a fault for each concurrent assertion that has one and
+checks that the assertion fires in both simulators. `tools/README.rst` names the tool behind each step and holds
 their command lines, so the flow can move to other tools there.
 
 | Folder | Contents |
@@ -175,9 +176,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - `make pnr` routes cleanly only with a routing keep-out at the pin edge of
   the egress FIFO's `fakeregfile_128x64` (`pnr/macro_pin_access.tcl`). The
   macro's pins end 24 nm from its metal 4 supply straps, and without the
-  keep-out the router left 291 metal 4 violations there. A single
-  equivalence proof of the whole block ends with no answer after 1,800 s, so
-  the routed netlist is proved unit by unit. The netlist runs of `make gate`
+  keep-out the router left 291 metal 4 violations there. No single
+  equivalence proof of the whole block has ended with an answer, also not
+  with the reset held at the start, so the routed netlist is proved unit by
+  unit. The netlist runs of `make gate`
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
 - The per-channel flop count of `make synth` covers the arrays listed in
