@@ -108,6 +108,7 @@ module jd_phase_decision
   magnitude_t smaller;
   radius_t radius;
   ring_t ring;
+  ring_decision_t ring_decision;
   logic in_axis_sector;
 
   function automatic signal_t qam16_level(input magnitude_t magnitude);
@@ -205,9 +206,20 @@ module jd_phase_decision
     end
   end
 
+  // Select the ring's entry with one comparison per entry, so that no read can pass the end
+  // of the table when the 4-bit ring holds a value above 8, which the count never gives
+  always_comb begin
+    ring_decision = '0;
+    for (int entry = 0; entry < RING_COUNT; entry++) begin
+      if (ring == ring_t'(entry)) begin
+        ring_decision = ring_decision | RING_DECISIONS[entry];
+      end
+    end
+  end
+
   // Test the axis sector of the ring
   always_comb begin
-    unique case (RING_DECISIONS[ring].sector)
+    unique case (ring_decision.sector)
       SECTOR_THIN: in_axis_sector = (sector_t'(smaller) << 5) < sector_t'(larger);
       SECTOR_HALF: in_axis_sector = (sector_t'(smaller) << 1) < sector_t'(larger);
       SECTOR_WIDE:
@@ -221,11 +233,11 @@ module jd_phase_decision
     signal_t large_level;
     signal_t small_level;
     if (in_axis_sector) begin
-      large_level = RING_DECISIONS[ring].axis_level;
+      large_level = ring_decision.axis_level;
       small_level = '0;
     end else begin
-      large_level = RING_DECISIONS[ring].diagonal_level;
-      small_level = RING_DECISIONS[ring].diagonal_level;
+      large_level = ring_decision.diagonal_level;
+      small_level = ring_decision.diagonal_level;
     end
     nest64_i = i_larger ? large_level : small_level;
     nest64_q = i_larger ? small_level : large_level;
