@@ -898,12 +898,9 @@ fails if one stays empty:
   multiplied by e1 at least once.
 
 On its own (``make build/coverage/unit/phase/1/result`` and ``.../2/result``,
-merged), the test covers 120 of 166 lines (72.3 %) and 50 of 89 branches
-(56.2 %) of ``jd_phase_detector`` without exclusions, and 120 of 123 lines
-and 50 of 51 branches with them, after the 1/8 scale and the e3 rules. The
-points it misses with the exclusions are a line point at line 415 and a
-branch point at line 417 of the detector, which no stimulus of the test
-reaches yet. Every other line it misses is a case item of ``level_code`` or
+merged), the test covers 125 of 168 lines (74.4 %) and 51 of 89 branches
+(57.3 %) of ``jd_phase_detector`` without exclusions, and every line and
+branch with them. Every line it misses is a case item of ``level_code`` or
 ``scale_by_level`` whose statement is a ``return``. Verilator places a case item's counter after the
 item's statements, so a returning item never reaches its counter and reads
 zero although it runs. The coverage exclusions list these items with that

@@ -251,11 +251,6 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   runs of `top_status_collide` (627 s) and `top_slip_together` (421 s), which
   started last. They now start first (`TOP_SLOW_CASES` in `dv/top/top.mk`),
   and the effect of that order has not been measured.
-- Since the detector change, the phase detector's unit test alone leaves a
-  line point at line 415 and a branch point at line 417 of
-  `jd_phase_detector.sv` unhit (120 of 123 lines and 50 of 51 branches with
-  the exclusions). `make coverage` has not been run since, so whether the
-  top-level cases reach them is not known.
 - 6 covergroup bins of the test plan are hit by no passing run and are
   listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a DRAIN
   write in the completion cycle of a drain in the register unit test, a whole sampling window of idle input, an
