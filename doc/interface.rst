@@ -620,6 +620,14 @@ STATUS[13:12], and a verdict with a winner sets STATUS[14]. A change sets EVENT
 bit 4 and increments CLASS_COUNT[15:0], and an ambiguous verdict sets EVENT
 bit 5 and increments CLASS_COUNT[31:16]. Both counts stop at 0xFFFF.
 
+An ambiguous verdict of a channel that already has a winner or an announced
+constellation holds the rest of that frame. The frame is still demapped with
+the kept constellation, but the carrier, timing and lock loops ignore its
+payload, and the next pilot block corrects the phase at 11.25 degrees instead
+of 22.5 degrees. A frame of noise therefore leaves the next frame with the
+loop state of the frame before it. The lock bit of the output (TUSER) keeps
+its value through a held payload.
+
 EVENT bit 4 is raised by verdicts only. A channel with an announced
 constellation changes it only through your own commit, so the commit raises no
 event. STATUS[4:3] gives the constellation of the latest symbol in the hold

@@ -227,16 +227,16 @@ the total beside the limit.
      - 16
    * - Gain control (bank and gain slot)
      - 56
-   * - Timing recovery (banks and error queue)
-     - 190
+   * - Timing recovery (banks, error queue and hold pair)
+     - 192
    * - Derotator and phase loop (bank, error queue, frequency and step slots)
-     - 118
+     - 119
    * - Lock detector (``lock_ctx_t``: mean 10, second moment 12, lock
-       state 1, count 4)
-     - 27
+       state 1, count 3)
+     - 26
    * - Frame sync and classifier (track 38, pilot 34, of which the
        classifier's winner 2, known flag 1 and window arming 1)
-     - 74
+     - 72
    * - SNR and hold buffer (banks)
      - 39
    * - Shared union
@@ -280,13 +280,20 @@ units.
   position 165, and ``frame_flags_t`` carries it in ``class_constellation``
   from position 166 to the end of the frame. A winner is kept through a loss
   of frame lock and forgotten only by a channel clear or a reset.
-* The phase loop coasts on its frequency integrator (error words of 0) only
-  over the window, from position 36 until the verdict applies at 166, which
+* The phase loop coasts on its frequency integrator (error words of 0) over
+  the window, from position 36 until the verdict applies at 166, which
   ``frame_flags_t`` marks with ``class_window``. Every other blind payload
   symbol under frame lock is tracked with the known winner
   (``class_applied`` set) or, before the first winner, with the QPSK
   decision, so the residual left by the frequency handoff is pulled out
   before the next window.
+* The timing loop coasts over the window too, through a hold pair that the
+  frame sync writes two symbols ahead.
+* A frame whose verdict is ambiguous while a constellation is known is held.
+  The phase and timing loops and the lock detector coast over the rest of its
+  payload, and the next pilot block resolves the rotation at 11.25 degrees and
+  applies the whole residual. A payload of noise or a faded carrier therefore
+  leaves the loops where the last good payload left them.
 * The output section demaps every payload symbol of the frame with
   ``class_constellation`` through the hold buffer's current and previous
   frame constellation, and blind payload symbols update the noise estimate

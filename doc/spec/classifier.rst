@@ -332,8 +332,10 @@ under frame lock at position p:
 
 .. code-block:: text
 
-   class_window        = armed and 36 <= p <= 165
-   class_applied       = class_known and not class_window
+   window              = armed and 36 <= p <= 165
+   held                = armed and p >= 166 and verdict.held of the union word
+   class_window        = window or held
+   class_applied       = class_known and not window
    class_constellation = class_constellation of the track word
 
 The other passes carry these values:
@@ -369,7 +371,9 @@ Meaning of the flags
 ``class_window`` = 1 marks the payload symbols of a classified frame from the
 first window symbol until the frame's verdict applies (positions 36 to 165).
 The phase loop coasts on them with error words of 0, so that no decision can
-pull the loop while the classifier scores the frame. ``class_applied`` = 1
+pull the loop while the classifier scores the frame. It also marks the rest of
+the payload (positions 166 to 1475) of a held frame, as described under
+`Held payload`_. ``class_applied`` = 1
 means that ``class_constellation`` is a known constellation that applies to
 this pass's payload symbol, and the phase detector and the SNR unit then
 decide with it. A blind payload symbol with both flags clear has no known
@@ -391,7 +395,7 @@ The flags of a blind, locked channel read as follows over a classified frame:
      - 1
      - 0 and the previous frame's winner
    * - 166 to 1475
-     - 0
+     - 0, or 1 in a held frame
      - ``class_known`` and this frame's verdict
 
 In a frame that is not classified, ``class_window`` is 0 throughout and the
@@ -407,6 +411,35 @@ channel tracks with QPSK until its next winner.
 The output section takes ``class_constellation`` as the frame constellation,
 which is this frame's verdict from position 166 and the previous frame's
 winner before it, and ``class_applied`` as known.
+
+Held payload
+------------
+
+A frame is held when its verdict is ambiguous while ``class_known`` is set,
+that is when a channel that already has a constellation meets a window that
+none of the candidates fits. Such a window is most often a payload of noise or
+a carrier that has faded, and the loops would otherwise track it with the kept
+constellation's decisions for 1,310 symbols and leave the next frame with its
+timing, phase and frequency pulled away. In a held frame, the rest of the
+payload after the verdict (positions 166 to 1475) is handled as follows:
+
+* ``class_window`` stays set, so the phase detector writes error words of 0,
+  the lock detector is not updated and the phase loop coasts on its frequency
+  integrator.
+* The timing loop coasts too, through the timing hold of the frame sync
+  chapter (`Timing hold`), so its integrator keeps the rate of the last good
+  payload.
+* The pilot block of the next frame resolves its rotation at 11.25 degrees
+  and applies the whole residual (see the frame sync chapter), because the
+  phase drifts by a few degrees over a coast of a whole frame.
+
+The frame is still demapped with the kept constellation, and
+``class_applied`` and ``class_constellation`` are unchanged. The verdict pass
+writes ``verdict.held`` into the union. The word stays there, read by every
+pass up to position 35 of the next frame, because no owner writes the union
+from the store pass until the next window starts. A verdict with a winner, or
+an ambiguous verdict of a channel without a known constellation, writes
+``verdict.held`` = 0, so acquisition frames never hold.
 
 Union use
 ---------
@@ -428,8 +461,11 @@ the verdict word.
    * - ``sums[k].square_sum``
      - 30k+16 to 30k
      - Q\ :sub:`k`, unsigned
+   * - ``verdict.held``
+     - 119
+     - the verdict is ambiguous and the pass read ``class_known`` set
    * - ``verdict.unused``
-     - 119 to 3
+     - 118 to 3
      - zero
    * - ``verdict.winner``
      - 2
@@ -443,7 +479,10 @@ the channel is not locked, the frequency estimator on the pilots it sums, and
 the classifier on its window and verdict passes. These sets never meet,
 because the estimator stops at the handoff and the classifier starts only in
 a frame that began after it (``armed``). Note that the store pass does not write the union. The word
-stays as the verdict pass left it until the next window starts.
+stays as the verdict pass left it until the next window starts. ``verdict.held``
+lies at bit 119 because the differential window (70 bits) and the frequency
+estimator (68 bits) leave that bit 0, so a frame start after either of them
+never reads a held word.
 
 Ports
 -----
@@ -537,7 +576,7 @@ The classifier adds four bits to the track fields of the frame bank (``class_con
 The classifier adds four bits to the track fields of the frame bank (``class_constellation``,
 ``class_known`` and ``armed``). With the two pilot bits that keep the
 symmetry and report unit of each frame (see the frame sync chapter), the
-frame sync uses all 74 of its bits. Its sums and its verdict live in the 120-bit union, and it has no
+frame sync uses all 72 of its bits. Its sums and its verdict live in the 120-bit union, and it has no
 bank, queue or slot of its own. The ceiling test uses the square sums that
 the verdict pass already reads, so it adds no context bit. It uses no
 multiplier. The turn and the squares are shifts, adds and a small table, and

@@ -558,20 +558,20 @@ stat``).
      - 1 × ``fakeregfile_64x64``
      - 95
    * - Derotator, phase step slot
-     - 7
-     - 448
+     - 8
+     - 512
      - none
-     - 538
+     - 604
    * - Lock detector bank
-     - 27
-     - 1,728
+     - 26
+     - 1,664
      - 1 × ``fakeregfile_64x64``
-     - 134
+     - 132
    * - Frame sync, frame bank
-     - 74
-     - 4,736
+     - 72
+     - 4,608
      - 2 × ``fakeregfile_64x64``
-     - 228
+     - 224
    * - Frame sync, union bank
      - 120
      - 7,680
@@ -589,9 +589,9 @@ stat``).
      - 128
    * - Total
      -
-     - 39,744
+     - 39,616
      - 14 × ``fakeregfile_64x64``
-     - 5,465
+     - 5,525
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
@@ -611,7 +611,7 @@ macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
 Per-channel flop arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These arrays indexed by channel stay in flops outside the macros, 5,184 bits
+These arrays indexed by channel stay in flops outside the macros, 5,376 bits
 in all. A valid bit, slot flag or pending flag is cleared by reset, and the
 channel clear changes it in the same cycle as an owner's write, which a RAM
 with one write port and no reset cannot do. Words narrower than 16 bits stay
@@ -646,9 +646,14 @@ in flops by the wrapper's rule.
      - 768
      - word narrower than 16 bits
    * - Phase step slot value and apply count
-     - 7
-     - 448
+     - 8
+     - 512
      - word narrower than 16 bits
+   * - Timing hold pair
+     - 2
+     - 128
+     - written by the frame sync at its Y10 and read by the timing recovery
+       from the next cycle, cleared with the channel
    * - SNR bank word (``snr_ctx_t``)
      - 15
      - 960

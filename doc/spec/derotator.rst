@@ -56,7 +56,7 @@ Ports
 Context
 -------
 
-The loop state of a channel takes 118 bits, exactly
+The loop state of a channel takes 119 bits, exactly
 ``DEROTATOR_CONTEXT_BUDGET``.
 
 .. list-table::
@@ -80,8 +80,8 @@ The loop state of a channel takes 118 bits, exactly
      - signed value in units of 2\ :sup:`-15` cycle per symbol, apply count
        modulo 32, pending flag
    * - phase step slot
-     - 4 + 3 + 1
-     - step in units of 22.5 degrees, apply count modulo 8, pending flag
+     - 5 + 3 + 1
+     - step in units of 11.25 degrees, apply count modulo 8, pending flag
 
 The frequency integrator covers ±0.0625 cycle per symbol, which holds the
 specified frequency range of ±0.05. A bank read that returns not valid (after
@@ -154,7 +154,7 @@ advances by the updated frequency of the same symbol, which contains the
 integral term B, and the fraction below the phase LSB is dropped on every
 symbol (floor). The phase sum uses N + B before the clamp, so only the symbol
 at which the integrator reaches its limit sees the difference. A phase step T
-adds T × 2\ :sup:`20` phase LSBs, a multiple of 22.5 degrees, and a handoff H
+adds T × 2\ :sup:`19` phase LSBs, a multiple of 11.25 degrees, and a handoff H
 adds H × 2\ :sup:`16` fine LSBs to the integrator. Under ``loop_hold`` the
 phase changes only by the phase step and the frequency only by the handoff.
 

@@ -71,6 +71,9 @@ cycle YN of the symbol section.
    * - ``frame_ingress_commit_s10``
      - out
      - ``commit_request_t`` at Y10
+   * - ``frame_timing_hold_s10``
+     - out
+     - ``timing_hold_write_t`` to the timing recovery's hold pair at Y10
    * - ``frame_derotator_step_s13``
      - out
      - ``phase_step_write_t`` to the derotator's step slot at Y13
@@ -152,10 +155,9 @@ which is the search state.
    * - ``rotation``
      - 3
      - rotation resolved at the last pilot block, in report units
-   * - ``slip``
-     - 3
-     - slip found at the last pilot block, in report units, 0 after a
-       correction
+   * - ``slipped``
+     - 1
+     - the last pilot block found a slip, whose size is ``rotation``
    * - ``octant_symmetry``
      - 1
      - the frame's constellation has 45-degree symmetry (8PSK), stored at
@@ -165,8 +167,9 @@ which is the search state.
      - the frame's report unit is 45 degrees (8PSK and blind modes), stored
        at position 0
 
-The frame sync uses all 74 of its bits per channel (38 track and 36 pilot
-bits). ``armed`` and the two class fields belong to the
+The frame sync uses all 72 of its bits per channel (38 track and 34 pilot
+bits). The slip is kept as one bit, because a slip always equals the
+``rotation`` of its own block. ``armed`` and the two class fields belong to the
 classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
@@ -289,7 +292,7 @@ For a locked frame pass at position p, ``frame_flags_t`` holds:
    * - ``frame_position``
      - p
    * - ``slip``
-     - the ``slip`` pilot field when p = 36 and ``blocks`` is not 0,
+     - ``rotation`` when p = 36, ``slipped`` is set and ``blocks`` is not 0,
        else 0
 
 The fields ``class_window``, ``class_applied`` and ``class_constellation`` of a
@@ -413,15 +416,75 @@ This rounds the step, taken as a signed value in -7..8, to the nearest report
 unit with a tie away from zero. It is exact for every step that is a multiple
 of the report unit.
 
-When the step is not zero and ``loop_hold`` is clear, the pass writes
-``phase_step_write_t`` with its channel, the step, and
+After a held payload the written step is finer than k, as given under
+`Fine step after a held payload`_. Otherwise the written step is j = 2k, in
+units of 11.25 degrees. When j is not zero and ``loop_hold`` is clear, the
+pass writes ``phase_step_write_t`` with its channel, j (5 bits), and
 ``apply_count = symbol_count + STEP_LEAD_SYMBOLS``, which is the first payload
-symbol. The derotator adds step * 2^20 to its 24-bit phase accumulator, and
+symbol. The derotator adds j * 2^19 to its 24-bit phase accumulator, and
 its output is its input times exp(-j*phase), so the payload enters the loop at
 the pilot-resolved phase. A step of zero is not written. The write leaves at Y13.
 The first payload symbol reaches the derotator's slot read (its stage s0) at
 least 16 cycles after pilot 32 entered, so the write is three cycles early at
 the minimum spacing.
+
+Fine step after a held payload
+------------------------------
+
+A frame that follows a held payload (see the constellation classifier
+chapter) starts with a phase error of a few degrees, because the loop coasted
+on its frequency integrator through the previous payload. The rounding to
+22.5 degrees would leave up to 11.25 degrees of it in the next window. The pass
+at position 32 therefore writes the whole residual at 11.25 degrees when its
+``configuration.constellation_mode`` is blind and the union word it read
+(at Y9) has ``verdict.held`` set. It finds the sector c32 of the pilot sum
+rounded to the nearest 11.25 degrees, with the boundaries midway between those
+of s32:
+
+.. code-block:: text
+
+   d = (25, 78, 137, 210)   # tan(5.625), tan(16.875), tan(28.125), tan(39.375) times 256
+   if ay <= ax: c8 = count of d with 256*ay >= d*ax
+   else:        c8 = 8 - count of d with 256*ax >= d*ay
+   c32 = c8          if sum_i >= 0 and sum_q >= 0
+         16 - c8     if sum_i <  0 and sum_q >= 0
+         16 + c8     if sum_i <  0 and sum_q <  0
+         32 - c8     if sum_i >= 0 and sum_q <  0
+   j = (c32 - 4) mod 32
+
+The residual after the step is then at most 5.6 degrees plus the error of the
+pilot sum (about 2 degrees rms at 10 dB Es/N0). ``rotation``, the slip and the
+correction are still found from k as above, so the status and the slip flag do
+not change. Only the written step does. A blind channel at 10 dB would take a
+spurious 11.25-degree step at about one pilot block in 60 with this
+resolution, so it applies only after a held payload.
+
+The word read at position 32 is the verdict of the previous frame, because no
+owner writes the union from the store pass until position 36. The first
+classified frame after a lock reads the frequency estimator's word, whose bit
+119 is 0.
+
+Timing hold
+-----------
+
+The timing recovery coasts over the classification window of every classified
+blind frame and over the rest of a held payload, in the same way as the phase
+loop. The Gardner error of a symbol is computed before the frame sync has seen
+that symbol, so each frame pass decides for the symbol two later. Every frame
+pass writes ``timing_hold_write_t`` at Y10 with its channel, bit 0 of its
+``symbol_count`` and the hold h of frame position x = p + 2:
+
+.. code-block:: text
+
+   classified = locked and armed and mode is blind     (as the pass read them)
+   h = classified and (36 <= x <= 166 or (167 <= x <= 1475 and verdict.held))
+
+The union word of the pass supplies ``verdict.held``, which is the frame's own
+verdict for every pass from position 165 on. The pass at position 164 decides
+position 166 before its own verdict is known, so the timing coasts one symbol
+longer than the phase loop in every classified frame. A pass that is not a
+frame pass writes nothing, and an unlocked frame pass writes h = 0. The timing
+recovery chapter gives how the hold pair applies h.
 
 Slips and corrections
 ---------------------
@@ -459,7 +522,7 @@ for unused codes:
    :widths: 22 26 26 26
 
    * - Step
-     - ``slip`` field
+     - ``slipped``
      - Status ``slip``
      - Status ``correction``
    * - k = 0
@@ -471,7 +534,7 @@ for unused codes:
      - 0
      - 1
    * - other k mod S = 0
-     - ``rotation``
+     - 1
      - 1
      - 0
    * - other k mod S ≠ 0
@@ -502,7 +565,7 @@ and no symmetry applies. The pass at position 32 therefore takes the
 ``configuration.constellation_mode`` is blind and that bit is 0, a step k
 that is not zero from block B+2 on is a correction and never a slip, whatever
 ``octant_symmetry`` holds. The ``rotation`` field is written as usual, in
-45-degree units, and the ``slip`` field is 0. The bit reads the same at
+45-degree units, and ``slipped`` is 0. The bit reads the same at
 positions 0 and 32 of a blind pass, because it is set only by a winning
 verdict at position 164 or by a pass with an announced mode, and it is
 cleared only by a restart, which also drops frame lock. No stored bit is
@@ -566,7 +629,8 @@ The top level connects the unit as follows. The Y0 port takes the same
 ``derotator_symbol_pass_s10``. The flags go to the phase detector, the SNR unit
 and the output section, the step and the handoff go to the derotator's
 ``frame_derotator_step`` and ``freq_derotator_handoff`` ports, the commit
-request goes to the ingress and the status goes to the registers.
+request goes to the ingress, the timing hold goes to the timing recovery's
+``frame_timing_hold`` port and the status goes to the registers.
 
 ``jd_frame_sync_checker`` is bound to the unit. It asserts that the Y10 pass
 matches the Y0 pass that entered ten cycles earlier, that frame passes of one

@@ -83,7 +83,10 @@ also coasts on the payload symbols of its classification window, from the
 first window symbol until the frame's verdict applies (``class_window`` set,
 positions 36 to 165 of a classified frame). Their error word is 0 as well, so
 no decision can pull the loop to a false phase while the classifier scores
-the frame. Every other blind payload symbol moves the loop. With
+the frame. The frame sync also sets ``class_window`` on the rest of a held
+payload (an ambiguous verdict of a channel with a known constellation, see the
+constellation classifier chapter), and the loop coasts there on its frequency
+integrator in the same way. Every other blind payload symbol moves the loop. With
 ``class_applied`` set the detector decides with ``class_constellation`` as if
 that constellation had been configured, with hierarchical or nested decisions
 when ``hierarchical`` is set. With both flags clear no constellation is known,
@@ -333,7 +336,7 @@ self-noise is large.
 Context
 ~~~~~~~
 
-The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 27 bits, which is
+The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 26 bits, which is
 ``LOCK_CONTEXT_BUDGET``.
 
 .. list-table::
@@ -353,7 +356,7 @@ The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 27 bits, which is
      - 1
      - lock state L
    * - ``count``
-     - 4
+     - 3
      - C, quiet ticks while unlocked, loud ticks while locked
 
 A read that returns not valid (after reset or a channel clear) gives the
@@ -369,7 +372,8 @@ symbol and writes it at s5. Symbols on which the loop coasts (pilots under
 frame lock and blind payload with ``class_window`` set) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
 through the loop hold keeps the decision set it started with, and a blind
-channel keeps its lock state through the classification window. A blind
+channel keeps its lock state through the classification window and a held
+payload. A blind
 symbol under frame lock updates the word with the thresholds of
 ``class_constellation`` when ``class_applied`` is set, and with those of QPSK
 when it is clear. A blind symbol without frame lock writes the default
@@ -389,6 +393,8 @@ context and reports no event. In the rules below, ⌊x⌋ is the floor and all v
    * L = 1: a pass that is not loud sets C = 0. A loud tick with C = 2 sets
      L = 0 and C = 0 (lock lost). Any other loud tick increments C, and a
      loud pass that is not a tick leaves C alone.
+
+   C never exceeds 7, so it is kept in 3 bits.
 
 4. Smooth, rounding half up. The mean uses the shift k = 8 (a time constant
    of 256 symbols) when the pass uses the hierarchical or nested decision

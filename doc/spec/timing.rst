@@ -41,12 +41,15 @@ Ports
    * - ``timing_regs_status_s12``
      - out
      - ``timing_status_t`` for the SYMBOL_COUNT register, with the output pass
+   * - ``frame_timing_hold``
+     - in
+     - ``timing_hold_write_t`` from the frame sync (its Y10, stage 22 here)
    * - ``ingress_ctx_clear``
      - in
-     - channel clear, to both banks and the error queue
+     - channel clear, to both banks, the error queue and the hold pair
 
 The parameter ``CHANNELS`` (default ``NUM_CHANNELS``) sets the depth of the
-banks and the error queue.
+banks, the error queue and the hold pair.
 
 Formats
 -------
@@ -134,8 +137,11 @@ the unit then uses the default, which is zero in every field.
    * - error queue
      - 36
      - four slots of E, slot n mod 4 holds the error of symbol n
+   * - hold pair
+     - 2
+     - hold h of the symbols with n even and odd, written by the frame sync
    * - total
-     - 190
+     - 192
      - ``TIMING_CONTEXT_BITS``, equal to ``TIMING_CONTEXT_BUDGET``
 
 The widths are set by the accuracy target. A 10-bit history sample has a
@@ -237,9 +243,10 @@ valid pass of channel c with sample S runs the steps below on the context
          e = Gm.i·(Gn.i - Gp.i) + Gm.q·(Gn.q - Gp.q)
          E = sat9((e + 32) >> 6)
 
-      otherwise E = 0. Write E into the error queue with count n. A positive E
-      means the strobes are late, and the positive phase step makes the next
-      ones earlier.
+      otherwise E = 0. Write E into the error queue with count n, or 0 when
+      the hold pair holds h = 1 for bit 0 of n. A positive E means the
+      strobes are late, and the positive phase step makes the next ones
+      earlier.
    d. Store G\ :sub:`n` in ``strobe_previous``, clear ``mid_valid`` and set
       n = (n + 1) mod 256.
 
@@ -317,7 +324,7 @@ stage does for a non-drain pass.
    * - 14
      - E
    * - 15
-     - error queue write with count n
+     - hold pair read, error queue write with count n
 
 The NCO bank is read in stage 0 and written in stage 5, the Gardner bank read
 in stage 11 and written in stage 13, both inside the five-cycle window of the
@@ -380,6 +387,28 @@ effective SNR of 64-QAM strobes at Es/N0 = 26 dB rises from 24.95 dB to
 26.57 dB (``python3 dv/model/farrow_design.py report``). The measurement is
 described in the accuracy targets chapter.
 
+Hold pair
+---------
+
+The hold pair lets the frame sync stop the loop over the classification
+window of a blind frame and over a held payload (see the frame sync chapter).
+It is two flops per channel outside the banks, entry b holding h for the
+symbols whose count n has bit 0 equal to b. The frame sync writes entry
+(n mod 2) of the channel with the h of a pass of symbol n at its Y10, which is
+stage 22 of that pass here, and the new value can be read from the next cycle.
+The symbol n + 2 reads the entry at stage 15 and zeroes its E when h is 1.
+
+The read always sees the write of symbol n and never that of symbol n + 2.
+Symbols n and n + 2 come from three different sample passes, at least eight
+cycles apart, so the read at stage 15 of n + 2 falls no earlier than stage 23
+of n. Symbol n + 2 writes its own entry only at its own stage 22, after its
+read. Symbol n + 1 uses the other entry. No forwarding is needed, and the
+result does not depend on the spacing of the channel's passes. A channel clear
+zeroes both entries, and a reset zeroes the whole pair.
+
+The hold only zeroes the words that enter the queue, so the loop keeps its
+integrator F, runs the NCO at that rate and applies no kick while it holds.
+
 Checks
 ------
 
@@ -389,6 +418,7 @@ flag, that a drain pass writes no context and leaves without a strobe or a
 status, that every strobe of a channel carries the symbol count that follows
 the previous strobe's, that the error queue is read only by strobe passes, and
 that it is written exactly 13 cycles after each read with the same channel and
-count. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
+count, and that a hold-pair write sets h only for a locked frame pass of a
+blind channel. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
 no mid-symbol interpolant, that a skip computes nothing, and that no pass
 computes two interpolants.
