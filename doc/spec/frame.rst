@@ -453,10 +453,10 @@ of s32:
    j = (c32 - 4) mod 32
 
 The residual after the step is then at most 5.6 degrees plus the error of the
-pilot sum (about 2 degrees rms at 10 dB Es/N0). ``rotation``, the slip and the
+pilot sum (about 2.3 degrees rms at 10 dB Es/N0). ``rotation``, the slip and the
 correction are still found from k as above, so the status and the slip flag do
 not change. Only the written step does. A blind channel at 10 dB would take a
-spurious 11.25-degree step at about one pilot block in 60 with this
+spurious 11.25-degree step at about one pilot block in 80 with this
 resolution, so it applies only after a held payload.
 
 The word read at position 32 is the verdict of the previous frame, because no
