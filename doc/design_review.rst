@@ -315,3 +315,56 @@ points of 16-QAM and 64-QAM against the new 22.5-degree grid.
      - Low
      - ID reads 0x4A440200, with the map version in bits 15 to 8.
      - ``regs`` and ``regs_config`` unit tests, the ID check of every top-level case
+
+Held payload review
+-------------------
+
+The change that holds the phase loop, the timing loop and the lock detector
+over the payload of a blind frame whose window looks like noise, coasts the
+timing loop over every classification window and takes a fine phase step
+after a held payload was reviewed from the requirements, the plan and the
+changed classifier, frame, timing, derotator, phase, context and output
+chapters. The reviewer worked the step, slip and hold-pair cases by hand and
+ran floating-point checks of the decision errors under drift and of the noise
+estimate's recursion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - Any ambiguous verdict of a channel with a known constellation held its payload, so a real 64-QAM or 16-QAM carrier that the classifier could not confirm (gain one step off, 3 degrees rms) would coast for a whole frame and drift by several degrees.
+     - Medium
+     - A frame is held only when its window also fails the level ceiling, that is when it lies far from the gain's target. A window that fails only the winner's own ceiling tracks as before.
+     - ``top_blind_ambiguous``, ``_s2`` and ``_s3`` (noise windows fail the level ceiling), ``top_blind_cycle``, ``classifier`` unit test
+   * - A held word left in the union by a blind frame survived a change to an announced mode, so a later change back to blind took the fine step without a held payload.
+     - Medium
+     - The frame sync writes the all-zero union word at position 164 of every locked, armed frame whose mode is not blind.
+     - ``frame`` unit tests
+   * - After a held payload a slip with more than 11.25 degrees of drift was reported as a correction, and a drift alone as a 45-degree correction.
+     - Medium
+     - After a held payload the block is judged from the fine step. A step within 11.25 degrees of a multiple of the symmetry is a slip of that multiple, or nothing, and only a larger remainder is a correction.
+     - ``frame`` unit tests
+   * - The noise estimate learned the held payload with the kept constellation's decisions, so the next window's LLRs were scaled several dB too low.
+     - Medium
+     - Blind payload symbols update the noise estimate only with ``class_window`` clear.
+     - ``top_blind_ambiguous`` cases bit-exact with the model, ``output`` unit test
+   * - The phase detector's decision table did not say which rule wins when ``class_window`` and ``class_applied`` are both set.
+     - Medium
+     - A first-priority row gives E = 0 and no lock write for a blind symbol under frame lock with ``class_window`` set, whatever ``class_applied`` is.
+     - ``phase_detector`` unit test, ``coast_zero`` assertion
+   * - The hold pair was missing from the list of counted context and from the storage table's notes.
+     - Low
+     - Both name it.
+     - ``ctx_budget`` unit test
+   * - The lock checker still bounded the count by 16.
+     - Low
+     - It asserts C < 8, and C < 3 while locked.
+     - ``lock`` unit test
+   * - After a loss of lock at pilot 35, the plan named only symbol 36 as held, while pass 35 also holds symbol 37.
+     - Low
+     - The rule is unchanged and both symbols are stated.
+     - ``timing`` unit test

@@ -205,7 +205,8 @@ can use meanwhile:
   errors each),
 * the pending slots (gain, frequency handoff and phase step) with their
   value, apply count and pending flag,
-* the ingress's per-channel flops: the sample count and the commit record.
+* the ingress's per-channel flops: the sample count and the commit record,
+* the timing recovery's hold pair (two flops per channel).
 
 The register file (shadow and active configuration, CTRL, status mirror,
 counters and events) is host state and is not counted, and neither is the

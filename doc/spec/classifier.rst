@@ -415,12 +415,17 @@ winner before it, and ``class_applied`` as known.
 Held payload
 ------------
 
-A frame is held when its verdict is ambiguous while ``class_known`` is set,
-that is when a channel that already has a constellation meets a window that
-none of the candidates fits. Such a window is most often a payload of noise or
-a carrier that has faded, and the loops would otherwise track it with the kept
-constellation's decisions for 1,310 symbols and leave the next frame with its
-timing, phase and frequency pulled away. In a held frame, the rest of the
+A frame is held when its verdict is ambiguous because the window fails the
+level ceiling (the 8PSK candidate's square sum lies above it) while
+``class_known`` is set. That is a channel that already has a constellation
+meeting a window far from the gain's target, most often a payload of noise or
+a carrier that has faded or jumped in level. The loops would otherwise track
+it with the kept constellation's decisions for 1,310 symbols and leave the
+next frame with its timing, phase and frequency pulled away. A window that
+passes the level ceiling and fails only the winner's own ceiling is a real
+carrier that the classifier could not confirm (for example 64-QAM with the
+gain one step off), so its frame is not held and tracks with the kept
+constellation as before. In a held frame, the rest of the
 payload after the verdict (positions 166 to 1475) is handled as follows:
 
 * ``class_window`` stays set, so the phase detector writes error words of 0,
@@ -437,9 +442,15 @@ The frame is still demapped with the kept constellation, and
 ``class_applied`` and ``class_constellation`` are unchanged. The verdict pass
 writes ``verdict.held`` into the union. The word stays there, read by every
 pass up to position 35 of the next frame, because no owner writes the union
-from the store pass until the next window starts. A verdict with a winner, or
-an ambiguous verdict of a channel without a known constellation, writes
-``verdict.held`` = 0, so acquisition frames never hold.
+from the store pass until the next window starts. A verdict with a winner,
+an ambiguous verdict whose window passes the level ceiling, and an ambiguous
+verdict of a channel without a known constellation write ``verdict.held`` = 0,
+so acquisition frames never hold.
+
+A held word must not outlive the blind frames it belongs to. The frame sync
+therefore writes the all-zero union word with the pass at position 164 of a
+locked and armed frame whose mode is not blind, so that a channel that moves
+to an announced mode and back to blind never finds an old ``verdict.held``.
 
 Union use
 ---------
@@ -463,7 +474,8 @@ the verdict word.
      - Q\ :sub:`k`, unsigned
    * - ``verdict.held``
      - 119
-     - the verdict is ambiguous and the pass read ``class_known`` set
+     - no winner, the window failed the level ceiling, and the pass read
+       ``class_known`` set
    * - ``verdict.unused``
      - 118 to 3
      - zero
@@ -475,14 +487,17 @@ the verdict word.
      - the constellation of the event
 
 Exactly one owner writes the union on a pass: the differential window while
-the channel is not locked, the frequency estimator on the pilots it sums, and
-the classifier on its window and verdict passes. These sets never meet,
+the channel is not locked, the frequency estimator on the pilots it sums, the
+classifier on its window and verdict passes, and the frame sync's clear at
+position 164 of an armed frame that is not blind. These sets never meet,
 because the estimator stops at the handoff and the classifier starts only in
 a frame that began after it (``armed``). Note that the store pass does not write the union. The word
 stays as the verdict pass left it until the next window starts. ``verdict.held``
 lies at bit 119 because the differential window (70 bits) and the frequency
-estimator (68 bits) leave that bit 0, so a frame start after either of them
-never reads a held word.
+estimator (68 bits) write their unused upper bits as zeros with every whole
+word, so a frame start after either of them never reads a held word. The
+only other writer of bit 119 is the pass at position 164 of a non-blind armed
+frame, which writes zero.
 
 Ports
 -----

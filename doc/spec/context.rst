@@ -596,7 +596,8 @@ stat``).
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
 the same script on the earlier sources. The ingress's sample count and
-commit record are not in the table. They are 16 flops per channel (1,024 in
+commit record are not in the table, and neither is the timing recovery's hold
+pair (two flops per channel, 128 in all, listed with the flop arrays below). They are 16 flops per channel (1,024 in
 all) inside ``jd_ingress``, counted from the widths of ``sample_count_t`` and
 ``commit_record_t``.
 

@@ -453,16 +453,34 @@ of s32:
    j = (c32 - 4) mod 32
 
 The residual after the step is then at most 5.6 degrees plus the error of the
-pilot sum (about 2.3 degrees rms at 10 dB Es/N0). ``rotation``, the slip and the
-correction are still found from k as above, so the status and the slip flag do
-not change. Only the written step does. A blind channel at 10 dB would take a
+pilot sum (about 2.3 degrees rms at 10 dB Es/N0).
+
+The coast leaves a drift of a few degrees on top of any slip, so the block is
+judged from j rather than from k. With u = 2S the symmetry step in 11.25-degree
+units (8 for ``octant_symmetry`` clear, 4 when set), q the multiple of u
+nearest to j (q = u * ((j + u/2) div u) mod 32) and e = j - q taken in -u/2 to
+u/2 - 1, the pass replaces k by
+
+.. code-block:: text
+
+   kh = q / 2                       if -1 <= e <= 1   (a slip of q, or none when q = 0)
+   kh = ((j + 1) >> 1) mod 16       otherwise         (a correction)
+
+and finds ``rotation``, ``slipped`` and the slip and correction events from kh
+by the rules of `Slips and corrections`_. A drift of up to 11.25 degrees
+therefore never turns a slip into a correction, or a block without a slip into
+one. A channel in a held frame always has ``class_known`` set, so the
+unidentified rule never applies there. A blind channel at 10 dB would take a
 spurious 11.25-degree step at about one pilot block in 80 with this
 resolution, so it applies only after a held payload.
 
-The word read at position 32 is the verdict of the previous frame, because no
-owner writes the union from the store pass until position 36. The first
-classified frame after a lock reads the frequency estimator's word, whose bit
-119 is 0.
+The word read at position 32 is the verdict of the previous frame when that
+frame was classified, because no owner writes the union from the store pass
+until position 36. The first classified frame after a lock reads the
+frequency estimator's word, and a frame after one in an announced or unused
+mode reads the word cleared at that frame's position 164, and bit 119 is 0 in
+both. Every whole-word union write sets the bits that its layout leaves
+unused to zero.
 
 Timing hold
 -----------
@@ -483,7 +501,10 @@ The union word of the pass supplies ``verdict.held``, which is the frame's own
 verdict for every pass from position 165 on. The pass at position 164 decides
 position 166 before its own verdict is known, so the timing coasts one symbol
 longer than the phase loop in every classified frame. A pass that is not a
-frame pass writes nothing, and an unlocked frame pass writes h = 0. The timing
+frame pass writes nothing, and an unlocked frame pass writes h = 0. A frame
+pass that loses frame lock at pilot 35 still read ``locked``, so after pass 34
+it also holds symbol 37, and both symbols 36 and 37 of the search that
+follows get E = 0. The timing
 recovery chapter gives how the hold pair applies h.
 
 Slips and corrections

@@ -239,7 +239,11 @@ Decision
 ~~~~~~~~
 
 A symbol pass updates the noise estimate when ``frame.frame_lock`` is set
-and either ``frame.pilot`` is set or the constellation is known. Without frame
+and either ``frame.pilot`` is set or the constellation is known and
+``frame.class_window`` is clear. ``class_window`` is set with a known
+constellation only on the held payload of a blind frame (see the
+constellation classifier chapter), which the estimate must not learn because
+it carries no signal. Without frame
 lock, nothing updates the estimate, because the pilot blocks cannot be told
 from the payload. The decision point d = (s\ :sub:`I` L\ :sub:`I` c,
 s\ :sub:`Q` L\ :sub:`Q` c) in Q4.12 consists of the signs s, the integer levels

@@ -115,9 +115,13 @@ channel's lock state L, in this order of priority.
    * - ``frame_lock`` and ``pilot`` set
      - ``DECISION_PILOT``
      - known pilot
+   * - ``constellation_mode`` is ``MODE_BLIND``, ``frame_lock`` and
+       ``class_window`` set, whatever ``class_applied`` is
+     - as the rows below
+     - none, the error is 0 and the lock word is not written
    * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
      - ``DECISION_BLIND``
-     - QPSK (the error is 0 with ``class_window`` set under frame lock)
+     - QPSK
    * - ``hierarchical`` set, 16-QAM or 64-QAM
      - ``DECISION_HIERARCHICAL``
      - hierarchical or nested while L = 0, full while L = 1
@@ -373,10 +377,11 @@ frame lock and blind payload with ``class_window`` set) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
 through the loop hold keeps the decision set it started with, and a blind
 channel keeps its lock state through the classification window and a held
-payload. A blind
+payload. Any other blind
 symbol under frame lock updates the word with the thresholds of
 ``class_constellation`` when ``class_applied`` is set, and with those of QPSK
-when it is clear. A blind symbol without frame lock writes the default
+when it is clear. ``class_window`` takes priority, so a held symbol, which
+has both flags set, writes nothing. A blind symbol without frame lock writes the default
 context and reports no event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
 1. Clip the error: e = min(31, max(-31, ⌊E / 4⌋)), so e / 32 is the
@@ -519,7 +524,7 @@ The checker ``jd_phase_detector_checker`` is bound into every
      - every symbol pass that neither coasts nor is held writes the lock bank
        of its channel 5 cycles later, and nothing else writes it
    * - ``written_state_range``
-     - a written word has \|M\| ≤ 511, C < 16, and C < 8 while unlocked
+     - a written word has \|M\| ≤ 511, C < 8, and C < 3 while locked
    * - ``blind_default``
      - a blind pass without frame lock that writes the lock bank writes the
        default context
