@@ -307,6 +307,7 @@ module jd_classifier_score
   always_ff @(posedge clk) begin
     if (verdict_pipe[3]) begin
       score_class_verdict_s14 <= '{
+          held: !winner_found_s13 && !level_s13 && info_s13.known,
           unused: '0,
           winner: winner_found_s13,
           constellation: winner_found_s13 ? winner_s13 : info_s13.kept

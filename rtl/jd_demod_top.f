@@ -16,6 +16,7 @@ rtl/jd_agc.sv
 rtl/jd_timing_nco.sv
 rtl/jd_farrow.sv
 rtl/jd_gardner.sv
+rtl/jd_timing_hold.sv
 rtl/jd_timing.sv
 rtl/jd_cordic_rotate_stage.sv
 rtl/jd_cordic_rotate.sv

@@ -80,6 +80,7 @@ module jd_demod_top
   rotated_pass_t                          derotator_symbol_pass;
   freq_integrator_t                       derotator_detector_freq;
   frame_flags_t                           frame_symbol_flags;
+  timing_hold_write_t                     frame_timing_hold;
   commit_request_t                        frame_ingress_commit;
   phase_step_write_t                      frame_derotator_step;
   freq_handoff_write_t                    freq_derotator_handoff;
@@ -166,6 +167,7 @@ module jd_demod_top
       .agc_timing_pass_s0       (agc_timing_pass),
       .timing_derotator_pass_s12(timing_symbol_pass),
       .timing_regs_status_s12   (timing_regs_status),
+      .frame_timing_hold        (frame_timing_hold),
       .ingress_ctx_clear        (ingress_ctx_clear)
   );
 
@@ -189,6 +191,7 @@ module jd_demod_top
       .derotator_frame_pass_s10  (derotator_symbol_pass),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags),
+      .frame_timing_hold_s10     (frame_timing_hold),
       .frame_ingress_commit_s10  (frame_ingress_commit),
       .frame_derotator_step_s13  (frame_derotator_step),
       .freq_derotator_handoff_s26(freq_derotator_handoff),

@@ -9,6 +9,7 @@ module jd_frame_sync
     input  rotated_pass_t       derotator_frame_pass_s10,
     input  channel_clear_t      ingress_ctx_clear,
     output frame_flags_t        frame_symbol_flags_s10,
+    output timing_hold_write_t  frame_timing_hold_s10,
     output commit_request_t     frame_ingress_commit_s10,
     output phase_step_write_t   frame_derotator_step_s13,
     output freq_handoff_write_t freq_derotator_handoff_s26,
@@ -114,8 +115,17 @@ module jd_frame_sync
   logic                                                  class_frame_s9;
   logic                                                  class_window_s9;
   logic                                                  class_coast_s9;
+  logic                                                  clear_s9;
 
   // Stages 10 to 14
+  frame_flags_t                                          flags_s10;
+  logic                                                  class_frame_s10;
+  logic                                                  held_s10;
+  position_t                                             ahead_s10;
+  logic                                                  ahead_window_s10;
+  logic                                                  ahead_payload_s10;
+  logic                                                  clear_s14;
+  logic             [                             14:10] clear_pipe;
   logic                                                  search_s10;
   logic                                                  armed_s10;
   logic             [                               1:0] label_s10;
@@ -307,6 +317,11 @@ module jd_frame_sync
   assign class_coast_s9 = class_frame_s9 & (position_s9 >= position_t'(CLASS_WINDOW_FIRST))
       & (position_s9 < position_t'(CLASS_APPLY_POSITION));
 
+  // Clear a held verdict outside blind mode, so that it cannot outlive its blind frames
+  assign clear_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.armed
+      & (info_pipe[9].mode != MODE_BLIND)
+      & (position_s9 == position_t'(CLASS_VERDICT_POSITION));
+
   // Build the flags of a locked pass
   always_comb begin
     flags_s9 = '0;
@@ -350,10 +365,12 @@ module jd_frame_sync
   // Register the flags and the commit request at stage 10
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_symbol_flags_s10   <= '0;
+      flags_s10                <= '0;
+      class_frame_s10          <= 1'b0;
       frame_ingress_commit_s10 <= '0;
     end else begin
-      frame_symbol_flags_s10         <= flags_s9;
+      flags_s10                      <= flags_s9;
+      class_frame_s10                <= class_frame_s9;
       frame_ingress_commit_s10.valid <= commit_s9;
       if (commit_s9) begin
         frame_ingress_commit_s10.channel <= info_pipe[9].channel;
@@ -519,6 +536,31 @@ module jd_frame_sync
 
   assign union_ctx_s10 = union_valid_s10 ? union_data_s10 : '0;
 
+  // Coast a held payload from the verdict's union word, read in its data cycle
+  assign held_s10 = class_frame_s10 & union_ctx_s10.classifier.verdict.held
+      & (position_s10 > position_t'(CLASS_STORE_POSITION));
+
+  always_comb begin
+    frame_symbol_flags_s10 = flags_s10;
+    frame_symbol_flags_s10.class_window = flags_s10.class_window | held_s10;
+  end
+
+  // Decide the timing hold of the symbol two ahead. Pass 164 decides 166 before its own
+  // verdict is known, so the timing coasts one symbol longer than the phase loop.
+  assign ahead_s10 = position_s10 + position_t'(2);
+  assign ahead_window_s10 = (ahead_s10 >= position_t'(CLASS_WINDOW_FIRST))
+      & (ahead_s10 <= position_t'(CLASS_APPLY_POSITION));
+  assign ahead_payload_s10 = (ahead_s10 > position_t'(CLASS_APPLY_POSITION))
+      & (ahead_s10 < position_t'(FRAME_LENGTH));
+
+  assign frame_timing_hold_s10 = '{
+          valid: frame_pipe[10],
+          channel: info_pipe[10].channel,
+          parity: info_pipe[10].symbol_count[0],
+          hold: class_frame_s10 & (ahead_window_s10
+              | (ahead_payload_s10 & union_ctx_s10.classifier.verdict.held))
+      };
+
   jd_frame_sync_window u_window (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -537,7 +579,7 @@ module jd_frame_sync
       .clk                       (clk),
       .rst_n                     (rst_n),
       .derotator_freq_pass_s10   (derotator_frame_pass_s10),
-      .frame_freq_flags_s10      (frame_symbol_flags_s10),
+      .frame_freq_flags_s10      (flags_s10),
       .frame_freq_accumulate_s10 (freq_accumulate_s10),
       .frame_freq_clear_s10      (freq_clear_s10),
       .frame_freq_handoff_s10    (freq_handoff_s10),
@@ -564,11 +606,24 @@ module jd_frame_sync
       .class_regs_event_s14    (frame_regs_class_event_s14)
   );
 
+  // Carry the clear to the union write stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pipe <= '0;
+    end else begin
+      clear_pipe <= {clear_pipe[13:10], clear_s9};
+    end
+  end
+
+  assign clear_s14 = clear_pipe[14];
+
   // Write whichever member this pass owns
-  assign union_write_s14 = window_write_s14 | freq_write_s14 | class_write_s14;
+  assign union_write_s14 = window_write_s14 | freq_write_s14 | class_write_s14 | clear_s14;
 
   always_comb begin
-    if (window_write_s14) begin
+    if (clear_s14) begin
+      union_write_data_s14 = '0;
+    end else if (window_write_s14) begin
       union_write_data_s14 = union_ctx_t'(window_data_s14);
     end else if (freq_write_s14) begin
       union_write_data_s14 = union_ctx_t'(freq_data_s14);
@@ -592,6 +647,7 @@ module jd_frame_sync
       .track_pilot_loop_hold_s9        (info_pipe[9].loop_hold),
       .track_pilot_channel_s9          (info_pipe[9].channel),
       .track_pilot_symbol_count_s9     (info_pipe[9].symbol_count),
+      .track_pilot_held_s10            (union_ctx_s10.classifier.verdict.held),
       .derotator_pilot_symbol_s10      (derotator_frame_pass_s10.symbol),
       .pilot_track_slip_s9             (pilot_slip_s9),
       .pilot_track_rotation_s13        (rotation_s13),

@@ -7,13 +7,15 @@ module jd_frame_sync_checker
     input symbol_pass_t        timing_frame_pass_s0,
     input rotated_pass_t       derotator_frame_pass_s10,
     input frame_flags_t        frame_symbol_flags_s10,
+    input timing_hold_write_t  frame_timing_hold_s10,
     input commit_request_t     frame_ingress_commit_s10,
     input phase_step_write_t   frame_derotator_step_s13,
     input freq_handoff_write_t freq_derotator_handoff_s26,
     input frame_status_t       frame_regs_status_s14,
     input logic                window_write_s14,
     input logic                freq_write_s14,
-    input logic                class_write_s14
+    input logic                class_write_s14,
+    input logic                clear_s14
 );
 
   localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
@@ -155,12 +157,29 @@ module jd_frame_sync_checker
     |-> !frame_symbol_flags_s10.class_applied
     && frame_symbol_flags_s10.class_constellation == CONST_QPSK);
 
+  // The window flag marks the classification window, or a held payload after the verdict
   a_class_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_symbol_flags_s10.class_window
-    |-> mode_s10 == MODE_BLIND && !frame_symbol_flags_s10.class_applied
+    |-> mode_s10 == MODE_BLIND
     && frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_WINDOW_FIRST)
-    && frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION));
+    && (frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION)
+    || !frame_symbol_flags_s10.class_applied));
+
+  // A timing hold comes with every frame pass, and holds only for a blind channel under lock
+  a_timing_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_timing_hold_s10.valid == frame_s10
+    && (!frame_timing_hold_s10.valid
+    || (frame_timing_hold_s10.channel == derotator_frame_pass_s10.channel
+    && frame_timing_hold_s10.parity == derotator_frame_pass_s10.symbol_count[0])));
+
+  a_timing_hold_blind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_timing_hold_s10.valid && frame_timing_hold_s10.hold
+    |-> mode_s10 == MODE_BLIND && frame_symbol_flags_s10.frame_lock
+    && frame_symbol_flags_s10.frame_position + FRAME_COUNT_WIDTH'(2)
+       >= FRAME_COUNT_WIDTH'(CLASS_WINDOW_FIRST));
 
   a_flags_frame_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,7 +257,7 @@ module jd_frame_sync_checker
   // One member of the union is written per pass
   a_union_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {window_write_s14, freq_write_s14, class_write_s14}
+      {window_write_s14, freq_write_s14, class_write_s14, clear_s14}
   ));
 
 endmodule
@@ -249,11 +268,13 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .timing_frame_pass_s0      (timing_frame_pass_s0),
     .derotator_frame_pass_s10  (derotator_frame_pass_s10),
     .frame_symbol_flags_s10    (frame_symbol_flags_s10),
+    .frame_timing_hold_s10     (frame_timing_hold_s10),
     .frame_ingress_commit_s10  (frame_ingress_commit_s10),
     .frame_derotator_step_s13  (frame_derotator_step_s13),
     .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
     .frame_regs_status_s14     (frame_regs_status_s14),
     .window_write_s14          (window_write_s14),
     .freq_write_s14            (freq_write_s14),
-    .class_write_s14           (class_write_s14)
+    .class_write_s14           (class_write_s14),
+    .clear_s14                 (clear_s14)
 );

@@ -16,6 +16,7 @@ module jd_frame_sync_pilot
     input  logic                                        track_pilot_loop_hold_s9,
     input  channel_t                                    track_pilot_channel_s9,
     input  symbol_count_t                               track_pilot_symbol_count_s9,
+    input  logic                                        track_pilot_held_s10,
     input  complex_t                                    derotator_pilot_symbol_s10,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
@@ -32,6 +33,7 @@ module jd_frame_sync_pilot
   localparam int unsigned TAN_SPLIT = TAN_WIDTH / 2;
   localparam int unsigned PRODUCT_WIDTH = MAGNITUDE_WIDTH + TAN_WIDTH;
   localparam int unsigned TAN_COUNT = 3;
+  localparam int unsigned FINE_COUNT = 4;
   localparam int unsigned SECTOR_WIDTH = 5;
   localparam int unsigned MAX_SUM = (1 << (PILOT_SUM_WIDTH - 1)) - 1;
   localparam int unsigned SLIP_BLOCK_WIDTH = FRAME_BLOCK_WIDTH + 1;
@@ -42,12 +44,18 @@ module jd_frame_sync_pilot
   typedef logic [MAGNITUDE_WIDTH-1:0] magnitude_t;
   typedef logic [PRODUCT_WIDTH-1:0] product_t;
   typedef logic [SECTOR_WIDTH-1:0] sector_t;
-  typedef logic [PHASE_STEP_WIDTH-1:0] step_t;
+  typedef logic [ROTATION_STEP_WIDTH-1:0] step_t;
+  typedef logic [PHASE_STEP_WIDTH-1:0] fine_t;
   typedef logic [ROTATION_WIDTH-1:0] rotation_t;
   typedef logic [(1<<LABEL_INDEX_WIDTH)-1:0][1:0] quadrant_table_t;
 
   // Tangents of 11.25, 22.5 and 33.75 degrees times 256
   localparam logic [TAN_COUNT-1:0][TAN_WIDTH-1:0] TANGENTS = {8'd171, 8'd106, 8'd51};
+
+  // Tangents of 5.625, 16.875, 28.125 and 39.375 degrees times 256, midway between those above
+  localparam logic [FINE_COUNT-1:0][TAN_WIDTH-1:0] FINE_TANGENTS = {
+    8'd210, 8'd137, 8'd78, 8'd25
+  };
 
   // Quadrant index of each pilot, zero past the pilot block
   function automatic quadrant_table_t pilot_quadrants();
@@ -93,6 +101,8 @@ module jd_frame_sync_pilot
   pilot_sum_t sum_q_next_s10;
   product_t [TAN_COUNT-1:0] scaled_low_s10;
   product_t [TAN_COUNT-1:0] scaled_high_s10;
+  product_t [FINE_COUNT-1:0] fine_low_s10;
+  product_t [FINE_COUNT-1:0] fine_high_s10;
 
   logic frame_s11;
   logic resolve_s11;
@@ -109,13 +119,19 @@ module jd_frame_sync_pilot
   symbol_count_t apply_count_s11;
   product_t [TAN_COUNT-1:0] scaled_low_s11;
   product_t [TAN_COUNT-1:0] scaled_high_s11;
+  product_t [FINE_COUNT-1:0] fine_low_s11;
+  product_t [FINE_COUNT-1:0] fine_high_s11;
   logic [TAN_COUNT-1:0] crossings_s11;
+  logic [FINE_COUNT-1:0] fine_crossings_s11;
+  logic held_s11;
 
   logic frame_s12;
   logic resolve_s12;
   frame_pilot_ctx_t pilot_ctx_s12;
   logic vertical_s12;
   logic [TAN_COUNT-1:0] crossings_s12;
+  logic [FINE_COUNT-1:0] fine_crossings_s12;
+  logic held_s12;
   logic negative_i_s12;
   logic negative_q_s12;
   constellation_mode_e mode_s12;
@@ -135,6 +151,16 @@ module jd_frame_sync_pilot
   logic symmetric_s12;
   logic slip_s12;
   logic correction_s12;
+  logic [2:0] fine_count_s12;
+  logic [3:0] fine_octant_s12;
+  fine_t centered_s12;
+  fine_t fine_step_s12;
+  fine_t nearest_s12;
+  fine_t excess_s12;
+  logic near_s12;
+  step_t fine_judged_s12;
+  step_t judged_s12;
+  fine_t written_s12;
 
   frame_pilot_ctx_t pilot_ctx_s13;
 
@@ -188,7 +214,8 @@ module jd_frame_sync_pilot
   assign store_s9 = accumulate_s9 & (track_pilot_position_s9 == '0);
 
   // Report the stored slip only after the first pilot block since lock
-  assign pilot_track_slip_s9 = (track_pilot_block_s9 != '0) ? pilot_ctx_s9.slip : '0;
+  assign pilot_track_slip_s9 = ((track_pilot_block_s9 != '0) && pilot_ctx_s9.slipped)
+      ? pilot_ctx_s9.rotation : '0;
 
   assign magnitude_i_s9 = magnitude(pilot_ctx_s9.sum_i);
   assign magnitude_q_s9 = magnitude(pilot_ctx_s9.sum_q);
@@ -273,6 +300,10 @@ module jd_frame_sync_pilot
       scaled_low_s10[k]  = scale(major_s10, TANGENTS[k], 0, TAN_SPLIT - 1);
       scaled_high_s10[k] = scale(major_s10, TANGENTS[k], TAN_SPLIT, TAN_WIDTH - 1);
     end
+    for (int k = 0; k < FINE_COUNT; k++) begin
+      fine_low_s10[k]  = scale(major_s10, FINE_TANGENTS[k], 0, TAN_SPLIT - 1);
+      fine_high_s10[k] = scale(major_s10, FINE_TANGENTS[k], TAN_SPLIT, TAN_WIDTH - 1);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,6 +327,9 @@ module jd_frame_sync_pilot
       minor_s11        <= minor_s10;
       scaled_low_s11   <= scaled_low_s10;
       scaled_high_s11  <= scaled_high_s10;
+      fine_low_s11     <= fine_low_s10;
+      fine_high_s11    <= fine_high_s10;
+      held_s11         <= track_pilot_held_s10 & (mode_s10 == MODE_BLIND);
       negative_i_s11   <= negative_i_s10;
       negative_q_s11   <= negative_q_s10;
       mode_s11         <= mode_s10;
@@ -312,6 +346,10 @@ module jd_frame_sync_pilot
     for (int k = 0; k < TAN_COUNT; k++) begin
       crossings_s11[k] = (product_t'(minor_s11) << TAN_WIDTH)
           >= scaled_low_s11[k] + scaled_high_s11[k];
+    end
+    for (int k = 0; k < FINE_COUNT; k++) begin
+      fine_crossings_s11[k] = (product_t'(minor_s11) << TAN_WIDTH)
+          >= fine_low_s11[k] + fine_high_s11[k];
     end
   end
 
@@ -330,6 +368,8 @@ module jd_frame_sync_pilot
       pilot_ctx_s12    <= pilot_ctx_s11;
       vertical_s12     <= vertical_s11;
       crossings_s12    <= crossings_s11;
+      fine_crossings_s12 <= fine_crossings_s11;
+      held_s12         <= held_s11;
       negative_i_s12   <= negative_i_s11;
       negative_q_s12   <= negative_q_s11;
       mode_s12         <= mode_s11;
@@ -367,24 +407,58 @@ module jd_frame_sync_pilot
     endcase
   end
 
+  // Find the sector rounded to the nearest 11.25 degrees for the step after a held payload
+  assign fine_count_s12 = 3'(fine_crossings_s12[0]) + 3'(fine_crossings_s12[1])
+      + 3'(fine_crossings_s12[2]) + 3'(fine_crossings_s12[3]);
+  assign fine_octant_s12 = vertical_s12 ? 4'd8 - 4'(fine_count_s12) : 4'(fine_count_s12);
+
+  always_comb begin
+    unique case ({
+      negative_i_s12, negative_q_s12
+    })
+      2'b00:   centered_s12 = fine_t'(fine_octant_s12);
+      2'b10:   centered_s12 = fine_t'(16) - fine_t'(fine_octant_s12);
+      2'b11:   centered_s12 = fine_t'(16) + fine_t'(fine_octant_s12);
+      default: centered_s12 = fine_t'(0) - fine_t'(fine_octant_s12);
+    endcase
+  end
+
+  assign fine_step_s12 = centered_s12 - fine_t'(4);
+
+  // Judge the fine step against the nearest multiple of the symmetry, so that a drift of
+  // up to 11.25 degrees from the coast neither hides a slip nor raises a correction
+  assign nearest_s12 = pilot_ctx_s12.octant_symmetry
+      ? {3'((fine_step_s12 + fine_t'(2)) >> 2), 2'b00}
+      : {2'((fine_step_s12 + fine_t'(4)) >> 3), 3'b000};
+  assign excess_s12 = fine_step_s12 - nearest_s12;
+  assign near_s12 = (excess_s12 == '0) | (excess_s12 == fine_t'(1)) | (excess_s12 == '1);
+  assign fine_judged_s12 = near_s12 ? step_t'(nearest_s12 >> 1)
+      : step_t'((fine_step_s12 + fine_t'(1)) >> 1);
+
+  assign judged_s12 = held_s12 ? fine_judged_s12 : step_s12;
+  assign written_s12 = held_s12 ? fine_step_s12 : {step_s12, 1'b0};
+
   // Round to the stored report unit, a tie away from zero
-  assign negative_step_s12 = step_s12[PHASE_STEP_WIDTH-1] & (step_s12[PHASE_STEP_WIDTH-2:0] != '0);
+  assign negative_step_s12 = judged_s12[ROTATION_STEP_WIDTH-1]
+      & (judged_s12[ROTATION_STEP_WIDTH-2:0] != '0);
 
   always_comb begin
     if (pilot_ctx_s12.octant_unit) begin
-      rounded_step_s12 = step_s12 + step_t'(1) - step_t'(negative_step_s12);
+      rounded_step_s12 = judged_s12 + step_t'(1) - step_t'(negative_step_s12);
       rotation_s12 = rotation_t'(rounded_step_s12 >> 1);
     end else begin
-      rounded_step_s12 = step_s12 + step_t'(2) - step_t'(negative_step_s12);
+      rounded_step_s12 = judged_s12 + step_t'(2) - step_t'(negative_step_s12);
       rotation_s12 = rotation_t'(rounded_step_s12 >> 2);
     end
   end
 
   // Split a reported step into slip and correction by the stored symmetry. A blind channel
   // that has never identified its constellation has no symmetry, so its steps are corrections.
-  assign symmetric_s12 = pilot_ctx_s12.octant_symmetry ? ~step_s12[0] : (step_s12[1:0] == 2'b00);
-  assign slip_s12 = slip_allowed_s12 & (step_s12 != '0) & symmetric_s12 & ~unidentified_s12;
-  assign correction_s12 = slip_allowed_s12 & (step_s12 != '0) & (~symmetric_s12 | unidentified_s12);
+  assign symmetric_s12 = pilot_ctx_s12.octant_symmetry ? ~judged_s12[0]
+      : (judged_s12[1:0] == 2'b00);
+  assign slip_s12 = slip_allowed_s12 & (judged_s12 != '0) & symmetric_s12 & ~unidentified_s12;
+  assign correction_s12 = slip_allowed_s12 & (judged_s12 != '0)
+      & (~symmetric_s12 | unidentified_s12);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,11 +468,11 @@ module jd_frame_sync_pilot
     end else begin
       pilot_track_slip_event_s13       <= resolve_s12 & slip_s12;
       pilot_track_correction_event_s13 <= resolve_s12 & correction_s12;
-      frame_derotator_step_s13.valid   <= resolve_s12 & step_enable_s12 & (step_s12 != '0);
+      frame_derotator_step_s13.valid   <= resolve_s12 & step_enable_s12 & (written_s12 != '0);
       if (resolve_s12) begin
         frame_derotator_step_s13.channel     <= channel_s12;
         frame_derotator_step_s13.apply_count <= apply_count_s12;
-        frame_derotator_step_s13.step        <= step_s12;
+        frame_derotator_step_s13.step        <= written_s12;
       end
     end
   end
@@ -408,7 +482,7 @@ module jd_frame_sync_pilot
       pilot_ctx_s13 <= pilot_ctx_s12;
       if (resolve_s12) begin
         pilot_ctx_s13.rotation <= rotation_s12;
-        pilot_ctx_s13.slip     <= slip_s12 ? rotation_s12 : '0;
+        pilot_ctx_s13.slipped  <= slip_s12;
       end
     end
   end

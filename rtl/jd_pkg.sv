@@ -377,6 +377,14 @@ package jd_pkg;
     channel_t channel;
   } channel_clear_t;
 
+  // Timing hold of the symbol two after a frame pass, from the frame sync
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    logic     parity;
+    logic     hold;
+  } timing_hold_write_t;
+
   // ---------------------------------------------------------------------------
   // Status and events toward the registers
   // ---------------------------------------------------------------------------
@@ -494,10 +502,11 @@ package jd_pkg;
   } phase_error_write_t;
 
   localparam int unsigned FREQ_WIDTH = 32;
-  localparam int unsigned PHASE_STEP_WIDTH = 4;
+  localparam int unsigned PHASE_STEP_WIDTH = 5;
+  localparam int unsigned ROTATION_STEP_WIDTH = 4;
   typedef logic signed [FREQ_WIDTH-1:0] freq_t;
 
-  // Pilot-resolved rotation in steps of 22.5 degrees, applied at the first payload symbol
+  // Pilot-resolved rotation in steps of 11.25 degrees, applied at the first payload symbol
   typedef struct packed {
     logic                        valid;
     channel_t                    channel;
@@ -559,10 +568,10 @@ package jd_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned INGRESS_CONTEXT_BUDGET = 16;
   localparam int unsigned AGC_CONTEXT_BUDGET = 56;
-  localparam int unsigned TIMING_CONTEXT_BUDGET = 190;
-  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 118;
-  localparam int unsigned LOCK_CONTEXT_BUDGET = 27;
-  localparam int unsigned FRAME_CONTEXT_BUDGET = 74;
+  localparam int unsigned TIMING_CONTEXT_BUDGET = 192;
+  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 119;
+  localparam int unsigned LOCK_CONTEXT_BUDGET = 26;
+  localparam int unsigned FRAME_CONTEXT_BUDGET = 72;
   localparam int unsigned OUTPUT_CONTEXT_BUDGET = 39;
   localparam int unsigned UNION_CONTEXT_BUDGET = 120;
 
@@ -654,9 +663,10 @@ package jd_pkg;
     timing_gardner_ctx_t gardner_bank;
   } timing_ctx_t;
   typedef logic signed [TIMING_ERROR_WIDTH-1:0] timing_error_t;
+  localparam int unsigned TIMING_HOLD_BITS = 2;
   localparam int unsigned TIMING_CONTEXT_BITS = $bits(
       timing_ctx_t
-  ) + ERROR_SLOTS * TIMING_ERROR_WIDTH;
+  ) + ERROR_SLOTS * TIMING_ERROR_WIDTH + TIMING_HOLD_BITS;
 
   // Derotator and phase loop
   localparam int unsigned FREQ_LEAD_SYMBOLS = 12;
@@ -694,7 +704,7 @@ package jd_pkg;
   // Lock detector
   localparam int unsigned LOCK_MEAN_WIDTH = 10;
   localparam int unsigned LOCK_MOMENT_WIDTH = 12;
-  localparam int unsigned LOCK_COUNT_WIDTH = 4;
+  localparam int unsigned LOCK_COUNT_WIDTH = 3;
   typedef struct packed {
     logic signed [LOCK_MEAN_WIDTH-1:0] mean;
     logic [LOCK_MOMENT_WIDTH-1:0]      moment;
@@ -775,7 +785,7 @@ package jd_pkg;
     logic signed [PILOT_SUM_WIDTH-1:0] sum_i;
     logic signed [PILOT_SUM_WIDTH-1:0] sum_q;
     logic [ROTATION_WIDTH-1:0]         rotation;
-    logic [ROTATION_WIDTH-1:0]         slip;
+    logic                              slipped;
     logic                              octant_symmetry;
     logic                              octant_unit;
   } frame_pilot_ctx_t;
@@ -862,9 +872,10 @@ package jd_pkg;
     logic [CLASS_SQUARE_WIDTH-1:0]     square_sum;
   } class_sums_t;
   typedef struct packed {
-    logic [UNION_CONTEXT_BUDGET-CLASS_VERDICT_BITS-1:0] unused;
-    logic                                               winner;
-    constellation_e                                     constellation;
+    logic                                                 held;
+    logic [UNION_CONTEXT_BUDGET-CLASS_VERDICT_BITS-2:0] unused;
+    logic                                                 winner;
+    constellation_e                                       constellation;
   } class_verdict_word_t;
 
   // Shared union: differential history, classifier sums and lag-one fields

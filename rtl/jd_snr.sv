@@ -144,8 +144,9 @@ module jd_snr
   assign valid_s[FIRST_STAGE] = derotator_snr_pass_s10.valid;
   assign symbol_s[FIRST_STAGE] = derotator_snr_pass_s10.valid && derotator_snr_pass_s10.strobe
       && !derotator_snr_pass_s10.drain;
+  // Keep a held payload, which carries no signal, out of the noise estimate
   assign update_s[FIRST_STAGE] = symbol_s[FIRST_STAGE] && frame_snr_flags_s10.frame_lock
-      && (frame_snr_flags_s10.pilot || known_s10);
+      && (frame_snr_flags_s10.pilot || (known_s10 && !frame_snr_flags_s10.class_window));
   assign context_read_s[FIRST_STAGE] = symbol_s[FIRST_STAGE]
       || (derotator_snr_pass_s10.valid && derotator_snr_pass_s10.drain);
 

@@ -9,6 +9,7 @@ module jd_timing
     input  gained_pass_t   agc_timing_pass_s0,
     output symbol_pass_t   timing_derotator_pass_s12,
     output timing_status_t timing_regs_status_s12,
+    input  timing_hold_write_t frame_timing_hold,
     input  channel_clear_t ingress_ctx_clear
 );
 
@@ -59,6 +60,8 @@ module jd_timing
   channel_t                                 queue_write_channel_s15;
   symbol_count_t                            queue_write_count_s15;
   timing_error_t                            queue_write_error_s15;
+  timing_error_t                            gardner_error_s15;
+  logic                                     hold_s15;
 
   // Carry the pass fields down the stages
   assign valid_s[0] = agc_timing_pass_s0.valid;
@@ -215,7 +218,7 @@ module jd_timing
       .gardner_queue_write_s15        (queue_write_s15),
       .gardner_queue_channel_s15      (queue_write_channel_s15),
       .gardner_queue_count_s15        (queue_write_count_s15),
-      .gardner_queue_error_s15        (queue_write_error_s15)
+      .gardner_queue_error_s15        (gardner_error_s15)
   );
 
   jd_ctx_bank #(
@@ -233,6 +236,21 @@ module jd_timing
       .owner_bank_write_data   (gardner_bank_write_data_s13),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
+
+  // Zero the error of a symbol that the frame sync held two symbols earlier
+  jd_timing_hold #(
+      .CHANNELS(CHANNELS)
+  ) u_hold (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .frame_timing_hold       (frame_timing_hold),
+      .ingress_ctx_clear       (ingress_ctx_clear),
+      .gardner_hold_channel_s15(queue_write_channel_s15),
+      .gardner_hold_parity_s15 (queue_write_count_s15[0]),
+      .hold_gardner_hold_s15   (hold_s15)
+  );
+
+  assign queue_write_error_s15 = hold_s15 ? '0 : gardner_error_s15;
 
   // Hand the symbol to the derotator
   assign timing_derotator_pass_s12 = '{

@@ -24,7 +24,9 @@ module jd_timing_checker
     input symbol_count_t  queue_read_count_s2,
     input logic           queue_write_s15,
     input channel_t       queue_write_channel_s15,
-    input symbol_count_t  queue_write_count_s15
+    input symbol_count_t  queue_write_count_s15,
+    input timing_error_t  queue_write_error_s15,
+    input logic           hold_s15
 );
 
   localparam int unsigned QUEUE_SPAN = 13;
@@ -161,9 +163,18 @@ module jd_timing_checker
       && queue_write_count_s15 == delayed[QUEUE_SPAN].queue_count)
   else $error("error queue write to another symbol than its read");
 
+  // A held symbol enters the queue as zero
+  queue_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_write_s15 && hold_s15 |-> queue_write_error_s15 == '0)
+  else $error("held symbol writes a timing error");
+
   // Traffic seen
   strobe_seen :
   cover property (@(posedge clk) disable iff (!rst_n) output_valid_s12 && output_strobe_s12);
+
+  held_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_write_s15 && hold_s15);
 
 endmodule
 
@@ -190,5 +201,7 @@ bind jd_timing jd_timing_checker #(
     .queue_read_count_s2      (queue_read_count_s2),
     .queue_write_s15          (queue_write_s15),
     .queue_write_channel_s15  (queue_write_channel_s15),
-    .queue_write_count_s15    (queue_write_count_s15)
+    .queue_write_count_s15    (queue_write_count_s15),
+    .queue_write_error_s15    (queue_write_error_s15),
+    .hold_s15                 (hold_s15)
 );

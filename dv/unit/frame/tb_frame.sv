@@ -76,6 +76,7 @@ module tb_frame;
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
+      .frame_timing_hold_s10     (),
       .frame_ingress_commit_s10  (frame_ingress_commit_s10),
       .frame_derotator_step_s13  (frame_derotator_step_s13),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26),

@@ -85,6 +85,7 @@ module tb_frame_class;
       .derotator_frame_pass_s10  (rotated_s10),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
+      .frame_timing_hold_s10     (),
       .frame_ingress_commit_s10  (commit),
       .frame_derotator_step_s13  (step_write),
       .freq_derotator_handoff_s26(handoff),

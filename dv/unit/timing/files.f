@@ -11,6 +11,7 @@ rtl/jd_ctx_queue_checker.sv
 rtl/jd_timing_nco.sv
 rtl/jd_farrow.sv
 rtl/jd_gardner.sv
+rtl/jd_timing_hold.sv
 rtl/jd_timing.sv
 rtl/jd_timing_checker.sv
 rtl/jd_timing_nco_checker.sv

@@ -70,6 +70,7 @@ module tb_timing;
       .agc_timing_pass_s0       (agc_timing_pass_s0),
       .timing_derotator_pass_s12(timing_derotator_pass_s12),
       .timing_regs_status_s12   (timing_regs_status_s12),
+      .frame_timing_hold        ('0),
       .ingress_ctx_clear        (ingress_ctx_clear)
   );
 
