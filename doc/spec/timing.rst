@@ -418,7 +418,9 @@ flag, that a drain pass writes no context and leaves without a strobe or a
 status, that every strobe of a channel carries the symbol count that follows
 the previous strobe's, that the error queue is read only by strobe passes, and
 that it is written exactly 13 cycles after each read with the same channel and
-count, and that a hold-pair write sets h only for a locked frame pass of a
+count, and that a symbol whose hold-pair entry is set writes a zero error. The
+frame sync checker asserts that every frame pass writes the hold pair with its
+own channel and symbol-count parity, and sets h only for a locked pass of a
 blind channel. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
 no mid-symbol interpolant, that a skip computes nothing, and that no pass
 computes two interpolants.
