@@ -169,10 +169,13 @@ module jd_frame_sync_checker
   // A timing hold comes with every frame pass, and holds only for a blind channel under lock
   a_timing_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    frame_timing_hold_s10.valid == frame_s10
-    && (!frame_timing_hold_s10.valid
-    || (frame_timing_hold_s10.channel == derotator_frame_pass_s10.channel
-    && frame_timing_hold_s10.parity == derotator_frame_pass_s10.symbol_count[0])));
+    ##DEROTATOR_LATENCY frame_timing_hold_s10.valid == entry_history[DEROTATOR_LATENCY-1].frame);
+
+  a_timing_hold_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_timing_hold_s10.valid
+    |-> frame_s10 && frame_timing_hold_s10.channel == derotator_frame_pass_s10.channel
+    && frame_timing_hold_s10.parity == derotator_frame_pass_s10.symbol_count[0]);
 
   a_timing_hold_blind :
   assert property (@(posedge clk) disable iff (!rst_n)
