@@ -103,7 +103,7 @@ requirements.
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
 | (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier or the register block | `make synth` |
 | (d) context | bits per channel | 640 (limit 640) | `make test` (`ctx_budget`), `make synth` |
-| Channel state in RAM | per-channel flop bits outside the RAM macros | 6,976 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
+| Channel state in RAM | per-channel flop bits outside the RAM macros | 7,168 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
 | Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 %, no slip, every false-lock correction after a frame called wrong or ambiguous | `make test` (`top_blind_cycle`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
@@ -113,8 +113,8 @@ requirements.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived, measured before the pilot step of the gain control | `make mutants` |
 | Negative assertion tests | 52 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units), and the fault added later for `beat_not_early` fires it in both (run alone with `dv/assertions/negative.py --only egress_valid_early`) | `make negative` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (derotator update to the phase detector's decisions) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 127,556 cells, 28,401 registers, 38,864 um2 (65 macros) | `make synth` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +39 ps (ingress queue to the channel clear) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 129,170 cells, 28,632 registers, 39,073 um2 (65 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs, measured before the pilot step of the gain control | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model, measured before the pilot step of the gain control | `make gate` |
 
