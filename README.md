@@ -151,6 +151,15 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Under frame lock the block length of the gain control is at most 1,024
   symbols (`gain_block_code` 7 acts as 6), because the pilot vote uses the
   top bit of each power bank field.
+- A blind payload is held (timing and phase loops, lock detector and noise
+  estimate left alone until the next pilot block) only when its window is
+  ambiguous, fails the level ceiling and the channel has a known
+  constellation. Noise near the gain's target passes the level ceiling in
+  about two thirds of its ambiguous windows, so such a payload is still
+  tracked with the kept constellation's decisions and can pull the loops as
+  before. The fine pilot step after a held payload leaves up to 5.6 degrees
+  plus the pilot sum's error, and the timing loop drifts at the rate error
+  of its integrator for the whole held frame.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
   still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
   26 to 27 % from the second frame of a sustained noise payload), and such a
