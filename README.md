@@ -155,7 +155,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   estimate left alone until the next pilot block) only when its window is
   ambiguous, fails the level ceiling and the channel has a known
   constellation. Noise near the gain's target passes the level ceiling in
-  about two thirds of its ambiguous windows, so such a payload is still
+  most of its ambiguous windows, so such a payload is still
   tracked with the kept constellation's decisions and can pull the loops as
   before. The fine pilot step after a held payload leaves up to 5.6 degrees
   plus the pilot sum's error, and the timing loop drifts at the rate error
