@@ -124,6 +124,7 @@ module jd_frame_sync
   position_t                                             ahead_s10;
   logic                                                  ahead_window_s10;
   logic                                                  ahead_payload_s10;
+  logic                                                  hold_s10;
   logic                                                  clear_s14;
   logic             [                             14:10] clear_pipe;
   logic                                                  search_s10;
@@ -553,12 +554,14 @@ module jd_frame_sync
   assign ahead_payload_s10 = (ahead_s10 > position_t'(CLASS_APPLY_POSITION))
       & (ahead_s10 < position_t'(FRAME_LENGTH));
 
+  assign hold_s10 = class_frame_s10
+      & (ahead_window_s10 | (ahead_payload_s10 & union_ctx_s10.classifier.verdict.held));
+
   assign frame_timing_hold_s10 = '{
           valid: frame_pipe[10],
           channel: info_pipe[10].channel,
           parity: info_pipe[10].symbol_count[0],
-          hold: class_frame_s10 & (ahead_window_s10
-              | (ahead_payload_s10 & union_ctx_s10.classifier.verdict.held))
+          hold: hold_s10
       };
 
   jd_frame_sync_window u_window (

@@ -53,9 +53,7 @@ module jd_frame_sync_pilot
   localparam logic [TAN_COUNT-1:0][TAN_WIDTH-1:0] TANGENTS = {8'd171, 8'd106, 8'd51};
 
   // Tangents of 5.625, 16.875, 28.125 and 39.375 degrees times 256, midway between those above
-  localparam logic [FINE_COUNT-1:0][TAN_WIDTH-1:0] FINE_TANGENTS = {
-    8'd210, 8'd137, 8'd78, 8'd25
-  };
+  localparam logic [FINE_COUNT-1:0][TAN_WIDTH-1:0] FINE_TANGENTS = {8'd210, 8'd137, 8'd78, 8'd25};
 
   // Quadrant index of each pilot, zero past the pilot block
   function automatic quadrant_table_t pilot_quadrants();
@@ -365,19 +363,19 @@ module jd_frame_sync_pilot
 
   always_ff @(posedge clk) begin
     if (frame_s11) begin
-      pilot_ctx_s12    <= pilot_ctx_s11;
-      vertical_s12     <= vertical_s11;
-      crossings_s12    <= crossings_s11;
+      pilot_ctx_s12      <= pilot_ctx_s11;
+      vertical_s12       <= vertical_s11;
+      crossings_s12      <= crossings_s11;
       fine_crossings_s12 <= fine_crossings_s11;
-      held_s12         <= held_s11;
-      negative_i_s12   <= negative_i_s11;
-      negative_q_s12   <= negative_q_s11;
-      mode_s12         <= mode_s11;
-      unidentified_s12 <= unidentified_s11;
-      slip_allowed_s12 <= slip_allowed_s11;
-      step_enable_s12  <= step_enable_s11;
-      channel_s12      <= channel_s11;
-      apply_count_s12  <= apply_count_s11;
+      held_s12           <= held_s11;
+      negative_i_s12     <= negative_i_s11;
+      negative_q_s12     <= negative_q_s11;
+      mode_s12           <= mode_s11;
+      unidentified_s12   <= unidentified_s11;
+      slip_allowed_s12   <= slip_allowed_s11;
+      step_enable_s12    <= step_enable_s11;
+      channel_s12        <= channel_s11;
+      apply_count_s12    <= apply_count_s11;
     end
   end
 

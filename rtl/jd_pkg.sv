@@ -872,10 +872,10 @@ package jd_pkg;
     logic [CLASS_SQUARE_WIDTH-1:0]     square_sum;
   } class_sums_t;
   typedef struct packed {
-    logic                                                 held;
+    logic                                               held;
     logic [UNION_CONTEXT_BUDGET-CLASS_VERDICT_BITS-2:0] unused;
-    logic                                                 winner;
-    constellation_e                                       constellation;
+    logic                                               winner;
+    constellation_e                                     constellation;
   } class_verdict_word_t;
 
   // Shared union: differential history, classifier sums and lag-one fields

@@ -4,13 +4,13 @@ module jd_timing
 #(
     parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  gained_pass_t   agc_timing_pass_s0,
-    output symbol_pass_t   timing_derotator_pass_s12,
-    output timing_status_t timing_regs_status_s12,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  gained_pass_t       agc_timing_pass_s0,
+    output symbol_pass_t       timing_derotator_pass_s12,
+    output timing_status_t     timing_regs_status_s12,
     input  timing_hold_write_t frame_timing_hold,
-    input  channel_clear_t ingress_ctx_clear
+    input  channel_clear_t     ingress_ctx_clear
 );
 
   localparam int unsigned STAGES = TIMING_LATENCY;
