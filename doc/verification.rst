@@ -585,6 +585,35 @@ or three cycles before the write cycle, and the bit is then left out.
    * - ``top_blind_detectors_high``
      - the same with every Es/N0 6 dB higher (``+esn0_offset``)
      - as in ``top_blind_cycle``
+   * - ``top_blind_detector_switch``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5, QPSK
+       carriers at 26 dB tracking frequency offsets of ±0.005, which turn to
+       64-QAM at frame 5 without any register write
+     - every checked frame called right, two frames or more of each
+       constellation, EVENT bit 4 set by the switch and bit 5 never, no slip,
+       no frame lock loss, LOCK_COUNT zero, phase lock on every beat of every
+       matched frame after the first but the frame of the switch, and in
+       STATUS at the end
+   * - ``top_blind_hangup``, ``top_blind_hangup_qpsk``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5,
+       16-QAM at 20 dB or QPSK at 14 dB, every carrier starting at 45 degrees
+       without frequency offset or phase noise
+     - every checked frame called right, EVENT bits 4 and 5 clear, no slip,
+       no frame lock loss, LOCK_COUNT zero, phase lock on every beat of every
+       matched frame after the first, and in STATUS at the end
+   * - ``top_blind_hangup_8psk``
+     - the same with 8PSK at 20 dB, every carrier starting at 0 degrees
+     - as above
+   * - ``top_blind_stale``, ``top_blind_stale_s2``
+     - five blind channels at 80 Msample/s with the detectors e1 to e5,
+       16-QAM at 23 dB, 64-QAM from frame 4, whose window (positions 36 to
+       165) is turned 26 degrees clockwise, at seeds 110 and 111
+     - EVENT bit 5 raised and bit 4 clear in frame 4, the turned frame
+       reported as 16-QAM, every other checked frame called right, two
+       64-QAM frames or more, a change to 64-QAM afterwards and no further
+       ambiguity, no slip, no frame lock loss, LOCK_COUNT zero, phase lock
+       on every beat of every matched frame after the first but frames 4 and
+       5, and in STATUS at the end
    * - ``top_blind_ambiguous``, ``top_blind_ambiguous_s2``,
        ``top_blind_ambiguous_s3``
      - a blind 16-QAM carrier at 25 dB whose frame 4 carries QPSK with its
@@ -624,6 +653,24 @@ or three cycles before the write cycle, and the bit is then left out.
        are reconfigured, restarted, drained and disabled at random
      - channel 9's beats identical in both runs (``blind_isolation``), every
        checked frame called right
+
+A blind channel decides with QPSK until its first winner, so the hang-up
+cases start every carrier at an unstable zero of the QPSK decision's S-curve
+on its payload, the same angle for all five detectors. For QPSK, 16-QAM and
+64-QAM payloads that is 45 degrees. On an 8PSK payload the QPSK decision
+falls through zero at 0 and 45 degrees for every detector, and e1 and e3
+have their stable point at 22.5 degrees. ``python3 analysis.py --section hangup`` prints these
+points from the floating-point model at 20 dB (``dv/model``, about 20
+seconds). The QPSK decision also falls through zero at 0 degrees for e2 on
+16-QAM, and at 19.5 degrees for e4 and e5 on 16-QAM, which hold a stable
+point at 26 degrees.
+
+The stale cases keep a known 16-QAM through a frame of 64-QAM, whose payload
+the loop then tracks with the 16-QAM decision. A window of 64-QAM turned by 9
+degrees, as in ``top_blind_ambiguous_turned``, is often called 8PSK, so the
+window is turned by 26 degrees, which the bit-accurate classifier calls
+ambiguous in most windows at 23 dB. Seeds 110 and 111 are the first two from 105 at which the model calls
+the turned window of every channel ambiguous with 16-QAM kept.
 
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
@@ -885,15 +932,20 @@ Phase detector unit test
 The unit testbench ``dv/unit/phase`` drives ``jd_phase_detector`` open loop
 and, through the real derotator, closed loop. Every error word is compared
 with the integer rules of the lock model package and, away from decision
-boundaries, with real arithmetic. Beside these checks the testbench keeps
+boundaries, with real arithmetic, and every phase lock flag and lock event
+with the package's lock detector fed the e3 word of the same decision. A
+directed block holds noiseless QPSK at 8 degrees on half the channels and at
+12 degrees on the other half, with every detector. On the e3 word every
+channel locks at 8 degrees and none at 12, while e1, e2 and e4 would lock at
+12 degrees on their own output and e5 never at 8. Beside these checks the testbench keeps
 cover bins that it fills from the model, not from the design, and the run
 fails if one stays empty:
 
 * a positive and a negative error of every detector e1 to e5 under every
   decision set (full QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM,
   nested 64-QAM and blind),
-* the clamp at 511 and at -512 for e1, e2 and e3 (e4 stays within 340 and e5
-  within 256, so they never reach it),
+* the clamp at 511 and at -512 for e1 and e3 (with their scale of 1/8, e2 and
+  e4 stay within 256 and e5 within 32, so they never reach it),
 * every decision magnitude that the model's decision sets give, each
   multiplied by e1 at least once.
 
@@ -1197,8 +1249,10 @@ before the frame start and on the frame start itself.
        channel with the bit set takes the full decision for QPSK and 8PSK.
      - full, hierarchical and nested: the ``top_scurve_*`` cases, one
        detector a channel. Blind with e3: the blind scenarios and
-       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``
-       and ``top_blind_detectors_high`` only, which fail their own checks
+       ``top_mix``. Blind with e1, e2, e4 and e5: ``top_blind_detectors``,
+       ``top_blind_detectors_high``, ``top_blind_detector_switch``, the three
+       ``top_blind_hangup`` and the two ``top_blind_stale`` cases only, which
+       fail their own checks
    * - ``cg_transition``
      - from (4) × to (4) × announced or blind, each while tracking, 32 bins
      - announced: ``top_switch_qam``, ``top_switch_64qam`` and the three
