@@ -233,6 +233,7 @@ class TimingState:
         self.mid_previous = (0, 0)
         self.mid_valid = False
         self.queue = [None] * ERROR_SLOTS
+        self.hold = [False, False]
 
 
 # Weights of X-1, X0, X1 and X2 in 96 times c1, c2 and c3
@@ -306,6 +307,10 @@ def timing_sample(state, sample_i, sample_q, config):
             middle = state.mid_previous
             raw = middle[0] * (now[0] - previous[0]) + middle[1] * (now[1] - previous[1])
             error = sat((raw + 32) >> 6, 9)
+
+        # Coast where the frame sync held this symbol two symbols ago
+        if state.hold[count % 2]:
+            error = 0
         state.queue[slot] = error
         state.strobe_previous = now
         state.mid_valid = False
@@ -373,7 +378,7 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
     a = loop_increment(error, config.phase_alpha)
     b = loop_increment(error, config.phase_beta)
     n = state.freq + handoff * (1 << 16)
-    total = state.phase * (1 << 7) + step * (1 << 27) + a + b
+    total = state.phase * (1 << 7) + step * (1 << 26) + a + b
     if not loop_hold:
         total += n
     total %= 1 << 31
@@ -688,7 +693,7 @@ class FrameState:
         self.sum_i = 0
         self.sum_q = 0
         self.rotation = 0
-        self.slip = 0
+        self.slipped = False
         self.octant_symmetry = False
         self.octant_unit = False
         self.window = [0] * 35
@@ -727,7 +732,8 @@ def frame_track(state, symbol_i, symbol_q, config):
     flags.update(frame_lock=1, frame_start=int(p == 0), pilot=int(p < PILOT_LENGTH),
                  first_payload=int(p == PILOT_LENGTH), frame_position=p,
                  pilot_label=PILOT_LABELS[p] if p < PILOT_LENGTH else 0,
-                 slip=state.slip if p == PILOT_LENGTH and state.blocks != 0 else 0)
+                 slip=state.rotation if p == PILOT_LENGTH and state.slipped and state.blocks != 0
+                 else 0)
     if p == 0:
         state.match_count = 0
         state.blocks = min(state.blocks + 1, 15)
@@ -764,6 +770,24 @@ def frame_sector(sum_i, sum_q):
     return 31 - s8
 
 
+def fine_sector(sum_i, sum_q):
+    """Sector of the pilot sum rounded to the nearest 11.25 degrees, 0 to 31."""
+    ax = abs(sum_i)
+    ay = abs(sum_q)
+    limits = (25, 78, 137, 210)
+    if ay <= ax:
+        c8 = sum(1 for c in limits if 256 * ay >= c * ax)
+    else:
+        c8 = 8 - sum(1 for c in limits if 256 * ax >= c * ay)
+    if sum_i >= 0 and sum_q >= 0:
+        return c8
+    if sum_i < 0 and sum_q >= 0:
+        return 16 - c8
+    if sum_i < 0:
+        return 16 + c8
+    return (32 - c8) % 32
+
+
 def rotation_step(sum_i, sum_q, mode, octant_unit=None):
     """Step in 22.5-degree units at the mode's resolution and its value in
     report units, rounded to the nearest unit with a tie away from zero. The
@@ -790,14 +814,15 @@ def symmetry_step(constellation):
 
 
 def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold,
-                 constellation=CONST_QPSK, class_known=True):
+                 constellation=CONST_QPSK, class_known=True, held=False):
     """Pilot sum, quadrant resolution, slip and false-lock correction of a
     locked frame pass. The constellation is the one the pass carries in its
     class flag, and class_known is the class_known track field that the pass
     read. The frame start keeps the symmetry and report unit of its own
     configuration, so the block is classified with the configuration that the
-    previous frame was demapped with. Returns a phase step write
-    (step, apply_count) or None, the slip flag and the correction flag."""
+    previous frame was demapped with. held is verdict.held of the union word
+    that the pass read. Returns a phase step write (step in 11.25-degree
+    units, apply_count) or None, the slip flag and the correction flag."""
     if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
         return None, False, False
     if position == 0:
@@ -828,10 +853,16 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
             slip = True
         else:
             correction = True
-    state.slip = report if slip else 0
+    state.slipped = slip
+
+    # Apply the whole residual after a held payload, else the resolved step
+    if config.mode == MODE_BLIND and held:
+        written = (fine_sector(state.sum_i, state.sum_q) - 4) % 32
+    else:
+        written = 2 * step
     write = None
-    if step != 0 and not loop_hold:
-        write = (step, (count + STEP_LEAD_SYMBOLS) % 256)
+    if written != 0 and not loop_hold:
+        write = (written, (count + STEP_LEAD_SYMBOLS) % 256)
     return write, slip, correction
 
 
@@ -953,7 +984,7 @@ class ChannelModel:
                                                               symbol_q, config, loop_hold)
         step, slip, correction = frame_pilots(self.frame, position, count, rotated_i, rotated_q,
                                               config, loop_hold, self.pass_constellation(config),
-                                              self.classes.known)
+                                              self.classes.known, self.classes.held)
         if step is not None:
             derotator_write_step(self.derotator, step[0], step[1])
         self.slips += int(slip)
@@ -964,6 +995,7 @@ class ChannelModel:
             derotator_write_handoff(self.derotator, handoff[0], handoff[1])
         class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
                                     rotated_i, rotated_q)
+        self.timing.hold[count % 2] = bool(flags["timing_hold"])
         if class_event is not None:
             self.note_verdict(class_event)
         phase_lock = self.lock.locked

@@ -7,6 +7,7 @@ FIRST_POSITION = 36
 VERDICT_POSITION = FIRST_POSITION + WINDOW
 STORE_POSITION = VERDICT_POSITION + 1
 APPLY_POSITION = STORE_POSITION + 1
+HELD_LAST_POSITION = 1475
 ERROR_LIMIT = 31
 HANDICAP = 64
 
@@ -183,6 +184,7 @@ class ClassTrack:
         self.armed = False
         self.window = ClassifierState()
         self.winner = None
+        self.held = False
 
 
 def window_open(track, flags, mode):
@@ -207,9 +209,16 @@ def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
         flags["class_constellation"] = ANNOUNCED[mode]
     elif mode == MODE_BLIND and locked:
         inside = classified and FIRST_POSITION <= position <= STORE_POSITION
-        flags["class_window"] = int(inside)
+        held = classified and position >= APPLY_POSITION and track.held
+        flags["class_window"] = int(inside or held)
         flags["class_applied"] = int(track.known and not inside)
         flags["class_constellation"] = track.constellation
+
+    # Timing hold of the symbol two ahead, from the union word the pass read
+    ahead = position + 2 if locked else 0
+    flags["timing_hold"] = int(classified and (
+        FIRST_POSITION <= ahead <= APPLY_POSITION
+        or (APPLY_POSITION < ahead <= HELD_LAST_POSITION and track.held)))
 
     # Window, verdict and store passes
     event = None
@@ -219,8 +228,12 @@ def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
             track.window = ClassifierState()
         if FIRST_POSITION <= position < VERDICT_POSITION:
             track.window.add(symbol_i, symbol_q)
+
+            # Bit 119 of the sums layout is the sign of the 64-QAM error sum
+            track.held = track.window.sums[CANDIDATES - 1] < 0
         elif position == VERDICT_POSITION:
             track.winner = confirmed_verdict(track.window.sums, track.window.squares)
+            track.held = track.winner is None and track.known
             kept = track.constellation
             event = {"constellation": kept if track.winner is None else track.winner,
                      "ambiguous": track.winner is None,
@@ -240,6 +253,9 @@ def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
     # Arm at a frame start after the handoff, disarm without frame lock
     if not locked:
         track.armed = False
+
+        # Write the differential window over the union
+        track.held = False
     elif position == 0:
         track.armed = bool(frame.handed_off)
     return event

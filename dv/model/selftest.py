@@ -1417,10 +1417,14 @@ def test_slip_correction():
             expected = outcome if blocks > 2 else "none"
             label = f"mode {mode}, constellation {constellation}, {turn} degrees, block {blocks}"
             check(reported == expected, f"{label}, hold {hold}: {reported}, {expected} expected")
-            check(state.slip == (slip_field if expected == "slip" else 0),
-                  f"{label}: slip field {state.slip}")
+            check(state.slipped == (expected == "slip"), f"{label}: slipped {state.slipped}")
+            if expected == "slip":
+                check(state.rotation == slip_field, f"{label}: slip of {state.rotation}")
             check((write is None) == (hold == 1 or outcome == "none"),
                   f"{label}, hold {hold}: step write {write}")
+            if write is not None:
+                want = 2 * bx.rotation_step(state.sum_i, state.sum_q, mode)[0]
+                check(write[0] == want, f"{label}: written step {write[0]}, {want} expected")
             checked += 1
 
     # A blind channel slips only once its class is known
@@ -1454,8 +1458,7 @@ def test_slip_correction():
             label = (f"mode {mode}, constellation {constellation}, known {known}, {turn} degrees, "
                      f"block {blocks}")
             check(reported == expected, f"{label}, hold {hold}: {reported}, {expected} expected")
-            check(state.slip == (want_field if expected == "slip" else 0),
-                  f"{label}: slip field {state.slip}")
+            check(state.slipped == (expected == "slip"), f"{label}: slipped {state.slipped}")
             check(state.rotation == want_field, f"{label}: rotation {state.rotation}")
             check((write is None) == (hold == 1), f"{label}, hold {hold}: step write {write}")
             checked += 1
@@ -1487,6 +1490,224 @@ def test_slip_correction():
 
 
 # Frequency handoff at the first pilot 35 with blocks at least B
+def fine_units(residual_deg):
+    """Nearest multiple of 11.25 degrees that undoes a residual, written in
+    real arithmetic, in 11.25-degree units."""
+    return int(round(residual_deg / 11.25)) % 32
+
+
+def test_fine_step():
+    checked = 0
+
+    # Written step of a blind pass after a held payload in every sector
+    for sector in range(32):
+        for offset in (-4.0, 0.0, 4.0):
+            residual = sector * 11.25 + offset
+            config = bx.Config()
+            config.mode = bx.MODE_BLIND
+            config.freq_blocks_log2 = 0
+            state = bx.FrameState()
+            state.blocks = 3
+            state.octant_unit = True
+            state.sum_i, state.sum_q = pilot_sum(residual)
+            check(bx.fine_sector(state.sum_i, state.sum_q) == (sector + 4) % 32,
+                  f"fine sector at {residual} degrees")
+            write, _, _ = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, 0,
+                                          bx.CONST_16QAM, True, True)
+            want = fine_units(residual)
+            got = write[0] if write is not None else 0
+            check(got == want, f"held, {residual} degrees: step {got}, {want} expected")
+            k, report = bx.rotation_step(state.sum_i, state.sum_q, bx.MODE_BLIND)
+            check(state.rotation == report, f"held, {residual} degrees: rotation {state.rotation}")
+            checked += 1
+
+    # Sector edges of the fine rounding against the tangent constants
+    for degrees, want in ((5.5, 0), (5.75, 1), (16.75, 1), (17.0, 2), (28.0, 2), (28.25, 3),
+                          (39.25, 3), (39.5, 4)):
+        angle = np.deg2rad(degrees)
+        c = bx.fine_sector(int(round(8000 * np.cos(angle))), int(round(8000 * np.sin(angle))))
+        check(c == want, f"fine sector at {degrees} degrees: {c}, {want} expected")
+        checked += 1
+    check(bx.fine_sector(0, 0) == 4, "fine sector of a zero sum")
+
+    # No fine step without a held word, on announced modes, or under loop hold
+    for mode, held, hold, turn in ((bx.MODE_BLIND, False, 0, 10.0), (bx.MODE_16QAM, True, 0, 10.0),
+                                   (bx.MODE_BLIND, True, 1, 10.0), (bx.MODE_BLIND, True, 0, 3.0),
+                                   (bx.MODE_64QAM, True, 0, 95.0)):
+        config = bx.Config()
+        config.mode = mode
+        config.freq_blocks_log2 = 0
+        state = bx.FrameState()
+        state.blocks = 3
+        state.octant_unit = mode == bx.MODE_BLIND
+        state.sum_i, state.sum_q = pilot_sum(turn)
+        write, _, _ = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, hold,
+                                      bx.CONST_16QAM, True, held)
+        if hold or (mode == bx.MODE_BLIND and held and fine_units(turn) == 0):
+            check(write is None, f"mode {mode}, held {held}, hold {hold}: step {write}")
+        elif mode == bx.MODE_BLIND and held:
+            check(write is not None and write[0] == fine_units(turn), f"fine step {write}")
+        else:
+            want = 2 * bx.rotation_step(state.sum_i, state.sum_q, mode)[0]
+            got = write[0] if write is not None else 0
+            check(got == want, f"mode {mode}, held {held}, {turn} degrees: step {got}, {want} expected")
+        checked += 1
+
+    # Slips and corrections still follow k, so a slip with drift of 11.25 degrees or more
+    # is reported as a correction
+    for turn, outcome, rotation, fine in ((90.0, "slip", 2, 8), (95.0, "slip", 2, 8),
+                                          (102.0, "correction", 3, 9), (12.0, "correction", 1, 1),
+                                          (8.0, "none", 0, 1)):
+        config = bx.Config()
+        config.mode = bx.MODE_BLIND
+        config.freq_blocks_log2 = 0
+        state = bx.FrameState()
+        state.blocks = 3
+        state.octant_unit = True
+        state.sum_i, state.sum_q = pilot_sum(turn)
+        write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config,
+                                                  0, bx.CONST_16QAM, True, True)
+        reported = "slip" if slip else "correction" if correction else "none"
+        check(reported == outcome and state.rotation == rotation and write[0] == fine,
+              f"held at {turn} degrees: {reported}, rotation {state.rotation}, step {write}")
+        checked += 1
+
+    # The derotator turns by the written step in 11.25-degree units
+    for step in (1, 2, 9, 31):
+        state = bx.DerotatorState()
+        bx.derotator_write_step(state, step, 5)
+        config = bx.Config()
+        _, _, phase, _ = bx.derotator_symbol(state, 5, 0, 0, config, 1)
+        check(phase == (step << 19) % (1 << 24), f"step {step}: phase {phase}")
+        checked += 1
+    return (f"{checked} pilot blocks, sector edges and steps: the fine step at every 11.25-degree "
+            "sector after a held payload, 2k otherwise, the report from k, and the derotator's "
+            "step of 2^19")
+
+
+def run_frame(track, frame, mode, symbols, positions, known_before=None):
+    """Frame passes at the given positions. Returns the flags of each pass and
+    the events."""
+    seen = {}
+    events = []
+    for position in positions:
+        flags = class_flags(True, position)
+        k = position - cl.FIRST_POSITION
+        value = (int(symbols[0][k]), int(symbols[1][k])) if 0 <= k < cl.WINDOW else (0, 0)
+        event = cl.frame_pass(track, frame, flags, mode, *value)
+        if event is not None:
+            events.append(event)
+        seen[position] = flags
+    return seen, events
+
+
+def noise_window(seed, power):
+    source = fm.NoiseSource(seed)
+    for _ in range(20):
+        noise = source.complex_noise(cl.WINDOW, power)
+        w_i = np.clip(np.round(noise.real * 4096), -32768, 32767).astype(np.int64)
+        w_q = np.clip(np.round(noise.imag * 4096), -32768, 32767).astype(np.int64)
+        sums, squares = cl.window_sums(w_i, w_q)
+        if cl.confirmed_verdict(sums, squares) is None:
+            return w_i, w_q
+    raise AssertionError(f"no ambiguous noise window at seed {seed}")
+
+
+def test_held_payload():
+    frame = FakeFrame()
+    frame.handed_off = True
+    every = range(0, bx.FRAME_LENGTH)
+    noise = noise_window(4100, 1.0 + 10 ** 0.5)
+    source = fm.NoiseSource(6)
+    clean = window_words(source, "16QAM")[:2]
+
+    # Ambiguous verdict with a known constellation holds the rest of the frame
+    track = cl.ClassTrack()
+    track.constellation, track.known, track.armed = 2, True, True
+    seen, events = run_frame(track, frame, cl.MODE_BLIND, noise, every)
+    check(len(events) == 1 and events[0]["ambiguous"], f"noise frame events {events}")
+    check(track.held, "verdict.held not written by an ambiguous verdict")
+    window = [p for p in every if seen[p]["class_window"]]
+    check(window == list(range(cl.FIRST_POSITION, bx.FRAME_LENGTH)), "held window flags")
+    applied = [p for p in every if seen[p]["class_applied"]]
+    check(applied == list(range(0, cl.FIRST_POSITION)) + list(range(cl.APPLY_POSITION,
+                                                                        bx.FRAME_LENGTH)),
+          "class_applied of a held frame")
+    check(all(seen[p]["class_constellation"] == 2 for p in every), "kept constellation")
+    holds = [p + 2 for p in every if seen[p]["timing_hold"]]
+    check(holds == list(range(cl.FIRST_POSITION, bx.FRAME_LENGTH)),
+          f"timing hold of a held frame from {holds[0]} to {holds[-1]}, {len(holds)} symbols")
+
+    # The next frame: pilots read the held word, the window forgets it
+    seen, events = run_frame(track, frame, cl.MODE_BLIND, clean, every)
+    check(len(events) == 1 and not events[0]["ambiguous"] and events[0]["constellation"] == 2,
+          f"clean frame events {events}")
+    check(not track.held, "a winner left verdict.held set")
+    check(all(not seen[p]["class_window"] for p in range(cl.APPLY_POSITION, bx.FRAME_LENGTH)),
+          "a frame with a winner held its payload")
+    holds = [p + 2 for p in every if seen[p]["timing_hold"]]
+    check(holds == list(range(cl.FIRST_POSITION, cl.APPLY_POSITION + 1)),
+          f"timing hold of a classified frame from {holds[0]} to {holds[-1]}")
+
+    # Two held frames in a row are both held
+    for _ in range(2):
+        seen, _ = run_frame(track, frame, cl.MODE_BLIND, noise, every)
+        check(track.held and seen[bx.FRAME_LENGTH - 1]["class_window"], "second held frame")
+
+    # Loss of frame lock clears the held word
+    flags = class_flags(False, 0)
+    cl.frame_pass(track, frame, flags, cl.MODE_BLIND, 0, 0)
+    check(not track.held and not flags["timing_hold"], "unlocked pass kept verdict.held")
+
+    # Acquisition: no hold without a known constellation
+    track = cl.ClassTrack()
+    track.armed = True
+    seen, events = run_frame(track, frame, cl.MODE_BLIND, noise, every)
+    check(len(events) == 1 and events[0]["ambiguous"] and not track.held,
+          "an ambiguous verdict in acquisition held")
+    check(not any(seen[p]["class_window"] for p in range(cl.APPLY_POSITION, bx.FRAME_LENGTH)),
+          "acquisition frame held")
+
+    # Announced modes neither hold nor write the hold pair
+    track = cl.ClassTrack()
+    track.constellation, track.known, track.armed, track.held = 2, True, True, True
+    seen, events = run_frame(track, frame, 3, noise, every)
+    check(not events and not any(seen[p]["timing_hold"] or seen[p]["class_window"] for p in every),
+          "announced frame held")
+    check(track.held, "an announced frame wrote the union")
+    return ("a noise window after a known 16-QAM holds positions 36 to 1475 with the timing hold "
+            "one symbol ahead, a winner clears the word, two held frames in a row, lock loss, "
+            "acquisition and announced modes")
+
+
+def test_timing_hold():
+    config = bx.Config()
+    source = fm.NoiseSource(12)
+    words = np.round(source.complex_noise(400, 1.0) * 4000)
+    samples = [(int(v.real), int(v.imag)) for v in words]
+    free = bx.TimingState()
+    held = bx.TimingState()
+    errors = {}
+    zeroed = 0
+    for sample_i, sample_q in samples:
+        strobe, count, _, _ = bx.timing_sample(free, sample_i, sample_q, config)
+        before = list(held.queue)
+        strobe_held, count_held, _, _ = bx.timing_sample(held, sample_i, sample_q, config)
+        if strobe_held:
+            word = held.queue[count_held % bx.ERROR_SLOTS]
+            if held.hold[count_held % 2]:
+                check(word == 0, f"symbol {count_held}: held error {word}")
+                zeroed += 1
+
+            # Hold every even symbol ahead, as a frame pass would
+            held.hold[count_held % 2] = count_held % 2 == 0
+        if strobe:
+            errors[count] = free.queue[count % bx.ERROR_SLOTS]
+    check(zeroed > 50, f"only {zeroed} held symbols")
+    check(any(v != 0 for v in errors.values()), "no Gardner error on the free channel")
+    return f"{zeroed} held symbols wrote E = 0 into the error queue"
+
+
 def handoff_block(log2_change, change_block, hold_blocks, frames=10):
     state = bx.FrameState()
     config = bx.Config(mode_word=0x00000620 | (2 << 12))
@@ -1696,7 +1917,8 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
-         test_blind_substitution, test_detector_lock, test_blind_detectors]
+         test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
+         test_held_payload, test_timing_hold]
 
 
 def main():
