@@ -802,10 +802,25 @@ def rotation_step(sum_i, sum_q, mode, octant_unit=None):
         step = 4 * (((r32 + 4) >> 3) % 4)
     if octant_unit is None:
         octant_unit = mode in (MODE_8PSK, MODE_BLIND)
+    return step, report_of(step, octant_unit)
+
+
+def report_of(step, octant_unit):
+    """A step in 22.5-degree units in report units, a tie away from zero."""
     unit_log2 = 1 if octant_unit else 2
     negative = int(step >= 9)
-    report = ((step + (1 << (unit_log2 - 1)) - negative) >> unit_log2) % (1 << (4 - unit_log2))
-    return step, report
+    return ((step + (1 << (unit_log2 - 1)) - negative) >> unit_log2) % (1 << (4 - unit_log2))
+
+
+def held_step(written, symmetry):
+    """Step kh that judges a block after a held payload from the fine step j:
+    a slip of the nearest symmetry multiple when j lies within one unit of it,
+    else a correction."""
+    unit = 2 * symmetry
+    nearest = unit * ((written + unit // 2) // unit)
+    if -1 <= written - nearest <= 1:
+        return (nearest % 32) // 2
+    return ((written + 1) >> 1) % 16
 
 
 def symmetry_step(constellation):
@@ -837,13 +852,20 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
             state.sum_q = clamp(state.sum_q + term[1], -8191, 8191)
         return None, False, False
 
-    # Resolve the rotation at position 32
+    # Resolve the rotation at position 32, after a held payload from the fine step
     step, report = rotation_step(state.sum_i, state.sum_q, config.mode, state.octant_unit)
+    symmetry = symmetry_step(CONST_8PSK if state.octant_symmetry else CONST_QPSK)
+    fine = config.mode == MODE_BLIND and held
+    if fine:
+        written = (fine_sector(state.sum_i, state.sum_q) - 4) % 32
+        step = held_step(written, symmetry)
+        report = report_of(step, state.octant_unit)
+    else:
+        written = 2 * step
     state.rotation = report
     slip = False
     correction = False
     blocks_needed = (1 << config.freq_blocks_log2) + 1
-    symmetry = symmetry_step(CONST_8PSK if state.octant_symmetry else CONST_QPSK)
 
     # A blind channel without a winner or an announced constellation since its
     # restart has no symmetry to slip on, so each of its steps is a correction
@@ -854,12 +876,6 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         else:
             correction = True
     state.slipped = slip
-
-    # Apply the whole residual after a held payload, else the resolved step
-    if config.mode == MODE_BLIND and held:
-        written = (fine_sector(state.sum_i, state.sum_q) - 4) % 32
-    else:
-        written = 2 * step
     write = None
     if written != 0 and not loop_hold:
         write = (written, (count + STEP_LEAD_SYMBOLS) % 256)
@@ -1116,7 +1132,7 @@ def snr_symbol(state, w_i, w_q, flags, config):
         constellation = flags["class_constellation"]
         known = bool(flags["class_applied"])
     noise = state.noise if state.noise is not None else (12, 0)
-    if flags["frame_lock"] and (flags["pilot"] or known):
+    if flags["frame_lock"] and (flags["pilot"] or (known and not flags.get("class_window"))):
         s_i, s_q, l_i, l_q, c = noise_point(w_i, w_q, constellation, flags)
         square = w_i * w_i + w_q * w_q
         q = s_i * l_i * w_i + s_q * l_q * w_q

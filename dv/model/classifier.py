@@ -233,7 +233,8 @@ def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
             track.held = track.window.sums[CANDIDATES - 1] < 0
         elif position == VERDICT_POSITION:
             track.winner = confirmed_verdict(track.window.sums, track.window.squares)
-            track.held = track.winner is None and track.known
+            track.held = (track.winner is None and track.known
+                          and not level_kept(track.window.squares))
             kept = track.constellation
             event = {"constellation": kept if track.winner is None else track.winner,
                      "ambiguous": track.winner is None,
@@ -241,6 +242,9 @@ def frame_pass(track, frame, flags, mode, symbol_i, symbol_q):
                      "sums": list(track.window.sums), "squares": list(track.window.squares)}
         elif position == STORE_POSITION:
             store = True
+    elif locked and track.armed and mode != MODE_BLIND and position == VERDICT_POSITION:
+        # Clear the union so that a held word never outlives its blind frames
+        track.held = False
 
     # Class fields of the track word
     if mode in ANNOUNCED:

@@ -1517,8 +1517,13 @@ def test_fine_step():
             want = fine_units(residual)
             got = write[0] if write is not None else 0
             check(got == want, f"held, {residual} degrees: step {got}, {want} expected")
-            k, report = bx.rotation_step(state.sum_i, state.sum_q, bx.MODE_BLIND)
-            check(state.rotation == report, f"held, {residual} degrees: rotation {state.rotation}")
+            nearest = 8 * round(want / 8)
+            if abs(want - nearest) <= 1:
+                kh = (nearest // 2) % 16
+            else:
+                kh = ((want + 1) // 2) % 16
+            check(state.rotation == report_units(kh, 45.0),
+                  f"held, {residual} degrees: rotation {state.rotation}, kh {kh}")
             checked += 1
 
     # Sector edges of the fine rounding against the tangent constants
@@ -1553,23 +1558,31 @@ def test_fine_step():
             check(got == want, f"mode {mode}, held {held}, {turn} degrees: step {got}, {want} expected")
         checked += 1
 
-    # Slips and corrections still follow k, so a slip with drift of 11.25 degrees or more
-    # is reported as a correction
-    for turn, outcome, rotation, fine in ((90.0, "slip", 2, 8), (95.0, "slip", 2, 8),
-                                          (102.0, "correction", 3, 9), (12.0, "correction", 1, 1),
-                                          (8.0, "none", 0, 1)):
+    # After a held payload the block is judged from j: a slip with up to 11.25 degrees of
+    # drift stays a slip, a drift alone is nothing, and only a larger remainder is a correction
+    for turn, octant, outcome, rotation, fine in (
+            (90.0, False, "slip", 2, 8), (95.0, False, "slip", 2, 8), (102.0, False, "slip", 2, 9),
+            (-100.0, False, "slip", 6, 23), (180.0, False, "slip", 4, 16),
+            (12.0, False, "none", 0, 1), (-8.0, False, "none", 0, 31),
+            (120.0, False, "correction", 3, 11), (-20.0, False, "correction", 7, 30),
+            (45.0, False, "correction", 1, 4), (45.0, True, "slip", 1, 4),
+            (56.0, True, "slip", 1, 5), (25.0, True, "correction", 1, 2)):
         config = bx.Config()
         config.mode = bx.MODE_BLIND
         config.freq_blocks_log2 = 0
         state = bx.FrameState()
         state.blocks = 3
         state.octant_unit = True
+        state.octant_symmetry = octant
         state.sum_i, state.sum_q = pilot_sum(turn)
+        constellation = bx.CONST_8PSK if octant else bx.CONST_16QAM
         write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config,
-                                                  0, bx.CONST_16QAM, True, True)
+                                                  0, constellation, True, True)
         reported = "slip" if slip else "correction" if correction else "none"
-        check(reported == outcome and state.rotation == rotation and write[0] == fine,
-              f"held at {turn} degrees: {reported}, rotation {state.rotation}, step {write}")
+        check(reported == outcome and state.rotation == rotation and write[0] == fine
+              and state.slipped == (outcome == "slip"),
+              f"held at {turn} degrees, octant {octant}: {reported}, rotation {state.rotation}, "
+              f"step {write}, {outcome}, {rotation} and {fine} expected")
         checked += 1
 
     # The derotator turns by the written step in 11.25-degree units
@@ -1581,7 +1594,8 @@ def test_fine_step():
         check(phase == (step << 19) % (1 << 24), f"step {step}: phase {phase}")
         checked += 1
     return (f"{checked} pilot blocks, sector edges and steps: the fine step at every 11.25-degree "
-            "sector after a held payload, 2k otherwise, the report from k, and the derotator's "
+            "sector after a held payload, 2k otherwise, the block judged from kh after a held payload, "
+            "and the derotator's "
             "step of 2^19")
 
 
@@ -1602,15 +1616,16 @@ def run_frame(track, frame, mode, symbols, positions, known_before=None):
 
 
 def noise_window(seed, power):
+    """A noise window that ends ambiguous and fails the level ceiling."""
     source = fm.NoiseSource(seed)
     for _ in range(20):
         noise = source.complex_noise(cl.WINDOW, power)
         w_i = np.clip(np.round(noise.real * 4096), -32768, 32767).astype(np.int64)
         w_q = np.clip(np.round(noise.imag * 4096), -32768, 32767).astype(np.int64)
         sums, squares = cl.window_sums(w_i, w_q)
-        if cl.confirmed_verdict(sums, squares) is None:
+        if cl.confirmed_verdict(sums, squares) is None and not cl.level_kept(squares):
             return w_i, w_q
-    raise AssertionError(f"no ambiguous noise window at seed {seed}")
+    raise AssertionError(f"no noise window above the level ceiling at seed {seed}")
 
 
 def test_held_payload():
@@ -1659,6 +1674,20 @@ def test_held_payload():
     cl.frame_pass(track, frame, flags, cl.MODE_BLIND, 0, 0)
     check(not track.held and not flags["timing_hold"], "unlocked pass kept verdict.held")
 
+    # An ambiguous window under the level ceiling tracks, one above it holds
+    for level, want in ((LEVEL_EDGE[0], False), (LEVEL_EDGE[1], True)):
+        track = cl.ClassTrack()
+        track.constellation, track.known, track.armed = 2, True, True
+        run_frame(track, frame, cl.MODE_BLIND, noise, range(0, cl.VERDICT_POSITION))
+        track.window.sums = [-100, -100, 3000, -100]
+        track.window.squares = [60000, level, 65536, 60000]
+        seen, events = run_frame(track, frame, cl.MODE_BLIND, noise,
+                                 range(cl.VERDICT_POSITION, bx.FRAME_LENGTH))
+        check(len(events) == 1 and events[0]["ambiguous"] and track.held == want,
+              f"ambiguous with 8PSK square sum {level}: held {track.held}")
+        check(bool(seen[bx.FRAME_LENGTH - 1]["class_window"]) == want,
+              f"8PSK square sum {level}: class_window at the frame end")
+
     # Acquisition: no hold without a known constellation
     track = cl.ClassTrack()
     track.armed = True
@@ -1668,16 +1697,34 @@ def test_held_payload():
     check(not any(seen[p]["class_window"] for p in range(cl.APPLY_POSITION, bx.FRAME_LENGTH)),
           "acquisition frame held")
 
-    # Announced modes neither hold nor write the hold pair
+    # A held symbol leaves the noise estimate alone, a tracked one moves it
+    config = bx.Config()
+    config.mode = bx.MODE_BLIND
+    for window, moves in ((1, False), (0, True)):
+        output = bx.OutputState()
+        output.noise = (12, 0)
+        flags = {"frame_lock": 1, "pilot": 0, "class_window": window, "class_applied": 1,
+                 "class_constellation": 2}
+        bx.snr_symbol(output, 3000, -200, flags, config)
+        check((output.noise != (12, 0)) == moves, f"class_window {window}: noise {output.noise}")
+
+    # Announced modes neither hold nor write the hold pair, and clear the word at 164
     track = cl.ClassTrack()
     track.constellation, track.known, track.armed, track.held = 2, True, True, True
-    seen, events = run_frame(track, frame, 3, noise, every)
-    check(not events and not any(seen[p]["timing_hold"] or seen[p]["class_window"] for p in every),
-          "announced frame held")
-    check(track.held, "an announced frame wrote the union")
-    return ("a noise window after a known 16-QAM holds positions 36 to 1475 with the timing hold "
-            "one symbol ahead, a winner clears the word, two held frames in a row, lock loss, "
-            "acquisition and announced modes")
+    seen, events = run_frame(track, frame, 3, noise, range(0, cl.VERDICT_POSITION))
+    check(not events and not any(seen[p]["timing_hold"] or seen[p]["class_window"]
+                                 for p in seen), "announced frame held")
+    check(track.held, "an announced frame wrote the union before position 164")
+    run_frame(track, frame, 3, noise, [cl.VERDICT_POSITION])
+    check(not track.held, "an announced frame kept the held word past position 164")
+    track.held = True
+    track.armed = False
+    run_frame(track, frame, 3, noise, [cl.VERDICT_POSITION])
+    check(track.held, "an unarmed announced frame cleared the union")
+    return ("a noise window above the level ceiling after a known 16-QAM holds positions 36 to "
+            "1475 with the timing hold one symbol ahead, a winner or a window under the level "
+            "ceiling does not hold, two held frames in a row, lock loss, acquisition, and the "
+            "clear at 164 of an announced frame, and no noise update on a held symbol")
 
 
 def test_timing_hold():
