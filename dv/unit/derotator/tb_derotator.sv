@@ -148,7 +148,7 @@ module tb_derotator;
       step_pending[channel] = 1'b0;
     end
     freq_sum  = model_freq[channel] + handoff * 65536;
-    phase_sum = model_phase[channel] * 128 + step * (longint'(1) << 27) + alpha_term + beta_term;
+    phase_sum = model_phase[channel] * 128 + step * (longint'(1) << 26) + alpha_term + beta_term;
     if (!hold) begin
       phase_sum += freq_sum;
     end
@@ -531,7 +531,7 @@ module tb_derotator;
       clear_channel(3);
       first = next_count[3];
       next_cycle();
-      drive_step(3, 5, first + 3);
+      drive_step(3, 21, first + 3);
       drive_handoff(3, 1 << 24, first + 7);
       idle(3);
       for (int symbol = 0; symbol < 12; symbol++) begin
@@ -544,7 +544,7 @@ module tb_derotator;
         check(records[3][symbol].freq == (symbol < 7 ? 0 : 128 * 65536), $sformatf(
               "hold %0d: frequency of symbol %0d is %0d", hold, symbol, records[3][symbol].freq));
         check(
-            records[3][symbol].phase == (symbol < 3 ? 0 : 5 * 1048576)
+            records[3][symbol].phase == (symbol < 3 ? 0 : 21 * 524288)
               + (hold ? 0 : (symbol < 7 ? 0 : (symbol - 6) * 65536)),
             $sformatf("hold %0d: phase of symbol %0d is %0d", hold, symbol, records[3][symbol].phase
             ));
@@ -602,7 +602,7 @@ module tb_derotator;
                    '{i: signal_t'(script_index * 37), q: signal_t'(4000 - script_index * 11)},
                    (script_index * 97) % 301 - 150);
         if (script_index % 40 == 10) begin
-          drive_step(channel, script_index % 16, next_count[channel] + 2);
+          drive_step(channel, script_index % 32, next_count[channel] + 2);
         end
         script_index++;
         next_cycle();
@@ -619,7 +619,7 @@ module tb_derotator;
       // Write slots of the other channels at random
       if (others && channel != alone_channel && $urandom_range(15) == 0) begin
         next_cycle();
-        drive_step(channel, random_range(0, 15), next_count[channel] + random_range(0, 3));
+        drive_step(channel, random_range(0, 31), next_count[channel] + random_range(0, 3));
       end
       if (others && channel != alone_channel && $urandom_range(15) == 0) begin
         next_cycle();

@@ -178,7 +178,7 @@ module tb_frame_step;
     end
   endfunction
 
-  // QPSK rotation step of the finished sum, in units of 22.5 degrees
+  // QPSK rotation step of the finished sum, written in units of 11.25 degrees
   function automatic int resolve(input int index);
     int ax;
     int ay;
@@ -203,7 +203,7 @@ module tb_frame_step;
     else if (sum_i[index] < 0) sector = 16 + octant;
     else sector = 31 - octant;
     residual = (sector - 4) & 31;
-    return 4 * (((residual + 4) >> 3) % 4);
+    return 8 * (((residual + 4) >> 3) % 4);
   endfunction
 
   // Present one frame pass and queue its step write
