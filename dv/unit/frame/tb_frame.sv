@@ -15,6 +15,9 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
+  // Blind carrier 8.5 degrees off the grid after its first step, whose payload is silent in
+  // one frame after it has a winner, so that frame is held and the next block steps finely
+  localparam int HELD_CARRIER = 18;
   // Noise-free carriers that send one directed block before their first frame, whose
   // differential labels match the pilot in exactly 24 and 23 of 35 labels
   localparam int DIRECTED_CARRIERS[2] = '{30, 31};
@@ -32,6 +35,7 @@ module tb_frame;
     bit lock_lost;
     bit check_step;
     int step;
+    int written;
     bit slip_event;
     bit correction_event;
     int slip;
@@ -39,6 +43,7 @@ module tb_frame;
     int rotation;
     bit class_verdict;
     bit class_window;
+    bit held_span;
   } record_t;
 
   // Expected frame sync state per carrier
@@ -124,6 +129,10 @@ module tb_frame;
   int class_constellation[NUM_CARRIERS];
   bit class_known[NUM_CARRIERS];
   bit armed[NUM_CARRIERS];
+  bit held[NUM_CARRIERS];
+  int level_square[NUM_CARRIERS];
+  int held_frames[NUM_CARRIERS];
+  int fine_steps[NUM_CARRIERS];
   int class_events;
   int class_qpsk_events;
   int class_qpsk_correct;
@@ -517,10 +526,27 @@ module tb_frame;
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
       record.class_window = (mode == MODE_BLIND) && armed[c]
           && e.position >= CLASS_WINDOW_FIRST && e.position < CLASS_APPLY_POSITION;
+      record.held_span = (mode == MODE_BLIND) && armed[c] && e.position >= CLASS_APPLY_POSITION;
+      // Sum the 8PSK square of the window for the level ceiling
+      if (mode == MODE_BLIND && armed[c] && e.position >= CLASS_WINDOW_FIRST
+          && e.position < CLASS_VERDICT_POSITION) begin
+        if (e.position == CLASS_WINDOW_FIRST) level_square[c] = 0;
+        level_square[c] += psk_level_word(int'(record.rotated.symbol.i),
+                                          int'(record.rotated.symbol.q)) ** 2;
+      end
       if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
         record.rotation = report_units(record.step, e.octant_unit);
+        // Write the whole residual at 11.25 degrees after a held payload, and judge it
+        if (mode == MODE_BLIND && held[c]) begin
+          record.written = fine_step(carriers[c].phase_degrees - derotation[c]);
+          record.step = held_judged_step(record.written, e.octant_symmetry);
+          record.rotation = report_units(record.step, e.octant_unit);
+          fine_steps[c]++;
+        end else begin
+          record.written = 2 * record.step;
+        end
         // Classify against the stored symmetry, or as a correction on a blind carrier that
         // has had no winner
         if (e.blocks > block_length + 1 && record.step != 0) begin
@@ -544,6 +570,7 @@ module tb_frame;
             record.lock_lost = 1'b1;
             handed_off[c] = 1'b0;
             armed[c] = 1'b0;
+            held[c] = 1'b0;
             e.locked = 1'b0;
             e.search_count = 0;
           end
@@ -577,6 +604,11 @@ module tb_frame;
       carriers[c].phase_degrees += 90.0;
       early_done = 1'b1;
       $display("carrier 8: carrier turns by 90 degrees during acquisition");
+    end
+    if (c == HELD_CARRIER && carriers[c].position == 0) begin
+      carriers[c].payload_silent = (frames_sent[c] == SLIP_FRAME);
+      if (carriers[c].payload_silent) $display("carrier %0d: silent payload in frame %0d", c,
+                                               frames_sent[c]);
     end
     if (slip_degrees[c] != 0.0 && !slip_done[c] && frames_sent[c] == SLIP_FRAME
         && carriers[c].position == SLIP_POSITION) begin
@@ -632,7 +664,7 @@ module tb_frame;
 
     // Apply a due phase step as the derotator does
     if (step_pending[c] && sample_count_t'(step_count[c]) == symbol_count_t'(symbol_counts[c])) begin
-      derotation[c] += 22.5 * real'(step_value[c]);
+      derotation[c] += 11.25 * real'(step_value[c]);
       step_pending[c] = 1'b0;
     end
 
@@ -722,8 +754,10 @@ module tb_frame;
   function automatic void check_class_flags(record_t record, frame_flags_t flags);
     int c;
     bit applied;
+    bit window;
     int constellation;
     c = int'(record.rotated.channel);
+    window = record.class_window;
     unique case (constellation_mode_e'(record.rotated.configuration.constellation_mode))
       MODE_QPSK: begin
         applied = 1'b1;
@@ -751,9 +785,10 @@ module tb_frame;
         end
         applied = class_known[c] && !record.class_window;
         constellation = class_constellation[c];
+        window = record.class_window || (record.held_span && held[c]);
       end
     endcase
-    if (flags.class_window != record.class_window || flags.class_applied != applied
+    if (flags.class_window != window || flags.class_applied != applied
         || int'(flags.class_constellation) != constellation)
       fail($sformatf(
            "channel %0d: class flags %0d %0d %0d at position %0d, expected %0d %0d %0d",
@@ -762,7 +797,7 @@ module tb_frame;
            flags.class_applied,
            flags.class_constellation,
            record.position,
-           record.class_window,
+           window,
            applied,
            constellation
            ));
@@ -787,6 +822,8 @@ module tb_frame;
     if (class_event.ambiguous && int'(class_event.constellation) != class_constellation[c])
       fail($sformatf(
            "channel %0d: ambiguous event %p does not keep the constellation", c, class_event));
+    held[c] = class_event.ambiguous && class_known[c] && level_square[c] >= LEVEL_SQUARE_LIMIT;
+    if (held[c]) held_frames[c]++;
     class_pending[c] = 1'b1;
     class_winner[c]  = !class_event.ambiguous;
     class_verdict[c] = int'(class_event.constellation);
@@ -818,19 +855,19 @@ module tb_frame;
                frame_derotator_step_s13.apply_count);
     end
     if (record.check_step) begin
-      if (record.step != 0) steps_expected[c]++;
-      if (record.step == 0 && frame_derotator_step_s13.valid)
+      if (record.written != 0) steps_expected[c]++;
+      if (record.written == 0 && frame_derotator_step_s13.valid)
         fail($sformatf(
              "channel %0d: step %0d written, none expected", c, frame_derotator_step_s13.step));
-      if (record.step != 0 && (!frame_derotator_step_s13.valid || int'(frame_derotator_step_s13.step) != record.step))
+      if (record.written != 0 && (!frame_derotator_step_s13.valid || int'(frame_derotator_step_s13.step) != record.written))
         fail($sformatf(
              "channel %0d: step %0d valid %0d, expected %0d",
              c,
              frame_derotator_step_s13.step,
              frame_derotator_step_s13.valid,
-             record.step
+             record.written
              ));
-      if (record.step != 0 && frame_derotator_step_s13.apply_count != record.rotated.symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS))
+      if (record.written != 0 && frame_derotator_step_s13.apply_count != record.rotated.symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS))
         fail($sformatf("channel %0d: step apply count %0d", c, frame_derotator_step_s13.apply_count
              ));
     end
@@ -971,6 +1008,11 @@ module tb_frame;
       if ((c == SILENT_CARRIER && class_known[c]) || (c == WINNER_CARRIER && !class_known[c]))
         fail($sformatf("channel %0d: winner %0d, the turn does not test its case", c, class_known[c]
              ));
+      if (c == HELD_CARRIER && (held_frames[c] != 1 || fine_steps[c] != 1))
+        fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 1 of each expected", c,
+                       held_frames[c], fine_steps[c]));
+      if (c != HELD_CARRIER && c != SILENT_CARRIER && held_frames[c] != 0)
+        $display("channel %0d: %0d held frames", c, held_frames[c]);
       if ((c == 4 || c == 23) && !commit_done[c])
         fail($sformatf("channel %0d: commit within the pilot block never made", c));
       if (check_rotation[c] && steps_seen[c] != steps_expected[c])

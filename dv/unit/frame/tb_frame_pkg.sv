@@ -76,6 +76,66 @@ package tb_frame_pkg;
     return (steps * $rtoi(unit / 22.5) + 64) % 16;
   endfunction
 
+  // Square sum of the 8PSK candidate from which a window fails the level ceiling
+  localparam int LEVEL_SQUARE_LIMIT = 23296;
+
+  function automatic int clip_int(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int sign_of(int value);
+    return (value > 0) ? 1 : (value < 0) ? -1 : 0;
+  endfunction
+
+  // Classifier error word of the 8PSK candidate for a derotated Q4.12 symbol
+  function automatic int psk_level_word(int symbol_i, int symbol_q);
+    int w_i;
+    int w_q;
+    int a;
+    int b;
+    int s_i;
+    int s_q;
+    int d_i;
+    int d_q;
+    int x;
+    w_i = clip_int((symbol_i * 4074 - symbol_q * 428 + 2048) >>> 12, -32768, 32767);
+    w_q = clip_int((symbol_i * 428 + symbol_q * 4074 + 2048) >>> 12, -32768, 32767);
+    a = (w_i < 0) ? -w_i : w_i;
+    b = (w_q < 0) ? -w_q : w_q;
+    s_i = (w_i < 0) ? -1 : 1;
+    s_q = (w_q < 0) ? -1 : 1;
+    if (128 * b < 53 * a) begin
+      d_i = s_i * 4096;
+      d_q = 0;
+    end else if (128 * a < 53 * b) begin
+      d_i = 0;
+      d_q = s_q * 4096;
+    end else begin
+      d_i = s_i * 2896;
+      d_q = s_q * 2896;
+    end
+    x = sign_of(w_i) * (w_q - d_q) - sign_of(w_q) * (w_i - d_i);
+    return clip_int((x + 64) >>> 7, -31, 31);
+  endfunction
+
+  // Step that undoes a residual at 11.25 degrees, in 11.25-degree units
+  function automatic int fine_step(real residual_degrees);
+    return ($rtoi($floor(wrap_degrees(residual_degrees) / 11.25 + 0.5)) + 64) % 32;
+  endfunction
+
+  // Step in 22.5-degree units that judges a block after a held payload from its fine step j:
+  // a slip of the nearest symmetry multiple within one unit of j, else a correction
+  function automatic int held_judged_step(int written, bit octant_symmetry);
+    int unit;
+    int nearest;
+    unit = octant_symmetry ? 4 : 8;
+    nearest = unit * ((written + unit / 2) / unit);
+    if (written - nearest >= -1 && written - nearest <= 1) return (nearest % 32) / 2;
+    return ((written + 1) >> 1) % 16;
+  endfunction
+
   // Transmitter and channel of one carrier
   class carrier;
     int channel;

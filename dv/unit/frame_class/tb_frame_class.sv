@@ -3,6 +3,8 @@ module tb_frame_class;
   import jd_pkg::*;
   import tb_frame_pkg::constellation_point;
   import tb_frame_pkg::label_quadrant;
+  import tb_frame_pkg::psk_level_word;
+  import tb_frame_pkg::LEVEL_SQUARE_LIMIT;
 
   localparam int CHANNELS = 10;
   localparam int RECORD_DEPTH = 32;
@@ -61,6 +63,8 @@ module tb_frame_class;
     bit armed;
     int kept;
     bit known;
+    bit held;
+    int level_square;
     bit pending;
     bit pending_winner;
     int pending_constellation;
@@ -112,6 +116,7 @@ module tb_frame_class;
   int events_seen;
   int events_expected;
   int ambiguous_seen;
+  int held_passes;
   int changes_seen;
   int steps_seen;
   int step_reports_seen;
@@ -207,6 +212,9 @@ module tb_frame_class;
       end else if (s.search_count < PILOT_DIFF_LENGTH) begin
         s.search_count++;
       end
+
+      // The differential window owns the union while unlocked
+      s.held = 1'b0;
     end else begin
       if (s.position == 0) begin
         s.blocks   = (s.blocks < 15) ? s.blocks + 1 : 15;
@@ -220,6 +228,17 @@ module tb_frame_class;
         record.class_window = s.armed && s.position >= CLASS_WINDOW_FIRST
             && s.position < CLASS_APPLY_POSITION;
         record.class_applied = s.known && !record.class_window;
+        if (s.armed && s.position >= CLASS_APPLY_POSITION && s.held) begin
+          record.class_window = 1'b1;
+          held_passes++;
+        end
+        // Sum the 8PSK square of the window for the level ceiling
+        if (s.armed && s.position >= CLASS_WINDOW_FIRST && s.position < CLASS_VERDICT_POSITION)
+        begin
+          if (s.position == CLASS_WINDOW_FIRST) s.level_square = 0;
+          s.level_square += psk_level_word(int'(record.rotated.symbol.i),
+                                           int'(record.rotated.symbol.q)) ** 2;
+        end
         record.class_constellation = s.kept;
         if (s.position == CLASS_STORE_POSITION && s.pending) begin
           if (s.pending_winner) begin
@@ -233,6 +252,10 @@ module tb_frame_class;
           record.winner = (window_turn[c] == 0.0);
           record.constellation = record.winner ? window_constellation[c] : s.kept;
           record.change = record.winner && s.known && (record.constellation != s.kept);
+          s.held = !record.winner && s.known && s.level_square >= LEVEL_SQUARE_LIMIT;
+          if (!record.winner)
+            $display("channel %0d: ambiguous window with 8PSK square sum %0d, held %0d", c,
+                     s.level_square, s.held);
           s.pending = 1'b1;
           s.pending_winner = record.winner;
           s.pending_constellation = record.constellation;
@@ -242,6 +265,8 @@ module tb_frame_class;
         record.class_constellation = int'(configs[c].constellation_mode) - 1;
         s.kept = record.class_constellation;
         s.known = 1'b1;
+        // An armed frame that is not blind clears the union at the verdict position
+        if (s.armed && s.position == CLASS_VERDICT_POSITION) s.held = 1'b0;
       end
 
       // Hand off at the first pilot 35 at or past block B with the loop hold clear
@@ -442,6 +467,7 @@ module tb_frame_class;
     events_seen = 0;
     events_expected = 0;
     ambiguous_seen = 0;
+    held_passes = 0;
     changes_seen = 0;
     steps_seen = 0;
     step_reports_seen = 0;
@@ -544,6 +570,7 @@ module tb_frame_class;
 
     $display("%0d flag checks, %0d class events of %0d expected, %0d ambiguous, %0d changes",
              flag_checks, events_seen, events_expected, ambiguous_seen, changes_seen);
+    $display("%0d held payload passes", held_passes);
     if (steps_seen != 0)
       fail($sformatf("%0d phase steps on carriers with their pilots and no rotation", steps_seen));
     if (step_reports_seen != 0)
