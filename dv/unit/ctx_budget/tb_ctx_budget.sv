@@ -6,15 +6,19 @@ module tb_ctx_budget;
     string       name;
     int unsigned bits;
     int unsigned budget;
+    int unsigned specified;
     bit          reserved;
   } bank_t;
+
+  // The timing recovery's hold pair is two flops per channel outside the banks
+  localparam int unsigned TIMING_HOLD_BITS = 2;
 
   // Sum the bank structs
   localparam int unsigned INGRESS_BITS = $bits(sample_count_t) + $bits(commit_record_t);
   localparam int unsigned AGC_SLOT_BITS = $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t);
   localparam int unsigned AGC_BITS = AGC_SLOT_BITS + $bits(agc_power_ctx_t);
   localparam int unsigned TIMING_QUEUE_BITS = ERROR_SLOTS * $bits(timing_error_t);
-  localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS;
+  localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS + TIMING_HOLD_BITS;
   localparam int unsigned PHASE_QUEUE_BITS = ERROR_SLOTS * $bits(phase_error_t);
   localparam int unsigned SLOT_BITS = $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
   localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + SLOT_BITS;
@@ -37,15 +41,16 @@ module tb_ctx_budget;
   endfunction
 
   initial begin
-    // List the banks
-    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 1'b0});
-    banks.push_back('{"shared union", UNION_BITS, UNION_CONTEXT_BUDGET, 1'b0});
+    // List the banks with the widths of the specification's budget table
+    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 16, 1'b0});
+    banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 56, 1'b0});
+    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 192, 1'b0});
+    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 119,
+                      1'b0});
+    banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 26, 1'b0});
+    banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 72, 1'b0});
+    banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 39, 1'b0});
+    banks.push_back('{"shared union", UNION_BITS, UNION_CONTEXT_BUDGET, 120, 1'b0});
 
     // Print each bank beside its budget
     $display("%s %6s %8s", padded("Bank", 26), "Bits", "Budget");
@@ -57,6 +62,11 @@ module tb_ctx_budget;
       $display("%s %6d %8d%s", padded(banks[i].name, 26), banks[i].bits, banks[i].budget, note);
       if (banks[i].bits > banks[i].budget) begin
         $display("error: %s is over its budget", banks[i].name);
+        errors++;
+      end
+      if (banks[i].bits != banks[i].specified) begin
+        $display("error: %s has %0d bits, the specification gives %0d", banks[i].name,
+                 banks[i].bits, banks[i].specified);
         errors++;
       end
       total += banks[i].bits;
