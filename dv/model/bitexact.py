@@ -1266,13 +1266,21 @@ def _gain_pair(byte_text):
     return (byte >> 5) & 7, byte & 31
 
 
+def held_pattern(count):
+    """Hold of a symbol count in the timing unit test's hold pattern."""
+    return (count // 5) % 3 == 0
+
+
 def run_unit_vectors(unit, lines):
     """Expected outputs of one unit for dumped input lines. Each line is one
     pass, fields separated by blanks, integers in decimal and gain bytes in
     hex. Channels keep separate state.
 
-    timing:    channel sample_i sample_q alpha_byte beta_byte
+    timing:    channel sample_i sample_q alpha_byte beta_byte [hold_pattern]
                -> channel strobe symbol_count symbol_i symbol_q
+               (with hold_pattern 1, each strobe of symbol n writes the hold
+               pair entry n mod 2 with held_pattern(n + 2), as a frame pass
+               would)
     derotator: S channel count i q alpha_byte beta_byte loop_hold
                -> channel count out_i out_q phase freq
                E channel count error | F channel freq apply_count |
@@ -1299,6 +1307,8 @@ def run_unit_vectors(unit, lines):
             config.timing_beta = _gain_pair(fields[4])
             state = states.setdefault(channel, TimingState())
             strobe, count, yi, yq = timing_sample(state, sample_i, sample_q, config)
+            if strobe and len(fields) > 5 and int(fields[5]):
+                state.hold[count % 2] = held_pattern((count + 2) % 256)
             out.append(f"{channel} {int(strobe)} {count} {yi} {yq}")
         elif unit == "derotator":
             kind = fields[0]

@@ -25,11 +25,12 @@ def read_dump(path):
         kind = fields[0]
         values = [int(v) for v in fields[1:]]
         if kind == "I":
-            channel, drain, sample_i, sample_q, alpha_m, alpha_x, beta_m, beta_x = values
+            channel, drain, sample_i, sample_q, alpha_m, alpha_x, beta_m, beta_x = values[:8]
+            hold = values[8] if len(values) > 8 else 0
             if not drain:
                 key = channel + bitexact.NUM_CHANNELS * epoch[channel]
                 inputs.append(f"{key} {sample_i} {sample_q} {gain_byte(alpha_m, alpha_x)} "
-                              f"{gain_byte(beta_m, beta_x)}")
+                              f"{gain_byte(beta_m, beta_x)} {hold}")
         elif kind == "O":
             channel, drain, strobe, count, symbol_i, symbol_q = values
             observed[channel].append((drain, strobe, count, symbol_i, symbol_q))
