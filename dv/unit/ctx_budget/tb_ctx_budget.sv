@@ -11,14 +11,14 @@ module tb_ctx_budget;
   } bank_t;
 
   // The timing recovery's hold pair is two flops per channel outside the banks
-  localparam int unsigned TIMING_HOLD_BITS = 2;
+  localparam int unsigned HOLD_PAIR_BITS = 2;
 
   // Sum the bank structs
   localparam int unsigned INGRESS_BITS = $bits(sample_count_t) + $bits(commit_record_t);
   localparam int unsigned AGC_SLOT_BITS = $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t);
   localparam int unsigned AGC_BITS = AGC_SLOT_BITS + $bits(agc_power_ctx_t);
   localparam int unsigned TIMING_QUEUE_BITS = ERROR_SLOTS * $bits(timing_error_t);
-  localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS + TIMING_HOLD_BITS;
+  localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS + HOLD_PAIR_BITS;
   localparam int unsigned PHASE_QUEUE_BITS = ERROR_SLOTS * $bits(phase_error_t);
   localparam int unsigned SLOT_BITS = $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
   localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + SLOT_BITS;
