@@ -15,9 +15,10 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
-  // Blind carrier 8.5 degrees off the grid after its first step, whose payload is silent in
-  // one frame after it has a winner, so that frame is held and the next block steps finely
-  localparam int HELD_CARRIER = 18;
+  // The winner carrier's payload is silent in the frame after its slip, so that frame is held,
+  // and the carrier drifts by 8 degrees within it, which the next block steps out at 11.25 degrees
+  localparam int HELD_CARRIER = WINNER_CARRIER;
+  localparam real HELD_DRIFT = 8.0;
   // Noise-free carriers that send one directed block before their first frame, whose
   // differential labels match the pilot in exactly 24 and 23 of 35 labels
   localparam int DIRECTED_CARRIERS[2] = '{30, 31};
@@ -44,6 +45,9 @@ module tb_frame;
     bit class_verdict;
     bit class_window;
     bit held_span;
+    bit hold_window;
+    bit hold_span;
+    timing_hold_write_t hold_seen;
   } record_t;
 
   // Expected frame sync state per carrier
@@ -67,6 +71,7 @@ module tb_frame;
   rotated_pass_t derotator_frame_pass_s10;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
+  timing_hold_write_t frame_timing_hold_s10;
   commit_request_t frame_ingress_commit_s10;
   phase_step_write_t frame_derotator_step_s13;
   freq_handoff_write_t freq_derotator_handoff_s26;
@@ -81,7 +86,7 @@ module tb_frame;
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
-      .frame_timing_hold_s10     (),
+      .frame_timing_hold_s10     (frame_timing_hold_s10),
       .frame_ingress_commit_s10  (frame_ingress_commit_s10),
       .frame_derotator_step_s13  (frame_derotator_step_s13),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
@@ -133,6 +138,7 @@ module tb_frame;
   bit held[NUM_CARRIERS];
   int level_square[NUM_CARRIERS];
   int held_frames[NUM_CARRIERS];
+  int timing_holds[NUM_CARRIERS];
   int fine_steps[NUM_CARRIERS];
   int class_events;
   int class_qpsk_events;
@@ -528,6 +534,11 @@ module tb_frame;
       record.class_window = (mode == MODE_BLIND) && armed[c]
           && e.position >= CLASS_WINDOW_FIRST && e.position < CLASS_APPLY_POSITION;
       record.held_span = (mode == MODE_BLIND) && armed[c] && e.position >= CLASS_APPLY_POSITION;
+      // Hold of the symbol two ahead, at frame position x = p + 2
+      record.hold_window = (mode == MODE_BLIND) && armed[c] && e.position + 2 >= CLASS_WINDOW_FIRST
+          && e.position + 2 <= CLASS_APPLY_POSITION;
+      record.hold_span = (mode == MODE_BLIND) && armed[c] && e.position + 2 > CLASS_APPLY_POSITION
+          && e.position + 2 < FRAME_LENGTH;
       // Sum the 8PSK square of the window for the level ceiling
       if (mode == MODE_BLIND && armed[c] && e.position >= CLASS_WINDOW_FIRST
           && e.position < CLASS_VERDICT_POSITION) begin
@@ -607,9 +618,14 @@ module tb_frame;
       $display("carrier 8: carrier turns by 90 degrees during acquisition");
     end
     if (c == HELD_CARRIER && carriers[c].position == 0) begin
-      carriers[c].payload_silent = (frames_sent[c] == SLIP_FRAME);
+      carriers[c].payload_silent = (frames_sent[c] == SLIP_FRAME + 1);
       if (carriers[c].payload_silent) $display("carrier %0d: silent payload in frame %0d", c,
                                                frames_sent[c]);
+    end
+    if (c == HELD_CARRIER && frames_sent[c] == SLIP_FRAME + 1
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += HELD_DRIFT;
+      $display("carrier %0d: carrier drifts by %0.1f degrees in the held frame", c, HELD_DRIFT);
     end
     if (slip_degrees[c] != 0.0 && !slip_done[c] && frames_sent[c] == SLIP_FRAME
         && carriers[c].position == SLIP_POSITION) begin
@@ -838,6 +854,24 @@ module tb_frame;
              class_event.constellation, class_event.ambiguous, class_event.change);
   endfunction
 
+  // Compare the timing hold written at stage 10, once the frame's own verdict is known
+  function automatic void check_timing_hold(record_t record);
+    timing_hold_write_t want;
+    int c;
+    c = int'(record.rotated.channel);
+    want = '0;
+    if (record.frame) begin
+      want.valid = 1'b1;
+      want.channel = record.rotated.channel;
+      want.parity = record.rotated.symbol_count[0];
+      want.hold = record.locked && (record.hold_window || (record.hold_span && held[c]));
+      if (want.hold) timing_holds[c]++;
+    end
+    if (want.valid ? (record.hold_seen != want) : record.hold_seen.valid)
+      fail($sformatf("channel %0d: timing hold %p at position %0d, expected %p", c,
+                     record.hold_seen, record.position, want));
+  endfunction
+
   // Compare the phase step write at stage 13
   function automatic void check_step(record_t record);
     int c;
@@ -955,10 +989,12 @@ module tb_frame;
       cycle++;
 
       // Outputs seen now belong to the cycle before
+      records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_step(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
+      check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       if (freq_derotator_handoff_s26.valid) begin
         handoffs_seen++;
         handed_off[freq_derotator_handoff_s26.channel] = 1'b1;
@@ -987,10 +1023,12 @@ module tb_frame;
       cycle++;
       timing_frame_pass_s0 <= '0;
       records[cycle%RECORD_DEPTH] = '{default: 0};
+      records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_step(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
+      check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
@@ -1009,6 +1047,8 @@ module tb_frame;
       if ((c == SILENT_CARRIER && class_known[c]) || (c == WINNER_CARRIER && !class_known[c]))
         fail($sformatf("channel %0d: winner %0d, the turn does not test its case", c, class_known[c]
              ));
+      if (c == HELD_CARRIER)
+        $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
       if (c == HELD_CARRIER && (held_frames[c] != 1 || fine_steps[c] != 1))
         fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 1 of each expected", c,
                        held_frames[c], fine_steps[c]));
