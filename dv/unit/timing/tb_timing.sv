@@ -21,6 +21,8 @@ module tb_timing;
   localparam int ALONE_CHANNEL = 30;
   localparam int ALONE_SAMPLES = 5000;
   localparam int WATCHDOG_CYCLES = 400000;
+  // Cycles from a strobe at stage 12 to its hold write, as the frame sync writes it at stage 22
+  localparam int HOLD_WRITE_DELAY = 9;
 
   typedef struct packed {
     logic          strobe;
@@ -37,6 +39,9 @@ module tb_timing;
   symbol_pass_t   timing_derotator_pass_s12;
   timing_status_t timing_regs_status_s12;
   channel_clear_t ingress_ctx_clear;
+  timing_hold_write_t frame_timing_hold;
+  timing_hold_write_t hold_writes[int];
+  bit             hold_pattern              [NUM_CHANNELS];
 
   // Sources
   real            symbol_i                  [     SOURCES] [MAX_SYMBOLS];
@@ -70,7 +75,7 @@ module tb_timing;
       .agc_timing_pass_s0       (agc_timing_pass_s0),
       .timing_derotator_pass_s12(timing_derotator_pass_s12),
       .timing_regs_status_s12   (timing_regs_status_s12),
-      .frame_timing_hold        ('0),
+      .frame_timing_hold        (frame_timing_hold),
       .ingress_ctx_clear        (ingress_ctx_clear)
   );
 
@@ -95,6 +100,20 @@ module tb_timing;
       $display("ERROR at cycle %0d: %s", cycle, message);
     end
   endfunction
+
+  // Hold of a symbol count in the hold pattern, as bitexact.held_pattern
+  function automatic bit held_pattern(input int count);
+    return (count / 5) % 3 == 0;
+  endfunction
+
+  // Drive the hold writes that fall due, one at most per cycle
+  always @(negedge clk) begin
+    frame_timing_hold = '0;
+    if (hold_writes.exists(cycle)) begin
+      frame_timing_hold = hold_writes[cycle];
+      hold_writes.delete(cycle);
+    end
+  end
 
   // Raised-cosine pulse
   function automatic real raised_cosine(input real t);
@@ -194,8 +213,9 @@ module tb_timing;
       signal_t dump_q;
       dump_i = agc_timing_pass_s0.sample.i;
       dump_q = agc_timing_pass_s0.sample.q;
-      $fdisplay(dump_file, "I %0d %0d %0d %0d %0d %0d %0d %0d", channel, drain, dump_i, dump_q,
-                alpha.mantissa, alpha.exponent, beta.mantissa, beta.exponent);
+      $fdisplay(dump_file, "I %0d %0d %0d %0d %0d %0d %0d %0d %0d", channel, drain, dump_i, dump_q,
+                alpha.mantissa, alpha.exponent, beta.mantissa, beta.exponent,
+                hold_pattern[channel]);
     end
     if (!drain) begin
       issued_count[channel] = issued_count[channel] + 1'b1;
@@ -280,6 +300,16 @@ module tb_timing;
                ));
         end
         strobes_seen[channel]++;
+
+        // Write the hold of the symbol two ahead, as a frame pass would
+        if (hold_pattern[channel]) begin
+          hold_writes[cycle+HOLD_WRITE_DELAY] = '{
+              valid: 1'b1,
+              channel: channel_t'(channel),
+              parity: entry.symbol_count[0],
+              hold: held_pattern((int'(entry.symbol_count) + 2) % 256)
+          };
+        end
       end
       observed[channel].push_back(entry);
       if (dump_file != 0) begin
@@ -476,7 +506,9 @@ module tb_timing;
     delay_have_previous = 1'b0;
     agc_timing_pass_s0 = '0;
     ingress_ctx_clear = '0;
+    frame_timing_hold = '0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      hold_pattern[channel] = 1'b0;
       last_issue[channel]   = -100;
       issued_count[channel] = '0;
       strobes_seen[channel] = 0;
@@ -527,8 +559,12 @@ module tb_timing;
       end
     end
 
-    // One channel at full rate, alone and then among others
-    $display("Channel %0d at full rate alone", ALONE_CHANNEL);
+    // One channel at full rate, alone and then among others, all with the hold pattern so that
+    // the pair must stay per channel and be cleared with the channel
+    for (int channel = ALONE_CHANNEL; channel <= ALONE_CHANNEL + 3; channel++) begin
+      hold_pattern[channel] = 1'b1;
+    end
+    $display("Channel %0d at full rate alone, with the hold pattern", ALONE_CHANNEL);
     make_source(11, ALONE_CHANNEL, 0.3, 0.0, ALONE_SAMPLES / 2 + 20, ALONE_SAMPLES,
                 CONFIG_RESET.timing_alpha, CONFIG_RESET.timing_beta);
     run_sources(11, 1, 0, 0);
