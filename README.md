@@ -128,16 +128,6 @@ Each line is a missed target, a failing test or a weakness. Failing tests
 stay in the suite and are listed in `dv/known_failures.tsv`, so that
 `make test` reports them without failing.
 
-- `top_blind_ambiguous` (seed 95) and `top_blind_ambiguous_s2` (seed 96)
-  fail their own checks. The noise-only frame at -5 dB ends ambiguous and
-  keeps 16-QAM, and the pilot step of the gain control restores the gain
-  before the next frame's payload. The noise payload has also moved the
-  timing and phase loops, though. At seed 95 the next frame has 7 label
-  errors in its classification window, where the phase loop coasts on a
-  disturbed frequency integrator. At seed 96 the next frame has 179 label
-  errors. That test passed before the pilot step only because the frame was
-  called wrong and therefore not counted, so it is a regression of a passing
-  test. Seed 97 (`top_blind_ambiguous_s3`) now passes its own checks.
 - The pilot step is taken only when three of the pilots 0 to 3 each lie more
   than 3 dB from the gain's target. A level excursion of 3 dB is taken in
   only a quarter to a third of the frames and is left to the block average,
@@ -151,15 +141,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Under frame lock the block length of the gain control is at most 1,024
   symbols (`gain_block_code` 7 acts as 6), because the pilot vote uses the
   top bit of each power bank field.
-- `top_level_step_up`, `top_level_step_down` (seeds 101 and 102) and
-  `top_blind_noise_64qam` (seed 103) fail their own checks for the same
-  cause, each bit-exact with the model. A carrier level step of +6 dB at a
-  frame start leaves 10 and 21 payload label errors in that frame on a blind
-  and an announced 16-QAM channel, and a step of -6 dB leaves the blind
-  frame unmatched and 141 errors on the announced one. After a noise payload
-  at -5 dB a blind 64-QAM channel loses the next frame and has 57 errors in
-  the one after. `top_level_step_down_small` (seed 105) fails in the same
-  way with a step of -3 dB, while the step of +3 dB passes.
+- `top_blind_noise_64qam` (seed 103) and `top_level_step_down_small`
+  (seed 105) fail their own checks, each bit-exact with the model in both
+  simulators. After the held noise payload at -5 dB, the blind 64-QAM channel
+  has 4 label errors in the next frame, and 3 in the first checked frame
+  before the noise. A step of -3 dB at a frame start is confirmed as QPSK on
+  the blind channel (a change event, so the frame is not held) and leaves 7
+  errors on the announced 16-QAM one. The level steps of +6 dB, -6 dB and
+  +3 dB and the three `top_blind_ambiguous` seeds pass.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
   still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
   26 to 27 % from the second frame of a sustained noise payload), and such a
