@@ -11,6 +11,9 @@ module tb_classifier;
   localparam int LANE_BITS = SUM_BITS + SQUARE_BITS;
   localparam int UNION_BITS = 120;
   localparam longint WATCHDOG_CYCLES = 400000;
+  // 8PSK candidate and the first square sum above the level ceiling of the classifier chapter
+  localparam int LEVEL_CANDIDATE = 1;
+  localparam int LEVEL_SQUARE_LIMIT = 23296;
   localparam int CHANNEL_NUMBERS[CHANNELS] = '{0, 21, 42, 63};
 
   typedef enum int {
@@ -95,6 +98,7 @@ module tb_classifier;
   int events_checked = 0;
   int winners_seen[5];
   int changes_seen = 0;
+  int held_seen = 0;
   int issued_channel = -1;
   int stage_channel[LATENCY+1] = '{default: -1};
 
@@ -177,11 +181,15 @@ module tb_classifier;
     return word;
   endfunction
 
-  function automatic logic [UNION_BITS-1:0] verdict_word(input int winner, input int constellation);
+  // A window without a winner is held when it fails the level ceiling and the class is known
+  function automatic logic [UNION_BITS-1:0] verdict_word(input window_t window);
     logic [UNION_BITS-1:0] word;
     word = '0;
-    word[1:0] = 2'(constellation);
-    word[2] = winner >= 0;
+    word[1:0] = 2'(window.constellation);
+    word[2] = window.winner >= 0;
+    word[UNION_BITS-1] = window.winner < 0 && window.known != 0
+        && window.squares[LEVEL_CANDIDATE] >= LEVEL_SQUARE_LIMIT;
+    if (word[UNION_BITS-1]) held_seen++;
     return word;
   endfunction
 
@@ -255,7 +263,7 @@ module tb_classifier;
     verdict = 1'b1;
     kept = current.kept;
     known = 1'(current.known);
-    item.union_word = verdict_word(current.winner, current.constellation);
+    item.union_word = verdict_word(current);
     item.constellation = current.constellation;
     item.ambiguous = current.ambiguous;
     item.change = current.change;
@@ -442,6 +450,8 @@ module tb_classifier;
         "classifier: %0d union writes and %0d events checked, winners QPSK %0d, 8PSK %0d, 16-QAM %0d, 64-QAM %0d, none %0d, %0d changes",
         writes_checked, events_checked, winners_seen[0], winners_seen[1], winners_seen[2],
         winners_seen[3], winners_seen[4], changes_seen);
+    $display("classifier: %0d held verdict words", held_seen);
+    if (held_seen == 0) fail("no window was held");
     if (events_checked != windows.size())
       fail($sformatf("%0d events checked for %0d windows", events_checked, windows.size()));
     if (errors == 0) $display("TEST PASSED");
