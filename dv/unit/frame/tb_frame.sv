@@ -15,10 +15,14 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
-  // The winner carrier's payload is silent in the frame after its slip, so that frame is held,
-  // and the carrier drifts by 8 degrees within it, which the next block steps out at 11.25 degrees
+  // The winner carrier's payload is silent in two frames, which are held. It drifts by 8 degrees
+  // in the first, which the next block steps out at 11.25 degrees. The frame after the second is
+  // committed to QPSK and drifts by 11.25 degrees besides its slip, and the next one back to
+  // blind, whose block must resolve at 22.5 degrees because the QPSK frame cleared the held word.
   localparam int HELD_CARRIER = WINNER_CARRIER;
+  localparam int HELD_FRAME = 4;
   localparam real HELD_DRIFT = 8.0;
+  localparam real ANNOUNCED_DRIFT = 11.25;
   // Noise-free carriers that send one directed block before their first frame, whose
   // differential labels match the pilot in exactly 24 and 23 of 35 labels
   localparam int DIRECTED_CARRIERS[2] = '{30, 31};
@@ -531,6 +535,8 @@ module tb_frame;
         e.octant_unit = (mode == MODE_8PSK) || (mode == MODE_BLIND);
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
+      // An armed frame that is not blind clears the union at the verdict position
+      if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
       record.class_window = (mode == MODE_BLIND) && armed[c]
           && e.position >= CLASS_WINDOW_FIRST && e.position < CLASS_APPLY_POSITION;
       record.held_span = (mode == MODE_BLIND) && armed[c] && e.position >= CLASS_APPLY_POSITION;
@@ -618,14 +624,25 @@ module tb_frame;
       $display("carrier 8: carrier turns by 90 degrees during acquisition");
     end
     if (c == HELD_CARRIER && carriers[c].position == 0) begin
-      carriers[c].payload_silent = (frames_sent[c] == SLIP_FRAME + 1);
+      carriers[c].payload_silent = frames_sent[c] inside {HELD_FRAME, HELD_FRAME + 1};
       if (carriers[c].payload_silent) $display("carrier %0d: silent payload in frame %0d", c,
                                                frames_sent[c]);
     end
-    if (c == HELD_CARRIER && frames_sent[c] == SLIP_FRAME + 1
-        && carriers[c].position == SLIP_POSITION) begin
-      carriers[c].phase_degrees += HELD_DRIFT;
-      $display("carrier %0d: carrier drifts by %0.1f degrees in the held frame", c, HELD_DRIFT);
+    if (c == HELD_CARRIER && carriers[c].position == SLIP_POSITION) begin
+      if (frames_sent[c] == HELD_FRAME) begin
+        carriers[c].phase_degrees += HELD_DRIFT;
+        $display("carrier %0d: carrier drifts by %0.2f degrees in a held frame", c, HELD_DRIFT);
+      end
+      if (frames_sent[c] == SLIP_FRAME) begin
+        carriers[c].phase_degrees += ANNOUNCED_DRIFT;
+        $display("carrier %0d: carrier drifts by %0.2f degrees in the QPSK frame", c,
+                 ANNOUNCED_DRIFT);
+      end
+    end
+    if (c == HELD_CARRIER && carriers[c].position == 16
+        && frames_sent[c] inside {SLIP_FRAME, SLIP_FRAME + 1}) begin
+      configs[c].constellation_mode = (frames_sent[c] == SLIP_FRAME) ? MODE_QPSK : MODE_BLIND;
+      $display("carrier %0d: commit to %s at pilot 16", c, configs[c].constellation_mode.name());
     end
     if (slip_degrees[c] != 0.0 && !slip_done[c] && frames_sent[c] == SLIP_FRAME
         && carriers[c].position == SLIP_POSITION) begin
@@ -1049,8 +1066,8 @@ module tb_frame;
              ));
       if (c == HELD_CARRIER)
         $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
-      if (c == HELD_CARRIER && (held_frames[c] != 1 || fine_steps[c] != 1))
-        fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 1 of each expected", c,
+      if (c == HELD_CARRIER && (held_frames[c] != 2 || fine_steps[c] != 1))
+        fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected", c,
                        held_frames[c], fine_steps[c]));
       if (c != HELD_CARRIER && c != SILENT_CARRIER && held_frames[c] != 0)
         $display("channel %0d: %0d held frames", c, held_frames[c]);
