@@ -15,6 +15,14 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
+  // The winner carrier's payload is silent in two frames, which are held. It drifts by 8 degrees
+  // in the first, which the next block steps out at 11.25 degrees. The frame after the second is
+  // committed to QPSK and drifts by 11.25 degrees besides its slip, and the next one back to
+  // blind, whose block must resolve at 22.5 degrees because the QPSK frame cleared the held word.
+  localparam int HELD_CARRIER = WINNER_CARRIER;
+  localparam int HELD_FRAME = 4;
+  localparam real HELD_DRIFT = 8.0;
+  localparam real ANNOUNCED_DRIFT = 11.25;
   // Noise-free carriers that send one directed block before their first frame, whose
   // differential labels match the pilot in exactly 24 and 23 of 35 labels
   localparam int DIRECTED_CARRIERS[2] = '{30, 31};
@@ -32,6 +40,7 @@ module tb_frame;
     bit lock_lost;
     bit check_step;
     int step;
+    int written;
     bit slip_event;
     bit correction_event;
     int slip;
@@ -39,6 +48,10 @@ module tb_frame;
     int rotation;
     bit class_verdict;
     bit class_window;
+    bit held_span;
+    bit hold_window;
+    bit hold_span;
+    timing_hold_write_t hold_seen;
   } record_t;
 
   // Expected frame sync state per carrier
@@ -62,6 +75,7 @@ module tb_frame;
   rotated_pass_t derotator_frame_pass_s10;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
+  timing_hold_write_t frame_timing_hold_s10;
   commit_request_t frame_ingress_commit_s10;
   phase_step_write_t frame_derotator_step_s13;
   freq_handoff_write_t freq_derotator_handoff_s26;
@@ -76,7 +90,7 @@ module tb_frame;
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
-      .frame_timing_hold_s10     (),
+      .frame_timing_hold_s10     (frame_timing_hold_s10),
       .frame_ingress_commit_s10  (frame_ingress_commit_s10),
       .frame_derotator_step_s13  (frame_derotator_step_s13),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
@@ -125,6 +139,11 @@ module tb_frame;
   int class_constellation[NUM_CARRIERS];
   bit class_known[NUM_CARRIERS];
   bit armed[NUM_CARRIERS];
+  bit held[NUM_CARRIERS];
+  int level_square[NUM_CARRIERS];
+  int held_frames[NUM_CARRIERS];
+  int timing_holds[NUM_CARRIERS];
+  int fine_steps[NUM_CARRIERS];
   int class_events;
   int class_qpsk_events;
   int class_qpsk_correct;
@@ -516,12 +535,36 @@ module tb_frame;
         e.octant_unit = (mode == MODE_8PSK) || (mode == MODE_BLIND);
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
+      // An armed frame that is not blind clears the union at the verdict position
+      if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
       record.class_window = (mode == MODE_BLIND) && armed[c]
           && e.position >= CLASS_WINDOW_FIRST && e.position < CLASS_APPLY_POSITION;
+      record.held_span = (mode == MODE_BLIND) && armed[c] && e.position >= CLASS_APPLY_POSITION;
+      // Hold of the symbol two ahead, at frame position x = p + 2
+      record.hold_window = (mode == MODE_BLIND) && armed[c] && e.position + 2 >= CLASS_WINDOW_FIRST
+          && e.position + 2 <= CLASS_APPLY_POSITION;
+      record.hold_span = (mode == MODE_BLIND) && armed[c] && e.position + 2 > CLASS_APPLY_POSITION
+          && e.position + 2 < FRAME_LENGTH;
+      // Sum the 8PSK square of the window for the level ceiling
+      if (mode == MODE_BLIND && armed[c] && e.position >= CLASS_WINDOW_FIRST
+          && e.position < CLASS_VERDICT_POSITION) begin
+        if (e.position == CLASS_WINDOW_FIRST) level_square[c] = 0;
+        level_square[c] += psk_level_word(int'(record.rotated.symbol.i),
+                                          int'(record.rotated.symbol.q)) ** 2;
+      end
       if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
         record.rotation = report_units(record.step, e.octant_unit);
+        // Write the whole residual at 11.25 degrees after a held payload, and judge it
+        if (mode == MODE_BLIND && held[c]) begin
+          record.written = fine_step(carriers[c].phase_degrees - derotation[c]);
+          record.step = held_judged_step(record.written, e.octant_symmetry);
+          record.rotation = report_units(record.step, e.octant_unit);
+          fine_steps[c]++;
+        end else begin
+          record.written = 2 * record.step;
+        end
         // Classify against the stored symmetry, or as a correction on a blind carrier that
         // has had no winner
         if (e.blocks > block_length + 1 && record.step != 0) begin
@@ -545,6 +588,7 @@ module tb_frame;
             record.lock_lost = 1'b1;
             handed_off[c] = 1'b0;
             armed[c] = 1'b0;
+            held[c] = 1'b0;
             e.locked = 1'b0;
             e.search_count = 0;
           end
@@ -578,6 +622,27 @@ module tb_frame;
       carriers[c].phase_degrees += 90.0;
       early_done = 1'b1;
       $display("carrier 8: carrier turns by 90 degrees during acquisition");
+    end
+    if (c == HELD_CARRIER && carriers[c].position == 0) begin
+      carriers[c].payload_silent = frames_sent[c] inside {HELD_FRAME, HELD_FRAME + 1};
+      if (carriers[c].payload_silent) $display("carrier %0d: silent payload in frame %0d", c,
+                                               frames_sent[c]);
+    end
+    if (c == HELD_CARRIER && carriers[c].position == SLIP_POSITION) begin
+      if (frames_sent[c] == HELD_FRAME) begin
+        carriers[c].phase_degrees += HELD_DRIFT;
+        $display("carrier %0d: carrier drifts by %0.2f degrees in a held frame", c, HELD_DRIFT);
+      end
+      if (frames_sent[c] == SLIP_FRAME) begin
+        carriers[c].phase_degrees += ANNOUNCED_DRIFT;
+        $display("carrier %0d: carrier drifts by %0.2f degrees in the QPSK frame", c,
+                 ANNOUNCED_DRIFT);
+      end
+    end
+    if (c == HELD_CARRIER && carriers[c].position == 16
+        && frames_sent[c] inside {SLIP_FRAME, SLIP_FRAME + 1}) begin
+      configs[c].constellation_mode = (frames_sent[c] == SLIP_FRAME) ? MODE_QPSK : MODE_BLIND;
+      $display("carrier %0d: commit to %s at pilot 16", c, configs[c].constellation_mode.name());
     end
     if (slip_degrees[c] != 0.0 && !slip_done[c] && frames_sent[c] == SLIP_FRAME
         && carriers[c].position == SLIP_POSITION) begin
@@ -633,7 +698,7 @@ module tb_frame;
 
     // Apply a due phase step as the derotator does
     if (step_pending[c] && sample_count_t'(step_count[c]) == symbol_count_t'(symbol_counts[c])) begin
-      derotation[c] += 22.5 * real'(step_value[c]);
+      derotation[c] += 11.25 * real'(step_value[c]);
       step_pending[c] = 1'b0;
     end
 
@@ -723,8 +788,10 @@ module tb_frame;
   function automatic void check_class_flags(record_t record, frame_flags_t flags);
     int c;
     bit applied;
+    bit window;
     int constellation;
     c = int'(record.rotated.channel);
+    window = record.class_window;
     unique case (constellation_mode_e'(record.rotated.configuration.constellation_mode))
       MODE_QPSK: begin
         applied = 1'b1;
@@ -752,9 +819,10 @@ module tb_frame;
         end
         applied = class_known[c] && !record.class_window;
         constellation = class_constellation[c];
+        window = record.class_window || (record.held_span && held[c]);
       end
     endcase
-    if (flags.class_window != record.class_window || flags.class_applied != applied
+    if (flags.class_window != window || flags.class_applied != applied
         || int'(flags.class_constellation) != constellation)
       fail($sformatf(
            "channel %0d: class flags %0d %0d %0d at position %0d, expected %0d %0d %0d",
@@ -763,7 +831,7 @@ module tb_frame;
            flags.class_applied,
            flags.class_constellation,
            record.position,
-           record.class_window,
+           window,
            applied,
            constellation
            ));
@@ -788,6 +856,8 @@ module tb_frame;
     if (class_event.ambiguous && int'(class_event.constellation) != class_constellation[c])
       fail($sformatf(
            "channel %0d: ambiguous event %p does not keep the constellation", c, class_event));
+    held[c] = class_event.ambiguous && class_known[c] && level_square[c] >= LEVEL_SQUARE_LIMIT;
+    if (held[c]) held_frames[c]++;
     class_pending[c] = 1'b1;
     class_winner[c]  = !class_event.ambiguous;
     class_verdict[c] = int'(class_event.constellation);
@@ -799,6 +869,24 @@ module tb_frame;
     end
     $display("channel %0d: class verdict %0d ambiguous %0d change %0d", c,
              class_event.constellation, class_event.ambiguous, class_event.change);
+  endfunction
+
+  // Compare the timing hold written at stage 10, once the frame's own verdict is known
+  function automatic void check_timing_hold(record_t record);
+    timing_hold_write_t want;
+    int c;
+    c = int'(record.rotated.channel);
+    want = '0;
+    if (record.frame) begin
+      want.valid = 1'b1;
+      want.channel = record.rotated.channel;
+      want.parity = record.rotated.symbol_count[0];
+      want.hold = record.locked && (record.hold_window || (record.hold_span && held[c]));
+      if (want.hold) timing_holds[c]++;
+    end
+    if (want.valid ? (record.hold_seen != want) : record.hold_seen.valid)
+      fail($sformatf("channel %0d: timing hold %p at position %0d, expected %p", c,
+                     record.hold_seen, record.position, want));
   endfunction
 
   // Compare the phase step write at stage 13
@@ -819,19 +907,19 @@ module tb_frame;
                frame_derotator_step_s13.apply_count);
     end
     if (record.check_step) begin
-      if (record.step != 0) steps_expected[c]++;
-      if (record.step == 0 && frame_derotator_step_s13.valid)
+      if (record.written != 0) steps_expected[c]++;
+      if (record.written == 0 && frame_derotator_step_s13.valid)
         fail($sformatf(
              "channel %0d: step %0d written, none expected", c, frame_derotator_step_s13.step));
-      if (record.step != 0 && (!frame_derotator_step_s13.valid || int'(frame_derotator_step_s13.step) != record.step))
+      if (record.written != 0 && (!frame_derotator_step_s13.valid || int'(frame_derotator_step_s13.step) != record.written))
         fail($sformatf(
              "channel %0d: step %0d valid %0d, expected %0d",
              c,
              frame_derotator_step_s13.step,
              frame_derotator_step_s13.valid,
-             record.step
+             record.written
              ));
-      if (record.step != 0 && frame_derotator_step_s13.apply_count != record.rotated.symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS))
+      if (record.written != 0 && frame_derotator_step_s13.apply_count != record.rotated.symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS))
         fail($sformatf("channel %0d: step apply count %0d", c, frame_derotator_step_s13.apply_count
              ));
     end
@@ -918,10 +1006,12 @@ module tb_frame;
       cycle++;
 
       // Outputs seen now belong to the cycle before
+      records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_step(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
+      check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       if (freq_derotator_handoff_s26.valid) begin
         handoffs_seen++;
         handed_off[freq_derotator_handoff_s26.channel] = 1'b1;
@@ -950,10 +1040,12 @@ module tb_frame;
       cycle++;
       timing_frame_pass_s0 <= '0;
       records[cycle%RECORD_DEPTH] = '{default: 0};
+      records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_step(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
+      check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
@@ -972,6 +1064,13 @@ module tb_frame;
       if ((c == SILENT_CARRIER && class_known[c]) || (c == WINNER_CARRIER && !class_known[c]))
         fail($sformatf("channel %0d: winner %0d, the turn does not test its case", c, class_known[c]
              ));
+      if (c == HELD_CARRIER)
+        $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
+      if (c == HELD_CARRIER && (held_frames[c] != 2 || fine_steps[c] != 1))
+        fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected", c,
+                       held_frames[c], fine_steps[c]));
+      if (c != HELD_CARRIER && c != SILENT_CARRIER && held_frames[c] != 0)
+        $display("channel %0d: %0d held frames", c, held_frames[c]);
       if ((c == 4 || c == 23) && !commit_done[c])
         fail($sformatf("channel %0d: commit within the pilot block never made", c));
       if (check_rotation[c] && steps_seen[c] != steps_expected[c])
