@@ -5,6 +5,7 @@ import sys
 import numpy as np
 
 import analysis
+import bitexact as bx
 import classifier as cl
 import confusion
 import float_model as fm
@@ -46,6 +47,29 @@ DROP_SEED = 4400
 GAIN_BLOCK = 64
 GAIN_LEAD_SYMBOLS = 8
 DROP_FRAMES = 2
+
+# Gain control with the pilot step, a frame at a time
+L_UNIT_DB = 20 * np.log10(2) / 128
+VOTE_PILOTS = 4
+PILOT_SUM_FIRST = 4
+PILOT_SUM_LAST = 19
+PILOT_SUM_COUNT = PILOT_SUM_LAST - PILOT_SUM_FIRST + 1
+VOTE_OCTAVES = 1.0
+PILOT_DEAD_BAND = 62
+IN_FORCE_SYMBOLS = 10
+BLOCK_POWER_CLAMP = 2047 / 128
+PILOT_POWER_CLAMP = 32767 / 128
+PAYLOAD_LEVELS_DB = (-8, -6, -4, -3, -2, -1, 0, 1, 2, 3, 4, 6)
+PAYLOAD_PILOT_ES_N0_DB = 10.0
+PILOT_FRAMES = 3
+PILOT_SEED = 4600
+
+# Gain at the window start after a voted excursion
+RESIDUE_RANGE_DB = (0.3, 0.9)
+EXCURSION_RANGE_DB = (4.0, 12.0)
+MISSED_STEP_DB = 3.0
+RESIDUE_SEED = 5600
+WINDOW_BLOCK_END = 63
 
 NO_VALUE = -(1 << 20)
 
@@ -137,7 +161,7 @@ def step_profile(step_db, at):
     return profile
 
 
-def gain_transient(powers, offset):
+def gain_transient(powers, offset, lead=GAIN_LEAD_SYMBOLS):
     """Gain in dB per frame position under the gain control's block rule: at
     the end of every block of GAIN_BLOCK symbols it steps by a quarter of the
     block's power error, at most GAIN_STEP_DB, and the step applies
@@ -151,7 +175,7 @@ def gain_transient(powers, offset):
         seen = np.concatenate((np.ones(GAIN_BLOCK - (end + 1 - first)),
                                powers[first:end + 1] * 10 ** (gain[first:end + 1] / 10)))
         step = float(np.clip(-10 * np.log10(np.mean(seen)) / 4, -GAIN_STEP_DB, GAIN_STEP_DB))
-        gain[min(end + GAIN_LEAD_SYMBOLS, length):] += step
+        gain[min(end + lead, length):] += step
     return gain
 
 
@@ -247,6 +271,182 @@ def rule_sweep(signals, wide, rows):
             log(f"  {str(raise_by):18s}  {level:5d}  {100 * losses[0][0]:5.2f} %    "
                 f"{100 * losses[1][0]:5.2f} % ({losses[1][1]:36s})  "
                 f"{100 * fixed:5.2f} / {100 * settled:5.2f} / {100 * drop:5.2f} %")
+
+
+def pilot_frames(es_n0_db, payload_db, frames, seed):
+    """Windows of a noise payload at payload_db relative to the carrier's
+    level, for PILOT_FRAMES frames in a row, under the gain control with the
+    pilot step. The pilots stay QPSK at the carrier's level and Es/N0, and the
+    gain is settled on the carrier before the first frame, from a random
+    block phase. Returns the windows, the pilot section taken and the gain
+    at the first window symbol in dB, one entry per frame."""
+    source = fm.NoiseSource(seed)
+    qpsk = fm.points("QPSK")
+    noise_power = 10 ** (-es_n0_db / 10)
+    gain = np.zeros(frames)
+    block_count = source.integers(frames, GAIN_BLOCK).astype(np.float64)
+    block_sum = block_count.copy()
+    votes = np.zeros(frames, dtype=np.int64)
+    pilot_sum = np.zeros(frames)
+    pending = np.zeros(frames)
+    due = np.full(frames, -1, dtype=np.int64)
+    results = []
+    for frame in range(PILOT_FRAMES):
+        # Draw the pilots and the payload of the frame
+        labels = source.integers(bx.PILOT_LENGTH * frames, len(qpsk))
+        pilots = (qpsk[labels] + fm.awgn(source, bx.PILOT_LENGTH * frames, es_n0_db)) / np.sqrt(1 + noise_power)
+        pilots = pilots.reshape(bx.PILOT_LENGTH, frames)
+        payload = source.complex_noise(bx.PAYLOAD_LENGTH * frames, 10 ** (payload_db / 10))
+        payload = payload.reshape(bx.PAYLOAD_LENGTH, frames)
+        symbols = np.concatenate((pilots, payload))
+        powers = np.abs(symbols) ** 2
+        window_gain = np.zeros((cl.WINDOW, frames))
+        section = np.zeros(frames, dtype=bool)
+
+        for position in range(bx.FRAME_LENGTH):
+            # Apply a step that is in force from this symbol
+            index = frame * bx.FRAME_LENGTH + position
+            hit = due == index
+            gain[hit] += pending[hit]
+            due[hit] = -1
+            if cl.FIRST_POSITION <= position < cl.FIRST_POSITION + cl.WINDOW:
+                window_gain[position - cl.FIRST_POSITION] = gain
+            level = powers[position] * 2 ** (gain / 64)
+
+            # Vote on pilots 0 to 3
+            if position < VOTE_PILOTS:
+                far = np.abs(np.log2(np.maximum(np.minimum(level, PILOT_POWER_CLAMP), 1e-12))) > VOTE_OCTAVES
+                votes = far.astype(np.int64) if position == 0 else np.minimum(votes + far, 3)
+            taken = (votes == 3) if VOTE_PILOTS <= position < bx.PILOT_LENGTH else np.zeros(frames, dtype=bool)
+            if position == VOTE_PILOTS:
+                section = taken.copy()
+
+            # Sum 16 pilots and write the coarse step
+            if PILOT_SUM_FIRST <= position <= PILOT_SUM_LAST:
+                q = np.minimum(level, PILOT_POWER_CLAMP)
+                pilot_sum = np.where(taken, q if position == PILOT_SUM_FIRST else pilot_sum + q, pilot_sum)
+            if position == PILOT_SUM_LAST:
+                error = -128 * np.log2(np.maximum(pilot_sum / PILOT_SUM_COUNT, 1e-12))
+                step = 8 * np.clip(np.floor((error + 8) / 16), -32, 31)
+                write = taken & (np.abs(error) > PILOT_DEAD_BAND)
+                pending[write] = step[write]
+                due[write] = index + IN_FORCE_SYMBOLS
+            block_count[taken] = 0
+            block_sum[taken] = 0
+            if position == bx.PILOT_LENGTH - 1:
+                votes[:] = 0
+
+            # Run the block average elsewhere
+            block = ~taken
+            block_sum[block] += np.minimum(level[block], BLOCK_POWER_CLAMP)
+            block_count[block] += 1
+            last = block & (block_count == GAIN_BLOCK)
+            error = -128 * np.log2(np.maximum(block_sum[last] / GAIN_BLOCK, 1e-12))
+            pending[last] = np.clip(np.floor((error + 4) / 8), -32, 31)
+            due[last] = index + IN_FORCE_SYMBOLS
+            block_count[last] = 0
+            block_sum[last] = 0
+
+        # Scale the window by the gain in force at each symbol
+        rows = slice(cl.FIRST_POSITION, cl.FIRST_POSITION + cl.WINDOW)
+        windows = (symbols[rows] * 2 ** (window_gain / 128)).T
+        results.append((windows, section, window_gain[0] * L_UNIT_DB))
+    return results
+
+
+def window_block_step(windows, start_db):
+    """Gain in dB per window symbol from start_db at the first window symbol.
+    The first block after a pilot section covers window symbols 0 to 63, and
+    its step is in force from symbol 73."""
+    power = np.mean(np.abs(windows[:, :WINDOW_BLOCK_END + 1]) ** 2, axis=1) * 10 ** (start_db / 10)
+    error = -128 * np.log2(power)
+    step = np.clip(np.floor((error + 4) / 8), -32, 31) * L_UNIT_DB
+    profile = np.repeat(start_db[:, None], cl.WINDOW, axis=1)
+    profile[:, WINDOW_BLOCK_END + IN_FORCE_SYMBOLS:] += step[:, None]
+    return profile
+
+
+def voted_excursion_db(es_n0_db, frames, source):
+    """Gain error left by the pilot step after a level excursion of 4 to 12
+    dB of either sign, from the mean power of 16 QPSK pilots at the carrier's
+    Es/N0 and the step's rounding to 8/128 octave."""
+    low, high = EXCURSION_RANGE_DB
+    size = low + (high - low) * source.uniform(frames)
+    excursion = np.where(source.uniform(frames) < 0.5, -size, size)
+    qpsk = fm.points("QPSK")
+    count = PILOT_SUM_COUNT * frames
+    labels = source.integers(count, len(qpsk))
+    noise_power = 10 ** (-es_n0_db / 10)
+    pilots = (qpsk[labels] + fm.awgn(source, count, es_n0_db)).reshape(frames, PILOT_SUM_COUNT)
+    measured = np.mean(np.abs(pilots) ** 2, axis=1) / (1 + noise_power) * 10 ** (excursion / 10)
+    error = -128 * np.log2(measured)
+    step = 8 * np.clip(np.floor((error + 8) / 16), -32, 31)
+    return excursion + step * L_UNIT_DB
+
+
+def residue_points(frames):
+    """Operating points, scaled to unit power, under the gain that the pilot
+    step leaves at the window start."""
+    signals = {}
+    source = fm.NoiseSource(RESIDUE_SEED)
+    low, high = RESIDUE_RANGE_DB
+    for truth, es_n0 in analysis.OPERATING_POINT.items():
+        index = fm.CONSTELLATIONS.index(truth)
+        for jitter in WIDE_JITTERS_DEG:
+            seed = WIDE_SEED + int(es_n0 * 10) + 7 * index + int(jitter * 1000)
+            windows = settle(confusion.draw_windows(truth, es_n0, jitter, frames, seed))
+            starts = {
+                "settled": np.zeros(frames),
+                f"noise before, {low:.1f} to {high:.1f} dB": low + (high - low) * source.uniform(frames),
+                f"noise before, {high:.1f} dB": np.full(frames, high),
+                "voted excursion": voted_excursion_db(es_n0, frames, source),
+            }
+            profiles = {label: window_block_step(windows, start) for label, start in starts.items()}
+
+            # Leave a level step that the vote missed to the blocks
+            offsets = source.integers(frames, GAIN_BLOCK)
+            for sign in (1, -1):
+                powers = np.full(cl.FIRST_POSITION + cl.WINDOW, 10 ** (sign * MISSED_STEP_DB / 10))
+                gains = np.array([gain_transient(powers, int(o), IN_FORCE_SYMBOLS)[cl.FIRST_POSITION:]
+                                  for o in offsets])
+                profiles[f"missed step {sign * MISSED_STEP_DB:+.0f} dB"] = gains + sign * MISSED_STEP_DB
+            for label, profile in profiles.items():
+                signals[(truth, es_n0, jitter, label)] = measure(apply_gain(windows, profile))
+    return signals
+
+
+def report_pilot_step(frames):
+    """Noise payloads and carrier windows under the gain control with the
+    pilot step."""
+    log("ambiguity: noise payloads under the pilot step, pilots at the carrier's level")
+    log("  payload                          frame  pilot step  gain at 36 (dB)   "
+        "ambiguous  confirmed as QPSK / 8PSK / 16QAM / 64QAM")
+    cases = [(f"noise {level:+d} dB, pilots {PAYLOAD_PILOT_ES_N0_DB:.0f} dB", PAYLOAD_PILOT_ES_N0_DB, level)
+             for level in PAYLOAD_LEVELS_DB]
+    for truth, es_n0 in analysis.OPERATING_POINT.items():
+        noise_power = 10 ** (-es_n0 / 10)
+        cases.append((f"drop {truth} {es_n0:.0f} dB", es_n0, 10 * np.log10(noise_power / (1 + noise_power))))
+    for number, (label, es_n0, level) in enumerate(cases):
+        for frame, (windows, section, start) in enumerate(pilot_frames(es_n0, level, frames, PILOT_SEED + number)):
+            data = measure(windows)
+            survive = confirmed(data)
+            spread = [np.mean(survive & (data["winner"] == k)) for k in range(cl.CANDIDATES)]
+            log(f"  {label:31s}  {frame + 1:5d}  {100 * np.mean(section):8.2f} %  "
+                f"{np.median(start):+6.2f} median  {100 * np.mean(~survive):7.2f} %  "
+                + " / ".join(f"{100 * v:5.2f}" for v in spread) + " %")
+
+    log(f"ambiguity: operating points under the gain left by the pilot step, "
+        f"residue {RESIDUE_RANGE_DB[0]:.1f} to {RESIDUE_RANGE_DB[1]:.1f} dB after noise")
+    log("  point                                           correct: score / chosen   "
+        "ambiguous  lost to the ceilings  lost against settled")
+    signals = residue_points(frames)
+    for (truth, es_n0, jitter, label), data in signals.items():
+        index = fm.CONSTELLATIONS.index(truth)
+        score, _ = rates(data, truth, "old")
+        chosen, ambiguous = rates(data, truth, "chosen")
+        settled, _ = rates(signals[(truth, es_n0, jitter, "settled")], truth, "chosen")
+        log(f"  {truth:6s} {es_n0:4.1f} dB {jitter:.0f} deg {label:26s}  {100 * score:6.2f} / {100 * chosen:6.2f} %  "
+            f"{100 * ambiguous:6.2f} %  {100 * (score - chosen):6.2f} points  {100 * (settled - chosen):6.2f} points")
 
 
 def main():
@@ -358,6 +558,9 @@ def main():
         spread = [np.mean(survive[2] & (data["winner"] == k)) for k in range(cl.CANDIDATES)]
         log(f"  {label:30s}  " + " / ".join(f"{100 * np.mean(~s):6.2f}" for s in survive) + " %   "
             + " / ".join(f"{100 * v:5.2f}" for v in spread) + " %")
+
+    # Repeat the noise payloads and the operating points with the pilot step
+    report_pilot_step(frames)
     log("ambiguity: done")
     return 0
 
