@@ -744,8 +744,8 @@ Ambiguous windows
 
 The ceilings of the classifier (Constellation classifier, Ceiling) were
 measured on the bit-accurate classifier with
-``python3 dv/model/ambiguity_study.py`` (run from ``dv/model``, about a
-minute). It draws the windows of the classifier study with the same seeds
+``python3 dv/model/ambiguity_study.py`` (run from ``dv/model``, about two
+minutes on one core). It draws the windows of the classifier study with the same seeds
 and 2,000 windows a point, and scores each one at the drawn level (unit
 symbol energy plus the noise) and scaled to unit mean power (as a settled
 gain control leaves it). It then widens the box at the four operating points
@@ -756,8 +756,11 @@ constellation: complex Gaussian noise from -20 to +6 dB relative to the
 gain's target, noise scaled to unit power, and the first two frames after a
 carrier at its operating point keeps its pilots and drops its payload, with
 the gain control of the gain control chapter (a quarter of the block's error
-per 64-symbol block, at most 1.46 dB, from a random block phase). Every
-figure in this section comes from that script. The ceilings were tested
+per 64-symbol block, at most 1.46 dB, from a random block phase). These
+windows follow the block average alone. The study then repeats the noise
+payloads and the operating points under the gain that the pilot step of the
+gain control leaves (see Ambiguous windows after the pilot step below). Every
+figure in this section and the next comes from that script. The ceilings were tested
 against the requirements' operating points, and no figure below is a limit.
 
 The rule leaves the share of correct calls at every point of the classifier
@@ -820,7 +823,9 @@ or 2 degrees rms (16-QAM at 17 dB under a gain 1.46 dB high, 98.35 % against
 98.55 %), and at 3 degrees rms up to 2.45 points of QPSK and 3.60 points of
 16-QAM under a gain 1.46 dB high. 64-QAM loses up to 7.75 points under a gain
 that is too high, where the score alone already calls at most 87 % correctly
-and a full step calls 8.20 %.
+and a full step calls 8.20 %. These points hold the gain error or
+the step fixed, so they do not depend on the gain control, and they were
+measured again with the pilot step in place and are unchanged.
 
 Windows without an identifiable constellation ended ambiguous in these
 shares, each over 2,000 windows. The noise rows are at a fixed level relative
@@ -891,10 +896,14 @@ Noise within about 4 dB under to 1 dB over the gain's target is the case that
 the rule does not settle. There up to 27.4 % of the windows (at -2 dB) and
 13.4 % of the noise windows scaled to unit power still have a confirmed
 winner, mostly QPSK or 16-QAM, and a confirmed winner that differs from the
-stored constellation raises a change. A sustained payload of noise reaches
-this level from its second frame on, where 26.1 to 26.9 % of the windows are
-confirmed. The first frame after a payload drop ends ambiguous in every
-window at all four operating points. The rule has not been run on the design
+stored constellation raises a change. With the block average alone, a
+sustained payload of noise reaches this level from its second frame on,
+where 26.1 to 26.9 % of the windows are confirmed. The first frame after a
+payload drop ends ambiguous in every window at all four operating points.
+Every figure of this section was measured again on the present model after
+the gain control gained its pilot step and is unchanged, because these
+windows hold the gain fixed or follow the block average alone. The next
+section gives the figures with the pilot step. The rule has not been run on the design
 or the full channel model yet, so the top-level figures of
 ``top_blind_cycle`` and ``top_blind_ambiguous`` are still those of the rule
 without a ceiling.
@@ -905,3 +914,226 @@ the matrices one line per set of noise-only windows, drawn as in the study
 script (unit power seed 4100, power 4.16 seed 4101, 2,000 windows each), in
 the form ``confusion: noise at power P, ambiguous X.XX %``. Its pass
 criterion stays the correct share of each point.
+
+Ambiguous windows after the pilot step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same script repeats the noise payloads and the operating points with the
+gain control of the gain control chapter, pilot vote and pilot step
+included, frame by frame (``pilot_frames``). The gain runs with 64-symbol
+blocks under frame lock. A step is in force 10 symbols after the measure
+that wrote it, every measure sees its own symbol's power under the gain in
+force, clamped as p and q are, and the vote and both steps are computed in
+real arithmetic instead of with the LOG table. The block average of the
+previous section keeps its lead of 8 symbols, so that its rows stay as they
+were measured. A noise payload keeps its
+pilots, which are QPSK at the carrier's level, and the gain is settled on
+the carrier before the first noise frame, at a random block phase. The
+payload level is given relative to the carrier's level. For the fixed levels
+the pilots are at 10 dB, the noisiest operating point, and for a payload
+drop they are at the operating point and the payload is the channel's own
+noise.
+
+A payload drop now ends ambiguous in every window of its first three frames
+at all four operating points, where the second frame was confirmed in 26.1
+to 26.9 % of the windows with the block average alone. The pilot step
+returns the gain to the carrier's level at every frame start, so the noise
+starts the window at least 10 dB under the target and stays about 9 dB under
+it after the window's one block step. A payload of noise
+within about 3 dB of the carrier's level is not caught by the vote in most
+frames, and the shares below then follow the fixed noise rows above. Its
+first frame is confirmed in up to 26.85 % of the windows (-2 dB) and a later
+frame in up to 18.65 % (-3 dB, second frame), after the blocks have moved the
+gain toward the noise. From the second frame the pilot section is taken in
+about 95 % of the frames at -6 dB, about 59 % at -4 dB, 27 to 29 % at -3
+dB and under 12 % from -2 to +2 dB. The ambiguous shares over 2,000 windows were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload, relative to the carrier's level
+     - Frame 1
+     - Frame 2
+     - Frame 3
+   * - drop at each of the four operating points
+     - 100.00 %
+     - 100.00 %
+     - 100.00 %
+   * - noise, -8 dB
+     - 100.00 %
+     - 99.90 %
+     - 99.80 %
+   * - noise, -6 dB
+     - 99.60 %
+     - 97.90 %
+     - 97.85 %
+   * - noise, -4 dB
+     - 91.10 %
+     - 87.10 %
+     - 87.20 %
+   * - noise, -3 dB
+     - 81.35 %
+     - 81.35 %
+     - 82.45 %
+   * - noise, -2 dB
+     - 73.15 %
+     - 83.60 %
+     - 81.70 %
+   * - noise, -1 dB
+     - 73.95 %
+     - 87.00 %
+     - 84.75 %
+   * - noise, 0 dB
+     - 88.05 %
+     - 87.35 %
+     - 88.30 %
+   * - noise, +1 dB
+     - 97.35 %
+     - 88.85 %
+     - 87.45 %
+   * - noise, +2 dB
+     - 99.85 %
+     - 91.15 %
+     - 91.40 %
+   * - noise, +3 dB
+     - 100.00 %
+     - 94.70 %
+     - 94.40 %
+   * - noise, +4 dB
+     - 100.00 %
+     - 97.65 %
+     - 97.80 %
+   * - noise, +6 dB
+     - 100.00 %
+     - 100.00 %
+     - 99.90 %
+
+For the operating points, the study takes the windows of the wider box,
+scales them to unit mean power and applies the gain that the pilot step
+leaves at payload position 36 in three cases:
+
+* After a noise payload the pilot step leaves the gain 0.3 to 0.9 dB high,
+  as the top-level runs of the gain recovery cases showed, because the
+  mistimed strobes read the pilots low. The study draws this error uniformly
+  over that range and also holds it at 0.9 dB. The timing error itself is
+  not modelled, so the window's symbols have the carrier's own Es/N0.
+* After a voted excursion of 4 to 12 dB of either sign, the error is that of
+  the pilot step's measure of 16 QPSK pilots at the point's Es/N0 and of its
+  rounding to 8/128 octave.
+* A level step of 3 dB at the frame start that the vote misses is left to
+  the blocks from a random block phase, with no pilot section.
+
+In the first two cases the first block of the frame covers window symbols 0
+to 63, so its step, a quarter of the error it measures, is in force from
+window symbol 73, and the next block ends after the window. The correct
+shares with the ceilings were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transmitted, Es/N0, residual
+     - Settled gain
+     - After noise, 0.3 to 0.9 dB
+     - After noise, 0.9 dB
+     - Voted excursion
+     - Missed step, +3 dB
+     - Missed step, -3 dB
+   * - QPSK, 10 dB, 1 degree
+     - 99.40 %
+     - 99.30 %
+     - 99.10 %
+     - 99.35 %
+     - 98.20 %
+     - 99.85 %
+   * - QPSK, 10 dB, 2 degrees
+     - 97.60 %
+     - 97.20 %
+     - 97.10 %
+     - 97.40 %
+     - 95.25 %
+     - 98.05 %
+   * - QPSK, 10 dB, 3 degrees
+     - 93.00 %
+     - 92.90 %
+     - 92.35 %
+     - 93.40 %
+     - 85.50 %
+     - 94.10 %
+   * - 8PSK, 14 dB, 1 degree
+     - 100.00 %
+     - 100.00 %
+     - 100.00 %
+     - 100.00 %
+     - 99.35 %
+     - 99.95 %
+   * - 8PSK, 14 dB, 2 degrees
+     - 99.25 %
+     - 99.20 %
+     - 99.05 %
+     - 99.25 %
+     - 97.50 %
+     - 98.70 %
+   * - 8PSK, 14 dB, 3 degrees
+     - 96.05 %
+     - 96.05 %
+     - 95.95 %
+     - 95.80 %
+     - 93.50 %
+     - 92.20 %
+   * - 16-QAM, 17 dB, 1 degree
+     - 100.00 %
+     - 100.00 %
+     - 99.95 %
+     - 100.00 %
+     - 86.25 %
+     - 1.90 %
+   * - 16-QAM, 17 dB, 2 degrees
+     - 99.15 %
+     - 99.15 %
+     - 99.10 %
+     - 99.10 %
+     - 74.55 %
+     - 2.90 %
+   * - 16-QAM, 17 dB, 3 degrees
+     - 95.65 %
+     - 95.60 %
+     - 95.20 %
+     - 95.70 %
+     - 62.85 %
+     - 4.85 %
+   * - 64-QAM, 23 dB, 1 degree
+     - 99.70 %
+     - 95.70 %
+     - 82.45 %
+     - 99.40 %
+     - 0.00 %
+     - 0.50 %
+   * - 64-QAM, 23 dB, 2 degrees
+     - 97.75 %
+     - 94.50 %
+     - 80.40 %
+     - 98.00 %
+     - 0.00 %
+     - 0.80 %
+   * - 64-QAM, 23 dB, 3 degrees
+     - 92.15 %
+     - 88.50 %
+     - 77.05 %
+     - 92.00 %
+     - 0.00 %
+     - 2.40 %
+
+After a noise payload the ceilings cost at most 0.30 point of correct calls
+at any of these points, up to 3 degrees rms (64-QAM at 2 degrees rms and
+0.9 dB). The high gain itself costs more, through the score and not the
+ceilings. Against the settled gain, 64-QAM loses 3.25 to 4.00 points with
+the error drawn over 0.3 to 0.9 dB and 15.10 to 17.35 points at 0.9 dB,
+while QPSK, 8PSK and 16-QAM lose at most 0.65 point. After a voted excursion
+no point is more than 0.30 point under its settled share, within the spread
+of 2,000 windows, and the ceilings cost at most 0.05 point. A step that the
+vote misses lies outside the box of the ceilings. At +3 dB the ceilings cost
+up to 5.10 points of QPSK and 13.60 points of 16-QAM at 3 degrees rms (1.20
+and 8.60 points at 2 degrees rms), and 64-QAM is confirmed in no window,
+where the score alone calls at most 12.65 % correctly. At -3 dB the score
+alone calls 16-QAM and 64-QAM correctly in under 5 % of the windows, and the
+ceilings cost up to 3.75 points of 8PSK at 3 degrees rms.

@@ -581,22 +581,37 @@ drops 0.10 % of the 64-QAM windows at 23 dB, and one step higher (3744)
 confirms 16 % of the noise windows 4 dB under the target instead of 5.5 %.
 
 The ceilings assume a gain within one gain-control step (1.46 dB) of its
-target and a residual of at most 2 degrees rms. After a payload of noise or a
-step of the carrier's level, the pilot step of the gain control chapter
-brings the gain back within one step of what the next frame's pilots ask for
-before its window, when the first pilots of that frame vote for it (an
-excursion of about 4 dB or more). A smaller excursion, and the window of the
-frame that carries the excursion, are left to the block average. In that box no correct call
+target and a residual of at most 2 degrees rms. In that box no correct call
 of QPSK, 8PSK or 16-QAM is lost by more than 0.20 point. The 64-QAM calls
 lose up to 7.75 points, all under a gain that is too high, where the score
 alone already calls at most 87 % of the 64-QAM windows correctly (0.20 point
-lost at +0.73 dB, where the score calls 86.50 %). With 3 degrees rms and a gain high by a full step, up to 2.45
-points of QPSK and 3.60 points of 16-QAM calls are lost. Raising the
-ceilings by 1/8 octave would recover most of these, but it would confirm 4
-to 6 points more of the noise windows at the target's level, so the ceilings
-were kept. The largest 8PSK square sum of a correct window in that box lies
-2/256 octave under the level ceiling (64-QAM at 23 dB with a gain step down
-at symbol 32). The figures are those of the loop accuracy targets chapter.
+lost at +0.73 dB, where the score calls 86.50 %). With 3 degrees rms and a
+gain high by a full step, up to 2.45 points of QPSK and 3.60 points of
+16-QAM calls are lost. These figures hold the gain error fixed, and they
+were measured again after the gain control gained its pilot step and are
+unchanged. Raising the ceilings by 1/8 octave would recover most of these,
+but it would confirm 4 to 6 points more of the noise windows at the target's
+level, so the ceilings were kept. The largest 8PSK square sum of a correct
+window in that box lies 2/256 octave under the level ceiling (64-QAM at 23
+dB with a gain step down at symbol 32).
+
+After a payload of noise or a step of the carrier's level, the pilot step of
+the gain control chapter brings the gain back within one step of what the next frame's
+pilots ask for before its window, when the first pilots of that frame vote
+for it (an excursion of about 4 dB or more). After a voted excursion of 4 to
+12 dB the error of the pilot step's own measure costs no point more than
+0.30 point of correct calls, and the ceilings at most 0.05 point. After a
+payload of noise the pilot step can leave the gain 0.3 to 0.9 dB high at the
+first payload symbol, and there the ceilings cost at most 0.30 point at up
+to 3 degrees rms. The high gain itself costs 64-QAM 3.25 to 4.00 points of
+correct calls through the score, and 15.10 to 17.35 points when the gain is
+0.9 dB high. A smaller excursion, and the window of the frame that carries
+the excursion, are left to the block average. A step of 3 dB at a frame
+start that the vote misses lies outside the box, and there the ceilings
+cost up to 5.10 points of QPSK and 13.60 points of 16-QAM at 3 degrees rms
+and +3 dB. The figures are those of the loop accuracy targets chapter
+(Ambiguous windows and Ambiguous windows after the pilot step), measured
+with ``python3 dv/model/ambiguity_study.py``.
 
 The rule was chosen with ``dv/model/ambiguity_study.py``, which runs the
 bit-accurate classifier on the study's windows (same seeds, 2,000 windows a

@@ -166,15 +166,30 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   errors on an announced one. The steps of +6 dB and -6 dB
   (`top_level_step_up`, `top_level_step_down`) and of +3 dB pass.
 - A payload of noise within about 4 dB under to 1 dB over the gain's target
-  still gets a confirmed winner in up to 27 % of frames (13 % at unit power,
-  26 to 27 % from the second frame of a sustained noise payload), and such a
-  frame can raise a false constellation change. The classifier chapter gives
-  the figures of `dv/model/ambiguity_study.py`.
+  still gets a confirmed winner in up to 27 % of frames (27.4 % at -2 dB,
+  13.4 % at unit power), and such a frame can raise a false constellation
+  change. These figures were measured again with the pilot step of the gain
+  control and are unchanged. With the pilot step, a payload that drops to
+  the channel's own noise ends ambiguous in every frame at the four
+  operating points (the second frame was confirmed in 26 to 27 % before),
+  but a noise payload within about 3 dB of the carrier's level escapes the
+  pilot vote and is confirmed in up to 26.85 % of its first frames and
+  18.65 % of later ones. The loop accuracy targets chapter (Ambiguous
+  windows) gives the figures of `python3 dv/model/ambiguity_study.py`, run
+  from `dv/model`.
 - The classifier's ceilings assume a gain within one step of its target and
-  at most 2 degrees rms of residual phase. After a large level excursion the
-  pilot step provides the first, from the next frame on. With 3 degrees and the gain one
+  at most 2 degrees rms of residual phase. With 3 degrees and the gain one
   step high they lose up to 2.45 points of QPSK and 3.60 points of 16-QAM
   calls, and 64-QAM loses up to 7.75 points under a gain that is too high.
+  These figures were measured again with the pilot step and are unchanged.
+  After a noise payload the pilot step leaves the gain 0.3 to 0.9 dB high,
+  where the ceilings cost at most 0.30 point but the score itself calls 3.25
+  to 4.00 points fewer 64-QAM windows right (15.10 to 17.35 points at
+  0.9 dB). A 3 dB step that the vote misses is outside the box. At +3 dB the
+  ceilings then cost up to 5.10 points of QPSK and 13.60 points of 16-QAM at
+  3 degrees rms and confirm no 64-QAM window, and at -3 dB the score calls
+  16-QAM and 64-QAM right in under 5 % of the windows. The same study
+  measured these figures.
 - A blind frame called wrong is demapped with the wrong constellation, so its
   payload is lost, and the loop, which tracks that payload with the wrong
   decisions, needs a false-lock correction at the next pilot block
