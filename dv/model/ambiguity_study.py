@@ -64,7 +64,7 @@ PAYLOAD_PILOT_ES_N0_DB = 10.0
 PILOT_FRAMES = 3
 PILOT_SEED = 4600
 
-# Gain at the window start after a voted excursion
+# Gain at the window start after an excursion
 RESIDUE_RANGE_DB = (0.3, 0.9)
 EXCURSION_RANGE_DB = (4.0, 12.0)
 MISSED_STEP_DB = 3.0
