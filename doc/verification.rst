@@ -1216,16 +1216,78 @@ runs and run alone (``python3 dv/assertions/negative.py --only
 egress_valid_early``): the clean ``unit/ingress/1`` passed and the fault fired
 ``beat_not_early`` in the simulator and in Verilator.
 
+The 13 faults of the assertions added with the pilot step of the gain
+control, the timing hold, the held payload and the scaled phase detectors
+were run alone with ``python3 dv/assertions/negative.py --only``, each group
+in both simulators. ``ingress_starve`` and ``egress_valid_early`` were run
+again in the same way, because ``issue_within_bound`` now counts the open
+cycles of each channel. Every clean run passed and fired none of the named
+assertions, and every fault fired its assertion in both simulators. A whole
+``make negative`` on the release RTL is run separately. The other faults
+have not been run since the last whole run, which came before the AXI4-Lite
+write-held flags, the flop form of the 1R1W RAM and the count of the issue
+bound changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Faults and their assertions
+     - Simulator
+     - Verilator
+   * - ``unit/agc/1``
+     - ``agc_power_write_lost`` (``power_write_five_after_measure``),
+       ``agc_step_every_pass`` (``slot_write_at_block_end``),
+       ``agc_block_step_coarse`` (``coarse_step_at_pilot_end``),
+       ``agc_vote_kept`` (``vote_cleared_after_pilots``)
+     - 4 fire
+     - 4 fire
+   * - ``unit/frame/1``
+     - ``frame_window_whole_frame`` (``a_class_window``),
+       ``frame_hold_lost`` (``a_timing_hold``),
+       ``frame_hold_parity`` (``a_timing_hold_pass``),
+       ``frame_hold_any_mode`` (``a_timing_hold_blind``),
+       ``frame_clear_with_verdict`` (``a_union_owner``)
+     - 5 fire
+     - 5 fire
+   * - ``unit/phase/1``
+     - ``phase_e5_unit`` (``e5_values``),
+       ``phase_e2_aligned`` (``scaled_range``),
+       ``phase_lock_error_offset`` (``lock_takes_e3``)
+     - 3 fire
+     - 3 fire
+   * - ``unit/timing/1``
+     - ``timing_held_error`` (``queue_write_held``)
+     - 1 fires
+     - 1 fires
+   * - ``unit/ingress/1``
+     - ``ingress_starve`` (``issue_within_bound``),
+       ``egress_valid_early`` (``beat_not_early``)
+     - 2 fire
+     - 2 fire
+
 Every clean run passed and fired none of the named assertions. In the
 Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the
 same fault, rerun on the same build, fired it eight times, as in the
-simulator. ``make negative`` runs the six copies in parallel, so it takes
+simulator. ``make negative`` runs all 14 copies in parallel, so it takes
 about as long as the top-level Verilator group, some 45 minutes on a loaded
 machine.
 
-These assertions have no negative test:
+Most bound assertions have no row. The table covers the ingress, egress,
+context store, top-level and flow checkers and the assertions named above.
+The other assertions of the gain control, timing, phase detector and frame
+sync checkers, and every assertion of the derotator, lock detector, frequency
+estimator, classifier, SNR, hold buffer, demapper, timing NCO and register
+block checkers, have not been given a fault. In the covered checkers,
+``count_no_skip``, ``output_room_for_read``, ``input_held``,
+``retire_in_flight``, ``clear_when_idle``, ``commit_request_in_time``,
+``copy_applied_once``, ``copy_issue_applied``, ``busy_while_copy_queued``,
+``read_with_issue`` and ``commit_stale_ignored`` have no row either.
+
+These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
   cannot fire at 64 channels, because the 6-bit channel field has no code out

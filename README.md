@@ -75,8 +75,8 @@ Five targets are not part of CI. `make synth` gives the synthesis figures.
 netlist unit by unit (`syn/README.rst`). `make gate` runs the synthesized
 netlist in the simulator. `make signoff` runs these three for a release, one
 after another from a clean build, and fails if any of them fails. `make
-negative` plants a fault for each concurrent assertion that has one and
-checks that the assertion fires in both simulators. `tools/README.rst` names the tool behind each step and holds
+negative` plants the faults of `dv/assertions/negative.tsv` and checks that
+each fires the assertion it names in both simulators. `tools/README.rst` names the tool behind each step and holds
 their command lines, so the flow can move to other tools there.
 
 | Folder | Contents |
@@ -114,7 +114,7 @@ requirements.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties (before the blind detector change, after which 16 of the 22, the blind decisions under e1, e2, e4 and e5, are hit by passing runs and have left the list; `make coverage` not run again since) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 44 one-line faults | 41 killed, 2 proved equivalent, 1 waived, measured before the pilot step of the gain control | `make mutants` |
-| Negative assertion tests | 52 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units), and the fault added later for `beat_not_early` fires it in both (run alone with `dv/assertions/negative.py --only egress_valid_early`) | `make negative` |
+| Negative assertion tests | 65 faults planted in copies | 51 of 51 fire the assertion they name in the simulator and in Verilator in the last whole run, made before the blind path changes were merged. The 13 faults of the gain control's pilot step, the timing hold, the held payload and the scaled phase detectors, and the faults of `beat_not_early` and `issue_within_bound` again, were run alone with `dv/assertions/negative.py --only` and each fires its assertion in both. A whole `make negative` on the release RTL is run separately | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +39 ps (ingress queue to the channel clear) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 129,170 cells, 28,632 registers, 39,073 um2 (65 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs, measured before the pilot step of the gain control | `make pnr` |
@@ -265,9 +265,24 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 52 faults and shows that each named assertion
+- `make negative` plants 65 faults and shows that each named assertion
   fires in both simulators. It runs outside CI, because it takes about 45
-  minutes. Eleven assertions have no negative test: `pass_channel_range` and
+  minutes. The other faults have not been run since the last whole run,
+  which came before the AXI4-Lite write-held flags, the flop form of the
+  1R1W RAM and the count of the issue bound changed.
+  Most bound assertions have no row. The table covers the ingress, egress,
+  context store, top-level and flow checkers and the assertions added with
+  the pilot step of the gain control, the timing hold, the held payload and
+  the scaled detectors. The other assertions of the gain control, timing,
+  phase detector and frame sync checkers, and every assertion of the
+  derotator, lock detector, frequency estimator, classifier, SNR, hold
+  buffer, demapper, timing NCO and register block checkers, have not been
+  given a fault. In the covered checkers, `count_no_skip`,
+  `output_room_for_read`, `input_held`, `retire_in_flight`,
+  `clear_when_idle`, `commit_request_in_time`, `copy_applied_once`,
+  `copy_issue_applied`, `busy_while_copy_queued`, `read_with_issue` and
+  `commit_stale_ignored` have no row either. Eleven assertions have no
+  negative test for a known reason: `pass_channel_range` and
   the context store's range checks cannot fire at 64 channels,
   `request_not_in_apply` and `clear_after_samples` are not reached by the
   unit test, `commit_record_cleared` shares its line with another clear,
