@@ -400,6 +400,48 @@ module tb_timing;
     end
   end
 
+  // Check every error queue write against the hold pair that the writes and clears leave
+  bit hold_expected[NUM_CHANNELS][2];
+  int hold_checks;
+  int held_checks;
+  int held_channel_zero;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (hold_expected[channel, parity]) hold_expected[channel][parity] = 1'b0;
+    end else begin
+      if (u_dut.queue_write_s15) begin
+        int channel;
+        bit held;
+        channel = int'(u_dut.queue_write_channel_s15);
+        held = hold_expected[channel][u_dut.queue_write_count_s15[0]];
+        hold_checks++;
+        if (held) begin
+          held_checks++;
+          if (channel == 0) held_channel_zero++;
+          if (u_dut.queue_write_error_s15 != '0) begin
+            fail($sformatf("channel %0d symbol %0d is held but writes error %0d", channel,
+                           u_dut.queue_write_count_s15, u_dut.queue_write_error_s15));
+          end
+        end else if (u_dut.queue_write_error_s15 != u_dut.gardner_error_s15) begin
+          fail($sformatf("channel %0d symbol %0d is not held but writes error %0d for %0d",
+                         channel, u_dut.queue_write_count_s15, u_dut.queue_write_error_s15,
+                         u_dut.gardner_error_s15));
+        end
+      end
+
+      // Apply the write, then the clear, which wins on the same channel
+      if (frame_timing_hold.valid) begin
+        hold_expected[int'(frame_timing_hold.channel)][frame_timing_hold.parity] =
+            frame_timing_hold.hold;
+      end
+      if (ingress_ctx_clear.valid) begin
+        hold_expected[int'(ingress_ctx_clear.channel)][0] = 1'b0;
+        hold_expected[int'(ingress_ctx_clear.channel)][1] = 1'b0;
+      end
+    end
+  end
+
   // Match decisions against the sent symbols and measure the error vector
   task automatic check_lock(input int source, input int channel, input string name);
     int strobes[$];
@@ -494,6 +536,9 @@ module tb_timing;
 
     errors = 0;
     cycle = 0;
+    hold_checks = 0;
+    held_checks = 0;
+    held_channel_zero = 0;
     dump_file = 0;
     begin
       string dump_name;
@@ -522,8 +567,11 @@ module tb_timing;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Acquisition from eight offsets, and drift both ways
-    $display("Acquisition from %0d offsets and drift of +-%.4f", ACQUISITION_SOURCES, DRIFT);
+    // Acquisition from eight offsets, and drift both ways. Channel 0 takes the hold pattern, so
+    // that a hold pair written or cleared at the idle value of the clear port is seen.
+    hold_pattern[0] = 1'b1;
+    $display("Acquisition from %0d offsets and drift of +-%.4f, channel 0 with the hold pattern",
+             ACQUISITION_SOURCES, DRIFT);
     fast_alpha = '{mantissa: 3'd1, exponent: 5'd6};
     fast_beta  = '{mantissa: 3'd1, exponent: 5'd14};
     for (int s = 0; s < ACQUISITION_SOURCES; s++) begin
@@ -596,6 +644,13 @@ module tb_timing;
     end
     $display("isolation: %0d passes compared bit for bit", compared);
     check_lock(11, ALONE_CHANNEL, "shared run");
+
+    // Report the hold checks, which need held symbols on channel 0 and elsewhere
+    $display("hold pair: %0d error writes checked, %0d of them held, %0d on channel 0",
+             hold_checks, held_checks, held_channel_zero);
+    if (held_channel_zero == 0 || held_checks == held_channel_zero) begin
+      fail("the hold pattern held no symbol on channel 0 or on the isolation channels");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
