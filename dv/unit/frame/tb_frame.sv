@@ -29,6 +29,12 @@ module tb_frame;
   localparam int DIRECTED_MATCHES[2] = '{24, 23};
   // Detection threshold of the acquisition rule in the frame chapter
   localparam int DETECT_THRESHOLD = 24;
+  // The directed carriers turn pilot symbols by 180 degrees in the block of one frame, so that it
+  // has exactly 18 and 17 matches, at the confirmation threshold and one below. Both drop lock on
+  // a single missed block.
+  localparam int DAMAGED_FRAME = 5;
+  localparam int DAMAGED_MATCHES[2] = '{18, 17};
+  localparam int CONFIRM_THRESHOLD = 18;
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -63,6 +69,7 @@ module tb_frame;
     int blocks;
     int run;
     bit block_ok;
+    int label_matches;
     int rotation;
     int slip;
     bit octant_symmetry;
@@ -154,6 +161,7 @@ module tb_frame;
   int model_window[NUM_CARRIERS][PILOT_DIFF_LENGTH];
   int previous_quadrant[NUM_CARRIERS];
   int directed_expected[NUM_CARRIERS];
+  int damaged_blocks[NUM_CARRIERS];
   bit directed_done[NUM_CARRIERS];
 
   initial clk = 1'b0;
@@ -216,8 +224,18 @@ module tb_frame;
     carriers[c].position = PILOT_LENGTH;
     window_model[c] = 1'b1;
     directed_expected[c] = target;
+    damaged_blocks[c] = -1;
     $display("carrier %0d: directed block with %0d of %0d matches, then frames", c, target,
              PILOT_DIFF_LENGTH);
+  endfunction
+
+  // Turn isolated pilot symbols, each of which spoils the labels on both sides of it
+  function automatic void build_damage(int c, int target);
+    int turned[$] = '{2, 6, 10, 14, 18, 22, 26, 30};
+    turned.push_back((target == 17) ? PILOT_LENGTH - 2 : PILOT_LENGTH - 1);
+    foreach (turned[n]) carriers[c].turned[turned[n]] = 1'b1;
+    $display("carrier %0d: frame %0d has a pilot block with %0d of %0d matches", c, DAMAGED_FRAME,
+             target, PILOT_DIFF_LENGTH);
   endfunction
 
   // Shift one frame pass into the model window and judge detection. An ideal QPSK symbol of
@@ -474,12 +492,16 @@ module tb_frame;
       if (c == 26 || c == 27) carriers[c].payload_8psk = 1'b1;
       if (c == SILENT_CARRIER) carriers[c].payload_silent = 1'b1;
       previous_quadrant[c] = -1;
-      foreach (DIRECTED_CARRIERS[k]) begin
-        if (c == DIRECTED_CARRIERS[k]) build_directed(c, DIRECTED_MATCHES[k]);
-      end
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = modes[c];
       configs[c].frame_miss_limit = (c == 3) ? 3'd2 : 3'd3;
+      foreach (DIRECTED_CARRIERS[k]) begin
+        if (c == DIRECTED_CARRIERS[k]) begin
+          build_directed(c, DIRECTED_MATCHES[k]);
+          build_damage(c, DAMAGED_MATCHES[k]);
+          configs[c].frame_miss_limit = 3'd1;
+        end
+      end
       configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
       check_rotation[c] = (offsets[c] == 0.0);
       slip_degrees[c] = slip_sizes[c];
@@ -530,11 +552,17 @@ module tb_frame;
       if (e.position == 0) begin
         e.blocks = (e.blocks < 15) ? e.blocks + 1 : 15;
         e.block_ok = 1'b1;
+        e.label_matches = 0;
         armed[c] = handed_off[c];
         e.octant_symmetry = (pass_constellation(c, mode) == 1);
         e.octant_unit = (mode == MODE_8PSK) || (mode == MODE_BLIND);
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
+      // Count the differential labels that match the pilot, for the noise-free directed carriers
+      if (window_model[c] && e.position >= 1 && e.position < PILOT_LENGTH
+          && carriers[c].quadrant >= 0 && previous_quadrant[c] >= 0
+          && (carriers[c].quadrant - previous_quadrant[c] + 4) % 4 == pilot_diff[e.position-1])
+        e.label_matches++;
       // An armed frame that is not blind clears the union at the verdict position
       if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
       record.class_window = (mode == MODE_BLIND) && armed[c]
@@ -579,6 +607,14 @@ module tb_frame;
         record.check_slip = 1'b1;
         record.slip = (e.blocks >= 1) ? e.slip : 0;
       end
+      if (e.position == PILOT_LENGTH - 1 && window_model[c]) begin
+        e.block_ok = (e.label_matches >= CONFIRM_THRESHOLD);
+        if (carriers[c].damage) begin
+          damaged_blocks[c] = e.label_matches;
+          $display("carrier %0d: damaged block with %0d matches, confirmed %0d", c, e.label_matches,
+                   e.block_ok);
+        end
+      end
       if (e.position == PILOT_LENGTH - 1) begin
         if (e.block_ok) begin
           e.misses = 0;
@@ -605,6 +641,8 @@ module tb_frame;
   // Transmitter controls: pilot outage, realignment and slips
   function automatic void control_carrier(int c);
     if (carriers[c].position == 0) frames_sent[c]++;
+    if (window_model[c] && carriers[c].position == 0)
+      carriers[c].damage = (frames_sent[c] == DAMAGED_FRAME);
     if (c == 3 && carriers[c].position == 0) begin
       if (frames_sent[c] == 3) begin
         carriers[c].pilots_on = 1'b0;
@@ -1054,9 +1092,19 @@ module tb_frame;
       $display(
           "channel %0d: acquired %0d lost %0d slips %0d corrections %0d steps %0d of %0d expected",
           c, acquired[c], lost[c], slips[c], corrections[c], steps_seen[c], steps_expected[c]);
-      if (acquired[c] != ((c == 3) ? 2 : 1))
-        fail($sformatf("channel %0d: acquired %0d times", c, acquired[c]));
-      if (lost[c] != ((c == 3) ? 1 : 0)) fail($sformatf("channel %0d: lost %0d times", c, lost[c]));
+      begin
+        bit relocks;
+        relocks = (c == 3) || (window_model[c] && damaged_blocks[c] < CONFIRM_THRESHOLD);
+        if (acquired[c] != (relocks ? 2 : 1))
+          fail($sformatf("channel %0d: acquired %0d times", c, acquired[c]));
+        if (lost[c] != (relocks ? 1 : 0))
+          fail($sformatf("channel %0d: lost %0d times", c, lost[c]));
+      end
+      foreach (DIRECTED_CARRIERS[k]) begin
+        if (c == DIRECTED_CARRIERS[k] && damaged_blocks[c] != DAMAGED_MATCHES[k])
+          fail($sformatf("channel %0d: damaged block has %0d matches, %0d planned", c,
+                         damaged_blocks[c], DAMAGED_MATCHES[k]));
+      end
       if (check_rotation[c] && slips[c] != ((slip_kind[c] == 1) ? 1 : 0))
         fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
       if (check_rotation[c] && corrections[c] != ((slip_kind[c] == 2) ? 1 : 0))

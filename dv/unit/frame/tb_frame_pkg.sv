@@ -151,6 +151,9 @@ package tb_frame_pkg;
     // Directed quadrant indices sent before the frame, and the quadrant of the last symbol
     int lead[$];
     int quadrant;
+    // Pilot symbols turned by 180 degrees while damage is set
+    bit turned[PILOT_LENGTH];
+    bit damage;
 
     function new(int channel, constellation_mode_e mode, real phase_degrees, real offset,
                  real es_n0_db, int position);
@@ -180,6 +183,7 @@ package tb_frame_pkg;
         angle = 45.0 + 90.0 * real'(quadrant);
       end else if (symbol_pilot) begin
         quadrant = label_quadrant(PILOT_LABELS[position]);
+        if (damage && turned[position]) quadrant = (quadrant + 2) % 4;
         angle = 45.0 + 90.0 * real'(quadrant);
       end else if (payload_8psk) begin
         quadrant = -1;
