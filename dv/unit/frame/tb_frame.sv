@@ -577,8 +577,9 @@ module tb_frame;
       if (mode == MODE_BLIND && armed[c] && e.position >= CLASS_WINDOW_FIRST
           && e.position < CLASS_VERDICT_POSITION) begin
         if (e.position == CLASS_WINDOW_FIRST) level_square[c] = 0;
-        level_square[c] += psk_level_word(int'(record.rotated.symbol.i),
-                                          int'(record.rotated.symbol.q)) ** 2;
+        level_square[c] += psk_level_word(
+            int'(record.rotated.symbol.i), int'(record.rotated.symbol.q)
+        ) ** 2;
       end
       if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
@@ -611,8 +612,8 @@ module tb_frame;
         e.block_ok = (e.label_matches >= CONFIRM_THRESHOLD);
         if (carriers[c].damage) begin
           damaged_blocks[c] = e.label_matches;
-          $display("carrier %0d: damaged block with %0d matches, confirmed %0d", c, e.label_matches,
-                   e.block_ok);
+          $display("carrier %0d: damaged block with %0d matches, confirmed %0d", c,
+                   e.label_matches, e.block_ok);
         end
       end
       if (e.position == PILOT_LENGTH - 1) begin
@@ -663,8 +664,8 @@ module tb_frame;
     end
     if (c == HELD_CARRIER && carriers[c].position == 0) begin
       carriers[c].payload_silent = frames_sent[c] inside {HELD_FRAME, HELD_FRAME + 1};
-      if (carriers[c].payload_silent) $display("carrier %0d: silent payload in frame %0d", c,
-                                               frames_sent[c]);
+      if (carriers[c].payload_silent)
+        $display("carrier %0d: silent payload in frame %0d", c, frames_sent[c]);
     end
     if (c == HELD_CARRIER && carriers[c].position == SLIP_POSITION) begin
       if (frames_sent[c] == HELD_FRAME) begin
@@ -923,8 +924,13 @@ module tb_frame;
       if (want.hold) timing_holds[c]++;
     end
     if (want.valid ? (record.hold_seen != want) : record.hold_seen.valid)
-      fail($sformatf("channel %0d: timing hold %p at position %0d, expected %p", c,
-                     record.hold_seen, record.position, want));
+      fail($sformatf(
+           "channel %0d: timing hold %p at position %0d, expected %p",
+           c,
+           record.hold_seen,
+           record.position,
+           want
+           ));
   endfunction
 
   // Compare the phase step write at stage 13
@@ -1102,8 +1108,12 @@ module tb_frame;
       end
       foreach (DIRECTED_CARRIERS[k]) begin
         if (c == DIRECTED_CARRIERS[k] && damaged_blocks[c] != DAMAGED_MATCHES[k])
-          fail($sformatf("channel %0d: damaged block has %0d matches, %0d planned", c,
-                         damaged_blocks[c], DAMAGED_MATCHES[k]));
+          fail($sformatf(
+               "channel %0d: damaged block has %0d matches, %0d planned",
+               c,
+               damaged_blocks[c],
+               DAMAGED_MATCHES[k]
+               ));
       end
       if (check_rotation[c] && slips[c] != ((slip_kind[c] == 1) ? 1 : 0))
         fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
@@ -1115,8 +1125,12 @@ module tb_frame;
       if (c == HELD_CARRIER)
         $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
       if (c == HELD_CARRIER && (held_frames[c] != 2 || fine_steps[c] != 1))
-        fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected", c,
-                       held_frames[c], fine_steps[c]));
+        fail($sformatf(
+             "channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected",
+             c,
+             held_frames[c],
+             fine_steps[c]
+             ));
       if (c != HELD_CARRIER && c != SILENT_CARRIER && held_frames[c] != 0)
         $display("channel %0d: %0d held frames", c, held_frames[c]);
       if ((c == 4 || c == 23) && !commit_done[c])

@@ -102,8 +102,8 @@ package tb_frame_pkg;
     int x;
     w_i = clip_int((symbol_i * 4074 - symbol_q * 428 + 2048) >>> 12, -32768, 32767);
     w_q = clip_int((symbol_i * 428 + symbol_q * 4074 + 2048) >>> 12, -32768, 32767);
-    a = (w_i < 0) ? -w_i : w_i;
-    b = (w_q < 0) ? -w_q : w_q;
+    a   = (w_i < 0) ? -w_i : w_i;
+    b   = (w_q < 0) ? -w_q : w_q;
     s_i = (w_i < 0) ? -1 : 1;
     s_q = (w_q < 0) ? -1 : 1;
     if (128 * b < 53 * a) begin

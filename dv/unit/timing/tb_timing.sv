@@ -33,41 +33,41 @@ module tb_timing;
     signal_t       q;
   } output_t;
 
-  logic           clk;
-  logic           rst_n;
-  gained_pass_t   agc_timing_pass_s0;
-  symbol_pass_t   timing_derotator_pass_s12;
-  timing_status_t timing_regs_status_s12;
-  channel_clear_t ingress_ctx_clear;
+  logic               clk;
+  logic               rst_n;
+  gained_pass_t       agc_timing_pass_s0;
+  symbol_pass_t       timing_derotator_pass_s12;
+  timing_status_t     timing_regs_status_s12;
+  channel_clear_t     ingress_ctx_clear;
   timing_hold_write_t frame_timing_hold;
-  timing_hold_write_t hold_writes[int];
-  bit             hold_pattern              [NUM_CHANNELS];
+  timing_hold_write_t hold_writes               [int];
+  bit                 hold_pattern              [NUM_CHANNELS];
 
   // Sources
-  real            symbol_i                  [     SOURCES] [MAX_SYMBOLS];
-  real            symbol_q                  [     SOURCES] [MAX_SYMBOLS];
-  int             source_channel            [     SOURCES];
-  real            source_offset             [     SOURCES];
-  real            source_drift              [     SOURCES];
-  int             source_symbols            [     SOURCES];
-  int             source_samples            [     SOURCES];
-  int             source_next               [     SOURCES];
-  loop_gain_t     source_alpha              [     SOURCES];
-  loop_gain_t     source_beta               [     SOURCES];
-  bit             source_pulse              [     SOURCES];
+  real                symbol_i                  [     SOURCES] [MAX_SYMBOLS];
+  real                symbol_q                  [     SOURCES] [MAX_SYMBOLS];
+  int                 source_channel            [     SOURCES];
+  real                source_offset             [     SOURCES];
+  real                source_drift              [     SOURCES];
+  int                 source_symbols            [     SOURCES];
+  int                 source_samples            [     SOURCES];
+  int                 source_next               [     SOURCES];
+  loop_gain_t         source_alpha              [     SOURCES];
+  loop_gain_t         source_beta               [     SOURCES];
+  bit                 source_pulse              [     SOURCES];
 
   // Observations per channel
-  output_t        observed                  [NUM_CHANNELS] [          $];
-  int             last_issue                [NUM_CHANNELS];
-  sample_count_t  issued_count              [NUM_CHANNELS];
-  int             strobes_seen              [NUM_CHANNELS];
-  int             skips_seen                [NUM_CHANNELS];
-  int             stuffs_seen               [NUM_CHANNELS];
+  output_t            observed                  [NUM_CHANNELS] [          $];
+  int                 last_issue                [NUM_CHANNELS];
+  sample_count_t      issued_count              [NUM_CHANNELS];
+  int                 strobes_seen              [NUM_CHANNELS];
+  int                 skips_seen                [NUM_CHANNELS];
+  int                 stuffs_seen               [NUM_CHANNELS];
 
-  int             cycle;
-  int             dump_file;
-  int             errors;
-  int             delay_checks;
+  int                 cycle;
+  int                 dump_file;
+  int                 errors;
+  int                 delay_checks;
 
   jd_timing u_dut (
       .clk                      (clk),
@@ -420,13 +420,21 @@ module tb_timing;
           held_checks++;
           if (channel == 0) held_channel_zero++;
           if (u_dut.queue_write_error_s15 != '0) begin
-            fail($sformatf("channel %0d symbol %0d is held but writes error %0d", channel,
-                           u_dut.queue_write_count_s15, u_dut.queue_write_error_s15));
+            fail($sformatf(
+                 "channel %0d symbol %0d is held but writes error %0d",
+                 channel,
+                 u_dut.queue_write_count_s15,
+                 u_dut.queue_write_error_s15
+                 ));
           end
         end else if (u_dut.queue_write_error_s15 != u_dut.gardner_error_s15) begin
-          fail($sformatf("channel %0d symbol %0d is not held but writes error %0d for %0d",
-                         channel, u_dut.queue_write_count_s15, u_dut.queue_write_error_s15,
-                         u_dut.gardner_error_s15));
+          fail($sformatf(
+               "channel %0d symbol %0d is not held but writes error %0d for %0d",
+               channel,
+               u_dut.queue_write_count_s15,
+               u_dut.queue_write_error_s15,
+               u_dut.gardner_error_s15
+               ));
         end
       end
 
