@@ -113,7 +113,7 @@ requirements.
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties (before the blind detector change, after which 16 of the 22, the blind decisions under e1, e2, e4 and e5, are hit by passing runs and have left the list; `make coverage` not run again since) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 54 one-line faults | rows 1 to 49 (44 rows) gave 41 killed, 2 proved equivalent and 1 waived before the pilot step of the gain control, and the 10 of them that name `unit-timing`, `unit-frame` or `unit-frame_step` gave 9 killed and 1 proved equivalent again after those tests were sharpened. Rows 50 to 59, drawn from the changed files, gave 9 killed and 1 proved equivalent, run alone with `dv/mutants/run.py --ids` | `make mutants` |
+| Planted faults | 54 one-line faults | 50 killed, 3 proved equivalent, 1 waived, after the pilot step of the gain control and the other changes since the last draw, in three runs of `dv/mutants/run.py --ids` that together take every row. The rows of `unit-timing` and `unit-frame` ran against the sharpened tests. The proofs of rows 10 and 29 were not run again, because their files did not change | `make mutants` |
 | Negative assertion tests | 52 faults planted in copies, one for each assertion that has one | 51 of 51 fire the assertion they name in the simulator and in Verilator (run before the blind path changes were merged, which touch none of the checked units), and the fault added later for `beat_not_early` fires it in both (run alone with `dv/assertions/negative.py --only egress_valid_early`) | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +39 ps (ingress queue to the channel clear) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 129,170 cells, 28,632 registers, 39,073 um2 (65 macros) | `make synth` |
