@@ -143,6 +143,7 @@ module tb_frame;
   int level_square[NUM_CARRIERS];
   int held_frames[NUM_CARRIERS];
   int timing_holds[NUM_CARRIERS];
+  int loss_holds[NUM_CARRIERS];
   int fine_steps[NUM_CARRIERS];
   int class_events;
   int class_qpsk_events;
@@ -260,7 +261,7 @@ module tb_frame;
         MODE_QPSK,
         MODE_QPSK,
         MODE_QPSK,
-        MODE_QPSK,
+        MODE_BLIND,
         MODE_8PSK,
         MODE_BLIND,
         MODE_16QAM,
@@ -883,6 +884,7 @@ module tb_frame;
       want.parity = record.rotated.symbol_count[0];
       want.hold = record.locked && (record.hold_window || (record.hold_span && held[c]));
       if (want.hold) timing_holds[c]++;
+      if (want.hold && record.lock_lost) loss_holds[c]++;
     end
     if (want.valid ? (record.hold_seen != want) : record.hold_seen.valid)
       fail($sformatf("channel %0d: timing hold %p at position %0d, expected %p", c,
@@ -1066,6 +1068,10 @@ module tb_frame;
              ));
       if (c == HELD_CARRIER)
         $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
+      // The blind carrier 3 loses lock at pilot 35 while armed, so that pass still holds 37
+      if (c == 3 && loss_holds[c] != 1)
+        fail($sformatf("channel 3: %0d holds written by the pass that lost lock, 1 expected",
+                       loss_holds[c]));
       if (c == HELD_CARRIER && (held_frames[c] != 2 || fine_steps[c] != 1))
         fail($sformatf("channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected", c,
                        held_frames[c], fine_steps[c]));
