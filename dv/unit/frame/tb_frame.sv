@@ -15,7 +15,8 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
-  // The winner carrier's payload is silent in two frames, which are held. It drifts by 8 degrees
+  // The winner carrier runs at 40 dB so that its pilot sums resolve 11.25 degrees without doubt.
+  // Its payload is silent in two frames, which are held. It drifts by 8 degrees
   // in the first, which the next block steps out at 11.25 degrees. The frame after the second is
   // committed to QPSK and drifts by 11.25 degrees besides its slip, and the next one back to
   // blind, whose block must resolve at 22.5 degrees because the QPSK frame cleared the held word.
@@ -459,7 +460,7 @@ module tb_frame;
         40.0,
         40.0,
         40.0,
-        10.0,
+        40.0,
         40.0,
         40.0
     };
