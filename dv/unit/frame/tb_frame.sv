@@ -15,7 +15,8 @@ module tb_frame;
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
   localparam int SILENT_CARRIER = 28;
   localparam int WINNER_CARRIER = 29;
-  // The winner carrier's payload is silent in two frames, which are held. It drifts by 8 degrees
+  // The winner carrier runs at 40 dB so that its pilot sums resolve 11.25 degrees without doubt.
+  // Its payload is silent in two frames, which are held. It drifts by 8 degrees
   // in the first, which the next block steps out at 11.25 degrees. The frame after the second is
   // committed to QPSK and drifts by 11.25 degrees besides its slip, and the next one back to
   // blind, whose block must resolve at 22.5 degrees because the QPSK frame cleared the held word.
@@ -150,6 +151,7 @@ module tb_frame;
   int level_square[NUM_CARRIERS];
   int held_frames[NUM_CARRIERS];
   int timing_holds[NUM_CARRIERS];
+  int loss_holds[NUM_CARRIERS];
   int fine_steps[NUM_CARRIERS];
   int class_events;
   int class_qpsk_events;
@@ -278,7 +280,7 @@ module tb_frame;
         MODE_QPSK,
         MODE_QPSK,
         MODE_QPSK,
-        MODE_QPSK,
+        MODE_BLIND,
         MODE_8PSK,
         MODE_BLIND,
         MODE_16QAM,
@@ -476,7 +478,7 @@ module tb_frame;
         40.0,
         40.0,
         40.0,
-        10.0,
+        40.0,
         40.0,
         40.0
     };
@@ -922,6 +924,7 @@ module tb_frame;
       want.parity = record.rotated.symbol_count[0];
       want.hold = record.locked && (record.hold_window || (record.hold_span && held[c]));
       if (want.hold) timing_holds[c]++;
+      if (want.hold && record.lock_lost) loss_holds[c]++;
     end
     if (want.valid ? (record.hold_seen != want) : record.hold_seen.valid)
       fail($sformatf(
@@ -1124,6 +1127,10 @@ module tb_frame;
              ));
       if (c == HELD_CARRIER)
         $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
+      // The blind carrier 3 loses lock at pilot 35 while armed, so that pass still holds 37
+      if (c == 3 && loss_holds[c] != 1)
+        fail($sformatf("channel 3: %0d holds written by the pass that lost lock, 1 expected",
+                       loss_holds[c]));
       if (c == HELD_CARRIER && (held_frames[c] != 2 || fine_steps[c] != 1))
         fail($sformatf(
              "channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected",
