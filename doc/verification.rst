@@ -677,6 +677,18 @@ the model and passed:
    * - ``top_blind_cycle``
      - 174 of 180, as before the change
 
+The ten ``top_scurve_*`` cases and ``make test-targets`` were run again in the
+simulator as well and passed, with the figures of target (b) and (c) as
+before. These scenarios, whose channels use e3, were run again in the
+simulator and passed, bit-exact: ``top_16qam``, ``top_64qam`` and its seeds 2
+and 3, ``top_hangup``, ``top_mix``, ``top_slip_64qam``, ``top_switch_qam``
+and ``top_switch_64qam`` with their seeds 2 and 3, ``top_switch_back_16qam``,
+``top_switch_back_64qam``, ``top_blind_switch_64qam``, ``top_blind_8psk``,
+``top_blind_8psk_first``, ``top_blind_freq_blocks``,
+``top_blind_ambiguous_s2``, ``top_blind_ambiguous_turned`` and the blind
+isolation pair with ``blind_isolation``. The other scenarios were not run
+again.
+
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
 ceilings on the square sums (Constellation classifier, Ceiling). With the
