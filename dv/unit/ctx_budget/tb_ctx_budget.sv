@@ -46,7 +46,7 @@ module tb_ctx_budget;
     banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 56, 1'b0});
     banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 192, 1'b0});
     banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 119,
-                      1'b0});
+                    1'b0});
     banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 26, 1'b0});
     banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 72, 1'b0});
     banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 39, 1'b0});

@@ -1129,8 +1129,8 @@ module tb_frame;
         $display("channel %0d: %0d symbols with a timing hold", c, timing_holds[c]);
       // The blind carrier 3 loses lock at pilot 35 while armed, so that pass still holds 37
       if (c == 3 && loss_holds[c] != 1)
-        fail($sformatf("channel 3: %0d holds written by the pass that lost lock, 1 expected",
-                       loss_holds[c]));
+        fail($sformatf(
+             "channel 3: %0d holds written by the pass that lost lock, 1 expected", loss_holds[c]));
       if (c == HELD_CARRIER && (held_frames[c] != 2 || fine_steps[c] != 1))
         fail($sformatf(
              "channel %0d: %0d held frames and %0d fine steps, 2 and 1 expected",

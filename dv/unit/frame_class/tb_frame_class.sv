@@ -237,8 +237,9 @@ module tb_frame_class;
         if (s.armed && s.position >= CLASS_WINDOW_FIRST && s.position < CLASS_VERDICT_POSITION)
         begin
           if (s.position == CLASS_WINDOW_FIRST) s.level_square = 0;
-          s.level_square += psk_level_word(int'(record.rotated.symbol.i),
-                                           int'(record.rotated.symbol.q)) ** 2;
+          s.level_square += psk_level_word(
+              int'(record.rotated.symbol.i), int'(record.rotated.symbol.q)
+          ) ** 2;
         end
         record.class_constellation = s.kept;
         if (s.position == CLASS_STORE_POSITION && s.pending) begin
@@ -255,8 +256,12 @@ module tb_frame_class;
           record.change = record.winner && s.known && (record.constellation != s.kept);
           s.held = !record.winner && s.known && s.level_square >= LEVEL_SQUARE_LIMIT;
           if (!record.winner)
-            $display("channel %0d: ambiguous window with 8PSK square sum %0d, held %0d", c,
-                     s.level_square, s.held);
+            $display(
+                "channel %0d: ambiguous window with 8PSK square sum %0d, held %0d",
+                c,
+                s.level_square,
+                s.held
+            );
           s.pending = 1'b1;
           s.pending_winner = record.winner;
           s.pending_constellation = record.constellation;
