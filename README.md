@@ -35,6 +35,17 @@ over AXI4-Lite and raises one interrupt.
         pending slots with leads, per-channel valid bits
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. It has every unit and feature that the
+requirements ask of this release (the table below), and the measured results
+further down are those of the released RTL, each with the make target that
+measured it. The known issues at the end list the missed figures, the
+failing tests and the weaknesses that remain. None of them is a known data
+corruption or hang. The requirements' later work (an adaptive equalizer,
+APSK, burst-mode acquisition, pilot-interpolated phase tracking and I/Q
+imbalance correction) is not part of this release.
+
 ## Features
 
 | Feature | State |
@@ -45,9 +56,9 @@ over AXI4-Lite and raises one interrupt.
 | Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean, with loss at the third loud tick | built, tested |
-| Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction | built, tested |
+| Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
 | Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop | built, tested |
-| Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events | built, tested |
+| Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
 | Register block in RAM: configuration read by the ingress at issue, one status update per pass at retirement, a second status copy for host reads, initialization sweep after reset | built, tested |
