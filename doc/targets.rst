@@ -903,10 +903,10 @@ payload drop ends ambiguous in every window at all four operating points.
 Every figure of this section was measured again on the present model after
 the gain control gained its pilot step and is unchanged, because these
 windows hold the gain fixed or follow the block average alone. The next
-section gives the figures with the pilot step. The rule has not been run on the design
-or the full channel model yet, so the top-level figures of
-``top_blind_cycle`` and ``top_blind_ambiguous`` are still those of the rule
-without a ceiling.
+section gives the figures with the pilot step. On the design, the
+top-level figures of ``top_blind_cycle`` and ``top_blind_ambiguous`` are
+those of the README's measured results, from ``make test`` on the release
+RTL.
 
 With the ceilings, ``dv/model/confusion.py`` must print for every point, after
 the present fields, the ambiguous share as ``ambiguous X.XX %``, and after

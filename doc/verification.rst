@@ -711,6 +711,11 @@ and ``top_switch_64qam`` with their seeds 2 and 3, ``top_switch_back_16qam``,
 isolation pair with ``blind_isolation``. The other scenarios were not run
 again.
 
+The whole suite was then run on the release RTL by a clean-clone
+``.ci/run``, in which every top-level scenario was bit-exact with the model
+in the simulator and every run other than the two listed known failures
+passed.
+
 The low frame of ``top_blind_ambiguous`` is noise at -5 dB. A window of noise
 often has a candidate with a positive sum, so the verdict depends on the
 ceilings on the square sums (Constellation classifier, Ceiling). With the
@@ -1235,10 +1240,10 @@ in both simulators. ``ingress_starve`` and ``egress_valid_early`` were run
 again in the same way, because ``issue_within_bound`` now counts the open
 cycles of each channel. Every clean run passed and fired none of the named
 assertions, and every fault fired its assertion in both simulators. A whole
-``make negative`` on the release RTL is run separately. The other faults
-have not been run since the last whole run, which came before the AXI4-Lite
-write-held flags, the flop form of the 1R1W RAM and the count of the issue
-bound changed.
+``make negative`` on the release RTL followed. It ran all 65 faults in
+both simulators in about 33 minutes of wall-clock time on a machine shared
+with other runs, and every one of the 130 runs fired the assertion it names,
+with every clean run passing.
 
 .. list-table::
    :header-rows: 1
@@ -1285,7 +1290,7 @@ reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the
 same fault, rerun on the same build, fired it eight times, as in the
 simulator. ``make negative`` runs all 14 copies in parallel, so it takes
-about as long as the top-level Verilator group, some 45 minutes on a loaded
+about as long as the top-level Verilator group, 33 to 45 minutes on a loaded
 machine.
 
 Most bound assertions have no row. The table covers the ingress, egress,

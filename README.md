@@ -102,8 +102,9 @@ their command lines, so the flow can move to other tools there.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are those of the
-requirements.
+Each figure names the make target that measured it, and every figure is of
+the released RTL. Targets are those of the requirements. The times of the
+sign-off runs are in `syn/README.rst`.
 
 | Target | Figure | Measured | Make target |
 | --- | --- | --- | --- |
@@ -115,21 +116,25 @@ requirements.
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
 | (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier or the register block | `make synth` |
 | (d) context | bits per channel | 640 (limit 640) | `make test` (`ctx_budget`), `make synth` |
-| Channel state in RAM | per-channel flop bits outside the RAM macros | 7,168 (limit 8,192; 53,376 before the register block and the narrow banks moved into register files) | `make synth` |
+| Channel state in RAM | per-channel flop bits outside the RAM macros | 7,168 (limit 8,192), with the timing hold pair | `make synth` |
 | Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 %, no slip, every false-lock correction after a frame called wrong or ambiguous | `make test` (`top_blind_cycle`) |
-| Blind identification with the other detectors | four blind channels with e1, e2, e4 and e5 cycling as above, at those Es/N0 and 6 dB higher | 40 of 40 frames at each level (100.00 %), no slip, no false-lock correction | `make test` (`top_blind_detectors`, `top_blind_detectors_high`) |
+| Blind identification with every detector | four blind channels with e1, e2, e4 and e5 cycling as above, at those Es/N0 and 6 dB higher | 40 of 40 frames at each level, phase lock on every channel, no slip | `make test` (`top_blind_detectors`, `top_blind_detectors_high`) |
+| Blind corner cases with every detector | five blind channels with e1 to e5: a QPSK to 64-QAM switch while tracking, starts at the hang-up point of the QPSK decision on 16-QAM, QPSK and 8PSK, and a 64-QAM frame turned to an ambiguous verdict | every check passes (identification, no slip, phase lock, label errors) | `make test` (`top_blind_detector_switch`, `top_blind_hangup*`, `top_blind_stale*`) |
+| Recovery after a noise payload | blind 16-QAM at 25 dB with one payload of noise at -5 dB, seeds 95 to 97 | the noise frame ends ambiguous and is held, and every later frame is delivered with no label error over the test's limit (1e-3) | `make test` (`top_blind_ambiguous`, `_s2`, `_s3`) |
+| Recovery after a level step | the carrier 6 dB up or down at a frame start, blind and announced 16-QAM | the pilot step corrects the gain before the payload, every checked frame within the label limit, no slip; +3 dB passes too, -3 dB does not (known issues) | `make test` (`top_level_step_*`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 84 scenarios bit-exact before the detector scale and the e3 rules, with the registers read once idle matching the model, and `top_blind_ambiguous` and `top_blind_ambiguous_s3` fail their own checks (known issues). With those rules, the scenarios that run e1, e2, e4 or e5 (`top_scurve_*`, `top_blind_detectors`, `top_blind_detectors_high`, `top_blind_detector_switch`, the three `top_blind_hangup` and the two `top_blind_stale` cases) and `top_blind_cycle` were run again, and every one is bit-exact and passes, the blind ones in both simulators. Of the others, the 23 that the verification plan names with the blind detector results were run again in the simulator and pass, and the rest were not run again | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 95 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_noise_64qam` and `top_level_step_down_small` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.0 % lines, 97.1 % branches (limit 90 %), 415 of 437 covergroup bins hit and the other 22 listed as known misses, 27 of 28 checker cover properties (before the blind detector change, after which 16 of the 22, the blind decisions under e1, e2, e4 and e5, are hit by passing runs and have left the list; `make coverage` not run again since) | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines, 97.7 % branches (limit 90 %), 431 of 437 covergroup bins hit and the other 6 listed as known misses, 30 of 30 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 54 one-line faults | 50 killed, 3 proved equivalent, 1 waived, after the pilot step of the gain control and the other changes since the last draw, in three runs of `dv/mutants/run.py --ids` that together take every row. The rows of `unit-timing` and `unit-frame` ran against the sharpened tests. The proofs of rows 10 and 29 were not run again, because their files did not change | `make mutants` |
-| Negative assertion tests | 65 faults planted in copies | 51 of 51 fire the assertion they name in the simulator and in Verilator in the last whole run, made before the blind path changes were merged. The 13 faults of the gain control's pilot step, the timing hold, the held payload and the scaled phase detectors, and the faults of `beat_not_early` and `issue_within_bound` again, were run alone with `dv/assertions/negative.py --only` and each fires its assertion in both. A whole `make negative` on the release RTL is run separately | `make negative` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +39 ps (ingress queue to the channel clear) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 129,170 cells, 28,632 registers, 39,073 um2 (65 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +115.6 ps and hold +49.7 ps at WC, setup +1,333.0 ps and hold +11.7 ps at BC, the routed netlist proved equal to the RTL in 13 of 13 unit-by-unit proofs, measured before the pilot step of the gain control | `make pnr` |
-| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model, measured before the pilot step of the gain control | `make gate` |
+| Planted faults | 54 one-line faults, rows 50 to 59 drawn from the files that changed for this release | 50 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Negative assertion tests | 65 faults planted in copies, one for each assertion of the table (most bound assertions have none, see the known issues) | 130 of 130 runs fire the assertion they name, every fault in the simulator and in Verilator | `make negative` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +69 ps (8PSK demapper projection) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 129,270 cells, 28,684 registers, 39,089 um2 (65 macros) | `make synth` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +225.4 ps and hold +49.7 ps at WC, setup +1,262.7 ps and hold +15.0 ps at BC | `make pnr` (`make signoff`) |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass (the routed against the synthesized netlist, then each of the 11 units and the top with the units as boxes), and no unit's reference holds an x | `make pnr` (`make signoff`) |
+| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` (`make signoff`) |
 
 The accuracy targets, the classifier figures and the choice of loop gains
 behind them are described in `doc/targets.rst`, and the synthesis and layout
@@ -217,9 +222,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   with no frequency offset or phase noise, because the false lock point of
   16-QAM under the default detector holds the loop only over a basin about
   2 degrees wide, and the loop escapes within a few hundred symbols.
-- The context and the frame bank use all of their bits (640 of 640 per
-  channel, 74 of 74 in the frame bank), so new per-channel state needs a cut
-  elsewhere.
+- The context uses all of its bits (640 of 640 per channel), so new
+  per-channel state needs a cut elsewhere. The held payload's two timing
+  hold bits were paid for by exact cuts of the frame sync's pilot slip field
+  and the lock count.
 - Target (c) at a damping near 0.707 is met only with the gain pair nearest in
   ratio (0x6A and 0x32, damping 0.747, BL·Ts 6.5 % above 1e-3). The pairs
   nearer 0.707 lock 86.0 % to 93.4 % of the trials in the damping study of
@@ -236,14 +242,6 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   unit. The netlist runs of `make gate`
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
-- The equivalence reference of `jd_phase_detector` holds an x of the RTL,
-  so its unit proof in `make pnr` lets that x take any value. The x is the
-  read of the nested 64-QAM ring table in `jd_phase_decision`, whose 4-bit
-  ring index can name entries past the 9 of the table, although the ring
-  count never passes 8. The references of the other units hold none. Those
-  of `jd_agc`, `jd_derotator` and `jd_snr` lost theirs when the flop form of
-  `jd_ram_1r1w` began to write whole words, and that of `jd_regs` when the
-  AXI4-Lite write-held flags became one choice each.
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
@@ -277,11 +275,8 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
 - `make negative` plants 65 faults and shows that each named assertion
-  fires in both simulators. It runs outside CI, because it takes about 45
-  minutes. The other faults have not been run since the last whole run,
-  which came before the AXI4-Lite write-held flags, the flop form of the
-  1R1W RAM and the count of the issue bound changed.
-  Most bound assertions have no row. The table covers the ingress, egress,
+  fires in both simulators. It runs outside CI, because it takes about 35
+  minutes. Most bound assertions have no row. The table covers the ingress, egress,
   context store, top-level and flow checkers and the assertions added with
   the pilot step of the gain control, the timing hold, the held payload and
   the scaled detectors. The other assertions of the gain control, timing,
@@ -306,30 +301,23 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   and `jd_phase_detector`, which Verilator never counts, and the functions
   that run only at elaboration (`row_of`, `pilot_differences`,
   `pilot_quadrant` and `square_table`). `dv/coverage/exclusions.txt` gives
-  each reason. In the last whole `make coverage`, every unit had at least
-  90 % of its lines and branches, but five files stayed under 90 % in one
-  figure: `jd_pkg.sv` (branches, the returning case items of
-  `mode_constellation`), `jd_gardner.sv` (branches, the saturation of the
-  timing error is never reached), `jd_agc_exp_rom.sv` (branches, ROM entries
-  of gains that no test reaches), and `jd_frame_sync_window.sv` and
-  `jd_classifier.sv`, whose elaboration functions were not yet excluded.
-  A whole `make coverage` has not been run with the new exclusions. The frame
-  and classifier unit tests alone give `jd_frame_sync_window.sv` 100 % of its
-  lines and branches and `jd_classifier.sv` 100 % of its lines and 89.3 % of
-  its branches. The three branches of `jd_classifier.sv` without a count are
-  `if` arms that end in `return` (the saturations of `round_turn` and the
-  zero sign of `signed_term`), which Verilator does not count either.
+  each reason. Every unit has at least 90 % of its lines and branches, but
+  three files stay under 90 % in one figure: `jd_pkg.sv` (branches, 0 of 4,
+  the returning case items of `mode_constellation`), `jd_gardner.sv`
+  (branches, 87.5 %, the saturation of the timing error is never reached) and
+  `jd_classifier.sv` (branches, 89.3 %, the `if` arms that end in `return` in
+  `round_turn` and `signed_term`, which Verilator does not count either).
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
-- A clean-clone `.ci/run` took 30 minutes 17 seconds on eight cores, against
-  the aim of 30 minutes. The longest single jobs were the top-level coverage
-  runs of `top_status_collide` (627 s) and `top_slip_together` (421 s), which
-  started last. They now start first (`TOP_SLOW_CASES` in `dv/top/top.mk`),
-  and the effect of that order has not been measured.
+- A clean-clone `.ci/run` with an empty HOME took 24 minutes 42 seconds on
+  eight cores, within the aim of 30 minutes, while the last minutes of
+  `make negative` ran beside it. The top-level runs have a wall-clock limit
+  of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`), twice the unit limit,
+  because `top_status_collide` took 871 s in the simulator on a loaded
+  machine. Every case also has its own cycle watchdog.
 - 6 covergroup bins of the test plan are hit by no passing run and are
   listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a DRAIN
-  write in the completion cycle of a drain in the register unit test, a whole sampling window of idle input, an
-  NCO skip or stuff on the first payload symbols, and a tracked blind change
-  from 8PSK to 64-QAM. The checker cover property `fifo_nearly_full` of the
-  egress is not reached either.
+  write in the completion cycle of a drain in the register unit test, a
+  whole sampling window of idle input, an NCO skip or stuff on the first
+  payload symbols, and a tracked blind change from 8PSK to 64-QAM.
