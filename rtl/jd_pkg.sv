@@ -125,23 +125,55 @@ package jd_pkg;
   localparam int unsigned GAIN_FRAC_BITS = 12;
   typedef logic [GAIN_WIDTH-1:0] gain_t;
 
+  // I/Q corrector controls, adaptation gain 2^-(IQ_RATE_BASE_SHIFT + rate)
+  localparam int unsigned IQ_RATE_WIDTH = 2;
+  localparam int unsigned IQ_RATE_BASE_SHIFT = 2;
+
+  // I/Q corrector coefficient, each part in units of 2^-14
+  localparam int unsigned IQ_COEFF_WIDTH = 13;
+  localparam int unsigned IQ_COEFF_FRAC_BITS = 14;
+  localparam int unsigned IQ_INCREMENT_WIDTH = 8;
+  localparam int unsigned IQ_INCREMENT_LIMIT = 127;
+  localparam int unsigned IQ_SUM_WIDTH = 13;
+  localparam int unsigned IQ_SUM_LIMIT = 4095;
+  localparam int unsigned IQ_PAIR_WIDTH = 3;
+  localparam int unsigned IQ_PRODUCT_SHIFT = 9;
+  localparam int unsigned IQ_CORDIC_WIDTH = 21;
+  localparam int unsigned IQ_CORDIC_STEPS = 10;
+  typedef logic signed [IQ_COEFF_WIDTH-1:0] iq_coeff_word_t;
   typedef struct packed {
-    constellation_mode_e constellation_mode;
-    detector_e           detector;
-    logic                hierarchical;
-    logic [2:0]          frame_miss_limit;
-    logic [1:0]          freq_blocks_log2;
-    logic                gain_freeze;
-    loop_gain_t          phase_alpha;
-    loop_gain_t          phase_beta;
-    loop_gain_t          timing_alpha;
-    loop_gain_t          timing_beta;
-    gain_t               gain_initial;
+    iq_coeff_word_t q;
+    iq_coeff_word_t i;
+  } iq_coeff_t;
+  typedef logic signed [IQ_INCREMENT_WIDTH-1:0] iq_increment_word_t;
+  typedef struct packed {
+    iq_increment_word_t q;
+    iq_increment_word_t i;
+  } iq_increment_t;
+
+  typedef struct packed {
+    logic                     iq_enable;
+    logic                     iq_hold;
+    logic [IQ_RATE_WIDTH-1:0] iq_rate;
+    constellation_mode_e      constellation_mode;
+    detector_e                detector;
+    logic                     hierarchical;
+    logic [2:0]               frame_miss_limit;
+    logic [1:0]               freq_blocks_log2;
+    logic                     gain_freeze;
+    loop_gain_t               phase_alpha;
+    loop_gain_t               phase_beta;
+    loop_gain_t               timing_alpha;
+    loop_gain_t               timing_beta;
+    gain_t                    gain_initial;
     logic [7:0]          gain_target;
     logic [2:0]          gain_block_code;
   } chan_config_t;
 
   localparam chan_config_t CONFIG_RESET = '{
+      iq_enable: 1'b0,
+      iq_hold: 1'b0,
+      iq_rate: '0,
       constellation_mode: MODE_QPSK,
       detector: DETECTOR_E3,
       hierarchical: 1'b0,
@@ -167,30 +199,36 @@ package jd_pkg;
   // gain target, block code and freeze go on to the SNR unit, which returns
   // them to gain control with its power measurement.
   typedef struct packed {
-    constellation_mode_e constellation_mode;
-    detector_e           detector;
-    logic                hierarchical;
-    logic [2:0]          frame_miss_limit;
-    logic [1:0]          freq_blocks_log2;
-    logic                gain_freeze;
-    loop_gain_t          phase_alpha;
-    loop_gain_t          phase_beta;
-    loop_gain_t          timing_alpha;
+    logic                     iq_enable;
+    logic                     iq_hold;
+    logic [IQ_RATE_WIDTH-1:0] iq_rate;
+    constellation_mode_e      constellation_mode;
+    detector_e                detector;
+    logic                     hierarchical;
+    logic [2:0]               frame_miss_limit;
+    logic [1:0]               freq_blocks_log2;
+    logic                     gain_freeze;
+    loop_gain_t               phase_alpha;
+    loop_gain_t               phase_beta;
+    loop_gain_t               timing_alpha;
     loop_gain_t          timing_beta;
     logic [7:0]          gain_target;
     logic [2:0]          gain_block_code;
   } gained_config_t;
 
   typedef struct packed {
-    constellation_mode_e constellation_mode;
-    detector_e           detector;
-    logic                hierarchical;
-    logic [2:0]          frame_miss_limit;
-    logic [1:0]          freq_blocks_log2;
-    logic                gain_freeze;
-    loop_gain_t          phase_alpha;
-    loop_gain_t          phase_beta;
-    logic [7:0]          gain_target;
+    logic                     iq_enable;
+    logic                     iq_hold;
+    logic [IQ_RATE_WIDTH-1:0] iq_rate;
+    constellation_mode_e      constellation_mode;
+    detector_e                detector;
+    logic                     hierarchical;
+    logic [2:0]               frame_miss_limit;
+    logic [1:0]               freq_blocks_log2;
+    logic                     gain_freeze;
+    loop_gain_t               phase_alpha;
+    loop_gain_t               phase_beta;
+    logic [7:0]               gain_target;
     logic [2:0]          gain_block_code;
   } symbol_config_t;
 
@@ -207,6 +245,9 @@ package jd_pkg;
   // Drop the initial gain after gain control
   function automatic gained_config_t gained_config(input chan_config_t configuration);
     gained_config_t trimmed;
+    trimmed.iq_enable = configuration.iq_enable;
+    trimmed.iq_hold = configuration.iq_hold;
+    trimmed.iq_rate = configuration.iq_rate;
     trimmed.constellation_mode = configuration.constellation_mode;
     trimmed.detector = configuration.detector;
     trimmed.hierarchical = configuration.hierarchical;
@@ -225,6 +266,9 @@ package jd_pkg;
   // Drop the timing loop gains after timing recovery
   function automatic symbol_config_t symbol_config(input gained_config_t configuration);
     symbol_config_t trimmed;
+    trimmed.iq_enable = configuration.iq_enable;
+    trimmed.iq_hold = configuration.iq_hold;
+    trimmed.iq_rate = configuration.iq_rate;
     trimmed.constellation_mode = configuration.constellation_mode;
     trimmed.detector = configuration.detector;
     trimmed.hierarchical = configuration.hierarchical;
@@ -305,6 +349,7 @@ package jd_pkg;
     logic [FRAME_COUNT_WIDTH-1:0] frame_position;
     logic [ROTATION_WIDTH-1:0]    slip;
     logic                         class_window;
+    logic                         coast;
     logic                         class_applied;
     constellation_e               class_constellation;
   } frame_flags_t;
@@ -473,10 +518,11 @@ package jd_pkg;
     llr_scale_t                   llr_scale;
     logic [FREQ_STATUS_WIDTH-1:0] freq;
     gain_t                        gain;
+    iq_coeff_t                    iq_coeff;
   } status_row_t;
 
   // Event bits of the EVENT register
-  localparam int unsigned EVENT_WIDTH = 7;
+  localparam int unsigned EVENT_WIDTH = 8;
   localparam int unsigned EVENT_FRAME_LOCK_ACQUIRED = 0;
   localparam int unsigned EVENT_FRAME_LOCK_LOST = 1;
   localparam int unsigned EVENT_PHASE_LOCK_LOST = 2;
@@ -484,6 +530,7 @@ package jd_pkg;
   localparam int unsigned EVENT_CONSTELLATION_CHANGE = 4;
   localparam int unsigned EVENT_AMBIGUITY = 5;
   localparam int unsigned EVENT_FALSE_LOCK_CORRECTION = 6;
+  localparam int unsigned EVENT_IQ_CLAMP = 7;
   typedef logic [EVENT_WIDTH-1:0] event_bits_t;
 
   // Configuration read of the ingress at issue, answered in the next cycle
@@ -506,13 +553,46 @@ package jd_pkg;
   localparam int unsigned ROTATION_STEP_WIDTH = 4;
   typedef logic signed [FREQ_WIDTH-1:0] freq_t;
 
-  // Pilot-resolved rotation in steps of 11.25 degrees, applied at the first payload symbol
+  // Step slot value: a phase step in steps of 11.25 degrees or a coefficient increment
+  localparam int unsigned STEP_PAYLOAD_WIDTH = 2 * IQ_INCREMENT_WIDTH;
   typedef struct packed {
-    logic                        valid;
-    channel_t                    channel;
-    symbol_count_t               apply_count;
-    logic [PHASE_STEP_WIDTH-1:0] step;
+    logic [STEP_PAYLOAD_WIDTH-PHASE_STEP_WIDTH-1:0] unused;
+    logic [PHASE_STEP_WIDTH-1:0]                    step;
+  } step_phase_t;
+  typedef union packed {
+    step_phase_t   phase;
+    iq_increment_t increment;
+  } step_payload_t;
+  typedef struct packed {
+    logic          iq;
+    step_payload_t payload;
+  } step_slot_value_t;
+
+  // Pilot-resolved rotation or coefficient increment, applied at the first payload symbol
+  typedef struct packed {
+    logic             valid;
+    channel_t         channel;
+    symbol_count_t    apply_count;
+    step_slot_value_t value;
   } phase_step_write_t;
+
+  // Decision-error sign pair of one symbol, phase detector to frame sync at Y12
+  typedef logic signed [IQ_PAIR_WIDTH-1:0] iq_pair_t;
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    logic     locked;
+    iq_pair_t pair_re;
+    iq_pair_t pair_im;
+  } iq_signs_t;
+
+  // Coefficient used by a symbol pass and its clamp event, derotator to registers
+  typedef struct packed {
+    logic      valid;
+    channel_t  channel;
+    iq_coeff_t coeff;
+    logic      clamp;
+  } derotator_status_t;
 
   // Frequency residual added to the phase loop's integrator
   typedef struct packed {
@@ -682,6 +762,7 @@ package jd_pkg;
   typedef struct packed {
     phase_t           phase;
     freq_integrator_t freq;
+    iq_coeff_t        coeff;
   } derotator_ctx_t;
   typedef struct packed {
     freq_handoff_t                    freq;
@@ -689,7 +770,7 @@ package jd_pkg;
     logic                             pending;
   } freq_slot_ctx_t;
   typedef struct packed {
-    logic [PHASE_STEP_WIDTH-1:0]      step;
+    step_slot_value_t                 value;
     logic [STEP_SLOT_COUNT_WIDTH-1:0] apply_count;
     logic                             pending;
   } step_slot_ctx_t;
@@ -896,10 +977,24 @@ package jd_pkg;
     class_sums_t [CLASS_CANDIDATES-1:0] sums;
     class_verdict_word_t                verdict;
   } union_classifier_t;
+  // I/Q corrector sums, at the same place in every member that carries them
+  localparam int unsigned IQ_FIELD_LSB = 70;
+  typedef struct packed {
+    logic                           live;
+    logic signed [IQ_SUM_WIDTH-1:0] sum_re;
+    logic signed [IQ_SUM_WIDTH-1:0] sum_im;
+  } iq_field_t;
+  localparam int unsigned IQ_FIELD_BITS = $bits(iq_field_t);
+  typedef struct packed {
+    logic [UNION_CONTEXT_BUDGET-IQ_FIELD_LSB-IQ_FIELD_BITS-1:0] upper;
+    iq_field_t                                                  field;
+    logic [IQ_FIELD_LSB-1:0]                                    lower;
+  } union_iq_t;
   typedef union packed {
     union_window_t     window;
     union_freq_t       freq;
     union_classifier_t classifier;
+    union_iq_t         iq;
   } union_ctx_t;
   localparam int unsigned UNION_CONTEXT_BITS = $bits(union_ctx_t);
 

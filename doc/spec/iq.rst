@@ -1,0 +1,313 @@
+I/Q imbalance corrector
+=======================
+
+Return-link terminals use low-cost quadrature modulators, whose gain and phase
+imbalance adds a conjugate image of each symbol. In the loop's frame a
+channel's derotated symbol is z = μ·s + ν·s\ :sup:`*`. An imbalance of 1 dB
+and 5 degrees puts the image at about -22.8 dB, which costs 64-QAM about 3 dB
+at its operating point and biases the lock detector, the classifier and the
+SNR estimate. The corrector removes the image per channel with one complex
+coefficient w:
+
+.. math::
+
+   y = z - w \cdot z^{*}
+
+The image is gone when w = ν/μ\ :sup:`*`. The corrector is part of the
+derotator (``jd_iq_correct`` inside ``jd_derotator``), and every unit that
+took the derotated symbol before now takes y: the phase detector and lock
+detector, the classifier, the frame sync (pilot correlation, differential
+labels and slips), the frequency estimator, the SNR unit and the gain
+control's power measure, the hold buffer and the demapper.
+
+A channel whose corrector is disabled has w = 0 and y = z bit for bit, so it
+behaves exactly as a block without a corrector.
+
+Configuration
+-------------
+
+Three fields of the channel configuration control the corrector. They are
+shadow and active like every other field, so a commit applies them at the
+channel's next frame start (at once on a channel without frame lock).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Field (``chan_config_t``)
+     - Reset
+     - Meaning
+   * - ``iq_enable``
+     - 0
+     - the corrector is applied and adapted
+   * - ``iq_hold``
+     - 0
+     - w is applied but not adapted
+   * - ``iq_rate``
+     - 0
+     - adaptation gain g = 2\ :sup:`-(2 + iq_rate)`, codes 0 to 3
+
+The register map gives their bits in CFG_MODE, the readback of w and the clamp
+event (see the interface specification).
+
+Coefficient
+-----------
+
+w = wI + j·wQ is kept in the derotator's bank beside the phase and the
+frequency integrator. Each component is a signed 13-bit integer
+(``IQ_COEFF_WIDTH``) in units of 2\ :sup:`-14` (``IQ_COEFF_FRAC_BITS``), so
+the range is -0.25 to 0.25 - 2\ :sup:`-14`. An imbalance of 2 dB and 10
+degrees needs about 0.144.
+
+* A channel clear (restart) and reset give w = 0, because the bank's default
+  context is zero.
+* A symbol pass whose ``iq_enable`` is 0 uses w = 0 and writes w = 0. A commit
+  that turns the corrector on therefore starts from zero. Note that the
+  clearing is done by the channel's own passes, so a channel that receives no
+  symbol while disabled keeps its coefficient.
+* A loss of frame lock or phase lock keeps w, because the imbalance belongs to
+  the terminal and the next pilot step returns the loop to the pilots' frame.
+* w changes only at the first payload symbol of a frame (frame position 36),
+  by the increment that the frame sync writes into the derotator's step slot.
+  It is therefore constant from position 36 of one frame to position 35 of
+  the next, which covers the classification window.
+
+Update at the first payload symbol
+----------------------------------
+
+The phase step slot carries one of two kinds of value (``step_slot_value_t``):
+a phase step T, as before, or a coefficient increment (inc\ :sub:`I`,
+inc\ :sub:`Q`), two signed 8-bit integers in units of 2\ :sup:`-14`
+(``IQ_INCREMENT_WIDTH``). The frame sync writes at most one of them per pilot
+block, from its pass at position 32, with the apply count of position 36. When
+the slot is due with an increment, the derotator forms for that symbol pass
+
+.. code-block:: text
+
+   wI' = clamp(wI + incI, -4096, 4095)
+   wQ' = clamp(wQ + incQ, -4096, 4095)
+   clamp event = either sum lies outside [-4096, 4095]
+
+and uses w' for the pass's own symbol and writes it back. A due increment on
+a pass whose ``iq_enable`` is 0 is consumed and ignored. The clamp event goes
+with the pass's status report and raises EVENT bit 7.
+
+Arithmetic
+----------
+
+The product w·z\ :sup:`*` is not formed after the derotator's CORDIC, because
+the error write of the phase loop is already 14 cycles after the queue read and
+the queue allows less than 16. With z = K·e\ :sup:`-jθ`·r, where r is the
+symbol from timing recovery, θ the phase P1 of the derotator and K the CORDIC
+gain,
+
+.. math::
+
+   w \cdot z^{*} = \overline{K e^{-j\theta} u}, \qquad u = \overline{w} \cdot r
+
+so the corrector forms u from r while the phase is updated, rotates it by -θ in
+a second CORDIC that follows the direction bits of the main one, and conjugates
+the result. Only the final difference joins the loop path, and it is folded
+into the rounding of the main CORDIC's last stage.
+
+1. Coefficient. w\ :sub:`u` is w' after a due increment, w otherwise, and 0
+   when ``iq_enable`` is 0 or the bank word is not valid.
+2. Product. With the symbol (I, Q) of the pass (16-bit signed),
+
+   .. code-block:: text
+
+      U_X0 = (wI*I + wQ*Q) >>> 9
+      U_Y0 = (wI*Q - wQ*I) >>> 9
+
+   The four products are exact (13 by 16 bits) and the shift is arithmetic
+   (floor). U\ :sub:`X0` and U\ :sub:`Y0` are in the units of the main
+   CORDIC's words (input LSB × 2\ :sup:`-5`) and fit 21-bit signed words
+   (``IQ_CORDIC_WIDTH``), because \|u\| ≤ 2\ :sup:`14` input LSBs and the CORDIC
+   gain stays below 2\ :sup:`0.72`.
+3. Pre-rotation by -q × 90 degrees with the main CORDIC's quadrant q, using
+   exact negation: q = 0 gives (X, Y), 1 gives (Y, -X), 2 gives (-X, -Y), 3
+   gives (-Y, X). No overflow is possible in 21 bits.
+4. Ten micro-rotations, i = 0 to 9 (``IQ_CORDIC_STEPS``), with the direction
+   d\ :sub:`i` of the main CORDIC's micro-rotation i: X' = X + d·(Y >>> i),
+   Y' = Y - d·(X >>> i), from the values before the step. The corrector has no
+   angle datapath of its own.
+5. Output. With X\ :sub:`14`, Y\ :sub:`14` the main CORDIC's words after its
+   fourteen micro-rotations and U\ :sub:`X`, U\ :sub:`Y` the corrector's after
+   ten,
+
+   .. code-block:: text
+
+      I_out = clamp((X14 - U_X + 16) >>> 5, -32768, 32767)
+      Q_out = clamp((Y14 + U_Y + 16) >>> 5, -32768, 32767)
+
+With w\ :sub:`u` = 0 every corrector word is zero and the output is the
+derotator's output of the derotator chapter bit for bit. The residual angle of
+ten micro-rotations is below atan(2\ :sup:`-9`), 0.11 degrees, so the
+corrector's term is off by at most 0.2 % of itself, about -76 dB of the
+signal at an image of -22.8 dB.
+
+Adaptation
+----------
+
+The coefficient is adapted from the decision error against the phase
+detector's decision. With ŝ the full decision of the symbol's constellation
+(the configured one, or the class constellation on a blind channel) and
+ε = y - ŝ, E[ε·ŝ] = (ν - w·μ\ :sup:`*`)·E\ :sub:`s` for every decision set
+with 90-degree symmetry, so its mean points from w to the image-free value.
+Each symbol gives one sign pair, with sgn(0) = 0:
+
+.. code-block:: text
+
+   a_re = sgn(epsI)*sgn(sI) - sgn(epsQ)*sgn(sQ)      # -2 .. 2
+   a_im = sgn(epsI)*sgn(sQ) + sgn(epsQ)*sgn(sI)      # -2 .. 2
+
+The phase detector forms the pair from its own full decision and difference
+and hands it to the frame sync at Y12 (``iq_signs_t``), together with the lock
+state L that the pass read from the lock detector's bank.
+
+Sums and their field
+~~~~~~~~~~~~~~~~~~~~
+
+The frame sync keeps the two sums S\ :sub:`re` and S\ :sub:`im` (signed 13
+bits, saturating at ±4095) and a flag ``live`` in a 27-bit field of the shared
+union (``union_iq_t``), at bits 96 to 70. The field lies in the unused bits of
+the verdict word and of the frequency estimator's word, and in the bits that
+the differential window writes as zero. The frequency estimator and the
+classifier's verdict pass carry the field through. The window passes of the
+classifier overwrite it, which is harmless because the field is consumed
+before the window starts.
+
+A pass fails the adaptation when any of these holds (each as carried by the
+pass):
+
+* ``iq_enable`` is 0 or ``iq_hold`` is 1,
+* ``loop_hold`` is 1,
+* the pass is not frame locked,
+* L is 0 (no phase lock),
+* the channel is blind and has no known constellation,
+* the frame is held (``verdict.held`` of the word that the pass read, for
+  passes from position 165 on).
+
+The field goes through one frame as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Position
+     - Action
+   * - 33 to 163
+     - every locked frame pass ORs its failure into ``iq_spoiled``, a flag
+       kept in the frame bank in the bits of the coherent pilot sum, which are
+       not used between position 33 and the next position 0. The pass at 33
+       starts the flag from its own failure.
+   * - 164
+     - the pass that writes the verdict word of an armed frame (on an
+       announced channel, the word that used to be all zero) writes the field
+       with both sums zero and ``live`` = not ``iq_spoiled`` and not failing.
+   * - 165 to 1475
+     - a pass that reads ``live`` set writes the union word back with the
+       field updated: ``live`` cleared when the pass fails, and from position
+       166 on the sign pair added to the sums (saturating).
+   * - 0 to 31
+     - as above, without the sums.
+   * - 32
+     - the decision pass, given below, which writes ``live`` = 0.
+
+The decision pass at position 32 applies the sums when ``live`` is set in the
+word it read, it does not fail itself, its match count including its own
+label is at least ``FRAME_CONFIRM_THRESHOLD`` (18), so that the pilot block
+is detected, and its resolved step is zero (no step written, including the
+fine step after a held payload). It then writes the step slot with the
+increment
+
+.. code-block:: text
+
+   incI = clamp(S_re >>> (2 + iq_rate), -127, 127)
+   incQ = clamp(S_im >>> (2 + iq_rate), -127, 127)
+
+and the apply count of position 36. Otherwise the sums are dropped. A step
+and an increment never go out from the same pass, because an increment
+requires a zero step. The ``iq_rate`` is that of the pass at position 32.
+
+Because the match count through position 32 never exceeds that of the whole
+block, an increment is never written for a block that frame sync misses. The
+rule keeps w in the frame that the pilots define: a slip or a test offset
+under loop hold leaves the loop in a rotated frame, where the target of w is
+turned by twice the angle, and a missed pilot block can hide a slip.
+
+Convergence
+~~~~~~~~~~~
+
+The expected sign pair per symbol is about 1.6·E\|sI\|/σ times
+ν - w·μ\ :sup:`*`, with σ the noise per dimension, so the change of w per
+frame is a fraction λ ≈ 0.124·g·E\|sI\|/σ of the remaining error (0.10 at
+QPSK 10 dB and about 0.4 at 64-QAM 23 dB for g = 1/4). The clamp of the
+increment at 127 (0.0078) only slows the first frames of a large imbalance.
+The convergence figures are measured by the floating-point model and the
+top-level tests (see the loop accuracy targets).
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Corrector work (derotator stage)
+   * - s1
+     - bank and slot data, w' and the clamp event, w\ :sub:`u`
+   * - s2
+     - the four products
+   * - s3
+     - U\ :sub:`X0`, U\ :sub:`Y0`, the main CORDIC's quadrant and first
+       directions registered
+   * - s4 to s8
+     - pre-rotation and micro-rotations 0 to 9, two per stage, one stage
+       behind the main CORDIC
+   * - s9
+     - the difference inside the main CORDIC's rounding
+   * - s10
+     - ``derotator_registers_status_s10`` with w\ :sub:`u` and the clamp event
+
+The bank write at s4 carries w\ :sub:`u`. The error write of the phase loop
+stays at Y14, so D stays 3 and the error queue is unchanged. The four products
+are the only multipliers of the corrector, which brings the block to 23.
+
+In the frame sync, the sums are read with the union at Y9, the sign pair
+arrives at Y12, the sums and ``live`` are registered at Y13 and written with
+the union at Y14. ``iq_spoiled`` is written with the frame bank at Y13.
+
+Context
+-------
+
+The corrector adds 26 bits of w to the derotator's bank and 12 bits to the
+step slot (a kind bit and the 16 bits of an increment in place of the 5-bit
+step), 38 bits per channel. Its sums, ``live`` and ``iq_spoiled`` use no
+context bit. The cuts that pay for the 38 bits are listed in the context
+chapter with the model runs that show each target kept.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``iq_one_output_per_pass``
+     - every symbol pass at s0 gives exactly one corrected symbol at s10 with
+       its channel and symbol count
+   * - ``iq_coefficient_at_apply``
+     - the written w differs from the read w only on a pass with a due
+       increment, or on a disabled pass that writes zero
+   * - ``iq_disabled_zero``
+     - a pass with ``iq_enable`` 0 writes w = 0 and has zero corrector words
+   * - ``iq_drop_on_fail``
+     - a field write never sets ``live`` on a failing pass, and a decision
+       pass that fails or has a step writes no increment
+   * - ``iq_error_before_read``
+     - the phase error of symbol n is written before the queue read of symbol
+       n + 4, at the minimum spacing and with stuffs
