@@ -553,28 +553,28 @@ package jd_pkg;
   localparam int unsigned ROTATION_STEP_WIDTH = 4;
   typedef logic signed [FREQ_WIDTH-1:0] freq_t;
 
-  // Step slot value: a phase step in steps of 11.25 degrees or a coefficient increment
-  localparam int unsigned STEP_PAYLOAD_WIDTH = 2 * IQ_INCREMENT_WIDTH;
+  // Derotator update slot: a phase step in steps of 11.25 degrees, the apply
+  // of a frequency handoff, or the real part of a coefficient increment
+  localparam int unsigned UPDATE_PAYLOAD_WIDTH = IQ_INCREMENT_WIDTH;
+  typedef enum logic [1:0] {
+    UPDATE_PHASE_STEP = 2'd0,
+    UPDATE_HANDOFF    = 2'd1,
+    UPDATE_INCREMENT  = 2'd2
+  } update_kind_e;
   typedef struct packed {
-    logic [STEP_PAYLOAD_WIDTH-PHASE_STEP_WIDTH-1:0] unused;
-    logic [PHASE_STEP_WIDTH-1:0]                    step;
-  } step_phase_t;
-  typedef union packed {
-    step_phase_t   phase;
-    iq_increment_t increment;
-  } step_payload_t;
-  typedef struct packed {
-    logic          iq;
-    step_payload_t payload;
-  } step_slot_value_t;
+    update_kind_e                    kind;
+    logic [UPDATE_PAYLOAD_WIDTH-1:0] payload;
+  } update_value_t;
 
-  // Pilot-resolved rotation or coefficient increment, applied at the first payload symbol
+  // Frame sync to the derotator's update slot, applied at the symbol of apply_count.
+  // An increment also writes its imaginary part into the update store.
   typedef struct packed {
-    logic             valid;
-    channel_t         channel;
-    symbol_count_t    apply_count;
-    step_slot_value_t value;
-  } phase_step_write_t;
+    logic               valid;
+    channel_t           channel;
+    symbol_count_t      apply_count;
+    update_value_t      value;
+    iq_increment_word_t increment_q;
+  } update_write_t;
 
   // Decision-error sign pair of one symbol, phase detector to frame sync at Y12
   typedef logic signed [IQ_PAIR_WIDTH-1:0] iq_pair_t;
@@ -594,12 +594,11 @@ package jd_pkg;
     logic      clamp;
   } derotator_status_t;
 
-  // Frequency residual added to the phase loop's integrator
+  // Frequency residual for the phase loop's integrator, into the update store
   typedef struct packed {
-    logic          valid;
-    channel_t      channel;
-    symbol_count_t apply_count;
-    freq_t         freq;
+    logic     valid;
+    channel_t channel;
+    freq_t    freq;
   } freq_handoff_write_t;
 
   localparam int unsigned POWER_WIDTH = 18;
@@ -751,12 +750,13 @@ package jd_pkg;
   // Derotator and phase loop
   localparam int unsigned FREQ_LEAD_SYMBOLS = 12;
   localparam int unsigned STEP_LEAD_SYMBOLS = 4;
+  localparam int unsigned UPDATE_LEAD_SYMBOLS = 4;
+  localparam int unsigned HANDOFF_APPLY_WRITER = PILOT_LENGTH - 1 + FREQ_LEAD_SYMBOLS - UPDATE_LEAD_SYMBOLS;
   localparam int unsigned FREQ_INTEGRATOR_WIDTH = 28;
   localparam int unsigned FREQ_FRAC_BITS = 7;
   localparam int unsigned HANDOFF_WIDTH = 12;
   localparam int unsigned HANDOFF_SHIFT = 17;
-  localparam int unsigned FREQ_SLOT_COUNT_WIDTH = 5;
-  localparam int unsigned STEP_SLOT_COUNT_WIDTH = 3;
+  localparam int unsigned UPDATE_SLOT_COUNT_WIDTH = 3;
   typedef logic signed [FREQ_INTEGRATOR_WIDTH-1:0] freq_integrator_t;
   typedef logic signed [HANDOFF_WIDTH-1:0] freq_handoff_t;
   typedef struct packed {
@@ -765,21 +765,17 @@ package jd_pkg;
     iq_coeff_t        coeff;
   } derotator_ctx_t;
   typedef struct packed {
-    freq_handoff_t                    freq;
-    logic [FREQ_SLOT_COUNT_WIDTH-1:0] apply_count;
-    logic                             pending;
-  } freq_slot_ctx_t;
-  typedef struct packed {
-    step_slot_value_t                 value;
-    logic [STEP_SLOT_COUNT_WIDTH-1:0] apply_count;
-    logic                             pending;
-  } step_slot_ctx_t;
+    update_value_t                      value;
+    logic [UPDATE_SLOT_COUNT_WIDTH-1:0] apply_count;
+    logic                               pending;
+  } update_slot_ctx_t;
+  typedef logic [HANDOFF_WIDTH-1:0] update_store_t;
   localparam int unsigned DEROTATOR_CONTEXT_BITS = $bits(
       derotator_ctx_t
   ) + ERROR_SLOTS * PHASE_ERROR_WIDTH + $bits(
-      freq_slot_ctx_t
+      update_slot_ctx_t
   ) + $bits(
-      step_slot_ctx_t
+      update_store_t
   );
 
   // Lock detector

@@ -68,19 +68,41 @@ degrees needs about 0.144.
 * A loss of frame lock or phase lock keeps w, because the imbalance belongs to
   the terminal and the next pilot step returns the loop to the pilots' frame.
 * w changes only at the first payload symbol of a frame (frame position 36),
-  by the increment that the frame sync writes into the derotator's step slot.
-  It is therefore constant from position 36 of one frame to position 35 of
-  the next, which covers the classification window.
+  by the increment that the frame sync sends through the derotator's update
+  slot. It is therefore constant from position 36 of one frame to position 35
+  of the next, which covers the classification window.
 
 Update at the first payload symbol
 ----------------------------------
 
-The phase step slot carries one of two kinds of value (``step_slot_value_t``):
-a phase step T, as before, or a coefficient increment (inc\ :sub:`I`,
-inc\ :sub:`Q`), two signed 8-bit integers in units of 2\ :sup:`-14`
-(``IQ_INCREMENT_WIDTH``). The frame sync writes at most one of them per pilot
-block, from its pass at position 32, with the apply count of position 36. When
-the slot is due with an increment, the derotator forms for that symbol pass
+The derotator's block-rate updates share one pending slot and one store per
+channel:
+
+* The update slot (``update_slot_ctx_t``) holds
+  a kind and an 8-bit payload with a 3-bit apply count. The kinds are a phase
+  step T (payload bits 4 to 0), a frequency handoff and a coefficient increment
+  (payload = inc\ :sub:`I`). Only the frame sync writes it, at Y13.
+* The update store (``update_store_t``) is a per-channel 12-bit word in flops
+  with two write ports and no valid flag. The frequency estimator writes the
+  rounded handoff value H into it at Y26 of its handoff pass, and the frame
+  sync writes inc\ :sub:`Q` (bits 7 to 0) into it at Y13 of its decision
+  pass. The derotator reads it at s0 of the pass whose slot read is due.
+
+The frequency handoff keeps its value and its apply point (position 47, twelve
+symbols after the pilot 35 that made it): the frame sync's pass at position
+43 of the frame whose pilot 35 made the handoff (``handed_off`` set and
+``armed`` clear in the word it read) writes the slot with the handoff kind and
+the apply count of position 47, and the derotator then adds H × 2\ :sup:`16`
+to its integrator as before. The two writers of the store never write one
+channel within the same pilot block, because a coefficient increment needs a
+verdict of the previous frame, which exists only in a frame that started after
+the handoff (``armed``), and a handoff happens only before the first armed
+frame of a lock. Every value in the store is read at least 12 cycles after
+it was written.
+
+The increments inc\ :sub:`I` and inc\ :sub:`Q` are signed 8-bit integers in
+units of 2\ :sup:`-14` (``IQ_INCREMENT_WIDTH``). When the slot is due with an
+increment, the derotator forms for that symbol pass
 
 .. code-block:: text
 
@@ -218,15 +240,15 @@ The decision pass at position 32 applies the sums when ``live`` is set in the
 word it read, it does not fail itself, its match count including its own
 label is at least ``FRAME_CONFIRM_THRESHOLD`` (18), so that the pilot block
 is detected, and its resolved step is zero (no step written, including the
-fine step after a held payload). It then writes the step slot with the
-increment
+fine step after a held payload). It then writes the update slot with the
+increment kind and inc\ :sub:`I`, and the store with inc\ :sub:`Q`, where
 
 .. code-block:: text
 
    incI = clamp(S_re >>> (2 + iq_rate), -127, 127)
    incQ = clamp(S_im >>> (2 + iq_rate), -127, 127)
 
-and the apply count of position 36. Otherwise the sums are dropped. A step
+with the apply count of position 36. Otherwise the sums are dropped. A step
 and an increment never go out from the same pass, because an increment
 requires a zero step. The ``iq_rate`` is that of the pass at position 32.
 
@@ -257,7 +279,7 @@ Pipeline
    * - Stage
      - Corrector work (derotator stage)
    * - s1
-     - bank and slot data, w' and the clamp event, w\ :sub:`u`
+     - bank, slot and store data, w' and the clamp event, w\ :sub:`u`
    * - s2
      - the four products
    * - s3
@@ -282,11 +304,24 @@ the union at Y14. ``iq_spoiled`` is written with the frame bank at Y13.
 Context
 -------
 
-The corrector adds 26 bits of w to the derotator's bank and 12 bits to the
-step slot (a kind bit and the 16 bits of an increment in place of the 5-bit
-step), 38 bits per channel. Its sums, ``live`` and ``iq_spoiled`` use no
-context bit. The cuts that pay for the 38 bits are listed in the context
-chapter with the model runs that show each target kept.
+The corrector adds 26 bits of w to the derotator's bank. The update slot and
+the update store take the place of the frequency handoff slot (12-bit value,
+5-bit apply count and pending flag, 18 bits) and of the 5-bit phase step
+value: the slot value grows to 10 bits (kind and payload) and the store holds
+12 bits, so the derotator's context grows by 26 + 5 + 12 - 18 = 25 bits. The
+sums, ``live`` and ``iq_spoiled`` use no context bit. The cuts that pay for
+the 25 bits are listed in the context chapter with the model runs that show
+each target kept. Three of them change no output:
+
+* The symbol count of a pass keeps 3 bits (``SYMBOL_COUNT_WIDTH``), because
+  with the frequency handoff in the update slot no consumer uses it beyond
+  modulo 8 (error queues modulo 4, the update slot modulo 8). 5 bits.
+* The sample count of a pass keeps 6 bits (``SAMPLE_COUNT_WIDTH``), because
+  the gain slot uses it modulo 32 and the commit record modulo 64. 2 bits.
+* The frequency integrator keeps 5 fraction bits below the phase LSB instead
+  of 7 (``FREQ_FRAC_BITS``). Every loop gain with an exponent of 19 or less
+  gives increments that are multiples of 4 fine LSBs of the old format, so the
+  loop is bit-identical for them. 2 bits.
 
 Assertions
 ----------
