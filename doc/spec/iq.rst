@@ -62,15 +62,19 @@ degrees needs about 0.144.
 * A channel clear (restart) and reset give w = 0, because the bank's default
   context is zero.
 * A symbol pass whose ``iq_enable`` is 0 uses w = 0 and writes w = 0. A commit
-  that turns the corrector on therefore starts from zero. Note that the
-  clearing is done by the channel's own passes, so a channel that receives no
-  symbol while disabled keeps its coefficient.
+  that turns the corrector on therefore starts from zero. The clearing is done
+  by the channel's own passes, but an enabling commit always follows at least
+  one symbol pass with the corrector off: on a locked channel the two commits
+  apply a frame apart, on an unlocked one at least 32 samples apart, and a
+  channel whose CTRL.ENABLE is cleared is restarted, which clears w.
 * A loss of frame lock or phase lock keeps w, because the imbalance belongs to
   the terminal and the next pilot step returns the loop to the pilots' frame.
-* w changes only at the first payload symbol of a frame (frame position 36),
-  by the increment that the frame sync sends through the derotator's update
-  slot. It is therefore constant from position 36 of one frame to position 35
-  of the next, which covers the classification window.
+* While the corrector stays enabled, w changes only at the first payload
+  symbol of a frame (frame position 36), by the increment that the frame sync
+  sends through the derotator's update slot. It is therefore constant from
+  position 36 of one frame to position 35 of the next, which covers the
+  classification window. A commit that turns the corrector off lands within
+  the pilot block, and the passes from there on use zero.
 
 Update at the first payload symbol
 ----------------------------------
@@ -192,12 +196,19 @@ Sums and their field
 
 The frame sync keeps the two sums S\ :sub:`re` and S\ :sub:`im` (signed 13
 bits, saturating at ±4095) and a flag ``live`` in a 27-bit field of the shared
-union (``union_iq_t``), at bits 96 to 70. The field lies in the unused bits of
-the verdict word and of the frequency estimator's word, and in the bits that
-the differential window writes as zero. The frequency estimator and the
-classifier's verdict pass carry the field through. The window passes of the
-classifier overwrite it, which is harmless because the field is consumed
-before the window starts.
+union (``union_iq_t``): ``live`` at bit 96, S\ :sub:`re` at bits 95 to 83
+and S\ :sub:`im` at bits 82 to 70. The field lies in the unused bits of the
+verdict word and of the frequency estimator's word, and in the bits that the
+differential window writes as zero. The frequency estimator carries the field
+through. The verdict pass and the clear at position 164 write it as the table
+below gives. The window passes of the classifier overwrite it, which is
+harmless because the field is consumed before the window starts.
+
+A field write is a whole-word union write that puts back every bit outside
+bits 70 to 96 as the pass read it, so ``verdict.held``, the winner and the
+constellation survive. The rule of the frame sync chapter that a whole-word
+write zeroes the bits its layout leaves unused applies to the other layouts
+only.
 
 A pass fails the adaptation when any of these holds (each as carried by the
 pass):
@@ -205,10 +216,19 @@ pass):
 * ``iq_enable`` is 0 or ``iq_hold`` is 1,
 * ``loop_hold`` is 1,
 * the pass is not frame locked,
-* L is 0 (no phase lock),
-* the channel is blind and has no known constellation,
+* L is 0 on a forced 16-QAM or 64-QAM channel with ``hierarchical`` set,
+  whose decisions depend on the lock state,
+* the channel is blind and ``class_known`` of the track word that the pass
+  read is 0,
 * the frame is held (``verdict.held`` of the word that the pass read, for
   passes from position 165 on).
+
+On every other channel the phase lock is taken from the pilots, as it is for
+blind channels: the zero step that the decision requires shows that the loop
+sits within half a resolution step of the pilots' frame. Gating such a channel
+on L would keep the corrector off wherever the image itself keeps the lock
+detector's variance above its threshold (16-QAM at 17 dB with full decisions
+is one such point), which is where the corrector is needed most.
 
 The field goes through one frame as follows.
 
@@ -234,7 +254,9 @@ The field goes through one frame as follows.
    * - 0 to 31
      - as above, without the sums.
    * - 32
-     - the decision pass, given below, which writes ``live`` = 0.
+     - the decision pass, given below, which writes ``live`` = 0 when it read
+       ``live`` set (on an unarmed frame it writes nothing, so it never meets
+       the frequency estimator's write of the same pass).
 
 The decision pass at position 32 applies the sums when ``live`` is set in the
 word it read, it does not fail itself, its match count including its own
@@ -265,7 +287,11 @@ The expected sign pair per symbol is about 1.6·E\|sI\|/σ times
 ν - w·μ\ :sup:`*`, with σ the noise per dimension, so the change of w per
 frame is a fraction λ ≈ 0.124·g·E\|sI\|/σ of the remaining error (0.10 at
 QPSK 10 dB and about 0.4 at 64-QAM 23 dB for g = 1/4). The clamp of the
-increment at 127 (0.0078) only slows the first frames of a large imbalance.
+increment at 127 (0.0078) slows the first frames of a large imbalance. λ grows
+with the signal-to-noise ratio, and at the default rate code it passes 2 above
+about 36 dB, where w settles into a cycle at the increment clamp and leaves an
+image of -42 to -50 dB. Use rate code 3 (g = 1/32) on carriers above 35 dB
+Es/N0, which keeps λ below 1 up to 50 dB.
 The convergence figures are measured by the floating-point model and the
 top-level tests (see the loop accuracy targets).
 
