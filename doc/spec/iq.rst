@@ -101,8 +101,16 @@ to its integrator as before. The two writers of the store never write one
 channel within the same pilot block, because a coefficient increment needs a
 verdict of the previous frame, which exists only in a frame that started after
 the handoff (``armed``), and a handoff happens only before the first armed
-frame of a lock. Every value in the store is read at least 12 cycles after
-it was written.
+frame of a lock. An increment is read at least 3 cycles after its store write
+(Y13 of position 32 against s0 of position 36 at the minimum spacing), and a
+handoff value at least 22 cycles after it (Y26 of pilot 35 against s0 of
+position 47). ``armed`` changes only at position 0 (set from ``handed_off``)
+and at the detection of a lock (cleared), so exactly one pass at position 43
+per lock writes the handoff kind, 8 passes after the handoff pass, and it
+writes it whatever its ``loop_hold``, because the handoff itself was made only
+with ``loop_hold`` clear. The derotator rounds and clamps the estimator's
+value to H in the cycle after the estimator's write, by the formula of the
+derotator chapter, and stores H.
 
 The increments inc\ :sub:`I` and inc\ :sub:`Q` are signed 8-bit integers in
 units of 2\ :sup:`-14` (``IQ_INCREMENT_WIDTH``). When the slot is due with an
@@ -335,19 +343,35 @@ the update store take the place of the frequency handoff slot (12-bit value,
 5-bit apply count and pending flag, 18 bits) and of the 5-bit phase step
 value: the slot value grows to 10 bits (kind and payload) and the store holds
 12 bits, so the derotator's context grows by 26 + 5 + 12 - 18 = 25 bits. The
-sums, ``live`` and ``iq_spoiled`` use no context bit. The cuts that pay for
-the 25 bits are listed in the context chapter with the model runs that show
-each target kept. Three of them change no output:
+sums, ``live`` and ``iq_spoiled`` use no context bit. The corrector's three
+configuration bits live in the shadow and active configuration and w's
+readback in the status RAM, which are host state and not counted. The cuts
+that pay for the 25 bits are listed in the context chapter with the model
+runs that show each target kept. Two of them change no output:
 
 * The symbol count of a pass keeps 3 bits (``SYMBOL_COUNT_WIDTH``), because
   with the frequency handoff in the update slot no consumer uses it beyond
-  modulo 8 (error queues modulo 4, the update slot modulo 8). 5 bits.
+  modulo 8 (error queues modulo 4, the update slot modulo 8 with a lead of 4,
+  the timing hold by its bit 0). 5 bits.
 * The sample count of a pass keeps 6 bits (``SAMPLE_COUNT_WIDTH``), because
-  the gain slot uses it modulo 32 and the commit record modulo 64. 2 bits.
+  the gain slot uses it modulo 32 with a lead of 16, and the commit request
+  and the commit record (``COMMIT_COUNT_WIDTH`` = 6) use it modulo 64 with a
+  lead of 32 samples (``COMMIT_LEAD_SAMPLES``), within the 2\ :sup:`5` that a
+  6-bit distance tells apart. 2 bits.
+
+A third one changes no output for every gain that the tests and the targets
+use:
+
 * The frequency integrator keeps 5 fraction bits below the phase LSB instead
-  of 7 (``FREQ_FRAC_BITS``). Every loop gain with an exponent of 19 or less
-  gives increments that are multiples of 4 fine LSBs of the old format, so the
-  loop is bit-identical for them. 2 bits.
+  of 7 (``FREQ_FRAC_BITS``), so G(E, m, x) = ⌊E·m·2\ :sup:`19-x`\ ⌋, with
+  an arithmetic shift of E·m by x - 19 for x above 19, and the integrator is
+  clamped to [-2\ :sup:`25`, 2\ :sup:`25` - 1]. For gain exponents of 19 or
+  less every increment of the old format was a multiple of 4, so the loop is
+  bit-identical as long as the integrator stays off its positive limit, where
+  the old ceiling 2\ :sup:`27` - 1 is not a multiple of 4. For exponents
+  from 20 to 31 the integral term is now rounded down to 4 old fine LSBs, so
+  it is exact for BL·Ts down to about 7 × 10\ :sup:`-4` instead of
+  4 × 10\ :sup:`-4`. 2 bits.
 
 Assertions
 ----------
