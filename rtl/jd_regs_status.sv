@@ -12,17 +12,18 @@ module jd_regs_status
     input channel_t init_channel,
 
     // Reports of the units
-    input agc_status_t    agc_regs_status,
-    input timing_status_t timing_regs_status,
-    input phase_status_t  phase_regs_status,
-    input frame_status_t  frame_regs_status,
-    input snr_status_t    snr_regs_status,
-    input output_status_t output_regs_status,
-    input class_event_t   frame_regs_class_event,
-    input lock_event_t    phase_regs_lock,
-    input logic           egress_regs_retire_valid,
-    input channel_t       egress_regs_retire_channel,
-    input logic           egress_regs_retire_phase_lock,
+    input agc_status_t       agc_regs_status,
+    input timing_status_t    timing_regs_status,
+    input phase_status_t     phase_regs_status,
+    input frame_status_t     frame_regs_status,
+    input snr_status_t       snr_regs_status,
+    input output_status_t    output_regs_status,
+    input class_event_t      frame_regs_class_event,
+    input lock_event_t       phase_regs_lock,
+    input derotator_status_t derotator_regs_status,
+    input logic              egress_regs_retire_valid,
+    input channel_t          egress_regs_retire_channel,
+    input logic              egress_regs_retire_phase_lock,
 
     // Pending clears
     input channel_clear_t ingress_ctx_clear,
@@ -43,6 +44,7 @@ module jd_regs_status
   // Report stages in cycles after the pass's issue
   localparam int unsigned AGC_STAGE = 6;
   localparam int unsigned TIMING_STAGE = 18;
+  localparam int unsigned DEROTATOR_STAGE = 28;
   localparam int unsigned SYMBOL_STAGE = 32;
   localparam int unsigned LOCK_STAGE = 33;
   localparam int unsigned SNR_STAGE = 42;
@@ -53,6 +55,11 @@ module jd_regs_status
   // its 15-bit noise zero-extended, so only those bits are delayed.
   localparam int unsigned FREQ_CARRIED_WIDTH = FREQ_INTEGRATOR_WIDTH;
   localparam int unsigned NOISE_CARRIED_WIDTH = $bits(noise_t);
+
+  typedef struct packed {
+    iq_coeff_t coeff;
+    logic      clamp;
+  } derotator_report_t;
 
   typedef struct packed {
     logic                          loop_hold;
@@ -87,86 +94,91 @@ module jd_regs_status
 
   // Reports of one pass, aligned at its retirement
   typedef struct packed {
-    logic            sample_pass;
-    logic            symbol_pass;
-    gain_t           gain;
-    phase_report_t   phase;
-    frame_report_t   frame;
-    logic            verdict;
-    verdict_report_t verdict_data;
-    logic            phase_lock_lost;
-    snr_report_t     snr;
-    logic            hold;
-    hold_report_t    hold_data;
-    logic            retire;
-    logic            retire_phase_lock;
+    logic              sample_pass;
+    logic              symbol_pass;
+    gain_t             gain;
+    derotator_report_t derotator;
+    phase_report_t     phase;
+    frame_report_t     frame;
+    logic              verdict;
+    verdict_report_t   verdict_data;
+    logic              phase_lock_lost;
+    snr_report_t       snr;
+    logic              hold;
+    hold_report_t      hold_data;
+    logic              retire;
+    logic              retire_phase_lock;
   } pass_reports_t;
 
   // Report fields on arrival
-  phase_report_t                                 phase_report_s32;
-  frame_report_t                                 frame_report_s32;
-  verdict_report_t                               verdict_report_s32;
-  snr_report_t                                   snr_report_s42;
-  hold_report_t                                  hold_report_s44;
+  derotator_report_t                                  derotator_report_s28;
+  phase_report_t                                      phase_report_s32;
+  frame_report_t                                      frame_report_s32;
+  verdict_report_t                                    verdict_report_s32;
+  snr_report_t                                        snr_report_s42;
+  hold_report_t                                       hold_report_s44;
 
   // Delay lines, indexed by stage
-  logic            [RETIRE_STAGE:TIMING_STAGE+1] sample_s;
-  logic            [RETIRE_STAGE:TIMING_STAGE+1] symbol_s;
-  logic            [RETIRE_STAGE:SYMBOL_STAGE+1] verdict_s;
-  logic            [  RETIRE_STAGE:LOCK_STAGE+1] phase_lock_lost_s;
-  logic            [RETIRE_STAGE:OUTPUT_STAGE+1] hold_s;
-  gain_t           [   RETIRE_STAGE:AGC_STAGE+1] gain_s;
-  phase_report_t   [RETIRE_STAGE:SYMBOL_STAGE+1] phase_report_s;
-  frame_report_t   [RETIRE_STAGE:SYMBOL_STAGE+1] frame_report_s;
-  verdict_report_t [RETIRE_STAGE:SYMBOL_STAGE+1] verdict_report_s;
-  snr_report_t     [   RETIRE_STAGE:SNR_STAGE+1] snr_report_s;
-  hold_report_t    [RETIRE_STAGE:OUTPUT_STAGE+1] hold_report_s;
+  logic              [   RETIRE_STAGE:TIMING_STAGE+1] sample_s;
+  logic              [   RETIRE_STAGE:TIMING_STAGE+1] symbol_s;
+  logic              [   RETIRE_STAGE:SYMBOL_STAGE+1] verdict_s;
+  logic              [     RETIRE_STAGE:LOCK_STAGE+1] phase_lock_lost_s;
+  logic              [   RETIRE_STAGE:OUTPUT_STAGE+1] hold_s;
+  gain_t             [      RETIRE_STAGE:AGC_STAGE+1] gain_s;
+  derotator_report_t [RETIRE_STAGE:DEROTATOR_STAGE+1] derotator_report_s;
+  phase_report_t     [   RETIRE_STAGE:SYMBOL_STAGE+1] phase_report_s;
+  frame_report_t     [   RETIRE_STAGE:SYMBOL_STAGE+1] frame_report_s;
+  verdict_report_t   [   RETIRE_STAGE:SYMBOL_STAGE+1] verdict_report_s;
+  snr_report_t       [      RETIRE_STAGE:SNR_STAGE+1] snr_report_s;
+  hold_report_t      [   RETIRE_STAGE:OUTPUT_STAGE+1] hold_report_s;
 
   // Update pipeline
-  logic                                          update_s61;
-  channel_t                                      channel_s61;
-  pass_reports_t                                 reports_s61;
-  logic                                          update_s62;
-  channel_t                                      channel_s62;
-  pass_reports_t                                 reports_s62;
-  logic                                          mirror_clear_seen_s62;
-  logic                                          scurve_clear_seen_s62;
-  logic                                          mirror_release_s62;
-  logic                                          scurve_release_s62;
-  status_row_t                                   status_a_read_data_s62;
-  status_row_t                                   stored_s62;
-  status_row_t                                   row_next_s62;
-  event_bits_t                                   events_next_s62;
-  logic                                          update_s63;
-  channel_t                                      channel_s63;
-  status_row_t                                   row_s63;
-  event_bits_t                                   events_s63;
-  logic                                          mirror_release_s63;
-  logic                                          scurve_release_s63;
+  logic                                               update_s61;
+  channel_t                                           channel_s61;
+  pass_reports_t                                      reports_s61;
+  logic                                               update_s62;
+  channel_t                                           channel_s62;
+  pass_reports_t                                      reports_s62;
+  logic                                               mirror_clear_seen_s62;
+  logic                                               scurve_clear_seen_s62;
+  logic                                               mirror_release_s62;
+  logic                                               scurve_release_s62;
+  status_row_t                                        status_a_read_data_s62;
+  status_row_t                                        stored_s62;
+  status_row_t                                        row_next_s62;
+  event_bits_t                                        events_next_s62;
+  logic                                               update_s63;
+  channel_t                                           channel_s63;
+  status_row_t                                        row_s63;
+  event_bits_t                                        events_s63;
+  logic                                               mirror_release_s63;
+  logic                                               scurve_release_s63;
 
   // RAM writes of both copies
-  logic                                          status_ram_write_s63;
-  channel_t                                      status_ram_channel_s63;
-  status_row_t                                   status_ram_data_s63;
+  logic                                               status_ram_write_s63;
+  channel_t                                           status_ram_channel_s63;
+  status_row_t                                        status_ram_data_s63;
 
   // Pending clears per channel
-  logic            [               CHANNELS-1:0] mirror_clear;
-  logic            [               CHANNELS-1:0] scurve_clear;
-  logic            [               CHANNELS-1:0] mirror_set;
-  logic            [               CHANNELS-1:0] scurve_set;
+  logic              [                  CHANNELS-1:0] mirror_clear;
+  logic              [                  CHANNELS-1:0] scurve_clear;
+  logic              [                  CHANNELS-1:0] mirror_set;
+  logic              [                  CHANNELS-1:0] scurve_set;
 
   // Host read
-  status_row_t                                   status_b_read_data_r1;
-  logic                                          host_mirror_clear_r1;
-  logic                                          host_scurve_clear_r1;
+  status_row_t                                        status_b_read_data_r1;
+  logic                                               host_mirror_clear_r1;
+  logic                                               host_scurve_clear_r1;
 
   // The update takes validity and channel from its aligned reports and the retirement.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                          unused_inputs;
+  logic                                               unused_inputs;
   assign unused_inputs = ^{
     agc_regs_status.valid,
     agc_regs_status.channel,
     timing_regs_status.channel,
+    derotator_regs_status.valid,
+    derotator_regs_status.channel,
     phase_regs_status.valid,
     phase_regs_status.channel,
     phase_regs_status.freq[FREQ_STATUS_WIDTH-1:FREQ_CARRIED_WIDTH],
@@ -199,6 +211,7 @@ module jd_regs_status
       cleared.llr_scale = '0;
       cleared.freq = '0;
       cleared.gain = '0;
+      cleared.iq_coeff = '0;
     end
     if (scurve) begin
       cleared.scurve_sum   = '0;
@@ -251,6 +264,7 @@ module jd_regs_status
       updated.rotation = reports.frame.rotation;
       updated.noise = NOISE_WIDTH'(reports.snr.noise);
       updated.llr_scale = reports.snr.llr_scale;
+      updated.iq_coeff = reports.derotator.coeff;
     end
     if (verdict_report) begin
       updated.winner_found = row.winner_found || !reports.verdict_data.ambiguous;
@@ -276,6 +290,7 @@ module jd_regs_status
     raised[EVENT_CONSTELLATION_CHANGE] = reports.verdict && reports.verdict_data.change;
     raised[EVENT_AMBIGUITY] = reports.verdict && reports.verdict_data.ambiguous;
     raised[EVENT_FALSE_LOCK_CORRECTION] = reports.symbol_pass && reports.frame.correction;
+    raised[EVENT_IQ_CLAMP] = reports.symbol_pass && reports.derotator.clamp;
     return raised;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -304,6 +319,10 @@ module jd_regs_status
   end
 
   // Select the delayed fields of each report
+  assign derotator_report_s28 = '{
+          coeff: derotator_regs_status.coeff,
+          clamp: derotator_regs_status.clamp
+      };
   assign phase_report_s32 = '{
           loop_hold: phase_regs_status.loop_hold,
           error: phase_regs_status.error,
@@ -334,6 +353,9 @@ module jd_regs_status
   // Delay the report data, which is read only with its flag
   always_ff @(posedge clk) begin
     gain_s <= {gain_s[RETIRE_STAGE-1:AGC_STAGE+1], agc_regs_status.gain};
+    derotator_report_s <= {
+      derotator_report_s[RETIRE_STAGE-1:DEROTATOR_STAGE+1], derotator_report_s28
+    };
     phase_report_s <= {phase_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1], phase_report_s32};
     frame_report_s <= {frame_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1], frame_report_s32};
     verdict_report_s <= {verdict_report_s[RETIRE_STAGE-1:SYMBOL_STAGE+1], verdict_report_s32};
@@ -347,6 +369,7 @@ module jd_regs_status
           sample_pass: sample_s[RETIRE_STAGE],
           symbol_pass: symbol_s[RETIRE_STAGE],
           gain: gain_s[RETIRE_STAGE],
+          derotator: derotator_report_s[RETIRE_STAGE],
           phase: phase_report_s[RETIRE_STAGE],
           frame: frame_report_s[RETIRE_STAGE],
           verdict: verdict_s[RETIRE_STAGE],

@@ -2,51 +2,53 @@
 module jd_regs_status_checker
   import jd_pkg::*;
 #(
-    parameter int unsigned AGC_STAGE    = 6,
-    parameter int unsigned TIMING_STAGE = 18,
-    parameter int unsigned SYMBOL_STAGE = 32,
-    parameter int unsigned LOCK_STAGE   = 33,
-    parameter int unsigned SNR_STAGE    = 42,
-    parameter int unsigned OUTPUT_STAGE = 44,
-    parameter int unsigned RETIRE_STAGE = 61
+    parameter int unsigned AGC_STAGE       = 6,
+    parameter int unsigned TIMING_STAGE    = 18,
+    parameter int unsigned DEROTATOR_STAGE = 28,
+    parameter int unsigned SYMBOL_STAGE    = 32,
+    parameter int unsigned LOCK_STAGE      = 33,
+    parameter int unsigned SNR_STAGE       = 42,
+    parameter int unsigned OUTPUT_STAGE    = 44,
+    parameter int unsigned RETIRE_STAGE    = 61
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           init_valid,
+    input logic              clk,
+    input logic              rst_n,
+    input logic              init_valid,
     // Only the tags of most reports are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input agc_status_t    agc_regs_status,
-    input timing_status_t timing_regs_status,
-    input phase_status_t  phase_regs_status,
-    input frame_status_t  frame_regs_status,
-    input snr_status_t    snr_regs_status,
-    input output_status_t output_regs_status,
-    input class_event_t   frame_regs_class_event,
-    input lock_event_t    phase_regs_lock,
+    input agc_status_t       agc_regs_status,
+    input timing_status_t    timing_regs_status,
+    input derotator_status_t derotator_regs_status,
+    input phase_status_t     phase_regs_status,
+    input frame_status_t     frame_regs_status,
+    input snr_status_t       snr_regs_status,
+    input output_status_t    output_regs_status,
+    input class_event_t      frame_regs_class_event,
+    input lock_event_t       phase_regs_lock,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           egress_regs_retire_valid,
-    input channel_t       egress_regs_retire_channel,
-    input logic           ingress_ctx_clear_valid,
-    input logic           scurve_clear_valid,
-    input logic           host_read_valid,
-    input channel_t       host_read_channel,
-    input logic           update_s61,
-    input channel_t       channel_s61,
-    input logic           update_s62,
-    input channel_t       channel_s62,
-    input logic           update_s63,
-    input channel_t       channel_s63,
-    input logic           mirror_clear_seen_s62,
+    input logic              egress_regs_retire_valid,
+    input channel_t          egress_regs_retire_channel,
+    input logic              ingress_ctx_clear_valid,
+    input logic              scurve_clear_valid,
+    input logic              host_read_valid,
+    input channel_t          host_read_channel,
+    input logic              update_s61,
+    input channel_t          channel_s61,
+    input logic              update_s62,
+    input channel_t          channel_s62,
+    input logic              update_s63,
+    input channel_t          channel_s63,
+    input logic              mirror_clear_seen_s62,
     // Only the correction count of the rows is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input status_row_t    stored_s62,
-    input status_row_t    row_next_s62,
-    input event_bits_t    events_next_s62,
+    input status_row_t       stored_s62,
+    input status_row_t       row_next_s62,
+    input event_bits_t       events_next_s62,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           mirror_release_s63,
-    input logic           scurve_release_s63,
-    input logic           status_ram_write_s63,
-    input channel_t       status_ram_channel_s63
+    input logic              mirror_release_s63,
+    input logic              scurve_release_s63,
+    input logic              status_ram_write_s63,
+    input channel_t          status_ram_channel_s63
 );
 
   localparam int unsigned FREQ_CARRIED_WIDTH = FREQ_INTEGRATOR_WIDTH;
@@ -60,6 +62,7 @@ module jd_regs_status_checker
   // Tags of every report, delayed to the retirement
   tag_t [RETIRE_STAGE:AGC_STAGE+1] agc_tag;
   tag_t [RETIRE_STAGE:TIMING_STAGE+1] timing_tag;
+  tag_t [RETIRE_STAGE:DEROTATOR_STAGE+1] derotator_tag;
   tag_t [RETIRE_STAGE:SYMBOL_STAGE+1] phase_tag;
   tag_t [RETIRE_STAGE:SYMBOL_STAGE+1] frame_tag;
   tag_t [RETIRE_STAGE:SYMBOL_STAGE+1] verdict_tag;
@@ -74,6 +77,7 @@ module jd_regs_status_checker
     if (!rst_n) begin
       agc_tag <= '0;
       timing_tag <= '0;
+      derotator_tag <= '0;
       phase_tag <= '0;
       frame_tag <= '0;
       verdict_tag <= '0;
@@ -90,6 +94,10 @@ module jd_regs_status_checker
       timing_tag <= {
         timing_tag[RETIRE_STAGE-1:TIMING_STAGE+1],
         tag_t'{timing_regs_status.valid, timing_regs_status.channel}
+      };
+      derotator_tag <= {
+        derotator_tag[RETIRE_STAGE-1:DEROTATOR_STAGE+1],
+        tag_t'{derotator_regs_status.valid, derotator_regs_status.channel}
       };
       phase_tag <= {
         phase_tag[RETIRE_STAGE-1:SYMBOL_STAGE+1],
@@ -127,10 +135,11 @@ module jd_regs_status_checker
   logic aligned_agree;
 
   always_comb begin
-    tag_t aligned[8];
+    tag_t aligned[9];
     aligned = '{
         agc_tag[RETIRE_STAGE],
         timing_tag[RETIRE_STAGE],
+        derotator_tag[RETIRE_STAGE],
         phase_tag[RETIRE_STAGE],
         frame_tag[RETIRE_STAGE],
         verdict_tag[RETIRE_STAGE],
@@ -161,6 +170,11 @@ module jd_regs_status_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       timing_regs_status.valid == agc_tag[TIMING_STAGE].valid)
   else $error("gain and timing reports of a pass disagree");
+
+  derotator_report_paired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derotator_regs_status.valid == symbol_pass[DEROTATOR_STAGE])
+  else $error("derotator report without the timing strobe of its pass");
 
   symbol_reports_paired :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -264,19 +278,21 @@ module jd_regs_status_checker
 endmodule
 
 bind jd_regs_status jd_regs_status_checker #(
-    .AGC_STAGE   (AGC_STAGE),
-    .TIMING_STAGE(TIMING_STAGE),
-    .SYMBOL_STAGE(SYMBOL_STAGE),
-    .LOCK_STAGE  (LOCK_STAGE),
-    .SNR_STAGE   (SNR_STAGE),
-    .OUTPUT_STAGE(OUTPUT_STAGE),
-    .RETIRE_STAGE(RETIRE_STAGE)
+    .AGC_STAGE      (AGC_STAGE),
+    .TIMING_STAGE   (TIMING_STAGE),
+    .DEROTATOR_STAGE(DEROTATOR_STAGE),
+    .SYMBOL_STAGE   (SYMBOL_STAGE),
+    .LOCK_STAGE     (LOCK_STAGE),
+    .SNR_STAGE      (SNR_STAGE),
+    .OUTPUT_STAGE   (OUTPUT_STAGE),
+    .RETIRE_STAGE   (RETIRE_STAGE)
 ) u_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .init_valid                (init_valid),
     .agc_regs_status           (agc_regs_status),
     .timing_regs_status        (timing_regs_status),
+    .derotator_regs_status     (derotator_regs_status),
     .phase_regs_status         (phase_regs_status),
     .frame_regs_status         (frame_regs_status),
     .snr_regs_status           (snr_regs_status),

@@ -2,24 +2,25 @@
 module jd_report_offsets
   import jd_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input issue_pass_t    ingress_agc_pass,
-    input agc_status_t    agc_regs_status,
-    input timing_status_t timing_regs_status,
-    input phase_status_t  phase_regs_status,
-    input frame_status_t  frame_regs_status,
-    input class_event_t   frame_regs_class_event,
-    input lock_event_t    phase_regs_lock,
-    input snr_status_t    snr_regs_status,
-    input output_status_t output_regs_status,
-    input logic           egress_regs_retire_valid,
-    input channel_t       egress_regs_retire_channel,
-    input logic           dmd_dec_tvalid,
-    input logic           dec_dmd_tready
+    input logic              clk,
+    input logic              rst_n,
+    input issue_pass_t       ingress_agc_pass,
+    input agc_status_t       agc_regs_status,
+    input timing_status_t    timing_regs_status,
+    input derotator_status_t derotator_regs_status,
+    input phase_status_t     phase_regs_status,
+    input frame_status_t     frame_regs_status,
+    input class_event_t      frame_regs_class_event,
+    input lock_event_t       phase_regs_lock,
+    input snr_status_t       snr_regs_status,
+    input output_status_t    output_regs_status,
+    input logic              egress_regs_retire_valid,
+    input channel_t          egress_regs_retire_channel,
+    input logic              dmd_dec_tvalid,
+    input logic              dec_dmd_tready
 );
 
-  localparam int unsigned KINDS = 9;
+  localparam int unsigned KINDS = 10;
   localparam int unsigned HISTORY = 32;
   localparam int unsigned SPAN = 160;
   localparam string NAMES[KINDS] = '{
@@ -31,7 +32,8 @@ module jd_report_offsets
       "phase_regs_lock",
       "snr_regs_status",
       "output_regs_status",
-      "egress_regs_retire"
+      "egress_regs_retire",
+      "derotator_regs_status"
   };
 
   longint unsigned cycle;
@@ -84,6 +86,7 @@ module jd_report_offsets
       if (snr_regs_status.valid) record(6, snr_regs_status.channel);
       if (output_regs_status.valid) record(7, output_regs_status.channel);
       if (egress_regs_retire_valid) record(8, egress_regs_retire_channel);
+      if (derotator_regs_status.valid) record(9, derotator_regs_status.channel);
       if (dmd_dec_tvalid && dec_dmd_tready) begin
         longint unsigned offset;
         offset = cycle - retired.pop_front();

@@ -5,6 +5,7 @@ module tb_regs_status;
   // Report stages after issue, as measured on the top level
   localparam int AGC_OFFSET = 6;
   localparam int TIMING_OFFSET = 18;
+  localparam int DEROTATOR_OFFSET = 28;
   localparam int SYMBOL_OFFSET = 32;
   localparam int LOCK_OFFSET = 33;
   localparam int SNR_OFFSET = 42;
@@ -49,6 +50,8 @@ module tb_regs_status;
     bit             hold_filled;
     bit             beat;
     bit             phase_lock;
+    iq_coeff_t      coeff;
+    bit             clamp;
   } pass_t;
 
   // One expected update between its read and its write
@@ -76,6 +79,7 @@ module tb_regs_status;
   output_status_t output_regs_status;
   class_event_t frame_regs_class_event;
   lock_event_t phase_regs_lock;
+  derotator_status_t derotator_regs_status;
   logic egress_regs_retire_valid;
   channel_t egress_regs_retire_channel;
   logic egress_regs_retire_phase_lock;
@@ -122,6 +126,7 @@ module tb_regs_status;
   int clears_in_flight = 0;
   int saturated_steps = 0;
   int wrapped_steps = 0;
+  int clamps_raised = 0;
 
   jd_regs_status #(
       .CHANNELS(NUM_CHANNELS)
@@ -138,6 +143,7 @@ module tb_regs_status;
       .output_regs_status           (output_regs_status),
       .frame_regs_class_event       (frame_regs_class_event),
       .phase_regs_lock              (phase_regs_lock),
+      .derotator_regs_status        (derotator_regs_status),
       .egress_regs_retire_valid     (egress_regs_retire_valid),
       .egress_regs_retire_channel   (egress_regs_retire_channel),
       .egress_regs_retire_phase_lock(egress_regs_retire_phase_lock),
@@ -189,6 +195,7 @@ module tb_regs_status;
     zeroed.llr_scale = '0;
     zeroed.freq = '0;
     zeroed.gain = '0;
+    zeroed.iq_coeff = '0;
     return zeroed;
   endfunction
 
@@ -222,6 +229,7 @@ module tb_regs_status;
       next.rotation = pass.rotation;
       next.noise = pass.noise;
       next.llr_scale = pass.llr_scale;
+      next.iq_coeff = pass.coeff;
       next.slips = model_saturate(row.slips, pass.slip);
       next.corrections = model_saturate(row.corrections, pass.correction);
       next.lock_losses = model_saturate(row.lock_losses, pass.lock_lost);
@@ -258,6 +266,7 @@ module tb_regs_status;
       raised[4] = pass.verdict && pass.change;
       raised[5] = pass.verdict && pass.ambiguous;
       raised[6] = pass.correction;
+      raised[7] = pass.clamp;
     end
     return raised;
   endfunction
@@ -311,6 +320,8 @@ module tb_regs_status;
     pass.hold_filled = 1'($urandom_range(1));
     pass.beat = chance(75);
     pass.phase_lock = 1'($urandom_range(1));
+    pass.coeff = iq_coeff_t'($urandom);
+    pass.clamp = event_heavy ? 1'(cycle % 3 == 0) : chance(10);
     return pass;
   endfunction
 
@@ -363,6 +374,12 @@ module tb_regs_status;
     int issue;
     agc_regs_status <= '{valid: 1'b0, channel: channel_t'($urandom), gain: gain_t'($urandom)};
     timing_regs_status <= '{valid: 1'b0, channel: channel_t'($urandom), strobe: 1'($urandom)};
+    derotator_regs_status <= '{
+        valid: 1'b0,
+        channel: channel_t'($urandom),
+        coeff: iq_coeff_t'($urandom),
+        clamp: 1'b1
+    };
     phase_regs_status <= '{
         valid: 1'b0,
         channel: channel_t'($urandom),
@@ -418,6 +435,16 @@ module tb_regs_status;
     if (passes.exists(issue) && !passes[issue].drain) begin
       pass = passes[issue];
       timing_regs_status <= '{valid: 1'b1, channel: pass.channel, strobe: pass.strobe};
+    end
+    issue = cycle - DEROTATOR_OFFSET;
+    if (passes.exists(issue) && !passes[issue].drain && passes[issue].strobe) begin
+      pass = passes[issue];
+      derotator_regs_status <= '{
+          valid: 1'b1,
+          channel: pass.channel,
+          coeff: pass.coeff,
+          clamp: pass.clamp
+      };
     end
     issue = cycle - SYMBOL_OFFSET;
     if (passes.exists(issue) && !passes[issue].drain && passes[issue].strobe) begin
@@ -542,6 +569,8 @@ module tb_regs_status;
              status_events_raised,
              update.raised
              ));
+      end else if (update.raised[7]) begin
+        clamps_raised++;
       end
     end else if (status_events_valid !== 1'b0 || status_events_raised !== '0) begin
       fail($sformatf(
@@ -685,6 +714,7 @@ module tb_regs_status;
     output_regs_status <= '0;
     frame_regs_class_event <= '0;
     phase_regs_lock <= '0;
+    derotator_regs_status <= '0;
     egress_regs_retire_valid <= 1'b0;
     egress_regs_retire_channel <= '0;
     egress_regs_retire_phase_lock <= 1'b0;
@@ -832,7 +862,9 @@ module tb_regs_status;
     $display(
         "tb_regs_status: %0d clears met an update in flight, %0d saturated and %0d wrapped steps",
         clears_in_flight, saturated_steps, wrapped_steps);
-    if (reads_on_write == 0 || clears_in_flight == 0 || saturated_steps == 0 || wrapped_steps == 0)
+    $display("tb_regs_status: %0d coefficient clamps raised", clamps_raised);
+    if (reads_on_write == 0 || clears_in_flight == 0 || saturated_steps == 0 || wrapped_steps == 0
+        || clamps_raised == 0)
     begin
       fail("a targeted case was never reached");
     end
