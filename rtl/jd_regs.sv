@@ -47,14 +47,15 @@ module jd_regs
     input  channel_clear_t                ingress_ctx_clear,
 
     // Status from the units
-    input agc_status_t    agc_regs_status,
-    input timing_status_t timing_regs_status,
-    input phase_status_t  phase_regs_status,
-    input frame_status_t  frame_regs_status,
-    input snr_status_t    snr_regs_status,
-    input output_status_t output_regs_status,
-    input class_event_t   frame_regs_class_event,
-    input lock_event_t    phase_regs_lock,
+    input agc_status_t       agc_regs_status,
+    input timing_status_t    timing_regs_status,
+    input phase_status_t     phase_regs_status,
+    input frame_status_t     frame_regs_status,
+    input snr_status_t       snr_regs_status,
+    input output_status_t    output_regs_status,
+    input class_event_t      frame_regs_class_event,
+    input lock_event_t       phase_regs_lock,
+    input derotator_status_t derotator_regs_status,
 
     // Retired beats and output count from the egress
     input logic     egress_regs_retire_valid,
@@ -63,7 +64,7 @@ module jd_regs
     input logic     egress_regs_beat_sent
 );
 
-  localparam logic [31:0] BLOCK_ID = 32'h4A44_0200;
+  localparam logic [31:0] BLOCK_ID = 32'h4A44_0300;
 
   // Word offsets of the global registers
   localparam logic [9:0] GLOBAL_ID = 10'h000;
@@ -78,6 +79,13 @@ module jd_regs
 
   // CORRECTION_COUNT of channel c is global word 0x040 + c
   localparam logic [3:0] GLOBAL_CORRECTION_PAGE = 4'h1;
+
+  // IQ_COEFF of channel c is word c of the coefficient block at 0x2000
+  localparam logic [1:0] BLOCK_GLOBAL = 2'd0;
+  localparam logic [1:0] BLOCK_CHANNEL = 2'd1;
+  localparam logic [1:0] BLOCK_COEFFICIENT = 2'd2;
+  localparam logic [3:0] COEFFICIENT_PAGE = 4'h0;
+  localparam int unsigned COEFFICIENT_HALF_WIDTH = AXIL_DATA_WIDTH / 2;
 
   // Word offsets within a channel block
   typedef enum logic [3:0] {
@@ -108,6 +116,7 @@ module jd_regs
 
   typedef struct packed {
     logic            global_block;
+    logic            channel_block;
     logic [9:0]      word;
     channel_t        channel;
     channel_offset_e offset;
@@ -115,29 +124,35 @@ module jd_regs
     logic            config_word;
     logic            status_word;
     logic            correction_word;
+    logic            coefficient_word;
   } decoded_address_t;
 
   // Decode a byte address. The two low address bits are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic decoded_address_t decode(input logic [AXIL_ADDR_WIDTH-1:0] address);
     decoded_address_t decoded;
-    decoded.global_block = address[13:12] == 2'd0;
+    decoded.global_block = address[13:12] == BLOCK_GLOBAL;
+    decoded.channel_block = address[13:12] == BLOCK_CHANNEL;
     decoded.word = address[11:2];
     decoded.correction_word = decoded.global_block && address[11:8] == GLOBAL_CORRECTION_PAGE
         && 32'(address[7:2]) < CHANNELS;
-    decoded.channel = decoded.global_block ? address[7:2] : address[11:6];
+    decoded.coefficient_word = address[13:12] == BLOCK_COEFFICIENT
+        && address[11:8] == COEFFICIENT_PAGE && 32'(address[7:2]) < CHANNELS;
+    decoded.channel = decoded.channel_block ? address[11:6] : address[7:2];
     decoded.offset = channel_offset_e'(address[5:2]);
     if (decoded.global_block) begin
       decoded.mapped = decoded.correction_word || decoded.word inside {GLOBAL_ID,
           GLOBAL_CAPABILITY, GLOBAL_IRQ_STATUS, GLOBAL_IRQ_ENABLE, GLOBAL_IRQ_CHANNEL_LO,
           GLOBAL_IRQ_CHANNEL_HI, GLOBAL_DISCARD_COUNT, GLOBAL_INPUT_COUNT, GLOBAL_OUTPUT_COUNT};
     end else begin
-      decoded.mapped = address[13:12] == 2'd1 && 32'(decoded.channel) < CHANNELS;
+      decoded.mapped = decoded.coefficient_word
+          || (decoded.channel_block && 32'(decoded.channel) < CHANNELS);
     end
-    decoded.config_word = decoded.mapped && !decoded.global_block
+    decoded.config_word = decoded.mapped && decoded.channel_block
         && decoded.offset inside {CHANNEL_CFG_MODE, CHANNEL_CFG_PHASE_LOOP,
                                   CHANNEL_CFG_TIMING_LOOP, CHANNEL_CFG_GAIN};
-    decoded.status_word = decoded.correction_word || (decoded.mapped && !decoded.global_block
+    decoded.status_word = decoded.correction_word || decoded.coefficient_word
+        || (decoded.mapped && decoded.channel_block
         && decoded.offset inside {[CHANNEL_SCURVE_SUM : CHANNEL_LOCK_COUNT]});
     return decoded;
   endfunction
@@ -169,6 +184,7 @@ module jd_regs
   logic                                   read_status_s1;
   logic                                   read_config_s1;
   logic                                   read_correction_s1;
+  logic                                   read_coefficient_s1;
   channel_offset_e                        read_offset_s1;
   logic             [AXIL_DATA_WIDTH-1:0] read_status_word_s1;
   logic             [AXIL_DATA_WIDTH-1:0] read_word_s1;
@@ -198,11 +214,15 @@ module jd_regs
   logic             [       CHANNELS-1:0] irq_channels;
   logic                                   irq_pending;
 
-  // Protection types and the status flag of a write are not used.
+  // Protection types and the status flags of a write are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                   unused_inputs;
   assign unused_inputs = ^{
-    host_dmd_awprot, host_dmd_arprot, write_decoded.status_word, write_decoded.correction_word
+    host_dmd_awprot,
+    host_dmd_arprot,
+    write_decoded.status_word,
+    write_decoded.correction_word,
+    write_decoded.coefficient_word
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -270,7 +290,7 @@ module jd_regs
 
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      write_channel_hit[c] = write_perform && write_decoded.mapped && !write_decoded.global_block
+      write_channel_hit[c] = write_perform && write_decoded.mapped && write_decoded.channel_block
           && write_decoded.channel == channel_t'(c);
       ctrl_written[c] = write_channel_hit[c] && write_decoded.offset == CHANNEL_CTRL;
     end
@@ -361,6 +381,7 @@ module jd_regs
       .output_regs_status           (output_regs_status),
       .frame_regs_class_event       (frame_regs_class_event),
       .phase_regs_lock              (phase_regs_lock),
+      .derotator_regs_status        (derotator_regs_status),
       .egress_regs_retire_valid     (egress_regs_retire_valid),
       .egress_regs_retire_channel   (egress_regs_retire_channel),
       .egress_regs_retire_phase_lock(egress_regs_retire_phase_lock),
@@ -461,7 +482,7 @@ module jd_regs
         GLOBAL_OUTPUT_COUNT: read_flop_word = output_count;
         default: read_flop_word = '0;
       endcase
-    end else if (read_decoded.mapped) begin
+    end else if (read_decoded.mapped && read_decoded.channel_block) begin
       case (read_decoded.offset)
         CHANNEL_CTRL, CHANNEL_STATUS: begin
           read_flop_word[CTRL_ENABLE] = enable[c];
@@ -485,12 +506,14 @@ module jd_regs
       read_status_s1 <= 1'b0;
       read_config_s1 <= 1'b0;
       read_correction_s1 <= 1'b0;
+      read_coefficient_s1 <= 1'b0;
       read_offset_s1 <= CHANNEL_CTRL;
     end else if (read_pending) begin
       read_flop_word_s1 <= read_flop_word;
       read_status_s1 <= read_decoded.status_word;
       read_config_s1 <= read_decoded.config_word;
       read_correction_s1 <= read_decoded.correction_word;
+      read_coefficient_s1 <= read_decoded.coefficient_word;
       read_offset_s1 <= read_decoded.offset;
     end
   end
@@ -521,9 +544,15 @@ module jd_regs
       default: read_status_word_s1 = '0;
     endcase
 
-    // Take the correction count of a global read over the offset's field
+    // Take the field of a global or coefficient read over the offset's field
     if (read_correction_s1) begin
       read_status_word_s1 = 32'(row.corrections);
+    end
+    if (read_coefficient_s1) begin
+      read_status_word_s1 = {
+        COEFFICIENT_HALF_WIDTH'(signed'(row.iq_coeff.q)),
+        COEFFICIENT_HALF_WIDTH'(signed'(row.iq_coeff.i))
+      };
     end
   end
 

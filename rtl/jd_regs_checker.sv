@@ -43,8 +43,9 @@ module jd_regs_checker
     input event_bits_t                          status_events_raised,
     input event_bits_t    [       CHANNELS-1:0] event_flags,
     input logic                                 read_correction_s1,
+    input logic                                 read_coefficient_s1,
     input logic                                 read_status_s1,
-    // Only the upper half of the read word is checked
+    // Only the upper bits of the read word's halves are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic           [AXIL_DATA_WIDTH-1:0] read_word_s1
     /* verilator lint_on UNUSEDSIGNAL */
@@ -157,6 +158,23 @@ module jd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       read_correction_s1 |-> read_status_s1 && read_word_s1[AXIL_DATA_WIDTH-1:HALF_COUNT_WIDTH] == '0);
 
+  // Read IQ_COEFF from the status row, each half sign-extended from the coefficient width
+  localparam int unsigned HALF_WIDTH = AXIL_DATA_WIDTH / 2;
+  localparam int unsigned EXTENSION_WIDTH = HALF_WIDTH - IQ_COEFF_WIDTH + 1;
+
+  logic [EXTENSION_WIDTH-1:0] real_extension;
+  logic [EXTENSION_WIDTH-1:0] imaginary_extension;
+  logic                       coefficient_extended;
+
+  assign real_extension = read_word_s1[HALF_WIDTH-1-:EXTENSION_WIDTH];
+  assign imaginary_extension = read_word_s1[AXIL_DATA_WIDTH-1-:EXTENSION_WIDTH];
+  assign coefficient_extended = (&real_extension || ~|real_extension)
+      && (&imaginary_extension || ~|imaginary_extension);
+
+  coefficient_read_from_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_coefficient_s1 |-> read_status_s1 && !read_correction_s1 && coefficient_extended);
+
   // Traffic seen
   write_and_read_together :
   cover property (@(posedge clk) disable iff (!rst_n) dmd_host_bvalid && dmd_host_rvalid);
@@ -208,6 +226,7 @@ bind jd_regs jd_regs_checker #(
     .status_events_raised           (status_events_raised),
     .event_flags                    (event_flags),
     .read_correction_s1             (read_correction_s1),
+    .read_coefficient_s1            (read_coefficient_s1),
     .read_status_s1                 (read_status_s1),
     .read_word_s1                   (read_word_s1)
 );

@@ -37,88 +37,73 @@ module jd_regs_config
     output logic [CHANNELS-1:0] copy_onehot
 );
 
-  // Row layout, the register images side by side
-  localparam int unsigned MODE_BITS = 17;
-  localparam int unsigned LOOP_BITS = 16;
-  localparam int unsigned GAIN_BITS = 27;
-  localparam int unsigned MODE_LSB = 0;
-  localparam int unsigned PHASE_LSB = MODE_LSB + MODE_BITS;
-  localparam int unsigned TIMING_LSB = PHASE_LSB + LOOP_BITS;
-  localparam int unsigned GAIN_LSB = TIMING_LSB + LOOP_BITS;
-  localparam int unsigned ROW_WIDTH = GAIN_LSB + GAIN_BITS;
+  // A row holds the configuration word itself
+  localparam int unsigned ROW_WIDTH = $bits(chan_config_t);
+  localparam chan_config_t RESET_ROW = CONFIG_RESET;
 
-  // Defined bits of each image, CFG_MODE bits 3, 7, 14 and 15 reserved
-  localparam logic [MODE_BITS-1:0] MODE_DEFINED = 17'h13F77;
-  localparam logic [LOOP_BITS-1:0] LOOP_DEFINED = '1;
-  localparam logic [GAIN_BITS-1:0] GAIN_DEFINED = '1;
-
-  typedef logic [ROW_WIDTH-1:0] config_row_t;
-
-  // Convert between the row and the configuration
-  function automatic config_row_t row_of(input chan_config_t configuration);
-    logic [MODE_BITS-1:0] mode;
-    logic [LOOP_BITS-1:0] phase;
-    logic [LOOP_BITS-1:0] timing;
-    logic [GAIN_BITS-1:0] gain;
-    mode = '0;
-    mode[2:0] = configuration.constellation_mode;
-    mode[6:4] = configuration.detector;
-    mode[8] = configuration.hierarchical;
-    mode[11:9] = configuration.frame_miss_limit;
-    mode[13:12] = configuration.freq_blocks_log2;
-    mode[16] = configuration.gain_freeze;
-    phase = {configuration.phase_beta, configuration.phase_alpha};
-    timing = {configuration.timing_beta, configuration.timing_alpha};
-    gain = {configuration.gain_block_code, configuration.gain_target, configuration.gain_initial};
-    return {gain, timing, phase, mode};
-  endfunction
-
-  // The unused mode bits stay zero in the row.
+  // Place a host word, or a mask in the same layout, in the fields of its register. The
+  // reserved bits of each register have no field and drop out.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic chan_config_t config_of(input config_row_t row);
+  function automatic chan_config_t field_row(input logic [1:0] field,
+                                             input logic [AXIL_DATA_WIDTH-1:0] word);
     chan_config_t configuration;
-    logic [MODE_BITS-1:0] mode;
-    mode = row[MODE_LSB+:MODE_BITS];
-    configuration.constellation_mode = constellation_mode_e'(mode[2:0]);
-    configuration.detector = detector_e'(mode[6:4]);
-    configuration.hierarchical = mode[8];
-    configuration.frame_miss_limit = mode[11:9];
-    configuration.freq_blocks_log2 = mode[13:12];
-    configuration.gain_freeze = mode[16];
-    configuration.phase_alpha = row[PHASE_LSB+:8];
-    configuration.phase_beta = row[PHASE_LSB+8+:8];
-    configuration.timing_alpha = row[TIMING_LSB+:8];
-    configuration.timing_beta = row[TIMING_LSB+8+:8];
-    configuration.gain_initial = row[GAIN_LSB+:GAIN_WIDTH];
-    configuration.gain_target = row[GAIN_LSB+16+:8];
-    configuration.gain_block_code = row[GAIN_LSB+24+:3];
+    configuration = '0;
+    case (field)
+      2'd0: begin
+        configuration.constellation_mode = constellation_mode_e'(word[2:0]);
+        configuration.detector = detector_e'(word[6:4]);
+        configuration.hierarchical = word[8];
+        configuration.frame_miss_limit = word[11:9];
+        configuration.freq_blocks_log2 = word[13:12];
+        configuration.gain_freeze = word[16];
+        configuration.iq_enable = word[20];
+        configuration.iq_hold = word[21];
+        configuration.iq_rate = word[23:22];
+      end
+      2'd1: begin
+        configuration.phase_alpha = word[7:0];
+        configuration.phase_beta  = word[15:8];
+      end
+      2'd2: begin
+        configuration.timing_alpha = word[7:0];
+        configuration.timing_beta  = word[15:8];
+      end
+      default: begin
+        configuration.gain_initial = word[15:0];
+        configuration.gain_target = word[23:16];
+        configuration.gain_block_code = word[26:24];
+      end
+    endcase
     return configuration;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam config_row_t RESET_ROW = row_of(CONFIG_RESET);
-
-  // Place a host word in its field of the row
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic config_row_t field_row(input logic [1:0] field,
-                                            input logic [AXIL_DATA_WIDTH-1:0] word);
-    case (field)
-      2'd0: return ROW_WIDTH'(word[MODE_BITS-1:0]) << MODE_LSB;
-      2'd1: return ROW_WIDTH'(word[LOOP_BITS-1:0]) << PHASE_LSB;
-      2'd2: return ROW_WIDTH'(word[LOOP_BITS-1:0]) << TIMING_LSB;
-      default: return ROW_WIDTH'(word[GAIN_BITS-1:0]) << GAIN_LSB;
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // Give the register image of one field
   function automatic logic [AXIL_DATA_WIDTH-1:0] field_word(input logic [1:0] field,
-                                                            input config_row_t row);
+                                                            input chan_config_t configuration);
+    logic [AXIL_DATA_WIDTH-1:0] word;
+    word = '0;
     case (field)
-      2'd0: return AXIL_DATA_WIDTH'(row[MODE_LSB+:MODE_BITS]);
-      2'd1: return AXIL_DATA_WIDTH'(row[PHASE_LSB+:LOOP_BITS]);
-      2'd2: return AXIL_DATA_WIDTH'(row[TIMING_LSB+:LOOP_BITS]);
-      default: return AXIL_DATA_WIDTH'(row[GAIN_LSB+:GAIN_BITS]);
+      2'd0: begin
+        word[2:0] = configuration.constellation_mode;
+        word[6:4] = configuration.detector;
+        word[8] = configuration.hierarchical;
+        word[11:9] = configuration.frame_miss_limit;
+        word[13:12] = configuration.freq_blocks_log2;
+        word[16] = configuration.gain_freeze;
+        word[20] = configuration.iq_enable;
+        word[21] = configuration.iq_hold;
+        word[23:22] = configuration.iq_rate;
+      end
+      2'd1: word[15:0] = {configuration.phase_beta, configuration.phase_alpha};
+      2'd2: word[15:0] = {configuration.timing_beta, configuration.timing_alpha};
+      default: begin
+        word[26:0] = {
+          configuration.gain_block_code, configuration.gain_target, configuration.gain_initial
+        };
+      end
     endcase
+    return word;
   endfunction
 
   // Keep the lowest set bit, with a prefix OR of the bits below each bit
@@ -142,41 +127,34 @@ module jd_regs_config
     return channel;
   endfunction
 
-  localparam logic [AXIL_DATA_WIDTH-1:0] DEFINED_WORD[4] = '{
-      AXIL_DATA_WIDTH'(MODE_DEFINED),
-      AXIL_DATA_WIDTH'(LOOP_DEFINED),
-      AXIL_DATA_WIDTH'(LOOP_DEFINED),
-      AXIL_DATA_WIDTH'(GAIN_DEFINED)
-  };
+  logic                               issue_copy;
+  logic                               clear_copy;
+  logic                               engine_copy;
+  logic         [       CHANNELS-1:0] engine_candidates;
+  logic         [       CHANNELS-1:0] engine_onehot;
+  logic                               copy_valid;
+  channel_t                           copy_channel;
+  channel_t                           engine_channel;
+  logic         [AXIL_DATA_WIDTH-1:0] host_write_bits;
 
-  logic                              issue_copy;
-  logic                              clear_copy;
-  logic                              engine_copy;
-  logic        [       CHANNELS-1:0] engine_candidates;
-  logic        [       CHANNELS-1:0] engine_onehot;
-  logic                              copy_valid;
-  channel_t                          copy_channel;
-  channel_t                          engine_channel;
-  logic        [AXIL_DATA_WIDTH-1:0] host_write_bits;
+  logic                               shadow_read_enable;
+  channel_t                           shadow_read_address;
+  chan_config_t                       shadow_read_data;
+  logic                               shadow_write_enable;
+  channel_t                           shadow_write_address;
+  chan_config_t                       shadow_write_data;
+  chan_config_t                       shadow_write_mask;
 
-  logic                              shadow_read_enable;
-  channel_t                          shadow_read_address;
-  config_row_t                       shadow_read_data;
-  logic                              shadow_write_enable;
-  channel_t                          shadow_write_address;
-  config_row_t                       shadow_write_data;
-  config_row_t                       shadow_write_mask;
+  logic                               active_read_enable;
+  chan_config_t                       active_read_data;
+  logic                               active_write_enable;
+  channel_t                           active_write_address;
+  chan_config_t                       active_write_data;
 
-  logic                              active_read_enable;
-  config_row_t                       active_read_data;
-  logic                              active_write_enable;
-  channel_t                          active_write_address;
-  config_row_t                       active_write_data;
-
-  logic                              copy_s1;
-  channel_t                          copy_channel_s1;
-  logic                              issue_copy_s1;
-  logic        [                1:0] host_read_field_s1;
+  logic                               copy_s1;
+  channel_t                           copy_channel_s1;
+  logic                               issue_copy_s1;
+  logic         [                1:0] host_read_field_s1;
 
   // Share the shadow read port: issue copy, clear copy, engine copy, host read
   assign issue_copy = ingress_regs_config_read.valid && ingress_regs_config_read.copy;
@@ -206,11 +184,11 @@ module jd_regs_config
   assign shadow_read_address = copy_valid ? copy_channel : host_read_channel;
 
   // Write the host's bytes of one field, or a reset row during the sweep
-  assign host_write_bits = DEFINED_WORD[host_write_field] & {
-      {8{host_write_strobe[3]}},
-      {8{host_write_strobe[2]}},
-      {8{host_write_strobe[1]}},
-      {8{host_write_strobe[0]}}
+  assign host_write_bits = {
+    {8{host_write_strobe[3]}},
+    {8{host_write_strobe[2]}},
+    {8{host_write_strobe[1]}},
+    {8{host_write_strobe[0]}}
   };
   assign shadow_write_enable = init_valid || host_write_valid;
   assign shadow_write_address = init_valid ? init_channel : host_write_channel;
@@ -271,7 +249,7 @@ module jd_regs_config
   );
 
   // Answer the issue read and the host read
-  assign regs_ingress_config = config_of(issue_copy_s1 ? shadow_read_data : active_read_data);
+  assign regs_ingress_config = issue_copy_s1 ? shadow_read_data : active_read_data;
   assign host_read_data_s1   = field_word(host_read_field_s1, shadow_read_data);
 
 endmodule

@@ -13,9 +13,11 @@
 #define JD_DEMOD_INPUT_COUNT          0x024u
 #define JD_DEMOD_OUTPUT_COUNT         0x028u
 #define JD_DEMOD_CORRECTION_COUNT(channel) (0x100u + 4u * (unsigned)(channel))
+#define JD_DEMOD_IQ_COEFF(channel)    (0x2000u + 4u * (unsigned)(channel))
 
-/* ID: 0x4A44 and register map version 2, which adds CORRECTION_COUNT and EVENT bit 6 */
-#define JD_DEMOD_ID_VALUE             0x4A440200u
+/* ID: 0x4A44 and register map version 3, which adds the corrector fields of
+ * CFG_MODE, IQ_COEFF and EVENT bit 7 */
+#define JD_DEMOD_ID_VALUE             0x4A440300u
 #define JD_DEMOD_ID_VERSION(v)        (((v) >> 8) & 0xFFu)
 #define JD_DEMOD_CAPABILITY_CHANNELS(v)     ((v) & 0xFFu)
 #define JD_DEMOD_CAPABILITY_LOOP_DELAY(v)   (((v) >> 8) & 0xFFu)
@@ -67,6 +69,11 @@
 #define JD_DEMOD_MODE_FREQ_BLOCKS_SHIFT     12u
 #define JD_DEMOD_MODE_FREQ_BLOCKS_MASK      (0x3u << 12)
 #define JD_DEMOD_MODE_GAIN_FREEZE           (1u << 16)
+/* I/Q corrector, adaptation gain 2^-(2 + rate) */
+#define JD_DEMOD_MODE_IQ_ENABLE             (1u << 20)
+#define JD_DEMOD_MODE_IQ_HOLD               (1u << 21)
+#define JD_DEMOD_MODE_IQ_RATE_SHIFT         22u
+#define JD_DEMOD_MODE_IQ_RATE_MASK          (0x3u << 22)
 
 #define JD_DEMOD_CONSTELLATION_BLIND  0u
 #define JD_DEMOD_CONSTELLATION_QPSK   1u
@@ -112,6 +119,14 @@
 #define JD_DEMOD_CLASS_AMBIGUOUS_SHIFT 16u
 #define JD_DEMOD_CORRECTIONS_MASK     0x0000FFFFu
 
+/* IQ_COEFF: real part in [15:0], imaginary part in [31:16], each a signed
+ * 16-bit value in units of 2^-14 */
+#define JD_DEMOD_IQ_COEFF_FRAC_BITS   14u
+#define JD_DEMOD_IQ_COEFF_HALF(h) \
+  ((int)((unsigned)(h) & 0xFFFFu) - (int)(((unsigned)(h) & 0x8000u) << 1))
+#define JD_DEMOD_IQ_COEFF_REAL(v)     JD_DEMOD_IQ_COEFF_HALF(v)
+#define JD_DEMOD_IQ_COEFF_IMAG(v)     JD_DEMOD_IQ_COEFF_HALF((unsigned)(v) >> 16)
+
 /* EVENT and EVENT_MASK */
 #define JD_DEMOD_EVENT_FRAME_LOCK_ACQUIRED  (1u << 0)
 #define JD_DEMOD_EVENT_FRAME_LOCK_LOST      (1u << 1)
@@ -120,7 +135,8 @@
 #define JD_DEMOD_EVENT_CONSTELLATION_CHANGE (1u << 4)
 #define JD_DEMOD_EVENT_AMBIGUITY            (1u << 5)
 #define JD_DEMOD_EVENT_FALSE_LOCK_CORRECTION (1u << 6)
-#define JD_DEMOD_EVENT_ALL                  0x7Fu
+#define JD_DEMOD_EVENT_IQ_CLAMP             (1u << 7)
+#define JD_DEMOD_EVENT_ALL                  0xFFu
 
 /* Reset values */
 #define JD_DEMOD_CAPABILITY_RESET     0x008F0340u

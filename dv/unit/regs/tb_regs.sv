@@ -78,6 +78,7 @@ module tb_regs;
   output_status_t output_regs_status;
   class_event_t frame_regs_class_event;
   lock_event_t phase_regs_lock;
+  derotator_status_t derotator_regs_status;
   logic egress_regs_retire_valid;
   channel_t egress_regs_retire_channel;
   logic egress_regs_retire_phase_lock;
@@ -148,6 +149,7 @@ module tb_regs;
       .output_regs_status             (output_regs_status),
       .frame_regs_class_event         (frame_regs_class_event),
       .phase_regs_lock                (phase_regs_lock),
+      .derotator_regs_status          (derotator_regs_status),
       .egress_regs_retire_valid       (egress_regs_retire_valid),
       .egress_regs_retire_channel     (egress_regs_retire_channel),
       .egress_regs_retire_phase_lock  (egress_regs_retire_phase_lock),

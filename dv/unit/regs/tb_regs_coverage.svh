@@ -108,6 +108,7 @@ covergroup cg_regs_event;
     bins constellation_change = {4};
     bins ambiguity = {5};
     bins false_lock_correction = {6};
+    bins coefficient_clamp = {7};
   }
 endgroup
 
@@ -120,6 +121,7 @@ covergroup cg_regs_interrupt;
     bins constellation_change = {4};
     bins ambiguity = {5};
     bins false_lock_correction = {6};
+    bins coefficient_clamp = {7};
   }
 endgroup
 

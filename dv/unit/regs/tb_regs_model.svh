@@ -4,7 +4,7 @@ localparam int CFG_WORDS = 4;
 localparam int BUCKETS = 64;
 localparam int HISTORY = 8;
 localparam logic [31:0] CFG_WRITABLE[CFG_WORDS] = '{
-    32'h0001_3F77,
+    32'h00F1_3F77,
     32'h0000_FFFF,
     32'h0000_FFFF,
     32'h07FF_FFFF
@@ -14,19 +14,20 @@ typedef logic [CFG_WORDS-1:0][31:0] cfg_image_t;
 
 // Reports of one pass, gathered at the cycle in which the update reads its row
 typedef struct packed {
-  logic           valid;
-  longint         read_cycle;
-  channel_t       channel;
-  agc_status_t    agc;
-  timing_status_t timing;
-  phase_status_t  phase;
-  frame_status_t  frame;
-  snr_status_t    snr;
-  output_status_t hold;
-  class_event_t   verdict;
-  lock_event_t    lock;
-  logic           retire_valid;
-  logic           retire_phase_lock;
+  logic              valid;
+  longint            read_cycle;
+  channel_t          channel;
+  agc_status_t       agc;
+  timing_status_t    timing;
+  phase_status_t     phase;
+  frame_status_t     frame;
+  snr_status_t       snr;
+  output_status_t    hold;
+  class_event_t      verdict;
+  lock_event_t       lock;
+  derotator_status_t derotator;
+  logic              retire_valid;
+  logic              retire_phase_lock;
 } pass_reports_t;
 
 typedef struct packed {
@@ -144,6 +145,9 @@ function automatic chan_config_t image_config(input cfg_image_t image);
   value.frame_miss_limit = image[0][11:9];
   value.freq_blocks_log2 = image[0][13:12];
   value.gain_freeze = image[0][16];
+  value.iq_enable = image[0][20];
+  value.iq_hold = image[0][21];
+  value.iq_rate = image[0][23:22];
   value.phase_alpha = image[1][7:0];
   value.phase_beta = image[1][15:8];
   value.timing_alpha = image[2][7:0];
@@ -174,7 +178,10 @@ function automatic bit address_mapped(input logic [13:0] address, output int cha
   word = {address[13:2], 2'b00};
   channel = -1;
   offset = int'(word);
-  if (word >= 14'h2000) return 0;
+  if (word >= 14'h2100) return 0;
+
+  // Take the IQ_COEFF block as global offsets 0x2000 to 0x20FC
+  if (word >= 14'h2000) return 1;
   if (word >= 14'h1000) begin
     channel = int'((word - 14'h1000) >> 6);
     offset  = int'(word[5:0]);
@@ -226,6 +233,7 @@ function automatic status_row_t mirror_cleared(input status_row_t row);
   value.llr_scale = '0;
   value.freq = '0;
   value.gain = '0;
+  value.iq_coeff = '0;
   return value;
 endfunction
 
@@ -241,8 +249,14 @@ function automatic logic [31:0] register_value(input int channel, input int offs
     if (offset >= 'h100 && offset <= 'h1FC) begin
       return {16'h0, visible_row((offset - 'h100) >> 2).corrections};
     end
+
+    // IQ_COEFF of channel (offset - 0x2000) / 4, each part sign-extended
+    if (offset >= 'h2000 && offset <= 'h20FC) begin
+      row = visible_row((offset - 'h2000) >> 2);
+      return {16'(signed'(row.iq_coeff.q)), 16'(signed'(row.iq_coeff.i))};
+    end
     case (offset)
-      'h000:   return 32'h4A44_0200;
+      'h000:   return 32'h4A44_0300;
       'h004:   return 32'h008F_0340;
       'h010:   return 32'(model_irq_status);
       'h014:   return 32'(model_irq_enable);
@@ -323,6 +337,10 @@ function automatic status_row_t apply_reports(input status_row_t base, input pas
     raised[6] = pass.frame.correction;
   end
   if (pass.lock.valid) raised[EVENT_PHASE_LOCK_LOST] = pass.lock.lost;
+  if (pass.derotator.valid) begin
+    row.iq_coeff = pass.derotator.coeff;
+    raised[7] = pass.derotator.clamp;
+  end
   if (pass.verdict.valid) begin
     row.class_constellation = pass.verdict.constellation;
     if (!pass.verdict.ambiguous) row.winner_found = 1'b1;
@@ -768,6 +786,11 @@ always @(posedge clk) begin
     if (timing_regs_status.valid) begin
       gather(TIMING_OFFSET, timing_regs_status.channel, "timing", pass);
       pass.timing = timing_regs_status;
+      store_pass(pass);
+    end
+    if (derotator_regs_status.valid) begin
+      gather(DEROTATOR_OFFSET, derotator_regs_status.channel, "derotator", pass);
+      pass.derotator = derotator_regs_status;
       store_pass(pass);
     end
     if (phase_regs_status.valid) begin

@@ -5,25 +5,26 @@ localparam longint SPACING = longint'(MIN_SPACING);
 
 // Everything the pipeline presents in one cycle
 typedef struct packed {
-  agc_status_t    agc;
-  timing_status_t timing;
-  phase_status_t  phase;
-  frame_status_t  frame;
-  snr_status_t    snr;
-  output_status_t hold;
-  class_event_t   verdict;
-  lock_event_t    lock;
-  logic           retire_channel_valid;
-  logic           retire_valid;
-  channel_t       retire_channel;
-  logic           retire_phase_lock;
-  logic           beat_sent;
-  logic           sample_accepted;
-  logic           sample_discarded;
-  config_read_t   config_read;
-  logic           drain_done_valid;
-  channel_t       drain_done_channel;
-  channel_clear_t clear;
+  agc_status_t       agc;
+  timing_status_t    timing;
+  phase_status_t     phase;
+  frame_status_t     frame;
+  snr_status_t       snr;
+  output_status_t    hold;
+  class_event_t      verdict;
+  lock_event_t       lock;
+  derotator_status_t derotator;
+  logic              retire_channel_valid;
+  logic              retire_valid;
+  channel_t          retire_channel;
+  logic              retire_phase_lock;
+  logic              beat_sent;
+  logic              sample_accepted;
+  logic              sample_discarded;
+  config_read_t      config_read;
+  logic              drain_done_valid;
+  channel_t          drain_done_channel;
+  channel_clear_t    clear;
 } stimulus_t;
 
 // One pass with the reports of every unit
@@ -54,6 +55,8 @@ typedef struct packed {
   logic                         lock_event_valid;
   logic                         phase_lock_lost;
   logic                         phase_lock;
+  iq_coeff_t                    coeff;
+  logic                         clamp;
 } pass_t;
 
 stimulus_t stim[STIM_SLOTS];
@@ -77,6 +80,7 @@ function automatic void idle_units();
   output_regs_status <= '0;
   frame_regs_class_event <= '0;
   phase_regs_lock <= '0;
+  derotator_regs_status <= '0;
   egress_regs_retire_valid <= 1'b0;
   egress_regs_retire_channel <= '0;
   egress_regs_retire_phase_lock <= 1'b0;
@@ -124,6 +128,7 @@ always @(posedge clk) begin
   output_regs_status <= next.hold;
   frame_regs_class_event <= next.verdict;
   phase_regs_lock <= next.lock;
+  derotator_regs_status <= next.derotator;
   egress_regs_retire_valid <= next.retire_valid;
   egress_regs_retire_channel <= next.retire_channel;
   egress_regs_retire_phase_lock <= next.retire_phase_lock;
@@ -168,6 +173,8 @@ function automatic pass_t random_pass(input int channel, input bit strobe);
   pass.phase_lock_lost = pass.lock_event_valid && 1'($urandom);
   pass.phase_lock = 1'($urandom);
   pass.beat = strobe && $urandom_range(0, 3) != 0;
+  pass.coeff = iq_coeff_t'($urandom);
+  pass.clamp = $urandom_range(0, 7) == 0;
   return pass;
 endfunction
 
@@ -217,6 +224,13 @@ function automatic void schedule_pass(input pass_t pass, input longint anchor);
   stim[slot].timing = '{valid: 1'b1, channel: pass.channel, strobe: pass.strobe};
   if (!pass.strobe) return;
 
+  slot = slot_of(anchor + DEROTATOR_OFFSET);
+  stim[slot].derotator = '{
+      valid: 1'b1,
+      channel: pass.channel,
+      coeff: pass.coeff,
+      clamp: pass.clamp
+  };
   slot = slot_of(anchor + PHASE_OFFSET);
   stim[slot].phase = '{
       valid: 1'b1,

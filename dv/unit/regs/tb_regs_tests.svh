@@ -5,6 +5,14 @@ localparam int ACCESS_RW = 1;
 localparam int ACCESS_RW1C = 2;
 localparam int ACCESS_CTRL = 3;
 
+// Addresses past the IQ_COEFF block
+localparam logic [13:0] PAST_COEFFICIENT_ADDRESSES[2] = '{14'h2100, 14'h3FFC};
+
+// EVENT and EVENT_MASK bits of the interface chapter
+localparam logic [31:0] EVENT_ALL = 32'hFF;
+localparam int EVENT_BITS = 8;
+localparam int EVENT_COEFFICIENT_CLAMP = 7;
+
 int write_lag;
 int read_lag;
 bit traffic_on = 0;
@@ -53,6 +61,7 @@ function automatic pass_t quiet_pass(input int channel, input bit strobe);
   pass.ambiguous = 1'b0;
   pass.lock_event_valid = 1'b0;
   pass.phase_lock_lost = 1'b0;
+  pass.clamp = 1'b0;
   return pass;
 endfunction
 
@@ -195,15 +204,23 @@ endtask
 // Compare the software header with the register tables
 task automatic test_header();
   $display("[%0d] header against the register tables", cycle);
-  check(jd_map_global_count() == 11, "global register count");
+  check(jd_map_global_count() == 13, "global register count");
   check(jd_map_channel_count() == 16, "channel register count");
   for (int i = 0; i < jd_map_global_count(); i++) begin
     check(register_value(-1, jd_map_global(i, 0)) == jd_map_global(i, 2), $sformatf(
           "model reset of global %03x differs from the header", jd_map_global(i, 0)));
   end
   for (int i = 0; i < jd_map_channel_count(); i++) begin
-    check(register_value(5, jd_map_channel(i, 0)) == jd_map_channel(i, 2), $sformatf(
-          "model reset of channel offset %02x differs from the header", jd_map_channel(i, 0)));
+    int offset;
+    offset = jd_map_channel(i, 0);
+    check(register_value(5, offset) == jd_map_channel(i, 2), $sformatf(
+          "model reset of channel offset %02x differs from the header", offset));
+    if (config_offset(5, offset))
+      check(jd_map_channel(i, 3) == CFG_WRITABLE[(offset>>2)-1], $sformatf(
+            "header bits of channel offset %02x differ from the model", offset));
+    if (offset == 'h38 || offset == 'h3C)
+      check(jd_map_channel(i, 3) == EVENT_ALL, $sformatf(
+            "header bits of channel offset %02x differ from the EVENT bits", offset));
   end
   check(jd_map_channel_address(63, 'h3C) == 'h1FFC, "last channel address");
   check(jd_map_constant(0) == NUM_CHANNELS, "channel count");
@@ -279,8 +296,8 @@ task automatic test_unmapped();
       'hFFC,
       'h040,
       'h3FC,
-      'h2000,
-      'h2004,
+      'h2100,
+      'h2104,
       'h3FFC,
       'h2FC0
   };
@@ -358,7 +375,7 @@ task automatic test_control_strobes();
     check(data == 32'h0, $sformatf("CTRL %08x once the commands are done", data));
 
     // Clear a raised slip with byte 0 of EVENT
-    write_register(channel_address(channel, 'h38), 32'h7F);
+    write_register(channel_address(channel, 'h38), EVENT_ALL);
     pass = quiet_pass(channel, 1'b1);
     pass.slip = 1'b1;
     schedule_pass(pass, next_anchor(channel, 0));
@@ -367,14 +384,14 @@ task automatic test_control_strobes();
     read_register(channel_address(channel, 'h38), data);
     check(data == (strobe[0] ? 32'h0 : 32'h8), $sformatf(
           "EVENT %08x after a W1C write with strobe %04b", data, 4'(strobe)));
-    write_register(channel_address(channel, 'h38), 32'h7F);
+    write_register(channel_address(channel, 'h38), EVENT_ALL);
 
     // Set EVENT_MASK and IRQ_ENABLE from zero, each in byte 0
     write_register(channel_address(channel, 'h3C), 32'h0);
     write_register(14'h014, 32'h0);
     write_register(channel_address(channel, 'h3C), 32'hFFFF_FFFF, 4'(strobe));
     read_register(channel_address(channel, 'h3C), data);
-    check(data == (strobe[0] ? 32'h7F : 32'h0), $sformatf(
+    check(data == (strobe[0] ? EVENT_ALL : 32'h0), $sformatf(
           "EVENT_MASK %08x after a write with strobe %04b", data, 4'(strobe)));
     write_register(channel_address(channel, 'h3C), 32'h0);
     write_register(14'h014, 32'hFFFF_FFFF, 4'(strobe));
@@ -435,6 +452,141 @@ task automatic test_config_reads();
     read_register(channel_address(channel, 'h00), data);
     check(!data[8], "COMMIT still set after the copy at issue");
   end
+endtask
+
+// Write the corrector fields of CFG_MODE and take them through a commit to the word at issue
+task automatic test_corrector_mode();
+  logic [31:0] data;
+  logic [31:0] mode;
+  longint issue_cycle;
+  int channel;
+  $display("[%0d] corrector fields of CFG_MODE", cycle);
+  channel = 3;
+
+  // Write byte 2 alone, then the reserved bits between the gain freeze and the corrector
+  write_register(channel_address(channel, 'h04), 32'h0000_0621);
+  write_register(channel_address(channel, 'h04), 32'hFFFF_FFFF, 4'b0100);
+  read_register(channel_address(channel, 'h04), data);
+  check(data == 32'h00F1_0621, $sformatf("CFG_MODE %08x after byte 2 written with ones", data));
+  write_register(channel_address(channel, 'h04), 32'h000E_0621);
+  read_register(channel_address(channel, 'h04), data);
+  check(data == 32'h0000_0621, $sformatf(
+        "CFG_MODE %08x with the reserved bits 19 to 17 written", data));
+
+  // Commit every combination of enable, hold and rate code and read it at issue
+  for (int code = 0; code < 16; code++) begin
+    mode = 32'h0000_0621 | (32'(code) << 20);
+    write_register(channel_address(channel, 'h04), mode);
+    read_register(channel_address(channel, 'h04), data);
+    check(data == mode, $sformatf("CFG_MODE %08x, written %08x", data, mode));
+    commit_disabled(channel);
+    issue_cycle = longint'(cycle) + 2;
+    schedule_config_read(issue_cycle, channel, 1'b0);
+    wait_cycle(issue_cycle + 1);
+    check(
+        regs_ingress_config.iq_enable == mode[20] && regs_ingress_config.iq_hold == mode[21]
+          && regs_ingress_config.iq_rate == mode[23:22],
+        $sformatf(
+        "word at issue has enable %0d hold %0d rate %0d, committed CFG_MODE %08x",
+        regs_ingress_config.iq_enable,
+        regs_ingress_config.iq_hold,
+        regs_ingress_config.iq_rate,
+        mode
+        ));
+    repeat (2) @(posedge clk);
+  end
+  write_register(channel_address(channel, 'h04), 32'h0000_0621);
+  commit_disabled(channel);
+endtask
+
+// IQ_COEFF of channels 0, 37 and 63, its aliases in the channel block, the end of the block and
+// a restart that clears it
+task automatic test_coefficients();
+  int channels[3] = '{0, 37, 63};
+  iq_coeff_t coefficients[3];
+  logic [31:0] expected[3] = '{32'h0FFF_F000, 32'h0001_FFFF, 32'hF000_0FFF};
+  logic [31:0] data;
+  logic [31:0] kept_words[16];
+  logic [1:0] response;
+  longint clear_cycle;
+  pass_t pass;
+  $display("[%0d] IQ_COEFF reads, writes and the end of the block", cycle);
+  coefficients[0] = '{q: 13'sd4095, i: -13'sd4096};
+  coefficients[1] = '{q: 13'sd1, i: -13'sd1};
+  coefficients[2] = '{q: -13'sd4096, i: 13'sd4095};
+
+  // Report a coefficient from a symbol pass of each channel
+  foreach (channels[k]) begin
+    pass = quiet_pass(channels[k], 1'b1);
+    pass.coeff = coefficients[k];
+    schedule_pass(pass, next_anchor(channels[k], 0));
+  end
+  settle();
+  foreach (channels[k]) begin
+    u_host.read(14'h2000 + 14'(4 * channels[k]), data, response);
+    check(response == RESP_OKAY, $sformatf(
+          "IQ_COEFF of channel %0d answered %s", channels[k], response_name(response)));
+    check(data == expected[k], $sformatf(
+          "IQ_COEFF of channel %0d reads %08x, expected %08x", channels[k], data, expected[k]));
+  end
+
+  // Keep the coefficient through a pass without a symbol and a drain pass
+  schedule_pass(quiet_pass(37, 1'b0), next_anchor(37, 0));
+  schedule_pass(drain_pass(37), next_anchor(37, 0));
+  settle();
+  read_register(14'h2094, data);
+  check(data == expected[1], $sformatf("IQ_COEFF %08x after passes without a symbol", data));
+
+  // Write every word of the coefficient block that shares its low bits with channel 0's block
+  for (int offset = 0; offset < 'h40; offset += 4) begin
+    read_register(channel_address(0, offset), kept_words[offset/4]);
+  end
+  for (int offset = 0; offset < 'h40; offset += 4) begin
+    u_host.write(14'h2000 + 14'(offset), 32'hFFFF_FFFF, response);
+    check(response == RESP_OKAY, $sformatf(
+          "write of IQ_COEFF at %04x answered %s", 14'h2000 + offset, response_name(response)));
+  end
+  for (int offset = 0; offset < 'h40; offset += 4) begin
+    read_register(channel_address(0, offset), data);
+    check(data == kept_words[offset/4], $sformatf(
+          "channel 0 offset %02x reads %08x after IQ_COEFF writes, %08x before",
+          offset,
+          data,
+          kept_words[offset/4]
+          ));
+  end
+  read_register(14'h2000, data);
+  check(data == expected[0], $sformatf("IQ_COEFF of channel 0 reads %08x after a write", data));
+
+  // Answer SLVERR past the last channel
+  foreach (PAST_COEFFICIENT_ADDRESSES[k]) begin
+    u_host.read(PAST_COEFFICIENT_ADDRESSES[k], data, response);
+    check(data == 32'h0 && response == RESP_SLVERR, $sformatf(
+          "read of %04x gave %08x %s", PAST_COEFFICIENT_ADDRESSES[k], data, response_name(response)
+          ));
+    u_host.write(PAST_COEFFICIENT_ADDRESSES[k], 32'hFFFF_FFFF, response);
+    check(response == RESP_SLVERR, $sformatf(
+          "write of %04x answered %s", PAST_COEFFICIENT_ADDRESSES[k], response_name(response)));
+  end
+
+  // Clear the coefficient with a restart, then take a new one
+  $display("[%0d] restart clearing IQ_COEFF", cycle);
+  write_register(channel_address(37, 'h00), 32'h200);
+  clear_cycle = longint'(cycle) + 3;
+  schedule_clear(clear_cycle, 37);
+  wait_cycle(clear_cycle + 1);
+  read_register(14'h2094, data);
+  check(data == 32'h0, $sformatf("IQ_COEFF %08x after the restart", data));
+  schedule_pass(quiet_pass(37, 1'b0), next_anchor(37, 0));
+  settle();
+  read_register(14'h2094, data);
+  check(data == 32'h0, $sformatf("IQ_COEFF %08x after a pass without a symbol", data));
+  pass = quiet_pass(37, 1'b1);
+  pass.coeff = '{q: -13'sd7, i: 13'sd5};
+  schedule_pass(pass, next_anchor(37, 0));
+  settle();
+  read_register(14'h2094, data);
+  check(data == 32'hFFF9_0005, $sformatf("IQ_COEFF %08x after the first symbol pass", data));
 endtask
 
 // Calibrate the write cycle and read sample cycle of a host access started after an edge
@@ -652,7 +804,7 @@ task automatic test_events();
   logic [31:0] data;
   pass_t pass;
   $display("[%0d] events, EVENT_MASK and the interrupt", cycle);
-  for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
+  for (int bit_index = 0; bit_index < EVENT_BITS; bit_index++) begin
     int channel;
     channel = 12 + bit_index;
     pass = quiet_pass(channel, 1'b1);
@@ -669,6 +821,7 @@ task automatic test_events();
         pass.change = 1'b1;
       end
       6: pass.correction = 1'b1;
+      EVENT_COEFFICIENT_CLAMP: pass.clamp = 1'b1;
       default: begin
         pass.verdict_valid = 1'b1;
         pass.ambiguous = 1'b1;
@@ -677,7 +830,7 @@ task automatic test_events();
     schedule_pass(pass, next_anchor(channel, 0));
   end
   settle();
-  for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
+  for (int bit_index = 0; bit_index < EVENT_BITS; bit_index++) begin
     read_register(channel_address(12 + bit_index, 'h38), data);
     check(data == (32'd1 << bit_index), $sformatf(
           "channel %0d EVENT %08x, expected bit %0d", 12 + bit_index, data, bit_index));
@@ -685,8 +838,8 @@ task automatic test_events();
 
   // Mask in one channel at a time and watch IRQ_STATUS, IRQ_CHANNEL and the pin
   write_register(14'h014, 32'h1);
-  for (int bit_index = 0; bit_index < EVENT_WIDTH; bit_index++) begin
-    write_register(channel_address(12 + bit_index, 'h3C), 32'h7F & ~(32'd1 << bit_index));
+  for (int bit_index = 0; bit_index < EVENT_BITS; bit_index++) begin
+    write_register(channel_address(12 + bit_index, 'h3C), EVENT_ALL & ~(32'd1 << bit_index));
     read_register(14'h010, data);
     write_register(channel_address(12 + bit_index, 'h3C), 32'd1 << bit_index);
     read_register(14'h010, data);
@@ -708,7 +861,7 @@ task automatic test_events();
   settle();
   read_register(14'h01C, data);
   check(data == 32'h0000_2000, $sformatf("IRQ_CHANNEL_HI %08x with channel 45 raised", data));
-  write_register(channel_address(45, 'h38), 32'h7F);
+  write_register(channel_address(45, 'h38), EVENT_ALL);
   write_register(channel_address(45, 'h3C), 32'h0);
   write_register(14'h014, 32'h0);
 endtask
@@ -750,7 +903,7 @@ task automatic test_w1c_race();
                 ) - u_host.write_response_cycle));
     settle();
     read_register(channel_address(channel, 'h38), data);
-    write_register(channel_address(channel, 'h38), 32'h7F);
+    write_register(channel_address(channel, 'h38), EVENT_ALL);
   end
   require_offsets("raise against W1C", -2, 1);
   set_host_delays(2, 2);
@@ -835,7 +988,7 @@ task automatic test_counters_all_channels();
     read_register(channel_address(c, 'h24), data);
     read_register(channel_address(c, 'h28), data);
     read_register(channel_address(c, 'h38), data);
-    write_register(channel_address(c, 'h38), 32'h7F);
+    write_register(channel_address(c, 'h38), EVENT_ALL);
   end
 endtask
 
@@ -849,7 +1002,7 @@ task automatic test_status_read_race();
   $display("[%0d] host reads against the update of the same word", cycle);
   channel = 33;
   set_host_delays(0, 0);
-  for (int trial = 0; trial < 36; trial++) begin
+  for (int trial = 0; trial < 42; trial++) begin
     int offset;
     int word;
     offset = trial % 6 - 3;
@@ -866,7 +1019,8 @@ task automatic test_status_read_race();
       2: read_register(channel_address(channel, 'h30), data);
       3: read_register(channel_address(channel, 'h24), data);
       4: read_register(channel_address(channel, 'h34), data);
-      default: read_register(14'h100 + 14'(4 * channel), data);
+      5: read_register(14'h100 + 14'(4 * channel), data);
+      default: read_register(14'h2000 + 14'(4 * channel), data);
     endcase
     note_offset("read against update",
                 int'(u_host.read_accept_cycle + READ_SAMPLE_DELAY - update_write_cycle(anchor)));
@@ -1073,10 +1227,10 @@ task automatic test_saturation();
   read_register(14'h1FC, data);
   check(data == 32'h0000_FFFF, $sformatf("CORRECTION_COUNT %08x after 65540 corrections", data));
   read_register(channel_address(63, 'h30), data);
-  for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), 32'h7F);
+  for (int c = 60; c < 64; c++) write_register(channel_address(c, 'h38), EVENT_ALL);
 endtask
 
-// Write one status row into both copies of the status RAM and into the model. The row of 267 bits
+// Write one status row into both copies of the status RAM and into the model. The row of 293 bits
 // spans five 64-bit register-file macros, which is the only build of the wrapper at 64 channels.
 function automatic void preload_status(input int channel, input status_row_t row);
   logic [319:0] padded;
@@ -1176,7 +1330,7 @@ task automatic test_counter_limits();
     read_register(14'h100 + 14'(4 * channel), data);
     check(data == 32'h0000_FFFF, $sformatf(
           "channel %0d CORRECTION_COUNT %08x, expected 0xFFFF", channel, data));
-    write_register(channel_address(channel, 'h38), 32'h7F);
+    write_register(channel_address(channel, 'h38), EVENT_ALL);
   end
 
   // Preload the global counters in the flops and the model with no count in flight
@@ -1343,6 +1497,7 @@ task automatic run_host_mix(input int accesses);
       3: write_register(channel_address(channel, 'h38), $urandom);
       4: write_register(channel_address(channel, 'h3C), $urandom);
       5: write_register(14'h014, $urandom);
+      6: read_register(14'h2000 + 14'(4 * channel), data);
       default: begin
         if ($urandom_range(0, 4) == 0) read_register(14'h010 + 14'(4 * $urandom_range(0, 6)), data);
         else read_register(channel_address(channel, 4 * $urandom_range(0, 15)), data);
@@ -1427,6 +1582,7 @@ task automatic run_tests();
   test_strobes();
   test_control_strobes();
   test_config_reads();
+  test_corrector_mode();
   calibrate();
   test_host_rate();
   test_copy_against_cfg_write();
@@ -1435,6 +1591,7 @@ task automatic run_tests();
   test_cfg_read_behind_copies();
   test_events();
   test_w1c_race();
+  test_coefficients();
   test_counters_all_channels();
   test_status_read_race();
   test_mirror_clear_race();

@@ -10,6 +10,7 @@ localparam int READ_SAMPLE_DELAY = 1;
 // Cycles of the unit reports after the issue of their pass
 localparam int AGC_OFFSET = 6;
 localparam int TIMING_OFFSET = 18;
+localparam int DEROTATOR_OFFSET = 28;
 localparam int PHASE_OFFSET = 32;
 localparam int FRAME_OFFSET = 32;
 localparam int CLASS_OFFSET = 32;

@@ -107,6 +107,7 @@ module tb_regs_config;
       .output_regs_status             ('0),
       .frame_regs_class_event         ('0),
       .phase_regs_lock                ('0),
+      .derotator_regs_status          ('0),
       .egress_regs_retire_valid       (1'b0),
       .egress_regs_retire_channel     ('0),
       .egress_regs_retire_phase_lock  (1'b0),
@@ -117,7 +118,7 @@ module tb_regs_config;
     return CHANNEL_BASE + 14'(channel * 64) + 14'(offset);
   endfunction
 
-  task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
+  task automatic check(input string what, input logic [127:0] seen, input logic [127:0] expected);
     if (seen !== expected) begin
       $display("TEST FAILED: cycle %0d %s: saw 0x%0h, expected 0x%0h", cycle, what, seen, expected);
       errors++;
@@ -147,7 +148,7 @@ module tb_regs_config;
       if (data_taken) host_dmd_wvalid = 1'b0;
     end
     while (!dmd_host_bvalid) step();
-    check("write response", 64'(dmd_host_bresp), 64'(2'b00));
+    check("write response", 128'(dmd_host_bresp), 128'(2'b00));
     step();
   endtask
 
@@ -172,8 +173,8 @@ module tb_regs_config;
     logic [31:0] data;
     int unsigned latency;
     host_read(address, data, latency);
-    check(what, 64'(data), 64'(expected));
-    check({what, " latency"}, 64'(latency), 64'd3);
+    check(what, 128'(data), 128'(expected));
+    check({what, " latency"}, 128'(latency), 64'd3);
   endtask
 
   // Present an issue read and return the word of the next cycle
@@ -193,12 +194,12 @@ module tb_regs_config;
     int unsigned released;
     released = cycle;
     while (!dmd_host_awready) begin
-      check({what, " ports closed"}, 64'({dmd_host_wready, dmd_host_arready, regs_ingress_ready}),
+      check({what, " ports closed"}, 128'({dmd_host_wready, dmd_host_arready, regs_ingress_ready}),
             64'd0);
       step();
     end
-    check({what, " first open cycle"}, 64'(cycle - released), 64'(SWEEP_CYCLES));
-    check({what, " ingress ready"}, 64'(regs_ingress_ready), 64'd1);
+    check({what, " first open cycle"}, 128'(cycle - released), 128'(SWEEP_CYCLES));
+    check({what, " ingress ready"}, 128'(regs_ingress_ready), 64'd1);
   endtask
 
   // Perform a write in the cycle in which a disabled channel's copy is released
@@ -215,10 +216,10 @@ module tb_regs_config;
     host_dmd_wvalid = 1'b0;
     ingress_regs_busy[channel] = 1'b0;
     #1;
-    check("write performed with the copy", 64'({u_dut.write_perform, u_dut.copy_onehot[channel]}),
+    check("write performed with the copy", 128'({u_dut.write_perform, u_dut.copy_onehot[channel]}),
           64'b11);
     step();
-    check("write response", 64'(dmd_host_bvalid), 64'd1);
+    check("write response", 128'(dmd_host_bvalid), 64'd1);
   endtask
 
   chan_config_t word;
@@ -250,7 +251,7 @@ module tb_regs_config;
                 "CFG_TIMING_LOOP reset");
     expect_read(channel_address(0, OFFSET_CFG_GAIN), 32'h0200_1000, "CFG_GAIN reset");
     issue_read(17, 1'b0, word);
-    check("active reset row", 64'(word), 64'(CONFIG_RESET));
+    check("active reset row", 128'(word), 128'(CONFIG_RESET));
 
     $display("checking masked CFG writes");
     host_write(channel_address(5, OFFSET_CFG_MODE), 32'hFFFF_FFFF, 4'b0001);
@@ -258,61 +259,67 @@ module tb_regs_config;
     host_write(channel_address(5, OFFSET_CFG_GAIN), 32'hFFAB_CDEF, 4'b1010);
     expect_read(channel_address(5, OFFSET_CFG_GAIN), 32'h0700_CD00, "CFG_GAIN bytes 1 and 3");
     expect_read(channel_address(5, OFFSET_CFG_PHASE_LOOP), 32'h0000_2E26, "CFG_PHASE_LOOP kept");
+    host_write(channel_address(5, OFFSET_CFG_MODE), 32'hFFFF_FFFF, 4'b0100);
+    expect_read(channel_address(5, OFFSET_CFG_MODE), 32'h00F1_0677, "CFG_MODE byte 2");
     issue_read(5, 1'b0, word);
-    check("active row before the commit", 64'(word), 64'(CONFIG_RESET));
+    check("active row before the commit", 128'(word), 128'(CONFIG_RESET));
 
     $display("checking the copy at issue");
     host_write(channel_address(5, OFFSET_CTRL), CTRL_ENABLE | CTRL_COMMIT);
-    check("COMMIT set", 64'(regs_ingress_commit_pending[5]), 64'd1);
+    check("COMMIT set", 128'(regs_ingress_commit_pending[5]), 64'd1);
     expected_config = CONFIG_RESET;
     expected_config.constellation_mode = constellation_mode_e'(3'd7);
     expected_config.detector = detector_e'(3'd7);
     expected_config.gain_initial = 16'hCD00;
     expected_config.gain_block_code = 3'd7;
+    expected_config.gain_freeze = 1'b1;
+    expected_config.iq_enable = 1'b1;
+    expected_config.iq_hold = 1'b1;
+    expected_config.iq_rate = 2'd3;
     ingress_regs_config_read = '{valid: 1'b1, channel: channel_t'(5), copy: 1'b1};
     step();
     ingress_regs_config_read = '0;
-    check("shadow word at issue", 64'(regs_ingress_config), 64'(expected_config));
-    check("COMMIT cleared at the end of the read", 64'(regs_ingress_commit_pending[5]), 64'd0);
+    check("shadow word at issue", 128'(regs_ingress_config), 128'(expected_config));
+    check("COMMIT cleared at the end of the read", 128'(regs_ingress_commit_pending[5]), 64'd0);
     step();
     issue_read(5, 1'b0, word);
-    check("active row after the copy", 64'(word), 64'(expected_config));
+    check("active row after the copy", 128'(word), 128'(expected_config));
 
     $display("checking the engine copy of a disabled channel");
     host_write(channel_address(9, OFFSET_CFG_PHASE_LOOP), 32'h0000_1234);
     ingress_regs_busy[9] = 1'b1;
     host_write(channel_address(9, OFFSET_CTRL), CTRL_COMMIT);
     wait_cycles(20);
-    check("COMMIT held while busy", 64'(regs_ingress_commit_pending[9]), 64'd1);
+    check("COMMIT held while busy", 128'(regs_ingress_commit_pending[9]), 64'd1);
     issue_read(9, 1'b0, word);
-    check("active row while busy", 64'(word), 64'(CONFIG_RESET));
+    check("active row while busy", 128'(word), 128'(CONFIG_RESET));
     ingress_regs_busy[9] = 1'b0;
     step();
-    check("COMMIT cleared by the engine", 64'(regs_ingress_commit_pending[9]), 64'd0);
+    check("COMMIT cleared by the engine", 128'(regs_ingress_commit_pending[9]), 64'd0);
     step();
     expected_config = CONFIG_RESET;
     expected_config.phase_alpha = 8'h34;
     expected_config.phase_beta = 8'h12;
     issue_read(9, 1'b0, word);
-    check("active row after the engine copy", 64'(word), 64'(expected_config));
+    check("active row after the engine copy", 128'(word), 128'(expected_config));
 
     $display("checking the copy at the channel clear");
     host_write(channel_address(12, OFFSET_CTRL), CTRL_ENABLE);
     host_write(channel_address(12, OFFSET_CFG_TIMING_LOOP), 32'h0000_5678);
     host_write(channel_address(12, OFFSET_CTRL), CTRL_ENABLE | CTRL_COMMIT | CTRL_RESTART);
     wait_cycles(5);
-    check("COMMIT held while enabled", 64'(regs_ingress_commit_pending[12]), 64'd1);
+    check("COMMIT held while enabled", 128'(regs_ingress_commit_pending[12]), 64'd1);
     ingress_ctx_clear = '{valid: 1'b1, channel: channel_t'(12)};
     step();
     ingress_ctx_clear = '0;
-    check("COMMIT cleared at the clear", 64'(regs_ingress_commit_pending[12]), 64'd0);
-    check("RESTART cleared at the clear", 64'(regs_ingress_restart_busy[12]), 64'd0);
+    check("COMMIT cleared at the clear", 128'(regs_ingress_commit_pending[12]), 64'd0);
+    check("RESTART cleared at the clear", 128'(regs_ingress_restart_busy[12]), 64'd0);
     step();
     expected_config = CONFIG_RESET;
     expected_config.timing_alpha = 8'h78;
     expected_config.timing_beta = 8'h56;
     issue_read(12, 1'b0, word);
-    check("active row after the clear copy", 64'(word), 64'(expected_config));
+    check("active row after the clear copy", 128'(word), 128'(expected_config));
 
     $display("checking a CFG read delayed by engine copies");
     ingress_regs_busy = '1;
@@ -329,12 +336,12 @@ module tb_regs_config;
       host_dmd_arvalid  = 1'b0;
       ingress_regs_busy = '0;
       while (!dmd_host_rvalid) step();
-      check("CFG read delayed by three copies", 64'(cycle - handshake), 64'd6);
-      check("delayed CFG read", 64'(dmd_host_rdata), 64'h0000_0621);
+      check("CFG read delayed by three copies", 128'(cycle - handshake), 64'd6);
+      check("delayed CFG read", 128'(dmd_host_rdata), 64'h0000_0621);
       step();
     end
     for (int c = 20; c < 23; c++) begin
-      check("COMMIT cleared by the engine", 64'(regs_ingress_commit_pending[c]), 64'd0);
+      check("COMMIT cleared by the engine", 128'(regs_ingress_commit_pending[c]), 64'd0);
     end
 
     $display("checking a CFG write and a COMMIT write at the edge of a copy");
@@ -343,25 +350,42 @@ module tb_regs_config;
     host_write(channel_address(30, OFFSET_CTRL), CTRL_COMMIT);
     host_write(channel_address(31, OFFSET_CTRL), CTRL_COMMIT);
     same_edge_write(channel_address(30, OFFSET_CFG_MODE), 32'h0000_0623, 30);
-    check("COMMIT cleared by the copy", 64'(regs_ingress_commit_pending[30]), 64'd0);
+    check("COMMIT cleared by the copy", 128'(regs_ingress_commit_pending[30]), 64'd0);
     expect_read(channel_address(30, OFFSET_CFG_MODE), 32'h0000_0623,
                 "CFG write kept in the shadow");
     issue_read(30, 1'b0, word);
-    check("CFG write left out of the copy", 64'(word), 64'(CONFIG_RESET));
+    check("CFG write left out of the copy", 128'(word), 128'(CONFIG_RESET));
     ingress_regs_busy[31] = 1'b1;
     same_edge_write(channel_address(31, OFFSET_CTRL), CTRL_COMMIT, 31);
     ingress_regs_busy[31] = 1'b1;
     step();
-    check("COMMIT written at the copy's edge stays set", 64'(regs_ingress_commit_pending[31]),
+    check("COMMIT written at the copy's edge stays set", 128'(regs_ingress_commit_pending[31]),
           64'd1);
     ingress_regs_busy[31] = 1'b0;
     step();
-    check("second copy clears COMMIT", 64'(regs_ingress_commit_pending[31]), 64'd0);
+    check("second copy clears COMMIT", 128'(regs_ingress_commit_pending[31]), 64'd0);
 
     $display("checking a status read and a CTRL read");
     expect_read(channel_address(12, OFFSET_CTRL), CTRL_ENABLE, "CTRL after the restart");
     expect_read(channel_address(3, 6'h30), 32'h0, "SYMBOL_COUNT after the sweep");
-    expect_read(14'h000, 32'h4A44_0200, "ID");
+    expect_read(14'h000, 32'h4A44_0300, "ID");
+
+    $display("checking each corrector field through a copy");
+    for (int field = 0; field < 3; field++) begin
+      logic [31:0] mode;
+      mode = 32'h0000_0621 | (field == 0 ? 32'h0010_0000 : field == 1 ? 32'h0020_0000
+                              : 32'h0080_0000);
+      host_write(channel_address(40, OFFSET_CFG_MODE), mode | 32'h000E_0000);
+      expect_read(channel_address(40, OFFSET_CFG_MODE), mode, "CFG_MODE without bits 19 to 17");
+      host_write(channel_address(40, OFFSET_CTRL), CTRL_COMMIT);
+      wait_cycles(2);
+      expected_config = CONFIG_RESET;
+      expected_config.iq_enable = field == 0;
+      expected_config.iq_hold = field == 1;
+      expected_config.iq_rate = field == 2 ? 2'd2 : 2'd0;
+      issue_read(40, 1'b0, word);
+      check("active row after a corrector commit", 128'(word), 128'(expected_config));
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
