@@ -79,14 +79,16 @@ module jd_demod_top
   // Symbol section
   rotated_pass_t                          derotator_symbol_pass;
   freq_integrator_t                       derotator_detector_freq;
+  derotator_status_t                      derotator_regs_status;
   frame_flags_t                           frame_symbol_flags;
   timing_hold_write_t                     frame_timing_hold;
   commit_request_t                        frame_ingress_commit;
-  phase_step_write_t                      frame_derotator_step;
+  update_write_t                          frame_derotator_update;
   freq_handoff_write_t                    freq_derotator_handoff;
   frame_status_t                          frame_regs_status;
   class_event_t                           frame_regs_class_event;
   phase_error_write_t                     detector_derotator_error;
+  iq_signs_t                              detector_frame_iq;
   phase_status_t                          phase_regs_status;
   lock_event_t                            phase_regs_lock;
   logic                                   detector_snr_phase_lock;
@@ -173,15 +175,16 @@ module jd_demod_top
 
   // Symbol section
   jd_derotator u_derotator (
-      .clk                        (clk),
-      .rst_n                      (rst_sync_n),
-      .timing_derotator_pass_s0   (timing_symbol_pass),
-      .derotator_symbol_pass_s10  (derotator_symbol_pass),
-      .derotator_detector_freq_s10(derotator_detector_freq),
-      .detector_derotator_error   (detector_derotator_error),
-      .frame_derotator_step       (frame_derotator_step),
-      .freq_derotator_handoff     (freq_derotator_handoff),
-      .ingress_ctx_clear          (ingress_ctx_clear)
+      .clk                           (clk),
+      .rst_n                         (rst_sync_n),
+      .timing_derotator_pass_s0      (timing_symbol_pass),
+      .derotator_symbol_pass_s10     (derotator_symbol_pass),
+      .derotator_detector_freq_s10   (derotator_detector_freq),
+      .derotator_registers_status_s10(derotator_regs_status),
+      .detector_derotator_error      (detector_derotator_error),
+      .frame_derotator_update        (frame_derotator_update),
+      .freq_derotator_handoff        (freq_derotator_handoff),
+      .ingress_ctx_clear             (ingress_ctx_clear)
   );
 
   jd_frame_sync u_frame_sync (
@@ -189,11 +192,12 @@ module jd_demod_top
       .rst_n                     (rst_sync_n),
       .timing_frame_pass_s0      (timing_symbol_pass),
       .derotator_frame_pass_s10  (derotator_symbol_pass),
+      .detector_frame_iq_s12     (detector_frame_iq),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags),
       .frame_timing_hold_s10     (frame_timing_hold),
       .frame_ingress_commit_s10  (frame_ingress_commit),
-      .frame_derotator_step_s13  (frame_derotator_step),
+      .frame_derotator_update_s13(frame_derotator_update),
       .freq_derotator_handoff_s26(freq_derotator_handoff),
       .frame_regs_status_s14     (frame_regs_status),
       .frame_regs_class_event_s14(frame_regs_class_event)
@@ -205,6 +209,7 @@ module jd_demod_top
       .derotator_detector_pass_s0   (derotator_symbol_pass),
       .derotator_detector_freq_s0   (derotator_detector_freq),
       .frame_detector_flags_s0      (frame_symbol_flags),
+      .detector_frame_iq_s2         (detector_frame_iq),
       .detector_derotator_error_s4  (detector_derotator_error),
       .detector_registers_status_s4 (phase_regs_status),
       .detector_output_phase_lock_s4(detector_snr_phase_lock),
@@ -308,6 +313,7 @@ module jd_demod_top
       .output_regs_status             (output_regs_status),
       .frame_regs_class_event         (frame_regs_class_event),
       .phase_regs_lock                (phase_regs_lock),
+      .derotator_regs_status          (derotator_regs_status),
       .egress_regs_retire_valid       (egress_regs_retire_valid),
       .egress_regs_retire_channel     (egress_regs_retire_channel),
       .egress_regs_retire_phase_lock  (egress_regs_retire_phase_lock),
