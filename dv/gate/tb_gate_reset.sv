@@ -10,7 +10,7 @@ module tb_gate_reset;
 
   // Registers read once the ports are open
   localparam logic [13:0] ID_ADDRESS = 14'h000;
-  localparam logic [31:0] ID_VALUE = 32'h4A44_0200;
+  localparam logic [31:0] ID_VALUE = 32'h4A44_0300;
   localparam logic [13:0] CHANNEL_BASE = 14'h1000;
   localparam logic [13:0] CHANNEL_STRIDE = 14'h040;
   localparam logic [13:0] CFG_MODE_OFFSET = 14'h04;
