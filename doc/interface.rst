@@ -206,7 +206,7 @@ the write's write cycle.
    * - Register
      - Read cycle, counted from the AR handshake cycle h
    * - global registers, CTRL, EVENT, EVENT_MASK, status and counter
-       registers, CORRECTION_COUNT
+       registers, CORRECTION_COUNT, IQ_COEFF
      - h + 1, so RVALID is first high in h + 3
    * - CFG_MODE, CFG_PHASE_LOOP, CFG_TIMING_LOOP, CFG_GAIN
      - the first cycle from h + 1 on in which no configuration copy is made
@@ -250,12 +250,12 @@ answered as any other write to its address.
    * - read-only registers
      - no effect with any strobe
 
-An access to an unmapped address
-(any global offset not listed, a reserved per-channel offset, or a channel at
-or above 64, that is an address at or above 0x2000) returns SLVERR, reads
-return zero and writes have no effect. A write to a mapped read-only register
-returns OKAY and has no effect. Bits that are not listed read zero and ignore
-writes.
+The map has three blocks: the global registers from 0x000, the channel
+registers from 0x1000 and the coefficient registers from 0x2000 to 0x20FF.
+An access to an unmapped address (a global offset that is not listed, or any
+address at or above 0x2100) returns SLVERR, reads return zero and writes have
+no effect. A write to a mapped read-only register returns OKAY and has no
+effect. Bits that are not listed read zero and ignore writes.
 
 Global registers
 ----------------
@@ -272,9 +272,9 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - 0x4A440200
+     - 0x4A440300
      - block identifier, 0x4A44 in [31:16] and the register map version
-       (2) in [15:8]
+       (3) in [15:8], see `Register map versions`_
    * - 0x004
      - CAPABILITY
      - RO
@@ -353,7 +353,9 @@ The registers of channel *c* are placed at 0x1000 + 0x40 × *c*.
      - shadow, [2:0] constellation mode (0 blind, 1 QPSK, 2 8PSK, 3 16-QAM,
        4 64-QAM), [6:4] detector (0 to 4 for e1 to e5, see below), [8] hierarchical
        decisions, [11:9] frame miss limit, [13:12] log2 of the pilot blocks per
-       frequency estimate, [16] gain freeze
+       frequency estimate, [16] gain freeze, [20] I/Q corrector enable, [21]
+       I/Q coefficient hold, [23:22] I/Q adaptation rate code (see
+       `I/Q imbalance corrector`_)
    * - 0x08
      - CFG_PHASE_LOOP
      - RW
@@ -423,12 +425,12 @@ The registers of channel *c* are placed at 0x1000 + 0x40 × *c*.
      - 0
      - [0] frame lock acquired, [1] frame lock lost, [2] phase lock lost,
        [3] slip, [4] constellation change, [5] classifier ambiguity, [6]
-       false-lock correction
+       false-lock correction, [7] I/Q coefficient clamp
    * - 0x3C
      - EVENT_MASK
      - RW
      - 0
-     - [6:0] interrupt mask, one bit per EVENT bit
+     - [7:0] interrupt mask, one bit per EVENT bit
 
 A loop gain byte is a mantissa in [7:5] times 2 to the power of minus the
 exponent in [4:0]. The reset values of the CFG registers are those of
@@ -499,6 +501,29 @@ restart.
    * - 14
      - the classifier has found a winner since the last restart
 
+Coefficient registers
+---------------------
+
+The I/Q coefficient of channel *c* is placed at 0x2000 + 4 × *c*, so the
+block ends at 0x20FC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 8 8 54
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x2000 + 4 × *c*
+     - IQ_COEFF
+     - RO
+     - 0
+     - [15:0] real part and [31:16] imaginary part of the coefficient w of
+       channel *c* (0 to 63), each a 13-bit signed value sign-extended to 16
+       bits, in units of 2\ :sup:`-14`
+
 Status and counters
 -------------------
 
@@ -523,9 +548,9 @@ handshake on the sample input, and OUTPUT_COUNT includes a beat from the second
 cycle after its handshake on the symbol output.
 
 When a channel's restart completes (the channel clear), the channel's status
-mirror is cleared: STATUS bits 1 to 7 and 11 to 14, SNR, FREQ and GAIN read
-zero from the first read cycle in which CTRL.RESTART reads 0, and a read whose
-read cycle is earlier returns the values before the clear. The next update of
+mirror is cleared: STATUS bits 1 to 7 and 11 to 14, SNR, FREQ, GAIN and
+IQ_COEFF read zero from the first read cycle in which CTRL.RESTART reads 0,
+and a read whose read cycle is earlier returns the values before the clear. The next update of
 the channel starts from zero in these fields. SYMBOL_COUNT, LOCK_COUNT,
 CLASS_COUNT, CORRECTION_COUNT, SCURVE_SUM, SCURVE_COUNT, EVENT and EVENT_MASK
 are kept. Only a reset clears SYMBOL_COUNT, LOCK_COUNT, CLASS_COUNT and
@@ -659,6 +684,55 @@ above. A restart clears STATUS bits 12 to 14 only once no pass of the channel
 is in flight, so a verdict is never lost to the clear and never lands after
 it.
 
+I/Q imbalance corrector
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel can remove the conjugate image that a terminal's quadrature
+modulator adds to its symbols, with one complex coefficient w that the channel
+adapts from its own decisions (I/Q imbalance corrector chapter of the
+microarchitecture). Three fields of CFG_MODE control it. They are shadow
+fields like the others and take effect with a commit, as `Commit, restart and
+drain`_ gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Reset
+     - Meaning
+   * - [20]
+     - 0
+     - enable: w is applied to every symbol and adapted at most once per
+       frame
+   * - [21]
+     - 0
+     - hold: w is applied but not adapted
+   * - [23:22]
+     - 0
+     - rate code: adaptation gain 2\ :sup:`-(2 + code)`
+
+With the enable bit at 0 the channel behaves exactly as in register map
+version 2: IQ_COEFF reads 0 and EVENT bit 7 is never raised. A channel whose
+corrector is disabled holds w at zero, so a commit that enables it starts from
+zero, and a reset or a restart also sets w to zero. A loss of frame lock or
+phase lock keeps w. While the corrector stays enabled, w changes only at the
+first payload symbol of a frame. The step of the adaptation grows with the
+signal-to-noise ratio, so use rate code 3 on carriers above 35 dB Es/N0
+(I/Q imbalance corrector chapter, Convergence).
+
+IQ_COEFF shows the coefficient that the channel's latest retired symbol pass
+used. It is a status register and follows the update and read rules above, so
+a read whose read cycle is after the update's write cycle w sees the new
+value. Passes without a timing strobe and drain passes leave it unchanged, and
+a pass with the corrector disabled sets it to zero. The restart rule above
+clears it.
+
+When a pass adds the frame's increment to w and either part of the sum lies
+outside -4096 to 4095, the part is clamped to that range and the pass's
+update raises EVENT bit 7. The bit follows the W1C and interrupt rules of
+every EVENT bit.
+
 Commit, restart and drain
 -------------------------
 
@@ -743,3 +817,25 @@ Restart, disable and drain are specified in the ingress, scheduler and egress
 chapter of the microarchitecture. A W1S write to RESTART or DRAIN while the
 same bit reads 1 has no further effect. A write performed at the same edge as
 the completion sets the bit again, and the command is carried out once more.
+
+Register map versions
+---------------------
+
+ID[15:8] gives the version of this map. Each version keeps the registers and
+bits of the one before and adds those listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Version
+     - ID
+     - Change
+   * - 2
+     - 0x4A440200
+     - CORRECTION_COUNT and EVENT bit 6 (false-lock correction)
+   * - 3
+     - 0x4A440300
+     - CFG_MODE bits 20 to 23 (I/Q corrector), the IQ_COEFF block at 0x2000
+       to 0x20FC and EVENT and EVENT_MASK bit 7 (I/Q coefficient clamp).
+       Addresses 0x2000 to 0x20FF answered SLVERR in version 2.

@@ -1015,14 +1015,13 @@ branch with them. Every line it misses is a case item of ``level_code`` or
 item's statements, so a returning item never reaches its counter and reads
 zero although it runs. The coverage exclusions list these items with that
 reason, and the third bin above shows from the model's side that they run.
-The same effect and the elaboration-only
-``row_of`` account for every line that ``jd_regs_config`` misses. Its own test
-(``make build/coverage/unit/regs_config/1/result``) covers 64 of 88 lines and
-20 of 28 branches without exclusions, and every line and branch with them.
+The configuration block ``jd_regs_config`` needs no exclusion. Its own test
+(``make build/coverage/unit/regs_config/1/result``) covers all 88 of its lines
+and 30 branches.
 
 The functions ``pilot_differences`` and ``pilot_quadrant`` of
 ``jd_frame_sync_window`` and ``square_table`` of ``jd_classifier`` also run
-only at elaboration and are excluded like ``row_of``. With these exclusions,
+only at elaboration and are excluded as whole functions. With these exclusions,
 the frame and classifier unit tests merged (``make coverage UNIT_TESTS="frame
 classifier" TOP_CASES=``, which fails its target because it leaves out the
 other tests) cover every line and branch of ``jd_frame_sync_window`` and
@@ -1050,9 +1049,20 @@ SCURVE_COUNT must wrap, and both halves of LOCK_COUNT and CLASS_COUNT must stop
 at 0xFFFF. DISCARD_COUNT, INPUT_COUNT and OUTPUT_COUNT are preloaded in their
 flops three steps below the limit and stepped five times, and only
 DISCARD_COUNT must stop. The preload names the macro models of the status
-RAM, so it builds only while that RAM uses four 64-bit register-file macros,
-which is the case at 64 channels. CORRECTION_COUNT is not yet in the RTL and is
-not covered.
+RAM, so it builds only while that RAM uses five 64-bit register-file macros,
+which is the case at 64 channels. CORRECTION_COUNT is preloaded and stepped
+with the other counts.
+
+The corrector's registers have tests of their own. ``test_corrector_mode``
+commits all 16 combinations of the CFG_MODE enable, hold and rate fields and
+checks each in the word read at issue, and writes byte 2 and the reserved
+bits 19 to 17 alone. ``test_coefficients`` reads IQ_COEFF of channels 0, 37
+and 63 with both parts at the ends of their range, writes the words of the
+coefficient block whose low bits match channel 0's offsets and checks that
+channel 0 is unchanged, expects SLVERR at 0x2100 and 0x3FFC, and clears a
+coefficient with a restart. ``test_events`` raises EVENT bit 7 and takes it
+through EVENT_MASK to the interrupt, and ``test_status_read_race`` places
+IQ_COEFF reads around the write cycle of their update.
 
 Ingress reset case
 ------------------
@@ -1339,7 +1349,7 @@ phase detector, the classifier and the register block, from their stimulus
 and their reference models. ``make coverage`` fails when a bin below has no
 hit in a passing run, so a scenario that fails its own checks adds nothing,
 unless the bin is listed with its reason in
-``dv/coverage/known_missed_bins.tsv``. Those 6 bins are reported as known
+``dv/coverage/known_missed_bins.tsv``. Those 5 bins are reported as known
 misses, and the target fails once one of them is hit, so that the list only
 shrinks.
 The last column names the runs that hit each bin, and
@@ -1442,7 +1452,7 @@ the top-level and the register testbench.
      - Bins
      - Hit by
    * - ``cg_host_access``
-     - each of the 25 registers and unmapped addresses × read and write,
+     - each of the 27 registers and unmapped addresses × read and write,
        response OKAY and SLVERR × read and write. EXOKAY and DECERR are
        ignored, because the block never answers them
      - ``tb_regs`` (``test_access_types``, ``test_unmapped``), and the
@@ -1454,9 +1464,9 @@ the top-level and the register testbench.
      - ``tb_regs`` with its random host delays and
        ``test_cfg_read_behind_copies``, ``top_backpressure``
    * - ``cg_event_read``
-     - each EVENT bit 0 to 6 seen set in a read
-     - ``tb_regs`` (``test_events``), the status and blind scenarios. Bit 6
-       (false-lock correction) is not built yet
+     - each EVENT bit 0 to 7 seen set in a read
+     - ``tb_regs`` (``test_events``), the status and blind scenarios. Bit 7
+       (I/Q coefficient clamp) is raised in ``tb_regs`` only
 
 Register block
 ~~~~~~~~~~~~~~
@@ -1488,9 +1498,9 @@ samples the offsets that its tests record.
        and in the cycle of their completion
      - ``test_random_mix``, ``test_engine_copy``, ``test_clear_copy``
    * - ``cg_regs_event``, ``cg_regs_interrupt``
-     - each event source 0 to 6 raised by an update, and each with its
+     - each event source 0 to 7 raised by an update, and each with its
        EVENT_MASK bit set while the interrupt is high
-     - ``test_events``. Source 6 (false-lock correction) is not built yet
+     - ``test_events``
    * - ``cg_regs_saturation``
      - a slip, a frame lock loss, a class change and an ambiguous verdict
        counted while its 16-bit count reads 0xFFFF, and a discard while

@@ -31,33 +31,14 @@ performed in its read cycle.
 RAMs
 ----
 
-Both configuration RAMs are ``jd_ram_1r1w`` instances of 64 rows and 76 bits,
-so each is placed in two 64x64 register-file macros. A row holds the four CFG
-register images side by side, and the unused bits of CFG_MODE stay zero:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Row bits
-     - Register
-     - Image bits
-   * - [16:0]
-     - CFG_MODE
-     - [16:0]
-   * - [32:17]
-     - CFG_PHASE_LOOP
-     - [15:0]
-   * - [48:33]
-     - CFG_TIMING_LOOP
-     - [15:0]
-   * - [75:49]
-     - CFG_GAIN
-     - [26:0]
-
-The row is turned into ``chan_config_t`` only where the ingress reads it, by
-one function in ``jd_regs_config``. A host CFG read returns the register's
-image bits of the row, zero-extended.
+Both configuration RAMs are ``jd_ram_1r1w`` instances of 64 rows of
+``chan_config_t`` (76 bits), so each is placed in two 64x64 register-file
+macros, and their width follows the type. A host CFG write is turned into the
+fields of its register by ``field_row``, and its byte strobes into a write
+mask of the same fields, so the reserved bits of a register have no place in
+the row. ``field_word`` turns the fields of a register back into its image
+for a host CFG read, with the reserved bits zero. The ingress takes the row as
+it is.
 
 A read presented in cycle t returns its row in cycle t+1, and a read of a row
 that is written in cycle t returns the row as it was before the write. The
@@ -140,6 +121,17 @@ ingress's ready input, and the ingress registers TREADY, so samples are
 accepted from cycle 65. An asynchronous reset during the sweep returns the
 sweep counter to channel 0.
 
+Address decode
+--------------
+
+Address bits [13:12] select the block: 0 the global registers, 1 the channel
+registers (channel in bits [11:6], offset in bits [5:2]) and 2 the coefficient
+registers. Block 3 and every word of block 2 from 0x2100 on are unmapped.
+The low bits of a coefficient address look like an offset of channel 0, so
+only an address of block 1 reaches the CTRL, EVENT and EVENT_MASK flops and
+the CFG RAM. A write into the coefficient block is answered OKAY and changes
+nothing.
+
 Host reads
 ----------
 
@@ -150,7 +142,10 @@ the status RAM in the same cycle, with ``host_read_valid``, and a CFG word
 from the shadow RAM in the cycle the port grants it. CORRECTION_COUNT at
 global offset 0x100 + 4 × c is a status word of channel c (address bits
 [7:2]). It is read from copy B like the channel status registers and returns
-the row's ``corrections`` field in bits 15:0, with bits 31:16 zero. In the
+the row's ``corrections`` field in bits 15:0, with bits 31:16 zero. IQ_COEFF
+at 0x2000 + 4 × c is a status word of channel c in the same way (address bits
+[13:12] equal to 2, bits [11:8] zero, channel in bits [7:2]), and returns the
+row's ``iq_coeff`` with each part sign-extended to its half of the word. In the
 next cycle the word is selected from the registered flop word, the status row
 or the configuration field, and it is registered into RDATA, so RVALID rises
 two cycles after the read cycle.
@@ -177,11 +172,11 @@ channel in one cycle, which a RAM with one read port cannot serve:
        searched for the drain, the clear and the engine copy in the same
        cycle
    * - EVENT
-     - 448
+     - 512
      - raised by an update and cleared by a W1C write in the same cycle,
        for any two channels
    * - EVENT_MASK
-     - 448
+     - 512
      - ANDed with EVENT of every channel in every cycle for the interrupt
    * - interrupt flags
      - 64
@@ -191,7 +186,7 @@ channel in one cycle, which a RAM with one read port cannot serve:
      - mirror clear and S-curve clear, set by a clear or a LOOP_HOLD write
        without a RAM write
 
-The block holds 1,408 bits of per-channel flops in all, seven EVENT and seven
+The block holds 1,536 bits of per-channel flops in all, eight EVENT and eight
 EVENT_MASK bits per channel among them. Every one of these fields is also
 narrower than 16 bits, the width below which the RAM wrapper keeps a word in
 flops anyway. The false-lock correction count is kept in the status row
@@ -245,6 +240,10 @@ toward the ingress and the units are these, with the types of
        ``frame_regs_class_event``, ``phase_regs_lock``
      - in
      - the status structs of the package, passed to ``jd_regs_status``
+   * - ``derotator_regs_status``
+     - in
+     - ``derotator_status_t``, coefficient and clamp event of every symbol
+       pass, passed to ``jd_regs_status``
    * - ``egress_regs_retire_valid``, ``_channel``, ``_phase_lock``
      - in
      - a retiring entry with a beat, passed to ``jd_regs_status``
@@ -296,3 +295,7 @@ modules:
    * - ``events_kept``
      - every raised event bit is set after the update's write cycle,
        whatever the host clears in that cycle
+   * - ``correction_read_from_status``,
+       ``coefficient_read_from_status``
+     - CORRECTION_COUNT and IQ_COEFF are read from the status row, the upper
+       half of CORRECTION_COUNT zero and each half of IQ_COEFF sign-extended

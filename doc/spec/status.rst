@@ -37,7 +37,7 @@ Ports
    * - ``init_valid``, ``init_channel``
      - in
      - sweep write of a zero row to both copies in this cycle
-   * - ``agc_regs_status`` to ``phase_regs_lock``
+   * - ``agc_regs_status`` to ``derotator_regs_status``
      - in
      - unit reports, see the alignment table
    * - ``egress_regs_retire_valid``, ``egress_regs_retire_channel``,
@@ -92,6 +92,11 @@ I+61.
      - I+18
      - 43
      - valid, strobe (2)
+   * - ``derotator_regs_status``
+     - ``derotator_registers_status_s10``
+     - I+28
+     - 33
+     - coefficient, clamp (27)
    * - ``phase_regs_status``
      - ``detector_registers_status_s4``
      - I+32
@@ -140,8 +145,10 @@ and the offsets appear at the end of the case's simulation log::
 The mixed-rate case (``top_mix``) and the isolation case with 63 reconfigured
 channels and their drains (``top_isolation_shared``) both gave the cycles of
 the table for the gain, timing, phase, frame, SNR, hold buffer and retirement
-reports, each over 20,000 reports or more. Verdicts and lock events are rare,
-so several offsets fitted them. Over ``top_mix`` and ``top_blind_cycle`` (210
+reports, each over 20,000 reports or more. The derotator report has not been
+measured yet. Its cycle is the derotator's Y10, ten cycles after the symbol
+section takes the pass at I+18, and the probe prints it with the others.
+Verdicts and lock events are rare, so several offsets fitted them. Over ``top_mix`` and ``top_blind_cycle`` (210
 verdicts and 16 lock events), the offsets left are I+32 and I+112 for verdicts
 and I+33 and I+113 for lock events, and only the cycle of the table lies before
 the retirement. Once ``jd_regs`` instantiates the block, the checker below
@@ -154,10 +161,10 @@ known.
 
 Only the fields that the update uses are delayed. Where a unit guarantees that
 a report comes with another, the flag of one stands for both. The timing strobe
-at I+18 marks the symbol passes, which are the passes with a phase, frame and
-SNR report, and the gain is taken on each pass with a timing report. The
-frequency is delayed at the 28 bits of the phase loop's integrator and
-sign-extended again, and the noise at its 15 bits. The delay lines hold 3,159
+at I+18 marks the symbol passes, which are the passes with a derotator, phase,
+frame and SNR report, and the gain is taken on each pass with a timing report.
+The frequency is delayed at the 28 bits of the phase loop's integrator and
+sign-extended again, and the noise at its 15 bits. The delay lines hold 4,050
 flops in all, counted from the widths above.
 
 The update takes its channel from ``egress_regs_retire_channel``, which the
@@ -222,8 +229,9 @@ changes these fields.
      - plus 1 with each error added to ``scurve_sum``, wraps at 32 bits
    * - ``gain``
      - gain report
-   * - ``freq``, ``frame_lock``, ``rotation``, ``noise``, ``llr_scale``
-     - phase, frame and SNR reports of a symbol pass
+   * - ``freq``, ``frame_lock``, ``rotation``, ``noise``, ``llr_scale``,
+       ``iq_coeff``
+     - derotator, phase, frame and SNR reports of a symbol pass
    * - ``winner_found``
      - set by a verdict that is not ambiguous, kept otherwise
    * - ``class_constellation``
@@ -256,6 +264,8 @@ update are raised from its reports alone.
      - ambiguous verdict
    * - 6, false-lock correction
      - frame report with correction
+   * - 7, I/Q coefficient clamp
+     - derotator report with clamp
 
 Pending clears
 --------------
@@ -264,8 +274,8 @@ A channel clear and a write of LOOP_HOLD from 0 to 1 do not write the RAM. Each
 sets a bit of the channel at the end of its cycle, the mirror-clear bit and the
 S-curve-clear bit. The mirror fields are ``frame_lock``, ``phase_lock``,
 ``constellation``, ``rotation``, ``hold_filled``, ``winner_found``,
-``class_constellation``, ``noise``, ``llr_scale``, ``freq`` and ``gain``. The
-S-curve fields are ``scurve_sum`` and ``scurve_count``. The other counters are
+``class_constellation``, ``noise``, ``llr_scale``, ``freq``, ``gain`` and
+``iq_coeff``. The S-curve fields are ``scurve_sum`` and ``scurve_count``. The other counters are
 cleared only by the sweep after reset.
 
 While a bit is set, the fields it covers read zero to the host and are taken as
@@ -328,77 +338,80 @@ Row layout
      - Bits
      - Register
    * - ``corrections``
-     - 266:251
+     - 292:277
      - CORRECTION_COUNT[15:0]
    * - ``symbol_count``
-     - 250:219
+     - 276:245
      - SYMBOL_COUNT
    * - ``slips``
-     - 218:203
+     - 244:229
      - LOCK_COUNT[15:0]
    * - ``lock_losses``
-     - 202:187
+     - 228:213
      - LOCK_COUNT[31:16]
    * - ``class_changes``
-     - 186:171
+     - 212:197
      - CLASS_COUNT[15:0]
    * - ``ambiguous_frames``
-     - 170:155
+     - 196:181
      - CLASS_COUNT[31:16]
    * - ``scurve_sum``
-     - 154:123
+     - 180:149
      - SCURVE_SUM
    * - ``scurve_count``
-     - 122:91
+     - 148:117
      - SCURVE_COUNT
    * - ``frame_lock``
-     - 90
+     - 116
      - STATUS[1]
    * - ``phase_lock``
-     - 89
+     - 115
      - STATUS[2]
    * - ``constellation``
-     - 88:87
+     - 114:113
      - STATUS[4:3]
    * - ``rotation``
-     - 86:84
+     - 112:110
      - STATUS[7:5]
    * - ``hold_filled``
-     - 83
+     - 109
      - STATUS[11]
    * - ``winner_found``
-     - 82
+     - 108
      - STATUS[14]
    * - ``class_constellation``
-     - 81:80
+     - 107:106
      - STATUS[13:12]
    * - ``noise``
-     - 79:64
+     - 105:90
      - SNR[15:0]
    * - ``llr_scale``
-     - 63:48
+     - 89:74
      - SNR[31:16]
    * - ``freq``
-     - 47:16
+     - 73:42
      - FREQ
    * - ``gain``
-     - 15:0
+     - 41:26
      - GAIN[15:0]
+   * - ``iq_coeff``
+     - 25:0
+     - IQ_COEFF, imaginary part in 25:13, real part in 12:0
 
-Each copy is one ``jd_ram_1r1w`` of 64 rows of 267 bits, which the wrapper
+Each copy is one ``jd_ram_1r1w`` of 64 rows of 293 bits, which the wrapper
 tiles into five 64 by 64 register-file macros. Whole rows are written, so the
 write mask is not used. The only per-channel flops of the block are the 64
 mirror-clear and 64 S-curve-clear bits.
 
-The correction count sits at the top of the row so that every other field
-keeps its bits. It is kept in the row because it changes only with a frame
-report and is read by the host like LOCK_COUNT, so the update and the host
-read already serve it. The row then needs a fifth macro in each copy, ten
-status macros in all instead of eight, and 53 bits of each row are left
-unused. Held in flops instead, the 64 counts would add 1,024 per-channel
-flops and two 16-bit 64-way multiplexers (one for the update, one for host
-reads), and the per-channel flops of the design would reach 8,000 of their
-limit of 8,192.
+The correction count and the coefficient are kept in the row because each
+changes only with a report of its pass and is read by the host like the other
+status words, so the update and the host read already serve them. The count
+needs a fifth macro in each copy, ten status macros in all instead of eight,
+and the coefficient fits into the same fifth macro, which leaves 27 bits of
+each row unused. Held in flops instead, the 64 counts would add 1,024
+per-channel flops and the 64 coefficients 1,664, each with two 64-way
+multiplexers (one for the update, one for host reads), which the limit of
+8,192 per-channel flops has no room for.
 
 Checks
 ------
@@ -407,7 +420,8 @@ The bound checker ``jd_regs_status_checker`` asserts that
 
 * a valid report aligned at I+61 names the retiring channel,
 * the reports that a pass always carries together arrive together (gain and
-  timing, timing strobe with phase, frame and SNR, verdict with frame, lock
+  timing, timing strobe with derotator, phase, frame and SNR, verdict with
+  frame, lock
   event with phase, SNR with hold buffer, beat with hold buffer), and a hold
   buffer report without a symbol has no timing report,
 * the phase report's frequency is sign-extended from 28 bits and the noise has
@@ -419,10 +433,11 @@ The bound checker ``jd_regs_status_checker`` asserts that
 
 The unit test ``dv/unit/regs_status`` drives the reports at the cycles of the
 alignment table and checks the events of each update and each host read against
-its own model of the rules above. It runs 64 channels in consecutive cycles,
-four channels at the four-cycle spacing with every event (the correction
-included), rows preloaded one
-step below saturation and wrap, random traffic with drain passes, clears in
-the cycles around an update and host reads in the write cycle of their row,
+its own model of the rules above, each host read over the whole row with the
+coefficient. It runs 64 channels in consecutive cycles, four channels at the
+four-cycle spacing with every event (the correction and the coefficient clamp
+included), rows preloaded one step below saturation and wrap, random traffic
+with drain passes, clears in the cycles around an update and host reads in
+the write cycle of their row,
 and a reset in traffic followed by a new sweep. Run it with
 ``make build/test/unit/regs_status/1/result``.

@@ -246,8 +246,8 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
 - The status RAM's update aligns the units' reports with the retirement of
-  their pass through about 3,160 flops of delay lines (3,159 by the widths
-  of the status chapter's alignment table, not counted in the netlist). A status word, event or
+  their pass through 4,050 flops of delay lines (by the widths of the
+  status chapter's alignment table, not counted in the netlist). A status word, event or
   count therefore changes some 60 cycles after the unit that reports it, and
   a host read takes three cycles from the address handshake to RVALID.
 - A commit written while ENABLE reads 0 is copied by the register block's
@@ -297,9 +297,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   of the port, `inputs_known` fires only in the four-state simulator, and
   `producer_in_time`, `read_not_overtaking` and `write_ahead_of_due` are
   shown by the `ctx_store_late` unit test instead.
-- Coverage excludes the case items that end in `return` in `jd_regs_config`
-  and `jd_phase_detector`, which Verilator never counts, and the functions
-  that run only at elaboration (`row_of`, `pilot_differences`,
+- Coverage excludes the case items that end in `return` in
+  `jd_phase_detector`, which Verilator never counts, and the functions
+  that run only at elaboration (`pilot_differences`,
   `pilot_quadrant` and `square_table`). `dv/coverage/exclusions.txt` gives
   each reason. Every unit has at least 90 % of its lines and branches, but
   three files stay under 90 % in one figure: `jd_pkg.sv` (branches, 0 of 4,
@@ -316,8 +316,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`), twice the unit limit,
   because `top_status_collide` took 871 s in the simulator on a loaded
   machine. Every case also has its own cycle watchdog.
-- 6 covergroup bins of the test plan are hit by no passing run and are
-  listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a DRAIN
-  write in the completion cycle of a drain in the register unit test, a
+- 5 covergroup bins of the test plan are hit by no passing run and are
+  listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a
   whole sampling window of idle input, an NCO skip or stuff on the first
   payload symbols, and a tracked blind change from 8PSK to 64-QAM.
