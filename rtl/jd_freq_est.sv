@@ -60,13 +60,6 @@ module jd_freq_est
   channel_t channel_s15;
   channel_t channel_s16;
   channel_t [CORDIC_LATENCY-1:0] channel_cordic;
-  symbol_count_t apply_count_s11;
-  symbol_count_t apply_count_s12;
-  symbol_count_t apply_count_s13;
-  symbol_count_t apply_count_s14;
-  symbol_count_t apply_count_s15;
-  symbol_count_t apply_count_s16;
-  symbol_count_t [CORDIC_LATENCY-1:0] apply_count_cordic;
 
   // Datapath
   symbol_t symbol_i_s10;
@@ -153,6 +146,7 @@ module jd_freq_est
     derotator_freq_pass_s10.drain,
     derotator_freq_pass_s10.strobe,
     derotator_freq_pass_s10.sample_count,
+    derotator_freq_pass_s10.symbol_count,
     derotator_freq_pass_s10.loop_hold,
     derotator_freq_pass_s10.commit_pending,
     derotator_freq_pass_s10.configuration,
@@ -162,6 +156,7 @@ module jd_freq_est
     frame_freq_flags_s10.first_payload,
     frame_freq_flags_s10.slip,
     frame_freq_flags_s10.class_window,
+    frame_freq_flags_s10.coast,
     frame_freq_flags_s10.class_applied,
     frame_freq_flags_s10.class_constellation,
     bank_freq_data_s10.unused
@@ -223,7 +218,6 @@ module jd_freq_est
       sum_i_s11 <= bank_freq_data_s10.sum_i;
       sum_q_s11 <= bank_freq_data_s10.sum_q;
       channel_s11 <= derotator_freq_pass_s10.channel;
-      apply_count_s11 <= derotator_freq_pass_s10.symbol_count + symbol_count_t'(FREQ_LEAD_SYMBOLS);
     end
   end
 
@@ -249,7 +243,6 @@ module jd_freq_est
       sum_i_s12          <= clear_s11 ? '0 : sum_i_s11;
       sum_q_s12          <= clear_s11 ? '0 : sum_q_s11;
       channel_s12        <= channel_s11;
-      apply_count_s12    <= apply_count_s11;
     end
   end
 
@@ -274,7 +267,6 @@ module jd_freq_est
       sum_i_s13 <= sum_i_s12;
       sum_q_s13 <= sum_q_s12;
       channel_s13 <= channel_s12;
-      apply_count_s13 <= apply_count_s12;
     end
   end
 
@@ -300,7 +292,6 @@ module jd_freq_est
       freq_bank_data_s14.previous_i <= current_i_s13;
       freq_bank_data_s14.previous_q <= current_q_s13;
       channel_s14                   <= channel_s13;
-      apply_count_s14               <= apply_count_s13;
     end
   end
 
@@ -326,12 +317,11 @@ module jd_freq_est
 
   always_ff @(posedge clk) begin
     if (handoff_s14) begin
-      lead_s15        <= lead_s14;
-      zero_s15        <= (magnitude_s14 == '0);
-      sum_i_s15       <= freq_bank_data_s14.sum_i;
-      sum_q_s15       <= freq_bank_data_s14.sum_q;
-      channel_s15     <= channel_s14;
-      apply_count_s15 <= apply_count_s14;
+      lead_s15    <= lead_s14;
+      zero_s15    <= (magnitude_s14 == '0);
+      sum_i_s15   <= freq_bank_data_s14.sum_i;
+      sum_q_s15   <= freq_bank_data_s14.sum_q;
+      channel_s15 <= channel_s14;
     end
   end
 
@@ -356,11 +346,10 @@ module jd_freq_est
 
   always_ff @(posedge clk) begin
     if (handoff_s15) begin
-      cordic_x_s16    <= cordic_x_s15;
-      cordic_y_s16    <= cordic_y_s15;
-      zero_s16        <= zero_s15;
-      channel_s16     <= channel_s15;
-      apply_count_s16 <= apply_count_s15;
+      cordic_x_s16 <= cordic_x_s15;
+      cordic_y_s16 <= cordic_y_s15;
+      zero_s16     <= zero_s15;
+      channel_s16  <= channel_s15;
     end
   end
 
@@ -389,18 +378,16 @@ module jd_freq_est
 
   always_ff @(posedge clk) begin
     if (handoff_s16) begin
-      channel_cordic[0]     <= channel_s16;
-      apply_count_cordic[0] <= apply_count_s16;
-      zero_cordic[0]        <= zero_s16;
+      channel_cordic[0] <= channel_s16;
+      zero_cordic[0]    <= zero_s16;
     end
   end
 
   for (genvar stage = 1; stage < CORDIC_LATENCY; stage++) begin : g_sideband
     always_ff @(posedge clk) begin
       if (handoff_cordic[stage-1]) begin
-        channel_cordic[stage]     <= channel_cordic[stage-1];
-        apply_count_cordic[stage] <= apply_count_cordic[stage-1];
-        zero_cordic[stage]        <= zero_cordic[stage-1];
+        channel_cordic[stage] <= channel_cordic[stage-1];
+        zero_cordic[stage]    <= zero_cordic[stage-1];
       end
     end
   end
@@ -413,8 +400,7 @@ module jd_freq_est
       freq_derotator_handoff_s26.valid <= cordic_valid_s25;
       if (cordic_valid_s25) begin
         freq_derotator_handoff_s26.channel <= channel_cordic[CORDIC_LATENCY-1];
-        freq_derotator_handoff_s26.apply_count <= apply_count_cordic[CORDIC_LATENCY-1];
-        freq_derotator_handoff_s26.freq        <= zero_cordic[CORDIC_LATENCY-1] ? '0
+        freq_derotator_handoff_s26.freq <= zero_cordic[CORDIC_LATENCY-1] ? '0
             : freq_t'(signed'(cordic_angle_s25)) <<< ANGLE_TO_FREQ_SHIFT;
       end
     end
