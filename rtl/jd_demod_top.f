@@ -29,6 +29,7 @@ rtl/jd_classifier_score.sv
 rtl/jd_classifier.sv
 rtl/jd_frame_sync_window.sv
 rtl/jd_frame_sync_pilot.sv
+rtl/jd_frame_sync_iq.sv
 rtl/jd_frame_sync.sv
 rtl/jd_lock_detector.sv
 rtl/jd_phase_detector.sv

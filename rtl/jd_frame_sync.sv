@@ -7,11 +7,12 @@ module jd_frame_sync
     input  logic                rst_n,
     input  symbol_pass_t        timing_frame_pass_s0,
     input  rotated_pass_t       derotator_frame_pass_s10,
+    input  iq_signs_t           detector_frame_iq_s12,
     input  channel_clear_t      ingress_ctx_clear,
     output frame_flags_t        frame_symbol_flags_s10,
     output timing_hold_write_t  frame_timing_hold_s10,
     output commit_request_t     frame_ingress_commit_s10,
-    output phase_step_write_t   frame_derotator_step_s13,
+    output update_write_t       frame_derotator_update_s13,
     output freq_handoff_write_t freq_derotator_handoff_s26,
     output frame_status_t       frame_regs_status_s14,
     output class_event_t        frame_regs_class_event_s14
@@ -45,8 +46,12 @@ module jd_frame_sync
     logic                        loop_hold;
     logic                        commit_pending;
     constellation_mode_e         mode;
+    logic                        hierarchical;
     logic [FRAME_MISS_WIDTH-1:0] miss_limit;
     logic [1:0]                  freq_blocks_log2;
+    logic                        iq_enable;
+    logic                        iq_hold;
+    logic [IQ_RATE_WIDTH-1:0]    iq_rate;
   } pass_info_t;
 
   // Pilot labels and differential labels, zero past the pilot block
@@ -116,6 +121,7 @@ module jd_frame_sync
   logic                                                  class_window_s9;
   logic                                                  class_coast_s9;
   logic                                                  clear_s9;
+  logic                                                  handoff_apply_s9;
 
   // Stages 10 to 14
   frame_flags_t                                          flags_s10;
@@ -142,6 +148,7 @@ module jd_frame_sync
   logic                                                  detect_s13;
   frame_track_ctx_t                                      track_write_data_s13;
   frame_pilot_ctx_t                                      pilot_write_data_s13;
+  frame_pilot_ctx_t                                      pilot_bank_data_s13;
   frame_ctx_t                                            frame_write_data_s13;
 
   position_t                                             position_s10;
@@ -192,6 +199,22 @@ module jd_frame_sync
   constellation_e                                        announced_constellation_s10;
   logic                                                  class_write_s14;
   class_word_t                                           class_data_s14;
+  logic             [                             14:11] verdict_pipe;
+  logic                                                  class_sums_write_s14;
+
+  // Update writes
+  logic                                                  step_write_s12;
+  logic             [              PHASE_STEP_WIDTH-1:0] step_s12;
+  logic             [                             12:10] handoff_apply_pipe;
+  update_value_t                                         update_value_s12;
+
+  // Corrector adaptation
+  logic                                                  increment_write_s12;
+  iq_increment_t                                         increment_s12;
+  logic                                                  spoil_write_s13;
+  logic                                                  spoiled_s13;
+  logic                                                  iq_write_s14;
+  union_ctx_t                                            iq_data_s14;
 
   // Capture the frame pass
   assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
@@ -204,8 +227,12 @@ module jd_frame_sync
           loop_hold: timing_frame_pass_s0.loop_hold,
           commit_pending: timing_frame_pass_s0.commit_pending,
           mode: timing_frame_pass_s0.configuration.constellation_mode,
+          hierarchical: timing_frame_pass_s0.configuration.hierarchical,
           miss_limit: timing_frame_pass_s0.configuration.frame_miss_limit,
-          freq_blocks_log2: timing_frame_pass_s0.configuration.freq_blocks_log2
+          freq_blocks_log2: timing_frame_pass_s0.configuration.freq_blocks_log2,
+          iq_enable: timing_frame_pass_s0.configuration.iq_enable,
+          iq_hold: timing_frame_pass_s0.configuration.iq_hold,
+          iq_rate: timing_frame_pass_s0.configuration.iq_rate
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,6 +349,11 @@ module jd_frame_sync
   assign clear_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.armed
       & (info_pipe[9].mode != MODE_BLIND)
       & (position_s9 == position_t'(CLASS_VERDICT_POSITION));
+
+  // Apply the frequency handoff twelve symbols after the pilot 35 that made it, through the
+  // update slot, from the only frame that has handed off and is not armed
+  assign handoff_apply_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.handed_off
+      & ~track_ctx_s9.armed & (position_s9 == position_t'(HANDOFF_APPLY_WRITER));
 
   // Build the flags of a locked pass
   always_comb begin
@@ -517,7 +549,14 @@ module jd_frame_sync
   // The pilot fields go back unchanged outside the pilot block. A write of the
   // track fields alone would set the shared valid bit over pilot fields left
   // from before a clear.
-  assign frame_write_data_s13 = '{track: track_write_data_s13, pilot: pilot_write_data_s13};
+  always_comb begin
+    pilot_bank_data_s13 = pilot_write_data_s13;
+    if (spoil_write_s13) begin
+      pilot_bank_data_s13.coherent.spoil.iq_spoiled = spoiled_s13;
+    end
+  end
+
+  assign frame_write_data_s13 = '{track: track_write_data_s13, pilot: pilot_bank_data_s13};
 
   // Shared union, read at stage 9 and written at stage 14
   jd_ctx_bank #(
@@ -543,7 +582,7 @@ module jd_frame_sync
 
   always_comb begin
     frame_symbol_flags_s10 = flags_s10;
-    frame_symbol_flags_s10.class_window = flags_s10.class_window | held_s10;
+    frame_symbol_flags_s10.coast = held_s10;
   end
 
   // Decide the timing hold of the symbol two ahead. Pass 164 decides 166 before its own
@@ -609,29 +648,70 @@ module jd_frame_sync
       .class_regs_event_s14    (frame_regs_class_event_s14)
   );
 
-  // Carry the clear to the union write stage
+  // Adapt the I/Q corrector from the sign pairs of the payload
+  jd_frame_sync_iq u_iq (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .track_iq_frame_s9       (frame_pipe[9]),
+      .track_iq_locked_s9      (locked_s9),
+      .track_iq_armed_s9       (track_ctx_s9.armed),
+      .track_iq_class_known_s9 (track_ctx_s9.class_known),
+      .track_iq_position_s9    (position_s9),
+      .track_iq_spoiled_s9     (pilot_ctx_s9.coherent.spoil.iq_spoiled),
+      .track_iq_loop_hold_s9   (info_pipe[9].loop_hold),
+      .track_iq_mode_s9        (info_pipe[9].mode),
+      .track_iq_hierarchical_s9(info_pipe[9].hierarchical),
+      .track_iq_enable_s9      (info_pipe[9].iq_enable),
+      .track_iq_hold_s9        (info_pipe[9].iq_hold),
+      .track_iq_rate_s9        (info_pipe[9].iq_rate),
+      .bank_iq_data_s10        (union_ctx_s10),
+      .track_iq_block_found_s10(block_found_s10),
+      .detector_iq_signs_s12   (detector_frame_iq_s12),
+      .pilot_iq_step_zero_s12  (step_s12 == '0),
+      .iq_update_increment_s12 (increment_write_s12),
+      .iq_update_value_s12     (increment_s12),
+      .iq_track_spoil_write_s13(spoil_write_s13),
+      .iq_track_spoiled_s13    (spoiled_s13),
+      .iq_bank_write_s14       (iq_write_s14),
+      .iq_bank_data_s14        (iq_data_s14)
+  );
+
+  // Carry the clear and the verdict pass to the union write stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_pipe <= '0;
+      clear_pipe   <= '0;
+      verdict_pipe <= '0;
     end else begin
-      clear_pipe <= {clear_pipe[13:10], clear_s9};
+      clear_pipe   <= {clear_pipe[13:10], clear_s9};
+      verdict_pipe <= {verdict_pipe[13:11], class_verdict_s10};
     end
   end
 
   assign clear_s14 = clear_pipe[14];
+  assign class_sums_write_s14 = class_write_s14 & ~verdict_pipe[14];
 
   // Write whichever member this pass owns
-  assign union_write_s14 = window_write_s14 | freq_write_s14 | class_write_s14 | clear_s14;
+  assign union_write_s14 = window_write_s14 | freq_write_s14 | class_write_s14 | clear_s14
+      | iq_write_s14;
 
+  // The window and the classifier's sums fill the word. Every other layout leaves bits 70 to
+  // 96 to the corrector's field, which the pass writes as the adaptation gives it.
   always_comb begin
-    if (clear_s14) begin
-      union_write_data_s14 = '0;
-    end else if (window_write_s14) begin
+    if (window_write_s14) begin
       union_write_data_s14 = union_ctx_t'(window_data_s14);
-    end else if (freq_write_s14) begin
-      union_write_data_s14 = union_ctx_t'(freq_data_s14);
-    end else begin
+    end else if (class_sums_write_s14) begin
       union_write_data_s14 = union_ctx_t'(class_data_s14);
+    end else begin
+      if (clear_s14) begin
+        union_write_data_s14 = '0;
+      end else if (freq_write_s14) begin
+        union_write_data_s14 = union_ctx_t'(freq_data_s14);
+      end else if (class_write_s14) begin
+        union_write_data_s14 = union_ctx_t'(class_data_s14);
+      end else begin
+        union_write_data_s14 = iq_data_s14;
+      end
+      union_write_data_s14.iq.field = iq_data_s14.iq.field;
     end
   end
 
@@ -648,17 +728,52 @@ module jd_frame_sync
       .track_pilot_class_known_s9      (track_ctx_s9.class_known),
       .track_pilot_freq_blocks_log2_s9 (freq_blocks_log2_s9),
       .track_pilot_loop_hold_s9        (info_pipe[9].loop_hold),
-      .track_pilot_channel_s9          (info_pipe[9].channel),
-      .track_pilot_symbol_count_s9     (info_pipe[9].symbol_count),
       .track_pilot_held_s10            (union_ctx_s10.classifier.verdict.held),
       .derotator_pilot_symbol_s10      (derotator_frame_pass_s10.symbol),
       .pilot_track_slip_s9             (pilot_slip_s9),
       .pilot_track_rotation_s13        (rotation_s13),
       .pilot_track_slip_event_s13      (slip_event_s13),
       .pilot_track_correction_event_s13(correction_event_s13),
-      .pilot_track_context_s13         (pilot_write_data_s13),
-      .frame_derotator_step_s13        (frame_derotator_step_s13)
+      .pilot_track_step_write_s12      (step_write_s12),
+      .pilot_track_step_s12            (step_s12),
+      .pilot_track_context_s13         (pilot_write_data_s13)
   );
+
+  // Carry the handoff apply to the update write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_apply_pipe <= '0;
+    end else begin
+      handoff_apply_pipe <= {handoff_apply_pipe[11:10], handoff_apply_s9};
+    end
+  end
+
+  // Pick the one update of the pass. A step and an increment both come from position 32,
+  // and an increment requires a zero step.
+  always_comb begin
+    update_value_s12 = '{kind: UPDATE_PHASE_STEP, payload: UPDATE_PAYLOAD_WIDTH'(step_s12)};
+    if (increment_write_s12) begin
+      update_value_s12 = '{kind: UPDATE_INCREMENT, payload: increment_s12.i};
+    end else if (handoff_apply_pipe[12]) begin
+      update_value_s12 = '{kind: UPDATE_HANDOFF, payload: '0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_derotator_update_s13 <= '0;
+    end else begin
+      frame_derotator_update_s13.valid <= step_write_s12 | increment_write_s12
+          | handoff_apply_pipe[12];
+      if (frame_pipe[12]) begin
+        frame_derotator_update_s13.channel <= info_pipe[12].channel;
+        frame_derotator_update_s13.apply_count <= info_pipe[12].symbol_count
+            + symbol_count_t'(UPDATE_LEAD_SYMBOLS);
+        frame_derotator_update_s13.value <= update_value_s12;
+        frame_derotator_update_s13.increment_q <= increment_write_s12 ? increment_s12.q : '0;
+      end
+    end
+  end
 
   // Report the outcome of every frame pass
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,20 +2,33 @@
 module jd_frame_sync_checker
   import jd_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input symbol_pass_t        timing_frame_pass_s0,
-    input rotated_pass_t       derotator_frame_pass_s10,
-    input frame_flags_t        frame_symbol_flags_s10,
-    input timing_hold_write_t  frame_timing_hold_s10,
-    input commit_request_t     frame_ingress_commit_s10,
-    input phase_step_write_t   frame_derotator_step_s13,
-    input freq_handoff_write_t freq_derotator_handoff_s26,
-    input frame_status_t       frame_regs_status_s14,
-    input logic                window_write_s14,
-    input logic                freq_write_s14,
-    input logic                class_write_s14,
-    input logic                clear_s14
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input symbol_pass_t                               timing_frame_pass_s0,
+    input rotated_pass_t                              derotator_frame_pass_s10,
+    input iq_signs_t                                  detector_frame_iq_s12,
+    input channel_clear_t                             ingress_ctx_clear,
+    input frame_flags_t                               frame_symbol_flags_s10,
+    input timing_hold_write_t                         frame_timing_hold_s10,
+    input commit_request_t                            frame_ingress_commit_s10,
+    input update_write_t                              frame_derotator_update_s13,
+    input freq_handoff_write_t                        freq_derotator_handoff_s26,
+    input frame_status_t                              frame_regs_status_s14,
+    input logic                                       class_known_s9,
+    input union_ctx_t                                 union_ctx_s10,
+    input logic                                       step_write_s12,
+    input logic                                       increment_write_s12,
+    input logic                                       handoff_apply_s12,
+    input logic                [PHASE_STEP_WIDTH-1:0] step_s12,
+    input logic                                       spoil_write_s13,
+    input logic                                       union_write_s14,
+    input union_ctx_t                                 union_write_data_s14,
+    input logic                                       window_write_s14,
+    input logic                                       freq_write_s14,
+    input logic                                       class_write_s14,
+    input logic                                       class_verdict_s14,
+    input logic                                       clear_s14,
+    input logic                                       iq_write_s14
 );
 
   localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
@@ -25,9 +38,14 @@ module jd_frame_sync_checker
   localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
 
   typedef struct packed {
-    logic          frame;
-    channel_t      channel;
-    symbol_count_t symbol_count;
+    logic                frame;
+    channel_t            channel;
+    symbol_count_t       symbol_count;
+    logic                loop_hold;
+    constellation_mode_e mode;
+    logic                hierarchical;
+    logic                iq_enable;
+    logic                iq_hold;
   } entry_t;
 
   typedef struct packed {
@@ -48,6 +66,15 @@ module jd_frame_sync_checker
   constellation_mode_e mode_s10;
   logic announced_s10;
   constellation_e announced_constellation_s10;
+  logic [CHANNEL_CODES-1:0] handoff_pending;
+  logic class_known_s10;
+  logic [14:11] fail_history;
+  logic fail_s10;
+  logic fail_s12;
+  logic [PHASE_STEP_WIDTH-1:0] step_s13;
+  logic field_write_s14;
+  iq_field_t field_s14;
+  union_ctx_t verdict_mask;
 
   assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
       & ~timing_frame_pass_s0.drain;
@@ -57,9 +84,12 @@ module jd_frame_sync_checker
   assign unused_fields = ^{
     timing_frame_pass_s0,
     derotator_frame_pass_s10,
+    detector_frame_iq_s12,
     frame_ingress_commit_s10,
     freq_derotator_handoff_s26,
-    frame_regs_status_s14
+    frame_regs_status_s14,
+    union_ctx_s10,
+    union_write_data_s14
   };
 
   // Delay the entering pass
@@ -72,7 +102,12 @@ module jd_frame_sync_checker
       entry_history[0] <= '{
           frame: frame_s0,
           channel: timing_frame_pass_s0.channel,
-          symbol_count: timing_frame_pass_s0.symbol_count
+          symbol_count: timing_frame_pass_s0.symbol_count,
+          loop_hold: timing_frame_pass_s0.loop_hold,
+          mode: timing_frame_pass_s0.configuration.constellation_mode,
+          hierarchical: timing_frame_pass_s0.configuration.hierarchical,
+          iq_enable: timing_frame_pass_s0.configuration.iq_enable,
+          iq_hold: timing_frame_pass_s0.configuration.iq_hold
       };
       for (int stage = 1; stage < STATUS_DELAY; stage++) begin
         entry_history[stage] <= entry_history[stage-1];
@@ -157,14 +192,21 @@ module jd_frame_sync_checker
     |-> !frame_symbol_flags_s10.class_applied
     && frame_symbol_flags_s10.class_constellation == CONST_QPSK);
 
-  // The window flag marks the classification window, or a held payload after the verdict
+  // The window flag marks the classification window, and the coast flag a held payload after it
   a_class_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_symbol_flags_s10.class_window
     |-> mode_s10 == MODE_BLIND
     && frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_WINDOW_FIRST)
-    && (frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION)
-    || !frame_symbol_flags_s10.class_applied));
+    && frame_symbol_flags_s10.frame_position < FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION)
+    && !frame_symbol_flags_s10.class_applied);
+
+  a_coast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_symbol_flags_s10.coast
+    |-> mode_s10 == MODE_BLIND
+    && frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_APPLY_POSITION)
+    && !frame_symbol_flags_s10.class_window);
 
   // A timing hold comes with every frame pass, and holds only for a blind channel under lock
   a_timing_hold :
@@ -216,16 +258,58 @@ module jd_frame_sync_checker
     && frame_ingress_commit_s10.channel == derotator_frame_pass_s10.channel
     && derotator_frame_pass_s10.commit_pending);
 
-  // A step follows the resolving pilot of a locked channel
-  a_step :
+  // Every update write comes from a locked pass of its channel, due four symbols later
+  a_update_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##3 frame_derotator_step_s13.valid
-    |-> frame_derotator_step_s13.step != '0
-    && source_history[2].frame_lock
-    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
-    && frame_derotator_step_s13.channel == source_history[2].channel
-    && frame_derotator_step_s13.apply_count
-       == source_history[2].symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS));
+    ##3 frame_derotator_update_s13.valid
+    |-> source_history[2].frame_lock
+    && frame_derotator_update_s13.channel == source_history[2].channel
+    && frame_derotator_update_s13.apply_count
+       == source_history[2].symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS)
+    && frame_derotator_update_s13.value.kind != update_kind_e'(2'd3));
+
+  // At most one update per pass, so an increment never goes out with a step
+  a_update_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {step_write_s12, increment_write_s12, handoff_apply_s12}
+  ));
+
+  // A step follows the resolving pilot
+  a_update_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_derotator_update_s13.valid
+    && frame_derotator_update_s13.value.kind == UPDATE_PHASE_STEP
+    |-> frame_derotator_update_s13.value.payload[PHASE_STEP_WIDTH-1:0] != '0
+    && frame_derotator_update_s13.value.payload[UPDATE_PAYLOAD_WIDTH-1:PHASE_STEP_WIDTH] == '0
+    && frame_derotator_update_s13.increment_q == '0
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
+
+  // An increment follows a resolving pilot whose step is zero, within the increment limit
+  a_update_increment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_derotator_update_s13.valid
+    && frame_derotator_update_s13.value.kind == UPDATE_INCREMENT
+    |-> source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
+    && step_s13 == '0
+    && $signed(
+      frame_derotator_update_s13.value.payload
+  ) >= -$signed(
+      IQ_INCREMENT_WIDTH'(IQ_INCREMENT_LIMIT)
+  ) && $signed(
+      frame_derotator_update_s13.increment_q
+  ) >= -$signed(
+      IQ_INCREMENT_WIDTH'(IQ_INCREMENT_LIMIT)
+  ));
+
+  // The handoff applies only from position 43 of a channel that has handed off
+  a_update_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_derotator_update_s13.valid
+    && frame_derotator_update_s13.value.kind == UPDATE_HANDOFF
+    |-> source_history[2].frame_position == FRAME_COUNT_WIDTH'(HANDOFF_APPLY_WRITER)
+    && handoff_pending[frame_derotator_update_s13.channel]
+    && frame_derotator_update_s13.value.payload == '0
+    && frame_derotator_update_s13.increment_q == '0);
 
   // A handoff follows the last pilot of a locked channel
   a_handoff :
@@ -233,9 +317,7 @@ module jd_frame_sync_checker
     ##HANDOFF_DELAY freq_derotator_handoff_s26.valid
     |-> source_history[HANDOFF_DELAY-1].frame_lock
     && source_history[HANDOFF_DELAY-1].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
-    && freq_derotator_handoff_s26.channel == source_history[HANDOFF_DELAY-1].channel
-    && freq_derotator_handoff_s26.apply_count
-       == source_history[HANDOFF_DELAY-1].symbol_count + symbol_count_t'(FREQ_LEAD_SYMBOLS));
+    && freq_derotator_handoff_s26.channel == source_history[HANDOFF_DELAY-1].channel);
 
   // Status reports every frame pass
   a_status :
@@ -257,11 +339,111 @@ module jd_frame_sync_checker
     && (!(frame_regs_status_s14.slip || frame_regs_status_s14.correction)
     || frame_regs_status_s14.frame_lock));
 
-  // One member of the union is written per pass
+  // One member of the union is written per pass, the corrector's write-back included
   a_union_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {window_write_s14, freq_write_s14, class_write_s14, clear_s14}
+      {window_write_s14, freq_write_s14, class_write_s14, clear_s14, iq_write_s14}
   ));
+
+  // Track the handoffs that wait for their apply
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_pending <= '0;
+    end else begin
+      if (freq_derotator_handoff_s26.valid) begin
+        handoff_pending[freq_derotator_handoff_s26.channel] <= 1'b1;
+      end
+      if (frame_derotator_update_s13.valid
+          && frame_derotator_update_s13.value.kind == UPDATE_HANDOFF) begin
+        handoff_pending[frame_derotator_update_s13.channel] <= 1'b0;
+      end
+      if (ingress_ctx_clear.valid) begin
+        handoff_pending[ingress_ctx_clear.channel] <= 1'b0;
+      end
+    end
+  end
+
+  // The phase detector hands over the sign pair of every frame pass
+  a_iq_signs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    entry_history[11].frame
+    |-> detector_frame_iq_s12.valid && detector_frame_iq_s12.channel == entry_history[11].channel);
+
+  // Recompute the failure of the adaptation from the pass, as it read the banks
+  always_ff @(posedge clk) begin
+    class_known_s10 <= class_known_s9;
+  end
+
+  assign fail_s10 = !entry_history[9].iq_enable || entry_history[9].iq_hold
+      || entry_history[9].loop_hold
+      || (entry_history[9].mode == MODE_BLIND && !class_known_s10)
+      || (union_ctx_s10.classifier.verdict.held
+          && frame_symbol_flags_s10.frame_position >= FRAME_COUNT_WIDTH'(CLASS_STORE_POSITION));
+
+  always_ff @(posedge clk) begin
+    fail_history[11] <= fail_s10;
+    fail_history[12] <= fail_history[11];
+    fail_history[13] <= fail_s12;
+    fail_history[14] <= fail_history[13];
+    step_s13 <= step_s12;
+  end
+
+  assign fail_s12 = fail_history[12] || (!detector_frame_iq_s12.locked
+      && entry_history[11].hierarchical
+      && (entry_history[11].mode == MODE_16QAM || entry_history[11].mode == MODE_64QAM));
+
+  // Bits 70 to 96 of every layout but the window and the classifier's sums are the field
+  assign field_write_s14 = union_write_s14 && !window_write_s14
+      && !(class_write_s14 && !class_verdict_s14);
+  assign field_s14 = union_write_data_s14.iq.field;
+
+  // The field is never live after a failing pass, and a failing decision writes no increment
+  a_iq_drop_on_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(field_write_s14 && !freq_write_s14 && field_s14.live && fail_history[14])
+    && !(frame_derotator_update_s13.valid
+         && frame_derotator_update_s13.value.kind == UPDATE_INCREMENT && fail_history[13]));
+
+  // The field starts with zero sums, and the sums stay within their saturation
+  a_iq_field_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (clear_s14 || (class_write_s14 && class_verdict_s14))
+    |-> field_s14.sum_re == '0 && field_s14.sum_im == '0);
+
+  a_iq_field_range :
+  assert property (@(posedge clk) disable iff (!rst_n) field_write_s14 |-> $signed(
+      field_s14.sum_re
+  ) >= -$signed(
+      IQ_SUM_WIDTH'(IQ_SUM_LIMIT)
+  ) && $signed(
+      field_s14.sum_im
+  ) >= -$signed(
+      IQ_SUM_WIDTH'(IQ_SUM_LIMIT)
+  ));
+
+  // A write-back follows a read of a live field in a word of the verdict layout
+  always_comb begin
+    verdict_mask = union_ctx_s10;
+    verdict_mask.iq.field = '0;
+    verdict_mask.classifier.verdict.held = 1'b0;
+    verdict_mask.classifier.verdict.winner = 1'b0;
+    verdict_mask.classifier.verdict.constellation = CONST_QPSK;
+  end
+
+  a_iq_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n) ##4 iq_write_s14 |-> $past(
+      union_ctx_s10.iq.field.live, 4
+  ) && $past(
+      verdict_mask, 4
+  ) == '0 && source_history[3].frame_lock);
+
+  // The spoil flag is written only by locked passes from position 33 to 163
+  a_iq_spoil :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 spoil_write_s13
+    |-> source_history[2].frame_lock
+    && source_history[2].frame_position > FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
+    && source_history[2].frame_position < FRAME_COUNT_WIDTH'(CLASS_VERDICT_POSITION));
 
 endmodule
 
@@ -270,14 +452,27 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .rst_n                     (rst_n),
     .timing_frame_pass_s0      (timing_frame_pass_s0),
     .derotator_frame_pass_s10  (derotator_frame_pass_s10),
+    .detector_frame_iq_s12     (detector_frame_iq_s12),
+    .ingress_ctx_clear         (ingress_ctx_clear),
     .frame_symbol_flags_s10    (frame_symbol_flags_s10),
     .frame_timing_hold_s10     (frame_timing_hold_s10),
     .frame_ingress_commit_s10  (frame_ingress_commit_s10),
-    .frame_derotator_step_s13  (frame_derotator_step_s13),
+    .frame_derotator_update_s13(frame_derotator_update_s13),
     .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
     .frame_regs_status_s14     (frame_regs_status_s14),
+    .class_known_s9            (track_ctx_s9.class_known),
+    .union_ctx_s10             (union_ctx_s10),
+    .step_write_s12            (step_write_s12),
+    .increment_write_s12       (increment_write_s12),
+    .handoff_apply_s12         (handoff_apply_pipe[12]),
+    .step_s12                  (step_s12),
+    .spoil_write_s13           (spoil_write_s13),
+    .union_write_s14           (union_write_s14),
+    .union_write_data_s14      (union_write_data_s14),
     .window_write_s14          (window_write_s14),
     .freq_write_s14            (freq_write_s14),
     .class_write_s14           (class_write_s14),
-    .clear_s14                 (clear_s14)
+    .class_verdict_s14         (verdict_pipe[14]),
+    .clear_s14                 (clear_s14),
+    .iq_write_s14              (iq_write_s14)
 );

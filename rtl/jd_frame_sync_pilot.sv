@@ -14,16 +14,15 @@ module jd_frame_sync_pilot
     input  logic                                        track_pilot_class_known_s9,
     input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
     input  logic                                        track_pilot_loop_hold_s9,
-    input  channel_t                                    track_pilot_channel_s9,
-    input  symbol_count_t                               track_pilot_symbol_count_s9,
     input  logic                                        track_pilot_held_s10,
     input  complex_t                                    derotator_pilot_symbol_s10,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
     output logic                                        pilot_track_slip_event_s13,
     output logic                                        pilot_track_correction_event_s13,
-    output frame_pilot_ctx_t                            pilot_track_context_s13,
-    output phase_step_write_t                           frame_derotator_step_s13
+    output logic                                        pilot_track_step_write_s12,
+    output logic                [ PHASE_STEP_WIDTH-1:0] pilot_track_step_s12,
+    output frame_pilot_ctx_t                            pilot_track_context_s13
 );
 
   localparam int unsigned TERM_SHIFT = 6;
@@ -89,8 +88,6 @@ module jd_frame_sync_pilot
   logic unidentified_s10;
   logic slip_allowed_s10;
   logic step_enable_s10;
-  channel_t channel_s10;
-  symbol_count_t apply_count_s10;
   term_t symbol_i_s10;
   term_t symbol_q_s10;
   term_t term_i_s10;
@@ -113,8 +110,6 @@ module jd_frame_sync_pilot
   logic unidentified_s11;
   logic slip_allowed_s11;
   logic step_enable_s11;
-  channel_t channel_s11;
-  symbol_count_t apply_count_s11;
   product_t [TAN_COUNT-1:0] scaled_low_s11;
   product_t [TAN_COUNT-1:0] scaled_high_s11;
   product_t [FINE_COUNT-1:0] fine_low_s11;
@@ -136,8 +131,6 @@ module jd_frame_sync_pilot
   logic unidentified_s12;
   logic slip_allowed_s12;
   logic step_enable_s12;
-  channel_t channel_s12;
-  symbol_count_t apply_count_s12;
   logic [1:0] crossing_count_s12;
   logic [2:0] octant_sector_s12;
   sector_t sector_s12;
@@ -215,8 +208,8 @@ module jd_frame_sync_pilot
   assign pilot_track_slip_s9 = ((track_pilot_block_s9 != '0) && pilot_ctx_s9.slipped)
       ? pilot_ctx_s9.rotation : '0;
 
-  assign magnitude_i_s9 = magnitude(pilot_ctx_s9.sum_i);
-  assign magnitude_q_s9 = magnitude(pilot_ctx_s9.sum_q);
+  assign magnitude_i_s9 = magnitude(pilot_ctx_s9.coherent.sum.sum_i);
+  assign magnitude_q_s9 = magnitude(pilot_ctx_s9.coherent.sum.sum_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,15 +237,13 @@ module jd_frame_sync_pilot
       vertical_s10 <= ~(magnitude_q_s9 <= magnitude_i_s9);
       major_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_i_s9 : magnitude_q_s9;
       minor_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_q_s9 : magnitude_i_s9;
-      negative_i_s10 <= pilot_ctx_s9.sum_i[PILOT_SUM_WIDTH-1];
-      negative_q_s10 <= pilot_ctx_s9.sum_q[PILOT_SUM_WIDTH-1];
+      negative_i_s10 <= pilot_ctx_s9.coherent.sum.sum_i[PILOT_SUM_WIDTH-1];
+      negative_q_s10 <= pilot_ctx_s9.coherent.sum.sum_q[PILOT_SUM_WIDTH-1];
       mode_s10 <= track_pilot_mode_s9;
       unidentified_s10 <= (track_pilot_mode_s9 == MODE_BLIND) & ~track_pilot_class_known_s9;
       slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
           > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1);
       step_enable_s10 <= ~track_pilot_loop_hold_s9;
-      channel_s10 <= track_pilot_channel_s9;
-      apply_count_s10 <= track_pilot_symbol_count_s9 + symbol_count_t'(STEP_LEAD_SYMBOLS);
     end
   end
 
@@ -287,8 +278,8 @@ module jd_frame_sync_pilot
       sum_i_next_s10 = pilot_sum_t'(term_i_s10);
       sum_q_next_s10 = pilot_sum_t'(term_q_s10);
     end else begin
-      sum_i_next_s10 = add_saturate(pilot_ctx_s10.sum_i, term_i_s10);
-      sum_q_next_s10 = add_saturate(pilot_ctx_s10.sum_q, term_q_s10);
+      sum_i_next_s10 = add_saturate(pilot_ctx_s10.coherent.sum.sum_i, term_i_s10);
+      sum_q_next_s10 = add_saturate(pilot_ctx_s10.coherent.sum.sum_q, term_q_s10);
     end
   end
 
@@ -318,8 +309,8 @@ module jd_frame_sync_pilot
     if (frame_s10) begin
       pilot_ctx_s11 <= pilot_ctx_s10;
       if (accumulate_s10) begin
-        pilot_ctx_s11.sum_i <= sum_i_next_s10;
-        pilot_ctx_s11.sum_q <= sum_q_next_s10;
+        pilot_ctx_s11.coherent.sum.sum_i <= sum_i_next_s10;
+        pilot_ctx_s11.coherent.sum.sum_q <= sum_q_next_s10;
       end
       vertical_s11     <= vertical_s10;
       minor_s11        <= minor_s10;
@@ -334,8 +325,6 @@ module jd_frame_sync_pilot
       unidentified_s11 <= unidentified_s10;
       slip_allowed_s11 <= slip_allowed_s10;
       step_enable_s11  <= step_enable_s10;
-      channel_s11      <= channel_s10;
-      apply_count_s11  <= apply_count_s10;
     end
   end
 
@@ -374,8 +363,6 @@ module jd_frame_sync_pilot
       unidentified_s12   <= unidentified_s11;
       slip_allowed_s12   <= slip_allowed_s11;
       step_enable_s12    <= step_enable_s11;
-      channel_s12        <= channel_s11;
-      apply_count_s12    <= apply_count_s11;
     end
   end
 
@@ -462,18 +449,15 @@ module jd_frame_sync_pilot
     if (!rst_n) begin
       pilot_track_slip_event_s13       <= 1'b0;
       pilot_track_correction_event_s13 <= 1'b0;
-      frame_derotator_step_s13         <= '0;
     end else begin
       pilot_track_slip_event_s13       <= resolve_s12 & slip_s12;
       pilot_track_correction_event_s13 <= resolve_s12 & correction_s12;
-      frame_derotator_step_s13.valid   <= resolve_s12 & step_enable_s12 & (written_s12 != '0);
-      if (resolve_s12) begin
-        frame_derotator_step_s13.channel     <= channel_s12;
-        frame_derotator_step_s13.apply_count <= apply_count_s12;
-        frame_derotator_step_s13.step        <= written_s12;
-      end
     end
   end
+
+  // Hand the written step to the update write, which the frame sync registers
+  assign pilot_track_step_write_s12 = resolve_s12 & step_enable_s12 & (written_s12 != '0);
+  assign pilot_track_step_s12 = written_s12;
 
   always_ff @(posedge clk) begin
     if (frame_s12) begin

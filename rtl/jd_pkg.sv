@@ -861,10 +861,23 @@ package jd_pkg;
   typedef struct packed {
     logic signed [PILOT_SUM_WIDTH-1:0] sum_i;
     logic signed [PILOT_SUM_WIDTH-1:0] sum_q;
-    logic [ROTATION_WIDTH-1:0]         rotation;
-    logic                              slipped;
-    logic                              octant_symmetry;
-    logic                              octant_unit;
+  } pilot_sum_t;
+  typedef struct packed {
+    logic [2*PILOT_SUM_WIDTH-2:0] unused;
+    logic                         iq_spoiled;
+  } pilot_spoil_t;
+  // The coherent sum is idle from position 33 to the next frame start, so the
+  // corrector keeps its spoil flag in the sum's low bit from 33 to 163
+  typedef union packed {
+    pilot_sum_t   sum;
+    pilot_spoil_t spoil;
+  } pilot_coherent_t;
+  typedef struct packed {
+    pilot_coherent_t           coherent;
+    logic [ROTATION_WIDTH-1:0] rotation;
+    logic                      slipped;
+    logic                      octant_symmetry;
+    logic                      octant_unit;
   } frame_pilot_ctx_t;
   typedef struct packed {
     frame_track_ctx_t track;

@@ -5,6 +5,7 @@ rtl/jd_ctx_bank.sv
 rtl/jd_cordic_vector.sv
 rtl/jd_frame_sync_window.sv
 rtl/jd_frame_sync_pilot.sv
+rtl/jd_frame_sync_iq.sv
 rtl/jd_freq_est.sv
 rtl/jd_phase_decision.sv
 rtl/jd_classifier_score.sv
