@@ -332,13 +332,12 @@ under frame lock at position p:
 
 .. code-block:: text
 
-   window              = armed and 36 <= p <= 165
-   held                = armed and p >= 166 and verdict.held of the union word
-   class_window        = window or held
-   class_applied       = class_known and not window
+   class_window        = armed and 36 <= p <= 165
+   coast               = armed and p >= 166 and verdict.held of the union word
+   class_applied       = class_known and not class_window
    class_constellation = class_constellation of the track word
 
-The other passes carry these values:
+The other passes carry these values, with ``coast`` = 0:
 
 .. list-table::
    :header-rows: 1
@@ -371,9 +370,10 @@ Meaning of the flags
 ``class_window`` = 1 marks the payload symbols of a classified frame from the
 first window symbol until the frame's verdict applies (positions 36 to 165).
 The phase loop coasts on them with error words of 0, so that no decision can
-pull the loop while the classifier scores the frame. It also marks the rest of
-the payload (positions 166 to 1475) of a held frame, as described under
-`Held payload`_. ``class_applied`` = 1
+pull the loop while the classifier scores the frame. ``coast`` = 1 marks the
+rest of the payload (positions 166 to 1475) of a held frame, as described
+under `Held payload`_, and every unit coasts on it as on ``class_window``.
+The two flags are never set together. ``class_applied`` = 1
 means that ``class_constellation`` is a known constellation that applies to
 this pass's payload symbol, and the phase detector and the SNR unit then
 decide with it. A blind payload symbol with both flags clear has no known
@@ -386,16 +386,16 @@ The flags of a blind, locked channel read as follows over a classified frame:
    :widths: 20 26 54
 
    * - Positions
-     - ``class_window``
+     - ``class_window`` and ``coast``
      - ``class_applied`` and ``class_constellation``
    * - 0 to 35
-     - 0
+     - 0 and 0
      - ``class_known`` and the previous frame's winner
    * - 36 to 165
-     - 1
+     - 1 and 0
      - 0 and the previous frame's winner
    * - 166 to 1475
-     - 0, or 1 in a held frame
+     - 0, and 1 in a held frame
      - ``class_known`` and this frame's verdict
 
 In a frame that is not classified, ``class_window`` is 0 throughout and the
@@ -428,9 +428,9 @@ gain one step off), so its frame is not held and tracks with the kept
 constellation as before. In a held frame, the rest of the
 payload after the verdict (positions 166 to 1475) is handled as follows:
 
-* ``class_window`` stays set, so the phase detector writes error words of 0,
-  the lock detector is not updated and the phase loop coasts on its frequency
-  integrator.
+* ``coast`` is set, so the phase detector writes error words of 0, the lock
+  detector and the noise estimate are not updated and the phase loop coasts on
+  its frequency integrator.
 * The timing loop coasts too, through the timing hold of the frame sync
   chapter (`Timing hold`), so its integrator keeps the rate of the last good
   payload.
@@ -441,8 +441,9 @@ payload after the verdict (positions 166 to 1475) is handled as follows:
 The frame is still demapped with the kept constellation, and
 ``class_applied`` and ``class_constellation`` are unchanged. The verdict pass
 writes ``verdict.held`` into the union. The word stays there, read by every
-pass up to position 35 of the next frame, because no owner writes the union
-from the store pass until the next window starts. A verdict with a winner,
+pass up to position 35 of the next frame, because from the store pass until
+the next window starts only the corrector's write-backs write the union, and
+they put the verdict bits back as they read them. A verdict with a winner,
 an ambiguous verdict whose window passes the level ceiling, and an ambiguous
 verdict of a channel without a known constellation write ``verdict.held`` = 0,
 so acquisition frames never hold.
@@ -477,8 +478,14 @@ the verdict word.
      - no winner, the window failed the level ceiling, and the pass read
        ``class_known`` set
    * - ``verdict.unused``
-     - 118 to 3
+     - 118 to 97, 69 to 3
      - zero
+   * - ``iq.field.live``
+     - 96
+     - the corrector's sums are live (I/Q imbalance corrector chapter)
+   * - ``iq.field.sum_re``, ``iq.field.sum_im``
+     - 95 to 83, 82 to 70
+     - the corrector's sums, signed
    * - ``verdict.winner``
      - 2
      - the verdict has a winner
@@ -486,18 +493,31 @@ the verdict word.
      - 1 to 0
      - the constellation of the event
 
-Exactly one owner writes the union on a pass: the differential window while
+At most one owner writes the union on a pass: the differential window while
 the channel is not locked, the frequency estimator on the pilots it sums, the
-classifier on its window and verdict passes, and the frame sync's clear at
-position 164 of an armed frame that is not blind. These sets never meet,
-because the estimator stops at the handoff and the classifier starts only in
-a frame that began after it (``armed``). Note that the store pass does not write the union. The word
-stays as the verdict pass left it until the next window starts. ``verdict.held``
-lies at bit 119 because the differential window (70 bits) and the frequency
-estimator (68 bits) write their unused upper bits as zeros with every whole
-word, so a frame start after either of them never reads a held word. The
-only other writer of bit 119 is the pass at position 164 of a non-blind armed
-frame, which writes zero.
+classifier on its window and verdict passes, the frame sync's clear at
+position 164 of an armed frame that is not blind, and the corrector's
+write-backs at positions 165 to 1475 and 0 to 32 of a word whose field is
+live. These sets never meet, because the estimator stops at the handoff, the
+classifier starts only in a frame that began after it (``armed``), and the
+write-backs need a live field, which exists only in armed frames and at the
+positions that the classifier and the clear leave free. Note that the store pass does not write the union itself. The verdict
+word keeps its verdict bits from the verdict pass until the next window
+starts, and only the corrector's field changes in it.
+
+The verdict pass writes the field into the verdict word as the frame sync's
+adaptation gives it, and the clear at position 164 writes it into the
+otherwise zero word. The window passes overwrite the field with their sums,
+which does no harm because the decision at position 32 consumes the field
+before the window starts.
+
+``verdict.held`` lies at bit 119 because the differential window (70 bits)
+and the frequency estimator (68 bits) write their unused upper bits as zeros
+with every whole word, but for the corrector's field in the estimator's word,
+so a frame start after either of them never reads a held word. The other
+writers of bit 119 are the pass at position 164 of a non-blind armed frame,
+which writes zero, and the corrector's write-backs, which put it back as they
+read it.
 
 Ports
 -----
@@ -588,7 +608,6 @@ Context and area
 ----------------
 
 The classifier adds four bits to the track fields of the frame bank (``class_constellation``,
-The classifier adds four bits to the track fields of the frame bank (``class_constellation``,
 ``class_known`` and ``armed``). With the two pilot bits that keep the
 symmetry and report unit of each frame (see the frame sync chapter), the
 frame sync uses all 72 of its bits. Its sums and its verdict live in the 120-bit union, and it has no
@@ -619,10 +638,12 @@ Checks
   its own constants of the last column, and never uses the design's flags.
 
 ``jd_frame_sync_checker`` asserts that at most one member of the union is
-written per pass, that the class fields of the flags follow the table of this
-chapter for announced, unused and unlocked passes, and that ``class_window``
-is set only on blind payload passes at positions 36 to 165 and never together
-with ``class_applied``.
+written per pass, the corrector's write-backs included, that the class fields
+of the flags follow the table of this chapter for announced, unused and
+unlocked passes, that ``class_window`` is set only on blind payload passes at
+positions 36 to 165 and never together with ``class_applied``, and that
+``coast`` is set only on blind payload passes from position 166 on and never
+together with ``class_window``.
 
 Tests
 -----
@@ -654,10 +675,10 @@ candidate's square sum and the 8PSK square sum just under and just over
 their bounds, and windows of complex Gaussian noise from -20 to +6 dB
 relative to unit power.
 
-The frame sync test ``dv/unit/frame`` checks the class fields of every locked
-pass and every class event against the rules above, with the verdicts taken
-from the events. Its three blind carriers with a QPSK payload at 10 dB and no
-residual phase must be called QPSK in at least 90 % of their classified
+The frame sync test ``dv/unit/frame`` checks the class fields and ``coast`` of
+every locked pass and every class event against the rules above, with the
+verdicts taken from the events. Its three blind carriers with a QPSK payload
+at 10 dB and no residual phase must be called QPSK in at least 90 % of their classified
 frames (18 of 18, 17 of 18 and 18 of 18 for seeds 1 to 3, in
 ``make build/test/unit/frame/<seed>/result``).
 

@@ -4,8 +4,9 @@ Frame sync
 The frame sync (``jd_frame_sync``) finds each carrier's pilot blocks, counts
 the channel's symbols through the frame, resolves the carrier rotation from
 the pilots and reports slips and false-lock corrections. It also hosts the frequency estimator
-(``jd_freq_est``, see the frequency acquisition chapter), because both use the
-shared context union and a bank has one owner.
+(``jd_freq_est``, see the frequency acquisition chapter), the classifier and
+the adaptation of the I/Q imbalance corrector (``jd_frame_sync_iq``), because
+they use the shared context union and a bank has one owner.
 
 Every frame is a block of 36 QPSK pilot symbols followed by 1,440 payload
 symbols, 1,476 symbols in all. Frame positions 0 to 35 are pilots and position
@@ -43,8 +44,8 @@ Interface
 ---------
 
 The unit takes the timing recovery's pass at stage Y0, in the same cycle as
-the derotator, and the derotator's output at Y10. Stage sN of this unit is
-cycle YN of the symbol section.
+the derotator, the derotator's output at Y10 and the phase detector's sign
+pair at Y12. Stage sN of this unit is cycle YN of the symbol section.
 
 .. list-table::
    :header-rows: 1
@@ -62,6 +63,10 @@ cycle YN of the symbol section.
    * - ``derotator_frame_pass_s10``
      - in
      - ``rotated_pass_t`` of the same pass at Y10
+   * - ``detector_frame_iq_s12``
+     - in
+     - ``iq_signs_t`` of the same pass at Y12: the decision-error sign pair
+       and the lock state that the pass read
    * - ``ingress_ctx_clear``
      - in
      - channel clear after a restart
@@ -74,12 +79,13 @@ cycle YN of the symbol section.
    * - ``frame_timing_hold_s10``
      - out
      - ``timing_hold_write_t`` to the timing recovery's hold pair at Y10
-   * - ``frame_derotator_step_s13``
+   * - ``frame_derotator_update_s13``
      - out
-     - ``phase_step_write_t`` to the derotator's step slot at Y13
+     - ``update_write_t`` to the derotator's update slot at Y13: a phase
+       step, the apply of the frequency handoff or a coefficient increment
    * - ``freq_derotator_handoff_s26``
      - out
-     - ``freq_handoff_write_t`` to the derotator's frequency slot at Y26
+     - ``freq_handoff_write_t`` to the derotator's update store at Y26
    * - ``frame_regs_status_s14``
      - out
      - ``frame_status_t`` at Y14
@@ -88,9 +94,10 @@ cycle YN of the symbol section.
      - ``class_event_t`` of a classifier verdict at Y14
 
 Only passes with ``valid`` and ``strobe`` set and ``drain`` clear are frame
-passes. Every other pass reads and writes no context, produces no step,
-handoff or commit, and carries an all-zero ``frame_flags_t``. Frame passes of
-one channel must be at least four cycles apart.
+passes. Every other pass reads and writes no context, produces no update
+write, handoff or commit, and carries an all-zero ``frame_flags_t``. Frame
+passes of one channel must be at least four cycles apart, and the phase
+detector must deliver a valid sign pair with the channel of every frame pass.
 
 Context
 -------
@@ -149,9 +156,13 @@ which is the search state.
    * - Field
      - Bits
      - Meaning
-   * - ``sum_i``, ``sum_q``
+   * - ``coherent.sum.sum_i``, ``coherent.sum.sum_q``
      - 14 each
-     - coherent pilot sum, signed
+     - coherent pilot sum, signed, at positions 0 to 32
+   * - ``coherent.spoil.iq_spoiled``
+     - 1 of 28
+     - the corrector's spoil flag, in the low bit of the sum from position 33
+       to 164
    * - ``rotation``
      - 3
      - rotation resolved at the last pilot block, in report units
@@ -169,14 +180,20 @@ which is the search state.
 
 The frame sync uses all 72 of its bits per channel (38 track and 34 pilot
 bits). The slip is kept as one bit, because a slip always equals the
-``rotation`` of its own block. ``armed`` and the two class fields belong to the
+``rotation`` of its own block. The pilot sum is loaded at position 0 and
+read for the last time at position 32, so its 28 bits are free until the
+next frame start. The packed union ``pilot_coherent_t`` gives them a second
+view, in which the corrector keeps ``iq_spoiled`` from position 33 to 163,
+and every other field keeps its bits. ``armed`` and the two class fields belong to the
 classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
 lag-one fields of the frequency estimator (``union_freq_t``). From the first
 frame that starts after the handoff (``armed``) it holds the classifier's sums
 and verdict (``union_classifier_t``), and the window and the estimator no
-longer write it.
+longer write it. Bits 70 to 96 of the estimator's word and of the verdict word
+hold the corrector's field (``union_iq_t``), as `Corrector adaptation`_
+gives.
 
 Pipeline
 --------
@@ -202,15 +219,16 @@ Pipeline
    * - Y11
      - partial window counts, sector compares
    * - Y12
-     - window count and threshold, sector and rotation step
+     - window count and threshold, sector and rotation step, sign pair in,
+       corrector failure and decision
    * - Y13
-     - lock decision, step write and frame bank write
+     - lock decision, update write, frame bank write with the spoil flag
    * - Y14
-     - union write, status
+     - union write with the corrector's field, status
 
-The flags and the commit request of a pass leave at Y10, its step at Y13, its
-status at Y14 and a frequency handoff at Y26, whatever the spacing of the
-channel's passes.
+The flags and the commit request of a pass leave at Y10, its update write at
+Y13, its status at Y14 and a frequency handoff at Y26, whatever the spacing of
+the channel's passes.
 
 Symbol angle
 ------------
@@ -295,8 +313,9 @@ For a locked frame pass at position p, ``frame_flags_t`` holds:
      - ``rotation`` when p = 36, ``slipped`` is set and ``blocks`` is not 0,
        else 0
 
-The fields ``class_window``, ``class_applied`` and ``class_constellation`` of a
-locked pass are set by the rules of the constellation classifier chapter. An
+The fields ``class_window``, ``coast``, ``class_applied`` and
+``class_constellation`` of a locked pass are set by the rules of the
+constellation classifier chapter. An
 unlocked frame pass carries all zeros. The ``blocks`` condition keeps a slip
 stored before a loss of lock from appearing on the first payload symbol after
 the next lock.
@@ -419,11 +438,12 @@ of the report unit.
 After a held payload the written step is finer than k, as given under
 `Fine step after a held payload`_. Otherwise the written step is j = 2k, in
 units of 11.25 degrees. When j is not zero and ``loop_hold`` is clear, the
-pass writes ``phase_step_write_t`` with its channel, j (5 bits), and
-``apply_count = symbol_count + STEP_LEAD_SYMBOLS``, which is the first payload
-symbol. The derotator adds j * 2^19 to its 24-bit phase accumulator, and
-its output is its input times exp(-j*phase), so the payload enters the loop at
-the pilot-resolved phase. A step of zero is not written. The write leaves at Y13.
+pass writes ``update_write_t`` with its channel, the kind
+``UPDATE_PHASE_STEP``, j in payload bits 4 to 0 (the other bits and
+``increment_q`` zero), and ``apply_count = symbol_count +
+UPDATE_LEAD_SYMBOLS``, which is the first payload symbol. The derotator adds
+j * 2^19 to its 24-bit phase accumulator, and its output is its input times
+exp(-j*phase), so the payload enters the loop at the pilot-resolved phase. A step of zero is not written. The write leaves at Y13.
 The first payload symbol reaches the derotator's slot read (its stage s0) at
 least 16 cycles after pilot 32 entered, so the write is three cycles early at
 the minimum spacing.
@@ -475,12 +495,14 @@ spurious 11.25-degree step at about one pilot block in 80 with this
 resolution, so it applies only after a held payload.
 
 The word read at position 32 is the verdict of the previous frame when that
-frame was classified, because no owner writes the union from the store pass
-until position 36. The first classified frame after a lock reads the
+frame was classified, because from the store pass until position 36 only the
+corrector's write-backs write the union, and they put the verdict bits back
+as they read them. The first classified frame after a lock reads the
 frequency estimator's word, and a frame after one in an announced or unused
 mode reads the word cleared at that frame's position 164, and bit 119 is 0 in
 both. Every whole-word union write sets the bits that its layout leaves
-unused to zero.
+unused to zero, except bits 70 to 96 of the estimator's word, the verdict
+word and the cleared word, which carry the corrector's field.
 
 Timing hold
 -----------
@@ -609,6 +631,83 @@ report units.
 Without such a commit, the announced QPSK and 8PSK modes resolve only
 multiples of their symmetry step, so they report no corrections.
 
+Frequency handoff apply
+-----------------------
+
+The estimator writes the handoff value H into the derotator's update store at
+Y26 of the pilot 35 that makes the handoff, and the frame sync tells the
+derotator when to add it. The locked pass at position ``HANDOFF_APPLY_WRITER``
+(43) whose track word has ``handed_off`` set and ``armed`` clear writes
+``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
+``increment_q`` zero, and ``apply_count = symbol_count +
+UPDATE_LEAD_SYMBOLS``. Only the frame whose pilot 35 made the handoff meets
+that condition, because its own pilot 35 sets ``handed_off`` and the next
+frame start sets ``armed``. The write is made whatever ``loop_hold`` is,
+because the derotator consumes a due update whatever ``loop_hold`` is.
+
+The derotator adds H at the same symbol as in release 1.0. Frame lock is lost
+only at a pilot 35, so the passes from 35 to 43 are eight consecutive frame
+passes, and every frame pass carries the symbol count that follows the
+previous one (see the timing recovery chapter). The apply count is therefore
+(n + 8) + 4 = n + 12 = n + ``FREQ_LEAD_SYMBOLS`` for the symbol count n of
+pilot 35, which is position 47, and the 3-bit count of the slot matches only
+there. The write leaves at Y13 of pass 43, at least 45 cycles after pass 35
+entered, so it follows the store write of Y26 and precedes the slot read of
+pass 47 by at least three cycles.
+
+No other update of the channel is pending then. The slot takes one update per
+channel, and its only other writes come from position 32. The step or
+increment of position 32 is due at position 36, and the derotator consumes it
+at s0 of that pass, seven passes before pass 43 writes. The next write of the
+slot comes from position 32 of the next frame, long after position 47. The
+store holds H from Y26 of pass 35 until pass 47 reads it, because the only
+other writer of the store is an increment, and the handoff frame writes none.
+An increment needs a live field from position 164 of an armed frame, and
+neither the handoff frame nor the frame before it is armed.
+
+Corrector adaptation
+--------------------
+
+``jd_frame_sync_iq`` adapts the I/Q imbalance corrector's coefficient by the
+rules of the I/Q imbalance corrector chapter (Adaptation). It takes the pass's
+configuration and track word at Y9, the union word and the pilot match count
+at Y10, and the sign pair, the lock state and the resolved step at Y12, when
+the failure of the pass is complete. Only locked frame passes act, so an
+unlocked pass writes neither the field nor the spoil flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Position
+     - Writes of a locked pass
+   * - 32
+     - a write-back with ``live`` = 0 when the pass read ``live`` set, and the
+       increment when the decision holds
+   * - 33 to 163
+     - the spoil flag, with the frame bank at Y13
+   * - 164, armed
+     - the field, with ``live`` = not ``iq_spoiled`` and not failing and both
+       sums zero, into the verdict word of a blind frame or the cleared word
+       of any other mode
+   * - 165 to 1475, 0 to 31
+     - a write-back when the pass read ``live`` set
+
+A write-back is a union write of its own at Y14, a fifth owner beside the
+window, the estimator, the classifier and the clear. It rebuilds the word
+from the verdict bits that the pass read (``held``, ``winner`` and
+``constellation``) and the updated field, and writes zero elsewhere. This
+puts back the whole word as the pass read it, because every word that holds
+``live`` set has the verdict layout. The verdict pass and the clear at 164
+write that layout, and the write-backs keep it. The checker asserts it on
+every write-back. The estimator's word takes the field as the pass read it.
+
+When the decision of position 32 holds, the pass writes ``update_write_t``
+with the kind ``UPDATE_INCREMENT``, inc\ :sub:`I` as the payload,
+inc\ :sub:`Q` in ``increment_q`` and ``apply_count = symbol_count +
+UPDATE_LEAD_SYMBOLS``. The decision requires a zero step, so one pass never
+writes both a step and an increment.
+
 Commit request
 --------------
 
@@ -647,19 +746,36 @@ Checks
 
 The top level connects the unit as follows. The Y0 port takes the same
 ``symbol_pass_t`` as the derotator, and the Y10 port takes the derotator's
-``derotator_symbol_pass_s10``. The flags go to the phase detector, the SNR unit
-and the output section, the step and the handoff go to the derotator's
-``frame_derotator_step`` and ``freq_derotator_handoff`` ports, the commit
-request goes to the ingress, the timing hold goes to the timing recovery's
-``frame_timing_hold`` port and the status goes to the registers.
+``derotator_symbol_pass_s10``, and the Y12 port takes the phase detector's
+sign pair. The flags go to the phase detector, the SNR unit
+and the output section, the update write and the handoff go to the
+derotator's ``frame_derotator_update`` and ``freq_derotator_handoff`` ports,
+the commit request goes to the ingress, the timing hold goes to the timing
+recovery's ``frame_timing_hold`` port and the status goes to the registers.
 
-``jd_frame_sync_checker`` is bound to the unit. It asserts that the Y10 pass
-matches the Y0 pass that entered ten cycles earlier, that frame passes of one
-channel are at least four cycles apart, that the flags follow the table above,
-that a commit request comes only with a frame start, that steps and
-handoffs are written only for frame passes of a locked channel, with the
-apply counts given above, and that no status carries both ``slip`` and
-``correction``.
+``jd_frame_sync_checker`` is bound to the unit. It asserts that:
+
+* the Y10 pass matches the Y0 pass that entered ten cycles earlier, frame
+  passes of one channel are at least four cycles apart, and every frame pass
+  has a sign pair of its channel at Y12,
+* the flags follow the table above, and a commit request comes only with a
+  frame start,
+* handoffs come only from pilot 35 of a locked channel, and every update write
+  from a locked pass of its channel with the apply count given above,
+* at most one update is written per pass, a step only from position 32, an
+  increment only from position 32 with a zero resolved step and within
+  ±127, and a handoff apply only from position 43 of a channel whose handoff
+  has not been applied yet,
+* at most one member of the union is written per pass, the corrector's
+  write-backs included,
+* a field write never sets ``live`` on a failing pass, and a failing decision
+  writes no increment (``a_iq_drop_on_fail``, the ``iq_drop_on_fail`` of the
+  I/Q imbalance corrector chapter). The checker recomputes the failure from
+  the pass's configuration, its lock state and the words it read,
+* the field starts with zero sums, its sums never read -4096, a write-back
+  follows a read of ``live`` set in a word of the verdict layout, and the
+  spoil flag is written only at positions 33 to 163,
+* no status carries both ``slip`` and ``correction``.
 
 Unit test
 ---------
@@ -674,7 +790,10 @@ runs at 40 dB. Each carrier starts from a random frame position, with random idl
 passes without a strobe and drain passes, and with passes of one channel four
 or more cycles apart. Its derotator model applies the written phase steps at
 their apply count and ignores the frequency handoffs, so the residual rotation
-of a carrier without offset stays where the steps leave it. Expected values
+of a carrier without offset stays where the steps leave it. Every carrier
+leaves the corrector disabled, and the sign pairs come from each pass's counts.
+The logs of ``make build/test/unit/frame/<seed>/result`` for seeds 1 to 3 are
+those of release 1.0, apart from the count of handoff applies. Expected values
 come from the transmitted frame positions and carrier phases.
 
 .. list-table::
@@ -719,3 +838,76 @@ come from the transmitted frame positions and carrier phases.
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other
+   * - handoff apply
+     - one update of the handoff kind for every handoff, from position 43 of
+       its frame with the apply count of position 47, and no increment
+   * - held payload
+     - ``coast`` on the payload after the verdict of a held frame, and
+       ``class_window`` only from position 36 to 165
+
+The testbench in ``dv/unit/frame_step`` sends noise-free QPSK pilots and
+payloads, with 16-QAM, 64-QAM and blind modes where a case needs them, to 18
+channels in turn through five frames. Each channel locks at pilot 35 of frame
+0 and hands off at pilot 35 of frame 1, so frames 2 to 4 are armed. The
+fields that frames 2 and 3 start at position 164 are decided at position 32
+of frames 3 and 4, and the table names each decision by its frame. The
+testbench drives the
+sign pair and the lock state of every pass and keeps its own reference of the
+corrector's field, written from the I/Q imbalance corrector chapter. It
+compares every update write with its queue, and, through the unit's union
+write port, the field of every verdict and clear at 164 and every write-back,
+whose other bits must be those of the channel's previous union write. The
+blind channels take their verdicts from the class events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Check
+   * - steps
+     - three carriers without the corrector turned by 90, 270 and 0 degrees
+       write their steps, except at the resolve that ``loop_hold`` holds
+   * - clean
+     - random pairs and a random lock state on a QPSK carrier give an
+       increment in frames 3 and 4
+   * - rate
+     - rate code 3 with pairs (2, -1) gives (81, -41)
+   * - increment limit
+     - pairs (2, -2) at rate code 0 give (127, -127)
+   * - sum limit
+     - pairs (-4, 3) take the real sum to -4095, and the increments to
+       (-127, 127). A pair of -4 lies outside the detector's range, and it is
+       the only way to reach a limit of the sums, because 1,310 pairs of at
+       most 3 sum to 3,930
+   * - enable off
+     - ``iq_enable`` cleared from pilot 16 of frame 3 to pilot 16 of frame 4
+       drops both decisions
+   * - hold
+     - ``iq_hold`` on the verdict pass of frame 2 alone starts a dead field,
+       so the decision of frame 3 drops it, and frame 4 applies
+   * - loop hold in the window
+     - ``loop_hold`` at position 100 of frame 2 spoils the field, so the
+       decision of frame 3 drops it
+   * - loop hold in the sum
+     - ``loop_hold`` at position 900 of frame 2 drops the decision of frame 3
+   * - phase lock
+     - L = 0 on one pass of frame 2 of a forced hierarchical 16-QAM carrier
+       drops the decision of frame 3, while L = 0 throughout a 64-QAM carrier
+       without hierarchical decisions drops nothing
+   * - blind
+     - a blind carrier drops the decision of frame 3, because the verdict pass
+       of frame 2 read no known constellation, and applies the one of frame 4
+   * - held
+     - a blind carrier whose frame 3 payload is four times too loud has a
+       held verdict, so the field that frame 3 starts dies at position 165
+       and the decision of frame 4 drops it
+   * - missed block
+     - eight pilots of frame 3 turned by 180 degrees leave 16 matches through
+       pilot 32 and 19 in the block, so the block is confirmed and the
+       decision of frame 3 still drops the field
+   * - step
+     - a carrier turned by 90 degrees writes its step and never an increment
+   * - decision hold
+     - ``loop_hold`` at the decision pass of frame 3 drops its field, and
+       frame 4 applies

@@ -46,6 +46,13 @@ Products are formed between pilots of one block only, so the phase step at the
 first payload symbol and the loop's motion during the payload do not enter the
 sum.
 
+Every write of the estimator is a whole union word (``union_freq_t``). Its
+unused upper bits are zero, except bits 70 to 96, which hold the I/Q
+imbalance corrector's field. The frame sync writes them back as the pass read
+them, so the estimator carries the field through. The field is never live in
+the estimator's frames, because it comes alive only at position 164 of an
+armed frame.
+
 Arithmetic
 ----------
 
@@ -103,11 +110,21 @@ iterations.
 
 Handoff value. The angle z, read as a signed 20-bit value, is the frequency in
 units of 2^-20 cycle per symbol. The handoff value is z * 2^12 in the 32-bit
-``freq_t``, so its unit is 2^-32 cycle per symbol. The derotator rounds it to
-its slot format and adds it to its frequency integrator, as the derotator
-chapter gives. ``freq_handoff_write_t`` carries the
-channel and ``apply_count = symbol_count + FREQ_LEAD_SYMBOLS`` of the handoff
-pass.
+``freq_t``, so its unit is 2^-32 cycle per symbol. ``freq_handoff_write_t``
+carries the channel and this value, and no apply count. The derotator rounds
+the value into its update store and adds it to its frequency integrator when
+its update slot says so, as the derotator chapter gives.
+
+Apply. The frame sync writes the apply into the derotator's update slot from
+position 43 of the frame whose pilot 35 made the handoff, with the apply count
+of position 47 (see the frame sync chapter, Frequency handoff apply). That is
+the symbol of release 1.0, ``FREQ_LEAD_SYMBOLS`` (12) after the handoff pass,
+because frame lock is lost only at a pilot 35 and the eight passes from 35
+to 43 carry consecutive symbol counts, so 8 + ``UPDATE_LEAD_SYMBOLS`` = 12. No
+other update of the channel is pending then. The step or increment of
+position 32 was consumed at position 36, and the next one comes from position
+32 of the next frame. No increment writes the store in the handoff frame,
+because neither that frame nor the one before it is armed.
 
 Pipeline
 --------
@@ -141,9 +158,9 @@ Pipeline
    * - Y26
      - ``freq_handoff_write_t`` registered
 
-The handoff leaves at Y26. The next frame pass of the channel that the
-derotator updates with it is at least ``FREQ_LEAD_SYMBOLS`` (12) passes, and
-so 48 cycles, later.
+The handoff leaves at Y26. The apply from position 43 leaves the frame sync at
+Y13 of that pass, at least 45 cycles after the handoff pass entered, and the
+derotator reads the store at s0 of position 47, at least 48 cycles after it.
 
 Accuracy
 --------
