@@ -1268,6 +1268,14 @@ with every clean run passing.
        ``frame_clear_with_verdict`` (``a_union_owner``)
      - 5 fire
      - 5 fire
+   * - ``unit/frame_step/1``
+     - ``frame_iq_live_on_fail`` (``a_iq_drop_on_fail``),
+       ``frame_increment_with_step`` (``a_update_one``,
+       ``a_update_increment``),
+       ``frame_write_back_dead`` (``a_iq_write_back``),
+       ``frame_handoff_apply_armed`` (``a_update_handoff``)
+     - 4 fire
+     - 4 fire
    * - ``unit/phase/1``
      - ``phase_e5_unit`` (``e5_values``),
        ``phase_e2_aligned`` (``scaled_range``),
@@ -1284,7 +1292,12 @@ with every clean run passing.
      - 2 fire
      - 2 fire
 
-Every clean run passed and fired none of the named assertions. In the
+The four faults of ``unit/frame_step/1`` came with the corrector's
+adaptation and were run alone with ``python3 dv/assertions/negative.py
+--only``, in both simulators. The five faults of ``unit/frame/1`` were then
+run again in the simulator alone, because their file changed with it,
+and every one fired its assertion. Every clean run passed and fired none of
+the named assertions. In the
 Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the

@@ -58,6 +58,7 @@ module tb_frame;
     bit held_span;
     bit hold_window;
     bit hold_span;
+    bit handoff_apply;
     timing_hold_write_t hold_seen;
   } record_t;
 
@@ -81,11 +82,14 @@ module tb_frame;
   logic rst_n;
   symbol_pass_t timing_frame_pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
+  logic sign_frame_s10;
+  iq_signs_t signs_s11;
+  iq_signs_t detector_frame_iq_s12;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
   timing_hold_write_t frame_timing_hold_s10;
   commit_request_t frame_ingress_commit_s10;
-  phase_step_write_t frame_derotator_step_s13;
+  update_write_t frame_derotator_update_s13;
   freq_handoff_write_t freq_derotator_handoff_s26;
   frame_status_t frame_regs_status_s14;
 
@@ -96,11 +100,12 @@ module tb_frame;
       .rst_n                     (rst_n),
       .timing_frame_pass_s0      (timing_frame_pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
+      .detector_frame_iq_s12     (detector_frame_iq_s12),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
       .frame_timing_hold_s10     (frame_timing_hold_s10),
       .frame_ingress_commit_s10  (frame_ingress_commit_s10),
-      .frame_derotator_step_s13  (frame_derotator_step_s13),
+      .frame_derotator_update_s13(frame_derotator_update_s13),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
       .frame_regs_status_s14     (frame_regs_status_s14),
       .frame_regs_class_event_s14(class_event)
@@ -137,6 +142,8 @@ module tb_frame;
   int commits_seen;
   int commits_expected;
   int handoffs_seen;
+  int handoff_applies;
+  bit apply_due[NUM_CARRIERS];
   int flag_checks;
 
   // Classifier state expected per carrier
@@ -606,6 +613,11 @@ module tb_frame;
         e.rotation = record.rotation;
         e.slip = record.slip_event ? record.rotation : 0;
       end
+      // The handoff of this frame's pilot 35 applies at position 47, written by position 43
+      if (e.position == HANDOFF_APPLY_WRITER && apply_due[c]) begin
+        record.handoff_apply = 1'b1;
+        apply_due[c] = 1'b0;
+      end
       if (e.position == PILOT_LENGTH && check_rotation[c]) begin
         record.check_slip = 1'b1;
         record.slip = (e.blocks >= 1) ? e.slip : 0;
@@ -830,9 +842,11 @@ module tb_frame;
     int c;
     bit applied;
     bit window;
+    bit coast;
     int constellation;
     c = int'(record.rotated.channel);
     window = record.class_window;
+    coast = 1'b0;
     unique case (constellation_mode_e'(record.rotated.configuration.constellation_mode))
       MODE_QPSK: begin
         applied = 1'b1;
@@ -860,19 +874,21 @@ module tb_frame;
         end
         applied = class_known[c] && !record.class_window;
         constellation = class_constellation[c];
-        window = record.class_window || (record.held_span && held[c]);
+        coast = record.held_span && held[c];
       end
     endcase
-    if (flags.class_window != window || flags.class_applied != applied
+    if (flags.class_window != window || flags.coast != coast || flags.class_applied != applied
         || int'(flags.class_constellation) != constellation)
       fail($sformatf(
-           "channel %0d: class flags %0d %0d %0d at position %0d, expected %0d %0d %0d",
+           "channel %0d: class flags %0d %0d %0d %0d at position %0d, expected %0d %0d %0d %0d",
            c,
            flags.class_window,
+           flags.coast,
            flags.class_applied,
            flags.class_constellation,
            record.position,
            window,
+           coast,
            applied,
            constellation
            ));
@@ -936,39 +952,49 @@ module tb_frame;
            ));
   endfunction
 
-  // Compare the phase step write at stage 13
-  function automatic void check_step(record_t record);
+  // Compare the update write at stage 13
+  function automatic void check_update(record_t record);
+    update_write_t write;
     int c;
+    int step;
     c = int'(record.rotated.channel);
-    if (frame_derotator_step_s13.valid) begin
+    write = frame_derotator_update_s13;
+    step = int'(write.value.payload[PHASE_STEP_WIDTH-1:0]);
+    if (write.valid) begin
+      if (write.channel != record.rotated.channel || !record.frame)
+        fail($sformatf("update %p does not match its pass", write));
+      else if (write.apply_count != record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS))
+        fail($sformatf("channel %0d: update apply count %0d", c, write.apply_count));
+    end
+    if (write.valid && write.value.kind == UPDATE_HANDOFF) begin
+      handoff_applies++;
+      if (!record.handoff_apply || write.value.payload != '0 || write.increment_q != '0)
+        fail($sformatf("channel %0d: handoff apply %p at position %0d", c, write, record.position));
+    end else if (record.handoff_apply) begin
+      fail($sformatf("channel %0d: handoff apply missing, update %p", c, write));
+    end
+    if (write.valid && write.value.kind == UPDATE_INCREMENT)
+      fail($sformatf("channel %0d: increment %p with the corrector disabled", c, write));
+    if (write.valid && write.value.kind == UPDATE_PHASE_STEP) begin
       steps_seen[c]++;
-      if (frame_derotator_step_s13.channel != record.rotated.channel || !record.frame)
-        fail($sformatf("step %p does not match its pass", frame_derotator_step_s13));
       step_pending[c] = 1'b1;
-      step_count[c]   = int'(frame_derotator_step_s13.apply_count);
-      step_value[c]   = int'(frame_derotator_step_s13.step);
-      if (symbol_count_t'(symbol_counts[c] - int'(frame_derotator_step_s13.apply_count)) < 8'd128
-          && symbol_count_t'(symbol_counts[c]) != frame_derotator_step_s13.apply_count)
+      step_count[c]   = int'(write.apply_count);
+      step_value[c]   = step;
+      if (symbol_count_t'(symbol_counts[c] - int'(write.apply_count)) < 8'd128
+          && symbol_count_t'(symbol_counts[c]) != write.apply_count)
         fail($sformatf("channel %0d: step written after its due pass", c));
-      $display("channel %0d: step %0d at symbol count %0d", c, frame_derotator_step_s13.step,
-               frame_derotator_step_s13.apply_count);
+      if (write.value.payload[UPDATE_PAYLOAD_WIDTH-1:PHASE_STEP_WIDTH] != '0
+          || write.increment_q != '0)
+        fail($sformatf("channel %0d: step write %p has stray bits", c, write));
+      $display("channel %0d: step %0d at symbol count %0d", c, step, write.apply_count);
     end
     if (record.check_step) begin
       if (record.written != 0) steps_expected[c]++;
-      if (record.written == 0 && frame_derotator_step_s13.valid)
-        fail($sformatf(
-             "channel %0d: step %0d written, none expected", c, frame_derotator_step_s13.step));
-      if (record.written != 0 && (!frame_derotator_step_s13.valid || int'(frame_derotator_step_s13.step) != record.written))
-        fail($sformatf(
-             "channel %0d: step %0d valid %0d, expected %0d",
-             c,
-             frame_derotator_step_s13.step,
-             frame_derotator_step_s13.valid,
-             record.written
-             ));
-      if (record.written != 0 && frame_derotator_step_s13.apply_count != record.rotated.symbol_count + symbol_count_t'(STEP_LEAD_SYMBOLS))
-        fail($sformatf("channel %0d: step apply count %0d", c, frame_derotator_step_s13.apply_count
-             ));
+      if (record.written == 0 && write.valid)
+        fail($sformatf("channel %0d: update %p written, none expected", c, write));
+      if (record.written != 0 && (!write.valid || write.value.kind != UPDATE_PHASE_STEP
+                                  || step != record.written))
+        fail($sformatf("channel %0d: update %p, expected step %0d", c, write, record.written));
     end
   endfunction
 
@@ -1055,13 +1081,14 @@ module tb_frame;
       // Outputs seen now belong to the cycle before
       records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
-      check_step(records[(cycle-14)%RECORD_DEPTH]);
+      check_update(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       if (freq_derotator_handoff_s26.valid) begin
         handoffs_seen++;
         handed_off[freq_derotator_handoff_s26.channel] = 1'b1;
+        apply_due[freq_derotator_handoff_s26.channel]  = 1'b1;
         $display("channel %0d: frequency handoff %0d", freq_derotator_handoff_s26.channel,
                  freq_derotator_handoff_s26.freq);
       end
@@ -1089,7 +1116,7 @@ module tb_frame;
       records[cycle%RECORD_DEPTH] = '{default: 0};
       records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
-      check_step(records[(cycle-14)%RECORD_DEPTH]);
+      check_update(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
@@ -1146,9 +1173,10 @@ module tb_frame;
         fail($sformatf(
              "channel %0d: %0d steps written, %0d expected", c, steps_seen[c], steps_expected[c]));
     end
-    $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs", flag_checks,
-             commits_seen, commits_expected, handoffs_seen);
+    $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d applied",
+             flag_checks, commits_seen, commits_expected, handoffs_seen, handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
+    if (handoff_applies != handoffs_seen) fail("a handoff was never applied");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
              class_qpsk_correct, class_qpsk_events);
     if (class_qpsk_events < 3 * (RUN_FRAMES - 4) || 10 * class_qpsk_correct < 9 * class_qpsk_events)
@@ -1156,6 +1184,23 @@ module tb_frame;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // Hand over a sign pair with every frame pass, which the disabled corrector ignores. The pair
+  // comes from the pass's counts, and the process follows the stimulus so that the stimulus keeps
+  // its random seed.
+  assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
+      && !derotator_frame_pass_s10.drain;
+
+  always @(posedge clk) begin
+    signs_s11 <= '{
+        valid: sign_frame_s10,
+        channel: derotator_frame_pass_s10.channel,
+        locked: derotator_frame_pass_s10.symbol_count[0],
+        pair_re: iq_pair_t'(int'(derotator_frame_pass_s10.symbol_count) % 5 - 2),
+        pair_im: iq_pair_t'(int'(derotator_frame_pass_s10.sample_count) % 5 - 2)
+    };
+    detector_frame_iq_s12 <= signs_s11;
   end
 
 endmodule

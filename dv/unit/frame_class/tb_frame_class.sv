@@ -9,6 +9,7 @@ module tb_frame_class;
   localparam int CHANNELS = 10;
   localparam int RECORD_DEPTH = 32;
   localparam int FLAG_DELAY = 11;
+  localparam int UPDATE_DELAY = 14;
   localparam int EVENT_DELAY = 15;
   localparam int HANDOFF_DELAY = 27;
   localparam int NOISE = 100;
@@ -41,9 +42,11 @@ module tb_frame_class;
     bit locked;
     int position;
     bit class_window;
+    bit coast;
     bit class_applied;
     int class_constellation;
     bit handoff;
+    bit handoff_apply;
     bit verdict;
     bit winner;
     int constellation;
@@ -60,6 +63,7 @@ module tb_frame_class;
     int blocks;
     bit block_ok;
     bit handed_off;
+    bit apply_due;
     bit armed;
     int kept;
     bit known;
@@ -74,10 +78,12 @@ module tb_frame_class;
   logic rst_n;
   symbol_pass_t pass_s0;
   rotated_pass_t rotated_s10;
+  iq_signs_t signs_s11;
+  iq_signs_t signs_s12;
   channel_clear_t clear;
   frame_flags_t flags;
   commit_request_t commit;
-  phase_step_write_t step_write;
+  update_write_t update_write;
   freq_handoff_write_t handoff;
   frame_status_t status;
   class_event_t class_event;
@@ -87,11 +93,12 @@ module tb_frame_class;
       .rst_n                     (rst_n),
       .timing_frame_pass_s0      (pass_s0),
       .derotator_frame_pass_s10  (rotated_s10),
+      .detector_frame_iq_s12     (signs_s12),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
       .frame_timing_hold_s10     (),
       .frame_ingress_commit_s10  (commit),
-      .frame_derotator_step_s13  (step_write),
+      .frame_derotator_update_s13(update_write),
       .freq_derotator_handoff_s26(handoff),
       .frame_regs_status_s14     (status),
       .frame_regs_class_event_s14(class_event)
@@ -123,6 +130,7 @@ module tb_frame_class;
   int step_reports_seen;
   int handoffs_seen;
   int handoffs_expected;
+  int handoff_applies;
   int verdicts[CHANNELS];
 
   initial clk = 1'b0;
@@ -230,7 +238,7 @@ module tb_frame_class;
             && s.position < CLASS_APPLY_POSITION;
         record.class_applied = s.known && !record.class_window;
         if (s.armed && s.position >= CLASS_APPLY_POSITION && s.held) begin
-          record.class_window = 1'b1;
+          record.coast = 1'b1;
           held_passes++;
         end
         // Sum the 8PSK square of the window for the level ceiling
@@ -275,6 +283,12 @@ module tb_frame_class;
         if (s.armed && s.position == CLASS_VERDICT_POSITION) s.held = 1'b0;
       end
 
+      // Apply the handoff at position 47 of its own frame, with the write of position 43
+      if (s.position == HANDOFF_APPLY_WRITER && s.apply_due) begin
+        record.handoff_apply = 1'b1;
+        s.apply_due = 1'b0;
+      end
+
       // Hand off at the first pilot 35 at or past block B with the loop hold clear
       if (s.position == PILOT_LENGTH - 1) begin
         if (s.block_ok) begin
@@ -291,6 +305,7 @@ module tb_frame_class;
         if (s.locked && !s.handed_off && s.blocks >= blocks_needed && !record.rotated.loop_hold)
         begin
           s.handed_off   = 1'b1;
+          s.apply_due    = 1'b1;
           record.handoff = 1'b1;
           $display("channel %0d: handoff expected in block %0d with B = %0d", c, s.blocks,
                    blocks_needed);
@@ -308,9 +323,11 @@ module tb_frame_class;
     record.locked = 1'b0;
     record.position = 0;
     record.class_window = 1'b0;
+    record.coast = 1'b0;
     record.class_applied = 1'b0;
     record.class_constellation = 0;
     record.handoff = 1'b0;
+    record.handoff_apply = 1'b0;
     record.verdict = 1'b0;
     record.winner = 1'b0;
     record.constellation = 0;
@@ -397,16 +414,19 @@ module tb_frame_class;
            flags.frame_lock,
            record.position
            ));
-    if (flags.class_window != record.class_window || flags.class_applied != record.class_applied
+    if (flags.class_window != record.class_window || flags.coast != record.coast
+        || flags.class_applied != record.class_applied
         || int'(flags.class_constellation) != record.class_constellation)
       fail($sformatf(
-           "channel %0d: class flags %0d %0d %0d at position %0d, expected %0d %0d %0d",
+           "channel %0d: class flags %0d %0d %0d %0d at position %0d, expected %0d %0d %0d %0d",
            record.rotated.channel,
            flags.class_window,
+           flags.coast,
            flags.class_applied,
            flags.class_constellation,
            record.position,
            record.class_window,
+           record.coast,
            record.class_applied,
            record.class_constellation
            ));
@@ -444,6 +464,29 @@ module tb_frame_class;
            ));
   endfunction
 
+  // Compare the update write at stage 13: the handoff applies, and steps only where pilots are off
+  function automatic void check_update(record_t record);
+    if (update_write.valid && update_write.value.kind == UPDATE_INCREMENT)
+      fail($sformatf("increment %p with the corrector disabled", update_write));
+    if (update_write.valid && update_write.value.kind == UPDATE_PHASE_STEP
+        && update_write.channel != channel_t'(OUTAGE))
+      steps_seen++;
+    if (record.frame && record.handoff_apply) begin
+      if (!update_write.valid || update_write.value.kind != UPDATE_HANDOFF
+          || update_write.channel != record.rotated.channel
+          || update_write.apply_count != record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS))
+        fail($sformatf(
+             "channel %0d: handoff apply %p, expected at symbol count %0d",
+             record.rotated.channel,
+             update_write,
+             record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS)
+             ));
+      handoff_applies++;
+    end else if (update_write.valid && update_write.value.kind == UPDATE_HANDOFF) begin
+      fail($sformatf("handoff apply %p not expected", update_write));
+    end
+  endfunction
+
   // Compare the frequency handoff at stage 26
   function automatic void check_handoff(record_t record);
     if (record.frame && record.handoff) handoffs_expected++;
@@ -479,6 +522,7 @@ module tb_frame_class;
     step_reports_seen = 0;
     handoffs_seen = 0;
     handoffs_expected = 0;
+    handoff_applies = 0;
     clear_done = 1'b0;
     reset_done = 1'b0;
     reset_end = 0;
@@ -521,7 +565,7 @@ module tb_frame_class;
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       // Blocks without pilots resolve a random rotation, which this testbench does not apply
-      if (step_write.valid && step_write.channel != channel_t'(OUTAGE)) steps_seen++;
+      check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
       if (status.valid && (status.slip || status.correction) && status.channel != channel_t'(OUTAGE))
         step_reports_seen++;
 
@@ -571,6 +615,7 @@ module tb_frame_class;
       check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
+      check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
       rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
@@ -584,6 +629,9 @@ module tb_frame_class;
     $display(
         "%0d handoffs of %0d expected, verdicts of the lowered, raised and held carriers %0d %0d %0d",
         handoffs_seen, handoffs_expected, verdicts[LOWERED], verdicts[RAISED], verdicts[HELD]);
+    $display("%0d handoff applies", handoff_applies);
+    if (handoff_applies < CHANNELS)
+      fail($sformatf("%0d handoff applies for %0d handoffs", handoff_applies, handoffs_expected));
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 1 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6
@@ -593,6 +641,20 @@ module tb_frame_class;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // Hand over a sign pair with every frame pass, which the disabled corrector ignores. The pair
+  // comes from the pass's counts, and the process follows the stimulus so that the stimulus keeps
+  // its random seed.
+  always @(posedge clk) begin
+    signs_s11 <= '{
+        valid: rotated_s10.valid && rotated_s10.strobe && !rotated_s10.drain,
+        channel: rotated_s10.channel,
+        locked: rotated_s10.symbol_count[0],
+        pair_re: iq_pair_t'(int'(rotated_s10.symbol_count) % 5 - 2),
+        pair_im: iq_pair_t'(int'(rotated_s10.sample_count) % 5 - 2)
+    };
+    signs_s12 <= signs_s11;
   end
 
 endmodule

@@ -22,10 +22,13 @@ module tb_freq;
   logic rst_n;
   symbol_pass_t timing_frame_pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
+  logic sign_frame_s10;
+  iq_signs_t signs_s11;
+  iq_signs_t detector_frame_iq_s12;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
   commit_request_t frame_ingress_commit_s10;
-  phase_step_write_t frame_derotator_step_s13;
+  update_write_t frame_derotator_update_s13;
   freq_handoff_write_t freq_derotator_handoff_s26;
   frame_status_t frame_regs_status_s14;
 
@@ -34,11 +37,12 @@ module tb_freq;
       .rst_n                     (rst_n),
       .timing_frame_pass_s0      (timing_frame_pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
+      .detector_frame_iq_s12     (detector_frame_iq_s12),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
       .frame_timing_hold_s10     (),
       .frame_ingress_commit_s10  (frame_ingress_commit_s10),
-      .frame_derotator_step_s13  (frame_derotator_step_s13),
+      .frame_derotator_update_s13(frame_derotator_update_s13),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
       .frame_regs_status_s14     (frame_regs_status_s14)
   );
@@ -259,6 +263,23 @@ module tb_freq;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // Hand over a sign pair with every frame pass, which the disabled corrector ignores. The pair
+  // comes from the pass's counts, and the process follows the stimulus so that the stimulus keeps
+  // its random seed.
+  assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
+      && !derotator_frame_pass_s10.drain;
+
+  always @(posedge clk) begin
+    signs_s11 <= '{
+        valid: sign_frame_s10,
+        channel: derotator_frame_pass_s10.channel,
+        locked: derotator_frame_pass_s10.symbol_count[0],
+        pair_re: iq_pair_t'(int'(derotator_frame_pass_s10.symbol_count) % 5 - 2),
+        pair_im: iq_pair_t'(int'(derotator_frame_pass_s10.sample_count) % 5 - 2)
+    };
+    detector_frame_iq_s12 <= signs_s11;
   end
 
 endmodule
