@@ -117,18 +117,30 @@ module jd_frame_sync_iq
   // Shift a sum by the adaptation gain and clamp it to the increment range
   function automatic iq_increment_word_t increment(sum_t sum, logic [IQ_RATE_WIDTH-1:0] rate);
     sum_t shifted;
+    iq_increment_word_t result;
     shifted = sum >>> (SHIFT_WIDTH'(IQ_RATE_BASE_SHIFT) + SHIFT_WIDTH'(rate));
-    if (shifted > sum_t'(IQ_INCREMENT_LIMIT)) return iq_increment_word_t'(IQ_INCREMENT_LIMIT);
-    if (shifted < -sum_t'(IQ_INCREMENT_LIMIT)) return -iq_increment_word_t'(IQ_INCREMENT_LIMIT);
-    return iq_increment_word_t'(shifted);
+    if (shifted > sum_t'(IQ_INCREMENT_LIMIT)) begin
+      result = iq_increment_word_t'(IQ_INCREMENT_LIMIT);
+    end else if (shifted < -sum_t'(IQ_INCREMENT_LIMIT)) begin
+      result = -iq_increment_word_t'(IQ_INCREMENT_LIMIT);
+    end else begin
+      result = iq_increment_word_t'(shifted);
+    end
+    return result;
   endfunction
 
   function automatic sum_t add_saturate(sum_t sum, iq_pair_t pair);
     wide_t wide;
+    sum_t  result;
     wide = wide_t'(sum) + wide_t'(pair);
-    if (wide > wide_t'(IQ_SUM_LIMIT)) return sum_t'(IQ_SUM_LIMIT);
-    if (wide < -wide_t'(IQ_SUM_LIMIT)) return -sum_t'(IQ_SUM_LIMIT);
-    return sum_t'(wide);
+    if (wide > wide_t'(IQ_SUM_LIMIT)) begin
+      result = sum_t'(IQ_SUM_LIMIT);
+    end else if (wide < -wide_t'(IQ_SUM_LIMIT)) begin
+      result = -sum_t'(IQ_SUM_LIMIT);
+    end else begin
+      result = sum_t'(wide);
+    end
+    return result;
   endfunction
 
   // The pass and channel of the sign pair are those of the frame pass
