@@ -54,7 +54,7 @@ Each run writes into ``build/top/NAME/``:
        last cycle, the cycles of reset edges, beat totals
    * - ``carriers.txt``
      - the settings of every carrier (Es/N0, frequency offset, initial phase,
-       phase noise, timing and clock offset, frame offset)
+       phase noise, timing and clock offset, frame offset, modulator imbalance)
    * - ``symbols.log``
      - with ``+symbols`` only, every transmitted symbol and its label
    * - ``expected.log``, ``status.log``
@@ -91,7 +91,20 @@ one value per frame, and the payload of one chosen frame can be given an
 Es/N0 of its own. A quarter-turn slip can be forced at any symbol, and a
 carrier can be silenced (every sample zero) for a span of its samples. The
 carrier level can step by a set number of decibels from the first symbol of a
-chosen frame on, with the noise scaled alike, so the Es/N0 stays. Every
+chosen frame on, with the noise scaled alike, so the Es/N0 stays. The
+quadrature modulator can have a gain and phase imbalance of its Q branch
+(``+iq_gain_db`` and ``+iq_phase_deg`` for every carrier of a run, 0 by
+default), which adds the conjugate image of the baseband before the carrier's
+offsets and noise:
+
+.. math::
+
+   x = \mu s + \nu s^{*}, \qquad
+   \mu = \frac{1 + g e^{j\varphi}}{2}, \qquad
+   \nu = \frac{1 - g e^{j\varphi}}{2}, \qquad g = 10^{\mathrm{dB}/20}
+
+A carrier without imbalance takes no arithmetic of it, so its samples are the
+same bit for bit as before the imbalance was modelled. Every
 random number comes from a per-carrier xorshift generator
 seeded from the test seed, so a run gives the same samples in both simulators
 and a carrier gives the same samples whatever the other carriers do.
@@ -108,7 +121,9 @@ and checks them in Python against an independent synthesis of the waveform:
 points and labels, frame layout, pilots, energy per constellation, samples
 within 2e-3 of the synthesis, Es/N0 within 0.3 dB, the phase-noise variance
 within 25 %, the forced slip, transfer spacing, the 3 and 5 gaps and the
-share of each carrier in the stream.
+share of each carrier in the stream. Channel 2 has an imbalance of 2 dB and
+-10 degrees, and its μ and ν fitted to the samples must lie within 2e-3 of
+the formula above.
 
 Self-checks
 -----------

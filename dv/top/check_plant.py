@@ -46,6 +46,13 @@ def raised_cosine(t, rolloff):
     return np.where(singular, np.pi / 4 * np.sinc(1 / (2 * rolloff)), out / safe)
 
 
+def imbalance(setting):
+    # The Q branch of the modulator has gain g and leads by phi
+    g = 10 ** (setting["iq_gain"] / 20)
+    turn = g * np.exp(1j * math.radians(setting["iq_phase"]))
+    return (1 + turn) / 2, (1 - turn) / 2
+
+
 def read_settings(run_dir):
     settings = {}
     for line in (run_dir / "settings.log").read_text().split("\n"):
@@ -57,8 +64,8 @@ def read_settings(run_dir):
             kind=words[1], rate=float(words[2]), esn0=float(words[3]), freq=float(words[4]),
             phase=float(words[5]), phase_noise=float(words[6]), timing=float(words[7]),
             ppm=float(words[8]), rolloff=float(words[9]), amplitude=float(words[10]),
-            frame_offset=int(words[11]), noise_off=int(words[12]),
-            sequence=words[13] if len(words) > 13 else "")
+            frame_offset=int(words[11]), noise_off=int(words[12]), iq_gain=float(words[13]),
+            iq_phase=float(words[14]), sequence=words[15] if len(words) > 15 else "")
     return settings
 
 
@@ -123,8 +130,20 @@ def main():
         phase = setting["phase"] + 2 * np.pi * setting["freq"] * t
         for slip in slips:
             phase = phase + np.where(t >= slip, np.pi / 2, 0.0)
-        expected = clean * np.exp(1j * phase)
+        mu, nu = imbalance(setting)
+        modulated = mu * clean + nu * np.conj(clean)
+        expected = modulated * np.exp(1j * phase)
         settled = t > 2 * PULSE_SPAN
+        if setting["iq_gain"] != 0.0 or setting["iq_phase"] != 0.0:
+            # Fit both terms to the samples turned back by the carrier phase
+            turned = seen[settled] * np.exp(-1j * phase[settled])
+            basis = np.stack([clean[settled], np.conj(clean[settled])], axis=1)
+            (mu_seen, nu_seen), *_ = np.linalg.lstsq(basis, turned, rcond=None)
+            image_db = 10 * math.log10(abs(nu_seen) ** 2 / abs(mu_seen) ** 2)
+            check(abs(mu_seen - mu) < 2e-3 and abs(nu_seen - nu) < 2e-3,
+                  f"channel {channel}: modulator terms mu {mu_seen:.4f} and nu {nu_seen:.4f}, set "
+                  f"{mu:.4f} and {nu:.4f} ({setting['iq_gain']} dB, {setting['iq_phase']} degrees, "
+                  f"image at {image_db:.2f} dB)")
         if setting["noise_off"] and setting["phase_noise"] == 0.0:
             error = np.max(np.abs(seen[settled] - expected[settled]))
             check(error < 2e-3, f"channel {channel}: samples match the independent synthesis "

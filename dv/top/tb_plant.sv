@@ -45,11 +45,11 @@ module tb_plant;
   // Record one carrier's settings for the checker
   function automatic void record(input tb_carrier carrier, input real rate, input string kind);
     $fdisplay(settings_log,
-              "%0d %s %0.3f %0.3f %0.9f %0.9f %0.9f %0.9f %0.3f %0.3f %0.4f %0d %0d %s",
+              "%0d %s %0.3f %0.3f %0.9f %0.9f %0.9f %0.9f %0.3f %0.3f %0.4f %0d %0d %0.3f %0.3f %s",
               carrier.channel, kind, rate, carrier.esn0_db, carrier.freq_offset,
               carrier.initial_phase, carrier.phase_noise_variance, carrier.timing_offset,
               carrier.clock_offset_ppm, carrier.rolloff, carrier.amplitude, carrier.frame_offset,
-              carrier.noise_off, sequence_text(carrier));
+              carrier.noise_off, carrier.iq_gain_db, carrier.iq_phase_deg, sequence_text(carrier));
   endfunction
 
   function automatic string sequence_text(input tb_carrier carrier);
@@ -110,6 +110,8 @@ module tb_plant;
     record(carrier, 25.0, "plain");
     carrier = add_carrier(2, 25.0, "plain", CONST_16QAM);
     carrier.freq_offset = 0.0125;
+    carrier.iq_gain_db = 2.0;
+    carrier.iq_phase_deg = -10.0;
     record(carrier, 25.0, "plain");
     carrier = add_carrier(3, 25.0, "plain", CONST_64QAM);
     carrier.freq_offset = -0.05;

@@ -200,6 +200,10 @@ package tb_plant_pkg;
     longint level_step_frame;
     real level_step_db;
 
+    // Quadrature modulator imbalance of the transmitter
+    real iq_gain_db;
+    real iq_phase_deg;
+
     // State
     real pulse_table[PULSE_POINTS];
     real ring_re[SYMBOL_RING];
@@ -246,6 +250,8 @@ package tb_plant_pkg;
       window_turn = 0.0;
       level_step_frame = -1;
       level_step_db = 0.0;
+      iq_gain_db = 0.0;
+      iq_phase_deg = 0.0;
       symbols_made = 0;
       samples_made = 0;
       phase_noise = 0.0;
@@ -333,6 +339,25 @@ package tb_plant_pkg;
       if (symbol < 0) symbol = 0;
       if (level_step_frame < 0 || frame_number(symbol) < level_step_frame) return amplitude;
       return amplitude * $pow(10.0, level_step_db / 20.0);
+    endfunction
+
+    // The modulator's Q branch has gain g = 10^(dB/20) and leads by phi, so the baseband is
+    // x = I + j g e^(j phi) Q = mu s + nu conj(s), with mu = (1 + g e^(j phi)) / 2 and
+    // nu = (1 - g e^(j phi)) / 2. The image comes before the carrier's offsets and noise.
+    function bit imbalanced();
+      return iq_gain_db != 0.0 || iq_phase_deg != 0.0;
+    endfunction
+
+    function void imbalance_terms(output real mu_re, output real mu_im, output real nu_re,
+                                  output real nu_im);
+      real gain;
+      real phi;
+      gain  = $pow(10.0, iq_gain_db / 20.0);
+      phi   = iq_phase_deg * PI / 180.0;
+      mu_re = (1.0 + gain * $cos(phi)) / 2.0;
+      mu_im = gain * $sin(phi) / 2.0;
+      nu_re = (1.0 - gain * $cos(phi)) / 2.0;
+      nu_im = -gain * $sin(phi) / 2.0;
     endfunction
 
     // Generate the next symbol into the ring
@@ -435,6 +460,11 @@ package tb_plant_pkg;
       real out_im;
       real noise_sigma;
       real level;
+      real mu_re;
+      real mu_im;
+      real nu_re;
+      real nu_im;
+      real modulated_re;
       longint first;
       longint last;
       int level_i;
@@ -455,6 +485,14 @@ package tb_plant_pkg;
           sum_re += weight * ring_re[int'(k%SYMBOL_RING)];
           sum_im += weight * ring_im[int'(k%SYMBOL_RING)];
         end
+      end
+
+      // Add the conjugate image of the modulator, only when set, so a clean carrier keeps its bits
+      if (imbalanced()) begin
+        imbalance_terms(mu_re, mu_im, nu_re, nu_im);
+        modulated_re = (mu_re + nu_re) * sum_re + (nu_im - mu_im) * sum_im;
+        sum_im = (mu_im + nu_im) * sum_re + (mu_re - nu_re) * sum_im;
+        sum_re = modulated_re;
       end
 
       // Advance phase noise and forced slips

@@ -185,6 +185,8 @@ module tb_top;
   int hierarchical;
   real amplitude;
   int initial_gain;
+  real iq_gain_db;
+  real iq_phase_deg;
 
   // Logs
   int inputs_log;
@@ -378,6 +380,8 @@ module tb_top;
     carrier.freq_offset = 0.004 * (carrier.data_rng.uniform() - 0.5);
     carrier.clock_offset_ppm = 100.0 * (carrier.data_rng.uniform() - 0.5);
     carrier.phase_noise_variance = 1.0e-6;
+    carrier.iq_gain_db = iq_gain_db;
+    carrier.iq_phase_deg = iq_phase_deg;
     carrier.symbol_log = symbols_log;
     u_channelizer.schedule.add(channel, rate, real'(channel % 4));
     return carrier;
@@ -390,14 +394,15 @@ module tb_top;
     file = $fopen({run_dir, "/carriers.txt"}, "w");
     $fdisplay(
         file,
-        "# channel esn0_db freq_offset initial_phase phase_noise timing_offset clock_offset_ppm rolloff amplitude frame_offset");
+        "# channel esn0_db freq_offset initial_phase phase_noise timing_offset clock_offset_ppm rolloff amplitude frame_offset iq_gain_db iq_phase_deg");
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       carrier = u_channelizer.carriers[c];
       if (carrier == null) continue;
-      $fdisplay(file, "%0d %0.3f %0.9f %0.9f %0.3e %0.9f %0.3f %0.3f %0.4f %0d", c,
+      $fdisplay(file, "%0d %0.3f %0.9f %0.9f %0.3e %0.9f %0.3f %0.3f %0.4f %0d %0.3f %0.3f", c,
                 carrier.esn0_db, carrier.freq_offset, carrier.initial_phase,
                 carrier.phase_noise_variance, carrier.timing_offset, carrier.clock_offset_ppm,
-                carrier.rolloff, carrier.amplitude, carrier.frame_offset);
+                carrier.rolloff, carrier.amplitude, carrier.frame_offset, carrier.iq_gain_db,
+                carrier.iq_phase_deg);
     end
     $fclose(file);
   endtask
@@ -1000,6 +1005,8 @@ module tb_top;
     if (!$value$plusargs("constellation=%d", constellation)) constellation = CONST_QPSK;
     if (!$value$plusargs("hierarchical=%d", hierarchical)) hierarchical = 0;
     if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 0.25;
+    if (!$value$plusargs("iq_gain_db=%f", iq_gain_db)) iq_gain_db = 0.0;
+    if (!$value$plusargs("iq_phase_deg=%f", iq_phase_deg)) iq_phase_deg = 0.0;
 
     // Start the gain where the derotated symbols have unit energy, CORDIC gain included
     if (!$value$plusargs("gain=%h", initial_gain))
