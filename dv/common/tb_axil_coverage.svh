@@ -13,8 +13,9 @@ localparam int COVER_REG_OUTPUT_COUNT = 8;
 localparam int COVER_REG_CHANNEL = 9;
 localparam int COVER_REG_UNMAPPED = 25;
 localparam int COVER_REG_CORRECTION_COUNT = 26;
+localparam int COVER_REG_IQ_COEFF = 27;
 localparam int COVER_CHANNELS = 64;
-localparam int COVER_EVENT_BITS = 7;
+localparam int COVER_EVENT_BITS = 8;
 
 // Bus state seen at the port
 bit cover_aw_held = 0;
@@ -72,6 +73,7 @@ covergroup cg_host_access;
     bins event_bits = {COVER_REG_CHANNEL + 14};
     bins event_mask = {COVER_REG_CHANNEL + 15};
     bins correction_count = {COVER_REG_CORRECTION_COUNT};
+    bins iq_coeff = {COVER_REG_IQ_COEFF};
     bins unmapped = {COVER_REG_UNMAPPED};
   }
   cp_direction: coverpoint cover_access_write {bins read = {0}; bins write = {1};}
@@ -101,6 +103,7 @@ covergroup cg_event_read;
     bins constellation_change = {4};
     bins ambiguity = {5};
     bins false_lock_correction = {6};
+    bins iq_clamp = {7};
   }
 endgroup
 
@@ -113,6 +116,10 @@ function automatic int cover_register_of(input logic [13:0] address, output int 
   logic [13:0] word;
   word = {address[13:2], 2'b00};
   channel = -1;
+  if (word >= 14'h2000 && word < 14'h2100) begin
+    channel = int'(word[7:2]);
+    return COVER_REG_IQ_COEFF;
+  end
   if (word >= 14'h2000) return COVER_REG_UNMAPPED;
   if (word >= 14'h1000) begin
     channel = int'(word[11:6]);

@@ -44,7 +44,13 @@ module tb_top;
   localparam logic [31:0] CTRL_RESTART = 32'h200;
   localparam logic [31:0] CTRL_DRAIN = 32'h400;
 
-  localparam logic [13:0] UNMAPPED_ADDRESSES[4] = '{14'h008, 14'h02C, 14'h0FFC, 14'h2000};
+  // Corrector fields of CFG_MODE and its coefficient readback, one word a channel
+  localparam logic [31:0] MODE_IQ_ENABLE = 32'h0010_0000;
+  localparam logic [31:0] MODE_IQ_HOLD = 32'h0020_0000;
+  localparam int MODE_IQ_RATE_LSB = 22;
+  localparam logic [13:0] IQ_COEFF_BASE = 14'h2000;
+
+  localparam logic [13:0] UNMAPPED_ADDRESSES[4] = '{14'h008, 14'h02C, 14'h0FFC, 14'h2100};
 
   // Configuration modes
   localparam int MODE_BLIND = 0;
@@ -294,6 +300,11 @@ module tb_top;
 
   function automatic logic [31:0] mode_word(input int mode, input int hierarchical_on);
     return 32'(mode) | (32'(DETECTOR_E3) << 4) | (32'(hierarchical_on) << 8) | (32'd3 << 9);
+  endfunction
+
+  function automatic logic [31:0] iq_mode_bits(input bit enable, input bit hold, input int rate);
+    return (enable ? MODE_IQ_ENABLE : 32'h0) | (hold ? MODE_IQ_HOLD : 32'h0) |
+        (32'(rate) << MODE_IQ_RATE_LSB);
   endfunction
 
   // Commit a channel's configuration while disabled, then enable it
