@@ -21,6 +21,22 @@ localparam int COVER_PORT_W = 1;
 localparam int COVER_PORT_AR = 2;
 localparam int COVER_PORT_SAMPLE = 3;
 
+// Outcome of a coefficient update, read from IQ_COEFF one frame apart, and what kept it
+localparam int COVER_IQ_APPLIED = 0;
+localparam int COVER_IQ_DISABLED = 1;
+localparam int COVER_IQ_HOLD = 2;
+localparam int COVER_IQ_LOOP_HOLD = 3;
+localparam int COVER_IQ_STEP = 4;
+localparam int COVER_IQ_MISSED_BLOCK = 5;
+localparam int COVER_IQ_HELD_FRAME = 6;
+localparam int COVER_IQ_NO_FRAME_LOCK = 7;
+
+// Coefficient part at a limit of its range
+localparam int COVER_IQ_REAL_LOW = 0;
+localparam int COVER_IQ_REAL_HIGH = 1;
+localparam int COVER_IQ_IMAG_LOW = 2;
+localparam int COVER_IQ_IMAG_HIGH = 3;
+
 // Sampled values
 int cover_constellation;
 int cover_detector;
@@ -36,6 +52,9 @@ int cover_timing_gap;
 int cover_timing_position;
 int cover_reset_phase;
 int cover_reset_port;
+int cover_iq_update;
+int cover_iq_rate;
+int cover_iq_clamp;
 
 // Channel state seen at the output
 int cover_last_constellation[COVER_CHANNELS];
@@ -160,6 +179,28 @@ covergroup cg_reset;
   x_phase_port: cross cp_phase, cp_port;
 endgroup
 
+covergroup cg_iq;
+  cp_update: coverpoint cover_iq_update {
+    bins applied = {COVER_IQ_APPLIED};
+    bins kept_disabled = {COVER_IQ_DISABLED};
+    bins kept_hold = {COVER_IQ_HOLD};
+    bins kept_loop_hold = {COVER_IQ_LOOP_HOLD};
+    bins kept_step = {COVER_IQ_STEP};
+    bins kept_missed_block = {COVER_IQ_MISSED_BLOCK};
+    bins kept_held_frame = {COVER_IQ_HELD_FRAME};
+    bins kept_no_frame_lock = {COVER_IQ_NO_FRAME_LOCK};
+  }
+  cp_rate: coverpoint cover_iq_rate {
+    bins rate0 = {0}; bins rate1 = {1}; bins rate2 = {2}; bins rate3 = {3};
+  }
+  cp_clamp: coverpoint cover_iq_clamp {
+    bins real_low = {COVER_IQ_REAL_LOW};
+    bins real_high = {COVER_IQ_REAL_HIGH};
+    bins imag_low = {COVER_IQ_IMAG_LOW};
+    bins imag_high = {COVER_IQ_IMAG_HIGH};
+  }
+endgroup
+
 cg_decision cover_decision = new();
 cg_transition cover_transition = new();
 cg_input cover_input = new();
@@ -167,6 +208,7 @@ cg_stream cover_stream = new();
 cg_slip cover_slip = new();
 cg_timing_event cover_timing = new();
 cg_reset cover_reset = new();
+cg_iq cover_iq = new();
 
 // Decision set and detector of a committed CFG_MODE
 function automatic int cover_set_of(input logic [31:0] mode, input int constellation);
@@ -229,6 +271,22 @@ function automatic void cover_timing_step(input int gap, input int offset);
   cover_timing_position = position <= 1 ? 0 : position < COVER_PILOTS ? 1
       : position <= COVER_PILOTS + 1 ? 2 : 3;
   cover_timing.sample();
+endfunction
+
+// Sample a coefficient read with its update since the frame before, -1 where none is known
+function automatic void cover_iq_read(input int channel, input int update, input logic [31:0] word);
+  logic signed [15:0] part_re;
+  logic signed [15:0] part_im;
+  part_re = word[15:0];
+  part_im = word[31:16];
+  cover_iq_update = update;
+  cover_iq_rate = update == COVER_IQ_APPLIED ? int'(cover_active_mode[channel][23:22]) : -1;
+  cover_iq_clamp = -1;
+  if (part_re == -16'sd4096) cover_iq_clamp = COVER_IQ_REAL_LOW;
+  else if (part_re == 16'sd4095) cover_iq_clamp = COVER_IQ_REAL_HIGH;
+  else if (part_im == -16'sd4096) cover_iq_clamp = COVER_IQ_IMAG_LOW;
+  else if (part_im == 16'sd4095) cover_iq_clamp = COVER_IQ_IMAG_HIGH;
+  cover_iq.sample();
 endfunction
 
 function automatic void cover_reset_channels();

@@ -3,6 +3,9 @@
 bit background_stop = 0;
 int background_actions = 0;
 
+// Set to give the reconfigured channels random corrector fields, with the corrector on at a restart
+bit background_iq = 0;
+
 function automatic int plusarg_int(input string name, input int default_value);
   int value;
   if ($value$plusargs({name, "=%d"}, value)) return value;
@@ -340,6 +343,7 @@ task automatic reconfigure_others(input int keep);
   tb_rng rng;
   int channel;
   int action;
+  logic [31:0] mode;
   rng = new(seed + 777);
   while (!background_stop) begin
     channel = rng.below(NUM_CHANNELS);
@@ -353,15 +357,17 @@ task automatic reconfigure_others(input int keep);
           write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
         end
         1: begin
-          write_register(channel_address(channel, CFG_MODE_OFFSET), mode_word(
-                         rng.below(5), rng.below(2)));
+          mode = mode_word(rng.below(5), rng.below(2));
+          if (background_iq) mode |= iq_mode_bits(rng.below(2), rng.below(2), rng.below(4));
+          write_register(channel_address(channel, CFG_MODE_OFFSET), mode);
           write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE | CTRL_COMMIT);
         end
         2: restart_channel(channel);
         3: begin
           stop_channel(channel);
           wait_cycles(rng.below(300));
-          start_channel(channel, channel % 4 + 1, 0);
+          start_channel_word(channel, mode_word(channel % 4 + 1, 0) | iq_mode_bits(
+                             background_iq, 0, 0));
         end
         default: begin
           pause_channel(channel);
@@ -990,6 +996,7 @@ endtask
 `include "tb_top_blind.svh"
 `include "tb_top_status.svh"
 `include "tb_top_correction.svh"
+`include "tb_top_iq.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -1026,6 +1033,17 @@ task automatic run_scenario();
     "together": scenario_together();
     "collide": scenario_collide();
     "reset_sweep": scenario_reset_sweep();
+    "iq_converge": scenario_iq_converge();
+    "iq_blind": scenario_iq_blind();
+    "iq_slip": scenario_iq_slip();
+    "iq_held": scenario_iq_held();
+    "iq_loop_hold": scenario_iq_loop_hold();
+    "iq_enable": scenario_iq_enable();
+    "iq_restart": scenario_iq_restart();
+    "iq_commits": scenario_iq_commits();
+    "iq_clamp": scenario_iq_clamp();
+    "iq_isolation": scenario_iq_isolation();
+    "iq_reset": scenario_iq_reset();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask

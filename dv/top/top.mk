@@ -17,6 +17,8 @@ TOP_RESULTS = build/plant/result $(foreach c,$(TOP_CASES),build/top/$(c)/result)
 TOP_VERILATOR_RESULTS = $(foreach c,$(TOP_CASES),build/top-verilator/$(c)/result) build/top-verilator/isolation/result
 TOP_RESULTS += build/top/blind_isolation/result
 TOP_VERILATOR_RESULTS += build/top-verilator/blind_isolation/result
+TOP_RESULTS += build/top/iq_isolation/result
+TOP_VERILATOR_RESULTS += build/top-verilator/iq_isolation/result
 
 # Further seeds of the isolation pair, each pair compared like the first
 TOP_ISOLATION_SEEDS ?= $(patsubst top_isolation_alone_%,%,$(filter top_isolation_alone_%,$(TOP_CASES)))
@@ -75,6 +77,17 @@ build/top-verilator/blind_isolation/result: build/top-verilator/top_blind_isolat
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
 	  'python3 dv/top/compare_channel.py 9 build/top-verilator/top_blind_isolation_alone build/top-verilator/top_blind_isolation_shared'
+
+# Compare the adapting channel of the two corrector isolation runs, its registers included
+build/top/iq_isolation/result: build/top/top_iq_isolation_alone/result build/top/top_iq_isolation_shared/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py --registers 9 build/top/top_iq_isolation_alone build/top/top_iq_isolation_shared'
+
+build/top-verilator/iq_isolation/result: build/top-verilator/top_iq_isolation_alone/result build/top-verilator/top_iq_isolation_shared/result
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/compare.log 60 \
+	  'python3 dv/top/compare_channel.py --registers 9 build/top-verilator/top_iq_isolation_alone build/top-verilator/top_iq_isolation_shared'
 
 test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@scripts/test_summary.sh "Top-level tests in Verilator" $^
