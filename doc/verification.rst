@@ -939,6 +939,144 @@ at payload position 36 of frame 5 between 6 and 8/128 octave (seed 95) and
 between 18 and 20/128 octave (seed 96) above the value it settles to later
 in that frame.
 
+I/Q imbalance corrector
+-----------------------
+
+The corrector scenarios of ``dv/top/tb_top_iq.svh`` give their carriers the
+modulator imbalance of the plant, 1 dB and 5 degrees unless the case sets
+another, which puts the image 22.8 dB under the wanted term. The carriers of
+a case run at 100 Msample/s with frame offset 1,200, so their frames are
+aligned and the testbench reaches a frame position on every channel within
+a few cycles. It reads IQ_COEFF of every channel at transmitted positions 400
+and 1,300 of every frame and writes each read to ``iq.log`` in the run folder,
+with the residual image of that w. The receiver runs about eight symbols
+behind the plant's sample count, so both reads lie well inside the span from
+position 36 of one frame to position 35 of the next, in which w must not
+change. Each case ends by writing the status registers and IQ_COEFF of its
+channels to ``registers.log`` for the comparison with the model.
+
+Every read is checked without the model:
+
+* both parts are 13-bit values sign-extended to 16 bits,
+* the two reads of a frame are equal,
+* from one frame to the next each part moves by at most 127, unless w turns
+  to zero, which a disabled pass writes.
+
+Reads across a restart or a reset are not compared. The residual image is
+taken in the loop's frame. The phase loop locks on the wanted term, which
+turns μ onto the real axis, so there the image term is
+ν' = ν e\ :sup:`-j arg μ`, the target is w = ν' / \|μ\|, and a coefficient w
+leaves the image
+
+.. math::
+
+   \rho = \frac{|\nu' - w\,|\mu||^{2}}{\big||\mu| - w\,\nu'^{*}\big|^{2}}
+
+The feature's target is ρ ≤ -35 dB after 32 frames at 1 dB and 5 degrees
+with the corrector on at rate code 0 from the first sample, for QPSK at
+10 dB, 16-QAM at 17 dB and 64-QAM at 23 dB. ``top_iq_converge`` measures it
+(``make build/top/top_iq_converge/result``) and prints the four figures,
+8PSK at 14 dB included, in the line that begins with ``iq converge: residual
+image after 32 frames``. Other cases use the same bound to show that w has
+converged before their event, or again after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Scenario
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_iq_converge``
+     - QPSK at 10 dB, hierarchical 16-QAM at 17 dB, nested 64-QAM at 23 dB
+       and 8PSK at 14 dB, announced, corrector on from the first sample
+     - ρ ≤ -35 dB in frame 32 on QPSK, 16-QAM and 64-QAM, no slip, no frame
+       lock loss, LOCK_COUNT zero
+   * - ``top_iq_blind_cycle``
+     - four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14,
+       17 and 23 dB, each starting at another constellation, corrector on
+     - ρ ≤ -35 dB in frame 32, at least 96.40 % of the frames from frame 12
+       on identified (the parameter chapter's worst point), frames called
+       right under a symbol error rate of 2e-2, no slip, no frame lock loss
+   * - ``top_iq_slip``
+     - QPSK at 15 dB, 8PSK at 18 dB and hierarchical 16-QAM at 20 dB turned
+       by 90 degrees (8PSK by 45) at position 900 of frame 14, and a second
+       QPSK channel turned alike whose pilot block of frame 15 is silenced
+     - ρ ≤ -35 dB in frame 14, w of frame 15 equal to that of frame 14 (the
+       block resolves the slip with a step), on the silenced channel w equal
+       in frames 14 to 16 (a missed block, then the step), one slip of one
+       unit and LOCK_COUNT one on every channel, ρ ≤ -35 dB in frame 20
+   * - ``top_iq_held``
+     - blind 64-QAM at 26 dB and blind 16-QAM at 25 dB, the payload of frame
+       12 sent as QPSK at -5 dB
+     - ρ ≤ -35 dB in frame 11, EVENT bit 5 set in frame 12, so the frame is
+       held, w of frame 13 equal to that of frame 12, ρ ≤ -35 dB in frame
+       16, no slip, no frame lock loss
+   * - ``top_iq_loop_hold``
+     - QPSK at 20 dB and hierarchical 16-QAM at 25 dB without frequency
+       offset, phase noise or clock offset, LOOP_HOLD from position 200 of
+       frame 10 to position 800 of frame 12, the carrier turned 45 degrees
+       from position 300 of frame 10 to position 300 of frame 12
+     - ρ ≤ -35 dB in frame 9, w equal in frames 10 to 13
+   * - ``top_iq_enable``
+     - QPSK at 15 dB, 16-QAM at 20 dB and 64-QAM at 26 dB with the corrector
+       off until a commit written at position 700 of frame 7
+     - IQ_COEFF zero up to frame 8, the first enabled one, which drops the
+       sums of the disabled frame, CFG_MODE read back, ρ ≤ -35 dB in frame
+       24, no slip, no frame lock loss
+   * - ``top_iq_restart``
+     - QPSK at 15 dB and 16-QAM at 20 dB restarted at position 1,400 of
+       frame 10
+     - ρ ≤ -35 dB in frame 10, IQ_COEFF zero 16 symbols after the restart
+       and in frame 11, ρ ≤ -35 dB in frame 26
+   * - ``top_iq_commits``
+     - four channels: rate codes 1, 2, 3 and 0 committed for frames 6, 9, 12
+       and 15, IQ_HOLD for frames 8 to 11, the corrector off for frames 8 to
+       10, and on the fourth channel one commit a frame written at positions
+       1,462 to 1,474 before a frame start or 0 to 38 after one
+     - w equal in frames 8 to 12 of the held channel (the frame after the
+       release drops the sums of a held one), zero in frames 8 to 11 of the
+       disabled one, every apply bit-exact with the model, no slip, no frame
+       lock loss
+   * - ``top_iq_clamp``
+     - four QPSK channels at 20 dB with +5 dB, -5 dB, +30 degrees and -30
+       degrees of imbalance, whose targets are -0.28, 0.28, -0.27j and
+       0.27j, EVENT_MASK 0x80 and IRQ_ENABLE set
+     - no clamp event and the interrupt low in frame 20, before any part can
+       reach a limit, the part past the range at -4,096 or 4,095 from the
+       frame it gets there to the end, EVENT bit 7 on every channel, IRQ_STATUS,
+       IRQ_CHANNEL_LO 0xF and the interrupt high, all dropped by the W1C of
+       bit 7, a write to IQ_COEFF answered OKAY without effect
+   * - ``top_iq_isolation_alone``, ``top_iq_isolation_shared``
+     - channel 9 with 16-QAM at 20 dB and the corrector on, a rate commit at
+       position 700 of frame 3, alone at 80 Msample/s and at 100 Msample/s
+       among 63 channels whose corrector runs at rate code c mod 4 and that
+       are reconfigured with random corrector fields
+     - channel 9's beats and its registers once idle, IQ_COEFF included,
+       identical in both runs (``iq_isolation``), w nonzero and ρ at least
+       3 dB under the uncorrected image
+   * - ``top_iq_reset``
+     - a channel of every constellation at 25 dB with the corrector on,
+       reset for 13 cycles at position 900 of frame 8, then a read of
+       IQ_COEFF, a CFG_MODE write and a sample offered from cycle 0 of the
+       sweep count
+     - w nonzero and ρ 3 dB under the uncorrected image before the reset,
+       first handshakes in cycle 64 on AW, W and AR and in cycle 65 on the
+       sample input, the read answered OKAY with zero, CFG_MODE read back,
+       w adapted again by frame 16
+
+The ``iq_isolation`` comparison runs ``dv/top/compare_channel.py`` with
+``--registers``, which also compares the channel's lines of both
+``registers.log`` files. The slipped and silenced blocks, the held frame, the
+loop hold, the hold bit and the disabled frames are each checked by the rule
+of the corrector chapter alone, so these checks need no model.
+
+These cases were compiled in the simulator against the RTL of release 1.0 and
+run there, where every IQ_COEFF read answers SLVERR and CFG_MODE drops the
+corrector fields, to check the testbench's timing of its reads, commits,
+slips, silenced blocks and resets. They have not yet been run against a
+design with the corrector, so no figure of the target is given here.
+
 Classifier unit test
 --------------------
 
@@ -1443,6 +1581,32 @@ Streams and rates
        or an output beat was valid within 16 cycles before it. The output
        port carries no beat before a sample has passed, so it has no bin
 
+I/Q corrector
+~~~~~~~~~~~~~
+
+``cg_iq`` is sampled at the first IQ_COEFF read of every frame in the
+corrector scenarios. The update is the change from the read of the frame
+before, and a kept coefficient is binned by the reason that the scenario
+created and checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_iq``
+     - update applied, or w kept with the corrector off, with IQ_HOLD, under
+       LOOP_HOLD, at a pilot step, at a missed pilot block, after a held
+       frame and without frame lock. Rate code 0 to 3 of the committed
+       CFG_MODE at an applied update. Each part read at -4,096 and at 4,095
+     - applied: every corrector case. Off: ``top_iq_enable``,
+       ``top_iq_commits``. IQ_HOLD and the rate codes: ``top_iq_commits``.
+       LOOP_HOLD: ``top_iq_loop_hold``. Step and missed block:
+       ``top_iq_slip``. Held frame: ``top_iq_held``. Without frame lock:
+       ``top_iq_restart``. The limits: ``top_iq_clamp``
+
 Host port
 ~~~~~~~~~
 
@@ -1457,11 +1621,13 @@ the top-level and the register testbench.
      - Bins
      - Hit by
    * - ``cg_host_access``
-     - each of the 25 registers and unmapped addresses × read and write,
+     - each of the 26 registers (IQ_COEFF included) and unmapped addresses ×
+       read and write,
        response OKAY and SLVERR × read and write. EXOKAY and DECERR are
        ignored, because the block never answers them
      - ``tb_regs`` (``test_access_types``, ``test_unmapped``), and the
-       register map check of every top-level run
+       register map check of every top-level run. IQ_COEFF: the corrector
+       cases, the write in ``top_iq_clamp``
    * - ``cg_host_collision``
      - write address before, after and in the same cycle as the write data,
        a read in progress while a write is, a CFG read answered in
@@ -1469,9 +1635,10 @@ the top-level and the register testbench.
      - ``tb_regs`` with its random host delays and
        ``test_cfg_read_behind_copies``, ``top_backpressure``
    * - ``cg_event_read``
-     - each EVENT bit 0 to 6 seen set in a read
+     - each EVENT bit 0 to 7 seen set in a read
      - ``tb_regs`` (``test_events``), the status and blind scenarios. Bit 6
-       (false-lock correction) is not built yet
+       (false-lock correction) is not built yet. Bit 7 (coefficient clamp):
+       ``top_iq_clamp``
 
 Register block
 ~~~~~~~~~~~~~~
