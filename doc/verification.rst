@@ -1000,24 +1000,24 @@ converged before their event, or again after it.
        right under a symbol error rate of 2e-2, no slip, no frame lock loss
    * - ``top_iq_slip``
      - QPSK at 15 dB, 8PSK at 18 dB and hierarchical 16-QAM at 20 dB turned
-       by 90 degrees (8PSK by 45) at position 900 of frame 14, and a second
-       QPSK channel turned alike whose pilot block of frame 15 is silenced
-     - ρ ≤ -35 dB in frame 14, w of frame 15 equal to that of frame 14 (the
+       by 90 degrees (8PSK by 45) at position 900 of frame 16, and a second
+       QPSK channel turned alike whose pilot block of frame 17 is silenced
+     - ρ ≤ -35 dB in frame 16, w of frame 17 equal to that of frame 16 (the
        block resolves the slip with a step), on the silenced channel w equal
-       in frames 14 to 16 (a missed block, then the step), one slip of one
-       unit and LOCK_COUNT one on every channel, ρ ≤ -35 dB in frame 20
+       in frames 16 to 18 (a missed block, then the step), one slip of one
+       unit and LOCK_COUNT one on every channel, ρ ≤ -35 dB in frame 22
    * - ``top_iq_held``
      - blind 64-QAM at 26 dB and blind 16-QAM at 25 dB, the payload of frame
-       12 sent as QPSK at -5 dB
-     - ρ ≤ -35 dB in frame 11, EVENT bit 5 set in frame 12, so the frame is
-       held, w of frame 13 equal to that of frame 12, ρ ≤ -35 dB in frame
-       16, no slip, no frame lock loss
+       14 sent as QPSK at -5 dB
+     - ρ ≤ -35 dB in frame 13, EVENT bit 5 set in frame 14, so the frame is
+       held, w of frame 15 equal to that of frame 14, ρ ≤ -35 dB in frame
+       18, no slip, no frame lock loss
    * - ``top_iq_loop_hold``
      - QPSK at 20 dB and hierarchical 16-QAM at 25 dB without frequency
        offset, phase noise or clock offset, LOOP_HOLD from position 200 of
-       frame 10 to position 800 of frame 12, the carrier turned 45 degrees
-       from position 300 of frame 10 to position 300 of frame 12
-     - ρ ≤ -35 dB in frame 9, w equal in frames 10 to 13
+       frame 14 to position 800 of frame 16, the carrier turned 45 degrees
+       from position 300 of frame 14 to position 300 of frame 16
+     - ρ ≤ -35 dB in frame 13, w equal in frames 14 to 17
    * - ``top_iq_enable``
      - QPSK at 15 dB, 16-QAM at 20 dB and 64-QAM at 26 dB with the corrector
        off until a commit written at position 700 of frame 7
@@ -1026,9 +1026,9 @@ converged before their event, or again after it.
        24, no slip, no frame lock loss
    * - ``top_iq_restart``
      - QPSK at 15 dB and 16-QAM at 20 dB restarted at position 1,400 of
-       frame 10
-     - ρ ≤ -35 dB in frame 10, IQ_COEFF zero 16 symbols after the restart
-       and in frame 11, ρ ≤ -35 dB in frame 26
+       frame 16
+     - ρ ≤ -35 dB in frame 16, IQ_COEFF zero 16 symbols after the restart
+       and in frame 17, ρ ≤ -35 dB in frame 32
    * - ``top_iq_commits``
      - four channels: rate codes 1, 2, 3 and 0 committed for frames 6, 9, 12
        and 15, IQ_HOLD for frames 8 to 11, the corrector off for frames 8 to
