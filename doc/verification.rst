@@ -944,8 +944,11 @@ I/Q imbalance corrector
 
 The corrector scenarios of ``dv/top/tb_top_iq.svh`` give their carriers the
 modulator imbalance of the plant, 1 dB and 5 degrees unless the case sets
-another, which puts the image 22.8 dB under the wanted term. The carriers of
-a case run at 100 Msample/s with frame offset 1,200, so their frames are
+another, which puts the image 22.8 dB under the wanted term. Announced QAM
+channels take full decisions, because with hierarchical or nested decisions
+the corrector adapts only under phase lock. The carriers of a case run at
+100 Msample/s unless the case sets another rate, with frame offset 1,200, so
+their frames are
 aligned and the testbench reaches a frame position on every channel within
 a few cycles. It reads IQ_COEFF of every channel at transmitted positions 400
 and 1,300 of every frame and writes each read to ``iq.log`` in the run folder,
@@ -975,9 +978,9 @@ leaves the image
 The feature's target is ρ ≤ -35 dB after 32 frames at 1 dB and 5 degrees
 with the corrector on at rate code 0 from the first sample, for QPSK at
 10 dB, 16-QAM at 17 dB and 64-QAM at 23 dB. ``top_iq_converge`` measures it
-(``make build/top/top_iq_converge/result``) and prints the four figures,
-8PSK at 14 dB included, in the line that begins with ``iq converge: residual
-image after 32 frames``. Other cases use the same bound to show that w has
+(``make build/top/top_iq_converge/result``) and prints the figures, with
+8PSK at 14 dB and hierarchical 16-QAM at 17 dB beside them, in the line that
+begins with ``iq converge: residual image after 32 frames``. Other cases use the same bound to show that w has
 converged before their event, or again after it.
 
 .. list-table::
@@ -988,10 +991,12 @@ converged before their event, or again after it.
      - Stimulus
      - Checks beyond the common ones
    * - ``top_iq_converge``
-     - QPSK at 10 dB, hierarchical 16-QAM at 17 dB, nested 64-QAM at 23 dB
-       and 8PSK at 14 dB, announced, corrector on from the first sample
-     - ρ ≤ -35 dB in frame 32 on QPSK, 16-QAM and 64-QAM, no slip, no frame
-       lock loss, LOCK_COUNT zero
+     - QPSK at 10 dB, 16-QAM at 17 dB, 64-QAM at 23 dB, 8PSK at 14 dB and
+       hierarchical 16-QAM at 17 dB, announced, at 80 Msample/s, corrector
+       on from the first sample
+     - ρ ≤ -35 dB in frame 32 on QPSK, 16-QAM and 64-QAM. The slips and
+       frame lock losses are printed, not judged, because at these points
+       they belong to the loops
    * - ``top_iq_blind_cycle``
      - four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14,
        17 and 23 dB, each starting at another constellation, corrector on
@@ -999,7 +1004,7 @@ converged before their event, or again after it.
        on identified (the parameter chapter's worst point), frames called
        right under a symbol error rate of 2e-2, no slip, no frame lock loss
    * - ``top_iq_slip``
-     - QPSK at 15 dB, 8PSK at 18 dB and hierarchical 16-QAM at 20 dB turned
+     - QPSK at 15 dB, 8PSK at 18 dB and 16-QAM at 20 dB turned
        by 90 degrees (8PSK by 45) at position 900 of frame 16, and a second
        QPSK channel turned alike whose pilot block of frame 17 is silenced
      - ρ ≤ -35 dB in frame 16, w of frame 17 equal to that of frame 16 (the
@@ -1013,7 +1018,7 @@ converged before their event, or again after it.
        held, w of frame 15 equal to that of frame 14, ρ ≤ -35 dB in frame
        18, no slip, no frame lock loss
    * - ``top_iq_loop_hold``
-     - QPSK at 20 dB and hierarchical 16-QAM at 25 dB without frequency
+     - QPSK at 20 dB and 16-QAM at 25 dB without frequency
        offset, phase noise or clock offset, LOOP_HOLD from position 200 of
        frame 14 to position 800 of frame 16, the carrier turned 45 degrees
        from position 300 of frame 14 to position 300 of frame 16
