@@ -1010,7 +1010,8 @@ converged before their event, or again after it.
      - ρ ≤ -35 dB in frame 16, w of frame 17 equal to that of frame 16 (the
        block resolves the slip with a step), on the silenced channel w equal
        in frames 16 to 18 (a missed block, then the step), one slip of one
-       unit and LOCK_COUNT one on every channel, ρ ≤ -35 dB in frame 22
+       unit on the port and in LOCK_COUNT on every channel from frame 16 on,
+       ρ ≤ -35 dB in frame 22
    * - ``top_iq_held``
      - blind 64-QAM at 26 dB and blind 16-QAM at 25 dB, the payload of frame
        14 sent as QPSK at -5 dB
@@ -1028,7 +1029,7 @@ converged before their event, or again after it.
        off until a commit written at position 700 of frame 7
      - IQ_COEFF zero up to frame 8, the first enabled one, which drops the
        sums of the disabled frame, CFG_MODE read back, ρ ≤ -35 dB in frame
-       24, no slip, no frame lock loss
+       24
    * - ``top_iq_restart``
      - QPSK at 15 dB and 16-QAM at 20 dB restarted at position 1,400 of
        frame 16
@@ -1041,8 +1042,7 @@ converged before their event, or again after it.
        1,462 to 1,474 before a frame start or 0 to 38 after one
      - w equal in frames 8 to 12 of the held channel (the frame after the
        release drops the sums of a held one), zero in frames 8 to 11 of the
-       disabled one, every apply bit-exact with the model, no slip, no frame
-       lock loss
+       disabled one, every apply bit-exact with the model
    * - ``top_iq_clamp``
      - four QPSK channels at 20 dB with +5 dB, -5 dB, +30 degrees and -30
        degrees of imbalance, whose targets are -0.28, 0.28, -0.27j and
