@@ -54,7 +54,7 @@ Each run writes into ``build/top/NAME/``:
        last cycle, the cycles of reset edges, beat totals
    * - ``carriers.txt``
      - the settings of every carrier (Es/N0, frequency offset, initial phase,
-       phase noise, timing and clock offset, frame offset)
+       phase noise, timing and clock offset, frame offset, modulator imbalance)
    * - ``symbols.log``
      - with ``+symbols`` only, every transmitted symbol and its label
    * - ``expected.log``, ``status.log``
@@ -91,7 +91,20 @@ one value per frame, and the payload of one chosen frame can be given an
 Es/N0 of its own. A quarter-turn slip can be forced at any symbol, and a
 carrier can be silenced (every sample zero) for a span of its samples. The
 carrier level can step by a set number of decibels from the first symbol of a
-chosen frame on, with the noise scaled alike, so the Es/N0 stays. Every
+chosen frame on, with the noise scaled alike, so the Es/N0 stays. The
+quadrature modulator can have a gain and phase imbalance of its Q branch
+(``+iq_gain_db`` and ``+iq_phase_deg`` for every carrier of a run, 0 by
+default), which adds the conjugate image of the baseband before the carrier's
+offsets and noise:
+
+.. math::
+
+   x = \mu s + \nu s^{*}, \qquad
+   \mu = \frac{1 + g e^{j\varphi}}{2}, \qquad
+   \nu = \frac{1 - g e^{j\varphi}}{2}, \qquad g = 10^{\mathrm{dB}/20}
+
+A carrier without imbalance takes no arithmetic of it, so its samples are the
+same bit for bit as before the imbalance was modelled. Every
 random number comes from a per-carrier xorshift generator
 seeded from the test seed, so a run gives the same samples in both simulators
 and a carrier gives the same samples whatever the other carriers do.
@@ -108,7 +121,9 @@ and checks them in Python against an independent synthesis of the waveform:
 points and labels, frame layout, pilots, energy per constellation, samples
 within 2e-3 of the synthesis, Es/N0 within 0.3 dB, the phase-noise variance
 within 25 %, the forced slip, transfer spacing, the 3 and 5 gaps and the
-share of each carrier in the stream.
+share of each carrier in the stream. Channel 2 has an imbalance of 2 dB and
+-10 degrees, and its μ and ν fitted to the samples must lie within 2e-3 of
+the formula above.
 
 Self-checks
 -----------
@@ -924,6 +939,149 @@ at payload position 36 of frame 5 between 6 and 8/128 octave (seed 95) and
 between 18 and 20/128 octave (seed 96) above the value it settles to later
 in that frame.
 
+I/Q imbalance corrector
+-----------------------
+
+The corrector scenarios of ``dv/top/tb_top_iq.svh`` give their carriers the
+modulator imbalance of the plant, 1 dB and 5 degrees unless the case sets
+another, which puts the image 22.8 dB under the wanted term. Announced QAM
+channels take full decisions, because with hierarchical or nested decisions
+the corrector adapts only under phase lock. The carriers of a case run at
+100 Msample/s unless the case sets another rate, with frame offset 1,200, so
+their frames are
+aligned and the testbench reaches a frame position on every channel within
+a few cycles. It reads IQ_COEFF of every channel at transmitted positions 400
+and 1,300 of every frame and writes each read to ``iq.log`` in the run folder,
+with the residual image of that w. The receiver runs about eight symbols
+behind the plant's sample count, so both reads lie well inside the span from
+position 36 of one frame to position 35 of the next, in which w must not
+change. Each case ends by writing the status registers and IQ_COEFF of its
+channels to ``registers.log`` for the comparison with the model.
+
+Every read is checked without the model:
+
+* both parts are 13-bit values sign-extended to 16 bits,
+* the two reads of a frame are equal,
+* from one frame to the next each part moves by at most 127, unless w turns
+  to zero, which a disabled pass writes.
+
+Reads across a restart or a reset are not compared. The residual image is
+taken in the loop's frame. The phase loop locks on the wanted term, which
+turns μ onto the real axis, so there the image term is
+ν' = ν e\ :sup:`-j arg μ`, the target is w = ν' / \|μ\|, and a coefficient w
+leaves the image
+
+.. math::
+
+   \rho = \frac{|\nu' - w\,|\mu||^{2}}{\big||\mu| - w\,\nu'^{*}\big|^{2}}
+
+The feature's target is ρ ≤ -35 dB after 32 frames at 1 dB and 5 degrees
+with the corrector on at rate code 0 from the first sample, for QPSK at
+10 dB, 16-QAM at 17 dB and 64-QAM at 23 dB. ``top_iq_converge`` measures it
+(``make build/top/top_iq_converge/result``) and prints the figures, with
+8PSK at 14 dB and hierarchical 16-QAM at 17 dB beside them, in the line that
+begins with ``iq converge: residual image after 32 frames``. Other cases use the same bound to show that w has
+converged before their event, or again after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Scenario
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_iq_converge``
+     - QPSK at 10 dB, 16-QAM at 17 dB, 64-QAM at 23 dB, 8PSK at 14 dB and
+       hierarchical 16-QAM at 17 dB, announced, at 80 Msample/s, corrector
+       on from the first sample
+     - ρ ≤ -35 dB in frame 32 on QPSK, 16-QAM and 64-QAM. The slips and
+       frame lock losses are printed, not judged, because at these points
+       they belong to the loops
+   * - ``top_iq_blind_cycle``
+     - four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14,
+       17 and 23 dB, each starting at another constellation, corrector on
+     - ρ ≤ -35 dB in frame 32, at least 96.40 % of the frames from frame 12
+       on identified (the parameter chapter's worst point), frames called
+       right under a symbol error rate of 2e-2, no slip, no frame lock loss
+   * - ``top_iq_slip``
+     - QPSK at 15 dB, 8PSK at 18 dB and 16-QAM at 20 dB turned
+       by 90 degrees (8PSK by 45) at position 900 of frame 16, and a second
+       QPSK channel turned alike whose pilot block of frame 17 is silenced
+     - ρ ≤ -35 dB in frame 16, w of frame 17 equal to that of frame 16 (the
+       block resolves the slip with a step), on the silenced channel w equal
+       in frames 16 to 18 (a missed block, then the step), one slip of one
+       unit on the port and in LOCK_COUNT on every channel from frame 16 on,
+       ρ ≤ -35 dB in frame 22
+   * - ``top_iq_held``
+     - blind 64-QAM at 26 dB and blind 16-QAM at 25 dB, the payload of frame
+       14 sent as QPSK at -5 dB
+     - ρ ≤ -35 dB in frame 13, EVENT bit 5 set in frame 14, so the frame is
+       held, w of frame 15 equal to that of frame 14, ρ ≤ -35 dB in frame
+       18, no slip, no frame lock loss
+   * - ``top_iq_loop_hold``
+     - QPSK at 20 dB and 16-QAM at 25 dB without frequency
+       offset, phase noise or clock offset, LOOP_HOLD from position 200 of
+       frame 14 to position 800 of frame 16, the carrier turned 45 degrees
+       from position 300 of frame 14 to position 300 of frame 16
+     - ρ ≤ -35 dB in frame 13, w equal in frames 14 to 17
+   * - ``top_iq_enable``
+     - QPSK at 15 dB, 16-QAM at 20 dB and 64-QAM at 26 dB with the corrector
+       off until a commit written at position 700 of frame 7
+     - IQ_COEFF zero up to frame 8, the first enabled one, which drops the
+       sums of the disabled frame, CFG_MODE read back, ρ ≤ -35 dB in frame
+       24
+   * - ``top_iq_restart``
+     - QPSK at 15 dB and 16-QAM at 20 dB restarted at position 1,400 of
+       frame 16
+     - ρ ≤ -35 dB in frame 16, IQ_COEFF zero 16 symbols after the restart
+       and in frame 17, ρ ≤ -35 dB in frame 32
+   * - ``top_iq_commits``
+     - four channels: rate codes 1, 2, 3 and 0 committed for frames 6, 9, 12
+       and 15, IQ_HOLD for frames 8 to 11, the corrector off for frames 8 to
+       10, and on the fourth channel one commit a frame written at positions
+       1,462 to 1,474 before a frame start or 0 to 38 after one
+     - w equal in frames 8 to 12 of the held channel (the frame after the
+       release drops the sums of a held one), zero in frames 8 to 11 of the
+       disabled one, every apply bit-exact with the model
+   * - ``top_iq_clamp``
+     - four QPSK channels at 20 dB with +5 dB, -5 dB, +30 degrees and -30
+       degrees of imbalance, whose targets are -0.28, 0.28, -0.27j and
+       0.27j, EVENT_MASK 0x80 and IRQ_ENABLE set
+     - no clamp event and the interrupt low in frame 20, before any part can
+       reach a limit, the part past the range at -4,096 or 4,095 from the
+       frame it gets there to the end, EVENT bit 7 on every channel, IRQ_STATUS,
+       IRQ_CHANNEL_LO 0xF and the interrupt high, all dropped by the W1C of
+       bit 7, a write to IQ_COEFF answered OKAY without effect
+   * - ``top_iq_isolation_alone``, ``top_iq_isolation_shared``
+     - channel 9 with 16-QAM at 20 dB and the corrector on, a rate commit at
+       position 700 of frame 3, alone at 80 Msample/s and at 100 Msample/s
+       among 63 channels whose corrector runs at rate code c mod 4 and that
+       are reconfigured with random corrector fields
+     - channel 9's beats and its registers once idle, IQ_COEFF included,
+       identical in both runs (``iq_isolation``), w nonzero and ρ at least
+       3 dB under the uncorrected image
+   * - ``top_iq_reset``
+     - a channel of every constellation at 25 dB with the corrector on,
+       reset for 13 cycles at position 900 of frame 8, then a read of
+       IQ_COEFF, a CFG_MODE write and a sample offered from cycle 0 of the
+       sweep count
+     - w nonzero and ρ 3 dB under the uncorrected image before the reset,
+       first handshakes in cycle 64 on AW, W and AR and in cycle 65 on the
+       sample input, the read answered OKAY with zero, CFG_MODE read back,
+       w adapted again by frame 16
+
+The ``iq_isolation`` comparison runs ``dv/top/compare_channel.py`` with
+``--registers``, which also compares the channel's lines of both
+``registers.log`` files. The slipped and silenced blocks, the held frame, the
+loop hold, the hold bit and the disabled frames are each checked by the rule
+of the corrector chapter alone, so these checks need no model.
+
+These cases were compiled in the simulator against the RTL of release 1.0 and
+run there, where every IQ_COEFF read answers SLVERR and CFG_MODE drops the
+corrector fields, to check the testbench's timing of its reads, commits,
+slips, silenced blocks and resets. They have not yet been run against a
+design with the corrector, so no figure of the target is given here.
+
 Classifier unit test
 --------------------
 
@@ -1451,6 +1609,32 @@ Streams and rates
        or an output beat was valid within 16 cycles before it. The output
        port carries no beat before a sample has passed, so it has no bin
 
+I/Q corrector
+~~~~~~~~~~~~~
+
+``cg_iq`` is sampled at the first IQ_COEFF read of every frame in the
+corrector scenarios. The update is the change from the read of the frame
+before, and a kept coefficient is binned by the reason that the scenario
+created and checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_iq``
+     - update applied, or w kept with the corrector off, with IQ_HOLD, under
+       LOOP_HOLD, at a pilot step, at a missed pilot block, after a held
+       frame and without frame lock. Rate code 0 to 3 of the committed
+       CFG_MODE at an applied update. Each part read at -4,096 and at 4,095
+     - applied: every corrector case. Off: ``top_iq_enable``,
+       ``top_iq_commits``. IQ_HOLD and the rate codes: ``top_iq_commits``.
+       LOOP_HOLD: ``top_iq_loop_hold``. Step and missed block:
+       ``top_iq_slip``. Held frame: ``top_iq_held``. Without frame lock:
+       ``top_iq_restart``. The limits: ``top_iq_clamp``
+
 Host port
 ~~~~~~~~~
 
@@ -1465,11 +1649,13 @@ the top-level and the register testbench.
      - Bins
      - Hit by
    * - ``cg_host_access``
-     - each of the 27 registers and unmapped addresses × read and write,
+     - each of the 27 registers (IQ_COEFF included) and unmapped addresses
+       × read and write,
        response OKAY and SLVERR × read and write. EXOKAY and DECERR are
        ignored, because the block never answers them
      - ``tb_regs`` (``test_access_types``, ``test_unmapped``), and the
-       register map check of every top-level run
+       register map check of every top-level run. IQ_COEFF: the corrector
+       cases, the write in ``top_iq_clamp``
    * - ``cg_host_collision``
      - write address before, after and in the same cycle as the write data,
        a read in progress while a write is, a CFG read answered in
@@ -1479,7 +1665,7 @@ the top-level and the register testbench.
    * - ``cg_event_read``
      - each EVENT bit 0 to 7 seen set in a read
      - ``tb_regs`` (``test_events``), the status and blind scenarios. Bit 7
-       (I/Q coefficient clamp) is raised in ``tb_regs`` only
+       (coefficient clamp): ``tb_regs`` and ``top_iq_clamp``
 
 Register block
 ~~~~~~~~~~~~~~

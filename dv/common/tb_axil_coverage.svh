@@ -116,8 +116,11 @@ function automatic int cover_register_of(input logic [13:0] address, output int 
   logic [13:0] word;
   word = {address[13:2], 2'b00};
   channel = -1;
-  if (word >= 14'h2100) return COVER_REG_UNMAPPED;
-  if (word >= 14'h2000) return COVER_REG_IQ_COEFF;
+  if (word >= 14'h2000 && word < 14'h2100) begin
+    channel = int'(word[7:2]);
+    return COVER_REG_IQ_COEFF;
+  end
+  if (word >= 14'h2000) return COVER_REG_UNMAPPED;
   if (word >= 14'h1000) begin
     channel = int'(word[11:6]);
     return COVER_REG_CHANNEL + int'(word[5:2]);

@@ -44,7 +44,13 @@ module tb_top;
   localparam logic [31:0] CTRL_RESTART = 32'h200;
   localparam logic [31:0] CTRL_DRAIN = 32'h400;
 
-  localparam logic [13:0] UNMAPPED_ADDRESSES[4] = '{14'h008, 14'h02C, 14'h0FFC, 14'h2000};
+  // Corrector fields of CFG_MODE and its coefficient readback, one word a channel
+  localparam logic [31:0] MODE_IQ_ENABLE = 32'h0010_0000;
+  localparam logic [31:0] MODE_IQ_HOLD = 32'h0020_0000;
+  localparam int MODE_IQ_RATE_LSB = 22;
+  localparam logic [13:0] IQ_COEFF_BASE = 14'h2000;
+
+  localparam logic [13:0] UNMAPPED_ADDRESSES[4] = '{14'h008, 14'h02C, 14'h0FFC, 14'h2100};
 
   // Configuration modes
   localparam int MODE_BLIND = 0;
@@ -185,6 +191,8 @@ module tb_top;
   int hierarchical;
   real amplitude;
   int initial_gain;
+  real iq_gain_db;
+  real iq_phase_deg;
 
   // Logs
   int inputs_log;
@@ -294,6 +302,11 @@ module tb_top;
     return 32'(mode) | (32'(DETECTOR_E3) << 4) | (32'(hierarchical_on) << 8) | (32'd3 << 9);
   endfunction
 
+  function automatic logic [31:0] iq_mode_bits(input bit enable, input bit hold, input int rate);
+    return (enable ? MODE_IQ_ENABLE : 32'h0) | (hold ? MODE_IQ_HOLD : 32'h0) |
+        (32'(rate) << MODE_IQ_RATE_LSB);
+  endfunction
+
   // Commit a channel's configuration while disabled, then enable it
   task automatic start_channel(input int channel, input int mode, input int hierarchical_on);
     start_channel_word(channel, mode_word(mode, hierarchical_on));
@@ -378,6 +391,8 @@ module tb_top;
     carrier.freq_offset = 0.004 * (carrier.data_rng.uniform() - 0.5);
     carrier.clock_offset_ppm = 100.0 * (carrier.data_rng.uniform() - 0.5);
     carrier.phase_noise_variance = 1.0e-6;
+    carrier.iq_gain_db = iq_gain_db;
+    carrier.iq_phase_deg = iq_phase_deg;
     carrier.symbol_log = symbols_log;
     u_channelizer.schedule.add(channel, rate, real'(channel % 4));
     return carrier;
@@ -390,14 +405,15 @@ module tb_top;
     file = $fopen({run_dir, "/carriers.txt"}, "w");
     $fdisplay(
         file,
-        "# channel esn0_db freq_offset initial_phase phase_noise timing_offset clock_offset_ppm rolloff amplitude frame_offset");
+        "# channel esn0_db freq_offset initial_phase phase_noise timing_offset clock_offset_ppm rolloff amplitude frame_offset iq_gain_db iq_phase_deg");
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       carrier = u_channelizer.carriers[c];
       if (carrier == null) continue;
-      $fdisplay(file, "%0d %0.3f %0.9f %0.9f %0.3e %0.9f %0.3f %0.3f %0.4f %0d", c,
+      $fdisplay(file, "%0d %0.3f %0.9f %0.9f %0.3e %0.9f %0.3f %0.3f %0.4f %0d %0.3f %0.3f", c,
                 carrier.esn0_db, carrier.freq_offset, carrier.initial_phase,
                 carrier.phase_noise_variance, carrier.timing_offset, carrier.clock_offset_ppm,
-                carrier.rolloff, carrier.amplitude, carrier.frame_offset);
+                carrier.rolloff, carrier.amplitude, carrier.frame_offset, carrier.iq_gain_db,
+                carrier.iq_phase_deg);
     end
     $fclose(file);
   endtask
@@ -1000,6 +1016,8 @@ module tb_top;
     if (!$value$plusargs("constellation=%d", constellation)) constellation = CONST_QPSK;
     if (!$value$plusargs("hierarchical=%d", hierarchical)) hierarchical = 0;
     if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 0.25;
+    if (!$value$plusargs("iq_gain_db=%f", iq_gain_db)) iq_gain_db = 0.0;
+    if (!$value$plusargs("iq_phase_deg=%f", iq_phase_deg)) iq_phase_deg = 0.0;
 
     // Start the gain where the derotated symbols have unit energy, CORDIC gain included
     if (!$value$plusargs("gain=%h", initial_gain))
