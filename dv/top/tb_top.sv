@@ -22,7 +22,7 @@ module tb_top;
   localparam logic [13:0] DISCARD_COUNT_ADDRESS = 14'h020;
   localparam logic [13:0] INPUT_COUNT_ADDRESS = 14'h024;
   localparam logic [13:0] OUTPUT_COUNT_ADDRESS = 14'h028;
-  localparam logic [31:0] ID_VALUE = 32'h4A44_0200;
+  localparam logic [31:0] ID_VALUE = 32'h4A44_0300;
 
   // Channel registers
   localparam logic [13:0] CHANNEL_BASE = 14'h1000;
