@@ -452,3 +452,105 @@ estimate's recursion.
      - Low
      - The rule is unchanged and both symbols are stated.
      - ``timing`` unit test
+
+I/Q imbalance corrector plan
+----------------------------
+
+The plan's section on the I/Q imbalance corrector was reviewed on its own,
+from the requirements and that section, before its specification was
+written. The section already held the fixes when the specification was
+written from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A blind update from the signs of y² hardly moves with the image, because Im(s²) is never zero on QPSK and QAM points (a mean of 0.0015 per symbol at 1 dB and 5 degrees). After 32 frames the image is still about -27 dB, which costs 64-QAM at 23 dB about 1.4 dB.
+     - High
+     - Sign pairs of the decision error against the decision, summed in two 13-bit sums from the class verdict to the frame end.
+     - ``build/targets/iq/result`` (floating-point convergence at QPSK 10 dB, 16-QAM 17 dB and 64-QAM 23 dB), ``top_iq_converge`` (w read over the host bus against the plant's imbalance, bit-exact with the model)
+   * - Adaptation while the corrector is disabled measures the whole image with y = z and walks w to its clamp in about 62 frames. Enabling then leaves an image at -6.7 dB that a forced QAM channel cannot lock through, and every later frame is dropped.
+     - High
+     - Adaptation only on passes with the corrector enabled, w zero while disabled, so an enabling commit starts from zero.
+     - ``top_iq_enable`` (many frames disabled under imbalance, then enabled by a commit, converges), ``frame_step`` unit test (drop on a disabled pass)
+   * - An apply rule written as a list of reasons to drop applies the sums of a frame after a 90-degree slip followed by a missed pilot block, or of frames held at a test offset, pulling w toward a target turned by twice the angle.
+     - Medium
+     - The sums are applied only when the pilot block is detected and resolved with no step and the frame was enabled, locked, not held and under neither loop hold nor adaptation hold throughout.
+     - ``top_iq_slip`` (slip with w converged, and a slip followed by a silenced pilot block), ``top_iq_loop_hold`` (frames under loop hold 45 degrees off), ``frame_step`` unit test (every drop reason)
+   * - Two stages after the CORDIC put the error write at the cycle of the read of symbol n+4 at the minimum spacing, and D = 4 would cost a slot and a modulo-5 pointer. Context cuts judged only against (b) and (c) could break other targets unseen.
+     - Medium
+     - The product w·r* is formed ahead of the CORDIC and turned in a second CORDIC beside the first, so only the final difference, inside the rounding of the last stage, joins the loop path and D stays 3. Every cut is named in the context chapter with its check.
+     - ``iq_error_before_read`` and the queue checker's ``producer_in_time``, the ``ctx_budget`` unit test, every target run of ``make test``
+
+I/Q imbalance corrector specification
+-------------------------------------
+
+The corrector chapter was reviewed before its RTL, from the requirements, the
+plan section and the chapters it changes. A second review took the shared
+update slot, the update store and the three count and fraction cuts, which
+were added after the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A gate on the lock detector's state keeps the corrector off at 16-QAM 17 dB with full decisions, where the lock detector may never declare lock, and the image itself raises its variance (from 81 to 102 in units of 2\ :sup:`-12`).
+     - Medium
+     - The lock state gates only forced 16-QAM and 64-QAM channels with hierarchical decisions, whose decisions depend on it. Every other channel takes its phase lock from the zero pilot step that the decision requires.
+     - ``top_iq_converge`` (16-QAM at 17 dB with full decisions), ``frame_step`` unit test, model self-test ``iq_rules``
+   * - The chapter said that the verdict pass carries the field through, but on a classified frame the window's sums have overwritten its bits by position 164, so a carry-through takes ``live`` and the sums from the classifier's sums.
+     - Medium
+     - The verdict pass and the clear at position 164 write the field fresh, with zero sums.
+     - ``frame_step`` unit test (field start on blind and announced frames), ``top_iq_blind_cycle``
+   * - At the default rate the update is unstable above about 36 dB Es/N0, where λ passes 2, and w cycles at the increment clamp, leaving an image of -42 to -50 dB.
+     - Low
+     - No change of design. The chapter gives the bound and asks for rate code 3 above 35 dB, and the known issues list it.
+     - floating-point study of the targets chapter (rate codes at high Es/N0)
+   * - "Blind and without a known constellation" could be read as the ``class_applied`` flag, which is clear over the window, so every classified frame would be spoiled.
+     - Low
+     - The rule names ``class_known`` of the track word that the pass read.
+     - ``frame_step`` unit test, model self-test ``iq_rules``
+   * - The decision pass writing ``live`` = 0 on every pass would meet the frequency estimator's union write on pilot 32 of the blocks before the handoff.
+     - Low
+     - The decision pass writes only when it read ``live`` set, which never happens before the first armed frame.
+     - ``jd_frame_sync_checker`` (one union owner per pass)
+   * - The rule that a whole-word union write zeroes the bits its layout leaves unused would clear ``verdict.held`` on every field write from position 165 on.
+     - Low
+     - A field write puts back every bit outside bits 70 to 96 as it read them, and the zeroing rule applies to the other layouts only.
+     - ``a_iq_write_back`` in ``jd_frame_sync_checker``, ``top_iq_held``
+   * - The order of ``live`` and the two sums within the field was not given.
+     - Low
+     - ``live`` at bit 96, the real sum at 95 to 83, the imaginary sum at 82 to 70.
+     - ``frame_step`` unit test (every field write compared bit for bit)
+   * - "w changes only at position 36" is not true when a commit turns the corrector off within the pilot block, and an enabling commit with no symbol pass before it would keep an old w.
+     - Low
+     - The chapter states that w changes only at position 36 while the corrector stays enabled, and why an enabling commit always follows a pass with the corrector off.
+     - ``top_iq_commits``
+   * - The fraction cut of the frequency integrator changes the loop for gain exponents from 20 to 31, which the registers allow, and its arithmetic for them was not defined.
+     - Medium
+     - The chapter defines G = ⌊E·m·2\ :sup:`19-x`\ ⌋ with an arithmetic shift above 19, and claims identity only for exponents of 19 or less.
+     - ``derotator`` unit test (its own reference of the new format), model self-test ``iq_disabled`` (release arithmetic at exponents up to 19)
+   * - The positive limit of the integrator moves from 2\ :sup:`27` - 1 to 2\ :sup:`27` - 4 in the old unit.
+     - Low
+     - The chapter excludes the limit from the identity claim.
+     - ``derotator`` unit test (both integrator limits against its reference)
+   * - The chapter said that every store value is read at least 12 cycles after its write, while an increment is read 3 cycles after it at the minimum spacing.
+     - Low
+     - The chapter gives 3 cycles for an increment and 22 for a handoff value.
+     - ``jd_derotator_checker``
+   * - The sample-count cut rests on the commit lead, which the chapter did not name.
+     - Low
+     - The chapter names the 32-sample lead against the 6-bit distance of the commit record.
+     - ``ingress`` unit test, ``top_restart_commit``
+   * - Whether the handoff apply at position 43 obeys ``loop_hold``, whether ``armed`` can change elsewhere, and where H is rounded were open.
+     - Low
+     - The pass at 43 writes whatever its ``loop_hold``, ``armed`` changes only at position 0 and at detection, and the derotator rounds H when it stores it.
+     - ``jd_frame_sync_checker`` (one handoff apply per lock, at position 43), ``frame_class`` unit test
