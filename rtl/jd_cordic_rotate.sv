@@ -3,12 +3,17 @@ module jd_cordic_rotate
   import jd_pkg::*;
   import jd_cordic_rotate_table_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     loop_cordic_valid_s3,
-    input  phase_t   loop_cordic_phase_s3,
-    input  complex_t loop_cordic_symbol_s3,
-    output complex_t cordic_derotator_symbol_s10
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                loop_cordic_valid_s3,
+    input  phase_t                              loop_cordic_phase_s3,
+    input  complex_t                            loop_cordic_symbol_s3,
+    output logic        [                  1:0] cordic_correct_quadrant_s3,
+    // Bit i is the turn of micro-rotation i, in stage s3 + i/2
+    output logic        [CORDIC_ITERATIONS-1:0] cordic_correct_direction,
+    input  logic signed [  IQ_CORDIC_WIDTH-1:0] correct_cordic_image_x_s9,
+    input  logic signed [  IQ_CORDIC_WIDTH-1:0] correct_cordic_image_y_s9,
+    output complex_t                            cordic_derotator_symbol_s10
 );
 
   localparam int unsigned GUARD_BITS = 5;
@@ -16,13 +21,16 @@ module jd_cordic_rotate
   localparam int unsigned ANGLE_WIDTH = PHASE_WIDTH - 1;
   localparam int unsigned RESIDUAL_WIDTH = PHASE_WIDTH - 2;
   localparam int unsigned STAGES = CORDIC_ITERATIONS / 2;
-  localparam logic signed [DATA_WIDTH-1:0] ROUNDING = DATA_WIDTH'(1) <<< (GUARD_BITS - 1);
-  localparam logic signed [DATA_WIDTH-GUARD_BITS-1:0] OUTPUT_MAX = (DATA_WIDTH - GUARD_BITS)'(
+  localparam int unsigned SUM_WIDTH = DATA_WIDTH + 1;
+  localparam int unsigned ROUNDED_WIDTH = SUM_WIDTH - GUARD_BITS;
+  localparam logic signed [SUM_WIDTH-1:0] ROUNDING = SUM_WIDTH'(1) <<< (GUARD_BITS - 1);
+  localparam logic signed [ROUNDED_WIDTH-1:0] OUTPUT_MAX = ROUNDED_WIDTH'(
       (1 << (SIGNAL_WIDTH - 1)) - 1);
-  localparam logic signed [DATA_WIDTH-GUARD_BITS-1:0] OUTPUT_MIN = -OUTPUT_MAX - 1;
+  localparam logic signed [ROUNDED_WIDTH-1:0] OUTPUT_MIN = -OUTPUT_MAX - 1;
 
   typedef logic signed [DATA_WIDTH-1:0] data_t;
   typedef logic signed [ANGLE_WIDTH-1:0] angle_t;
+  typedef logic signed [SUM_WIDTH-1:0] sum_t;
 
   logic [1:0] quadrant_s3;
   data_t input_x_s3;
@@ -39,12 +47,15 @@ module jd_cordic_rotate
   data_t stage_out_x[STAGES];
   data_t stage_out_y[STAGES];
   angle_t stage_out_z[STAGES];
+  logic [1:0] stage_out_direction[STAGES];
   data_t stage_x[STAGES:1];
   data_t stage_y[STAGES:1];
   angle_t stage_z[STAGES:1];
 
-  logic signed [DATA_WIDTH-GUARD_BITS-1:0] rounded_x_s9;
-  logic signed [DATA_WIDTH-GUARD_BITS-1:0] rounded_y_s9;
+  sum_t corrected_x_s9;
+  sum_t corrected_y_s9;
+  logic signed [ROUNDED_WIDTH-1:0] rounded_x_s9;
+  logic signed [ROUNDED_WIDTH-1:0] rounded_y_s9;
   complex_t output_symbol_s9;
   complex_t output_symbol_s10;
 
@@ -96,13 +107,16 @@ module jd_cordic_rotate
         .DATA_WIDTH (DATA_WIDTH),
         .ANGLE_WIDTH(ANGLE_WIDTH)
     ) u_stage (
-        .stage_in_x (stage_in_x[stage]),
-        .stage_in_y (stage_in_y[stage]),
-        .stage_in_z (stage_in_z[stage]),
-        .stage_out_x(stage_out_x[stage]),
-        .stage_out_y(stage_out_y[stage]),
-        .stage_out_z(stage_out_z[stage])
+        .stage_in_x         (stage_in_x[stage]),
+        .stage_in_y         (stage_in_y[stage]),
+        .stage_in_z         (stage_in_z[stage]),
+        .stage_out_x        (stage_out_x[stage]),
+        .stage_out_y        (stage_out_y[stage]),
+        .stage_out_z        (stage_out_z[stage]),
+        .stage_out_direction(stage_out_direction[stage])
     );
+
+    assign cordic_correct_direction[2*stage+:2] = stage_out_direction[stage];
 
     if (stage < STAGES - 1) begin : g_register
       always_ff @(posedge clk) begin
@@ -126,9 +140,13 @@ module jd_cordic_rotate
 
   assign stage_enable = {valid[STAGES-2:1], loop_cordic_valid_s3};
 
-  // Round half up and clamp to the signal word
-  assign rounded_x_s9 = (DATA_WIDTH - GUARD_BITS)'((stage_out_x[STAGES-1] + ROUNDING) >>> GUARD_BITS);
-  assign rounded_y_s9 = (DATA_WIDTH - GUARD_BITS)'((stage_out_y[STAGES-1] + ROUNDING) >>> GUARD_BITS);
+  // Take the conjugate image off, round half up and clamp to the signal word
+  assign corrected_x_s9 = sum_t'(stage_out_x[STAGES-1]) - sum_t'(correct_cordic_image_x_s9)
+      + ROUNDING;
+  assign corrected_y_s9 = sum_t'(stage_out_y[STAGES-1]) + sum_t'(correct_cordic_image_y_s9)
+      + ROUNDING;
+  assign rounded_x_s9 = ROUNDED_WIDTH'(corrected_x_s9 >>> GUARD_BITS);
+  assign rounded_y_s9 = ROUNDED_WIDTH'(corrected_y_s9 >>> GUARD_BITS);
 
   always_comb begin
     output_symbol_s9.i = signal_t'(rounded_x_s9);
@@ -151,6 +169,7 @@ module jd_cordic_rotate
     end
   end
 
+  assign cordic_correct_quadrant_s3  = quadrant_s3;
   assign cordic_derotator_symbol_s10 = output_symbol_s10;
 
 endmodule

@@ -11,7 +11,8 @@ module jd_cordic_rotate_stage
     input  logic signed [ANGLE_WIDTH-1:0] stage_in_z,
     output logic signed [ DATA_WIDTH-1:0] stage_out_x,
     output logic signed [ DATA_WIDTH-1:0] stage_out_y,
-    output logic signed [ANGLE_WIDTH-1:0] stage_out_z
+    output logic signed [ANGLE_WIDTH-1:0] stage_out_z,
+    output logic        [            1:0] stage_out_direction
 );
 
   localparam int unsigned SECOND = FIRST + 1;
@@ -47,5 +48,8 @@ module jd_cordic_rotate_stage
       stage_out_z = middle_z + SECOND_ANGLE;
     end
   end
+
+  // Report both turns, 1 for clockwise
+  assign stage_out_direction = {!middle_z[ANGLE_WIDTH-1], !stage_in_z[ANGLE_WIDTH-1]};
 
 endmodule
