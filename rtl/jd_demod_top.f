@@ -21,6 +21,8 @@ rtl/jd_timing.sv
 rtl/jd_cordic_rotate_stage.sv
 rtl/jd_cordic_rotate.sv
 rtl/jd_phase_loop.sv
+rtl/jd_iq_correct_stage.sv
+rtl/jd_iq_correct.sv
 rtl/jd_derotator.sv
 rtl/jd_cordic_vector.sv
 rtl/jd_freq_est.sv

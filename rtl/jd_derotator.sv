@@ -7,8 +7,9 @@ module jd_derotator
     input  symbol_pass_t        timing_derotator_pass_s0,
     output rotated_pass_t       derotator_symbol_pass_s10,
     output freq_integrator_t    derotator_detector_freq_s10,
+    output derotator_status_t   derotator_registers_status_s10,
     input  phase_error_write_t  detector_derotator_error,
-    input  phase_step_write_t   frame_derotator_step,
+    input  update_write_t       frame_derotator_update,
     input  freq_handoff_write_t freq_derotator_handoff,
     input  channel_clear_t      ingress_ctx_clear
 );
@@ -43,21 +44,35 @@ module jd_derotator
   logic [LAST_STAGE:1] update;
   pass_info_t info[LAST_STAGE:1];
   complex_t symbol[ROTATE_STAGE:1];
-  freq_integrator_t freq[LAST_STAGE:WRITE_STAGE+1];
+  freq_bank_t freq[LAST_STAGE:WRITE_STAGE+1];
 
   derotator_ctx_t bank_context_s1;
   logic bank_context_valid_s1;
   derotator_ctx_t bank_loop_context_s1;
   phase_error_t queue_loop_error_s1;
-  logic freq_slot_due_s1;
-  freq_handoff_t freq_slot_value_s1;
+  logic update_slot_due_s1;
+  update_value_t update_slot_value_s1;
+  update_store_t store_value_s0;
+  update_store_t store_value_s1;
   freq_handoff_t slot_loop_handoff_s1;
-  logic step_slot_due_s1;
-  logic [PHASE_STEP_WIDTH-1:0] step_slot_value_s1;
   logic [PHASE_STEP_WIDTH-1:0] slot_loop_step_s1;
+  logic slot_correct_due_s1;
+  iq_increment_t slot_correct_increment_s1;
 
   phase_t loop_cordic_phase_s3;
-  derotator_ctx_t loop_derotator_context_s4;
+  phase_t loop_derotator_phase_s4;
+  freq_bank_t loop_derotator_freq_s4;
+  derotator_ctx_t bank_write_context_s4;
+  logic [1:0] cordic_correct_quadrant_s3;
+  // The corrector follows the first ten of the fourteen turns
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [jd_cordic_rotate_table_pkg::CORDIC_ITERATIONS-1:0] cordic_correct_direction;
+  /* verilator lint_on UNUSEDSIGNAL */
+  iq_coeff_t correct_derotator_coeff_s4;
+  logic signed [IQ_CORDIC_WIDTH-1:0] correct_cordic_image_x_s9;
+  logic signed [IQ_CORDIC_WIDTH-1:0] correct_cordic_image_y_s9;
+  iq_coeff_t correct_derotator_coeff_s10;
+  logic correct_derotator_clamp_s10;
   complex_t cordic_derotator_symbol_s10;
 
   handoff_sum_t handoff_rounded;
@@ -65,7 +80,11 @@ module jd_derotator
   logic handoff_write;
   channel_t handoff_channel;
   freq_handoff_t handoff_value;
-  logic [FREQ_SLOT_COUNT_WIDTH-1:0] handoff_apply_count;
+  logic [UPDATE_SLOT_COUNT_WIDTH-1:0] update_apply_count;
+  logic [UPDATE_SLOT_COUNT_WIDTH-1:0] update_count_s0;
+  logic increment_write;
+  update_store_t increment_value;
+  update_store_t update_store[NUM_CHANNELS];
 
   rotated_pass_t pass_s10;
 
@@ -84,7 +103,7 @@ module jd_derotator
           configuration: timing_derotator_pass_s0.configuration
       };
 
-  // Store phase and frequency per channel
+  // Store phase, frequency and coefficient per channel
   jd_ctx_bank #(
       .WIDTH       ($bits(derotator_ctx_t)),
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -97,7 +116,7 @@ module jd_derotator
       .bank_owner_read_valid   (bank_context_valid_s1),
       .owner_bank_write        (update[WRITE_STAGE]),
       .owner_bank_write_channel(info[WRITE_STAGE].channel),
-      .owner_bank_write_data   (loop_derotator_context_s4),
+      .owner_bank_write_data   (bank_write_context_s4),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 
@@ -121,7 +140,7 @@ module jd_derotator
       .ingress_ctx_clear     (ingress_ctx_clear)
   );
 
-  // Round and clamp the handoff to the slot word, then register it
+  // Round and clamp the handoff to the store word, then register it
   assign handoff_rounded = (handoff_sum_t'(freq_derotator_handoff.freq) + HANDOFF_ROUNDING)
       >>> HANDOFF_FRAC_BITS;
 
@@ -145,50 +164,55 @@ module jd_derotator
   always_ff @(posedge clk) begin
     if (freq_derotator_handoff.valid) begin
       handoff_channel <= freq_derotator_handoff.channel;
-      handoff_value <= handoff_clamped;
-      handoff_apply_count <= freq_derotator_handoff.apply_count[FREQ_SLOT_COUNT_WIDTH-1:0];
+      handoff_value   <= handoff_clamped;
     end
   end
 
-  // Hold the frequency handoff until its symbol
+  // Hold the phase step, handoff apply or coefficient increment until its symbol
+  assign update_apply_count = frame_derotator_update.apply_count[UPDATE_SLOT_COUNT_WIDTH-1:0];
+  assign update_count_s0 = timing_derotator_pass_s0.symbol_count[UPDATE_SLOT_COUNT_WIDTH-1:0];
+
   jd_ctx_slot #(
-      .WIDTH       (HANDOFF_WIDTH),
+      .WIDTH       ($bits(update_value_t)),
       .NUM_CHANNELS(NUM_CHANNELS),
-      .COUNT_WIDTH (FREQ_SLOT_COUNT_WIDTH)
-  ) u_freq_slot (
+      .COUNT_WIDTH (UPDATE_SLOT_COUNT_WIDTH)
+  ) u_update_slot (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .producer_slot_write      (handoff_write),
-      .producer_slot_channel    (handoff_channel),
-      .producer_slot_value      (handoff_value),
-      .producer_slot_apply_count(handoff_apply_count),
+      .producer_slot_write      (frame_derotator_update.valid),
+      .producer_slot_channel    (frame_derotator_update.channel),
+      .producer_slot_value      (frame_derotator_update.value),
+      .producer_slot_apply_count(update_apply_count),
       .consumer_slot_read       (update_s0),
       .consumer_slot_channel    (timing_derotator_pass_s0.channel),
-      .consumer_slot_count      (timing_derotator_pass_s0.symbol_count[FREQ_SLOT_COUNT_WIDTH-1:0]),
-      .slot_consumer_due        (freq_slot_due_s1),
-      .slot_consumer_value      (freq_slot_value_s1),
+      .consumer_slot_count      (update_count_s0),
+      .slot_consumer_due        (update_slot_due_s1),
+      .slot_consumer_value      (update_slot_value_s1),
       .ingress_ctx_clear        (ingress_ctx_clear)
   );
 
-  // Hold the phase step until its symbol
-  jd_ctx_slot #(
-      .WIDTH       (PHASE_STEP_WIDTH),
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .COUNT_WIDTH (STEP_SLOT_COUNT_WIDTH)
-  ) u_step_slot (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .producer_slot_write      (frame_derotator_step.valid),
-      .producer_slot_channel    (frame_derotator_step.channel),
-      .producer_slot_value      (frame_derotator_step.step),
-      .producer_slot_apply_count(frame_derotator_step.apply_count[STEP_SLOT_COUNT_WIDTH-1:0]),
-      .consumer_slot_read       (update_s0),
-      .consumer_slot_channel    (timing_derotator_pass_s0.channel),
-      .consumer_slot_count      (timing_derotator_pass_s0.symbol_count[STEP_SLOT_COUNT_WIDTH-1:0]),
-      .slot_consumer_due        (step_slot_due_s1),
-      .slot_consumer_value      (step_slot_value_s1),
-      .ingress_ctx_clear        (ingress_ctx_clear)
-  );
+  // Store the handoff and the imaginary increment per channel
+  assign increment_write = frame_derotator_update.valid
+      && (frame_derotator_update.value.kind == UPDATE_INCREMENT);
+  assign increment_value = update_store_t'(frame_derotator_update.increment_q);
+
+  always_ff @(posedge clk) begin
+    if (handoff_write) begin
+      update_store[handoff_channel] <= update_store_t'(handoff_value);
+    end
+    if (increment_write) begin
+      update_store[frame_derotator_update.channel] <= increment_value;
+    end
+  end
+
+  // Read the store at s0, a write of the same cycle is not seen
+  assign store_value_s0 = update_store[timing_derotator_pass_s0.channel];
+
+  always_ff @(posedge clk) begin
+    if (update_s0) begin
+      store_value_s1 <= store_value_s0;
+    end
+  end
 
   // Carry the pass along the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +254,7 @@ module jd_derotator
     always_ff @(posedge clk) begin
       if (update[stage-1]) begin
         if (stage == WRITE_STAGE + 1) begin
-          freq[stage] <= loop_derotator_context_s4.freq;
+          freq[stage] <= loop_derotator_freq_s4;
         end else begin
           freq[stage] <= freq[stage-1];
         end
@@ -240,32 +264,76 @@ module jd_derotator
 
   // Start an unwritten channel from zero phase and frequency
   assign bank_loop_context_s1 = bank_context_valid_s1 ? bank_context_s1 : '0;
-  assign slot_loop_handoff_s1 = freq_slot_due_s1 ? freq_slot_value_s1 : '0;
-  assign slot_loop_step_s1 = step_slot_due_s1 ? step_slot_value_s1 : '0;
+
+  // Decode the due update
+  assign slot_loop_step_s1 = (update_slot_due_s1 && update_slot_value_s1.kind == UPDATE_PHASE_STEP)
+      ? update_slot_value_s1.payload[PHASE_STEP_WIDTH-1:0] : '0;
+  assign slot_loop_handoff_s1 = (update_slot_due_s1 && update_slot_value_s1.kind == UPDATE_HANDOFF)
+      ? freq_handoff_t'(store_value_s1) : '0;
+  assign slot_correct_due_s1 = update_slot_due_s1
+      && (update_slot_value_s1.kind == UPDATE_INCREMENT);
+
+  assign slot_correct_increment_s1 = '{
+          q: iq_increment_word_t'(store_value_s1[IQ_INCREMENT_WIDTH-1:0]),
+          i: iq_increment_word_t'(update_slot_value_s1.payload)
+      };
 
   // Update the loop
   jd_phase_loop u_loop (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .derotator_loop_update_s1 (update[1]),
-      .derotator_loop_hold_s1   (info[1].loop_hold),
-      .derotator_loop_alpha_s1  (info[1].configuration.phase_alpha),
-      .derotator_loop_beta_s1   (info[1].configuration.phase_beta),
-      .bank_loop_context_s1     (bank_loop_context_s1),
-      .queue_loop_error_s1      (queue_loop_error_s1),
-      .slot_loop_handoff_s1     (slot_loop_handoff_s1),
-      .slot_loop_step_s1        (slot_loop_step_s1),
-      .loop_cordic_phase_s3     (loop_cordic_phase_s3),
-      .loop_derotator_context_s4(loop_derotator_context_s4)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .derotator_loop_update_s1(update[1]),
+      .derotator_loop_hold_s1  (info[1].loop_hold),
+      .derotator_loop_alpha_s1 (info[1].configuration.phase_alpha),
+      .derotator_loop_beta_s1  (info[1].configuration.phase_beta),
+      .bank_loop_phase_s1      (bank_loop_context_s1.phase),
+      .bank_loop_freq_s1       (bank_loop_context_s1.freq),
+      .queue_loop_error_s1     (queue_loop_error_s1),
+      .slot_loop_handoff_s1    (slot_loop_handoff_s1),
+      .slot_loop_step_s1       (slot_loop_step_s1),
+      .loop_cordic_phase_s3    (loop_cordic_phase_s3),
+      .loop_derotator_phase_s4 (loop_derotator_phase_s4),
+      .loop_derotator_freq_s4  (loop_derotator_freq_s4)
   );
 
-  // Rotate by the new phase
+  // Form the conjugate image of the symbol
+  jd_iq_correct u_correct (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .derotator_correct_update_s1(update[1]),
+      .derotator_correct_enable_s1(info[1].configuration.iq_enable),
+      .bank_correct_coeff_s1      (bank_loop_context_s1.coeff),
+      .bank_correct_valid_s1      (bank_context_valid_s1),
+      .slot_correct_due_s1        (slot_correct_due_s1),
+      .slot_correct_increment_s1  (slot_correct_increment_s1),
+      .derotator_correct_symbol_s2(symbol[2]),
+      .cordic_correct_quadrant_s3 (cordic_correct_quadrant_s3),
+      .cordic_correct_direction   (cordic_correct_direction[IQ_CORDIC_STEPS-1:0]),
+      .correct_derotator_coeff_s4 (correct_derotator_coeff_s4),
+      .correct_cordic_image_x_s9  (correct_cordic_image_x_s9),
+      .correct_cordic_image_y_s9  (correct_cordic_image_y_s9),
+      .correct_derotator_coeff_s10(correct_derotator_coeff_s10),
+      .correct_derotator_clamp_s10(correct_derotator_clamp_s10)
+  );
+
+  // Write phase, frequency and coefficient back together
+  assign bank_write_context_s4 = '{
+          phase: loop_derotator_phase_s4,
+          freq: loop_derotator_freq_s4,
+          coeff: correct_derotator_coeff_s4
+      };
+
+  // Rotate by the new phase and take the image off
   jd_cordic_rotate u_cordic (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .loop_cordic_valid_s3       (update[ROTATE_STAGE]),
       .loop_cordic_phase_s3       (loop_cordic_phase_s3),
       .loop_cordic_symbol_s3      (symbol[ROTATE_STAGE]),
+      .cordic_correct_quadrant_s3 (cordic_correct_quadrant_s3),
+      .cordic_correct_direction   (cordic_correct_direction),
+      .correct_cordic_image_x_s9  (correct_cordic_image_x_s9),
+      .correct_cordic_image_y_s9  (correct_cordic_image_y_s9),
       .cordic_derotator_symbol_s10(cordic_derotator_symbol_s10)
   );
 
@@ -285,7 +353,18 @@ module jd_derotator
     };
   end
 
-  assign derotator_symbol_pass_s10   = pass_s10;
-  assign derotator_detector_freq_s10 = update[LAST_STAGE] ? freq[LAST_STAGE] : '0;
+  assign derotator_symbol_pass_s10 = pass_s10;
+
+  // Report the integrator with the fraction bits of release 1.0
+  assign derotator_detector_freq_s10 = update[LAST_STAGE]
+      ? freq_integrator_t'(freq[LAST_STAGE]) <<< FREQ_REPORT_SHIFT : '0;
+
+  // Report the coefficient of every symbol pass
+  assign derotator_registers_status_s10 = '{
+          valid: update[LAST_STAGE],
+          channel: info[LAST_STAGE].channel,
+          coeff: update[LAST_STAGE] ? correct_derotator_coeff_s10 : '0,
+          clamp: update[LAST_STAGE] && correct_derotator_clamp_s10
+      };
 
 endmodule

@@ -5,19 +5,37 @@ module tb_derotator;
   // Gain of fourteen micro-rotations, the product of sqrt(1 + 2^-2i)
   localparam real CORDIC_GAIN = 1.6467602540312922;
   localparam real TWO_PI = 6.283185307179586;
+  localparam int ITERATIONS = 14;
+  localparam int IMAGE_ITERATIONS = 10;
   localparam real TOLERANCE_LSB = 1.0;
   localparam real TOLERANCE_RELATIVE = 1.3e-4;
+  // The image term adds the floors of its products and of nine shifted turns, each at most one
+  // 2^-5 LSB per part and grown by at most the gain: (1 + 9) * sqrt(2) * 1.647 / 32 < 0.75 LSB.
+  // Ten turns leave an angle below atan(2^-9), 1.96e-3 of the term.
+  localparam real TOLERANCE_IMAGE_LSB = 0.75;
+  localparam real TOLERANCE_IMAGE_RELATIVE = 2.0e-3;
   localparam int ERROR_DELAY = 14;
   localparam int OUTPUT_DELAY = 10;
   localparam int WRITE_DELAY = 4;
-  localparam longint FINE_MODULUS = 64'h8000_0000;
-  localparam longint FREQ_LIMIT = 64'h0800_0000;
+  localparam int SLOT_COUNTS = 8;
+  localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
+  localparam longint FINE_MODULUS = 64'h2000_0000;
+  localparam longint FREQ_LIMIT = 64'h0200_0000;
+  localparam longint LEGACY_MODULUS = 64'h8000_0000;
+  localparam longint LEGACY_LIMIT = 64'h0800_0000;
+  localparam int LEGACY_EXACT_EXPONENT = 19;
+  localparam int COEFF_LIMIT = 4096;
 
   typedef struct {
     longint cycle;
     int     channel;
     longint phase;
     longint freq;
+    int     coeff_i;
+    int     coeff_q;
+    bit     legacy_exact;
+    longint legacy_phase;
+    longint legacy_freq;
   } bank_expect_t;
 
   typedef struct {
@@ -26,6 +44,10 @@ module tb_derotator;
     bit           update;
     longint       phase;
     longint       freq;
+    int           coeff_i;
+    int           coeff_q;
+    bit           clamp;
+    complex_t     symbol;
   } output_expect_t;
 
   typedef struct {
@@ -34,10 +56,20 @@ module tb_derotator;
   } error_expect_t;
 
   typedef struct {
+    longint effective;
+    int     channel;
+    int     value;
+    bit     increment;
+  } store_write_t;
+
+  typedef struct {
     longint phase;
     longint freq;
     int     symbol_i;
     int     symbol_q;
+    int     coeff_i;
+    int     coeff_q;
+    bit     clamp;
   } record_t;
 
   logic clk;
@@ -45,49 +77,70 @@ module tb_derotator;
   symbol_pass_t pass_in;
   rotated_pass_t pass_out;
   freq_integrator_t freq_out;
+  derotator_status_t status_out;
   phase_error_write_t error_write;
-  phase_step_write_t step_write;
+  update_write_t update_write;
   freq_handoff_write_t handoff_write;
   channel_clear_t clear;
 
   longint cycle;
   int checks;
   int errors;
+  int clamp_events;
+  int corrected_symbols;
+  int legacy_checks;
+  longint angles[ITERATIONS];
 
   // Model every channel
   longint model_phase[NUM_CHANNELS];
   longint model_freq[NUM_CHANNELS];
+  int model_coeff_i[NUM_CHANNELS];
+  int model_coeff_q[NUM_CHANNELS];
+  bit model_written[NUM_CHANNELS];
   int model_symbols[NUM_CHANNELS];
   int model_errors[NUM_CHANNELS][256];
-  bit freq_pending[NUM_CHANNELS];
-  longint freq_value[NUM_CHANNELS];
-  int freq_count[NUM_CHANNELS];
-  bit step_pending[NUM_CHANNELS];
-  int step_value[NUM_CHANNELS];
-  int step_count[NUM_CHANNELS];
+  bit slot_pending[NUM_CHANNELS];
+  update_kind_e slot_kind[NUM_CHANNELS];
+  int slot_payload[NUM_CHANNELS];
+  int slot_count[NUM_CHANNELS];
+  int store_value[NUM_CHANNELS];
+  bit store_handoff[NUM_CHANNELS];
   int next_count[NUM_CHANNELS];
   longint last_issue[NUM_CHANNELS];
+  longint legacy_phase[NUM_CHANNELS];
+  longint legacy_freq[NUM_CHANNELS];
+  bit legacy_exact[NUM_CHANNELS];
 
   bank_expect_t bank_queue[$];
   output_expect_t output_queue[$];
   error_expect_t error_queue[$];
+  store_write_t store_queue[$];
   record_t records[NUM_CHANNELS][$];
 
   jd_derotator u_dut (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .timing_derotator_pass_s0   (pass_in),
-      .derotator_symbol_pass_s10  (pass_out),
-      .derotator_detector_freq_s10(freq_out),
-      .detector_derotator_error   (error_write),
-      .frame_derotator_step       (step_write),
-      .freq_derotator_handoff     (handoff_write),
-      .ingress_ctx_clear          (clear)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .timing_derotator_pass_s0      (pass_in),
+      .derotator_symbol_pass_s10     (pass_out),
+      .derotator_detector_freq_s10   (freq_out),
+      .derotator_registers_status_s10(status_out),
+      .detector_derotator_error      (error_write),
+      .frame_derotator_update        (update_write),
+      .freq_derotator_handoff        (handoff_write),
+      .ingress_ctx_clear             (clear)
   );
 
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("TEST FAILED");
+    $finish;
   end
 
   // Count a check and report a failure
@@ -105,25 +158,98 @@ module tb_derotator;
     return low + int'($urandom_range(high - low));
   endfunction
 
-  // Gain term in fine LSBs, floor on a right shift
-  function automatic longint gain_term(input longint error, input loop_gain_t gain);
-    longint product;
-    product = error * longint'(gain.mantissa);
-    if (gain.exponent <= 21) begin
-      return product * (longint'(1) << (21 - gain.exponent));
-    end
-    return product >>> (gain.exponent - 21);
-  endfunction
-
   function automatic longint clamp(input longint value, input longint low, input longint high);
     if (value < low) return low;
     if (value > high) return high;
     return value;
   endfunction
 
-  // Loop update of one symbol
+  // Build the angle table from its definition, round(a) = floor(a + 1/2)
+  function automatic void build_angles();
+    for (int i = 0; i < ITERATIONS; i++) begin
+      angles[i] = longint'($floor($atan(2.0 ** (-i)) * 16777216.0 / TWO_PI + 0.5));
+    end
+  endfunction
+
+  // Gain term in fine LSBs of 2^(-24 - fraction) cycle, floor on a right shift
+  function automatic longint gain_term(input longint error, input loop_gain_t gain,
+                                       input int point);
+    longint product;
+    product = error * longint'(gain.mantissa);
+    if (gain.exponent <= point) begin
+      return product * (longint'(1) << (point - gain.exponent));
+    end
+    return product >>> (gain.exponent - point);
+  endfunction
+
+  // Rotate by the phase and take the image of the coefficient off, as the chapters give it
+  function automatic complex_t rotate_exact(input longint phase, input complex_t symbol,
+                                            input int coeff_i, input int coeff_q);
+    longint x;
+    longint y;
+    longint z;
+    longint image_x;
+    longint image_y;
+    longint turned_x;
+    longint turned_y;
+    longint next_x;
+    longint next_y;
+    longint direction;
+    bit turns[ITERATIONS];
+    int quadrant;
+    complex_t result;
+    quadrant = (int'(phase >> 22) + int'((phase >> 21) & 1)) % 4;
+    z = longint'($signed(22'(phase)));
+    image_x = (longint'(coeff_i) * symbol.i + longint'(coeff_q) * symbol.q) >>> 9;
+    image_y = (longint'(coeff_i) * symbol.q - longint'(coeff_q) * symbol.i) >>> 9;
+    x = longint'(symbol.i) * 32;
+    y = longint'(symbol.q) * 32;
+    case (quadrant)
+      0: begin
+        turned_x = image_x;
+        turned_y = image_y;
+      end
+      1: begin
+        {x, y}   = {y, -x - 1};
+        turned_x = image_y;
+        turned_y = -image_x;
+      end
+      2: begin
+        {x, y}   = {-x - 1, -y - 1};
+        turned_x = -image_x;
+        turned_y = -image_y;
+      end
+      default: begin
+        {x, y}   = {-y - 1, x};
+        turned_x = -image_y;
+        turned_y = image_x;
+      end
+    endcase
+    for (int i = 0; i < ITERATIONS; i++) begin
+      turns[i] = z >= 0;
+      direction = turns[i] ? 1 : -1;
+      next_x = x + direction * (y >>> i);
+      next_y = y - direction * (x >>> i);
+      z = z - direction * angles[i];
+      x = next_x;
+      y = next_y;
+    end
+    for (int i = 0; i < IMAGE_ITERATIONS; i++) begin
+      direction = turns[i] ? 1 : -1;
+      next_x = turned_x + direction * (turned_y >>> i);
+      next_y = turned_y - direction * (turned_x >>> i);
+      turned_x = next_x;
+      turned_y = next_y;
+    end
+    result.i = signal_t'(clamp((x - turned_x + 16) >>> 5, -32768, 32767));
+    result.q = signal_t'(clamp((y + turned_y + 16) >>> 5, -32768, 32767));
+    return result;
+  endfunction
+
+  // Loop update and coefficient of one symbol
   function automatic void model_symbol(input int channel, input int count, input bit hold,
-                                       input chan_config_t configuration);
+                                       input chan_config_t configuration, output int coeff_i,
+                                       output int coeff_q, output bit clamp_event);
     longint error;
     longint alpha_term;
     longint beta_term;
@@ -131,66 +257,142 @@ module tb_derotator;
     longint step;
     longint freq_sum;
     longint phase_sum;
+    bit due;
+    bit increment;
+    longint sum_i;
+    longint sum_q;
+    int read_i;
+    int read_q;
     error = 0;
     if (model_symbols[channel] >= 4 && !hold) begin
       error = model_errors[channel][(count-4)&255];
     end
-    alpha_term = gain_term(error, configuration.phase_alpha);
-    beta_term = gain_term(error, configuration.phase_beta);
-    handoff = 0;
-    if (freq_pending[channel] && (count % 32) == freq_count[channel]) begin
-      handoff = freq_value[channel];
-      freq_pending[channel] = 1'b0;
-    end
+
+    // Consume a due update whatever the hold and the corrector setting
+    due = slot_pending[channel] && (count % SLOT_COUNTS) == slot_count[channel];
     step = 0;
-    if (step_pending[channel] && (count % 8) == step_count[channel]) begin
-      step = step_value[channel];
-      step_pending[channel] = 1'b0;
+    handoff = 0;
+    increment = 1'b0;
+    if (due) begin
+      slot_pending[channel] = 1'b0;
+      case (slot_kind[channel])
+        UPDATE_PHASE_STEP: step = slot_payload[channel] & 31;
+        UPDATE_HANDOFF: handoff = longint'($signed(12'(store_value[channel])));
+        UPDATE_INCREMENT: increment = 1'b1;
+        default: ;
+      endcase
     end
-    freq_sum  = model_freq[channel] + handoff * 65536;
-    phase_sum = model_phase[channel] * 128 + step * (longint'(1) << 26) + alpha_term + beta_term;
+
+    // Loop with five fraction bits
+    alpha_term = gain_term(error, configuration.phase_alpha, 19);
+    beta_term  = gain_term(error, configuration.phase_beta, 19);
+    freq_sum   = model_freq[channel] + handoff * 16384;
+    phase_sum  = model_phase[channel] * 32 + step * (longint'(1) << 24) + alpha_term + beta_term;
     if (!hold) begin
       phase_sum += freq_sum;
     end
     phase_sum = phase_sum & (FINE_MODULUS - 1);
-    model_phase[channel] = phase_sum >> 7;
+    model_phase[channel] = phase_sum >> 5;
     model_freq[channel] = clamp(freq_sum + beta_term, -FREQ_LIMIT, FREQ_LIMIT - 1);
+
+    // Loop of release 1.0, which gains with exponents up to 19 must reproduce
+    if (configuration.phase_alpha.exponent > LEGACY_EXACT_EXPONENT
+        || configuration.phase_beta.exponent > LEGACY_EXACT_EXPONENT) begin
+      legacy_exact[channel] = 1'b0;
+    end
+    freq_sum = legacy_freq[channel] + handoff * 65536;
+    phase_sum = legacy_phase[channel] * 128 + step * (longint'(1) << 26) + gain_term(
+        error, configuration.phase_alpha, 21) + gain_term(error, configuration.phase_beta, 21);
+    if (!hold) begin
+      phase_sum += freq_sum;
+    end
+    legacy_phase[channel] = (phase_sum & (LEGACY_MODULUS - 1)) >> 7;
+    freq_sum += gain_term(error, configuration.phase_beta, 21);
+    // The old positive limit 2^27 - 1 has no copy with five fraction bits
+    if (freq_sum > LEGACY_LIMIT - 4) begin
+      legacy_exact[channel] = 1'b0;
+    end
+    legacy_freq[channel] = clamp(freq_sum, -LEGACY_LIMIT, LEGACY_LIMIT - 1);
+
+    // Coefficient, stepped by a due increment, zero when disabled or unwritten
+    read_i = model_written[channel] ? model_coeff_i[channel] : 0;
+    read_q = model_written[channel] ? model_coeff_q[channel] : 0;
+    coeff_i = read_i;
+    coeff_q = read_q;
+    clamp_event = 1'b0;
+    if (increment) begin
+      sum_i = longint'(read_i) + longint'($signed(8'(slot_payload[channel])));
+      sum_q = longint'(read_q) + longint'($signed(8'(store_value[channel])));
+      coeff_i = int'(clamp(sum_i, -COEFF_LIMIT, COEFF_LIMIT - 1));
+      coeff_q = int'(clamp(sum_q, -COEFF_LIMIT, COEFF_LIMIT - 1));
+      clamp_event = sum_i != coeff_i || sum_q != coeff_q;
+    end
+    if (!configuration.iq_enable || !model_written[channel]) begin
+      coeff_i = 0;
+      coeff_q = 0;
+      clamp_event = 1'b0;
+    end
+    model_coeff_i[channel] = coeff_i;
+    model_coeff_q[channel] = coeff_q;
+    model_written[channel] = 1'b1;
     model_symbols[channel]++;
   endfunction
 
   function automatic void model_clear(input int channel);
     model_phase[channel] = 0;
     model_freq[channel] = 0;
+    model_coeff_i[channel] = 0;
+    model_coeff_q[channel] = 0;
+    model_written[channel] = 1'b0;
     model_symbols[channel] = 0;
-    freq_pending[channel] = 1'b0;
-    step_pending[channel] = 1'b0;
+    slot_pending[channel] = 1'b0;
+    store_handoff[channel] = 1'b0;
+    legacy_phase[channel] = 0;
+    legacy_freq[channel] = 0;
+    legacy_exact[channel] = 1'b1;
   endfunction
 
-  // Compare a derotated symbol with the rotation in real arithmetic
+  // Compare a derotated symbol with y = z - w conj(z) in real arithmetic
   function automatic void check_rotation(input symbol_pass_t pass, input complex_t symbol,
-                                         input longint phase);
+                                         input longint phase, input int coeff_i, input int coeff_q);
     real angle;
     real in_i;
     real in_q;
+    real rotated_i;
+    real rotated_q;
+    real weight_i;
+    real weight_q;
     real expect_i;
     real expect_q;
+    real magnitude;
     real limit;
     angle = TWO_PI * real'(phase) / 16777216.0;
     in_i = real'(pass.symbol.i);
     in_q = real'(pass.symbol.q);
-    expect_i = CORDIC_GAIN * (in_i * $cos(angle) + in_q * $sin(angle));
-    expect_q = CORDIC_GAIN * (in_q * $cos(angle) - in_i * $sin(angle));
-    limit = TOLERANCE_LSB + TOLERANCE_RELATIVE * CORDIC_GAIN * $sqrt(in_i * in_i + in_q * in_q);
+    rotated_i = CORDIC_GAIN * (in_i * $cos(angle) + in_q * $sin(angle));
+    rotated_q = CORDIC_GAIN * (in_q * $cos(angle) - in_i * $sin(angle));
+    weight_i = real'(coeff_i) / 16384.0;
+    weight_q = real'(coeff_q) / 16384.0;
+    expect_i = rotated_i - (weight_i * rotated_i + weight_q * rotated_q);
+    expect_q = rotated_q - (weight_q * rotated_i - weight_i * rotated_q);
+    magnitude = CORDIC_GAIN * $sqrt(in_i * in_i + in_q * in_q);
+    limit = TOLERANCE_LSB + TOLERANCE_RELATIVE * magnitude;
+    if (coeff_i != 0 || coeff_q != 0) begin
+      limit += TOLERANCE_IMAGE_LSB +
+          TOLERANCE_IMAGE_RELATIVE * magnitude * $sqrt(weight_i * weight_i + weight_q * weight_q);
+    end
     expect_i = expect_i > 32767.0 ? 32767.0 : (expect_i < -32768.0 ? -32768.0 : expect_i);
     expect_q = expect_q > 32767.0 ? 32767.0 : (expect_q < -32768.0 ? -32768.0 : expect_q);
     check(
         (real'(symbol.i) - expect_i) <= limit && (expect_i - real'(symbol.i)) <= limit
         && (real'(symbol.q) - expect_q) <= limit && (expect_q - real'(symbol.q)) <= limit,
         $sformatf(
-        "rotation of (%0d, %0d) by phase %0d gives (%0d, %0d), expected (%.2f, %.2f) within %.2f",
+        "(%0d, %0d) by phase %0d with w (%0d, %0d) gives (%0d, %0d), expected (%.2f, %.2f) within %.2f",
         pass.symbol.i,
         pass.symbol.q,
         phase,
+        coeff_i,
+        coeff_q,
         symbol.i,
         symbol.q,
         expect_i,
@@ -214,15 +416,35 @@ module tb_derotator;
         check(
             u_dut.u_bank.owner_bank_write_channel == channel_t'(bank_expect.channel)
             && written.phase == phase_t'(bank_expect.phase)
-            && longint'(written.freq) == bank_expect.freq,
+            && longint'(written.freq) == bank_expect.freq
+            && int'(written.coeff.i) == bank_expect.coeff_i
+            && int'(written.coeff.q) == bank_expect.coeff_q,
             $sformatf(
-            "channel %0d writes phase %0d freq %0d, model %0d %0d",
+            "channel %0d writes phase %0d freq %0d w (%0d, %0d), model %0d %0d (%0d, %0d)",
             u_dut.u_bank.owner_bank_write_channel,
             written.phase,
             written.freq,
+            written.coeff.i,
+            written.coeff.q,
             bank_expect.phase,
-            bank_expect.freq
+            bank_expect.freq,
+            bank_expect.coeff_i,
+            bank_expect.coeff_q
             ));
+        if (bank_expect.legacy_exact) begin
+          legacy_checks++;
+          check(
+              written.phase == phase_t'(bank_expect.legacy_phase)
+              && longint'(written.freq) * 4 == bank_expect.legacy_freq,
+              $sformatf(
+              "channel %0d writes phase %0d freq %0d, release 1.0 gives %0d %0d",
+              bank_expect.channel,
+              written.phase,
+              longint'(written.freq) * 4,
+              bank_expect.legacy_phase,
+              bank_expect.legacy_freq
+              ));
+        end
       end
     end else begin
       check(bank_queue.size() == 0 || bank_queue[0].cycle + WRITE_DELAY != cycle,
@@ -245,18 +467,51 @@ module tb_derotator;
             && pass_out.commit_pending == output_expect.pass.commit_pending
             && pass_out.configuration == rotated_config(
             output_expect.pass.configuration), "output pass fields differ from the input pass");
+        check(status_out.valid == output_expect.update,
+              "status valid differs from the symbol pass");
         if (output_expect.update) begin
-          check_rotation(output_expect.pass, pass_out.symbol, output_expect.phase);
-          check(longint'(freq_out) == output_expect.freq,
+          check_rotation(output_expect.pass, pass_out.symbol, output_expect.phase,
+                         output_expect.coeff_i, output_expect.coeff_q);
+          check(pass_out.symbol == output_expect.symbol, $sformatf(
+                "symbol (%0d, %0d) differs from the exact rotation (%0d, %0d)",
+                pass_out.symbol.i,
+                pass_out.symbol.q,
+                output_expect.symbol.i,
+                output_expect.symbol.q
+                ));
+          check(longint'(freq_out) == output_expect.freq * 4,
                 "frequency output differs from the model");
+          check(
+              status_out.channel == output_expect.pass.channel
+              && int'(status_out.coeff.i) == output_expect.coeff_i
+              && int'(status_out.coeff.q) == output_expect.coeff_q
+              && status_out.clamp == output_expect.clamp,
+              $sformatf(
+              "status w (%0d, %0d) clamp %0d, model (%0d, %0d) %0d",
+              status_out.coeff.i,
+              status_out.coeff.q,
+              status_out.clamp,
+              output_expect.coeff_i,
+              output_expect.coeff_q,
+              output_expect.clamp
+              ));
+          if (output_expect.coeff_i != 0 || output_expect.coeff_q != 0) begin
+            corrected_symbols++;
+          end
+          if (output_expect.clamp) begin
+            clamp_events++;
+          end
           records[output_expect.pass.channel].push_back(
-              '{phase: output_expect.phase, freq: output_expect.freq,
-              symbol_i: pass_out.symbol.i, symbol_q: pass_out.symbol.q});
+              '{phase: output_expect.phase, freq: output_expect.freq * 4,
+              symbol_i: pass_out.symbol.i, symbol_q: pass_out.symbol.q,
+              coeff_i: status_out.coeff.i, coeff_q: status_out.coeff.q, clamp: status_out.clamp
+              });
         end else begin
           check(pass_out.symbol == '0, "a pass without a symbol leaves with a nonzero symbol");
         end
       end
     end else begin
+      check(!status_out.valid, "status without an output pass");
       check(output_queue.size() == 0 || output_queue[0].cycle + OUTPUT_DELAY != cycle,
             "output pass missing");
     end
@@ -271,7 +526,7 @@ module tb_derotator;
       monitor();
     end
     pass_in = '0;
-    step_write = '0;
+    update_write = '0;
     handoff_write = '0;
     clear = '0;
     error_write = '0;
@@ -279,14 +534,24 @@ module tb_derotator;
       error_expect = error_queue.pop_front();
       error_write  = error_expect.write;
     end
+
+    // Store writes reach the reads of the cycles after they land
+    while (store_queue.size() != 0 && store_queue[0].effective <= cycle) begin
+      store_value[store_queue[0].channel]   = store_queue[0].value;
+      store_handoff[store_queue[0].channel] = !store_queue[0].increment;
+      void'(store_queue.pop_front());
+    end
   endtask
 
-  // Drive one pass in the current cycle
+  // Drive one pass in the current cycle, after any write of the same cycle
   function automatic void drive_pass(input int channel, input bit strobe, input bit drain,
                                      input bit hold, input chan_config_t configuration,
                                      input complex_t symbol, input int error);
     symbol_pass_t pass;
     bit update;
+    int coeff_i;
+    int coeff_q;
+    bit clamp_event;
     update = strobe && !drain;
     check(cycle - last_issue[channel] >= MIN_SPACING, "testbench broke the channel spacing");
     last_issue[channel] = cycle;
@@ -302,11 +567,18 @@ module tb_derotator;
     pass.configuration = symbol_config(gained_config(configuration));
     pass.symbol = symbol;
     pass_in = pass;
+    coeff_i = 0;
+    coeff_q = 0;
+    clamp_event = 1'b0;
     if (update) begin
-      model_symbol(channel, next_count[channel], hold, configuration);
+      model_symbol(channel, next_count[channel], hold, configuration, coeff_i, coeff_q,
+                   clamp_event);
       model_errors[channel][next_count[channel]] = error;
       bank_queue.push_back('{cycle: cycle, channel: channel, phase: model_phase[channel],
-                           freq: model_freq[channel]});
+                           freq: model_freq[channel], coeff_i: coeff_i, coeff_q: coeff_q,
+                           legacy_exact: legacy_exact[channel],
+                           legacy_phase: legacy_phase[channel], legacy_freq: legacy_freq[channel]
+                           });
       error_queue.push_back('{cycle: cycle,
                             write: '{
                                 valid: 1'b1,
@@ -317,33 +589,44 @@ module tb_derotator;
                             });
       next_count[channel] = (next_count[channel] + 1) % 256;
     end
-    output_queue.push_back('{cycle: cycle, pass: pass, update: update,
-                           phase: model_phase[channel], freq: model_freq[channel]});
+    output_queue.push_back(
+        '{cycle: cycle, pass: pass, update: update, phase: model_phase[channel],
+        freq: model_freq[channel], coeff_i: coeff_i, coeff_q: coeff_q, clamp: clamp_event,
+        symbol: update ? rotate_exact(model_phase[channel], symbol, coeff_i, coeff_q) : '0});
   endfunction
 
-  // Slot writes in the current cycle, whose apply count must lie ahead of the symbol pass
+  // Update slot write in the current cycle, whose apply count must lie ahead of the symbol pass
+  function automatic void drive_update(input int channel, input update_kind_e kind,
+                                       input int payload, input int apply_count,
+                                       input int increment_q);
+    update_write = '{
+        valid: 1'b1,
+        channel: channel_t'(channel),
+        apply_count: symbol_count_t'(apply_count),
+        value: '{kind: kind, payload: UPDATE_PAYLOAD_WIDTH'(payload)},
+        increment_q: iq_increment_word_t'(increment_q)
+    };
+    slot_pending[channel] = 1'b1;
+    slot_kind[channel] = kind;
+    slot_payload[channel] = payload & 255;
+    slot_count[channel] = apply_count % SLOT_COUNTS;
+    if (kind == UPDATE_INCREMENT) begin
+      store_queue.push_back('{effective: cycle + 1, channel: channel,
+                            value: int'($signed(8'(increment_q))) & 4095, increment: 1'b1});
+    end
+  endfunction
+
   function automatic void drive_step(input int channel, input int step, input int apply_count);
-    step_write = '{
-        valid: 1'b1,
-        channel: channel_t'(channel),
-        apply_count: symbol_count_t'(apply_count),
-        step: PHASE_STEP_WIDTH'(step)
-    };
-    step_pending[channel] = 1'b1;
-    step_value[channel] = step;
-    step_count[channel] = apply_count % 8;
+    drive_update(channel, UPDATE_PHASE_STEP, step + 32 * random_range(0, 7), apply_count,
+                 int'($urandom));
   endfunction
 
-  function automatic void drive_handoff(input int channel, input int freq, input int apply_count);
-    handoff_write = '{
-        valid: 1'b1,
-        channel: channel_t'(channel),
-        apply_count: symbol_count_t'(apply_count),
-        freq: freq_t'(freq)
-    };
-    freq_pending[channel] = 1'b1;
-    freq_value[channel] = clamp((longint'(freq) + 65536) >>> 17, -2048, 2047);
-    freq_count[channel] = apply_count % 32;
+  // Frequency handoff into the store, which it reaches one cycle later
+  function automatic void drive_handoff(input int channel, input int freq);
+    handoff_write = '{valid: 1'b1, channel: channel_t'(channel), freq: freq_t'(freq)};
+    store_queue.push_back('{effective: cycle + 2, channel: channel,
+                          value: int'(clamp((longint'(freq) + 65536) >>> 17, -2048, 2047)) & 4095,
+                          increment: 1'b0});
   endfunction
 
   function automatic void drive_clear(input int channel);
@@ -386,6 +669,15 @@ module tb_derotator;
     next_cycle();
   endtask
 
+  // Hand a frequency over and apply it at the symbol offset passes after the next one
+  task automatic handoff_apply(input int channel, input int freq, input int offset);
+    next_cycle();
+    drive_handoff(channel, freq);
+    next_cycle();
+    drive_update(channel, UPDATE_HANDOFF, int'($urandom), next_count[channel] + offset,
+                 int'($urandom));
+  endtask
+
   // Run symbols of one channel at a fixed spacing
   task automatic run_symbols(input int channel, input int count, input int spacing,
                              input chan_config_t configuration, input int magnitude,
@@ -420,9 +712,8 @@ module tb_derotator;
     configuration = make_config(0, 0, 0, 0);
     foreach (handoffs[index]) begin
       clear_channel(1);
-      next_cycle();
-      drive_handoff(1, handoffs[index], next_count[1] + 1);
-      idle(3);
+      handoff_apply(1, handoffs[index], 1);
+      idle(2);
       run_symbols(1, 4000, MIN_SPACING + index, configuration, 4096, 0);
       wait_drained();
       phase_start = records[1][1].phase;
@@ -471,16 +762,15 @@ module tb_derotator;
     foreach (firsts[index]) begin
       clear_channel(6);
       for (int handoff = 0; handoff < 2; handoff++) begin
-        next_cycle();
-        drive_handoff(
-            6, handoff == 0 ? firsts[index] : (index == 1 ? -32'sh7FFF_0000 : 32'sh7FFF_0000),
-            next_count[6] + 1);
-        idle(3);
+        handoff_apply(
+            6, handoff == 0 ? firsts[index] : (index == 1 ? -32'sh7FFF_0000 : 32'sh7FFF_0000), 1);
+        idle(2);
         run_symbols(6, 3, MIN_SPACING, configuration, 4096, 0);
       end
       run_symbols(6, 6, MIN_SPACING, configuration, 4096, 0);
       wait_drained();
-      limit = index == 1 ? -64'sd134217728 : 64'sd134217727;
+      // The top limit is 2^25 - 1 with five fraction bits, 2^27 - 4 as reported
+      limit = index == 1 ? -64'sd134217728 : 64'sd134217724;
       sum   = records[6][3].freq + (index == 1 ? -64'sd2048 : 64'sd2047) * 65536;
       check(records[6][4].freq == limit, $sformatf(
             "integrator reads %0d at its limit", records[6][4].freq));
@@ -521,23 +811,28 @@ module tb_derotator;
     end
   endtask
 
-  // Slots apply at their exact symbol count, also under hold
+  // Updates apply at their exact symbol count, also under hold
   task automatic test_slots();
     chan_config_t configuration;
     int first;
-    $display("tb_derotator: slot application at the apply count");
+    $display("tb_derotator: update slot application at the apply count");
     configuration = make_config(0, 0, 0, 0);
     for (int hold = 0; hold < 2; hold++) begin
       clear_channel(3);
       first = next_count[3];
       next_cycle();
+      drive_handoff(3, 1 << 24);
+      next_cycle();
       drive_step(3, 21, first + 3);
-      drive_handoff(3, 1 << 24, first + 7);
       idle(3);
       for (int symbol = 0; symbol < 12; symbol++) begin
         next_cycle();
         drive_pass(3, 1'b1, 1'b0, 1'(hold), configuration, random_symbol(4096), 0);
         idle(MIN_SPACING - 1);
+        // Apply the handoff once the step is consumed
+        if (symbol == 3) begin
+          drive_update(3, UPDATE_HANDOFF, int'($urandom), first + 7, int'($urandom));
+        end
       end
       wait_drained();
       for (int symbol = 0; symbol < 12; symbol++) begin
@@ -557,8 +852,13 @@ module tb_derotator;
     chan_config_t configuration;
     $display("tb_derotator: drain and non-strobe passes");
     configuration = make_config(3, 8, 1, 16);
+    configuration.iq_enable = 1'b1;
     clear_channel(4);
     run_symbols(4, 20, MIN_SPACING, configuration, 4096, 200);
+    next_cycle();
+    drive_update(4, UPDATE_INCREMENT, 100, next_count[4] + 1, -77);
+    idle(MIN_SPACING - 1);
+    run_symbols(4, 4, MIN_SPACING, configuration, 4096, 200);
     for (int index = 0; index < 200; index++) begin
       next_cycle();
       drive_pass(4, 1'($urandom), 1'b1, 1'($urandom), configuration, random_symbol(4096),
@@ -571,14 +871,96 @@ module tb_derotator;
     end
     run_symbols(4, 20, MIN_SPACING, configuration, 4096, 200);
     wait_drained();
+    check(
+        records[4][records[4].size()-1].coeff_i == 100
+          && records[4][records[4].size()-1].coeff_q == -77,
+        "idle passes changed the coefficient");
   endtask
 
-  // Random traffic on four channels with slots, hold and idle passes
+  // Walk the coefficient into both limits, zero it with a disabled pass, and check the output
+  task automatic test_corrector();
+    chan_config_t configuration;
+    // One part runs into a limit while the other stays inside
+    int increments_i[4] = '{127, -128, 5, -5};
+    int increments_q[4] = '{3, -3, 127, -128};
+    int steps;
+    bit limit_reached;
+    $display("tb_derotator: coefficient increments, limits and clamp events");
+    configuration = make_config(3, 8, 1, 16);
+    configuration.iq_enable = 1'b1;
+    foreach (increments_i[direction]) begin
+      clear_channel(7);
+      run_symbols(7, 2, MIN_SPACING, configuration, 20000, 100);
+      // Step at the least lead, one symbol ahead at the four-cycle spacing
+      for (steps = 0; steps < 40; steps++) begin
+        next_cycle();
+        drive_update(7, UPDATE_INCREMENT, increments_i[direction], next_count[7] + 1,
+                     increments_q[direction]);
+        idle(MIN_SPACING - 1);
+        run_symbols(7, 2, MIN_SPACING, configuration, 20000, 100);
+      end
+      wait_drained();
+      limit_reached = direction < 2
+          ? records[7][records[7].size()-1].coeff_i == (direction == 0 ? 4095 : -4096)
+          : records[7][records[7].size()-1].coeff_q == (direction == 2 ? 4095 : -4096);
+      check(limit_reached, $sformatf(
+            "coefficient did not reach its limit with increments (%0d, %0d)",
+            increments_i[direction],
+            increments_q[direction]
+            ));
+    end
+
+    // An increment due on the first pass after a clear finds no written word and is dropped
+    clear_channel(7);
+    next_cycle();
+    drive_update(7, UPDATE_INCREMENT, 120, next_count[7], -120);
+    idle(MIN_SPACING - 1);
+    run_symbols(7, 3, MIN_SPACING, configuration, 20000, 100);
+    wait_drained();
+    check(records[7][0].coeff_i == 0 && records[7][2].coeff_q == 0,
+          "increment applied to a channel without a written word");
+
+    // A disabled pass zeroes w and ignores its increment, and w restarts from zero
+    $display("tb_derotator: disabled passes use and write a zero coefficient");
+    run_symbols(7, 3, MIN_SPACING, configuration, 20000, 100);
+    next_cycle();
+    drive_update(7, UPDATE_INCREMENT, 50, next_count[7] + 1, 60);
+    idle(MIN_SPACING - 1);
+    configuration.iq_enable = 1'b0;
+    run_symbols(7, 4, MIN_SPACING, configuration, 20000, 100);
+    configuration.iq_enable = 1'b1;
+    next_cycle();
+    drive_update(7, UPDATE_INCREMENT, -3, next_count[7] + 1, 4);
+    idle(MIN_SPACING - 1);
+    run_symbols(7, 4, MIN_SPACING, configuration, 20000, 100);
+    wait_drained();
+    check(
+        records[7][records[7].size()-1].coeff_i == -3
+          && records[7][records[7].size()-1].coeff_q == 4,
+        "coefficient did not restart from zero after a disabled pass");
+
+    // Correct random symbols with coefficients across the whole range
+    $display("tb_derotator: corrected symbols against real arithmetic");
+    clear_channel(7);
+    run_symbols(7, 2, MIN_SPACING, configuration, 32767, 300);
+    for (int block = 0; block < 400; block++) begin
+      next_cycle();
+      drive_update(7, UPDATE_INCREMENT, random_range(-128, 127), next_count[7] + random_range(1, 3),
+                   random_range(-128, 127));
+      idle(MIN_SPACING - 1);
+      run_symbols(7, 5, MIN_SPACING, configuration, block % 4 == 0 ? 32767 : 23000, 300);
+    end
+    wait_drained();
+  endtask
+
+  // Random traffic on four channels with updates, hold and idle passes
   task automatic run_mixed(input int cycles, input int alone_channel, input int script_length,
                            input bit others);
     chan_config_t configurations[4];
+    chan_config_t configuration;
     int channel;
     int script_index;
+    int kind_draw;
     bit strobe;
     bit drain;
     bit hold;
@@ -598,32 +980,48 @@ module tb_derotator;
       gap[channel] = others ? random_range(MIN_SPACING, 9) : MIN_SPACING;
       if (channel == alone_channel) begin
         // Script of the isolated channel, a function of its symbol index only
-        drive_pass(channel, 1'b1, 1'b0, script_index % 50 >= 45, configurations[script_index%4],
+        configuration = configurations[script_index%4];
+        configuration.iq_enable = script_index % 200 < 170;
+        drive_pass(channel, 1'b1, 1'b0, script_index % 50 >= 45, configuration,
                    '{i: signal_t'(script_index * 37), q: signal_t'(4000 - script_index * 11)},
                    (script_index * 97) % 301 - 150);
-        if (script_index % 40 == 10) begin
-          drive_step(channel, script_index % 32, next_count[channel] + 2);
-        end
         script_index++;
         next_cycle();
-        if (script_index % 40 == 20) begin
-          drive_handoff(channel, script_index * 100003 - 2000000, next_count[channel] + 9);
-        end
+        case (script_index % 20)
+          4: drive_step(channel, script_index % 32, next_count[channel] + 2);
+          8: drive_handoff(channel, script_index * 100003 - 2000000);
+          10: drive_update(channel, UPDATE_HANDOFF, script_index, next_count[channel] + 2, 0);
+          14, 17:
+          drive_update(channel, UPDATE_INCREMENT, (script_index * 13) % 255 - 127,
+                       next_count[channel] + 1, (script_index * 29) % 255 - 127);
+          default: ;
+        endcase
       end else begin
         strobe = $urandom_range(2) != 0;
-        drain  = $urandom_range(9) == 0;
-        hold   = $urandom_range(7) == 0;
-        drive_pass(channel, strobe, drain, hold, configurations[channel%4], random_symbol(20000),
-                   random_range(-400, 400));
-      end
-      // Write slots of the other channels at random
-      if (others && channel != alone_channel && $urandom_range(15) == 0) begin
-        next_cycle();
-        drive_step(channel, random_range(0, 31), next_count[channel] + random_range(0, 3));
-      end
-      if (others && channel != alone_channel && $urandom_range(15) == 0) begin
-        next_cycle();
-        drive_handoff(channel, int'($urandom), next_count[channel] + random_range(1, 12));
+        drain = $urandom_range(9) == 0;
+        hold = $urandom_range(7) == 0;
+        configuration = configurations[channel%4];
+        configuration.iq_enable = $urandom_range(7) != 0;
+        drive_pass(channel, strobe, drain, hold, configuration, random_symbol(20000), random_range(
+                   -400, 400));
+        // Write updates of the other channels at random, keeping the store rules
+        if ($urandom_range(7) == 0) begin
+          next_cycle();
+          kind_draw = random_range(0, 3);
+          if (kind_draw == 0) begin
+            drive_step(channel, random_range(0, 31), next_count[channel] + random_range(0, 3));
+          end else if (kind_draw == 1 && (!slot_pending[channel]
+                                          || slot_kind[channel] == UPDATE_PHASE_STEP)) begin
+            drive_update(channel, UPDATE_INCREMENT, random_range(-128, 127),
+                         next_count[channel] + random_range(1, 3), random_range(-128, 127));
+          end else if (kind_draw == 2 && (!slot_pending[channel]
+                                          || slot_kind[channel] == UPDATE_PHASE_STEP)) begin
+            drive_handoff(channel, int'($urandom));
+          end else if (kind_draw == 3 && store_handoff[channel]) begin
+            drive_update(channel, UPDATE_HANDOFF, int'($urandom),
+                         next_count[channel] + random_range(1, 3), int'($urandom));
+          end
+        end
       end
     end
     wait_drained();
@@ -633,6 +1031,7 @@ module tb_derotator;
   task automatic test_isolation();
     record_t alone[$];
     int alone_start;
+    int corrected;
     $display("tb_derotator: channel 9 alone and among three others");
     clear_channel(9);
     alone_start = next_count[9];
@@ -645,15 +1044,22 @@ module tb_derotator;
     next_count[9] = alone_start;
     run_mixed(2000000, 9, 600, 1'b1);
     check(records[9].size() == alone.size(), "interleaved run has a different symbol count");
+    corrected = 0;
     for (int index = 0; index < alone.size() && index < records[9].size(); index++) begin
       check(
           records[9][index].phase == alone[index].phase
             && records[9][index].freq == alone[index].freq
             && records[9][index].symbol_i == alone[index].symbol_i
-            && records[9][index].symbol_q == alone[index].symbol_q,
+            && records[9][index].symbol_q == alone[index].symbol_q
+            && records[9][index].coeff_i == alone[index].coeff_i
+            && records[9][index].coeff_q == alone[index].coeff_q
+            && records[9][index].clamp == alone[index].clamp,
           $sformatf("symbol %0d of channel 9 differs between alone and interleaved", index));
+      if (alone[index].coeff_i != 0 || alone[index].coeff_q != 0) corrected++;
     end
-    $display("tb_derotator: %0d symbols of channel 9 compared", alone.size());
+    check(corrected > alone.size() / 2, "channel 9 ran mostly without a coefficient");
+    $display("tb_derotator: %0d symbols of channel 9 compared, %0d with a coefficient",
+             alone.size(), corrected);
   endtask
 
   // Reset in mid-traffic, then a pass in the first cycle after it
@@ -661,14 +1067,20 @@ module tb_derotator;
     chan_config_t configuration;
     $display("tb_derotator: reset in mid-traffic");
     configuration = make_config(3, 8, 1, 16);
+    configuration.iq_enable = 1'b1;
     clear_channel(5);
-    run_symbols(5, 14, MIN_SPACING, configuration, 4096, 300);
+    run_symbols(5, 6, MIN_SPACING, configuration, 4096, 300);
+    next_cycle();
+    drive_update(5, UPDATE_INCREMENT, 90, next_count[5] + 1, -90);
+    idle(MIN_SPACING - 1);
+    run_symbols(5, 8, MIN_SPACING, configuration, 4096, 300);
     next_cycle();
     rst_n = 1'b0;
     idle(3);
     bank_queue.delete();
     output_queue.delete();
     error_queue.delete();
+    store_queue.delete();
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       model_clear(channel);
       records[channel].delete();
@@ -680,22 +1092,29 @@ module tb_derotator;
     run_symbols(5, 30, MIN_SPACING, configuration, 4096, 300);
     wait_drained();
     check(records[5].size() == 31, "symbols after reset missing");
+    check(records[5][0].coeff_i == 0 && records[5][0].coeff_q == 0,
+          "coefficient survived the reset");
   endtask
 
   initial begin
     cycle = 0;
     checks = 0;
     errors = 0;
+    clamp_events = 0;
+    corrected_symbols = 0;
+    legacy_checks = 0;
+    build_angles();
     rst_n = 1'b0;
     pass_in = '0;
     error_write = '0;
-    step_write = '0;
+    update_write = '0;
     handoff_write = '0;
     clear = '0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       model_clear(channel);
-      next_count[channel] = int'($urandom_range(255));
-      last_issue[channel] = -100;
+      store_value[channel] = 0;
+      next_count[channel]  = int'($urandom_range(255));
+      last_issue[channel]  = -100;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -706,10 +1125,17 @@ module tb_derotator;
     test_delay();
     test_slots();
     test_idle_passes();
+    test_corrector();
     test_isolation();
     test_reset();
     check(bank_queue.size() == 0 && output_queue.size() == 0, "expected events left over");
+    check(clamp_events >= 8, $sformatf("only %0d clamp events seen", clamp_events));
+    check(corrected_symbols >= 2000, $sformatf("only %0d corrected symbols", corrected_symbols));
+    check(legacy_checks >= 10000, $sformatf(
+          "only %0d writes compared with release 1.0", legacy_checks));
 
+    $display("tb_derotator: %0d corrected symbols, %0d clamp events, %0d writes as release 1.0",
+             corrected_symbols, clamp_events, legacy_checks);
     $display("tb_derotator: %0d checks, %0d failed", checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -11,6 +11,8 @@ rtl/jd_derotator_checker.sv
 rtl/jd_cordic_rotate_stage.sv
 rtl/jd_cordic_rotate.sv
 rtl/jd_phase_loop.sv
+rtl/jd_iq_correct_stage.sv
+rtl/jd_iq_correct.sv
 rtl/jd_derotator.sv
 rtl/jd_phase_decision.sv
 rtl/jd_lock_detector.sv

@@ -20,7 +20,8 @@ module tb_targets;
   phase_status_t       detector_registers_status_s4;
   logic                detector_output_phase_lock_s4;
   lock_event_t         detector_registers_lock_s5;
-  phase_step_write_t   frame_derotator_step;
+  derotator_status_t   derotator_registers_status_s10;
+  update_write_t       frame_derotator_update;
   freq_handoff_write_t freq_derotator_handoff;
   frame_flags_t        frame_detector_flags_s0;
   channel_clear_t      ingress_ctx_clear;
@@ -37,7 +38,7 @@ module tb_targets;
   longint unsigned     cycle_count;
   longint unsigned     cycle_limit;
   int unsigned         failures;
-  rotated_pass_t       rotated_delay                 [DETECTOR_LATENCY];
+  rotated_pass_t       rotated_delay                  [DETECTOR_LATENCY];
   rotated_pass_t       rotated_s4;
 
   // Clock
@@ -45,15 +46,16 @@ module tb_targets;
   always #1ns clk = ~clk;
 
   jd_derotator u_derotator (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .timing_derotator_pass_s0   (timing_derotator_pass_s0),
-      .derotator_symbol_pass_s10  (derotator_symbol_pass_s10),
-      .derotator_detector_freq_s10(derotator_detector_freq_s10),
-      .detector_derotator_error   (detector_derotator_error_s4),
-      .frame_derotator_step       (frame_derotator_step),
-      .freq_derotator_handoff     (freq_derotator_handoff),
-      .ingress_ctx_clear          (ingress_ctx_clear)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .timing_derotator_pass_s0      (timing_derotator_pass_s0),
+      .derotator_symbol_pass_s10     (derotator_symbol_pass_s10),
+      .derotator_detector_freq_s10   (derotator_detector_freq_s10),
+      .derotator_registers_status_s10(derotator_registers_status_s10),
+      .detector_derotator_error      (detector_derotator_error_s4),
+      .frame_derotator_update        (frame_derotator_update),
+      .freq_derotator_handoff        (freq_derotator_handoff),
+      .ingress_ctx_clear             (ingress_ctx_clear)
   );
 
   jd_phase_detector u_detector (
@@ -70,8 +72,8 @@ module tb_targets;
   );
 
   // Unused producers of the symbol section
-  assign frame_derotator_step = '0;
-  assign freq_derotator_handoff = '0;
+  assign frame_derotator_update  = '0;
+  assign freq_derotator_handoff  = '0;
   assign frame_detector_flags_s0 = '0;
 
   task automatic fail(input string message);
