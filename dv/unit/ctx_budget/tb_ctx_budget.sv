@@ -20,8 +20,8 @@ module tb_ctx_budget;
   localparam int unsigned TIMING_QUEUE_BITS = ERROR_SLOTS * $bits(timing_error_t);
   localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS + HOLD_PAIR_BITS;
   localparam int unsigned PHASE_QUEUE_BITS = ERROR_SLOTS * $bits(phase_error_t);
-  localparam int unsigned SLOT_BITS = $bits(freq_slot_ctx_t) + $bits(step_slot_ctx_t);
-  localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + SLOT_BITS;
+  localparam int unsigned UPDATE_BITS = $bits(update_slot_ctx_t) + $bits(update_store_t);
+  localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + UPDATE_BITS;
   localparam int unsigned FRAME_BITS = $bits(frame_track_ctx_t) + $bits(frame_pilot_ctx_t);
   localparam int unsigned OUTPUT_BITS = $bits(snr_ctx_t) + $bits(hold_ctx_t);
   localparam int unsigned LOCK_BITS = $bits(lock_ctx_t);
@@ -45,7 +45,7 @@ module tb_ctx_budget;
     banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 16, 1'b0});
     banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 56, 1'b0});
     banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 192, 1'b0});
-    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 119,
+    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 142,
                     1'b0});
     banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 26, 1'b0});
     banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 72, 1'b0});
