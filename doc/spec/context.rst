@@ -162,6 +162,10 @@ other part's stale RAM bits, so a masked half-word write is not allowed.
      - Y8, Y8
      - Y13, Y13
      - one bank of ``frame_ctx_t`` (38 + 34 bits)
+   * - derotator phase, frequency and corrector coefficient
+     - s0, s0, s0
+     - s4, s4, s4
+     - one bank of ``derotator_ctx_t`` (24 + 26 + 26 bits)
    * - gain control gain and power
      - sample 0, Y13
      - sample 2, Y18
@@ -374,7 +378,10 @@ The ingress sends ``ingress_ctx_clear`` for a channel once no pass of that
 channel is in flight. In every bank, queue and slot it clears the channel's
 valid bits, queue slots and pending flag in the cycle it is presented. The RAM
 words are left as they are and are never returned, because every read of
-unwritten state returns zero or not valid.
+unwritten state returns zero or not valid. The derotator's update store has no
+valid flag and keeps its words through the clear. A store word is used only by
+a due update, which the clear empties, and the derotator checker requires that
+the word a due update reads was written after the channel's last clear.
 
 A pass stays in flight until its entry reaches the egress at Y42, 60 cycles
 after its issue cycle, and the clear follows at the earliest three cycles
@@ -393,7 +400,11 @@ writes and their margin to the earliest clear.
      - Y27
      - 45
      - 18
-   * - Hold buffer bank, frequency handoff slot
+   * - Derotator update store, from the frequency handoff
+     - Y27
+     - 45
+     - 18
+   * - Hold buffer bank
      - Y26
      - 44
      - 19
@@ -543,25 +554,20 @@ stat``).
      - 1 × ``fakeregfile_64x64``
      - 259
    * - Derotator bank
-     - 52
-     - 3,328
-     - 1 × ``fakeregfile_64x64``
-     - 184
+     - 76
+     - 4,864
+     - 2 × ``fakeregfile_64x64``
+     - 232
    * - Phase loop, error queue
      - 40
      - 2,560
      - 1 × ``fakeregfile_64x64``
      - 259
-   * - Derotator, frequency handoff slot
-     - 17
-     - 1,088
-     - 1 × ``fakeregfile_64x64``
-     - 95
-   * - Derotator, phase step slot
-     - 8
-     - 512
+   * - Derotator, update slot
+     - 13
+     - 832
      - none
-     - 604
+     - 934
    * - Lock detector bank
      - 26
      - 1,664
@@ -589,13 +595,16 @@ stat``).
      - 128
    * - Total
      -
-     - 39,616
+     - 40,384
      - 14 × ``fakeregfile_64x64``
-     - 5,524
+     - 5,807
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
-the same script on the earlier sources. The ingress's sample count and
+the same script on the earlier sources. The derotator's update store is not
+a context store module and is not in the table. It holds 768 flops (64 words
+of 12 bits) and a 12-bit read register, as counted in the netlist of
+``jd_derotator`` synthesized on its own. The ingress's sample count and
 commit record are not in the table, and neither is the timing recovery's hold
 pair (two flops per channel, 128 in all, listed with the flop arrays below). They are 16 flops per channel (1,024 in
 all) inside ``jd_ingress``, counted from the widths of ``sample_count_t`` and
@@ -612,7 +621,7 @@ macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
 Per-channel flop arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These arrays indexed by channel stay in flops outside the macros, 5,376 bits
+These arrays indexed by channel stay in flops outside the macros, 6,400 bits
 in all. A valid bit, slot flag or pending flag is cleared by reset, and the
 channel clear changes it in the same cycle as an owner's write, which a RAM
 with one write port and no reset cannot do. Words narrower than 16 bits stay
@@ -634,9 +643,9 @@ in flops by the wrapper's rule.
      - 8
      - 512
      - slot flag
-   * - Pending flags of the gain, frequency handoff and phase step slots
-     - 3
-     - 192
+   * - Pending flags of the gain slot and the derotator's update slot
+     - 2
+     - 128
      - slot flag
    * - Gain bank word (``agc_gain_ctx_t``)
      - 10
@@ -646,10 +655,15 @@ in flops by the wrapper's rule.
      - 12
      - 768
      - word narrower than 16 bits
-   * - Phase step slot value and apply count
-     - 8
-     - 512
+   * - Update slot value and apply count
+     - 13
+     - 832
      - word narrower than 16 bits
+   * - Derotator update store
+     - 12
+     - 768
+     - written through two ports (frequency handoff and coefficient
+       increment), which a RAM with one write port cannot take
    * - Timing hold pair
      - 2
      - 128

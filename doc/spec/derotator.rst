@@ -1,16 +1,20 @@
 Derotator and phase loop
 ========================
 
-The derotator (``jd_derotator``) removes the carrier phase from every symbol of
-a channel. For each symbol pass it reads the channel's phase accumulator and
-frequency integrator, applies the second-order loop update of
-``jd_phase_loop``, and rotates the symbol by the new phase in a pipelined
-CORDIC (``jd_cordic_rotate``). The loop error comes back from the phase
-detector through the per-channel error queue, and the two block-rate
-corrections (the frequency handoff from the frequency estimator and the phase
-step from the frame sync) arrive through pending slots. All of this storage is
-inside the derotator. No multiplier is used, and every product with a gain is
-formed as a sum of shifted copies.
+The derotator (``jd_derotator``) removes the carrier phase and the I/Q image
+from every symbol of a channel. For each symbol pass it reads the channel's
+phase accumulator, frequency integrator and corrector coefficient, applies the
+second-order loop update of ``jd_phase_loop``, and rotates the symbol by the
+new phase in a pipelined CORDIC (``jd_cordic_rotate``). The I/Q corrector
+(``jd_iq_correct``) forms the conjugate image of the symbol beside the loop
+update and subtracts it in the CORDIC's last stage, as the I/Q imbalance
+corrector chapter specifies. The loop error comes back from the phase detector
+through the per-channel error queue. The block-rate updates (the phase step,
+the apply of the frequency handoff and the coefficient increment) arrive
+through one update slot and one update store. All of this storage is inside
+the derotator. The loop has no multiplier, and every product with a gain is
+formed as a sum of shifted copies. The corrector's four products are the
+derotator's only multipliers.
 
 A pass enters at stage s0 (cycle Y0 of the symbol section) and leaves as a
 ``rotated_pass_t`` at s10 (``DEROTATOR_LATENCY`` = 10 cycles later).
@@ -37,27 +41,33 @@ Ports
        and the SNR unit, stage s10
    * - ``derotator_detector_freq_s10``
      - out
-     - frequency integrator after the update of this symbol
-       (``freq_integrator_t``), stage s10
+     - frequency integrator after the update of this symbol, in units of
+       2\ :sup:`-31` cycle per symbol (``freq_integrator_t``), stage s10
+   * - ``derotator_registers_status_s10``
+     - out
+     - ``derotator_status_t`` toward the registers: the coefficient that the
+       symbol pass used and its clamp event, stage s10
    * - ``detector_derotator_error``
      - in
      - ``phase_error_write_t`` from the phase detector into the error queue
-   * - ``frame_derotator_step``
+   * - ``frame_derotator_update``
      - in
-     - ``phase_step_write_t`` from the frame sync into the phase step slot
+     - ``update_write_t`` from the frame sync into the update slot, and for
+       an increment into the update store
    * - ``freq_derotator_handoff``
      - in
-     - ``freq_handoff_write_t`` from the frequency estimator into the
-       frequency handoff slot
+     - ``freq_handoff_write_t`` from the frequency estimator into the update
+       store
    * - ``ingress_ctx_clear``
      - in
-     - channel clear (``channel_clear_t``) for the bank, queue and slots
+     - channel clear (``channel_clear_t``) for the bank, queue and slot
 
 Context
 -------
 
-The loop state of a channel takes 119 bits, exactly
-``DEROTATOR_CONTEXT_BUDGET``.
+The state of a channel takes 142 bits, 23 more than
+``DEROTATOR_CONTEXT_BUDGET`` (119). The I/Q imbalance corrector chapter lists
+the cuts elsewhere that pay for them.
 
 .. list-table::
    :header-rows: 1
@@ -70,28 +80,34 @@ The loop state of a channel takes 119 bits, exactly
      - 24
      - unsigned, one full circle is 2\ :sup:`24`
    * - ``freq`` (bank)
-     - 28
-     - signed, 2\ :sup:`-31` cycle per symbol, so 7 bits below the phase LSB
+     - 26
+     - signed, 2\ :sup:`-29` cycle per symbol, so 5 bits below the phase LSB
+       (``FREQ_FRAC_BITS``)
+   * - ``coeff`` (bank)
+     - 2 × 13
+     - corrector coefficient w (``iq_coeff_t``), see the I/Q imbalance
+       corrector chapter
    * - error queue
      - 4 × 10
      - ``phase_error_t`` of symbols n-4 to n-1 (see the phase detector)
-   * - frequency handoff slot
-     - 12 + 5 + 1
-     - signed value in units of 2\ :sup:`-15` cycle per symbol, apply count
-       modulo 32, pending flag
-   * - phase step slot
-     - 5 + 3 + 1
-     - step in units of 11.25 degrees, apply count modulo 8, pending flag
+   * - update slot
+     - 10 + 3 + 1
+     - ``update_value_t`` (kind and 8-bit payload), apply count modulo 8,
+       pending flag
+   * - update store
+     - 12
+     - the handoff H or the imaginary increment, no valid flag
 
 The frequency integrator covers ±0.0625 cycle per symbol, which holds the
 specified frequency range of ±0.05. A bank read that returns not valid (after
-reset or a channel clear) gives zero phase and zero frequency, which is the
-default context.
+reset or a channel clear) gives zero phase, frequency and coefficient, which
+is the default context.
 
-The slots keep only the low bits of the apply count. With the leads of the
-package (``FREQ_LEAD_SYMBOLS`` = 12 and ``STEP_LEAD_SYMBOLS`` = 4), the apply
-count lies at most 16 and 4 symbols ahead of the last count read, so a 5-bit
-and a 3-bit count match only at the intended symbol.
+The update slot keeps only the low 3 bits (``UPDATE_SLOT_COUNT_WIDTH``) of the
+apply count. The frame sync writes it ``UPDATE_LEAD_SYMBOLS`` (4) symbols
+ahead of the count of its pass, so the apply count lies at most 4 symbols
+ahead of the last count read and a 3-bit count matches only at the intended
+symbol.
 
 Units
 -----
@@ -107,7 +123,7 @@ Three fixed-point units appear in this chapter.
    * - phase LSB
      - 2\ :sup:`-24` cycle (360/2\ :sup:`24` degree)
    * - fine LSB
-     - 2\ :sup:`-31` cycle, the LSB of the frequency integrator and of the
+     - 2\ :sup:`-29` cycle, the LSB of the frequency integrator and of the
        loop sums
    * - error word E
      - integer ``phase_error_t``, where E/128 is the detector output in the
@@ -119,13 +135,16 @@ Loop update
 Every pass with ``valid`` and ``strobe`` set and ``drain`` clear is a symbol
 pass. For symbol n (``symbol_count`` = n) the derotator reads, in stage s0:
 
-* the bank word of the channel, giving phase P0 and frequency F0,
+* the bank word of the channel, giving phase P0, frequency F0 and
+  coefficient w,
 * the error queue with count n, giving E, the error of symbol n-4, or zero,
-* the frequency handoff slot with count n mod 32, giving H when due, else 0,
-* the phase step slot with count n mod 8, giving T when due, else 0.
+* the update slot with count n mod 8, which is due or not,
+* the update store of the channel.
 
-A due slot is consumed by this read whatever ``loop_hold`` is. When
-``loop_hold`` is set, E is replaced by zero.
+A due update gives the phase step T, the handoff H or the coefficient
+increment, as the update slot section below describes, and the others are 0.
+A due update is consumed by this read whatever ``loop_hold`` and
+``iq_enable`` are. When ``loop_hold`` is set, E is replaced by zero.
 
 The gains ``phase_alpha`` and ``phase_beta`` of the pass's configuration are
 each a mantissa m (0 to 7) and an exponent x (0 to 31), for a gain of
@@ -133,63 +152,113 @@ m × 2\ :sup:`-x`. A gain turns E into an increment in fine LSBs:
 
 .. math::
 
-   G(E, m, x) = \lfloor E \cdot m \cdot 2^{21-x} \rfloor
+   G(E, m, x) = \lfloor E \cdot m \cdot 2^{19-x} \rfloor
 
-For x up to 21 the product is exact. For x above 21 the exact product E × m is
-shifted right by x-21 bits with the floor (arithmetic shift). With this
+For x up to 19 the product is exact. For x above 19 the exact product E × m is
+shifted right by x-19 bits with the floor (arithmetic shift). With this
 scaling a gain g and a detector output e in signal units move the phase by
 g × e / 8 cycle, which is g × e × π/4 radian.
 
 The update of symbol n is computed in this order, with A = G(E, alpha) and
 B = G(E, beta):
 
-1. N = F0 + H × 2\ :sup:`16`, exact.
-2. S = P0 × 2\ :sup:`7` + T × 2\ :sup:`27` + N + A + B, modulo 2\ :sup:`31`.
-   When ``loop_hold`` is set, N is left out of this sum (A and B are zero).
-3. New phase P1 = bits 30 to 7 of S, that is ⌊S / 2\ :sup:`7`\ ⌋.
-4. New frequency F1 = N + B, clamped to [-2\ :sup:`27`, 2\ :sup:`27` - 1].
+1. N = F0 + H × 2\ :sup:`14`, exact.
+2. S = P0 × 2\ :sup:`5` + T × 2\ :sup:`24` + N + A + B, modulo
+   2\ :sup:`29`. When ``loop_hold`` is set, N is left out of this sum (A and
+   B are zero).
+3. New phase P1 = bits 28 to 5 of S, that is ⌊S / 2\ :sup:`5`\ ⌋.
+4. New frequency F1 = N + B, clamped to [-2\ :sup:`25`, 2\ :sup:`25` - 1].
 
-Symbol n is rotated by P1, and P1 and F1 are written back. The phase therefore
-advances by the updated frequency of the same symbol, which contains the
-integral term B, and the fraction below the phase LSB is dropped on every
-symbol (floor). The phase sum uses N + B before the clamp, so only the symbol
-at which the integrator reaches its limit sees the difference. A phase step T
-adds T × 2\ :sup:`19` phase LSBs, a multiple of 11.25 degrees, and a handoff H
-adds H × 2\ :sup:`16` fine LSBs to the integrator. Under ``loop_hold`` the
+Symbol n is rotated by P1, and P1, F1 and the coefficient of the pass are
+written back. The phase therefore advances by the updated frequency of the
+same symbol, which contains the integral term B, and the fraction below the
+phase LSB is dropped on every symbol (floor). The phase sum uses N + B before
+the clamp, so only the symbol at which the integrator reaches its limit sees
+the difference. A phase step T adds T × 2\ :sup:`19` phase LSBs, a multiple
+of 11.25 degrees, and a handoff H adds H × 2\ :sup:`14` fine LSBs (H ×
+2\ :sup:`-15` cycle per symbol) to the integrator. Under ``loop_hold`` the
 phase changes only by the phase step and the frequency only by the handoff.
+
+The integrator leaves the derotator on ``derotator_detector_freq_s10`` shifted
+left by 2 bits (``FREQ_REPORT_SHIFT``), in units of 2\ :sup:`-31` cycle per
+symbol, which is the scale of release 1.0. The phase detector passes it on to
+the FREQ status register unchanged.
+
+Release 1.0 kept 7 fraction bits. With gain exponents of 19 or less every term
+of the old sums is 4 times the term here, so the phases and the reported
+integrator are those of release 1.0 bit for bit. The one exception is the top
+of the integrator's range, which is 2\ :sup:`27` - 4 as reported instead of
+2\ :sup:`27` - 1. For larger exponents the floor drops up to 2 more bits of
+each gain term, which biases the integral term down by up to 3/8 fine LSB per
+symbol on average. The gains that ``make test`` (``test-targets``) chooses for
+target (b) have beta exponents of 20 and 21, and there the design's
+phase-error variance lies +0.02 to +0.26 dB from the floating-point model,
+against -0.002 to +0.008 dB with 7 fraction bits (limit 0.5 dB).
 
 As an example, e3 on 16-QAM without noise has a slope of 1.265 per radian, so
 a loop with BL·Ts = 10\ :sup:`-3` and a damping of 0.7 needs alpha of about
 3 × 2\ :sup:`-10` and beta of about 2\ :sup:`-18`. The integral term stays
-exact for beta exponents up to 21, which covers BL·Ts down to about
-4 × 10\ :sup:`-4`.
+exact for beta exponents up to 19, which covers BL·Ts down to about
+7 × 10\ :sup:`-4`.
 
 The error of symbol n is read by the pass of symbol n+4, whose update rotates
 symbol n+4 itself. The error of symbol n therefore first acts on symbol n+4 at
 any spacing of the passes, which is the loop delay D = 3 of the package.
 
 Passes that are not symbol passes read nothing, write nothing and consume no
-slot. Their ``symbol`` field and ``derotator_detector_freq_s10`` leave the
-derotator as zero.
+update. Their ``symbol`` field and ``derotator_detector_freq_s10`` leave the
+derotator as zero, and they give no status report.
 
-Frequency handoff and phase step writes
----------------------------------------
+Update slot and update store
+----------------------------
 
-A ``freq_handoff_write_t`` carries ``freq`` in units of 2\ :sup:`-32` cycle per
-symbol. The derotator registers the write for one cycle and stores
+The frame sync writes an ``update_write_t`` into the update slot in the cycle
+it arrives, with ``value`` and the low 3 bits of ``apply_count``. A new write
+replaces a value that is still pending. A write of kind ``UPDATE_INCREMENT``
+also writes ``increment_q``, sign-extended, into the channel's update store in
+the same cycle.
+
+A ``freq_handoff_write_t`` carries ``freq`` in units of 2\ :sup:`-32` cycle
+per symbol. The derotator registers the write for one cycle and then writes
 
 .. math::
 
    H = \mathrm{clamp}(\lfloor (\mathit{freq} + 2^{16}) / 2^{17} \rfloor,\ -2048,\ 2047)
 
-with the low 5 bits of ``apply_count``. The sum is taken without overflow.
-Because of the register, the frequency estimator must write at least one cycle
-before the pass of ``apply_count`` reaches s0. A ``phase_step_write_t`` is
-written into its slot in the cycle it arrives, with ``step`` as T and the low
-3 bits of ``apply_count``. A new write replaces a value that is still pending.
+into the channel's update store. The sum is taken without overflow.
 
-Rotation
---------
+The store is a flop array of one 12-bit word per channel with these two write
+ports. It has no valid flag, so neither reset nor the channel clear changes
+it. The pass reads the word of its channel at s0 together with the slot, and a
+store write presented in the same cycle is not seen. When the slot is due, the
+kind of its value decides what the pass applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Kind
+     - Applied by the due pass
+   * - ``UPDATE_PHASE_STEP``
+     - T = payload bits 4 to 0, in units of 11.25 degrees
+   * - ``UPDATE_HANDOFF``
+     - H = the store word read as a signed 12-bit number
+   * - ``UPDATE_INCREMENT``
+     - inc\ :sub:`I` = the payload and inc\ :sub:`Q` = store bits 7 to 0,
+       each a signed 8-bit number
+
+The value in the store must have been written by the writer of the kind, the
+frequency estimator for a handoff and the frame sync's increment write for an
+increment. A value is read correctly when it was written at least one cycle
+before the read and no other write of that channel came in between. The
+frame sync writes the increment at its Y13, four symbols ahead, so at the
+minimum spacing the increment is read 3 cycles after its write. The handoff
+is written at Y27 of the pilot 35 pass and applied twelve symbols later, 21
+cycles after its write or more. The checker requires at least 3 cycles
+(``update_store_age``).
+
+Rotation and correction
+-----------------------
 
 The CORDIC turns the symbol (I, Q) by -P1 and scales it by the CORDIC gain
 
@@ -212,8 +281,16 @@ The arithmetic is exact as follows.
    otherwise, X' = X + d × (Y >> i), Y' = Y - d × (X >> i) and
    Z' = Z - d × A\ :sub:`i`, all computed from the values before the step. The
    shift >> is arithmetic (floor).
-5. Output. I\ :sub:`out` = clamp(⌊(X + 16) / 32⌋, -32768, 32767), and
-   Q\ :sub:`out` likewise from Y.
+5. Output. I\ :sub:`out` = clamp(⌊(X - U\ :sub:`X` + 16) / 32⌋, -32768,
+   32767) and Q\ :sub:`out` = clamp(⌊(Y + U\ :sub:`Y` + 16) / 32⌋, -32768,
+   32767), where U\ :sub:`X` and U\ :sub:`Y` are the corrector's words.
+
+The corrector forms its words from the coefficient w\ :sub:`u` of the pass and
+the symbol, pre-rotates them by the same quadrant with exact negation and
+turns them through micro-rotations 0 to 9 with the directions d of the main
+CORDIC, as the I/Q imbalance corrector chapter gives. ``jd_cordic_rotate``
+hands its quadrant and its directions out for this, and with zero corrector
+words its output is the plain rotation.
 
 The angle table holds A\ :sub:`i` = round(atan(2\ :sup:`-i`) × 2\ :sup:`24` /
 (2π)) in phase LSBs. It is written out in ``rtl/jd_cordic_rotate_table_pkg.sv``,
@@ -257,38 +334,58 @@ which ``scripts/jd_cordic_rotate_table.py`` generates.
 
 No word overflows. The pre-rotated vector has a magnitude below
 2\ :sup:`15.5` input LSBs, and K times that stays below 2\ :sup:`22` in the
-23-bit words. The residual angle after the last step is below
-atan(2\ :sup:`-13`), so an output of magnitude r LSBs is off by about
-r × 1.2 × 10\ :sup:`-4` LSBs plus the rounding of the 17-bit words. The unit
-testbench accepts an error of 1 LSB plus 1.3 × 10\ :sup:`-4` times the output
-magnitude in each component.
+23-bit words. The sum with the corrector's word is taken in 24 bits. The
+residual angle after the last step is below atan(2\ :sup:`-13`), so an output
+of magnitude r LSBs is off by about r × 1.2 × 10\ :sup:`-4` LSBs plus the
+rounding of the 17-bit words.
+
+With a coefficient w the output is compared with y = z - w·z\ :sup:`*`, where
+z = K·e\ :sup:`-jθ`·r is the exact rotation. The corrector's term adds two
+errors. The floors of its products and of micro-rotations 1 to 9 each lose
+less than one word LSB (2\ :sup:`-5` input LSB) per part, and the following
+turns grow them by at most K, which gives less than
+10 × √2 × K / 32 = 0.75 LSB. Ten turns leave an angle below
+atan(2\ :sup:`-9`), an error of at most 2.0 × 10\ :sup:`-3` × K·\|w\|·\|r\|.
+The unit testbench accepts an error of 1 LSB plus 1.3 × 10\ :sup:`-4` times
+K·\|r\| in each component, and with a nonzero coefficient another 0.75 LSB
+plus 2.0 × 10\ :sup:`-3` times K·\|w\|·\|r\|.
 
 Pipeline
 --------
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 88
+   :widths: 12 44 44
 
    * - Stage
-     - Work
+     - Loop and rotation
+     - Corrector
    * - s0
-     - bank, queue and slot reads of a symbol pass
+     - bank, queue, slot and store reads of a symbol pass
+     -
    * - s1
      - read data, E × m for both gains, N, and the base
-       P0 × 2\ :sup:`7` + T × 2\ :sup:`27` + N
+       P0 × 2\ :sup:`5` + T × 2\ :sup:`24` + N
+     - w', the clamp event and w\ :sub:`u`
    * - s2
      - gain shifts, S, and N + B
+     - the four products
    * - s3
      - P1 and F1, pre-rotation and micro-rotations 0 and 1
+     - U\ :sub:`X0` and U\ :sub:`Y0`, registered with the quadrant and the
+       directions of micro-rotations 0 and 1
    * - s4
-     - bank write of P1 and F1, micro-rotations 2 and 3
+     - bank write of P1, F1 and w\ :sub:`u`, micro-rotations 2 and 3
+     - pre-rotation and micro-rotations 0 and 1
    * - s5 to s8
      - micro-rotations 4 to 11, two per stage
+     - micro-rotations 2 to 9, two per stage
    * - s9
-     - micro-rotations 12 and 13, rounding and clamp
+     - micro-rotations 12 and 13, the corrector's words, rounding and clamp
+     -
    * - s10
      - ``derotator_symbol_pass_s10`` and ``derotator_detector_freq_s10``
+     - ``derotator_registers_status_s10``
 
 The bank is read at s0 and written at s4, inside the window that the context
 store allows at the four-cycle spacing. The queue read of symbol n is at s0,
@@ -308,8 +405,8 @@ The checker ``jd_derotator_checker`` is bound into every ``jd_derotator``.
    * - Assertion
      - Rule
    * - ``reads_on_symbol``
-     - the bank, the queue and both slots are read exactly for symbol passes,
-       so drain and non-strobe passes touch no loop state
+     - the bank, the queue and the update slot are read exactly for symbol
+       passes, so drain and non-strobe passes touch no loop state
    * - ``bank_write_after_read``
      - every bank write comes 4 cycles after a bank read of the same channel,
        and every read is followed by its write
@@ -317,19 +414,54 @@ The checker ``jd_derotator_checker`` is bound into every ``jd_derotator``.
      - every input pass leaves 10 cycles later with the same channel, symbol
        count, strobe and drain
    * - ``idle_output_zero``
-     - a pass without a symbol leaves with a zero symbol and frequency
+     - a pass without a symbol leaves with a zero symbol and frequency and no
+       status report
    * - ``handoff_registered``
-     - every frequency handoff reaches its slot exactly one cycle later
+     - every frequency handoff reaches the update store exactly one cycle
+       later
+   * - ``iq_one_output_per_pass``
+     - every symbol pass at s0 gives exactly one corrected symbol and one
+       status report at s10 with its channel and symbol count
+   * - ``iq_coefficient_at_apply``
+     - the written w differs from the read w only on a pass with a due
+       increment, or on a disabled pass that writes zero
+   * - ``iq_disabled_zero``
+     - a pass with ``iq_enable`` 0 writes w = 0, reports w = 0 and has zero
+       corrector words
+   * - ``update_store_age``
+     - a store word that a due handoff or increment reads was written at
+       least 3 cycles before the read, after the last clear of the channel
+   * - ``update_store_single_write``
+     - the store word that a due update reads comes from the writer of its
+       kind, and no store write of the channel came between the slot write
+       and the read (for an increment, other than its own)
+   * - ``update_store_ports_apart``
+     - the two writers never write one channel's store word in the same cycle
 
 Verification
 ------------
 
 The unit testbench ``dv/unit/derotator`` keeps a per-channel model of the loop
-update written from this chapter and compares every bank write with it
-exactly. It checks every rotated symbol against the rotation in real
-arithmetic with the tolerance given above. Its cases are random phases and
-vectors, phase wrap over long runs at constant frequencies with and without a
-fraction, both integrator limits, one error at spacings of 4, 5, 7 and 13
-cycles, slots at their exact symbol count with and without hold, drain and
-non-strobe passes, one channel alone and among three others (bit-identical),
-and a reset in mid-traffic followed by a pass in the first cycle after it.
+update and of the coefficient written from this chapter and compares every
+bank write with it exactly. A second model with the 7 fraction bits of
+release 1.0 runs beside it, and while a channel has used no gain exponent
+above 19 and has not reached the integrator's top limit, every bank write must
+also equal that model. The testbench checks every rotated symbol exactly
+against the arithmetic above and against y = z - w·z\ :sup:`*` in real
+arithmetic with the tolerances given above, and every status report against
+the model. Its cases are random phases and vectors, phase wrap over long
+runs at constant frequencies with and without a fraction, both integrator
+limits, one error at spacings of 4, 5, 7 and 13 cycles, the phase step and
+the handoff apply at their exact symbol count with and without hold, drain and
+non-strobe passes,
+coefficient increments into each of the four limits with their clamp events,
+an increment on a disabled pass and on the first pass after a clear,
+corrected symbols over the whole coefficient range, one channel alone and
+among three others (bit-identical, with the corrector on for most of the
+run), and a reset in mid-traffic followed by a pass in the first cycle after
+it.
+
+The unit testbench ``dv/unit/cordic_rotate`` checks the rotation exactly
+against the same arithmetic, with zero corrector words and with random
+corrector words up to the full 21-bit range, and checks the quadrant and the
+direction bits that the CORDIC hands out in each stage.
