@@ -128,8 +128,9 @@ module tb_phase;
   logic loop_lock;
   lock_event_t loop_event;
   channel_clear_t loop_clear;
-  phase_step_write_t no_step;
+  update_write_t no_update;
   freq_handoff_write_t no_handoff;
+  derotator_status_t loop_derotator_status;
 
   jd_phase_detector u_dut (
       .clk                          (clk),
@@ -145,15 +146,16 @@ module tb_phase;
   );
 
   jd_derotator u_loop_derotator (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .timing_derotator_pass_s0   (loop_pass),
-      .derotator_symbol_pass_s10  (loop_rotated),
-      .derotator_detector_freq_s10(loop_freq),
-      .detector_derotator_error   (loop_error),
-      .frame_derotator_step       (no_step),
-      .freq_derotator_handoff     (no_handoff),
-      .ingress_ctx_clear          (loop_clear)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .timing_derotator_pass_s0      (loop_pass),
+      .derotator_symbol_pass_s10     (loop_rotated),
+      .derotator_detector_freq_s10   (loop_freq),
+      .detector_derotator_error      (loop_error),
+      .frame_derotator_update        (no_update),
+      .freq_derotator_handoff        (no_handoff),
+      .derotator_registers_status_s10(loop_derotator_status),
+      .ingress_ctx_clear             (loop_clear)
   );
 
   jd_phase_detector u_loop_detector (
@@ -1366,7 +1368,7 @@ module tb_phase;
     clear_sweep = 1'b0;
     rare_hold = 1'b0;
     foreach (open_model[channel]) open_model[channel] = lock_default();
-    no_step = '0;
+    no_update  = '0;
     no_handoff = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
