@@ -1284,12 +1284,19 @@ with every clean run passing.
      - 2 fire
      - 2 fire
 
+The two faults of the sign pair assertions of the phase detector,
+``phase_pair_late`` (``iq_pair_per_symbol``) and ``phase_pair_range``
+(``iq_pair_range``), run on ``unit/lock/1``, whose testbench drives the phase
+detector without the derotator. They were run alone with ``python3
+dv/assertions/negative.py --only phase_pair_late phase_pair_range``, and
+each fired its assertion in the simulator and in Verilator.
+
 Every clean run passed and fired none of the named assertions. In the
 Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the
 same fault, rerun on the same build, fired it eight times, as in the
-simulator. ``make negative`` runs all 14 copies in parallel, so it takes
+simulator. ``make negative`` runs all 16 copies in parallel, so it takes
 about as long as the top-level Verilator group, 33 to 45 minutes on a loaded
 machine.
 
@@ -1520,6 +1527,11 @@ Phase detector and classifier
      - lock acquired or lost × threshold set (QPSK, 8PSK, 16-QAM, 64-QAM)
      - ``tb_phase``, the losses of QPSK, 8PSK and 16-QAM by random words in
        its lock and loss block
+   * - ``cg_phase_pair``
+     - real part and imaginary part of the sign pair, each from -2 to 2,
+       sampled on every sign pair of the open-loop detector
+     - ``tb_phase``, the parts of 1 and -1 by the 8PSK axis decisions and by
+       differences of zero
    * - ``cg_class_verdict``
      - winner (each candidate or none) × outcome (first winner, same as
        kept, change, ambiguous)

@@ -14,6 +14,7 @@ module jd_phase_detector
     output phase_status_t      detector_registers_status_s4,
     output logic               detector_output_phase_lock_s4,
     output lock_event_t        detector_registers_lock_s5,
+    output iq_signs_t          detector_frame_iq_s2,
     input  channel_clear_t     ingress_ctx_clear
 );
 
@@ -52,6 +53,16 @@ module jd_phase_detector
     logic  negate_second;
   } terms_t;
 
+  typedef struct packed {
+    logic zero;
+    logic negative;
+  } sign_t;
+
+  typedef struct packed {
+    iq_pair_t real_part;
+    iq_pair_t imaginary_part;
+  } sign_pair_t;
+
   // Name the decision magnitudes that e1 multiplies by
   typedef enum logic [4:0] {
     LEVEL_ZERO = 5'd0,
@@ -78,6 +89,7 @@ module jd_phase_detector
   logic update_s0;
   decision_mode_e decision_mode_s0;
   constellation_e constellation_s0;
+  constellation_e constellation_full_s0;
   complex_t decision_s0;
   complex_t decision_full_s0;
   logic hierarchical_s0;
@@ -105,6 +117,8 @@ module jd_phase_detector
   terms_t terms_full_s1;
   terms_t terms_e3_s1;
   terms_t terms_e3_full_s1;
+  sign_pair_t pair_s1;
+  sign_pair_t pair_s2;
 
   term_t term_first_s2;
   term_t term_second_s2;
@@ -233,6 +247,16 @@ module jd_phase_detector
     end
   end
 
+  // Give the full decision the class constellation on every blind pass, as the sign pair needs.
+  // A blind pass that tracks with the full decision is classified, so its set is unchanged.
+  always_comb begin
+    constellation_full_s0 =
+        mode_constellation(derotator_detector_pass_s0.configuration.constellation_mode);
+    if (blind_s0) begin
+      constellation_full_s0 = frame_detector_flags_s0.class_constellation;
+    end
+  end
+
   // Decide for acquisition and for lock, and let the lock state choose at s1
   jd_phase_decision u_decision (
       .detector_decision_symbol_s0       (derotator_detector_pass_s0.symbol),
@@ -245,7 +269,7 @@ module jd_phase_detector
   jd_phase_decision u_decision_full (
       .detector_decision_symbol_s0       (derotator_detector_pass_s0.symbol),
       .detector_decision_mode_s0         (DECISION_FULL),
-      .detector_decision_constellation_s0(constellation_s0),
+      .detector_decision_constellation_s0(constellation_full_s0),
       .detector_decision_pilot_label_s0  (frame_detector_flags_s0.pilot_label),
       .decision_detector_point_s0        (decision_full_s0)
   );
@@ -370,8 +394,44 @@ module jd_phase_detector
   assign terms_e3_s1 = detector_terms(symbol_s1, decision_s1, DETECTOR_E3);
   assign terms_e3_full_s1 = detector_terms(symbol_s1, decision_full_s1, DETECTOR_E3);
 
+  // Split a value into its sign of -1, 0 or 1
+  function automatic sign_t sign_of(input difference_t value);
+    return '{zero: value == '0, negative: value[DIFFERENCE_WIDTH-1]};
+  endfunction
+
+  // Multiply two signs
+  function automatic iq_pair_t sign_product(input sign_t first, input sign_t second);
+    iq_pair_t product;
+    product = iq_pair_t'(1);
+    if (first.zero || second.zero) begin
+      product = '0;
+    end else if (first.negative ^ second.negative) begin
+      product = -iq_pair_t'(1);
+    end
+    return product;
+  endfunction
+
+  // Form the sign pair of the full decision s and the difference y - s for the I/Q corrector
+  function automatic sign_pair_t sign_pair(input complex_t symbol, input complex_t point);
+    sign_t error_i;
+    sign_t error_q;
+    sign_t point_i;
+    sign_t point_q;
+    sign_pair_t pair;
+    error_i = sign_of(difference_t'(symbol.i) - difference_t'(point.i));
+    error_q = sign_of(difference_t'(symbol.q) - difference_t'(point.q));
+    point_i = sign_of(difference_t'(point.i));
+    point_q = sign_of(difference_t'(point.q));
+    pair.real_part = sign_product(error_i, point_i) - sign_product(error_q, point_q);
+    pair.imaginary_part = sign_product(error_i, point_q) + sign_product(error_q, point_i);
+    return pair;
+  endfunction
+
+  assign pair_s1 = sign_pair(symbol_s1, decision_full_s1);
+
   always_ff @(posedge clk) begin
     if (update[1]) begin
+      pair_s2     <= pair_s1;
       scaled_s2   <= scaled_s1;
       terms_e3_s2 <= (hierarchical_s1 && locked_s1) ? terms_e3_full_s1 : terms_e3_s1;
       if (hierarchical_s1 && locked_s1) begin
@@ -451,5 +511,14 @@ module jd_phase_detector
       };
 
   assign detector_output_phase_lock_s4 = update[4] && info[4].locked;
+
+  // Hand the sign pair to the frame sync with the lock state that the pass read
+  assign detector_frame_iq_s2 = '{
+          valid: update[2],
+          channel: info[2].channel,
+          locked: info[2].locked,
+          pair_re: pair_s2.real_part,
+          pair_im: pair_s2.imaginary_part
+      };
 
 endmodule

@@ -12,14 +12,22 @@ module jd_phase_detector_checker
     input phase_status_t      detector_registers_status_s4,
     input logic               detector_output_phase_lock_s4,
     input phase_error_t       detector_error_s3,
-    input phase_error_t       detector_lock_error_s3
+    input phase_error_t       detector_lock_error_s3,
+    input iq_signs_t          detector_frame_iq_s2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned REPORT_DELAY = 4;
   localparam int unsigned LOCK_ERROR_DELAY = 3;
   localparam phase_error_t SCALED_LIMIT = 10'sd256;
+  localparam int unsigned PAIR_DELAY = 2;
+  localparam iq_pair_t PAIR_LIMIT = 3'sd2;
   localparam int unsigned WARM_CYCLES = REPORT_DELAY + 1;
+
+  typedef struct packed {
+    logic     symbol;
+    channel_t channel;
+  } trace_t;
 
   logic symbol_s0;
   logic e5_s0;
@@ -29,6 +37,9 @@ module jd_phase_detector_checker
   logic coast_s0;
   logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
   logic warm;
+  trace_t trace_s0;
+  trace_t [REPORT_DELAY:1] trace;
+  logic pair_in_range;
 
   assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
@@ -52,6 +63,21 @@ module jd_phase_detector_checker
   end
 
   assign warm = (warm_count == $bits(warm_count)'(WARM_CYCLES));
+
+  // Delay the symbol passes to their outputs
+  assign trace_s0 = '{symbol: symbol_s0, channel: derotator_detector_pass_s0.channel};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace <= '0;
+    end else begin
+      trace <= {trace[REPORT_DELAY-1:1], trace_s0};
+    end
+  end
+
+  assign pair_in_range = detector_frame_iq_s2.pair_re >= -PAIR_LIMIT
+      && detector_frame_iq_s2.pair_re <= PAIR_LIMIT && detector_frame_iq_s2.pair_im >= -PAIR_LIMIT
+      && detector_frame_iq_s2.pair_im <= PAIR_LIMIT;
 
   // Write one error per symbol, four cycles later
   write_per_symbol :
@@ -112,6 +138,20 @@ module jd_phase_detector_checker
   ) |-> detector_derotator_error_s4.error == '0)
   else $error("phase detector moves the loop on a symbol that must coast");
 
+  // Hand one sign pair per symbol pass to the frame sync
+  iq_pair_per_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      detector_frame_iq_s2.valid == trace[PAIR_DELAY].symbol && (!detector_frame_iq_s2.valid
+      || detector_frame_iq_s2.channel == trace[PAIR_DELAY].channel))
+  else $error("sign pair does not match its symbol pass");
+
+  iq_pair_range :
+  assert property (@(posedge clk) disable iff (!rst_n) detector_frame_iq_s2.valid |-> pair_in_range)
+  else
+    $error(
+        "sign pair (%0d, %0d) beyond 2", detector_frame_iq_s2.pair_re, detector_frame_iq_s2.pair_im
+    );
+
   // Flag phase lock only on a symbol's report
   lock_with_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,5 +169,6 @@ bind jd_phase_detector jd_phase_detector_checker u_checker (
     .detector_registers_status_s4 (detector_registers_status_s4),
     .detector_output_phase_lock_s4(detector_output_phase_lock_s4),
     .detector_error_s3            (error_s3),
-    .detector_lock_error_s3       (error_e3_s3)
+    .detector_lock_error_s3       (error_e3_s3),
+    .detector_frame_iq_s2         (detector_frame_iq_s2)
 );

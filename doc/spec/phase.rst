@@ -24,8 +24,9 @@ Its state is the phase lock flag that goes with every symbol to the output
 section.
 
 The detector takes ``rotated_pass_t`` and ``frame_flags_t`` at its stage s0
-(Y10 of the symbol section) and writes the error at s4 (Y14). The lock
-detector reads its context bank at s0 and writes it at s5 (Y15).
+(Y10 of the symbol section), hands the sign pair of the I/Q corrector to the
+frame sync at s2 (Y12) and writes the error at s4 (Y14). The lock detector
+reads its context bank at s0 and writes it at s5 (Y15).
 
 Ports
 -----
@@ -64,6 +65,10 @@ Ports
    * - ``detector_registers_lock_s5``
      - out
      - ``lock_event_t``, one pulse per lock acquired or lost
+   * - ``detector_frame_iq_s2``
+     - out
+     - ``iq_signs_t``, sign pair and lock state of the symbol toward the frame
+       sync
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
@@ -71,8 +76,9 @@ write carries the pass's channel and symbol count. The status carries the
 channel, ``loop_hold``, the error word and the frequency integrator
 sign-extended to 32 bits, in units of 2\ :sup:`-31` cycle per symbol. The
 phase lock output is asserted with the error write of a symbol whose channel
-was locked (L = 1 below) when the symbol was decided. Other passes produce
-none of these.
+was locked (L = 1 below) when the symbol was decided. Every symbol pass also
+produces one sign pair two cycles after it arrives (see Sign pairs). Other
+passes produce none of these.
 
 On a pilot symbol of a frame-locked channel (``frame_lock`` and ``pilot`` set)
 the error word of the write and of the status is 0, whatever the decision
@@ -332,6 +338,27 @@ the selected row.
 Every pass also forms the e3 error word E\ :sub:`3` of the same symbol and the
 same decision (the row e3 above). It feeds the lock detector, whatever
 detector is selected, and equals E when e3 is selected or substituted.
+
+Sign pairs
+----------
+
+The I/Q corrector adapts its coefficient from the sign pair (a\ :sub:`re`,
+a\ :sub:`im`) of every symbol, which the I/Q imbalance corrector chapter
+defines on the decision ŝ and the difference ε = y - ŝ. The phase detector
+forms the pair from the derotated symbol y of the pass and the full decision
+of the symbol's constellation. On a blind channel that constellation is
+``class_constellation`` of the flags, whether ``class_applied`` is set or
+not, and on every other channel it is the configured one (QPSK for the unused
+codes). The full decision is used whatever decision the error word takes, so
+a pilot, a symbol decided with the hierarchical or nested rule and a symbol on
+which the loop coasts all give the pair of their full decision. The 8PSK axis
+decisions have a zero component, so each part of the pair can take every
+value from -2 to 2.
+
+The pair leaves at s2 in ``iq_signs_t`` with the channel of the pass and the
+lock state L that the pass read from the lock detector's bank, for every
+symbol pass, including pilots, coasting symbols and passes with
+``loop_hold``. The frame sync decides which pairs it sums.
 
 Detectors on blind channels
 ---------------------------
@@ -817,9 +844,10 @@ Pipeline
    * - s1
      - lock state L from the bank, differences, signs and the two terms of
        the detector in use and of e3 for both decisions, then the pairs that
-       L selects
+       L selects, and the sign pair of the full decision
    * - s2
-     - X, X\ :sub:`3` and their rounding constants, M\ :sup:`2`
+     - X, X\ :sub:`3` and their rounding constants, M\ :sup:`2`, sign pair
+       output with L
    * - s3
      - shift and clamp to E and E\ :sub:`3`, clipped e and e\ :sup:`2`,
        variance V and \|M\| against the thresholds
@@ -866,6 +894,11 @@ The checker ``jd_phase_detector_checker`` is bound into every
        with ``class_window`` set, writes E = 0
    * - ``lock_with_write``
      - the phase lock output is asserted only with an error write
+   * - ``iq_pair_per_symbol``
+     - a symbol pass at s0 gives exactly one sign pair 2 cycles later, with its
+       channel, and no other pair is presented
+   * - ``iq_pair_range``
+     - both parts of a presented sign pair lie within -2 to 2
    * - ``write_follows_read``
      - every symbol pass that neither coasts nor is held writes the lock bank
        of its channel 5 cycles later, and nothing else writes it
@@ -936,7 +969,20 @@ decisions (see the README's known issues).
 
 Pilot and blind decisions, symbols on and beside every threshold of the full,
 hierarchical and nested decisions, both clamp limits and passes without a
-symbol are checked as well. The loop is then closed through the real
+symbol are checked as well.
+
+Every sign pair of these sweeps must equal a reference written from the I/Q
+imbalance corrector chapter on the integer full decision of the model, with
+its channel and the lock state of the model, two cycles after its pass, and
+the sweeps must give each part every value from -2 to 2. A further sweep
+drives every point of each constellation, announced and as a classified
+blind pass, with a conjugate image y = s + v·s\ :sup:`*` of magnitude 0.01
+and 0.03 at 24 angles and no noise. Each pair whose differences and decision
+lie at least 3 signal LSBs from a sign change or a boundary must equal the
+pair in real arithmetic, and the mean pair over the constellation must point
+within 45 degrees of v, in the design and in real arithmetic. The largest
+angles on seed 1 are 37.5 degrees for QPSK, 19.1 for 8PSK and 16-QAM and 9.5
+for 64-QAM, the same in both. The loop is then closed through the real
 derotator, and every constellation must lock within 1 degree (modulo its
 symmetry) from several initial phases and small frequency offsets, and
 report phase lock. The hierarchical 16-QAM runs start at 25 and -24 degrees

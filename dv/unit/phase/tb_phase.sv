@@ -11,6 +11,7 @@ module tb_phase;
   // Points closer than this to a decision boundary or a sign change are not compared one by one
   localparam real MARGIN = 3.0 / 4096.0;
   localparam int OUTPUT_DELAY = 4;
+  localparam int PAIR_DELAY = 2;
   localparam int ROTATION_DELAY = 10;
   localparam real LOCK_TOLERANCE_DEGREES = 1.0;
   localparam real CORDIC_GAIN = 1.6467602540312922;
@@ -57,6 +58,19 @@ module tb_phase;
     bit       acquired;
   } lock_expect_t;
 
+  // Sign pair of a symbol pass, and the group whose mean it joins
+  typedef struct {
+    longint   cycle;
+    channel_t channel;
+    bit       locked;
+    int       real_part;
+    int       imaginary_part;
+    int       group;
+    bit       compare;
+    int       arithmetic_real;
+    int       arithmetic_imaginary;
+  } pair_expect_t;
+
   typedef struct {
     real i;
     real q;
@@ -99,6 +113,16 @@ module tb_phase;
   int fine_sum[2000];
   lock_state_t open_model[NUM_CHANNELS];
   lock_expect_t event_queue[$];
+  iq_signs_t open_iq;
+  pair_expect_t pair_queue[$];
+  int pair_group;
+  bit pair_compare;
+  int pair_arithmetic_real;
+  int pair_arithmetic_imaginary;
+  int pair_sum_real[64];
+  int pair_sum_imaginary[64];
+  int pair_hits[2][5];
+  int pairs_checked;
   bit clear_sweep;
   bit rare_hold;
 
@@ -131,6 +155,7 @@ module tb_phase;
   update_write_t no_update;
   freq_handoff_write_t no_handoff;
   derotator_status_t loop_derotator_status;
+  iq_signs_t loop_iq;
 
   jd_phase_detector u_dut (
       .clk                          (clk),
@@ -142,6 +167,7 @@ module tb_phase;
       .detector_registers_status_s4 (open_status),
       .detector_output_phase_lock_s4(open_lock),
       .detector_registers_lock_s5   (open_event),
+      .detector_frame_iq_s2         (open_iq),
       .ingress_ctx_clear            (open_clear)
   );
 
@@ -168,6 +194,7 @@ module tb_phase;
       .detector_registers_status_s4 (loop_status),
       .detector_output_phase_lock_s4(loop_lock),
       .detector_registers_lock_s5   (loop_event),
+      .detector_frame_iq_s2         (loop_iq),
       .ingress_ctx_clear            (loop_clear)
   );
 
@@ -466,6 +493,29 @@ module tb_phase;
     );
   endfunction
 
+  // Sign pair of the I/Q corrector chapter, from the full decision of the configured constellation,
+  // or of the flags' class constellation on a blind channel, and the difference from it
+  function automatic void reference_pair(input rotated_pass_t pass, input frame_flags_t flags,
+                                         output int real_part, output int imaginary_part);
+    int code;
+    int point_i;
+    int point_q;
+    int sign_error_i;
+    int sign_error_q;
+    int sign_point_i;
+    int sign_point_q;
+    code = int'(pass.configuration.constellation_mode);
+    if (code == tb_lock_model_pkg::MODEL_BLIND) code = int'(flags.class_constellation) + 1;
+    tb_lock_model_pkg::decide(code, 1'b0, 1'b0, 0, int'(pass.symbol.i), int'(pass.symbol.q),
+                              point_i, point_q);
+    sign_error_i = tb_lock_model_pkg::integer_sign(longint'(pass.symbol.i) - point_i);
+    sign_error_q = tb_lock_model_pkg::integer_sign(longint'(pass.symbol.q) - point_q);
+    sign_point_i = tb_lock_model_pkg::integer_sign(point_i);
+    sign_point_q = tb_lock_model_pkg::integer_sign(point_q);
+    real_part = sign_error_i * sign_point_i - sign_error_q * sign_point_q;
+    imaginary_part = sign_error_i * sign_point_q + sign_error_q * sign_point_i;
+  endfunction
+
   // Decision set of a pass that updates the loop, or -1 for pilots and unused codes
   function automatic int decision_set(input rotated_pass_t pass, input frame_flags_t flags,
                                       input bit locked);
@@ -567,14 +617,25 @@ module tb_phase;
       check(levels.exists(level), $sformatf(
             "e1 used the magnitude %0d, which no decision set gives", level));
     end
+    for (int part = 0; part < 2; part++) begin
+      for (int value = -2; value <= 2; value++) begin
+        if (pair_hits[part][value+2] == 0) begin
+          missed++;
+          check(1'b0, $sformatf(
+                "no sign pair with %s part %0d", part == 0 ? "real" : "imaginary", value));
+        end
+      end
+    end
     $display(
-        "tb_phase: %0d sign bins of 5 detectors and %0d decision sets, %0d e1 magnitudes, %0d missed",
+        "tb_phase: %0d sign bins of 5 detectors and %0d decision sets, %0d e1 magnitudes, 10 sign pair values, %0d missed",
         5 * DECISION_SETS * 2, DECISION_SETS, levels.num(), missed);
+    $display("tb_phase: %0d sign pairs checked against the corrector chapter", pairs_checked);
   endfunction
 
   // Check the open-loop outputs of this cycle
   task automatic monitor();
     expect_t head;
+    pair_expect_t pair;
     if (open_error.valid) begin
       if (expect_queue.size() == 0) begin
         check(1'b0, "error write without a symbol pass");
@@ -613,6 +674,54 @@ module tb_phase;
       check(!open_lock, "phase lock without a symbol");
       check(expect_queue.size() == 0 || expect_queue[0].cycle + OUTPUT_DELAY != cycle,
             "error write missing");
+    end
+
+    // Check the sign pair two cycles after its pass
+    if (open_iq.valid) begin
+      if (pair_queue.size() == 0) begin
+        check(1'b0, "sign pair without a symbol pass");
+      end else begin
+        pair = pair_queue.pop_front();
+        check(pair.cycle + PAIR_DELAY == cycle, "sign pair out of time");
+        check(open_iq.channel == pair.channel && open_iq.locked == pair.locked,
+              "sign pair with the wrong channel or lock state");
+        check(
+            int'(open_iq.pair_re) == pair.real_part && int'(open_iq.pair_im) == pair.imaginary_part,
+            $sformatf(
+            "sign pair (%0d, %0d), the corrector chapter gives (%0d, %0d)",
+            open_iq.pair_re,
+            open_iq.pair_im,
+            pair.real_part,
+            pair.imaginary_part
+            ));
+        if (pair.compare) begin
+          check(
+              int'(open_iq.pair_re) == pair.arithmetic_real
+                  && int'(open_iq.pair_im) == pair.arithmetic_imaginary,
+              $sformatf(
+              "sign pair (%0d, %0d), real arithmetic gives (%0d, %0d)",
+              open_iq.pair_re,
+              open_iq.pair_im,
+              pair.arithmetic_real,
+              pair.arithmetic_imaginary
+              ));
+        end
+        pairs_checked++;
+        if (open_iq.pair_re >= -3'sd2 && open_iq.pair_re <= 3'sd2) begin
+          pair_hits[0][int'(open_iq.pair_re)+2]++;
+        end
+        if (open_iq.pair_im >= -3'sd2 && open_iq.pair_im <= 3'sd2) begin
+          pair_hits[1][int'(open_iq.pair_im)+2]++;
+        end
+        cover_phase_pair(int'(open_iq.pair_re), int'(open_iq.pair_im));
+        if (pair.group >= 0) begin
+          pair_sum_real[pair.group] += int'(open_iq.pair_re);
+          pair_sum_imaginary[pair.group] += int'(open_iq.pair_im);
+        end
+      end
+    end else begin
+      check(pair_queue.size() == 0 || pair_queue[0].cycle + PAIR_DELAY != cycle,
+            "sign pair missing");
     end
 
     // Check lock events one cycle after the error write
@@ -659,6 +768,8 @@ module tb_phase;
     int exact;
     int exact_e3;
     int lock_mode;
+    int real_part;
+    int imaginary_part;
     next_cycle();
     pass = '0;
     pass.valid = 1'b1;
@@ -687,6 +798,12 @@ module tb_phase;
     if (strobe && !drain) begin
       locked = open_model[pass.channel].locked;
       exact  = exact_error(pass, flags, locked, exact_e3);
+      reference_pair(pass, flags, real_part, imaginary_part);
+      pair_queue.push_back('{cycle: cycle, channel: pass.channel, locked: locked,
+                           real_part: real_part, imaginary_part: imaginary_part,
+                           group: pair_group, compare: pair_compare,
+                           arithmetic_real: pair_arithmetic_real,
+                           arithmetic_imaginary: pair_arithmetic_imaginary});
       note_bins(pass, flags, locked, exact);
       lock_mode = lock_code(pass, flags);
       lock_update(open_model[pass.channel], exact_e3, int'(pass.symbol_count), lock_mode,
@@ -1229,6 +1346,133 @@ module tb_phase;
           "blind sweep saw no lock acquired or no lock lost");
   endtask
 
+  // Sign of a real value, zero within rounding of the trigonometric functions
+  function automatic int sign_near(input real value);
+    return value > 1.0e-9 ? 1 : (value < -1.0e-9 ? -1 : 0);
+  endfunction
+
+  // Angle from a to b in degrees, within -180 to 180
+  function automatic real angle_between(input real a_i, input real a_q, input real b_i,
+                                        input real b_q);
+    return $atan2(a_i * b_q - a_q * b_i, a_i * b_i + a_q * b_q) * 180.0 / PI;
+  endfunction
+
+  // Symbols with a conjugate image, y = s + v conj(s), and no noise. The mean sign pair must point
+  // within 45 degrees of v in real arithmetic and in the design, and every pair away from a sign
+  // change must equal real arithmetic.
+  task automatic test_image();
+    string sets[4] = '{"QPSK", "8PSK", "16-QAM", "64-QAM"};
+    real magnitudes[2] = '{0.01, 0.03};
+    point_t points[$];
+    frame_flags_t flags;
+    real image_i;
+    real image_q;
+    real symbol_i;
+    real symbol_q;
+    real decision_i;
+    real decision_q;
+    real distance;
+    real error_i;
+    real error_q;
+    real margin;
+    real image_angle;
+    real design_error;
+    real arithmetic_error;
+    real worst_design;
+    real worst_arithmetic;
+    int arithmetic_real[48];
+    int arithmetic_imaginary[48];
+    int group;
+    int compared;
+    int skipped;
+    for (int mode = 0; mode < 4; mode++) begin
+      for (int blind = 0; blind < 2; blind++) begin
+        constellation(mode, points);
+        compared = 0;
+        skipped  = 0;
+        for (int size = 0; size < 2; size++) begin
+          for (int step = 0; step < 24; step++) begin
+            group = size * 24 + step;
+            image_angle = 7.5 + 15.0 * step;
+            image_i = magnitudes[size] * $cos(image_angle * PI / 180.0);
+            image_q = magnitudes[size] * $sin(image_angle * PI / 180.0);
+            pair_sum_real[group] = 0;
+            pair_sum_imaginary[group] = 0;
+            arithmetic_real[group] = 0;
+            arithmetic_imaginary[group] = 0;
+            foreach (points[point]) begin
+              symbol_i = points[point].i + image_i * points[point].i + image_q * points[point].q;
+              symbol_q = points[point].q + image_q * points[point].i - image_i * points[point].q;
+              decide(mode, symbol_i, symbol_q, decision_i, decision_q, distance);
+              error_i = symbol_i - decision_i;
+              error_q = symbol_q - decision_q;
+              pair_arithmetic_real = sign_near(error_i) * sign_near(decision_i) -
+                  sign_near(error_q) * sign_near(decision_q);
+              pair_arithmetic_imaginary = sign_near(error_i) * sign_near(decision_q) +
+                  sign_near(error_q) * sign_near(decision_i);
+              arithmetic_real[group] += pair_arithmetic_real;
+              arithmetic_imaginary[group] += pair_arithmetic_imaginary;
+              margin = absolute(error_i) < absolute(error_q) ? absolute(error_i) :
+                  absolute(error_q);
+              if (distance < margin) margin = distance;
+              pair_compare = margin >= MARGIN;
+              if (pair_compare) compared++;
+              else skipped++;
+
+              // Decide a blind pass with the class constellation of a classified frame
+              flags = '0;
+              if (blind == 1) begin
+                flags.frame_lock = 1'b1;
+                flags.frame_position = FRAME_COUNT_WIDTH'(PILOT_LENGTH + 200);
+                flags.class_applied = 1'b1;
+                flags.class_constellation = constellation_e'(mode);
+              end
+              pair_group = group;
+              drive_open(blind == 1 ? 0 : mode + 1, 2, 1'b0, symbol_i, symbol_q, flags, 1'b1, 1'b0,
+                         1'b0, 0, -1);
+            end
+          end
+        end
+        pair_group   = -1;
+        pair_compare = 1'b0;
+        drain_open();
+
+        // Compare the mean pairs with the direction of the image
+        worst_design = 0.0;
+        worst_arithmetic = 0.0;
+        for (int size = 0; size < 2; size++) begin
+          for (int step = 0; step < 24; step++) begin
+            group = size * 24 + step;
+            image_angle = 7.5 + 15.0 * step;
+            image_i = $cos(image_angle * PI / 180.0);
+            image_q = $sin(image_angle * PI / 180.0);
+            design_error = angle_between(image_i, image_q, real'(pair_sum_real[group]),
+                                         real'(pair_sum_imaginary[group]));
+            arithmetic_error = angle_between(image_i, image_q, real'(arithmetic_real[group]),
+                                             real'(arithmetic_imaginary[group]));
+            if (absolute(design_error) > worst_design) worst_design = absolute(design_error);
+            if (absolute(arithmetic_error) > worst_arithmetic) begin
+              worst_arithmetic = absolute(arithmetic_error);
+            end
+            check(absolute(design_error) < 45.0 && absolute(arithmetic_error) < 45.0, $sformatf(
+                  "%s image of %.2f at %.1f degrees: mean sign pair at %.1f degrees, real %.1f",
+                  sets[mode],
+                  magnitudes[size],
+                  image_angle,
+                  design_error,
+                  arithmetic_error
+                  ));
+          end
+        end
+        $display(
+            "tb_phase: %s%s image: %0d pairs compared with real arithmetic, %0d near a sign change; mean pair within %.1f degrees of the image, real %.1f",
+            sets[mode], blind == 1 ? " blind" : "", compared, skipped, worst_design,
+            worst_arithmetic);
+        check(skipped * 10 < compared, "too many image points near a sign change");
+      end
+    end
+  endtask
+
   // Send symbols of one channel through the real derotator and detector
   task automatic run_loop(input int mode, input bit hierarchical, input real start_degrees,
                           input real cycles_per_symbol, input int symbols, output real worst,
@@ -1367,6 +1611,9 @@ module tb_phase;
     open_clear = '0;
     clear_sweep = 1'b0;
     rare_hold = 1'b0;
+    pair_group = -1;
+    pair_compare = 1'b0;
+    pairs_checked = 0;
     foreach (open_model[channel]) open_model[channel] = lock_default();
     no_update  = '0;
     no_handoff = '0;
@@ -1380,6 +1627,8 @@ module tb_phase;
     clear_sweep = 1'b0;
     test_modes();
     test_blind_frames();
+    $display("tb_phase: sign pairs of symbols with a conjugate image");
+    test_image();
     $display("tb_phase: closed-loop acquisition through the derotator");
     test_loop();
     check_bins();

@@ -41,8 +41,17 @@ covergroup cg_phase_lock;
   x_event_thresholds: cross cp_event, cp_thresholds;
 endgroup
 
+int cover_pair_real;
+int cover_pair_imaginary;
+
+covergroup cg_phase_pair;
+  cp_real: coverpoint cover_pair_real {bins values[] = {[-2 : 2]};}
+  cp_imaginary: coverpoint cover_pair_imaginary {bins values[] = {[-2 : 2]};}
+endgroup
+
 cg_phase_decision cover_phase_decision = new();
 cg_phase_lock cover_phase_lock = new();
+cg_phase_pair cover_phase_pair_values = new();
 
 // Sample the rule of a symbol pass and the lock event it gives
 function automatic void cover_phase_pass(input rotated_pass_t pass, input frame_flags_t flags,
@@ -63,4 +72,11 @@ function automatic void cover_phase_pass(input rotated_pass_t pass, input frame_
     cover_thresholds = lock_code(pass, flags);
     cover_phase_lock.sample();
   end
+endfunction
+
+// Sample the sign pair of a symbol pass
+function automatic void cover_phase_pair(input int real_part, input int imaginary_part);
+  cover_pair_real = real_part;
+  cover_pair_imaginary = imaginary_part;
+  cover_phase_pair_values.sample();
 endfunction
