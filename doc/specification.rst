@@ -292,7 +292,8 @@ units.
   frame sync writes two symbols ahead.
 * A frame whose verdict is ambiguous while a constellation is known is held.
   The phase and timing loops and the lock detector coast over the rest of its
-  payload, and the next pilot block resolves the rotation at 11.25 degrees and
+  payload, which ``frame_flags_t`` marks with ``coast``, and the next pilot
+  block resolves the rotation at 11.25 degrees and
   applies the whole residual. A payload of noise or a faded carrier therefore
   leaves the loops where the last good payload left them.
 * The output section demaps every payload symbol of the frame with

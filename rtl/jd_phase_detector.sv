@@ -204,9 +204,10 @@ module jd_phase_detector
   assign classified_s0 = blind_s0 && !pilot_s0 && frame_detector_flags_s0.class_applied;
 
   // Coast over the classification window, so that no decision can pull the loop to a false
-  // phase while the classifier scores the frame. Other blind payload symbols track.
-  assign coast_s0 = pilot_s0
-      || (blind_s0 && frame_detector_flags_s0.frame_lock && frame_detector_flags_s0.class_window);
+  // phase while the classifier scores the frame, and over a held payload. Other blind payload
+  // symbols track.
+  assign coast_s0 = pilot_s0 || (blind_s0 && frame_detector_flags_s0.frame_lock
+      && (frame_detector_flags_s0.class_window || frame_detector_flags_s0.coast));
 
   // Hold the lock statistics of a blind channel at the default until frame lock
   assign unlocked_blind_s0 = blind_s0 && !frame_detector_flags_s0.frame_lock;

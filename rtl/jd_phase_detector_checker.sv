@@ -50,8 +50,7 @@ module jd_phase_detector_checker
   assign e3_in_use_s0 = derotator_detector_pass_s0.configuration.detector != DETECTOR_E1
       && (blind_s0 || !(e5_s0 || scaled_s0));
   assign coast_s0 = frame_detector_flags_s0.frame_lock && (frame_detector_flags_s0.pilot
-      || (derotator_detector_pass_s0.configuration.constellation_mode == MODE_BLIND
-      && frame_detector_flags_s0.class_window));
+      || (blind_s0 && (frame_detector_flags_s0.class_window || frame_detector_flags_s0.coast)));
 
   // Count cycles since reset so that $past looks at defined values only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,7 +129,7 @@ module jd_phase_detector_checker
         "lock error %0d differs from the e3 error %0d", detector_lock_error_s3, detector_error_s3
     );
 
-  // Coast on pilots and on the blind classification window
+  // Coast on pilots, on the blind classification window and on a held payload
   coast_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
       detector_derotator_error_s4.valid && $past(

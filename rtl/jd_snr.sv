@@ -112,6 +112,7 @@ module jd_snr
 
   constellation_e constellation_s10;
   logic known_s10;
+  logic coast_s10;
 
   // Context bank
   logic snr_bank_read;
@@ -145,8 +146,9 @@ module jd_snr
   assign symbol_s[FIRST_STAGE] = derotator_snr_pass_s10.valid && derotator_snr_pass_s10.strobe
       && !derotator_snr_pass_s10.drain;
   // Keep a held payload, which carries no signal, out of the noise estimate
+  assign coast_s10 = frame_snr_flags_s10.class_window || frame_snr_flags_s10.coast;
   assign update_s[FIRST_STAGE] = symbol_s[FIRST_STAGE] && frame_snr_flags_s10.frame_lock
-      && (frame_snr_flags_s10.pilot || (known_s10 && !frame_snr_flags_s10.class_window));
+      && (frame_snr_flags_s10.pilot || (known_s10 && !coast_s10));
   assign context_read_s[FIRST_STAGE] = symbol_s[FIRST_STAGE]
       || (derotator_snr_pass_s10.valid && derotator_snr_pass_s10.drain);
 

@@ -240,9 +240,9 @@ Decision
 ~~~~~~~~
 
 A symbol pass updates the noise estimate when ``frame.frame_lock`` is set
-and either ``frame.pilot`` is set or the constellation is known and
-``frame.class_window`` is clear. ``class_window`` is set with a known
-constellation only on the held payload of a blind frame (see the
+and either ``frame.pilot`` is set or the constellation is known and both
+``frame.class_window`` and ``frame.coast`` are clear. ``coast`` is set with a
+known constellation on the held payload of a blind frame (see the
 constellation classifier chapter), which the estimate must not learn because
 it carries no signal. Without frame
 lock, nothing updates the estimate, because the pilot blocks cannot be told
@@ -865,7 +865,9 @@ the units cannot tell from 1,476 because only the frame flags reach them.
        16-QAM at 22 dB and 64-QAM at 28 dB Es/N0, and for a blind 16-QAM
        channel at 22 dB whose verdict applies at a random position of each
        frame. An unlocked channel (no update) is checked bit-exact but not
-       against the set power.
+       against the set power, and so is a second blind channel whose every
+       other frame is held, with ``coast`` set from its verdict on, which
+       must leave the estimate unchanged over the held payload.
    * - blind frames
      - four blind channels for six frames from Y10, each frame with a random
        winner whose verdict applies at a random position from 36 to 179

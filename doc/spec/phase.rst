@@ -93,10 +93,11 @@ also coasts on the payload symbols of its classification window, from the
 first window symbol until the frame's verdict applies (``class_window`` set,
 positions 36 to 165 of a classified frame). Their error word is 0 as well, so
 no decision can pull the loop to a false phase while the classifier scores
-the frame. The frame sync also sets ``class_window`` on the rest of a held
-payload (an ambiguous verdict of a channel with a known constellation, see the
+the frame. The frame sync sets ``coast`` on the rest of a held payload (an
+ambiguous verdict of a channel with a known constellation, see the
 constellation classifier chapter), and the loop coasts there on its frequency
-integrator in the same way. Every other blind payload symbol moves the loop. With
+integrator in the same way. ``class_window`` marks only the classifier's
+window. Every other blind payload symbol moves the loop. With
 ``class_applied`` set the detector decides with ``class_constellation`` as if
 that constellation had been configured, with hierarchical or nested decisions
 when ``hierarchical`` is set. With both flags clear no constellation is known,
@@ -125,8 +126,8 @@ channel's lock state L, in this order of priority.
    * - ``frame_lock`` and ``pilot`` set
      - ``DECISION_PILOT``
      - known pilot
-   * - ``constellation_mode`` is ``MODE_BLIND``, ``frame_lock`` and
-       ``class_window`` set, whatever ``class_applied`` is
+   * - ``constellation_mode`` is ``MODE_BLIND``, ``frame_lock`` set and
+       ``class_window`` or ``coast`` set, whatever ``class_applied`` is
      - as the rows below
      - none, the error is 0 and the lock word is not written
    * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
@@ -738,15 +739,15 @@ Update
 Every symbol pass reads the channel's word (M, S, L, C) at s0. L selects the
 decision of this symbol. The pass then computes the new word from E\ :sub:`3`
 of this symbol and writes it at s5. Symbols on which the loop coasts (pilots under
-frame lock and blind payload with ``class_window`` set) and symbols with
+frame lock and blind payload with ``class_window`` or ``coast`` set) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
 through the loop hold keeps the decision set it started with, and a blind
 channel keeps its lock state through the classification window and a held
 payload. Any other blind
 symbol under frame lock updates the word with the thresholds of
 ``class_constellation`` when ``class_applied`` is set, and with those of QPSK
-when it is clear. ``class_window`` takes priority, so a held symbol, which
-has both flags set, writes nothing. A blind symbol without frame lock writes the default
+when it is clear. The coast takes priority, so a held symbol, which has
+``coast`` and ``class_applied`` set, writes nothing. A blind symbol without frame lock writes the default
 context and reports no event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
 1. Clip the e3 error: e = min(31, max(-31, ⌊E\ :sub:`3` / 4⌋)), so e / 32
@@ -891,7 +892,7 @@ The checker ``jd_phase_detector_checker`` is bound into every
        the lock detector takes equals E before the coast zeroes it
    * - ``coast_zero``
      - a pilot under frame lock, or a blind payload symbol under frame lock
-       with ``class_window`` set, writes E = 0
+       with ``class_window`` or ``coast`` set, writes E = 0
    * - ``lock_with_write``
      - the phase lock output is asserted only with an error write
    * - ``iq_pair_per_symbol``
@@ -993,18 +994,20 @@ Blind channels are swept on all 64 channels for ten frames of 300 symbols,
 each frame with a random payload constellation and a phase offset of up to 2
 degrees. Three frames in four are classified: their window starts at position
 36 and ends where the verdict applies, at a random position from 36 to 179,
-and one verdict in eight has no winner. The other frames have no window. A
-channel has no known constellation until its first winner, and its flags
-follow the rules of the constellation classifier chapter. In one frame of five
-the phase of every symbol is random within ±60 degrees instead, and one frame
-in ten has no frame lock. The odd channels set ``hierarchical``, and one pass
-in ten has ``loop_hold`` set. Every error word, phase lock flag and lock event
-must equal the integer model, the window symbols must give 0, and the sweep
-must contain window symbols, symbols tracked with the QPSK decision under
-frame lock, classified symbols, classified QAM symbols decided with full
+and one verdict in eight has no winner. Half of the frames whose verdict has
+no winner while a constellation is known are held, with ``coast`` set from the
+verdict to the frame end. The other frames have no window. A channel has no
+known constellation until its first winner, and its flags follow the rules of
+the constellation classifier chapter. In one frame of five the phase of every
+symbol is random within ±60 degrees instead, and one frame in ten has no frame
+lock. The odd channels set ``hierarchical``, and one pass in ten has
+``loop_hold`` set. Every error word, phase lock flag and lock event must equal
+the integer model, the window and held symbols must give 0, and the sweep must
+contain window symbols, held symbols, symbols tracked with the QPSK decision
+under frame lock, classified symbols, classified QAM symbols decided with full
 decisions after lock, and at least one lock acquired and one lost. Passes that
-are not blind carry random class fields, which must not change their
-decisions.
+are not blind carry random class fields and a random ``coast``, which must not
+change their decisions.
 
 The unit testbench ``dv/unit/lock`` has two parts. The first holds the phase
 error of 48 channels at once, one decision set, Es/N0 and angle per channel,

@@ -68,6 +68,8 @@ module tb_output;
     bit             blind;
     constellation_e previous;
     int             apply_position;
+    bit             hold_frames;
+    bit             held;
   } lane_t;
 
   logic clk;
@@ -630,7 +632,8 @@ module tb_output;
       constellation = flags.class_constellation;
       known = flags.class_applied;
     end
-    update = symbol && flags.frame_lock && (flags.pilot || known);
+    update = symbol && flags.frame_lock
+        && (flags.pilot || (known && !(flags.class_window || flags.coast)));
     if (model_noise_valid[channel]) begin
       exponent = model_exponent[channel];
       mantissa = model_mantissa[channel];
@@ -881,6 +884,12 @@ module tb_output;
       flags.class_applied = !flags.class_window;
       flags.class_constellation = (position >= lanes[channel].apply_position) ?
           lanes[channel].constellation : lanes[channel].previous;
+
+      // Hold the payload after an ambiguous verdict, keeping the known constellation
+      if (lanes[channel].held && position >= lanes[channel].apply_position) begin
+        flags.coast = 1'b1;
+        flags.class_constellation = lanes[channel].previous;
+      end
     end
     return flags;
   endfunction
@@ -898,7 +907,8 @@ module tb_output;
       lanes[channel].position = 0;
       lanes[channel].slip = ($urandom_range(2) == 0) ? int'($urandom_range(7, 1)) : 0;
       if (lanes[channel].blind) begin
-        lanes[channel].previous = lanes[channel].constellation;
+        if (!lanes[channel].held) lanes[channel].previous = lanes[channel].constellation;
+        lanes[channel].held = lanes[channel].hold_frames && !lanes[channel].held;
         if (change_constellation) begin
           lanes[channel].constellation = constellation_e'($urandom_range(3));
         end
@@ -1038,7 +1048,9 @@ module tb_output;
           drop_position: -1,
           blind: 1'b0,
           previous: CONST_QPSK,
-          apply_position: 0
+          apply_position: 0,
+          hold_frames: 1'b0,
+          held: 1'b0
       };
     end
     run_direct(1500, 0, -1, 0);
@@ -1071,21 +1083,25 @@ module tb_output;
 
   // Full chain from Y10 with synthetic noise
   task automatic test_noise();
-    constellation_mode_e modes[6];
-    real noise[6];
+    localparam int NOISE_LANES = 7;
+    constellation_mode_e modes[NOISE_LANES];
+    real noise[NOISE_LANES];
     int symbols;
+    int held_symbols;
     $display("tb_output: noise estimate on synthetic input through the whole chain");
-    modes = '{MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM, MODE_BLIND, MODE_QPSK};
+    modes = '{MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM, MODE_BLIND, MODE_QPSK, MODE_BLIND};
     noise = '{
         10.0 ** (-1.2),
         10.0 ** (-1.8),
         10.0 ** (-2.2),
         10.0 ** (-2.8),
         10.0 ** (-2.2),
-        10.0 ** (-2.0)
+        10.0 ** (-2.0),
+        10.0 ** (-2.2)
     };
     direct_mode = 1'b0;
-    for (int lane = 0; lane < 6; lane++) begin
+    held_symbols = 0;
+    for (int lane = 0; lane < NOISE_LANES; lane++) begin
       int channel;
       channel = 8 + lane;
       lanes[channel] = '{
@@ -1098,13 +1114,15 @@ module tb_output;
           drop_position: -1,
           blind: modes[lane] == MODE_BLIND,
           previous: CONST_QPSK,
-          apply_position: apply_position()
+          apply_position: apply_position(),
+          hold_frames: lane == 6,
+          held: 1'b0
       };
       noise_history[channel].delete();
     end
     symbols = 3000;
     for (int count = 0; count < symbols; count++) begin
-      for (int lane = 0; lane < 6; lane++) begin
+      for (int lane = 0; lane < NOISE_LANES; lane++) begin
         int channel;
         frame_flags_t flags;
         rotated_pass_t pass;
@@ -1133,10 +1151,11 @@ module tb_output;
         phase_lock_y10 = 1'($urandom_range(1));
         model_snr(cycle, pass, flags, phase_lock_y10);
         lane_advance(channel, 1'b0);
+        if (flags.coast) held_symbols++;
       end
     end
     wait_empty();
-    for (int lane = 0; lane < 6; lane++) begin
+    for (int lane = 0; lane < NOISE_LANES; lane++) begin
       int  channel;
       real mean;
       real error_db;
@@ -1154,6 +1173,8 @@ module tb_output;
               "noise estimate outside 0.5 dB");
       end
     end
+    $display("tb_output: %0d held payload symbols left the noise estimate alone", held_symbols);
+    check(held_symbols > 0, "no held payload in the noise test");
     direct_mode = 1'b1;
   endtask
 
@@ -1174,7 +1195,9 @@ module tb_output;
           drop_position: -1,
           blind: 1'b1,
           previous: CONST_QPSK,
-          apply_position: lane == 0 ? K + PILOT_LENGTH : apply_position()
+          apply_position: lane == 0 ? K + PILOT_LENGTH : apply_position(),
+          hold_frames: 1'b0,
+          held: 1'b0
       };
       blind_expected[channel].delete();
       blind_checked[channel] = 1'b1;
@@ -1267,7 +1290,9 @@ module tb_output;
           drop_position: -1,
           blind: 1'b0,
           previous: CONST_QPSK,
-          apply_position: 0
+          apply_position: 0,
+          hold_frames: 1'b0,
+          held: 1'b0
       };
     end
     for (int count = 0; count < K + 400; count++) begin

@@ -84,6 +84,7 @@ module tb_phase;
     int  payload;
     bit  classified;
     bit  winner;
+    bit  held;
     int  apply;
     bit  known;
     int  previous;
@@ -465,10 +466,12 @@ module tb_phase;
     return decision_code(pass, flags);
   endfunction
 
-  // Pilots under frame lock and the blind classification window leave the loop alone
+  // Pilots under frame lock, the blind classification window and a held payload leave the loop
+  // alone
   function automatic bit coasts(input rotated_pass_t pass, input frame_flags_t flags);
     return flags.frame_lock && (flags.pilot
-        || (pass.configuration.constellation_mode == MODE_BLIND && flags.class_window));
+        || (pass.configuration.constellation_mode == MODE_BLIND
+        && (flags.class_window || flags.coast)));
   endfunction
 
   // Error word from the integer rules, with the lock state of the channel, and the e3 word of the
@@ -789,6 +792,7 @@ module tb_phase;
     // Give the class fields of a pass that is not blind random values, which must not matter
     if (mode_code != 0) begin
       flags.class_window = 1'($urandom);
+      flags.coast = 1'($urandom);
       flags.class_applied = 1'($urandom);
       flags.class_constellation = constellation_e'($urandom_range(3));
     end
@@ -1228,6 +1232,7 @@ module tb_phase;
     frame.payload = int'($urandom_range(3));
     frame.classified = $urandom_range(3) != 0;
     frame.winner = $urandom_range(7) != 0;
+    frame.held = frame.classified && !frame.winner && frame.known && ($urandom_range(1) == 0);
     frame.apply = ($urandom_range(3) == 0) ? HOLD_DEPTH + PILOT_LENGTH :
         int'($urandom_range(HOLD_DEPTH + PILOT_LENGTH, PILOT_LENGTH));
     frame.locked = first || ($urandom_range(9) != 0);
@@ -1250,6 +1255,7 @@ module tb_phase;
     int label;
     bit after_verdict;
     int coasted;
+    int held;
     int tracked;
     int classified;
     int full_after_lock;
@@ -1257,6 +1263,7 @@ module tb_phase;
     int lost_before;
     $display("tb_phase: blind frames, coasting over the window and tracking elsewhere");
     coasted = 0;
+    held = 0;
     tracked = 0;
     classified = 0;
     full_after_lock = 0;
@@ -1270,6 +1277,7 @@ module tb_phase;
           payload: 0,
           classified: 1'b0,
           winner: 1'b0,
+          held: 1'b0,
           apply: 0,
           known: 1'b0,
           previous: 0,
@@ -1299,6 +1307,7 @@ module tb_phase;
             || (after_verdict && frames[channel].winner));
         flags.class_constellation = constellation_e'((after_verdict && frames[channel].winner) ?
             frames[channel].payload : frames[channel].previous);
+        flags.coast = after_verdict && frames[channel].held;
       end
       if (flags.pilot) begin
         label = int'(PILOT_LABELS[frames[channel].position]);
@@ -1314,6 +1323,7 @@ module tb_phase;
 
       // Count the cases that the sweep must reach
       if (flags.frame_lock && !flags.pilot && flags.class_window) coasted++;
+      if (flags.frame_lock && !flags.pilot && flags.coast) held++;
       if (flags.frame_lock && !flags.pilot && !flags.class_window && !flags.class_applied)
         tracked++;
       if (flags.class_applied && !flags.pilot) begin
@@ -1336,11 +1346,11 @@ module tb_phase;
     drain_open();
     rare_hold = 1'b0;
     $display(
-        "tb_phase: blind frames, %0d coasting, %0d tracked with QPSK and %0d classified symbols, %0d after lock with full decisions, %0d locks and %0d losses",
-        coasted, tracked, classified, full_after_lock, acquired_events - acquired_before,
+        "tb_phase: blind frames, %0d coasting in the window and %0d held, %0d tracked with QPSK and %0d classified symbols, %0d after lock with full decisions, %0d locks and %0d losses",
+        coasted, held, tracked, classified, full_after_lock, acquired_events - acquired_before,
         lost_events - lost_before);
-    check(coasted > 0 && tracked > 0 && classified > 0,
-          "blind sweep missed coasting, tracked or classified symbols");
+    check(coasted > 0 && held > 0 && tracked > 0 && classified > 0,
+          "blind sweep missed coasting, held, tracked or classified symbols");
     check(full_after_lock > 0, "no classified QAM channel reached the full decisions");
     check(acquired_events > acquired_before && lost_events > lost_before,
           "blind sweep saw no lock acquired or no lock lost");
