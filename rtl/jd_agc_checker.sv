@@ -32,6 +32,8 @@ module jd_agc_checker
   localparam int unsigned SPLIT_SUM_WIDTH = AGC_ACCUMULATOR_WIDTH - 1;
   localparam int signed COARSE_STEP_LIMIT = 3;
 
+  typedef logic [FRAME_COUNT_WIDTH-1:0] position_t;
+
   typedef struct packed {
     logic     valid;
     logic     active;
@@ -43,6 +45,9 @@ module jd_agc_checker
   } trace_t;
 
   logic             active_s0;
+  logic             measure_locked_p0;
+  logic             pilot_last_p0;
+  logic             idle_last_p0;
   logic             block_cleared_p5;
   logic             vote_cleared_p5;
   trace_t           now;
@@ -50,34 +55,20 @@ module jd_agc_checker
   logic   [DEPTH:1] filled;
 
   assign active_s0 = input_valid_s0 && !input_drain_s0;
+
+  // Mark the measures at the pilot step and at the end of the vote
+  assign measure_locked_p0 = measure_valid_p0 && measure_frame_lock_p0;
+  assign pilot_last_p0 = measure_locked_p0 && measure_position_p0 == position_t'(GAIN_PILOT_LAST);
+  assign idle_last_p0 = measure_locked_p0 && measure_position_p0 == position_t'(GAIN_IDLE_LAST);
+
   assign now = '{
           valid: input_valid_s0,
           active: active_s0,
           drain: input_drain_s0,
           channel: input_channel_s0,
           measure: measure_valid_p0,
-          pilot_last:
-          measure_valid_p0
-          &&
-          measure_frame_lock_p0
-          &&
-          measure_position_p0
-          ==
-          FRAME_COUNT_WIDTH
-          '(
-          GAIN_PILOT_LAST
-          ),
-          idle_last:
-          measure_valid_p0
-          &&
-          measure_frame_lock_p0
-          &&
-          measure_position_p0
-          ==
-          FRAME_COUNT_WIDTH
-          '(
-          GAIN_IDLE_LAST
-          )
+          pilot_last: pilot_last_p0,
+          idle_last: idle_last_p0
       };
 
   // Block fields of the power bank write, without the vote bits
@@ -149,13 +140,10 @@ module jd_agc_checker
       slot_write_p5 && slot_write_step_p5.coarse |-> filled[5] && delayed[5].pilot_last
       && (slot_write_step_p5.step > agc_step_t'(COARSE_STEP_LIMIT)
       || slot_write_step_p5.step < -agc_step_t'(COARSE_STEP_LIMIT)))
-  else
-    $error(
-        "coarse gain step %0d written outside the pilot end or inside the dead band",
-        $sampled(
-            slot_write_step_p5.step
-        )
-    );
+  else begin
+    $error("coarse gain step %0d written outside the pilot end or inside the dead band",
+           $sampled(slot_write_step_p5.step));
+  end
 
   vote_cleared_after_pilots :
   assert property (@(posedge clk) disable iff (!rst_n)

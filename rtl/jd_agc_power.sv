@@ -81,6 +81,7 @@ module jd_agc_power
   logic            [AGC_POWER_WIDTH-1:0] power_p0;
   pilot_power_t                          pilot_power_p0;
   position_t                             position_p0;
+  logic                                  pilot_body_p0;
   position_class_t                       class_p0;
   logic            [                2:0] block_code_p0;
 
@@ -172,6 +173,8 @@ module jd_agc_power
   logic                                  pilot_outside_p5;
   agc_step_t                             block_step_value_p5;
   agc_step_t                             pilot_step_value_p5;
+  agc_power_ctx_t                        split_write_p5;
+  agc_power_ctx_t                        whole_write_p5;
 
   // Clamp a wide step to the slot's range
   function automatic agc_step_t clamp_step(input error_t wide);
@@ -182,6 +185,18 @@ module jd_agc_power
       return agc_step_t'(STEP_MIN);
     end
     return agc_step_t'(wide);
+  endfunction
+
+  // Find the highest set bit, zero for a zero value
+  function automatic top_t highest_bit(input accumulator_t value);
+    top_t top;
+    top = '0;
+    for (int unsigned index = 0; index < AGC_ACCUMULATOR_WIDTH; index++) begin
+      if (value[index]) begin
+        top = top_t'(index);
+      end
+    end
+    return top;
   endfunction
 
   // Carry the measure fields down the stages
@@ -221,26 +236,14 @@ module jd_agc_power
 
   // Classify the frame position
   assign position_p0 = snr_agc_power_p0.frame_position;
+  assign pilot_body_p0 = position_p0 > position_t'(GAIN_PILOT_FIRST)
+      && position_p0 < position_t'(GAIN_PILOT_LAST);
   assign class_p0 = '{
           split: snr_agc_power_p0.frame_lock && position_p0 <= position_t'(GAIN_IDLE_LAST),
           vote: snr_agc_power_p0.frame_lock && position_p0 <= position_t'(GAIN_VOTE_LAST),
           vote_first: snr_agc_power_p0.frame_lock && position_p0 == '0,
           pilot_first: snr_agc_power_p0.frame_lock && position_p0 == position_t'(GAIN_PILOT_FIRST),
-          pilot_body:
-          snr_agc_power_p0.frame_lock
-          &&
-          position_p0
-          >
-          position_t
-          '(
-          GAIN_PILOT_FIRST
-          ) &&
-          position_p0
-          <
-          position_t
-          '(
-          GAIN_PILOT_LAST
-          ),
+          pilot_body: snr_agc_power_p0.frame_lock && pilot_body_p0,
           pilot_last: snr_agc_power_p0.frame_lock && position_p0 == position_t'(GAIN_PILOT_LAST),
           idle_last: snr_agc_power_p0.frame_lock && position_p0 == position_t'(GAIN_IDLE_LAST)
       };
@@ -318,23 +321,8 @@ module jd_agc_power
   end
 
   // Find the top bits of the sum and of the pilot power
-  always_comb begin
-    sum_top_p2 = '0;
-    for (int unsigned index = 0; index < AGC_ACCUMULATOR_WIDTH; index++) begin
-      if (log_sum_p2[index]) begin
-        sum_top_p2 = top_t'(index);
-      end
-    end
-  end
-
-  always_comb begin
-    pilot_top_p2 = '0;
-    for (int unsigned index = 0; index < AGC_PILOT_POWER_WIDTH; index++) begin
-      if (pilot_power_p2[index]) begin
-        pilot_top_p2 = pilot_top_t'(index);
-      end
-    end
-  end
+  assign sum_top_p2   = highest_bit(log_sum_p2);
+  assign pilot_top_p2 = pilot_top_t'(highest_bit(accumulator_t'(pilot_power_p2)));
 
   always_ff @(posedge clk) begin
     if (valid_p[2]) begin
@@ -428,13 +416,12 @@ module jd_agc_power
   // Write back the block and the vote
   assign agc_bank_write_p5 = valid_p[5];
   assign agc_bank_write_channel_p5 = info_p[5].channel;
-  assign agc_bank_write_data_p5 = split_p5 ? agc_power_ctx_t
-'{
+  assign split_write_p5 = '{
           block_count: {next_vote_p5[1], next_count_p5[SPLIT_COUNT_WIDTH-1:0]},
           accumulator: {next_vote_p5[0], next_sum_p5[SPLIT_SUM_WIDTH-1:0]}
-      }
-      : agc_power_ctx_t
-'{block_count: next_count_p5, accumulator: next_sum_p5};
+      };
+  assign whole_write_p5 = '{block_count: next_count_p5, accumulator: next_sum_p5};
+  assign agc_bank_write_data_p5 = split_p5 ? split_write_p5 : whole_write_p5;
 
   // Form the block step or the pilot step toward the target level
   assign level_error_p5 = (error_t'(signed'(info_p[5].gain_target)) <<< 2) - error_t'(log_power_p5);
