@@ -24,8 +24,9 @@ Its state is the phase lock flag that goes with every symbol to the output
 section.
 
 The detector takes ``rotated_pass_t`` and ``frame_flags_t`` at its stage s0
-(Y10 of the symbol section) and writes the error at s4 (Y14). The lock
-detector reads its context bank at s0 and writes it at s5 (Y15).
+(Y10 of the symbol section), hands the sign pair of the I/Q corrector to the
+frame sync at s2 (Y12) and writes the error at s4 (Y14). The lock detector
+reads its context bank at s0 and writes it at s5 (Y15).
 
 Ports
 -----
@@ -64,6 +65,10 @@ Ports
    * - ``detector_registers_lock_s5``
      - out
      - ``lock_event_t``, one pulse per lock acquired or lost
+   * - ``detector_frame_iq_s2``
+     - out
+     - ``iq_signs_t``, sign pair and lock state of the symbol toward the frame
+       sync
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
@@ -71,8 +76,9 @@ write carries the pass's channel and symbol count. The status carries the
 channel, ``loop_hold``, the error word and the frequency integrator
 sign-extended to 32 bits, in units of 2\ :sup:`-31` cycle per symbol. The
 phase lock output is asserted with the error write of a symbol whose channel
-was locked (L = 1 below) when the symbol was decided. Other passes produce
-none of these.
+was locked (L = 1 below) when the symbol was decided. Every symbol pass also
+produces one sign pair two cycles after it arrives (see Sign pairs). Other
+passes produce none of these.
 
 On a pilot symbol of a frame-locked channel (``frame_lock`` and ``pilot`` set)
 the error word of the write and of the status is 0, whatever the decision
@@ -87,10 +93,11 @@ also coasts on the payload symbols of its classification window, from the
 first window symbol until the frame's verdict applies (``class_window`` set,
 positions 36 to 165 of a classified frame). Their error word is 0 as well, so
 no decision can pull the loop to a false phase while the classifier scores
-the frame. The frame sync also sets ``class_window`` on the rest of a held
-payload (an ambiguous verdict of a channel with a known constellation, see the
+the frame. The frame sync sets ``coast`` on the rest of a held payload (an
+ambiguous verdict of a channel with a known constellation, see the
 constellation classifier chapter), and the loop coasts there on its frequency
-integrator in the same way. Every other blind payload symbol moves the loop. With
+integrator in the same way. ``class_window`` marks only the classifier's
+window. Every other blind payload symbol moves the loop. With
 ``class_applied`` set the detector decides with ``class_constellation`` as if
 that constellation had been configured, with hierarchical or nested decisions
 when ``hierarchical`` is set. With both flags clear no constellation is known,
@@ -119,8 +126,8 @@ channel's lock state L, in this order of priority.
    * - ``frame_lock`` and ``pilot`` set
      - ``DECISION_PILOT``
      - known pilot
-   * - ``constellation_mode`` is ``MODE_BLIND``, ``frame_lock`` and
-       ``class_window`` set, whatever ``class_applied`` is
+   * - ``constellation_mode`` is ``MODE_BLIND``, ``frame_lock`` set and
+       ``class_window`` or ``coast`` set, whatever ``class_applied`` is
      - as the rows below
      - none, the error is 0 and the lock word is not written
    * - ``constellation_mode`` is ``MODE_BLIND`` and ``class_applied`` clear
@@ -332,6 +339,27 @@ the selected row.
 Every pass also forms the e3 error word E\ :sub:`3` of the same symbol and the
 same decision (the row e3 above). It feeds the lock detector, whatever
 detector is selected, and equals E when e3 is selected or substituted.
+
+Sign pairs
+----------
+
+The I/Q corrector adapts its coefficient from the sign pair (a\ :sub:`re`,
+a\ :sub:`im`) of every symbol, which the I/Q imbalance corrector chapter
+defines on the decision ŝ and the difference ε = y - ŝ. The phase detector
+forms the pair from the derotated symbol y of the pass and the full decision
+of the symbol's constellation. On a blind channel that constellation is
+``class_constellation`` of the flags, whether ``class_applied`` is set or
+not, and on every other channel it is the configured one (QPSK for the unused
+codes). The full decision is used whatever decision the error word takes, so
+a pilot, a symbol decided with the hierarchical or nested rule and a symbol on
+which the loop coasts all give the pair of their full decision. The 8PSK axis
+decisions have a zero component, so each part of the pair can take every
+value from -2 to 2.
+
+The pair leaves at s2 in ``iq_signs_t`` with the channel of the pass and the
+lock state L that the pass read from the lock detector's bank, for every
+symbol pass, including pilots, coasting symbols and passes with
+``loop_hold``. The frame sync decides which pairs it sums.
 
 Detectors on blind channels
 ---------------------------
@@ -711,15 +739,15 @@ Update
 Every symbol pass reads the channel's word (M, S, L, C) at s0. L selects the
 decision of this symbol. The pass then computes the new word from E\ :sub:`3`
 of this symbol and writes it at s5. Symbols on which the loop coasts (pilots under
-frame lock and blind payload with ``class_window`` set) and symbols with
+frame lock and blind payload with ``class_window`` or ``coast`` set) and symbols with
 ``loop_hold`` set change nothing and write nothing, so an S-curve measured
 through the loop hold keeps the decision set it started with, and a blind
 channel keeps its lock state through the classification window and a held
 payload. Any other blind
 symbol under frame lock updates the word with the thresholds of
 ``class_constellation`` when ``class_applied`` is set, and with those of QPSK
-when it is clear. ``class_window`` takes priority, so a held symbol, which
-has both flags set, writes nothing. A blind symbol without frame lock writes the default
+when it is clear. The coast takes priority, so a held symbol, which has
+``coast`` and ``class_applied`` set, writes nothing. A blind symbol without frame lock writes the default
 context and reports no event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
 1. Clip the e3 error: e = min(31, max(-31, ⌊E\ :sub:`3` / 4⌋)), so e / 32
@@ -817,9 +845,10 @@ Pipeline
    * - s1
      - lock state L from the bank, differences, signs and the two terms of
        the detector in use and of e3 for both decisions, then the pairs that
-       L selects
+       L selects, and the sign pair of the full decision
    * - s2
-     - X, X\ :sub:`3` and their rounding constants, M\ :sup:`2`
+     - X, X\ :sub:`3` and their rounding constants, M\ :sup:`2`, sign pair
+       output with L
    * - s3
      - shift and clamp to E and E\ :sub:`3`, clipped e and e\ :sup:`2`,
        variance V and \|M\| against the thresholds
@@ -863,9 +892,14 @@ The checker ``jd_phase_detector_checker`` is bound into every
        the lock detector takes equals E before the coast zeroes it
    * - ``coast_zero``
      - a pilot under frame lock, or a blind payload symbol under frame lock
-       with ``class_window`` set, writes E = 0
+       with ``class_window`` or ``coast`` set, writes E = 0
    * - ``lock_with_write``
      - the phase lock output is asserted only with an error write
+   * - ``iq_pair_per_symbol``
+     - a symbol pass at s0 gives exactly one sign pair 2 cycles later, with its
+       channel, and no other pair is presented
+   * - ``iq_pair_range``
+     - both parts of a presented sign pair lie within -2 to 2
    * - ``write_follows_read``
      - every symbol pass that neither coasts nor is held writes the lock bank
        of its channel 5 cycles later, and nothing else writes it
@@ -936,7 +970,20 @@ decisions (see the README's known issues).
 
 Pilot and blind decisions, symbols on and beside every threshold of the full,
 hierarchical and nested decisions, both clamp limits and passes without a
-symbol are checked as well. The loop is then closed through the real
+symbol are checked as well.
+
+Every sign pair of these sweeps must equal a reference written from the I/Q
+imbalance corrector chapter on the integer full decision of the model, with
+its channel and the lock state of the model, two cycles after its pass, and
+the sweeps must give each part every value from -2 to 2. A further sweep
+drives every point of each constellation, announced and as a classified
+blind pass, with a conjugate image y = s + v·s\ :sup:`*` of magnitude 0.01
+and 0.03 at 24 angles and no noise. Each pair whose differences and decision
+lie at least 3 signal LSBs from a sign change or a boundary must equal the
+pair in real arithmetic, and the mean pair over the constellation must point
+within 45 degrees of v, in the design and in real arithmetic. The largest
+angles on seed 1 are 37.5 degrees for QPSK, 19.1 for 8PSK and 16-QAM and 9.5
+for 64-QAM, the same in both. The loop is then closed through the real
 derotator, and every constellation must lock within 1 degree (modulo its
 symmetry) from several initial phases and small frequency offsets, and
 report phase lock. The hierarchical 16-QAM runs start at 25 and -24 degrees
@@ -947,18 +994,20 @@ Blind channels are swept on all 64 channels for ten frames of 300 symbols,
 each frame with a random payload constellation and a phase offset of up to 2
 degrees. Three frames in four are classified: their window starts at position
 36 and ends where the verdict applies, at a random position from 36 to 179,
-and one verdict in eight has no winner. The other frames have no window. A
-channel has no known constellation until its first winner, and its flags
-follow the rules of the constellation classifier chapter. In one frame of five
-the phase of every symbol is random within ±60 degrees instead, and one frame
-in ten has no frame lock. The odd channels set ``hierarchical``, and one pass
-in ten has ``loop_hold`` set. Every error word, phase lock flag and lock event
-must equal the integer model, the window symbols must give 0, and the sweep
-must contain window symbols, symbols tracked with the QPSK decision under
-frame lock, classified symbols, classified QAM symbols decided with full
+and one verdict in eight has no winner. Half of the frames whose verdict has
+no winner while a constellation is known are held, with ``coast`` set from the
+verdict to the frame end. The other frames have no window. A channel has no
+known constellation until its first winner, and its flags follow the rules of
+the constellation classifier chapter. In one frame of five the phase of every
+symbol is random within ±60 degrees instead, and one frame in ten has no frame
+lock. The odd channels set ``hierarchical``, and one pass in ten has
+``loop_hold`` set. Every error word, phase lock flag and lock event must equal
+the integer model, the window and held symbols must give 0, and the sweep must
+contain window symbols, held symbols, symbols tracked with the QPSK decision
+under frame lock, classified symbols, classified QAM symbols decided with full
 decisions after lock, and at least one lock acquired and one lost. Passes that
-are not blind carry random class fields, which must not change their
-decisions.
+are not blind carry random class fields and a random ``coast``, which must not
+change their decisions.
 
 The unit testbench ``dv/unit/lock`` has two parts. The first holds the phase
 error of 48 channels at once, one decision set, Es/N0 and angle per channel,
