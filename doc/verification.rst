@@ -1464,7 +1464,8 @@ The four faults of ``unit/frame_step/1`` came with the corrector's
 adaptation and were run alone with ``python3 dv/assertions/negative.py
 --only``, in both simulators. The five faults of ``unit/frame/1`` were then
 run again in the simulator alone, because their file changed with it,
-and every one fired its assertion. 
+and every one fired its assertion.
+
 The two faults of the sign pair assertions of the phase detector,
 ``phase_pair_late`` (``iq_pair_per_symbol``) and ``phase_pair_range``
 (``iq_pair_range``), run on ``unit/lock/1``, whose testbench drives the phase
