@@ -69,6 +69,9 @@ class Config:
         self.miss_limit = (mode_word >> 9) & 7
         self.freq_blocks_log2 = (mode_word >> 12) & 3
         self.gain_freeze = (mode_word >> 16) & 1
+        self.iq_enable = (mode_word >> 20) & 1
+        self.iq_hold = (mode_word >> 21) & 1
+        self.iq_rate = (mode_word >> 22) & 3
         self.phase_alpha = self._gain(phase_word & 0xFF)
         self.phase_beta = self._gain((phase_word >> 8) & 0xFF)
         self.timing_alpha = self._gain(timing_word & 0xFF)
@@ -326,13 +329,25 @@ ROTATE_ANGLES = [2097152, 1238021, 654136, 332050, 166669, 83416, 41718,
                  20860, 10430, 5215, 2608, 1304, 652, 326]
 
 
+# I/Q corrector, coefficient and increments in units of 2^-14
+IQ_COEFF_MIN = -4096
+IQ_COEFF_MAX = 4095
+IQ_INCREMENT_LIMIT = 127
+IQ_SUM_LIMIT = 4095
+IQ_RATE_BASE_SHIFT = 2
+IQ_PRODUCT_SHIFT = 9
+IQ_CORDIC_STEPS = 10
+
+
 class DerotatorState:
     def __init__(self):
         self.phase = 0
         self.freq = 0
+        self.coeff = (0, 0)
         self.queue = [None] * ERROR_SLOTS
         self.freq_slot = None
         self.step_slot = None
+        self.clamp = False
 
 
 def loop_increment(error, gain):
@@ -342,8 +357,9 @@ def loop_increment(error, gain):
     return (error * mantissa) >> (exponent - 21)
 
 
-def cordic_rotate(sample_i, sample_q, phase):
-    """Turn (I, Q) by -phase and scale by the CORDIC gain."""
+def cordic_rotate(sample_i, sample_q, phase, coeff=None):
+    """Turn (I, Q) by -phase and scale by the CORDIC gain. With a coefficient
+    w the corrector subtracts w times the conjugate of the turned symbol."""
     x = sample_i * 32
     y = sample_q * 32
     quadrant = ((phase >> 22) + ((phase >> 21) & 1)) % 4
@@ -354,14 +370,39 @@ def cordic_rotate(sample_i, sample_q, phase):
         x, y = -x - 1, -y - 1
     elif quadrant == 3:
         x, y = -y - 1, x
+    if coeff is None:
+        for i, step in enumerate(ROTATE_ANGLES):
+            d = 1 if angle >= 0 else -1
+            x, y, angle = x + d * (y >> i), y - d * (x >> i), angle - d * step
+        return clamp((x + 16) >> 5, -32768, 32767), clamp((y + 16) >> 5, -32768, 32767)
+
+    # Form conj(w) times the symbol and pre-rotate it with exact negation
+    w_i, w_q = coeff
+    u_x = (w_i * sample_i + w_q * sample_q) >> IQ_PRODUCT_SHIFT
+    u_y = (w_i * sample_q - w_q * sample_i) >> IQ_PRODUCT_SHIFT
+    if quadrant == 1:
+        u_x, u_y = u_y, -u_x
+    elif quadrant == 2:
+        u_x, u_y = -u_x, -u_y
+    elif quadrant == 3:
+        u_x, u_y = -u_y, u_x
+
+    # Follow the main directions for the first ten micro-rotations
     for i, step in enumerate(ROTATE_ANGLES):
         d = 1 if angle >= 0 else -1
+        if i < IQ_CORDIC_STEPS:
+            u_x, u_y = u_x + d * (u_y >> i), u_y - d * (u_x >> i)
         x, y, angle = x + d * (y >> i), y - d * (x >> i), angle - d * step
-    return clamp((x + 16) >> 5, -32768, 32767), clamp((y + 16) >> 5, -32768, 32767)
+
+    # Subtract the conjugate inside the rounding
+    return (clamp((x - u_x + 16) >> 5, -32768, 32767),
+            clamp((y + u_y + 16) >> 5, -32768, 32767))
 
 
 def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
-    """Loop update and rotation of symbol n. Returns the rotated symbol, P1 and F1."""
+    """Loop update and rotation of symbol n. Returns the rotated symbol, P1 and
+    F1. The coefficient that the pass used and wrote stays in the state with
+    its clamp event."""
     slot = count % ERROR_SLOTS
     error = state.queue[slot] if state.queue[slot] is not None else 0
     handoff = 0
@@ -369,11 +410,26 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
         handoff = state.freq_slot[0]
         state.freq_slot = None
     step = 0
+    increment = None
     if state.step_slot is not None and state.step_slot[1] == count % 8:
-        step = state.step_slot[0]
+        step, _, increment = state.step_slot
         state.step_slot = None
     if loop_hold:
         error = 0
+
+    # Coefficient of the pass, zero while the corrector is disabled
+    coeff = (0, 0)
+    clamped = False
+    if config.iq_enable:
+        coeff = state.coeff
+        if increment is not None:
+            sum_i = coeff[0] + increment[0]
+            sum_q = coeff[1] + increment[1]
+            coeff = (clamp(sum_i, IQ_COEFF_MIN, IQ_COEFF_MAX),
+                     clamp(sum_q, IQ_COEFF_MIN, IQ_COEFF_MAX))
+            clamped = coeff != (sum_i, sum_q)
+    state.coeff = coeff
+    state.clamp = clamped
 
     a = loop_increment(error, config.phase_alpha)
     b = loop_increment(error, config.phase_beta)
@@ -384,7 +440,8 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
     total %= 1 << 31
     state.phase = total >> 7
     state.freq = clamp(n + b, -(1 << 27), (1 << 27) - 1)
-    out_i, out_q = cordic_rotate(symbol_i, symbol_q, state.phase)
+    out_i, out_q = cordic_rotate(symbol_i, symbol_q, state.phase,
+                                 None if coeff == (0, 0) else coeff)
     return out_i, out_q, state.phase, state.freq
 
 
@@ -398,7 +455,11 @@ def derotator_write_handoff(state, freq, apply_count):
 
 
 def derotator_write_step(state, step, apply_count):
-    state.step_slot = (step, apply_count % 8)
+    state.step_slot = (step, apply_count % 8, None)
+
+
+def derotator_write_increment(state, increment, apply_count):
+    state.step_slot = (0, apply_count % 8, increment)
 
 
 # Phase detector
@@ -700,6 +761,10 @@ class FrameState:
         self.freq_previous = (0, 0)
         self.freq_sum = (0, 0)
         self.handed_off = False
+        self.iq_live = False
+        self.iq_sum_re = 0
+        self.iq_sum_im = 0
+        self.iq_spoiled = False
 
 
 def frame_track(state, symbol_i, symbol_q, config):
@@ -924,6 +989,77 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     return angle * (1 << 12), (count + FREQ_LEAD_SYMBOLS) % 256
 
 
+# I/Q corrector adaptation in the frame sync
+def iq_signs(y_i, y_q, constellation):
+    """Sign pair (a_re, a_im) of the error y - s against the full decision s
+    of a constellation."""
+    a_i, a_q = decide(y_i, y_q, constellation + MODE_QPSK, {})
+    e_i = sgn(y_i - a_i)
+    e_q = sgn(y_q - a_q)
+    s_i = sgn(a_i)
+    s_q = sgn(a_q)
+    return e_i * s_i - e_q * s_q, e_i * s_q + e_q * s_i
+
+
+def iq_fails(config, flags, loop_hold, phase_lock, class_known, held):
+    """A pass that must not adapt the coefficient. phase_lock is L as the pass
+    read it, class_known and held the track and union bits it read."""
+    if not config.iq_enable or config.iq_hold or loop_hold or not flags["frame_lock"]:
+        return True
+    if not phase_lock or (config.mode == MODE_BLIND and not class_known):
+        return True
+    return flags["frame_position"] >= cl.STORE_POSITION and bool(held)
+
+
+def iq_frame_pass(state, flags, count, config, failed, armed, symbol, constellation, step):
+    """Union field, spoil flag and decision of one frame pass. armed is the
+    track bit the pass read, symbol the corrected symbol and step the phase
+    step write of the pass. Returns an increment write ((inc_i, inc_q),
+    apply_count) or None."""
+    if not flags["frame_lock"]:
+        # The differential window writes the union with the field clear
+        state.iq_live = False
+        state.iq_spoiled = False
+        return None
+    position = flags["frame_position"]
+
+    # Spoil flag over the window
+    if PILOT_RESOLVE_LENGTH < position < cl.VERDICT_POSITION:
+        first = position == PILOT_RESOLVE_LENGTH + 1
+        state.iq_spoiled = failed or (state.iq_spoiled and not first)
+        return None
+
+    # Start the sums with the verdict word of an armed frame
+    if position == cl.VERDICT_POSITION:
+        if armed:
+            state.iq_live = not state.iq_spoiled and not failed
+            state.iq_sum_re = 0
+            state.iq_sum_im = 0
+        return None
+
+    # Decide at position 32 and drop the sums
+    if position == PILOT_RESOLVE_LENGTH:
+        write = None
+        if (state.iq_live and not failed and state.match_count >= FRAME_CONFIRM_THRESHOLD
+                and step is None):
+            shift = IQ_RATE_BASE_SHIFT + config.iq_rate
+            increment = (clamp(state.iq_sum_re >> shift, -IQ_INCREMENT_LIMIT, IQ_INCREMENT_LIMIT),
+                         clamp(state.iq_sum_im >> shift, -IQ_INCREMENT_LIMIT, IQ_INCREMENT_LIMIT))
+            write = (increment, (count + STEP_LEAD_SYMBOLS) % 256)
+        state.iq_live = False
+        return write
+
+    # Accumulate from position 166 on, keep live through the pilots
+    if state.iq_live:
+        if failed:
+            state.iq_live = False
+        elif position > cl.STORE_POSITION:
+            pair_re, pair_im = iq_signs(symbol[0], symbol[1], constellation)
+            state.iq_sum_re = clamp(state.iq_sum_re + pair_re, -IQ_SUM_LIMIT, IQ_SUM_LIMIT)
+            state.iq_sum_im = clamp(state.iq_sum_im + pair_im, -IQ_SUM_LIMIT, IQ_SUM_LIMIT)
+    return None
+
+
 # Whole channel, one pass at a time
 class ChannelModel:
     """Per-channel transaction model. Every accepted, non-discarded sample is
@@ -938,6 +1074,7 @@ class ChannelModel:
         self.lock_losses = 0
         self.class_changes = 0
         self.class_ambiguous = 0
+        self.iq_clamps = 0
 
     def clear(self):
         self.agc = AgcState()
@@ -953,6 +1090,7 @@ class ChannelModel:
         self.classes = cl.ClassTrack()
         self.verdict = 0
         self.winner_found = False
+        self.iq_coeff = (0, 0)
 
     def sample_pass(self, word, sample_count, config, loop_hold, commit_pending):
         """Returns (beats, commit_apply_count or None, record)."""
@@ -998,11 +1136,22 @@ class ChannelModel:
         # Derotate, then the units that take the derotated symbol
         rotated_i, rotated_q, _, self.freq = derotator_symbol(self.derotator, count, symbol_i,
                                                               symbol_q, config, loop_hold)
+        self.iq_coeff = self.derotator.coeff
+        self.iq_clamps += int(self.derotator.clamp)
+        constellation = self.pass_constellation(config)
+        known = self.classes.known
+        held = self.classes.held
         step, slip, correction = frame_pilots(self.frame, position, count, rotated_i, rotated_q,
-                                              config, loop_hold, self.pass_constellation(config),
-                                              self.classes.known, self.classes.held)
+                                              config, loop_hold, constellation, known, held)
         if step is not None:
             derotator_write_step(self.derotator, step[0], step[1])
+
+        # Corrector sums and increment, from the track, union and lock words the pass read
+        failed = iq_fails(config, flags, loop_hold, self.lock.locked, known, held)
+        increment = iq_frame_pass(self.frame, flags, count, config, failed, self.classes.armed,
+                                  (rotated_i, rotated_q), constellation, step)
+        if increment is not None:
+            derotator_write_increment(self.derotator, increment[0], increment[1])
         self.slips += int(slip)
         self.corrections += int(correction)
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
@@ -1026,7 +1175,8 @@ class ChannelModel:
         record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
                   "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
                   "class_event": class_event, "lock_event": lock_event, "frame_events": events,
-                  "slip": slip, "correction": correction}
+                  "slip": slip, "correction": correction, "iq_coeff": self.iq_coeff,
+                  "iq_clamp": self.derotator.clamp, "iq_increment": increment}
         return commit_apply, record
 
     def pass_constellation(self, config):
@@ -1046,6 +1196,10 @@ class ChannelModel:
             self.class_changes += 1
         if event["ambiguous"]:
             self.class_ambiguous += 1
+
+    def iq_coeff_word(self):
+        """IQ_COEFF: the real part in [15:0] and the imaginary part in [31:16]."""
+        return ((self.iq_coeff[1] & 0xFFFF) << 16) | (self.iq_coeff[0] & 0xFFFF)
 
     def class_count(self):
         return (min(self.class_ambiguous, 0xFFFF) << 16) | min(self.class_changes, 0xFFFF)
@@ -1281,10 +1435,11 @@ def run_unit_vectors(unit, lines):
                (with hold_pattern 1, each strobe of symbol n writes the hold
                pair entry n mod 2 with held_pattern(n + 2), as a frame pass
                would)
-    derotator: S channel count i q alpha_byte beta_byte loop_hold
-               -> channel count out_i out_q phase freq
+    derotator: S channel count i q alpha_byte beta_byte loop_hold [iq_enable]
+               -> channel count out_i out_q phase freq [w_i w_q clamp]
                E channel count error | F channel freq apply_count |
-               T channel step apply_count (writes, no output)
+               T channel step apply_count |
+               I channel inc_i inc_q apply_count (writes, no output)
     phase:     channel w_i w_q mode detector frame_lock pilot pilot_label
                [hierarchical [phase_lock]]
                -> channel error
@@ -1320,14 +1475,21 @@ def run_unit_vectors(unit, lines):
                 derotator_write_handoff(state, int(fields[2]), int(fields[3]))
             elif kind == "T":
                 derotator_write_step(state, int(fields[2]), int(fields[3]))
+            elif kind == "I":
+                derotator_write_increment(state, (int(fields[2]), int(fields[3])), int(fields[4]))
             else:
                 count, sample_i, sample_q = (int(v) for v in fields[2:5])
                 config = Config()
                 config.phase_alpha = _gain_pair(fields[5])
                 config.phase_beta = _gain_pair(fields[6])
+                corrector = len(fields) > 8
+                config.iq_enable = int(fields[8]) if corrector else 0
                 oi, oq, phase, freq = derotator_symbol(state, count, sample_i, sample_q, config,
                                                        int(fields[7]))
-                out.append(f"{channel} {count} {oi} {oq} {phase} {freq}")
+                line = f"{channel} {count} {oi} {oq} {phase} {freq}"
+                if corrector:
+                    line += f" {state.coeff[0]} {state.coeff[1]} {int(state.clamp)}"
+                out.append(line)
         elif unit == "phase":
             channel, w_i, w_q, mode, detector, lock, pilot, label = (int(v) for v in fields[:8])
             config = Config()
