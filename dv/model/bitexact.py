@@ -347,6 +347,7 @@ class DerotatorState:
         self.queue = [None] * ERROR_SLOTS
         self.freq_slot = None
         self.step_slot = None
+        self.applied = None
         self.clamp = False
 
 
@@ -402,7 +403,7 @@ def cordic_rotate(sample_i, sample_q, phase, coeff=None):
 def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
     """Loop update and rotation of symbol n. Returns the rotated symbol, P1 and
     F1. The coefficient that the pass used and wrote stays in the state with
-    its clamp event."""
+    the increment it applied and its clamp event."""
     slot = count % ERROR_SLOTS
     error = state.queue[slot] if state.queue[slot] is not None else 0
     handoff = 0
@@ -420,9 +421,11 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
     # Coefficient of the pass, zero while the corrector is disabled
     coeff = (0, 0)
     clamped = False
+    state.applied = None
     if config.iq_enable:
         coeff = state.coeff
         if increment is not None:
+            state.applied = increment
             sum_i = coeff[0] + increment[0]
             sum_q = coeff[1] + increment[1]
             coeff = (clamp(sum_i, IQ_COEFF_MIN, IQ_COEFF_MAX),
@@ -1175,7 +1178,7 @@ class ChannelModel:
         record = {"count": count, "symbol": (rotated_i, rotated_q), "flags": flags, "error": error,
                   "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
                   "class_event": class_event, "lock_event": lock_event, "frame_events": events,
-                  "slip": slip, "correction": correction, "iq_coeff": self.iq_coeff,
+                  "slip": slip, "correction": correction, "step": step, "iq_coeff": self.iq_coeff,
                   "iq_clamp": self.derotator.clamp, "iq_increment": increment}
         return commit_apply, record
 

@@ -127,7 +127,8 @@ def read_registers(path):
 REGISTER_CHECKS = {"STATUS": "STATUS", "CLASS_COUNT": "CLASS_COUNT", "SNR": "SNR", "FREQ": "FREQ",
                    "EVENT_CLASS": "EVENT", "EVENT": "EVENT", "SYMBOL_COUNT": "SYMBOL_COUNT",
                    "LOCK_COUNT": "LOCK_COUNT", "GAIN": "GAIN",
-                   "CORRECTION_COUNT": "CORRECTION_COUNT", "EVENT_MASK": "EVENT_MASK"}
+                   "CORRECTION_COUNT": "CORRECTION_COUNT", "EVENT_MASK": "EVENT_MASK",
+                   "IQ_COEFF": "IQ_COEFF"}
 
 
 def compare_registers(run_dir):

@@ -16,7 +16,7 @@ SCURVE_SUM = 0x14
 SCURVE_COUNT = 0x18
 CFG_RESET = {CFG_MODE: 0x00000621, CFG_PHASE_LOOP: 0x00002E26, CFG_TIMING_LOOP: 0x00003027,
              CFG_GAIN: 0x02001000}
-CFG_MASK = {CFG_MODE: 0x00013F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0x0000FFFF,
+CFG_MASK = {CFG_MODE: 0x00F13F77, CFG_PHASE_LOOP: 0x0000FFFF, CFG_TIMING_LOOP: 0x0000FFFF,
             CFG_GAIN: 0x07FFFFFF}
 STATUS = 0x20
 CLASS_COUNT = 0x1C
@@ -29,11 +29,15 @@ EVENT_SLIP = 0x08
 EVENT_CHANGE = 0x10
 EVENT_AMBIGUITY = 0x20
 EVENT_CORRECTION = 0x40
-EVENT_BITS = 0x7F
+EVENT_IQ_CLAMP = 0x80
+EVENT_BITS = 0xFF
 EVENT_MASK = 0x3C
 
 # CORRECTION_COUNT of channel c is a global register at 0x100 + 4c
 CORRECTION_BASE = 0x100
+
+# IQ_COEFF of channel c is read-only at 0x2000 + 4c
+IQ_COEFF_BASE = 0x2000
 
 # A write logged at cycle c is in force from cycle c + 2, and a sample logged
 # at cycle c is looked up in cycle c + 1, so the sample sees the write when
@@ -366,6 +370,8 @@ class Runner:
         self.expected = []
         self.verdicts = []
         self.trace = None
+        self.iq_channels = set()
+        self.iq_frames = []
         self.counters = {"INPUT_COUNT": 0, "DISCARD_COUNT": 0, "OUTPUT_COUNT": 0}
         resets = [int(x) for x in meta.get("reset_cycles", "").split(",") if x.strip()]
         if len(resets) % 2:
@@ -560,6 +566,8 @@ class Runner:
             channel.note_flags(cycle, record["flags"])
             if record["class_event"] is not None:
                 self.note_verdict(channel, cycle, record["class_event"])
+            if channel.number in self.iq_channels and record["flags"]["first_payload"]:
+                self.note_coefficient(channel, cycle, record)
             if channel.loop_hold:
                 channel.scurve_sum += record["error"]
                 channel.scurve_count += 1
@@ -596,7 +604,8 @@ class Runner:
         bits = ((EVENT_FRAME_ACQUIRED if events["lock_acquired"] else 0)
                 | (EVENT_FRAME_LOST if events["lock_lost"] else 0)
                 | (EVENT_SLIP if record["slip"] else 0)
-                | (EVENT_CORRECTION if record["correction"] else 0))
+                | (EVENT_CORRECTION if record["correction"] else 0)
+                | (EVENT_IQ_CLAMP if record["iq_clamp"] else 0))
         if bits:
             channel.add_report(*edges("frame"), events=bits, slips=int(bool(record["slip"])),
                                losses=int(events["lock_lost"]),
@@ -614,6 +623,11 @@ class Runner:
         bits = (EVENT_CHANGE if event["change"] else 0) | (EVENT_AMBIGUITY if event["ambiguous"] else 0)
         channel.class_events.append((cycle, bits))
         self.verdicts.append((channel.number, self.epoch, channel.model.symbol_total - 1, cycle, event))
+
+    def note_coefficient(self, channel, cycle, record):
+        applied = channel.model.derotator.applied
+        self.iq_frames.append((channel.number, self.epoch, channel.model.symbol_total - 1, cycle,
+                               record["iq_coeff"], applied, record["iq_clamp"]))
 
     def emit(self, channel, beat):
         tdata, tuser = beat
@@ -797,6 +811,8 @@ def write_outputs(runner, run_dir):
             handle.write(f"{base + EVENT:04x} EVENT_CLASS {channel.number} {value:08x} {mask:08x}\n")
             value, mask = channel.event_word()
             handle.write(f"{base + EVENT:04x} EVENT {channel.number} {value:08x} {mask:08x}\n")
+            handle.write(f"{IQ_COEFF_BASE + 4 * channel.number:04x} IQ_COEFF {channel.number} "
+                         f"{model.iq_coeff_word():08x}\n")
     with open(os.path.join(run_dir, "verdicts.log"), "w") as handle:
         handle.write("# classifier verdicts: channel epoch symbol cycle constellation ambiguous change "
                      "E0..E3 Q0..Q3, written by dv/model/run_model.py\n")
@@ -804,6 +820,20 @@ def write_outputs(runner, run_dir):
             handle.write(f"{number} {epoch} {symbol} {cycle} {event['constellation']} "
                          f"{int(event['ambiguous'])} {int(event['change'])} "
                          + " ".join(str(v) for v in event["sums"] + event["squares"]) + "\n")
+
+
+def write_coefficients(runner, run_dir):
+    """Coefficient of each traced channel at the first payload symbol of every frame."""
+    with open(os.path.join(run_dir, "iq_frames.log"), "w") as handle:
+        handle.write("# corrector coefficient at frame position 36: channel epoch symbol cycle "
+                     "w_i w_q increment_i increment_q clamp, w and the increment in units of "
+                     "2^-14, written by dv/model/run_model.py\n")
+        for number, epoch, symbol, cycle, coeff, applied, clamped in runner.iq_frames:
+            increment = "- -" if applied is None else f"{applied[0]} {applied[1]}"
+            handle.write(f"{number} {epoch} {symbol} {cycle} {coeff[0]} {coeff[1]} {increment} "
+                         f"{int(clamped)}\n")
+    log(f"run_model: {len(runner.iq_frames)} frames of channels "
+        f"{', '.join(str(c) for c in sorted(runner.iq_channels))} in iq_frames.log")
 
 
 def trace_symbol(handle, channel, record):
@@ -819,7 +849,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run_dir")
     parser.add_argument("--trace", help="write every derotated symbol with its flags to this file")
+    parser.add_argument("--iq-frames", type=int, action="append", default=[], metavar="CHANNEL",
+                        help="write the corrector coefficient of this channel at every frame to "
+                             "iq_frames.log, repeat for more channels")
     args = parser.parse_args()
+    for number in args.iq_frames:
+        if not 0 <= number < bx.NUM_CHANNELS:
+            parser.error(f"--iq-frames {number}: no such channel")
     log(f"run_model: reading {args.run_dir}")
     try:
         meta = read_meta(os.path.join(args.run_dir, "meta.txt"))
@@ -828,6 +864,7 @@ def main():
         log(f"run_model: {len(inputs)} samples, {len(host)} host transactions, "
             f"{len(meta.get('reset_cycles', '').split(',')) // 2} resets")
         runner = Runner(inputs, host, meta)
+        runner.iq_channels = set(args.iq_frames)
         if args.trace:
             runner.trace = open(args.trace, "w")
             runner.trace.write("# channel frame_lock pilot position pilot_label class_window "
@@ -839,6 +876,8 @@ def main():
         log(f"run_model: FAILED: {error}")
         return 2
     write_outputs(runner, args.run_dir)
+    if runner.iq_channels:
+        write_coefficients(runner, args.run_dir)
     for text in runner.blocked:
         log(f"run_model: {text}")
     report_commits(runner, args.run_dir)
