@@ -1956,6 +1956,494 @@ def test_commit_copies():
             "the record, EVENT kept from W-2 and cleared from W-3")
 
 
+# I/Q corrector
+def rotate_words(sample_i, sample_q, phase, angles):
+    """Quadrant, directions and X14, Y14 of the derotator chapter's CORDIC."""
+    x = sample_i << 5
+    y = sample_q << 5
+    quadrant = ((phase >> 22) + ((phase >> 21) & 1)) & 3
+    angle = (phase & 0x3FFFFF) - ((phase & 0x200000) << 1)
+    x, y = ((x, y), (y, ~x), (~x, ~y), (~y, x))[quadrant]
+    directions = []
+    for i, step in enumerate(angles):
+        d = 1 if angle >= 0 else -1
+        directions.append(d)
+        x, y, angle = x + d * (y >> i), y - d * (x >> i), angle - d * step
+    return quadrant, directions, x, y
+
+
+def corrector_words(sample_i, sample_q, coeff, quadrant, directions):
+    """U_X and U_Y after ten micro-rotations, and the largest magnitude on the way."""
+    u_x = (coeff[0] * sample_i + coeff[1] * sample_q) >> 9
+    u_y = (coeff[0] * sample_q - coeff[1] * sample_i) >> 9
+    u_x, u_y = ((u_x, u_y), (u_y, -u_x), (-u_x, -u_y), (-u_y, u_x))[quadrant]
+    largest = max(abs(u_x), abs(u_y))
+    for i in range(10):
+        d = directions[i]
+        u_x, u_y = u_x + d * (u_y >> i), u_y - d * (u_x >> i)
+        largest = max(largest, abs(u_x), abs(u_y))
+    return u_x, u_y, largest
+
+
+def round_word(value):
+    return min(32767, max(-32768, (value + 16) >> 5))
+
+
+class ReleaseDerotator:
+    """Loop update and rotation of the derotator chapter without a corrector."""
+
+    def __init__(self, angles):
+        self.angles = angles
+        self.phase = 0
+        self.freq = 0
+        self.errors = [0] * 4
+        self.handoff = None
+        self.step = None
+
+    def symbol(self, count, sample_i, sample_q, alpha, beta, hold):
+        error = 0 if hold else self.errors[count % 4]
+        handoff = 0
+        if self.handoff is not None and self.handoff[1] == count % 32:
+            handoff, self.handoff = self.handoff[0], None
+        step = 0
+        if self.step is not None and self.step[1] == count % 8:
+            step, self.step = self.step[0], None
+
+        def gain(mantissa, exponent):
+            if exponent <= 21:
+                return error * mantissa * 2 ** (21 - exponent)
+            return (error * mantissa) >> (exponent - 21)
+
+        a = gain(*alpha)
+        b = gain(*beta)
+        n = self.freq + handoff * 2 ** 16
+        total = self.phase * 2 ** 7 + step * 2 ** 19 * 2 ** 7 + a + b + (0 if hold else n)
+        self.phase = (total % 2 ** 31) >> 7
+        self.freq = min(2 ** 27 - 1, max(-2 ** 27, n + b))
+        _, _, x, y = rotate_words(sample_i, sample_q, self.phase, self.angles)
+        return round_word(x), round_word(y), self.phase, self.freq
+
+
+def rotate_angles():
+    return [round(np.arctan(2.0 ** -i) * 2 ** 24 / (2 * np.pi)) for i in range(14)]
+
+
+def test_iq_disabled():
+    angles = rotate_angles()
+    check(angles == bx.ROTATE_ANGLES, "angle table")
+    source = fm.NoiseSource(41)
+    model = bx.DerotatorState()
+    reference = ReleaseDerotator(angles)
+
+    # Keep IQ_HOLD and IQ_RATE set with IQ_ENABLE clear
+    config = bx.Config(mode_word=0x00E00621)
+    increments = 0
+    for n in range(20000):
+        count = n % 256
+        r = [int(v) for v in source.integers(12, 1 << 16)]
+        error = r[0] % 1024 - 512
+        bx.derotator_write_error(model, count - 1, error)
+        reference.errors[(count - 1) % 4] = error
+        if r[1] % 50 == 0:
+            freq = (r[2] << 8) - (1 << 23)
+            bx.derotator_write_handoff(model, freq, count + 3)
+            reference.handoff = (min(2047, max(-2048, (freq + 2 ** 16) >> 17)), (count + 3) % 32)
+        if r[1] % 7 == 0:
+            bx.derotator_write_step(model, r[3] % 32, count + r[4] % 4 + 1)
+            reference.step = (r[3] % 32, (count + r[4] % 4 + 1) % 8)
+        elif r[1] % 7 == 1:
+            bx.derotator_write_increment(model, (r[3] % 255 - 127, r[5] % 255 - 127),
+                                         count + r[4] % 4 + 1)
+            reference.step = (0, (count + r[4] % 4 + 1) % 8)
+            increments += 1
+        if r[1] % 11 == 0:
+            model.coeff = (r[6] % 8192 - 4096, r[7] % 8192 - 4096)
+        config.phase_alpha = ((r[8] >> 5) & 7, r[8] & 31)
+        config.phase_beta = ((r[9] >> 5) & 7, r[9] & 31)
+        hold = int(r[10] % 10 == 0)
+        sample_i = r[11] - 32768
+        sample_q = r[2] - 32768
+        got = bx.derotator_symbol(model, count, sample_i, sample_q, config, hold)
+        want = reference.symbol(count, sample_i, sample_q, config.phase_alpha, config.phase_beta,
+                                hold)
+        check(got == want, f"symbol {n}: {got}, release arithmetic {want}")
+        check(model.coeff == (0, 0) and not model.clamp, f"symbol {n}: wrote {model.coeff}")
+
+        # The general path with a zero coefficient rounds as the plain rotation
+        check(bx.cordic_rotate(sample_i, sample_q, got[2], (0, 0)) == got[:2],
+              f"symbol {n}: zero coefficient through the corrector path")
+
+    # A whole blind carrier with IQ_HOLD and IQ_RATE set but not enabled
+    _, plain, _ = blind_carrier(0x00000620)
+    _, others, _ = blind_carrier(0x00E00620)
+    check(plain == others, "IQ_HOLD and IQ_RATE changed the beats of a disabled corrector")
+    return (f"20000 symbols with {increments} increment writes and random coefficients equal to the "
+            f"release arithmetic and write w = 0, and {len(plain)} beats of a blind carrier are "
+            f"unchanged by IQ_HOLD and IQ_RATE")
+
+
+def test_iq_arithmetic():
+    angles = rotate_angles()
+    source = fm.NoiseSource(42)
+    worst = 0.0
+    largest = 0
+    vectors = []
+    for value in (-32768, 32767):
+        for coeff in ((-4096, -4096), (-4096, 4095), (4095, -4096), (4095, 4095)):
+            vectors += [(value, value, coeff), (value, -value - 1, coeff)]
+    for _ in range(3000):
+        r = [int(v) for v in source.integers(5, 1 << 16)]
+        vectors.append((r[0] - 32768, r[1] - 32768, (r[2] % 8192 - 4096, r[3] % 8192 - 4096)))
+    for k, (sample_i, sample_q, coeff) in enumerate(vectors):
+        phase = int(source.integers(1, 1 << 24)[0])
+        quadrant, directions, x, y = rotate_words(sample_i, sample_q, phase, angles)
+        u_x, u_y, peak = corrector_words(sample_i, sample_q, coeff, quadrant, directions)
+        largest = max(largest, peak)
+        out = bx.cordic_rotate(sample_i, sample_q, phase, coeff)
+        check(out == (round_word(x - u_x), round_word(y + u_y)),
+              f"vector {k}: {out} against the written-out corrector")
+
+        # Real arithmetic where the output does not clamp
+        z = complex(sample_i, sample_q) * CORDIC_GAIN * np.exp(-2j * np.pi * phase / 2 ** 24)
+        w = complex(*coeff) / 2 ** 14
+        want = z - w * np.conj(z)
+        if max(abs(want.real), abs(want.imag)) < 32000:
+            error = abs(complex(*out) - want) - 1.3e-4 * abs(z) - 0.003 * abs(w * z)
+            worst = max(worst, error)
+    check(largest < 2 ** 20, f"corrector word of {largest} needs more than 21 bits")
+    check(worst < 2.0, f"corrected symbol off real arithmetic by {worst:.2f} LSB")
+    return (f"{len(vectors)} vectors bit-exact with the written-out corrector and within "
+            f"{worst:.2f} LSB of z - w z* beyond the residual angles, corrector words within "
+            f"{largest} < 2^20")
+
+
+def image_pair(gain_db, phase_deg):
+    """mu and nu of an image added before the carrier phase, x = mu s + nu s*."""
+    g = 10 ** (gain_db / 20)
+    phi = np.deg2rad(phase_deg)
+    return (1 + g * np.exp(-1j * phi)) / 2, (1 - g * np.exp(1j * phi)) / 2
+
+
+def imbalanced_words(seed, frames, gain_db, phase_deg, es_n0_db, name="QPSK", start=700,
+                     corrupt=None, jump=None):
+    """Sample words of a carrier with an I/Q image. corrupt is a frame whose odd
+    pilots from 9 on are replaced by random QPSK points, jump a symbol index
+    from which the carrier turns by a further 90 degrees."""
+    source = fm.NoiseSource(seed)
+    _, symbols = fm.frame_symbols(source, frames, name)
+    if corrupt is not None:
+        positions = np.arange(9, bx.PILOT_LENGTH, 2)
+        labels = source.integers(len(positions), 4)
+        symbols[corrupt * bx.FRAME_LENGTH + positions] = fm.points("QPSK")[labels]
+    symbols = symbols[start:]
+    mu, nu = image_pair(gain_db, phase_deg)
+    n = np.arange(len(symbols))
+    phase = 0.7 + 2 * np.pi * 1e-4 * n
+    if jump is not None:
+        phase[jump - start:] += np.pi / 2
+    received = (mu * symbols + nu * np.conj(symbols)) * np.exp(1j * phase)
+    samples = (fm.waveform(received, delay=0.3)
+               + fm.awgn(source, 2 * len(symbols), es_n0_db) * np.sqrt(0.5))
+    return fm.sample_words(samples, 0.25)
+
+
+def corrector_frames(words, config, holds=(), start=700):
+    """Run a carrier through the channel model. Returns per transmitted frame
+    the coefficient at position 36 and the pass at position 32 (increment,
+    step, match count), and the channel."""
+    channel = bx.ChannelModel(0)
+    frames = {}
+    symbol = start - 1
+    for count, word in enumerate(words):
+        hold = int(any(low <= count < high for low, high in holds))
+        _, _, record = channel.sample_pass(int(word), count % 256, config, hold, 0)
+        if record is None:
+            continue
+        symbol += 1
+        flags = record["flags"]
+        if not flags["frame_lock"]:
+            continue
+        frame = frames.setdefault((symbol - flags["frame_position"]) // bx.FRAME_LENGTH, {})
+        if flags["frame_position"] == bx.PILOT_RESOLVE_LENGTH:
+            frame["increment"] = record["iq_increment"]
+            frame["step"] = record["step"]
+            frame["matches"] = channel.frame.match_count
+        elif flags["first_payload"]:
+            frame["coeff"] = record["iq_coeff"]
+            frame["clamp"] = record["iq_clamp"]
+    return frames, channel
+
+
+def test_iq_convergence():
+    config = bx.Config(mode_word=0x00100621)
+
+    # No image leaves w near zero, below an image of -46 dB
+    words = imbalanced_words(51, 14, 0.0, 0.0, 20)
+    frames, _ = corrector_frames(words, config)
+    quiet = [abs(complex(*f["coeff"])) / 2 ** 14 for f in frames.values() if "coeff" in f]
+    check(len(quiet) >= 12, f"{len(quiet)} locked frames without an image")
+    check(max(quiet) <= 0.005, f"|w| reached {max(quiet):.4f} without an image")
+
+    # The pilots hold the loop where mu is real, so the image-free w of the
+    # loop's frame, nu' / conj(mu') with mu' = |mu| and nu' = nu exp(-j arg mu),
+    # is nu / mu of the transmitter.
+    mu, nu = image_pair(1.0, 5.0)
+    mu_loop = abs(mu)
+    nu_loop = nu * np.exp(-1j * np.angle(mu))
+    target = nu_loop / np.conj(mu_loop)
+    words = imbalanced_words(52, 18, 1.0, 5.0, 20)
+    frames, channel = corrector_frames(words, config)
+    written = [f["increment"][0] for _, f in sorted(frames.items()) if f.get("increment")]
+    check(len(written) >= 12, f"{len(written)} increments in 18 frames")
+    check(written[0] == (-127, -127) and written[1] == (-127, -127),
+          f"first increments {written[:2]}, expected both parts at the limit of -127")
+    coeffs = [complex(*f["coeff"]) / 2 ** 14 for _, f in sorted(frames.items()) if "coeff" in f]
+    settled = np.mean(coeffs[-5:])
+    check(abs(settled - target) <= 0.003,
+          f"w settled at {settled:.4f}, image-free value {target:.4f}")
+    check(channel.slips == 0 and channel.corrections == 0, "the image made the loop slip")
+    naive = nu / np.conj(mu)
+    return (f"|w| <= {max(quiet):.4f} without an image, and at 1 dB and 5 degrees the first "
+            f"increments at -127 and w settled at {settled.real:+.4f}{settled.imag:+.4f}j, "
+            f"{abs(settled - target):.4f} from nu/mu = {target.real:+.4f}{target.imag:+.4f}j "
+            f"({abs(settled - naive):.4f} from nu/conj(mu) of the transmitter's frame)")
+
+
+def corrector_frame(config, failing=(), step=None, matches=bx.FRAME_CONFIRM_THRESHOLD,
+                    armed=True, symbol=(1000, 1000), state=None):
+    """Frame sync passes from position 33 through position 32 of the next
+    frame. Returns the write of position 32 and the frame state."""
+    state = state or bx.FrameState()
+    write = None
+    for position in list(range(33, bx.FRAME_LENGTH)) + list(range(0, 33)):
+        if position == bx.PILOT_RESOLVE_LENGTH:
+            state.match_count = matches
+        flags = {"frame_lock": 1, "frame_position": position}
+        result = bx.iq_frame_pass(state, flags, 100, config, position in failing, armed, symbol,
+                                  bx.CONST_QPSK, step if position == 32 else None)
+        if position == bx.PILOT_RESOLVE_LENGTH:
+            write = result
+        else:
+            check(result is None, f"write at position {position}")
+    return write, state
+
+
+def qpsk_pair(y_i, y_q):
+    s_i = 1 if y_i >= 0 else -1
+    s_q = 1 if y_q >= 0 else -1
+    e_i = int(np.sign(y_i - 2896 * s_i))
+    e_q = int(np.sign(y_q - 2896 * s_q))
+    return e_i * s_i - e_q * s_q, e_i * s_q + e_q * s_i
+
+
+def test_iq_rules():
+    enabled = bx.Config(mode_word=0x00100621)
+    summed = bx.FRAME_LENGTH - cl.STORE_POSITION - 1
+
+    # Increment from the sums of positions 166 to 1475, at the limit of 127
+    for symbol in ((1000, 1000), (3000, 1000), (-1000, 3000), (2896, -1000)):
+        pair = qpsk_pair(*symbol)
+        check(bx.iq_signs(*symbol, bx.CONST_QPSK) == pair, f"sign pair of {symbol}")
+        for rate in range(4):
+            enabled.iq_rate = rate
+            write, _ = corrector_frame(enabled, symbol=symbol)
+            want = tuple(min(127, max(-127, (summed * value) >> (2 + rate))) for value in pair)
+            check(write == (want, 104), f"{symbol} at rate {rate}: {write}, expected {want}")
+    enabled.iq_rate = 0
+
+    # Saturating sums
+    state = bx.FrameState()
+    state.iq_live = True
+    state.iq_sum_re = 4094
+    state.iq_sum_im = -4094
+    flags = {"frame_lock": 1, "frame_position": 500}
+    for symbol in ((3000, -1000), (1000, 1000)) * 2:
+        bx.iq_frame_pass(state, flags, 0, enabled, False, True, symbol, bx.CONST_QPSK, None)
+    check((state.iq_sum_re, state.iq_sum_im) == (4095, -4095),
+          f"sums {state.iq_sum_re} {state.iq_sum_im} past the limit")
+
+    # One failing pass anywhere from 33 to 32 of the next frame drops the block
+    for position in (33, 100, 163, 164, 165, 166, 900, 1475, 0, 10, 31, 32):
+        write, _ = corrector_frame(enabled, failing=(position,))
+        check(write is None, f"a failure at position {position} kept the increment")
+    write, state = corrector_frame(enabled, failing=(32 + bx.FRAME_LENGTH,))
+    check(write is not None and not state.iq_live, "the decision left live set")
+
+    # Spoil flag starts again at 33, and 33 to 35 of a block do not count
+    stale = bx.FrameState()
+    stale.iq_spoiled = True
+    write, _ = corrector_frame(enabled, state=stale)
+    check(write is not None, "a spoil flag from before position 33 dropped the block")
+
+    # Missed pilot block, a step, a frame that is not armed
+    write, _ = corrector_frame(enabled, matches=bx.FRAME_CONFIRM_THRESHOLD - 1)
+    check(write is None, "17 matches through position 32 kept the increment")
+    write, _ = corrector_frame(enabled, step=(8, 104))
+    check(write is None, "a phase step and an increment from one pass")
+    write, _ = corrector_frame(enabled, armed=False)
+    check(write is None, "a frame that is not armed wrote an increment")
+
+    # Failure rule, one condition at a time
+    def fails(position=500, phase_lock=1, known=True, held=False, loop_hold=0, lock=1, mode=0x621,
+              enable=1, hold=0):
+        config = bx.Config(mode_word=mode | (enable << 20) | (hold << 21))
+        flags = {"frame_lock": lock, "frame_position": position}
+        return bx.iq_fails(config, flags, loop_hold, phase_lock, known, held)
+
+    check(not fails(), "a clean pass fails")
+    for text, result in (("IQ_ENABLE 0", fails(enable=0)), ("IQ_HOLD", fails(hold=1)),
+                         ("loop hold", fails(loop_hold=1)), ("no frame lock", fails(lock=0)),
+                         ("no phase lock", fails(phase_lock=0)),
+                         ("blind without a known class", fails(mode=0x620, known=False)),
+                         ("held frame at 165", fails(position=165, held=True)),
+                         ("held frame at 1475", fails(position=1475, held=True))):
+        check(result, f"{text} does not fail")
+    for text, result in (("blind with a known class", fails(mode=0x620)),
+                         ("announced without a known class", fails(known=False)),
+                         ("held word at 164", fails(position=164, held=True)),
+                         ("held word at 10", fails(position=10, held=True))):
+        check(not result, f"{text} fails")
+
+    # Clamp at the coefficient range, and the disabled and held passes
+    cases = (((4090, -4090), (10, -10), (4095, -4096), True),
+             ((4000, 0), (95, 0), (4095, 0), False), ((4000, 0), (96, 0), (4095, 0), True),
+             ((-3969, 5), (-127, -5), (-4096, 0), False),
+             ((-3970, 0), (-127, 127), (-4096, 127), True))
+    for start, increment, want, clamped in cases:
+        state = bx.DerotatorState()
+        state.coeff = start
+        bx.derotator_write_increment(state, increment, 5)
+        bx.derotator_symbol(state, 5, 100, 100, enabled, 0)
+        check((state.coeff, state.clamp) == (want, clamped),
+              f"{start} + {increment}: {state.coeff} clamp {state.clamp}")
+    held = bx.Config(mode_word=0x00300621)
+    state = bx.DerotatorState()
+    bx.derotator_write_increment(state, (7, -7), 5)
+    bx.derotator_symbol(state, 5, 100, 100, held, 1)
+    check(state.coeff == (7, -7), "IQ_HOLD or loop hold stopped a due increment")
+    state = bx.DerotatorState()
+    state.coeff = (300, 300)
+    bx.derotator_write_increment(state, (7, -7), 5)
+    bx.derotator_symbol(state, 5, 100, 100, bx.Config(), 0)
+    bx.derotator_symbol(state, 13, 100, 100, enabled, 0)
+    check(state.coeff == (0, 0) and not state.clamp and state.step_slot is None,
+          "a disabled pass kept w or its due increment")
+    return (f"increments of {summed} sign pairs at every rate with the limit of 127, saturating "
+            f"sums, a failure at any of 12 positions, 17 matches, a step or an unarmed frame "
+            f"drops the block, every failure condition, and the clamp at -4096 and 4095")
+
+
+def test_iq_drops():
+    # Transmitted frames: hold in 7, pilots of 10 corrupted, a 90-degree turn in 12
+    config = bx.Config(mode_word=0x00100621)
+    start = 700
+    jump = 12 * bx.FRAME_LENGTH + 600
+    hold = 2 * (7 * bx.FRAME_LENGTH + 800 - start)
+    words = imbalanced_words(53, 16, 1.0, 5.0, 20, corrupt=10, jump=jump)
+    frames, channel = corrector_frames(words, config, holds=((hold, hold + 40),))
+    dropped = {8: "loop hold in the payload before", 10: "missed pilot block",
+               13: "slip step after a 90-degree turn"}
+    for number in range(5, 16):
+        frame = frames.get(number, {})
+        check("increment" in frame, f"frame {number} has no pass at position 32")
+        if number in dropped:
+            check(frame["increment"] is None, f"frame {number}: {dropped[number]} kept the sums")
+        else:
+            check(frame["increment"] is not None, f"frame {number} wrote no increment")
+    check(frames[10]["matches"] < bx.FRAME_CONFIRM_THRESHOLD and frames[10]["step"] is None,
+          f"corrupted block: {frames[10]['matches']} matches, step {frames[10]['step']}")
+    check(frames[13]["step"] is not None and channel.slips == 1,
+          f"turned carrier: step {frames[13]['step']}, {channel.slips} slips")
+    for number in dropped:
+        check(frames[number]["coeff"] == frames[number - 1]["coeff"],
+              f"frame {number} changed w without an increment")
+    return ("a loop hold, a pilot block with "
+            f"{frames[10]['matches']} matches and a slip step each drop their block, and every "
+            "other frame from the fifth on writes its increment")
+
+
+def test_iq_registers():
+    import run_model as rm
+    words = imbalanced_words(54, 6, 1.0, 5.0, 25, start=300)
+    build = os.path.join(HERE, "..", "..", "build", "model")
+    with tempfile.TemporaryDirectory(dir=build if os.path.isdir(build) else None) as folder:
+        with open(os.path.join(folder, "meta.txt"), "w") as handle:
+            handle.write("seed=54\nchannels=64\nreset_cycles=\n")
+        last = 100 + 4 * len(words)
+        with open(os.path.join(folder, "host.log"), "w") as handle:
+            handle.write("20 W 10c4 00500621 0\n30 W 10c0 00000101 0\n")
+            handle.write(f"{last + 2000} R 10c0 00000001 0\n")
+        with open(os.path.join(folder, "inputs.log"), "w") as handle:
+            for k, word in enumerate(words):
+                handle.write(f"{100 + 4 * k} 03 {int(word):08x}\n")
+        result = subprocess.run([sys.executable, os.path.join(HERE, "run_model.py"), folder,
+                                 "--iq-frames", "3"], capture_output=True, text=True)
+        check(result.returncode == 0, f"run_model exit {result.returncode}: {result.stdout[-300:]}")
+        rows = []
+        with open(os.path.join(folder, "iq_frames.log")) as handle:
+            for line in handle:
+                if not line.startswith("#"):
+                    rows.append(line.split())
+        status = {}
+        with open(os.path.join(folder, "status.log")) as handle:
+            for line in handle:
+                parts = line.split()
+                if len(parts) >= 4 and parts[2] == "3":
+                    status[parts[1]] = parts
+        check(len(rows) >= 4, f"{len(rows)} frames in iq_frames.log")
+
+        # Each row's w is the last one's plus its increment
+        applied = 0
+        previous = (0, 0)
+        for row in rows:
+            check(row[0] == "3" and row[1] == "0", f"row {row}")
+            w = (int(row[4]), int(row[5]))
+            if row[6] != "-":
+                previous = (previous[0] + int(row[6]), previous[1] + int(row[7]))
+                applied += 1
+            check(w == previous, f"row {row}: w does not follow the increments")
+        check(applied >= 2, f"{applied} increments applied")
+        word = ((previous[1] & 0xFFFF) << 16) | (previous[0] & 0xFFFF)
+        check(status["IQ_COEFF"][0] == "200c" and int(status["IQ_COEFF"][3], 16) == word,
+              f"status.log {status['IQ_COEFF']}, last w {previous}")
+        check(int(status["EVENT"][4], 16) & rm.EVENT_IQ_CLAMP, "EVENT bit 7 not decided")
+        check(not int(status["EVENT"][3], 16) & rm.EVENT_IQ_CLAMP, "EVENT bit 7 without a clamp")
+
+        # Registers read once idle against status.log
+        def compare(value):
+            with open(os.path.join(folder, "registers.log"), "w") as handle:
+                handle.write(f"200c IQ_COEFF 3 {value:08x}\n")
+            with open(os.path.join(folder, "outputs.log"), "w") as handle:
+                handle.write("10 03 000000000000 000\n")
+            return subprocess.run([sys.executable, os.path.join(HERE, "compare.py"), folder],
+                                  capture_output=True, text=True).stdout
+
+        check(f"IQ_COEFF of channel 3: read {word:08x}, model {word:08x} under mask ffffffff: ok"
+              in compare(word), "compare.py did not accept the model's IQ_COEFF")
+        check("MISMATCH" in compare(word ^ 0x10000), "compare.py accepted a wrong IQ_COEFF")
+
+    # A clamp raises EVENT bit 7 with the pass's other reports
+    runner = rm.Runner([], [], {})
+    channel = runner.channels[5]
+    record = {"frame_events": {"lock_acquired": False, "lock_lost": False}, "slip": False,
+              "correction": False, "lock_event": None, "class_event": None, "error": 0,
+              "iq_clamp": True}
+    runner.note_reports(channel, 1000, record)
+    value, mask = channel.event_word()
+    check(value == rm.EVENT_IQ_CLAMP and mask & rm.EVENT_IQ_CLAMP, f"EVENT {value:02x} {mask:02x}")
+    runner.write(2000, 0x1000 + 0x40 * 5 + rm.EVENT_MASK, 0xFFFF)
+    check(channel.event_mask == 0xFF, f"EVENT_MASK {channel.event_mask:02x}")
+
+    # A restart clears the coefficient and its status
+    model = bx.ChannelModel(3)
+    model.derotator.coeff = model.iq_coeff = (-5, 9)
+    model.clear()
+    check(model.derotator.coeff == (0, 0) and model.iq_coeff_word() == 0, "restart kept w")
+    return (f"iq_frames.log with {len(rows)} frames and {applied} increments, IQ_COEFF in "
+            f"status.log and compare.py, EVENT bit 7 from a clamp, EVENT_MASK of 8 bits, w cleared "
+            f"by a restart")
+
+
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_agc_pilot_step, test_agc_level_step, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
@@ -1965,7 +2453,8 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
-         test_held_payload, test_timing_hold]
+         test_held_payload, test_timing_hold, test_iq_disabled, test_iq_arithmetic,
+         test_iq_convergence, test_iq_rules, test_iq_drops, test_iq_registers]
 
 
 def main():
