@@ -351,11 +351,15 @@ class DerotatorState:
         self.clamp = False
 
 
+FREQ_FRAC_BITS = 5
+FREQ_LIMIT = 1 << 25
+
+
 def loop_increment(error, gain):
     mantissa, exponent = gain
-    if exponent <= 21:
-        return error * mantissa * (1 << (21 - exponent))
-    return (error * mantissa) >> (exponent - 21)
+    if exponent <= 19:
+        return error * mantissa * (1 << (19 - exponent))
+    return (error * mantissa) >> (exponent - 19)
 
 
 def cordic_rotate(sample_i, sample_q, phase, coeff=None):
@@ -436,16 +440,17 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
 
     a = loop_increment(error, config.phase_alpha)
     b = loop_increment(error, config.phase_beta)
-    n = state.freq + handoff * (1 << 16)
-    total = state.phase * (1 << 7) + step * (1 << 26) + a + b
+    n = state.freq + handoff * (1 << 14)
+    total = state.phase * (1 << FREQ_FRAC_BITS) + step * (1 << 24) + a + b
     if not loop_hold:
         total += n
-    total %= 1 << 31
-    state.phase = total >> 7
-    state.freq = clamp(n + b, -(1 << 27), (1 << 27) - 1)
+    total %= 1 << 29
+    state.phase = total >> FREQ_FRAC_BITS
+    state.freq = clamp(n + b, -FREQ_LIMIT, FREQ_LIMIT - 1)
     out_i, out_q = cordic_rotate(symbol_i, symbol_q, state.phase,
                                  None if coeff == (0, 0) else coeff)
-    return out_i, out_q, state.phase, state.freq
+    # Report the integrator in the unit of 2^-31 cycle per symbol
+    return out_i, out_q, state.phase, state.freq * 4
 
 
 def derotator_write_error(state, count, error):
@@ -1009,7 +1014,8 @@ def iq_fails(config, flags, loop_hold, phase_lock, class_known, held):
     read it, class_known and held the track and union bits it read."""
     if not config.iq_enable or config.iq_hold or loop_hold or not flags["frame_lock"]:
         return True
-    if not phase_lock or (config.mode == MODE_BLIND and not class_known):
+    if (not phase_lock and uses_acquisition_set(config)) or (config.mode == MODE_BLIND
+                                                             and not class_known):
         return True
     return flags["frame_position"] >= cl.STORE_POSITION and bool(held)
 

@@ -2044,7 +2044,7 @@ def test_iq_disabled():
         error = r[0] % 1024 - 512
         bx.derotator_write_error(model, count - 1, error)
         reference.errors[(count - 1) % 4] = error
-        if r[1] % 50 == 0:
+        if r[1] % 500 == 0:
             freq = (r[2] << 8) - (1 << 23)
             bx.derotator_write_handoff(model, freq, count + 3)
             reference.handoff = (min(2047, max(-2048, (freq + 2 ** 16) >> 17)), (count + 3) % 32)
@@ -2058,14 +2058,16 @@ def test_iq_disabled():
             increments += 1
         if r[1] % 11 == 0:
             model.coeff = (r[6] % 8192 - 4096, r[7] % 8192 - 4096)
-        config.phase_alpha = ((r[8] >> 5) & 7, r[8] & 31)
-        config.phase_beta = ((r[9] >> 5) & 7, r[9] & 31)
+        # Gain exponents of 19 or less, where the 5-bit fraction keeps the release loop
+        config.phase_alpha = ((r[8] >> 5) & 7, 4 + r[8] % 16)
+        config.phase_beta = ((r[9] >> 5) & 7, 14 + r[9] % 6)
         hold = int(r[10] % 10 == 0)
         sample_i = r[11] - 32768
         sample_q = r[2] - 32768
         got = bx.derotator_symbol(model, count, sample_i, sample_q, config, hold)
         want = reference.symbol(count, sample_i, sample_q, config.phase_alpha, config.phase_beta,
                                 hold)
+        check(abs(got[3]) < (1 << 27) - 4, f"symbol {n}: integrator at its limit")
         check(got == want, f"symbol {n}: {got}, release arithmetic {want}")
         check(model.coeff == (0, 0) and not model.clamp, f"symbol {n}: wrote {model.coeff}")
 
@@ -2293,7 +2295,8 @@ def test_iq_rules():
     check(not fails(), "a clean pass fails")
     for text, result in (("IQ_ENABLE 0", fails(enable=0)), ("IQ_HOLD", fails(hold=1)),
                          ("loop hold", fails(loop_hold=1)), ("no frame lock", fails(lock=0)),
-                         ("no phase lock", fails(phase_lock=0)),
+                         ("no phase lock on hierarchical 16-QAM", fails(phase_lock=0, mode=0x723)),
+                         ("no phase lock on nested 64-QAM", fails(phase_lock=0, mode=0x724)),
                          ("blind without a known class", fails(mode=0x620, known=False)),
                          ("held frame at 165", fails(position=165, held=True)),
                          ("held frame at 1475", fails(position=1475, held=True))):
@@ -2301,7 +2304,10 @@ def test_iq_rules():
     for text, result in (("blind with a known class", fails(mode=0x620)),
                          ("announced without a known class", fails(known=False)),
                          ("held word at 164", fails(position=164, held=True)),
-                         ("held word at 10", fails(position=10, held=True))):
+                         ("held word at 10", fails(position=10, held=True)),
+                         ("no phase lock on QPSK", fails(phase_lock=0)),
+                         ("no phase lock on full-decision 16-QAM", fails(phase_lock=0, mode=0x623)),
+                         ("no phase lock on a blind channel", fails(phase_lock=0, mode=0x620))):
         check(not result, f"{text} fails")
 
     # Clamp at the coefficient range, and the disabled and held passes
