@@ -534,14 +534,10 @@ were added after the first.
      - Low
      - The chapter states that w changes only at position 36 while the corrector stays enabled, and why an enabling commit always follows a pass with the corrector off.
      - ``top_iq_commits``
-   * - The fraction cut of the frequency integrator changes the loop for gain exponents from 20 to 31, which the registers allow, and its arithmetic for them was not defined.
+   * - A cut of the frequency integrator's fraction from 7 to 5 bits changes the loop for gain exponents from 20 to 31, which the registers allow and the loop gains of target (b) use (0xB4 and 0xF5), and moves the integrator's positive limit.
      - Medium
-     - The chapter defines G = ⌊E·m·2\ :sup:`19-x`\ ⌋ with an arithmetic shift above 19, and claims identity only for exponents of 19 or less.
-     - ``derotator`` unit test (its own reference of the new format), model self-test ``iq_disabled`` (release arithmetic at exponents up to 19)
-   * - The positive limit of the integrator moves from 2\ :sup:`27` - 1 to 2\ :sup:`27` - 4 in the old unit.
-     - Low
-     - The chapter excludes the limit from the identity claim.
-     - ``derotator`` unit test (both integrator limits against its reference)
+     - The cut is not taken. The integrator keeps its 7 fraction bits, and the context is paid by other cuts.
+     - ``derotator`` unit test (the release arithmetic at every gain and both limits), ``test-targets``
    * - The chapter said that every store value is read at least 12 cycles after its write, while an increment is read 3 cycles after it at the minimum spacing.
      - Low
      - The chapter gives 3 cycles for an increment and 22 for a handoff value.

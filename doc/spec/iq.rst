@@ -359,20 +359,6 @@ runs that show each target kept. Two of them change no output:
   lead of 32 samples (``COMMIT_LEAD_SAMPLES``), within the 2\ :sup:`5` that a
   6-bit distance tells apart. 2 bits.
 
-A third one changes no output for every gain that the tests and the targets
-use:
-
-* The frequency integrator keeps 5 fraction bits below the phase LSB instead
-  of 7 (``FREQ_FRAC_BITS``), so G(E, m, x) = ⌊E·m·2\ :sup:`19-x`\ ⌋, with
-  an arithmetic shift of E·m by x - 19 for x above 19, and the integrator is
-  clamped to [-2\ :sup:`25`, 2\ :sup:`25` - 1]. For gain exponents of 19 or
-  less every increment of the old format was a multiple of 4, so the loop is
-  bit-identical as long as the integrator stays off its positive limit, where
-  the old ceiling 2\ :sup:`27` - 1 is not a multiple of 4. For exponents
-  from 20 to 31 the integral term is now rounded down to 4 old fine LSBs, so
-  it is exact for BL·Ts down to about 7 × 10\ :sup:`-4` instead of
-  4 × 10\ :sup:`-4`. 2 bits.
-
 Assertions
 ----------
 

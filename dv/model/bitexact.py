@@ -351,15 +351,15 @@ class DerotatorState:
         self.clamp = False
 
 
-FREQ_FRAC_BITS = 5
-FREQ_LIMIT = 1 << 25
+FREQ_FRAC_BITS = 7
+FREQ_LIMIT = 1 << 27
 
 
 def loop_increment(error, gain):
     mantissa, exponent = gain
-    if exponent <= 19:
-        return error * mantissa * (1 << (19 - exponent))
-    return (error * mantissa) >> (exponent - 19)
+    if exponent <= 21:
+        return error * mantissa * (1 << (21 - exponent))
+    return (error * mantissa) >> (exponent - 21)
 
 
 def cordic_rotate(sample_i, sample_q, phase, coeff=None):
@@ -440,17 +440,16 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
 
     a = loop_increment(error, config.phase_alpha)
     b = loop_increment(error, config.phase_beta)
-    n = state.freq + handoff * (1 << 14)
-    total = state.phase * (1 << FREQ_FRAC_BITS) + step * (1 << 24) + a + b
+    n = state.freq + handoff * (1 << 16)
+    total = state.phase * (1 << FREQ_FRAC_BITS) + step * (1 << 26) + a + b
     if not loop_hold:
         total += n
-    total %= 1 << 29
+    total %= 1 << 31
     state.phase = total >> FREQ_FRAC_BITS
     state.freq = clamp(n + b, -FREQ_LIMIT, FREQ_LIMIT - 1)
     out_i, out_q = cordic_rotate(symbol_i, symbol_q, state.phase,
                                  None if coeff == (0, 0) else coeff)
-    # Report the integrator in the unit of 2^-31 cycle per symbol
-    return out_i, out_q, state.phase, state.freq * 4
+    return out_i, out_q, state.phase, state.freq
 
 
 def derotator_write_error(state, count, error):

@@ -2058,9 +2058,9 @@ def test_iq_disabled():
             increments += 1
         if r[1] % 11 == 0:
             model.coeff = (r[6] % 8192 - 4096, r[7] % 8192 - 4096)
-        # Gain exponents of 19 or less, where the 5-bit fraction keeps the release loop
-        config.phase_alpha = ((r[8] >> 5) & 7, 4 + r[8] % 16)
-        config.phase_beta = ((r[9] >> 5) & 7, 14 + r[9] % 6)
+        # Gains that keep the integrator off its limits
+        config.phase_alpha = ((r[8] >> 5) & 7, 4 + r[8] % 28)
+        config.phase_beta = ((r[9] >> 5) & 7, 14 + r[9] % 18)
         hold = int(r[10] % 10 == 0)
         sample_i = r[11] - 32768
         sample_q = r[2] - 32768
