@@ -2,18 +2,20 @@
 module jd_phase_loop
   import jd_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  derotator_loop_update_s1,
-    input  logic                                  derotator_loop_hold_s1,
-    input  loop_gain_t                            derotator_loop_alpha_s1,
-    input  loop_gain_t                            derotator_loop_beta_s1,
-    input  derotator_ctx_t                        bank_loop_context_s1,
-    input  phase_error_t                          queue_loop_error_s1,
-    input  freq_handoff_t                         slot_loop_handoff_s1,
-    input  logic           [PHASE_STEP_WIDTH-1:0] slot_loop_step_s1,
-    output phase_t                                loop_cordic_phase_s3,
-    output derotator_ctx_t                        loop_derotator_context_s4
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 derotator_loop_update_s1,
+    input  logic                                 derotator_loop_hold_s1,
+    input  loop_gain_t                           derotator_loop_alpha_s1,
+    input  loop_gain_t                           derotator_loop_beta_s1,
+    input  phase_t                               bank_loop_phase_s1,
+    input  freq_bank_t                           bank_loop_freq_s1,
+    input  phase_error_t                         queue_loop_error_s1,
+    input  freq_handoff_t                        slot_loop_handoff_s1,
+    input  logic          [PHASE_STEP_WIDTH-1:0] slot_loop_step_s1,
+    output phase_t                               loop_cordic_phase_s3,
+    output phase_t                               loop_derotator_phase_s4,
+    output freq_bank_t                           loop_derotator_freq_s4
 );
 
   localparam int unsigned SUM_WIDTH = PHASE_WIDTH + FREQ_FRAC_BITS;
@@ -58,9 +60,10 @@ module jd_phase_loop
   logic update_s3;
   phase_t phase_s3;
   freq_sum_t freq_sum_s3;
-  freq_integrator_t freq_s3;
+  freq_bank_t freq_s3;
 
-  derotator_ctx_t context_s4;
+  phase_t phase_s4;
+  freq_bank_t freq_s4;
 
   // Multiply by a three-bit mantissa with shifts and adds
   function automatic product_t scale_by_mantissa(input phase_error_t error,
@@ -94,9 +97,9 @@ module jd_phase_loop
   assign beta_product_s1 = scale_by_mantissa(error_s1, derotator_loop_beta_s1.mantissa);
 
   // Add the handoff to the integrator and form the base of the phase sum
-  assign freq_handoff_s1 = freq_sum_t'(bank_loop_context_s1.freq)
+  assign freq_handoff_s1 = freq_sum_t'(bank_loop_freq_s1)
       + (freq_sum_t'(slot_loop_handoff_s1) <<< HANDOFF_POSITION);
-  assign base_s1 = (sum_t'(bank_loop_context_s1.phase) << FREQ_FRAC_BITS)
+  assign base_s1 = (sum_t'(bank_loop_phase_s1) << FREQ_FRAC_BITS)
       + (sum_t'(slot_loop_step_s1) << STEP_POSITION)
       + (derotator_loop_hold_s1 ? '0 : sum_t'(freq_handoff_s1));
 
@@ -136,22 +139,23 @@ module jd_phase_loop
 
   // Clamp the integrator
   always_comb begin
-    freq_s3 = freq_integrator_t'(freq_sum_s3);
+    freq_s3 = freq_bank_t'(freq_sum_s3);
     if (freq_sum_s3 > FREQ_MAX) begin
-      freq_s3 = freq_integrator_t'(FREQ_MAX);
+      freq_s3 = freq_bank_t'(FREQ_MAX);
     end else if (freq_sum_s3 < FREQ_MIN) begin
-      freq_s3 = freq_integrator_t'(FREQ_MIN);
+      freq_s3 = freq_bank_t'(FREQ_MIN);
     end
   end
 
   always_ff @(posedge clk) begin
     if (update_s3) begin
-      context_s4.phase <= phase_s3;
-      context_s4.freq  <= freq_s3;
+      phase_s4 <= phase_s3;
+      freq_s4  <= freq_s3;
     end
   end
 
   assign loop_cordic_phase_s3 = phase_s3;
-  assign loop_derotator_context_s4 = context_s4;
+  assign loop_derotator_phase_s4 = phase_s4;
+  assign loop_derotator_freq_s4 = freq_s4;
 
 endmodule
