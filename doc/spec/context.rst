@@ -165,7 +165,7 @@ other part's stale RAM bits, so a masked half-word write is not allowed.
    * - derotator phase, frequency and corrector coefficient
      - s0, s0, s0
      - s4, s4, s4
-     - one bank of ``derotator_ctx_t`` (24 + 26 + 26 bits)
+     - one bank of ``derotator_ctx_t`` (24 + 28 + 26 bits)
    * - gain control gain and power
      - sample 0, Y13
      - sample 2, Y18
@@ -554,10 +554,10 @@ stat``).
      - 1 × ``fakeregfile_64x64``
      - 259
    * - Derotator bank
-     - 76
-     - 4,864
+     - 78
+     - 4,992
      - 2 × ``fakeregfile_64x64``
-     - 232
+     - 236
    * - Phase loop, error queue
      - 40
      - 2,560
@@ -595,9 +595,9 @@ stat``).
      - 128
    * - Total
      -
-     - 40,384
+     - 40,512
      - 14 × ``fakeregfile_64x64``
-     - 5,807
+     - 5,811
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by

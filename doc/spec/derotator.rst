@@ -65,7 +65,7 @@ Ports
 Context
 -------
 
-The state of a channel takes 142 bits, 23 more than
+The state of a channel takes 144 bits, 25 more than
 ``DEROTATOR_CONTEXT_BUDGET`` (119). The I/Q imbalance corrector chapter lists
 the cuts elsewhere that pay for them.
 
@@ -80,8 +80,8 @@ the cuts elsewhere that pay for them.
      - 24
      - unsigned, one full circle is 2\ :sup:`24`
    * - ``freq`` (bank)
-     - 26
-     - signed, 2\ :sup:`-29` cycle per symbol, so 5 bits below the phase LSB
+     - 28
+     - signed, 2\ :sup:`-31` cycle per symbol, so 7 bits below the phase LSB
        (``FREQ_FRAC_BITS``)
    * - ``coeff`` (bank)
      - 2 × 13
@@ -123,7 +123,7 @@ Three fixed-point units appear in this chapter.
    * - phase LSB
      - 2\ :sup:`-24` cycle (360/2\ :sup:`24` degree)
    * - fine LSB
-     - 2\ :sup:`-29` cycle, the LSB of the frequency integrator and of the
+     - 2\ :sup:`-31` cycle, the LSB of the frequency integrator and of the
        loop sums
    * - error word E
      - integer ``phase_error_t``, where E/128 is the detector output in the
@@ -152,22 +152,22 @@ m × 2\ :sup:`-x`. A gain turns E into an increment in fine LSBs:
 
 .. math::
 
-   G(E, m, x) = \lfloor E \cdot m \cdot 2^{19-x} \rfloor
+   G(E, m, x) = \lfloor E \cdot m \cdot 2^{21-x} \rfloor
 
-For x up to 19 the product is exact. For x above 19 the exact product E × m is
-shifted right by x-19 bits with the floor (arithmetic shift). With this
+For x up to 21 the product is exact. For x above 21 the exact product E × m is
+shifted right by x-21 bits with the floor (arithmetic shift). With this
 scaling a gain g and a detector output e in signal units move the phase by
 g × e / 8 cycle, which is g × e × π/4 radian.
 
 The update of symbol n is computed in this order, with A = G(E, alpha) and
 B = G(E, beta):
 
-1. N = F0 + H × 2\ :sup:`14`, exact.
-2. S = P0 × 2\ :sup:`5` + T × 2\ :sup:`24` + N + A + B, modulo
-   2\ :sup:`29`. When ``loop_hold`` is set, N is left out of this sum (A and
+1. N = F0 + H × 2\ :sup:`16`, exact.
+2. S = P0 × 2\ :sup:`7` + T × 2\ :sup:`26` + N + A + B, modulo
+   2\ :sup:`31`. When ``loop_hold`` is set, N is left out of this sum (A and
    B are zero).
-3. New phase P1 = bits 28 to 5 of S, that is ⌊S / 2\ :sup:`5`\ ⌋.
-4. New frequency F1 = N + B, clamped to [-2\ :sup:`25`, 2\ :sup:`25` - 1].
+3. New phase P1 = bits 30 to 7 of S, that is ⌊S / 2\ :sup:`7`\ ⌋.
+4. New frequency F1 = N + B, clamped to [-2\ :sup:`27`, 2\ :sup:`27` - 1].
 
 Symbol n is rotated by P1, and P1, F1 and the coefficient of the pass are
 written back. The phase therefore advances by the updated frequency of the
@@ -175,31 +175,19 @@ same symbol, which contains the integral term B, and the fraction below the
 phase LSB is dropped on every symbol (floor). The phase sum uses N + B before
 the clamp, so only the symbol at which the integrator reaches its limit sees
 the difference. A phase step T adds T × 2\ :sup:`19` phase LSBs, a multiple
-of 11.25 degrees, and a handoff H adds H × 2\ :sup:`14` fine LSBs (H ×
+of 11.25 degrees, and a handoff H adds H × 2\ :sup:`16` fine LSBs (H ×
 2\ :sup:`-15` cycle per symbol) to the integrator. Under ``loop_hold`` the
 phase changes only by the phase step and the frequency only by the handoff.
 
-The integrator leaves the derotator on ``derotator_detector_freq_s10`` shifted
-left by 2 bits (``FREQ_REPORT_SHIFT``), in units of 2\ :sup:`-31` cycle per
-symbol, which is the scale of release 1.0. The phase detector passes it on to
-the FREQ status register unchanged.
-
-Release 1.0 kept 7 fraction bits. With gain exponents of 19 or less every term
-of the old sums is 4 times the term here, so the phases and the reported
-integrator are those of release 1.0 bit for bit. The one exception is the top
-of the integrator's range, which is 2\ :sup:`27` - 4 as reported instead of
-2\ :sup:`27` - 1. For larger exponents the floor drops up to 2 more bits of
-each gain term, which biases the integral term down by up to 3/8 fine LSB per
-symbol on average. The gains that ``make test`` (``test-targets``) chooses for
-target (b) have beta exponents of 20 and 21, and there the design's
-phase-error variance lies +0.02 to +0.26 dB from the floating-point model,
-against -0.002 to +0.008 dB with 7 fraction bits (limit 0.5 dB).
+The integrator leaves the derotator on ``derotator_detector_freq_s10`` as it
+is, in units of 2\ :sup:`-31` cycle per symbol. The phase detector passes it
+on to the FREQ status register unchanged.
 
 As an example, e3 on 16-QAM without noise has a slope of 1.265 per radian, so
 a loop with BL·Ts = 10\ :sup:`-3` and a damping of 0.7 needs alpha of about
 3 × 2\ :sup:`-10` and beta of about 2\ :sup:`-18`. The integral term stays
-exact for beta exponents up to 19, which covers BL·Ts down to about
-7 × 10\ :sup:`-4`.
+exact for beta exponents up to 21, which covers BL·Ts down to about
+4 × 10\ :sup:`-4`.
 
 The error of symbol n is read by the pass of symbol n+4, whose update rotates
 symbol n+4 itself. The error of symbol n therefore first acts on symbol n+4 at
@@ -365,7 +353,7 @@ Pipeline
      -
    * - s1
      - read data, E × m for both gains, N, and the base
-       P0 × 2\ :sup:`5` + T × 2\ :sup:`24` + N
+       P0 × 2\ :sup:`7` + T × 2\ :sup:`26` + N
      - w', the clamp event and w\ :sub:`u`
    * - s2
      - gain shifts, S, and N + B
@@ -443,23 +431,19 @@ Verification
 
 The unit testbench ``dv/unit/derotator`` keeps a per-channel model of the loop
 update and of the coefficient written from this chapter and compares every
-bank write with it exactly. A second model with the 7 fraction bits of
-release 1.0 runs beside it, and while a channel has used no gain exponent
-above 19 and has not reached the integrator's top limit, every bank write must
-also equal that model. The testbench checks every rotated symbol exactly
-against the arithmetic above and against y = z - w·z\ :sup:`*` in real
-arithmetic with the tolerances given above, and every status report against
-the model. Its cases are random phases and vectors, phase wrap over long
-runs at constant frequencies with and without a fraction, both integrator
-limits, one error at spacings of 4, 5, 7 and 13 cycles, the phase step and
-the handoff apply at their exact symbol count with and without hold, drain and
-non-strobe passes,
-coefficient increments into each of the four limits with their clamp events,
-an increment on a disabled pass and on the first pass after a clear,
-corrected symbols over the whole coefficient range, one channel alone and
-among three others (bit-identical, with the corrector on for most of the
-run), and a reset in mid-traffic followed by a pass in the first cycle after
-it.
+bank write and every reported integrator with it exactly. It checks every
+rotated symbol exactly against the arithmetic above and against
+y = z - w·z\ :sup:`*` in real arithmetic with the tolerances given above, and
+every status report against the model. Its cases are random phases and
+vectors, phase wrap over long runs at constant frequencies with and without a
+fraction, both integrator limits, one error at spacings of 4, 5, 7 and 13
+cycles, the phase step and the handoff apply at their exact symbol count with
+and without hold, drain and non-strobe passes, coefficient increments into
+each of the four limits with their clamp events, an increment on a disabled
+pass and on the first pass after a clear, corrected symbols over the whole
+coefficient range, one channel alone and among three others (bit-identical,
+with the corrector on for most of the run), and a reset in mid-traffic
+followed by a pass in the first cycle after it.
 
 The unit testbench ``dv/unit/cordic_rotate`` checks the rotation exactly
 against the same arithmetic, with zero corrector words and with random

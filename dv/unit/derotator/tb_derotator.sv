@@ -19,11 +19,9 @@ module tb_derotator;
   localparam int WRITE_DELAY = 4;
   localparam int SLOT_COUNTS = 8;
   localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
-  localparam longint FINE_MODULUS = 64'h2000_0000;
-  localparam longint FREQ_LIMIT = 64'h0200_0000;
-  localparam longint LEGACY_MODULUS = 64'h8000_0000;
-  localparam longint LEGACY_LIMIT = 64'h0800_0000;
-  localparam int LEGACY_EXACT_EXPONENT = 19;
+  localparam longint FINE_MODULUS = 64'h8000_0000;
+  localparam longint FREQ_LIMIT = 64'h0800_0000;
+  localparam int GAIN_POINT = 21;
   localparam int COEFF_LIMIT = 4096;
 
   typedef struct {
@@ -33,9 +31,6 @@ module tb_derotator;
     longint freq;
     int     coeff_i;
     int     coeff_q;
-    bit     legacy_exact;
-    longint legacy_phase;
-    longint legacy_freq;
   } bank_expect_t;
 
   typedef struct {
@@ -88,7 +83,6 @@ module tb_derotator;
   int errors;
   int clamp_events;
   int corrected_symbols;
-  int legacy_checks;
   longint angles[ITERATIONS];
 
   // Model every channel
@@ -107,9 +101,6 @@ module tb_derotator;
   bit store_handoff[NUM_CHANNELS];
   int next_count[NUM_CHANNELS];
   longint last_issue[NUM_CHANNELS];
-  longint legacy_phase[NUM_CHANNELS];
-  longint legacy_freq[NUM_CHANNELS];
-  bit legacy_exact[NUM_CHANNELS];
 
   bank_expect_t bank_queue[$];
   output_expect_t output_queue[$];
@@ -171,15 +162,14 @@ module tb_derotator;
     end
   endfunction
 
-  // Gain term in fine LSBs of 2^(-24 - fraction) cycle, floor on a right shift
-  function automatic longint gain_term(input longint error, input loop_gain_t gain,
-                                       input int point);
+  // Gain term in fine LSBs of 2^-31 cycle, floor(E m 2^(21 - x)), floor on a right shift
+  function automatic longint gain_term(input longint error, input loop_gain_t gain);
     longint product;
     product = error * longint'(gain.mantissa);
-    if (gain.exponent <= point) begin
-      return product * (longint'(1) << (point - gain.exponent));
+    if (gain.exponent <= GAIN_POINT) begin
+      return product * (longint'(1) << (GAIN_POINT - gain.exponent));
     end
-    return product >>> (gain.exponent - point);
+    return product >>> (gain.exponent - GAIN_POINT);
   endfunction
 
   // Rotate by the phase and take the image of the coefficient off, as the chapters give it
@@ -283,36 +273,17 @@ module tb_derotator;
       endcase
     end
 
-    // Loop with five fraction bits
-    alpha_term = gain_term(error, configuration.phase_alpha, 19);
-    beta_term  = gain_term(error, configuration.phase_beta, 19);
-    freq_sum   = model_freq[channel] + handoff * 16384;
-    phase_sum  = model_phase[channel] * 32 + step * (longint'(1) << 24) + alpha_term + beta_term;
+    // Loop with seven fraction bits
+    alpha_term = gain_term(error, configuration.phase_alpha);
+    beta_term  = gain_term(error, configuration.phase_beta);
+    freq_sum   = model_freq[channel] + handoff * 65536;
+    phase_sum  = model_phase[channel] * 128 + step * (longint'(1) << 26) + alpha_term + beta_term;
     if (!hold) begin
       phase_sum += freq_sum;
     end
     phase_sum = phase_sum & (FINE_MODULUS - 1);
-    model_phase[channel] = phase_sum >> 5;
+    model_phase[channel] = phase_sum >> 7;
     model_freq[channel] = clamp(freq_sum + beta_term, -FREQ_LIMIT, FREQ_LIMIT - 1);
-
-    // Loop of release 1.0, which gains with exponents up to 19 must reproduce
-    if (configuration.phase_alpha.exponent > LEGACY_EXACT_EXPONENT
-        || configuration.phase_beta.exponent > LEGACY_EXACT_EXPONENT) begin
-      legacy_exact[channel] = 1'b0;
-    end
-    freq_sum = legacy_freq[channel] + handoff * 65536;
-    phase_sum = legacy_phase[channel] * 128 + step * (longint'(1) << 26) + gain_term(
-        error, configuration.phase_alpha, 21) + gain_term(error, configuration.phase_beta, 21);
-    if (!hold) begin
-      phase_sum += freq_sum;
-    end
-    legacy_phase[channel] = (phase_sum & (LEGACY_MODULUS - 1)) >> 7;
-    freq_sum += gain_term(error, configuration.phase_beta, 21);
-    // The old positive limit 2^27 - 1 has no copy with five fraction bits
-    if (freq_sum > LEGACY_LIMIT - 4) begin
-      legacy_exact[channel] = 1'b0;
-    end
-    legacy_freq[channel] = clamp(freq_sum, -LEGACY_LIMIT, LEGACY_LIMIT - 1);
 
     // Coefficient, stepped by a due increment, zero when disabled or unwritten
     read_i = model_written[channel] ? model_coeff_i[channel] : 0;
@@ -347,9 +318,6 @@ module tb_derotator;
     model_symbols[channel] = 0;
     slot_pending[channel] = 1'b0;
     store_handoff[channel] = 1'b0;
-    legacy_phase[channel] = 0;
-    legacy_freq[channel] = 0;
-    legacy_exact[channel] = 1'b1;
   endfunction
 
   // Compare a derotated symbol with y = z - w conj(z) in real arithmetic
@@ -431,20 +399,6 @@ module tb_derotator;
             bank_expect.coeff_i,
             bank_expect.coeff_q
             ));
-        if (bank_expect.legacy_exact) begin
-          legacy_checks++;
-          check(
-              written.phase == phase_t'(bank_expect.legacy_phase)
-              && longint'(written.freq) * 4 == bank_expect.legacy_freq,
-              $sformatf(
-              "channel %0d writes phase %0d freq %0d, release 1.0 gives %0d %0d",
-              bank_expect.channel,
-              written.phase,
-              longint'(written.freq) * 4,
-              bank_expect.legacy_phase,
-              bank_expect.legacy_freq
-              ));
-        end
       end
     end else begin
       check(bank_queue.size() == 0 || bank_queue[0].cycle + WRITE_DELAY != cycle,
@@ -479,7 +433,7 @@ module tb_derotator;
                 output_expect.symbol.i,
                 output_expect.symbol.q
                 ));
-          check(longint'(freq_out) == output_expect.freq * 4,
+          check(longint'(freq_out) == output_expect.freq,
                 "frequency output differs from the model");
           check(
               status_out.channel == output_expect.pass.channel
@@ -502,7 +456,7 @@ module tb_derotator;
             clamp_events++;
           end
           records[output_expect.pass.channel].push_back(
-              '{phase: output_expect.phase, freq: output_expect.freq * 4,
+              '{phase: output_expect.phase, freq: output_expect.freq,
               symbol_i: pass_out.symbol.i, symbol_q: pass_out.symbol.q,
               coeff_i: status_out.coeff.i, coeff_q: status_out.coeff.q, clamp: status_out.clamp
               });
@@ -575,10 +529,7 @@ module tb_derotator;
                    clamp_event);
       model_errors[channel][next_count[channel]] = error;
       bank_queue.push_back('{cycle: cycle, channel: channel, phase: model_phase[channel],
-                           freq: model_freq[channel], coeff_i: coeff_i, coeff_q: coeff_q,
-                           legacy_exact: legacy_exact[channel],
-                           legacy_phase: legacy_phase[channel], legacy_freq: legacy_freq[channel]
-                           });
+                           freq: model_freq[channel], coeff_i: coeff_i, coeff_q: coeff_q});
       error_queue.push_back('{cycle: cycle,
                             write: '{
                                 valid: 1'b1,
@@ -769,8 +720,8 @@ module tb_derotator;
       end
       run_symbols(6, 6, MIN_SPACING, configuration, 4096, 0);
       wait_drained();
-      // The top limit is 2^25 - 1 with five fraction bits, 2^27 - 4 as reported
-      limit = index == 1 ? -64'sd134217728 : 64'sd134217724;
+      // The limits are -2^27 and 2^27 - 1
+      limit = index == 1 ? -64'sd134217728 : 64'sd134217727;
       sum   = records[6][3].freq + (index == 1 ? -64'sd2048 : 64'sd2047) * 65536;
       check(records[6][4].freq == limit, $sformatf(
             "integrator reads %0d at its limit", records[6][4].freq));
@@ -1102,7 +1053,6 @@ module tb_derotator;
     errors = 0;
     clamp_events = 0;
     corrected_symbols = 0;
-    legacy_checks = 0;
     build_angles();
     rst_n = 1'b0;
     pass_in = '0;
@@ -1131,11 +1081,9 @@ module tb_derotator;
     check(bank_queue.size() == 0 && output_queue.size() == 0, "expected events left over");
     check(clamp_events >= 8, $sformatf("only %0d clamp events seen", clamp_events));
     check(corrected_symbols >= 2000, $sformatf("only %0d corrected symbols", corrected_symbols));
-    check(legacy_checks >= 10000, $sformatf(
-          "only %0d writes compared with release 1.0", legacy_checks));
 
-    $display("tb_derotator: %0d corrected symbols, %0d clamp events, %0d writes as release 1.0",
-             corrected_symbols, clamp_events, legacy_checks);
+    $display("tb_derotator: %0d corrected symbols, %0d clamp events", corrected_symbols,
+             clamp_events);
     $display("tb_derotator: %0d checks, %0d failed", checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
