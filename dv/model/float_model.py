@@ -607,3 +607,213 @@ def classify(sums, squares, margin=CLASS_MARGIN, ceilings=None):
                                                or squares[1] / CLASS_WINDOW >= CLASS_LEVEL_CEILING):
         return -1
     return best
+
+
+# Transmitter I/Q imbalance
+def imbalance(gain_db, phase_deg):
+    """Pair (mu, nu) of x = mu*s + nu*conj(s) for a Q branch gain_db above the
+    I branch whose carrier is skewed by phase_deg. The pair is scaled so that x
+    keeps the power of s, as a settled gain control leaves it."""
+    gain = 10 ** (gain_db / 20)
+    skew = np.deg2rad(phase_deg)
+    mu = (1 + gain * np.exp(-1j * skew)) / 2
+    nu = (1 - gain * np.exp(1j * skew)) / 2
+    scale = np.sqrt(abs(mu) ** 2 + abs(nu) ** 2)
+    return mu / scale, nu / scale
+
+
+def image_ratio(mu, nu, coefficient):
+    """Power of the image over that of the symbol after y = z - w*conj(z)."""
+    return (np.abs(nu - coefficient * np.conj(mu)) ** 2
+            / np.abs(mu - coefficient * np.conj(nu)) ** 2)
+
+
+def impaired_carrier(source, symbols, es_n0_db, phase=0.0, freq=0.0, phase_noise=0.0, mu=1.0, nu=0.0):
+    """Received symbols, one carrier per row. The imbalance acts on the
+    symbols before the carrier phase, which starts at phase, turns by freq
+    cycles per symbol and walks with Gaussian steps of variance phase_noise
+    rad^2 per symbol. Returns the received symbols and the carrier phase."""
+    symbols = np.atleast_2d(symbols)
+    rows, count = symbols.shape
+    mu, nu, phase, freq, phase_noise = (np.asarray(value).reshape(-1, 1) for value in (mu, nu, phase, freq,
+                                                                                       phase_noise))
+
+    # Turn the carrier, then add the noise
+    theta = phase + 2 * np.pi * freq * np.arange(count)[None, :]
+    if np.any(phase_noise > 0):
+        steps = source.gaussian(rows * count).reshape(rows, count)
+        theta = theta + np.cumsum(steps * np.sqrt(phase_noise), axis=1)
+    theta = np.broadcast_to(theta, (rows, count))
+    noise = awgn(source, rows * count, es_n0_db).reshape(rows, count)
+    return (mu * symbols + nu * np.conj(symbols)) * np.exp(1j * theta) + noise, theta
+
+
+# I/Q imbalance corrector, positions within the frame and coefficient units
+PILOT_LENGTH = len(PILOT_LABELS)
+FRAME_LENGTH = PILOT_LENGTH + PAYLOAD_LENGTH
+IQ_UNIT = 2.0 ** -14
+IQ_RATE_BASE_SHIFT = 2
+IQ_INCREMENT_LIMIT = 127
+IQ_COEFF_LIMITS = (-4096, 4095)
+IQ_SUM_LIMIT = 4095
+IQ_SPOIL_FIRST = 33
+IQ_ARM_POSITION = 164
+IQ_SUM_FIRST = 166
+IQ_DECISION_POSITION = 32
+IQ_APPLY_POSITION = PILOT_LENGTH
+
+# Resolution of the pilot step at position 32, applied at the first payload symbol
+STEP_RESOLUTION_DEG = {"QPSK": 90.0, "8PSK": 45.0, "16QAM": 22.5, "64QAM": 22.5}
+
+
+def iq_sign_pair(corrected, decision):
+    """Sign pair of the decision error against the decision, sgn(0) = 0."""
+    error = corrected - decision
+    error_i, error_q = np.sign(error.real), np.sign(error.imag)
+    decision_i, decision_q = np.sign(decision.real), np.sign(decision.imag)
+    return error_i * decision_i - error_q * decision_q, error_i * decision_q + error_q * decision_i
+
+
+class IqAdaptation:
+    """Coefficient and frame field of the corrector, one state per row, in
+    real arithmetic. The coefficient is kept in units of 2^-14 and the
+    increment is the sum times the adaptation gain, without rounding."""
+
+    def __init__(self, rows, enable, rate):
+        self.enable = np.broadcast_to(np.asarray(enable, dtype=bool), (rows,)).copy()
+        self.gain = 2.0 ** -(IQ_RATE_BASE_SHIFT + np.broadcast_to(np.asarray(rate), (rows,)))
+        self.coefficient = np.zeros(rows, dtype=complex)
+        self.increment = np.zeros(rows, dtype=complex)
+        self.pending = np.zeros(rows, dtype=bool)
+        self.spoiled = np.zeros(rows, dtype=bool)
+        self.live = np.zeros(rows, dtype=bool)
+        self.sums = np.zeros(rows, dtype=complex)
+        self.clamped = np.zeros(rows, dtype=np.int64)
+        self.limited = np.zeros(rows, dtype=np.int64)
+
+    def value(self):
+        return self.coefficient * IQ_UNIT
+
+    def apply(self, position):
+        """Add a pending increment at the first payload symbol."""
+        if position != IQ_APPLY_POSITION:
+            return
+        moved = self.coefficient + np.where(self.pending, self.increment, 0)
+        low, high = IQ_COEFF_LIMITS
+        clamped = ((moved.real < low) | (moved.real > high) | (moved.imag < low) | (moved.imag > high))
+        self.clamped += clamped & self.pending
+        self.coefficient = np.clip(moved.real, low, high) + 1j * np.clip(moved.imag, low, high)
+        self.coefficient = np.where(self.enable, self.coefficient, 0)
+        self.pending[:] = False
+
+    def update(self, position, corrected, decision, locked, stepped):
+        """Move the frame field with the sign pair of one symbol. A row fails
+        when its corrector is off or its phase loop is not locked, and the
+        decision pass writes no increment where the pilots wrote a step."""
+        fail = ~self.enable | ~locked
+        if IQ_SPOIL_FIRST <= position < IQ_ARM_POSITION:
+            self.spoiled = fail if position == IQ_SPOIL_FIRST else self.spoiled | fail
+        elif position == IQ_ARM_POSITION:
+            self.live = ~self.spoiled & ~fail
+            self.sums[:] = 0
+        elif position == IQ_DECISION_POSITION:
+            taken = self.live & ~fail & ~stepped
+            step = self.sums * self.gain
+            limit = IQ_INCREMENT_LIMIT
+            self.limited += taken & ((np.abs(step.real) > limit) | (np.abs(step.imag) > limit))
+            self.increment = np.where(taken, np.clip(step.real, -limit, limit)
+                                      + 1j * np.clip(step.imag, -limit, limit), 0)
+            self.pending = taken
+            self.live[:] = False
+        elif position > IQ_ARM_POSITION or position < IQ_DECISION_POSITION:
+            self.live &= ~fail
+            if position >= IQ_SUM_FIRST:
+                pair_re, pair_im = iq_sign_pair(corrected, decision)
+                sums = self.sums + np.where(self.live, pair_re + 1j * pair_im, 0)
+                self.sums = (np.clip(sums.real, -IQ_SUM_LIMIT, IQ_SUM_LIMIT)
+                             + 1j * np.clip(sums.imag, -IQ_SUM_LIMIT, IQ_SUM_LIMIT))
+
+
+def run_corrected_loop(received, name, kind, alpha, beta, enable, rate=0, hierarchical=False, report=None):
+    """Phase loop of whole frames with the corrector, one carrier per row,
+    starting at frame position 0 under frame lock. The loop and the lock
+    detector coast over the pilots, whose known decision serves the squared
+    error and the pilot step. Pilots 0 to 31 are summed against their
+    decision, and the angle of the sum, rounded to the step resolution of
+    name, turns the phase at the first payload symbol. The payload takes the full decision of name, or with
+    hierarchical the hierarchical or nested one until the lock detector
+    locks, and the lock detector watches e3 of the decision in use. The sign
+    pair and the squared error always use the full decision. Returns the
+    phase estimate per symbol, and per frame the coefficient in force at its
+    last symbol, the mean squared decision error and the share of locked
+    symbols, and the number of pilot steps per row."""
+    rows, count = received.shape
+    frames = -(-count // FRAME_LENGTH)
+    pilots = points("QPSK")[list(PILOT_LABELS)]
+    kind, scale = loop_detector(kind, name)
+    estimate = np.zeros((rows, count))
+    coefficients = np.zeros((rows, frames), dtype=complex)
+    noise = np.zeros((rows, frames))
+    locked_share = np.zeros((rows, frames))
+    queue = np.zeros((LOOP_DELAY + 1, rows))
+    phase = np.zeros(rows)
+    freq = np.zeros(rows)
+    lock = LockDetector(rows, name, hierarchical)
+    corrector = IqAdaptation(rows, enable, rate)
+    resolution = np.deg2rad(STEP_RESOLUTION_DEG[name])
+    pilot_sum = np.zeros(rows, dtype=complex)
+    step = np.zeros(rows)
+    steps = np.zeros(rows, dtype=np.int64)
+    for n in range(count):
+        position = n % FRAME_LENGTH
+        frame = n // FRAME_LENGTH
+        if report and position == 0 and frame and frame % 8 == 0:
+            report(f"  frame {frame} of {frames}")
+
+        # Update the loop with the error of symbol n-4
+        if n > LOOP_DELAY:
+            applied = queue[n % (LOOP_DELAY + 1)]
+            freq += beta * applied
+            phase += alpha * applied + freq
+        if position == IQ_APPLY_POSITION:
+            phase += step
+        estimate[:, n] = phase
+
+        # Derotate and correct
+        corrector.apply(position)
+        derotated = received[:, n] * np.exp(-1j * phase)
+        corrected = derotated - corrector.value() * np.conj(derotated)
+
+        # Decide with the lock state that this symbol read, then detect
+        locked = lock.locked.copy()
+        if position < PILOT_LENGTH:
+            decision = np.full(rows, pilots[position])
+            queue[n % (LOOP_DELAY + 1)] = 0.0
+        else:
+            decision = decide_full(corrected, name)
+            in_use = decision
+            if lock.hierarchical and not locked.all():
+                in_use = np.where(locked, decision, decide(corrected, name, hierarchical=True))
+            queue[n % (LOOP_DELAY + 1)] = scale * detector(corrected, in_use, kind)
+        noise[:, frame] += np.abs(corrected - decision) ** 2
+        locked_share[:, frame] += locked
+
+        # Resolve the pilot step
+        if position == 0:
+            pilot_sum = np.zeros(rows, dtype=complex)
+        if position < IQ_DECISION_POSITION:
+            pilot_sum = pilot_sum + corrected * np.conj(decision)
+        if position == IQ_DECISION_POSITION:
+            step = resolution * np.round(np.angle(pilot_sum) / resolution)
+            steps += step != 0
+
+        # Adapt, then move the lock state
+        corrector.update(position, corrected, decision, locked, step != 0)
+        if position >= PILOT_LENGTH:
+            lock.update(detector(corrected, in_use, "e3"), n)
+        if position == FRAME_LENGTH - 1 or n == count - 1:
+            coefficients[:, frame] = corrector.value()
+    lengths = np.minimum(FRAME_LENGTH, count - FRAME_LENGTH * np.arange(frames))
+    return {"estimate": estimate, "coefficients": coefficients, "noise": noise / lengths,
+            "locked": locked_share / lengths, "clamped": corrector.clamped, "limited": corrector.limited,
+            "steps": steps}
