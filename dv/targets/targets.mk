@@ -1,8 +1,9 @@
-# Accuracy targets (b) and (c)
+# Accuracy targets (b) and (c), and those of the I/Q imbalance corrector
 
 TARGETS_DIR ?= build/targets
 TARGETS_SCRIPT ?= python3 dv/targets/loop_targets.py
 TARGETS_TIMEOUT ?= 600
+IQ_TARGETS_SCRIPT ?= python3 dv/targets/iq_targets.py
 TARGETS_SEEDS = $(or $(shell sed -e 's/\#.*//' dv/unit/targets/seeds 2>/dev/null),1)
 TARGETS_SEED = $(firstword $(TARGETS_SEEDS))
 TARGETS_RUN = build/test/unit/targets/$(TARGETS_SEED)
@@ -11,7 +12,7 @@ CLEAN_DIRS += $(TARGETS_DIR)
 .PHONY: test-targets
 test: test-targets
 
-test-targets: $(TARGETS_DIR)/result $(TARGETS_DIR)/damping/result
+test-targets: $(TARGETS_DIR)/result $(TARGETS_DIR)/damping/result $(TARGETS_DIR)/iq/result
 	@scripts/test_summary.sh "Accuracy targets" $^
 
 # Write the received symbols before any run of the loop testbench
@@ -50,4 +51,10 @@ $(TARGETS_DIR)/damping/result: $(TARGETS_RUN)/result $(TARGETS_DIR)/model.npz FO
 	@scripts/run_test.sh $@ $(@D)/check.log $(TARGETS_TIMEOUT) \
 	  'grep -q "^PASS" $(TARGETS_RUN)/result || { echo "targets: the loop testbench did not pass"; exit 1; }; \
 	  $(TARGETS_SCRIPT) check --part damping --folder $(TARGETS_DIR) --response $(TARGETS_RUN)/response.txt'
+	@grep -q '^PASS' $@ && cat $(@D)/check.log || true
+
+# Judge the corrector on the floating-point model alone
+$(TARGETS_DIR)/iq/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/check.log $(TARGETS_TIMEOUT) '$(IQ_TARGETS_SCRIPT) check'
 	@grep -q '^PASS' $@ && cat $(@D)/check.log || true
