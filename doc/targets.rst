@@ -500,6 +500,215 @@ frequency offset, so the slower pull-in of a frequency error at the higher
 damping is not measured here. The study of the damping runs outside
 ``make test``, on the model only.
 
+I/Q imbalance corrector
+-----------------------
+
+The targets of the corrector are measured on the floating-point model alone by
+``dv/targets/iq_targets.py``. ``make test-targets`` runs it as the result
+``targets/iq``, and ``make build/targets/iq/result`` runs it alone in about
+three minutes. It prints every figure beside its limit and its margin, with
+two standard errors from the spread over the runs.
+
+Imbalance and carrier
+~~~~~~~~~~~~~~~~~~~~~
+
+The transmitter adds the image before the carrier turns the symbol:
+x = μ·s + ν·s\ :sup:`*`, with
+
+.. math::
+
+   \mu = \frac{1 + g e^{-j\varphi}}{2c}, \qquad
+   \nu = \frac{1 - g e^{j\varphi}}{2c}, \qquad
+   c = \sqrt{(1 + g^2) / 2}
+
+where g is the gain of the Q branch over the I branch, φ the skew of its
+carrier and c keeps the power of s, as a settled gain control does. With
+g = 1 dB and φ = 5 degrees, μ = 0.996342 - 0.046008j and
+ν = -0.055398 - 0.046008j, an image of -22.83 dB. The carrier then turns x by
+its phase and adds complex Gaussian noise at the set Es/N0
+(``float_model.impaired_carrier``). On the imbalanced runs the carrier has a
+residual frequency offset of 1.5 × 10\ :sup:`-5` cycle per symbol, half the
+step of the frequency handoff, and a phase walk of 10\ :sup:`-8` rad\ :sup:`2`
+per symbol. Every run starts within ±10 degrees of lock.
+
+Loop
+~~~~
+
+``float_model.run_corrected_loop`` runs whole frames under frame lock, one
+carrier per row, in real arithmetic:
+
+* the phase loop of the floating-point model with the loop delay of three
+  symbols and the gains of target (b) (detector e1, 0xEB and 0xB4 at all
+  three points, BL·Ts within 2 % of 10\ :sup:`-3`), which coasts over the
+  pilots,
+* the pilot step: pilots 0 to 31 summed against their decision, the angle
+  rounded to 90 degrees for QPSK and 22.5 degrees for 16-QAM and 64-QAM, and
+  added to the phase at the first payload symbol,
+* the lock detector of the floating-point model on the e3 output of the
+  payload, with full decisions unless the case says otherwise,
+* the corrector y = z - w·z\ :sup:`*` and its adaptation as the I/Q
+  imbalance corrector chapter gives it: the sign pair against the full
+  decision, the sums from position 166 to the frame end, the increment
+  g·S with g = 2\ :sup:`-(2 + rate)` and no rounding, clamped at 127 units
+  of 2\ :sup:`-14` and applied at position 36, and w clamped to -4,096 to
+  4,095 units. The sums of a frame are dropped when a symbol from position
+  33 of that frame to position 32 of the next finds the loop out of phase
+  lock, and when the pilots write a step.
+
+The model leaves out the match count of the pilot block (every block is
+detected), the loop hold, held frames, blind channels, timing recovery and
+the gain control, whose settled state is the unit power of x.
+
+The residual image is \|ν' - w·μ'\ :sup:`*`\|\ :sup:`2` /
+\|μ' - w·ν'\ :sup:`*`\|\ :sup:`2` for the coefficient in force at the end
+of frame 32, where μ' and ν' are μ and ν turned by the mean phase error of
+that frame, so that they are the pair in the loop's frame. The phase-error
+variance is taken about each run's mean (the corrected loop locks about
+2.6 degrees from the carrier, where the imbalanced symbol has its phase), and
+the SNR is the symbol energy over the mean squared error against the full
+decision, pilots included, as the decision-directed estimate of the SNR unit
+sees it.
+
+Results
+~~~~~~~
+
+Each case runs 64 carriers of 48 frames (70,848 symbols), and the
+comparisons are made on the same symbols and noise. The figures are from one
+run of ``make build/targets/iq/result``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Case
+     - Result
+     - Limit
+     - Margin
+     - Verdict
+   * - residual image after 32 frames, rate code 0
+     - QPSK, 10 dB
+     - -47.40 dB (+0.81 dB)
+     - -35 dB
+     - 12.40 dB
+     - pass
+   * - residual image after 32 frames, rate code 0
+     - 16-QAM, 17 dB, full decisions
+     - -23.99 dB (+0.54 dB)
+     - -35 dB
+     - -11.01 dB
+     - fail (known failure)
+   * - residual image after 32 frames, rate code 0
+     - 64-QAM, 23 dB
+     - -57.06 dB (+1.15 dB)
+     - -35 dB
+     - 22.06 dB
+     - pass
+   * - phase-error variance, imbalance against none
+     - 64-QAM, 23 dB, frames 32 to 47
+     - +0.004 dB (±0.059 dB)
+     - ±0.5 dB
+     - 0.496 dB
+     - pass
+   * - SNR, imbalance against none
+     - 64-QAM, 23 dB, frames 32 to 47
+     - -0.065 dB (±0.001 dB)
+     - ±0.5 dB
+     - 0.435 dB
+     - pass
+   * - phase-error variance, corrector on against off, no imbalance
+     - QPSK, 10 dB, from symbol 5,000
+     - +0.002 dB (±0.005 dB)
+     - ±0.1 dB
+     - 0.098 dB
+     - pass
+   * - phase-error variance, corrector on against off, no imbalance
+     - 16-QAM, 17 dB, from symbol 5,000
+     - -0.001 dB (±0.007 dB)
+     - ±0.1 dB
+     - 0.099 dB
+     - pass
+   * - (b), model with the corrector on against BL·Ts/(Es/N0)
+     - QPSK, 10 dB, e1
+     - +0.239 dB (±0.135 dB)
+     - ±1 dB
+     - 0.761 dB
+     - pass
+   * - (b), model with the corrector on against BL·Ts/(Es/N0)
+     - 16-QAM, 17 dB, e1
+     - +0.381 dB (±0.116 dB)
+     - ±1 dB
+     - 0.619 dB
+     - pass
+
+Without the corrector the same 64-QAM carrier has a phase-error variance
+5.16 dB above that of the carrier without imbalance and an SNR 2.85 dB below
+it. Without imbalance the coefficient stays within about 40 units of
+2\ :sup:`-14` rms at QPSK and 30 at 16-QAM, an image below -50 dB.
+
+The 16-QAM case with full decisions misses its target because the corrector
+adapts only under phase lock. The uncorrected image raises the variance of
+the e3 output to 103/4096, just above the lock detector's entry threshold of
+102/4096 for full 16-QAM decisions, so the carrier is locked in only 14.7 %
+of its symbols and few frames are kept. The same carrier with hierarchical
+decisions locks in 98.4 % of its symbols and reaches -54.09 dB (+0.85 dB)
+after 32 frames. The run is listed in ``dv/known_failures.tsv``. At 64-QAM
+the entry threshold is met with the image, and at QPSK it is far away.
+
+Adaptation rate
+~~~~~~~~~~~~~~~
+
+The rate code was chosen with::
+
+   python3 dv/targets/iq_targets.py study
+
+which runs 16 carriers of 320 frames per rate code at each point, with the
+imbalance and carrier above and seed 4178, in about 45 minutes. It is not
+part of ``make test``. The table gives the first frame from which the mean
+residual image stays at or below -35 dB and the steady state, the mean over
+frames 257 to 320.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rate code 0 (g = 1/4)
+     - Rate code 1 (g = 1/8)
+     - Rate code 2 (g = 1/16)
+     - Rate code 3 (g = 1/32)
+   * - QPSK, 10 dB
+     - 16 frames, -51.8 dB
+     - 30 frames, -53.9 dB
+     - 59 frames, -55.5 dB
+     - 117 frames, -51.3 dB
+   * - 16-QAM, 17 dB, full decisions
+     - not reached, -28.9 dB
+     - 292 frames, -36.9 dB
+     - not reached, -32.3 dB
+     - not reached, -32.7 dB
+   * - 16-QAM, 17 dB, hierarchical decisions
+     - 9 frames, -54.4 dB
+     - 16 frames, -56.9 dB
+     - 31 frames, -58.6 dB
+     - 61 frames, -60.6 dB
+   * - 64-QAM, 23 dB, full decisions
+     - 8 frames, -56.8 dB
+     - 12 frames, -59.7 dB
+     - 20 frames, -61.3 dB
+     - 37 frames, -63.7 dB
+
+Each halving of the gain doubles the number of frames that the image needs to
+fall below -35 dB and lowers the steady state by 2 to 3 dB, because the
+coefficient's noise comes from fewer sign pairs per unit of change. At rate
+code 3 the QPSK carrier is still converging over frames 257 to 320, so its
+steady state is not reached there. Rate code 0, the reset value, is the only
+code that gets every point with phase lock below -35 dB within 16 frames, and
+its steady state is still 16.8 dB or more below the target. A terminal whose
+imbalance drifts or a channel that is reconfigured therefore recovers within
+a few frames, and the slower codes remain for a user who wants the lower
+floor. With full decisions at 16-QAM and 17 dB no code reaches the target in
+time, for the reason given above, and the carrier is locked in only 53 to
+73 % of its symbols over 320 frames.
+
 Interpolation loss
 ------------------
 
