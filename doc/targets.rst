@@ -48,11 +48,14 @@ Makefile after the top-level fragment::
 
 Without the fragment the unit test ``targets`` fails, because its stimulus is
 missing. To run the measurement alone, type ``make test-targets``. It
-writes two results, ``targets`` for targets (b) and (c) at the gains of the
-measurement and ``targets/damping`` for target (c) at the standard damping.
-From a clean build folder it takes about 85 seconds: the stimulus
-(11 seconds), the simulation of 12.8 million cycles (13 seconds), the
-floating-point loop (39 seconds) and the two checks (22 seconds). The
+writes three results, ``targets`` for targets (b) and (c) at the gains of the
+measurement, ``targets/damping`` for target (c) at the standard damping and
+``targets/iq`` for the I/Q imbalance corrector (see `I/Q imbalance
+corrector`_). From a clean build folder the first two take about 85 seconds:
+the stimulus (11 seconds), the simulation of 12.8 million cycles (13
+seconds), the floating-point loop (39 seconds) and the two checks (22
+seconds). The third needs no simulation and runs for about three minutes on
+one core, alongside the others when make runs jobs in parallel. The
 stimulus and the model are made again only when the script or the
 floating-point model changes. They take about 780 MB in ``build/targets/``,
 and the testbench writes its 270 MB of rotated symbols into its run folder,
