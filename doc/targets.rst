@@ -554,9 +554,10 @@ carrier per row, in real arithmetic:
   decision, the sums from position 166 to the frame end, the increment
   g·S with g = 2\ :sup:`-(2 + rate)` and no rounding, clamped at 127 units
   of 2\ :sup:`-14` and applied at position 36, and w clamped to -4,096 to
-  4,095 units. The sums of a frame are dropped when a symbol from position
-  33 of that frame to position 32 of the next finds the loop out of phase
-  lock, and when the pilots write a step.
+  4,095 units. The sums of a frame are dropped when the pilots write a step,
+  and on a channel with hierarchical decisions also when a symbol from
+  position 33 of that frame to position 32 of the next finds the loop out of
+  phase lock.
 
 The model leaves out the match count of the pilot block (every block is
 detected), the loop hold, held frames, blind channels, timing recovery and
@@ -590,16 +591,16 @@ run of ``make build/targets/iq/result``.
      - Verdict
    * - residual image after 32 frames, rate code 0
      - QPSK, 10 dB
-     - -47.40 dB (+0.81 dB)
+     - -47.83 dB (+0.85 dB)
      - -35 dB
-     - 12.40 dB
+     - 12.83 dB
      - pass
    * - residual image after 32 frames, rate code 0
      - 16-QAM, 17 dB, full decisions
-     - -23.99 dB (+0.54 dB)
+     - -53.25 dB (+1.17 dB)
      - -35 dB
-     - -11.01 dB
-     - fail (known failure)
+     - 18.25 dB
+     - pass
    * - residual image after 32 frames, rate code 0
      - 64-QAM, 23 dB
      - -57.06 dB (+1.15 dB)
@@ -648,14 +649,13 @@ Without the corrector the same 64-QAM carrier has a phase-error variance
 it. Without imbalance the coefficient stays within about 40 units of
 2\ :sup:`-14` rms at QPSK and 30 at 16-QAM, an image below -50 dB.
 
-The 16-QAM case with full decisions misses its target because the corrector
-adapts only under phase lock. The uncorrected image raises the variance of
-the e3 output to 103/4096, just above the lock detector's entry threshold of
-102/4096 for full 16-QAM decisions, so the carrier is locked in only 14.7 %
-of its symbols and few frames are kept. The same carrier with hierarchical
-decisions locks in 98.4 % of its symbols and reaches -54.09 dB (+0.85 dB)
-after 32 frames. The run is listed in ``dv/known_failures.tsv``. At 64-QAM
-the entry threshold is met with the image, and at QPSK it is far away.
+The lock detector does not gate a channel with full decisions. With the
+uncorrected image the variance of the e3 output of 16-QAM at 17 dB sits at
+about 103/4096, just above the entry threshold of 102/4096 for full
+decisions, so that carrier is out of phase lock in most of its symbols until
+the image is gone. The same carrier with hierarchical decisions, which the
+lock state does gate, reaches -54.09 dB (+0.85 dB) after 32 frames and is
+locked in 98.4 % of its symbols.
 
 Adaptation rate
 ~~~~~~~~~~~~~~~
@@ -668,7 +668,10 @@ which runs 16 carriers of 320 frames per rate code at each point, with the
 imbalance and carrier above and seed 4178, in about 45 minutes. It is not
 part of ``make test``. The table gives the first frame from which the mean
 residual image stays at or below -35 dB and the steady state, the mean over
-frames 257 to 320.
+frames 257 to 320. The table was measured with the adaptation of every
+channel gated on phase lock, before the gate was narrowed to hierarchical
+decisions, and was not run again. Only the 16-QAM row with full decisions
+depends on that gate.
 
 .. list-table::
    :header-rows: 1

@@ -708,8 +708,9 @@ class IqAdaptation:
 
     def update(self, position, corrected, decision, locked, stepped):
         """Move the frame field with the sign pair of one symbol. A row fails
-        when its corrector is off or its phase loop is not locked, and the
-        decision pass writes no increment where the pilots wrote a step."""
+        when its corrector is off or, where the lock gates it, its phase loop
+        is not locked, and the decision pass writes no increment where the
+        pilots wrote a step."""
         fail = ~self.enable | ~locked
         if IQ_SPOIL_FIRST <= position < IQ_ARM_POSITION:
             self.spoiled = fail if position == IQ_SPOIL_FIRST else self.spoiled | fail
@@ -807,8 +808,10 @@ def run_corrected_loop(received, name, kind, alpha, beta, enable, rate=0, hierar
             step = resolution * np.round(np.angle(pilot_sum) / resolution)
             steps += step != 0
 
-        # Adapt, then move the lock state
-        corrector.update(position, corrected, decision, locked, step != 0)
+        # Adapt, then move the lock state. Only a hierarchical or nested channel
+        # waits for phase lock, because only its decisions depend on it.
+        gate = locked if lock.hierarchical else np.ones_like(locked)
+        corrector.update(position, corrected, decision, gate, step != 0)
         if position >= PILOT_LENGTH:
             lock.update(detector(corrected, in_use, "e3"), n)
         if position == FRAME_LENGTH - 1 or n == count - 1:
