@@ -120,10 +120,7 @@ module jd_phase_detector
   sign_pair_t pair_s1;
   sign_pair_t pair_s2;
 
-  term_t term_first_s2;
-  term_t term_second_s2;
-  logic negate_first_s2;
-  logic negate_second_s2;
+  terms_t terms_s2;
   terms_t terms_e3_s2;
   logic scaled_s2;
   sum_t sum_s2;
@@ -434,30 +431,22 @@ module jd_phase_detector
     if (update[1]) begin
       pair_s2     <= pair_s1;
       scaled_s2   <= scaled_s1;
+      terms_s2    <= (hierarchical_s1 && locked_s1) ? terms_full_s1 : terms_s1;
       terms_e3_s2 <= (hierarchical_s1 && locked_s1) ? terms_e3_full_s1 : terms_e3_s1;
-      if (hierarchical_s1 && locked_s1) begin
-        term_first_s2 <= terms_full_s1.first;
-        term_second_s2 <= terms_full_s1.second;
-        negate_first_s2 <= terms_full_s1.negate_first;
-        negate_second_s2 <= terms_full_s1.negate_second;
-      end else begin
-        term_first_s2 <= terms_s1.first;
-        term_second_s2 <= terms_s1.second;
-        negate_first_s2 <= terms_s1.negate_first;
-        negate_second_s2 <= terms_s1.negate_second;
-      end
     end
   end
 
-  // Subtract the terms and add half an error LSB
-  assign sum_s2 = (negate_first_s2 ? -sum_t'(term_first_s2) : sum_t'(term_first_s2))
-      - (negate_second_s2 ? -sum_t'(term_second_s2) : sum_t'(term_second_s2))
-      + (scaled_s2 ? SCALED_ROUNDING : ROUNDING);
+  // Subtract the signed terms and add half an error LSB
+  function automatic sum_t rounded_sum(input terms_t terms, input sum_t rounding);
+    sum_t first;
+    sum_t second;
+    first  = terms.negate_first ? -sum_t'(terms.first) : sum_t'(terms.first);
+    second = terms.negate_second ? -sum_t'(terms.second) : sum_t'(terms.second);
+    return first - second + rounding;
+  endfunction
 
-  assign sum_e3_s2 = (terms_e3_s2.negate_first ? -sum_t'(terms_e3_s2.first)
-                                                : sum_t'(terms_e3_s2.first))
-      - (terms_e3_s2.negate_second ? -sum_t'(terms_e3_s2.second) : sum_t'(terms_e3_s2.second))
-      + ROUNDING;
+  assign sum_s2 = rounded_sum(terms_s2, scaled_s2 ? SCALED_ROUNDING : ROUNDING);
+  assign sum_e3_s2 = rounded_sum(terms_e3_s2, ROUNDING);
 
   always_ff @(posedge clk) begin
     if (update[2]) begin
