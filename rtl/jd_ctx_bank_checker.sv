@@ -79,36 +79,18 @@ module jd_ctx_bank_checker #(
   newest_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_s1 |-> bank_owner_read_valid == expected_valid_s1)
-  else
-    $error(
-        "context bank channel %0d valid %0b, expected %0b",
-        $sampled(
-            read_channel_s1
-        ),
-        $sampled(
-            bank_owner_read_valid
-        ),
-        $sampled(
-            expected_valid_s1
-        )
-    );
+  else begin
+    $error("context bank channel %0d valid %0b, expected %0b", $sampled(read_channel_s1),
+           $sampled(bank_owner_read_valid), $sampled(expected_valid_s1));
+  end
 
   newest_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_s1 && expected_valid_s1 |-> bank_owner_read_data == expected_data_s1)
-  else
-    $error(
-        "context bank channel %0d returned %h, newest write %h",
-        $sampled(
-            read_channel_s1
-        ),
-        $sampled(
-            bank_owner_read_data
-        ),
-        $sampled(
-            expected_data_s1
-        )
-    );
+  else begin
+    $error("context bank channel %0d returned %h, newest write %h", $sampled(read_channel_s1),
+           $sampled(bank_owner_read_data), $sampled(expected_data_s1));
+  end
 
   invalid_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,9 +107,7 @@ module jd_ctx_bank_checker #(
 
   back_to_back_same_channel :
   cover property (@(posedge clk) disable iff (!rst_n)
-      owner_bank_read ##1 owner_bank_read && owner_bank_read_channel == $past(
-      owner_bank_read_channel
-  ));
+      owner_bank_read ##1 owner_bank_read && owner_bank_read_channel == read_channel_s1);
 
 endmodule
 

@@ -137,16 +137,10 @@ module jd_ctx_queue_checker #(
   read_error_value :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_s1 |-> queue_consumer_error == expected_error_s1)
-  else
-    $error(
-        "error queue returned %h, expected %h",
-        $sampled(
-            queue_consumer_error
-        ),
-        $sampled(
-            expected_error_s1
-        )
-    );
+  else begin
+    $error("error queue returned %h, expected %h", $sampled(queue_consumer_error),
+           $sampled(expected_error_s1));
+  end
 
   // A late producer leaves the older error in its slot, which the late-producer
   // test counts through the two assertions above only.

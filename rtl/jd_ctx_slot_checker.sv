@@ -130,54 +130,27 @@ module jd_ctx_slot_checker #(
   count_no_skip :
   assert property (@(posedge clk) disable iff (!rst_n)
       consumer_slot_read && read_tracked |-> read_step <= 1)
-  else
-    $error(
-        "pending slot channel %0d count jumped from %0d to %0d",
-        $sampled(
-            consumer_slot_channel
-        ),
-        $sampled(
-            last_count[consumer_slot_channel]
-        ),
-        $sampled(
-            consumer_slot_count
-        )
-    );
+  else begin
+    $error("pending slot channel %0d count jumped from %0d to %0d", $sampled(consumer_slot_channel),
+           $sampled(last_count[consumer_slot_channel]), $sampled(consumer_slot_count));
+  end
 
   // Due flag and value
   due_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_s1 |-> slot_consumer_due == expected_due_s1)
-  else
-    $error(
-        "pending slot channel %0d due %0b, expected %0b",
-        $sampled(
-            read_channel_s1
-        ),
-        $sampled(
-            slot_consumer_due
-        ),
-        $sampled(
-            expected_due_s1
-        )
-    );
+  else begin
+    $error("pending slot channel %0d due %0b, expected %0b", $sampled(read_channel_s1),
+           $sampled(slot_consumer_due), $sampled(expected_due_s1));
+  end
 
   value_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_consumer_due |-> slot_consumer_value == expected_value_s1)
-  else
-    $error(
-        "pending slot channel %0d value %h, expected %h",
-        $sampled(
-            read_channel_s1
-        ),
-        $sampled(
-            slot_consumer_value
-        ),
-        $sampled(
-            expected_value_s1
-        )
-    );
+  else begin
+    $error("pending slot channel %0d value %h, expected %h", $sampled(read_channel_s1),
+           $sampled(slot_consumer_value), $sampled(expected_value_s1));
+  end
 
   idle_not_due :
   assert property (@(posedge clk) disable iff (!rst_n) !read_s1 |-> !slot_consumer_due)

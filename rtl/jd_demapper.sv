@@ -102,14 +102,12 @@ module jd_demapper
   assign scale_mantissa_s29 = hold_demapper_pass_s29.llr_scale[SCALE_MANTISSA_WIDTH-1:0];
 
   function automatic regions_t find_regions(logic [MAGNITUDE_WIDTH-1:0] magnitude);
-    return
-    '{
-        region_16: magnitude >= MAGNITUDE_WIDTH'(QAM16_OUTER),
-        region_1: magnitude >= MAGNITUDE_WIDTH'(QAM64_REGION1),
-        region_2: magnitude >= MAGNITUDE_WIDTH'(QAM64_REGION2),
-        region_3: magnitude >= MAGNITUDE_WIDTH'(QAM64_REGION3)
-    }
-    ;
+    regions_t regions;
+    regions.region_16 = magnitude >= MAGNITUDE_WIDTH'(QAM16_OUTER);
+    regions.region_1  = magnitude >= MAGNITUDE_WIDTH'(QAM64_REGION1);
+    regions.region_2  = magnitude >= MAGNITUDE_WIDTH'(QAM64_REGION2);
+    regions.region_3  = magnitude >= MAGNITUDE_WIDTH'(QAM64_REGION3);
+    return regions;
   endfunction
 
   // Decide the QAM and QPSK labels
@@ -318,6 +316,7 @@ module jd_demapper
     logic signed [VALUE_WIDTH-1:0] sign_plus, sign_minus;
     logic signed [VALUE_WIDTH-1:0] second_plus, second_minus;
     logic signed [VALUE_WIDTH-1:0] third_plus, third_minus;
+    coordinate_operands_t operands;
     sign_plus = multiple_b[0];
     sign_minus = '0;
     second_plus = multiple_t[0];
@@ -353,16 +352,13 @@ module jd_demapper
         third_minus = multiple_t[2];
       end
     end
-    return
-    '{
-        sign_plus: sign_plus,
-        sign_minus: sign_minus,
-        second_plus: second_plus,
-        second_minus: second_minus,
-        third_plus: third_plus,
-        third_minus: third_minus
-    }
-    ;
+    operands.sign_plus = sign_plus;
+    operands.sign_minus = sign_minus;
+    operands.second_plus = second_plus;
+    operands.second_minus = second_minus;
+    operands.third_plus = third_plus;
+    operands.third_minus = third_minus;
+    return operands;
   endfunction
 
   coordinate_operands_t operands_i_s35, operands_q_s35;

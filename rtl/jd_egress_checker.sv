@@ -46,6 +46,7 @@ module jd_egress_checker
   logic [RING_INDEX_WIDTH-1:0] ring_read;
   logic [RING_INDEX_WIDTH-1:0] ring_write;
   egress_beat_t port_beat;
+  egress_beat_t previous_beat;
   egress_beat_t head_beat;
   int unsigned head_age;
 
@@ -93,15 +94,13 @@ module jd_egress_checker
   end
 
   // Output handshake
+  always_ff @(posedge clk) begin
+    previous_beat <= port_beat;
+  end
+
   output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dmd_dec_tvalid && !dec_dmd_tready |=> dmd_dec_tvalid && $stable(
-      dmd_dec_tdata
-  ) && $stable(
-      dmd_dec_tuser
-  ) && $stable(
-      dmd_dec_tdest
-  ));
+      dmd_dec_tvalid && !dec_dmd_tready |=> dmd_dec_tvalid && port_beat === previous_beat);
 
   // FIFO bounds
   fifo_bound :

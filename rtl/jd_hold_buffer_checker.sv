@@ -22,35 +22,46 @@ module jd_hold_buffer_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned WARM_CYCLES = HOLD_LATENCY + 1;
   localparam int unsigned READ_TO_OUTPUT = 3;
+  localparam int unsigned STATUS_DELAY = 2;
+
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    logic     accessed;
+  } trace_t;
 
   logic access_s24;
-  logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
-  logic warm;
+  trace_t trace_s24;
+  trace_t [HOLD_LATENCY:1] trace;
+  logic [READ_TO_OUTPUT:1] read_trace;
 
   assign access_s24 = snr_hold_pass_s24.valid
       && (snr_hold_pass_s24.drain || snr_hold_pass_s24.strobe);
 
-  // Count cycles since reset so that $past looks at defined values only
+  // Delay the input passes and the reads to their outputs
+  assign trace_s24 = '{
+          valid: snr_hold_pass_s24.valid,
+          channel: snr_hold_pass_s24.channel,
+          accessed: access_s24
+      };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      warm_count <= '0;
-    end else if (!warm) begin
-      warm_count <= warm_count + 1'b1;
+      trace <= '0;
+      read_trace <= '0;
+    end else begin
+      trace <= {trace[HOLD_LATENCY-1:1], trace_s24};
+      read_trace <= {read_trace[READ_TO_OUTPUT-1:1], read_s26};
     end
   end
 
-  assign warm = (warm_count == $bits(warm_count)'(WARM_CYCLES));
-
   // Deliver every pass after the unit's latency
   output_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      hold_demapper_pass_s29.valid == $past(
-      snr_hold_pass_s24.valid, HOLD_LATENCY
-  ) && (!hold_demapper_pass_s29.valid || hold_demapper_pass_s29.channel == $past(
-      snr_hold_pass_s24.channel, HOLD_LATENCY
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_demapper_pass_s29.valid == trace[HOLD_LATENCY].valid
+      && (!hold_demapper_pass_s29.valid
+      || hold_demapper_pass_s29.channel == trace[HOLD_LATENCY].channel))
   else $error("hold buffer output pass is not its input pass delayed by %0d", HOLD_LATENCY);
 
   // Keep the fill count and the write slot inside the ring
@@ -70,17 +81,15 @@ module jd_hold_buffer_checker
 
   // Emit a beat only for a read, and a read only when symbols are held
   beat_from_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      hold_demapper_pass_s29.beat_valid == ($past(
-      read_s26, READ_TO_OUTPUT
-  ) && hold_demapper_pass_s29.valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_demapper_pass_s29.beat_valid
+      == (read_trace[READ_TO_OUTPUT] && hold_demapper_pass_s29.valid))
   else $error("hold buffer beat without a read or a read without a beat");
 
   // Report the hold state for symbol and drain passes only
   status_on_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm) hold_regs_status_s26.valid == $past(
-      access_s24, 2
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_regs_status_s26.valid == trace[STATUS_DELAY].accessed)
   else $error("hold status without a symbol or drain pass");
 
 endmodule

@@ -85,6 +85,8 @@ module jd_ingress_checker
   logic           [  IN_TDATA_WIDTH-1:0] data_s1;
   logic           [  IN_TDATA_WIDTH-1:0] data_s2;
   channel_t                              channel_s1;
+  logic           [  IN_TDATA_WIDTH-1:0] previous_data;
+  channel_t                              previous_channel;
   channel_t                              channel_s2;
   logic                                  counted;
   logic                                  queue_pass;
@@ -400,14 +402,16 @@ module jd_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_write_s1 |-> 32'(queue_count) < QUEUE_DEPTH || queue_issue);
 
-  // Input handshake held by the source
+  // Input handshake held by the source, also across the end of a reset
+  always_ff @(posedge clk) begin
+    previous_data <= chz_dmd_tdata;
+    previous_channel <= chz_dmd_tdest;
+  end
+
   input_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chz_dmd_tvalid && !dmd_chz_tready |=> chz_dmd_tvalid && $stable(
-      chz_dmd_tdata
-  ) && $stable(
-      chz_dmd_tdest
-  ));
+      chz_dmd_tvalid && !dmd_chz_tready
+      |=> chz_dmd_tvalid && chz_dmd_tdata === previous_data && chz_dmd_tdest === previous_channel);
 
   // Passes in flight and the clear
   retire_in_flight :

@@ -19,37 +19,41 @@ module jd_lock_detector_checker
 );
 
   localparam int unsigned WRITE_DELAY = 5;
-  localparam int unsigned WARM_CYCLES = WRITE_DELAY + 1;
   localparam int MEAN_LIMIT = 511;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned LOSS_TICKS = 3;
 
-  logic counted_s0;
-  logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
-  logic warm;
+  typedef struct packed {
+    logic     counted;
+    channel_t channel;
+    logic     blind;
+  } trace_t;
+
+  trace_t trace_s0;
+  trace_t [WRITE_DELAY:1] trace;
   int written_mean;
   int written_count;
 
-  assign counted_s0 = detector_lock_symbol_s0 && !detector_lock_hold_s0;
+  // Delay the reads to their writes
+  assign trace_s0 = '{
+          counted: detector_lock_symbol_s0 && !detector_lock_hold_s0,
+          channel: detector_lock_channel_s0,
+          blind: detector_lock_blind_s0
+      };
 
-  // Count cycles since reset so that $past looks at defined values only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      warm_count <= '0;
-    end else if (!warm) begin
-      warm_count <= warm_count + 1'b1;
+      trace <= '0;
+    end else begin
+      trace <= {trace[WRITE_DELAY-1:1], trace_s0};
     end
   end
 
-  assign warm = (warm_count == $bits(warm_count)'(WARM_CYCLES));
-
   // Write back every counted symbol five cycles after its read
   write_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm) bank_write_s5 == $past(
-      counted_s0, WRITE_DELAY
-  ) && (!bank_write_s5 || bank_write_channel_s5 == $past(
-      detector_lock_channel_s0, WRITE_DELAY
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_write_s5 == trace[WRITE_DELAY].counted
+      && (!bank_write_s5 || bank_write_channel_s5 == trace[WRITE_DELAY].channel))
   else $error("lock detector write does not match the read five cycles earlier");
 
   // Keep the written state in range
@@ -64,9 +68,9 @@ module jd_lock_detector_checker
 
   // Hold a blind channel at the default state
   blind_default :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm) bank_write_s5 && $past(
-      detector_lock_blind_s0, WRITE_DELAY
-  ) |-> next_s5.mean == '0 && next_s5.moment == '1 && !next_s5.locked && next_s5.count == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_write_s5 && trace[WRITE_DELAY].blind
+      |-> next_s5.mean == '0 && next_s5.moment == '1 && !next_s5.locked && next_s5.count == '0)
   else $error("blind channel leaves the default lock state");
 
   // Report one transition at a time, matching the written state

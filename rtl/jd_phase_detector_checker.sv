@@ -22,11 +22,15 @@ module jd_phase_detector_checker
   localparam phase_error_t SCALED_LIMIT = 10'sd256;
   localparam int unsigned PAIR_DELAY = 2;
   localparam iq_pair_t PAIR_LIMIT = 3'sd2;
-  localparam int unsigned WARM_CYCLES = REPORT_DELAY + 1;
 
   typedef struct packed {
-    logic     symbol;
-    channel_t channel;
+    logic          symbol;
+    channel_t      channel;
+    symbol_count_t symbol_count;
+    logic          e5;
+    logic          scaled;
+    logic          e3_in_use;
+    logic          coast;
   } trace_t;
 
   logic symbol_s0;
@@ -35,10 +39,9 @@ module jd_phase_detector_checker
   logic e3_in_use_s0;
   logic blind_s0;
   logic coast_s0;
-  logic [$clog2(WARM_CYCLES+1)-1:0] warm_count;
-  logic warm;
   trace_t trace_s0;
   trace_t [REPORT_DELAY:1] trace;
+  logic report_matches;
   logic pair_in_range;
 
   assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
@@ -52,19 +55,16 @@ module jd_phase_detector_checker
   assign coast_s0 = frame_detector_flags_s0.frame_lock && (frame_detector_flags_s0.pilot
       || (blind_s0 && (frame_detector_flags_s0.class_window || frame_detector_flags_s0.coast)));
 
-  // Count cycles since reset so that $past looks at defined values only
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      warm_count <= '0;
-    end else if (!warm) begin
-      warm_count <= warm_count + 1'b1;
-    end
-  end
-
-  assign warm = (warm_count == $bits(warm_count)'(WARM_CYCLES));
-
   // Delay the symbol passes to their outputs
-  assign trace_s0 = '{symbol: symbol_s0, channel: derotator_detector_pass_s0.channel};
+  assign trace_s0 = '{
+          symbol: symbol_s0,
+          channel: derotator_detector_pass_s0.channel,
+          symbol_count: derotator_detector_pass_s0.symbol_count,
+          e5: e5_s0,
+          scaled: scaled_s0,
+          e3_in_use: e3_in_use_s0,
+          coast: coast_s0
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,20 +74,19 @@ module jd_phase_detector_checker
     end
   end
 
+  // Compare the error write with the pass it reports
+  assign report_matches = detector_derotator_error_s4.channel == trace[REPORT_DELAY].channel
+      && detector_derotator_error_s4.symbol_count == trace[REPORT_DELAY].symbol_count;
+
   assign pair_in_range = detector_frame_iq_s2.pair_re >= -PAIR_LIMIT
       && detector_frame_iq_s2.pair_re <= PAIR_LIMIT && detector_frame_iq_s2.pair_im >= -PAIR_LIMIT
       && detector_frame_iq_s2.pair_im <= PAIR_LIMIT;
 
   // Write one error per symbol, four cycles later
   write_per_symbol :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid == $past(
-      symbol_s0, REPORT_DELAY
-  ) && (!detector_derotator_error_s4.valid || (detector_derotator_error_s4.channel == $past(
-      derotator_detector_pass_s0.channel, REPORT_DELAY
-  ) && detector_derotator_error_s4.symbol_count == $past(
-      derotator_detector_pass_s0.symbol_count, REPORT_DELAY
-  ))))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_derotator_error_s4.valid == trace[REPORT_DELAY].symbol
+      && (!detector_derotator_error_s4.valid || report_matches))
   else $error("phase detector error write does not match its symbol pass");
 
   // Repeat the write in the status report
@@ -101,55 +100,55 @@ module jd_phase_detector_checker
 
   // Keep the scaled e5 to five values
   e5_values :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid && $past(
-      e5_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
-  else
-    $error(
-        "e5 error word %0d is not a multiple of 16 within 32", detector_derotator_error_s4.error
-    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_derotator_error_s4.valid && trace[REPORT_DELAY].e5
+      |-> detector_derotator_error_s4.error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
+  else begin
+    $error("e5 error word %0d is not a multiple of 16 within 32",
+           $sampled(detector_derotator_error_s4.error));
+  end
 
   // Keep the scaled e2 and e4 within their range
   scaled_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid && $past(
-      scaled_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error <= SCALED_LIMIT &&
-      detector_derotator_error_s4.error >= -SCALED_LIMIT)
-  else $error("scaled error word %0d beyond %0d", detector_derotator_error_s4.error, SCALED_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_derotator_error_s4.valid && trace[REPORT_DELAY].scaled
+      |-> detector_derotator_error_s4.error <= SCALED_LIMIT
+      && detector_derotator_error_s4.error >= -SCALED_LIMIT)
+  else begin
+    $error("scaled error word %0d beyond %0d", $sampled(detector_derotator_error_s4.error),
+           SCALED_LIMIT);
+  end
 
   // Feed the lock detector the word that e3 gives
   lock_takes_e3 :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm) $past(
-      symbol_s0 && e3_in_use_s0, LOCK_ERROR_DELAY
-  ) |-> detector_lock_error_s3 == detector_error_s3)
-  else
-    $error(
-        "lock error %0d differs from the e3 error %0d", detector_lock_error_s3, detector_error_s3
-    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace[LOCK_ERROR_DELAY].symbol && trace[LOCK_ERROR_DELAY].e3_in_use
+      |-> detector_lock_error_s3 == detector_error_s3)
+  else begin
+    $error("lock error %0d differs from the e3 error %0d", $sampled(detector_lock_error_s3),
+           $sampled(detector_error_s3));
+  end
 
   // Coast on pilots, on the blind classification window and on a held payload
   coast_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid && $past(
-      coast_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_derotator_error_s4.valid && trace[REPORT_DELAY].coast
+      |-> detector_derotator_error_s4.error == '0)
   else $error("phase detector moves the loop on a symbol that must coast");
 
   // Hand one sign pair per symbol pass to the frame sync
   iq_pair_per_symbol :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+  assert property (@(posedge clk) disable iff (!rst_n)
       detector_frame_iq_s2.valid == trace[PAIR_DELAY].symbol && (!detector_frame_iq_s2.valid
       || detector_frame_iq_s2.channel == trace[PAIR_DELAY].channel))
   else $error("sign pair does not match its symbol pass");
 
   iq_pair_range :
   assert property (@(posedge clk) disable iff (!rst_n) detector_frame_iq_s2.valid |-> pair_in_range)
-  else
-    $error(
-        "sign pair (%0d, %0d) beyond 2", detector_frame_iq_s2.pair_re, detector_frame_iq_s2.pair_im
-    );
+  else begin
+    $error("sign pair (%0d, %0d) beyond 2", $sampled(detector_frame_iq_s2.pair_re),
+           $sampled(detector_frame_iq_s2.pair_im));
+  end
 
   // Flag phase lock only on a symbol's report
   lock_with_write :

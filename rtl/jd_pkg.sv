@@ -166,8 +166,8 @@ package jd_pkg;
     loop_gain_t               timing_alpha;
     loop_gain_t               timing_beta;
     gain_t                    gain_initial;
-    logic [7:0]          gain_target;
-    logic [2:0]          gain_block_code;
+    logic [7:0]               gain_target;
+    logic [2:0]               gain_block_code;
   } chan_config_t;
 
   localparam chan_config_t CONFIG_RESET = '{
@@ -211,9 +211,9 @@ package jd_pkg;
     loop_gain_t               phase_alpha;
     loop_gain_t               phase_beta;
     loop_gain_t               timing_alpha;
-    loop_gain_t          timing_beta;
-    logic [7:0]          gain_target;
-    logic [2:0]          gain_block_code;
+    loop_gain_t               timing_beta;
+    logic [7:0]               gain_target;
+    logic [2:0]               gain_block_code;
   } gained_config_t;
 
   typedef struct packed {
@@ -229,7 +229,7 @@ package jd_pkg;
     loop_gain_t               phase_alpha;
     loop_gain_t               phase_beta;
     logic [7:0]               gain_target;
-    logic [2:0]          gain_block_code;
+    logic [2:0]               gain_block_code;
   } symbol_config_t;
 
   typedef struct packed {
@@ -698,13 +698,11 @@ package jd_pkg;
   localparam int unsigned GAIN_PILOT_DEAD_BAND = 62;
   localparam int unsigned GAIN_COARSE_SHIFT = 3;
   localparam int unsigned GAIN_LOCKED_BLOCK_CODE_MAX = 6;
-  localparam int unsigned AGC_CONTEXT_BITS = $bits(
-      agc_gain_ctx_t
-  ) + $bits(
-      agc_slot_ctx_t
-  ) + $bits(
-      agc_power_ctx_t
-  );
+  localparam int unsigned AGC_GAIN_BANK_BITS = $bits(agc_gain_ctx_t);
+  localparam int unsigned AGC_GAIN_SLOT_BITS = $bits(agc_slot_ctx_t);
+  localparam int unsigned AGC_POWER_BANK_BITS = $bits(agc_power_ctx_t);
+  localparam int unsigned AGC_CONTEXT_BITS = AGC_GAIN_BANK_BITS + AGC_GAIN_SLOT_BITS
+      + AGC_POWER_BANK_BITS;
 
   // Timing recovery
   localparam int unsigned TIMING_LATENCY = 12;
@@ -743,9 +741,10 @@ package jd_pkg;
   } timing_ctx_t;
   typedef logic signed [TIMING_ERROR_WIDTH-1:0] timing_error_t;
   localparam int unsigned TIMING_HOLD_BITS = 2;
-  localparam int unsigned TIMING_CONTEXT_BITS = $bits(
-      timing_ctx_t
-  ) + ERROR_SLOTS * TIMING_ERROR_WIDTH + TIMING_HOLD_BITS;
+  localparam int unsigned TIMING_BANK_BITS = $bits(timing_ctx_t);
+  localparam int unsigned TIMING_ERROR_QUEUE_BITS = ERROR_SLOTS * TIMING_ERROR_WIDTH;
+  localparam int unsigned TIMING_CONTEXT_BITS = TIMING_BANK_BITS + TIMING_ERROR_QUEUE_BITS
+      + TIMING_HOLD_BITS;
 
   // Derotator and phase loop
   localparam int unsigned FREQ_LEAD_SYMBOLS = 12;
@@ -770,13 +769,11 @@ package jd_pkg;
     logic                               pending;
   } update_slot_ctx_t;
   typedef logic [HANDOFF_WIDTH-1:0] update_store_t;
-  localparam int unsigned DEROTATOR_CONTEXT_BITS = $bits(
-      derotator_ctx_t
-  ) + ERROR_SLOTS * PHASE_ERROR_WIDTH + $bits(
-      update_slot_ctx_t
-  ) + $bits(
-      update_store_t
-  );
+  localparam int unsigned DEROTATOR_BANK_BITS = $bits(derotator_ctx_t);
+  localparam int unsigned DEROTATOR_ERROR_QUEUE_BITS = ERROR_SLOTS * PHASE_ERROR_WIDTH;
+  localparam int unsigned DEROTATOR_UPDATE_BITS = $bits(update_slot_ctx_t) + $bits(update_store_t);
+  localparam int unsigned DEROTATOR_CONTEXT_BITS = DEROTATOR_BANK_BITS + DEROTATOR_ERROR_QUEUE_BITS
+      + DEROTATOR_UPDATE_BITS;
 
   // Lock detector
   localparam int unsigned LOCK_MEAN_WIDTH = 10;

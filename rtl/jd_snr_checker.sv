@@ -71,6 +71,22 @@ module jd_snr_checker
     end
   end
 
+  // Delay the bank reads to their writes
+  typedef struct packed {
+    logic     read;
+    channel_t channel;
+  } bank_read_t;
+
+  bank_read_t bank_reads[WRITE_DELAY+1];
+
+  assign bank_reads[0] = '{read: bank_read, channel: bank_read_channel};
+
+  for (genvar stage = 0; stage < WRITE_DELAY; stage++) begin : g_read_delay
+    always_ff @(posedge clk) begin
+      bank_reads[stage+1] <= bank_reads[stage];
+    end
+  end
+
   // Deliver every pass after the unit's latency
   output_aligned :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
@@ -97,11 +113,9 @@ module jd_snr_checker
 
   // Write the noise estimate five cycles after its read
   write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !warm) bank_write |-> $past(
-      bank_read, WRITE_DELAY
-  ) && bank_write_channel == $past(
-      bank_read_channel, WRITE_DELAY
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      bank_write |-> bank_reads[WRITE_DELAY].read
+      && bank_write_channel == bank_reads[WRITE_DELAY].channel)
   else $error("SNR bank written without its read five cycles earlier");
 
   // Keep the squared error exact and positive

@@ -132,19 +132,11 @@ module jd_timing_checker
       output_valid_s12 && output_strobe_s12
       |-> output_symbol_count_s12
       == expected_count[output_channel_s12])
-  else
-    $error(
-        "channel %0d strobe carries symbol count %0d, expected %0d",
-        $sampled(
-            output_channel_s12
-        ),
-        $sampled(
-            output_symbol_count_s12
-        ),
-        $sampled(
-            expected_count[output_channel_s12]
-        )
-    );
+  else begin
+    $error("channel %0d strobe carries symbol count %0d, expected %0d", $sampled(
+                                                                            output_channel_s12),
+           $sampled(output_symbol_count_s12), $sampled(expected_count[output_channel_s12]));
+  end
 
   // One error per strobe, a fixed time after its read
   queue_read_on_strobe :
