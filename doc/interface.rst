@@ -673,7 +673,7 @@ every earlier sample uses the old one. The applying sample is found from the
 write cycle of the COMMIT write and the channel's samples alone:
 
 1. Number the channel's accepted samples from 0, counting from reset or the
-   last completed restart, modulo 256. Samples discarded by the ingress are
+   last completed restart, modulo 64. Samples discarded by the ingress are
    not counted.
 2. The request is seen by every accepted sample whose lookup cycle is at or
    after the write cycle, up to the applying sample.
@@ -681,7 +681,7 @@ write cycle of the COMMIT write and the channel's samples alone:
    of timing recovery) with frame lock clear or frame start set. These are
    the flags of that symbol as frame sync computes them, reported in TUSER
    bits 5 and 0.
-4. If that sample has number n, the sample numbered n + 32 (modulo 256) is
+4. If that sample has number n, the sample numbered n + 32 (modulo 64) is
    the applying sample.
 
 A channel without frame lock therefore applies a commit 32 samples after its

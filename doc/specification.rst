@@ -224,11 +224,11 @@ the total beside the limit.
 
    * - Owner
      - Budget (bits)
-   * - Ingress (sample count 8, commit record 8)
+   * - Ingress (sample count 6, commit record 8, 2 bits spare)
      - 16
    * - Gain control (bank and gain slot)
      - 56
-   * - Timing recovery (banks, error queue and hold pair)
+   * - Timing recovery (banks, error queue and hold pair, 2 bits spare)
      - 192
    * - Derotator and phase loop (bank, error queue, frequency and step slots)
      - 119

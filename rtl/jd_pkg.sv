@@ -47,9 +47,10 @@ package jd_pkg;
   localparam int unsigned ERROR_SLOTS = LOOP_DELAY + 1;
   localparam int unsigned ERROR_SLOT_WIDTH = $clog2(ERROR_SLOTS);
 
-  // Per-channel pass counters, wide enough for every lead below
-  localparam int unsigned SAMPLE_COUNT_WIDTH = 8;
-  localparam int unsigned SYMBOL_COUNT_WIDTH = 8;
+  // Per-channel pass counters. The sample count is used modulo 64 (commit record) and
+  // 32 (gain slot), the symbol count modulo 64 by the lock detector's ticks.
+  localparam int unsigned SAMPLE_COUNT_WIDTH = 6;
+  localparam int unsigned SYMBOL_COUNT_WIDTH = 6;
   typedef logic [SAMPLE_COUNT_WIDTH-1:0] sample_count_t;
   typedef logic [SYMBOL_COUNT_WIDTH-1:0] symbol_count_t;
 

@@ -528,10 +528,10 @@ stat``).
      - none
      - 870
    * - Timing recovery, NCO bank
-     - 121
-     - 7,744
+     - 119
+     - 7,616
      - 2 × ``fakeregfile_64x64``
-     - 322
+     - 318
    * - Timing recovery, Gardner bank
      - 33
      - 2,112
@@ -589,16 +589,17 @@ stat``).
      - 128
    * - Total
      -
-     - 39,616
+     - 39,488
      - 14 × ``fakeregfile_64x64``
-     - 5,524
+     - 5,520
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
 the same script on the earlier sources. The ingress's sample count and
 commit record are not in the table, and neither is the timing recovery's hold
-pair (two flops per channel, 128 in all, listed with the flop arrays below). They are 16 flops per channel (1,024 in
-all) inside ``jd_ingress``, counted from the widths of ``sample_count_t`` and
+pair (two flops per channel, 128 in all, listed with the flop arrays below).
+The ingress's fields are 14 flops per channel (896 in all) inside
+``jd_ingress``, counted from the widths of ``sample_count_t`` and
 ``commit_record_t``.
 
 A bank of ``WIDTH`` bits at 64 channels has 80 + 67 × ``WIDTH`` flops when
@@ -612,7 +613,7 @@ macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
 Per-channel flop arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These arrays indexed by channel stay in flops outside the macros, 5,376 bits
+These arrays indexed by channel stay in flops outside the macros, 5,248 bits
 in all. A valid bit, slot flag or pending flag is cleared by reset, and the
 channel clear changes it in the same cycle as an owner's write, which a RAM
 with one write port and no reset cannot do. Words narrower than 16 bits stay
@@ -660,8 +661,8 @@ in flops by the wrapper's rule.
      - 960
      - word narrower than 16 bits
    * - Ingress sample count and commit record
-     - 16
-     - 1,024
+     - 14
+     - 896
      - read and written in the lookup cycle of every sample by ``jd_ingress``
 
 Assertions

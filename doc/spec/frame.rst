@@ -615,7 +615,7 @@ Commit request
 A frame pass whose ``commit_pending`` is set emits ``commit_request_t`` at
 Y10 if it has no frame lock or is a locked pass at position 0. The request
 holds its channel and ``apply_count = sample_count + COMMIT_LEAD_SAMPLES``
-(mod 256). The frame lock is the one of the pass's own flags, read from the
+(mod 64). The frame lock is the one of the pass's own flags, read from the
 frame bank, and the ingress takes only the first request of each commit.
 
 Status

@@ -39,7 +39,7 @@ Otherwise the sample is queued together with what the lookup found:
      - Value
    * - ``sample_count``
      - number of earlier samples of the channel that were queued since reset
-       or the channel's last clear, modulo 256
+       or the channel's last clear, modulo 64
    * - ``loop_hold``
      - CTRL.LOOP_HOLD
    * - ``commit_pending``
@@ -154,7 +154,7 @@ scheduled apply:
 2. Frame sync sends a commit request for every frame pass (a pass with a
    strobe) that carries ``commit_pending`` and either has no frame lock or is
    at frame position 0. The request holds ``apply_count``, the pass's
-   ``sample_count`` plus ``COMMIT_LEAD_SAMPLES`` (32), modulo 256.
+   ``sample_count`` plus ``COMMIT_LEAD_SAMPLES`` (32), modulo 64.
 3. The ingress takes a request if the channel's COMMIT reads 1, its commit
    record (below) is not in state ``SCHEDULED``, no sample of the channel
    applies a commit in that cycle, and the request is not stale. Other
@@ -209,9 +209,8 @@ The ingress keeps one commit record per channel in flops
        requests may still arrive)
    * - ``count``
      - 6
-     - in ``SCHEDULED``, the taken request's ``apply_count`` modulo 64, and
-       in ``WINDOW``, the ``sample_count`` of the last applying sample modulo
-       64
+     - in ``SCHEDULED``, the taken request's ``apply_count``, and in
+       ``WINDOW``, the ``sample_count`` of the last applying sample
 
 The distances below are taken modulo 64 and are negative when bit 5 is set.
 The record changes at the end of a cycle as follows, the first matching row
@@ -266,9 +265,9 @@ channel that can wait between the input and the issue. A late request is
 reported by an assertion. If it is late by fewer than 32 samples, the commit
 is applied by the next sample of the channel.
 
-``jd_ingress_checker`` checks the record with its own assertions, against a
-full 8-bit count of the channel's samples since its last apply, and the
-commit copies at issue:
+``jd_ingress_checker`` checks the record with its own assertions, against its
+own count of the channel's samples since its last apply, which saturates at
+63, and the commit copies at issue:
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +279,7 @@ commit copies at issue:
      - a request that arrives while COMMIT reads 1 arrives before the lookup
        of the sample with its ``apply_count``
    * - ``commit_apply_scheduled``
-     - a sample applies a commit only in state ``SCHEDULED``, and its 8-bit
+     - a sample applies a commit only in state ``SCHEDULED``, and its
        ``sample_count`` equals the ``apply_count`` of the request taken last
    * - ``commit_stale_ignored``
      - a request whose pass precedes the channel's last applying sample is

@@ -339,9 +339,10 @@ sums, ``live`` and ``iq_spoiled`` use no context bit. The cuts that pay for
 the 25 bits are listed in the context chapter with the model runs that show
 each target kept. Three of them change no output:
 
-* The symbol count of a pass keeps 3 bits (``SYMBOL_COUNT_WIDTH``), because
-  with the frequency handoff in the update slot no consumer uses it beyond
-  modulo 8 (error queues modulo 4, the update slot modulo 8). 5 bits.
+* The symbol count of a pass keeps 6 bits (``SYMBOL_COUNT_WIDTH``). The lock
+  detector's ticks use it modulo 64, and with the frequency handoff in the
+  update slot no other consumer uses it beyond modulo 8 (error queues modulo
+  4, the update slot modulo 8). 2 bits.
 * The sample count of a pass keeps 6 bits (``SAMPLE_COUNT_WIDTH``), because
   the gain slot uses it modulo 32 and the commit record modulo 64. 2 bits.
 * The frequency integrator keeps 5 fraction bits below the phase LSB instead

@@ -108,7 +108,7 @@ the unit then uses the default, which is zero in every field.
      - Bits
      - Meaning
    * - NCO bank (``timing_nco_ctx_t``)
-     - 121
+     - 119
      -
    * - ``nco``
      - 32
@@ -117,8 +117,8 @@ the unit then uses the default, which is zero in every field.
      - 21
      - loop integrator F
    * - ``symbol_count``
-     - 8
-     - count n of the next symbol, modulo 256
+     - 6
+     - count n of the next symbol, modulo 64
    * - ``history[0..2]``
      - 60
      - X of the last three samples, ``history[0]`` the newest
@@ -141,8 +141,8 @@ the unit then uses the default, which is zero in every field.
      - 2
      - hold h of the symbols with n even and odd, written by the frame sync
    * - total
-     - 192
-     - ``TIMING_CONTEXT_BITS``, equal to ``TIMING_CONTEXT_BUDGET``
+     - 190
+     - ``TIMING_CONTEXT_BITS``, 2 bits below ``TIMING_CONTEXT_BUDGET``
 
 The widths are set by the accuracy target. A 10-bit history sample has a
 quantization noise about 51 dB below the per-component signal power, so the
@@ -248,7 +248,7 @@ valid pass of channel c with sample S runs the steps below on the context
       strobes are late, and the positive phase step makes the next ones
       earlier.
    d. Store G\ :sub:`n` in ``strobe_previous``, clear ``mid_valid`` and set
-      n = (n + 1) mod 256.
+      n = (n + 1) mod 64.
 
 7. Write back P', F, n and the history (X\ :sub:`0`, X\ :sub:`1`,
    X\ :sub:`2`) with X\ :sub:`2` as ``history[0]``.

@@ -41,10 +41,10 @@ module tb_ctx_budget;
   endfunction
 
   initial begin
-    // List the banks with the widths of the specification's budget table
-    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 16, 1'b0});
+    // List the banks with the widths that the unit chapters give
+    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 14, 1'b0});
     banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 56, 1'b0});
-    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 192, 1'b0});
+    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 190, 1'b0});
     banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 119,
                     1'b0});
     banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 26, 1'b0});

@@ -301,13 +301,14 @@ module tb_timing;
         end
         strobes_seen[channel]++;
 
-        // Write the hold of the symbol two ahead, as a frame pass would
+        // Write the hold of the symbol two ahead, as a frame pass would. The pattern follows the
+        // testbench's own symbol number, which does not wrap with the design's count.
         if (hold_pattern[channel]) begin
           hold_writes[cycle+HOLD_WRITE_DELAY] = '{
               valid: 1'b1,
               channel: channel_t'(channel),
               parity: entry.symbol_count[0],
-              hold: held_pattern((int'(entry.symbol_count) + 2) % 256)
+              hold: held_pattern((strobes_seen[channel] + 1) % 256)
           };
         end
       end
@@ -331,18 +332,29 @@ module tb_timing;
     end
   end
 
-  // Check the loop delay through probes on the error queue and the NCO bank
+  // Check the loop delay through probes on the error queue and the NCO bank. The symbols are
+  // numbered by the testbench, because the design's count wraps within the run.
   timing_error_t                               delay_errors              [256];
   bit                                          delay_written             [256];
   bit                                          delay_have_previous;
   logic          [                       31:0] delay_phase_previous;
   logic signed   [TIMING_INTEGRATOR_WIDTH-1:0] delay_integrator_previous;
   symbol_count_t                               delay_count_previous;
+  int                                          delay_symbol;
+  int                                          delay_write_symbol;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.queue_write_s15 && u_dut.queue_write_channel_s15 == channel_t'(DELAY_CHANNEL)) begin
-      delay_errors[u_dut.queue_write_count_s15]  = u_dut.queue_write_error_s15;
-      delay_written[u_dut.queue_write_count_s15] = 1'b1;
+      if (u_dut.queue_write_count_s15 != symbol_count_t'(delay_write_symbol)) begin
+        fail($sformatf(
+             "error write of symbol %0d carries count %0d",
+             delay_write_symbol,
+             u_dut.queue_write_count_s15
+             ));
+      end
+      delay_errors[delay_write_symbol]  = u_dut.queue_write_error_s15;
+      delay_written[delay_write_symbol] = 1'b1;
+      delay_write_symbol++;
     end
     if (rst_n && u_dut.nco_bank_write_s5 && u_dut.nco_bank_write_channel_s5 == channel_t'(DELAY_CHANNEL)) begin
       timing_nco_ctx_t written;
@@ -359,14 +371,14 @@ module tb_timing;
           + 32'(longint'(delay_integrator_previous) * 16);
       expected_integrator = delay_integrator_previous;
       if (written.symbol_count != delay_count_previous) begin
-        symbol_count_t source_symbol;
-        source_symbol = delay_count_previous - symbol_count_t'(ERROR_SLOTS);
+        int source_symbol;
+        source_symbol = delay_symbol - ERROR_SLOTS;
         applied = 0;
-        if (delay_count_previous >= symbol_count_t'(ERROR_SLOTS)) begin
+        if (delay_symbol >= ERROR_SLOTS) begin
           if (!delay_written[source_symbol]) begin
             fail($sformatf(
                  "symbol %0d updates before the error of symbol %0d was written",
-                 delay_count_previous,
+                 delay_symbol,
                  source_symbol
                  ));
           end
@@ -386,13 +398,14 @@ module tb_timing;
       if (written.nco != expected_phase || written.integrator != expected_integrator) begin
         fail($sformatf(
              "loop update at symbol %0d: phase %h integrator %0d, expected %h %0d",
-             delay_count_previous,
+             delay_symbol,
              written.nco,
              written.integrator,
              expected_phase,
              expected_integrator
              ));
       end
+      if (written.symbol_count != delay_count_previous) delay_symbol++;
       delay_phase_previous = written.nco;
       delay_integrator_previous = written.integrator;
       delay_count_previous = written.symbol_count;
@@ -557,6 +570,8 @@ module tb_timing;
     end
     delay_checks = 0;
     delay_have_previous = 1'b0;
+    delay_symbol = 0;
+    delay_write_symbol = 0;
     agc_timing_pass_s0 = '0;
     ingress_ctx_clear = '0;
     frame_timing_hold = '0;
