@@ -133,8 +133,7 @@ module jd_timing_checker
       |-> output_symbol_count_s12
       == expected_count[output_channel_s12])
   else begin
-    $error("channel %0d strobe carries symbol count %0d, expected %0d", $sampled(
-                                                                            output_channel_s12),
+    $error("channel %0d strobe has symbol count %0d, expected %0d", $sampled(output_channel_s12),
            $sampled(output_symbol_count_s12), $sampled(expected_count[output_channel_s12]));
   end
 
