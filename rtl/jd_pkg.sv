@@ -47,9 +47,10 @@ package jd_pkg;
   localparam int unsigned ERROR_SLOTS = LOOP_DELAY + 1;
   localparam int unsigned ERROR_SLOT_WIDTH = $clog2(ERROR_SLOTS);
 
-  // Per-channel pass counters, wide enough for every lead below
-  localparam int unsigned SAMPLE_COUNT_WIDTH = 8;
-  localparam int unsigned SYMBOL_COUNT_WIDTH = 8;
+  // Per-channel pass counters. The sample count is used modulo 64 (commit record) and
+  // 32 (gain slot), the symbol count modulo 64 by the lock detector's ticks.
+  localparam int unsigned SAMPLE_COUNT_WIDTH = 6;
+  localparam int unsigned SYMBOL_COUNT_WIDTH = 6;
   typedef logic [SAMPLE_COUNT_WIDTH-1:0] sample_count_t;
   typedef logic [SYMBOL_COUNT_WIDTH-1:0] symbol_count_t;
 
@@ -698,13 +699,11 @@ package jd_pkg;
   localparam int unsigned GAIN_PILOT_DEAD_BAND = 62;
   localparam int unsigned GAIN_COARSE_SHIFT = 3;
   localparam int unsigned GAIN_LOCKED_BLOCK_CODE_MAX = 6;
-  localparam int unsigned AGC_CONTEXT_BITS = $bits(
-      agc_gain_ctx_t
-  ) + $bits(
-      agc_slot_ctx_t
-  ) + $bits(
-      agc_power_ctx_t
-  );
+  localparam int unsigned AGC_GAIN_BANK_BITS = $bits(agc_gain_ctx_t);
+  localparam int unsigned AGC_GAIN_SLOT_BITS = $bits(agc_slot_ctx_t);
+  localparam int unsigned AGC_POWER_BANK_BITS = $bits(agc_power_ctx_t);
+  localparam int unsigned AGC_CONTEXT_BITS = AGC_GAIN_BANK_BITS + AGC_GAIN_SLOT_BITS
+      + AGC_POWER_BANK_BITS;
 
   // Timing recovery
   localparam int unsigned TIMING_LATENCY = 12;
@@ -743,9 +742,10 @@ package jd_pkg;
   } timing_ctx_t;
   typedef logic signed [TIMING_ERROR_WIDTH-1:0] timing_error_t;
   localparam int unsigned TIMING_HOLD_BITS = 2;
-  localparam int unsigned TIMING_CONTEXT_BITS = $bits(
-      timing_ctx_t
-  ) + ERROR_SLOTS * TIMING_ERROR_WIDTH + TIMING_HOLD_BITS;
+  localparam int unsigned TIMING_BANK_BITS = $bits(timing_ctx_t);
+  localparam int unsigned TIMING_ERROR_QUEUE_BITS = ERROR_SLOTS * TIMING_ERROR_WIDTH;
+  localparam int unsigned TIMING_CONTEXT_BITS = TIMING_BANK_BITS + TIMING_ERROR_QUEUE_BITS
+      + TIMING_HOLD_BITS;
 
   // Derotator and phase loop
   localparam int unsigned FREQ_LEAD_SYMBOLS = 12;
@@ -777,13 +777,11 @@ package jd_pkg;
     logic                               pending;
   } update_slot_ctx_t;
   typedef logic [HANDOFF_WIDTH-1:0] update_store_t;
-  localparam int unsigned DEROTATOR_CONTEXT_BITS = $bits(
-      derotator_ctx_t
-  ) + ERROR_SLOTS * PHASE_ERROR_WIDTH + $bits(
-      update_slot_ctx_t
-  ) + $bits(
-      update_store_t
-  );
+  localparam int unsigned DEROTATOR_BANK_BITS = $bits(derotator_ctx_t);
+  localparam int unsigned DEROTATOR_ERROR_QUEUE_BITS = ERROR_SLOTS * PHASE_ERROR_WIDTH;
+  localparam int unsigned DEROTATOR_UPDATE_BITS = $bits(update_slot_ctx_t) + $bits(update_store_t);
+  localparam int unsigned DEROTATOR_CONTEXT_BITS = DEROTATOR_BANK_BITS + DEROTATOR_ERROR_QUEUE_BITS
+      + DEROTATOR_UPDATE_BITS;
 
   // Lock detector
   localparam int unsigned LOCK_MEAN_WIDTH = 10;

@@ -539,10 +539,10 @@ stat``).
      - none
      - 870
    * - Timing recovery, NCO bank
-     - 121
-     - 7,744
+     - 119
+     - 7,616
      - 2 × ``fakeregfile_64x64``
-     - 322
+     - 318
    * - Timing recovery, Gardner bank
      - 33
      - 2,112
@@ -606,8 +606,9 @@ a context store module and is not in the table. It holds 768 flops (64 words
 of 12 bits) and a 12-bit read register, as counted in the netlist of
 ``jd_derotator`` synthesized on its own. The ingress's sample count and
 commit record are not in the table, and neither is the timing recovery's hold
-pair (two flops per channel, 128 in all, listed with the flop arrays below). They are 16 flops per channel (1,024 in
-all) inside ``jd_ingress``, counted from the widths of ``sample_count_t`` and
+pair (two flops per channel, 128 in all, listed with the flop arrays below).
+The ingress's fields are 14 flops per channel (896 in all) inside
+``jd_ingress``, counted from the widths of ``sample_count_t`` and
 ``commit_record_t``.
 
 A bank of ``WIDTH`` bits at 64 channels has 80 + 67 × ``WIDTH`` flops when
@@ -621,7 +622,7 @@ macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
 Per-channel flop arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These arrays indexed by channel stay in flops outside the macros, 6,400 bits
+These arrays indexed by channel stay in flops outside the macros, 6,272 bits
 in all. A valid bit, slot flag or pending flag is cleared by reset, and the
 channel clear changes it in the same cycle as an owner's write, which a RAM
 with one write port and no reset cannot do. Words narrower than 16 bits stay
@@ -674,8 +675,8 @@ in flops by the wrapper's rule.
      - 960
      - word narrower than 16 bits
    * - Ingress sample count and commit record
-     - 16
-     - 1,024
+     - 14
+     - 896
      - read and written in the lookup cycle of every sample by ``jd_ingress``
 
 Assertions

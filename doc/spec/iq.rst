@@ -349,10 +349,11 @@ readback in the status RAM, which are host state and not counted. The cuts
 that pay for the 25 bits are listed in the context chapter with the model
 runs that show each target kept. Two of them change no output:
 
-* The symbol count of a pass keeps 3 bits (``SYMBOL_COUNT_WIDTH``), because
-  with the frequency handoff in the update slot no consumer uses it beyond
-  modulo 8 (error queues modulo 4, the update slot modulo 8 with a lead of 4,
-  the timing hold by its bit 0). 5 bits.
+* The symbol count of a pass keeps 6 bits (``SYMBOL_COUNT_WIDTH``). The lock
+  detector's ticks use it modulo 64, and with the frequency handoff in the
+  update slot no other consumer uses it beyond modulo 8 (error queues modulo
+  4, the update slot modulo 8 with a lead of 4, the timing hold by its bit
+  0). 2 bits.
 * The sample count of a pass keeps 6 bits (``SAMPLE_COUNT_WIDTH``), because
   the gain slot uses it modulo 32 with a lead of 16, and the commit request
   and the commit record (``COMMIT_COUNT_WIDTH`` = 6) use it modulo 64 with a
