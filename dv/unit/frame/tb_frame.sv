@@ -980,7 +980,7 @@ module tb_frame;
       step_pending[c] = 1'b1;
       step_count[c]   = int'(write.apply_count);
       step_value[c]   = step;
-      if (symbol_count_t'(symbol_counts[c] - int'(write.apply_count)) < 8'd128
+      if (int'(symbol_count_t'(symbol_counts[c] - int'(write.apply_count))) < (1 << (SYMBOL_COUNT_WIDTH - 1))
           && symbol_count_t'(symbol_counts[c]) != write.apply_count)
         fail($sformatf("channel %0d: step written after its due pass", c));
       if (write.value.payload[UPDATE_PAYLOAD_WIDTH-1:PHASE_STEP_WIDTH] != '0
