@@ -239,11 +239,31 @@ class TimingState:
         self.hold = [False, False]
 
 
+# Word widths: history Q2.7, Gardner word Q2.5, error E / 16 symbol
+HISTORY_WIDTH = 9
+GARDNER_WIDTH = 7
+TIMING_ERROR_WIDTH = 7
+
 # Weights of X-1, X0, X1 and X2 in 96 times c1, c2 and c3
 FARROW_WEIGHTS = ((-46, -32, 97, -24), (68, -127, 63, 1), (-22, 63, -64, 23))
 
 
+def history_word(value):
+    return sat((value + 16) >> 5, HISTORY_WIDTH)
+
+
+def gardner_word(value):
+    return sat((value + 64) >> 7, GARDNER_WIDTH)
+
+
+def timing_error_word(raw):
+    return sat((raw + 32) >> 6, TIMING_ERROR_WIDTH)
+
+
 def farrow(x_m1, x_0, x_1, x_2, fraction):
+    """Interpolant Y in Q4.12 from four history words. The arithmetic is
+    written for Q2.8 samples, so each word enters doubled."""
+    x_m1, x_0, x_1, x_2 = 2 * x_m1, 2 * x_0, 2 * x_1, 2 * x_2
     v1, v2, v3 = ((w[0] * x_m1 + w[1] * x_0 + w[2] * x_1 + w[3] * x_2 + 8) >> 4
                   for w in FARROW_WEIGHTS)
     b = 2 * v2 + ((v3 * fraction) >> 14)
@@ -252,13 +272,9 @@ def farrow(x_m1, x_0, x_1, x_2, fraction):
     return sat(16 * x_0 + ((z * 21845 + 65536) >> 17), 16)
 
 
-def gardner_word(value):
-    return sat((value + 32) >> 6, 8)
-
-
 def timing_sample(state, sample_i, sample_q, config):
     """One non-drain pass. Returns (strobe, symbol_count, symbol_i, symbol_q)."""
-    x2 = (sat((sample_i + 8) >> 4, 10), sat((sample_q + 8) >> 4, 10))
+    x2 = (history_word(sample_i), history_word(sample_q))
     x1, x0, xm1 = state.history
 
     # Find the instants of this sample
@@ -298,9 +314,9 @@ def timing_sample(state, sample_i, sample_q, config):
         old = state.queue[slot] if state.queue[slot] is not None else 0
         m_alpha, x_alpha = config.timing_alpha
         m_beta, x_beta = config.timing_beta
-        kick = wrap_signed(shift(m_alpha * old, 26 - x_alpha), 32)
+        kick = wrap_signed(shift(m_alpha * old, 28 - x_alpha), 32)
         advanced = clamp(advanced + kick, 1, (1 << 32) - 1)
-        state.integrator = sat(state.integrator + shift(m_beta * old, 22 - x_beta), 21)
+        state.integrator = sat(state.integrator + shift(m_beta * old, 24 - x_beta), 21)
 
         # Gardner error of this symbol
         now = (gardner_word(symbol[0]), gardner_word(symbol[1]))
@@ -309,7 +325,7 @@ def timing_sample(state, sample_i, sample_q, config):
             previous = state.strobe_previous
             middle = state.mid_previous
             raw = middle[0] * (now[0] - previous[0]) + middle[1] * (now[1] - previous[1])
-            error = sat((raw + 32) >> 6, 9)
+            error = timing_error_word(raw)
 
         # Coast where the frame sync held this symbol two symbols ago
         if state.hold[count % 2]:
@@ -353,6 +369,8 @@ class DerotatorState:
 
 FREQ_FRAC_BITS = 7
 FREQ_LIMIT = 1 << 27
+LOOP_ERROR_WIDTH = 9
+LOOP_ERROR_LIMIT = 255
 
 
 def loop_increment(error, gain):
@@ -453,6 +471,9 @@ def derotator_symbol(state, count, symbol_i, symbol_q, config, loop_hold):
 
 
 def derotator_write_error(state, count, error):
+    """Write a queue word, which the phase detector has clamped to 9 bits."""
+    if not -(1 << (LOOP_ERROR_WIDTH - 1)) <= error < 1 << (LOOP_ERROR_WIDTH - 1):
+        raise ValueError(f"error queue word {error} does not fit {LOOP_ERROR_WIDTH} bits")
     state.queue[count % ERROR_SLOTS] = error
 
 
@@ -592,6 +613,11 @@ def detector_words(w_i, w_q, config, flags, locked=0, blind=None):
         detector = DETECTOR_E3
     return (detector_row(detector, w_i, w_q, a_i, a_q),
             detector_row(DETECTOR_E3, w_i, w_q, a_i, a_q))
+
+
+def loop_error(error):
+    """Queue word of an error word E, clamped symmetrically to 9 bits."""
+    return clamp(error, -LOOP_ERROR_LIMIT, LOOP_ERROR_LIMIT)
 
 
 def phase_error(w_i, w_q, config, flags, locked=0, blind=None):
@@ -1173,7 +1199,7 @@ class ChannelModel:
             self.note_verdict(class_event)
         phase_lock = self.lock.locked
         error, error_e3 = blind_words(rotated_i, rotated_q, config, flags, phase_lock)
-        derotator_write_error(self.derotator, count, error)
+        derotator_write_error(self.derotator, count, loop_error(error))
         lock_event = blind_lock_update(self.lock, error_e3, count, config, flags, loop_hold)
 
         # Power for gain control and the output section
@@ -1445,12 +1471,12 @@ def run_unit_vectors(unit, lines):
                would)
     derotator: S channel count i q alpha_byte beta_byte loop_hold [iq_enable]
                -> channel count out_i out_q phase freq [w_i w_q clamp]
-               E channel count error | F channel freq apply_count |
+               E channel count loop_error | F channel freq apply_count |
                T channel step apply_count |
                I channel inc_i inc_q apply_count (writes, no output)
     phase:     channel w_i w_q mode detector frame_lock pilot pilot_label
                [hierarchical [phase_lock]]
-               -> channel error
+               -> channel error loop_error
     frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
                mode miss_limit freq_blocks_log2 loop_hold commit_pending
                -> channel lock start pilot first position label slip
@@ -1506,7 +1532,8 @@ def run_unit_vectors(unit, lines):
             config.hierarchical = int(fields[8]) if len(fields) > 8 else 0
             locked = int(fields[9]) if len(fields) > 9 else 0
             flags = {"frame_lock": lock, "pilot": pilot, "pilot_label": label}
-            out.append(f"{channel} {phase_error(w_i, w_q, config, flags, locked)}")
+            error = phase_error(w_i, w_q, config, flags, locked)
+            out.append(f"{channel} {error} {loop_error(error)}")
         elif unit == "frame":
             values = [int(v) for v in fields[:13]]
             channel, count, sample_count, si, sq, ri, rq = values[:7]

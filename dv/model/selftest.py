@@ -1,4 +1,5 @@
 # Model self-tests
+import math
 import os
 import subprocess
 import sys
@@ -495,10 +496,12 @@ def test_farrow():
     # Widths of B and C over every corner of the history and a grid of fractions
     worst_b = 0
     worst_c = 0
-    corners = [(a, b, c, d) for a in (-512, 511) for b in (-512, 511) for c in (-512, 511)
-               for d in (-512, 511)]
+    low = -(1 << (bx.HISTORY_WIDTH - 1))
+    high = (1 << (bx.HISTORY_WIDTH - 1)) - 1
+    corners = [(a, b, c, d) for a in (low, high) for b in (low, high) for c in (low, high)
+               for d in (low, high)]
     for history in corners:
-        v1, v2, v3 = ((sum(w * x for w, x in zip(row, history)) + 8) >> 4
+        v1, v2, v3 = ((sum(2 * w * x for w, x in zip(row, history)) + 8) >> 4
                       for row in bx.FARROW_WEIGHTS)
         for fraction in range(0, 32768, 64):
             b = 2 * v2 + ((v3 * fraction) >> 14)
@@ -508,15 +511,15 @@ def test_farrow():
     check(worst_b < 32768 and worst_c < 32768, f"|B| up to {worst_b}, |C| up to {worst_c}")
 
     # Fixed point within a few output LSBs of the real polynomial, exact at u = 0
-    history = source.integers(4 * 3000, 1024).reshape(-1, 4) - 512
+    history = source.integers(4 * 3000, 2 * (high + 1)).reshape(-1, 4) + low
     fractions = source.integers(3000, 32768)
     worst = 0.0
     for row, fraction in zip(history, fractions):
         fixed = bx.farrow(*[int(x) for x in row], int(fraction))
-        real = 16 * fm.farrow(*row.astype(float), fraction / 32768)
+        real = 32 * fm.farrow(*row.astype(float), fraction / 32768)
         worst = max(worst, abs(fixed - real))
-        check(bx.farrow(*[int(x) for x in row], 0) == 16 * int(row[1]), "Y differs from X0 at u = 0")
-    check(worst < 8.0, f"fixed point differs by {worst:.2f} LSB, half a history LSB allowed")
+        check(bx.farrow(*[int(x) for x in row], 0) == 32 * int(row[1]), "Y differs from X0 at u = 0")
+    check(worst < 8.0, f"fixed point differs by {worst:.2f} LSB, 8 LSB of Y allowed")
 
     # Error on a raised-cosine signal at half a sample, against cubic Lagrange
     _, symbols = fm.random_symbols(source, 20000, "16QAM")
@@ -535,6 +538,86 @@ def test_farrow():
             f"u = 1/2 {fitted_db:.1f} dB against {lagrange_db:.1f} dB for Lagrange")
 
 
+# Timing words and the phase queue word at their limits and rounding points
+def floor_word(value, offset, divisor, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, math.floor((value + offset) / divisor)))
+
+
+def test_loop_words():
+    check((bx.HISTORY_WIDTH, bx.GARDNER_WIDTH, bx.TIMING_ERROR_WIDTH, bx.LOOP_ERROR_WIDTH)
+          == (9, 7, 7, 9), "word widths")
+
+    # Pin the rounding steps and the clamps
+    pinned = {bx.history_word: ((-32768, -256), (-8209, -256), (-8208, -256), (-8207, -256),
+                                (-17, -1), (-16, 0), (15, 0), (16, 1), (47, 1), (48, 2),
+                                (8143, 254), (8144, 255), (8175, 255), (8176, 255), (32767, 255)),
+              bx.gardner_word: ((-32768, -64), (-8257, -64), (-8256, -64), (-65, -1), (-64, 0),
+                                (63, 0), (64, 1), (8127, 63), (8128, 63), (32767, 63)),
+              bx.timing_error_word: ((-16256, -64), (-4129, -64), (-4128, -64), (-33, -1),
+                                     (-32, 0), (31, 0), (32, 1), (4063, 63), (4064, 63),
+                                     (16256, 63)),
+              bx.loop_error: ((-512, -255), (-256, -255), (-255, -255), (-1, -1), (0, 0),
+                              (255, 255), (256, 255), (511, 255))}
+    for quantizer, pairs in pinned.items():
+        for value, word in pairs:
+            got = quantizer(value)
+            check(got == word, f"{quantizer.__name__}({value}) = {got}, expected {word}")
+
+    # Sweep every 16-bit sample and interpolant, and every error of two Gardner words
+    for value in range(-32768, 32768):
+        check(bx.history_word(value) == floor_word(value, 16, 32, 9), f"history word of {value}")
+        check(bx.gardner_word(value) == floor_word(value, 64, 128, 7), f"Gardner word of {value}")
+    largest = 2 * 64 * 127
+    for raw in range(-largest, largest + 1):
+        check(bx.timing_error_word(raw) == floor_word(raw, 32, 64, 7), f"timing error of {raw}")
+
+    # The derotator takes only 9-bit queue words
+    state = bx.DerotatorState()
+    for word in (-256, 255):
+        bx.derotator_write_error(state, 0, word)
+    for word in (-257, 256, 511):
+        try:
+            bx.derotator_write_error(state, 0, word)
+        except ValueError:
+            continue
+        raise AssertionError(f"queue word {word} accepted")
+
+    # The phase vectors give E and the queue word, the timing loop takes E with two more bits
+    lines = bx.run_unit_vectors("phase", ["0 9000 100 1 2 0 0 0", "0 100 9000 1 2 0 0 0",
+                                          "0 3000 2800 1 2 0 0 0"])
+    check(lines == ["0 -278 -255", "0 278 255", "0 -6 -6"], f"phase vectors {lines}")
+    moves = 0
+    source = fm.NoiseSource(51)
+    for _ in range(2000):
+        r = [int(v) for v in source.integers(6, 1 << 16)]
+        config = bx.Config()
+        config.timing_alpha = (r[0] % 8, r[1] % 32)
+        config.timing_beta = (r[2] % 8, r[3] % 32)
+        state = bx.TimingState()
+        state.integrator = r[4] % 4096 - 2048
+        error = r[5] % 128 - 64
+        state.queue[0] = error
+        before = (1 << 31) + 16 * state.integrator
+        integrator = state.integrator
+        strobe, count, _, _ = bx.timing_sample(state, 0, 0, config)
+        check(strobe and count == 0, "no strobe at the boundary")
+        m_alpha, x_alpha = config.timing_alpha
+        m_beta, x_beta = config.timing_beta
+        kick = math.floor(m_alpha * error * 2.0 ** (28 - x_alpha))
+        kick = (kick + (1 << 31)) % (1 << 32) - (1 << 31)
+        want_nco = min(max(before + kick, 1), (1 << 32) - 1)
+        want_integrator = integrator + math.floor(m_beta * error * 2.0 ** (24 - x_beta))
+        want_integrator = max(-(1 << 20), min((1 << 20) - 1, want_integrator))
+        check(state.nco == want_nco, f"NCO {state.nco}, expected {want_nco}")
+        check(state.integrator == want_integrator,
+              f"integrator {state.integrator}, expected {want_integrator}")
+        moves += int(kick != 0)
+    check(moves > 1000, f"only {moves} loop updates moved the NCO")
+    return (f"history, Gardner and timing error words over their whole input ranges, the queue "
+            f"clamp at +-255 and its 9-bit port, phase vectors with the queue word, and 2000 "
+            f"timing loop updates of which {moves} moved the NCO")
+
+
 # Bit-exact loop against the float loop at symbol rate
 def bitexact_loop(received, config):
     state = bx.DerotatorState()
@@ -544,7 +627,7 @@ def bitexact_loop(received, config):
         q = int(round(value.imag * 4096 / CORDIC_GAIN))
         wi, wq, phase, _ = bx.derotator_symbol(state, n % 256, i, q, config, 0)
         estimate[n] = 2 * np.pi * phase / 2**24
-        bx.derotator_write_error(state, n % 256, bx.phase_error(wi, wq, config, {}))
+        bx.derotator_write_error(state, n % 256, bx.loop_error(bx.phase_error(wi, wq, config, {})))
     return estimate
 
 
@@ -788,7 +871,7 @@ def test_lock_switch():
             q = int(round(value.imag * 4096 / CORDIC_GAIN))
             wi, wq, phase, _ = bx.derotator_symbol(derotator, n % 256, i, q, config, 0)
             error = bx.phase_error(wi, wq, config, flags, lock.locked)
-            bx.derotator_write_error(derotator, n % 256, error)
+            bx.derotator_write_error(derotator, n % 256, bx.loop_error(error))
             event = bx.lock_update(lock, error, n % 256, config, flags)
             check(event != "lost", f"{name} lost lock at symbol {n}")
             if event == "acquired" and first_lock is None:
@@ -2041,7 +2124,7 @@ def test_iq_disabled():
     for n in range(20000):
         count = n % 256
         r = [int(v) for v in source.integers(12, 1 << 16)]
-        error = r[0] % 1024 - 512
+        error = r[0] % 512 - 256
         bx.derotator_write_error(model, count - 1, error)
         reference.errors[(count - 1) % 4] = error
         if r[1] % 500 == 0:
@@ -2453,7 +2536,7 @@ def test_iq_registers():
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_agc_pilot_step, test_agc_level_step, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
-         test_run_model, test_lock_hold, test_farrow, test_commit_rule,
+         test_run_model, test_lock_hold, test_farrow, test_loop_words, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
