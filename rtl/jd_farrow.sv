@@ -13,11 +13,12 @@ module jd_farrow
   localparam int unsigned FIRST_STAGE = 2;
   localparam int unsigned LAST_STAGE = 11;
   localparam int unsigned COEFFICIENT_SHIFT = 4;
-  localparam int unsigned WEIGHT_WIDTH = HISTORY_WIDTH + 8;
-  localparam int unsigned ROW_WIDTH = HISTORY_WIDTH + 9;
-  localparam int unsigned CUBIC_WIDTH = HISTORY_WIDTH + 4;
-  localparam int unsigned SQUARE_WIDTH = HISTORY_WIDTH + 5;
-  localparam int unsigned TERM_WIDTH = HISTORY_WIDTH + 4;
+  localparam int unsigned POINT_WIDTH = HISTORY_WIDTH + 1;
+  localparam int unsigned WEIGHT_WIDTH = POINT_WIDTH + 8;
+  localparam int unsigned ROW_WIDTH = POINT_WIDTH + 9;
+  localparam int unsigned CUBIC_WIDTH = POINT_WIDTH + 4;
+  localparam int unsigned SQUARE_WIDTH = POINT_WIDTH + 5;
+  localparam int unsigned TERM_WIDTH = POINT_WIDTH + 4;
   localparam int unsigned HORNER_WIDTH = 16;
   localparam int unsigned FACTOR_WIDTH = FRACTION_WIDTH + 1;
   localparam int unsigned PRODUCT_WIDTH = HORNER_WIDTH + FACTOR_WIDTH;
@@ -29,6 +30,7 @@ module jd_farrow
   localparam int signed SIGNAL_MAX = 2 ** (SIGNAL_WIDTH - 1) - 1;
   localparam int signed SIGNAL_MIN = -(2 ** (SIGNAL_WIDTH - 1));
 
+  typedef logic signed [POINT_WIDTH-1:0] point_t;
   typedef logic signed [WEIGHT_WIDTH-1:0] weight_t;
   typedef logic signed [ROW_WIDTH-1:0] row_t;
   typedef logic signed [CUBIC_WIDTH-1:0] cubic_t;
@@ -43,10 +45,10 @@ module jd_farrow
 
   logic          [LAST_STAGE:FIRST_STAGE+1] valid_s;
 
-  history_word_t                            x_minus_s2;
-  history_word_t                            x_zero_s2;
-  history_word_t                            x_one_s2;
-  history_word_t                            x_two_s2;
+  point_t                                   x_minus_s2;
+  point_t                                   x_zero_s2;
+  point_t                                   x_one_s2;
+  point_t                                   x_two_s2;
 
   weight_t       [                     3:0] linear_weight_s3;
   weight_t       [                     3:0] square_weight_s3;
@@ -110,11 +112,13 @@ module jd_farrow
     end
   end
 
-  // Pair the points
-  assign x_minus_s2 = nco_farrow_points_s2[0];
-  assign x_zero_s2  = nco_farrow_points_s2[1];
-  assign x_one_s2   = nco_farrow_points_s2[2];
-  assign x_two_s2   = nco_farrow_points_s2[3];
+  // Double the points
+  // The rows, their rounding and the bounds of the Horner sums were set for history samples with
+  // one more fraction bit, and 2X keeps them exactly.
+  assign x_minus_s2 = point_t'(nco_farrow_points_s2[0]) <<< 1;
+  assign x_zero_s2  = point_t'(nco_farrow_points_s2[1]) <<< 1;
+  assign x_one_s2   = point_t'(nco_farrow_points_s2[2]) <<< 1;
+  assign x_two_s2   = point_t'(nco_farrow_points_s2[3]) <<< 1;
 
   // Weight each point for the rows of u, u^2 and u^3
   always_ff @(posedge clk) begin
@@ -135,7 +139,7 @@ module jd_farrow
       cubic_weight_s3[2] <= -(weight_t'(x_one_s2) <<< 6);
       cubic_weight_s3[3] <= (weight_t'(x_two_s2) <<< 4) + (weight_t'(x_two_s2) <<< 3)
           - weight_t'(x_two_s2);
-      x_zero_s3 <= x_zero_s2;
+      x_zero_s3 <= nco_farrow_points_s2[1];
     end
   end
 

@@ -710,11 +710,11 @@ package jd_pkg;
   localparam int unsigned TIMING_LATENCY = 12;
   localparam int unsigned NCO_WIDTH = 32;
   localparam int unsigned TIMING_INTEGRATOR_WIDTH = 21;
-  localparam int unsigned TIMING_ERROR_WIDTH = 9;
-  localparam int unsigned HISTORY_WIDTH = 10;
-  localparam int unsigned HISTORY_FRAC_BITS = 8;
-  localparam int unsigned GARDNER_WIDTH = 8;
-  localparam int unsigned GARDNER_FRAC_BITS = 6;
+  localparam int unsigned TIMING_ERROR_WIDTH = 7;
+  localparam int unsigned HISTORY_WIDTH = 9;
+  localparam int unsigned HISTORY_FRAC_BITS = 7;
+  localparam int unsigned GARDNER_WIDTH = 7;
+  localparam int unsigned GARDNER_FRAC_BITS = 5;
   localparam int unsigned FRACTION_WIDTH = 15;
   typedef logic signed [HISTORY_WIDTH-1:0] history_word_t;
   typedef struct packed {

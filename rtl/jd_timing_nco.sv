@@ -29,8 +29,8 @@ module jd_timing_nco
 
   localparam int unsigned HALF_WIDTH = NCO_WIDTH - 1;
   localparam int unsigned INTEGRATOR_SHIFT = 4;
-  localparam int unsigned ALPHA_BASE_SHIFT = 26;
-  localparam int unsigned BETA_BASE_SHIFT = 22;
+  localparam int unsigned ALPHA_BASE_SHIFT = 28;
+  localparam int unsigned BETA_BASE_SHIFT = 24;
   localparam int unsigned ROUND_SHIFT = SIGNAL_FRAC_BITS - HISTORY_FRAC_BITS;
   localparam int unsigned PRODUCT_WIDTH = TIMING_ERROR_WIDTH + GAIN_MANTISSA_WIDTH;
   localparam int unsigned INCREMENT_WIDTH = PRODUCT_WIDTH + BETA_BASE_SHIFT;

@@ -68,8 +68,8 @@ its weight in signal units (unit symbol energy at the derotator output).
      - 16
      - Q4.12, value S / 4096
    * - history sample X (I, Q)
-     - 10
-     - Q2.8, value X / 256
+     - 9
+     - Q2.7, value X / 128
    * - fraction U
      - 15
      - unsigned, fractional interval U / 32768
@@ -77,11 +77,11 @@ its weight in signal units (unit symbol energy at the derotator output).
      - 16
      - Q4.12, value Y / 4096
    * - Gardner word G (I, Q)
-     - 8
-     - Q2.6, value G / 64
+     - 7
+     - Q2.5, value G / 32
    * - timing error E
-     - 9
-     - Q3.6, value E / 64
+     - 7
+     - Q3.4, value E / 16
    * - NCO phase P
      - 32
      - unsigned, one symbol is 2\ :sup:`32`
@@ -108,7 +108,7 @@ the unit then uses the default, which is zero in every field.
      - Bits
      - Meaning
    * - NCO bank (``timing_nco_ctx_t``)
-     - 121
+     - 115
      -
    * - ``nco``
      - 32
@@ -120,39 +120,79 @@ the unit then uses the default, which is zero in every field.
      - 8
      - count n of the next symbol, modulo 256
    * - ``history[0..2]``
-     - 60
+     - 54
      - X of the last three samples, ``history[0]`` the newest
    * - Gardner bank (``timing_gardner_ctx_t``)
-     - 33
+     - 29
      -
    * - ``strobe_previous``
-     - 16
+     - 14
      - G of the last strobe (I, Q)
    * - ``mid_previous``
-     - 16
+     - 14
      - G of the last mid-symbol interpolant (I, Q)
    * - ``mid_valid``
      - 1
      - a mid-symbol interpolant was stored since the last strobe
    * - error queue
-     - 36
+     - 28
      - four slots of E, slot n mod 4 holds the error of symbol n
    * - hold pair
      - 2
      - hold h of the symbols with n even and odd, written by the frame sync
    * - total
-     - 192
-     - ``TIMING_CONTEXT_BITS``, equal to ``TIMING_CONTEXT_BUDGET``
+     - 174
+     - ``TIMING_CONTEXT_BITS``
 
-The widths are set by the accuracy target. A 10-bit history sample has a
-quantization noise about 51 dB below the per-component signal power, so the
-stored samples add under 0.01 dB to the noise at 17 dB Es/N0. The fixed-point
-interpolant matches the real-valued cubic interpolator to within that
-quantization. The cubic interpolator itself is not exact, and a
-floating-point model only reproduces its error if it uses the same
-coefficients (see `Interpolator coefficients`_). The Gardner words feed only the detector, whose own noise at 10 dB Es/N0 is far
-above the 8-bit quantization. The integrator covers a rate offset of ±0.78 %
-with a resolution of 7.5 × 10\ :sup:`-9` per sample.
+The widths are set by the accuracy target. A 9-bit history sample has a
+rounding noise 45.6 dB below the per-component signal power at the timing
+input (1 / (2K\ :sup:`2`) with the CORDIC gain K), so the stored samples add
+0.006 dB to the noise at 17 dB Es/N0 and 0.024 dB at 23 dB when the strobe
+falls on a sample, and less between samples. The fixed-point interpolant
+matches the real-valued cubic interpolator to within that rounding. The cubic
+interpolator itself is not exact, and a floating-point model only reproduces
+its error if it uses the same coefficients (see `Interpolator
+coefficients`_). The Gardner words feed only the detector, whose own noise at
+10 dB Es/N0 is far above the 7-bit rounding. The integrator covers a rate
+offset of ±0.78 % with a resolution of 7.5 × 10\ :sup:`-9` per sample.
+
+Compared with the words of release 1.0 (10-bit history samples, 8-bit
+Gardner words and a 9-bit error), these widths cost the symbol MER below.
+The figures are estimated, not measured by a make target: the arithmetic of
+this chapter was run with both sets of widths on the same received samples
+(random symbols plus white noise per symbol, shaped together by the
+raised-cosine pulse, at two samples per symbol without a rate offset, and the
+default gains), and the MER of the strobes after the first 4,000 symbols was
+compared, in runs of 60,000 symbols at different timing offsets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operating point
+     - Runs
+     - Mean loss (dB)
+     - Largest loss (dB)
+   * - QPSK, 10 dB
+     - 12
+     - 0.002
+     - 0.003
+   * - 8PSK, 14 dB
+     - 12
+     - 0.004
+     - 0.010
+   * - 16-QAM, 17 dB
+     - 12
+     - 0.009
+     - 0.017
+   * - 64-QAM, 23 dB
+     - 24
+     - 0.035
+     - 0.067
+
+About 0.015 dB of the 64-QAM loss comes from the history samples, close to
+the rounding noise above, and the rest from the Gardner words and the coarser
+error. The accuracy targets (b) and (c) are measured from the derotator on and
+do not include timing recovery.
 
 Per-sample operation
 --------------------
@@ -165,7 +205,7 @@ valid pass of channel c with sample S runs the steps below on the context
 ``history[2]``.
 
 1. Round the arriving sample, separately for I and Q:
-   X\ :sub:`2` = sat\ :sub:`10`\ ((S + 8) >> 4).
+   X\ :sub:`2` = sat\ :sub:`9`\ ((S + 16) >> 5).
 
 2. Form the step T = 2\ :sup:`31` + 16·F and the advanced phase
    P' = (P + T) mod 2\ :sup:`32`.
@@ -188,26 +228,30 @@ valid pass of channel c with sample S runs the steps below on the context
    first boundary and U = 32767 if it is the second. The mid-symbol instant of
    a stuff is dropped.
 
-4. Interpolate, separately for I and Q, in exactly this order:
+4. Interpolate, separately for I and Q, in exactly this order, on the doubled
+   samples W\ :sub:`k` = 2·X\ :sub:`k`:
 
    .. code-block:: text
 
-      S1 = -46·X-1 -  32·X0 + 97·X1 - 24·X2
-      S2 =  68·X-1 - 127·X0 + 63·X1 +      X2
-      S3 = -22·X-1 +  63·X0 - 64·X1 + 23·X2
+      S1 = -46·W-1 -  32·W0 + 97·W1 - 24·W2
+      S2 =  68·W-1 - 127·W0 + 63·W1 +      W2
+      S3 = -22·W-1 +  63·W0 - 64·W1 + 23·W2
       V1 = (S1 + 8) >> 4
       V2 = (S2 + 8) >> 4
       V3 = (S3 + 8) >> 4
       B  = 2·V2 + ((V3·U) >> 14)
       C  = 2·V1 + ((B·U) >> 15)
       Z  = (C·U) >> 12
-      Y  = sat16(16·X0 + ((Z·21845 + 65536) >> 17))
+      Y  = sat16(16·W0 + ((Z·21845 + 65536) >> 17))
+
+   W\ :sub:`k` has the grid of the 10-bit history samples of release 1.0, so
+   the rows, their rounding and the bounds below are those of that release.
 
    V1 and V3 fit 14 signed bits and V2 fits 15. B and C always fit 16 signed
    bits (at most 16,546 and 14,542 in magnitude). The constant
    21845 / 2\ :sup:`17` stands for 1/6. The interpolant lies at U / 32768 of
    the way from the sample of X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
-   interpolant is G = sat\ :sub:`8`\ ((Y + 32) >> 6).
+   interpolant is G = sat\ :sub:`7`\ ((Y + 64) >> 7).
 
 5. If a mid-symbol interpolant was computed, store its G in
    ``mid_previous`` and set ``mid_valid``.
@@ -223,9 +267,9 @@ valid pass of channel c with sample S runs the steps below on the context
 
       .. code-block:: text
 
-         K  = shift(mα·Eold, 26 - xα), taken modulo 2^32 as a signed 32-bit value
+         K  = shift(mα·Eold, 28 - xα), taken modulo 2^32 as a signed 32-bit value
          P' = min(max(P' + K, 1), 2^32 - 1)     P' unsigned, before the wrap
-         F  = sat21(F + shift(mβ·Eold, 22 - xβ))
+         F  = sat21(F + shift(mβ·Eold, 24 - xβ))
 
       where shift(a, k) is a·2\ :sup:`k` for k ≥ 0 and a >> -k for k < 0.
       The proportional path is a phase step of α·e symbols, the integral path
@@ -241,7 +285,7 @@ valid pass of channel c with sample S runs the steps below on the context
       .. code-block:: text
 
          e = Gm.i·(Gn.i - Gp.i) + Gm.q·(Gn.q - Gp.q)
-         E = sat9((e + 32) >> 6)
+         E = sat7((e + 32) >> 6)
 
       otherwise E = 0. Write E into the error queue with count n, or 0 when
       the hold pair holds h = 1 for bit 0 of n. A positive E means the
@@ -337,7 +381,7 @@ Multipliers
 -----------
 
 Six multipliers of 16x16 or smaller form the Horner products V3·U, B·U and
-C·U on I and Q, and two 8x9 multipliers form the Gardner products. The loop
+C·U on I and Q, and two 7x8 multipliers form the Gardner products. The loop
 gains, the Farrow coefficients, the constant 21845 and every other constant
 product are shifts and adds.
 

@@ -68,6 +68,38 @@ module tb_timing;
   int                 dump_file;
   int                 errors;
   int                 delay_checks;
+  int                 delay_nonzero;
+
+  // Integer reference of the timing chapter, one state per channel
+  typedef struct {
+    longint phase;
+    longint integrator;
+    int     count;
+    int     history_i[3];
+    int     history_q[3];
+    int     strobe_i;
+    int     strobe_q;
+    int     mid_i;
+    int     mid_q;
+    bit     mid_valid;
+    int     queue[ERROR_SLOTS];
+    bit     queue_valid[ERROR_SLOTS];
+  } reference_t;
+
+  typedef struct {
+    bit         drain;
+    int         sample_i;
+    int         sample_q;
+    loop_gain_t alpha;
+    loop_gain_t beta;
+  } reference_input_t;
+
+  reference_t       reference         [NUM_CHANNELS];
+  reference_input_t reference_inputs  [NUM_CHANNELS] [$];
+  int               reference_gardner [NUM_CHANNELS] [int];
+  int               reference_passes;
+  int               reference_strobes;
+  int               reference_writes;
 
   jd_timing u_dut (
       .clk                      (clk),
@@ -114,6 +146,189 @@ module tb_timing;
       hold_writes.delete(cycle);
     end
   end
+
+  // Clamp to the range of a signed integer of the given width
+  function automatic longint saturated(input longint value, input int bits);
+    longint limit;
+    limit = longint'(1) << (bits - 1);
+    if (value > limit - 1) return limit - 1;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  // Multiply by 2^amount, or shift right with the floor for a negative amount
+  function automatic longint power_shift(input longint value, input int amount);
+    if (amount >= 0) return value <<< amount;
+    return value >>> (-amount);
+  endfunction
+
+  // Start a channel from the default context
+  function automatic void reference_clear(input int channel);
+    reference[channel].phase = 0;
+    reference[channel].integrator = 0;
+    reference[channel].count = 0;
+    for (int k = 0; k < 3; k++) begin
+      reference[channel].history_i[k] = 0;
+      reference[channel].history_q[k] = 0;
+    end
+    reference[channel].strobe_i = 0;
+    reference[channel].strobe_q = 0;
+    reference[channel].mid_i = 0;
+    reference[channel].mid_q = 0;
+    reference[channel].mid_valid = 1'b0;
+    for (int k = 0; k < ERROR_SLOTS; k++) begin
+      reference[channel].queue[k] = 0;
+      reference[channel].queue_valid[k] = 1'b0;
+    end
+    reference_gardner[channel].delete();
+  endfunction
+
+  // Round a Q4.12 sample to a history sample
+  function automatic int history_sample(input int sample);
+    return int'(saturated((longint'(sample) + 16) >>> 5, 9));
+  endfunction
+
+  // Round an interpolant to a Gardner word
+  function automatic int gardner_word(input int interpolant);
+    return int'(saturated((longint'(interpolant) + 64) >>> 7, 7));
+  endfunction
+
+  // Cubic interpolant of four history samples, each taken as 2X
+  function automatic int interpolant(input int x_minus, input int x_zero, input int x_one,
+                                     input int x_two, input int fraction);
+    longint xm;
+    longint x0;
+    longint x1;
+    longint x2;
+    longint v1;
+    longint v2;
+    longint v3;
+    longint b;
+    longint c;
+    longint z;
+    xm = 2 * longint'(x_minus);
+    x0 = 2 * longint'(x_zero);
+    x1 = 2 * longint'(x_one);
+    x2 = 2 * longint'(x_two);
+    v1 = (-46 * xm - 32 * x0 + 97 * x1 - 24 * x2 + 8) >>> 4;
+    v2 = (68 * xm - 127 * x0 + 63 * x1 + x2 + 8) >>> 4;
+    v3 = (-22 * xm + 63 * x0 - 64 * x1 + 23 * x2 + 8) >>> 4;
+    b  = 2 * v2 + ((v3 * fraction) >>> 14);
+    c  = 2 * v1 + ((b * fraction) >>> 15);
+    z  = (c * fraction) >>> 12;
+    return int'(saturated(16 * x0 + ((z * 21845 + 65536) >>> 17), 16));
+  endfunction
+
+  // Run one sample pass of a channel through the reference
+  function automatic void reference_pass(input int channel, input reference_input_t pass,
+                                         output bit strobe, output int count, output int symbol_i,
+                                         output int symbol_q);
+    longint step;
+    longint advanced;
+    longint remainder;
+    longint distance;
+    bit first;
+    bit second;
+    bit first_is_strobe;
+    bit mid;
+    int fraction;
+    int arriving_i;
+    int arriving_q;
+    int value_i;
+    int value_q;
+    int word_i;
+    int word_q;
+    reference_t state;
+    state = reference[channel];
+    arriving_i = history_sample(pass.sample_i);
+    arriving_q = history_sample(pass.sample_q);
+
+    // Advance the phase and find the instants
+    step = (longint'(1) << 31) + 16 * state.integrator;
+    advanced = (state.phase + step) & 64'hFFFF_FFFF;
+    remainder = state.phase & 64'h7FFF_FFFF;
+    distance = ((longint'(1) << 31) - remainder) & 64'h7FFF_FFFF;
+    first = distance < step;
+    second = distance + (longint'(1) << 31) < step;
+    first_is_strobe = !(((state.phase + distance) >> 31) & 1);
+    strobe = (first && first_is_strobe) || second;
+    mid = first && !first_is_strobe && !second;
+    fraction = (second && !first_is_strobe) ? 32767 : int'(distance >> 16);
+    count = state.count;
+    symbol_i = 0;
+    symbol_q = 0;
+
+    // Interpolate at the instant
+    if (strobe || mid) begin
+      value_i = interpolant(state.history_i[2], state.history_i[1], state.history_i[0], arriving_i,
+                            fraction);
+      value_q = interpolant(state.history_q[2], state.history_q[1], state.history_q[0], arriving_q,
+                            fraction);
+      word_i = gardner_word(value_i);
+      word_q = gardner_word(value_q);
+    end
+    if (mid) begin
+      state.mid_i = word_i;
+      state.mid_q = word_q;
+      state.mid_valid = 1'b1;
+    end
+
+    // Update the loop from the error of symbol n - 4 and measure symbol n
+    if (strobe) begin
+      int slot;
+      longint old_error;
+      longint kick;
+      longint stepped;
+      longint gardner;
+      slot = state.count % ERROR_SLOTS;
+      old_error = state.queue_valid[slot] ? state.queue[slot] : 0;
+      if (state.count >= ERROR_SLOTS && reference_gardner[channel].exists(
+              (state.count - ERROR_SLOTS) % (1 << SYMBOL_COUNT_WIDTH)
+          )) begin
+        fail($sformatf(
+             "channel %0d symbol %0d updates before the error of symbol %0d is written",
+             channel,
+             state.count,
+             state.count - ERROR_SLOTS
+             ));
+      end
+      kick = longint'(int'(power_shift(longint'(pass.alpha.mantissa) * old_error,
+                                       28 - int'(pass.alpha.exponent))));
+      stepped = advanced + kick;
+      if (stepped < 1) stepped = 1;
+      if (stepped > 64'hFFFF_FFFF) stepped = 64'hFFFF_FFFF;
+      advanced = stepped;
+      state.integrator = saturated(
+          state.integrator + power_shift(
+              longint'(pass.beta.mantissa) * old_error, 24 - int'(pass.beta.exponent)
+          ),
+          TIMING_INTEGRATOR_WIDTH
+      );
+      gardner = 0;
+      if (state.mid_valid) begin
+        gardner = longint'(state.mid_i) * (word_i - state.strobe_i)
+            + longint'(state.mid_q) * (word_q - state.strobe_q);
+        gardner = saturated((gardner + 32) >>> 6, TIMING_ERROR_WIDTH);
+      end
+      reference_gardner[channel][state.count] = int'(gardner);
+      state.strobe_i = word_i;
+      state.strobe_q = word_q;
+      state.mid_valid = 1'b0;
+      state.count = (state.count + 1) % (1 << SYMBOL_COUNT_WIDTH);
+      symbol_i = value_i;
+      symbol_q = value_q;
+    end
+
+    // Write back the phase and the history
+    state.phase = advanced;
+    state.history_i[2] = state.history_i[1];
+    state.history_i[1] = state.history_i[0];
+    state.history_i[0] = arriving_i;
+    state.history_q[2] = state.history_q[1];
+    state.history_q[1] = state.history_q[0];
+    state.history_q[0] = arriving_q;
+    reference[channel] = state;
+  endfunction
 
   // Raised-cosine pulse
   function automatic real raised_cosine(input real t);
@@ -217,6 +432,9 @@ module tb_timing;
                 alpha.mantissa, alpha.exponent, beta.mantissa, beta.exponent,
                 hold_pattern[channel]);
     end
+    reference_inputs[channel].push_back(
+        '{drain: drain, sample_i: int'(agc_timing_pass_s0.sample.i),
+        sample_q: int'(agc_timing_pass_s0.sample.q), alpha: alpha, beta: beta});
     if (!drain) begin
       issued_count[channel] = issued_count[channel] + 1'b1;
     end
@@ -269,6 +487,7 @@ module tb_timing;
     @(negedge clk);
     ingress_ctx_clear = '0;
     observed[channel].delete();
+    reference_clear(channel);
     if (dump_file != 0) begin
       $fdisplay(dump_file, "C %0d", channel);
     end
@@ -290,6 +509,45 @@ module tb_timing;
       entry.sample_count = timing_derotator_pass_s12.sample_count;
       entry.i = timing_derotator_pass_s12.symbol.i;
       entry.q = timing_derotator_pass_s12.symbol.q;
+
+      // Compare the pass with the reference
+      if (reference_inputs[channel].size() == 0) begin
+        fail($sformatf("channel %0d output without an input pass", channel));
+      end else begin
+        reference_input_t pass;
+        bit expected_strobe;
+        int expected_count;
+        int expected_i;
+        int expected_q;
+        pass = reference_inputs[channel].pop_front();
+        expected_strobe = 1'b0;
+        expected_count = 0;
+        expected_i = 0;
+        expected_q = 0;
+        if (!pass.drain) begin
+          reference_pass(channel, pass, expected_strobe, expected_count, expected_i, expected_q);
+        end
+        if (entry.drain != pass.drain || entry.strobe != expected_strobe
+            || int'(entry.symbol_count) != expected_count || int'(entry.i) != expected_i
+            || int'(entry.q) != expected_q) begin
+          fail($sformatf(
+               "channel %0d: drain %0b strobe %0b count %0d symbol (%0d, %0d), reference %0b %0b %0d (%0d, %0d)",
+               channel,
+               entry.drain,
+               entry.strobe,
+               entry.symbol_count,
+               entry.i,
+               entry.q,
+               pass.drain,
+               expected_strobe,
+               expected_count,
+               expected_i,
+               expected_q
+               ));
+        end
+        reference_passes++;
+        if (expected_strobe) reference_strobes++;
+      end
       if (entry.strobe) begin
         if (entry.symbol_count != symbol_count_t'(strobes_seen[channel])) begin
           fail($sformatf(
@@ -343,6 +601,7 @@ module tb_timing;
     if (rst_n && u_dut.queue_write_s15 && u_dut.queue_write_channel_s15 == channel_t'(DELAY_CHANNEL)) begin
       delay_errors[u_dut.queue_write_count_s15]  = u_dut.queue_write_error_s15;
       delay_written[u_dut.queue_write_count_s15] = 1'b1;
+      if (u_dut.queue_write_error_s15 != '0) delay_nonzero++;
     end
     if (rst_n && u_dut.nco_bank_write_s5 && u_dut.nco_bank_write_channel_s5 == channel_t'(DELAY_CHANNEL)) begin
       timing_nco_ctx_t written;
@@ -362,7 +621,7 @@ module tb_timing;
         symbol_count_t source_symbol;
         source_symbol = delay_count_previous - symbol_count_t'(ERROR_SLOTS);
         applied = 0;
-        if (delay_count_previous >= symbol_count_t'(ERROR_SLOTS)) begin
+        if (delay_checks >= int'(ERROR_SLOTS)) begin
           if (!delay_written[source_symbol]) begin
             fail($sformatf(
                  "symbol %0d updates before the error of symbol %0d was written",
@@ -371,16 +630,17 @@ module tb_timing;
                  ));
           end
           applied = longint'(delay_errors[source_symbol]);
+          delay_written[source_symbol] = 1'b0;
         end
         // Apply the default gains (alpha 2^-7, beta 2^-16) and hold the phase past the boundary
         begin
           longint stepped;
-          stepped = longint'(expected_phase) + applied * (longint'(1) << 19);
+          stepped = longint'(expected_phase) + applied * (longint'(1) << 21);
           if (stepped < 1) stepped = 1;
           if (stepped > 64'hFFFF_FFFF) stepped = 64'hFFFF_FFFF;
           expected_phase = 32'(stepped);
         end
-        expected_integrator = expected_integrator + TIMING_INTEGRATOR_WIDTH'(applied * 64);
+        expected_integrator = expected_integrator + TIMING_INTEGRATOR_WIDTH'(applied * 256);
         delay_checks++;
       end
       if (written.nco != expected_phase || written.integrator != expected_integrator) begin
@@ -427,14 +687,35 @@ module tb_timing;
                  u_dut.queue_write_error_s15
                  ));
           end
-        end else if (u_dut.queue_write_error_s15 != u_dut.gardner_error_s15) begin
-          fail($sformatf(
-               "channel %0d symbol %0d is not held but writes error %0d for %0d",
-               channel,
-               u_dut.queue_write_count_s15,
-               u_dut.queue_write_error_s15,
-               u_dut.gardner_error_s15
-               ));
+        end
+
+        // Check the written error against the reference and queue the reference's own
+        begin
+          int count;
+          int expected;
+          count = int'(u_dut.queue_write_count_s15);
+          if (!reference_gardner[channel].exists(count)) begin
+            fail($sformatf(
+                 "channel %0d writes the error of symbol %0d, which the reference has not measured",
+                 channel,
+                 count
+                 ));
+          end else begin
+            expected = held ? 0 : reference_gardner[channel][count];
+            reference_gardner[channel].delete(count);
+            if (int'(u_dut.queue_write_error_s15) != expected) begin
+              fail($sformatf(
+                   "channel %0d symbol %0d writes error %0d, the reference gives %0d",
+                   channel,
+                   count,
+                   u_dut.queue_write_error_s15,
+                   expected
+                   ));
+            end
+            reference[channel].queue[count%ERROR_SLOTS] = expected;
+            reference[channel].queue_valid[count%ERROR_SLOTS] = 1'b1;
+            reference_writes++;
+          end
         end
       end
 
@@ -556,7 +837,11 @@ module tb_timing;
       end
     end
     delay_checks = 0;
+    delay_nonzero = 0;
     delay_have_previous = 1'b0;
+    reference_passes = 0;
+    reference_strobes = 0;
+    reference_writes = 0;
     agc_timing_pass_s0 = '0;
     ingress_ctx_clear = '0;
     frame_timing_hold = '0;
@@ -567,6 +852,7 @@ module tb_timing;
       strobes_seen[channel] = 0;
       skips_seen[channel]   = 0;
       stuffs_seen[channel]  = 0;
+      reference_clear(channel);
     end
     for (int n = 0; n < 256; n++) begin
       delay_written[n] = 1'b0;
@@ -603,16 +889,10 @@ module tb_timing;
                 CONFIG_RESET.timing_beta);
     source_pulse[10] = 1'b1;
     run_sources(10, 1, 0, 0);
-    begin
-      int nonzero;
-      nonzero = 0;
-      for (int n = 0; n < 256; n++) begin
-        if (delay_written[n] && delay_errors[n] != 0) nonzero++;
-      end
-      $display("loop delay: %0d loop updates checked, %0d nonzero errors", delay_checks, nonzero);
-      if (nonzero == 0 || delay_checks < 100) begin
-        fail("the pulse produced no timing error to follow");
-      end
+    $display("loop delay: %0d loop updates checked, %0d nonzero errors", delay_checks,
+             delay_nonzero);
+    if (delay_nonzero == 0 || delay_checks < 100) begin
+      fail("the pulse produced no timing error to follow");
     end
 
     // One channel at full rate, alone and then among others, all with the hold pattern so that
@@ -652,6 +932,19 @@ module tb_timing;
     end
     $display("isolation: %0d passes compared bit for bit", compared);
     check_lock(11, ALONE_CHANNEL, "shared run");
+
+    // Report the reference checks
+    $display("reference: %0d passes, %0d strobes and %0d error writes checked", reference_passes,
+             reference_strobes, reference_writes);
+    if (reference_strobes == 0 || reference_writes == 0) begin
+      fail("the reference checked no strobe or no error write");
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (reference_inputs[channel].size() != 0) begin
+        fail($sformatf(
+             "channel %0d: %0d passes never left", channel, reference_inputs[channel].size()));
+      end
+    end
 
     // Report the hold checks, which need held symbols on channel 0 and elsewhere
     $display("hold pair: %0d error writes checked, %0d of them held, %0d on channel 0",
