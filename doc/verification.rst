@@ -1473,6 +1473,14 @@ detector without the derotator. They were run alone with ``python3
 dv/assertions/negative.py --only phase_pair_late phase_pair_range``, and
 each fired its assertion in the simulator and in Verilator.
 
+The fault ``phase_queue_unclamped`` (``status_matches_write``) came with the
+9-bit queue word of the phase loop, which the write now carries clamped. It
+was run together with ``phase_e5_unit`` and ``phase_e2_aligned``, whose
+assertions now read the error word of the status report, with ``python3
+dv/assertions/negative.py --only phase_queue_unclamped phase_e5_unit
+phase_e2_aligned``. The clean ``unit/phase/1`` passed, and each fault fired
+its assertion in the simulator and in Verilator.
+
 Every clean run passed and fired none of the named assertions. In the
 Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before

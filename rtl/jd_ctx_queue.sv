@@ -1,6 +1,6 @@
 // Per-symbol error queue
 module jd_ctx_queue #(
-    parameter int unsigned WIDTH = jd_pkg::PHASE_ERROR_WIDTH,
+    parameter int unsigned WIDTH = jd_pkg::LOOP_ERROR_WIDTH,
     parameter int unsigned NUM_CHANNELS = jd_pkg::NUM_CHANNELS,
     parameter int unsigned SLOTS = jd_pkg::ERROR_SLOTS,
     parameter int unsigned COUNT_WIDTH = jd_pkg::SYMBOL_COUNT_WIDTH

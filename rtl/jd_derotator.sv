@@ -49,7 +49,7 @@ module jd_derotator
   derotator_ctx_t bank_context_s1;
   logic bank_context_valid_s1;
   derotator_ctx_t bank_loop_context_s1;
-  phase_error_t queue_loop_error_s1;
+  loop_error_t queue_loop_error_s1;
   logic update_slot_due_s1;
   update_value_t update_slot_value_s1;
   update_store_t store_value_s0;
@@ -122,7 +122,7 @@ module jd_derotator
 
   // Queue the errors of the phase detector
   jd_ctx_queue #(
-      .WIDTH       (PHASE_ERROR_WIDTH),
+      .WIDTH       (LOOP_ERROR_WIDTH),
       .NUM_CHANNELS(NUM_CHANNELS),
       .SLOTS       (ERROR_SLOTS),
       .COUNT_WIDTH (SYMBOL_COUNT_WIDTH)

@@ -37,6 +37,7 @@ module jd_phase_detector
   localparam sum_t SCALED_ROUNDING = sum_t'(1) <<< (SCALED_ERROR_SHIFT - 1);
   localparam shifted_t ERROR_MAX = shifted_t'((1 << (PHASE_ERROR_WIDTH - 1)) - 1);
   localparam shifted_t ERROR_MIN = -ERROR_MAX - 1;
+  localparam shifted_t LOOP_ERROR_MAX = shifted_t'(LOOP_ERROR_LIMIT);
 
   typedef struct packed {
     channel_t      channel;
@@ -136,8 +137,10 @@ module jd_phase_detector
   shifted_t shifted_e3_s3;
   phase_error_t error_s3;
   phase_error_t error_e3_s3;
+  loop_error_t loop_error_s3;
 
   phase_error_t error_s4;
+  loop_error_t loop_error_s4;
 
   // Map a decision value to its magnitude
   function automatic level_e level_code(input signal_t level);
@@ -487,12 +490,27 @@ module jd_phase_detector
   assign error_s3 = clamp_error(shifted_s3);
   assign error_e3_s3 = clamp_error(shifted_e3_s3);
 
+  // Clamp the loop's queue word to a symmetric range
+  function automatic loop_error_t clamp_loop_error(input shifted_t value);
+    loop_error_t clamped;
+    clamped = loop_error_t'(value);
+    if (value > LOOP_ERROR_MAX) begin
+      clamped = loop_error_t'(LOOP_ERROR_MAX);
+    end else if (value < -LOOP_ERROR_MAX) begin
+      clamped = loop_error_t'(-LOOP_ERROR_MAX);
+    end
+    return clamped;
+  endfunction
+
+  assign loop_error_s3 = clamp_loop_error(shifted_s3);
+
   // Write a zero error while the loop coasts. Frame sync resolves the rotation
   // and the frequency from the pilots on the assumption that the loop does not
   // move there.
   always_ff @(posedge clk) begin
     if (update[3]) begin
       error_s4 <= info[3].coast ? '0 : error_s3;
+      loop_error_s4 <= info[3].coast ? '0 : loop_error_s3;
     end
   end
 
@@ -500,7 +518,7 @@ module jd_phase_detector
           valid: update[4],
           channel: info[4].channel,
           symbol_count: info[4].symbol_count,
-          error: error_s4
+          error: loop_error_s4
       };
 
   assign detector_registers_status_s4 = '{

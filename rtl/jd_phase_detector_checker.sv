@@ -20,6 +20,7 @@ module jd_phase_detector_checker
   localparam int unsigned REPORT_DELAY = 4;
   localparam int unsigned LOCK_ERROR_DELAY = 3;
   localparam phase_error_t SCALED_LIMIT = 10'sd256;
+  localparam phase_error_t LOOP_LIMIT = phase_error_t'(LOOP_ERROR_LIMIT);
   localparam int unsigned PAIR_DELAY = 2;
   localparam iq_pair_t PAIR_LIMIT = 3'sd2;
   localparam int unsigned WARM_CYCLES = REPORT_DELAY + 1;
@@ -40,6 +41,8 @@ module jd_phase_detector_checker
   trace_t trace_s0;
   trace_t [REPORT_DELAY:1] trace;
   logic pair_in_range;
+  phase_error_t report_error;
+  phase_error_t queue_word_expected;
 
   assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
@@ -74,6 +77,11 @@ module jd_phase_detector_checker
     end
   end
 
+  // Clamp the reported word as the queue word must be
+  assign report_error = detector_registers_status_s4.error;
+  assign queue_word_expected = report_error > LOOP_LIMIT ? LOOP_LIMIT
+      : report_error < -LOOP_LIMIT ? -LOOP_LIMIT : report_error;
+
   assign pair_in_range = detector_frame_iq_s2.pair_re >= -PAIR_LIMIT
       && detector_frame_iq_s2.pair_re <= PAIR_LIMIT && detector_frame_iq_s2.pair_im >= -PAIR_LIMIT
       && detector_frame_iq_s2.pair_im <= PAIR_LIMIT;
@@ -90,34 +98,35 @@ module jd_phase_detector_checker
   ))))
   else $error("phase detector error write does not match its symbol pass");
 
-  // Repeat the write in the status report
+  // Report the error word with the write, and queue it clamped
   status_matches_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       detector_registers_status_s4.valid == detector_derotator_error_s4.valid
       && (!detector_registers_status_s4.valid
       || (detector_registers_status_s4.channel == detector_derotator_error_s4.channel
-      && detector_registers_status_s4.error == detector_derotator_error_s4.error)))
-  else $error("phase detector status differs from its error write");
+      && phase_error_t'(detector_derotator_error_s4.error) == queue_word_expected)))
+  else
+    $error(
+        "phase detector queue word %0d is not its error word %0d clamped",
+        detector_derotator_error_s4.error,
+        report_error
+    );
 
   // Keep the scaled e5 to five values
   e5_values :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid && $past(
+      detector_registers_status_s4.valid && $past(
       e5_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
-  else
-    $error(
-        "e5 error word %0d is not a multiple of 16 within 32", detector_derotator_error_s4.error
-    );
+  ) |-> report_error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
+  else $error("e5 error word %0d is not a multiple of 16 within 32", report_error);
 
   // Keep the scaled e2 and e4 within their range
   scaled_range :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid && $past(
+      detector_registers_status_s4.valid && $past(
       scaled_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error <= SCALED_LIMIT &&
-      detector_derotator_error_s4.error >= -SCALED_LIMIT)
-  else $error("scaled error word %0d beyond %0d", detector_derotator_error_s4.error, SCALED_LIMIT);
+  ) |-> report_error <= SCALED_LIMIT && report_error >= -SCALED_LIMIT)
+  else $error("scaled error word %0d beyond %0d", report_error, SCALED_LIMIT);
 
   // Feed the lock detector the word that e3 gives
   lock_takes_e3 :
@@ -132,9 +141,9 @@ module jd_phase_detector_checker
   // Coast on pilots, on the blind classification window and on a held payload
   coast_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      detector_derotator_error_s4.valid && $past(
+      detector_registers_status_s4.valid && $past(
       coast_s0, REPORT_DELAY
-  ) |-> detector_derotator_error_s4.error == '0)
+  ) |-> report_error == '0 && detector_derotator_error_s4.error == '0)
   else $error("phase detector moves the loop on a symbol that must coast");
 
   // Hand one sign pair per symbol pass to the frame sync

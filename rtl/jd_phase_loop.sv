@@ -10,7 +10,7 @@ module jd_phase_loop
     input  loop_gain_t                           derotator_loop_beta_s1,
     input  phase_t                               bank_loop_phase_s1,
     input  freq_bank_t                           bank_loop_freq_s1,
-    input  phase_error_t                         queue_loop_error_s1,
+    input  loop_error_t                          queue_loop_error_s1,
     input  freq_handoff_t                        slot_loop_handoff_s1,
     input  logic          [PHASE_STEP_WIDTH-1:0] slot_loop_step_s1,
     output phase_t                               loop_cordic_phase_s3,
@@ -19,7 +19,7 @@ module jd_phase_loop
 );
 
   localparam int unsigned SUM_WIDTH = PHASE_WIDTH + FREQ_FRAC_BITS;
-  localparam int unsigned PRODUCT_WIDTH = PHASE_ERROR_WIDTH + GAIN_MANTISSA_WIDTH;
+  localparam int unsigned PRODUCT_WIDTH = LOOP_ERROR_WIDTH + GAIN_MANTISSA_WIDTH;
   localparam int unsigned ERROR_FRAC_BITS = 7;
   // A gain of one turns an error of 1.0 into an eighth of a cycle
   localparam int unsigned GAIN_POINT = SUM_WIDTH - 3 - ERROR_FRAC_BITS;
@@ -36,7 +36,7 @@ module jd_phase_loop
   localparam freq_sum_t FREQ_MAX = freq_sum_t'((1 << (FREQ_INTEGRATOR_WIDTH - 1)) - 1);
   localparam freq_sum_t FREQ_MIN = -FREQ_MAX - 1;
 
-  phase_error_t error_s1;
+  loop_error_t error_s1;
   product_t alpha_product_s1;
   product_t beta_product_s1;
   freq_sum_t freq_handoff_s1;
@@ -66,7 +66,7 @@ module jd_phase_loop
   freq_bank_t freq_s4;
 
   // Multiply by a three-bit mantissa with shifts and adds
-  function automatic product_t scale_by_mantissa(input phase_error_t error,
+  function automatic product_t scale_by_mantissa(input loop_error_t error,
                                                  input logic [GAIN_MANTISSA_WIDTH-1:0] mantissa);
     product_t wide_error;
     product_t product;

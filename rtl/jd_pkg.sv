@@ -451,6 +451,10 @@ package jd_pkg;
   localparam int unsigned FREQ_STATUS_WIDTH = 32;
   localparam int unsigned PHASE_ERROR_WIDTH = 10;
   typedef logic signed [PHASE_ERROR_WIDTH-1:0] phase_error_t;
+  // Phase loop's queue word, the error word clamped to a symmetric range
+  localparam int unsigned LOOP_ERROR_WIDTH = 9;
+  localparam int unsigned LOOP_ERROR_LIMIT = 255;
+  typedef logic signed [LOOP_ERROR_WIDTH-1:0] loop_error_t;
 
   typedef struct packed {
     logic                                valid;
@@ -545,7 +549,7 @@ package jd_pkg;
     logic          valid;
     channel_t      channel;
     symbol_count_t symbol_count;
-    phase_error_t  error;
+    loop_error_t   error;
   } phase_error_write_t;
 
   localparam int unsigned FREQ_WIDTH = 32;
@@ -779,7 +783,7 @@ package jd_pkg;
   typedef logic [HANDOFF_WIDTH-1:0] update_store_t;
   localparam int unsigned DEROTATOR_CONTEXT_BITS = $bits(
       derotator_ctx_t
-  ) + ERROR_SLOTS * PHASE_ERROR_WIDTH + $bits(
+  ) + ERROR_SLOTS * LOOP_ERROR_WIDTH + $bits(
       update_slot_ctx_t
   ) + $bits(
       update_store_t

@@ -25,7 +25,7 @@ STORAGE = [
      {"WIDTH": "TIMING_ERROR_WIDTH", "SLOTS": "ERROR_SLOTS", "COUNT_WIDTH": "SYMBOL_COUNT_WIDTH"}),
     ("derotator bank", "jd_ctx_bank", {"WIDTH": "$bits(derotator_ctx_t)"}),
     ("phase loop, error queue", "jd_ctx_queue",
-     {"WIDTH": "PHASE_ERROR_WIDTH", "SLOTS": "ERROR_SLOTS", "COUNT_WIDTH": "SYMBOL_COUNT_WIDTH"}),
+     {"WIDTH": "LOOP_ERROR_WIDTH", "SLOTS": "ERROR_SLOTS", "COUNT_WIDTH": "SYMBOL_COUNT_WIDTH"}),
     ("derotator, update slot", "jd_ctx_slot",
      {"WIDTH": "$bits(update_value_t)", "COUNT_WIDTH": "UPDATE_SLOT_COUNT_WIDTH"}),
     ("lock detector bank", "jd_ctx_bank", {"WIDTH": "$bits(lock_ctx_t)"}),

@@ -72,7 +72,8 @@ Ports
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
-write carries the pass's channel and symbol count. The status carries the
+write carries the pass's channel and symbol count and the queue word of the
+symbol (see Detectors). The status carries the
 channel, ``loop_hold``, the error word and the frequency integrator
 sign-extended to 32 bits, in units of 2\ :sup:`-31` cycle per symbol. The
 phase lock output is asserted with the error write of a symbol whose channel
@@ -330,6 +331,14 @@ and \|E\| of e2 and e4 stays below 257. The e1 product is of two Q4.12 words,
 hence the larger shift. The signs are chosen so that a positive E means that
 the symbol lies counterclockwise of its decision, and the loop then increases
 the derotation phase. Detector codes 5 to 7 select e3.
+
+The derotator's error queue takes E clamped to [-255, 255], a 9-bit queue
+word (``loop_error_t``, ``LOOP_ERROR_WIDTH``), and the loop update uses that
+word. The status report, the S-curve sums and the lock detector keep the
+10-bit E. The clamp changes only words beyond ±255, about ±2 signal units for
+e1 and e3. On the runs of the accuracy targets (b) and
+(c) no error word reaches the clamp (``make test-targets``, see the context
+chapter), so it changes no loop output there.
 
 A pass of a blind channel (``constellation_mode`` is ``MODE_BLIND``) with
 detector e2, e4 or e5 selected computes the e3 row instead, with the decision
@@ -881,12 +890,14 @@ The checker ``jd_phase_detector_checker`` is bound into every
      - a symbol pass at s0 gives exactly one error write 4 cycles later, with
        its channel and symbol count, and no other write happens
    * - ``status_matches_write``
-     - the status report carries the same channel and error as the write
+     - the status report carries the same channel as the write, and the
+       write carries the report's E clamped to [-255, 255]
    * - ``e5_values``
      - with e5 selected on a channel that is not blind, E is one of -32,
        -16, 0, 16, 32
    * - ``scaled_range``
-     - with e2 or e4 selected on a channel that is not blind, \|E\| ≤ 256
+     - with e2 or e4 selected on a channel that is not blind, \|E\| ≤ 256 in
+       the status report
    * - ``lock_takes_e3``
      - with e3 selected, or e2, e4 or e5 on a blind channel, the error that
        the lock detector takes equals E before the coast zeroes it
@@ -919,7 +930,9 @@ The unit testbench ``dv/unit/phase`` drives every constellation point, turned
 by phase offsets across the whole circle, with no noise, through every
 detector and every decision set, the hierarchical and nested ones included.
 Each error word and phase lock flag must equal an integer model of this
-chapter (``dv/unit/lock/tb_lock_model_pkg.sv``), and each error word must lie
+chapter (``dv/unit/lock/tb_lock_model_pkg.sv``), each queue word must equal
+the model's error word clamped to [-255, 255], with clamps at both limits in
+the sweeps, and each error word must lie
 within one LSB of the same detector computed in real arithmetic (scaled by 1/8
 for e2, e4 and e5) from the exact
 constellation and the real thresholds (2, 2.23 and 3.3 in 16-QAM units, the

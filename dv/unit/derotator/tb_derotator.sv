@@ -23,6 +23,9 @@ module tb_derotator;
   localparam longint FREQ_LIMIT = 64'h0800_0000;
   localparam int GAIN_POINT = 21;
   localparam int COEFF_LIMIT = 4096;
+  // Range of the queue word, which the phase detector clamps to plus and minus 255
+  localparam int QUEUE_WORD_MIN = -(2 ** (LOOP_ERROR_WIDTH - 1));
+  localparam int QUEUE_WORD_MAX = 2 ** (LOOP_ERROR_WIDTH - 1) - 1;
 
   typedef struct {
     longint cycle;
@@ -508,6 +511,8 @@ module tb_derotator;
     bit clamp_event;
     update = strobe && !drain;
     check(cycle - last_issue[channel] >= MIN_SPACING, "testbench broke the channel spacing");
+    check(error >= QUEUE_WORD_MIN && error <= QUEUE_WORD_MAX,
+          "testbench error beyond the queue word");
     last_issue[channel] = cycle;
     pass = '0;
     pass.valid = 1'b1;
@@ -535,7 +540,7 @@ module tb_derotator;
                                 valid: 1'b1,
                                 channel: channel_t'(channel),
                                 symbol_count: symbol_count_t'(next_count[channel]),
-                                error: phase_error_t'(error)
+                                error: loop_error_t'(error)
                             }
                             });
       next_count[channel] = (next_count[channel] + 1) % 256;
@@ -629,14 +634,15 @@ module tb_derotator;
                  int'($urandom));
   endtask
 
-  // Run symbols of one channel at a fixed spacing
+  // Run symbols of one channel at a fixed spacing, with errors down to -error_limit and up to
+  // error_limit or the largest queue word
   task automatic run_symbols(input int channel, input int count, input int spacing,
                              input chan_config_t configuration, input int magnitude,
                              input int error_limit);
     for (int index = 0; index < count; index++) begin
       next_cycle();
       drive_pass(channel, 1'b1, 1'b0, 1'b0, configuration, random_symbol(magnitude), random_range(
-                 -error_limit, error_limit));
+                 -error_limit, error_limit < QUEUE_WORD_MAX ? error_limit : QUEUE_WORD_MAX));
       idle(spacing - 1);
     end
   endtask
@@ -647,8 +653,8 @@ module tb_derotator;
     $display("tb_derotator: rotation accuracy over random phases and vectors");
     configuration = make_config(7, 0, 0, 0);
     clear_channel(0);
-    run_symbols(0, 3000, MIN_SPACING, configuration, 19800, 511);
-    run_symbols(0, 500, MIN_SPACING, configuration, 32767, 511);
+    run_symbols(0, 3000, MIN_SPACING, configuration, 19800, -QUEUE_WORD_MIN);
+    run_symbols(0, 500, MIN_SPACING, configuration, 32767, -QUEUE_WORD_MIN);
     wait_drained();
   endtask
 
@@ -685,7 +691,7 @@ module tb_derotator;
     configuration = make_config(0, 0, 5, 20);
     for (int index = 0; index < 12; index++) begin
       next_cycle();
-      drive_pass(1, 1'b1, 1'b0, 1'b0, configuration, random_symbol(4096), index < 8 ? 311 : 0);
+      drive_pass(1, 1'b1, 1'b0, 1'b0, configuration, random_symbol(4096), index < 8 ? 233 : 0);
       idle(MIN_SPACING - 1);
     end
     run_symbols(1, 6000, MIN_SPACING, configuration, 4096, 0);
@@ -813,11 +819,11 @@ module tb_derotator;
     for (int index = 0; index < 200; index++) begin
       next_cycle();
       drive_pass(4, 1'($urandom), 1'b1, 1'($urandom), configuration, random_symbol(4096),
-                 random_range(-500, 500));
+                 random_range(QUEUE_WORD_MIN, QUEUE_WORD_MAX));
       idle(MIN_SPACING - 1);
       next_cycle();
       drive_pass(4, 1'b0, 1'($urandom), 1'($urandom), configuration, random_symbol(4096),
-                 random_range(-500, 500));
+                 random_range(QUEUE_WORD_MIN, QUEUE_WORD_MAX));
       idle(MIN_SPACING - 1);
     end
     run_symbols(4, 20, MIN_SPACING, configuration, 4096, 200);
@@ -893,13 +899,14 @@ module tb_derotator;
     // Correct random symbols with coefficients across the whole range
     $display("tb_derotator: corrected symbols against real arithmetic");
     clear_channel(7);
-    run_symbols(7, 2, MIN_SPACING, configuration, 32767, 300);
+    run_symbols(7, 2, MIN_SPACING, configuration, 32767, LOOP_ERROR_LIMIT);
     for (int block = 0; block < 400; block++) begin
       next_cycle();
       drive_update(7, UPDATE_INCREMENT, random_range(-128, 127), next_count[7] + random_range(1, 3),
                    random_range(-128, 127));
       idle(MIN_SPACING - 1);
-      run_symbols(7, 5, MIN_SPACING, configuration, block % 4 == 0 ? 32767 : 23000, 300);
+      run_symbols(7, 5, MIN_SPACING, configuration, block % 4 == 0 ? 32767 : 23000,
+                  LOOP_ERROR_LIMIT);
     end
     wait_drained();
   endtask
@@ -954,7 +961,7 @@ module tb_derotator;
         configuration = configurations[channel%4];
         configuration.iq_enable = $urandom_range(7) != 0;
         drive_pass(channel, strobe, drain, hold, configuration, random_symbol(20000), random_range(
-                   -400, 400));
+                   QUEUE_WORD_MIN, QUEUE_WORD_MAX));
         // Write updates of the other channels at random, keeping the store rules
         if ($urandom_range(7) == 0) begin
           next_cycle();
@@ -1020,11 +1027,11 @@ module tb_derotator;
     configuration = make_config(3, 8, 1, 16);
     configuration.iq_enable = 1'b1;
     clear_channel(5);
-    run_symbols(5, 6, MIN_SPACING, configuration, 4096, 300);
+    run_symbols(5, 6, MIN_SPACING, configuration, 4096, LOOP_ERROR_LIMIT);
     next_cycle();
     drive_update(5, UPDATE_INCREMENT, 90, next_count[5] + 1, -90);
     idle(MIN_SPACING - 1);
-    run_symbols(5, 8, MIN_SPACING, configuration, 4096, 300);
+    run_symbols(5, 8, MIN_SPACING, configuration, 4096, LOOP_ERROR_LIMIT);
     next_cycle();
     rst_n = 1'b0;
     idle(3);
@@ -1040,7 +1047,7 @@ module tb_derotator;
     rst_n = 1'b1;
     drive_pass(5, 1'b1, 1'b0, 1'b0, configuration, random_symbol(4096), 17);
     idle(MIN_SPACING);
-    run_symbols(5, 30, MIN_SPACING, configuration, 4096, 300);
+    run_symbols(5, 30, MIN_SPACING, configuration, 4096, LOOP_ERROR_LIMIT);
     wait_drained();
     check(records[5].size() == 31, "symbols after reset missing");
     check(records[5][0].coeff_i == 0 && records[5][0].coeff_q == 0,

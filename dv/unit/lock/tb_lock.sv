@@ -129,6 +129,13 @@ module tb_lock;
     point_q = real'(2 * int'($urandom_range(side - 1)) - side + 1) * unit;
   endfunction
 
+  // Clamp an error word to the range of the loop's queue word
+  function automatic int queue_word(input int error);
+    if (error > int'(LOOP_ERROR_LIMIT)) return int'(LOOP_ERROR_LIMIT);
+    if (error < -int'(LOOP_ERROR_LIMIT)) return -int'(LOOP_ERROR_LIMIT);
+    return error;
+  endfunction
+
   // Compare the outputs of this cycle with the model
   task automatic monitor();
     expect_t head;
@@ -139,8 +146,15 @@ module tb_lock;
         head = expect_queue.pop_front();
         check(head.cycle + OUTPUT_DELAY == cycle && error_write.channel == head.channel,
               "error write out of time or for the wrong channel");
-        check(int'(error_write.error) == head.error, $sformatf(
+        check(int'(status.error) == head.error, $sformatf(
               "%s symbol %0d: error word %0d, model gives %0d",
+              channels[head.index].name,
+              head.symbol,
+              status.error,
+              head.error
+              ));
+        check(int'(error_write.error) == queue_word(head.error), $sformatf(
+              "%s symbol %0d: queue word %0d for the error word %0d",
               channels[head.index].name,
               head.symbol,
               error_write.error,

@@ -141,6 +141,7 @@ module tb_phase;
   };
   int sign_hits[5][DECISION_SETS][2];
   int clamp_hits[5][2];
+  int queue_clamp_hits[2];
   int e1_levels[int];
 
   // Closed loop through the real derotator
@@ -414,6 +415,13 @@ module tb_phase;
     return word > 511 ? 511 : (word < -512 ? -512 : word);
   endfunction
 
+  // Clamp an error word to the range of the loop's queue word
+  function automatic int queue_word(input int error);
+    if (error > int'(LOOP_ERROR_LIMIT)) return int'(LOOP_ERROR_LIMIT);
+    if (error < -int'(LOOP_ERROR_LIMIT)) return -int'(LOOP_ERROR_LIMIT);
+    return error;
+  endfunction
+
   function automatic void constellation(input int mode, output point_t points[$]);
     real unit;
     points.delete();
@@ -609,6 +617,11 @@ module tb_phase;
             clamp_hits[detector][1]
             ));
     end
+    check(queue_clamp_hits[0] > 0 && queue_clamp_hits[1] > 0, $sformatf(
+          "queue word clamped %0d times at 255 and %0d times at -255",
+          queue_clamp_hits[0],
+          queue_clamp_hits[1]
+          ));
     model_levels(levels);
     foreach (levels[level]) begin
       if (!e1_levels.exists(level)) begin
@@ -633,6 +646,8 @@ module tb_phase;
         "tb_phase: %0d sign bins of 5 detectors and %0d decision sets, %0d e1 magnitudes, 10 sign pair values, %0d missed",
         5 * DECISION_SETS * 2, DECISION_SETS, levels.num(), missed);
     $display("tb_phase: %0d sign pairs checked against the corrector chapter", pairs_checked);
+    $display("tb_phase: queue word clamped %0d times at 255 and %0d times at -255",
+             queue_clamp_hits[0], queue_clamp_hits[1]);
   endfunction
 
   // Check the open-loop outputs of this cycle
@@ -649,25 +664,31 @@ module tb_phase;
               "error write for the wrong channel or symbol");
         check(
             open_status.valid && open_status.channel == head.channel
-              && open_status.error == open_error.error && open_status.loop_hold == head.loop_hold
+              && open_status.loop_hold == head.loop_hold
               && open_status.freq == FREQ_STATUS_WIDTH'(head.freq),
             "status report differs from the pass");
-        check(int'(open_error.error) == head.exact, $sformatf(
+        check(int'(open_status.error) == head.exact, $sformatf(
               "error word %0d, integer model of the specification gives %0d",
-              open_error.error,
+              open_status.error,
               head.exact
               ));
         if (head.compare) begin
           check(
-              int'(open_error.error) - head.expected <= 1
-                && head.expected - int'(open_error.error) <= 1,
-              $sformatf("error word %0d, real arithmetic gives %0d", open_error.error, head.expected
-              ));
+              int'(open_status.error) - head.expected <= 1
+                && head.expected - int'(open_status.error) <= 1,
+              $sformatf(
+              "error word %0d, real arithmetic gives %0d", open_status.error, head.expected));
         end
+
+        // The queue word is the error word clamped to plus and minus 255
+        check(int'(open_error.error) == queue_word(head.exact), $sformatf(
+              "queue word %0d for the error word %0d", open_error.error, head.exact));
+        if (head.exact > int'(LOOP_ERROR_LIMIT)) queue_clamp_hits[0]++;
+        if (head.exact < -int'(LOOP_ERROR_LIMIT)) queue_clamp_hits[1]++;
         if (head.group >= 2000) begin
-          fine_sum[head.group-2000] += int'(open_error.error);
+          fine_sum[head.group-2000] += int'(open_status.error);
         end else if (head.group >= 0) begin
-          group_sum[head.group] += int'(open_error.error);
+          group_sum[head.group] += int'(open_status.error);
         end
         check(open_lock == head.locked, $sformatf(
               "phase lock %0b, lock model gives %0b", open_lock, head.locked));

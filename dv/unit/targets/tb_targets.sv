@@ -35,6 +35,7 @@ module tb_targets;
   longint unsigned     lines_read;
   longint unsigned     symbols_sent;
   longint unsigned     symbols_written;
+  longint unsigned     queue_words_clamped;
   longint unsigned     cycle_count;
   longint unsigned     cycle_limit;
   int unsigned         failures;
@@ -201,6 +202,7 @@ module tb_targets;
     if (symbols_written != symbols_sent)
       fail($sformatf("%0d symbols written for %0d sent", symbols_written, symbols_sent));
     $display("tb_targets: %0d symbols returned, written to %s", symbols_written, response_path);
+    $display("tb_targets: %0d error words clamped in the phase loop's queue", queue_words_clamped);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -216,6 +218,7 @@ module tb_targets;
   // Write one response line per symbol
   assign rotated_s4 = rotated_delay[DETECTOR_LATENCY-1];
   initial symbols_written = 0;
+  initial queue_words_clamped = 0;
   always @(posedge clk) begin
     if (rst_n && detector_derotator_error_s4.valid) begin
       if (!rotated_s4.valid || rotated_s4.channel != detector_derotator_error_s4.channel
@@ -226,7 +229,12 @@ module tb_targets;
              detector_derotator_error_s4.symbol_count
              ));
       if ($isunknown(
-              {rotated_s4.symbol, detector_derotator_error_s4.error, detector_output_phase_lock_s4}
+              {
+                rotated_s4.symbol,
+                detector_registers_status_s4.error,
+                detector_derotator_error_s4.error,
+                detector_output_phase_lock_s4
+              }
           ))
         fail(
             $sformatf(
@@ -240,8 +248,12 @@ module tb_targets;
             detector_derotator_error_s4.symbol_count,
             rotated_s4.symbol,
             detector_output_phase_lock_s4,
-            detector_derotator_error_s4.error
+            detector_registers_status_s4.error
         );
+
+      // Count the error words that the queue clamp changes
+      if (phase_error_t'(detector_derotator_error_s4.error) != detector_registers_status_s4.error)
+        queue_words_clamped++;
       symbols_written++;
     end
   end
