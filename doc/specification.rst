@@ -203,8 +203,8 @@ can use meanwhile:
 * every context bank of the units,
 * the error queues of timing recovery and the phase loop (``ERROR_SLOTS``
   errors each),
-* the pending slots (gain, frequency handoff and phase step) with their
-  value, apply count and pending flag,
+* the pending slots (gain and the derotator's update slot) with their value,
+  apply count and pending flag, and the derotator's update store,
 * the ingress's per-channel flops: the sample count and the commit record,
 * the timing recovery's hold pair (two flops per channel).
 
@@ -215,23 +215,27 @@ and holds no loop state. The ingress's count of passes in flight is not
 counted either, because it only tracks the shared pipeline and returns to
 zero whenever the channel's passes have retired.
 
-The budget is split by owner as below. The ``ctx_budget`` unit test sums the
-packed struct widths of the package for exactly the items above and reports
-the total beside the limit.
+The budget is split by owner as below, each owner's share equal to the bits
+of its fields with the sample and symbol counts at 6 bits. The context
+chapter lists the cuts that brought the context back within the limit after
+the I/Q imbalance corrector. The ``ctx_budget`` unit test sums the packed
+struct widths of the package for exactly the items above and reports the
+total beside the limit.
 
 .. list-table::
    :header-rows: 1
 
    * - Owner
      - Budget (bits)
-   * - Ingress (sample count 8, commit record 8)
-     - 16
+   * - Ingress (sample count 6, commit record 8)
+     - 14
    * - Gain control (bank and gain slot)
      - 56
    * - Timing recovery (banks, error queue and hold pair)
-     - 192
-   * - Derotator and phase loop (bank, error queue, frequency and step slots)
-     - 119
+     - 172
+   * - Derotator and phase loop (bank with the corrector's coefficient, error
+       queue, update slot and update store)
+     - 140
    * - Lock detector (``lock_ctx_t``: mean 10, second moment 12, lock
        state 1, count 3)
      - 26
@@ -243,7 +247,7 @@ the total beside the limit.
    * - Shared union
      - 120
    * - Total
-     - 640
+     - 639
 
 Three groups of fields are never live at the same time and share one 120-bit
 union: the differential pilot history (only before frame lock), the lag-one

@@ -647,12 +647,13 @@ package jd_pkg;
   // ---------------------------------------------------------------------------
   // Context banks, bits per channel
   // Each section below is owned by one unit and changed only with it. The
-  // budgets split the 640-bit limit and are not raised to fit a design.
+  // budgets split the 640-bit limit and give each owner the bits of its
+  // fields, with the sample and symbol counts at six bits.
   // ---------------------------------------------------------------------------
-  localparam int unsigned INGRESS_CONTEXT_BUDGET = 16;
+  localparam int unsigned INGRESS_CONTEXT_BUDGET = 14;
   localparam int unsigned AGC_CONTEXT_BUDGET = 56;
-  localparam int unsigned TIMING_CONTEXT_BUDGET = 192;
-  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 119;
+  localparam int unsigned TIMING_CONTEXT_BUDGET = 172;
+  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 140;
   localparam int unsigned LOCK_CONTEXT_BUDGET = 26;
   localparam int unsigned FRAME_CONTEXT_BUDGET = 72;
   localparam int unsigned OUTPUT_CONTEXT_BUDGET = 39;

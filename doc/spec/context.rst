@@ -27,7 +27,7 @@ and the cycle in which its data appear is t+1 (the data cycle).
    * - ``jd_ctx_bank``
      - ``WIDTH`` (64), ``NUM_CHANNELS`` (64)
    * - ``jd_ctx_queue``
-     - ``WIDTH`` (``PHASE_ERROR_WIDTH``), ``NUM_CHANNELS`` (64), ``SLOTS``
+     - ``WIDTH`` (``LOOP_ERROR_WIDTH``), ``NUM_CHANNELS`` (64), ``SLOTS``
        (``ERROR_SLOTS``), ``COUNT_WIDTH`` (``SYMBOL_COUNT_WIDTH``)
    * - ``jd_ctx_slot``
      - ``WIDTH`` (``GAIN_WIDTH``), ``NUM_CHANNELS`` (64), ``COUNT_WIDTH``
@@ -290,7 +290,8 @@ of a channel are at least ``MIN_SPACING`` cycles apart. The first
 The errors of one channel are stored in one row of a ``jd_ram_1r1w`` of
 ``NUM_CHANNELS`` rows of ``SLOTS`` × ``WIDTH`` bits, addressed by channel.
 Slot k occupies bits k·``WIDTH`` to (k+1)·``WIDTH`` - 1 of the row, so the
-10-bit phase error of symbol n lies in bits 10·(n mod 4) to 10·(n mod 4) + 9.
+9-bit queue word of the phase loop for symbol n lies in bits 9·(n mod 4) to
+9·(n mod 4) + 8.
 The producer writes the error replicated into every slot position with a write
 mask that selects the slot of its symbol, so the other slots of the row are
 left as they are. The consumer reads the whole row in cycle t, and the slot
@@ -539,18 +540,18 @@ stat``).
      - none
      - 870
    * - Timing recovery, NCO bank
-     - 121
-     - 7,744
+     - 115
+     - 7,360
      - 2 × ``fakeregfile_64x64``
-     - 322
+     - 310
    * - Timing recovery, Gardner bank
-     - 33
-     - 2,112
+     - 29
+     - 1,856
      - 1 × ``fakeregfile_64x64``
-     - 146
+     - 138
    * - Timing recovery, error queue
-     - 36
-     - 2,304
+     - 28
+     - 1,792
      - 1 × ``fakeregfile_64x64``
      - 259
    * - Derotator bank
@@ -559,8 +560,8 @@ stat``).
      - 2 × ``fakeregfile_64x64``
      - 236
    * - Phase loop, error queue
-     - 40
-     - 2,560
+     - 36
+     - 2,304
      - 1 × ``fakeregfile_64x64``
      - 259
    * - Derotator, update slot
@@ -595,9 +596,9 @@ stat``).
      - 128
    * - Total
      -
-     - 40,512
+     - 39,104
      - 14 × ``fakeregfile_64x64``
-     - 5,811
+     - 5,791
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
@@ -677,6 +678,57 @@ in flops by the wrapper's rule.
      - 16
      - 1,024
      - read and written in the lookup cycle of every sample by ``jd_ingress``
+
+Context cuts
+------------
+
+Release 1.0 used the whole budget of 640 bits per channel. The I/Q imbalance
+corrector adds 25 bits to the derotator's state, and the cuts below take 26
+bits out again, which leaves 639 bits. The accuracy targets (b) and (c) are
+measured from the derotator on, so the cuts of timing recovery do not enter
+them, and their cost is given in symbol MER at the operating points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Cut
+     - Bits
+     - Why the targets hold
+   * - Timing history samples, 10 to 9 bits (three words, I and Q)
+     - 6
+     - The interpolator works on 2X on the grid of release 1.0, so only the
+       rounding of the stored samples changes, 45.6 dB below the signal.
+   * - Timing Gardner words, 8 to 7 bits (strobe and mid-symbol words, I
+       and Q)
+     - 4
+     - The words feed only the detector.
+   * - Timing error, 9 to 7 bits (four queue slots)
+     - 8
+     - The loop update takes two more bits of gain, so the loop is that of
+       release 1.0 fed with four times the error. With the two cuts above
+       it costs an estimated 0.02 dB of symbol MER or less for QPSK at
+       10 dB, 8PSK at 14 dB and 16-QAM at 17 dB, and 0.035 dB on average
+       for 64-QAM at 23 dB (see the timing recovery chapter).
+   * - Phase loop queue word, 10 to 9 bits (four slots)
+     - 4
+     - The phase detector clamps its error word to [-255, 255] for the queue.
+       The loop testbench of ``make test-targets`` counts the words that the
+       clamp changes and finds none on the runs of targets (b) and (c), so
+       the loop outputs there are those of a 10-bit queue.
+   * - Symbol count, 8 to 6 bits (``SYMBOL_COUNT_WIDTH``)
+     - 2
+     - No consumer uses it beyond modulo 8 (the error queues modulo 4, the
+       update slot modulo 8 with a lead of 4, the timing hold by its bit 0),
+       so no output changes.
+   * - Sample count, 8 to 6 bits (``SAMPLE_COUNT_WIDTH``)
+     - 2
+     - The gain slot uses it modulo 32 with a lead of 16, and the commit
+       request and record (``COMMIT_COUNT_WIDTH`` = 6) modulo 64 with a lead
+       of 32 samples (``COMMIT_LEAD_SAMPLES``), so no output changes.
+
+The owners' budgets in ``jd_pkg`` are split again to the bits of their
+fields after these cuts (see the budget table of the specification).
 
 Assertions
 ----------

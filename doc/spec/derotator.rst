@@ -65,9 +65,7 @@ Ports
 Context
 -------
 
-The state of a channel takes 144 bits, 25 more than
-``DEROTATOR_CONTEXT_BUDGET`` (119). The I/Q imbalance corrector chapter lists
-the cuts elsewhere that pay for them.
+The state of a channel takes 140 bits (``DEROTATOR_CONTEXT_BUDGET``).
 
 .. list-table::
    :header-rows: 1
@@ -88,8 +86,9 @@ the cuts elsewhere that pay for them.
      - corrector coefficient w (``iq_coeff_t``), see the I/Q imbalance
        corrector chapter
    * - error queue
-     - 4 × 10
-     - ``phase_error_t`` of symbols n-4 to n-1 (see the phase detector)
+     - 4 × 9
+     - queue words (``loop_error_t``) of symbols n-4 to n-1, the phase
+       detector's error words clamped to [-255, 255]
    * - update slot
      - 10 + 3 + 1
      - ``update_value_t`` (kind and 8-bit payload), apply count modulo 8,
@@ -126,8 +125,8 @@ Three fixed-point units appear in this chapter.
      - 2\ :sup:`-31` cycle, the LSB of the frequency integrator and of the
        loop sums
    * - error word E
-     - integer ``phase_error_t``, where E/128 is the detector output in the
-       units of the signal word (see the phase detector)
+     - the 9-bit queue word (``loop_error_t``), where E/128 is the detector
+       output in the units of the signal word (see the phase detector)
 
 Loop update
 -----------
@@ -435,8 +434,9 @@ bank write and every reported integrator with it exactly. It checks every
 rotated symbol exactly against the arithmetic above and against
 y = z - w·z\ :sup:`*` in real arithmetic with the tolerances given above, and
 every status report against the model. Its cases are random phases and
-vectors, phase wrap over long runs at constant frequencies with and without a
-fraction, both integrator limits, one error at spacings of 4, 5, 7 and 13
+vectors with queue words over the whole 9-bit range, phase wrap over long
+runs at constant frequencies with and without a fraction, both integrator
+limits, one error at spacings of 4, 5, 7 and 13
 cycles, the phase step and the handoff apply at their exact symbol count with
 and without hold, drain and non-strobe passes, coefficient increments into
 each of the four limits with their clamp events, an increment on a disabled

@@ -345,19 +345,12 @@ value: the slot value grows to 10 bits (kind and payload) and the store holds
 12 bits, so the derotator's context grows by 26 + 5 + 12 - 18 = 25 bits. The
 sums, ``live`` and ``iq_spoiled`` use no context bit. The corrector's three
 configuration bits live in the shadow and active configuration and w's
-readback in the status RAM, which are host state and not counted. The cuts
-that pay for the 25 bits are listed in the context chapter with the model
-runs that show each target kept. Two of them change no output:
+readback in the status RAM, which are host state and not counted.
 
-* The symbol count of a pass keeps 3 bits (``SYMBOL_COUNT_WIDTH``), because
-  with the frequency handoff in the update slot no consumer uses it beyond
-  modulo 8 (error queues modulo 4, the update slot modulo 8 with a lead of 4,
-  the timing hold by its bit 0). 5 bits.
-* The sample count of a pass keeps 6 bits (``SAMPLE_COUNT_WIDTH``), because
-  the gain slot uses it modulo 32 with a lead of 16, and the commit request
-  and the commit record (``COMMIT_COUNT_WIDTH`` = 6) use it modulo 64 with a
-  lead of 32 samples (``COMMIT_LEAD_SAMPLES``), within the 2\ :sup:`5` that a
-  6-bit distance tells apart. 2 bits.
+Six cuts, 26 bits in all, pay for them: the timing recovery's history
+samples (6 bits), Gardner words (4) and error queue (8), the phase loop's
+queue word (4), the symbol count (2) and the sample count (2). The context
+chapter lists them with the reason that each keeps the targets.
 
 Assertions
 ----------

@@ -19,7 +19,7 @@ module tb_ctx_budget;
   localparam int unsigned AGC_BITS = AGC_SLOT_BITS + $bits(agc_power_ctx_t);
   localparam int unsigned TIMING_QUEUE_BITS = ERROR_SLOTS * $bits(timing_error_t);
   localparam int unsigned TIMING_BITS = $bits(timing_ctx_t) + TIMING_QUEUE_BITS + HOLD_PAIR_BITS;
-  localparam int unsigned PHASE_QUEUE_BITS = ERROR_SLOTS * $bits(phase_error_t);
+  localparam int unsigned PHASE_QUEUE_BITS = ERROR_SLOTS * $bits(loop_error_t);
   localparam int unsigned UPDATE_BITS = $bits(update_slot_ctx_t) + $bits(update_store_t);
   localparam int unsigned DEROTATOR_BITS = $bits(derotator_ctx_t) + PHASE_QUEUE_BITS + UPDATE_BITS;
   localparam int unsigned FRAME_BITS = $bits(frame_track_ctx_t) + $bits(frame_pilot_ctx_t);
@@ -42,10 +42,10 @@ module tb_ctx_budget;
 
   initial begin
     // List the banks with the widths of the specification's budget table
-    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 16, 1'b0});
+    banks.push_back('{"ingress count and commit", INGRESS_BITS, INGRESS_CONTEXT_BUDGET, 14, 1'b0});
     banks.push_back('{"gain control", AGC_BITS, AGC_CONTEXT_BUDGET, 56, 1'b0});
-    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 192, 1'b0});
-    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 142,
+    banks.push_back('{"timing recovery", TIMING_BITS, TIMING_CONTEXT_BUDGET, 172, 1'b0});
+    banks.push_back('{"derotator and phase loop", DEROTATOR_BITS, DEROTATOR_CONTEXT_BUDGET, 140,
                     1'b0});
     banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 26, 1'b0});
     banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 72, 1'b0});
