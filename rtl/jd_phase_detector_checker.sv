@@ -20,6 +20,7 @@ module jd_phase_detector_checker
   localparam int unsigned REPORT_DELAY = 4;
   localparam int unsigned LOCK_ERROR_DELAY = 3;
   localparam phase_error_t SCALED_LIMIT = 10'sd256;
+  localparam phase_error_t LOOP_LIMIT = phase_error_t'(LOOP_ERROR_LIMIT);
   localparam int unsigned PAIR_DELAY = 2;
   localparam iq_pair_t PAIR_LIMIT = 3'sd2;
 
@@ -43,6 +44,8 @@ module jd_phase_detector_checker
   trace_t [REPORT_DELAY:1] trace;
   logic report_matches;
   logic pair_in_range;
+  phase_error_t report_error;
+  phase_error_t queue_word_expected;
 
   assign symbol_s0 = derotator_detector_pass_s0.valid && derotator_detector_pass_s0.strobe
       && !derotator_detector_pass_s0.drain;
@@ -78,6 +81,11 @@ module jd_phase_detector_checker
   assign report_matches = detector_derotator_error_s4.channel == trace[REPORT_DELAY].channel
       && detector_derotator_error_s4.symbol_count == trace[REPORT_DELAY].symbol_count;
 
+  // Clamp the reported word as the queue word must be
+  assign report_error = detector_registers_status_s4.error;
+  assign queue_word_expected = report_error > LOOP_LIMIT ? LOOP_LIMIT
+      : report_error < -LOOP_LIMIT ? -LOOP_LIMIT : report_error;
+
   assign pair_in_range = detector_frame_iq_s2.pair_re >= -PAIR_LIMIT
       && detector_frame_iq_s2.pair_re <= PAIR_LIMIT && detector_frame_iq_s2.pair_im >= -PAIR_LIMIT
       && detector_frame_iq_s2.pair_im <= PAIR_LIMIT;
@@ -89,34 +97,34 @@ module jd_phase_detector_checker
       && (!detector_derotator_error_s4.valid || report_matches))
   else $error("phase detector error write does not match its symbol pass");
 
-  // Repeat the write in the status report
+  // Report the error word with the write, and queue it clamped
   status_matches_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       detector_registers_status_s4.valid == detector_derotator_error_s4.valid
       && (!detector_registers_status_s4.valid
       || (detector_registers_status_s4.channel == detector_derotator_error_s4.channel
-      && detector_registers_status_s4.error == detector_derotator_error_s4.error)))
-  else $error("phase detector status differs from its error write");
+      && phase_error_t'(detector_derotator_error_s4.error) == queue_word_expected)))
+  else begin
+    $error("phase detector queue word %0d is not its error word %0d clamped",
+           $sampled(detector_derotator_error_s4.error), $sampled(report_error));
+  end
 
   // Keep the scaled e5 to five values
   e5_values :
   assert property (@(posedge clk) disable iff (!rst_n)
-      detector_derotator_error_s4.valid && trace[REPORT_DELAY].e5
-      |-> detector_derotator_error_s4.error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
+      detector_registers_status_s4.valid && trace[REPORT_DELAY].e5
+      |-> report_error inside {-10'sd32, -10'sd16, 10'sd0, 10'sd16, 10'sd32})
   else begin
-    $error("e5 error word %0d is not a multiple of 16 within 32",
-           $sampled(detector_derotator_error_s4.error));
+    $error("e5 error word %0d is not a multiple of 16 within 32", $sampled(report_error));
   end
 
   // Keep the scaled e2 and e4 within their range
   scaled_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      detector_derotator_error_s4.valid && trace[REPORT_DELAY].scaled
-      |-> detector_derotator_error_s4.error <= SCALED_LIMIT
-      && detector_derotator_error_s4.error >= -SCALED_LIMIT)
+      detector_registers_status_s4.valid && trace[REPORT_DELAY].scaled
+      |-> report_error <= SCALED_LIMIT && report_error >= -SCALED_LIMIT)
   else begin
-    $error("scaled error word %0d beyond %0d", $sampled(detector_derotator_error_s4.error),
-           SCALED_LIMIT);
+    $error("scaled error word %0d beyond %0d", $sampled(report_error), SCALED_LIMIT);
   end
 
   // Feed the lock detector the word that e3 gives
@@ -132,8 +140,8 @@ module jd_phase_detector_checker
   // Coast on pilots, on the blind classification window and on a held payload
   coast_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      detector_derotator_error_s4.valid && trace[REPORT_DELAY].coast
-      |-> detector_derotator_error_s4.error == '0)
+      detector_registers_status_s4.valid && trace[REPORT_DELAY].coast
+      |-> report_error == '0 && detector_derotator_error_s4.error == '0)
   else $error("phase detector moves the loop on a symbol that must coast");
 
   // Hand one sign pair per symbol pass to the frame sync

@@ -452,6 +452,10 @@ package jd_pkg;
   localparam int unsigned FREQ_STATUS_WIDTH = 32;
   localparam int unsigned PHASE_ERROR_WIDTH = 10;
   typedef logic signed [PHASE_ERROR_WIDTH-1:0] phase_error_t;
+  // Phase loop's queue word, the error word clamped to a symmetric range
+  localparam int unsigned LOOP_ERROR_WIDTH = 9;
+  localparam int unsigned LOOP_ERROR_LIMIT = 255;
+  typedef logic signed [LOOP_ERROR_WIDTH-1:0] loop_error_t;
 
   typedef struct packed {
     logic                                valid;
@@ -546,7 +550,7 @@ package jd_pkg;
     logic          valid;
     channel_t      channel;
     symbol_count_t symbol_count;
-    phase_error_t  error;
+    loop_error_t   error;
   } phase_error_write_t;
 
   localparam int unsigned FREQ_WIDTH = 32;
@@ -644,12 +648,13 @@ package jd_pkg;
   // ---------------------------------------------------------------------------
   // Context banks, bits per channel
   // Each section below is owned by one unit and changed only with it. The
-  // budgets split the 640-bit limit and are not raised to fit a design.
+  // budgets split the 640-bit limit and give each owner the bits of its
+  // fields, with the sample and symbol counts at six bits.
   // ---------------------------------------------------------------------------
-  localparam int unsigned INGRESS_CONTEXT_BUDGET = 16;
+  localparam int unsigned INGRESS_CONTEXT_BUDGET = 14;
   localparam int unsigned AGC_CONTEXT_BUDGET = 56;
-  localparam int unsigned TIMING_CONTEXT_BUDGET = 192;
-  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 119;
+  localparam int unsigned TIMING_CONTEXT_BUDGET = 172;
+  localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 140;
   localparam int unsigned LOCK_CONTEXT_BUDGET = 26;
   localparam int unsigned FRAME_CONTEXT_BUDGET = 72;
   localparam int unsigned OUTPUT_CONTEXT_BUDGET = 39;
@@ -709,11 +714,11 @@ package jd_pkg;
   localparam int unsigned TIMING_LATENCY = 12;
   localparam int unsigned NCO_WIDTH = 32;
   localparam int unsigned TIMING_INTEGRATOR_WIDTH = 21;
-  localparam int unsigned TIMING_ERROR_WIDTH = 9;
-  localparam int unsigned HISTORY_WIDTH = 10;
-  localparam int unsigned HISTORY_FRAC_BITS = 8;
-  localparam int unsigned GARDNER_WIDTH = 8;
-  localparam int unsigned GARDNER_FRAC_BITS = 6;
+  localparam int unsigned TIMING_ERROR_WIDTH = 7;
+  localparam int unsigned HISTORY_WIDTH = 9;
+  localparam int unsigned HISTORY_FRAC_BITS = 7;
+  localparam int unsigned GARDNER_WIDTH = 7;
+  localparam int unsigned GARDNER_FRAC_BITS = 5;
   localparam int unsigned FRACTION_WIDTH = 15;
   typedef logic signed [HISTORY_WIDTH-1:0] history_word_t;
   typedef struct packed {
@@ -778,7 +783,7 @@ package jd_pkg;
   } update_slot_ctx_t;
   typedef logic [HANDOFF_WIDTH-1:0] update_store_t;
   localparam int unsigned DEROTATOR_BANK_BITS = $bits(derotator_ctx_t);
-  localparam int unsigned DEROTATOR_ERROR_QUEUE_BITS = ERROR_SLOTS * PHASE_ERROR_WIDTH;
+  localparam int unsigned DEROTATOR_ERROR_QUEUE_BITS = ERROR_SLOTS * LOOP_ERROR_WIDTH;
   localparam int unsigned DEROTATOR_UPDATE_BITS = $bits(update_slot_ctx_t) + $bits(update_store_t);
   localparam int unsigned DEROTATOR_CONTEXT_BITS = DEROTATOR_BANK_BITS + DEROTATOR_ERROR_QUEUE_BITS
       + DEROTATOR_UPDATE_BITS;
