@@ -15,6 +15,8 @@ CORDIC_GAIN = 1.6467602540
 SIGNAL_ONE = 4096
 CHANNELS = 64
 SPACING = 4
+# The design keeps the symbol count of a pass modulo 64
+COUNT_MODULUS = 64
 BURST_ROUNDS = 16
 DETECTOR_CODE = {"e1": 0, "e2": 1, "e3": 2, "e4": 3, "e5": 4}
 MODE_CODE = {"QPSK": 1, "16QAM": 3}
@@ -467,7 +469,8 @@ def read_response(path, kind, counts):
     expected_rounds, expected_channels = issued // CHANNELS, issued % CHANNELS
     if len(channel) != len(expected_channels):
         raise ValueError(f"{path} holds {len(channel)} symbols, {len(expected_channels)} were issued")
-    if np.any(channel != expected_channels) or np.any(count != counts[expected_rounds, expected_channels]):
+    expected_counts = counts[expected_rounds, expected_channels] % COUNT_MODULUS
+    if np.any(channel != expected_channels) or np.any(count % COUNT_MODULUS != expected_counts):
         raise ValueError(f"{path} is out of issue order")
     rotated = np.zeros(kind.shape, dtype=complex)
     locked = np.zeros(kind.shape, dtype=bool)
