@@ -242,12 +242,12 @@ total beside the limit.
    * - Frame sync and classifier (track 38, pilot 34, of which the
        classifier's winner 2, known flag 1 and window arming 1)
      - 72
-   * - SNR and hold buffer (banks)
-     - 39
+   * - SNR and hold buffer (banks, the SNR word with a spare bit that places it in a macro)
+     - 40
    * - Shared union
      - 120
    * - Total
-     - 639
+     - 640
 
 Three groups of fields are never live at the same time and share one 120-bit
 union: the differential pilot history (only before frame lock), the lag-one

@@ -657,7 +657,7 @@ package jd_pkg;
   localparam int unsigned DEROTATOR_CONTEXT_BUDGET = 140;
   localparam int unsigned LOCK_CONTEXT_BUDGET = 26;
   localparam int unsigned FRAME_CONTEXT_BUDGET = 72;
-  localparam int unsigned OUTPUT_CONTEXT_BUDGET = 39;
+  localparam int unsigned OUTPUT_CONTEXT_BUDGET = 40;
   localparam int unsigned UNION_CONTEXT_BUDGET = 120;
 
   // Ingress
@@ -910,7 +910,11 @@ package jd_pkg;
     logic [NOISE_EXPONENT_WIDTH-1:0] exponent;
     logic [NOISE_MANTISSA_WIDTH-1:0] mantissa;
   } noise_t;
-  typedef struct packed {noise_t noise;} snr_ctx_t;
+  // The spare bit makes the word 16 bits wide, so that its RAM is a macro and not flops
+  typedef struct packed {
+    logic   spare;
+    noise_t noise;
+  } snr_ctx_t;
   typedef struct packed {
     logic [HOLD_FILL_WIDTH-1:0] fill;
     logic [HOLD_FILL_WIDTH-1:0] write_slot;

@@ -117,7 +117,9 @@ module jd_snr
   // Context bank
   logic snr_bank_read;
   channel_t snr_bank_read_channel;
-  snr_ctx_t bank_snr_read_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  snr_ctx_t bank_snr_read_data;  // the spare bit is never read
+  /* verilator lint_on UNUSEDSIGNAL */
   logic bank_snr_read_valid;
   logic snr_bank_write;
   snr_ctx_t snr_bank_write_data;
@@ -532,7 +534,7 @@ module jd_snr
   end
 
   assign snr_bank_write = update_s[22];
-  assign snr_bank_write_data = '{noise: noise_normalized_s22};
+  assign snr_bank_write_data = '{spare: 1'b0, noise: noise_normalized_s22};
 
   always_ff @(posedge clk) begin
     if (context_read_s[22]) begin

@@ -585,10 +585,10 @@ stat``).
      - 2 × ``fakeregfile_64x64``
      - 320
    * - SNR bank
-     - 15
-     - 960
-     - none
-     - 1,085
+     - 16
+     - 1,024
+     - 1 × ``fakeregfile_64x64``
+     - 112
    * - Hold buffer bank
      - 24
      - 1,536
@@ -596,9 +596,9 @@ stat``).
      - 128
    * - Total
      -
-     - 39,104
-     - 14 × ``fakeregfile_64x64``
-     - 5,791
+     - 39,040
+     - 15 × ``fakeregfile_64x64``
+     - 4,814
 
 With the previous rule (flops up to 4,096 array bits) and separate track and
 pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
@@ -623,7 +623,7 @@ macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
 Per-channel flop arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These arrays indexed by channel stay in flops outside the macros, 6,272 bits
+These arrays indexed by channel stay in flops outside the macros, 5,312 bits
 in all. A valid bit, slot flag or pending flag is cleared by reset, and the
 channel clear changes it in the same cycle as an owner's write, which a RAM
 with one write port and no reset cannot do. Words narrower than 16 bits stay
@@ -671,10 +671,6 @@ in flops by the wrapper's rule.
      - 128
      - written by the frame sync at its Y10 and read by the timing recovery
        from the next cycle, cleared with the channel
-   * - SNR bank word (``snr_ctx_t``)
-     - 15
-     - 960
-     - word narrower than 16 bits
    * - Ingress sample count and commit record
      - 14
      - 896
@@ -685,7 +681,9 @@ Context cuts
 
 Release 1.0 used the whole budget of 640 bits per channel. The I/Q imbalance
 corrector adds 25 bits to the derotator's state, and the cuts below take 26
-bits out again, which leaves 639 bits. The accuracy targets (b) and (c) are
+bits out again, which leaves 639 bits. The SNR bank's word takes the last
+bit as a spare, so that it is 16 bits wide and the RAM wrapper places it in a
+register-file macro instead of 960 flops, and the context is 640 bits. The accuracy targets (b) and (c) are
 measured from the derotator on, so the cuts of timing recovery do not enter
 them, and their cost is given in symbol MER at the operating points.
 

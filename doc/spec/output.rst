@@ -148,6 +148,10 @@ hold buffer are a data delay line and are not counted.
    * - Field
      - Bits
      - Meaning
+   * - ``spare``
+     - 1
+     - written 0 and never read, so that the 16-bit word is kept in a
+       register-file macro rather than in flops
    * - ``noise.exponent``
      - 4
      - exponent e of the noise estimate

@@ -49,7 +49,7 @@ module tb_ctx_budget;
                     1'b0});
     banks.push_back('{"lock detector", LOCK_BITS, LOCK_CONTEXT_BUDGET, 26, 1'b0});
     banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 72, 1'b0});
-    banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 39, 1'b0});
+    banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 40, 1'b0});
     banks.push_back('{"shared union", UNION_BITS, UNION_CONTEXT_BUDGET, 120, 1'b0});
 
     // Print each bank beside its budget
