@@ -35,16 +35,23 @@ over AXI4-Lite and raises one interrupt.
         pending slots with leads, per-channel valid bits
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of the block. It has every unit and feature that the
-requirements ask of this release (the table below), and the measured results
-further down are those of the released RTL, each with the make target that
-measured it. The known issues at the end list the missed figures, the
-failing tests and the weaknesses that remain. None of them is a known data
-corruption or hang. The requirements' later work (an adaptive equalizer,
-APSK, burst-mode acquisition, pilot-interpolated phase tracking and I/Q
-imbalance correction) is not part of this release.
+This is release 1.1 of the block. It adds per-channel I/Q imbalance
+correction to release 1.0, which had every unit and feature that the
+requirements ask of the first release (the table below). The measured
+results further down are those of the released RTL, each with the make
+target that measured it. The known issues at the end list the missed
+figures, the failing tests and the weaknesses that remain. None of them is a
+known data corruption or hang. The rest of the requirements' later work (an
+adaptive equalizer, APSK, burst-mode acquisition and pilot-interpolated phase
+tracking) is not part of this release.
+
+A channel whose corrector is left disabled (CFG_MODE bit 20, off after reset)
+has the function of release 1.0. Its outputs are not bit-identical to it,
+because the context cuts that pay for the corrector narrow the timing
+recovery's stored words (the context chapter gives each cut and what it
+costs).
 
 ## Features
 
@@ -62,6 +69,7 @@ imbalance correction) is not part of this release.
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
 | Register block in RAM: configuration read by the ingress at issue, one status update per pass at retirement, a second status copy for host reads, initialization sweep after reset | built, tested |
+| I/Q imbalance corrector per channel: y = z - w·z* with the product w·r* formed ahead of the derotator's CORDIC and turned in a second, 21-bit CORDIC that follows the first one's directions, the difference inside the last stage's rounding; w adapted once per frame from decision-error sign pairs summed in the context union, applied at the next pilot block only after a detected block with no pilot step and a frame without hold, loop hold or lost lock; enable, adaptation hold and rate in the committed configuration, w readable per channel (IQ_COEFF), a clamp event through EVENT bit 7 | built, tested (release 1.1) |
 
 ## Running the checks
 
@@ -114,10 +122,14 @@ sign-off runs are in `syn/README.rst`.
 | (b) float model against BL·Ts/(Es/N0) | detector e1 | +0.30 dB at QPSK 10 dB, +0.27 dB at 16-QAM 17 dB (limit 1 dB) | `make test` (`test-targets`) |
 | (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
-| (d) multipliers | 16x16 or smaller in Yosys stat | 19 (limit 24), none in the classifier or the register block | `make synth` |
-| (d) context | bits per channel | 640 (limit 640) | `make test` (`ctx_budget`), `make synth` |
-| Channel state in RAM | per-channel flop bits outside the RAM macros | 7,168 (limit 8,192), with the timing hold pair | `make synth` |
-| Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 174 of 180 frames (96.67 %) against the parameter chapter's 96.40 %, no slip, every false-lock correction after a frame called wrong or ambiguous | `make test` (`top_blind_cycle`) |
+| (d) multipliers | 16x16 or smaller in Yosys stat | 23 (limit 24), four of them 13x16 in the I/Q corrector, none in the classifier or the register block | `make synth` |
+| (d) context | bits per channel | 640 (limit 640), with the corrector, the cuts that pay for it and a spare bit that puts the SNR word into a macro | `make test` (`ctx_budget`), `make synth` |
+| Channel state in RAM | per-channel flop bits outside the RAM macros | 7,360 (limit 8,192), with the corrector's update store | `make synth` |
+| I/Q corrector on the design | residual image from IQ_COEFF read over the host bus against the plant's imbalance of 1 dB and 5 degrees, after 32 frames at rate code 0 | -46.0 dB at QPSK 10 dB, -57.4 dB at 16-QAM 17 dB, -60.1 dB at 64-QAM 23 dB (limit -35 dB), and -52.1 dB at 8PSK 14 dB, bit-exact with the model | `make test` (`top_iq_converge`) |
+| I/Q corrector on the floating-point model | as above, 64 carriers a point; then 64-QAM at 23 dB against the same carrier without imbalance; and no imbalance with the corrector on against off | residual -47.83, -53.25 and -57.06 dB (limit -35 dB); phase-error variance +0.004 dB and SNR -0.065 dB (limit 0.5 dB); +0.002 dB at QPSK 10 dB and -0.001 dB at 16-QAM 17 dB (limit 0.1 dB); (b) with the corrector on +0.239 and +0.381 dB (limit 1 dB) | `make test` (`targets/iq`) |
+| Blind identification with the image and the corrector | four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB with 1 dB and 5 degrees, two seeds | 80 of 80 frames from frame 12 identified on each seed, residual image at or below -35 dB on every channel after 32 frames | `make test` (`top_iq_blind_cycle`, `_s2`) |
+| I/Q corrector cases | a 90-degree slip and a silenced pilot block with w converged, a held payload, frames under loop hold 45 degrees off, disabled then enabled by a commit, restart, commits of enable, hold and rate, an imbalance past the range with its clamp event and interrupt, reset in mid-traffic, isolation with every channel adapting | every check passes and every run is bit-exact with the model | `make test` (`top_iq_*`, `iq_isolation`) |
+| Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 176 of 180 frames (97.78 %) against the parameter chapter's 96.40 %, no slip; one acquisition frame has one label error over the test's limit (known issues) | `make test` (`top_blind_cycle`) |
 | Blind identification with every detector | four blind channels with e1, e2, e4 and e5 cycling as above, at those Es/N0 and 6 dB higher | 40 of 40 frames at each level, phase lock on every channel, no slip | `make test` (`top_blind_detectors`, `top_blind_detectors_high`) |
 | Blind corner cases with every detector | five blind channels with e1 to e5: a QPSK to 64-QAM switch while tracking, starts at the hang-up point of the QPSK decision on 16-QAM, QPSK and 8PSK, and a 64-QAM frame turned to an ambiguous verdict | every check passes (identification, no slip, phase lock, label errors) | `make test` (`top_blind_detector_switch`, `top_blind_hangup*`, `top_blind_stale*`) |
 | Recovery after a noise payload | blind 16-QAM at 25 dB with one payload of noise at -5 dB, seeds 95 to 97 | the noise frame ends ambiguous and is held, and every later frame is delivered with no label error over the test's limit (1e-3) | `make test` (`top_blind_ambiguous`, `_s2`, `_s3`) |
@@ -130,8 +142,8 @@ sign-off runs are in `syn/README.rst`.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 54 one-line faults, rows 50 to 59 drawn from the files that changed for this release | 50 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Negative assertion tests | 65 faults planted in copies, one for each assertion of the table (most bound assertions have none, see the known issues) | 130 of 130 runs fire the assertion they name, every fault in the simulator and in Verilator | `make negative` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +69 ps (8PSK demapper projection) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 129,270 cells, 28,684 registers, 39,089 um2 (65 macros) | `make synth` |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +225.4 ps and hold +49.7 ps at WC, setup +1,262.7 ps and hold +15.0 ps at BC | `make pnr` (`make signoff`) |
 | Equivalence | routed netlist against the RTL | 13 of 13 proofs pass (the routed against the synthesized netlist, then each of the 11 units and the top with the units as boxes), and no unit's reference holds an x | `make pnr` (`make signoff`) |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` (`make signoff`) |
@@ -223,9 +235,59 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   16-QAM under the default detector holds the loop only over a basin about
   2 degrees wide, and the loop escapes within a few hundred symbols.
 - The context uses all of its bits (640 of 640 per channel), so new
-  per-channel state needs a cut elsewhere. The held payload's two timing
-  hold bits were paid for by exact cuts of the frame sync's pilot slip field
-  and the lock count.
+  per-channel state needs a cut elsewhere. The I/Q corrector's 25 bits were
+  paid for by six cuts (the context chapter's table): the symbol and sample
+  counts change no output, the phase loop's queue word clamp changed no word
+  on the runs of targets (b) and (c), and the narrower timing words (history
+  9 bits, Gardner 7 bits, timing error 7 bits) change every output a little.
+  Their cost in symbol MER is an estimate of a simulation that is not part of
+  the repository: 0.02 dB or less at QPSK 10 dB, 8PSK 14 dB and 16-QAM
+  17 dB, 0.035 dB on average and up to 0.067 dB at 64-QAM 23 dB, and about
+  0.08 dB at 64-QAM 26 dB. A channel with the corrector disabled therefore
+  has the function of release 1.0 but not its exact outputs.
+- With the narrower timing words, `top_blind_cycle` fails its own check by
+  one label: channel 0's frame 3, the first 64-QAM frame after acquisition
+  with 850 beats before phase lock, has 29 payload label errors against the
+  limit of 28. Release 1.0 did not identify that frame, so it was not
+  checked; the run now identifies 176 of 180 frames (174 before) and is
+  bit-exact with the model.
+- The per-channel flops (7,360 of 8,192) stay within their limit because
+  the SNR bank's word takes the last context bit as a spare, which makes it
+  16 bits wide and moves it from 960 flops into a register-file macro.
+  Without it they were 8,320. The derotator's update store (768 flops) must
+  stay in flops, because the frequency estimator and the frame sync write it
+  through two ports.
+- The corrector adapts w only on frames whose payload decisions are right.
+  A blind channel whose loop never pulls in, because its one-block frequency
+  handoff is far off (about 3.4 standard deviations) and the classifier then
+  confirms winners from near-zero window sums, takes a pilot step in almost
+  every frame, so the corrector keeps w near zero and every frame of the
+  channel is lost. A probe of the corrector's blind cycle at seed 202 showed
+  this before the timing cuts changed the noise of that run; the same
+  carrier fails with the corrector disabled, so it is a weakness of blind
+  acquisition, not of the corrector. Confirming a blind winner only under
+  phase lock pulled that carrier in within four frames in a trial on the
+  model, and is not built. The image itself biases a one-block frequency
+  estimate by about -5.4e-4 cycle per symbol at 1 dB and 5 degrees.
+- At rate code 0 the corrector's update is unstable above about 36 dB Es/N0
+  (the gain per frame passes 2 there), and w cycles at the increment clamp,
+  leaving an image of -42 to -50 dB. Use rate code 3 on such carriers. The
+  adaptation-rate table of `doc/targets.rst` was measured with the lock
+  gate on every channel, before it was narrowed to hierarchical decisions,
+  and was not run again.
+- The corrector's adaptation waits for phase lock only on channels with
+  hierarchical or nested decisions. On every other channel the zero pilot
+  step that the update needs stands in for it, because at 16-QAM 17 dB with
+  full decisions the uncorrected image keeps the lock detector's variance at
+  its entry threshold, and a gate on the lock state kept the image at
+  -24 dB on the floating-point model.
+- The top-level tests of the corrector do not reach two of its drop reasons
+  (no phase lock under hierarchical decisions, and a blind channel without a
+  known constellation), and no test applies a due increment under loop hold.
+  The `frame_step` unit test covers every drop reason.
+- With no imbalance, the coefficient of a QPSK carrier at 12 dB settled near
+  (-44, +5) in units of 2^-14 on the model, a steady image of about -51 dB
+  whose cause was not investigated.
 - Target (c) at a damping near 0.707 is met only with the gain pair nearest in
   ratio (0x6A and 0x32, damping 0.747, BL·Ts 6.5 % above 1e-3). The pairs
   nearer 0.707 lock 86.0 % to 93.4 % of the trials in the damping study of
