@@ -208,8 +208,8 @@ module jd_frame_sync_pilot
   assign pilot_track_slip_s9 = ((track_pilot_block_s9 != '0) && pilot_ctx_s9.slipped)
       ? pilot_ctx_s9.rotation : '0;
 
-  assign magnitude_i_s9 = magnitude(pilot_ctx_s9.coherent.sum.sum_i);
-  assign magnitude_q_s9 = magnitude(pilot_ctx_s9.coherent.sum.sum_q);
+  assign magnitude_i_s9 = magnitude(pilot_ctx_s9.coherent.total.sum_i);
+  assign magnitude_q_s9 = magnitude(pilot_ctx_s9.coherent.total.sum_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,8 +237,8 @@ module jd_frame_sync_pilot
       vertical_s10 <= ~(magnitude_q_s9 <= magnitude_i_s9);
       major_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_i_s9 : magnitude_q_s9;
       minor_s10 <= (magnitude_q_s9 <= magnitude_i_s9) ? magnitude_q_s9 : magnitude_i_s9;
-      negative_i_s10 <= pilot_ctx_s9.coherent.sum.sum_i[PILOT_SUM_WIDTH-1];
-      negative_q_s10 <= pilot_ctx_s9.coherent.sum.sum_q[PILOT_SUM_WIDTH-1];
+      negative_i_s10 <= pilot_ctx_s9.coherent.total.sum_i[PILOT_SUM_WIDTH-1];
+      negative_q_s10 <= pilot_ctx_s9.coherent.total.sum_q[PILOT_SUM_WIDTH-1];
       mode_s10 <= track_pilot_mode_s9;
       unidentified_s10 <= (track_pilot_mode_s9 == MODE_BLIND) & ~track_pilot_class_known_s9;
       slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
@@ -278,8 +278,8 @@ module jd_frame_sync_pilot
       sum_i_next_s10 = pilot_sum_t'(term_i_s10);
       sum_q_next_s10 = pilot_sum_t'(term_q_s10);
     end else begin
-      sum_i_next_s10 = add_saturate(pilot_ctx_s10.coherent.sum.sum_i, term_i_s10);
-      sum_q_next_s10 = add_saturate(pilot_ctx_s10.coherent.sum.sum_q, term_q_s10);
+      sum_i_next_s10 = add_saturate(pilot_ctx_s10.coherent.total.sum_i, term_i_s10);
+      sum_q_next_s10 = add_saturate(pilot_ctx_s10.coherent.total.sum_q, term_q_s10);
     end
   end
 
@@ -309,8 +309,8 @@ module jd_frame_sync_pilot
     if (frame_s10) begin
       pilot_ctx_s11 <= pilot_ctx_s10;
       if (accumulate_s10) begin
-        pilot_ctx_s11.coherent.sum.sum_i <= sum_i_next_s10;
-        pilot_ctx_s11.coherent.sum.sum_q <= sum_q_next_s10;
+        pilot_ctx_s11.coherent.total.sum_i <= sum_i_next_s10;
+        pilot_ctx_s11.coherent.total.sum_q <= sum_q_next_s10;
       end
       vertical_s11     <= vertical_s10;
       minor_s11        <= minor_s10;

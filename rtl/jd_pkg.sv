@@ -879,7 +879,7 @@ package jd_pkg;
   // The coherent sum is idle from position 33 to the next frame start, so the
   // corrector keeps its spoil flag in the sum's low bit from 33 to 163
   typedef union packed {
-    pilot_sum_t   sum;
+    pilot_sum_t   total;
     pilot_spoil_t spoil;
   } pilot_coherent_t;
   typedef struct packed {
