@@ -144,8 +144,8 @@ sign-off runs are in `syn/README.rst`.
 | Negative assertion tests | 65 faults planted in copies, one for each assertion of the table (most bound assertions have none, see the known issues) | 130 of 130 runs fire the assertion they name, every fault in the simulator and in Verilator | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +225.4 ps and hold +49.7 ps at WC, setup +1,262.7 ps and hold +15.0 ps at BC | `make pnr` (`make signoff`) |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass (the routed against the synthesized netlist, then each of the 11 units and the top with the units as boxes), and no unit's reference holds an x | `make pnr` (`make signoff`) |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +118.4 ps and hold +42.6 ps at WC, setup +1,327.3 ps and hold +11.3 ps at BC | `make pnr` (`make signoff`) |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 1,000 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` (`make signoff`) |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` (`make signoff`) |
 
 The accuracy targets, the classifier figures and the choice of loop gains
