@@ -484,7 +484,7 @@ written from it.
    * - Two stages after the CORDIC put the error write at the cycle of the read of symbol n+4 at the minimum spacing, and D = 4 would cost a slot and a modulo-5 pointer. Context cuts judged only against (b) and (c) could break other targets unseen.
      - Medium
      - The product w·r* is formed ahead of the CORDIC and turned in a second CORDIC beside the first, so only the final difference, inside the rounding of the last stage, joins the loop path and D stays 3. Every cut is named in the context chapter with its check.
-     - ``iq_error_before_read`` and the queue checker's ``producer_in_time``, the ``ctx_budget`` unit test, every target run of ``make test``
+     - the queue checker's ``producer_in_time`` on the phase loop's error queue, the ``ctx_budget`` unit test, every target run of ``make test``
 
 I/Q imbalance corrector specification
 -------------------------------------

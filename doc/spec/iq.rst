@@ -372,6 +372,8 @@ Assertions
    * - ``iq_drop_on_fail``
      - a field write never sets ``live`` on a failing pass, and a decision
        pass that fails or has a step writes no increment
-   * - ``iq_error_before_read``
-     - the phase error of symbol n is written before the queue read of symbol
-       n + 4, at the minimum spacing and with stuffs
+   * - ``producer_in_time`` (``jd_ctx_queue_checker`` on the phase loop's
+       error queue)
+     - the phase error of symbol n is written less than 16 cycles after the
+       queue read of symbol n, so before the read of symbol n + 4 at the
+       minimum spacing, with stuffs as well
