@@ -369,7 +369,7 @@ Assertions
        increment, or on a disabled pass that writes zero
    * - ``iq_disabled_zero``
      - a pass with ``iq_enable`` 0 writes w = 0 and has zero corrector words
-   * - ``iq_drop_on_fail``
+   * - ``a_iq_drop_on_fail`` (``jd_frame_sync_checker``)
      - a field write never sets ``live`` on a failing pass, and a decision
        pass that fails or has a step writes no increment
    * - ``producer_in_time`` (``jd_ctx_queue_checker`` on the phase loop's
