@@ -140,7 +140,7 @@ sign-off runs are in `syn/README.rst`.
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines, 97.7 % branches (limit 90 %), 431 of 437 covergroup bins hit and the other 6 listed as known misses, 30 of 30 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 54 one-line faults, rows 50 to 59 drawn from the files that changed for this release | 50 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 60 killed, 2 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 65 faults planted in copies, one for each assertion of the table (most bound assertions have none, see the known issues) | 130 of 130 runs fire the assertion they name, every fault in the simulator and in Verilator | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
