@@ -1481,25 +1481,136 @@ dv/assertions/negative.py --only phase_queue_unclamped phase_e5_unit
 phase_e2_aligned``. The clean ``unit/phase/1`` passed, and each fault fired
 its assertion in the simulator and in Verilator.
 
+The I/Q corrector, the clamped 9-bit queue word of the phase loop and the
+rewrite of the checkers' delay registers and messages added or changed
+assertions in the derotator, frame sync, phase detector, register block,
+lock detector, hold buffer, SNR and egress checkers. Each new or changed
+assertion without a row got one, with a one-line fault in the design. Each
+row whose design line had moved since its last run was run again. Every old
+line was still found exactly once, so no row's text changed. The timing
+checker changed only in a message, and ``rtl/jd_timing.sv`` has not changed
+since the release run, so ``timing_held_error`` was not run again. The
+rows were run with ``python3 dv/assertions/negative.py --only`` and the row
+names, in five calls, each in the simulator and in Verilator. The two calls
+with top-level rows used ``--limit 1800``, the wall-clock limit of a
+top-level run. Every clean run passed and fired none of the named
+assertions. Every fault fired each assertion that its row names in both
+simulators, 98 fault runs in all. The calls took 3 to 20 minutes each on
+the shared machine, the longest being the two with a top-level Verilator
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 22 10 10
+
+   * - Test
+     - New rows and their assertions
+     - Rows run again
+     - Simulator
+     - Verilator
+   * - ``unit/derotator/1``
+     - ``derotator_status_every_pass`` (``iq_one_output_per_pass``,
+       ``idle_output_zero``), ``derotator_step_steps_coeff``
+       (``iq_coefficient_at_apply``), ``derotator_disabled_kept``
+       (``iq_disabled_zero``), ``derotator_handoff_write_stuck``
+       (``handoff_registered``, ``update_store_age``),
+       ``derotator_increment_store_lost`` (``update_store_single_write``),
+       ``derotator_step_in_store`` (``update_store_ports_apart``),
+       ``derotator_slot_read_idle`` (``reads_on_symbol``)
+     -
+     - 7 fire
+     - 7 fire
+   * - ``unit/regs/1``
+     - ``regs_coefficient_unsigned`` (``coefficient_read_from_status``)
+     -
+     - 1 fires
+     - 1 fires
+   * - ``unit/phase/1``
+     - ``phase_held_not_coasting`` (``coast_zero``),
+       ``phase_write_count_off`` (``write_per_symbol``)
+     - ``phase_e5_unit``, ``phase_e2_aligned``,
+       ``phase_lock_error_offset``, ``phase_queue_unclamped``
+     - 6 fire
+     - 6 fire
+   * - ``unit/lock/1``
+     - ``lock_write_on_hold`` (``write_follows_read``),
+       ``lock_blind_tracks`` (``blind_default``)
+     - ``phase_pair_late``, ``phase_pair_range``
+     - 4 fire
+     - 4 fire
+   * - ``unit/frame/1``
+     - ``frame_coast_at_store`` (``a_coast``)
+     - the five rows of ``unit/frame/1``
+     - 6 fire
+     - 6 fire
+   * - ``unit/frame_step/1``
+     - ``frame_update_lead_short`` (``a_update_pass``),
+       ``frame_step_zero_written`` (``a_update_step``),
+       ``frame_handoff_channel_flip`` (``a_handoff``),
+       ``frame_iq_start_missed`` (``a_iq_field_start``),
+       ``frame_sum_floor`` (``a_iq_field_range``),
+       ``frame_spoil_at_verdict`` (``a_iq_spoil``)
+     - the four rows of ``unit/frame_step/1``
+     - 10 fire
+     - 10 fire
+   * - ``unit/agc/1``
+     -
+     - the four rows of ``unit/agc/1``
+     - 4 fire
+     - 4 fire
+   * - ``unit/output/1``
+     - ``hold_channel_flip`` (``output_aligned`` of the hold buffer),
+       ``hold_beat_lost`` (``beat_from_read``), ``hold_status_lost``
+       (``status_on_access``), ``snr_write_channel_flip``
+       (``write_after_read``)
+     -
+     - 4 fire
+     - 4 fire
+   * - ``unit/ingress/1``
+     -
+     - ``egress_shift_stalled``, whose ``output_held`` now compares the beat
+       with a register of the last cycle
+     - 1 fires
+     - 1 fires
+   * - ``top_reset``
+     - ``top_derotator_report_every_pass`` (``derotator_report_paired``),
+       ``top_derotator_report_channel`` (``aligned_same_channel``, with its
+       new derotator tag), ``top_sign_pair_late`` (``a_iq_signs``)
+     - ``top_read_response_slow``, ``flow_retire_channel``,
+       ``flow_beat_dropped``
+     - 6 fire
+     - 6 fire
+
+``derotator_report_paired``, the derotator tag of ``aligned_same_channel``
+and ``a_iq_signs`` check reports that another unit hands over. In
+``unit/regs_status/1`` and ``unit/frame_step/1`` the testbench drives those
+reports, so these faults sit in the derotator and the phase detector and run
+on ``top_reset``. ``update_store_age`` bounds the age of the update store's
+word at 3 cycles. The derotator testbench writes the updates itself and
+keeps that bound, so the row holds the handoff write enable high, which
+rewrites the store in every cycle after the first handoff.
+
 Every clean run passed and fired none of the named assertions. In the
 Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the
 same fault, rerun on the same build, fired it eight times, as in the
-simulator. ``make negative`` runs all 16 copies in parallel, so it takes
-about as long as the top-level Verilator group, 33 to 45 minutes on a loaded
-machine.
+simulator. ``make negative`` runs all its copies in parallel, now 24 (12
+groups in both simulators), so it takes about as long as the top-level
+Verilator group, which took 33 to 45 minutes on a loaded machine in the
+release run.
 
 Most bound assertions have no row. The table covers the ingress, egress,
 context store, top-level and flow checkers and the assertions named above.
-The other assertions of the gain control, timing, phase detector and frame
-sync checkers, and every assertion of the derotator, lock detector, frequency
-estimator, classifier, SNR, hold buffer, demapper, timing NCO and register
-block checkers, have not been given a fault. In the covered checkers,
-``count_no_skip``, ``output_room_for_read``, ``input_held``,
-``retire_in_flight``, ``clear_when_idle``, ``commit_request_in_time``,
-``copy_applied_once``, ``copy_issue_applied``, ``busy_while_copy_queued``,
-``read_with_issue`` and ``commit_stale_ignored`` have no row either.
+The other assertions of the gain control, timing, phase detector, frame
+sync, derotator, lock detector, SNR, hold buffer and register block
+checkers, and every assertion of the frequency estimator, classifier,
+demapper and timing NCO checkers, have not been given a fault. In the
+covered checkers, ``count_no_skip``, ``output_room_for_read``,
+``input_held``, ``retire_in_flight``, ``clear_when_idle``,
+``commit_request_in_time``, ``copy_applied_once``, ``copy_issue_applied``,
+``busy_while_copy_queued``, ``read_with_issue`` and
+``commit_stale_ignored`` have no row either.
 
 These assertions have no negative test for a known reason:
 
@@ -1517,6 +1628,10 @@ These assertions have no negative test for a known reason:
 * ``write_one_at_a_time`` and ``read_one_at_a_time`` need a fault in the block
   and an eager host at once, because the host models wait for each response.
 * ``inputs_known`` has no row, and cannot fire in Verilator.
+* ``input_held`` changed with the delay registers of the checkers, but it
+  checks the channelizer's side of the handshake, so no fault in the design
+  can make it fire. Its top-level twin ``sample_held_by_source`` is shown
+  with a fault in the channelizer model.
 * ``producer_in_time``, ``read_not_overtaking`` and ``write_ahead_of_due`` are
   shown by the unit test ``ctx_store_late``, which drives late producers and
   counts the failures that it expects.
