@@ -141,7 +141,7 @@ sign-off runs are in `syn/README.rst`.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines, 97.7 % branches (limit 90 %), 431 of 437 covergroup bins hit and the other 6 listed as known misses, 30 of 30 checker cover properties | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 60 killed, 2 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 65 faults planted in copies, one for each assertion of the table (most bound assertions have none, see the known issues) | 130 of 130 runs fire the assertion they name, every fault in the simulator and in Verilator | `make negative` |
+| Negative assertion tests | 99 faults planted in copies, one for each assertion of the table (many bound assertions have none, see the known issues) | the 49 new rows and rows whose lines or assertions changed fire in both simulators (98 runs, `negative.py --only`); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +118.4 ps and hold +42.6 ps at WC, setup +1,327.3 ps and hold +11.3 ps at BC | `make pnr` (`make signoff`) |
@@ -336,12 +336,20 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 65 faults and shows that each named assertion
+- `make negative` plants 99 faults and shows that each named assertion
   fires in both simulators. It runs outside CI, because it takes about 35
-  minutes. Most bound assertions have no row. The table covers the ingress, egress,
-  context store, top-level and flow checkers and the assertions added with
-  the pilot step of the gain control, the timing hold, the held payload and
-  the scaled detectors. The other assertions of the gain control, timing,
+  minutes. The whole run on the release RTL was stopped after 123 of its 198
+  runs (all firing) to leave the machine to CI; the 26 rows added for the
+  corrector and the rewritten checkers, and every row whose design line or
+  assertion changed, were run alone in both simulators and fire. The rows
+  of the release before that were not run again in full. Many bound
+  assertions have no row. The table covers the ingress, egress, context
+  store, top-level and flow checkers, the corrector's assertions of the
+  derotator, frame sync, phase detector and register block checkers, and
+  the assertions added with the pilot step of the gain control, the timing
+  hold, the held payload and the scaled detectors. `update_store_age` is
+  fired only by a stuck handoff write, because no realistic lead change
+  gives a read less than 3 cycles after a write in the unit test. The other assertions of the gain control, timing,
   phase detector and frame sync checkers, and every assertion of the
   derotator, lock detector, frequency estimator, classifier, SNR, hold
   buffer, demapper, timing NCO and register block checkers, have not been
