@@ -138,9 +138,9 @@ sign-off runs are in `syn/README.rst`.
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 95 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_noise_64qam` and `top_level_step_down_small` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines, 97.7 % branches (limit 90 %), 431 of 437 covergroup bins hit and the other 6 listed as known misses, 30 of 30 checker cover properties | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | not measured for release 1.1 (its run had not ended, see the known issues); release 1.0 had 98.7 % lines, 97.7 % branches (limit 90 %) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 60 killed, 2 proved equivalent, 2 waived (the limit) | `make mutants` |
+| Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 99 faults planted in copies, one for each assertion of the table (many bound assertions have none, see the known issues) | the 49 new rows and rows whose lines or assertions changed fire in both simulators (98 runs, `negative.py --only`); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
@@ -380,12 +380,17 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - `top_skip_pilot` places the plant's NCO events exactly before the first
   pilot symbol by computation. The design's own NCO event of the same kind
   falls within 12 symbols of it, because of timing-loop jitter.
-- A clean-clone `.ci/run` with an empty HOME took 24 minutes 42 seconds on
-  eight cores, within the aim of 30 minutes, while the last minutes of
-  `make negative` ran beside it. The top-level runs have a wall-clock limit
-  of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`), twice the unit limit,
-  because `top_status_collide` took 871 s in the simulator on a loaded
-  machine. Every case also has its own cycle watchdog.
+- A clean-clone `.ci/run` with an empty HOME on the RTL of this release
+  (the commit that gave the planted-fault figure) passed lint and elab, the
+  tests (53 unit runs, 111 top-level runs and 3 known failures, 2 model runs,
+  3 accuracy targets), 15 of 15 proofs and the planted faults (59 killed,
+  3 equivalent, 2 waived). It ran beside the sign-off's layout and a
+  `make negative`, and its coverage stage had not ended after an hour, so
+  this release gives no coverage figure of its own; the coverage row above
+  is that of release 1.0. The later commits change only documents and the
+  tables of waivers and negative tests. The top-level runs have a wall-clock
+  limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`), and every case has
+  its own cycle watchdog.
 - 5 covergroup bins of the test plan are hit by no passing run and are
   listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a
   whole sampling window of idle input, an NCO skip or stuff on the first
