@@ -44,7 +44,7 @@ module jd_derotator
   logic [LAST_STAGE:1] update;
   pass_info_t info[LAST_STAGE:1];
   complex_t symbol[ROTATE_STAGE:1];
-  freq_bank_t freq[LAST_STAGE:WRITE_STAGE+1];
+  freq_integrator_t freq[LAST_STAGE:WRITE_STAGE+1];
 
   derotator_ctx_t bank_context_s1;
   logic bank_context_valid_s1;
@@ -61,7 +61,7 @@ module jd_derotator
 
   phase_t loop_cordic_phase_s3;
   phase_t loop_derotator_phase_s4;
-  freq_bank_t loop_derotator_freq_s4;
+  freq_integrator_t loop_derotator_freq_s4;
   derotator_ctx_t bank_write_context_s4;
   logic [1:0] cordic_correct_quadrant_s3;
   // The corrector follows the first ten of the fourteen turns
@@ -355,9 +355,7 @@ module jd_derotator
 
   assign derotator_symbol_pass_s10 = pass_s10;
 
-  // Report the integrator with the fraction bits of release 1.0
-  assign derotator_detector_freq_s10 = update[LAST_STAGE]
-      ? freq_integrator_t'(freq[LAST_STAGE]) <<< FREQ_REPORT_SHIFT : '0;
+  assign derotator_detector_freq_s10 = update[LAST_STAGE] ? freq[LAST_STAGE] : '0;
 
   // Report the coefficient of every symbol pass
   assign derotator_registers_status_s10 = '{

@@ -2,20 +2,20 @@
 module jd_phase_loop
   import jd_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 derotator_loop_update_s1,
-    input  logic                                 derotator_loop_hold_s1,
-    input  loop_gain_t                           derotator_loop_alpha_s1,
-    input  loop_gain_t                           derotator_loop_beta_s1,
-    input  phase_t                               bank_loop_phase_s1,
-    input  freq_bank_t                           bank_loop_freq_s1,
-    input  loop_error_t                          queue_loop_error_s1,
-    input  freq_handoff_t                        slot_loop_handoff_s1,
-    input  logic          [PHASE_STEP_WIDTH-1:0] slot_loop_step_s1,
-    output phase_t                               loop_cordic_phase_s3,
-    output phase_t                               loop_derotator_phase_s4,
-    output freq_bank_t                           loop_derotator_freq_s4
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    derotator_loop_update_s1,
+    input  logic                                    derotator_loop_hold_s1,
+    input  loop_gain_t                              derotator_loop_alpha_s1,
+    input  loop_gain_t                              derotator_loop_beta_s1,
+    input  phase_t                                  bank_loop_phase_s1,
+    input  freq_integrator_t                        bank_loop_freq_s1,
+    input  loop_error_t                             queue_loop_error_s1,
+    input  freq_handoff_t                           slot_loop_handoff_s1,
+    input  logic             [PHASE_STEP_WIDTH-1:0] slot_loop_step_s1,
+    output phase_t                                  loop_cordic_phase_s3,
+    output phase_t                                  loop_derotator_phase_s4,
+    output freq_integrator_t                        loop_derotator_freq_s4
 );
 
   localparam int unsigned SUM_WIDTH = PHASE_WIDTH + FREQ_FRAC_BITS;
@@ -60,10 +60,10 @@ module jd_phase_loop
   logic update_s3;
   phase_t phase_s3;
   freq_sum_t freq_sum_s3;
-  freq_bank_t freq_s3;
+  freq_integrator_t freq_s3;
 
   phase_t phase_s4;
-  freq_bank_t freq_s4;
+  freq_integrator_t freq_s4;
 
   // Multiply by a three-bit mantissa with shifts and adds
   function automatic product_t scale_by_mantissa(input loop_error_t error,
@@ -139,11 +139,11 @@ module jd_phase_loop
 
   // Clamp the integrator
   always_comb begin
-    freq_s3 = freq_bank_t'(freq_sum_s3);
+    freq_s3 = freq_integrator_t'(freq_sum_s3);
     if (freq_sum_s3 > FREQ_MAX) begin
-      freq_s3 = freq_bank_t'(FREQ_MAX);
+      freq_s3 = freq_integrator_t'(FREQ_MAX);
     end else if (freq_sum_s3 < FREQ_MIN) begin
-      freq_s3 = freq_bank_t'(FREQ_MIN);
+      freq_s3 = freq_integrator_t'(FREQ_MIN);
     end
   end
 

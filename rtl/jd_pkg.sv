@@ -762,19 +762,13 @@ package jd_pkg;
   localparam int unsigned HANDOFF_WIDTH = 12;
   localparam int unsigned HANDOFF_SHIFT = 17;
   localparam int unsigned UPDATE_SLOT_COUNT_WIDTH = 3;
-  typedef logic signed [FREQ_INTEGRATOR_WIDTH-1:0] freq_bank_t;
+  typedef logic signed [FREQ_INTEGRATOR_WIDTH-1:0] freq_integrator_t;
   typedef logic signed [HANDOFF_WIDTH-1:0] freq_handoff_t;
   typedef struct packed {
-    phase_t     phase;
-    freq_bank_t freq;
-    iq_coeff_t  coeff;
+    phase_t           phase;
+    freq_integrator_t freq;
+    iq_coeff_t        coeff;
   } derotator_ctx_t;
-
-  // Integrator as the derotator reports it, with the 7 fraction bits of release 1.0
-  localparam int unsigned FREQ_REPORT_FRAC_BITS = 7;
-  localparam int unsigned FREQ_REPORT_SHIFT = FREQ_REPORT_FRAC_BITS - FREQ_FRAC_BITS;
-  localparam int unsigned FREQ_REPORT_WIDTH = FREQ_INTEGRATOR_WIDTH + FREQ_REPORT_SHIFT;
-  typedef logic signed [FREQ_REPORT_WIDTH-1:0] freq_integrator_t;
 
   typedef struct packed {
     update_value_t                      value;
