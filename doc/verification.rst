@@ -1849,9 +1849,11 @@ Phase detector and classifier
      - Hit by
    * - ``cg_phase_decision``
      - detector × decision rule (full, hierarchical while acquiring,
-       hierarchical channel locked, pilot, blind window, blind without a
-       verdict), and decision constellation × rule, sampled on every strobe
-       pass of the open-loop detector
+       hierarchical channel locked, pilot, coast on a blind channel in its
+       window or on a held payload, blind without a verdict), and decision
+       constellation × rule, sampled on every strobe pass of the open-loop
+       detector. A coasting blind channel whose constellation is known gives
+       its decision constellation, so those crossed bins are counted
      - ``tb_phase``. A hierarchical channel locked with e1, e2, e4 and e5
        is reached by its lock and loss block, which locks these channels on
        noiseless 16-QAM under full decisions and then sets the hierarchical

@@ -23,7 +23,7 @@ covergroup cg_phase_decision;
     bins hierarchical_acquiring = {COVER_RULE_ACQUIRING};
     bins hierarchical_locked = {COVER_RULE_LOCKED};
     bins pilot = {COVER_RULE_PILOT};
-    bins blind_window = {COVER_RULE_COAST};
+    bins coast = {COVER_RULE_COAST};
     bins blind_unclassified = {COVER_RULE_BLIND};
   }
   cp_decision: coverpoint cover_decision {
@@ -45,8 +45,13 @@ int cover_pair_real;
 int cover_pair_imaginary;
 
 covergroup cg_phase_pair;
-  cp_real: coverpoint cover_pair_real {bins values[] = {[-2 : 2]};}
-  cp_imaginary: coverpoint cover_pair_imaginary {bins values[] = {[-2 : 2]};}
+  // Named bins: the simulator's coverage gives no data for a bin array
+  cp_real: coverpoint cover_pair_real {
+    bins minus2 = {-2}; bins minus1 = {-1}; bins zero = {0}; bins plus1 = {1}; bins plus2 = {2};
+  }
+  cp_imaginary: coverpoint cover_pair_imaginary {
+    bins minus2 = {-2}; bins minus1 = {-1}; bins zero = {0}; bins plus1 = {1}; bins plus2 = {2};
+  }
 endgroup
 
 cg_phase_decision cover_phase_decision = new();
