@@ -1595,19 +1595,91 @@ Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the
 same fault, rerun on the same build, fired it eight times, as in the
-simulator. ``make negative`` runs all its copies in parallel, now 24 (12
+simulator. ``make negative`` runs all its copies in parallel, now 26 (13
 groups in both simulators), so it takes about as long as the top-level
 Verilator group, which took 33 to 45 minutes on a loaded machine in the
 release run.
 
-Most bound assertions have no row. The table covers the ingress, egress,
-context store, top-level and flow checkers and the assertions named above.
-The other assertions of the gain control, timing, phase detector, frame
-sync, derotator, lock detector, SNR, hold buffer and register block
-checkers, and every assertion of the frequency estimator, classifier,
-demapper and timing NCO checkers, have not been given a fault. In the
-covered checkers, ``count_no_skip``, ``output_room_for_read``,
-``input_held``, ``retire_in_flight``, ``clear_when_idle``,
+The 20 rows below give every assertion of the derotator, lock detector,
+frequency estimator, SNR, hold buffer and demapper checkers a fault, except
+``a_union_known`` (see the list of known reasons). Each plants one line in
+the design. ``a_accumulate_pilot`` and ``a_clear_first_pilot`` check the
+requests that the frame sync sends the frequency estimator, so their faults
+sit in ``rtl/jd_frame_sync.sv``, and the group runs on ``unit/freq/1``,
+whose testbench contains both units. The rows were run with ``python3
+dv/assertions/negative.py --only`` and the row names, in the simulator and
+in Verilator. Every clean run passed and fired none of the named
+assertions, and every fault fired its assertion in both simulators, 40
+fault runs in all. Each call took 1 to 5 minutes on the shared machine.
+Two rows were replaced after a first fault fired nothing (see below), so
+the ``unit/freq/1`` and ``unit/output/1`` groups were then run once more
+in one call with all their new rows as they stand in the table, and all 30
+runs fired again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 15 15
+
+   * - Test
+     - New rows and their assertions
+     - Simulator
+     - Verilator
+   * - ``unit/derotator/1``
+     - ``derotator_write_channel`` (``bank_write_after_read``),
+       ``derotator_count_off`` (``output_aligned`` of the derotator)
+     - 2 fire
+     - 2 fire
+   * - ``unit/lock/1``
+     - ``lock_loss_late`` (``written_state_range``),
+       ``lock_acquired_moment`` (``event_matches_state``),
+       ``lock_loss_off_tick`` (``loss_at_tick``)
+     - 3 fire
+     - 3 fire
+   * - ``unit/freq/1``
+     - ``freq_accumulate_data`` (``a_accumulate_pilot``),
+       ``freq_clear_every_pilot`` (``a_clear_first_pilot``),
+       ``freq_write_early`` (``a_union_write``), ``freq_handoff_lost``
+       (``a_handoff_source``), ``freq_handoff_scale`` (``a_handoff_value``)
+     - 5 fire
+     - 5 fire
+   * - ``unit/output/1``
+     - ``snr_symbol_flip`` (``output_aligned`` of the SNR unit),
+       ``snr_blind_mode_constellation`` (``blind_constellation``),
+       ``snr_power_early`` (``power_on_symbol``), ``snr_cross_doubled``
+       (``error_positive``), ``snr_scale_first_entry``
+       (``scale_in_table``), ``hold_fill_past_full`` (``fill_in_range``),
+       ``hold_read_written_slot`` (``banks_apart``),
+       ``demapper_beat_every_pass`` (``entry_aligned``),
+       ``demapper_qpsk_slot`` (``beat_fields_legal``),
+       ``demapper_idle_stale`` (``idle_entry_zero``)
+     - 10 fire
+     - 10 fire
+
+The derotator, SNR and hold buffer checkers each have an assertion named
+``output_aligned``, and the script matches the name alone. The logs of
+``snr_symbol_flip`` were read, and in both simulators the assertion that
+fired is the SNR unit's (``tb_output.u_snr.u_checker``).
+
+The SNR unit test sends the SNR unit symbol passes only. A first fault that
+measured the power of every pass therefore fired nothing, and the row of
+``power_on_symbol`` now takes the power a stage early. The half of that
+assertion that forbids power on a pass without a symbol is not shown by
+any unit test. A first fault of ``a_handoff_value`` that shifted the angle
+one bit less also fired nothing in either simulator, so the row adds half
+of the lowest step of the handoff instead.
+
+``loss_at_tick`` compares the loss with the tick that the lock detector
+carries itself, so a fault in the decode of the tick is not seen by it.
+The row moves the loss count off the tick instead.
+
+Many bound assertions still have no row. The table covers the ingress,
+egress, context store, top-level, flow, derotator, lock detector, SNR,
+hold buffer and demapper checkers, the frequency estimator's checker but
+for ``a_union_known``, and the assertions named above. The other
+assertions of the gain control, timing, phase detector, frame sync and
+register block checkers, and every assertion of the classifier and timing
+NCO checkers, have not been given a fault. In the covered checkers,
+``count_no_skip``, ``output_room_for_read``, ``input_held``, ``retire_in_flight``, ``clear_when_idle``,
 ``commit_request_in_time``, ``copy_applied_once``, ``copy_issue_applied``,
 ``busy_while_copy_queued``, ``read_with_issue`` and
 ``commit_stale_ignored`` have no row either.
@@ -1635,6 +1707,14 @@ These assertions have no negative test for a known reason:
 * ``producer_in_time``, ``read_not_overtaking`` and ``write_ahead_of_due`` are
   shown by the unit test ``ctx_store_late``, which drives late producers and
   counts the failures that it expects.
+* ``a_union_known`` and the unknown-value half of ``a_handoff_value`` can
+  fire only on an unknown value. Verilator has none, and every testbench
+  that contains the frequency estimator (``unit/freq``, ``unit/frame_step``
+  and the top level) starts the design from random two-state values in the
+  simulator, so a register that is never loaded holds a number and not an
+  unknown. A fault that never loaded the estimator's stage 13 (``if
+  (accumulate_s12)``) did not fire ``a_union_known`` in either simulator on
+  ``unit/freq/1``, and the row was dropped.
 * ``sample_ring_room`` only guards the checker's own storage of 16 waiting
   samples per channel.
 

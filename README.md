@@ -141,7 +141,7 @@ sign-off runs are in `syn/README.rst`.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | not measured for release 1.1 (its run had not ended, see the known issues); release 1.0 had 98.7 % lines, 97.7 % branches (limit 90 %) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 99 faults planted in copies, one for each assertion of the table (many bound assertions have none, see the known issues) | the 49 new rows and rows whose lines or assertions changed fire in both simulators (98 runs, `negative.py --only`); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
+| Negative assertion tests | 118 faults planted in copies, one for each assertion of the table (many bound assertions have none, see the known issues) | the 20 rows added for the derotator, lock detector, frequency estimator, SNR, hold buffer and demapper fire in both simulators (40 runs, `negative.py --only`), as do the 49 rows that the corrector added or whose lines it moved (98 runs); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +118.4 ps and hold +42.6 ps at WC, setup +1,327.3 ps and hold +11.3 ps at BC | `make pnr` (`make signoff`) |
@@ -336,37 +336,44 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 99 faults and shows that each named assertion
+- `make negative` plants 118 faults and shows that each named assertion
   fires in both simulators. It runs outside CI, because it takes about 35
   minutes. The whole run on the release RTL was stopped after 123 of its 198
-  runs (all firing) to leave the machine to CI; the 26 rows added for the
-  corrector and the rewritten checkers, and every row whose design line or
-  assertion changed, were run alone in both simulators and fire. The rows
-  of the release before that were not run again in full. Many bound
-  assertions have no row. The table covers the ingress, egress, context
-  store, top-level and flow checkers, the corrector's assertions of the
-  derotator, frame sync, phase detector and register block checkers, and
-  the assertions added with the pilot step of the gain control, the timing
-  hold, the held payload and the scaled detectors. `update_store_age` is
-  fired only by a stuck handoff write, because no realistic lead change
-  gives a read less than 3 cycles after a write in the unit test. The other assertions of the gain control, timing,
-  phase detector and frame sync checkers, and every assertion of the
-  derotator, lock detector, frequency estimator, classifier, SNR, hold
-  buffer, demapper, timing NCO and register block checkers, have not been
-  given a fault. In the covered checkers, `count_no_skip`,
-  `output_room_for_read`, `input_held`, `retire_in_flight`,
-  `clear_when_idle`, `commit_request_in_time`, `copy_applied_once`,
-  `copy_issue_applied`, `busy_while_copy_queued`, `read_with_issue` and
-  `commit_stale_ignored` have no row either. Eleven assertions have no
-  negative test for a known reason: `pass_channel_range` and
-  the context store's range checks cannot fire at 64 channels,
-  `request_not_in_apply` and `clear_after_samples` are not reached by the
-  unit test, `commit_record_cleared` shares its line with another clear,
-  `drain_after_every_sample` needs a top-level case that drains,
-  `write_one_at_a_time` and `read_one_at_a_time` need a fault on both sides
-  of the port, `inputs_known` fires only in the four-state simulator, and
-  `producer_in_time`, `read_not_overtaking` and `write_ahead_of_due` are
-  shown by the `ctx_store_late` unit test instead.
+  runs (all firing) to leave the machine to CI. The rows added since then
+  were run alone in both simulators and fire: the 26 rows of the corrector
+  and the rewritten checkers with every row whose design line or assertion
+  changed, and the 20 rows that give every assertion of the derotator, lock
+  detector, frequency estimator, SNR, hold buffer and demapper checkers a
+  fault. The rows of the release before that were not run again in full.
+  The table covers the ingress, egress, context store, top-level, flow,
+  derotator, lock detector, SNR, hold buffer and demapper checkers, the
+  frequency estimator's checker but for `a_union_known`, the corrector's
+  assertions of the frame sync, phase detector and register block checkers,
+  and the assertions added with the pilot step of the gain control, the
+  timing hold, the held payload and the scaled detectors.
+  `update_store_age` is fired only by a stuck handoff write, because no
+  realistic lead change gives a read less than 3 cycles after a write in
+  the unit test. The other assertions of the gain control, timing, phase
+  detector, frame sync and register block checkers, and every assertion of
+  the classifier and timing NCO checkers, have not been given a fault. In
+  the covered checkers, `count_no_skip`, `output_room_for_read`,
+  `input_held`, `retire_in_flight`, `clear_when_idle`,
+  `commit_request_in_time`, `copy_applied_once`, `copy_issue_applied`,
+  `busy_while_copy_queued`, `read_with_issue` and `commit_stale_ignored`
+  have no row either. Twelve assertions have no negative test for a known
+  reason: `pass_channel_range` and the context store's range checks cannot
+  fire at 64 channels, `request_not_in_apply` and `clear_after_samples` are
+  not reached by the unit test, `commit_record_cleared` shares its line with
+  another clear, `drain_after_every_sample` needs a top-level case that
+  drains, `write_one_at_a_time` and `read_one_at_a_time` need a fault on
+  both sides of the port, `inputs_known` fires only in the four-state
+  simulator, `a_union_known` checks only for unknown values, which no
+  testbench with the frequency estimator gives because each starts the
+  design from random two-state values, and `producer_in_time`, `read_not_overtaking` and
+  `write_ahead_of_due` are shown by the `ctx_store_late` unit test instead.
+  The SNR unit test sends only symbol passes, so the row of
+  `power_on_symbol` moves the power a stage early, and no unit test shows
+  the half of that assertion that forbids power on a pass without a symbol.
 - Coverage excludes the case items that end in `return` in
   `jd_phase_detector`, which Verilator never counts, and the functions
   that run only at elaboration (`pilot_differences`,
