@@ -82,8 +82,6 @@ module tb_frame;
   logic rst_n;
   symbol_pass_t timing_frame_pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
-  logic sign_frame_s10;
-  iq_signs_t signs_s11;
   iq_signs_t detector_frame_iq_s12;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
@@ -1186,21 +1184,6 @@ module tb_frame;
     $finish;
   end
 
-  // Hand over a sign pair with every frame pass, which the disabled corrector ignores. The pair
-  // comes from the pass's counts, and the process follows the stimulus so that the stimulus keeps
-  // its random seed.
-  assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
-      && !derotator_frame_pass_s10.drain;
-
-  always @(posedge clk) begin
-    signs_s11 <= '{
-        valid: sign_frame_s10,
-        channel: derotator_frame_pass_s10.channel,
-        locked: derotator_frame_pass_s10.symbol_count[0],
-        pair_re: iq_pair_t'(int'(derotator_frame_pass_s10.symbol_count) % 5 - 2),
-        pair_im: iq_pair_t'(int'(derotator_frame_pass_s10.sample_count) % 5 - 2)
-    };
-    detector_frame_iq_s12 <= signs_s11;
-  end
+  `include "tb_frame_signs.svh"
 
 endmodule

@@ -77,9 +77,8 @@ module tb_frame_class;
   logic clk;
   logic rst_n;
   symbol_pass_t pass_s0;
-  rotated_pass_t rotated_s10;
-  iq_signs_t signs_s11;
-  iq_signs_t signs_s12;
+  rotated_pass_t derotator_frame_pass_s10;
+  iq_signs_t detector_frame_iq_s12;
   channel_clear_t clear;
   frame_flags_t flags;
   commit_request_t commit;
@@ -92,8 +91,8 @@ module tb_frame_class;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .timing_frame_pass_s0      (pass_s0),
-      .derotator_frame_pass_s10  (rotated_s10),
-      .detector_frame_iq_s12     (signs_s12),
+      .derotator_frame_pass_s10  (derotator_frame_pass_s10),
+      .detector_frame_iq_s12     (detector_frame_iq_s12),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
       .frame_timing_hold_s10     (),
@@ -550,7 +549,7 @@ module tb_frame_class;
     cycle = RECORD_DEPTH;
     rst_n = 1'b0;
     pass_s0 = '0;
-    rotated_s10 = '0;
+    derotator_frame_pass_s10 = '0;
     clear = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -596,7 +595,7 @@ module tb_frame_class;
       end
       records[cycle%RECORD_DEPTH] = record;
       pass_s0 <= pass;
-      rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
 
       done = 1'b1;
       for (int c = 0; c < CHANNELS; c++) if (tx_frames[c] < RUN_FRAMES) done = 1'b0;
@@ -616,7 +615,7 @@ module tb_frame_class;
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
-      rotated_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
     $display("%0d flag checks, %0d class events of %0d expected, %0d ambiguous, %0d changes",
@@ -643,18 +642,6 @@ module tb_frame_class;
     $finish;
   end
 
-  // Hand over a sign pair with every frame pass, which the disabled corrector ignores. The pair
-  // comes from the pass's counts, and the process follows the stimulus so that the stimulus keeps
-  // its random seed.
-  always @(posedge clk) begin
-    signs_s11 <= '{
-        valid: rotated_s10.valid && rotated_s10.strobe && !rotated_s10.drain,
-        channel: rotated_s10.channel,
-        locked: rotated_s10.symbol_count[0],
-        pair_re: iq_pair_t'(int'(rotated_s10.symbol_count) % 5 - 2),
-        pair_im: iq_pair_t'(int'(rotated_s10.sample_count) % 5 - 2)
-    };
-    signs_s12 <= signs_s11;
-  end
+  `include "tb_frame_signs.svh"
 
 endmodule

@@ -20,5 +20,6 @@ dv/macros/tb_sram_macro_model.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
++incdir+dv/common
 dv/unit/frame/tb_frame_pkg.sv
 dv/unit/freq/tb_freq.sv
