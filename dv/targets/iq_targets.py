@@ -10,6 +10,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import float_model as fm  # noqa: E402
 import loop_targets as lt  # noqa: E402
+from verdicts import db, finish, verdict  # noqa: E402
 
 SEED = 2032
 GAIN_IMBALANCE_DB = 1.0
@@ -59,10 +60,6 @@ def log(text):
     print(f"iq: {text}", flush=True)
 
 
-def db(value):
-    return 10 * np.log10(value)
-
-
 def frame_rows(source, name, rows, frames):
     _, symbols = fm.frame_symbols(source, rows * frames, name)
     return symbols.reshape(rows, frames * fm.FRAME_LENGTH)
@@ -103,10 +100,6 @@ def paired_db(test, reference):
     """Ratio of two means in dB and two standard errors of the run-by-run difference."""
     spread = 2 * np.std(db(test) - db(reference)) / np.sqrt(len(test))
     return db(test.mean() / reference.mean()), spread
-
-
-def verdict(passed):
-    return "PASS" if passed else "FAIL"
 
 
 # Carriers of one point, every variant on the same symbols and noise
@@ -251,13 +244,7 @@ def targets():
     (hierarchical,) = run_point(1, "16QAM", 17.0, gains, (CORRECTED,), CONVERGENCE_FRAMES, hierarchical=True)
     judge_residual("16QAM 17 dB, hierarchical", hierarchical, judged=False)
 
-    if failures:
-        log(f"{failures} figures miss their targets")
-        print("TEST FAILED", flush=True)
-        return 1
-    log("every figure meets its target")
-    print("TEST PASSED", flush=True)
-    return 0
+    return finish(failures, log)
 
 
 def study():

@@ -8,6 +8,7 @@ from scipy.signal import lfilter
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import float_model as fm  # noqa: E402
+from verdicts import db, finish, verdict  # noqa: E402
 
 BL_TS = 1e-3
 LOOP_DELAY = 3
@@ -485,10 +486,6 @@ def rtl_phase(rotated, words):
     return -np.angle(rotated * np.conj(fed)), np.abs(fed) * CORDIC_GAIN / SIGNAL_ONE
 
 
-def db(value):
-    return 10 * np.log10(value)
-
-
 def judge_lock(stimulus, results, rotated, locked, index, label):
     """Verdict of target (c) on one case of lock trials, 1 on a miss."""
     log(f"target (c), 16QAM at {LOCK_ES_N0_DB:.0f} dB, hierarchical decisions, {LOCK_DETECTOR}, "
@@ -519,12 +516,12 @@ def judge_lock(stimulus, results, rotated, locked, index, label):
     flag_times = np.where(rtl_flag[:, -1], LOCK_LENGTH - np.argmax(~rtl_flag[:, ::-1], axis=1), LOCK_LENGTH + 1)
     flag_share = np.mean(flag_times <= LOCK_LIMIT)
     agree = np.mean((rtl_times <= LOCK_LIMIT) == (model_times <= LOCK_LIMIT))
-    verdict = "PASS" if rtl_share >= LOCK_SHARE else "FAIL"
+    outcome = verdict(rtl_share >= LOCK_SHARE)
     log(f"  alpha 0x{int(gains['alpha_byte']):02x} beta 0x{int(gains['beta_byte']):02x}, Ke {gains['ke']:.3f} "
         f"of full decisions, linear BL*Ts {gains['bandwidth']:.4e}, damping {gains['damping']:.3f}")
     log(f"  design: {100 * rtl_share:.1f} % of {LOCK_TRIALS} trials locked within {LOCK_LIMIT} symbols "
         f"(median {np.median(rtl_times):.0f}, 95th percentile {np.percentile(rtl_times, 95):.0f}), "
-        f"target {100 * LOCK_SHARE:.0f} %: {verdict}")
+        f"target {100 * LOCK_SHARE:.0f} %: {outcome}")
     log(f"  model on the same noise: {100 * model_share:.1f} % (median {np.median(model_times):.0f}), "
         f"same verdict in {100 * agree:.1f} % of trials")
     log(f"  model without the switch to full decisions: {100 * kept_share:.1f} % "
@@ -535,7 +532,7 @@ def judge_lock(stimulus, results, rotated, locked, index, label):
             f"(median {np.median(wider):.0f}), for information")
     log(f"  design lock flag set by symbol {LOCK_LIMIT} and held to the end: {100 * flag_share:.1f} % "
         f"(median {np.median(flag_times):.0f}), for information")
-    return int(verdict == "FAIL")
+    return int(outcome == "FAIL")
 
 
 def check(folder, response, part):
@@ -578,8 +575,8 @@ def check(folder, response, part):
             track = fm.wrap(phase - model_common, np.pi / 2)[:, VARIANCE_SETTLE:][keep]
             track_rms = np.rad2deg(np.sqrt(np.mean(track**2)))
 
-            rtl_verdict = "PASS" if abs(difference) <= RTL_LIMIT_DB else "FAIL"
-            bound_verdict = "PASS" if abs(to_bound) <= BOUND_LIMIT_DB else "FAIL"
+            rtl_verdict = verdict(abs(difference) <= RTL_LIMIT_DB)
+            bound_verdict = verdict(abs(to_bound) <= BOUND_LIMIT_DB)
             failures += rtl_verdict == "FAIL"
             if detector == VARIANCE_JUDGED:
                 failures += bound_verdict == "FAIL"
@@ -602,13 +599,7 @@ def check(folder, response, part):
         if (index == 0) == (part == "main"):
             failures += judge_lock(stimulus, results, rotated, locked, index, label)
 
-    if failures:
-        log(f"{failures} figures miss their targets")
-        print("TEST FAILED", flush=True)
-        return 1
-    log("every figure meets its target")
-    print("TEST PASSED", flush=True)
-    return 0
+    return finish(failures, log)
 
 
 def main():
