@@ -715,6 +715,101 @@ floor. With full decisions at 16-QAM and 17 dB no code reaches the target in
 time, for the reason given above, and the carrier is locked in only 53 to
 73 % of its symbols over 320 frames.
 
+Adaptation at high Es/N0
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fraction λ of the remaining error that one frame removes grows with the
+signal-to-noise ratio (I/Q imbalance corrector chapter, Convergence). At rate
+code 0 it passes 2 above about 36 dB, where w cycles at the increment clamp.
+To measure it, run::
+
+   python3 dv/targets/iq_targets.py high
+
+It runs 16 carriers of 96 frames per rate code, codes 0 and 3, for QPSK and
+16-QAM with full decisions at 30, 33, 36 and 40 dB, with the imbalance and
+carrier above and seed 4179 (4180 for 16-QAM). The loop gains are chosen at
+each point as for target (b), which gives 0xEB and 0xB4 throughout. It takes
+about 15 minutes on one core and is not part of ``make test``. The steady
+state is the mean residual image over the last 32 frames, and the share at
+the clamp counts the frames of that window whose increment is at 127 units
+in either component.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rate code 0, after 32 frames
+     - Rate code 0, steady state
+     - Rate code 0, at the clamp
+     - Rate code 3, after 32 frames
+     - Rate code 3, steady state
+     - Rate code 3, at the clamp
+   * - QPSK, 30 dB
+     - -62.5 dB
+     - -58.6 dB
+     - 0 %
+     - -49.5 dB
+     - -65.4 dB
+     - 0 %
+   * - QPSK, 33 dB
+     - -61.7 dB
+     - -58.2 dB
+     - 0 %
+     - -56.2 dB
+     - -65.9 dB
+     - 0 %
+   * - QPSK, 36 dB
+     - -58.1 dB
+     - -55.3 dB
+     - 0 %
+     - -61.8 dB
+     - -66.2 dB
+     - 0 %
+   * - QPSK, 40 dB
+     - -45.4 dB
+     - -45.4 dB
+     - 96.1 %
+     - -65.4 dB
+     - -66.2 dB
+     - 0 %
+   * - 16-QAM, 30 dB
+     - -57.8 dB
+     - -58.0 dB
+     - 0 %
+     - -46.3 dB
+     - -65.7 dB
+     - 0 %
+   * - 16-QAM, 33 dB
+     - -57.5 dB
+     - -58.0 dB
+     - 0 %
+     - -52.7 dB
+     - -66.2 dB
+     - 0 %
+   * - 16-QAM, 36 dB
+     - -56.5 dB
+     - -56.5 dB
+     - 0 %
+     - -58.9 dB
+     - -66.4 dB
+     - 0 %
+   * - 16-QAM, 40 dB
+     - -48.4 dB
+     - -48.5 dB
+     - 35.2 %
+     - -63.2 dB
+     - -66.4 dB
+     - 0 %
+
+Up to 36 dB rate code 0 settles with no increment at the clamp, 6.8 to
+10.9 dB above rate code 3. At 40 dB it cycles at the clamp and leaves an
+image of -45.4 dB (QPSK) and -48.5 dB (16-QAM), still 10 dB or more below
+the target. Rate code 3 settles near -66 dB at every point and never reaches
+the clamp, so use it on carriers above 35 dB. The onset between 36 and 40 dB
+was not measured more finely. Over the whole run, code 0 had 6 to 7
+increments at the clamp per carrier at 30 to 36 dB, none of them in the last
+32 frames.
+
 Interpolation loss
 ------------------
 

@@ -47,6 +47,14 @@ STUDY_FRAMES = 320
 STUDY_TAIL = 64
 RATES = (0, 1, 2, 3)
 
+# Stability of the update at high Es/N0
+HIGH_SEED = 4179
+HIGH_POINTS = ("QPSK", "16QAM")
+HIGH_ES_N0_DB = (30.0, 33.0, 36.0, 40.0)
+HIGH_RATES = (0, 3)
+HIGH_FRAMES = 96
+HIGH_TAIL = 32
+
 # Runs of one point share their symbols and noise and differ in these
 Variant = namedtuple("Variant", "imbalanced moving enabled")
 CORRECTED = Variant(True, True, True)
@@ -276,12 +284,49 @@ def study():
                     f"phase lock in {100 * result['locked'][rates == rate].mean():.1f} % of the symbols")
 
 
+def high():
+    mu, nu = fm.imbalance(GAIN_IMBALANCE_DB, PHASE_IMBALANCE_DEG)
+    log(f"rate codes {' and '.join(map(str, HIGH_RATES))} at high Es/N0, {STUDY_RUNS} runs of {HIGH_FRAMES} "
+        f"frames per code, full decisions, steady state and increments over the last {HIGH_TAIL} frames")
+    rates = np.repeat(HIGH_RATES, STUDY_RUNS)
+    rows = len(rates)
+    for index, name in enumerate(HIGH_POINTS):
+        for es_n0_db in HIGH_ES_N0_DB:
+            gains = loop_gains(name, es_n0_db)
+            source = fm.NoiseSource(HIGH_SEED + index)
+            symbols = frame_rows(source, name, rows, HIGH_FRAMES)
+            phases = np.deg2rad(START_DEG) * (2 * source.uniform(rows) - 1)
+            received, theta = fm.impaired_carrier(source, symbols, es_n0_db, phases, FREQ_OFFSET, PHASE_NOISE,
+                                                  mu, nu)
+            log(f"{name} at {es_n0_db:.0f} dB")
+            result = fm.run_corrected_loop(received, name, DETECTOR, gains["alpha"], gains["beta"], True, rates,
+                                           report=log)
+            ratio = residuals(np.full(rows, mu), np.full(rows, nu), theta, result)
+
+            # Find the increments at the clamp from the change of w per frame. An unclamped
+            # increment is a multiple of 1/32 unit, so the margin only absorbs the rounding of w.
+            increments = np.diff(result["coefficients"], axis=1) / fm.IQ_UNIT
+            edge = fm.IQ_INCREMENT_LIMIT - 1 / 64
+            at_clamp = (np.abs(increments.real) > edge) | (np.abs(increments.imag) > edge)
+            for rate in HIGH_RATES:
+                chosen = rates == rate
+                tail = ratio[chosen][:, -HIGH_TAIL:]
+                log(f"  rate code {rate}: {db(ratio[chosen][:, CONVERGENCE_FRAMES - 1].mean()):.1f} dB after "
+                    f"{CONVERGENCE_FRAMES} frames, steady state {db(tail.mean()):.1f} dB (worst run "
+                    f"{db(tail.mean(axis=1).max()):.1f} dB), increment at the clamp in "
+                    f"{100 * at_clamp[chosen][:, -HIGH_TAIL:].mean():.1f} % of the frames, "
+                    f"{int(result['limited'][chosen].sum())} increments at the limit over the whole run")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Accuracy targets of the I/Q imbalance corrector")
-    parser.add_argument("step", choices=("check", "study"), nargs="?", default="check")
+    parser.add_argument("step", choices=("check", "study", "high"), nargs="?", default="check")
     args = parser.parse_args()
     if args.step == "study":
         study()
+        return 0
+    if args.step == "high":
+        high()
         return 0
     return targets()
 

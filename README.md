@@ -269,12 +269,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   phase lock pulled that carrier in within four frames in a trial on the
   model, and is not built. The image itself biases a one-block frequency
   estimate by about -5.4e-4 cycle per symbol at 1 dB and 5 degrees.
-- At rate code 0 the corrector's update is unstable above about 36 dB Es/N0
-  (the gain per frame passes 2 there), and w cycles at the increment clamp,
-  leaving an image of -42 to -50 dB. Use rate code 3 on such carriers. The
-  adaptation-rate table of `doc/targets.rst` was measured with the lock
-  gate on every channel, before it was narrowed to hierarchical decisions,
-  and was not run again.
+- At rate code 0 the corrector's update is unstable at high Es/N0 (the gain
+  per frame passes 2 above about 36 dB), and w cycles at the increment
+  clamp. On the floating-point model (`python3 dv/targets/iq_targets.py
+  high`, 16 carriers of 96 frames per case, outside `make test`) QPSK and
+  16-QAM at 30, 33 and 36 dB settle at -55.3 to -58.6 dB with no increment
+  at the clamp over the last 32 frames. At 40 dB the image stays at -45.4 dB
+  for QPSK, with 96.1 % of those frames at the clamp, and at -48.5 dB for
+  16-QAM, with 35.2 %. Rate code 3 settles at -65.4 to -66.4 dB at every
+  one of these points and never reaches the clamp, so use it on such
+  carriers. The onset between 36 and 40 dB was not measured more finely.
 - The corrector's adaptation waits for phase lock only on channels with
   hierarchical or nested decisions. On every other channel the zero pilot
   step that the update needs stands in for it, because at 16-QAM 17 dB with
