@@ -665,13 +665,12 @@ The rate code was chosen with::
    python3 dv/targets/iq_targets.py study
 
 which runs 16 carriers of 320 frames per rate code at each point, with the
-imbalance and carrier above and seed 4178, in about 45 minutes. It is not
-part of ``make test``. The table gives the first frame from which the mean
-residual image stays at or below -35 dB and the steady state, the mean over
-frames 257 to 320. The table was measured with the adaptation of every
-channel gated on phase lock, before the gate was narrowed to hierarchical
-decisions, and was not run again. Only the 16-QAM row with full decisions
-depends on that gate.
+imbalance and carrier above and seed 4178. It takes about 25 minutes on one
+core and is not part of ``make test``. The table gives the first frame from
+which the mean residual image stays at or below -35 dB and the steady state,
+the mean over frames 257 to 320. It was measured on the present model, where
+the adaptation waits for phase lock only on channels with hierarchical
+decisions.
 
 .. list-table::
    :header-rows: 1
@@ -682,38 +681,55 @@ depends on that gate.
      - Rate code 2 (g = 1/16)
      - Rate code 3 (g = 1/32)
    * - QPSK, 10 dB
-     - 16 frames, -51.8 dB
-     - 30 frames, -53.9 dB
-     - 59 frames, -55.5 dB
-     - 117 frames, -51.3 dB
+     - 15 frames, -51.8 dB
+     - 29 frames, -53.9 dB
+     - 58 frames, -55.5 dB
+     - 116 frames, -51.4 dB
    * - 16-QAM, 17 dB, full decisions
-     - not reached, -28.9 dB
-     - 292 frames, -36.9 dB
-     - not reached, -32.3 dB
-     - not reached, -32.7 dB
+     - 8 frames, -54.4 dB
+     - 15 frames, -56.9 dB
+     - 30 frames, -58.6 dB
+     - 60 frames, -60.6 dB
    * - 16-QAM, 17 dB, hierarchical decisions
      - 9 frames, -54.4 dB
      - 16 frames, -56.9 dB
      - 31 frames, -58.6 dB
      - 61 frames, -60.6 dB
    * - 64-QAM, 23 dB, full decisions
+     - 7 frames, -56.8 dB
+     - 10 frames, -59.7 dB
+     - 19 frames, -61.3 dB
+     - 36 frames, -63.7 dB
+   * - 64-QAM, 23 dB, hierarchical decisions
      - 8 frames, -56.8 dB
-     - 12 frames, -59.7 dB
+     - 11 frames, -59.7 dB
      - 20 frames, -61.3 dB
-     - 37 frames, -63.7 dB
+     - 36 frames, -63.7 dB
 
-Each halving of the gain doubles the number of frames that the image needs to
-fall below -35 dB and lowers the steady state by 2 to 3 dB, because the
-coefficient's noise comes from fewer sign pairs per unit of change. At rate
-code 3 the QPSK carrier is still converging over frames 257 to 320, so its
-steady state is not reached there. Rate code 0, the reset value, is the only
-code that gets every point with phase lock below -35 dB within 16 frames, and
-its steady state is still 16.8 dB or more below the target. A terminal whose
-imbalance drifts or a channel that is reconfigured therefore recovers within
-a few frames, and the slower codes remain for a user who wants the lower
-floor. With full decisions at 16-QAM and 17 dB no code reaches the target in
-time, for the reason given above, and the carrier is locked in only 53 to
-73 % of its symbols over 320 frames.
+Each halving of the gain about doubles the number of frames that the image
+needs to fall below -35 dB and lowers the steady state by 1.6 to 2.9 dB,
+because the coefficient's noise comes from fewer sign pairs per unit of
+change. The increment clamp of 127 units limits the first frames of the
+fast codes, which is why code 0 gains only three frames over code 1 at
+64-QAM. At rate code 3 the QPSK carrier is still converging over frames 257
+to 320, so its steady state is not reached there.
+
+Rate code 0, the reset value, remains the best default. It is the only code
+that brings every point below -35 dB within 16 frames (at most 15, for QPSK),
+and its steady state is still 16.8 dB or more below the target. A terminal
+whose imbalance drifts or a channel that is reconfigured therefore recovers
+within a few frames, and the slower codes remain for a user who wants the
+lower floor.
+
+The 16-QAM carrier with full decisions now reaches the target at every code,
+after 8 frames at code 0, and is locked in 96.5 to 98.9 % of its symbols. In
+the former measurement, where the adaptation of every channel waited for
+phase lock, it reached the target at no code except code 1 (after 292
+frames), settled between -28.9 and -36.9 dB and was locked in only 53 to
+73 % of its symbols. The 16-QAM row of hierarchical decisions, which keeps
+the lock gate, is unchanged. The QPSK and 64-QAM rows with full decisions
+reach the target one or two frames earlier than before and keep their steady
+state within 0.1 dB.
 
 Adaptation at high Es/N0
 ~~~~~~~~~~~~~~~~~~~~~~~~
