@@ -706,9 +706,14 @@ them, and their cost is given in symbol MER at the operating points.
      - 8
      - The loop update takes two more bits of gain, so the loop is that of
        release 1.0 fed with four times the error. With the two cuts above
-       it costs an estimated 0.02 dB of symbol MER or less for QPSK at
-       10 dB, 8PSK at 14 dB and 16-QAM at 17 dB, and 0.035 dB on average
-       for 64-QAM at 23 dB (see the timing recovery chapter).
+       it costs on average 0.006 dB of symbol MER for QPSK at 10 dB and
+       8PSK at 14 dB, 0.011 dB for 16-QAM at 17 dB, 0.043 dB for 64-QAM at
+       23 dB and 0.085 dB at 26 dB, at most 0.138 dB in one run, as
+       measured by ``python3 dv/model/cut_study.py`` (see the timing
+       recovery chapter). Targets (b) and (c) and the corrector's targets
+       are measured without timing recovery, and at every operating point
+       their margins exceed this cost (the smallest is 0.098 dB at QPSK
+       10 dB, where the cost is 0.006 dB).
    * - Phase loop queue word, 10 to 9 bits (four slots)
      - 4
      - The phase detector clamps its error word to [-255, 255] for the queue.

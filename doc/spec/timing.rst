@@ -157,13 +157,23 @@ coefficients`_). The Gardner words feed only the detector, whose own noise at
 offset of ±0.78 % with a resolution of 7.5 × 10\ :sup:`-9` per sample.
 
 Compared with the words of release 1.0 (10-bit history samples, 8-bit
-Gardner words and a 9-bit error), these widths cost the symbol MER below.
-The figures are estimated, not measured by a make target: the arithmetic of
-this chapter was run with both sets of widths on the same received samples
-(random symbols plus white noise per symbol, shaped together by the
-raised-cosine pulse, at two samples per symbol without a rate offset, and the
-default gains), and the MER of the strobes after the first 4,000 symbols was
-compared, in runs of 60,000 symbols at different timing offsets.
+Gardner words and a 9-bit error with two fewer bits of loop gain), these widths
+cost the symbol MER in the table below. You can measure it with::
+
+   python3 dv/model/cut_study.py
+
+which runs the timing recovery of the bit-accurate model with both sets of
+words on the same received samples. It takes about 6 minutes on two cores
+(``--jobs``) and is not part of ``make test``. Each run sends 60,000 random
+symbols through the raised-cosine pulse of the plant (roll-off 0.35) at two
+samples per symbol, at a random timing offset and without a rate offset, and
+adds white noise at the sample rate as the plant does. The samples enter at
+the level of a settled gain control, and the loop runs at the default gains.
+The MER of the strobes from symbol 4,000 on is taken against the sent symbols
+with a fitted complex gain. The loss is the MER with the words of release 1.0
+minus the MER with the present words on the same run, and the standard error
+is that of its mean over the runs. The last column gives the loss when only
+the history samples are cut.
 
 .. list-table::
    :header-rows: 1
@@ -171,28 +181,47 @@ compared, in runs of 60,000 symbols at different timing offsets.
    * - Operating point
      - Runs
      - Mean loss (dB)
+     - Standard error (dB)
      - Largest loss (dB)
+     - History alone (dB)
    * - QPSK, 10 dB
      - 12
+     - 0.006
      - 0.002
-     - 0.003
+     - 0.015
+     - 0.001
    * - 8PSK, 14 dB
      - 12
-     - 0.004
-     - 0.010
+     - 0.006
+     - 0.002
+     - 0.015
+     - 0.002
    * - 16-QAM, 17 dB
      - 12
-     - 0.009
-     - 0.017
+     - 0.011
+     - 0.001
+     - 0.016
+     - 0.005
    * - 64-QAM, 23 dB
      - 24
-     - 0.035
-     - 0.067
+     - 0.043
+     - 0.003
+     - 0.073
+     - 0.016
+   * - 64-QAM, 26 dB
+     - 24
+     - 0.085
+     - 0.008
+     - 0.138
+     - 0.034
 
-About 0.015 dB of the 64-QAM loss comes from the history samples, close to
-the rounding noise above, and the rest from the Gardner words and the coarser
-error. The accuracy targets (b) and (c) are measured from the derotator on and
-do not include timing recovery.
+The loss grows with Es/N0, because the rounding stays while the channel's
+noise falls. The history samples give about 40 % of the 64-QAM loss, close to
+the rounding noise above, and the Gardner words and the coarser error the
+rest. The script fails when a run slips a symbol, when the MER of a run lies
+more than 1.5 dB under its Es/N0, and when a standard error is above both a
+third of its mean and 0.01 dB. The accuracy targets (b) and (c) are measured
+from the derotator on and do not include timing recovery.
 
 Per-sample operation
 --------------------

@@ -240,11 +240,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   counts change no output, the phase loop's queue word clamp changed no word
   on the runs of targets (b) and (c), and the narrower timing words (history
   9 bits, Gardner 7 bits, timing error 7 bits) change every output a little.
-  Their cost in symbol MER is an estimate of a simulation that is not part of
-  the repository: 0.02 dB or less at QPSK 10 dB, 8PSK 14 dB and 16-QAM
-  17 dB, 0.035 dB on average and up to 0.067 dB at 64-QAM 23 dB, and about
-  0.08 dB at 64-QAM 26 dB. A channel with the corrector disabled therefore
-  has the function of release 1.0 but not its exact outputs.
+  Their cost in symbol MER on the bit-accurate model is 0.006 dB at QPSK
+  10 dB and 8PSK 14 dB and 0.011 dB at 16-QAM 17 dB on average, 0.043 dB on
+  average and up to 0.073 dB at 64-QAM 23 dB, and 0.085 dB on average and up
+  to 0.138 dB at 64-QAM 26 dB, with standard errors of 0.008 dB or less
+  (`python3 dv/model/cut_study.py`, not part of `make test`, described in
+  the timing recovery chapter). Targets (b) and (c) and the corrector's
+  targets are measured without timing recovery, and at its own operating
+  point none of them is within this cost of its limit. A channel with the
+  corrector disabled therefore has the function of release 1.0 but not its
+  exact outputs.
 - With the narrower timing words, `top_blind_cycle` fails its own check by
   one label: channel 0's frame 3, the first 64-QAM frame after acquisition
   with 850 beats before phase lock, has 29 payload label errors against the
