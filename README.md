@@ -171,14 +171,32 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Under frame lock the block length of the gain control is at most 1,024
   symbols (`gain_block_code` 7 acts as 6), because the pilot vote uses the
   top bit of each power bank field.
-- `top_blind_noise_64qam` (seed 103) and `top_level_step_down_small`
-  (seed 105) fail their own checks, each bit-exact with the model in both
-  simulators. After the held noise payload at -5 dB, the blind 64-QAM channel
-  has 4 label errors in the next frame, and 3 in the first checked frame
-  before the noise. A step of -3 dB at a frame start is confirmed as QPSK on
-  the blind channel (a change event, so the frame is not held) and leaves 7
-  errors on the announced 16-QAM one. The level steps of +6 dB, -6 dB and
-  +3 dB and the three `top_blind_ambiguous` seeds pass.
+- `top_blind_noise_64qam` (seed 103) fails on transmitted frame 3, the
+  first classified frame, before the noise payload. It is called right with
+  9 payload label errors against 1.44 (1e-3), all at positions 36 to 191,
+  because before its first winner the channel tracked with the QPSK decision
+  and its window starts 4.9 degrees off. The held noise frame and the
+  recovery meet the test: frame 5 has 1 label error and frame 6 none
+  (`python3 dv/model/frame_probe.py build/top/top_blind_noise_64qam
+  --channel 2 --frames 3:5` after `make build/top/top_blind_noise_64qam/result
+  RUN_ARGS=+symbols`). No requirement gives a label error rate for the frames
+  before phase lock.
+- `top_level_step_down_small` (seed 105) fails because the pilot vote misses
+  the -3 dB step. Pilot 0 straddles the step (-1.0 and -0.4 dB), and one of
+  pilots 1 to 3 reads under 3 dB (-2.8 and -2.9 dB). The blocks then leave
+  frame 4 3.2 dB low at its start and 1.7 dB low at the window's end. The
+  blind channel confirms QPSK with a change event, so the frame is not held,
+  and the announced 16-QAM channel has 7 label errors at positions 36 to 127
+  (`python3 dv/model/frame_probe.py build/top/top_level_step_down_small
+  --channel 2 --channel 3 --frames 4:4`). This is the limit of the vote that
+  the gain control chapter gives. On a copy of the model, a vote threshold
+  of 2.5 dB or 2 dB fixed this case and changed no frame verdict or label
+  error count of the other blind and level cases that were run, at the cost
+  of a settled channel taking the pilot section more often (estimated, not
+  measured, at 2.3 % and 7.8 % of frames at QPSK 10 dB against 0.5 %). It is
+  not built. Both tests are bit-exact with the model in both simulators, and
+  the level steps of +6 dB, -6 dB and +3 dB and the three
+  `top_blind_ambiguous` seeds pass.
 - A blind payload is held (timing and phase loops, lock detector and noise
   estimate left alone until the next pilot block) only when its window is
   ambiguous, fails the level ceiling and the channel has a known
@@ -250,12 +268,21 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   point none of them is within this cost of its limit. A channel with the
   corrector disabled therefore has the function of release 1.0 but not its
   exact outputs.
-- With the narrower timing words, `top_blind_cycle` fails its own check by
-  one label: channel 0's frame 3, the first 64-QAM frame after acquisition
-  with 850 beats before phase lock, has 29 payload label errors against the
-  limit of 28. Release 1.0 did not identify that frame, so it was not
-  checked; the run now identifies 176 of 180 frames (174 before) and is
-  bit-exact with the model.
+- `top_blind_cycle` fails its own check by one label. Channel 0's
+  transmitted frame 3 (64-QAM at 23 dB) is the channel's first classified
+  frame and is called right, with 29 payload label errors against the limit
+  of 28, 21 of them at positions 64 to 255. Before its first winner the
+  channel tracked with the QPSK decision and then coasted over the pilots and
+  the window, so the window starts 5.3 degrees off and reaches 6.9 degrees at
+  the verdict. The loop is pulled in by position 450 and phase lock follows
+  near position 850, and the channel's later 64-QAM frames have 3 to 11
+  errors (`python3 dv/model/frame_probe.py build/top/top_blind_cycle
+  --channel 0 --frames 3:3`). Release 1.0 did not identify that frame, so it
+  was not checked; the run now identifies 176 of 180 frames (174 before) and
+  is bit-exact with the model. On a copy of the model, a finer pilot step on
+  the first classified frame and tracking through the window before the
+  first winner each cut these errors but made other blind channels worse, so
+  neither is built.
 - The per-channel flops (7,360 of 8,192) stay within their limit because
   the SNR bank's word takes the last context bit as a spare, which makes it
   16 bits wide and moves it from 960 flops into a register-file macro.
