@@ -14,4 +14,5 @@ dv/macros/tb_regfile_macro_model.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
++incdir+dv/common
 dv/unit/agc/tb_agc.sv

@@ -15,4 +15,5 @@ rtl/jd_timing_hold.sv
 rtl/jd_timing.sv
 rtl/jd_timing_checker.sv
 rtl/jd_timing_nco_checker.sv
++incdir+dv/common
 dv/unit/timing/tb_timing.sv

@@ -111,27 +111,7 @@ module tb_timing;
       .ingress_ctx_clear        (ingress_ctx_clear)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $error("watchdog");
-      $finish;
-    end
-  end
-
-  // Report a failure
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "tb_clock_watchdog.svh"
 
   // Hold of a symbol count in the hold pattern, as bitexact.held_pattern
   function automatic bit held_pattern(input int count);
