@@ -5,6 +5,7 @@ SYNTH ?= gatesyn
 VERILATOR ?= verilator
 SLANG ?= slang
 FORMATTER ?= verible-verilog-format
+SYNTAX_CHECKER ?= verible-verilog-syntax
 EQY ?= eqy
 CI_TOOLS = $(SIM) $(SYNTH) $(VERILATOR) $(SLANG) $(VERILATOR_COVERAGE) $(SBY) $(EQY)
 
@@ -46,8 +47,8 @@ LINT_SLANG = $(SLANG) --quiet -Werror --top $(2) -f $(1) $(foreach f,$(3),-f $(f
 SYNTH_ELAB = $(SYNTH) lint --top $(2) --rules chip --no-latches --portable \
   $(foreach m,$(4),--ours $(m)) $(foreach m,$(3),--blackbox $(m)) -f $(1)
 
-# Check the formatting
-FORMAT_CHECK = $(FORMATTER) --verify
+# Check the formatting. The formatter passes a file that it cannot parse, so parse it first.
+FORMAT_CHECK = sh -c '$(SYNTAX_CHECKER) "$$0" && $(FORMATTER) --verify "$$0"'
 
 # Synthesis at the slow corner of ASAP7
 YOSYS ?= yosys
