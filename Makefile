@@ -134,7 +134,7 @@ unit-%: $$(call test_runs,unit,$$*,test)
 format-check:
 	@test -n "$(FORMAT_FILES)" || { echo "format-check: no SystemVerilog file"; exit 1; }
 	@status=0; for file in $(FORMAT_FILES); do $(FORMAT_CHECK) $$file || status=1; done; \
-	  test $$status -eq 0 || { echo "format-check: files above need formatting"; exit 1; }
+	  test $$status -eq 0 || { echo "format-check: files above do not parse or need formatting"; exit 1; }
 	@echo "format-check: $(words $(FORMAT_FILES)) files formatted"
 
 # Show that every listed assertion fires on its planted fault, in both simulators
