@@ -76,14 +76,17 @@ module jd_iq_correct
   data_t stage_x[STAGES:1];
   data_t stage_y[STAGES:1];
 
+  // Find a stepped part outside the coefficient's range
+  function automatic logic out_of_range(input coeff_sum_t sum);
+    return (sum > COEFF_MAX) || (sum < COEFF_MIN);
+  endfunction
+
   // Saturate one part of the stepped coefficient
   function automatic iq_coeff_word_t clamp_word(input coeff_sum_t sum);
     iq_coeff_word_t word;
     word = iq_coeff_word_t'(sum);
-    if (sum > COEFF_MAX) begin
-      word = iq_coeff_word_t'(COEFF_MAX);
-    end else if (sum < COEFF_MIN) begin
-      word = iq_coeff_word_t'(COEFF_MIN);
+    if (out_of_range(sum)) begin
+      word = sum[$bits(coeff_sum_t)-1] ? iq_coeff_word_t'(COEFF_MIN) : iq_coeff_word_t'(COEFF_MAX);
     end
     return word;
   endfunction
@@ -102,8 +105,7 @@ module jd_iq_correct
   assign sum_i_s1 = coeff_sum_t'(read_coeff_s1.i) + coeff_sum_t'(slot_correct_increment_s1.i);
   assign sum_q_s1 = coeff_sum_t'(read_coeff_s1.q) + coeff_sum_t'(slot_correct_increment_s1.q);
   assign stepped_coeff_s1 = '{q: clamp_word(sum_q_s1), i: clamp_word(sum_i_s1)};
-  assign stepped_clamp_s1 = (sum_i_s1 > COEFF_MAX) || (sum_i_s1 < COEFF_MIN)
-      || (sum_q_s1 > COEFF_MAX) || (sum_q_s1 < COEFF_MIN);
+  assign stepped_clamp_s1 = out_of_range(sum_i_s1) || out_of_range(sum_q_s1);
 
   // Use zero on a disabled pass and on a channel without a written word
   always_comb begin
