@@ -14,6 +14,9 @@ module tb_channelizer
   tb_carrier carriers[NUM_CHANNELS];
   tb_schedule schedule;
   bit running = 0;
+
+  // Hold every sample back while running, with the schedule stopped
+  bit held = 0;
   int valid_per_mille = 1000;
   tb_rng gap_rng;
 
@@ -70,7 +73,7 @@ module tb_channelizer
     // Offer the next scheduled sample
     if (!chz_dmd_tvalid || dmd_chz_tready) begin
       channel = -1;
-      if (running && (valid_per_mille >= 1000 || gap_rng.below(1000) < valid_per_mille))
+      if (running && !held && (valid_per_mille >= 1000 || gap_rng.below(1000) < valid_per_mille))
         channel = schedule.pick();
       if (channel >= 0 && carriers[channel] != null) begin
         chz_dmd_tdata  <= carriers[channel].next_sample();

@@ -297,6 +297,134 @@ task automatic scenario_burst();
   check_counts();
 endtask
 
+// Channels of the idle scenario, one a constellation
+localparam int IDLE_CHANNELS = 4;
+
+// Read INPUT_COUNT and every channel's SYMBOL_COUNT while the source is held
+task automatic read_idle_counts(output logic [31:0] input_count,
+                                output logic [31:0] symbols[IDLE_CHANNELS]);
+  read_register(INPUT_COUNT_ADDRESS, input_count);
+  for (int c = 0; c < IDLE_CHANNELS; c++)
+    read_register(channel_address(c, SYMBOL_COUNT_OFFSET), symbols[c]);
+endtask
+
+// The source holds every sample back for thousands of cycles in mid payload while it runs, and
+// the channels must pick up where they stopped
+task automatic scenario_idle();
+  tb_carrier carrier;
+  int constellations[IDLE_CHANNELS] = '{CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_64QAM};
+  longint idle_cycles;
+  longint taken;
+  longint idle_start;
+  longint idle_length;
+  longint hold_frames[IDLE_CHANNELS];
+  longint symbol;
+  bit found;
+  logic [31:0] input_first;
+  logic [31:0] input_last;
+  logic [31:0] symbols_first[IDLE_CHANNELS];
+  logic [31:0] symbols_last[IDLE_CHANNELS];
+  logic [31:0] lock_count;
+  idle_cycles = longint'(plusarg_int("idle_cycles", 3 * COVER_WINDOW));
+  for (int c = 0; c < IDLE_CHANNELS; c++) begin
+    carrier = make_carrier(c, 100.0, constellations[c]);
+    if (constellations[c] == CONST_64QAM) carrier.esn0_db = esn0_db + 6.0;
+    start_channel(c, constellations[c] + 1, constellations[c] >= CONST_16QAM ? 1 : 0);
+    skip_frames[c]  = ACQUISITION_FRAMES;
+    frame_report[c] = 1;
+  end
+  run_source(0);
+
+  // Hold the source in mid payload of channel 0 and wait for the offered sample to be taken
+  wait_samples(0, sample_at(u_channelizer.carriers[0], plusarg_int("idle_frame", 4), 700));
+  u_channelizer.held = 1;
+  @(posedge clk);
+  while (chz_dmd_tvalid) @(posedge clk);
+  idle_start = cycle;
+  taken = u_channelizer.accepted_total;
+  for (int c = 0; c < IDLE_CHANNELS; c++) begin
+    carrier = u_channelizer.carriers[c];
+    symbol = u_channelizer.accepted[c] / 2;
+    hold_frames[c] = carrier.frame_number(symbol);
+    $display("idle: channel %0d held after %0d samples, near frame %0d position %0d", c,
+             u_channelizer.accepted[c], hold_frames[c], carrier.frame_position(symbol));
+  end
+
+  // Read the counters once the pipeline and the egress are empty, and again before the release
+  wait_cycles(4 * jd_pkg::PASS_LATENCY + 4 * jd_pkg::EGRESS_DEPTH);
+  read_idle_counts(input_first, symbols_first);
+  while (cycle < idle_start + idle_cycles) @(posedge clk);
+  read_idle_counts(input_last, symbols_last);
+  idle_length = cycle - idle_start;
+  u_channelizer.held = 0;
+  $display("idle: source held for %0d cycles, INPUT_COUNT %0d, %0d samples taken", idle_length,
+           input_last, taken - total_at_reset());
+  if (idle_length < 2 * COVER_WINDOW)
+    fail($sformatf("source held for %0d cycles, under two windows of %0d", idle_length, COVER_WINDOW
+         ));
+  if (u_channelizer.accepted_total != taken)
+    fail($sformatf(
+         "%0d samples taken while the source held them back", u_channelizer.accepted_total - taken
+         ));
+  if (longint'(input_first) != taken - total_at_reset() || input_last !== input_first)
+    fail($sformatf(
+         "INPUT_COUNT reads %0d and %0d in the idle window, %0d samples were taken",
+         input_first,
+         input_last,
+         taken - total_at_reset()
+         ));
+  for (int c = 0; c < IDLE_CHANNELS; c++) begin
+    $display("idle: channel %0d SYMBOL_COUNT %0d and %0d in the idle window", c, symbols_first[c],
+             symbols_last[c]);
+    if (symbols_last[c] !== symbols_first[c])
+      fail($sformatf(
+           "channel %0d: SYMBOL_COUNT moves from %0d to %0d without a sample",
+           c,
+           symbols_first[c],
+           symbols_last[c]
+           ));
+  end
+
+  // Run on, then check that every channel kept its frames across the idle window
+  while (cycle < run_cycles) @(posedge clk);
+  check_counts();
+  for (int c = 0; c < IDLE_CHANNELS; c++) begin
+    check_channel_status(c, constellations[c]);
+    expect_decisions(c, plusarg_int("frames", 4), ser_limit, 0, 0);
+    found = 0;
+    for (int i = 0; i < matched_frames[c].size(); i++) begin
+      if (matched_frames[c][i] != hold_frames[c]) continue;
+      found = 1;
+      $display("idle: channel %0d transmitted frame %0d across the idle window, %0d label errors",
+               c, hold_frames[c], matched_errors[c][i]);
+      if (real'(matched_errors[c][i]) > ser_limit * real'(PAYLOAD_LENGTH))
+        fail($sformatf(
+             "channel %0d transmitted frame %0d: %0d payload label errors across the idle window",
+             c,
+             hold_frames[c],
+             matched_errors[c][i]
+             ));
+    end
+    if (!found)
+      fail(
+          $sformatf(
+          "channel %0d: transmitted frame %0d, held in mid frame, is not checked", c, hold_frames[c]
+          ));
+    if (frame_lock_drops[c] != 0 || phase_lock_drops[c] != 0 || slip_reports[c] != 0)
+      fail($sformatf(
+           "channel %0d: %0d frame lock losses, %0d phase lock losses and %0d slips",
+           c,
+           frame_lock_drops[c],
+           phase_lock_drops[c],
+           slip_reports[c]
+           ));
+    read_register(channel_address(c, LOCK_COUNT_OFFSET), lock_count);
+    if (lock_count !== 32'h0)
+      fail($sformatf("channel %0d: LOCK_COUNT reads %08x, no slip or loss expected", c, lock_count
+           ));
+  end
+endtask
+
 // Reset in mid-traffic, then an access on every port in the first cycle after it
 task automatic scenario_reset();
   tb_carrier carrier;
@@ -761,9 +889,16 @@ function automatic string gap_name(input int gap);
   return gap == 3 ? "skip" : "stuff";
 endfunction
 
-// Report where the skips and stuffs of a channel fell, and count those on a first pilot
-task automatic report_timing_events(input int channel, output int on_pilot, output int near_start,
-                                    output int locked_events);
+// Name the frame position that a scenario puts its timing events on
+function automatic string target_name(input int position);
+  if (position == 0) return "first pilot symbol";
+  if (position == PILOT_LENGTH) return "first payload symbol";
+  return $sformatf("symbol at frame position %0d", position);
+endfunction
+
+// Report where the skips and stuffs of a channel fell, and count those next to a target position
+task automatic report_timing_events(input int channel, input int target, output int on_target,
+                                    output int near_start, output int locked_events);
   tb_carrier carrier;
   longint first_start;
   longint last_start;
@@ -774,7 +909,7 @@ task automatic report_timing_events(input int channel, output int on_pilot, outp
   int offset;
   bit locked;
   carrier = u_channelizer.carriers[channel];
-  on_pilot = 0;
+  on_target = 0;
   near_start = 0;
   locked_events = 0;
   foreach (carrier.timing_event_symbols[i]) begin
@@ -810,10 +945,10 @@ task automatic report_timing_events(input int channel, output int on_pilot, outp
     locked_events++;
     cover_timing_step(rhythm_gaps[channel][i], offset);
     if (offset >= -1 && offset <= 2) near_start++;
-    if (offset == 0 || offset == 1) begin
-      on_pilot++;
-      $display("skip: channel %0d NCO %s next to the first pilot of transmitted frame %0d",
-               channel, gap_name(rhythm_gaps[channel][i]), carrier.frame_number(
+    if (offset == target || offset == target + 1) begin
+      on_target++;
+      $display("skip: channel %0d NCO %s next to the %s of transmitted frame %0d", channel,
+               gap_name(rhythm_gaps[channel][i]), target_name(target), carrier.frame_number(
                transmitted - longint'(offset)));
     end
   end
@@ -825,40 +960,42 @@ endtask
 // Channels of the skip scenario
 localparam int SKIP_CHANNELS = 4;
 
-// Place the timing events of a carrier on the first pilot symbol of every frame. Symbol n lies at
+// Place the timing events of a carrier on one frame position of every frame. Symbol n lies at
 // sample position (n - PULSE_SPAN - timing_offset) * step. A step of 2 -+ events / FRAME_LENGTH
 // makes the fraction of that position wrap events times a frame, always at the same frame
 // positions, and the NCO stuffs or skips where it wraps. The timing offset puts the fraction
-// before the first pilot symbol in the middle of that window.
+// before the target symbol in the middle of that window.
 function automatic void place_timing_events(input tb_carrier carrier, input int events,
-                                            input real direction);
+                                            input real direction, input int target);
   real move;
   real step;
   real position;
   real wanted;
   real shift;
-  longint first_pilot;
+  longint target_symbol;
   move = real'(events) / real'(FRAME_LENGTH);
   step = 2.0 - direction * move;
   carrier.clock_offset_ppm = (2.0 / step - 1.0) * 1.0e6;
-  first_pilot = symbol_at(carrier, 1, 0);
-  position = real'(first_pilot - 1 - PULSE_SPAN) * step;
+  target_symbol = symbol_at(carrier, 1, target);
+  position = real'(target_symbol - 1 - PULSE_SPAN) * step;
   wanted = direction > 0.0 ? move / 2.0 : 1.0 - move / 2.0;
   shift = position - wanted - $floor(position - wanted);
   carrier.timing_offset = shift / step;
 endfunction
 
-// Skips and stuffs of the timing NCO placed on the first pilot symbol under frame lock
+// Skips and stuffs of the timing NCO placed on one frame position under frame lock, the first
+// pilot symbol unless the case names another
 task automatic scenario_skip_pilot();
   tb_carrier carrier;
   int constellations[SKIP_CHANNELS] = '{CONST_QPSK, CONST_16QAM, CONST_8PSK, CONST_QPSK};
   real directions[SKIP_CHANNELS] = '{1.0, -1.0, 1.0, -1.0};
   int channels;
   int events;
-  int on_pilot;
+  int target;
+  int on_target;
   int near_start;
   int locked_events;
-  int total_on_pilot;
+  int total_on_target;
   int total_near;
   int total_locked;
   int frames_placed;
@@ -876,12 +1013,13 @@ task automatic scenario_skip_pilot();
   channels = plusarg_int("channels", SKIP_CHANNELS);
   events   = plusarg_int("events_per_frame", 12);
   window   = plusarg_int("window", 12);
+  target   = plusarg_int("event_position", 0);
   if (!$value$plusargs("timing_loop=%h", timing_loop)) timing_loop = 32'h0000_3027;
 
   // Stuff on even channels and skip on odd ones, events times a frame
   for (int c = 0; c < channels; c++) begin
     carrier = make_carrier(c, 100.0, constellations[c]);
-    place_timing_events(carrier, events, directions[c]);
+    place_timing_events(carrier, events, directions[c], target);
     write_register(channel_address(c, CFG_TIMING_LOOP_OFFSET), timing_loop);
     start_channel(c, constellations[c] + 1, constellations[c] >= CONST_16QAM ? 1 : 0);
     skip_frames[c]   = ACQUISITION_FRAMES;
@@ -893,7 +1031,7 @@ task automatic scenario_skip_pilot();
   end
   run_source(run_cycles);
   check_counts();
-  total_on_pilot = 0;
+  total_on_target = 0;
   total_near = 0;
   total_locked = 0;
   frames_placed = 0;
@@ -901,12 +1039,12 @@ task automatic scenario_skip_pilot();
   for (int c = 0; c < channels; c++) begin
     check_channel_status(c, constellations[c]);
     expect_decisions(c, plusarg_int("frames", 3), ser_limit, 0, 0);
-    report_timing_events(c, on_pilot, near_start, locked_events);
-    total_on_pilot += on_pilot;
+    report_timing_events(c, target, on_target, near_start, locked_events);
+    total_on_target += on_target;
     total_near += near_start;
     total_locked += locked_events;
 
-    // Expect the plant's event exactly before the first pilot symbol of every frame it made
+    // Expect the plant's event exactly before the target symbol of every frame it made
     carrier = u_channelizer.carriers[c];
     expected_gap = directions[c] > 0.0 ? 1 : 3;
     plant_frames = 0;
@@ -914,17 +1052,20 @@ task automatic scenario_skip_pilot();
       placed = 0;
       foreach (carrier.timing_event_symbols[i]) begin
         if (carrier.timing_event_symbols[i] == symbol_at(
-                carrier, f, 0
+                carrier, f, target
             ) && carrier.timing_event_gaps[i] == expected_gap)
           placed = 1;
       end
       plant_frames++;
       if (!placed)
         fail($sformatf(
-             "channel %0d: the plant grid has no %s before the first pilot of frame %0d",
+             "channel %0d: the plant grid has no %s before the %s of frame %0d",
              c,
              gap_name(
                  expected_gap
+             ),
+             target_name(
+                 target
              ),
              f
              ));
@@ -932,10 +1073,10 @@ task automatic scenario_skip_pilot();
     if (plant_frames < 3)
       fail($sformatf("channel %0d: %0d frames made, too few to place events", c, plant_frames));
 
-    // Expect the NCO's event of the same kind within the jitter window of the first pilot
-    // symbol of every locked frame, and count the frames where it lands on that symbol
+    // Expect the NCO's event of the same kind within the jitter window of the target symbol of
+    // every locked frame, and count the frames where it lands on that symbol
     for (int f = 1; f < locked_starts[c].size(); f++) begin
-      start   = locked_starts[c][f];
+      start   = locked_starts[c][f] + target;
       nearest = FRAME_LENGTH;
       foreach (rhythm_symbols[c][i]) begin
         if (rhythm_gaps[c][i] != expected_gap) continue;
@@ -944,20 +1085,22 @@ task automatic scenario_skip_pilot();
         else distance = 0;
         if (distance < nearest) nearest = distance;
       end
-      $display(
-          "skip: channel %0d frame at beat %0d, nearest NCO %s %0d symbols from the first pilot",
-          c, start, gap_name(expected_gap), nearest);
+      $display("skip: channel %0d frame at beat %0d, nearest NCO %s %0d symbols from the %s", c,
+               locked_starts[c][f], gap_name(expected_gap), nearest, target_name(target));
       if (nearest == 0) frames_placed++;
       if (nearest > window) begin
         frames_missed++;
         fail($sformatf(
-             "channel %0d: no NCO %s within %0d symbols of the first pilot at beat %0d",
+             "channel %0d: no NCO %s within %0d symbols of the %s at beat %0d",
              c,
              gap_name(
                  expected_gap
              ),
              window,
-             start
+             target_name(
+                 target
+             ),
+             locked_starts[c][f]
              ));
       end
     end
@@ -976,17 +1119,30 @@ task automatic scenario_skip_pilot();
            ));
   end
   $display(
-      "skip: %0d skips and stuffs under frame lock, %0d within a symbol of a frame start, %0d on the first pilot symbol",
-      total_locked, total_near, total_on_pilot);
-  $display(
-      "skip: %0d locked frames with the NCO event on the first pilot symbol, %0d outside %0d symbols of it",
-      frames_placed, frames_missed, window);
-  if (frames_placed < plusarg_int("on_pilot", 1))
+      "skip: %0d skips and stuffs under frame lock, %0d within a symbol of a frame start, %0d on the %s",
+      total_locked, total_near, total_on_target, target_name(target));
+  $display("skip: %0d locked frames with the NCO event on the %s, %0d outside %0d symbols of it",
+           frames_placed, target_name(target), frames_missed, window);
+  if (frames_placed < plusarg_int("on_target", 1))
     fail($sformatf(
-         "%0d locked frames with the NCO event on the first pilot symbol, %0d needed",
+         "%0d locked frames with the NCO event on the %s, %0d needed",
          frames_placed,
+         target_name(
+             target
+         ),
          plusarg_int(
-             "on_pilot", 1
+             "on_target", 1
+         )
+         ));
+  if (total_on_target < plusarg_int("on_target", 1))
+    fail($sformatf(
+         "%0d NCO events inside the locked frames on the %s, %0d needed",
+         total_on_target,
+         target_name(
+             target
+         ),
+         plusarg_int(
+             "on_target", 1
          )
          ));
 endtask
@@ -1009,6 +1165,7 @@ task automatic run_scenario();
     "fast": scenario_fast();
     "backpressure": scenario_backpressure();
     "burst": scenario_burst();
+    "idle": scenario_idle();
     "reset": scenario_reset();
     "isolation": scenario_isolation();
     "phase_wrap": scenario_phase_wrap();
