@@ -203,31 +203,81 @@ task automatic take_events(input int channel, output logic [31:0] events);
   write_register(channel_address(channel, EVENT_OFFSET), 32'h7F);
 endtask
 
-// Blind QPSK tracking a frequency offset, switched to 64-QAM and back without notice
+// Require the first frame of a blind change to be delivered and called right, and the frame
+// before it to keep phase lock on every beat, so that the channel tracks across the boundary
+task automatic check_switch_frames(input int channel, input longint switch_frame);
+  bit delivered;
+  bit preceding;
+  delivered = 0;
+  preceding = 0;
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    if (matched_frames[channel][i] == switch_frame) begin
+      delivered = 1;
+      $display("blind switch: channel %0d transmitted frame %0d reported as %s", channel,
+               switch_frame, constellation_name(matched_reported[channel][i]));
+      if (matched_reported[channel][i] != matched_constellations[channel][i])
+        fail($sformatf(
+             "channel %0d: transmitted frame %0d, the first of the change, reported as %s",
+             channel,
+             switch_frame,
+             constellation_name(
+                 matched_reported[channel][i]
+             )
+             ));
+    end
+    if (matched_frames[channel][i] == switch_frame - 1) begin
+      preceding = 1;
+      if (matched_unlocked[channel][i] != 0)
+        fail($sformatf(
+             "channel %0d transmitted frame %0d: %0d beats without phase lock before the change",
+             channel,
+             switch_frame - 1,
+             matched_unlocked[channel][i]
+             ));
+    end
+  end
+  if (!delivered)
+    fail($sformatf(
+         "channel %0d: transmitted frame %0d, the first of the change, is not checked",
+         channel,
+         switch_frame
+         ));
+  if (!preceding)
+    fail($sformatf(
+         "channel %0d: transmitted frame %0d, the last before the change, is not checked",
+         channel,
+         switch_frame - 1
+         ));
+endtask
+
+// Blind QPSK or another first constellation tracking a frequency offset, switched to 64-QAM and
+// back without notice
 task automatic scenario_blind_switch();
   tb_carrier carrier;
   int channel;
+  int first;
   int switch_frame;
   int back_frame;
   int last_frame;
   int channels[$];
   logic [31:0] events;
   channel = plusarg_int("channel", 3);
+  first = plusarg_int("from", CONST_QPSK);
   switch_frame = plusarg_int("switch_frame", 5);
   back_frame = plusarg_int("back_frame", 9);
   last_frame = plusarg_int("last_frame", 14);
-  carrier = make_carrier(channel, 100.0, CONST_QPSK);
-  queue_frames(carrier, CONST_QPSK, switch_frame - 1);
+  carrier = make_carrier(channel, 100.0, first);
+  queue_frames(carrier, first, switch_frame - 1);
   queue_frames(carrier, CONST_64QAM, back_frame - switch_frame);
-  queue_frames(carrier, CONST_QPSK, last_frame + 20 - back_frame);
+  queue_frames(carrier, first, last_frame + 20 - back_frame);
   carrier.freq_offset   = plusarg_real("freq", 0.005);
   carrier.initial_phase = plusarg_real("phase", 20.0) * PI / 180.0;
   carrier.frame_offset  = plusarg_int("frame_offset", 1300);
   start_blind_channel(channel, 0);
   skip_frames[channel]  = plusarg_int("skip", 1);
   frame_report[channel] = 1;
-  $display("blind switch: channel %0d sends QPSK, 64-QAM from frame %0d, QPSK from frame %0d",
-           channel, switch_frame, back_frame);
+  $display("blind switch: channel %0d sends %s, 64-QAM from frame %0d, %s from frame %0d", channel,
+           constellation_name(first), switch_frame, constellation_name(first), back_frame);
   run_source(0);
 
   // Clear the events of acquisition in the frame before each switch
@@ -248,9 +298,11 @@ task automatic scenario_blind_switch();
     fail($sformatf("channel %0d: no constellation change event for the switch back", channel));
   if ((events & EVENT_AMBIGUITY) != 0)
     fail($sformatf("channel %0d: ambiguity event after the switch back", channel));
-  check_channel_status(channel, CONST_QPSK);
+  check_channel_status(channel, first);
   check_blind_frames(channel, 0, plusarg_int("frames", 8), 0, ser_limit);
   check_blind_lock(channel);
+  check_switch_frames(channel, switch_frame);
+  check_switch_frames(channel, back_frame);
   void'(report_confusion());
   if (blind_confusion[CONST_64QAM][CONST_64QAM] < 2)
     fail($sformatf(
@@ -258,11 +310,14 @@ task automatic scenario_blind_switch();
          channel,
          blind_confusion[CONST_64QAM][CONST_64QAM]
          ));
-  if (blind_confusion[CONST_QPSK][CONST_QPSK] < 2)
+  if (blind_confusion[first][first] < 2)
     fail($sformatf(
-         "channel %0d: %0d QPSK frames identified, two needed",
+         "channel %0d: %0d %s frames identified, two needed",
          channel,
-         blind_confusion[CONST_QPSK][CONST_QPSK]
+         blind_confusion[first][first],
+         constellation_name(
+             first
+         )
          ));
   channels.push_back(channel);
   write_blind_registers(channels);
