@@ -113,7 +113,9 @@ The channelizer model schedules up to 64 carriers by earliest due time at
 their rates, with every carrier's samples at least four transfers apart. A
 carrier can instead send bursts of back-to-back samples, or gaps of three and
 five transfers in pairs of random order, which keeps its mean rate. The source
-can also leave cycles idle at random. The sink drops TREADY with a set
+can also leave cycles idle at random, or hold every sample back for as long
+as a scenario asks while it runs, with the schedule stopped, so that each
+carrier resumes with its next sample. The sink drops TREADY with a set
 probability, and the host inserts random delays before each VALID and READY.
 
 ``make test-plant`` runs ten carriers with large offsets through the source
@@ -230,6 +232,17 @@ Scenarios
      - bursts of 16 back-to-back samples, twice the ingress queue, on one of
        eight carriers
      - TREADY drops during the bursts, every sample processed
+   * - ``top_idle``
+     - four channels at 100 Msample/s, QPSK, 8PSK, hierarchical 16-QAM and
+       nested 64-QAM (6 dB higher), with the source holding every sample
+       back for 3,072 cycles from position 700 of channel 0's frame 4
+       (``+idle_cycles``, ``+idle_frame``)
+     - no sample taken in the hold, which lasts two windows of 1,024 cycles
+       or more, INPUT_COUNT and every SYMBOL_COUNT unchanged between a read
+       once the pipeline has emptied and a read at the end of the hold, the
+       frame of each channel that spans the hold checked under the symbol
+       error limit, three clean frames per channel, STATUS, no slip, no loss
+       of frame or phase lock, LOCK_COUNT zero
    * - ``top_reset``
      - reset for 13 cycles in mid-traffic, then a write and a read presented
        in the first cycle after the release while the source holds a sample
@@ -281,6 +294,11 @@ Scenarios
        every frame, the NCO's within 12 symbols of it in every locked frame
        and on it in at least one, no slip, no frame lock loss, LOCK_COUNT
        zero, frame starts 1,476 beats apart
+   * - ``top_skip_payload``
+     - as ``top_skip_pilot``, with the timing offsets computed for the first
+       payload symbol (``+event_position=36``)
+     - as ``top_skip_pilot`` for the first payload symbol, which a stuff or
+       skip inside the locked frames must hit in at least one frame
 
    * - ``top_scurve_*``
      - five carriers at 80 Msample/s with the loops held from the first
@@ -520,11 +538,22 @@ the timing loop, which at this slide moves them by a few symbols, so the
 scenario asks for the NCO's event of the same kind within 12 symbols of the
 first pilot symbol of every locked frame, and exactly next to it (the gap
 before frame position 0 or 1) in at least one locked frame. With seed 1 the
-24 locked frames had their nearest event 0 to 9 symbols from the first pilot
-symbol, and 7 exactly on it. Seeds 2 to 5, run by hand with the same
-settings, gave 0 to 9 symbols and 5 to 11 frames exactly on it. The window of
-12 symbols is a bound of this testbench, not of the specification. It stands
-for a timing error of 0.05 symbol at this slide.
+24 locked frames had their nearest event 0 to 8 symbols from the first pilot
+symbol, and 5 exactly on it (``make build/top/top_skip_pilot/result``).
+Seeds 2 to 5, run by hand with the same settings on an earlier design, gave
+0 to 9 symbols and 5 to 11 frames exactly on it. The window of 12 symbols is
+a bound of this testbench, not of the specification. It stands for a timing
+error of 0.05 symbol at this slide.
+
+``top_skip_payload`` computes the timing offsets for the first payload
+symbol (frame position 36) instead, with the same seed and loop, and asks
+for the NCO's event exactly next to it (the gap before position 36 or 37) in
+at least one locked frame and in at least one event inside the locked
+frames. With seed 1 its 24 locked frames had their nearest event 0 to 6
+symbols from the first payload symbol and 7 exactly on it, stuffs on
+channels 0 and 2 and skips on channel 3
+(``make build/top/top_skip_payload/result``). Every channel kept frame lock
+with no slip, and its four checked frames had no payload label error.
 
 Blind channels
 --------------
@@ -566,8 +595,14 @@ or three cycles before the write cycle, and the bit is then left out.
        which turns to 64-QAM at frame 5 and back to QPSK at frame 9 without
        any register write
      - every checked frame called right, EVENT bit 4 set by each switch and
-       bit 5 never, two frames or more of each constellation, STATUS and FREQ
-       at the end, no slip, no frame lock loss, LOCK_COUNT zero
+       bit 5 never, two frames or more of each constellation, the first frame
+       of each switch checked and called right, phase lock on every beat of
+       the frame before it, STATUS and FREQ at the end, no slip, no frame
+       lock loss, LOCK_COUNT zero
+   * - ``top_blind_switch_8psk``
+     - the same with a blind 8PSK carrier (``+from=1``), which turns to
+       64-QAM at frame 6 and back to 8PSK at frame 8 (seed 88)
+     - as above
    * - ``top_blind_8psk``
      - eight blind 8PSK carriers at 20 dB, 50 Msample/s each, from random
        initial phases, channel 0 at exactly 22.5 degrees and channel 1 at
@@ -1731,9 +1766,9 @@ phase detector, the classifier and the register block, from their stimulus
 and their reference models. ``make coverage`` fails when a bin below has no
 hit in a passing run, so a scenario that fails its own checks adds nothing,
 unless the bin is listed with its reason in
-``dv/coverage/known_missed_bins.tsv``. Those 5 bins are reported as known
-misses, and the target fails once one of them is hit, so that the list only
-shrinks.
+``dv/coverage/known_missed_bins.tsv``. Such a bin is reported as a known
+miss, and the target fails once it is hit, so that the list only shrinks.
+No bin is listed there now.
 The last column names the runs that hit each bin, and
 ``build/coverage/report.txt`` gives every count.
 
@@ -1770,8 +1805,8 @@ before the frame start and on the frame start itself.
        ``top_switch_back_*`` cases, which make all 12 changes, the 4 pairs
        without a change by every announced scenario. Blind:
        ``top_blind_switch_64qam``, the blind isolation pair, ``top_mix`` and
-       ``top_blind_freq_blocks``. No passing run makes the blind changes
-       from 8PSK and from 16-QAM to 64-QAM
+       ``top_blind_freq_blocks``. 8PSK to 64-QAM and back:
+       ``top_blind_switch_8psk``
    * - ``cg_slip``
      - slip size 45 to 315 degrees in steps of 45, from TUSER[8:6] in the
        channel's units (45 degrees for 8PSK and blind channels, 90 for the
@@ -1782,8 +1817,9 @@ before the frame start and on the frame start itself.
      - skip or stuff × position of the symbol in its frame: first pilot
        (positions 0 and 1), other pilots, first payload (36 and 37) and
        payload, read from the beat spacing as under `Skips and stuffs`_
-     - ``top_skip_pilot``, the only scenario that times the beats. It
-       places no skip or stuff on the first payload symbols
+     - ``top_skip_pilot`` and ``top_skip_payload``, the only scenarios
+       that time the beats. The first places its events on the first pilot
+       symbol, the second on the first payload symbol
 
 Streams and rates
 ~~~~~~~~~~~~~~~~~
@@ -1809,8 +1845,8 @@ Streams and rates
        50 to 75 %, 75 % or more. Share of idle input cycles while the source
        runs: none, under 10 %, 10 to 50 %, 50 to 99.9 %, all
      - ``top_backpressure_sweep`` (every stall level), ``top_throughput``
-       (no idle input), the single-channel cases (mostly idle). No scenario
-       holds every carrier back for a whole window while the source runs
+       (no idle input), the single-channel cases (mostly idle), ``top_idle``
+       (all, in its hold of 3,072 cycles)
    * - ``cg_reset``
      - reset phase (idle, in traffic, during the initialization sweep) ×
        port (AW, W, AR, sample input) with a handshake in the first cycle

@@ -420,9 +420,11 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   (branches, 87.5 %, the saturation of the timing error is never reached) and
   `jd_classifier.sv` (branches, 89.3 %, the `if` arms that end in `return` in
   `round_turn` and `signed_term`, which Verilator does not count either).
-- `top_skip_pilot` places the plant's NCO events exactly before the first
-  pilot symbol by computation. The design's own NCO event of the same kind
-  falls within 12 symbols of it, because of timing-loop jitter.
+- `top_skip_pilot` and `top_skip_payload` place the plant's NCO events
+  exactly before the first pilot symbol and the first payload symbol by
+  computation. The design's own NCO event of the same kind falls within 12
+  symbols of it, because of timing-loop jitter, and exactly on it in only
+  some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the RTL of this release
   (the commit that gave the planted-fault figure) passed lint and elab, the
   tests (53 unit runs, 111 top-level runs and 3 known failures, 2 model runs,
@@ -434,7 +436,3 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   tables of waivers and negative tests. The top-level runs have a wall-clock
   limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`), and every case has
   its own cycle watchdog.
-- 5 covergroup bins of the test plan are hit by no passing run and are
-  listed with their reasons in `dv/coverage/known_missed_bins.tsv`: a
-  whole sampling window of idle input, an NCO skip or stuff on the first
-  payload symbols, and a tracked blind change from 8PSK to 64-QAM.
