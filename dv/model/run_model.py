@@ -38,6 +38,7 @@ CORRECTION_BASE = 0x100
 
 # IQ_COEFF of channel c is read-only at 0x2000 + 4c
 IQ_COEFF_BASE = 0x2000
+IQ_COEFF_END = IQ_COEFF_BASE + 4 * bx.NUM_CHANNELS
 
 # A write logged at cycle c is in force from cycle c + 2, and a sample logged
 # at cycle c is looked up in cycle c + 1, so the sample sees the write when
@@ -229,6 +230,29 @@ class Channel:
         self.w1c_edges = []
         self.scurve_reports = []
         self.scurve_clears = []
+        self.coefficients = [(None, 0)]
+
+    def note_coefficient_word(self, cycle):
+        """Keep the sample cycle of every pass that changes the IQ_COEFF readback."""
+        word = self.model.iq_coeff_word()
+        if word != self.coefficients[-1][1]:
+            self.coefficients.append((cycle, word))
+
+    def coefficient_read(self, cycle):
+        """IQ_COEFF seen by a read logged at a cycle, and the mask of the bits
+        the logs decide. A pass reports its coefficient at the edge 63 cycles
+        after its issue, which follows its sample by 3 cycles or by up to a
+        full ingress queue more."""
+        earliest = ISSUE_EARLIEST + REPORT_EDGE["frame"]
+        latest = earliest + QUEUE_WAIT_LIMIT
+        settled = 0
+        pending = set()
+        for sample, word in self.coefficients:
+            if sample is None or sample + latest <= cycle:
+                settled = word
+            elif sample + earliest <= cycle:
+                pending.add(word)
+        return settled, 0 if pending - {settled} else 0xFFFFFFFF
 
     def class_event_bits(self):
         """EVENT bits 4 and 5 once idle, and the mask of the bits the logs
@@ -386,6 +410,9 @@ class Runner:
             self.issue = issue_cycles([row for row in inputs if row[1] < bx.NUM_CHANNELS],
                                       self.resets)
         self.status_reads = []
+        self.coefficient_reads = []
+        self.hold_applies = [0] * bx.NUM_CHANNELS
+        self.hold_applies_expected = parse_hold_applies(meta.get("hold_applies", ""))
 
     def block(self, channel, reason):
         text = f"unpredictable {channel.number} {len(channel.beats)} epoch {self.epoch}: {reason}"
@@ -489,6 +516,11 @@ class Runner:
                                       "model_count": channel.scurve_count,
                                       "pilots": channel.scurve_pilots,
                                       "expected": model & 0xFFFFFFFF, "comparable": comparable})
+        if IQ_COEFF_BASE <= address < IQ_COEFF_END and address % 4 == 0:
+            channel = self.channels[(address - IQ_COEFF_BASE) >> 2]
+            expected, mask = channel.coefficient_read(cycle)
+            self.coefficient_reads.append({"cycle": cycle, "channel": channel.number,
+                                           "seen": data, "expected": expected, "mask": mask})
         if 0x1000 <= address < 0x2000 and (address & 0x3F) == CTRL:
             channel = self.channels[(address - 0x1000) >> 6]
             if channel.drain and not (data >> 10) & 1:
@@ -568,6 +600,9 @@ class Runner:
                 self.note_verdict(channel, cycle, record["class_event"])
             if channel.number in self.iq_channels and record["flags"]["first_payload"]:
                 self.note_coefficient(channel, cycle, record)
+            channel.note_coefficient_word(cycle)
+            if channel.loop_hold and channel.model.derotator.applied is not None:
+                self.hold_applies[channel.number] += 1
             if channel.loop_hold:
                 channel.scurve_sum += record["error"]
                 channel.scurve_count += 1
@@ -669,6 +704,55 @@ class Runner:
         for channel in self.channels:
             if channel.restart:
                 self.block(channel, "restart never seen complete in host.log")
+
+
+def parse_hold_applies(text):
+    """Increments that a run expects applied under loop hold, as CHANNEL:COUNT
+    pairs separated by commas."""
+    expected = {}
+    for pair in text.split(","):
+        if not pair.strip():
+            continue
+        try:
+            channel, count = (int(part, 10) for part in pair.split(":"))
+        except ValueError:
+            raise ModelError(f"meta.txt: hold_applies: cannot parse {pair!r}") from None
+        if not 0 <= channel < bx.NUM_CHANNELS:
+            raise ModelError(f"meta.txt: hold_applies: no channel {channel}")
+        expected[channel] = count
+    return expected
+
+
+def check_hold_applies(runner):
+    """Count the coefficient increments that a pass with loop hold set applied
+    against the run's expectation."""
+    failures = 0
+    for channel, count in sorted(runner.hold_applies_expected.items()):
+        applied = runner.hold_applies[channel]
+        verdict = "ok" if applied == count else "FAILED"
+        failures += applied != count
+        log(f"run_model: channel {channel}: {applied} increments applied under loop hold, "
+            f"{count} expected: {verdict}")
+    return failures
+
+
+def check_coefficient_reads(runner):
+    """Compare every IQ_COEFF read whose value the logs decide."""
+    failures = 0
+    checked = 0
+    for read in runner.coefficient_reads:
+        if read["mask"] == 0:
+            continue
+        checked += 1
+        if read["seen"] != read["expected"]:
+            failures += 1
+            if failures <= 30:
+                log(f"run_model: case: channel {read['channel']}, IQ_COEFF read at cycle "
+                    f"{read['cycle']}: expected {read['expected']:08x}, seen {read['seen']:08x}")
+    if runner.coefficient_reads:
+        log(f"run_model: {checked} of {len(runner.coefficient_reads)} IQ_COEFF reads compared, "
+            f"{failures} differ")
+    return failures
 
 
 def report_commits(runner, run_dir):
@@ -883,6 +967,8 @@ def main():
     report_commits(runner, args.run_dir)
     failures = check_scurve_reads(runner)
     failures += check_status_reads(runner)
+    failures += check_coefficient_reads(runner)
+    failures += check_hold_applies(runner)
     report_boundaries(runner)
     for channel in runner.channels:
         counted, _ = channel.counts()
@@ -905,7 +991,8 @@ def main():
     if runner.blocked:
         log("run_model: the comparison will fail on the unpredictable sections")
     if failures:
-        log(f"run_model: FAILED: {failures} register reads or S-curve windows differ from the model")
+        log(f"run_model: FAILED: {failures} register reads, S-curve windows or loop hold applies "
+            f"differ from the model")
         return 1
     return 0
 

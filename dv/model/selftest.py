@@ -2533,6 +2533,66 @@ def test_iq_registers():
             f"by a restart")
 
 
+def test_iq_reads():
+    import run_model as rm
+
+    # A read is decided once the passes that may still land carry the settled word
+    channel = rm.Channel(2)
+    channel.coefficients.append((1000, 0x00100020))
+    edge = rm.ISSUE_EARLIEST + rm.REPORT_EDGE["frame"]
+    check(channel.coefficient_read(1000 + edge - 1) == (0, 0xFFFFFFFF), "read before the report")
+    check(channel.coefficient_read(1000 + edge)[1] == 0, "read while the report may land")
+    check(channel.coefficient_read(1000 + edge + rm.QUEUE_WAIT_LIMIT) == (0x00100020, 0xFFFFFFFF),
+          "read after the report")
+    runner = rm.Runner([], [], {})
+    runner.channels[2] = channel
+    runner.read(5000, rm.IQ_COEFF_BASE + 8, 0x00100020)
+    runner.read(5004, rm.IQ_COEFF_BASE + 8, 0x00100021)
+    runner.read(1000 + edge, rm.IQ_COEFF_BASE + 8, 0x12345678)
+    check(rm.check_coefficient_reads(runner) == 1, "one wrong IQ_COEFF read expected")
+    check(rm.parse_hold_applies("0:1, 3:2") == {0: 1, 3: 2}, "hold_applies pairs")
+    for text in ("0", "64:1", "a:1"):
+        try:
+            rm.parse_hold_applies(text)
+        except rm.ModelError:
+            continue
+        raise AssertionError(f"hold_applies {text!r} accepted")
+
+    # Find the apply passes, then set LOOP_HOLD from two symbols before the first one
+    words = imbalanced_words(55, 5, 1.0, 5.0, 25, start=300)
+    build = os.path.join(HERE, "..", "..", "build", "model")
+
+    def run(folder, host, expected):
+        with open(os.path.join(folder, "meta.txt"), "w") as handle:
+            handle.write(f"seed=55\nchannels=64\nreset_cycles=\nhold_applies={expected}\n")
+        with open(os.path.join(folder, "host.log"), "w") as handle:
+            handle.write("20 W 10c4 00500621 0\n30 W 10c0 00000101 0\n" + host)
+        with open(os.path.join(folder, "inputs.log"), "w") as handle:
+            for k, word in enumerate(words):
+                handle.write(f"{100 + 4 * k} 03 {int(word):08x}\n")
+        return subprocess.run([sys.executable, os.path.join(HERE, "run_model.py"), folder,
+                               "--iq-frames", "3"], capture_output=True, text=True)
+
+    with tempfile.TemporaryDirectory(dir=build if os.path.isdir(build) else None) as folder:
+        result = run(folder, "", "3:0")
+        check(result.returncode == 0, f"run_model exit {result.returncode}: {result.stdout[-300:]}")
+        applies = []
+        with open(os.path.join(folder, "iq_frames.log")) as handle:
+            for line in handle:
+                parts = line.split()
+                if not line.startswith("#") and parts[6] != "-":
+                    applies.append(int(parts[3]))
+        check(applies, "no increment applied")
+        hold = f"{applies[0] - 16} W 10c0 00000103 0\n{applies[0] + 200} W 10c0 00000101 0\n"
+        result = run(folder, hold, "3:1")
+        check(result.returncode == 0 and "1 increments applied under loop hold, 1 expected: ok"
+              in result.stdout, f"run_model exit {result.returncode}: {result.stdout[-300:]}")
+        result = run(folder, hold, "3:2")
+        check(result.returncode == 1, f"run_model accepted a wrong count, exit {result.returncode}")
+    return (f"IQ_COEFF reads decided around a report, a wrong read counted, hold_applies parsed, "
+            f"an increment applied under loop hold at cycle {applies[0]} counted")
+
+
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_agc_pilot_step, test_agc_level_step, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
@@ -2543,7 +2603,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
          test_held_payload, test_timing_hold, test_iq_disabled, test_iq_arithmetic,
-         test_iq_convergence, test_iq_rules, test_iq_drops, test_iq_registers]
+         test_iq_convergence, test_iq_rules, test_iq_drops, test_iq_registers, test_iq_reads]
 
 
 def main():
