@@ -190,10 +190,11 @@ package tb_plant_pkg;
     longint mute_sample;
     longint mute_length;
 
-    // Es/N0 per frame, cycled, and one frame whose payload alone is set apart
+    // Es/N0 per frame, cycled, and the payload of one frame, or its first symbols, set apart
     real esn0_sequence[$];
     longint payload_esn0_frame;
     real payload_esn0_db;
+    int payload_esn0_span;
     real window_turn;
 
     // Carrier level stepped from the first symbol of one frame on
@@ -247,6 +248,7 @@ package tb_plant_pkg;
       mute_length = -1;
       payload_esn0_frame = -1;
       payload_esn0_db = 0.0;
+      payload_esn0_span = -1;
       window_turn = 0.0;
       level_step_frame = -1;
       level_step_db = 0.0;
@@ -324,10 +326,13 @@ package tb_plant_pkg;
     // Es/N0 of a transmitted symbol, the list indexed through a plain int for Verilator
     function real esn0_at(input longint symbol);
       longint frame;
+      int position;
       int index;
       if (symbol < 0) symbol = 0;
       frame = frame_number(symbol);
-      if (frame == payload_esn0_frame && frame_position(symbol) >= PILOT_LENGTH)
+      position = frame_position(symbol);
+      if (frame == payload_esn0_frame && position >= PILOT_LENGTH &&
+          (payload_esn0_span < 0 || position < PILOT_LENGTH + payload_esn0_span))
         return payload_esn0_db;
       if (esn0_sequence.size() == 0) return esn0_db;
       index = int'(frame % longint'(esn0_sequence.size()));
