@@ -208,6 +208,9 @@ module tb_top;
   // can place every status report in its cycle
   bit status_reads_exact = 0;
 
+  // Further key=value lines of meta.txt that a scenario gives the model
+  string meta_lines[$];
+
   // Channel state seen by the testbench
   bit enabled[NUM_CHANNELS];
   bit ever_enabled[NUM_CHANNELS];
@@ -963,6 +966,7 @@ module tb_top;
     $fdisplay(meta, "input_beats=%0d", u_channelizer.accepted_total);
     $fdisplay(meta, "output_beats=%0d", beats_total);
     if (status_reads_exact) $fdisplay(meta, "status_reads=exact");
+    foreach (meta_lines[i]) $fdisplay(meta, "%s", meta_lines[i]);
     $fclose(meta);
   endtask
 

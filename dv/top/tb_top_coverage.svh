@@ -21,7 +21,7 @@ localparam int COVER_PORT_W = 1;
 localparam int COVER_PORT_AR = 2;
 localparam int COVER_PORT_SAMPLE = 3;
 
-// Outcome of a coefficient update, read from IQ_COEFF one frame apart, and what kept it
+// Outcome of a coefficient update, read from IQ_COEFF one frame apart, and what kept or applied it
 localparam int COVER_IQ_APPLIED = 0;
 localparam int COVER_IQ_DISABLED = 1;
 localparam int COVER_IQ_HOLD = 2;
@@ -30,6 +30,9 @@ localparam int COVER_IQ_STEP = 4;
 localparam int COVER_IQ_MISSED_BLOCK = 5;
 localparam int COVER_IQ_HELD_FRAME = 6;
 localparam int COVER_IQ_NO_FRAME_LOCK = 7;
+localparam int COVER_IQ_NO_PHASE_LOCK = 8;
+localparam int COVER_IQ_CLASS_UNKNOWN = 9;
+localparam int COVER_IQ_APPLIED_LOOP_HOLD = 10;
 
 // Coefficient part at a limit of its range
 localparam int COVER_IQ_REAL_LOW = 0;
@@ -189,6 +192,9 @@ covergroup cg_iq;
     bins kept_missed_block = {COVER_IQ_MISSED_BLOCK};
     bins kept_held_frame = {COVER_IQ_HELD_FRAME};
     bins kept_no_frame_lock = {COVER_IQ_NO_FRAME_LOCK};
+    bins kept_no_phase_lock = {COVER_IQ_NO_PHASE_LOCK};
+    bins kept_class_unknown = {COVER_IQ_CLASS_UNKNOWN};
+    bins applied_loop_hold = {COVER_IQ_APPLIED_LOOP_HOLD};
   }
   cp_rate: coverpoint cover_iq_rate {
     bins rate0 = {0}; bins rate1 = {1}; bins rate2 = {2}; bins rate3 = {3};

@@ -37,11 +37,13 @@ int iq_word_breaks[NUM_CHANNELS][$];
 // Restarts and resets of a channel, so reads across one are not compared
 int iq_breaks[NUM_CHANNELS];
 
-// Frames whose update must keep w, or read zero, with the reason for coverage
+// Frames whose update must keep w, read zero or move w, with the reason for coverage
 int iq_keep_frames[NUM_CHANNELS][$];
 int iq_keep_reasons[NUM_CHANNELS][$];
 int iq_zero_frames[NUM_CHANNELS][$];
 int iq_zero_reasons[NUM_CHANNELS][$];
+int iq_move_frames[NUM_CHANNELS][$];
+int iq_move_reasons[NUM_CHANNELS][$];
 
 function automatic logic [13:0] iq_coeff_address(input int channel);
   return IQ_COEFF_BASE + 14'(4 * channel);
@@ -156,6 +158,11 @@ function automatic void iq_expect_zero(input int channel, input int frame, input
   iq_zero_reasons[channel].push_back(reason);
 endfunction
 
+function automatic void iq_expect_move(input int channel, input int frame, input int reason);
+  iq_move_frames[channel].push_back(frame);
+  iq_move_reasons[channel].push_back(reason);
+endfunction
+
 function automatic int iq_keep_reason(input int channel, input int frame);
   foreach (iq_keep_frames[channel][i])
   if (iq_keep_frames[channel][i] == frame) return iq_keep_reasons[channel][i];
@@ -165,6 +172,12 @@ endfunction
 function automatic int iq_zero_reason(input int channel, input int frame);
   foreach (iq_zero_frames[channel][i])
   if (iq_zero_frames[channel][i] == frame) return iq_zero_reasons[channel][i];
+  return -1;
+endfunction
+
+function automatic int iq_move_reason(input int channel, input int frame);
+  foreach (iq_move_frames[channel][i])
+  if (iq_move_frames[channel][i] == frame) return iq_move_reasons[channel][i];
   return -1;
 endfunction
 
@@ -202,6 +215,7 @@ function automatic void iq_check_update(input int channel, input int frame,
   int last;
   int keep;
   int zero;
+  int move;
   int update;
   bit previous;
   logic [31:0] earlier;
@@ -211,6 +225,7 @@ function automatic void iq_check_update(input int channel, input int frame,
   earlier = previous ? iq_words[channel][last] : '0;
   keep = iq_keep_reason(channel, frame);
   zero = iq_zero_reason(channel, frame);
+  move = iq_move_reason(channel, frame);
   update = -1;
 
   // Check the expectations of the scenario
@@ -237,6 +252,20 @@ function automatic void iq_check_update(input int channel, input int frame,
            ));
     else update = keep;
   end
+  if (move >= 0) begin
+    if (!previous)
+      fail($sformatf(
+           "channel %0d frame %0d: no read of the frame before to show that w moved", channel, frame
+           ));
+    else if (word == earlier)
+      fail($sformatf(
+           "channel %0d frame %0d: IQ_COEFF stayed at %08x, the update must be applied",
+           channel,
+           frame,
+           word
+           ));
+    else update = move;
+  end
 
   // An update moves each part by at most the increment limit, unless a disabled pass zeroes w
   if (previous && word != 32'h0) begin
@@ -250,7 +279,7 @@ function automatic void iq_check_update(input int channel, input int frame,
            IQ_INCREMENT_MAX
            ));
   end
-  if (previous && keep < 0 && zero < 0 && word != earlier) update = COVER_IQ_APPLIED;
+  if (previous && keep < 0 && zero < 0 && move < 0 && word != earlier) update = COVER_IQ_APPLIED;
   cover_iq_read(channel, update, word);
 endfunction
 
@@ -1263,5 +1292,258 @@ task automatic scenario_iq_reset();
   iq_run_frames(reset_frame + 4, last_frame, 4);
   check_counts();
   for (int c = 0; c < 4; c++) iq_expect_adapted(c, last_frame, "after the reset");
+  iq_finish(channels);
+endtask
+
+localparam logic [31:0] EVENT_FRAME_LOCK = 32'h01;
+localparam logic [31:0] EVENT_PHASE_LOST = 32'h04;
+
+// Carrier without frequency offset, phase noise or clock offset
+function automatic void iq_quiet_carrier(input tb_carrier carrier);
+  carrier.freq_offset = 0.0;
+  carrier.phase_noise_variance = 0.0;
+  carrier.clock_offset_ppm = 0.0;
+endfunction
+
+// Slips in LOCK_COUNT and false-lock corrections in CORRECTION_COUNT of a channel
+task automatic iq_step_counts(input int channel, output int slips, output int corrections);
+  logic [31:0] value;
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), value);
+  slips = int'(value[15:0]);
+  read_register(correction_address(channel), value);
+  corrections = int'(value);
+endtask
+
+// Expect no pilot step since earlier counts, and no loss of frame lock
+task automatic iq_expect_no_step(input int channel, input int slips_before,
+                                 input int corrections_before, input int frame);
+  int slips;
+  int corrections;
+  iq_step_counts(channel, slips, corrections);
+  $display("iq: channel %0d %0d slips and %0d corrections counted, %0d and %0d in frame %0d",
+           channel, slips, corrections, slips_before, corrections_before, frame);
+  if (slips != slips_before || corrections != corrections_before)
+    fail($sformatf(
+         "channel %0d: a pilot step since frame %0d (%0d slips, %0d corrections, %0d and %0d before)",
+         channel,
+         frame,
+         slips,
+         corrections,
+         slips_before,
+         corrections_before
+         ));
+  if (frame_lock_drops[channel] != 0)
+    fail($sformatf("channel %0d lost frame lock %0d times", channel, frame_lock_drops[channel]));
+endtask
+
+// Hierarchical 16-QAM and nested 64-QAM in pairs. The second channel of a pair gets a burst of
+// noise at the start of one payload, which takes its phase lock until later in that payload. The
+// sums of that frame must be dropped, while the first channel of the pair adapts at the same
+// pilot block. A whole payload of noise lets the loop wander off the pilots' frame, so the burst
+// is kept short.
+task automatic scenario_iq_phase_lock();
+  tb_carrier carrier;
+  int constellations[4] = '{CONST_16QAM, CONST_16QAM, CONST_64QAM, CONST_64QAM};
+  real levels[4];
+  logic [31:0] events;
+  int slips_before[4];
+  int corrections_before[4];
+  int low_frame;
+  int last_frame;
+  int channels[$];
+  levels[0]  = plusarg_real("esn0_16qam", 25.0);
+  levels[1]  = levels[0];
+  levels[2]  = plusarg_real("esn0_64qam", 30.0);
+  levels[3]  = levels[2];
+  low_frame  = plusarg_int("low_frame", 7);
+  last_frame = low_frame + 3;
+  iq_begin();
+  foreach (constellations[c]) begin
+    carrier = iq_carrier(c, constellations[c], levels[c]);
+    iq_quiet_carrier(carrier);
+    iq_expect_move(c, low_frame, COVER_IQ_APPLIED);
+    if (c % 2 == 1) begin
+      carrier.payload_esn0_frame = longint'(low_frame);
+      carrier.payload_esn0_db = plusarg_real("low_esn0", 0.0);
+      carrier.payload_esn0_span = plusarg_int("low_span", 400);
+      iq_expect_keep(c, low_frame + 1, COVER_IQ_NO_PHASE_LOCK);
+    end else begin
+      iq_expect_move(c, low_frame + 1, COVER_IQ_APPLIED);
+    end
+    iq_expect_move(c, low_frame + 2, COVER_IQ_APPLIED);
+    start_channel_word(c, mode_word(constellations[c] + 1, 1) | iq_mode_bits(1, 0, 0));
+    iq_watch(c);
+    channels.push_back(c);
+    $display(
+        "iq phase lock: channel %0d %s %s at %0.1f dB, the first %0d payload symbols of frame %0d at %0.1f dB",
+        c, constellations[c] == CONST_16QAM ? "hierarchical" : "nested", constellation_name(
+        constellations[c]), levels[c], carrier.payload_esn0_span, low_frame,
+        carrier.payload_esn0_db);
+  end
+  run_source(0);
+  iq_run_frames(4, low_frame - 1, 4);
+  foreach (constellations[c]) begin
+    iq_step_counts(c, slips_before[c], corrections_before[c]);
+    take_events(c, events);
+  end
+
+  // Expect the phase lock lost in the low frame only
+  iq_run_frames(low_frame, low_frame, 1);
+  foreach (constellations[c]) begin
+    take_events(c, events);
+    $display("iq phase lock: channel %0d EVENT %08x in frame %0d", c, events, low_frame);
+    if (c % 2 == 1 && (events & EVENT_PHASE_LOST) == 0)
+      fail($sformatf("channel %0d: no phase lock loss in the low frame %0d", c, low_frame));
+    if (c % 2 == 0 && (events & EVENT_PHASE_LOST) != 0)
+      fail($sformatf("channel %0d: phase lock lost in frame %0d", c, low_frame));
+  end
+  iq_run_frames(low_frame + 1, last_frame, 1);
+  check_counts();
+  foreach (constellations[c])
+    iq_expect_no_step(c, slips_before[c], corrections_before[c], low_frame - 1);
+  iq_finish(channels);
+endtask
+
+// Blind channels with the corrector on from the start. The first classified frame, the one that
+// starts with the second pilot block after the block of frame lock, is summed before any winner
+// is known, so its sums must be dropped and w must still read zero after the next block. The
+// frame after it knows its constellation and moves w.
+task automatic scenario_iq_blind_unknown();
+  tb_carrier carrier;
+  int constellations[2] = '{CONST_QPSK, CONST_16QAM};
+  real levels[2];
+  logic [31:0] events;
+  logic [31:0] corrections;
+  int lock_frame;
+  int classified;
+  int last_frame;
+  int channels[$];
+  levels[0]  = plusarg_real("esn0_qpsk", 20.0);
+  levels[1]  = plusarg_real("esn0_16qam", 25.0);
+  lock_frame = plusarg_int("lock_frame", 1);
+  classified = lock_frame + 2;
+  last_frame = classified + plusarg_int("frames_after", 4);
+  iq_begin();
+  foreach (constellations[c]) begin
+    carrier = iq_carrier(c, constellations[c], levels[c]);
+    iq_quiet_carrier(carrier);
+    start_channel_word(c, iq_mode_word(0, 1, 1, 0, 0));
+    skip_frames[c]  = classified - lock_frame;
+    frame_report[c] = 1;
+    iq_watch(c);
+    iq_expect_zero(c, classified + 1, COVER_IQ_CLASS_UNKNOWN);
+    iq_expect_move(c, classified + 2, COVER_IQ_APPLIED);
+    channels.push_back(c);
+    $display(
+        "iq blind unknown: blind channel %0d sends %s at %0.1f dB, frame lock expected on the pilot block of frame %0d, first classified frame %0d",
+        c, constellation_name(constellations[c]), levels[c], lock_frame, classified);
+  end
+  run_source(0);
+
+  // Expect frame lock on the first whole pilot block, which places the first classified frame
+  iq_run_to(lock_frame, 700);
+  foreach (constellations[c]) begin
+    take_events(c, events);
+    $display("iq blind unknown: channel %0d EVENT %08x in frame %0d", c, events, lock_frame);
+    if ((events & EVENT_FRAME_LOCK) == 0)
+      fail($sformatf("channel %0d: no frame lock on the pilot block of frame %0d", c, lock_frame));
+  end
+  iq_run_frames(lock_frame + 1, last_frame, 1);
+  check_counts();
+
+  // Expect w zero in every frame up to the apply after the first classified frame
+  foreach (constellations[c]) begin
+    foreach (iq_frames[c][i]) begin
+      if (iq_frames[c][i] <= classified + 1 && iq_words[c][i] != 32'h0)
+        fail($sformatf(
+             "channel %0d: IQ_COEFF reads %08x in frame %0d, before any sums could be applied",
+             c,
+             iq_words[c][i],
+             iq_frames[c][i]
+             ));
+    end
+    check_blind_frames(c, classified + 1, last_frame - classified - 1, 0, ser_limit);
+    check_blind_lock(c);
+    read_register(correction_address(c), corrections);
+    if (corrections !== 32'h0)
+      fail($sformatf(
+           "channel %0d: CORRECTION_COUNT reads %08x, no pilot step expected", c, corrections));
+  end
+  iq_finish(channels);
+endtask
+
+// Sample whose strobe gives the receiver the symbol at a transmitted frame position. Sample n
+// carries the pulse peak of symbol n / 2 + PULSE_SPAN + timing_offset, and the timing recovery
+// strobes the symbol two samples after the last sample before that peak.
+function automatic longint iq_pass_sample(input tb_carrier carrier, input int frame,
+                                          input int position);
+  real peak;
+  peak = 2.0 * (real'(symbol_at(carrier, frame, position) - PULSE_SPAN) - carrier.timing_offset);
+  return longint'($floor(peak)) + 2;
+endfunction
+
+// LOOP_HOLD set after the decision pass at position 32 and before the apply at position 36, and
+// cleared in the payload. The increment due at position 36 must be applied under the hold, and
+// the held passes spoil the frame, so the next update must keep w.
+task automatic scenario_iq_hold_apply();
+  tb_carrier carrier;
+  int constellations[2] = '{CONST_QPSK, CONST_16QAM};
+  real levels[2];
+  longint targets[2];
+  int order[$];
+  int slips_before[2];
+  int corrections_before[2];
+  int hold_frame;
+  int release_position;
+  int last_frame;
+  string applies;
+  int channels[$];
+  levels[0] = plusarg_real("esn0_qpsk", 20.0);
+  levels[1] = plusarg_real("esn0_16qam", 25.0);
+  hold_frame = plusarg_int("hold_frame", 6);
+  release_position = plusarg_int("release_position", 120);
+  last_frame = hold_frame + plusarg_int("frames_after", 3);
+  applies = "";
+  iq_begin();
+  foreach (constellations[c]) begin
+    carrier = iq_carrier(c, constellations[c], levels[c]);
+    iq_quiet_carrier(carrier);
+    start_channel_word(c, iq_mode_word(constellations[c], 0, 1, 0, 0));
+    iq_watch(c);
+    iq_expect_move(c, hold_frame, COVER_IQ_APPLIED_LOOP_HOLD);
+    iq_expect_keep(c, hold_frame + 1, COVER_IQ_LOOP_HOLD);
+    iq_expect_move(c, hold_frame + 2, COVER_IQ_APPLIED);
+    channels.push_back(c);
+    applies = {applies, c == 0 ? "" : ",", $sformatf("%0d:1", c)};
+    targets[c] = iq_pass_sample(carrier, hold_frame, 33) + 1;
+    $display(
+        "iq hold apply: channel %0d %s at %0.1f dB, LOOP_HOLD from the pass at position 33 of frame %0d (sample %0d) to position %0d",
+        c, constellation_name(constellations[c]), levels[c], hold_frame, targets[c] - 1,
+        release_position);
+  end
+  meta_lines.push_back({"hold_applies=", applies});
+  run_source(0);
+  iq_run_frames(4, hold_frame - 1, 4);
+  foreach (constellations[c]) iq_step_counts(c, slips_before[c], corrections_before[c]);
+
+  // Set the hold on each channel once its pass at position 33 has its sample
+  foreach (targets[c]) begin
+    int place;
+    place = order.size();
+    while (place > 0 && targets[order[place-1]] > targets[c]) place--;
+    order.insert(place, c);
+  end
+  foreach (order[k]) begin
+    wait_samples(order[k], targets[order[k]]);
+    write_register(channel_address(order[k], CTRL_OFFSET), CTRL_ENABLE | CTRL_LOOP_HOLD);
+    $display("iq hold apply: channel %0d LOOP_HOLD written at sample %0d", order[k],
+             u_channelizer.accepted[order[k]]);
+  end
+  iq_run_to(hold_frame, release_position);
+  foreach (constellations[c]) write_register(channel_address(c, CTRL_OFFSET), CTRL_ENABLE);
+  iq_run_frames(hold_frame, last_frame, 1);
+  check_counts();
+  foreach (constellations[c])
+    iq_expect_no_step(c, slips_before[c], corrections_before[c], hold_frame - 1);
   iq_finish(channels);
 endtask

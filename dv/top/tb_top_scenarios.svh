@@ -1201,6 +1201,9 @@ task automatic run_scenario();
     "iq_clamp": scenario_iq_clamp();
     "iq_isolation": scenario_iq_isolation();
     "iq_reset": scenario_iq_reset();
+    "iq_phase_lock": scenario_iq_phase_lock();
+    "iq_blind_unknown": scenario_iq_blind_unknown();
+    "iq_hold_apply": scenario_iq_hold_apply();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
