@@ -51,7 +51,9 @@ Each run writes into ``build/top/NAME/``:
      - one line per output beat: cycle, TDEST, TDATA and TUSER (hex)
    * - ``meta.txt``
      - ``key=value`` lines: test, seed, channel count, hold depth, pilot file,
-       last cycle, the cycles of reset edges, beat totals
+       last cycle, the cycles of reset edges, beat totals, and the
+       expectations that some scenarios give the model (``status_reads``,
+       ``hold_applies``)
    * - ``carriers.txt``
      - the settings of every carrier (Es/N0, frequency offset, initial phase,
        phase noise, timing and clock offset, frame offset, modulator imbalance)
@@ -87,15 +89,15 @@ raised-cosine pulse (roll-off 0.35) at two samples per symbol, a fractional
 timing offset that drifts with a sampling clock offset, a carrier frequency
 offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
 (measured at the symbol-spaced samples). The Es/N0 can also follow a list,
-one value per frame, and the payload of one chosen frame can be given an
-Es/N0 of its own. A quarter-turn slip can be forced at any symbol, and a
-carrier can be silenced (every sample zero) for a span of its samples. The
-carrier level can step by a set number of decibels from the first symbol of a
-chosen frame on, with the noise scaled alike, so the Es/N0 stays. The
-quadrature modulator can have a gain and phase imbalance of its Q branch
-(``+iq_gain_db`` and ``+iq_phase_deg`` for every carrier of a run, 0 by
-default), which adds the conjugate image of the baseband before the carrier's
-offsets and noise:
+one value per frame, and the payload of one chosen frame, or only its first
+symbols, can be given an Es/N0 of its own. A quarter-turn slip can be forced
+at any symbol, and a carrier can be silenced (every sample zero) for a span
+of its samples. The carrier level can step by a set number of decibels from
+the first symbol of a chosen frame on, with the noise scaled alike, so the
+Es/N0 stays. The quadrature modulator can have a gain and phase imbalance of
+its Q branch (``+iq_gain_db`` and ``+iq_phase_deg`` for every carrier of a
+run, 0 by default), which adds the conjugate image of the baseband before
+the carrier's offsets and noise:
 
 .. math::
 
@@ -981,7 +983,8 @@ The corrector scenarios of ``dv/top/tb_top_iq.svh`` give their carriers the
 modulator imbalance of the plant, 1 dB and 5 degrees unless the case sets
 another, which puts the image 22.8 dB under the wanted term. Announced QAM
 channels take full decisions, because with hierarchical or nested decisions
-the corrector adapts only under phase lock. The carriers of a case run at
+the corrector adapts only under phase lock. ``top_iq_phase_lock`` is the
+exception, because it tests that rule. The carriers of a case run at
 100 Msample/s unless the case sets another rate, with frame offset 1,200, so
 their frames are
 aligned and the testbench reaches a frame position on every channel within
@@ -999,6 +1002,12 @@ Every read is checked without the model:
 * the two reads of a frame are equal,
 * from one frame to the next each part moves by at most 127, unless w turns
   to zero, which a disabled pass writes.
+
+The model also predicts the IQ_COEFF reads (``run_model.py``). A pass
+reports its coefficient to the status RAM between 66 and 226 cycles after
+its sample is taken, so the model compares a read only where no pass in that
+span before the read changed the coefficient. This holds for the reads at the
+poll positions, and a read that differs fails the run.
 
 Reads across a restart or a reset are not compared. The residual image is
 taken in the loop's frame. The phase loop locks on the wanted term, which
@@ -1104,18 +1113,65 @@ converged before their event, or again after it.
        first handshakes in cycle 64 on AW, W and AR and in cycle 65 on the
        sample input, the read answered OKAY with zero, CFG_MODE read back,
        w adapted again by frame 16
+   * - ``top_iq_phase_lock``
+     - hierarchical 16-QAM at 25 dB and nested 64-QAM at 30 dB, two channels
+       of each, without frequency offset, phase noise or clock offset, the
+       first 400 payload symbols of frame 7 at 0 dB on the second channel of
+       each pair
+     - EVENT bit 2 (phase lock lost) in frame 7 on the second channels only,
+       w of frame 8 equal to that of frame 7 there and moved on the first
+       channels, w moved in frames 7 and 9 on every channel, no slip,
+       false-lock correction or frame lock loss from frame 6 on
+   * - ``top_iq_blind_unknown``
+     - blind QPSK at 20 dB and blind 16-QAM at 25 dB without frequency
+       offset, phase noise or clock offset, corrector on from the first
+       sample
+     - EVENT bit 0 (frame lock) in frame 1, which makes frame 3 the first
+       classified frame, w zero up to frame 4 and moved in frame 5, frames 4
+       to 6 identified, no slip, false-lock correction or frame lock loss
+   * - ``top_iq_hold_apply``
+     - QPSK at 20 dB and 16-QAM at 25 dB at 50 Msample/s without frequency
+       offset, phase noise or clock offset, LOOP_HOLD written as soon as the
+       sample of the pass at position 33 of frame 6 is taken, and cleared at
+       position 120
+     - w moved in frame 6, w of frame 7 equal to that of frame 6, w moved in
+       frame 8, exactly one increment applied under loop hold on each
+       channel by the model's count, no slip or false-lock correction
 
 The ``iq_isolation`` comparison runs ``dv/top/compare_channel.py`` with
 ``--registers``, which also compares the channel's lines of both
 ``registers.log`` files. The slipped and silenced blocks, the held frame, the
-loop hold, the hold bit and the disabled frames are each checked by the rule
-of the corrector chapter alone, so these checks need no model.
+loop hold, the hold bit, the disabled frames, the lost phase lock, the
+unknown class and the apply under loop hold are each checked by the rule of
+the corrector chapter alone, so these checks need no model.
 
-These cases were compiled in the simulator against the RTL of release 1.0 and
-run there, where every IQ_COEFF read answers SLVERR and CFG_MODE drops the
-corrector fields, to check the testbench's timing of its reads, commits,
-slips, silenced blocks and resets. They have not yet been run against a
-design with the corrector, so no figure of the target is given here.
+The last three cases reach the drop reasons that the others do not. In
+``top_iq_phase_lock`` the low burst takes the lock detector over its leave
+threshold, while the loop stays within half a resolution step of the
+pilots. The lock returns within the payload, so the sums of frame 7 alone
+are dropped. The pilot block of frame 8 is detected with no step, which the
+unchanged slip and correction counts show, so the phase lock is the only
+reason. In ``top_iq_blind_unknown`` frame lock comes with the pilot block of
+frame 1, the handoff with that of frame 2, and frame 3 is armed and
+classified. Its window passes read ``class_known`` 0, so the update of frame
+4 drops its sums. The winner of frame 3 lets frame 4 adapt, which moves w in
+frame 5.
+
+In ``top_iq_hold_apply`` the decision pass at position 32 runs without the
+hold and writes the increment, and the apply pass at position 36 runs under
+it. The derotator consumes a due update whatever ``loop_hold`` is and the
+corrector chapter makes no exception for it, so w must take the increment.
+The testbench takes the sample of a pass to be the second after the last
+sample before the symbol's pulse peak, which lies at sample 2(k - 8 - τ) for
+symbol k (``PULSE_SPAN`` and the timing offset τ). The run writes
+``hold_applies=0:1,1:1`` into ``meta.txt``, and the model fails it unless
+exactly one increment on each channel was applied by a pass with loop hold
+set, so a misplaced write cannot pass.
+
+Every case of the table, with the ``iq_isolation`` comparison, was run
+against the design with the corrector in the simulator and in Verilator,
+with the model's prediction of the IQ_COEFF reads, and passed. The figures
+of ``top_iq_converge`` are given in the README.
 
 Classifier unit test
 --------------------
@@ -1874,13 +1930,18 @@ created and checked.
    * - ``cg_iq``
      - update applied, or w kept with the corrector off, with IQ_HOLD, under
        LOOP_HOLD, at a pilot step, at a missed pilot block, after a held
-       frame and without frame lock. Rate code 0 to 3 of the committed
-       CFG_MODE at an applied update. Each part read at -4,096 and at 4,095
+       frame, without frame lock, without phase lock on a hierarchical
+       channel and on a blind channel before its first winner, and an update
+       applied under LOOP_HOLD. Rate code 0 to 3 of the committed CFG_MODE
+       at an applied update. Each part read at -4,096 and at 4,095
      - applied: every corrector case. Off: ``top_iq_enable``,
        ``top_iq_commits``. IQ_HOLD and the rate codes: ``top_iq_commits``.
-       LOOP_HOLD: ``top_iq_loop_hold``. Step and missed block:
-       ``top_iq_slip``. Held frame: ``top_iq_held``. Without frame lock:
-       ``top_iq_restart``. The limits: ``top_iq_clamp``
+       LOOP_HOLD: ``top_iq_loop_hold``, ``top_iq_hold_apply``. Step and
+       missed block: ``top_iq_slip``. Held frame: ``top_iq_held``. Without
+       frame lock: ``top_iq_restart``. Without phase lock:
+       ``top_iq_phase_lock``. Before the first winner:
+       ``top_iq_blind_unknown``. Applied under LOOP_HOLD:
+       ``top_iq_hold_apply``. The limits: ``top_iq_clamp``
 
 Host port
 ~~~~~~~~~
