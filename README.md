@@ -142,10 +142,10 @@ sign-off runs are in `syn/README.rst`.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 118 faults planted in copies, one for each assertion of the table (many bound assertions have none, see the known issues) | the 20 rows added for the derotator, lock detector, frequency estimator, SNR, hold buffer and demapper fire in both simulators (40 runs, `negative.py --only`), as do the 49 rows that the corrector added or whose lines it moved (98 runs); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +79 ps (the corrected symbol into the phase detector's decision) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 137,117 cells, 30,617 registers, 40,528 um2 (66 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +118.4 ps and hold +42.6 ps at WC, setup +1,327.3 ps and hold +11.3 ps at BC | `make pnr` (`make signoff`) |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 1,000 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` (`make signoff`) |
+| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +97 ps (the SNR unit's scaled multiples into the phase detector's terms; the corrected symbol into the decision +107 ps) | `make synth` (`make signoff`) |
+| Size | cells, registers and cell and macro area of the whole design | 137,005 cells, 30,617 registers, 40,514 um2 (66 macros) | `make synth` (`make signoff`) |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +113.4 ps and hold +43.1 ps at WC, setup +1,327.5 ps and hold +12.6 ps at BC | `make pnr` (`make signoff`) |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 2,478 s, the frame sync's in 1,594 s of its 1,800 s budget (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` (`make signoff`) |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` (`make signoff`) |
 
 The accuracy targets, the classifier figures and the choice of loop gains
