@@ -1686,10 +1686,12 @@ Verilator run of ``flow_beat_dropped`` the demapper checker's assertions
 reached the error limit of that time (10,000) before
 ``beats_complete_when_idle`` fired. With the present limit of a million the
 same fault, rerun on the same build, fired it eight times, as in the
-simulator. ``make negative`` runs all its copies in parallel, now 26 (13
-groups in both simulators), so it takes about as long as the top-level
-Verilator group, which took 33 to 45 minutes on a loaded machine in the
-release run.
+simulator. ``make negative`` runs all its copies in parallel, now 34 (17
+groups in both simulators), so it takes about as long as its longest group.
+In the release run that was the top-level Verilator group, at 33 to 45
+minutes on a loaded machine. The Verilator group of ``unit/regs`` now
+takes about 30 minutes on its own, because several of its faults hang the
+host until the testbench's watchdog.
 
 The 20 rows below give every assertion of the derotator, lock detector,
 frequency estimator, SNR, hold buffer and demapper checkers a fault, except
@@ -1763,17 +1765,194 @@ of the lowest step of the handoff instead.
 carries itself, so a fault in the decode of the tick is not seen by it.
 The row moves the loss count off the tick instead.
 
-Many bound assertions still have no row. The table covers the ingress,
-egress, context store, top-level, flow, derotator, lock detector, SNR,
-hold buffer and demapper checkers, the frequency estimator's checker but
-for ``a_union_known``, and the assertions named above. The other
-assertions of the gain control, timing, phase detector, frame sync and
-register block checkers, and every assertion of the classifier and timing
-NCO checkers, have not been given a fault. In the covered checkers,
-``count_no_skip``, ``output_room_for_read``, ``input_held``, ``retire_in_flight``, ``clear_when_idle``,
-``commit_request_in_time``, ``copy_applied_once``, ``copy_issue_applied``,
-``busy_while_copy_queued``, ``read_with_issue`` and
-``commit_stale_ignored`` have no row either.
+The 94 rows below give a fault to the assertions of the classifier and
+timing NCO checkers, to the other assertions of the gain control, timing,
+phase detector, frame sync and register block checkers, and to the
+assertions of the covered checkers that had none. Six assertions of that
+set got no row, and they are added with their reasons to the list below.
+Most rows plant one line in the design. An assertion on the far side of a
+port is given a fault in the model that drives that port, as the top-level
+rows of the host and the channelizer already were. These are the host
+model of ``unit/regs`` (``write_address_held``, ``write_data_held`` and
+``read_address_held``), the channelizer of ``unit/ingress``
+(``input_held``) and the slot consumer of ``unit/ctx_store``
+(``count_no_skip``). Assertions that check a report that another unit
+hands over run on the top level, where that unit exists.
+
+The rows were run with ``python3 dv/assertions/negative.py --only`` and the
+row names, first with ``--simulators simulator`` and then with
+``--simulators verilator``, a few groups a call so that the Verilator builds
+did not all run at once. The top-level calls used ``--limit 1800``. Every
+clean run passed and fired none of the named assertions. Every fault fired
+the assertion it names in both simulators, 188 fault runs in all. The
+Verilator calls took 5 to 40 minutes on the shared machine. The longest
+were ``unit/regs/1``, where several faults hang the host until the
+testbench's watchdog of 3 million cycles, and the top-level group with its
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 15 15
+
+   * - Test
+     - New rows and their assertions
+     - Simulator
+     - Verilator
+   * - ``unit/classifier/1``
+     - ``class_verdict_write_lost`` (``a_union_write`` of the classifier),
+       ``class_window_write_lost`` (``a_window_write``), ``class_error_floor``
+       (``a_error_range``), ``class_sums_not_loaded`` (``a_sum_range``),
+       ``class_event_lost`` (``a_event``), ``class_event_channel``
+       (``a_event_fields``), ``class_quiet_ignored``
+       (``a_confirmed_ceilings``), ``class_winner_flip`` (``a_verdict_word``)
+     - 8 fire
+     - 8 fire
+   * - ``unit/frame_class/1``
+     - ``class_window_at_verdict`` (``a_pass_kind``)
+     - 1 fires
+     - 1 fires
+   * - ``unit/timing/1``
+     - ``nco_stuff_strobe_lost`` (``stuff_keeps_strobe``),
+       ``nco_strobe_on_skip`` (``skip_without_interpolant``),
+       ``nco_mid_with_strobe`` (``single_interpolant``),
+       ``timing_valid_early`` (``pass_latency`` of the timing unit),
+       ``timing_channel_flip`` (``pass_channel`` of the timing unit),
+       ``timing_status_on_drain`` (``drain_without_strobe``),
+       ``timing_nco_on_drain`` (``nco_write_only_for_samples``),
+       ``timing_nco_write_channel`` (``nco_write_channel``),
+       ``timing_gardner_write_idle`` (``gardner_write_only_for_samples``),
+       ``timing_count_skip`` (``strobe_count``),
+       ``timing_queue_read_every_sample`` (``queue_read_on_strobe``),
+       ``timing_queue_write_lost`` (``queue_write_after_read``),
+       ``timing_queue_count_off`` (``queue_write_symbol``)
+     - 13 fire
+     - 13 fire
+   * - ``unit/agc/1``
+     - ``agc_valid_early`` (``pass_latency`` of the gain control),
+       ``agc_channel_flip`` (``pass_channel`` of the gain control),
+       ``agc_read_on_drain`` (``reads_only_for_samples``),
+       ``agc_write_on_drain`` (``write_two_after_read``),
+       ``agc_drain_sample`` (``drain_passes_zero``)
+     - 5 fire
+     - 5 fire
+   * - ``unit/phase/1``
+     - ``phase_lock_between_symbols`` (``lock_with_write``)
+     - 1 fires
+     - 1 fires
+   * - ``unit/frame/1``
+     - ``frame_flags_lock_lost`` (``a_flags_unlocked``),
+       ``frame_announced_not_applied`` (``a_class_announced``),
+       ``frame_flags_kept`` (``a_flags_frame_pass``), ``frame_start_late``
+       (``a_flags_position``), ``frame_label_flip`` (``a_flags_label``),
+       ``frame_slip_every_pass`` (``a_flags_slip``),
+       ``frame_commit_unrequested`` (``a_commit``), ``frame_status_early``
+       (``a_status``), ``frame_acquired_flip`` (``a_status_events``),
+       ``frame_correction_with_slip`` (``a_status_step_kind``)
+     - 10 fire
+     - 10 fire
+   * - ``unit/regs/1``
+     - ``regs_write_address_drop`` (``write_address_held``),
+       ``regs_write_data_drop`` (``write_data_held``),
+       ``regs_read_address_drop`` (``read_address_held``),
+       ``regs_sweep_skip`` (``sweep_in_order``), ``regs_sweep_not_stopped``
+       (``sweep_ends``), ``regs_sweep_done_in_reset`` (``sweep_once``),
+       ``regs_ports_open_early`` (``ports_closed_in_sweep``),
+       ``regs_commit_kept_after_copy`` (``commit_cleared_by_copy``),
+       ``regs_copy_loses_request`` (``commit_kept_by_request``),
+       ``regs_commit_dropped`` (``commit_cleared_only_by_copy``),
+       ``regs_drain_not_busy`` (``drain_done_when_busy``),
+       ``regs_restart_not_busy`` (``clear_when_restarting``),
+       ``regs_clear_wins_event`` (``events_kept``),
+       ``regs_correction_upper_half`` (``correction_read_from_status``),
+       ``regs_clear_copy_unpending`` (``copy_when_pending``),
+       ``regs_engine_with_issue`` (``shadow_read_one_user``),
+       ``regs_request_not_pending`` (``issue_copy_pending``)
+     - 17 fire
+     - 17 fire
+   * - ``unit/regs_config/1``
+     - ``config_copy_in_reset`` (``active_write_one_user``),
+       ``config_engine_enabled`` (``engine_copy_idle``),
+       ``config_engine_channel_or`` (``engine_copy_lowest``),
+       ``config_clear_onehot_flip`` (``copy_onehot_matches``),
+       ``config_copy_channel_flip`` (``active_written_after_copy``),
+       ``config_grant_withheld`` (``host_read_served``),
+       ``config_ports_open_early`` (``shadow_write_one_user``),
+       ``config_write_on_issue_read`` (``active_read_not_written``)
+     - 8 fire
+     - 8 fire
+   * - ``unit/regs_status/1``
+     - ``status_update_channel_flip`` (``aligned_update_channel``),
+       ``status_update_every_cycle`` (``update_spacing``),
+       ``status_pipe_kept_in_reset`` (``sweep_without_traffic``),
+       ``status_slip_counted_as_correction`` (``corrections_follow_event``),
+       ``status_write_lost`` (``update_write``)
+     - 5 fire
+     - 5 fire
+   * - ``unit/ingress/1``
+     - ``egress_read_without_room`` (``output_room_for_read``),
+       ``egress_retire_channel_flip`` (``retire_in_flight``),
+       ``ingress_clear_in_flight`` (``clear_when_idle``),
+       ``ingress_copy_every_issue`` (``copy_issue_applied``),
+       ``ingress_copy_not_busy`` (``busy_while_copy_queued``),
+       ``ingress_drain_without_read`` (``read_with_issue``),
+       ``ingress_stale_taken`` (``commit_stale_ignored``),
+       ``ingress_source_drop`` (``input_held``)
+     - 8 fire
+     - 8 fire
+   * - ``unit/ctx_store/1``
+     - ``slot_count_skipped`` (``count_no_skip``)
+     - 1 fires
+     - 1 fires
+   * - ``top_reset``
+     - ``top_derotator_strobe_lost`` (``a_rotated_pass``),
+       ``top_derotator_count_off`` (``a_rotated_channel``),
+       ``top_drain_busy_in_reset`` (``no_config_read_in_sweep``),
+       ``top_drain_every_channel`` (``no_issue_read_in_sweep``),
+       ``top_restart_busy_in_reset`` (``no_clear_in_sweep``),
+       ``top_timing_status_early`` (``sample_reports_paired``),
+       ``top_frame_status_early`` (``symbol_reports_paired``),
+       ``top_snr_status_early`` (``snr_report_paired``),
+       ``top_lock_event_idle`` (``lock_on_symbol``),
+       ``top_hold_status_lost`` (``hold_on_symbol``),
+       ``top_hold_access_every_pass`` (``drain_without_sample``),
+       ``top_retire_every_pass`` (``retire_after_hold``),
+       ``top_freq_zero_extended`` (``freq_sign_extended``),
+       ``top_noise_top_bit`` (``noise_zero_extended``)
+     - 14 fire
+     - 14 fire
+   * - ``top_commit_acquire``, ``top_blind_hangup``, ``top_false_lock``
+     - ``top_commit_lead_lost`` (``commit_request_in_time``),
+       ``top_class_event_stuck`` (``verdict_on_symbol``),
+       ``top_slip_with_correction`` (``frame_step_one_kind``)
+     - 3 fire
+     - 3 fire
+
+The gain control and timing checkers both have ``pass_latency`` and
+``pass_channel``, and the classifier and the frequency estimator both have
+``a_union_write``. Each of these rows runs on a unit test that holds only
+the checker it names, except ``freq_write_early`` on ``unit/freq/1``, which
+holds both checkers of ``a_union_write``. The logs were read. The fired
+assertion is ``tb_classifier.u_dut.u_checker``, ``tb_agc.u_dut.u_checker``
+or ``tb_timing.u_dut.u_checker`` as named, and in the simulator run of
+``freq_write_early`` it is the estimator's
+(``tb_freq.u_dut.u_freq_est.u_checker``).
+
+Several first faults fired nothing and were replaced before the runs above.
+In ``unit/regs`` a sweep that never ends hangs the host before the
+testbench's first configuration read. At the top level a reset leaves every
+channel disabled, so opening the sample port in the sweep gave no
+configuration read on ``top_reset`` or ``top_reset_sweep``. The rows of
+``no_config_read_in_sweep`` and ``no_issue_read_in_sweep`` start drain
+passes from reset instead. A commit lead of zero fired nothing on
+``top_restart_commit``, whose commit is copied by the restart, so the row
+runs on ``top_commit_acquire``. In ``unit/regs_config`` an engine copy
+never meets an issue copy and a host read never meets an issue read, so the
+row of ``shadow_read_one_user`` runs on ``unit/regs``, and the row of
+``host_read_served`` withholds the grant in the cycle after a copy. The
+testbench of ``unit/regs_status`` starts its sweep two cycles after the
+reset, so a wrong reset value of the update pipeline missed
+``sweep_without_traffic``, and the row keeps the report flags through the
+reset instead.
 
 These assertions have no negative test for a known reason:
 
@@ -1791,10 +1970,6 @@ These assertions have no negative test for a known reason:
 * ``write_one_at_a_time`` and ``read_one_at_a_time`` need a fault in the block
   and an eager host at once, because the host models wait for each response.
 * ``inputs_known`` has no row, and cannot fire in Verilator.
-* ``input_held`` changed with the delay registers of the checkers, but it
-  checks the channelizer's side of the handshake, so no fault in the design
-  can make it fire. Its top-level twin ``sample_held_by_source`` is shown
-  with a fault in the channelizer model.
 * ``producer_in_time``, ``read_not_overtaking`` and ``write_ahead_of_due`` are
   shown by the unit test ``ctx_store_late``, which drives late producers and
   counts the failures that it expects.
@@ -1808,6 +1983,35 @@ These assertions have no negative test for a known reason:
   ``unit/freq/1``, and the row was dropped.
 * ``sample_ring_room`` only guards the checker's own storage of 16 waiting
   samples per channel.
+* ``second_needs_first``: both instants compare the same distance with the
+  same step, the second with half the phase range added to the distance, so
+  a second instant without a first needs a wrong comparison. With the first
+  comparison inverted the loop of ``unit/timing`` made no stuff, and with
+  the second inverted it made no skip, so neither fault fired (the first was
+  run in the simulator, the second in both simulators).
+* ``gain_range``: the linear gain is an entry of the exponent table (32,768
+  to 65,182) shifted right by 0 to 7 bits, so only a wrong first or last
+  entry can take it out of range, at the lowest or the highest log gain.
+  ``unit/agc`` reaches neither. In the simulator a fault in the last entry
+  left the test passing, a fault in the first entry failed the test at a
+  higher octave without firing the assertion, and a gain halved throughout
+  fired nothing.
+* ``a_spacing`` checks the spacing of the passes that the ingress issues.
+  With the ingress's spacing check removed, ``top_reset`` still passed in
+  the simulator and fired neither ``a_spacing`` nor ``issue_spacing``,
+  because no channel of that case has samples waiting close together. The
+  unit twin ``issue_spacing`` is shown.
+* ``a_class_unused`` needs a pass with an unused mode code (5 to 7), which
+  no testbench that contains the frame sync sends.
+* ``copy_applied_once``: an apply moves the commit record out of the
+  scheduled state, and a copy waiting in the queue blocks a second apply as
+  well. With the queue's check removed, ``unit/ingress/1`` passed in the
+  simulator and the assertion stayed silent, so a one-line fault does not
+  reach it.
+* ``no_issue_copy_in_clear``: the fault of its ingress twin
+  ``copy_not_in_clear_cycle`` left ``top_restart_commit`` passing in the
+  simulator with no copy in a clear cycle. The twin is shown in
+  ``unit/ingress``.
 
 Functional coverage
 -------------------

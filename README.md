@@ -141,7 +141,7 @@ sign-off runs are in `syn/README.rst`.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | not measured for release 1.1 (its run had not ended, see the known issues); release 1.0 had 98.7 % lines, 97.7 % branches (limit 90 %) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 118 faults planted in copies, one for each assertion of the table (many bound assertions have none, see the known issues) | the 20 rows added for the derotator, lock detector, frequency estimator, SNR, hold buffer and demapper fire in both simulators (40 runs, `negative.py --only`), as do the 49 rows that the corrector added or whose lines it moved (98 runs); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
+| Negative assertion tests | 212 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | the 94 rows added for the classifier, timing NCO, gain control, timing, phase detector, frame sync, register block and covered checkers fire in both simulators (188 runs, `negative.py --only`), as do the 20 rows of the derotator, lock detector, frequency estimator, SNR, hold buffer and demapper (40 runs) and the 49 rows that the corrector added or whose lines it moved (98 runs); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +97 ps (the SNR unit's scaled multiples into the phase detector's terms; the corrected symbol into the decision +107 ps) | `make synth` (`make signoff`) |
 | Size | cells, registers and cell and macro area of the whole design | 137,005 cells, 30,617 registers, 40,514 um2 (66 macros) | `make synth` (`make signoff`) |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +113.4 ps and hold +43.1 ps at WC, setup +1,327.5 ps and hold +12.6 ps at BC | `make pnr` (`make signoff`) |
@@ -375,41 +375,42 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 118 faults and shows that each named assertion
-  fires in both simulators. It runs outside CI, because it takes about 35
-  minutes. The whole run on the release RTL was stopped after 123 of its 198
-  runs (all firing) to leave the machine to CI. The rows added since then
-  were run alone in both simulators and fire: the 26 rows of the corrector
-  and the rewritten checkers with every row whose design line or assertion
-  changed, and the 20 rows that give every assertion of the derotator, lock
-  detector, frequency estimator, SNR, hold buffer and demapper checkers a
-  fault. The rows of the release before that were not run again in full.
-  The table covers the ingress, egress, context store, top-level, flow,
-  derotator, lock detector, SNR, hold buffer and demapper checkers, the
-  frequency estimator's checker but for `a_union_known`, the corrector's
-  assertions of the frame sync, phase detector and register block checkers,
-  and the assertions added with the pilot step of the gain control, the
-  timing hold, the held payload and the scaled detectors.
-  `update_store_age` is fired only by a stuck handoff write, because no
-  realistic lead change gives a read less than 3 cycles after a write in
-  the unit test. The other assertions of the gain control, timing, phase
-  detector, frame sync and register block checkers, and every assertion of
-  the classifier and timing NCO checkers, have not been given a fault. In
-  the covered checkers, `count_no_skip`, `output_room_for_read`,
-  `input_held`, `retire_in_flight`, `clear_when_idle`,
-  `commit_request_in_time`, `copy_applied_once`, `copy_issue_applied`,
-  `busy_while_copy_queued`, `read_with_issue` and `commit_stale_ignored`
-  have no row either. Twelve assertions have no negative test for a known
-  reason: `pass_channel_range` and the context store's range checks cannot
-  fire at 64 channels, `request_not_in_apply` and `clear_after_samples` are
-  not reached by the unit test, `commit_record_cleared` shares its line with
-  another clear, `drain_after_every_sample` needs a top-level case that
+- `make negative` plants 212 faults and shows that each named assertion
+  fires in both simulators. It runs outside CI. The whole run on the
+  release RTL (118 rows) was stopped after 123 of its 198 runs (all firing)
+  to leave the machine to CI, and no whole run has been made since. The
+  rows added since then were run alone in both simulators and fire: the 26
+  rows of the corrector and the rewritten checkers with every row whose
+  design line or assertion changed, the 20 rows of the derotator, lock
+  detector, frequency estimator, SNR, hold buffer and demapper checkers,
+  and the 94 rows of the classifier and timing NCO checkers, the rest of
+  the gain control, timing, phase detector, frame sync and register block
+  checkers and the assertions of the covered checkers that had none. The
+  rows of the release before that were not run again in full. The Verilator
+  run of the `unit/regs` group alone took about 30 minutes on the shared
+  machine, because several of its faults hang the host until the
+  testbench's watchdog.
+  These assertions have no negative test for a known reason:
+  `pass_channel_range` and the context store's range checks cannot fire at
+  64 channels, `request_not_in_apply` and `clear_after_samples` are not
+  reached by the unit test, `commit_record_cleared` shares its line with
+  another clear, `copy_applied_once` has two guards that one fault cannot
+  both remove, `drain_after_every_sample` needs a top-level case that
   drains, `write_one_at_a_time` and `read_one_at_a_time` need a fault on
   both sides of the port, `inputs_known` fires only in the four-state
   simulator, `a_union_known` checks only for unknown values, which no
   testbench with the frequency estimator gives because each starts the
-  design from random two-state values, and `producer_in_time`, `read_not_overtaking` and
-  `write_ahead_of_due` are shown by the `ctx_store_late` unit test instead.
+  design from random two-state values, `producer_in_time`,
+  `read_not_overtaking` and `write_ahead_of_due` are shown by the
+  `ctx_store_late` unit test instead, `second_needs_first` needs a wrong
+  comparison that stops the loop's skips or stuffs, `gain_range` needs a
+  wrong end entry of the exponent table at a log gain that `unit/agc` does
+  not reach, `a_class_unused` needs an unused mode code that no testbench
+  sends, and `a_spacing` and `no_issue_copy_in_clear` are not reached by the
+  top-level cases while their ingress twins are shown.
+  `update_store_age` is fired only by a stuck handoff write, because no
+  realistic lead change gives a read less than 3 cycles after a write in
+  the unit test.
   The SNR unit test sends only symbol passes, so the row of
   `power_on_symbol` moves the power a stage early, and no unit test shows
   the half of that assertion that forbids power on a pass without a symbol.
