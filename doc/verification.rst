@@ -1693,6 +1693,12 @@ minutes on a loaded machine. The Verilator group of ``unit/regs`` now
 takes about 30 minutes on its own, because several of its faults hang the
 host until the testbench's watchdog.
 
+A whole ``make negative`` on the final RTL of release 1.1 ran the table as
+it stood with the 20 rows below, 118 faults, in about 60 minutes on a
+machine shared with a CI run. Every one of the 236 runs showed the
+assertion it names, with every clean run passing. The 94 rows after them
+were added later and run alone.
+
 The 20 rows below give every assertion of the derotator, lock detector,
 frequency estimator, SNR, hold buffer and demapper checkers a fault, except
 ``a_union_known`` (see the list of known reasons). Each plants one line in

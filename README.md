@@ -141,7 +141,7 @@ sign-off runs are in `syn/README.rst`.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | not measured for release 1.1 (its run had not ended, see the known issues); release 1.0 had 98.7 % lines, 97.7 % branches (limit 90 %) | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 212 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | the 94 rows added for the classifier, timing NCO, gain control, timing, phase detector, frame sync, register block and covered checkers fire in both simulators (188 runs, `negative.py --only`), as do the 20 rows of the derotator, lock detector, frequency estimator, SNR, hold buffer and demapper (40 runs) and the 49 rows that the corrector added or whose lines it moved (98 runs); a whole `make negative` on the release RTL was stopped for time after 123 of its 198 runs, every one of them firing | `make negative` |
+| Negative assertion tests | 212 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the final RTL with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`) | `make negative` |
 | Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +97 ps (the SNR unit's scaled multiples into the phase detector's terms; the corrected symbol into the decision +107 ps) | `make synth` (`make signoff`) |
 | Size | cells, registers and cell and macro area of the whole design | 137,005 cells, 30,617 registers, 40,514 um2 (66 macros) | `make synth` (`make signoff`) |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +113.4 ps and hold +43.1 ps at WC, setup +1,327.5 ps and hold +12.6 ps at BC | `make pnr` (`make signoff`) |
@@ -343,6 +343,11 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   unit. The netlist runs of `make gate`
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
+- The unit proofs of `make pnr` vary widely in time between runs of the same
+  logic. In the last sign-off the frame sync's proof took 1,594 s of its
+  1,800 s budget on a loaded machine, where the run before took under 60 s,
+  so a busy machine can leave a proof without an answer, which fails the
+  step (`EQUIVALENCE_WALL_S` in `tools/README.rst` sets the budget).
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
@@ -376,20 +381,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
 - `make negative` plants 212 faults and shows that each named assertion
-  fires in both simulators. It runs outside CI. The whole run on the
-  release RTL (118 rows) was stopped after 123 of its 198 runs (all firing)
-  to leave the machine to CI, and no whole run has been made since. The
-  rows added since then were run alone in both simulators and fire: the 26
-  rows of the corrector and the rewritten checkers with every row whose
-  design line or assertion changed, the 20 rows of the derotator, lock
-  detector, frequency estimator, SNR, hold buffer and demapper checkers,
-  and the 94 rows of the classifier and timing NCO checkers, the rest of
-  the gain control, timing, phase detector, frame sync and register block
-  checkers and the assertions of the covered checkers that had none. The
-  rows of the release before that were not run again in full. The Verilator
+  fires in both simulators. It runs outside CI. The whole run on the final
+  RTL was made with the table of 118 rows, and all 236 runs showed their
+  assertion, in about 60 minutes on a machine shared with a CI run. The 94
+  rows of the classifier and timing NCO checkers, the rest of the gain
+  control, timing, phase detector, frame sync and register block checkers
+  and the assertions of the covered checkers that had none were added after
+  it and were run alone in both simulators, where each fires. The Verilator
   run of the `unit/regs` group alone took about 30 minutes on the shared
   machine, because several of its faults hang the host until the
-  testbench's watchdog.
+  testbench's watchdog, so a whole run of the 212 rows will take longer.
   These assertions have no negative test for a known reason:
   `pass_channel_range` and the context store's range checks cannot fire at
   64 channels, `request_not_in_apply` and `clear_after_samples` are not
@@ -414,6 +415,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   The SNR unit test sends only symbol passes, so the row of
   `power_on_symbol` moves the power a stage early, and no unit test shows
   the half of that assertion that forbids power on a pass without a symbol.
+- The ingress unit test leaves three inputs of its register block
+  unconnected (`frame_regs_class_event`, `phase_regs_lock` and
+  `derotator_regs_status`), which float in the four-state simulator and
+  draw a warning from Verilator. The test does not use them and passes.
 - Coverage excludes the case items that end in `return` in
   `jd_phase_detector`, which Verilator never counts, and the functions
   that run only at elaboration (`pilot_differences`,
