@@ -288,6 +288,9 @@ COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
 COVERAGE_KNOWN_MISSED ?= dv/coverage/known_missed_bins.tsv
 COVERAGE_IGNORED ?= dv/coverage/ignored_bins.tsv
 COVERAGE_TARGET ?= 90
+# Allow a coverage run twice the limit of a test run, since top_status_collide took 1,608 s
+# with counters on a busy machine, and every case has its own cycle watchdog
+COVERAGE_TOP_TIMEOUT ?= 3600
 COVERAGE_UNIT_RESULTS = $(call test_runs,unit,$(UNIT_TESTS),coverage)
 COVERAGE_TOP_RESULTS = $(if $(wildcard $(TOP_FRAGMENT)),$(foreach c,$(TOP_CASES),$(COVERAGE_DIR)/top/$(c)/result))
 COVERAGE_RESULTS = $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_RESULTS)
@@ -337,7 +340,7 @@ $(COVERAGE_DIR)/top/build.log: FORCE
 
 $(COVERAGE_DIR)/top/top_%/result: $(COVERAGE_DIR)/top/build.log
 	@mkdir -p $(@D) && rm -f $(@D)/coverage.dat
-	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(COVERAGE_TOP_TIMEOUT) \
 	  '$(call VERILATOR_COVERAGE_RUN,$(COVERAGE_DIR)/top,$(call top_seed,top_$*),$(@D)/coverage.dat) +out=$(@D) $(call top_args,top_$*) && $(call top_check,top_$*,coverage/top)' \
 	  'test -x $(COVERAGE_DIR)/top/simulation || { cat $<; false; }'
 

@@ -9,8 +9,8 @@ TOP_SLOW_CASES ?= top_status_collide top_slip_together top_cut_together top_comm
 TOP_CASES ?= $(filter $(TOP_SLOW_CASES),$(TOP_CASES_ALL)) $(filter-out $(TOP_SLOW_CASES),$(TOP_CASES_ALL))
 TOP_MODEL ?= python3 dv/model/run_model.py
 TOP_COMPARE ?= python3 dv/model/compare.py
-# Allow the longest case (top_status_collide, 630 to 870 s in the simulator and
-# with coverage) twice the unit limit, since every case has its own cycle watchdog
+# Allow the longest case (top_status_collide, 509 to 870 s in the simulator) twice the
+# unit limit, since every case has its own cycle watchdog
 TOP_TIMEOUT ?= 1800
 
 TOP_RESULTS = build/plant/result $(foreach c,$(TOP_CASES),build/top/$(c)/result) build/top/isolation/result
