@@ -136,9 +136,9 @@ sign-off runs are in `syn/README.rst`.
 | Recovery after a level step | the carrier 6 dB up or down at a frame start, blind and announced 16-QAM | the pilot step corrects the gain before the payload, every checked frame within the label limit, no slip; +3 dB passes too, -3 dB does not (known issues) | `make test` (`top_level_step_*`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 95 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_noise_64qam` and `top_level_step_down_small` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 114 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam` and `top_level_step_down_small` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | not measured for release 1.1 (its run had not ended, see the known issues); release 1.0 had 98.7 % lines, 97.7 % branches (limit 90 %) | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,088 of 4,141), 97.8 % branches (1,777 of 1,817), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 164 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 212 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the final RTL with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`) | `make negative` |
@@ -434,14 +434,19 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   computation. The design's own NCO event of the same kind falls within 12
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
-- A clean-clone `.ci/run` with an empty HOME on the RTL of this release
-  (the commit that gave the planted-fault figure) passed lint and elab, the
-  tests (53 unit runs, 111 top-level runs and 3 known failures, 2 model runs,
-  3 accuracy targets), 15 of 15 proofs and the planted faults (59 killed,
-  3 equivalent, 2 waived). It ran beside the sign-off's layout and a
-  `make negative`, and its coverage stage had not ended after an hour, so
-  this release gives no coverage figure of its own; the coverage row above
-  is that of release 1.0. The later commits change only documents and the
-  tables of waivers and negative tests. The top-level runs have a wall-clock
-  limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`), and every case has
-  its own cycle watchdog.
+- A clean-clone `.ci/run` with an empty HOME on the final RTL passed in
+  5,015 s: lint and elab, the tests (53 unit runs, 117 top-level runs and
+  3 known failures, 2 model runs, 3 accuracy targets), coverage (the row
+  above), 15 of 15 proofs and the planted faults (59 killed, 3 equivalent,
+  2 waived). That is inside the CI limit of 120 minutes but far over the
+  30 minutes the project aims at. The longest single job is the coverage
+  build of the top-level testbench, whose conversion by Verilator took
+  2,237 s on one thread, and the run shared the machine with a `make
+  negative` for its first 25 minutes. The top-level test runs have a
+  wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
+  top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the Makefile),
+  because `top_status_collide` took 1,608 s in its coverage run of that CI
+  (509 s in the simulator) and had run out of the old limit of 1,800 s in
+  a `make coverage` beside the sign-off. Every case has its own cycle
+  watchdog. The CI run was made before the coverage limit was raised, and
+  the later commits change only that limit and documents.
