@@ -520,7 +520,8 @@ class Runner:
             channel = self.channels[(address - IQ_COEFF_BASE) >> 2]
             expected, mask = channel.coefficient_read(cycle)
             self.coefficient_reads.append({"cycle": cycle, "channel": channel.number,
-                                           "seen": data, "expected": expected, "mask": mask})
+                                           "name": "IQ_COEFF", "seen": data, "expected": expected,
+                                           "mask": mask})
         if 0x1000 <= address < 0x2000 and (address & 0x3F) == CTRL:
             channel = self.channels[(address - 0x1000) >> 6]
             if channel.drain and not (data >> 10) & 1:
@@ -736,19 +737,27 @@ def check_hold_applies(runner):
     return failures
 
 
-def check_coefficient_reads(runner):
-    """Compare every IQ_COEFF read whose value the logs decide."""
+def compare_masked_reads(reads):
+    """Compare register reads under the mask of the bits the logs decide, and
+    return the counts of reads compared and of reads that differ."""
     failures = 0
     checked = 0
-    for read in runner.coefficient_reads:
+    for read in reads:
         if read["mask"] == 0:
             continue
         checked += 1
-        if read["seen"] != read["expected"]:
+        if (read["seen"] ^ read["expected"]) & read["mask"]:
             failures += 1
             if failures <= 30:
-                log(f"run_model: case: channel {read['channel']}, IQ_COEFF read at cycle "
-                    f"{read['cycle']}: expected {read['expected']:08x}, seen {read['seen']:08x}")
+                log(f"run_model: case: channel {read['channel']}, {read['name']} read at cycle "
+                    f"{read['cycle']}: expected {read['expected']:08x} under mask "
+                    f"{read['mask']:08x}, seen {read['seen']:08x}")
+    return checked, failures
+
+
+def check_coefficient_reads(runner):
+    """Compare every IQ_COEFF read whose value the logs decide."""
+    checked, failures = compare_masked_reads(runner.coefficient_reads)
     if runner.coefficient_reads:
         log(f"run_model: {checked} of {len(runner.coefficient_reads)} IQ_COEFF reads compared, "
             f"{failures} differ")
@@ -801,18 +810,7 @@ def check_status_reads(runner):
     whose issue cycles are exact, under the mask of the bits the logs decide."""
     if not runner.exact:
         return 0
-    failures = 0
-    checked = 0
-    for read in runner.status_reads:
-        if read["mask"] == 0:
-            continue
-        checked += 1
-        if (read["seen"] ^ read["expected"]) & read["mask"]:
-            failures += 1
-            if failures <= 30:
-                log(f"run_model: case: channel {read['channel']}, {read['name']} read at cycle "
-                    f"{read['cycle']}: expected {read['expected']:08x} under mask "
-                    f"{read['mask']:08x}, seen {read['seen']:08x}")
+    checked, failures = compare_masked_reads(runner.status_reads)
     log(f"run_model: {checked} of {len(runner.status_reads)} LOCK_COUNT, CLASS_COUNT, EVENT, "
         f"CORRECTION_COUNT and S-curve reads compared, {failures} differ")
     if checked == 0:
