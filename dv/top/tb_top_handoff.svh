@@ -42,10 +42,12 @@ task automatic handoff_poll(input int channel, input longint frame);
       channel, frame, status, freq_value(freq), events, lock_count, corrections);
 endtask
 
-// First polled frame whose STATUS has a bit set, or -1
-function automatic longint first_poll_with(input int channel, input int bit_index);
+// First polled frame from a frame on whose STATUS has a bit set, or -1
+function automatic longint first_poll_with(input int channel, input int bit_index,
+                                           input longint first = 0);
   foreach (handoff_poll_frames[channel][i])
-  if (handoff_poll_status[channel][i][bit_index]) return handoff_poll_frames[channel][i];
+  if (handoff_poll_frames[channel][i] >= first && handoff_poll_status[channel][i][bit_index])
+    return handoff_poll_frames[channel][i];
   return -1;
 endfunction
 
@@ -55,27 +57,56 @@ function automatic int poll_index(input int channel, input longint frame);
   return -1;
 endfunction
 
-// Tell whether a channel has been polled far enough past its handoff and phase lock
-function automatic bit handoff_done(input int channel, input longint next_frame, input int blocks,
-                                    input int lock_frames, input int frames_after);
-  longint locked;
+// First frame of a channel decided right, and the number of later frames after an anchor frame
+function automatic void frames_decided(input int channel, input int error_limit,
+                                       input longint anchor, output longint decided,
+                                       output int decided_order, output int after);
+  decided = -1;
+  decided_order = 0;
+  after = 0;
+  for (int i = 0; i < matched_frames[channel].size(); i++) begin
+    if (decided >= 0 && matched_frames[channel][i] > anchor) after++;
+    if (decided < 0 && matched_errors[channel][i] <= error_limit) begin
+      decided = matched_frames[channel][i];
+      decided_order = matched_order[channel][i];
+    end
+  end
+endfunction
+
+// Later of the handoff frame and the first frame polled with phase lock
+function automatic longint handoff_anchor(input int channel, input int blocks);
   longint handoff;
   longint phase_locked;
-  locked = first_poll_with(channel, 1);
-  if (locked < 0) return 0;
-  handoff = locked + longint'(blocks);
-  if (next_frame <= handoff + longint'(frames_after) + 1) return 0;
-  if (lock_frames < 0) return 1;
-  phase_locked = first_poll_with(channel, 2);
-  if (phase_locked > handoff + longint'(lock_frames)) return 1;
-  if (phase_locked >= 0 && next_frame > phase_locked + longint'(frames_after) + 1) return 1;
-  return next_frame > handoff + longint'(lock_frames) + longint'(frames_after) + 1;
+  handoff = first_poll_with(channel, 1) + longint'(blocks);
+  phase_locked = first_poll_with(channel, 2, handoff);
+  return handoff > phase_locked ? handoff : phase_locked;
+endfunction
+
+// Tell whether a channel has been polled far enough past its handoff and phase lock, and has
+// enough frames decided right
+function automatic bit handoff_done(input int channel, input longint next_frame, input int blocks,
+                                    input int lock_frames, input int frames_after,
+                                    input int error_limit);
+  longint handoff;
+  longint phase_locked;
+  longint decided;
+  int decided_order;
+  int after;
+  if (first_poll_with(channel, 1) < 0) return 0;
+  handoff = first_poll_with(channel, 1) + longint'(blocks);
+  phase_locked = first_poll_with(channel, 2, handoff);
+  if (next_frame <= handoff + 1) return 0;
+  if (lock_frames >= 0 && (phase_locked < 0 || phase_locked > handoff + longint'(lock_frames)))
+    return next_frame > handoff + longint'(lock_frames) + 1;
+  frames_decided(channel, error_limit, handoff_anchor(channel, blocks), decided, decided_order,
+                 after);
+  return after >= frames_after;
 endfunction
 
 // Poll every channel at the poll position of each transmitted frame, in the order the channels
 // reach it, until each is done or the run ends
 task automatic handoff_run(input int channels, input int blocks[$], input int lock_frames,
-                           input int frames_after);
+                           input int frames_after, input int error_limit);
   tb_carrier carrier;
   longint next_frame[NUM_CHANNELS];
   longint target;
@@ -117,14 +148,15 @@ task automatic handoff_run(input int channels, input int blocks[$], input int lo
            position
            ));
     next_frame[best]++;
-    done[best] = handoff_done(best, next_frame[best], blocks[best], lock_frames, frames_after);
+    done[best] =
+        handoff_done(best, next_frame[best], blocks[best], lock_frames, frames_after, error_limit);
   end
 endtask
 
 // Check the frames of a channel from the first one decided right, and its steps and status
 task automatic check_handoff_channel(input int channel, input int blocks, input int error_limit,
                                      input int lock_frames, input int frames_after,
-                                     input real freq_bound, input bit clean_from_lock);
+                                     input real freq_bound);
   tb_carrier carrier;
   longint locked;
   longint handoff;
@@ -158,17 +190,18 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
     return;
   end
   handoff = locked + longint'(blocks);
-  phase_locked = first_poll_with(channel, 2);
+  phase_locked = first_poll_with(channel, 2, handoff);
   index = poll_index(channel, handoff);
   freq_before = index > 0 ? freq_value(handoff_poll_freq[channel][index-1]) : 0.0;
   freq_after = index >= 0 ? freq_value(handoff_poll_freq[channel][index]) : 0.0;
   $display(
-      "handoff: channel %0d offset %0.6f, frame lock in frame %0d, handoff at pilot 35 of frame %0d (B = %0d), FREQ %0.6f before and %0.6f after it, phase lock first polled in frame %0d",
+      "handoff: channel %0d offset %0.6f, frame lock in frame %0d, handoff at pilot 35 of frame %0d (B = %0d), FREQ %0.6f before and %0.6f after it, first phase lock from the handoff on in frame %0d",
       channel, carrier.freq_offset, locked, handoff, blocks, freq_before, freq_after, phase_locked);
 
   // Expect phase lock within the set number of frames of the handoff
   if (lock_frames >= 0) begin
-    if (phase_locked < 0) fail($sformatf("channel %0d: STATUS never shows phase lock", channel));
+    if (phase_locked < 0)
+      fail($sformatf("channel %0d: STATUS shows no phase lock from the handoff on", channel));
     else if (phase_locked > handoff + longint'(lock_frames))
       fail($sformatf(
            "channel %0d: phase lock first polled in frame %0d, %0d frames after the handoff in frame %0d, at most %0d allowed",
@@ -181,15 +214,9 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   end
 
   // Find the first frame decided right
-  decided = -1;
-  decided_order = 0;
-  for (int i = 0; i < matched_frames[channel].size(); i++) begin
-    matched_order_seen[matched_order[channel][i]] = 1;
-    if (decided < 0 && matched_errors[channel][i] <= error_limit) begin
-      decided = matched_frames[channel][i];
-      decided_order = matched_order[channel][i];
-    end
-  end
+  anchor = handoff_anchor(channel, blocks);
+  frames_decided(channel, error_limit, anchor, decided, decided_order, after);
+  foreach (matched_order[channel][i]) matched_order_seen[matched_order[channel][i]] = 1;
   if (decided < 0) begin
     fail($sformatf(
          "channel %0d: none of %0d checked frames has at most %0d payload label errors",
@@ -202,12 +229,9 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
 
   // Expect every later frame to match and to be decided right
   bad = 0;
-  after = 0;
-  anchor = handoff > phase_locked ? handoff : phase_locked;
   for (int i = 0; i < matched_frames[channel].size(); i++) begin
     if (matched_order[channel][i] <= decided_order) continue;
     frame = matched_frames[channel][i];
-    if (frame > anchor) after++;
     if (matched_errors[channel][i] > error_limit) begin
       bad++;
       fail($sformatf(
@@ -242,20 +266,23 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
          frames_after
          ));
 
-  // Take the counts and events from frame lock, or from the poll of the first frame decided right
-  decided_poll = clean_from_lock ? -1 : poll_index(channel, decided);
-  if (!clean_from_lock && decided_poll < 0) begin
+  // Take the counts and events from the poll of the first frame decided right, which follows
+  // the step of its own pilot block. A slip of that block can reach the output on the next
+  // frame start, so the output's slip reports count from the poll of the frame after it.
+  decided_poll = poll_index(channel, decided);
+  if (decided_poll < 0) begin
     fail($sformatf(
          "channel %0d: frame %0d, the first decided right, was not polled", channel, decided));
     return;
   end
-  slips_before = decided_poll < 0 ? '0 : handoff_poll_lock_counts[channel][decided_poll];
-  corrections_before = decided_poll < 0 ? '0 : handoff_poll_corrections[channel][decided_poll];
+  slips_before = handoff_poll_lock_counts[channel][decided_poll];
+  corrections_before = handoff_poll_corrections[channel][decided_poll];
   index = poll_index(channel, decided + 1);
-  slip_reports_before = clean_from_lock || index < 0 ? 0 : handoff_poll_slip_reports[channel][index];
+  slip_reports_before = slip_reports[channel];
+  if (index >= 0) slip_reports_before = handoff_poll_slip_reports[channel][index];
   events_after = '0;
   foreach (handoff_poll_frames[channel][i])
-    if (decided_poll < 0 || i > decided_poll) events_after |= handoff_poll_events[channel][i];
+    if (i > decided_poll) events_after |= handoff_poll_events[channel][i];
 
   // Read the status once idle
   read_register(channel_address(channel, STATUS_OFFSET), status);
@@ -331,12 +358,10 @@ task automatic scenario_handoff();
   int error_limit;
   real spread;
   real freq_bound;
-  bit clean_from_lock;
   string text;
   channels = plusarg_int("channels", 8);
   lock_frames = plusarg_int("lock_frames", -1);
   frames_after = plusarg_int("frames_after", 2);
-  clean_from_lock = plusarg_int("clean_from_lock", 1) != 0;
   spread = plusarg_real("freq_spread", 0.0);
   freq_bound = plusarg_real("freq_bound", 1.7e-4);
   error_limit = int'($floor(ser_limit * real'(PAYLOAD_LENGTH)));
@@ -363,9 +388,8 @@ task automatic scenario_handoff();
         carrier.frame_offset, blocks[c]);
   end
   run_source(0);
-  handoff_run(channels, blocks, lock_frames, frames_after);
+  handoff_run(channels, blocks, lock_frames, frames_after, error_limit);
   check_counts();
   for (int c = 0; c < channels; c++)
-    check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
-                          clean_from_lock);
+    check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound);
 endtask
