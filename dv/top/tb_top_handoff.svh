@@ -73,13 +73,14 @@ function automatic void frames_decided(input int channel, input int error_limit,
   end
 endfunction
 
-// Later of the handoff frame and the first frame polled with phase lock
-function automatic longint handoff_anchor(input int channel, input int blocks);
+// Handoff frame, or the first frame polled with phase lock from it on when phase lock is timed
+function automatic longint handoff_anchor(input int channel, input int blocks,
+                                          input int lock_frames);
   longint handoff;
   longint phase_locked;
   handoff = first_poll_with(channel, 1) + longint'(blocks);
   phase_locked = first_poll_with(channel, 2, handoff);
-  return handoff > phase_locked ? handoff : phase_locked;
+  return lock_frames >= 0 && phase_locked > handoff ? phase_locked : handoff;
 endfunction
 
 // Tell whether a channel has been polled far enough past its handoff and phase lock, and has
@@ -98,8 +99,8 @@ function automatic bit handoff_done(input int channel, input longint next_frame,
   if (next_frame <= handoff + 1) return 0;
   if (lock_frames >= 0 && (phase_locked < 0 || phase_locked > handoff + longint'(lock_frames)))
     return next_frame > handoff + longint'(lock_frames) + 1;
-  frames_decided(channel, error_limit, handoff_anchor(channel, blocks), decided, decided_order,
-                 after);
+  frames_decided(channel, error_limit, handoff_anchor(channel, blocks, lock_frames), decided,
+                 decided_order, after);
   return after >= frames_after;
 endfunction
 
@@ -156,7 +157,7 @@ endtask
 // Check the frames of a channel from the first one decided right, and its steps and status
 task automatic check_handoff_channel(input int channel, input int blocks, input int error_limit,
                                      input int lock_frames, input int frames_after,
-                                     input real freq_bound);
+                                     input real freq_bound, output bit locked_before);
   tb_carrier carrier;
   longint locked;
   longint handoff;
@@ -182,9 +183,10 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   real freq_before;
   real freq_after;
   carrier = u_channelizer.carriers[channel];
+  locked_before = 0;
 
   // Place frame lock, the handoff and phase lock on the transmitted frames
-  locked  = first_poll_with(channel, 1);
+  locked = first_poll_with(channel, 1);
   if (locked < 0) begin
     fail($sformatf("channel %0d: STATUS never shows frame lock", channel));
     return;
@@ -194,9 +196,11 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   index = poll_index(channel, handoff);
   freq_before = index > 0 ? freq_value(handoff_poll_freq[channel][index-1]) : 0.0;
   freq_after = index >= 0 ? freq_value(handoff_poll_freq[channel][index]) : 0.0;
+  locked_before = index > 0 && handoff_poll_status[channel][index-1][2];
   $display(
-      "handoff: channel %0d offset %0.6f, frame lock in frame %0d, handoff at pilot 35 of frame %0d (B = %0d), FREQ %0.6f before and %0.6f after it, first phase lock from the handoff on in frame %0d",
-      channel, carrier.freq_offset, locked, handoff, blocks, freq_before, freq_after, phase_locked);
+      "handoff: channel %0d offset %0.6f, frame lock in frame %0d, handoff at pilot 35 of frame %0d (B = %0d), FREQ %0.6f before and %0.6f after it, phase lock %0d in the frame before, first phase lock from the handoff on in frame %0d",
+      channel, carrier.freq_offset, locked, handoff, blocks, freq_before, freq_after,
+      locked_before, phase_locked);
 
   // Expect phase lock within the set number of frames of the handoff
   if (lock_frames >= 0) begin
@@ -214,7 +218,7 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   end
 
   // Find the first frame decided right
-  anchor = handoff_anchor(channel, blocks);
+  anchor = handoff_anchor(channel, blocks, lock_frames);
   frames_decided(channel, error_limit, anchor, decided, decided_order, after);
   foreach (matched_order[channel][i]) matched_order_seen[matched_order[channel][i]] = 1;
   if (decided < 0) begin
@@ -358,6 +362,9 @@ task automatic scenario_handoff();
   int error_limit;
   real spread;
   real freq_bound;
+  int locked_handoffs;
+  bit locked_before;
+  logic [31:0] mode;
   string text;
   channels = plusarg_int("channels", 8);
   lock_frames = plusarg_int("lock_frames", -1);
@@ -377,9 +384,10 @@ task automatic scenario_handoff();
     carrier.phase_noise_variance = 0.0;
     carrier.clock_offset_ppm = 0.0;
     blocks.push_back(1 << blocks_log2[c%blocks_log2.size()]);
+    mode = mode_word(CONST_16QAM + 1, hierarchical) |
+        (32'(blocks_log2[c%blocks_log2.size()]) << 12);
     write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
-    start_channel_word(c, mode_word(CONST_16QAM + 1, hierarchical
-                       ) | (32'(blocks_log2[c%blocks_log2.size()]) << 12));
+    start_channel_word(c, mode);
     skip_frames[c]  = 0;
     frame_report[c] = 1;
     $display(
@@ -390,6 +398,22 @@ task automatic scenario_handoff();
   run_source(0);
   handoff_run(channels, blocks, lock_frames, frames_after, error_limit);
   check_counts();
-  for (int c = 0; c < channels; c++)
-    check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound);
+  locked_handoffs = 0;
+  for (int c = 0; c < channels; c++) begin
+    check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
+                          locked_before);
+    locked_handoffs += locked_before ? 1 : 0;
+  end
+
+  // Require the handoff under phase lock on enough channels, so that the run exercises it
+  $display("handoff: %0d of %0d channels polled with phase lock in the frame before the handoff",
+           locked_handoffs, channels);
+  if (locked_handoffs < plusarg_int("locked_handoffs", 0))
+    fail($sformatf(
+         "%0d channels with phase lock before the handoff, %0d needed",
+         locked_handoffs,
+         plusarg_int(
+             "locked_handoffs", 0
+         )
+         ));
 endtask
