@@ -557,6 +557,52 @@ channels 0 and 2 and skips on channel 3
 (``make build/top/top_skip_payload/result``). Every channel kept frame lock
 with no slip, and its four checked frames had no payload label error.
 
+Frequency handoff
+-----------------
+
+The handoff cases (``dv/top/tb_top_handoff.svh``) run hierarchical 16-QAM
+channels at 20 dB Es/N0 and 0.3 of full scale with detector e3, a frame miss
+limit of 3 and the phase loop at BL·Ts = 10\ :sup:`-3` (CFG_PHASE_LOOP
+0x33EB), without phase noise or clock offset. CFG_TIMING_LOOP and CFG_GAIN
+keep their reset values, with the initial gain matched to the level. Each of
+the *n* channels takes 400 / *n* Msample/s, and the sink is always ready. The
+testbench reads STATUS, FREQ, EVENT (and clears it), LOCK_COUNT and
+CORRECTION_COUNT of every channel at position 700 of every transmitted frame.
+The first read with frame lock gives the frame of frame lock, and the handoff
+is placed at pilot 35 of the frame B later. Every locked frame is checked,
+the first two included.
+
+From the first frame of a channel whose payload has at most 7 label errors
+(``+ser=5e-3`` of 1,440 symbols), every later frame must match its
+transmitted frame with at most 7 label errors, and at least two of them must
+follow the handoff frame. No slip (LOCK_COUNT[15:0], EVENT bit 3 or a TUSER
+slip field) and no false-lock correction (CORRECTION_COUNT, EVENT bit 6) may
+follow the read of that first frame, and frame lock is never lost. Once idle,
+STATUS must show enable, frame lock and phase lock, and FREQ must lie within
+1.7e-4 cycle per symbol of the carrier's offset. The symbol error rate of
+16-QAM at 20 dB is 2.3e-5, or 0.03 errors a frame, and a frame at the rate
+that the other 16-QAM cases allow over a run (2e-3, 2.9 errors a frame on
+average) has more than 7 errors in about 1 % of frames. A frame that a slip or
+a false lock breaks has hundreds. The FREQ bound is the standard deviation of
+the estimate over eight pilot blocks at 20 dB in the floating-point simulation
+of the estimator that gives the figures of the frequency acquisition chapter
+at 10 dB (4.9e-4, 3.5e-4, 2.5e-4 and 1.7e-4 for 1, 2, 4 and 8 blocks at
+20 dB). A loop that tracks holds the frequency closer than any estimate.
+
+``top_handoff_locked`` runs 16 channels without frequency offset at random
+phases, with B = 1, 4 and 8 in turn. The ten channels with B of 4 or 8 hand
+off three frames or more after frame lock, and at least eight channels must
+show phase lock in the read of the frame before their handoff, so that the
+case exercises the handoff of a phase-locked channel.
+
+``top_handoff_offset`` runs 16 channels with B = 1 and offsets spread evenly
+from -0.002 to 0.002 cycle per symbol, at random phases. Each channel must
+show phase lock in a read of the handoff frame or of one of the three frames
+after it, and the two frames decided right are counted after the first such
+read. Three frames (4,428 symbols) are over twice the 2/(BL·Ts) = 2,000
+symbols of target (c), which leaves the loop time to pull in the residual of
+a one-block estimate.
+
 Blind channels
 --------------
 
