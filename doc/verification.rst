@@ -584,10 +584,12 @@ STATUS must show enable, frame lock and phase lock, and FREQ must lie within
 that the other 16-QAM cases allow over a run (2e-3, 2.9 errors a frame on
 average) has more than 7 errors in about 1 % of frames. A frame that a slip or
 a false lock breaks has hundreds. The FREQ bound is the standard deviation of
-the estimate over eight pilot blocks at 20 dB in the floating-point simulation
-of the estimator that gives the figures of the frequency acquisition chapter
-at 10 dB (4.9e-4, 3.5e-4, 2.5e-4 and 1.7e-4 for 1, 2, 4 and 8 blocks at
-20 dB). A loop that tracks holds the frequency closer than any estimate.
+the estimate over eight pilot blocks at 20 dB in a floating-point simulation
+of the estimator, which ``python3 analysis.py --section estimator`` prints
+from ``dv/model`` (a few seconds). It gives the figures of the frequency
+acquisition chapter at 10 dB, and 4.9e-4, 3.5e-4, 2.5e-4 and 1.7e-4 cycle per
+symbol for 1, 2, 4 and 8 blocks at 20 dB. A loop that tracks holds the
+frequency closer than any estimate.
 
 ``top_handoff_locked`` runs 16 channels without frequency offset at random
 phases, with B = 1, 4 and 8 in turn. The ten channels with B of 4 or 8 hand

@@ -333,13 +333,35 @@ def gains_table():
             f"beta 0x{beta_byte:02X}  BL*Ts {fm.noise_bandwidth(alpha, beta, ke):.3e}")
 
 
+# Spread of the lag-one pilot frequency estimate over one to eight blocks, with offsets spread
+# over the estimator's range and a random phase in every block
+def estimator_table(trials):
+    log("Lag-one pilot frequency estimate, standard deviation in cycles per symbol")
+    rng = np.random.default_rng(5)
+    positions = np.arange(36)
+    for es_n0_db in (10.0, 20.0):
+        sigma = np.sqrt(0.5 / 10 ** (es_n0_db / 10))
+        offsets = rng.uniform(-0.05, 0.05, trials)
+        spreads = []
+        for blocks in (1, 2, 4, 8):
+            total = np.zeros(trials, complex)
+            for _ in range(blocks):
+                phase = 2 * np.pi * (offsets[:, None] * positions + rng.uniform(0, 1, (trials, 1)))
+                noise = rng.standard_normal((trials, 36)) + 1j * rng.standard_normal((trials, 36))
+                pilots = np.exp(1j * phase) + sigma * noise
+                total += np.sum(pilots[:, 1:] * np.conj(pilots[:, :-1]), axis=1)
+            error = np.angle(total) / (2 * np.pi) - offsets
+            spreads.append(f"{blocks} blocks {np.std(error):.2e}")
+        log(f"  {es_n0_db:4.1f} dB: " + ", ".join(spreads))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--curves", help="also write the noiseless S-curves to this CSV file")
     parser.add_argument("--section",
                         choices=("scurve", "hier16", "hier64", "acquisition64", "classifier", "gains",
-                                 "falselock", "hangup", "all"),
+                                 "falselock", "hangup", "estimator", "all"),
                         default="all")
     args = parser.parse_args()
     count = 40000 if args.quick else 400000
@@ -368,6 +390,8 @@ def main():
         false_lock_table(count // 4, 4000)
     if args.section in ("hangup", "all"):
         hangup_table(count // 4)
+    if args.section in ("estimator", "all"):
+        estimator_table(trials * 50)
     if args.section in ("classifier", "all"):
         choice, table = classifier_study(frames, args.quick)
         worst, rates = table[choice]
