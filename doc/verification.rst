@@ -562,8 +562,8 @@ Frequency handoff
 
 The handoff cases (``dv/top/tb_top_handoff.svh``) run hierarchical 16-QAM
 channels at 20 dB Es/N0 and 0.3 of full scale with detector e3, a frame miss
-limit of 3 and the phase loop at BL·Ts = 10\ :sup:`-3` (CFG_PHASE_LOOP
-0x33EB), without phase noise or clock offset. CFG_TIMING_LOOP and CFG_GAIN
+limit of 3 and a narrow phase loop (CFG_PHASE_LOOP 0x33EB, BL·Ts = 1.25 ×
+10\ :sup:`-3` with the e3 gain at 20 dB), without phase noise or clock offset. CFG_TIMING_LOOP and CFG_GAIN
 keep their reset values, with the initial gain matched to the level. Each of
 the *n* channels takes 400 / *n* Msample/s, and the sink is always ready. The
 testbench reads STATUS, FREQ, EVENT (and clears it), LOCK_COUNT and
@@ -601,9 +601,9 @@ case exercises the handoff of a phase-locked channel.
 from -0.002 to 0.002 cycle per symbol, at random phases. Each channel must
 show phase lock in a read of the handoff frame or of one of the three frames
 after it, and the two frames decided right are counted after the first such
-read. Three frames (4,428 symbols) are over twice the 2/(BL·Ts) = 2,000
-symbols of target (c), which leaves the loop time to pull in the residual of
-a one-block estimate.
+read. Three frames (4,428 symbols) are over twice the lock time of target (c),
+2/(BL·Ts) or 1,600 symbols at this loop, which leaves the loop time to pull in
+the residual of a one-block estimate.
 
 Blind channels
 --------------
