@@ -563,9 +563,10 @@ Frequency handoff
 The handoff cases (``dv/top/tb_top_handoff.svh``) run hierarchical 16-QAM
 channels at 20 dB Es/N0 and 0.3 of full scale with detector e3, a frame miss
 limit of 3 and a narrow phase loop (CFG_PHASE_LOOP 0x33EB, BL·Ts = 1.25 ×
-10\ :sup:`-3` with the e3 gain at 20 dB), without phase noise or clock offset. CFG_TIMING_LOOP and CFG_GAIN
-keep their reset values, with the initial gain matched to the level. Each of
-the *n* channels takes 400 / *n* Msample/s, and the sink is always ready. The
+10\ :sup:`-3` with the e3 gain at 20 dB), without phase noise or clock
+offset. CFG_TIMING_LOOP and CFG_GAIN keep their reset values, with the initial
+gain matched to the level. Each of the *n* channels takes 400 / *n*
+Msample/s, and the sink is always ready. The
 testbench reads STATUS, FREQ, EVENT (and clears it), LOCK_COUNT and
 CORRECTION_COUNT of every channel at position 700 of every transmitted frame.
 The first read with frame lock gives the frame of frame lock, and the handoff
