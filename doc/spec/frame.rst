@@ -233,10 +233,10 @@ the channel's passes.
 Symbol angle
 ------------
 
-The angle of the pass's symbol (I, Q in Q4.12) is found by the vectoring
-CORDIC of the frequency acquisition chapter with six iterations, and its
-20-bit result is truncated to the upper 8 bits (units of 1/256 cycle). The
-differential label of the pass is
+The angle of the timing recovery's symbol of the pass (I, Q in Q4.12, before
+the derotator) is found by the vectoring CORDIC of the frequency acquisition
+chapter with six iterations, and its 20-bit result is truncated to the upper
+8 bits (units of 1/256 cycle). The differential label of the pass is
 
 .. code-block:: text
 

@@ -354,9 +354,11 @@ at or after the write cycle are discarded, because a drain pass between two
 samples would break the hold buffer's order. Samples queued earlier are issued
 before the first drain pass. The drain engine serves one channel at a time,
 the lowest channel number with DRAIN set first, leaving out channels with a
-commit copy pending (COMMIT reads 1 and ENABLE reads 0). It issues
-``HOLD_DEPTH`` (143)
-drain passes for the channel under the spacing and credit rules, with
+commit copy pending (COMMIT reads 1 and ENABLE reads 0). The engine takes it
+in a cycle in which it serves no channel and the channel's DRAIN reads 1, and
+can select its first drain pass from the next cycle. It serves a channel until
+the issue cycle of the K-th drain pass, in which it can take another one. It
+issues ``HOLD_DEPTH`` (143) drain passes for the channel under the spacing and credit rules, with
 priority over the queue. DRAIN reads 0 from the cycle after the issue cycle
 of the K-th drain pass. A drain pass carries ``drain`` = 1, no sample (zero),
 ``commit_pending`` = 0, the channel's next ``sample_count`` (which it does not

@@ -16,9 +16,9 @@ coefficient w:
 The image is gone when w = ν/μ\ :sup:`*`. The corrector is part of the
 derotator (``jd_iq_correct`` inside ``jd_derotator``), and every unit that
 took the derotated symbol before now takes y: the phase detector and lock
-detector, the classifier, the frame sync (pilot correlation, differential
-labels and slips), the frequency estimator, the SNR unit and the gain
-control's power measure, the hold buffer and the demapper.
+detector, the classifier, the frame sync (pilot correlation and slips), the
+frequency estimator, the SNR unit and the gain control's power measure, the
+hold buffer and the demapper.
 
 A channel whose corrector is disabled has w = 0 and y = z bit for bit, so it
 behaves exactly as a block without a corrector.
