@@ -45,5 +45,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair to zero slack. The constraints' clock uncertainty already holds the
+# jitter and the variation margin, and a slack margin here would add to it.
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 0
+
 # Time the reset pins again before the clock tree
 export PRE_CTS_TCL = $(PNR_DIR)reset_timing.tcl

@@ -108,7 +108,7 @@ def main():
               "Violations", "Equivalence")
     widths = (22, 9, 8, 9, 8, 10, 6, 10, 26)
     if not arguments.quiet:
-        print("\nLayout sign-off (slack in ps)")
+        print("\nLayout sign-off (slack in ps, clock uncertainty included)")
         print(" ".join(h.ljust(w) if i == 0 else h.rjust(w)
                        for i, (h, w) in enumerate(zip(header, widths))))
     failed = 0

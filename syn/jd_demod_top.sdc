@@ -17,6 +17,20 @@ set output_load 2.0
 # Channelizer clock
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The channelizer gives no jitter figure for clk, so 50 ps of period jitter
+# (2% of the period) is assumed, as the port delays are. Setup takes that
+# jitter plus 50 ps for on-chip variation, which the ASAP7 libraries carry no
+# derating for, and for the tree skew that the ideal clock leaves out before
+# the tree is built. Hold is launched and captured by the same edge, so the
+# jitter cancels and 20 ps covers the variation between the launching and
+# capturing branches of the tree. The layout's repair and sign-off time with
+# these values, so its slack margins stay at zero.
+set clock_jitter 50
+set clock_setup_margin 50
+set clock_hold_margin 20
+set_clock_uncertainty -setup [expr {$clock_jitter + $clock_setup_margin}] [get_clocks clk]
+set_clock_uncertainty -hold $clock_hold_margin [get_clocks clk]
+
 # Collect the inputs other than the clock
 set data_inputs [list]
 foreach port [all_inputs] {
