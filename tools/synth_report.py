@@ -230,9 +230,11 @@ def main():
 
     # Compare the context width
     say()
-    say(f"Context bits per channel: {context_bits} of at most {CONTEXT_BITS_LIMIT}")
-    if context_bits > CONTEXT_BITS_LIMIT:
-        failures.append(f"{context_bits} context bits exceed {CONTEXT_BITS_LIMIT}")
+    over = context_bits - CONTEXT_BITS_LIMIT
+    verdict = f"missed by {over}" if over > 0 else "met"
+    say(f"Context bits per channel: {context_bits} of at most {CONTEXT_BITS_LIMIT}, {verdict}")
+    if over > 0:
+        failures.append(f"{context_bits} context bits per channel exceed {CONTEXT_BITS_LIMIT}")
 
     # Count the per-channel flop arrays
     if per_channel is not None:
