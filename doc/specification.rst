@@ -200,9 +200,9 @@ The context of one channel is at most 640 bits. It is the state that a
 channel carries from one of its passes to the next and that no other channel
 can use meanwhile:
 
-* every context bank of the units,
+* every context bank of the units, with its valid bit,
 * the error queues of timing recovery and the phase loop (``ERROR_SLOTS``
-  errors each),
+  errors each, each slot with its flag),
 * the pending slots (gain and the derotator's update slot) with their value,
   apply count and pending flag, and the derotator's update store,
 * the ingress's per-channel flops: the sample count and the commit record,
@@ -216,11 +216,14 @@ counted either, because it only tracks the shared pipeline and returns to
 zero whenever the channel's passes have retired.
 
 The budget is split by owner as below, each owner's share equal to the bits
-of its fields with the sample and symbol counts at 6 bits. The context
-chapter lists the cuts that brought the context back within the limit after
-the I/Q imbalance corrector. The ``ctx_budget`` unit test sums the packed
-struct widths of the package for exactly the items above and reports the
-total beside the limit.
+of its fields with the sample and symbol counts at 6 bits. The shares use the
+whole limit, so the valid bits of the ten banks and the slot flags of the two
+error queues have no share. With them the context is 658 bits per channel,
+and the limit of 640 bits is missed by 18 bits. The context chapter lists the
+cuts that brought the fields back within the limit after the I/Q imbalance
+corrector. The ``ctx_budget`` unit test sums the packed struct widths of the
+package and the flags for exactly the items above and reports the total
+beside the limit.
 
 .. list-table::
    :header-rows: 1
@@ -246,6 +249,10 @@ total beside the limit.
      - 40
    * - Shared union
      - 120
+   * - Valid bits (gain control 2, timing recovery 2, derotator 1, lock
+       detector 1, frame sync 1, shared union 1, SNR and hold buffer 2) and
+       error-queue slot flags (timing recovery 4, phase loop 4), 18 bits
+     - none
    * - Total
      - 640
 

@@ -1015,10 +1015,17 @@ package jd_pkg;
   } union_ctx_t;
   localparam int unsigned UNION_CONTEXT_BITS = $bits(union_ctx_t);
 
+  // Bank valid bits and queue slot flags
+  // Every bank keeps a valid bit and every error-queue slot a flag per channel
+  // in flops. They are counted in the total but have no share of the budgets.
+  localparam int unsigned CONTEXT_BANKS = 10;
+  localparam int unsigned CONTEXT_ERROR_QUEUES = 2;
+  localparam int unsigned CONTEXT_FLAG_BITS = CONTEXT_BANKS + CONTEXT_ERROR_QUEUES * ERROR_SLOTS;
+
   localparam int unsigned CONTEXT_BITS_TOTAL =
       INGRESS_CONTEXT_BITS + AGC_CONTEXT_BITS + TIMING_CONTEXT_BITS
       + DEROTATOR_CONTEXT_BITS + LOCK_CONTEXT_BITS + FRAME_CONTEXT_BITS
-      + OUTPUT_CONTEXT_BITS + UNION_CONTEXT_BITS;
+      + OUTPUT_CONTEXT_BITS + UNION_CONTEXT_BITS + CONTEXT_FLAG_BITS;
   localparam int unsigned CONTEXT_BITS_LIMIT = 640;
 
 endpackage

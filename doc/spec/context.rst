@@ -679,13 +679,14 @@ in flops by the wrapper's rule.
 Context cuts
 ------------
 
-Release 1.0 used the whole budget of 640 bits per channel. The I/Q imbalance
-corrector adds 25 bits to the derotator's state, and the cuts below take 26
-bits out again, which leaves 639 bits. The SNR bank's word takes the last
-bit as a spare, so that it is 16 bits wide and the RAM wrapper places it in a
-register-file macro instead of 960 flops, and the context is 640 bits. The accuracy targets (b) and (c) are
-measured from the derotator on, so the cuts of timing recovery do not enter
-them, and their cost is given in symbol MER at the operating points.
+The owners' fields of release 1.0 used the whole budget of 640 bits per
+channel. The I/Q imbalance corrector adds 25 bits to the derotator's state,
+and the cuts below take 26 bits out again, which leaves 639 bits. The SNR
+bank's word takes the last bit as a spare, so that it is 16 bits wide and the
+RAM wrapper places it in a register-file macro instead of 960 flops, and the
+fields are 640 bits. The accuracy targets (b) and (c) are measured from the
+derotator on, so the cuts of timing recovery do not enter them, and their
+cost is given in symbol MER at the operating points.
 
 .. list-table::
    :header-rows: 1
@@ -734,6 +735,27 @@ them, and their cost is given in symbol MER at the operating points.
 
 The owners' budgets in ``jd_pkg`` are split again to the bits of their
 fields after these cuts (see the budget table of the specification).
+
+The context also holds the valid bit of each bank and the flag of each
+error-queue slot, which these figures leave out. Counted with them, the
+context misses the specification's limit of 640 bits by 18 bits, as
+``make test`` (``ctx_budget``) and ``make synth`` report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part of the context
+     - Bits per channel
+   * - Fields of the owners (banks, error-queue words, pending slots, update
+       store, ingress count and commit record, timing hold pair)
+     - 640
+   * - Valid bits of the ten banks
+     - 10
+   * - Slot flags of the two error queues (four slots each)
+     - 8
+   * - Total, against the limit of 640
+     - 658, missed by 18
 
 Assertions
 ----------

@@ -13,6 +13,11 @@ module tb_ctx_budget;
   // The timing recovery's hold pair is two flops per channel outside the banks
   localparam int unsigned HOLD_PAIR_BITS = 2;
 
+  // Count a valid bit for each bank (gain 2, timing 2, derotator 1, lock 1, frame 1,
+  // union 1, SNR and hold 2) and a flag for each error-queue slot
+  localparam int unsigned BANK_VALID_BITS = 2 + 2 + 1 + 1 + 1 + 1 + 2;
+  localparam int unsigned QUEUE_FLAG_BITS = 2 * ERROR_SLOTS;
+
   // Sum the bank structs
   localparam int unsigned INGRESS_BITS = $bits(sample_count_t) + $bits(commit_record_t);
   localparam int unsigned AGC_SLOT_BITS = $bits(agc_gain_ctx_t) + $bits(agc_slot_ctx_t);
@@ -26,6 +31,7 @@ module tb_ctx_budget;
   localparam int unsigned OUTPUT_BITS = $bits(snr_ctx_t) + $bits(hold_ctx_t);
   localparam int unsigned LOCK_BITS = $bits(lock_ctx_t);
   localparam int unsigned UNION_BITS = $bits(union_ctx_t);
+  localparam int unsigned FLAG_BITS = BANK_VALID_BITS + QUEUE_FLAG_BITS;
 
   bank_t       banks        [$];
   int unsigned total;
@@ -51,6 +57,9 @@ module tb_ctx_budget;
     banks.push_back('{"frame and slip", FRAME_BITS, FRAME_CONTEXT_BUDGET, 72, 1'b0});
     banks.push_back('{"SNR and output", OUTPUT_BITS, OUTPUT_CONTEXT_BUDGET, 40, 1'b0});
     banks.push_back('{"shared union", UNION_BITS, UNION_CONTEXT_BUDGET, 120, 1'b0});
+
+    // List the flags, which the budgets leave no bits for
+    banks.push_back('{"valid bits and slot flags", FLAG_BITS, 0, 18, 1'b0});
 
     // Print each bank beside its budget
     $display("%s %6s %8s", padded("Bank", 26), "Bits", "Budget");
