@@ -9,6 +9,7 @@ module jd_frame_sync_pilot
     input  logic                                        track_pilot_locked_s9,
     input  logic                [FRAME_COUNT_WIDTH-1:0] track_pilot_position_s9,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] track_pilot_block_s9,
+    input  logic                [FRAME_MATCH_WIDTH-1:0] track_pilot_match_count_s9,
     input  constellation_mode_e                         track_pilot_mode_s9,
     input  constellation_e                              track_pilot_constellation_s9,
     input  logic                                        track_pilot_class_known_s9,
@@ -88,6 +89,7 @@ module jd_frame_sync_pilot
   logic unidentified_s10;
   logic slip_allowed_s10;
   logic step_enable_s10;
+  logic trusted_s10;
   term_t symbol_i_s10;
   term_t symbol_q_s10;
   term_t term_i_s10;
@@ -110,6 +112,7 @@ module jd_frame_sync_pilot
   logic unidentified_s11;
   logic slip_allowed_s11;
   logic step_enable_s11;
+  logic trusted_s11;
   product_t [TAN_COUNT-1:0] scaled_low_s11;
   product_t [TAN_COUNT-1:0] scaled_high_s11;
   product_t [FINE_COUNT-1:0] fine_low_s11;
@@ -131,6 +134,8 @@ module jd_frame_sync_pilot
   logic unidentified_s12;
   logic slip_allowed_s12;
   logic step_enable_s12;
+  logic trusted_s12;
+  logic act_s12;
   logic [1:0] crossing_count_s12;
   logic [2:0] octant_sector_s12;
   sector_t sector_s12;
@@ -244,6 +249,7 @@ module jd_frame_sync_pilot
       slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
           > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1);
       step_enable_s10 <= ~track_pilot_loop_hold_s9;
+      trusted_s10 <= track_pilot_match_count_s9 >= FRAME_MATCH_WIDTH'(FRAME_CONFIRM_THRESHOLD);
     end
   end
 
@@ -325,6 +331,7 @@ module jd_frame_sync_pilot
       unidentified_s11 <= unidentified_s10;
       slip_allowed_s11 <= slip_allowed_s10;
       step_enable_s11  <= step_enable_s10;
+      trusted_s11      <= trusted_s10;
     end
   end
 
@@ -363,6 +370,7 @@ module jd_frame_sync_pilot
       unidentified_s12   <= unidentified_s11;
       slip_allowed_s12   <= slip_allowed_s11;
       step_enable_s12    <= step_enable_s11;
+      trusted_s12        <= trusted_s11;
     end
   end
 
@@ -445,26 +453,31 @@ module jd_frame_sync_pilot
   assign correction_s12 = slip_allowed_s12 & (judged_s12 != '0)
       & (~symmetric_s12 | unidentified_s12);
 
+  // Act only on a block whose labels through pilot 31 reach the confirm threshold. Any
+  // other block resolves as a zero step, so a faded carrier never steps the phase.
+  assign act_s12 = resolve_s12 & trusted_s12;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pilot_track_slip_event_s13       <= 1'b0;
       pilot_track_correction_event_s13 <= 1'b0;
     end else begin
-      pilot_track_slip_event_s13       <= resolve_s12 & slip_s12;
-      pilot_track_correction_event_s13 <= resolve_s12 & correction_s12;
+      pilot_track_slip_event_s13       <= act_s12 & slip_s12;
+      pilot_track_correction_event_s13 <= act_s12 & correction_s12;
     end
   end
 
-  // Hand the written step to the update write, which the frame sync registers
-  assign pilot_track_step_write_s12 = resolve_s12 & step_enable_s12 & (written_s12 != '0);
+  // Hand the written step to the update write, which the frame sync registers. The
+  // corrector's decision takes the step of the sum, whether or not the block is trusted.
+  assign pilot_track_step_write_s12 = act_s12 & step_enable_s12 & (written_s12 != '0);
   assign pilot_track_step_s12 = written_s12;
 
   always_ff @(posedge clk) begin
     if (frame_s12) begin
       pilot_ctx_s13 <= pilot_ctx_s12;
       if (resolve_s12) begin
-        pilot_ctx_s13.rotation <= rotation_s12;
-        pilot_ctx_s13.slipped  <= slip_s12;
+        pilot_ctx_s13.rotation <= act_s12 ? rotation_s12 : '0;
+        pilot_ctx_s13.slipped  <= act_s12 & slip_s12;
       end
     end
   end

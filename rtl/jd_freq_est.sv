@@ -11,6 +11,7 @@ module jd_freq_est
     input  logic                frame_freq_clear_s10,
     input  logic                frame_freq_handoff_s10,
     input  logic                frame_freq_keep_s11,
+    input  logic                detector_freq_locked_s12,
     input  union_freq_t         bank_freq_data_s10,
     output logic                freq_bank_write_s14,
     output union_freq_t         freq_bank_data_s14,
@@ -96,10 +97,12 @@ module jd_freq_est
   term_t term_q_s13;
   sum_t sum_i_s13;
   sum_t sum_q_s13;
+  logic locked_s13;
 
   sum_t sum_i_next_s13;
   sum_t sum_q_next_s13;
 
+  logic locked_s14;
   magnitude_t magnitude_s14;
   logic [LEAD_WIDTH-1:0] lead_s14;
   logic [LEAD_WIDTH-1:0] lead_s15;
@@ -266,6 +269,7 @@ module jd_freq_est
       term_q_s13 <= term_t'((lag_t'(common_product_s12) + lag_t'(imag_product_s12)) >>> TERM_SHIFT);
       sum_i_s13 <= sum_i_s12;
       sum_q_s13 <= sum_q_s12;
+      locked_s13 <= detector_freq_locked_s12;
       channel_s13 <= channel_s12;
     end
   end
@@ -291,6 +295,7 @@ module jd_freq_est
       freq_bank_data_s14.sum_q      <= sum_q_next_s13;
       freq_bank_data_s14.previous_i <= current_i_s13;
       freq_bank_data_s14.previous_q <= current_q_s13;
+      locked_s14                    <= locked_s13;
       channel_s14                   <= channel_s13;
     end
   end
@@ -315,10 +320,11 @@ module jd_freq_est
     end
   end
 
+  // Hand off zero to a locked phase loop, whose integrator already holds the frequency
   always_ff @(posedge clk) begin
     if (handoff_s14) begin
       lead_s15    <= lead_s14;
-      zero_s15    <= (magnitude_s14 == '0);
+      zero_s15    <= (magnitude_s14 == '0) | locked_s14;
       sum_i_s15   <= freq_bank_data_s14.sum_i;
       sum_q_s15   <= freq_bank_data_s14.sum_q;
       channel_s15 <= channel_s14;
