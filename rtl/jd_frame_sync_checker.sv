@@ -28,7 +28,11 @@ module jd_frame_sync_checker
     input logic                                       class_write_s14,
     input logic                                       class_verdict_s14,
     input logic                                       clear_s14,
-    input logic                                       iq_write_s14
+    input logic                                       iq_write_s14,
+    input frame_track_ctx_t                           track_ctx_s9,
+    input logic                                       match_s10,
+    input frame_track_ctx_t                           track_write_data_s13,
+    input frame_pilot_ctx_t                           pilot_write_data_s13
 );
 
   localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
@@ -36,6 +40,8 @@ module jd_frame_sync_checker
   localparam int unsigned HANDOFF_DELAY = 16;
   localparam int unsigned STATUS_DELAY = 14;
   localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
+
+  typedef logic [FRAME_MATCH_WIDTH:0] match_total_t;
 
   typedef struct packed {
     logic                frame;
@@ -53,10 +59,16 @@ module jd_frame_sync_checker
     logic [FRAME_COUNT_WIDTH-1:0] frame_position;
     channel_t                     channel;
     symbol_count_t                symbol_count;
+    logic                         trusted;
+    logic                         block_found;
+    logic                         handed_off;
   } handoff_source_t;
 
   logic frame_s0;
   logic frame_s10;
+  frame_track_ctx_t track_s10;
+  logic trusted_s10;
+  logic block_found_s10;
   logic [CHANNEL_CODES-1:0] seen;
   logic [SPACING_WIDTH-1:0] age[CHANNEL_CODES];
   handoff_source_t source_s10;
@@ -89,7 +101,10 @@ module jd_frame_sync_checker
     freq_derotator_handoff_s26,
     frame_regs_status_s14,
     union_ctx_s10,
-    union_write_data_s14
+    union_write_data_s14,
+    track_s10,
+    track_write_data_s13,
+    pilot_write_data_s13
   };
 
   // Delay the entering pass
@@ -115,12 +130,24 @@ module jd_frame_sync_checker
     end
   end
 
+  // Count the matches that the pass read, and with its own label the block's total
+  always_ff @(posedge clk) begin
+    track_s10 <= track_ctx_s9;
+  end
+
+  assign trusted_s10 = track_s10.match_count >= FRAME_MATCH_WIDTH'(FRAME_CONFIRM_THRESHOLD);
+  assign block_found_s10 = match_total_t'(track_s10.match_count) + match_total_t'(match_s10)
+      >= match_total_t'(FRAME_CONFIRM_THRESHOLD);
+
   // Delay the source pass of steps and handoffs
   assign source_s10 = '{
           frame_lock: frame_symbol_flags_s10.frame_lock,
           frame_position: frame_symbol_flags_s10.frame_position,
           channel: derotator_frame_pass_s10.channel,
-          symbol_count: derotator_frame_pass_s10.symbol_count
+          symbol_count: derotator_frame_pass_s10.symbol_count,
+          trusted: trusted_s10,
+          block_found: block_found_s10,
+          handed_off: track_s10.handed_off
       };
 
   always_ff @(posedge clk) begin
@@ -319,6 +346,37 @@ module jd_frame_sync_checker
     && source_history[HANDOFF_DELAY-1].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
     && freq_derotator_handoff_s26.channel == source_history[HANDOFF_DELAY-1].channel);
 
+  // A missed block makes no handoff
+  a_handoff_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid |-> source_history[HANDOFF_DELAY-1].block_found);
+
+  // A missed block before the handoff restarts the block count, and one after it counts on
+  a_blocks_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
+    && !source_history[2].block_found && track_write_data_s13.locked
+    |-> (track_write_data_s13.blocks == '0) == !source_history[2].handed_off);
+
+  // An untrusted block resolves as a zero step, with no write and no event
+  a_untrusted_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##2 step_write_s12 |-> source_history[1].trusted);
+
+  a_untrusted_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
+    && !source_history[2].trusted
+    |-> pilot_write_data_s13.rotation == '0 && !pilot_write_data_s13.slipped);
+
+  a_untrusted_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##4 frame_regs_status_s14.valid
+    && (frame_regs_status_s14.slip || frame_regs_status_s14.correction)
+    |-> source_history[3].trusted);
+
   // Status reports every frame pass
   a_status :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -474,5 +532,9 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .class_write_s14           (class_write_s14),
     .class_verdict_s14         (verdict_pipe[14]),
     .clear_s14                 (clear_s14),
-    .iq_write_s14              (iq_write_s14)
+    .iq_write_s14              (iq_write_s14),
+    .track_ctx_s9              (track_ctx_s9),
+    .match_s10                 (match_s10),
+    .track_write_data_s13      (track_write_data_s13),
+    .pilot_write_data_s13      (pilot_write_data_s13)
 );
