@@ -36,6 +36,11 @@ module tb_frame;
   localparam int DAMAGED_FRAME = 5;
   localparam int DAMAGED_MATCHES[2] = '{18, 17};
   localparam int CONFIRM_THRESHOLD = 18;
+  // The directed carrier whose damaged block is confirmed turns by 90 degrees in the frame before
+  // it. That block has only 15 matches through pilot 31, so it resolves nothing, and the next
+  // block reports the slip.
+  localparam int UNTRUSTED_CARRIER = DIRECTED_CARRIERS[0];
+  localparam real UNTRUSTED_TURN = 90.0;
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -119,6 +124,7 @@ module tb_frame;
   constellation_mode_e commit_mode[NUM_CARRIERS];
   bit commit_done[NUM_CARRIERS];
   bit early_done;
+  bit untrusted_done;
   int frames_sent[NUM_CARRIERS];
   real derotation[NUM_CARRIERS];
   int symbol_counts[NUM_CARRIERS];
@@ -512,7 +518,7 @@ module tb_frame;
       configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
       check_rotation[c] = (offsets[c] == 0.0);
       slip_degrees[c] = slip_sizes[c];
-      slip_kind[c] = kinds[c];
+      slip_kind[c] = (c == UNTRUSTED_CARRIER) ? 1 : kinds[c];
       commit_mode[c] = modes[c];
       expects[c] = '{default: 0};
       $display("carrier %0d: mode %s phase %0.1f offset %0.3f start position %0d", c,
@@ -530,6 +536,7 @@ module tb_frame;
     int block_length;
     constellation_mode_e mode;
     bit detect;
+    int matches_read;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
     mode = record.rotated.configuration.constellation_mode;
@@ -565,6 +572,7 @@ module tb_frame;
         e.octant_unit = (mode == MODE_8PSK) || (mode == MODE_BLIND);
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
+      matches_read = e.label_matches;
       // Count the differential labels that match the pilot, for the noise-free directed carriers
       if (window_model[c] && e.position >= 1 && e.position < PILOT_LENGTH
           && carriers[c].quadrant >= 0 && previous_quadrant[c] >= 0
@@ -588,7 +596,20 @@ module tb_frame;
             int'(record.rotated.symbol.i), int'(record.rotated.symbol.q)
         ) ** 2;
       end
-      if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
+      // Resolve only a block whose matches through pilot 31 reach the confirm threshold, and
+      // any other as a zero step. Only the directed carriers are counted, and the pilots of
+      // every other carrier match far above the threshold.
+      if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok && window_model[c]
+          && matches_read < CONFIRM_THRESHOLD) begin
+        record.check_step = 1'b1;
+        record.step = 0;
+        record.written = 0;
+        record.rotation = 0;
+        e.rotation = 0;
+        e.slip = 0;
+        $display("carrier %0d: block with %0d matches through pilot 31 resolves nothing", c,
+                 matches_read);
+      end else if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
         record.rotation = report_units(record.step, e.octant_unit);
@@ -666,6 +687,14 @@ module tb_frame;
         carriers[c].position  = 300;
         $display("carrier 3: pilots on, frame moved by 300 symbols");
       end
+    end
+    // Turn the untrusted carrier before its damaged block
+    if (c == UNTRUSTED_CARRIER && !untrusted_done && frames_sent[c] == DAMAGED_FRAME - 1
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += UNTRUSTED_TURN;
+      untrusted_done = 1'b1;
+      $display("carrier %0d: carrier turns by %0.1f degrees before its damaged block", c,
+               UNTRUSTED_TURN);
     end
     // Turn carrier 8 after the first resolved block, which is still acquisition
     if (c == 8 && !early_done && expects[c].locked && expects[c].blocks == 1
@@ -1174,6 +1203,7 @@ module tb_frame;
     $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d applied",
              flag_checks, commits_seen, commits_expected, handoffs_seen, handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
+    if (!untrusted_done) fail("the turn before the untrusted block was never made");
     if (handoff_applies != handoffs_seen) fail("a handoff was never applied");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
              class_qpsk_correct, class_qpsk_events);

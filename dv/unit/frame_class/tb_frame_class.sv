@@ -6,7 +6,7 @@ module tb_frame_class;
   import tb_frame_pkg::psk_level_word;
   import tb_frame_pkg::LEVEL_SQUARE_LIMIT;
 
-  localparam int CHANNELS = 10;
+  localparam int CHANNELS = 11;
   localparam int RECORD_DEPTH = 32;
   localparam int FLAG_DELAY = 11;
   localparam int UPDATE_DELAY = 14;
@@ -29,6 +29,7 @@ module tb_frame_class;
   localparam int LOWERED = 7;  // blind 16-QAM, B lowered from 8 to 1 in block 3
   localparam int RAISED = 8;  // blind 8PSK, B raised from 1 to 8 in block 3
   localparam int HELD = 9;  // blind 64-QAM, loop hold through block 1
+  localparam int FADED = 10;  // blind 16-QAM, B = 2, block 2 without pilots before the handoff
   localparam int CHANGE_BLOCK = 3;
   localparam int OUTAGE_FRAME = 5;
   localparam int TURNED_FRAME = 6;
@@ -114,6 +115,7 @@ module tb_frame_class;
   int symbol_counts[CHANNELS];
   int quiet_until[CHANNELS];
   bit clear_done;
+  bit fade_done;
   bit reset_done;
   int reset_end;
   record_t records[RECORD_DEPTH];
@@ -150,6 +152,7 @@ module tb_frame_class;
       TURNED: return (frame == TURNED_FRAME) ? 0 : 2;
       ANNOUNCED: return 2;
       LOWERED: return 2;
+      FADED: return 2;
       RAISED: return 1;
       HELD: return 3;
       default: return 0;
@@ -288,7 +291,8 @@ module tb_frame_class;
         s.apply_due = 1'b0;
       end
 
-      // Hand off at the first pilot 35 at or past block B with the loop hold clear
+      // Hand off at the first found pilot 35 at or past block B with the loop hold clear. A
+      // missed block before the handoff starts the block count again.
       if (s.position == PILOT_LENGTH - 1) begin
         if (s.block_ok) begin
           s.misses = 0;
@@ -299,9 +303,14 @@ module tb_frame_class;
             s.search_count = 0;
             s.pending = 1'b0;
             $display("channel %0d: frame lock expected to drop", c);
+          end else if (!s.handed_off) begin
+            s.blocks = 0;
+            $display(
+                "channel %0d: missed block before the handoff, block count expected to restart", c);
           end
         end
-        if (s.locked && !s.handed_off && s.blocks >= blocks_needed && !record.rotated.loop_hold)
+        if (s.locked && !s.handed_off && s.block_ok && s.blocks >= blocks_needed
+            && !record.rotated.loop_hold)
         begin
           s.handed_off   = 1'b1;
           s.apply_due    = 1'b1;
@@ -355,6 +364,16 @@ module tb_frame_class;
     // Take the pilots away for two blocks, then put them back
     if (c == OUTAGE && tx_position[c] == 0)
       pilots_on[c] = !(tx_frames[c] inside {OUTAGE_FRAME, OUTAGE_FRAME + 1});
+
+    // Take the pilots away for block 2, the block of the handoff, once
+    if (c == FADED && tx_position[c] == 0) begin
+      pilots_on[c] = !(states[c].locked && states[c].blocks == 1 && !states[c].handed_off
+                       && !fade_done);
+      if (!pilots_on[c]) begin
+        fade_done = 1'b1;
+        $display("channel %0d: pilots off in block 2", c);
+      end
+    end
 
     // Change B in the pilot block of block 3, as a commit would
     if ((c == LOWERED || c == RAISED) && states[c].locked && states[c].blocks == CHANGE_BLOCK
@@ -463,13 +482,12 @@ module tb_frame_class;
            ));
   endfunction
 
-  // Compare the update write at stage 13: the handoff applies, and steps only where pilots are off
+  // Compare the update write at stage 13: the handoff applies, and no step, because a block
+  // without pilots never reaches the match count that a resolution needs
   function automatic void check_update(record_t record);
     if (update_write.valid && update_write.value.kind == UPDATE_INCREMENT)
       fail($sformatf("increment %p with the corrector disabled", update_write));
-    if (update_write.valid && update_write.value.kind == UPDATE_PHASE_STEP
-        && update_write.channel != channel_t'(OUTAGE))
-      steps_seen++;
+    if (update_write.valid && update_write.value.kind == UPDATE_PHASE_STEP) steps_seen++;
     if (record.frame && record.handoff_apply) begin
       if (!update_write.valid || update_write.value.kind != UPDATE_HANDOFF
           || update_write.channel != record.rotated.channel
@@ -523,12 +541,14 @@ module tb_frame_class;
     handoffs_expected = 0;
     handoff_applies = 0;
     clear_done = 1'b0;
+    fade_done = 1'b0;
     reset_done = 1'b0;
     reset_end = 0;
     for (int c = 0; c < CHANNELS; c++) begin
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = (c == ANNOUNCED) ? MODE_16QAM : MODE_BLIND;
-      configs[c].freq_blocks_log2 = (c == LONG_SUM) ? 2'd2 : (c == LOWERED) ? 2'd3 : 2'd0;
+      configs[c].freq_blocks_log2 = (c == LONG_SUM) ? 2'd2 : (c == LOWERED) ? 2'd3
+          : (c == FADED) ? 2'd1 : 2'd0;
       configs[c].frame_miss_limit = 3'd2;
       states[c] = '{default: 0};
       tx_position[c] = $urandom_range(FRAME_LENGTH - 1);
@@ -563,10 +583,8 @@ module tb_frame_class;
       check_flags(records[(cycle-FLAG_DELAY)%RECORD_DEPTH]);
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
-      // Blocks without pilots resolve a random rotation, which this testbench does not apply
       check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
-      if (status.valid && (status.slip || status.correction) && status.channel != channel_t'(OUTAGE))
-        step_reports_seen++;
+      if (status.valid && (status.slip || status.correction)) step_reports_seen++;
 
       // Clear the stopped channel once its passes have left
       clear <= '0;
@@ -622,7 +640,7 @@ module tb_frame_class;
              flag_checks, events_seen, events_expected, ambiguous_seen, changes_seen);
     $display("%0d held payload passes", held_passes);
     if (steps_seen != 0)
-      fail($sformatf("%0d phase steps on carriers with their pilots and no rotation", steps_seen));
+      fail($sformatf("%0d phase steps on carriers without rotation", steps_seen));
     if (step_reports_seen != 0)
       fail($sformatf("%0d slips or corrections on carriers without rotation", step_reports_seen));
     $display(
@@ -634,7 +652,7 @@ module tb_frame_class;
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 1 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6
-        || verdicts[HELD] < 2)
+        || verdicts[HELD] < 2 || !fade_done)
       fail(
           "the scenario produced too few handoffs, or too few verdicts after a change of B or a held handoff");
     if (errors == 0) $display("TEST PASSED");

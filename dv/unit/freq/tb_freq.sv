@@ -4,7 +4,8 @@ module tb_freq;
   import tb_frame_pkg::*;
 
   localparam int NUM_CARRIERS = 16;
-  localparam int TRIALS = 3;
+  localparam int ESTIMATE_TRIALS = 3;
+  localparam int TRIALS = ESTIMATE_TRIALS + 1;
   localparam int PAUSE_CYCLES = 32;
   localparam int WATCHDOG_CYCLES = 1500000;
   localparam real ES_N0_DB = 10.0;
@@ -60,6 +61,7 @@ module tb_freq;
   int errors;
   int estimates[4];
   real squared_error[4];
+  int zero_handoffs;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -69,12 +71,17 @@ module tb_freq;
     $error("%s", message);
   endfunction
 
-  // Spread the offsets of all trials over the range
+  // Spread the offsets of the estimate trials over the range, and repeat them under phase lock
   function automatic real trial_offset(int c, int t);
     int index;
-    index = t * NUM_CARRIERS + c;
-    return -MAX_OFFSET + 2.0 * MAX_OFFSET * real'((index * 7) % (NUM_CARRIERS * TRIALS))
-        / real'(NUM_CARRIERS * TRIALS - 1);
+    index = (t % ESTIMATE_TRIALS) * NUM_CARRIERS + c;
+    return -MAX_OFFSET + 2.0 * MAX_OFFSET * real'((index * 7) % (NUM_CARRIERS * ESTIMATE_TRIALS))
+        / real'(NUM_CARRIERS * ESTIMATE_TRIALS - 1);
+  endfunction
+
+  // The last trial of every channel runs with the phase loop locked at pilot 35
+  function automatic bit locked_trial(int c);
+    return trial[c] >= ESTIMATE_TRIALS;
   endfunction
 
   function automatic void start_trial(int c);
@@ -83,8 +90,8 @@ module tb_freq;
     carriers[c] = new(c, MODE_QPSK, phase, trial_offset(c, trial[c]), ES_N0_DB,
                       $urandom_range(FRAME_LENGTH - 1));
     handoffs_in_trial[c] = 0;
-    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f", c, trial[c],
-             carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase);
+    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f locked %0d", c, trial[c],
+             carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase, locked_trial(c));
   endfunction
 
   // Judge one handoff against the true offset
@@ -97,18 +104,32 @@ module tb_freq;
     log2_blocks = int'(configs[c].freq_blocks_log2);
     estimate = real'(freq_derotator_handoff_s26.freq) / 4294967296.0;
     error_value = estimate - carriers[c].offset;
-    estimates[log2_blocks]++;
-    squared_error[log2_blocks] += error_value * error_value;
-    $display("channel %0d trial %0d: estimate %0.5f true %0.5f error %0.5f", c, trial[c], estimate,
-             carriers[c].offset, error_value);
-    if (error_value > ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
-        || error_value < -ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks])
-      fail($sformatf(
-           "channel %0d: estimate error %0.5f beyond %0.5f",
-           c,
-           error_value,
-           ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
-           ));
+
+    // Expect zero when pilot 35 read the phase lock set, and the estimate otherwise
+    if (locked_trial(c)) begin
+      zero_handoffs++;
+      $display("channel %0d trial %0d: handoff %0d under phase lock", c, trial[c],
+               freq_derotator_handoff_s26.freq);
+      if (freq_derotator_handoff_s26.freq != '0)
+        fail($sformatf(
+             "channel %0d: handoff %0d under phase lock, expected 0",
+             c,
+             freq_derotator_handoff_s26.freq
+             ));
+    end else begin
+      estimates[log2_blocks]++;
+      squared_error[log2_blocks] += error_value * error_value;
+      $display("channel %0d trial %0d: estimate %0.5f true %0.5f error %0.5f", c, trial[c],
+               estimate, carriers[c].offset, error_value);
+      if (error_value > ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
+          || error_value < -ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks])
+        fail($sformatf(
+             "channel %0d: estimate error %0.5f beyond %0.5f",
+             c,
+             error_value,
+             ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
+             ));
+    end
     handoffs_in_trial[c]++;
     if (handoffs_in_trial[c] > 1) fail($sformatf("channel %0d: second handoff in one lock", c));
     trial[c]++;
@@ -174,6 +195,7 @@ module tb_freq;
     real rms[4];
 
     errors = 0;
+    zero_handoffs = 0;
     cycle = 0;
     rst_n = 1'b0;
     timing_frame_pass_s0 = '0;
@@ -250,19 +272,46 @@ module tb_freq;
       if (rms[b] > RMS_LIMIT_SIGMAS * SIGMA[b])
         fail($sformatf("rms error over %0d blocks too large", 1 << b));
     end
-    if (estimates[0] != NUM_CARRIERS / 2 * TRIALS || estimates[2] != NUM_CARRIERS / 2 * TRIALS)
+    if (estimates[0] != NUM_CARRIERS / 2 * ESTIMATE_TRIALS
+        || estimates[2] != NUM_CARRIERS / 2 * ESTIMATE_TRIALS)
       fail($sformatf(
            "%0d and %0d estimates, expected %0d each",
            estimates[0],
            estimates[2],
-           NUM_CARRIERS / 2 * TRIALS
+           NUM_CARRIERS / 2 * ESTIMATE_TRIALS
            ));
     else if (rms[2] >= rms[0]) fail("four blocks do not improve on one");
+    $display("%0d handoffs under phase lock, expected %0d", zero_handoffs, NUM_CARRIERS);
+    if (zero_handoffs != NUM_CARRIERS) fail("handoffs under phase lock missing");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
-  `include "tb_frame_signs.svh"
+  // Hand over a sign pair with every frame pass. Pilot 35 reads the lock state of its trial,
+  // and every other pass takes it from its symbol count, so only pilot 35 decides the handoff.
+  logic sign_frame_s10;
+  logic pilot_end_s10;
+  logic locked_s10;
+  iq_signs_t signs_s11;
+
+  assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
+      && !derotator_frame_pass_s10.drain;
+  assign pilot_end_s10 = frame_symbol_flags_s10.frame_lock
+      && frame_symbol_flags_s10.frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1);
+  assign locked_s10 = pilot_end_s10 ? locked_trial(
+      int'(derotator_frame_pass_s10.channel)
+  ) : derotator_frame_pass_s10.symbol_count[0];
+
+  always @(posedge clk) begin
+    signs_s11 <= '{
+        valid: sign_frame_s10,
+        channel: derotator_frame_pass_s10.channel,
+        locked: locked_s10,
+        pair_re: iq_pair_t'(int'(derotator_frame_pass_s10.symbol_count) % 5 - 2),
+        pair_im: iq_pair_t'(int'(derotator_frame_pass_s10.sample_count) % 5 - 2)
+    };
+    detector_frame_iq_s12 <= signs_s11;
+  end
 
 endmodule
