@@ -682,7 +682,7 @@ at 10 dB and no residual phase must be called QPSK in at least 90 % of their cla
 frames (18 of 18, 17 of 18 and 18 of 18 for seeds 1 to 3, in
 ``make build/test/unit/frame/<seed>/result``).
 
-The test ``dv/unit/frame_class`` drives the frame sync with ten carriers at
+The test ``dv/unit/frame_class`` drives the frame sync with eleven carriers at
 about 30 dB and no rotation, and predicts every class flag, every event and
 every frequency handoff from the transmitted payload and the rules of this
 chapter and the frequency acquisition chapter:
@@ -721,6 +721,15 @@ chapter and the frequency acquisition chapter:
    * - held
      - blind 64-QAM with B = 1 and ``loop_hold`` set through block 1, so the
        handoff comes at pilot 35 of block 2 and the first verdict in block 3
+   * - faded
+     - blind 16-QAM with B = 2 whose block 2 has no pilots, so the block count
+       starts again and the handoff comes at pilot 35 of the second found
+       block after it
+
+No carrier may write a phase step or report a slip or a correction, because
+none is rotated, and the blocks without pilots of the outage and faded
+carriers, whose labels are random, stay below the match count that a
+resolution needs.
 
 The unit is reset once in the window of the steady carrier, after which every
 channel searches again and its locked passes carry QPSK, not applied, until

@@ -128,7 +128,8 @@ which is the search state.
      - missed pilot blocks in a row
    * - ``blocks``
      - 4
-     - pilot blocks since lock, saturating at 15
+     - pilot blocks since lock, or since a missed block before the
+       frequency handoff, saturating at 15
    * - ``match_count``
      - 6
      - differential matches in the current pilot block
@@ -280,11 +281,14 @@ clears ``match_count``, increments ``blocks`` (saturating at 15) and writes
 positions 1 to 35 it adds 1 to ``match_count`` when q equals D(p - 1).
 
 At position 35 the total including that pass is compared with
-``FRAME_CONFIRM_THRESHOLD`` (18). A block at or above it clears ``misses``.
-A block below it increments ``misses``, and when the new count reaches
-``configuration.frame_miss_limit`` (a limit of 0 acts as 1) the channel drops
-frame lock and returns to search with f = 0. The pass that drops lock still
-carries the locked flags of position 35.
+``FRAME_CONFIRM_THRESHOLD`` (18). A block at or above it is found and clears
+``misses``. A block below it is missed and increments ``misses``, and when
+the new count reaches ``configuration.frame_miss_limit`` (a limit of 0 acts
+as 1) the channel drops frame lock and returns to search with f = 0. The pass
+that drops lock still carries the locked flags of position 35. A missed block
+that keeps frame lock writes ``blocks`` = 0 when the ``handed_off`` that it
+read is clear, which starts the frequency estimate again, and leaves
+``blocks`` as it counted otherwise.
 
 Frame flags
 -----------
@@ -366,7 +370,16 @@ samples per symbol), so these bits keep the configuration that the previous
 frame was demapped with, while the pass at position 32 may already carry a
 new one.
 
-The locked pass at position 32 reads the finished sum and finds its sector s32
+The locked pass at position 32 resolves the rotation only from a trusted
+block, one whose ``match_count`` as the pass read it (the matches of
+positions 1 to 31) is at least ``FRAME_CONFIRM_THRESHOLD`` (18). Every other
+pass at position 32 acts as with a zero step: it writes no phase step,
+reports no slip and no correction, writes ``rotation`` = 0 and clears
+``slipped``. A block that the flywheel misses has fewer than 18 matches in
+35, so it can never step the phase. The rules below describe a trusted
+block.
+
+The pass reads the finished sum and finds its sector s32
 in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
 
 .. code-block:: text
@@ -532,11 +545,11 @@ recovery chapter gives how the hold pair applies h.
 Slips and corrections
 ---------------------
 
-Let B = 2^``configuration.freq_blocks_log2``. With a constant B the frequency
-handoff happens in block B after lock, so the rotations resolved in blocks 1
-to B+1 are acquisition. They are corrected and reported as neither a slip nor
-a correction. The comparison takes the B of the pass, so a change of B within
-a lock moves the first block whose step is reported.
+Let B = 2^``configuration.freq_blocks_log2``. With a constant B and no missed
+block the frequency handoff happens in block B after lock, so the rotations
+resolved in blocks 1 to B+1 are acquisition. They are corrected and reported
+as neither a slip nor a correction. The comparison takes the B of the pass,
+so a change of B within a lock moves the first block whose step is reported.
 
 From block B+2 on (``blocks`` > B + 1), a step k that is not zero is
 classified against the symmetry step S stored in ``octant_symmetry`` by the
@@ -636,7 +649,9 @@ Frequency handoff apply
 
 The estimator writes the handoff value H into the derotator's update store at
 Y26 of the pilot 35 that makes the handoff, and the frame sync tells the
-derotator when to add it. The locked pass at position ``HANDOFF_APPLY_WRITER``
+derotator when to add it. H is zero when that pass read the phase lock state
+set (see the frequency acquisition chapter), and the apply is written all the
+same. The locked pass at position ``HANDOFF_APPLY_WRITER``
 (43) whose track word has ``handed_off`` set and ``armed`` clear writes
 ``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
 ``increment_q`` zero, and ``apply_count = symbol_count +
@@ -705,8 +720,9 @@ every write-back. The estimator's word takes the field as the pass read it.
 When the decision of position 32 holds, the pass writes ``update_write_t``
 with the kind ``UPDATE_INCREMENT``, inc\ :sub:`I` as the payload,
 inc\ :sub:`Q` in ``increment_q`` and ``apply_count = symbol_count +
-UPDATE_LEAD_SYMBOLS``. The decision requires a zero step, so one pass never
-writes both a step and an increment.
+UPDATE_LEAD_SYMBOLS``. The decision requires a zero step of the pilot sum,
+whether or not the block is trusted, so one pass never writes both a step and
+an increment.
 
 Commit request
 --------------
@@ -760,8 +776,16 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
   has a sign pair of its channel at Y12,
 * the flags follow the table above, and a commit request comes only with a
   frame start,
-* handoffs come only from pilot 35 of a locked channel, and every update write
-  from a locked pass of its channel with the apply count given above,
+* handoffs come only from pilot 35 of a locked channel whose block is found,
+  and every update write from a locked pass of its channel with the apply
+  count given above,
+* a missed pilot 35 that keeps frame lock writes ``blocks`` = 0 exactly when
+  the ``handed_off`` that it read is clear,
+* a pass at position 32 whose ``match_count`` is below
+  ``FRAME_CONFIRM_THRESHOLD`` writes no step, writes ``rotation`` 0 and
+  ``slipped`` 0, and its status carries neither ``slip`` nor ``correction``.
+  The checker counts the matches from the track word that the pass read and
+  its own label,
 * at most one update is written per pass, a step only from position 32, an
   increment only from position 32 with a zero resolved step and within
   ±127, and a handoff apply only from position 43 of a channel whose handoff
@@ -792,9 +816,8 @@ or more cycles apart. Its derotator model applies the written phase steps at
 their apply count and ignores the frequency handoffs, so the residual rotation
 of a carrier without offset stays where the steps leave it. Every carrier
 leaves the corrector disabled, and the sign pairs come from each pass's counts.
-The logs of ``make build/test/unit/frame/<seed>/result`` for seeds 1 to 3 are
-those of release 1.0, apart from the count of handoff applies. Expected values
-come from the transmitted frame positions and carrier phases.
+Expected values come from the transmitted frame positions and carrier phases,
+and from the match counts of the noise-free directed carriers.
 
 .. list-table::
    :header-rows: 1
@@ -835,6 +858,11 @@ come from the transmitted frame positions and carrier phases.
        turn reports a correction with a rotation of 1 in 90-degree units
    * - steps in acquisition
      - a turn within acquisition is corrected and reported as neither
+   * - untrusted block
+     - a noise-free QPSK carrier turned by 90 degrees before a pilot block
+       with 18 matches, 15 of them through pilot 31, keeps lock and gets no
+       step, report or rotation from that block, and the next block corrects
+       the turn and reports it once as a slip
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other

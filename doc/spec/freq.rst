@@ -19,23 +19,42 @@ Handoff rule
 
 Let B = 2^``configuration.freq_blocks_log2`` (1, 2, 4 or 8). Block 0 is the
 pilot block in which frame lock was found, and the frame sync counts the blocks
-after it in ``blocks``, which saturates at 15 and so never falls below B
-again once it has reached it. The estimator sums the pilots of every block
-from block 1 on and hands the estimate off at the first pilot 35 whose
-``blocks`` is at least B, provided that the channel is still frame locked
-after that pass and its ``loop_hold`` is clear. The frame sync's loss of lock
-is known at Y11 and cancels the handoff there. With a constant B the estimate
-therefore spans blocks 1 to B. If you lower B within a lock below the blocks
-already summed, the handoff comes at the next pilot 35 and spans every block
-since block 1, and if you raise it before the handoff the sum goes on to the
-new block B.
+after it in ``blocks``, which saturates at 15. A block is found when at least
+``FRAME_CONFIRM_THRESHOLD`` (18) of the differential labels of its positions 1
+to 35 match, and missed otherwise, as the frame sync chapter gives. The
+estimator sums the pilots of every block from block 1 on and hands the
+estimate off at the first pilot 35 whose ``blocks`` is at least B, provided
+that the block is found, the channel is still frame locked after that pass
+and its ``loop_hold`` is clear. The frame sync knows both the found block and
+the loss of lock at Y11 and cancels the handoff there. With a constant B and
+no missed block the estimate therefore spans blocks 1 to B. If you lower B
+within a lock below the blocks already summed, the handoff comes at the next
+found pilot 35 and spans every block since block 1, and if you raise it
+before the handoff the sum goes on to the new block B.
 
-A handoff sets ``handed_off`` in the frame sync's frame bank, and no pilot is
-summed while it is set, so there is exactly one handoff per frame lock and a
-later change of B never starts a second estimate. A pilot 35 at or beyond
-block B with ``loop_hold`` set makes no handoff and leaves ``handed_off``
-clear. The sum then goes on over the next block, and the handoff comes at the
-first pilot 35 with ``loop_hold`` clear. The 22-bit sum reaches its limit
+A missed block before the handoff starts the estimate again. Its pilot 35
+makes no handoff and, if the channel keeps frame lock, writes ``blocks`` = 0,
+so the next block is block 1 again. Its position 0 clears the sum, and the
+handoff comes at the first found pilot 35 with ``blocks`` at least B, so the
+estimate never includes a missed block. Because the slip rule compares
+``blocks`` with B, slips are reported after such a restart only from the same
+block count as after a fresh lock. A missed block after the handoff leaves
+``blocks`` counting.
+
+The handoff value is the estimate when the phase lock state L that the pilot
+35 pass read from the lock detector's bank is clear, and zero when L is set.
+A locked phase loop's integrator already holds the frequency far closer than
+the estimate, so the derotator's update store is then written with zero and
+the apply adds nothing. The frame sync takes L from the phase detector's sign
+pair of the pass at Y12.
+
+A handoff sets ``handed_off`` in the frame sync's frame bank, whatever its
+value, and no pilot is summed while it is set, so there is exactly one
+handoff per frame lock and a later change of B never starts a second
+estimate. A pilot 35 at or beyond block B with ``loop_hold`` set makes no
+handoff and leaves ``handed_off`` clear. The sum then goes on over the next
+block, and the handoff comes at the first found pilot 35 with ``loop_hold``
+clear. The 22-bit sum reaches its limit
 after about 58 blocks at unit symbol energy, so only a much longer hold
 distorts the estimate. A channel that loses frame lock before its handoff
 starts again at its next frame lock. The union is the estimator's from frame
@@ -110,7 +129,8 @@ iterations.
 
 Handoff value. The angle z, read as a signed 20-bit value, is the frequency in
 units of 2^-20 cycle per symbol. The handoff value is z * 2^12 in the 32-bit
-``freq_t``, so its unit is 2^-32 cycle per symbol. ``freq_handoff_write_t``
+``freq_t``, so its unit is 2^-32 cycle per symbol, or zero under phase lock
+as the handoff rule gives. ``freq_handoff_write_t``
 carries the channel and this value, and no apply count. The derotator rounds
 the value into its update store and adds it to its frequency integrator when
 its update slot says so, as the derotator chapter gives.
@@ -142,13 +162,13 @@ Pipeline
    * - Y11
      - three multiplications
    * - Y12
-     - post-additions and the shift by 6
+     - post-additions and the shift by 6, lock state L of the pass
    * - Y13
      - saturating accumulation
    * - Y14
      - union write, leading-one search of the final sum
    * - Y15
-     - normalization shift
+     - normalization shift, zero value for a zero sum or L set
    * - Y16
      - CORDIC pre-rotation
    * - Y17 to Y24
@@ -180,14 +200,20 @@ estimate must lie within five times the figure above, the root mean square
 error over each half within 1.5 times it, and the four-block error must be
 smaller than the one-block error. A channel is cleared after its handoff and
 acquires again for its next estimate, and a second handoff within one lock
-fails the test. The unit is reset once in mid-traffic, and no lock or handoff
-may appear in the first cycles after the reset.
+fails the test. Every channel then runs a fourth trial in which its pilot 35
+reads L set, while every other pass takes L from bit 0 of its symbol count,
+and each of these 16 handoffs must be exactly zero. The unit is reset once in
+mid-traffic, and no lock or handoff may appear in the first cycles after the
+reset.
 
 The frame classification test (``dv/unit/frame_class``) checks the block of
-every handoff when B is lowered or raised within a lock and when ``loop_hold``
-holds the handoff back.
+every handoff when B is lowered or raised within a lock, when ``loop_hold``
+holds the handoff back and when the block at which the handoff is due has no
+pilots, which starts the estimate again.
 
 ``jd_freq_est_checker`` is bound to the estimator. It asserts that only pilots
 of a locked channel are summed, that the sum is cleared only at a frame start,
-that each summed pilot writes the union four cycles later, and that a handoff
-leaves exactly 16 cycles after the last pilot of its last block.
+that each summed pilot writes the union four cycles later, that a handoff
+leaves exactly 16 cycles after the last pilot of its last block unless the
+frame sync cancels it at Y11, and that a handoff whose pilot 35 read L set is
+zero.

@@ -371,9 +371,11 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Changing `freq_blocks_log2` within a lock moves the first block whose pilot
   step counts as a slip, because the slip rule compares the block count with
   the B of the pass.
-- One pilot block leaves a frequency residual of about 4e-4 cycle per symbol
-  at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging more
-  blocks (CFG_MODE bits 13:12) reduces it.
+- A phase loop that has not locked by the frequency handoff takes the
+  estimate, and one pilot block leaves a residual of about 4e-4 cycle per
+  symbol at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging
+  more blocks (CFG_MODE bits 13:12) reduces it. A loop that has locked takes
+  a handoff of zero.
 - A loss of lock is judged on the variance alone, so a phase jump that leaves
   the full decision's variance low (a QPSK jump below 45 degrees) is not
   reported by the lock detector. Quadrant slips are reported by the frame
