@@ -392,9 +392,9 @@ module jd_frame_sync
       & ~track_ctx_s9.handed_off;
   assign freq_clear_s9 = (block_s9 == block_t'(1)) & (position_s9 == '0);
 
-  // Hand off at the first found pilot block at or past block B, the block found cancelling at
-  // stage 11. The block count saturates at 15, above the largest B, so lowering B after that
-  // block still hands off at the next pilot 35.
+  // Hand off at the first pilot 35 at or past block B. A missed block cancels it at stage 11,
+  // once its match count is complete. The block count saturates at 15, above the largest B, so
+  // lowering B after that block still hands off at the next pilot 35.
   assign freq_handoff_s9 = block_end_s9 & ~info_pipe[9].loop_hold
       & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
 
