@@ -1960,6 +1960,23 @@ reset, so a wrong reset value of the update pipeline missed
 ``sweep_without_traffic``, and the row keeps the report flags through the
 reset instead.
 
+Five rows give a fault to the assertions of the found-block handoff, the
+zero handoff under phase lock and the trusted pilot resolution:
+``freq_handoff_locked_value`` (``a_handoff_locked_zero``) on
+``unit/freq/1``, ``frame_handoff_missed_block`` (``a_handoff_found``),
+``frame_blocks_kept_after_miss`` and ``frame_blocks_restart_after_handoff``
+(both ``a_blocks_restart``) on ``unit/frame_class/1``, and
+``frame_untrusted_resolved`` (``a_untrusted_step``, ``a_untrusted_state``
+and ``a_untrusted_event``) on ``unit/frame/1``. The row
+``frame_step_zero_written`` now names the changed line of the step write.
+These six rows were run with ``python3 dv/assertions/negative.py --only``,
+one test group at a time in both simulators. Every clean run passed and
+fired none of the named assertions, and every fault fired all the
+assertions it names in both simulators, 12 fault runs in all. The
+classification test itself does not see a block count that restarts after
+the handoff, so the Verilator run of ``frame_blocks_restart_after_handoff``
+ends with the test passed, and only the checker catches that fault.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
