@@ -144,6 +144,7 @@ module jd_frame_sync
   frame_track_ctx_t                                      base_next_s13;
   logic                                                  lose_s11;
   logic                                                  found_s11;
+  logic                                                  freq_weak_s11;
   logic                                                  lose_s12;
   logic                                                  lose_s13;
   logic                                                  detect_s13;
@@ -168,7 +169,6 @@ module jd_frame_sync
   block_t                                                block_s10;
   match_count_t                                          match_count_next_s10;
   logic                                                  block_found_s10;
-  logic                                                  restart_s10;
   logic             [                   LIMIT_WIDTH-1:0] miss_limit_s10;
   logic             [                   LIMIT_WIDTH-1:0] misses_next_s10;
   logic                                                  lose_s10;
@@ -392,9 +392,9 @@ module jd_frame_sync
       & ~track_ctx_s9.handed_off;
   assign freq_clear_s9 = (block_s9 == block_t'(1)) & (position_s9 == '0);
 
-  // Hand off at the first pilot 35 at or past block B. A missed block cancels it at stage 11,
-  // once its match count is complete. The block count saturates at 15, above the largest B, so
-  // lowering B after that block still hands off at the next pilot 35.
+  // Hand off at the first pilot 35 at or past block B. A missed block or a weak sum cancels it
+  // at stage 11. The block count saturates at 15, above the largest B, so lowering B after that
+  // block still hands off at the next pilot 35.
   assign freq_handoff_s9 = block_end_s9 & ~info_pipe[9].loop_hold
       & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
 
@@ -497,9 +497,6 @@ module jd_frame_sync
   assign lose_s10 = locked_s10 & block_end_s10 & ~block_found_s10
       & (misses_next_s10 >= miss_limit_s10);
 
-  // Restart the estimate after a missed block before the handoff
-  assign restart_s10 = block_end_s10 & ~block_found_s10 & ~handed_off_s10;
-
   always_comb begin
     base_next_s10 = '0;
     base_next_s10.angle = angle_s10;
@@ -509,7 +506,7 @@ module jd_frame_sync
     end else if (!lose_s10) begin
       base_next_s10.locked = 1'b1;
       base_next_s10.position = position_next_s10;
-      base_next_s10.blocks = restart_s10 ? '0 : block_s10;
+      base_next_s10.blocks = block_s10;
       base_next_s10.match_count = pilot_s10 ? match_count_next_s10 : match_count_s10;
       base_next_s10.misses = misses_s10;
       base_next_s10.handed_off = handed_off_s10
@@ -531,8 +528,9 @@ module jd_frame_sync
       found_s11     <= block_found_s10;
     end
     if (frame_pipe[11]) begin
-      base_next_s12 <= base_next_s11;
-      lose_s12      <= lose_s11;
+      base_next_s12            <= base_next_s11;
+      base_next_s12.handed_off <= base_next_s11.handed_off & ~freq_weak_s11;
+      lose_s12                 <= lose_s11;
     end
     if (frame_pipe[12]) begin
       base_next_s13 <= base_next_s12;
@@ -633,11 +631,13 @@ module jd_frame_sync
       .frame_freq_accumulate_s10 (freq_accumulate_s10),
       .frame_freq_clear_s10      (freq_clear_s10),
       .frame_freq_handoff_s10    (freq_handoff_s10),
-      .frame_freq_keep_s11       (found_s11 & ~lose_s11),
+      .frame_freq_found_s11      (found_s11),
+      .frame_freq_keep_s11       (~lose_s11),
       .detector_freq_locked_s12  (detector_frame_iq_s12.locked),
       .bank_freq_data_s10        (union_ctx_s10.freq),
       .freq_bank_write_s14       (freq_write_s14),
       .freq_bank_data_s14        (freq_data_s14),
+      .freq_frame_weak_s11       (freq_weak_s11),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26)
   );
 
@@ -732,13 +732,13 @@ module jd_frame_sync
       .track_pilot_locked_s9           (locked_s9),
       .track_pilot_position_s9         (position_s9),
       .track_pilot_block_s9            (block_s9),
-      .track_pilot_match_count_s9      (track_ctx_s9.match_count),
       .track_pilot_mode_s9             (info_pipe[9].mode),
       .track_pilot_constellation_s9    (flags_s9.class_constellation),
       .track_pilot_class_known_s9      (track_ctx_s9.class_known),
       .track_pilot_freq_blocks_log2_s9 (freq_blocks_log2_s9),
       .track_pilot_loop_hold_s9        (info_pipe[9].loop_hold),
       .track_pilot_held_s10            (union_ctx_s10.classifier.verdict.held),
+      .track_pilot_found_s10           (block_found_s10),
       .derotator_pilot_symbol_s10      (derotator_frame_pass_s10.symbol),
       .pilot_track_slip_s9             (pilot_slip_s9),
       .pilot_track_rotation_s13        (rotation_s13),

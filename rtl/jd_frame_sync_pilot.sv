@@ -9,13 +9,13 @@ module jd_frame_sync_pilot
     input  logic                                        track_pilot_locked_s9,
     input  logic                [FRAME_COUNT_WIDTH-1:0] track_pilot_position_s9,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] track_pilot_block_s9,
-    input  logic                [FRAME_MATCH_WIDTH-1:0] track_pilot_match_count_s9,
     input  constellation_mode_e                         track_pilot_mode_s9,
     input  constellation_e                              track_pilot_constellation_s9,
     input  logic                                        track_pilot_class_known_s9,
     input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
     input  logic                                        track_pilot_loop_hold_s9,
     input  logic                                        track_pilot_held_s10,
+    input  logic                                        track_pilot_found_s10,
     input  complex_t                                    derotator_pilot_symbol_s10,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
@@ -89,7 +89,6 @@ module jd_frame_sync_pilot
   logic unidentified_s10;
   logic slip_allowed_s10;
   logic step_enable_s10;
-  logic trusted_s10;
   term_t symbol_i_s10;
   term_t symbol_q_s10;
   term_t term_i_s10;
@@ -249,7 +248,6 @@ module jd_frame_sync_pilot
       slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
           > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1);
       step_enable_s10 <= ~track_pilot_loop_hold_s9;
-      trusted_s10 <= track_pilot_match_count_s9 >= FRAME_MATCH_WIDTH'(FRAME_CONFIRM_THRESHOLD);
     end
   end
 
@@ -331,7 +329,7 @@ module jd_frame_sync_pilot
       unidentified_s11 <= unidentified_s10;
       slip_allowed_s11 <= slip_allowed_s10;
       step_enable_s11  <= step_enable_s10;
-      trusted_s11      <= trusted_s10;
+      trusted_s11      <= track_pilot_found_s10;
     end
   end
 
@@ -453,8 +451,8 @@ module jd_frame_sync_pilot
   assign correction_s12 = slip_allowed_s12 & (judged_s12 != '0)
       & (~symmetric_s12 | unidentified_s12);
 
-  // Act only on a block whose labels through pilot 31 reach the confirm threshold. Any
-  // other block resolves as a zero step, so a faded carrier never steps the phase.
+  // Act only on a block whose labels through pilot 32 reach the confirm threshold, the count
+  // that the corrector's decision takes. Any other block resolves as a zero step.
   assign act_s12 = resolve_s12 & trusted_s12;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -467,8 +465,8 @@ module jd_frame_sync_pilot
     end
   end
 
-  // Hand the written step to the update write, which the frame sync registers. The
-  // corrector's decision takes the step of the sum, whether or not the block is trusted.
+  // Hand the written step to the update write, which the frame sync registers. The corrector
+  // takes the step unmasked, and decides only on a found block, which is a trusted one.
   assign pilot_track_step_write_s12 = act_s12 & step_enable_s12 & (written_s12 != '0);
   assign pilot_track_step_s12 = written_s12;
 

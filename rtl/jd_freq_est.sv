@@ -10,11 +10,13 @@ module jd_freq_est
     input  logic                frame_freq_accumulate_s10,
     input  logic                frame_freq_clear_s10,
     input  logic                frame_freq_handoff_s10,
+    input  logic                frame_freq_found_s11,
     input  logic                frame_freq_keep_s11,
     input  logic                detector_freq_locked_s12,
     input  union_freq_t         bank_freq_data_s10,
     output logic                freq_bank_write_s14,
     output union_freq_t         freq_bank_data_s14,
+    output logic                freq_frame_weak_s11,
     output freq_handoff_write_t freq_derotator_handoff_s26
 );
 
@@ -32,6 +34,7 @@ module jd_freq_est
   localparam int unsigned LEAD_WIDTH = $clog2(MAGNITUDE_WIDTH);
   localparam int unsigned ANGLE_TO_FREQ_SHIFT = FREQ_WIDTH - CORDIC_ANGLE_WIDTH;
   localparam int unsigned MAX_SUM = (1 << (FREQ_SUM_WIDTH - 1)) - 1;
+  localparam int unsigned WEAK_LOG2 = 14;
 
   typedef logic signed [FREQ_SYMBOL_WIDTH-1:0] symbol_t;
   typedef logic signed [PRE_SUM_WIDTH-1:0] pre_sum_t;
@@ -47,6 +50,8 @@ module jd_freq_est
   logic accumulate_s12;
   logic accumulate_s13;
   logic handoff_s11;
+  logic last_s11;
+  logic restart_s11;
   logic handoff_s12;
   logic handoff_s13;
   logic handoff_s14;
@@ -69,9 +74,12 @@ module jd_freq_est
   symbol_t stripped_q_s10;
   logic [1:0] quadrant_s10;
   logic first_s10;
+  logic last_s10;
+  logic weak_s10;
 
   logic first_s11;
   logic clear_s11;
+  logic weak_s11;
   symbol_t current_i_s11;
   symbol_t current_q_s11;
   symbol_t previous_i_s11;
@@ -140,6 +148,13 @@ module jd_freq_est
     return sum_t'(wide);
   endfunction
 
+  // Test |value| < 2^14 on the high bits alone, to keep the read path short
+  function automatic logic below_weak(sum_t value);
+    logic [FREQ_SUM_WIDTH-WEAK_LOG2-1:0] high;
+    high = value[FREQ_SUM_WIDTH-1:WEAK_LOG2];
+    return (high == '0) | ((high == '1) & (value[WEAK_LOG2-1:0] != '0));
+  endfunction
+
   function automatic magnitude_t magnitude(sum_t value);
     return magnitude_t'(value[FREQ_SUM_WIDTH-1] ? -value : value);
   endfunction
@@ -173,6 +188,10 @@ module jd_freq_est
     frame_freq_flags_s10.pilot_label[1] ^ frame_freq_flags_s10.pilot_label[0]
   };
   assign first_s10 = (frame_freq_flags_s10.frame_position == '0);
+  assign last_s10 = (frame_freq_flags_s10.frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1));
+
+  // Judge the sum that pilot 35 read, before its own product
+  assign weak_s10 = below_weak(bank_freq_data_s10.sum_i) & below_weak(bank_freq_data_s10.sum_q);
 
   always_comb begin
     unique case (quadrant_s10)
@@ -199,9 +218,11 @@ module jd_freq_est
     if (!rst_n) begin
       accumulate_s11 <= 1'b0;
       handoff_s11    <= 1'b0;
+      last_s11       <= 1'b0;
     end else begin
       accumulate_s11 <= frame_freq_accumulate_s10;
       handoff_s11    <= frame_freq_accumulate_s10 & frame_freq_handoff_s10;
+      last_s11       <= frame_freq_accumulate_s10 & last_s10;
     end
   end
 
@@ -210,6 +231,7 @@ module jd_freq_est
     if (frame_freq_accumulate_s10) begin
       first_s11 <= first_s10;
       clear_s11 <= frame_freq_clear_s10;
+      weak_s11 <= weak_s10;
       current_i_s11 <= stripped_i_s10;
       current_q_s11 <= stripped_q_s10;
       previous_i_s11 <= bank_freq_data_s10.previous_i;
@@ -224,6 +246,11 @@ module jd_freq_est
     end
   end
 
+  // Restart the sum after a missed block or a weak sum that keeps lock. The pass then adds no
+  // product, so the union holds zero for the next block.
+  assign restart_s11 = last_s11 & frame_freq_keep_s11 & (~frame_freq_found_s11 | weak_s11);
+  assign freq_frame_weak_s11 = last_s11 & weak_s11;
+
   // Multiply
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,20 +258,20 @@ module jd_freq_est
       handoff_s12    <= 1'b0;
     end else begin
       accumulate_s12 <= accumulate_s11;
-      handoff_s12    <= handoff_s11 & frame_freq_keep_s11;
+      handoff_s12    <= handoff_s11 & frame_freq_keep_s11 & frame_freq_found_s11 & ~weak_s11;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accumulate_s11) begin
-      first_s12          <= first_s11;
+      first_s12          <= first_s11 | restart_s11;
       current_i_s12      <= current_i_s11;
       current_q_s12      <= current_q_s11;
       common_product_s12 <= previous_i_s11 * current_sum_s11;
       real_product_s12   <= current_q_s11 * previous_difference_s11;
       imag_product_s12   <= current_i_s11 * previous_sum_s11;
-      sum_i_s12          <= clear_s11 ? '0 : sum_i_s11;
-      sum_q_s12          <= clear_s11 ? '0 : sum_q_s11;
+      sum_i_s12          <= (clear_s11 | restart_s11) ? '0 : sum_i_s11;
+      sum_q_s12          <= (clear_s11 | restart_s11) ? '0 : sum_q_s11;
       channel_s12        <= channel_s11;
     end
   end
@@ -274,7 +301,7 @@ module jd_freq_est
     end
   end
 
-  // Accumulate, except at the first pilot of a block
+  // Accumulate, except at the first pilot of a block and at a restart
   assign sum_i_next_s13 = first_s13 ? sum_i_s13 : add_saturate(sum_i_s13, term_i_s13);
   assign sum_q_next_s13 = first_s13 ? sum_q_s13 : add_saturate(sum_q_s13, term_q_s13);
 
