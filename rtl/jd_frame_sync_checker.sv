@@ -40,6 +40,12 @@ module jd_frame_sync_checker
   localparam int unsigned HANDOFF_DELAY = 16;
   localparam int unsigned STATUS_DELAY = 14;
   localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
+  localparam int unsigned HANDED_OFF_DELAY = 13;
+  localparam int signed WEAK_LIMIT = 1 << 14;
+
+  function automatic logic below_weak(logic signed [FREQ_SUM_WIDTH-1:0] value);
+    return int'(value) > -WEAK_LIMIT && int'(value) < WEAK_LIMIT;
+  endfunction
 
   typedef logic [FRAME_MATCH_WIDTH:0] match_total_t;
 
@@ -59,16 +65,17 @@ module jd_frame_sync_checker
     logic [FRAME_COUNT_WIDTH-1:0] frame_position;
     channel_t                     channel;
     symbol_count_t                symbol_count;
-    logic                         trusted;
     logic                         block_found;
+    logic                         weak_sum;
     logic                         handed_off;
+    logic [FRAME_BLOCK_WIDTH-1:0] blocks;
   } handoff_source_t;
 
   logic frame_s0;
   logic frame_s10;
   frame_track_ctx_t track_s10;
-  logic trusted_s10;
   logic block_found_s10;
+  logic weak_s10;
   logic [CHANNEL_CODES-1:0] seen;
   logic [SPACING_WIDTH-1:0] age[CHANNEL_CODES];
   handoff_source_t source_s10;
@@ -130,14 +137,16 @@ module jd_frame_sync_checker
     end
   end
 
-  // Count the matches that the pass read, and with its own label the block's total
+  // Count the block's matches through the pass's own label
   always_ff @(posedge clk) begin
     track_s10 <= track_ctx_s9;
   end
 
-  assign trusted_s10 = track_s10.match_count >= FRAME_MATCH_WIDTH'(FRAME_CONFIRM_THRESHOLD);
   assign block_found_s10 = match_total_t'(track_s10.match_count) + match_total_t'(match_s10)
       >= match_total_t'(FRAME_CONFIRM_THRESHOLD);
+
+  // Judge the frequency sum that the pass read
+  assign weak_s10 = below_weak(union_ctx_s10.freq.sum_i) && below_weak(union_ctx_s10.freq.sum_q);
 
   // Delay the source pass of steps and handoffs
   assign source_s10 = '{
@@ -145,9 +154,10 @@ module jd_frame_sync_checker
           frame_position: frame_symbol_flags_s10.frame_position,
           channel: derotator_frame_pass_s10.channel,
           symbol_count: derotator_frame_pass_s10.symbol_count,
-          trusted: trusted_s10,
           block_found: block_found_s10,
-          handed_off: track_s10.handed_off
+          weak_sum: weak_s10,
+          handed_off: track_s10.handed_off,
+          blocks: track_s10.blocks
       };
 
   always_ff @(posedge clk) begin
@@ -351,31 +361,53 @@ module jd_frame_sync_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ##HANDOFF_DELAY freq_derotator_handoff_s26.valid |-> source_history[HANDOFF_DELAY-1].block_found);
 
-  // A missed block before the handoff restarts the block count, and one after it counts on
-  a_blocks_restart :
+  // A weak sum makes no handoff
+  a_handoff_strong :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##3 source_history[2].frame_lock
-    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
-    && !source_history[2].block_found && track_write_data_s13.locked
-    |-> (track_write_data_s13.blocks == '0) == !source_history[2].handed_off);
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid |-> !source_history[HANDOFF_DELAY-1].weak_sum);
 
-  // An untrusted block resolves as a zero step, with no write and no event
+  // Only a pass that hands off sets handed_off
+  a_handed_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock && !source_history[2].handed_off
+    && track_write_data_s13.handed_off
+    |-> ##HANDED_OFF_DELAY freq_derotator_handoff_s26.valid);
+
+  // The block count never falls within a lock
+  a_blocks_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock && track_write_data_s13.locked
+    |-> track_write_data_s13.blocks >= source_history[2].blocks);
+
+  // A missed block or a weak sum before the handoff writes the sum as zero
+  a_sum_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##4 source_history[3].frame_lock
+    && source_history[3].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
+    && !source_history[3].handed_off
+    && (!source_history[3].block_found || source_history[3].weak_sum)
+    && frame_regs_status_s14.frame_lock
+    |-> freq_write_s14 && union_write_data_s14.freq.sum_i == '0
+    && union_write_data_s14.freq.sum_q == '0);
+
+  // A block with fewer than 18 matches through pilot 32 resolves as a zero step, with no write
+  // and no event
   a_untrusted_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##2 step_write_s12 |-> source_history[1].trusted);
+    ##2 step_write_s12 |-> source_history[1].block_found);
 
   a_untrusted_state :
   assert property (@(posedge clk) disable iff (!rst_n)
     ##3 source_history[2].frame_lock
     && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
-    && !source_history[2].trusted
+    && !source_history[2].block_found
     |-> pilot_write_data_s13.rotation == '0 && !pilot_write_data_s13.slipped);
 
   a_untrusted_event :
   assert property (@(posedge clk) disable iff (!rst_n)
     ##4 frame_regs_status_s14.valid
     && (frame_regs_status_s14.slip || frame_regs_status_s14.correction)
-    |-> source_history[3].trusted);
+    |-> source_history[3].block_found);
 
   // Status reports every frame pass
   a_status :
