@@ -37,7 +37,7 @@ module tb_frame;
   localparam int DAMAGED_MATCHES[2] = '{18, 17};
   localparam int CONFIRM_THRESHOLD = 18;
   // The directed carrier whose damaged block is confirmed turns by 90 degrees in the frame before
-  // it. That block has only 15 matches through pilot 31, so it resolves nothing, and the next
+  // it. That block has only 16 matches through pilot 32, so it resolves nothing, and the next
   // block reports the slip.
   localparam int UNTRUSTED_CARRIER = DIRECTED_CARRIERS[0];
   localparam real UNTRUSTED_TURN = 90.0;
@@ -536,7 +536,7 @@ module tb_frame;
     int block_length;
     constellation_mode_e mode;
     bit detect;
-    int matches_read;
+    int matches_resolved;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
     mode = record.rotated.configuration.constellation_mode;
@@ -572,12 +572,12 @@ module tb_frame;
         e.octant_unit = (mode == MODE_8PSK) || (mode == MODE_BLIND);
       end
       if (e.position < PILOT_LENGTH) e.block_ok &= pilot && (tp == e.position);
-      matches_read = e.label_matches;
       // Count the differential labels that match the pilot, for the noise-free directed carriers
       if (window_model[c] && e.position >= 1 && e.position < PILOT_LENGTH
           && carriers[c].quadrant >= 0 && previous_quadrant[c] >= 0
           && (carriers[c].quadrant - previous_quadrant[c] + 4) % 4 == pilot_diff[e.position-1])
         e.label_matches++;
+      matches_resolved = e.label_matches;
       // An armed frame that is not blind clears the union at the verdict position
       if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
       record.class_window = (mode == MODE_BLIND) && armed[c]
@@ -596,19 +596,19 @@ module tb_frame;
             int'(record.rotated.symbol.i), int'(record.rotated.symbol.q)
         ) ** 2;
       end
-      // Resolve only a block whose matches through pilot 31 reach the confirm threshold, and
+      // Resolve only a block whose matches through pilot 32 reach the confirm threshold, and
       // any other as a zero step. Only the directed carriers are counted, and the pilots of
       // every other carrier match far above the threshold.
       if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok && window_model[c]
-          && matches_read < CONFIRM_THRESHOLD) begin
+          && matches_resolved < CONFIRM_THRESHOLD) begin
         record.check_step = 1'b1;
         record.step = 0;
         record.written = 0;
         record.rotation = 0;
         e.rotation = 0;
         e.slip = 0;
-        $display("carrier %0d: block with %0d matches through pilot 31 resolves nothing", c,
-                 matches_read);
+        $display("carrier %0d: block with %0d matches through pilot 32 resolves nothing", c,
+                 matches_resolved);
       end else if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);

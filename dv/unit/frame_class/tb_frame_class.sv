@@ -116,6 +116,7 @@ module tb_frame_class;
   int quiet_until[CHANNELS];
   bit clear_done;
   bit fade_done;
+  bit fade_judged;
   bit reset_done;
   int reset_end;
   record_t records[RECORD_DEPTH];
@@ -292,7 +293,8 @@ module tb_frame_class;
       end
 
       // Hand off at the first found pilot 35 at or past block B with the loop hold clear. A
-      // missed block before the handoff starts the block count again.
+      // missed block before the handoff restarts the sum and leaves the block count running.
+      // Every found block here carries its pilots at full level, so its sum is strong.
       if (s.position == PILOT_LENGTH - 1) begin
         if (s.block_ok) begin
           s.misses = 0;
@@ -304,9 +306,8 @@ module tb_frame_class;
             s.pending = 1'b0;
             $display("channel %0d: frame lock expected to drop", c);
           end else if (!s.handed_off) begin
-            s.blocks = 0;
-            $display(
-                "channel %0d: missed block before the handoff, block count expected to restart", c);
+            $display("channel %0d: missed block %0d before the handoff, sum expected to restart",
+                     c, s.blocks);
           end
         end
         if (s.locked && !s.handed_off && s.block_ok && s.blocks >= blocks_needed
@@ -317,6 +318,15 @@ module tb_frame_class;
           record.handoff = 1'b1;
           $display("channel %0d: handoff expected in block %0d with B = %0d", c, s.blocks,
                    blocks_needed);
+          // The faded carrier misses block 2 and hands off from block 3, the first found block
+          // after it, because the block count does not restart
+          if (c == FADED && fade_done && !fade_judged) begin
+            fade_judged = 1'b1;
+            if (s.blocks != 3)
+              fail($sformatf(
+                   "channel %0d: handoff expected in block %0d, the scenario wants 3", c, s.blocks
+                   ));
+          end
         end
       end
       if (s.locked) s.position = (s.position + 1) % FRAME_LENGTH;
@@ -542,6 +552,7 @@ module tb_frame_class;
     handoff_applies = 0;
     clear_done = 1'b0;
     fade_done = 1'b0;
+    fade_judged = 1'b0;
     reset_done = 1'b0;
     reset_end = 0;
     for (int c = 0; c < CHANNELS; c++) begin
@@ -652,7 +663,7 @@ module tb_frame_class;
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 1 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6
-        || verdicts[HELD] < 2 || !fade_done)
+        || verdicts[HELD] < 2 || !fade_judged)
       fail(
           "the scenario produced too few handoffs, or too few verdicts after a change of B or a held handoff");
     if (errors == 0) $display("TEST PASSED");
