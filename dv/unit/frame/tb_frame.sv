@@ -41,6 +41,10 @@ module tb_frame;
   // block reports the slip.
   localparam int UNTRUSTED_CARRIER = DIRECTED_CARRIERS[0];
   localparam real UNTRUSTED_TURN = 90.0;
+  // The same carrier turns again before frame 7, whose block has 17 matches through pilot 31, a
+  // match at pilot 32 and 18 in all. It reaches the threshold through pilot 32, so that block
+  // resolves the turn itself.
+  localparam int BOUNDARY_FRAME = 7;
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -125,6 +129,7 @@ module tb_frame;
   bit commit_done[NUM_CARRIERS];
   bit early_done;
   bit untrusted_done;
+  bit boundary_done;
   int frames_sent[NUM_CARRIERS];
   real derotation[NUM_CARRIERS];
   int symbol_counts[NUM_CARRIERS];
@@ -249,6 +254,15 @@ module tb_frame;
     foreach (turned[n]) carriers[c].turned[turned[n]] = 1'b1;
     $display("carrier %0d: frame %0d has a pilot block with %0d of %0d matches", c, DAMAGED_FRAME,
              target, PILOT_DIFF_LENGTH);
+  endfunction
+
+  function automatic void build_boundary(int c);
+    int turned[$] = '{2, 6, 10, 14, 18, 22, 26, 33, 35};
+    carriers[c].turned = '{default: 1'b0};
+    foreach (turned[n]) carriers[c].turned[turned[n]] = 1'b1;
+    $display(
+        "carrier %0d: frame %0d has a pilot block with 17 matches through pilot 31 and 18 in all",
+        c, BOUNDARY_FRAME);
   endfunction
 
   // Shift one frame pass into the model window and judge detection. An ideal QPSK symbol of
@@ -613,6 +627,13 @@ module tb_frame;
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
         record.rotation = report_units(record.step, e.octant_unit);
+        if (carriers[c].damage)
+          $display(
+              "carrier %0d: block with %0d matches through pilot 32 resolves step %0d",
+              c,
+              matches_resolved,
+              record.step
+          );
         // Write the whole residual at 11.25 degrees after a held payload, and judge it
         if (mode == MODE_BLIND && held[c]) begin
           record.written = fine_step(carriers[c].phase_degrees - derotation[c]);
@@ -677,6 +698,11 @@ module tb_frame;
     if (carriers[c].position == 0) frames_sent[c]++;
     if (window_model[c] && carriers[c].position == 0)
       carriers[c].damage = (frames_sent[c] == DAMAGED_FRAME);
+    if (c == UNTRUSTED_CARRIER && carriers[c].position == 0 && frames_sent[c] == BOUNDARY_FRAME)
+    begin
+      build_boundary(c);
+      carriers[c].damage = 1'b1;
+    end
     if (c == 3 && carriers[c].position == 0) begin
       if (frames_sent[c] == 3) begin
         carriers[c].pilots_on = 1'b0;
@@ -694,6 +720,13 @@ module tb_frame;
       carriers[c].phase_degrees += UNTRUSTED_TURN;
       untrusted_done = 1'b1;
       $display("carrier %0d: carrier turns by %0.1f degrees before its damaged block", c,
+               UNTRUSTED_TURN);
+    end
+    if (c == UNTRUSTED_CARRIER && !boundary_done && frames_sent[c] == BOUNDARY_FRAME - 1
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += UNTRUSTED_TURN;
+      boundary_done = 1'b1;
+      $display("carrier %0d: carrier turns by %0.1f degrees before its boundary block", c,
                UNTRUSTED_TURN);
     end
     // Turn carrier 8 after the first resolved block, which is still acquisition
@@ -1172,7 +1205,10 @@ module tb_frame;
                DAMAGED_MATCHES[k]
                ));
       end
-      if (check_rotation[c] && slips[c] != ((slip_kind[c] == 1) ? 1 : 0))
+      // The untrusted carrier slips twice, once after its untrusted block and once in its
+      // boundary block
+      if (check_rotation[c]
+          && slips[c] != ((slip_kind[c] == 1) ? 1 : 0) + ((c == UNTRUSTED_CARRIER) ? 1 : 0))
         fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
       if (check_rotation[c] && corrections[c] != ((slip_kind[c] == 2) ? 1 : 0))
         fail($sformatf("channel %0d: %0d corrections reported", c, corrections[c]));
@@ -1204,6 +1240,7 @@ module tb_frame;
              flag_checks, commits_seen, commits_expected, handoffs_seen, handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
     if (!untrusted_done) fail("the turn before the untrusted block was never made");
+    if (!boundary_done) fail("the turn before the boundary block was never made");
     if (handoff_applies != handoffs_seen) fail("a handoff was never applied");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
              class_qpsk_correct, class_qpsk_events);
