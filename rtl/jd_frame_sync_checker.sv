@@ -380,7 +380,7 @@ module jd_frame_sync_checker
     |-> track_write_data_s13.blocks >= source_history[2].blocks);
 
   // A missed block or a weak sum before the handoff writes the sum as zero
-  a_sum_restart :
+  a_restart_zero_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
     ##4 source_history[3].frame_lock
     && source_history[3].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
