@@ -1960,22 +1960,21 @@ reset, so a wrong reset value of the update pipeline missed
 ``sweep_without_traffic``, and the row keeps the report flags through the
 reset instead.
 
-Five rows give a fault to the assertions of the found-block handoff, the
-zero handoff under phase lock and the trusted pilot resolution:
-``freq_handoff_locked_value`` (``a_handoff_locked_zero``) on
-``unit/freq/1``, ``frame_handoff_missed_block`` (``a_handoff_found``),
-``frame_blocks_kept_after_miss`` and ``frame_blocks_restart_after_handoff``
-(both ``a_blocks_restart``) on ``unit/frame_class/1``, and
-``frame_untrusted_resolved`` (``a_untrusted_step``, ``a_untrusted_state``
-and ``a_untrusted_event``) on ``unit/frame/1``. The row
-``frame_step_zero_written`` now names the changed line of the step write.
-These six rows were run with ``python3 dv/assertions/negative.py --only``,
-one test group at a time in both simulators. Every clean run passed and
-fired none of the named assertions, and every fault fired all the
-assertions it names in both simulators, 12 fault runs in all. The
-classification test itself does not see a block count that restarts after
-the handoff, so the Verilator run of ``frame_blocks_restart_after_handoff``
-ends with the test passed, and only the checker catches that fault.
+Nine rows give a fault to the assertions of the handoff rule of the frequency
+acquisition chapter and of the trusted pilot resolution. On ``unit/freq/1``
+they are ``freq_handoff_locked_value`` (``a_handoff_locked_zero``),
+``freq_restart_sum_kept`` (``a_sum_restart`` and ``a_restart_zero_sum``),
+``freq_weak_restart_lost`` (the same two and ``a_handoff_strong``),
+``freq_weak_handoff`` (``a_handoff_strong`` and ``a_handoff_source``) and
+``frame_weak_handed_off`` (``a_handed_off``). On ``unit/frame_class/1`` they
+are ``frame_handoff_missed_block`` (``a_handoff_found``) and
+``frame_blocks_restart_at_miss`` (``a_blocks_count``), on ``unit/frame/1``
+``frame_untrusted_resolved`` (``a_untrusted_step``, ``a_untrusted_state`` and
+``a_untrusted_event``), and on ``unit/frame_step/1``
+``frame_step_zero_written``. Each was run with ``python3
+dv/assertions/negative.py --only`` in both simulators. Every clean run passed
+and fired none of the named assertions, and every fault fired all the
+assertions it names and failed its test in both simulators.
 
 These assertions have no negative test for a known reason:
 

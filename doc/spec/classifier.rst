@@ -31,8 +31,8 @@ writes ``armed`` equal to ``handed_off`` as it read it, every other locked pass
 keeps it, and the detection pass and every pass without frame lock write 0.
 The frame whose pilots carried the handoff is therefore not classified,
 because its frequency correction applies only from position 47 on. With a
-constant B = 2^``freq_blocks_log2`` the first classified frame is the one that
-starts with pilot block B+1, but the window does not compare the block count
+constant B = 2^``freq_blocks_log2`` and every block found with a strong sum,
+the first classified frame is the one that starts with pilot block B+1, but the window does not compare the block count
 with B, so a change of B within a lock never closes it.
 
 Within a classified frame, three kinds of pass take part:
@@ -722,9 +722,9 @@ chapter and the frequency acquisition chapter:
      - blind 64-QAM with B = 1 and ``loop_hold`` set through block 1, so the
        handoff comes at pilot 35 of block 2 and the first verdict in block 3
    * - faded
-     - blind 16-QAM with B = 2 whose block 2 has no pilots, so the block count
-       starts again and the handoff comes at pilot 35 of the second found
-       block after it
+     - blind 16-QAM with B = 2 whose block 2 has no pilots, so the frequency
+       sum restarts while the block count runs on, and the handoff comes at
+       pilot 35 of block 3, the first found block after it
 
 No carrier may write a phase step or report a slip or a correction, because
 none is rotated, and the blocks without pilots of the outage and faded

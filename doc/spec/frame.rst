@@ -128,8 +128,7 @@ which is the search state.
      - missed pilot blocks in a row
    * - ``blocks``
      - 4
-     - pilot blocks since lock, or since a missed block before the
-       frequency handoff, saturating at 15
+     - pilot blocks since lock, saturating at 15
    * - ``match_count``
      - 6
      - differential matches in the current pilot block
@@ -286,9 +285,8 @@ At position 35 the total including that pass is compared with
 the new count reaches ``configuration.frame_miss_limit`` (a limit of 0 acts
 as 1) the channel drops frame lock and returns to search with f = 0. The pass
 that drops lock still carries the locked flags of position 35. A missed block
-that keeps frame lock writes ``blocks`` = 0 when the ``handed_off`` that it
-read is clear, which starts the frequency estimate again, and leaves
-``blocks`` as it counted otherwise.
+leaves ``blocks`` as it counted, and restarts the frequency sum before the
+handoff as the frequency acquisition chapter gives.
 
 Frame flags
 -----------
@@ -371,9 +369,9 @@ frame was demapped with, while the pass at position 32 may already carry a
 new one.
 
 The locked pass at position 32 resolves the rotation only from a trusted
-block, one whose ``match_count`` as the pass read it (the matches of
-positions 1 to 31) is at least ``FRAME_CONFIRM_THRESHOLD`` (18). Every other
-pass at position 32 acts as with a zero step: it writes no phase step,
+block, one whose matches of positions 1 to 32 (``match_count`` as the pass
+read it plus its own label) reach ``FRAME_CONFIRM_THRESHOLD`` (18). Every
+other pass at position 32 acts as with a zero step: it writes no phase step,
 reports no slip and no correction, writes ``rotation`` = 0 and clears
 ``slipped``. A block that the flywheel misses has fewer than 18 matches in
 35, so it can never step the phase. The rules below describe a trusted
@@ -720,9 +718,10 @@ every write-back. The estimator's word takes the field as the pass read it.
 When the decision of position 32 holds, the pass writes ``update_write_t``
 with the kind ``UPDATE_INCREMENT``, inc\ :sub:`I` as the payload,
 inc\ :sub:`Q` in ``increment_q`` and ``apply_count = symbol_count +
-UPDATE_LEAD_SYMBOLS``. The decision requires a zero step of the pilot sum,
-whether or not the block is trusted, so one pass never writes both a step and
-an increment.
+UPDATE_LEAD_SYMBOLS``. The decision takes the step that the pilot sum
+resolves and requires it to be zero. It also requires the block found through
+position 32, which is the same test as the trusted block of the resolution, so
+one pass never writes both a step and an increment.
 
 Commit request
 --------------
@@ -776,12 +775,16 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
   has a sign pair of its channel at Y12,
 * the flags follow the table above, and a commit request comes only with a
   frame start,
-* handoffs come only from pilot 35 of a locked channel whose block is found,
-  and every update write from a locked pass of its channel with the apply
-  count given above,
-* a missed pilot 35 that keeps frame lock writes ``blocks`` = 0 exactly when
-  the ``handed_off`` that it read is clear,
-* a pass at position 32 whose ``match_count`` is below
+* handoffs come only from pilot 35 of a locked channel whose block is found
+  and whose sum read is strong, and every update write from a locked pass of
+  its channel with the apply count given above,
+* ``handed_off`` is set only by a pass whose handoff leaves 13 cycles after
+  its write at Y13,
+* ``blocks`` never falls within a lock, and a pilot 35 before the handoff that
+  keeps frame lock and whose block is missed or whose sum is weak writes the
+  union's sum as zero. The checker forms the weak test itself from the union
+  word that the pass read,
+* a pass at position 32 whose matches of positions 1 to 32 are below
   ``FRAME_CONFIRM_THRESHOLD`` writes no step, writes ``rotation`` 0 and
   ``slipped`` 0, and its status carries neither ``slip`` nor ``correction``.
   The checker counts the matches from the track word that the pass read and
@@ -860,9 +863,13 @@ and from the match counts of the noise-free directed carriers.
      - a turn within acquisition is corrected and reported as neither
    * - untrusted block
      - a noise-free QPSK carrier turned by 90 degrees before a pilot block
-       with 18 matches, 15 of them through pilot 31, keeps lock and gets no
+       with 18 matches, 16 of them through pilot 32, keeps lock and gets no
        step, report or rotation from that block, and the next block corrects
        the turn and reports it once as a slip
+   * - trust through pilot 32
+     - the same carrier turned by 90 degrees again before a pilot block with
+       17 matches through pilot 31, a match at pilot 32 and 18 in all, which
+       corrects the turn itself and reports it as a slip
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other

@@ -19,27 +19,37 @@ Handoff rule
 
 Let B = 2^``configuration.freq_blocks_log2`` (1, 2, 4 or 8). Block 0 is the
 pilot block in which frame lock was found, and the frame sync counts the blocks
-after it in ``blocks``, which saturates at 15. A block is found when at least
-``FRAME_CONFIRM_THRESHOLD`` (18) of the differential labels of its positions 1
-to 35 match, and missed otherwise, as the frame sync chapter gives. The
-estimator sums the pilots of every block from block 1 on and hands the
-estimate off at the first pilot 35 whose ``blocks`` is at least B, provided
-that the block is found, the channel is still frame locked after that pass
-and its ``loop_hold`` is clear. The frame sync knows both the found block and
-the loss of lock at Y11 and cancels the handoff there. With a constant B and
-no missed block the estimate therefore spans blocks 1 to B. If you lower B
-within a lock below the blocks already summed, the handoff comes at the next
-found pilot 35 and spans every block since block 1, and if you raise it
-before the handoff the sum goes on to the new block B.
+after it in ``blocks``, which saturates at 15 and never falls within a lock. A
+block is found when at least ``FRAME_CONFIRM_THRESHOLD`` (18) of the
+differential labels of its positions 1 to 35 match, and missed otherwise, as
+the frame sync chapter gives. The sum that a pilot 35 reads from the union
+(the products of positions 1 to 34, before the pass adds its own) is weak when
+abs(S_i) < 2^14 and abs(S_q) < 2^14, and strong otherwise. A block at unit
+symbol energy adds about 1,024 per product, so a sum that spans one such block
+is strong.
 
-A missed block before the handoff starts the estimate again. Its pilot 35
-makes no handoff and, if the channel keeps frame lock, writes ``blocks`` = 0,
-so the next block is block 1 again. Its position 0 clears the sum, and the
-handoff comes at the first found pilot 35 with ``blocks`` at least B, so the
-estimate never includes a missed block. Because the slip rule compares
-``blocks`` with B, slips are reported after such a restart only from the same
-block count as after a fresh lock. A missed block after the handoff leaves
-``blocks`` counting.
+The estimator sums the pilots of every block from block 1 on. It hands the
+estimate off at the first pilot 35 whose ``blocks`` is at least B, provided
+that the block is found, the sum it read is strong, the channel is still frame
+locked after that pass and its ``loop_hold`` is clear. The estimate spans the
+blocks since block 1 or since the last restart. With a constant B and every
+block found and strong, it therefore spans blocks 1 to B. If you lower B
+within a lock below the blocks already summed, the handoff comes at the next
+pilot 35 that meets the other conditions, and if you raise it before the
+handoff the sum goes on to the new block B.
+
+A missed block or a weak sum before the handoff restarts the sum. At such a
+pilot 35, when the channel keeps frame lock, the estimator makes no handoff
+and writes the union's sum as zero, without the pass's own product, so the
+next block's products start from zero. ``blocks`` counts on, so the handoff
+comes at the first found pilot 35 with a strong sum and ``blocks`` at least B,
+and spans at least one block. The restart applies whatever ``blocks`` and
+``loop_hold`` are, and never after the handoff.
+
+The frame sync knows the found block and the loss of lock at Y11, and the
+estimator registers the weak test at Y11 from the union word read at Y10.
+Either cancels the handoff there, and the weak bit also keeps the frame sync
+from setting ``handed_off`` in the word it writes at Y13.
 
 The handoff value is the estimate when the phase lock state L that the pilot
 35 pass read from the lock detector's bank is clear, and zero when L is set.
@@ -53,8 +63,8 @@ value, and no pilot is summed while it is set, so there is exactly one
 handoff per frame lock and a later change of B never starts a second
 estimate. A pilot 35 at or beyond block B with ``loop_hold`` set makes no
 handoff and leaves ``handed_off`` clear. The sum then goes on over the next
-block, and the handoff comes at the first found pilot 35 with ``loop_hold``
-clear. The 22-bit sum reaches its limit
+block, and the handoff comes at the first pilot 35 with ``loop_hold`` clear
+that meets the other conditions. The 22-bit sum reaches its limit
 after about 58 blocks at unit symbol energy, so only a much longer hold
 distorts the estimate. A channel that loses frame lock before its handoff
 starts again at its next frame lock. The union is the estimator's from frame
@@ -96,7 +106,8 @@ These are the three multipliers of the unit (12 by 13 bits). The term added to
 the sum is (re >> 6, im >> 6), floor, and each 22-bit sum saturates at
 +-(2^21 - 1). Position 0 of block 1 clears the sum. Position 0 of every block
 stores z(0) as the previous symbol and leaves the sum. Positions 1 to 35 store
-z(p) and the new sum.
+z(p) and the new sum, except that a pilot 35 that restarts the sum stores a
+sum of zero.
 
 Normalization. At the handoff the sum (S_i, S_q) is scaled so that its larger
 component has its leading one at bit 13. Let m be abs(S_i) OR abs(S_q) and e
@@ -158,9 +169,9 @@ Pipeline
    * - Y9
      - union read
    * - Y10
-     - pilot stripping and the three pre-additions
+     - pilot stripping, the three pre-additions, weak test of the sum read
    * - Y11
-     - three multiplications
+     - three multiplications, restart and handoff cancel
    * - Y12
      - post-additions and the shift by 6, lock state L of the pass
    * - Y13
@@ -202,18 +213,31 @@ smaller than the one-block error. A channel is cleared after its handoff and
 acquires again for its next estimate, and a second handoff within one lock
 fails the test. Every channel then runs a fourth trial in which its pilot 35
 reads L set, while every other pass takes L from bit 0 of its symbol count,
-and each of these 16 handoffs must be exactly zero. The unit is reset once in
-mid-traffic, and no lock or handoff may appear in the first cycles after the
-reset.
+and each of these 16 handoffs must be exactly zero. In a fifth trial every
+channel sends block 1 at an eighth of the level, so that it is found but its
+sum is weak, and block 2 without pilots, so that it is missed. Both restart
+the sum and ``blocks`` counts on, so a channel with B = 1 must hand off at
+pilot 35 of block 3 and one with B = 4 at pilot 35 of block 4, over blocks 3
+and 4, after exactly two restarts. The unit is reset once in mid-traffic, and
+no lock or handoff may appear in the first cycles after the reset.
+
+The testbench also applies the handoff rule of this chapter to every locked
+frame pass, with the arithmetic above (stripping, floor shifts, normalization
+and CORDIC iterations) written in the testbench, and counts a label as a match
+when the stripped product lies within 45 degrees of zero. Every handoff must
+leave exactly 16 cycles after the pilot 35 that the rule picks, and every
+handoff with L clear must equal the reference value bit for bit.
 
 The frame classification test (``dv/unit/frame_class``) checks the block of
 every handoff when B is lowered or raised within a lock, when ``loop_hold``
 holds the handoff back and when the block at which the handoff is due has no
-pilots, which starts the estimate again.
+pilots. That carrier has B = 2 and misses block 2, and must hand off at pilot
+35 of block 3, the first found block after the restart.
 
 ``jd_freq_est_checker`` is bound to the estimator. It asserts that only pilots
 of a locked channel are summed, that the sum is cleared only at a frame start,
 that each summed pilot writes the union four cycles later, that a handoff
-leaves exactly 16 cycles after the last pilot of its last block unless the
-frame sync cancels it at Y11, and that a handoff whose pilot 35 read L set is
-zero.
+leaves exactly 16 cycles after the last pilot of its last block unless a lost
+lock, a missed block or a weak sum cancels it at Y11, that a pilot 35 that
+restarts the sum writes it as zero, and that a handoff whose pilot 35 read L
+set is zero. The checker forms the weak test itself from the union word.

@@ -270,9 +270,10 @@ The decision pass at position 32 applies the sums when ``live`` is set in the
 word it read, it does not fail itself, its match count including its own
 label is at least ``FRAME_CONFIRM_THRESHOLD`` (18), so that the pilot block
 is detected, and the step that its pilot sum resolves is zero (including the
-fine step after a held payload, and also when the block is too weak for the
-step to be written). It then writes the update slot with the
-increment kind and inc\ :sub:`I`, and the store with inc\ :sub:`Q`, where
+fine step after a held payload). The match test is the one that lets the
+frame sync's resolution act, so a block that the decision takes is always
+one whose step the frame sync would write. It then writes the update slot
+with the increment kind and inc\ :sub:`I`, and the store with inc\ :sub:`Q`, where
 
 .. code-block:: text
 
