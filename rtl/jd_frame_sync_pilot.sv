@@ -15,6 +15,7 @@ module jd_frame_sync_pilot
     input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
     input  logic                                        track_pilot_loop_hold_s9,
     input  logic                                        track_pilot_held_s10,
+    input  logic                                        track_pilot_found_s10,
     input  complex_t                                    derotator_pilot_symbol_s10,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_slip_s9,
     output logic                [   ROTATION_WIDTH-1:0] pilot_track_rotation_s13,
@@ -110,6 +111,7 @@ module jd_frame_sync_pilot
   logic unidentified_s11;
   logic slip_allowed_s11;
   logic step_enable_s11;
+  logic trusted_s11;
   product_t [TAN_COUNT-1:0] scaled_low_s11;
   product_t [TAN_COUNT-1:0] scaled_high_s11;
   product_t [FINE_COUNT-1:0] fine_low_s11;
@@ -131,6 +133,8 @@ module jd_frame_sync_pilot
   logic unidentified_s12;
   logic slip_allowed_s12;
   logic step_enable_s12;
+  logic trusted_s12;
+  logic act_s12;
   logic [1:0] crossing_count_s12;
   logic [2:0] octant_sector_s12;
   sector_t sector_s12;
@@ -325,6 +329,7 @@ module jd_frame_sync_pilot
       unidentified_s11 <= unidentified_s10;
       slip_allowed_s11 <= slip_allowed_s10;
       step_enable_s11  <= step_enable_s10;
+      trusted_s11      <= track_pilot_found_s10;
     end
   end
 
@@ -363,6 +368,7 @@ module jd_frame_sync_pilot
       unidentified_s12   <= unidentified_s11;
       slip_allowed_s12   <= slip_allowed_s11;
       step_enable_s12    <= step_enable_s11;
+      trusted_s12        <= trusted_s11;
     end
   end
 
@@ -445,26 +451,31 @@ module jd_frame_sync_pilot
   assign correction_s12 = slip_allowed_s12 & (judged_s12 != '0)
       & (~symmetric_s12 | unidentified_s12);
 
+  // Act only on a block whose labels through pilot 32 reach the confirm threshold, the count
+  // that the corrector's decision takes. Any other block resolves as a zero step.
+  assign act_s12 = resolve_s12 & trusted_s12;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pilot_track_slip_event_s13       <= 1'b0;
       pilot_track_correction_event_s13 <= 1'b0;
     end else begin
-      pilot_track_slip_event_s13       <= resolve_s12 & slip_s12;
-      pilot_track_correction_event_s13 <= resolve_s12 & correction_s12;
+      pilot_track_slip_event_s13       <= act_s12 & slip_s12;
+      pilot_track_correction_event_s13 <= act_s12 & correction_s12;
     end
   end
 
-  // Hand the written step to the update write, which the frame sync registers
-  assign pilot_track_step_write_s12 = resolve_s12 & step_enable_s12 & (written_s12 != '0);
+  // Hand the written step to the update write, which the frame sync registers. The corrector
+  // takes the step unmasked, and decides only on a found block, which is a trusted one.
+  assign pilot_track_step_write_s12 = act_s12 & step_enable_s12 & (written_s12 != '0);
   assign pilot_track_step_s12 = written_s12;
 
   always_ff @(posedge clk) begin
     if (frame_s12) begin
       pilot_ctx_s13 <= pilot_ctx_s12;
       if (resolve_s12) begin
-        pilot_ctx_s13.rotation <= rotation_s12;
-        pilot_ctx_s13.slipped  <= slip_s12;
+        pilot_ctx_s13.rotation <= act_s12 ? rotation_s12 : '0;
+        pilot_ctx_s13.slipped  <= act_s12 & slip_s12;
       end
     end
   end

@@ -36,6 +36,15 @@ module tb_frame;
   localparam int DAMAGED_FRAME = 5;
   localparam int DAMAGED_MATCHES[2] = '{18, 17};
   localparam int CONFIRM_THRESHOLD = 18;
+  // The directed carrier whose damaged block is confirmed turns by 90 degrees in the frame before
+  // it. That block has only 16 matches through pilot 32, so it resolves nothing, and the next
+  // block reports the slip.
+  localparam int UNTRUSTED_CARRIER = DIRECTED_CARRIERS[0];
+  localparam real UNTRUSTED_TURN = 90.0;
+  // The same carrier turns again before frame 7, whose block has 17 matches through pilot 31, a
+  // match at pilot 32 and 18 in all. It reaches the threshold through pilot 32, so that block
+  // resolves the turn itself.
+  localparam int BOUNDARY_FRAME = 7;
 
   // Expected outcome of one issued pass
   typedef struct {
@@ -119,6 +128,8 @@ module tb_frame;
   constellation_mode_e commit_mode[NUM_CARRIERS];
   bit commit_done[NUM_CARRIERS];
   bit early_done;
+  bit untrusted_done;
+  bit boundary_done;
   int frames_sent[NUM_CARRIERS];
   real derotation[NUM_CARRIERS];
   int symbol_counts[NUM_CARRIERS];
@@ -243,6 +254,15 @@ module tb_frame;
     foreach (turned[n]) carriers[c].turned[turned[n]] = 1'b1;
     $display("carrier %0d: frame %0d has a pilot block with %0d of %0d matches", c, DAMAGED_FRAME,
              target, PILOT_DIFF_LENGTH);
+  endfunction
+
+  function automatic void build_boundary(int c);
+    int turned[$] = '{2, 6, 10, 14, 18, 22, 26, 33, 35};
+    carriers[c].turned = '{default: 1'b0};
+    foreach (turned[n]) carriers[c].turned[turned[n]] = 1'b1;
+    $display(
+        "carrier %0d: frame %0d has a pilot block with 17 matches through pilot 31 and 18 in all",
+        c, BOUNDARY_FRAME);
   endfunction
 
   // Shift one frame pass into the model window and judge detection. An ideal QPSK symbol of
@@ -512,7 +532,7 @@ module tb_frame;
       configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
       check_rotation[c] = (offsets[c] == 0.0);
       slip_degrees[c] = slip_sizes[c];
-      slip_kind[c] = kinds[c];
+      slip_kind[c] = (c == UNTRUSTED_CARRIER) ? 1 : kinds[c];
       commit_mode[c] = modes[c];
       expects[c] = '{default: 0};
       $display("carrier %0d: mode %s phase %0.1f offset %0.3f start position %0d", c,
@@ -530,6 +550,7 @@ module tb_frame;
     int block_length;
     constellation_mode_e mode;
     bit detect;
+    int matches_resolved;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
     mode = record.rotated.configuration.constellation_mode;
@@ -570,6 +591,7 @@ module tb_frame;
           && carriers[c].quadrant >= 0 && previous_quadrant[c] >= 0
           && (carriers[c].quadrant - previous_quadrant[c] + 4) % 4 == pilot_diff[e.position-1])
         e.label_matches++;
+      matches_resolved = e.label_matches;
       // An armed frame that is not blind clears the union at the verdict position
       if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
       record.class_window = (mode == MODE_BLIND) && armed[c]
@@ -588,10 +610,30 @@ module tb_frame;
             int'(record.rotated.symbol.i), int'(record.rotated.symbol.q)
         ) ** 2;
       end
-      if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
+      // Resolve only a block whose matches through pilot 32 reach the confirm threshold, and
+      // any other as a zero step. Only the directed carriers are counted, and the pilots of
+      // every other carrier match far above the threshold.
+      if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok && window_model[c]
+          && matches_resolved < CONFIRM_THRESHOLD) begin
+        record.check_step = 1'b1;
+        record.step = 0;
+        record.written = 0;
+        record.rotation = 0;
+        e.rotation = 0;
+        e.slip = 0;
+        $display("carrier %0d: block with %0d matches through pilot 32 resolves nothing", c,
+                 matches_resolved);
+      end else if (e.position == PILOT_RESOLVE_LENGTH && check_rotation[c] && e.block_ok) begin
         record.check_step = 1'b1;
         record.step = expected_step(carriers[c].phase_degrees - derotation[c], mode);
         record.rotation = report_units(record.step, e.octant_unit);
+        if (carriers[c].damage)
+          $display(
+              "carrier %0d: block with %0d matches through pilot 32 resolves step %0d",
+              c,
+              matches_resolved,
+              record.step
+          );
         // Write the whole residual at 11.25 degrees after a held payload, and judge it
         if (mode == MODE_BLIND && held[c]) begin
           record.written = fine_step(carriers[c].phase_degrees - derotation[c]);
@@ -656,6 +698,11 @@ module tb_frame;
     if (carriers[c].position == 0) frames_sent[c]++;
     if (window_model[c] && carriers[c].position == 0)
       carriers[c].damage = (frames_sent[c] == DAMAGED_FRAME);
+    if (c == UNTRUSTED_CARRIER && carriers[c].position == 0 && frames_sent[c] == BOUNDARY_FRAME)
+    begin
+      build_boundary(c);
+      carriers[c].damage = 1'b1;
+    end
     if (c == 3 && carriers[c].position == 0) begin
       if (frames_sent[c] == 3) begin
         carriers[c].pilots_on = 1'b0;
@@ -666,6 +713,21 @@ module tb_frame;
         carriers[c].position  = 300;
         $display("carrier 3: pilots on, frame moved by 300 symbols");
       end
+    end
+    // Turn the untrusted carrier before its damaged block
+    if (c == UNTRUSTED_CARRIER && !untrusted_done && frames_sent[c] == DAMAGED_FRAME - 1
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += UNTRUSTED_TURN;
+      untrusted_done = 1'b1;
+      $display("carrier %0d: carrier turns by %0.1f degrees before its damaged block", c,
+               UNTRUSTED_TURN);
+    end
+    if (c == UNTRUSTED_CARRIER && !boundary_done && frames_sent[c] == BOUNDARY_FRAME - 1
+        && carriers[c].position == SLIP_POSITION) begin
+      carriers[c].phase_degrees += UNTRUSTED_TURN;
+      boundary_done = 1'b1;
+      $display("carrier %0d: carrier turns by %0.1f degrees before its boundary block", c,
+               UNTRUSTED_TURN);
     end
     // Turn carrier 8 after the first resolved block, which is still acquisition
     if (c == 8 && !early_done && expects[c].locked && expects[c].blocks == 1
@@ -1143,7 +1205,10 @@ module tb_frame;
                DAMAGED_MATCHES[k]
                ));
       end
-      if (check_rotation[c] && slips[c] != ((slip_kind[c] == 1) ? 1 : 0))
+      // The untrusted carrier slips twice, once after its untrusted block and once in its
+      // boundary block
+      if (check_rotation[c]
+          && slips[c] != ((slip_kind[c] == 1) ? 1 : 0) + ((c == UNTRUSTED_CARRIER) ? 1 : 0))
         fail($sformatf("channel %0d: %0d slips reported", c, slips[c]));
       if (check_rotation[c] && corrections[c] != ((slip_kind[c] == 2) ? 1 : 0))
         fail($sformatf("channel %0d: %0d corrections reported", c, corrections[c]));
@@ -1174,6 +1239,8 @@ module tb_frame;
     $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d applied",
              flag_checks, commits_seen, commits_expected, handoffs_seen, handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
+    if (!untrusted_done) fail("the turn before the untrusted block was never made");
+    if (!boundary_done) fail("the turn before the boundary block was never made");
     if (handoff_applies != handoffs_seen) fail("a handoff was never applied");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
              class_qpsk_correct, class_qpsk_events);
