@@ -848,6 +848,9 @@ def frame_track(state, symbol_i, symbol_q, config):
                 state.locked = False
                 state.position = 0
                 events["lock_lost"] = True
+            elif not state.handed_off:
+                # Restart the estimate, so the next block clears the sum
+                state.blocks = 0
     return flags, events, p
 
 
@@ -927,15 +930,17 @@ def symmetry_step(constellation):
 
 
 def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold,
-                 constellation=CONST_QPSK, class_known=True, held=False):
+                 constellation=CONST_QPSK, class_known=True, held=False, *, matches):
     """Pilot sum, quadrant resolution, slip and false-lock correction of a
     locked frame pass. The constellation is the one the pass carries in its
     class flag, and class_known is the class_known track field that the pass
     read. The frame start keeps the symmetry and report unit of its own
     configuration, so the block is classified with the configuration that the
     previous frame was demapped with. held is verdict.held of the union word
-    that the pass read. Returns a phase step write (step in 11.25-degree
-    units, apply_count) or None, the slip flag and the correction flag."""
+    that the pass read, and matches the match_count it read, which at
+    position 32 counts positions 1 to 31. Returns a phase step write (step in
+    11.25-degree units, apply_count) or None, the slip flag and the correction
+    flag."""
     if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
         return None, False, False
     if position == 0:
@@ -948,6 +953,12 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         else:
             state.sum_i = clamp(state.sum_i + term[0], -8191, 8191)
             state.sum_q = clamp(state.sum_q + term[1], -8191, 8191)
+        return None, False, False
+
+    # Resolve as a zero step from a block without enough matches
+    if matches < FRAME_CONFIRM_THRESHOLD:
+        state.rotation = 0
+        state.slipped = False
         return None, False, False
 
     # Resolve the rotation at position 32, after a held payload from the fine step
@@ -980,9 +991,13 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     return write, slip, correction
 
 
-def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after):
-    """Lag-one estimator over the pilot blocks. Returns the handoff freq
-    (2^-32 cycle per symbol) and its apply count, or None."""
+def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after,
+                  phase_lock):
+    """Lag-one estimator over the pilot blocks. locked_after is the frame lock
+    after the pass and phase_lock the lock state L that the pass read. A
+    block is found when match_count, which at position 35 holds the whole
+    block, reaches FRAME_CONFIRM_THRESHOLD. Returns the handoff freq (2^-32
+    cycle per symbol) and its apply count, or None."""
     if position is None or position >= PILOT_LENGTH or state.handed_off:
         return None
     blocks = 1 << config.freq_blocks_log2
@@ -1007,9 +1022,15 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     state.freq_previous = z
     if position != 35 or state.blocks < blocks or not locked_after or loop_hold:
         return None
+    if state.match_count < FRAME_CONFIRM_THRESHOLD:
+        return None
+
+    # Hand off zero to a phase-locked loop, whose integrator is already closer
+    state.handed_off = True
+    if phase_lock:
+        return 0, (count + FREQ_LEAD_SYMBOLS) % 256
 
     # Normalize and take the angle
-    state.handed_off = True
     sum_i, sum_q = state.freq_sum
     largest = abs(sum_i) | abs(sum_q)
     if largest == 0:
@@ -1160,6 +1181,7 @@ class ChannelModel:
         self.symbol_total += 1
 
         # Frame position from the timing symbol
+        matches = self.frame.match_count
         flags, events, position = frame_track(self.frame, symbol_i, symbol_q, config)
         commit_apply = None
         if commit_pending and (flags["frame_start"] or not flags["frame_lock"]):
@@ -1176,7 +1198,8 @@ class ChannelModel:
         known = self.classes.known
         held = self.classes.held
         step, slip, correction = frame_pilots(self.frame, position, count, rotated_i, rotated_q,
-                                              config, loop_hold, constellation, known, held)
+                                              config, loop_hold, constellation, known, held,
+                                              matches=matches)
         if step is not None:
             derotator_write_step(self.derotator, step[0], step[1])
 
@@ -1189,7 +1212,7 @@ class ChannelModel:
         self.slips += int(slip)
         self.corrections += int(correction)
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
-                                self.frame.locked)
+                                self.frame.locked, self.lock.locked)
         if handoff is not None:
             derotator_write_handoff(self.derotator, handoff[0], handoff[1])
         class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
@@ -1478,7 +1501,7 @@ def run_unit_vectors(unit, lines):
                [hierarchical [phase_lock]]
                -> channel error loop_error
     frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
-               mode miss_limit freq_blocks_log2 loop_hold commit_pending
+               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock]
                -> channel lock start pilot first position label slip
                   step apply handoff apply commit_apply
     """
@@ -1540,16 +1563,19 @@ def run_unit_vectors(unit, lines):
             config = Config()
             config.mode, config.miss_limit, config.freq_blocks_log2 = values[7:10]
             hold, commit_pending = values[10:12]
+            phase_lock = values[12] if len(values) > 12 else 0
             state = states.setdefault(channel, FrameState())
+            matches = state.match_count
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
 
             # Only an announced pass makes the class known, because no classifier runs here
             step, _, _ = frame_pilots(state, position, count, ri, rq, config, hold, constellation,
-                                      channel in announced)
+                                      channel in announced, matches=matches)
             if config.mode in MODE_CONSTELLATION:
                 announced.add(channel)
-            handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked)
+            handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked,
+                                    phase_lock)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)
             handoff = handoff or (0, -1)

@@ -1495,7 +1495,7 @@ def test_slip_correction():
             state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
             state.sum_i, state.sum_q = pilot_sum(turn)
             write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
-                                                      config, hold, constellation)
+                                                      config, hold, constellation, matches=31)
             reported = "slip" if slip else "correction" if correction else "none"
             expected = outcome if blocks > 2 else "none"
             label = f"mode {mode}, constellation {constellation}, {turn} degrees, block {blocks}"
@@ -1532,7 +1532,8 @@ def test_slip_correction():
             state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
             state.sum_i, state.sum_q = pilot_sum(turn)
             write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
-                                                      config, hold, constellation, known)
+                                                      config, hold, constellation, known,
+                                                      matches=31)
             reported = "slip" if slip else "correction" if correction else "none"
             expected = outcome if blocks > 2 else "none"
             unit = 45.0 if state.octant_unit else 90.0
@@ -1555,13 +1556,13 @@ def test_slip_correction():
         first = bx.Config()
         first.mode = before
         first.freq_blocks_log2 = 0
-        bx.frame_pilots(state, 0, 100, 0, 0, first, 0, constellation)
+        bx.frame_pilots(state, 0, 100, 0, 0, first, 0, constellation, matches=0)
         state.sum_i, state.sum_q = pilot_sum(45.0)
         second = bx.Config()
         second.mode = after
         second.freq_blocks_log2 = 0
         _, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 132, 0, 0, second, 0,
-                                              bx.CONST_QPSK)
+                                              bx.CONST_QPSK, matches=31)
         reported = "slip" if slip else "correction" if correction else "none"
         check(reported == outcome and state.rotation == rotation,
               f"commit from mode {before} to {after}: {reported}, rotation {state.rotation}")
@@ -1596,7 +1597,7 @@ def test_fine_step():
             check(bx.fine_sector(state.sum_i, state.sum_q) == (sector + 4) % 32,
                   f"fine sector at {residual} degrees")
             write, _, _ = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, 0,
-                                          bx.CONST_16QAM, True, True)
+                                          bx.CONST_16QAM, True, True, matches=31)
             want = fine_units(residual)
             got = write[0] if write is not None else 0
             check(got == want, f"held, {residual} degrees: step {got}, {want} expected")
@@ -1630,7 +1631,7 @@ def test_fine_step():
         state.octant_unit = mode == bx.MODE_BLIND
         state.sum_i, state.sum_q = pilot_sum(turn)
         write, _, _ = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, hold,
-                                      bx.CONST_16QAM, True, held)
+                                      bx.CONST_16QAM, True, held, matches=31)
         if hold or (mode == bx.MODE_BLIND and held and fine_units(turn) == 0):
             check(write is None, f"mode {mode}, held {held}, hold {hold}: step {write}")
         elif mode == bx.MODE_BLIND and held:
@@ -1660,7 +1661,7 @@ def test_fine_step():
         state.sum_i, state.sum_q = pilot_sum(turn)
         constellation = bx.CONST_8PSK if octant else bx.CONST_16QAM
         write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config,
-                                                  0, constellation, True, True)
+                                                  0, constellation, True, True, matches=31)
         reported = "slip" if slip else "correction" if correction else "none"
         check(reported == outcome and state.rotation == rotation and write[0] == fine
               and state.slipped == (outcome == "slip"),
@@ -1844,6 +1845,7 @@ def handoff_block(log2_change, change_block, hold_blocks, frames=10):
     handoffs = []
     for block in range(0, frames):
         state.blocks = min(block, 15)
+        state.match_count = 35
         if block == change_block:
             config.freq_blocks_log2 = log2_change
         for position in range(bx.PILOT_LENGTH):
@@ -1854,7 +1856,7 @@ def handoff_block(log2_change, change_block, hold_blocks, frames=10):
             i, q = [(i, q), (q, -i), (-i, -q), (-q, i)][label]
             i, q = [(i, q), (-q, i), (-i, -q), (q, -i)][label]
             hold = int(block in hold_blocks)
-            result = bx.freq_estimate(state, position, position, i, q, config, hold, True)
+            result = bx.freq_estimate(state, position, position, i, q, config, hold, True, 0)
             if result is not None:
                 handoffs.append((block, position, result[0]))
     return handoffs
@@ -1874,16 +1876,17 @@ def test_freq_handoff():
     state = bx.FrameState()
     config = bx.Config(mode_word=0x00000620)
     state.blocks = 1
+    state.match_count = 35
     limit = (1 << 21) - 1
     for position in range(bx.PILOT_LENGTH):
         label = bx.PILOT_QUADRANTS[position]
         i, q = [(32767, 32767), (32767, -32768), (-32768, -32768), (-32768, 32767)][label]
-        bx.freq_estimate(state, position, position, i, q, config, 1, True)
+        bx.freq_estimate(state, position, position, i, q, config, 1, True, 0)
     for _ in range(80):
         for position in range(1, bx.PILOT_LENGTH):
             label = bx.PILOT_QUADRANTS[position]
             i, q = [(32767, 32767), (32767, -32768), (-32768, -32768), (-32768, 32767)][label]
-            bx.freq_estimate(state, position, position, i, q, config, 1, True)
+            bx.freq_estimate(state, position, position, i, q, config, 1, True, 0)
     check(max(abs(v) for v in state.freq_sum) == limit, f"sum {state.freq_sum}")
     return ("B = 4 at block 4, lowered to 1 in block 3 at block 3, raised to 8 in block 3 at "
             "block 8, held through blocks 4 and 5 at block 6, sum saturated at 2^21 - 1")
