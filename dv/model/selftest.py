@@ -1892,6 +1892,256 @@ def test_freq_handoff():
             "block 8, held through blocks 4 and 5 at block 6, sum saturated at 2^21 - 1")
 
 
+def frame_sync_blocks(frames, config, lead=200):
+    """Noise-free pilot blocks through the frame sync and the estimator, with
+    the derotator at zero phase. Each frame is a dict with the offset in
+    cycles per symbol (offset), a carrier phase in degrees from its start
+    (turn), the pilots turned by 180 degrees (flipped) and the lock state L
+    that its passes read (phase_lock). Frame 0 is the block in which lock is
+    found. Returns, per frame, the blocks, misses and lock after pilot 35,
+    the handoff, the step write, slip, correction, rotation and slipped of
+    position 32 and the slip flag of position 36."""
+    state = bx.FrameState()
+    cycles = 0.0
+    turn = 0.0
+    symbol = 0
+    results = []
+
+    # Feed one symbol at the running phase
+    def feed(degrees, phase_lock):
+        nonlocal symbol
+        angle = np.deg2rad(degrees + turn) + 2 * np.pi * cycles
+        i = int(round(2896 * np.cos(angle)))
+        q = int(round(2896 * np.sin(angle)))
+        count = symbol % 256
+        symbol += 1
+        matches = state.match_count
+        flags, _, position = bx.frame_track(state, i, q, config)
+        pilots = bx.frame_pilots(state, position, count, i, q, config, 0, bx.CONST_QPSK, True,
+                                 matches=matches)
+        handoff = bx.freq_estimate(state, position, count, i, q, config, 0, state.locked,
+                                   phase_lock)
+        return flags, position, pilots, handoff
+
+    # Lead-in of payload before the block that locks
+    for _ in range(lead):
+        feed(45.0, 0)
+    for frame in frames:
+        offset = frame.get("offset", 0.0)
+        if "turn" in frame:
+            turn = frame["turn"]
+            cycles = 0.0
+        flipped = frame.get("flipped", ())
+        phase_lock = frame.get("phase_lock", 0)
+        result = {"handoff": None, "write": None}
+        for k in range(bx.FRAME_LENGTH):
+            degrees = 45.0
+            if k < bx.PILOT_LENGTH:
+                degrees += 90.0 * bx.PILOT_QUADRANTS[k] + 180.0 * (k in flipped)
+            flags, position, pilots, handoff = feed(degrees, phase_lock)
+            cycles += offset
+            if position == bx.PILOT_RESOLVE_LENGTH:
+                result["write"], result["slip"], result["correction"] = pilots
+                result["rotation"], result["slipped"] = state.rotation, state.slipped
+            if handoff is not None:
+                result["handoff"] = handoff
+            if k == 35:
+                result.update(blocks=state.blocks, misses=state.misses, locked=state.locked)
+            if position == bx.PILOT_LENGTH:
+                result["slip_flag"] = flags["slip"]
+        results.append(result)
+    return results
+
+
+def freq_units(cycles_per_symbol):
+    return int(round(cycles_per_symbol * 2 ** 32))
+
+
+# Handoff value under phase lock
+def test_handoff_lock():
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    apply = (200 + bx.FRAME_LENGTH + 35 + 12) % 256
+    tolerance = freq_units(0.0005)
+
+    # Block 1 at 0.01 cycle per symbol with L clear and set at its pilot 35
+    for phase_lock in (0, 1):
+        frames = [{"offset": 0.01}, {"offset": 0.01, "phase_lock": phase_lock}, {"offset": 0.01}]
+        results = frame_sync_blocks(frames, config)
+        handoffs = [(k, r["handoff"]) for k, r in enumerate(results) if r["handoff"] is not None]
+        check(len(handoffs) == 1 and handoffs[0][0] == 1,
+              f"L = {phase_lock}: handoffs {handoffs}, one at block 1 expected")
+        value, count = handoffs[0][1]
+        check(count == apply, f"L = {phase_lock}: apply count {count}, {apply} expected")
+        if phase_lock:
+            check(value == 0, f"L set: handoff {value}, 0 expected")
+        else:
+            want = freq_units(0.01)
+            check(abs(value - want) <= tolerance, f"L clear: handoff {value}, {want} expected")
+
+    # The derotator adds a zero handoff as nothing and 2^20 as 8 * 2^16
+    for handoff, added in ((0, 0), (1 << 20, 8 << 16), (-(1 << 20), -(8 << 16))):
+        state = bx.DerotatorState()
+        state.freq = 300000
+        bx.derotator_write_handoff(state, handoff, 47)
+        _, _, _, freq = bx.derotator_symbol(state, 47, 2896, 2896, bx.Config(), 0)
+        check(freq == 300000 + added, f"handoff {handoff}: integrator {freq}, "
+              f"{300000 + added} expected")
+
+    # A phase-locked channel reads L before its pilot 35 and writes a zero store
+    source = fm.NoiseSource(5)
+    _, symbols = fm.frame_symbols(source, 3, "QPSK", start=700)
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (0.7 + 2 * np.pi * 2e-4 * n))
+    samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 30) * np.sqrt(0.5)
+    channel = bx.ChannelModel(0)
+    config = bx.Config()
+    seen = None
+    for count, word in enumerate(fm.sample_words(samples, 0.25)):
+        locked = channel.lock.locked
+        handed_off = channel.frame.handed_off
+        _, record = channel.front(int(word), count % 256, config, 0, 0)
+        if record is not None and channel.frame.handed_off and not handed_off:
+            seen = (locked, record["phase_lock"], channel.derotator.freq_slot)
+    check(seen is not None, "no handoff on the clean carrier")
+    check(seen[0] == 1 and seen[1] == 1, f"lock read {seen[0]} and after {seen[1]}, 1 expected")
+    check(seen[2] is not None and seen[2][0] == 0, f"store {seen[2]}, 0 expected")
+    return ("a found block hands off 0.01 cycle per symbol with L clear and 0 with L set, both "
+            f"applied at count {apply}, the derotator adds 0 for a zero store, and a phase-locked "
+            "QPSK carrier writes a zero store")
+
+
+# Missed block before and after the handoff
+def test_handoff_restart():
+    config = bx.Config(mode_word=0x00000621 | (3 << 9) | (1 << 12))
+    missed = tuple(range(1, 18, 2))
+    found = tuple(range(1, 16, 2)) + (35,)
+    tolerance = freq_units(0.0005)
+
+    # B = 2: block 2 missed, so blocks 3 and 4 are the new blocks 1 and 2
+    frames = [{"offset": -0.03}, {"offset": -0.03}, {"offset": -0.03, "flipped": missed},
+              {"offset": 0.01}, {"offset": 0.01}, {"turn": 90.0}, {}]
+    results = frame_sync_blocks(frames, config)
+    blocks = [r["blocks"] for r in results[1:]]
+    check(blocks == [1, 0, 1, 2, 3, 4], f"blocks {blocks}, 1 0 1 2 3 4 expected")
+    check(results[2]["misses"] == 1 and results[2]["locked"], f"block 2 {results[2]}")
+    handoffs = [(k, r["handoff"]) for k, r in enumerate(results) if r["handoff"] is not None]
+    check(len(handoffs) == 1 and handoffs[0][0] == 4, f"handoffs {handoffs}, one at block 4 expected")
+    want = freq_units(0.01)
+    check(abs(handoffs[0][1][0] - want) <= tolerance,
+          f"handoff {handoffs[0][1][0]}, {want} expected from blocks 3 and 4 alone")
+
+    # The turn in frame 5 (blocks 3) is acquisition, the same turn in frame 6 a slip
+    check(results[5]["write"] is not None and results[5]["write"][0] == 8
+          and not results[5]["slip"], f"frame 5: {results[5]}")
+    check(results[6]["write"] is not None and results[6]["write"][0] == 8 and results[6]["slip"]
+          and results[6]["rotation"] == 1, f"frame 6: {results[6]}")
+
+    # Exactly 18 matches are found, 17 are missed
+    results = frame_sync_blocks([{}, {"flipped": found}, {"flipped": missed}], config)
+    check([r["blocks"] for r in results[1:]] == [1, 0],
+          f"18 and 17 matches: blocks {[r['blocks'] for r in results[1:]]}, 1 0 expected")
+    check([r["misses"] for r in results[1:]] == [0, 1],
+          f"18 and 17 matches: misses {[r['misses'] for r in results[1:]]}, 0 1 expected")
+
+    # B = 1: a missed block at the handoff makes none, a missed block after it keeps counting
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    results = frame_sync_blocks([{}, {"flipped": missed}, {}, {"flipped": missed}, {}], config)
+    blocks = [r["blocks"] for r in results[1:]]
+    handoffs = [k for k, r in enumerate(results) if r["handoff"] is not None]
+    check(blocks == [0, 1, 2, 3], f"B = 1: blocks {blocks}, 0 1 2 3 expected")
+    check(handoffs == [2], f"B = 1: handoffs at {handoffs}, block 2 expected")
+    return ("a missed block before the handoff restarts the count and the sum, 18 matches are "
+            "found and 17 missed, a missed block after the handoff keeps counting, and slips "
+            "are reported from the same count as after a lock")
+
+
+# Pilot resolution only from a block with enough matches at position 32
+def test_pilot_trust():
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    checked = 0
+
+    # A 90-degree turn resolved from 17, 18 and 31 matches read at position 32
+    for mode, turn, matches, write, slip, correction, rotation in (
+            (bx.MODE_QPSK, 90.0, 17, None, False, False, 0),
+            (bx.MODE_QPSK, 90.0, 18, (8, 104), True, False, 1),
+            (bx.MODE_QPSK, 90.0, 31, (8, 104), True, False, 1),
+            (bx.MODE_16QAM, 22.5, 17, None, False, False, 0),
+            (bx.MODE_16QAM, 22.5, 18, (2, 104), False, True, 0),
+            (bx.MODE_BLIND, 90.0, 0, None, False, False, 0)):
+        for held in (False, True):
+            config = bx.Config()
+            config.mode = mode
+            config.freq_blocks_log2 = 0
+            state = bx.FrameState()
+            state.blocks = 3
+            state.rotation = 3
+            state.slipped = True
+            state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
+            state.sum_i, state.sum_q = pilot_sum(turn)
+            result = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, 0,
+                                     bx.CONST_QPSK, True, held, matches=matches)
+            label = f"mode {mode}, {turn} degrees, {matches} matches, held {held}"
+            check(result == (write, slip, correction), f"{label}: {result}")
+            check(state.rotation == rotation and state.slipped == slip,
+                  f"{label}: rotation {state.rotation}, slipped {state.slipped}")
+            checked += 1
+
+    # The count read at position 32 excludes its own match: 17 then a match at 32 does not act
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    untrusted = tuple(range(1, 14, 2))
+    trusted = (0,) + tuple(range(2, 13, 2))
+    frames = [{}, {}, {}, {"turn": 90.0, "flipped": untrusted}, {"flipped": trusted}, {}]
+    results = frame_sync_blocks(frames, config)
+    third = results[3]
+    check(third["write"] is None and not third["slip"] and not third["correction"]
+          and third["rotation"] == 0 and not third["slipped"] and third["misses"] == 0,
+          f"17 matches read, 21 in the block: {third}")
+    fourth = results[4]
+    apply = (200 + 4 * bx.FRAME_LENGTH + 32 + 4) % 256
+    check(fourth["write"] == (8, apply) and fourth["slip"] and fourth["rotation"] == 1,
+          f"18 matches read: {fourth}, step 8 at {apply} and a slip of 1 expected")
+    check(third["slip_flag"] == 0 and fourth["slip_flag"] == 1,
+          f"slip flags {third['slip_flag']} and {fourth['slip_flag']}, 0 and 1 expected")
+    checked += 2
+
+    # The same blocks of a QPSK carrier turned by 90 degrees through the whole channel model
+    source = fm.NoiseSource(7)
+    pilots = fm.points("QPSK")[list(fm.PILOT_LABELS)]
+    frames = []
+    for frame in range(7):
+        block = pilots.copy()
+        flipped = untrusted if frame == 4 else trusted if frame == 5 else ()
+        block[list(flipped)] *= -1
+        _, payload = fm.random_symbols(source, fm.PAYLOAD_LENGTH, "QPSK")
+        turn = 1j if frame >= 4 else 1
+        frames.append(np.concatenate((block, payload)) * turn)
+    symbols = np.concatenate(frames)[1000:]
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (0.3 + 2 * np.pi * 1e-5 * n))
+    samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 40) * np.sqrt(0.5)
+    channel = bx.ChannelModel(0)
+    config = bx.Config()
+    starts = 0
+    resolved = {}
+    for count, word in enumerate(fm.sample_words(samples, 0.25)):
+        _, record = channel.front(int(word), count % 256, config, 0, 0)
+        if record is None or not record["flags"]["frame_lock"]:
+            continue
+        starts += record["flags"]["frame_start"]
+        if record["flags"]["frame_position"] == bx.PILOT_RESOLVE_LENGTH:
+            resolved[starts + 1] = (record["step"], record["slip"], record["correction"],
+                                    channel.frame.rotation)
+    check(resolved.get(4, (0,))[:3] == (None, False, False) and resolved[4][3] == 0,
+          f"channel, 17 matches read in frame 4: {resolved.get(4)}")
+    check(resolved.get(5) is not None and resolved[5][0] is not None and resolved[5][0][0] == 8
+          and resolved[5][1] and resolved[5][3] == 1,
+          f"channel, 18 matches read in frame 5: {resolved.get(5)}, step 8 and a slip expected")
+    checked += 2
+    return (f"{checked} resolutions: fewer than 18 matches read at position 32 give no step, "
+            "event or slip and a rotation of 0, on every mode and after a held payload, and the "
+            "count read leaves out position 32 itself")
+
+
 # Lock detector of a blind channel under and without frame lock
 def test_blind_lock():
     config = bx.Config(mode_word=0x00000620)
@@ -2602,7 +2852,8 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_run_model, test_lock_hold, test_farrow, test_loop_words, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
-         test_class_track, test_freq_handoff, test_blind_lock, test_lock_loss, test_commit_record,
+         test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart,
+         test_pilot_trust, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
          test_held_payload, test_timing_hold, test_iq_disabled, test_iq_arithmetic,
