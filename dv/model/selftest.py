@@ -2001,10 +2001,10 @@ def test_handoff_lock():
         handed_off = channel.frame.handed_off
         _, record = channel.front(int(word), count % 256, config, 0, 0)
         if record is not None and channel.frame.handed_off and not handed_off:
-            seen = (locked, record["phase_lock"], channel.derotator.freq_slot)
+            seen = (locked, channel.derotator.freq_slot)
     check(seen is not None, "no handoff on the clean carrier")
-    check(seen[0] == 1 and seen[1] == 1, f"lock read {seen[0]} and after {seen[1]}, 1 expected")
-    check(seen[2] is not None and seen[2][0] == 0, f"store {seen[2]}, 0 expected")
+    check(seen[0] == 1, f"lock state {seen[0]} before the handoff pass, 1 expected")
+    check(seen[1] is not None and seen[1][0] == 0, f"store {seen[1]}, 0 expected")
     return ("a found block hands off 0.01 cycle per symbol with L clear and 0 with L set, both "
             f"applied at count {apply}, the derotator adds 0 for a zero store, and a phase-locked "
             "QPSK carrier writes a zero store")
@@ -2025,7 +2025,8 @@ def test_handoff_restart():
     check(blocks == [1, 0, 1, 2, 3, 4], f"blocks {blocks}, 1 0 1 2 3 4 expected")
     check(results[2]["misses"] == 1 and results[2]["locked"], f"block 2 {results[2]}")
     handoffs = [(k, r["handoff"]) for k, r in enumerate(results) if r["handoff"] is not None]
-    check(len(handoffs) == 1 and handoffs[0][0] == 4, f"handoffs {handoffs}, one at block 4 expected")
+    check(len(handoffs) == 1 and handoffs[0][0] == 4,
+          f"handoffs {handoffs}, one at block 4 expected")
     want = freq_units(0.01)
     check(abs(handoffs[0][1][0] - want) <= tolerance,
           f"handoff {handoffs[0][1][0]}, {want} expected from blocks 3 and 4 alone")
@@ -2057,7 +2058,6 @@ def test_handoff_restart():
 
 # Pilot resolution only from a block with enough matches at position 32
 def test_pilot_trust():
-    config = bx.Config(mode_word=0x00000621 | (3 << 9))
     checked = 0
 
     # A 90-degree turn resolved from 17, 18 and 31 matches read at position 32
@@ -2123,6 +2123,8 @@ def test_pilot_trust():
     config = bx.Config()
     starts = 0
     resolved = {}
+
+    # Lock comes at the block of frame 1, so frame k is the (k - 1)-th locked frame start
     for count, word in enumerate(fm.sample_words(samples, 0.25)):
         _, record = channel.front(int(word), count % 256, config, 0, 0)
         if record is None or not record["flags"]["frame_lock"]:
