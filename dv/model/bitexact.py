@@ -22,6 +22,7 @@ STEP_LEAD_SYMBOLS = 4
 PILOT_RESOLVE_LENGTH = 32
 FRAME_DETECT_THRESHOLD = 24
 FRAME_CONFIRM_THRESHOLD = 18
+FREQ_WEAK_LIMIT = 1 << 14
 
 MODE_BLIND, MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM = range(5)
 CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_64QAM = range(4)
@@ -848,9 +849,6 @@ def frame_track(state, symbol_i, symbol_q, config):
                 state.locked = False
                 state.position = 0
                 events["lock_lost"] = True
-            elif not state.handed_off:
-                # Restart the estimate, so the next block clears the sum
-                state.blocks = 0
     return flags, events, p
 
 
@@ -930,17 +928,17 @@ def symmetry_step(constellation):
 
 
 def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold,
-                 constellation=CONST_QPSK, class_known=True, held=False, *, matches):
+                 constellation=CONST_QPSK, class_known=True, held=False):
     """Pilot sum, quadrant resolution, slip and false-lock correction of a
     locked frame pass. The constellation is the one the pass carries in its
     class flag, and class_known is the class_known track field that the pass
     read. The frame start keeps the symmetry and report unit of its own
     configuration, so the block is classified with the configuration that the
     previous frame was demapped with. held is verdict.held of the union word
-    that the pass read, and matches the match_count it read, which at
-    position 32 counts positions 1 to 31. Returns a phase step write (step in
-    11.25-degree units, apply_count) or None, the slip flag and the correction
-    flag."""
+    that the pass read. At position 32 match_count holds the matches of
+    positions 1 to 32, the pass's own included. Returns a phase step write
+    (step in 11.25-degree units, apply_count) or None, the slip flag and the
+    correction flag."""
     if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
         return None, False, False
     if position == 0:
@@ -956,7 +954,7 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         return None, False, False
 
     # Resolve as a zero step from a block without enough matches
-    if matches < FRAME_CONFIRM_THRESHOLD:
+    if state.match_count < FRAME_CONFIRM_THRESHOLD:
         state.rotation = 0
         state.slipped = False
         return None, False, False
@@ -996,8 +994,9 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     """Lag-one estimator over the pilot blocks. locked_after is the frame lock
     after the pass and phase_lock the lock state L that the pass read. A
     block is found when match_count, which at position 35 holds the whole
-    block, reaches FRAME_CONFIRM_THRESHOLD. Returns the handoff freq (2^-32
-    cycle per symbol) and its apply count, or None."""
+    block, reaches FRAME_CONFIRM_THRESHOLD, and its sum is weak when both
+    components that pilot 35 read lie under FREQ_WEAK_LIMIT. Returns the
+    handoff freq (2^-32 cycle per symbol) and its apply count, or None."""
     if position is None or position >= PILOT_LENGTH or state.handed_off:
         return None
     blocks = 1 << config.freq_blocks_log2
@@ -1009,6 +1008,7 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
             state.freq_sum = (0, 0)
         state.freq_previous = z
         return None
+    read = state.freq_sum
     a, b = z
     c, d = state.freq_previous
     k1 = c * (a + b)
@@ -1020,9 +1020,15 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     state.freq_sum = (clamp(state.freq_sum[0] + (real >> 6), -limit, limit),
                       clamp(state.freq_sum[1] + (imag >> 6), -limit, limit))
     state.freq_previous = z
-    if position != 35 or state.blocks < blocks or not locked_after or loop_hold:
+    if position != 35 or not locked_after:
         return None
-    if state.match_count < FRAME_CONFIRM_THRESHOLD:
+
+    # Restart the sum after a missed block or a weak sum, judged on the sum the pass read
+    weak = abs(read[0]) < FREQ_WEAK_LIMIT and abs(read[1]) < FREQ_WEAK_LIMIT
+    if state.match_count < FRAME_CONFIRM_THRESHOLD or weak:
+        state.freq_sum = (0, 0)
+        return None
+    if state.blocks < blocks or loop_hold:
         return None
 
     # Hand off zero to a phase-locked loop, whose integrator is already closer
@@ -1181,7 +1187,6 @@ class ChannelModel:
         self.symbol_total += 1
 
         # Frame position from the timing symbol
-        matches = self.frame.match_count
         flags, events, position = frame_track(self.frame, symbol_i, symbol_q, config)
         commit_apply = None
         if commit_pending and (flags["frame_start"] or not flags["frame_lock"]):
@@ -1198,8 +1203,7 @@ class ChannelModel:
         known = self.classes.known
         held = self.classes.held
         step, slip, correction = frame_pilots(self.frame, position, count, rotated_i, rotated_q,
-                                              config, loop_hold, constellation, known, held,
-                                              matches=matches)
+                                              config, loop_hold, constellation, known, held)
         if step is not None:
             derotator_write_step(self.derotator, step[0], step[1])
 
@@ -1565,13 +1569,12 @@ def run_unit_vectors(unit, lines):
             hold, commit_pending = values[10:12]
             phase_lock = values[12] if len(values) > 12 else 0
             state = states.setdefault(channel, FrameState())
-            matches = state.match_count
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
 
             # Only an announced pass makes the class known, because no classifier runs here
             step, _, _ = frame_pilots(state, position, count, ri, rq, config, hold, constellation,
-                                      channel in announced, matches=matches)
+                                      channel in announced)
             if config.mode in MODE_CONSTELLATION:
                 announced.add(channel)
             handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked,

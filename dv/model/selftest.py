@@ -1490,12 +1490,13 @@ def test_slip_correction():
             config.mode = mode
             config.freq_blocks_log2 = 0
             state = bx.FrameState()
+            state.match_count = 32
             state.blocks = blocks
             state.octant_symmetry = constellation == bx.CONST_8PSK
             state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
             state.sum_i, state.sum_q = pilot_sum(turn)
             write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
-                                                      config, hold, constellation, matches=31)
+                                                      config, hold, constellation)
             reported = "slip" if slip else "correction" if correction else "none"
             expected = outcome if blocks > 2 else "none"
             label = f"mode {mode}, constellation {constellation}, {turn} degrees, block {blocks}"
@@ -1527,13 +1528,13 @@ def test_slip_correction():
             config.mode = mode
             config.freq_blocks_log2 = 0
             state = bx.FrameState()
+            state.match_count = 32
             state.blocks = blocks
             state.octant_symmetry = constellation == bx.CONST_8PSK
             state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
             state.sum_i, state.sum_q = pilot_sum(turn)
             write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
-                                                      config, hold, constellation, known,
-                                                      matches=31)
+                                                      config, hold, constellation, known)
             reported = "slip" if slip else "correction" if correction else "none"
             expected = outcome if blocks > 2 else "none"
             unit = 45.0 if state.octant_unit else 90.0
@@ -1556,13 +1557,14 @@ def test_slip_correction():
         first = bx.Config()
         first.mode = before
         first.freq_blocks_log2 = 0
-        bx.frame_pilots(state, 0, 100, 0, 0, first, 0, constellation, matches=0)
+        bx.frame_pilots(state, 0, 100, 0, 0, first, 0, constellation)
+        state.match_count = 32
         state.sum_i, state.sum_q = pilot_sum(45.0)
         second = bx.Config()
         second.mode = after
         second.freq_blocks_log2 = 0
         _, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 132, 0, 0, second, 0,
-                                              bx.CONST_QPSK, matches=31)
+                                              bx.CONST_QPSK)
         reported = "slip" if slip else "correction" if correction else "none"
         check(reported == outcome and state.rotation == rotation,
               f"commit from mode {before} to {after}: {reported}, rotation {state.rotation}")
@@ -1591,13 +1593,14 @@ def test_fine_step():
             config.mode = bx.MODE_BLIND
             config.freq_blocks_log2 = 0
             state = bx.FrameState()
+            state.match_count = 32
             state.blocks = 3
             state.octant_unit = True
             state.sum_i, state.sum_q = pilot_sum(residual)
             check(bx.fine_sector(state.sum_i, state.sum_q) == (sector + 4) % 32,
                   f"fine sector at {residual} degrees")
             write, _, _ = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, 0,
-                                          bx.CONST_16QAM, True, True, matches=31)
+                                          bx.CONST_16QAM, True, True)
             want = fine_units(residual)
             got = write[0] if write is not None else 0
             check(got == want, f"held, {residual} degrees: step {got}, {want} expected")
@@ -1627,11 +1630,12 @@ def test_fine_step():
         config.mode = mode
         config.freq_blocks_log2 = 0
         state = bx.FrameState()
+        state.match_count = 32
         state.blocks = 3
         state.octant_unit = mode == bx.MODE_BLIND
         state.sum_i, state.sum_q = pilot_sum(turn)
         write, _, _ = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, hold,
-                                      bx.CONST_16QAM, True, held, matches=31)
+                                      bx.CONST_16QAM, True, held)
         if hold or (mode == bx.MODE_BLIND and held and fine_units(turn) == 0):
             check(write is None, f"mode {mode}, held {held}, hold {hold}: step {write}")
         elif mode == bx.MODE_BLIND and held:
@@ -1655,13 +1659,14 @@ def test_fine_step():
         config.mode = bx.MODE_BLIND
         config.freq_blocks_log2 = 0
         state = bx.FrameState()
+        state.match_count = 32
         state.blocks = 3
         state.octant_unit = True
         state.octant_symmetry = octant
         state.sum_i, state.sum_q = pilot_sum(turn)
         constellation = bx.CONST_8PSK if octant else bx.CONST_16QAM
         write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config,
-                                                  0, constellation, True, True, matches=31)
+                                                  0, constellation, True, True)
         reported = "slip" if slip else "correction" if correction else "none"
         check(reported == outcome and state.rotation == rotation and write[0] == fine
               and state.slipped == (outcome == "slip"),
@@ -1853,7 +1858,6 @@ def handoff_block(log2_change, change_block, hold_blocks, frames=10):
             i = int(round(4096 * np.cos(angle + np.pi / 4)))
             q = int(round(4096 * np.sin(angle + np.pi / 4)))
             label = bx.PILOT_QUADRANTS[position]
-            i, q = [(i, q), (q, -i), (-i, -q), (-q, i)][label]
             i, q = [(i, q), (-q, i), (-i, -q), (q, -i)][label]
             hold = int(block in hold_blocks)
             result = bx.freq_estimate(state, position, position, i, q, config, hold, True, 0)
@@ -1896,14 +1900,17 @@ def frame_sync_blocks(frames, config, lead=200):
     """Noise-free pilot blocks through the frame sync and the estimator, with
     the derotator at zero phase. Each frame is a dict with the offset in
     cycles per symbol (offset), a carrier phase in degrees from its start
-    (turn), the pilots turned by 180 degrees (flipped) and the lock state L
-    that its passes read (phase_lock). Frame 0 is the block in which lock is
-    found. Returns, per frame, the blocks, misses and lock after pilot 35,
-    the handoff, the step write, slip, correction, rotation and slipped of
-    position 32 and the slip flag of position 36."""
+    (turn), the amplitude (level, 4096 unless given), the pilots turned by
+    180 degrees (flipped) and by 90 degrees (quarter) and the lock state L
+    that its passes read
+    (phase_lock). Frame 0 is the block in which lock is found. Returns, per
+    frame, the blocks, misses and lock after pilot 35, the handoff, the step
+    write, slip, correction, rotation and slipped of position 32 and the slip
+    flag of position 36."""
     state = bx.FrameState()
     cycles = 0.0
     turn = 0.0
+    level = 4096
     symbol = 0
     results = []
 
@@ -1911,14 +1918,12 @@ def frame_sync_blocks(frames, config, lead=200):
     def feed(degrees, phase_lock):
         nonlocal symbol
         angle = np.deg2rad(degrees + turn) + 2 * np.pi * cycles
-        i = int(round(2896 * np.cos(angle)))
-        q = int(round(2896 * np.sin(angle)))
+        i = int(round(level * np.cos(angle)))
+        q = int(round(level * np.sin(angle)))
         count = symbol % 256
         symbol += 1
-        matches = state.match_count
         flags, _, position = bx.frame_track(state, i, q, config)
-        pilots = bx.frame_pilots(state, position, count, i, q, config, 0, bx.CONST_QPSK, True,
-                                 matches=matches)
+        pilots = bx.frame_pilots(state, position, count, i, q, config, 0, bx.CONST_QPSK, True)
         handoff = bx.freq_estimate(state, position, count, i, q, config, 0, state.locked,
                                    phase_lock)
         return flags, position, pilots, handoff
@@ -1931,13 +1936,15 @@ def frame_sync_blocks(frames, config, lead=200):
         if "turn" in frame:
             turn = frame["turn"]
             cycles = 0.0
+        level = frame.get("level", 4096)
         flipped = frame.get("flipped", ())
+        quarter = frame.get("quarter", ())
         phase_lock = frame.get("phase_lock", 0)
         result = {"handoff": None, "write": None}
         for k in range(bx.FRAME_LENGTH):
             degrees = 45.0
             if k < bx.PILOT_LENGTH:
-                degrees += 90.0 * bx.PILOT_QUADRANTS[k] + 180.0 * (k in flipped)
+                degrees += 90.0 * (bx.PILOT_QUADRANTS[k] + 2 * (k in flipped) + (k in quarter))
             flags, position, pilots, handoff = feed(degrees, phase_lock)
             cycles += offset
             if position == bx.PILOT_RESOLVE_LENGTH:
@@ -1946,7 +1953,8 @@ def frame_sync_blocks(frames, config, lead=200):
             if handoff is not None:
                 result["handoff"] = handoff
             if k == 35:
-                result.update(blocks=state.blocks, misses=state.misses, locked=state.locked)
+                result.update(blocks=state.blocks, misses=state.misses, locked=state.locked,
+                              sum=state.freq_sum)
             if position == bx.PILOT_LENGTH:
                 result["slip_flag"] = flags["slip"]
         results.append(result)
@@ -1955,6 +1963,10 @@ def frame_sync_blocks(frames, config, lead=200):
 
 def freq_units(cycles_per_symbol):
     return int(round(cycles_per_symbol * 2 ** 32))
+
+
+def handoff_frames(results):
+    return [(k, r["handoff"]) for k, r in enumerate(results) if r["handoff"] is not None]
 
 
 # Handoff value under phase lock
@@ -1966,8 +1978,7 @@ def test_handoff_lock():
     # Block 1 at 0.01 cycle per symbol with L clear and set at its pilot 35
     for phase_lock in (0, 1):
         frames = [{"offset": 0.01}, {"offset": 0.01, "phase_lock": phase_lock}, {"offset": 0.01}]
-        results = frame_sync_blocks(frames, config)
-        handoffs = [(k, r["handoff"]) for k, r in enumerate(results) if r["handoff"] is not None]
+        handoffs = handoff_frames(frame_sync_blocks(frames, config))
         check(len(handoffs) == 1 and handoffs[0][0] == 1,
               f"L = {phase_lock}: handoffs {handoffs}, one at block 1 expected")
         value, count = handoffs[0][1]
@@ -2010,61 +2021,80 @@ def test_handoff_lock():
             "QPSK carrier writes a zero store")
 
 
-# Missed block before and after the handoff
+# Missed block or weak sum before the handoff
 def test_handoff_restart():
     config = bx.Config(mode_word=0x00000621 | (3 << 9) | (1 << 12))
     missed = tuple(range(1, 18, 2))
-    found = tuple(range(1, 16, 2)) + (35,)
     tolerance = freq_units(0.0005)
+    want = freq_units(0.01)
 
-    # B = 2: block 2 missed, so blocks 3 and 4 are the new blocks 1 and 2
+    # B = 2: block 2 is missed, so block 3 hands off its own estimate
     frames = [{"offset": -0.03}, {"offset": -0.03}, {"offset": -0.03, "flipped": missed},
-              {"offset": 0.01}, {"offset": 0.01}, {"turn": 90.0}, {}]
+              {"offset": 0.01}, {"offset": 0.01}, {}]
     results = frame_sync_blocks(frames, config)
     blocks = [r["blocks"] for r in results[1:]]
-    check(blocks == [1, 0, 1, 2, 3, 4], f"blocks {blocks}, 1 0 1 2 3 4 expected")
-    check(results[2]["misses"] == 1 and results[2]["locked"], f"block 2 {results[2]}")
-    handoffs = [(k, r["handoff"]) for k, r in enumerate(results) if r["handoff"] is not None]
-    check(len(handoffs) == 1 and handoffs[0][0] == 4,
-          f"handoffs {handoffs}, one at block 4 expected")
-    want = freq_units(0.01)
+    check(blocks == [1, 2, 3, 4, 5], f"blocks {blocks}, 1 to 5 expected")
+    check(results[2]["misses"] == 1 and results[2]["locked"] and results[2]["sum"] == (0, 0),
+          f"missed block 2: {results[2]}, sum 0 expected")
+    handoffs = handoff_frames(results)
+    check(len(handoffs) == 1 and handoffs[0][0] == 3,
+          f"handoffs {handoffs}, one at block 3 expected")
     check(abs(handoffs[0][1][0] - want) <= tolerance,
-          f"handoff {handoffs[0][1][0]}, {want} expected from blocks 3 and 4 alone")
+          f"handoff {handoffs[0][1][0]}, {want} expected from block 3 alone")
 
-    # The turn in frame 5 (blocks 3) is acquisition, the same turn in frame 6 a slip
-    check(results[5]["write"] is not None and results[5]["write"][0] == 8
-          and not results[5]["slip"], f"frame 5: {results[5]}")
-    check(results[6]["write"] is not None and results[6]["write"][0] == 8 and results[6]["slip"]
-          and results[6]["rotation"] == 1, f"frame 6: {results[6]}")
-
-    # Exactly 18 matches are found, 17 are missed
-    results = frame_sync_blocks([{}, {"flipped": found}, {"flipped": missed}], config)
-    check([r["blocks"] for r in results[1:]] == [1, 0],
-          f"18 and 17 matches: blocks {[r['blocks'] for r in results[1:]]}, 1 0 expected")
-    check([r["misses"] for r in results[1:]] == [0, 1],
-          f"18 and 17 matches: misses {[r['misses'] for r in results[1:]]}, 0 1 expected")
-
-    # B = 1: a missed block at the handoff makes none, a missed block after it keeps counting
+    # B = 1: exactly 18 matches are found, 17 are missed, and a miss after the handoff counts on.
+    # Quarter turns keep the found block's sum strong, because the products they spoil cancel.
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    found = tuple(range(1, 16, 2)) + (35,)
+    results = frame_sync_blocks([{}, {"quarter": found}, {}], config)
+    handoffs = handoff_frames(results)
+    check(results[1]["misses"] == 0 and [k for k, _ in handoffs] == [1],
+          f"18 matches: {results[1]}, handoffs {handoffs}, block 1 expected")
     results = frame_sync_blocks([{}, {"flipped": missed}, {}, {"flipped": missed}, {}], config)
     blocks = [r["blocks"] for r in results[1:]]
-    handoffs = [k for k, r in enumerate(results) if r["handoff"] is not None]
-    check(blocks == [0, 1, 2, 3], f"B = 1: blocks {blocks}, 0 1 2 3 expected")
-    check(handoffs == [2], f"B = 1: handoffs at {handoffs}, block 2 expected")
-    return ("a missed block before the handoff restarts the count and the sum, 18 matches are "
-            "found and 17 missed, a missed block after the handoff keeps counting, and slips "
-            "are reported from the same count as after a lock")
+    handoffs = handoff_frames(results)
+    check(blocks == [1, 2, 3, 4], f"B = 1: blocks {blocks}, 1 to 4 expected")
+    check([k for k, _ in handoffs] == [2], f"17 matches: handoffs {handoffs}, block 2 expected")
+    check(results[3]["misses"] == 1, f"missed block 3 after the handoff: {results[3]}")
+
+    # B = 1: a found block at a quarter of the level sums about 2,100 and is weak
+    results = frame_sync_blocks([{}, {"offset": -0.03, "level": 1024}, {"offset": 0.01}], config)
+    handoffs = handoff_frames(results)
+    check(results[1]["sum"] == (0, 0) and results[1]["misses"] == 0,
+          f"weak block 1: {results[1]}, found with sum 0 expected")
+    check([k for k, _ in handoffs] == [2] and abs(handoffs[0][1][0] - want) <= tolerance,
+          f"weak block 1: handoffs {handoffs}, {want} at block 2 expected")
+
+    # The weak test takes the sum that pilot 35 read, before its own product of 511
+    for read, strong in (((16383, -16383), False), ((16000, 0), False), ((-16383, 16383), False),
+                         ((16384, 0), True), ((0, -16384), True)):
+        state = bx.FrameState()
+        state.blocks = 1
+        state.match_count = 35
+        state.freq_previous = (181, 0)
+        state.freq_sum = read
+        handoff = bx.freq_estimate(state, 35, 100, 0, -2896, config, 0, True, 0)
+        added = (read[0] + 511, read[1])
+        if strong:
+            check(handoff is not None and handoff[1] == 112 and state.freq_sum == added,
+                  f"sum {read}: handoff {handoff}, sum {state.freq_sum}, {added} expected")
+        else:
+            check(handoff is None and state.freq_sum == (0, 0) and not state.handed_off,
+                  f"sum {read}: handoff {handoff}, sum {state.freq_sum}, a restart expected")
+    return ("a missed block or a weak sum before the handoff restarts the sum and not the block "
+            "count, the next found block hands off its own estimate, 18 matches are found and 17 "
+            "missed, and a sum is weak below 2^14 in both components as pilot 35 read it")
 
 
-# Pilot resolution only from a block with enough matches at position 32
+# Pilot resolution only from a block with enough matches up to position 32
 def test_pilot_trust():
     checked = 0
 
-    # A 90-degree turn resolved from 17, 18 and 31 matches read at position 32
+    # Turns resolved from 17, 18 and 32 matches up to position 32
     for mode, turn, matches, write, slip, correction, rotation in (
             (bx.MODE_QPSK, 90.0, 17, None, False, False, 0),
             (bx.MODE_QPSK, 90.0, 18, (8, 104), True, False, 1),
-            (bx.MODE_QPSK, 90.0, 31, (8, 104), True, False, 1),
+            (bx.MODE_QPSK, 90.0, 32, (8, 104), True, False, 1),
             (bx.MODE_16QAM, 22.5, 17, None, False, False, 0),
             (bx.MODE_16QAM, 22.5, 18, (2, 104), False, True, 0),
             (bx.MODE_BLIND, 90.0, 0, None, False, False, 0)):
@@ -2073,33 +2103,34 @@ def test_pilot_trust():
             config.mode = mode
             config.freq_blocks_log2 = 0
             state = bx.FrameState()
+            state.match_count = matches
             state.blocks = 3
             state.rotation = 3
             state.slipped = True
             state.octant_unit = mode in (bx.MODE_8PSK, bx.MODE_BLIND)
             state.sum_i, state.sum_q = pilot_sum(turn)
             result = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0, config, 0,
-                                     bx.CONST_QPSK, True, held, matches=matches)
+                                     bx.CONST_QPSK, True, held)
             label = f"mode {mode}, {turn} degrees, {matches} matches, held {held}"
             check(result == (write, slip, correction), f"{label}: {result}")
             check(state.rotation == rotation and state.slipped == slip,
                   f"{label}: rotation {state.rotation}, slipped {state.slipped}")
             checked += 1
 
-    # The count read at position 32 excludes its own match: 17 then a match at 32 does not act
+    # A found block with 17 matches up to 32 does not act, 17 up to 31 and one at 32 does
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
-    untrusted = tuple(range(1, 14, 2))
-    trusted = (0,) + tuple(range(2, 13, 2))
+    trusted = tuple(range(1, 14, 2))
+    untrusted = trusted + (32,)
     frames = [{}, {}, {}, {"turn": 90.0, "flipped": untrusted}, {"flipped": trusted}, {}]
     results = frame_sync_blocks(frames, config)
     third = results[3]
     check(third["write"] is None and not third["slip"] and not third["correction"]
           and third["rotation"] == 0 and not third["slipped"] and third["misses"] == 0,
-          f"17 matches read, 21 in the block: {third}")
+          f"17 matches up to 32, 19 in the block: {third}")
     fourth = results[4]
     apply = (200 + 4 * bx.FRAME_LENGTH + 32 + 4) % 256
     check(fourth["write"] == (8, apply) and fourth["slip"] and fourth["rotation"] == 1,
-          f"18 matches read: {fourth}, step 8 at {apply} and a slip of 1 expected")
+          f"18 matches up to 32: {fourth}, step 8 at {apply} and a slip of 1 expected")
     check(third["slip_flag"] == 0 and fourth["slip_flag"] == 1,
           f"slip flags {third['slip_flag']} and {fourth['slip_flag']}, 0 and 1 expected")
     checked += 2
@@ -2134,14 +2165,14 @@ def test_pilot_trust():
             resolved[starts + 1] = (record["step"], record["slip"], record["correction"],
                                     channel.frame.rotation)
     check(resolved.get(4, (0,))[:3] == (None, False, False) and resolved[4][3] == 0,
-          f"channel, 17 matches read in frame 4: {resolved.get(4)}")
+          f"channel, 17 matches up to 32 in frame 4: {resolved.get(4)}")
     check(resolved.get(5) is not None and resolved[5][0] is not None and resolved[5][0][0] == 8
           and resolved[5][1] and resolved[5][3] == 1,
-          f"channel, 18 matches read in frame 5: {resolved.get(5)}, step 8 and a slip expected")
+          f"channel, 18 matches up to 32 in frame 5: {resolved.get(5)}, step 8 and a slip expected")
     checked += 2
-    return (f"{checked} resolutions: fewer than 18 matches read at position 32 give no step, "
-            "event or slip and a rotation of 0, on every mode and after a held payload, and the "
-            "count read leaves out position 32 itself")
+    return (f"{checked} resolutions: fewer than 18 matches up to position 32 give no step, "
+            "event or slip and a rotation of 0, on every mode and after a held payload, and "
+            "the count includes the match of position 32 itself")
 
 
 # Lock detector of a blind channel under and without frame lock
