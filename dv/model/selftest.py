@@ -2117,6 +2117,14 @@ def test_pilot_trust():
                   f"{label}: rotation {state.rotation}, slipped {state.slipped}")
             checked += 1
 
+    # The corrector's decision of the same pass takes the same count
+    enabled = bx.Config(mode_word=0x00100621)
+    for matches in (17, 18):
+        write, _ = corrector_frame(enabled, matches=matches)
+        check((write is not None) == (matches >= bx.FRAME_CONFIRM_THRESHOLD),
+              f"{matches} matches: corrector write {write}")
+        checked += 1
+
     # A found block with 17 matches up to 32 does not act, 17 up to 31 and one at 32 does
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
     trusted = tuple(range(1, 14, 2))
@@ -2171,8 +2179,9 @@ def test_pilot_trust():
           f"channel, 18 matches up to 32 in frame 5: {resolved.get(5)}, step 8 and a slip expected")
     checked += 2
     return (f"{checked} resolutions: fewer than 18 matches up to position 32 give no step, "
-            "event or slip and a rotation of 0, on every mode and after a held payload, and "
-            "the count includes the match of position 32 itself")
+            "event or slip and a rotation of 0, on every mode and after a held payload, the "
+            "count includes the match of position 32 itself, and the corrector's decision "
+            "takes the same count")
 
 
 # Lock detector of a blind channel under and without frame lock
