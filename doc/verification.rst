@@ -2009,6 +2009,22 @@ reset, so a wrong reset value of the update pipeline missed
 ``sweep_without_traffic``, and the row keeps the report flags through the
 reset instead.
 
+Nine rows give a fault to the assertions of the handoff rule of the frequency
+acquisition chapter and of the trusted pilot resolution. On ``unit/freq/1``
+they are ``freq_handoff_locked_value`` (``a_handoff_locked_zero``),
+``freq_restart_sum_kept`` (``a_sum_restart`` and ``a_restart_zero_sum``),
+``freq_weak_restart_lost`` (the same two and ``a_handoff_strong``),
+``freq_weak_handoff`` (``a_handoff_strong`` and ``a_handoff_source``) and
+``frame_weak_handed_off`` (``a_handed_off``). On ``unit/frame_class/1`` they
+are ``frame_handoff_missed_block`` (``a_handoff_found``) and
+``frame_blocks_restart_at_miss`` (``a_blocks_count``), on ``unit/frame/1``
+``frame_untrusted_resolved`` (``a_untrusted_step``, ``a_untrusted_state`` and
+``a_untrusted_event``), and on ``unit/frame_step/1``
+``frame_step_zero_written``. Each was run with ``python3
+dv/assertions/negative.py --only`` in both simulators. Every clean run passed
+and fired none of the named assertions, and every fault fired all the
+assertions it names and failed its test in both simulators.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store

@@ -233,10 +233,10 @@ the channel's passes.
 Symbol angle
 ------------
 
-The angle of the pass's symbol (I, Q in Q4.12) is found by the vectoring
-CORDIC of the frequency acquisition chapter with six iterations, and its
-20-bit result is truncated to the upper 8 bits (units of 1/256 cycle). The
-differential label of the pass is
+The angle of the timing recovery's symbol of the pass (I, Q in Q4.12, before
+the derotator) is found by the vectoring CORDIC of the frequency acquisition
+chapter with six iterations, and its 20-bit result is truncated to the upper
+8 bits (units of 1/256 cycle). The differential label of the pass is
 
 .. code-block:: text
 
@@ -280,11 +280,13 @@ clears ``match_count``, increments ``blocks`` (saturating at 15) and writes
 positions 1 to 35 it adds 1 to ``match_count`` when q equals D(p - 1).
 
 At position 35 the total including that pass is compared with
-``FRAME_CONFIRM_THRESHOLD`` (18). A block at or above it clears ``misses``.
-A block below it increments ``misses``, and when the new count reaches
-``configuration.frame_miss_limit`` (a limit of 0 acts as 1) the channel drops
-frame lock and returns to search with f = 0. The pass that drops lock still
-carries the locked flags of position 35.
+``FRAME_CONFIRM_THRESHOLD`` (18). A block at or above it is found and clears
+``misses``. A block below it is missed and increments ``misses``, and when
+the new count reaches ``configuration.frame_miss_limit`` (a limit of 0 acts
+as 1) the channel drops frame lock and returns to search with f = 0. The pass
+that drops lock still carries the locked flags of position 35. A missed block
+leaves ``blocks`` as it counted, and restarts the frequency sum before the
+handoff as the frequency acquisition chapter gives.
 
 Frame flags
 -----------
@@ -366,7 +368,16 @@ samples per symbol), so these bits keep the configuration that the previous
 frame was demapped with, while the pass at position 32 may already carry a
 new one.
 
-The locked pass at position 32 reads the finished sum and finds its sector s32
+The locked pass at position 32 resolves the rotation only from a trusted
+block, one whose matches of positions 1 to 32 (``match_count`` as the pass
+read it plus its own label) reach ``FRAME_CONFIRM_THRESHOLD`` (18). Every
+other pass at position 32 acts as with a zero step: it writes no phase step,
+reports no slip and no correction, writes ``rotation`` = 0 and clears
+``slipped``. A block that the flywheel misses has fewer than 18 matches in
+35, so it can never step the phase. The rules below describe a trusted
+block.
+
+The pass reads the finished sum and finds its sector s32
 in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
 
 .. code-block:: text
@@ -532,11 +543,11 @@ recovery chapter gives how the hold pair applies h.
 Slips and corrections
 ---------------------
 
-Let B = 2^``configuration.freq_blocks_log2``. With a constant B the frequency
-handoff happens in block B after lock, so the rotations resolved in blocks 1
-to B+1 are acquisition. They are corrected and reported as neither a slip nor
-a correction. The comparison takes the B of the pass, so a change of B within
-a lock moves the first block whose step is reported.
+Let B = 2^``configuration.freq_blocks_log2``. With a constant B and no missed
+block the frequency handoff happens in block B after lock, so the rotations
+resolved in blocks 1 to B+1 are acquisition. They are corrected and reported
+as neither a slip nor a correction. The comparison takes the B of the pass,
+so a change of B within a lock moves the first block whose step is reported.
 
 From block B+2 on (``blocks`` > B + 1), a step k that is not zero is
 classified against the symmetry step S stored in ``octant_symmetry`` by the
@@ -636,7 +647,9 @@ Frequency handoff apply
 
 The estimator writes the handoff value H into the derotator's update store at
 Y26 of the pilot 35 that makes the handoff, and the frame sync tells the
-derotator when to add it. The locked pass at position ``HANDOFF_APPLY_WRITER``
+derotator when to add it. H is zero when that pass read the phase lock state
+set (see the frequency acquisition chapter), and the apply is written all the
+same. The locked pass at position ``HANDOFF_APPLY_WRITER``
 (43) whose track word has ``handed_off`` set and ``armed`` clear writes
 ``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
 ``increment_q`` zero, and ``apply_count = symbol_count +
@@ -705,8 +718,10 @@ every write-back. The estimator's word takes the field as the pass read it.
 When the decision of position 32 holds, the pass writes ``update_write_t``
 with the kind ``UPDATE_INCREMENT``, inc\ :sub:`I` as the payload,
 inc\ :sub:`Q` in ``increment_q`` and ``apply_count = symbol_count +
-UPDATE_LEAD_SYMBOLS``. The decision requires a zero step, so one pass never
-writes both a step and an increment.
+UPDATE_LEAD_SYMBOLS``. The decision takes the step that the pilot sum
+resolves and requires it to be zero. It also requires the block found through
+position 32, which is the same test as the trusted block of the resolution, so
+one pass never writes both a step and an increment.
 
 Commit request
 --------------
@@ -760,8 +775,20 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
   has a sign pair of its channel at Y12,
 * the flags follow the table above, and a commit request comes only with a
   frame start,
-* handoffs come only from pilot 35 of a locked channel, and every update write
-  from a locked pass of its channel with the apply count given above,
+* handoffs come only from pilot 35 of a locked channel whose block is found
+  and whose sum read is strong, and every update write from a locked pass of
+  its channel with the apply count given above,
+* ``handed_off`` is set only by a pass whose handoff leaves 13 cycles after
+  its write at Y13,
+* ``blocks`` never falls within a lock, and a pilot 35 before the handoff that
+  keeps frame lock and whose block is missed or whose sum is weak writes the
+  union's sum as zero. The checker forms the weak test itself from the union
+  word that the pass read,
+* a pass at position 32 whose matches of positions 1 to 32 are below
+  ``FRAME_CONFIRM_THRESHOLD`` writes no step, writes ``rotation`` 0 and
+  ``slipped`` 0, and its status carries neither ``slip`` nor ``correction``.
+  The checker counts the matches from the track word that the pass read and
+  its own label,
 * at most one update is written per pass, a step only from position 32, an
   increment only from position 32 with a zero resolved step and within
   ±127, and a handoff apply only from position 43 of a channel whose handoff
@@ -792,9 +819,8 @@ or more cycles apart. Its derotator model applies the written phase steps at
 their apply count and ignores the frequency handoffs, so the residual rotation
 of a carrier without offset stays where the steps leave it. Every carrier
 leaves the corrector disabled, and the sign pairs come from each pass's counts.
-The logs of ``make build/test/unit/frame/<seed>/result`` for seeds 1 to 3 are
-those of release 1.0, apart from the count of handoff applies. Expected values
-come from the transmitted frame positions and carrier phases.
+Expected values come from the transmitted frame positions and carrier phases,
+and from the match counts of the noise-free directed carriers.
 
 .. list-table::
    :header-rows: 1
@@ -835,6 +861,15 @@ come from the transmitted frame positions and carrier phases.
        turn reports a correction with a rotation of 1 in 90-degree units
    * - steps in acquisition
      - a turn within acquisition is corrected and reported as neither
+   * - untrusted block
+     - a noise-free QPSK carrier turned by 90 degrees before a pilot block
+       with 18 matches, 16 of them through pilot 32, keeps lock and gets no
+       step, report or rotation from that block, and the next block corrects
+       the turn and reports it once as a slip
+   * - trust through pilot 32
+     - the same carrier turned by 90 degrees again before a pilot block with
+       17 matches through pilot 31, a match at pilot 32 and 18 in all, which
+       corrects the turn itself and reports it as a slip
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other

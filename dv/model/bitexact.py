@@ -22,6 +22,7 @@ STEP_LEAD_SYMBOLS = 4
 PILOT_RESOLVE_LENGTH = 32
 FRAME_DETECT_THRESHOLD = 24
 FRAME_CONFIRM_THRESHOLD = 18
+FREQ_WEAK_LIMIT = 1 << 14
 
 MODE_BLIND, MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM = range(5)
 CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_64QAM = range(4)
@@ -934,8 +935,10 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     read. The frame start keeps the symmetry and report unit of its own
     configuration, so the block is classified with the configuration that the
     previous frame was demapped with. held is verdict.held of the union word
-    that the pass read. Returns a phase step write (step in 11.25-degree
-    units, apply_count) or None, the slip flag and the correction flag."""
+    that the pass read. At position 32 match_count holds the matches of
+    positions 1 to 32, the pass's own included. Returns a phase step write
+    (step in 11.25-degree units, apply_count) or None, the slip flag and the
+    correction flag."""
     if position is None or position >= PILOT_RESOLVE_LENGTH + 1:
         return None, False, False
     if position == 0:
@@ -948,6 +951,12 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         else:
             state.sum_i = clamp(state.sum_i + term[0], -8191, 8191)
             state.sum_q = clamp(state.sum_q + term[1], -8191, 8191)
+        return None, False, False
+
+    # Resolve as a zero step from a block without enough matches
+    if state.match_count < FRAME_CONFIRM_THRESHOLD:
+        state.rotation = 0
+        state.slipped = False
         return None, False, False
 
     # Resolve the rotation at position 32, after a held payload from the fine step
@@ -980,9 +989,14 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     return write, slip, correction
 
 
-def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after):
-    """Lag-one estimator over the pilot blocks. Returns the handoff freq
-    (2^-32 cycle per symbol) and its apply count, or None."""
+def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after,
+                  phase_lock):
+    """Lag-one estimator over the pilot blocks. locked_after is the frame lock
+    after the pass and phase_lock the lock state L that the pass read. A
+    block is found when match_count, which at position 35 holds the whole
+    block, reaches FRAME_CONFIRM_THRESHOLD, and its sum is weak when both
+    components that pilot 35 read lie under FREQ_WEAK_LIMIT. Returns the
+    handoff freq (2^-32 cycle per symbol) and its apply count, or None."""
     if position is None or position >= PILOT_LENGTH or state.handed_off:
         return None
     blocks = 1 << config.freq_blocks_log2
@@ -994,6 +1008,7 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
             state.freq_sum = (0, 0)
         state.freq_previous = z
         return None
+    read = state.freq_sum
     a, b = z
     c, d = state.freq_previous
     k1 = c * (a + b)
@@ -1005,11 +1020,23 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     state.freq_sum = (clamp(state.freq_sum[0] + (real >> 6), -limit, limit),
                       clamp(state.freq_sum[1] + (imag >> 6), -limit, limit))
     state.freq_previous = z
-    if position != 35 or state.blocks < blocks or not locked_after or loop_hold:
+    if position != 35 or not locked_after:
         return None
 
-    # Normalize and take the angle
+    # Restart the sum after a missed block or a weak sum, judged on the sum the pass read
+    weak = abs(read[0]) < FREQ_WEAK_LIMIT and abs(read[1]) < FREQ_WEAK_LIMIT
+    if state.match_count < FRAME_CONFIRM_THRESHOLD or weak:
+        state.freq_sum = (0, 0)
+        return None
+    if state.blocks < blocks or loop_hold:
+        return None
+
+    # Hand off zero to a phase-locked loop, whose integrator is already closer
     state.handed_off = True
+    if phase_lock:
+        return 0, (count + FREQ_LEAD_SYMBOLS) % 256
+
+    # Normalize and take the angle
     sum_i, sum_q = state.freq_sum
     largest = abs(sum_i) | abs(sum_q)
     if largest == 0:
@@ -1189,7 +1216,7 @@ class ChannelModel:
         self.slips += int(slip)
         self.corrections += int(correction)
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
-                                self.frame.locked)
+                                self.frame.locked, self.lock.locked)
         if handoff is not None:
             derotator_write_handoff(self.derotator, handoff[0], handoff[1])
         class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
@@ -1478,7 +1505,7 @@ def run_unit_vectors(unit, lines):
                [hierarchical [phase_lock]]
                -> channel error loop_error
     frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
-               mode miss_limit freq_blocks_log2 loop_hold commit_pending
+               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock]
                -> channel lock start pilot first position label slip
                   step apply handoff apply commit_apply
     """
@@ -1540,6 +1567,7 @@ def run_unit_vectors(unit, lines):
             config = Config()
             config.mode, config.miss_limit, config.freq_blocks_log2 = values[7:10]
             hold, commit_pending = values[10:12]
+            phase_lock = values[12] if len(values) > 12 else 0
             state = states.setdefault(channel, FrameState())
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
@@ -1549,7 +1577,8 @@ def run_unit_vectors(unit, lines):
                                       channel in announced)
             if config.mode in MODE_CONSTELLATION:
                 announced.add(channel)
-            handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked)
+            handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked,
+                                    phase_lock)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)
             handoff = handoff or (0, -1)
