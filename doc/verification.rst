@@ -606,6 +606,13 @@ read. Three frames (4,428 symbols) are over twice the lock time of target (c),
 2/(BL·Ts) or 1,600 symbols at this loop, which leaves the loop time to pull in
 the residual of a one-block estimate.
 
+``top_handoff_locked`` passes on the design
+(``make build/top/top_handoff_locked/result``), with ten channels phase locked
+before their handoff. ``top_handoff_offset`` fails and is listed in
+``dv/known_failures.tsv``. None of its channels is phase locked at its
+handoff, so each takes the estimate, and the nine that are left with a
+residual of 3.5e-4 cycle per symbol or more do not lock within three frames.
+
 Blind channels
 --------------
 
