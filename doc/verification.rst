@@ -597,6 +597,7 @@ phases, with B = 1, 4 and 8 in turn. The ten channels with B of 4 or 8 hand
 off three frames or more after frame lock, and at least eight channels must
 show phase lock in the read of the frame before their handoff, so that the
 case exercises the handoff of a phase-locked channel.
+``top_handoff_locked_s2`` repeats it with seed 43.
 
 ``top_handoff_offset`` runs 16 channels with B = 1 and offsets spread evenly
 from -0.002 to 0.002 cycle per symbol, at random phases. Each channel must
@@ -606,9 +607,9 @@ read. Three frames (4,428 symbols) are over twice the lock time of target (c),
 2/(BL·Ts) or 1,600 symbols at this loop, which leaves the loop time to pull in
 the residual of a one-block estimate.
 
-``top_handoff_locked`` passes on the design
-(``make build/top/top_handoff_locked/result``), with ten channels phase locked
-before their handoff. ``top_handoff_offset`` fails and is listed in
+``top_handoff_locked`` and ``top_handoff_locked_s2`` pass on the design
+(``make build/top/top_handoff_locked/result``), with ten and eleven channels
+phase locked before their handoff. ``top_handoff_offset`` fails and is listed in
 ``dv/known_failures.tsv``. None of its channels is phase locked at its
 handoff, so each takes the estimate, and the nine that are left with a
 residual of 3.5e-4 cycle per symbol or more do not lock within three frames.
