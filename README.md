@@ -375,7 +375,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   estimate, and one pilot block leaves a residual of about 4e-4 cycle per
   symbol at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging
   more blocks (CFG_MODE bits 13:12) reduces it. A loop that has locked takes
-  a handoff of zero.
+  a handoff of zero. `top_handoff_offset` fails for this reason: at 20 dB
+  with one block, nine of its 16 channels keep residuals of 3.5e-4 to 8.6e-4
+  and show no phase lock within three frames of the handoff.
 - A loss of lock is judged on the variance alone, so a phase jump that leaves
   the full decision's variance low (a QPSK jump below 45 degrees) is not
   reported by the lock detector. Quadrant slips are reported by the frame
