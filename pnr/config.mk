@@ -45,10 +45,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Repair to zero slack. The constraints' clock uncertainty already holds the
-# jitter and the variation margin, and a slack margin here would add to it.
+# Repair setup to zero slack, since the constraints' clock uncertainty already
+# holds the jitter and the variation margin. Repair hold to 10 ps above it,
+# because the repair times the wires of the global route and the detailed
+# route can still take a few picoseconds of hold slack from a repaired path.
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 10
 
 # Time the reset pins again before the clock tree
 export PRE_CTS_TCL = $(PNR_DIR)reset_timing.tcl
