@@ -453,12 +453,6 @@ function automatic void iq_expect_adapted(input int channel, input int frame, in
     void'(iq_expect_residual(channel, frame, iq_uncorrected_db(channel) - IQ_IMPROVEMENT_DB, when));
 endfunction
 
-// Print the slips and frame lock losses of a channel without judging them
-function automatic void iq_report_slips(input int channel);
-  $display("iq: channel %0d %0d slip reports of %0d units, %0d frame lock losses", channel,
-           slip_reports[channel], slip_steps[channel], frame_lock_drops[channel]);
-endfunction
-
 // Commit a new CFG_MODE on a running channel
 task automatic iq_commit(input int channel, input logic [31:0] mode);
   logic [31:0] value;
@@ -554,9 +548,7 @@ task automatic scenario_iq_converge();
           targeted[c] ? "" : " (no target)"
       )
     };
-
-    // Report slips and losses without failing, because at these points they belong to the loops
-    iq_report_slips(c);
+    check_blind_lock(c);
   end
   $display("iq converge: residual image after %0d frames at %s: %s, target %0.1f dB", frames,
            iq_setting(u_channelizer.carriers[0]), summary, IQ_RESIDUAL_TARGET_DB);
@@ -661,9 +653,6 @@ task automatic scenario_iq_slip();
   int constellations[4] = '{CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_QPSK};
   real levels[4];
   logic [31:0] lock_count;
-  int slips_before[4];
-  int units_before[4];
-  int count_before[4];
   int slip_frame;
   int last_frame;
   int channels[$];
@@ -696,30 +685,22 @@ task automatic scenario_iq_slip();
   run_source(0);
   iq_run_frames(4, slip_frame - 1, 4);
   iq_run_to(slip_frame, 700);
-
-  // Count slips from here on, because an acquisition with full decisions can slip as well
-  foreach (constellations[c]) begin
+  foreach (constellations[c])
     void'(iq_expect_residual(c, slip_frame, IQ_RESIDUAL_TARGET_DB, "before the slip"));
-    read_register(channel_address(c, LOCK_COUNT_OFFSET), lock_count);
-    slips_before[c] = slip_reports[c];
-    units_before[c] = slip_steps[c];
-    count_before[c] = int'(lock_count[15:0]);
-  end
   iq_run_frames(slip_frame, last_frame, 1);
   check_counts();
 
-  // Expect one slip of one unit on every channel, and w still converged
+  // Expect the forced slip of one unit and no other over the whole run, and w still converged
   foreach (constellations[c]) begin
     read_register(channel_address(c, LOCK_COUNT_OFFSET), lock_count);
-    $display("iq slip: channel %0d %0d slip reports of %0d units, LOCK_COUNT %08x, %0d before", c,
-             slip_reports[c], slip_steps[c], lock_count, count_before[c]);
-    if (slip_reports[c] - slips_before[c] != 1 || slip_steps[c] - units_before[c] != 1 ||
-        int'(lock_count[15:0]) - count_before[c] != 1)
+    $display("iq slip: channel %0d %0d slip reports of %0d units, LOCK_COUNT %08x", c,
+             slip_reports[c], slip_steps[c], lock_count);
+    if (slip_reports[c] != 1 || slip_steps[c] != 1 || lock_count !== 32'd1)
       fail($sformatf(
            "channel %0d: %0d slip reports of %0d units and LOCK_COUNT %08x for one slip of one unit",
            c,
-           slip_reports[c] - slips_before[c],
-           slip_steps[c] - units_before[c],
+           slip_reports[c],
+           slip_steps[c],
            lock_count
            ));
     if (frame_lock_drops[c] != 0)
@@ -870,7 +851,7 @@ task automatic scenario_iq_enable();
   check_counts();
   foreach (constellations[c]) begin
     void'(iq_expect_residual(c, last_frame, IQ_RESIDUAL_TARGET_DB, "after the enable"));
-    iq_report_slips(c);
+    check_blind_lock(c);
   end
   iq_finish(channels);
 endtask
@@ -1034,7 +1015,7 @@ task automatic scenario_iq_commits();
   end
   iq_run_frames(4, last_frame, 4);
   check_counts();
-  foreach (constellations[c]) iq_report_slips(c);
+  foreach (constellations[c]) check_blind_lock(c);
   iq_finish(channels);
 endtask
 
