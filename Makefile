@@ -341,7 +341,7 @@ $(COVERAGE_DIR)/top/build.log: FORCE
 $(COVERAGE_DIR)/top/top_%/result: $(COVERAGE_DIR)/top/build.log
 	@mkdir -p $(@D) && rm -f $(@D)/coverage.dat
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(COVERAGE_TOP_TIMEOUT) \
-	  '$(call VERILATOR_COVERAGE_RUN,$(COVERAGE_DIR)/top,$(call top_seed,top_$*),$(@D)/coverage.dat) +out=$(@D) $(call top_args,top_$*) && $(call top_check,top_$*,coverage/top)' \
+	  '$(call VERILATOR_COVERAGE_RUN,$(COVERAGE_DIR)/top,$(call top_seed,top_$*),$(@D)/coverage.dat) +out=$(@D) $(call top_args,top_$*); $(call top_check_after,top_$*,coverage/top)' \
 	  'test -x $(COVERAGE_DIR)/top/simulation || { cat $<; false; }'
 
 # Run every proof under formal
