@@ -29,6 +29,32 @@ comparison run even when the simulation fails, so that you see both verdicts.
 A missing model script, a log that does not parse or a comparison with no
 beats is a failure.
 
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails for a known reason stays in the suite and is listed in
+``dv/known_failures.tsv``, one row for each error line that it reports. A row
+gives the run's label (``top/NAME`` in the simulator, ``top-verilator/NAME``
+in Verilator, which also stands for the coverage run of the same case), the
+error's exact text after ``ERROR: cycle N:`` and the reason. The figure is
+part of the text, so a run with another count of label errors is not a known
+failure.
+
+``make test`` and ``make coverage`` report a failing run as a known failure,
+and do not fail on it, only when all of these hold:
+
+* its ``TEST FAILED`` line counts as many errors as its label has rows, and
+  the log holds as many ``ERROR:`` lines,
+* each of these lines is the text of exactly one row, and each row is
+  reported exactly once,
+* the model and the comparison passed (a top-level run).
+
+Any other failing run fails the target, for example one with a further
+error, another figure, a watchdog, an assertion, a crash before the verdict,
+a time-out or a model mismatch, and the summary says why the rows do not fit.
+A listed test that passes is reported as such, so that its rows can be
+removed.
+
 Run folder
 ----------
 
@@ -1038,9 +1064,8 @@ converged before their event, or again after it.
      - QPSK at 10 dB, 16-QAM at 17 dB, 64-QAM at 23 dB, 8PSK at 14 dB and
        hierarchical 16-QAM at 17 dB, announced, at 80 Msample/s, corrector
        on from the first sample
-     - ρ ≤ -35 dB in frame 32 on QPSK, 16-QAM and 64-QAM. The slips and
-       frame lock losses are printed, not judged, because at these points
-       they belong to the loops
+     - ρ ≤ -35 dB in frame 32 on QPSK, 16-QAM and 64-QAM, no slip, no
+       frame lock loss and LOCK_COUNT zero on every channel
    * - ``top_iq_blind_cycle``
      - four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14,
        17 and 23 dB, each starting at another constellation, corrector on
@@ -1053,9 +1078,9 @@ converged before their event, or again after it.
        QPSK channel turned alike whose pilot block of frame 17 is silenced
      - ρ ≤ -35 dB in frame 16, w of frame 17 equal to that of frame 16 (the
        block resolves the slip with a step), on the silenced channel w equal
-       in frames 16 to 18 (a missed block, then the step), one slip of one
-       unit on the port and in LOCK_COUNT on every channel from frame 16 on,
-       ρ ≤ -35 dB in frame 22
+       in frames 16 to 18 (a missed block, then the step), exactly one slip
+       of one unit on the port and LOCK_COUNT one on every channel over the
+       whole run, no frame lock loss, ρ ≤ -35 dB in frame 22
    * - ``top_iq_held``
      - blind 64-QAM at 26 dB and blind 16-QAM at 25 dB, the payload of frame
        14 sent as QPSK at -5 dB
@@ -1073,7 +1098,7 @@ converged before their event, or again after it.
        off until a commit written at position 700 of frame 7
      - IQ_COEFF zero up to frame 8, the first enabled one, which drops the
        sums of the disabled frame, CFG_MODE read back, ρ ≤ -35 dB in frame
-       24
+       24, no slip, no frame lock loss, LOCK_COUNT zero
    * - ``top_iq_restart``
      - QPSK at 15 dB and 16-QAM at 20 dB restarted at position 1,400 of
        frame 16
@@ -1086,7 +1111,8 @@ converged before their event, or again after it.
        1,462 to 1,474 before a frame start or 0 to 38 after one
      - w equal in frames 8 to 12 of the held channel (the frame after the
        release drops the sums of a held one), zero in frames 8 to 11 of the
-       disabled one, every apply bit-exact with the model
+       disabled one, every apply bit-exact with the model, no slip, no frame
+       lock loss, LOCK_COUNT zero
    * - ``top_iq_clamp``
      - four QPSK channels at 20 dB with +5 dB, -5 dB, +30 degrees and -30
        degrees of imbalance, whose targets are -0.28, 0.28, -0.27j and
