@@ -284,6 +284,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the first classified frame and tracking through the window before the
   first winner each cut these errors but made other blind channels worse, so
   neither is built.
+- `top_iq_converge` (seed 201) and `top_iq_commits` (seed 208) fail on
+  slips that no scenario forces, each also counted in LOCK_COUNT. The first
+  reports one slip on its 16-QAM channel at 17 dB, its 8PSK channel at 14 dB
+  and its hierarchical 16-QAM channel at 17 dB, each on the third frame start
+  of the port, and the second one slip on its 64-QAM channel at 26 dB on the
+  fourth frame start. The frequency handoff, which is added to the phase
+  loop's integrator even when the loop has already locked, is the suspected
+  cause. Both runs are bit-exact with the model.
 - The per-channel flops (7,360 of 8,192) stay within their limit because
   the SNR bank's word takes the last context bit as a spare, which makes it
   16 bits wide and moves it from 960 flops into a register-file macro.
