@@ -25,6 +25,7 @@ known_verdict() {
       }
       next
     }
+    rows == 0 { exit 1 }
     /^ERROR:/ {
       errors++
       text = $0
