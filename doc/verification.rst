@@ -47,7 +47,7 @@ and do not fail on it, only when all of these hold:
   the log holds as many ``ERROR:`` lines,
 * each of these lines is the text of exactly one row, and each row is
   reported exactly once,
-* the model and the comparison passed (a top-level run).
+* for a top-level run, the model and the comparison passed.
 
 Any other failing run fails the target, for example one with a further
 error, another figure, a watchdog, an assertion, a crash before the verdict,
