@@ -16,9 +16,9 @@ coefficient w:
 The image is gone when w = ν/μ\ :sup:`*`. The corrector is part of the
 derotator (``jd_iq_correct`` inside ``jd_derotator``), and every unit that
 took the derotated symbol before now takes y: the phase detector and lock
-detector, the classifier, the frame sync (pilot correlation, differential
-labels and slips), the frequency estimator, the SNR unit and the gain
-control's power measure, the hold buffer and the demapper.
+detector, the classifier, the frame sync (pilot correlation and slips), the
+frequency estimator, the SNR unit and the gain control's power measure, the
+hold buffer and the demapper.
 
 A channel whose corrector is disabled has w = 0 and y = z bit for bit, so it
 behaves exactly as a block without a corrector.
@@ -269,9 +269,11 @@ The field goes through one frame as follows.
 The decision pass at position 32 applies the sums when ``live`` is set in the
 word it read, it does not fail itself, its match count including its own
 label is at least ``FRAME_CONFIRM_THRESHOLD`` (18), so that the pilot block
-is detected, and its resolved step is zero (no step written, including the
-fine step after a held payload). It then writes the update slot with the
-increment kind and inc\ :sub:`I`, and the store with inc\ :sub:`Q`, where
+is detected, and the step that its pilot sum resolves is zero (including the
+fine step after a held payload). The match test is the one that lets the
+frame sync's resolution act, so a block that the decision takes is always
+one whose step the frame sync would write. It then writes the update slot
+with the increment kind and inc\ :sub:`I`, and the store with inc\ :sub:`Q`, where
 
 .. code-block:: text
 
