@@ -287,11 +287,12 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - `top_iq_converge` (seed 201) and `top_iq_commits` (seed 208) fail on
   slips that no scenario forces, each also counted in LOCK_COUNT. The first
   reports one slip on its 16-QAM channel at 17 dB, its 8PSK channel at 14 dB
-  and its hierarchical 16-QAM channel at 17 dB, each on the third frame start
-  of the port, and the second one slip on its 64-QAM channel at 26 dB on the
-  fourth frame start. The frequency handoff, which is added to the phase
-  loop's integrator even when the loop has already locked, is the suspected
-  cause. Both runs are bit-exact with the model.
+  and its hierarchical 16-QAM channel at 17 dB, each at the third frame start
+  of the port. The second reports one slip on its 64-QAM channel at 26 dB at
+  the fourth frame start. The 16-QAM and 64-QAM loops had not reached phase
+  lock at the slip (it follows 40 to 1,765 symbols later), and the 8PSK loop
+  had reached it 471 symbols before. The cause of the slips has not been
+  found. Both runs are bit-exact with the model in both simulators.
 - The per-channel flops (7,360 of 8,192) stay within their limit because
   the SNR bank's word takes the last context bit as a spare, which makes it
   16 bits wide and moves it from 960 flops into a register-file macro.
