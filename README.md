@@ -85,10 +85,10 @@ The first goal, `coverage-build`, only starts the top-level coverage build
 early, because it is the longest single job. You can run `make lint test elab`
 alone for the quicker checks. `make coverage`, `make formal` and `make
 mutants` give the coverage, the proofs and the planted-fault table. A
-failing run is reported as a known failure by `make test` and `make coverage`
-and does not fail them only if `dv/known_failures.tsv` names each of its error
-lines and, for a top-level run, the run is bit-exact with the model. Any other
-failing run fails them.
+failing run that matches its rows in `dv/known_failures.tsv` is reported as a
+known failure by `make test` and `make coverage` and does not fail them, and
+any other failing run does. `doc/verification.rst` (Known failures) gives the
+rule.
 
 Five targets are not part of CI. `make synth` gives the synthesis figures.
 `make pnr` lays out the whole block in one piece and proves the routed
