@@ -70,11 +70,11 @@ module tb_ctx_budget;
       note = banks[i].reserved ? "  reserved width, no struct yet" : "";
       $display("%s %6d %8d%s", padded(banks[i].name, 26), banks[i].bits, banks[i].budget, note);
       if (banks[i].bits > banks[i].budget) begin
-        $display("error: %s is over its budget", banks[i].name);
+        $display("ERROR: cycle 0: %s is over its budget", banks[i].name);
         errors++;
       end
       if (banks[i].bits != banks[i].specified) begin
-        $display("error: %s has %0d bits, the specification gives %0d", banks[i].name,
+        $display("ERROR: cycle 0: %s has %0d bits, the specification gives %0d", banks[i].name,
                  banks[i].bits, banks[i].specified);
         errors++;
       end
@@ -86,25 +86,25 @@ module tb_ctx_budget;
 
     // Check the total against the limit and the package
     if (CONTEXT_BITS_LIMIT != 640) begin
-      $display("error: the package limit is %0d, not 640", CONTEXT_BITS_LIMIT);
+      $display("ERROR: cycle 0: the package limit is %0d, not 640", CONTEXT_BITS_LIMIT);
       errors++;
     end
     if (total > 640) begin
-      $display("error: %0d bits per channel is over the 640-bit limit", total);
+      $display("ERROR: cycle 0: %0d bits per channel is over the 640-bit limit", total);
       errors++;
     end
     if (budget_total > CONTEXT_BITS_LIMIT) begin
-      $display("error: the budgets sum to %0d, over the limit", budget_total);
+      $display("ERROR: cycle 0: the budgets sum to %0d, over the limit", budget_total);
       errors++;
     end
     if (total != CONTEXT_BITS_TOTAL) begin
-      $display("error: the structs sum to %0d, the package total is %0d", total,
+      $display("ERROR: cycle 0: the structs sum to %0d, the package total is %0d", total,
                CONTEXT_BITS_TOTAL);
       errors++;
     end
 
     if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    else $display("TEST FAILED (%0d errors)", errors);
     $finish;
   end
 endmodule

@@ -84,10 +84,11 @@ make --keep-going coverage-build lint test elab coverage formal mutants
 The first goal, `coverage-build`, only starts the top-level coverage build
 early, because it is the longest single job. You can run `make lint test elab`
 alone for the quicker checks. `make coverage`, `make formal` and `make
-mutants` give the coverage, the proofs and the planted-fault table. A test
-listed in `dv/known_failures.tsv` is reported as a known failure by `make
-test` and `make coverage` and does not fail them, and any other failing run
-does.
+mutants` give the coverage, the proofs and the planted-fault table. A
+failing run that matches its rows in `dv/known_failures.tsv` is reported as a
+known failure by `make test` and `make coverage` and does not fail them, and
+any other failing run does. `doc/verification.rst` (Known failures) gives the
+rule.
 
 Five targets are not part of CI. `make synth` gives the synthesis figures.
 `make pnr` lays out the whole block in one piece and proves the routed
@@ -136,7 +137,7 @@ sign-off runs are in `syn/README.rst`.
 | Recovery after a level step | the carrier 6 dB up or down at a frame start, blind and announced 16-QAM | the pilot step corrects the gain before the payload, every checked frame within the label limit, no slip; +3 dB passes too, -3 dB does not (known issues) | `make test` (`top_level_step_*`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 114 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam` and `top_level_step_down_small` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 114 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge` and `top_iq_commits` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,088 of 4,141), 97.8 % branches (1,777 of 1,817), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 164 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
@@ -283,6 +284,15 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the first classified frame and tracking through the window before the
   first winner each cut these errors but made other blind channels worse, so
   neither is built.
+- `top_iq_converge` (seed 201) and `top_iq_commits` (seed 208) fail on
+  slips that no scenario forces, each also counted in LOCK_COUNT. The first
+  reports one slip on its 16-QAM channel at 17 dB, its 8PSK channel at 14 dB
+  and its hierarchical 16-QAM channel at 17 dB, each at the third frame start
+  of the port. The second reports one slip on its 64-QAM channel at 26 dB at
+  the fourth frame start. The 16-QAM and 64-QAM loops had not reached phase
+  lock at the slip (it follows 40 to 1,765 symbols later), and the 8PSK loop
+  had reached it 471 symbols before. The cause of the slips has not been
+  found. Both runs are bit-exact with the model in both simulators.
 - The per-channel flops (7,360 of 8,192) stay within their limit because
   the SNR bank's word takes the last context bit as a spare, which makes it
   16 bits wide and moves it from 960 flops into a register-file macro.
