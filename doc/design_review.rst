@@ -550,3 +550,51 @@ were added after the first.
      - Low
      - The pass at 43 writes whatever its ``loop_hold``, ``armed`` changes only at position 0 and at detection, and the derotator rounds H when it stores it.
      - ``jd_frame_sync_checker`` (one handoff apply per lock, at position 43), ``frame_class`` unit test
+
+Frequency handoff review
+------------------------
+
+The change of the frequency handoff and of the pilot resolution was reviewed
+before its RTL, from the requirements, the changed rule and the chapters it
+changes. The first form of the rule set the block count back to zero at a
+missed block and trusted the resolution on the matches of pilots 1 to 31. The
+review's faults against that form are fixed in the rule that was built. The
+figures in the first column come from the reviewer's floating-point
+estimator and loop, not from the project's models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A block of noise is found by chance (18 or more of 35 labels match with a probability of 7e-4, and about half the blocks of a carrier at 0 to 1 dB are found), and its estimate is handed off, up to the clamp.
+     - High
+     - A handoff also needs a strong sum (a component of the sum read by pilot 35 at or above 2\ :sup:`14`). A block of noise passes with a probability of about 1.4 %, and a weak sum restarts the estimate like a missed block.
+     - ``freq`` unit test (a found block at an eighth of the level), model self-test ``handoff_restart`` (both sides of the limit), ``a_handoff_strong``, ``top_handoff_fade``
+   * - A miss in every B or fewer blocks set the block count back to zero each time, so the handoff, the first armed frame, classification and corrector adaptation never came.
+     - Medium
+     - The block count never falls within a lock. A missed or weak block before the handoff writes the sum as zero, and the handoff comes at the first found and strong pilot 35 with at least B blocks, over the blocks since the restart.
+     - ``frame_class`` unit test (a carrier without pilots in block 2), ``freq`` unit test, ``a_blocks_count``, ``a_restart_zero_sum``, ``a_sum_restart``
+   * - The resolution trusted the matches of pilots 1 to 31 while the corrector decides on those of pilots 1 to 32, so a block with 17 and 18 matches resolved no step while the corrector took the missing step as no rotation and applied an increment gathered in a turned frame.
+     - Medium
+     - The resolution trusts the matches of pilots 1 to 32, the count of the corrector's decision.
+     - ``frame`` unit test (17 matches through pilot 31 and one at pilot 32 resolving a 90-degree turn), model self-test ``pilot_trust``, ``a_untrusted_step``, ``a_untrusted_event``
+   * - A lock state that is clear does not mean an unlocked loop. At 16-QAM 17 dB with full decisions and the example image, and on a blind channel before its first winner on a QAM carrier, the lock detector may never declare lock, so the estimate is still added to a loop that had pulled in.
+     - High
+     - No change in this release. A second test of lock that does not depend on a constellation's variance threshold, such as the pilot phase of two blocks, needs context bits that the budget does not have. Listed in the known issues.
+     - ``top_handoff_locked`` and ``_s2`` (hierarchical 16-QAM at 20 dB, where the lock state holds), ``top_handoff_image``
+   * - After a handoff to an unlocked loop, the residual (one standard deviation of the estimate, 4.9e-4 cycle per symbol for one block at 20 dB) lies outside what the loop at BL·Ts = 1e-3 pulls in within a few frames, at every B and operating point.
+     - High
+     - No change in this release. A fine stage from the pilot phase between blocks or a wider loop for a bounded time after the apply is new design. Listed in the known issues.
+     - ``top_handoff_offset`` (a known failure)
+   * - Passages of the frequency, frame and classifier chapters said that the count never falls below B and that the estimate spans blocks 1 to B.
+     - Low
+     - With the count kept, these hold again, and the chapters give the restart.
+     - review of the chapters
+   * - Under ``loop_hold`` the pilots are summed with the derotator's phase frozen, so a handoff held back by it can count part of the integrator twice. A slip hidden by an untrusted block is reported one frame late.
+     - Low
+     - No change. ``loop_hold`` is a test mode, and the frame chapter states the late report.
+     - ``frame`` unit test (the slip reported at the next trusted block)

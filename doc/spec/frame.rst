@@ -374,8 +374,9 @@ read it plus its own label) reach ``FRAME_CONFIRM_THRESHOLD`` (18). Every
 other pass at position 32 acts as with a zero step: it writes no phase step,
 reports no slip and no correction, writes ``rotation`` = 0 and clears
 ``slipped``. A block that the flywheel misses has fewer than 18 matches in
-35, so it can never step the phase. The rules below describe a trusted
-block.
+35, so it can never step the phase. A turn that an untrusted block leaves
+alone is resolved and reported at the next trusted block, one frame late.
+The rules below describe a trusted block.
 
 The pass reads the finished sum and finds its sector s32
 in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
