@@ -189,6 +189,7 @@ package tb_plant_pkg;
     bit noise_off;
     longint mute_sample;
     longint mute_length;
+    bit mute_keeps_noise;
 
     // Es/N0 per frame, cycled, and the payload of one frame, or its first symbols, set apart
     real esn0_sequence[$];
@@ -246,6 +247,7 @@ package tb_plant_pkg;
       noise_off = 0;
       mute_sample = -1;
       mute_length = -1;
+      mute_keeps_noise = 0;
       payload_esn0_frame = -1;
       payload_esn0_db = 0.0;
       payload_esn0_span = -1;
@@ -454,6 +456,11 @@ package tb_plant_pkg;
       last_strobe_sample = samples_made;
     endfunction
 
+    function bit muted();
+      return mute_sample >= 0 && samples_made >= mute_sample &&
+          (mute_length < 0 || samples_made < mute_sample + mute_length);
+    endfunction
+
     // Produce the next TDATA word of this carrier
     function logic [31:0] next_sample();
       real t;
@@ -490,6 +497,12 @@ package tb_plant_pkg;
           sum_re += weight * ring_re[int'(k%SYMBOL_RING)];
           sum_im += weight * ring_im[int'(k%SYMBOL_RING)];
         end
+      end
+
+      // Drop the signal alone while muted, when the noise is to go on
+      if (mute_keeps_noise && muted()) begin
+        sum_re = 0.0;
+        sum_im = 0.0;
       end
 
       // Add the conjugate image of the modulator, only when set, so a clean carrier keeps its bits
@@ -529,8 +542,7 @@ package tb_plant_pkg;
       level_q = quantize(out_im * level);
 
       // Silence the carrier from a set sample, for a set length or for good
-      if (mute_sample >= 0 && samples_made >= mute_sample &&
-          (mute_length < 0 || samples_made < mute_sample + mute_length)) begin
+      if (!mute_keeps_noise && muted()) begin
         level_i = 0;
         level_q = 0;
       end
