@@ -1153,6 +1153,7 @@ endtask
 `include "tb_top_status.svh"
 `include "tb_top_correction.svh"
 `include "tb_top_iq.svh"
+`include "tb_top_fade.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -1204,6 +1205,7 @@ task automatic run_scenario();
     "iq_phase_lock": scenario_iq_phase_lock();
     "iq_blind_unknown": scenario_iq_blind_unknown();
     "iq_hold_apply": scenario_iq_hold_apply();
+    "fade_image", "fade_block": scenario_fade();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
