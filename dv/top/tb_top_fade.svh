@@ -112,9 +112,10 @@ task automatic fade_expect_steady(input int channel, input bit steps_judged);
          ));
 endtask
 
-// Print FREQ of every channel about twice a frame until the run ends
-task automatic fade_poll_freq(input longint end_cycle, input longint every);
+// Print FREQ and GAIN of every channel at a set spacing until the run ends
+task automatic fade_poll(input longint end_cycle, input longint every);
   logic [31:0] freq;
+  logic [31:0] gain;
   tb_carrier carrier;
   longint symbol;
   while (cycle + every < end_cycle) begin
@@ -123,9 +124,11 @@ task automatic fade_poll_freq(input longint end_cycle, input longint every);
       carrier = u_channelizer.carriers[c];
       symbol  = u_channelizer.accepted[c] / 2;
       read_register(channel_address(c, FREQ_OFFSET), freq);
-      $display("fade: channel %0d near frame %0d position %0d, FREQ %0d (%0.6f cycle a symbol)", c,
-               carrier.frame_number(symbol), carrier.frame_position(symbol), $signed(freq),
-               real'($signed(freq)) / 2147483648.0);
+      read_register(channel_address(c, GAIN_OFFSET), gain);
+      $display(
+          "fade: channel %0d near frame %0d position %0d, FREQ %0d (%0.6f cycle a symbol), GAIN %0d",
+          c, carrier.frame_number(symbol), carrier.frame_position(symbol), $signed(freq),
+          real'($signed(freq)) / 2147483648.0, gain[15:0]);
     end
   end
   while (cycle < end_cycle) @(posedge clk);
@@ -172,7 +175,7 @@ task automatic scenario_fade_image();
         carrier.frame_offset, mode, 1 << blocks_log2);
   end
   u_channelizer.running = 1;
-  fade_poll_freq(run_cycles, longint'(plusarg_int("poll_cycles", 10000)));
+  fade_poll(run_cycles, longint'(plusarg_int("poll_cycles", 10000)));
   check_counts();
 
   // Judge every frame after the first one decided right
@@ -238,7 +241,7 @@ task automatic scenario_fade_block();
            fade_frame - 1
            ));
   end
-  fade_poll_freq(run_cycles, longint'(plusarg_int("poll_cycles", 10000)));
+  fade_poll(run_cycles, longint'(plusarg_int("poll_cycles", 10000)));
   check_counts();
 
   // Expect the offset in FREQ and clean payloads once the carrier is back
