@@ -92,7 +92,8 @@ offset, an initial phase, Wiener phase noise and AWGN at a set Es/N0
 one value per frame, and the payload of one chosen frame, or only its first
 symbols, can be given an Es/N0 of its own. A quarter-turn slip can be forced
 at any symbol, and a carrier can be silenced (every sample zero) for a span
-of its samples. The carrier level can step by a set number of decibels from
+of its samples, or have only its signal removed for the span while its noise
+goes on at the same power. The carrier level can step by a set number of decibels from
 the first symbol of a chosen frame on, with the noise scaled alike, so the
 Es/N0 stays. The quadrature modulator can have a gain and phase imbalance of
 its Q branch (``+iq_gain_db`` and ``+iq_phase_deg`` for every carrier of a
@@ -1172,6 +1173,53 @@ Every case of the table, with the ``iq_isolation`` comparison, was run
 against the design with the corrector in the simulator and in Verilator,
 with the model's prediction of the IQ_COEFF reads, and passed. The figures
 of ``top_iq_converge`` are given in the README.
+
+Frequency handoff
+-----------------
+
+The scenarios of ``dv/top/tb_top_fade.svh`` test the handoff rule of the
+frequency acquisition chapter on six announced channels at 64 Msample/s with
+the common impairments and a random carrier phase per channel. Every locked
+frame is matched to the transmitted labels, and a frame that matches no
+transmitted frame counts as decided wrong, placed by the symbol shift of the
+matched frames. The testbench prints FREQ and GAIN of every channel every
+10,000 cycles without judging them, so you can see where the handoff lands.
+
+``top_handoff_image`` sends 64-QAM at 27 dB without frequency offset and
+with 1 dB and 5 degrees of modulator imbalance. The channels take CFG_MODE
+code 4 with e3, full decisions, the reset phase loop gains and the corrector
+on at rate code 0 from the first sample, and the estimate spans one pilot
+block on the even channels and four on the odd ones (CFG_MODE[13:12] 0 and
+2). From the first frame of a channel decided within the limit, every later
+locked frame must match and have at most 28 payload label errors (2e-2 of
+1,440), and at least 14 such frames must be checked in the run of about 20
+frames. No slip or false-lock correction may be reported, on TUSER, in
+LOCK_COUNT and CORRECTION_COUNT or in EVENT bits 3 and 6, and frame lock must
+hold. The limit is that of the corrector cases for a frame decided right.
+The noise alone gives 64-QAM at 27 dB a symbol error rate of about 2e-6, so
+the limit is set by the image, 22.8 dB under the wanted term, which the
+corrector removes only over tens of frames. A channel that the handoff
+throws off decides most of its payload wrong, far beyond the limit.
+
+``top_handoff_fade`` sends QPSK at 18 dB on the even channels and 16-QAM at
+24 dB with hierarchical decisions on the odd ones, with offsets within
++-0.002 cycle per symbol, frame offset 1,200, the reset loop gains, frame
+miss limit 3 and B = 1. The signal of every carrier is removed for the whole
+of frame 2 while its noise goes on at the same power, from the sample at the
+pulse peak of the frame's first symbol for one frame of samples. Frame lock
+must be set by position 1,000 of frame 1 (EVENT bit 0 and STATUS bit 1), so
+the block of frame 1 brings it and the block of frame 2 is a missed block
+under frame lock. Once idle, STATUS, FREQ and GAIN are checked as in every
+status check, so FREQ must lie within 1e-3 cycle per symbol of the offset,
+far from the clamp at 1/16. Every locked frame from frame 4 on must match
+and have at most 1 payload label error (1e-3), at least 8 such frames must
+be checked, and frame lock must hold. Both points lie 7 to 8 dB above the
+operating points of the parameter chapter, where the noise gives a symbol
+error rate far below 1e-6, and the single-channel cases allow 2e-3 at 12 and
+20 dB. Frame 3 is not judged, because the gain and the loops recover in it.
+Slips and corrections are printed, not judged, because the loop's phase
+wanders while the carrier is absent, and a slip after frame 3 already fails
+the frame check.
 
 Classifier unit test
 --------------------
