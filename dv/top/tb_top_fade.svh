@@ -25,6 +25,9 @@ function automatic void fade_check_frames(input int channel, input longint first
   int checked;
   int worst;
   int total;
+  int unmatched;
+  int unplaced;
+  string placed;
   carrier = u_channelizer.carriers[channel];
   checked = 0;
   worst   = 0;
@@ -46,24 +49,31 @@ function automatic void fade_check_frames(input int channel, input longint first
   end
 
   // Place the unmatched frames, and fail those from the first frame on or that cannot be placed
+  unmatched = 0;
+  unplaced = 0;
+  placed = "";
   foreach (unmatched_starts[channel][u]) begin
     frame = -1;
     if (symbol_shift_known[channel])
       frame = carrier.frame_number(unmatched_starts[channel][u] + symbol_shift[channel]);
     if (frame >= 0 && frame < first_frame) continue;
     checked++;
-    fail($sformatf(
-         "channel %0d: locked frame at beat %0d (%s) matches no transmitted frame",
-         channel,
-         unmatched_starts[channel][u],
-         frame < 0 ? "not placed, no frame matched" : $sformatf(
-             "transmitted frame %0d", frame
-         )
-         ));
+    unmatched++;
+    if (frame < 0) unplaced++;
+    else placed = {placed, placed == "" ? "" : " ", $sformatf("%0d", frame)};
   end
+  if (unmatched > 0)
+    fail($sformatf(
+         "channel %0d: %0d locked frames from transmitted frame %0d on match no transmitted frame (placed at transmitted frames [%s], %0d without a matched frame to place them by)",
+         channel,
+         unmatched,
+         first_frame,
+         placed,
+         unplaced
+         ));
   $display(
-      "fade: channel %0d, %0d frames checked from transmitted frame %0d on, %0d payload label errors, at most %0d in a frame",
-      channel, checked, first_frame, total, worst);
+      "fade: channel %0d, %0d frames checked from transmitted frame %0d on, %0d unmatched, %0d payload label errors in the matched ones, at most %0d in a frame",
+      channel, checked, first_frame, unmatched, total, worst);
   if (checked < frames_needed)
     fail($sformatf(
          "channel %0d: %0d frames checked from transmitted frame %0d on, %0d needed",
