@@ -143,6 +143,8 @@ module jd_frame_sync
   frame_track_ctx_t                                      base_next_s12;
   frame_track_ctx_t                                      base_next_s13;
   logic                                                  lose_s11;
+  logic                                                  found_s11;
+  logic                                                  freq_weak_s11;
   logic                                                  lose_s12;
   logic                                                  lose_s13;
   logic                                                  detect_s13;
@@ -390,8 +392,9 @@ module jd_frame_sync
       & ~track_ctx_s9.handed_off;
   assign freq_clear_s9 = (block_s9 == block_t'(1)) & (position_s9 == '0);
 
-  // Hand off at the first pilot 35 at or past block B. The block count saturates at 15, above
-  // the largest B, so lowering B after that block still hands off at the next pilot 35.
+  // Hand off at the first pilot 35 at or past block B. A missed block or a weak sum cancels it
+  // at stage 11. The block count saturates at 15, above the largest B, so lowering B after that
+  // block still hands off at the next pilot 35.
   assign freq_handoff_s9 = block_end_s9 & ~info_pipe[9].loop_hold
       & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
 
@@ -506,7 +509,8 @@ module jd_frame_sync
       base_next_s10.blocks = block_s10;
       base_next_s10.match_count = pilot_s10 ? match_count_next_s10 : match_count_s10;
       base_next_s10.misses = misses_s10;
-      base_next_s10.handed_off = handed_off_s10 | (freq_accumulate_s10 & freq_handoff_s10);
+      base_next_s10.handed_off = handed_off_s10
+          | (freq_accumulate_s10 & freq_handoff_s10 & block_found_s10);
       base_next_s10.armed = (position_s10 == '0) ? handed_off_s10 : class_armed_s10;
       if (block_end_s10) begin
         base_next_s10.misses = block_found_s10 ? '0 : FRAME_MISS_WIDTH'(misses_next_s10);
@@ -521,10 +525,12 @@ module jd_frame_sync
     if (frame_pipe[10]) begin
       base_next_s11 <= base_next_s10;
       lose_s11      <= lose_s10;
+      found_s11     <= block_found_s10;
     end
     if (frame_pipe[11]) begin
-      base_next_s12 <= base_next_s11;
-      lose_s12      <= lose_s11;
+      base_next_s12            <= base_next_s11;
+      base_next_s12.handed_off <= base_next_s11.handed_off & ~freq_weak_s11;
+      lose_s12                 <= lose_s11;
     end
     if (frame_pipe[12]) begin
       base_next_s13 <= base_next_s12;
@@ -625,10 +631,13 @@ module jd_frame_sync
       .frame_freq_accumulate_s10 (freq_accumulate_s10),
       .frame_freq_clear_s10      (freq_clear_s10),
       .frame_freq_handoff_s10    (freq_handoff_s10),
+      .frame_freq_found_s11      (found_s11),
       .frame_freq_keep_s11       (~lose_s11),
+      .detector_freq_locked_s12  (detector_frame_iq_s12.locked),
       .bank_freq_data_s10        (union_ctx_s10.freq),
       .freq_bank_write_s14       (freq_write_s14),
       .freq_bank_data_s14        (freq_data_s14),
+      .freq_frame_weak_s11       (freq_weak_s11),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26)
   );
 
@@ -729,6 +738,7 @@ module jd_frame_sync
       .track_pilot_freq_blocks_log2_s9 (freq_blocks_log2_s9),
       .track_pilot_loop_hold_s9        (info_pipe[9].loop_hold),
       .track_pilot_held_s10            (union_ctx_s10.classifier.verdict.held),
+      .track_pilot_found_s10           (block_found_s10),
       .derotator_pilot_symbol_s10      (derotator_frame_pass_s10.symbol),
       .pilot_track_slip_s9             (pilot_slip_s9),
       .pilot_track_rotation_s13        (rotation_s13),
