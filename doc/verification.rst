@@ -1221,6 +1221,24 @@ Slips and corrections are printed, not judged, because the loop's phase
 wanders while the carrier is absent, and a slip after frame 3 already fails
 the frame check.
 
+Both cases were run against the design with the handoff that needs a found
+block and hands off zero under phase lock, in the simulator
+(``make build/top/top_handoff_fade/result`` and
+``make build/top/top_handoff_image/result``), and both runs were bit-exact
+with the model. ``top_handoff_fade`` passes. FREQ lies within 2.1e-5 cycle
+per symbol of every offset once idle, and no payload label error occurs from
+frame 4 on. ``top_handoff_image`` fails on channel 4 alone and is listed in
+``dv/known_failures.tsv``. The other five channels hand off zero under phase
+lock and pass, with at most 22 payload label errors in a frame. The 1 dB and
+5 degree imbalance biases the lag-one estimate by -5.4e-4 cycle per symbol
+with the pilot sequence, whatever the carrier phase, which follows from the
+image term of the stripped pilots. The carrier of channel 4 has an initial
+phase of 41.6 degrees, near the hang-up point, so its phase lock is still
+clear at pilot 35 of its first block after frame lock (TUSER[4] is 0 on every
+beat of frames 2 to 4), and it takes the biased estimate.
+Its frames 2 to 6 then match no transmitted frame, and it reports one slip
+and two false-lock corrections before it is decided right again.
+
 Classifier unit test
 --------------------
 
