@@ -1224,8 +1224,9 @@ the frame check.
 Both cases were run against the design with the handoff that needs a found
 block and hands off zero under phase lock, in the simulator
 (``make build/top/top_handoff_fade/result`` and
-``make build/top/top_handoff_image/result``), and both runs were bit-exact
-with the model. ``top_handoff_fade`` passes. FREQ lies within 2.1e-5 cycle
+``make build/top/top_handoff_image/result``) and in Verilator
+(``build/top-verilator/<case>/result``), with the same verdicts and figures,
+and every run was bit-exact with the model. ``top_handoff_fade`` passes. FREQ lies within 2.1e-5 cycle
 per symbol of every offset once idle, and no payload label error occurs from
 frame 4 on. ``top_handoff_image`` fails on channel 4 alone and is listed in
 ``dv/known_failures.tsv``. The other five channels hand off zero under phase
