@@ -1154,6 +1154,7 @@ endtask
 `include "tb_top_correction.svh"
 `include "tb_top_iq.svh"
 `include "tb_top_handoff.svh"
+`include "tb_top_fade.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -1206,6 +1207,7 @@ task automatic run_scenario();
     "iq_blind_unknown": scenario_iq_blind_unknown();
     "iq_hold_apply": scenario_iq_hold_apply();
     "handoff": scenario_handoff();
+    "fade_image", "fade_block": scenario_fade();
     default: fail($sformatf("no scenario named %s", test_name));
   endcase
 endtask
