@@ -35,10 +35,13 @@ over AXI4-Lite and raises one interrupt.
         pending slots with leads, per-channel valid bits
 ```
 
-## Release 1.1
+## Release 1.1.1
 
-This is release 1.1 of the block. It adds per-channel I/Q imbalance
-correction to release 1.0, which had every unit and feature that the
+This is release 1.1.1 of the block. It mends the frequency handoff of
+release 1.1, gives the clock a setup and hold uncertainty in the
+constraints, and counts the context's valid bits and queue slot flags in
+target (d), which is therefore missed. Release 1.1 added per-channel I/Q
+imbalance correction to release 1.0, which had every unit and feature that the
 requirements ask of the first release (the table below). The measured
 results further down are those of the released RTL, each with the make
 target that measured it. The known issues at the end list the missed
@@ -47,8 +50,13 @@ known data corruption or hang. The rest of the requirements' later work (an
 adaptive equalizer, APSK, burst-mode acquisition and pilot-interpolated phase
 tracking) is not part of this release.
 
-A channel whose corrector is left disabled (CFG_MODE bit 20, off after reset)
-has the function of release 1.0. Its outputs are not bit-identical to it,
+The frequency estimate is now handed off only from a pilot block that the
+flywheel finds and whose sum is strong, a missed or weak block before the
+handoff restarts the estimate, and a phase loop that reports lock at the
+handoff takes zero. The pilot resolution acts only on a block whose labels
+match through pilot 32. Channels decided right at their handoff therefore
+give different outputs from release 1.1. A channel whose corrector is left
+disabled (CFG_MODE bit 20, off after reset) has the function of release 1.0. Its outputs are not bit-identical to it,
 because the context cuts that pay for the corrector narrow the timing
 recovery's stored words (the context chapter gives each cut and what it
 costs).
@@ -63,8 +71,8 @@ costs).
 | Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean, with loss at the third loud tick | built, tested |
-| Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
-| Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop | built, tested |
+| Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots of a block whose labels match through pilot 32 and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
+| Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop only from a found block with a strong sum, a restart after a missed or weak block, and a handoff of zero to a phase loop that reports lock | built, tested (mended in release 1.1.1) |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
@@ -124,7 +132,7 @@ sign-off runs are in `syn/README.rst`.
 | (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
 | (d) multipliers | 16x16 or smaller in Yosys stat | 23 (limit 24), four of them 13x16 in the I/Q corrector, none in the classifier or the register block | `make synth` |
-| (d) context | bits per channel | 640 (limit 640), with the corrector, the cuts that pay for it and a spare bit that puts the SNR word into a macro | `make test` (`ctx_budget`), `make synth` |
+| (d) context | bits per channel | 658 (limit 640), missed by 18 bits: the owners' fields use 640 bits with the corrector, the cuts that pay for it and a spare bit that puts the SNR word into a macro, and the valid bits of the ten banks (10) and the slot flags of the two error queues (8) come on top | `make test` (`ctx_budget`, a known failure), `make synth` |
 | Channel state in RAM | per-channel flop bits outside the RAM macros | 7,360 (limit 8,192), with the corrector's update store | `make synth` |
 | I/Q corrector on the design | residual image from IQ_COEFF read over the host bus against the plant's imbalance of 1 dB and 5 degrees, after 32 frames at rate code 0 | -46.0 dB at QPSK 10 dB, -57.4 dB at 16-QAM 17 dB, -60.1 dB at 64-QAM 23 dB (limit -35 dB), and -52.1 dB at 8PSK 14 dB, bit-exact with the model | `make test` (`top_iq_converge`) |
 | I/Q corrector on the floating-point model | as above, 64 carriers a point; then 64-QAM at 23 dB against the same carrier without imbalance; and no imbalance with the corrector on against off | residual -47.83, -53.25 and -57.06 dB (limit -35 dB); phase-error variance +0.004 dB and SNR -0.065 dB (limit 0.5 dB); +0.002 dB at QPSK 10 dB and -0.001 dB at 16-QAM 17 dB (limit 0.1 dB); (b) with the corrector on +0.239 and +0.381 dB (limit 1 dB) | `make test` (`targets/iq`) |
@@ -137,17 +145,18 @@ sign-off runs are in `syn/README.rst`.
 | Recovery after a level step | the carrier 6 dB up or down at a frame start, blind and announced 16-QAM | the pilot step corrects the gain before the payload, every checked frame within the label limit, no slip; +3 dB passes too, -3 dB does not (known issues) | `make test` (`top_level_step_*`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 114 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge` and `top_iq_commits` fail their own checks (known issues) | `make test` |
+| Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; one imbalanced channel and nine of the offset channels fail (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 119 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_iq_commits`, `top_handoff_image` and `top_handoff_offset` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,088 of 4,141), 97.8 % branches (1,777 of 1,817), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 164 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 212 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the final RTL with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`) | `make negative` |
-| Timing | worst setup slack at 2,500 ps, slow corner, synthesis estimate | +97 ps (the SNR unit's scaled multiples into the phase detector's terms; the corrected symbol into the decision +107 ps) | `make synth` (`make signoff`) |
-| Size | cells, registers and cell and macro area of the whole design | 137,005 cells, 30,617 registers, 40,514 um2 (66 macros) | `make synth` (`make signoff`) |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps | every net routed, no router violation, both delays on every port, setup +113.4 ps and hold +43.1 ps at WC, setup +1,327.5 ps and hold +12.6 ps at BC | `make pnr` (`make signoff`) |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 2,478 s, the frame sync's in 1,594 s of its 1,800 s budget (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` (`make signoff`) |
-| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` (`make signoff`) |
+| Negative assertion tests | 220 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); the rows of the changed frequency handoff and pilot resolution and the rows whose lines it moved fire in both simulators on this RTL (`negative.py --only`) | `make negative` |
+| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +9 ps (the derotator's CORDIC output into the phase detector's decision) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 136,918 cells, 30,624 registers, 40,519 um2 (66 macros) | `make synth` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +140.3 ps and hold +34.4 ps at WC, setup +1,288.3 ps and hold +7.9 ps at BC | `make pnr` |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 628 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
+| Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
 behind them are described in `doc/targets.rst`, and the synthesis and layout
@@ -253,8 +262,12 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   with no frequency offset or phase noise, because the false lock point of
   16-QAM under the default detector holds the loop only over a basin about
   2 degrees wide, and the loop escapes within a few hundred symbols.
-- The context uses all of its bits (640 of 640 per channel), so new
-  per-channel state needs a cut elsewhere. The I/Q corrector's 25 bits were
+- Target (d) is missed: the context is 658 bits per channel against the
+  specification's limit of 640. The owners' fields use all 640 bits, and the
+  valid bits of the ten banks and the slot flags of the two error queues
+  (18 bits) come on top, so 18 bits of cuts are needed, and new per-channel
+  state needs a further cut. `ctx_budget` fails on it in both simulators and
+  is listed as a known failure, and `make synth` reports the target missed. The I/Q corrector's 25 bits were
   paid for by six cuts (the context chapter's table): the symbol and sample
   counts change no output, the phase loop's queue word clamp changed no word
   on the runs of targets (b) and (c), and the narrower timing words (history
@@ -354,10 +367,20 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   have no timing and cover the netlist of `make synth`, not the routed one.
   No design-rule check beyond the router's own and no LVS is run.
 - The unit proofs of `make pnr` vary widely in time between runs of the same
-  logic. In the last sign-off the frame sync's proof took 1,594 s of its
-  1,800 s budget on a loaded machine, where the run before took under 60 s,
-  so a busy machine can leave a proof without an answer, which fails the
-  step (`EQUIVALENCE_WALL_S` in `tools/README.rst` sets the budget).
+  logic. In the sign-off of release 1.1 the frame sync's proof took 1,594 s
+  of its 1,800 s budget on a loaded machine, where the run before took under
+  60 s and the run of this revision under 60 s, so a busy machine can leave
+  a proof without an answer, which fails the step (`EQUIVALENCE_WALL_S` in
+  `tools/README.rst` sets the budget).
+- The release was signed off with `make synth`, `make gate` and `make pnr`
+  run one by one. `make synth` ends with target (d) missed, so `make
+  signoff` fails at its synthesis step for that target alone
+  (`syn/README.rst`).
+- The clock uncertainty (100 ps for setup, 20 ps for hold) rests on an
+  assumed period jitter of 50 ps, because the channelizer gives no jitter
+  figure, as the port delays below rest on the team's choice. The layout
+  repairs hold to 10 ps above it, because a repair to zero left -0.7 ps at
+  BC after detailed routing.
 - The per-channel flop count of `make synth` covers the arrays listed in
   `syn/per_channel_flops.tsv` by their netlist names. A new per-channel
   array that is not added to the list is not counted.
@@ -381,13 +404,33 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Changing `freq_blocks_log2` within a lock moves the first block whose pilot
   step counts as a slip, because the slip rule compares the block count with
   the B of the pass.
-- A phase loop that has not locked by the frequency handoff takes the
-  estimate, and one pilot block leaves a residual of about 4e-4 cycle per
-  symbol at 25 dB, which a loop at BL·Ts = 1e-3 pulls in slowly. Averaging
-  more blocks (CFG_MODE bits 13:12) reduces it. A loop that has locked takes
-  a handoff of zero. `top_handoff_offset` fails for this reason: at 20 dB
-  with one block, nine of its 16 channels keep residuals of 3.5e-4 to 8.6e-4
-  and show no phase lock within three frames of the handoff.
+- A phase loop that has not reported lock by the frequency handoff takes
+  the estimate, whose error for one block is about 2.4e-3 cycle per symbol
+  at 10 dB and 4.9e-4 at 20 dB (0.8e-3 and 1.7e-4 over eight blocks,
+  `python3 analysis.py --section estimator` in `dv/model`). The loop at
+  BL·Ts = 1e-3 pulls in only a small share of such residuals within a few
+  frames, so a carrier whose offset one block estimates is often not locked
+  for many frames after its handoff. More blocks (CFG_MODE bits 13:12)
+  shorten this. `top_handoff_offset` fails for this reason: at 20 dB with one
+  block, its seven channels left with residuals of 1.6e-4 or less lock one
+  to three frames after the handoff, and the nine left with 3.5e-4 to
+  8.6e-4 show no phase lock within three frames. A fine stage from the pilot phase
+  between blocks, or a wider loop for a bounded time after the handoff, is
+  not built.
+- The handoff of zero rests on the lock detector. Where it reports lock late
+  or not at all (16-QAM at 17 dB with full decisions and the example image,
+  or a blind channel before its first winner on a QAM carrier, whose lock
+  uses the QPSK thresholds), a loop that has pulled in still takes the
+  estimate and can lose frames to it. `top_handoff_image` fails on one of
+  its six 64-QAM channels at 27 dB: starting near the hang-up point, it is
+  not yet phase locked at its one-block handoff, takes the estimate with the
+  image's bias of about -5.4e-4 cycle per symbol, and loses frames 2 to 6
+  with one slip and two false-lock corrections. A test of lock that does not
+  depend on the lock detector needs context bits.
+- A block of noise that the flywheel finds by chance and whose sum is strong
+  still hands off noise. By reckoning, not measured, that is about 1e-5 a
+  block (7e-4 of noise blocks reach the confirmation threshold and about
+  1.4 % of those pass the sum's limit).
 - A loss of lock is judged on the variance alone, so a phase jump that leaves
   the full decision's variance low (a QPSK jump below 45 degrees) is not
   reported by the lock detector. Quadrant slips are reported by the frame
