@@ -282,8 +282,9 @@ units.
   frame-start pass, because the window's sums share the union with the
   lag-one frequency sum, which must survive until the handoff even when it
   spans several pilot blocks. The handoff comes at the first pilot 35 whose
-  block count is at least B with ``loop_hold`` clear, so a change of B or a
-  held handoff delays classification but never prevents it.
+  block count is at least B with ``loop_hold`` clear, whose block is found and
+  whose sum is strong, so a change of B, a held handoff or a missed block
+  delays classification but never prevents it while pilot blocks are found.
 * The four candidates are scored with the signed ratio of the parameter
   chapter, at an offset of 6 degrees, with a margin of 0.25 (log2) per order
   step for a higher order and ties to the lower order. Without a clear winner
