@@ -218,8 +218,11 @@ channel sends block 1 at an eighth of the level, so that it is found but its
 sum is weak, and block 2 without pilots, so that it is missed. Both restart
 the sum and ``blocks`` counts on, so a channel with B = 1 must hand off at
 pilot 35 of block 3 and one with B = 4 at pilot 35 of block 4, over blocks 3
-and 4, after exactly two restarts. The unit is reset once in mid-traffic, and
-no lock or handoff may appear in the first cycles after the reset.
+and 4, after exactly two restarts. The unit is reset once in mid-traffic, one
+cycle after a summed pilot, so that the pilot is still inside the estimator.
+No lock or handoff may appear in the first 16 cycles after that reset, and
+the estimator must write no union word in them or in the first 12 cycles
+after the first reset, because no pilot has been summed since.
 
 The testbench also applies the handoff rule of this chapter to every locked
 frame pass, with the arithmetic above (stripping, floor shifts, normalization

@@ -101,6 +101,9 @@ module tb_freq;
   real squared_error[4];
   int zero_handoffs;
   int restart_handoffs;
+  int reset_cycle;
+  bit summed_s10;
+  bit summed_before;
 
   // Rule reference state, fed from the frame passes at stage 10
   bit reference_locked[NUM_CARRIERS];
@@ -164,6 +167,10 @@ module tb_freq;
     real estimate;
     real error_value;
     c = int'(freq_derotator_handoff_s26.channel);
+    if (c >= NUM_CARRIERS) begin
+      fail($sformatf("handoff for channel %0d, which carries no traffic", c));
+      return;
+    end
     log2_blocks = int'(configs[c].freq_blocks_log2);
     estimate = real'(freq_derotator_handoff_s26.freq) / 4294967296.0;
     error_value = estimate - carriers[c].offset;
@@ -298,6 +305,7 @@ module tb_freq;
     longint read_q;
     bit found;
     bit weak_sum;
+    summed_s10 = 1'b0;
     if (!(derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
           && !derotator_frame_pass_s10.drain))
       return;
@@ -346,6 +354,7 @@ module tb_freq;
     end
 
     // Add the lag-one product, and count a label within 45 degrees of the pilot's as a match
+    summed_s10 = reference_block[c] >= 1;
     read_i = reference_sum_i[c];
     read_q = reference_sum_q[c];
     if (position > 0 && reference_block[c] >= 1) begin
@@ -450,6 +459,8 @@ module tb_freq;
     errors = 0;
     zero_handoffs = 0;
     restart_handoffs = 0;
+    reset_cycle = -1;
+    summed_s10 = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
     timing_frame_pass_s0 = '0;
@@ -471,21 +482,31 @@ module tb_freq;
       @(posedge clk);
       cycle++;
       if (freq_derotator_handoff_s26.valid) check_handoff();
+      summed_before = summed_s10;
       reference_pass();
 
-      // Reset the unit in mid-traffic, and expect no lock right after it
-      if (cycle == RESET_CYCLE) begin
+      // Reset the unit in mid-traffic, and expect no lock right after it. The reset comes one
+      // cycle after a summed pilot, so that the pilot is still inside the estimator.
+      if (reset_cycle < 0 && cycle >= RESET_CYCLE && summed_before) begin
         $display("cycle %0d: reset in mid-traffic", cycle);
+        reset_cycle = cycle;
         rst_n <= 1'b0;
       end
-      if (cycle == RESET_CYCLE + RESET_LENGTH) begin
+      if (reset_cycle >= 0 && cycle == reset_cycle + RESET_LENGTH) begin
         rst_n <= 1'b1;
         for (int k = 0; k < DEROTATOR_LATENCY; k++) rotated_delay[k] = '0;
       end
-      if (cycle > RESET_CYCLE && cycle <= RESET_CYCLE + RESET_LENGTH + RESET_QUIET
+      if (reset_cycle >= 0 && cycle > reset_cycle
+          && cycle <= reset_cycle + RESET_LENGTH + RESET_QUIET
           && (frame_symbol_flags_s10 != '0 || frame_regs_status_s14.frame_lock
               || freq_derotator_handoff_s26.valid))
         fail("lock or handoff seen across the reset");
+
+      // Expect no union write until a pilot is summed after either reset
+      if ((cycle <= RESET_QUIET || (reset_cycle >= 0 && cycle > reset_cycle
+           && cycle <= reset_cycle + RESET_LENGTH + RESET_QUIET))
+          && u_dut.u_freq_est.freq_bank_write_s14)
+        fail($sformatf("union write of the estimator at cycle %0d, across a reset", cycle));
 
       // Clear a paused channel once its passes have left, then start its next trial
       clear = '0;
@@ -540,6 +561,7 @@ module tb_freq;
     if (zero_handoffs != NUM_CARRIERS) fail("handoffs under phase lock missing");
     $display("%0d handoffs after restarts, expected %0d", restart_handoffs, NUM_CARRIERS);
     if (restart_handoffs != NUM_CARRIERS) fail("handoffs of the restart trial missing");
+    if (reset_cycle < 0) fail("no reset in mid-traffic");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
