@@ -150,7 +150,7 @@ sign-off runs are in `syn/README.rst`.
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,088 of 4,141), 97.8 % branches (1,777 of 1,817), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 164 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 64 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files (rows 50 and 53 left with their lines) | 59 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
+| Planted faults | 70 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files and rows 72 to 77 from the files of the changed frequency handoff (rows 50 and 53 left with their lines) | 65 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 220 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); the rows of the changed frequency handoff and pilot resolution and the rows whose lines it moved fire in both simulators on this RTL (`negative.py --only`) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +9 ps (the derotator's CORDIC output into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 136,918 cells, 30,624 registers, 40,519 um2 (66 macros) | `make synth` |
