@@ -41,8 +41,8 @@ This is release 1.1.1 of the block. It mends the frequency handoff of
 release 1.1, gives the clock a setup and hold uncertainty in the
 constraints, and counts the context's valid bits and queue slot flags in
 target (d), which is therefore missed. Release 1.1 added per-channel I/Q
-imbalance correction to release 1.0, which had every unit and feature that the
-requirements ask of the first release (the table below). The measured
+imbalance correction to release 1.0, which had every unit and feature that
+the requirements ask of the first release (the table below). The measured
 results further down are those of the released RTL, each with the make
 target that measured it. The known issues at the end list the missed
 figures, the failing tests and the weaknesses that remain. None of them is a
@@ -56,10 +56,10 @@ handoff restarts the estimate, and a phase loop that reports lock at the
 handoff takes zero. The pilot resolution acts only on a block whose labels
 match through pilot 32. Channels decided right at their handoff therefore
 give different outputs from release 1.1. A channel whose corrector is left
-disabled (CFG_MODE bit 20, off after reset) has the function of release 1.0. Its outputs are not bit-identical to it,
-because the context cuts that pay for the corrector narrow the timing
-recovery's stored words (the context chapter gives each cut and what it
-costs).
+disabled (CFG_MODE bit 20, off after reset) has the function of release 1.0.
+Its outputs are not bit-identical to it, because the context cuts that pay
+for the corrector narrow the timing recovery's stored words (the context
+chapter gives each cut and what it costs).
 
 ## Features
 
