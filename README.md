@@ -148,7 +148,7 @@ sign-off runs are in `syn/README.rst`.
 | Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; one imbalanced channel and nine of the offset channels fail (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 119 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_iq_commits`, `top_handoff_image` and `top_handoff_offset` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,088 of 4,141), 97.8 % branches (1,777 of 1,817), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 164 passing runs | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,102 of 4,155), 97.9 % branches (1,780 of 1,819), every unit at 90 % or more in both (limit 90 %), 472 of 476 covergroup bins (the corrector's rate codes 1 to 3 and its hold are known misses, hit only by the known failure `top_iq_commits`), 30 of 30 cover properties, over 164 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 70 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files and rows 72 to 77 from the files of the changed frequency handoff (rows 50 and 53 left with their lines) | 65 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 220 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); the rows of the changed frequency handoff and pilot resolution and the rows whose lines it moved fire in both simulators on this RTL (`negative.py --only`) | `make negative` |
@@ -491,19 +491,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   computation. The design's own NCO event of the same kind falls within 12
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
-- A clean-clone `.ci/run` with an empty HOME on the final RTL passed in
-  5,015 s: lint and elab, the tests (53 unit runs, 117 top-level runs and
-  3 known failures, 2 model runs, 3 accuracy targets), coverage (the row
-  above), 15 of 15 proofs and the planted faults (59 killed, 3 equivalent,
-  2 waived). That is inside the CI limit of 120 minutes but far over the
-  30 minutes the project aims at. The longest single job is the coverage
-  build of the top-level testbench, whose conversion by Verilator took
-  2,237 s on one thread, and the run shared the machine with a `make
-  negative` for its first 25 minutes. The top-level test runs have a
-  wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
-  top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the Makefile),
-  because `top_status_collide` took 1,608 s in its coverage run of that CI
-  (509 s in the simulator) and had run out of the old limit of 1,800 s in
-  a `make coverage` beside the sign-off. Every case has its own cycle
-  watchdog. The CI run was made before the coverage limit was raised, and
-  the later commits change only that limit and documents.
+- A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
+  passed in about 1,750 s: lint and elab, the tests (52 unit runs and 1 known
+  failure, 118 top-level runs and 7 known failures, 2 model runs, 3
+  accuracy targets), coverage (the row above, 164 passing runs and 8 known
+  failures), 15 of 15 proofs and the planted faults (65 killed, 3
+  equivalent, 2 waived). That is inside the CI limit of 120 minutes and
+  the 30 minutes the project aims at. The top-level test runs have
+  a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
+  top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
+  Makefile), because `top_status_collide` once took 1,608 s in its
+  coverage run on a loaded machine. Every case has its own cycle watchdog.
