@@ -24,7 +24,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the tree is built. Hold is launched and captured by the same edge, so the
 # jitter cancels and 20 ps covers the variation between the launching and
 # capturing branches of the tree. The layout's repair and sign-off time with
-# these values, so its slack margins stay at zero.
+# these values. Its setup repair therefore aims at zero slack, and its hold
+# repair at 10 ps, which the layout settings explain.
 set clock_jitter 50
 set clock_setup_margin 50
 set clock_hold_margin 20
