@@ -281,10 +281,14 @@ units.
   marks such a frame with the ``armed`` bit of its frame bank, set by the
   frame-start pass, because the window's sums share the union with the
   lag-one frequency sum, which must survive until the handoff even when it
-  spans several pilot blocks. The handoff comes at the first pilot 35 whose
-  block count is at least B with ``loop_hold`` clear, whose block is found and
-  whose sum is strong, so a change of B, a held handoff or a missed block
-  delays classification but never prevents it while pilot blocks are found.
+  spans several pilot blocks. The handoff comes at the first payload symbol
+  (position 36) after a pilot block whose block count is at least B, with
+  ``loop_hold`` clear, whose block is found and whose sum is strong against a
+  threshold that follows the power target, so a change of B, a held handoff or
+  a missed block delays classification but never prevents it while pilot
+  blocks are found. The estimator then re-estimates every later block, and
+  hands a falling fraction of each estimate to the loop while the loop is not
+  phase locked.
 * The four candidates are scored with the signed ratio of the parameter
   chapter, at an offset of 6 degrees, with a margin of 0.25 (log2) per order
   step for a higher order and ties to the lower order. Without a clear winner

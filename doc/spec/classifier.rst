@@ -66,7 +66,7 @@ channel lands at the latest in the payload of the frame that brings frame
 lock, which is never classified, frame lock is lost only at pilot 35 and
 ``armed`` changes only at position 0. ``loop_hold`` does not stop the
 classifier. A handoff that ``loop_hold`` suppresses is made at the next
-position 35 with ``loop_hold`` clear, as the frequency acquisition chapter
+position 36 with ``loop_hold`` clear, as the frequency acquisition chapter
 gives, and the frame after that one is the first classified frame.
 
 Arithmetic
@@ -479,7 +479,8 @@ the verdict word.
        ``class_known`` set
    * - ``verdict.unused``
      - 118 to 97, 69 to 3
-     - zero
+     - zero when written (the estimator's pilot writes use bits 118 to 97 and
+       48 to 3 of the word until position 36)
    * - ``iq.field.live``
      - 96
      - the corrector's sums are live (I/Q imbalance corrector chapter)
@@ -498,10 +499,15 @@ the channel is not locked, the frequency estimator on the pilots it sums, the
 classifier on its window and verdict passes, the frame sync's clear at
 position 164 of an armed frame that is not blind, and the corrector's
 write-backs at positions 165 to 1475 and 0 to 32 of a word whose field is
-live. These sets never meet, because the estimator stops at the handoff, the
-classifier starts only in a frame that began after it (``armed``), and the
-write-backs need a live field, which exists only in armed frames and at the
-positions that the classifier and the clear leave free. Note that the store pass does not write the union itself. The verdict
+live. The one exception is a pilot of an armed frame at positions 0 to 32, on
+which the estimator and the corrector can both write; the frame sync merges
+the two into one write that replaces each owner's field and keeps the rest of
+the word. The other sets never meet, because the estimator writes only the
+pilots 0 to 34, the classifier starts at position 36 of a frame that began
+after the first handoff (``armed``), and the write-backs need a live field,
+which exists only in armed frames and at the positions that the classifier and
+the clear leave free. The estimator's pilot writes put back the verdict bits,
+so the verdict survives them. Note that the store pass does not write the union itself. The verdict
 word keeps its verdict bits from the verdict pass until the next window
 starts, and only the corrector's field changes in it.
 
@@ -714,17 +720,17 @@ chapter and the frequency acquisition chapter:
        after the restart reports no change
    * - lowered
      - blind 16-QAM with B = 8, lowered to 1 in block 3, so the handoff comes
-       at pilot 35 of block 3 and the first verdict in block 4
+       at position 36 of block 3 and the first verdict in block 4
    * - raised
      - blind 8PSK with B = 1, raised to 8 in block 3 after the handoff, and a
        verdict in every frame from block 2 on
    * - held
      - blind 64-QAM with B = 1 and ``loop_hold`` set through block 1, so the
-       handoff comes at pilot 35 of block 2 and the first verdict in block 3
+       handoff comes at position 36 of block 2 and the first verdict in block 3
    * - faded
      - blind 16-QAM with B = 2 whose block 2 has no pilots, so the frequency
        sum restarts while the block count runs on, and the handoff comes at
-       pilot 35 of block 3, the first found block after it
+       position 36 of block 3, the first found block after it
 
 No carrier may write a phase step or report a slip or a correction, because
 none is rotated, and the blocks without pilots of the outage and faded

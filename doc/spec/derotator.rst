@@ -240,7 +240,7 @@ increment. A value is read correctly when it was written at least one cycle
 before the read and no other write of that channel came in between. The
 frame sync writes the increment at its Y13, four symbols ahead, so at the
 minimum spacing the increment is read 3 cycles after its write. The handoff
-is written at Y27 of the pilot 35 pass and applied twelve symbols later, 21
+is written at Y27 of the pass at position 36 and applied at position 47, 17
 cycles after its write or more. The checker requires at least 3 cycles
 (``update_store_age``).
 

@@ -190,10 +190,12 @@ differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
 lag-one fields of the frequency estimator (``union_freq_t``). From the first
 frame that starts after the handoff (``armed``) it holds the classifier's sums
-and verdict (``union_classifier_t``), and the window and the estimator no
-longer write it. Bits 70 to 96 of the estimator's word and of the verdict word
-hold the corrector's field (``union_iq_t``), as `Corrector adaptation`_
-gives.
+and verdict (``union_classifier_t``), and the window no longer writes it. The
+estimator still writes its fields on the pilots of every locked frame for its
+re-estimates, and puts back the verdict bits and the corrector's field, as the
+frequency acquisition chapter gives. Bits 70 to 96 of the estimator's word and
+of the verdict word hold the corrector's field (``union_iq_t``), as
+`Corrector adaptation`_ gives.
 
 Pipeline
 --------
@@ -506,15 +508,16 @@ unidentified rule never applies there. A blind channel at 10 dB would take a
 spurious 11.25-degree step at about one pilot block in 80 with this
 resolution, so it applies only after a held payload.
 
-The word read at position 32 is the verdict of the previous frame when that
-frame was classified, because from the store pass until position 36 only the
-corrector's write-backs write the union, and they put the verdict bits back
-as they read them. The first classified frame after a lock reads the
-frequency estimator's word, and a frame after one in an announced or unused
-mode reads the word cleared at that frame's position 164, and bit 119 is 0 in
-both. Every whole-word union write sets the bits that its layout leaves
-unused to zero, except bits 70 to 96 of the estimator's word, the verdict
-word and the cleared word, which carry the corrector's field.
+The word read at position 32 carries the verdict of the previous frame when
+that frame was classified, because from the store pass until position 36 only
+the corrector's write-backs and the estimator's pilot writes write the union,
+and both put the verdict bits back as they read them. The first classified
+frame after a lock reads the bits that the differential window left, and a
+frame after one in an announced or unused mode reads the word cleared at the
+previous frame's position 164, and bit 119 is 0 in both. Every whole-word
+union write sets the bits that its layout leaves unused to zero, except the
+verdict word and the cleared word, which carry the corrector's field, and the
+estimator's word, which puts back every bit outside its own fields.
 
 Timing hold
 -----------
@@ -647,25 +650,25 @@ Frequency handoff apply
 -----------------------
 
 The estimator writes the handoff value H into the derotator's update store at
-Y26 of the pilot 35 that makes the handoff, and the frame sync tells the
-derotator when to add it. H is zero when that pass read the phase lock state
-set (see the frequency acquisition chapter), and the apply is written all the
-same. The locked pass at position ``HANDOFF_APPLY_WRITER``
-(43) whose track word has ``handed_off`` set and ``armed`` clear writes
-``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
+Y26 of the pass at position 36 that makes the first handoff or a re-estimate,
+and the frame sync tells the derotator when to add it. H is zero where the
+frequency acquisition chapter says so (phase lock, a missed block, a weak sum,
+``loop_hold``), and the apply is written all the same. The locked pass at
+position ``HANDOFF_APPLY_WRITER`` (43) whose track word has ``handed_off`` set
+writes ``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
 ``increment_q`` zero, and ``apply_count = symbol_count +
-UPDATE_LEAD_SYMBOLS``. Only the frame whose pilot 35 made the handoff meets
-that condition, because its own pilot 35 sets ``handed_off`` and the next
-frame start sets ``armed``. The write is made whatever ``loop_hold`` is,
-because the derotator consumes a due update whatever ``loop_hold`` is.
+UPDATE_LEAD_SYMBOLS``. This holds in the frame whose pass at position 36 made
+the first handoff, because that pass sets ``handed_off``, and in every later
+frame of the lock, whose pass at position 36 makes a re-estimate. The write is
+made whatever ``loop_hold`` is, because the derotator consumes a due update
+whatever ``loop_hold`` is.
 
-The derotator adds H at the same symbol as in release 1.0. Frame lock is lost
-only at a pilot 35, so the passes from 35 to 43 are eight consecutive frame
-passes, and every frame pass carries the symbol count that follows the
-previous one (see the timing recovery chapter). The apply count is therefore
-(n + 8) + 4 = n + 12 = n + ``FREQ_LEAD_SYMBOLS`` for the symbol count n of
-pilot 35, which is position 47, and the 3-bit count of the slot matches only
-there. The write leaves at Y13 of pass 43, at least 45 cycles after pass 35
+The derotator adds H at position 47, the symbol of release 1.0. Frame lock is
+lost only at a pilot 35, so the passes from 36 to 43 are seven consecutive
+frame passes, and every frame pass carries the symbol count that follows the
+previous one (see the timing recovery chapter). The apply count of pass 43 is
+therefore that of position 47, and the 3-bit count of the slot matches only
+there. The write leaves at Y13 of pass 43, at least 41 cycles after pass 36
 entered, so it follows the store write of Y26 and precedes the slot read of
 pass 47 by at least three cycles.
 
@@ -674,10 +677,10 @@ channel, and its only other writes come from position 32. The step or
 increment of position 32 is due at position 36, and the derotator consumes it
 at s0 of that pass, seven passes before pass 43 writes. The next write of the
 slot comes from position 32 of the next frame, long after position 47. The
-store holds H from Y26 of pass 35 until pass 47 reads it, because the only
-other writer of the store is an increment, and the handoff frame writes none.
-An increment needs a live field from position 164 of an armed frame, and
-neither the handoff frame nor the frame before it is armed.
+store holds H from Y26 of pass 36 until pass 47 reads it. Its only other
+writer is the increment of position 32, which the derotator reads at s0 of
+pass 36, before that pass's Y26, so neither value overwrites the other at any
+spacing of the channel's passes.
 
 Corrector adaptation
 --------------------
@@ -712,9 +715,16 @@ window, the estimator, the classifier and the clear. It rebuilds the word
 from the verdict bits that the pass read (``held``, ``winner`` and
 ``constellation``) and the updated field, and writes zero elsewhere. This
 puts back the whole word as the pass read it, because every word that holds
-``live`` set has the verdict layout. The verdict pass and the clear at 164
-write that layout, and the write-backs keep it. The checker asserts it on
-every write-back. The estimator's word takes the field as the pass read it.
+``live`` set has the verdict layout outside the pilots. The verdict pass and
+the clear at 164 write that layout, and the write-backs keep it. The checker
+asserts it on every write-back that the estimator does not join.
+
+On the pilots of a locked frame the estimator writes the union too, and at
+positions 0 to 32 of an armed frame its write and the corrector's can fall on
+one pass. The frame sync then makes one union write of the word as the pass
+read it, with the estimator's fields from the estimator and the corrector's
+field from the corrector. A pilot write of the estimator alone takes the
+field as the pass read it.
 
 When the decision of position 32 holds, the pass writes ``update_write_t``
 with the kind ``UPDATE_INCREMENT``, inc\ :sub:`I` as the payload,
@@ -776,15 +786,16 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
   has a sign pair of its channel at Y12,
 * the flags follow the table above, and a commit request comes only with a
   frame start,
-* handoffs come only from pilot 35 of a locked channel whose block is found
-  and whose sum read is strong, and every update write from a locked pass of
-  its channel with the apply count given above,
+* handoffs come only from the pass at position 36 of a locked channel, a
+  handoff that is not zero only where its block is found and its sum read is
+  strong, and every update write from a locked pass of its channel with the
+  apply count given above,
 * ``handed_off`` is set only by a pass whose handoff leaves 13 cycles after
   its write at Y13,
-* ``blocks`` never falls within a lock, and a pilot 35 before the handoff that
-  keeps frame lock and whose block is missed or whose sum is weak writes the
-  union's sum as zero. The checker forms the weak test itself from the union
-  word that the pass read,
+* ``blocks`` never falls within a lock, and a pass at position 36 before the
+  first handoff whose block is missed or whose sum is weak writes the union's
+  sum as zero. The checker forms the weak test itself from the union word that
+  the pass read and the pass's ``gain_target``,
 * a pass at position 32 whose matches of positions 1 to 32 are below
   ``FRAME_CONFIRM_THRESHOLD`` writes no step, writes ``rotation`` 0 and
   ``slipped`` 0, and its status carries neither ``slip`` nor ``correction``.
@@ -792,10 +803,11 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
   its own label,
 * at most one update is written per pass, a step only from position 32, an
   increment only from position 32 with a zero resolved step and within
-  ±127, and a handoff apply only from position 43 of a channel whose handoff
-  has not been applied yet,
-* at most one member of the union is written per pass, the corrector's
-  write-backs included,
+  ±127, and a handoff apply only from position 43 of a channel whose
+  ``handed_off`` is set,
+* at most one member of the union is written per pass, except the estimator's
+  pilot write and the corrector's write-back or decision, which make one
+  merged write,
 * a field write never sets ``live`` on a failing pass, and a failing decision
   writes no increment (``a_iq_drop_on_fail``, the ``iq_drop_on_fail`` of the
   I/Q imbalance corrector chapter). The checker recomputes the failure from

@@ -2,12 +2,20 @@ Frequency acquisition
 =====================
 
 The frequency estimator (``jd_freq_est``) measures a channel's residual
-carrier frequency once per frame lock and hands it to the phase loop's
+carrier frequency from its pilot blocks and hands it to the phase loop's
 frequency integrator. It correlates each pilot-stripped pilot symbol with the
 one before it, sums the products over 2^``freq_blocks_log2`` pilot blocks, and
 takes the angle of the sum with a pipelined vectoring CORDIC. The estimator
 works at any carrier phase, and its range is abs(df*Ts) up to 0.05 cycles per
 symbol.
+
+After this first handoff the estimator goes on measuring one pilot block per
+frame for as long as the channel keeps frame lock. While the phase loop is not
+locked, each of these re-estimates hands a fraction of the measured residual
+to the integrator, so a loop that was left beside the true frequency by the
+first estimate's error is moved closer to it at every pilot block until it
+locks. Under phase lock a re-estimate is zero, so a tracking loop is never
+stepped.
 
 The estimator sits inside the frame sync, which owns the shared context union
 and passes it the union word read at Y9. It takes the derotated pass
@@ -22,65 +30,135 @@ pilot block in which frame lock was found, and the frame sync counts the blocks
 after it in ``blocks``, which saturates at 15 and never falls within a lock. A
 block is found when at least ``FRAME_CONFIRM_THRESHOLD`` (18) of the
 differential labels of its positions 1 to 35 match, and missed otherwise, as
-the frame sync chapter gives. The sum that a pilot 35 reads from the union
-(the products of positions 1 to 34, before the pass adds its own) is weak when
-abs(S_i) < 2^14 and abs(S_q) < 2^14, and strong otherwise. A block at unit
-symbol energy adds about 1,024 per product, so a sum that spans one such block
-is strong.
+the frame sync chapter gives.
 
-The estimator sums the pilots of every block from block 1 on. It hands the
-estimate off at the first pilot 35 whose ``blocks`` is at least B, provided
-that the block is found, the sum it read is strong, the channel is still frame
-locked after that pass and its ``loop_hold`` is clear. The estimate spans the
-blocks since block 1 or since the last restart. With a constant B and every
-block found and strong, it therefore spans blocks 1 to B. If you lower B
-within a lock below the blocks already summed, the handoff comes at the next
-pilot 35 that meets the other conditions, and if you raise it before the
-handoff the sum goes on to the new block B.
+The estimator sums the products of pilot positions 1 to 34 of a block. Every
+decision is taken by the frame pass at position 36, the first payload symbol,
+which reads the finished sum from the union. The block that ended at pilot 35
+is found when the ``misses`` field of the pass's track word is 0, because a
+found block clears ``misses`` and a missed one increments it. A pass at
+position 36 is always frame locked, because frame lock is lost only at a
+pilot 35.
 
-A missed block or a weak sum before the handoff restarts the sum. At such a
-pilot 35, when the channel keeps frame lock, the estimator makes no handoff
-and writes the union's sum as zero, without the pass's own product, so the
-next block's products start from zero. ``blocks`` counts on, so the handoff
-comes at the first found pilot 35 with a strong sum and ``blocks`` at least B,
-and spans at least one block. The restart applies whatever ``blocks`` and
-``loop_hold`` are, and never after the handoff.
+The sum (S_i, S_q) read by that pass is weak when abs(S_i) < W and
+abs(S_q) < W, and strong otherwise. The threshold W follows the channel's
+power target. With k = (``gain_target`` + 8) >>> 4, the target in half octaves
+of power rounded to the nearest, W is
 
-The frame sync knows the found block and the loss of lock at Y11, and the
-estimator registers the weak test at Y11 from the union word read at Y10.
-Either cancels the handoff there, and the weak bit also keeps the frame sync
-from setting ``handed_off`` in the word it writes at Y13.
+.. code-block:: text
 
-The handoff value is the estimate when the phase lock state L that the pilot
-35 pass read from the lock detector's bank is clear, and zero when L is set.
-A locked phase loop's integrator already holds the frequency far closer than
-the estimate, so the derotator's update store is then written with zero and
-the apply adds nothing. The frame sync takes L from the phase detector's sign
+   W = 2^(14 + k/2)                     k even
+   W = floor(23170 * 2^((k - 1)/2))     k odd (23170 = round(2^14.5))
+
+so W = 2^14 at a target of 0. A block at the target's symbol energy adds about
+1,024 × 2^t per product (t = ``gain_target`` / 32), so a sum that spans one
+such block is strong at every target. A block of noise alone stays below W
+with a margin of more than three standard deviations.
+
+First handoff. While ``handed_off`` is clear, the pass at position 36 of
+block 1 or a later block acts as follows. The pass at position 36 of block 0
+takes no decision and writes nothing, because block 0 is not summed.
+
+* It hands off when ``blocks`` is at least B, the block is found, the sum is
+  strong and its ``loop_hold`` is clear, and it sets ``handed_off``. The
+  value is the estimate, or zero when the phase lock state L that the pass
+  read from the lock detector's bank is set.
+* Otherwise, when the block is missed or the sum is weak, it restarts the sum.
+  It writes the union with both sums zero, so the next block's products start
+  from zero. ``blocks`` counts on.
+* Otherwise the sum goes on over the next block. This is the case while
+  ``blocks`` is below B, and for a found and strong block whose pass has
+  ``loop_hold`` set.
+
+The estimate therefore spans the blocks since block 1 or since the last
+restart. With a constant B and every block found and strong, it spans blocks 1
+to B. If you lower B within a lock below the blocks already summed, the
+handoff comes at the next position 36 that meets the other conditions, and if
+you raise it before the handoff the sum goes on to the new block B. A missed
+block or a weak sum never hands off, and a handoff always spans at least one
+block.
+
+Re-estimates. In every frame of the lock after the one that made the first
+handoff, the sum restarts at pilot 0 and spans that frame's block alone. The
+pass at position 36 hands off the estimate shifted right by s,
+
+.. code-block:: text
+
+   s = min(3, floor(log2(blocks)))      1 for blocks 2 and 3, 2 for 4 to 7, 3 from 8
+
+when L is clear, the block is found, the sum is strong and ``loop_hold`` is
+clear, and hands off zero otherwise. The gains 1/2, 1/4 and 1/8 follow the
+running mean of the blocks measured since lock, so the integrator's error
+falls about as the inverse square root of the block count while the loop is
+unlocked. The 1/8 floor keeps a loop that lost its phase lock within reach of
+later blocks. A re-estimate never restarts anything and never changes
+``handed_off``.
+
+Every handoff, first or later, zero or not, writes the derotator's update
+store and is applied at position 47, as `Apply`_ gives. A locked loop's
+integrator already holds the frequency far closer than one block's estimate,
+so a zero handoff under phase lock leaves the channel's output exactly as it
+would be without it. The frame sync takes L from the phase detector's sign
 pair of the pass at Y12.
 
-A handoff sets ``handed_off`` in the frame sync's frame bank, whatever its
-value, and no pilot is summed while it is set, so there is exactly one
-handoff per frame lock and a later change of B never starts a second
-estimate. A pilot 35 at or beyond block B with ``loop_hold`` set makes no
-handoff and leaves ``handed_off`` clear. The sum then goes on over the next
-block, and the handoff comes at the first pilot 35 with ``loop_hold`` clear
-that meets the other conditions. The 22-bit sum reaches its limit
-after about 58 blocks at unit symbol energy, so only a much longer hold
-distorts the estimate. A channel that loses frame lock before its handoff
-starts again at its next frame lock. The union is the estimator's from frame
-lock until the handoff, and the classifier takes it from the first frame that
-starts after the handoff.
+A channel that loses frame lock starts again at its next frame lock with
+``handed_off`` clear. The 22-bit sum reaches its limit after about 60 blocks
+at unit symbol energy, so only a ``loop_hold`` held that long before the first
+handoff distorts the estimate.
+
+Pilot span
+----------
+
+The products of positions 1 to 34 are summed, and pilot 35 adds nothing. The
+span makes the estimate immune to the I/Q image of the terminal's modulator.
+After stripping, the image of pilot p carries the sign (-1)^m(p) of its
+quadrant index. Its cross terms with the wanted pilot then add up to a real
+number, which does not turn the angle of the sum, only when the first and the
+last pilot of the span have quadrant indices of equal parity. m(0) = 0 and
+m(34) = 0 meet this, while m(35) = 3 would leave a bias of about
+2·abs(ν/μ)/35 radians per symbol, or -5.4e-4 cycles per symbol for an
+imbalance of 1 dB and 5 degrees.
 
 Products are formed between pilots of one block only, so the phase step at the
 first payload symbol and the loop's motion during the payload do not enter the
 sum.
 
-Every write of the estimator is a whole union word (``union_freq_t``). Its
-unused upper bits are zero, except bits 70 to 96, which hold the I/Q
-imbalance corrector's field. The frame sync writes them back as the pass read
-them, so the estimator carries the field through. The field is never live in
-the estimator's frames, because it comes alive only at position 164 of an
-armed frame.
+Union word
+----------
+
+The estimator's fields of the union word (``union_freq_t``) avoid the bits
+that other owners keep through the pilot block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field
+     - Bits
+     - Content
+   * - ``sum_q``
+     - 118 to 97
+     - S_q, signed
+   * - ``previous_q``, ``previous_i``
+     - 48 to 37, 36 to 25
+     - the previous stripped pilot
+   * - ``sum_i``
+     - 24 to 3
+     - S_i, signed
+
+Every write of the estimator puts back bits 0 to 2, 49 to 96 and 119 as the
+pass read them. The verdict's winner and constellation (bits 0 to 2),
+``verdict.held`` (bit 119) and the I/Q corrector's field (bits 70 to 96) of an
+armed frame therefore survive the pilot writes of its re-estimate, and the pass
+at position 32 reads them as the verdict pass left them. Where the corrector's
+write-back or its decision pass writes the union on the same pass as the
+estimator, the frame sync makes one write of the word as read with both fields
+replaced.
+
+The estimator writes the union on the pilots at positions 0 to 34 of every
+locked frame, and at position 36 only for a restart. The classifier's window
+overwrites the word from position 36 of an armed blind frame, after the pass
+at position 36 has read the sum.
 
 Arithmetic
 ----------
@@ -91,7 +169,7 @@ Pilot stripping. For the derotated symbol (I, Q) in Q4.12 at frame position p
 saturating -2048 to 2047. The result z(p) = a + jb lies at the residual phase
 plus 45 degrees for every pilot.
 
-Lag-one product. At positions 1 to 35, with the previous stripped pilot
+Lag-one product. At positions 1 to 34, with the previous stripped pilot
 c + jd read from the union, the product z(p) * conj(z(p-1)) is
 
 .. code-block:: text
@@ -104,15 +182,16 @@ c + jd read from the union, the product z(p) * conj(z(p-1)) is
 
 These are the three multipliers of the unit (12 by 13 bits). The term added to
 the sum is (re >> 6, im >> 6), floor, and each 22-bit sum saturates at
-+-(2^21 - 1). Position 0 of block 1 clears the sum. Position 0 of every block
-stores z(0) as the previous symbol and leaves the sum. Positions 1 to 35 store
-z(p) and the new sum, except that a pilot 35 that restarts the sum stores a
-sum of zero.
++-(2^21 - 1). Position 0 of block 1, and of every block after the first
+handoff, clears the sum. Position 0 of every other block leaves the sum. Each
+position 0 stores z(0) as the previous symbol, and positions 1 to 34 store
+z(p) and the new sum.
 
-Normalization. At the handoff the sum (S_i, S_q) is scaled so that its larger
-component has its leading one at bit 13. Let m be abs(S_i) OR abs(S_q) and e
-the index of its leading one. For e > 13 both components are shifted right by
-e - 13 (floor), and for e < 13 left by 13 - e. A sum of zero hands off zero.
+Normalization. The sum (S_i, S_q) read at position 36 is scaled so that its
+larger component has its leading one at bit 13. Let m be abs(S_i) OR abs(S_q)
+and e the index of its leading one. For e > 13 both components are shifted
+right by e - 13 (floor), and for e < 13 left by 13 - e. A sum of zero hands
+off zero.
 
 Vectoring CORDIC. ``jd_cordic_vector`` takes x and y as 16-bit signed values,
 works on 18 bits, and accumulates the angle z in 20 bits (units of 2^-20
@@ -139,23 +218,28 @@ N = 6. The pre-rotation is one stage and each further stage holds two
 iterations.
 
 Handoff value. The angle z, read as a signed 20-bit value, is the frequency in
-units of 2^-20 cycle per symbol. The handoff value is z * 2^12 in the 32-bit
-``freq_t``, so its unit is 2^-32 cycle per symbol, or zero under phase lock
-as the handoff rule gives. ``freq_handoff_write_t``
-carries the channel and this value, and no apply count. The derotator rounds
-the value into its update store and adds it to its frequency integrator when
-its update slot says so, as the derotator chapter gives.
+units of 2^-20 cycle per symbol. A first handoff carries z * 2^12 in the
+32-bit ``freq_t`` and a re-estimate (z >>> s) * 2^12, both in units of 2^-32
+cycle per symbol, and either is zero where the handoff rule says so.
+``freq_handoff_write_t`` carries the channel and this value, and no apply
+count.
 
-Apply. The frame sync writes the apply into the derotator's update slot from
-position 43 of the frame whose pilot 35 made the handoff, with the apply count
-of position 47 (see the frame sync chapter, Frequency handoff apply). That is
-the symbol of release 1.0, ``FREQ_LEAD_SYMBOLS`` (12) after the handoff pass,
-because frame lock is lost only at a pilot 35 and the eight passes from 35
-to 43 carry consecutive symbol counts, so 8 + ``UPDATE_LEAD_SYMBOLS`` = 12. No
-other update of the channel is pending then. The step or increment of
-position 32 was consumed at position 36, and the next one comes from position
-32 of the next frame. No increment writes the store in the handoff frame,
-because neither that frame nor the one before it is armed.
+Apply
+-----
+
+The estimator's write reaches the derotator's update store at Y26 of the pass
+at position 36, where the derotator rounds it to H as the derotator chapter
+gives. The frame sync's pass at position 43 of every frame whose track word
+has ``handed_off`` set writes the update slot with the handoff kind and the
+apply count of position 47 (see the frame sync chapter, Frequency handoff
+apply), and the derotator adds H to its frequency integrator at that symbol.
+
+The store has a second writer, the corrector's increment of position 32, which
+the derotator reads at s0 of position 36. The estimator's write comes at Y26
+of that same pass, after the read, so the two never overwrite each other at
+any spacing of the channel's passes. The store word is read at s0 of position
+47, at least 44 cycles after the pass at position 36 entered, and the slot
+write of position 43 leaves at least 41 cycles after it.
 
 Pipeline
 --------
@@ -177,70 +261,22 @@ Pipeline
    * - Y13
      - saturating accumulation
    * - Y14
-     - union write, leading-one search of the final sum
+     - union write, leading-one search of the sum read
    * - Y15
-     - normalization shift, zero value for a zero sum or L set
+     - normalization shift, zero value for a zero sum or a cancelled handoff
    * - Y16
      - CORDIC pre-rotation
    * - Y17 to Y24
      - CORDIC iterations, two per stage
    * - Y25
-     - handoff value
+     - handoff value and the shift by s
    * - Y26
      - ``freq_handoff_write_t`` registered
-
-The handoff leaves at Y26. The apply from position 43 leaves the frame sync at
-Y13 of that pass, at least 45 cycles after the handoff pass entered, and the
-derotator reads the store at s0 of position 47, at least 48 cycles after it.
 
 Accuracy
 --------
 
-The lag-one estimate over one block of 35 products has a standard deviation of
-about 0.0024 cycles per symbol at 10 dB Es/N0, falling to 0.0017, 0.0012 and
-0.0008 for 2, 4 and 8 blocks (floating-point simulation of the estimator).
-
-Unit test
----------
-
-The testbench in ``dv/unit/freq`` runs 48 estimates at 10 dB, with offsets
-spread evenly over -0.05 to 0.05 cycles per symbol and random phases, half
-over one block and half over four blocks. The derotator model holds a zero
-phase, so every estimate is compared with the carrier's true offset. Each
-estimate must lie within five times the figure above, the root mean square
-error over each half within 1.5 times it, and the four-block error must be
-smaller than the one-block error. A channel is cleared after its handoff and
-acquires again for its next estimate, and a second handoff within one lock
-fails the test. Every channel then runs a fourth trial in which its pilot 35
-reads L set, while every other pass takes L from bit 0 of its symbol count,
-and each of these 16 handoffs must be exactly zero. In a fifth trial every
-channel sends block 1 at an eighth of the level, so that it is found but its
-sum is weak, and block 2 without pilots, so that it is missed. Both restart
-the sum and ``blocks`` counts on, so a channel with B = 1 must hand off at
-pilot 35 of block 3 and one with B = 4 at pilot 35 of block 4, over blocks 3
-and 4, after exactly two restarts. The unit is reset once in mid-traffic, one
-cycle after a summed pilot, so that the pilot is still inside the estimator.
-No lock or handoff may appear in the first 16 cycles after that reset, and
-the estimator must write no union word in them or in the first 12 cycles
-after the first reset, because no pilot has been summed since.
-
-The testbench also applies the handoff rule of this chapter to every locked
-frame pass, with the arithmetic above (stripping, floor shifts, normalization
-and CORDIC iterations) written in the testbench, and counts a label as a match
-when the stripped product lies within 45 degrees of zero. Every handoff must
-leave exactly 16 cycles after the pilot 35 that the rule picks, and every
-handoff with L clear must equal the reference value bit for bit.
-
-The frame classification test (``dv/unit/frame_class``) checks the block of
-every handoff when B is lowered or raised within a lock, when ``loop_hold``
-holds the handoff back and when the block at which the handoff is due has no
-pilots. That carrier has B = 2 and misses block 2, and must hand off at pilot
-35 of block 3, the first found block after the restart.
-
-``jd_freq_est_checker`` is bound to the estimator. It asserts that only pilots
-of a locked channel are summed, that the sum is cleared only at a frame start,
-that each summed pilot writes the union four cycles later, that a handoff
-leaves exactly 16 cycles after the last pilot of its last block unless a lost
-lock, a missed block or a weak sum cancels it at Y11, that a pilot 35 that
-restarts the sum writes it as zero, and that a handoff whose pilot 35 read L
-set is zero. The checker forms the weak test itself from the union word.
+The lag-one estimate over one block has a standard deviation of about 0.0024
+cycles per symbol at 10 dB Es/N0, falling to 0.0017, 0.0012 and 0.0008 for 2,
+4 and 8 blocks (floating-point simulation of the estimator over 35 products,
+which 34 products change by about 3 %). At 20 dB one block gives about 5e-4.

@@ -92,23 +92,21 @@ channel:
   sync writes inc\ :sub:`Q` (bits 7 to 0) into it at Y13 of its decision
   pass. The derotator reads it at s0 of the pass whose slot read is due.
 
-The frequency handoff keeps its value and its apply point (position 47, twelve
-symbols after the pilot 35 that made it): the frame sync's pass at position
-43 of the frame whose pilot 35 made the handoff (``handed_off`` set and
-``armed`` clear in the word it read) writes the slot with the handoff kind and
-the apply count of position 47, and the derotator then adds H × 2\ :sup:`16`
-to its integrator as before. The two writers of the store never write one
-channel within the same pilot block, because a coefficient increment needs a
-verdict of the previous frame, which exists only in a frame that started after
-the handoff (``armed``), and a handoff happens only before the first armed
-frame of a lock. An increment is read at least 3 cycles after its store write
-(Y13 of position 32 against s0 of position 36 at the minimum spacing), and a
-handoff value at least 22 cycles after it (Y26 of pilot 35 against s0 of
-position 47). ``armed`` changes only at position 0 (set from ``handed_off``)
-and at the detection of a lock (cleared), so exactly one pass at position 43
-per lock writes the handoff kind, 8 passes after the handoff pass, and it
-writes it whatever its ``loop_hold``, because the handoff itself was made only
-with ``loop_hold`` clear. The derotator rounds and clamps the estimator's
+The frequency handoff and its re-estimates keep their apply point (position
+47): the frame sync's pass at position 43 of every frame whose track word has
+``handed_off`` set writes the slot with the handoff kind and the apply count
+of position 47, and the derotator then adds H × 2\ :sup:`16` to its
+integrator. Both writers of the store can write one channel within one pilot
+block, the increment at Y13 of position 32 and the estimator at Y26 of
+position 36. The derotator reads the increment at s0 of position 36, before
+the estimator's write of that same pass, so the increment is never
+overwritten, and the estimator's value is never overwritten before position 47
+reads it. An increment is read at least 3 cycles after its store write (Y13 of
+position 32 against s0 of position 36 at the minimum spacing), and a handoff
+value at least 18 cycles after it (Y26 of position 36 against s0 of position
+47). The pass at position 43 writes the handoff kind whatever its
+``loop_hold``, because the derotator consumes a due update whatever
+``loop_hold`` is. The derotator rounds and clamps the estimator's
 value to H in the cycle after the estimator's write, by the formula of the
 derotator chapter, and stores H.
 

@@ -802,6 +802,59 @@ and by whether the channel uses hierarchical decisions before lock
 (``hierarchical`` set on a 16-QAM or 64-QAM channel), from the table of the
 detector and classifier parameters chapter.
 
+The table's thresholds hold at unit symbol energy. The e3 output, its mean and
+its deviation grow with the symbol amplitude, so below the unit level a
+carrier that turns through every phase would look quiet, and above it a
+locked one would look loud. Every pass therefore scales its thresholds to its
+``gain_target`` t (a signed log\ :sub:`2` of the mean power in Q3.5, as the
+gain control chapter gives), rounded to half octaves of power:
+
+.. code-block:: text
+
+   k      = (gain_target + 8) >>> 4                  -8 .. 8
+   R2(T)  = floor(T * sqrt(2) + 1/2)
+   R4(T,q)= floor(T * 2^(q/4) + 1/2)
+   shift(x, n) = x << n for n >= 0, x >> -n (floor) for n < 0
+
+   T_enter', T_leave' = min(4095, shift(T, k/2))              k even
+                      = min(4095, shift(R2(T), (k - 1)/2))    k odd
+   T_mean'            = min(511, shift(R4(T_mean, k & 3), k >>> 2))
+
+A target of 0 gives k = 0 and the table's values. The scaled constants are
+R2(T) = 1158, 2028, 406, 550, 144, 464, 1274, 68 and 1273 for the variance
+thresholds T = 819, 1434, 287, 389, 102, 328, 901, 48 and 900, and for the
+mean thresholds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - T\ :sub:`mean`
+     - R4(T, 1)
+     - R4(T, 2)
+     - R4(T, 3)
+   * - 200
+     - 238
+     - 283
+     - 336
+   * - 130
+     - 155
+     - 184
+     - 219
+   * - 100
+     - 119
+     - 141
+     - 168
+   * - 48
+     - 57
+     - 68
+     - 81
+
+The error is clipped at 31/32 of a signal unit before the averages, so far
+above the unit level the variance no longer grows with the amplitude and the
+scaled thresholds lock more easily than at the unit level. QAM decisions use
+fixed thresholds in any case, so only the QPSK and 8PSK modes are meant for
+a target other than 0.
+
 Loss and bursts
 ~~~~~~~~~~~~~~~
 
