@@ -652,35 +652,42 @@ Frequency handoff apply
 The estimator writes the handoff value H into the derotator's update store at
 Y26 of the pass at position 36 that makes the first handoff or a re-estimate,
 and the frame sync tells the derotator when to add it. H is zero where the
-frequency acquisition chapter says so (phase lock, a missed block, a weak sum,
-``loop_hold``), and the apply is written all the same. The locked pass at
-position ``HANDOFF_APPLY_WRITER`` (43) whose track word has ``handed_off`` set
-writes ``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
+frequency acquisition chapter says so (a settled loop, a missed block, a weak
+sum, ``loop_hold``), and the apply is written all the same. Each write below
+is ``update_write_t`` with the kind ``UPDATE_HANDOFF``, payload and
 ``increment_q`` zero, and ``apply_count = symbol_count +
-UPDATE_LEAD_SYMBOLS``. This holds in the frame whose pass at position 36 made
-the first handoff, because that pass sets ``handed_off``, and in every later
-frame of the lock, whose pass at position 36 makes a re-estimate. The write is
-made whatever ``loop_hold`` is, because the derotator consumes a due update
-whatever ``loop_hold`` is.
+UPDATE_LEAD_SYMBOLS``, made by a locked pass whatever its ``loop_hold`` is,
+because the derotator consumes a due update whatever ``loop_hold`` is.
 
-The derotator adds H at position 47, the symbol of release 1.0. Frame lock is
-lost only at a pilot 35, so the passes from 36 to 43 are seven consecutive
-frame passes, and every frame pass carries the symbol count that follows the
-previous one (see the timing recovery chapter). The apply count of pass 43 is
-therefore that of position 47, and the 3-bit count of the slot matches only
-there. The write leaves at Y13 of pass 43, at least 41 cycles after pass 36
-entered, so it follows the store write of Y26 and precedes the slot read of
-pass 47 by at least three cycles.
+* The pass at position ``HANDOFF_APPLY_WRITER`` (43) whose track word has
+  ``handed_off`` set and ``armed`` clear writes the first handoff's apply
+  for position 47, the symbol of release 1.0. Only the frame whose pass at
+  position 36 made the first handoff meets that condition, because that pass
+  sets ``handed_off`` and the next frame start sets ``armed``.
+* The pass at position ``REESTIMATE_APPLY_WRITER`` (162) whose track word has
+  ``armed`` set writes a re-estimate's apply for position 166, the first
+  symbol after the classification window. Every armed frame's pass at
+  position 36 made a re-estimate, because ``armed`` is set only after the
+  first handoff.
+
+Frame lock is lost only at a pilot 35, so the passes from 36 to 166 are
+consecutive frame passes, and every frame pass carries the symbol count that
+follows the previous one (see the timing recovery chapter). The apply count
+of pass 43 is therefore that of position 47 and the apply count of pass 162
+that of position 166, and the 3-bit count of the slot matches only there.
+The write of pass 43 leaves at Y13, at least 41 cycles after pass 36 entered,
+so it follows the store write of Y26 and precedes the slot read of pass 47 by
+at least three cycles, and the write of pass 162 comes much later still.
 
 No other update of the channel is pending then. The slot takes one update per
 channel, and its only other writes come from position 32. The step or
 increment of position 32 is due at position 36, and the derotator consumes it
 at s0 of that pass, seven passes before pass 43 writes. The next write of the
-slot comes from position 32 of the next frame, long after position 47. The
-store holds H from Y26 of pass 36 until pass 47 reads it. Its only other
-writer is the increment of position 32, which the derotator reads at s0 of
-pass 36, before that pass's Y26, so neither value overwrites the other at any
-spacing of the channel's passes.
+slot comes from position 32 of the next frame, long after position 166. The
+store holds H from Y26 of pass 36 until pass 47 or 166 reads it. Its only
+other writer is the increment of position 32, which the derotator reads at s0
+of pass 36, before that pass's Y26, so neither value overwrites the other at
+any spacing of the channel's passes.
 
 Corrector adaptation
 --------------------
@@ -804,7 +811,8 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
 * at most one update is written per pass, a step only from position 32, an
   increment only from position 32 with a zero resolved step and within
   ±127, and a handoff apply only from position 43 of a channel whose
-  ``handed_off`` is set,
+  ``handed_off`` is set and ``armed`` clear or from position 162 of a
+  channel whose ``armed`` is set,
 * at most one member of the union is written per pass, except the estimator's
   pilot write and the corrector's write-back or decision, which make one
   merged write,

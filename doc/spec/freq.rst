@@ -10,12 +10,13 @@ works at any carrier phase, and its range is abs(df*Ts) up to 0.05 cycles per
 symbol.
 
 After this first handoff the estimator goes on measuring one pilot block per
-frame for as long as the channel keeps frame lock. While the phase loop is not
-locked, each of these re-estimates hands a fraction of the measured residual
-to the integrator, so a loop that was left beside the true frequency by the
-first estimate's error is moved closer to it at every pilot block until it
-locks. Under phase lock a re-estimate is zero, so a tracking loop is never
-stepped.
+frame for as long as the channel keeps frame lock. While the phase loop is
+neither locked nor settling, each of these re-estimates hands a fraction of
+the measured residual to the integrator, so a loop that was left beside the
+true frequency by the first estimate's error is moved closer to it at every
+pilot block until it locks. A loop that is locked, or quiet on its way to
+lock, gets a re-estimate of zero, so a tracking loop is never stepped by one
+block's noise.
 
 The estimator sits inside the frame sync, which owns the shared context union
 and passes it the union word read at Y9. It takes the derotated pass
@@ -43,7 +44,8 @@ pilot 35.
 The sum (S_i, S_q) read by that pass is weak when abs(S_i) < W and
 abs(S_q) < W, and strong otherwise. The threshold W follows the channel's
 power target. With k = (``gain_target`` + 8) >>> 4, the target in half octaves
-of power rounded to the nearest, W is
+of power rounded to the nearest (formed in 9 bits, so a target of 120 to 127
+gives 8), W is
 
 .. code-block:: text
 
@@ -61,8 +63,7 @@ takes no decision and writes nothing, because block 0 is not summed.
 
 * It hands off when ``blocks`` is at least B, the block is found, the sum is
   strong and its ``loop_hold`` is clear, and it sets ``handed_off``. The
-  value is the estimate, or zero when the phase lock state L that the pass
-  read from the lock detector's bank is set.
+  value is the estimate, or zero when the loop is settled (see below).
 * Otherwise, when the block is missed or the sum is weak, it restarts the sum.
   It writes the union with both sums zero, so the next block's products start
   from zero. ``blocks`` counts on.
@@ -86,20 +87,29 @@ pass at position 36 hands off the estimate shifted right by s,
 
    s = min(3, floor(log2(blocks)))      1 for blocks 2 and 3, 2 for 4 to 7, 3 from 8
 
-when L is clear, the block is found, the sum is strong and ``loop_hold`` is
-clear, and hands off zero otherwise. The gains 1/2, 1/4 and 1/8 follow the
-running mean of the blocks measured since lock, so the integrator's error
-falls about as the inverse square root of the block count while the loop is
-unlocked. The 1/8 floor keeps a loop that lost its phase lock within reach of
-later blocks. A re-estimate never restarts anything and never changes
-``handed_off``.
+when the loop is not settled, the block is found, the sum is strong and
+``loop_hold`` is clear, and hands off zero otherwise. The gains 1/2, 1/4 and
+1/8 follow the running mean of the blocks measured since lock, so the
+integrator's error falls about as the inverse square root of the block count
+while the loop stays unsettled. The 1/8 floor keeps a loop that lost its
+phase lock within reach of later blocks. A re-estimate never restarts
+anything and never changes ``handed_off``.
+
+The loop is settled when the pass at position 36 read the phase lock state L
+set from the lock detector's bank, or when the lock detector judges the word
+that the pass read quiet (its variance and mean below the entry thresholds,
+as the phase detector chapter gives), whether or not the pass then writes
+that word. A quiet loop has pulled in and only waits for its eight quiet
+ticks, and one block's estimate would only add its noise to it. The frame
+sync takes L from the phase detector's sign pair at Y12 and the judgement
+from the phase detector at Y14.
 
 Every handoff, first or later, zero or not, writes the derotator's update
-store and is applied at position 47, as `Apply`_ gives. A locked loop's
-integrator already holds the frequency far closer than one block's estimate,
-so a zero handoff under phase lock leaves the channel's output exactly as it
-would be without it. The frame sync takes L from the phase detector's sign
-pair of the pass at Y12.
+store. The first is applied at position 47 of its frame and a re-estimate at
+position 166, after the classification window, as `Apply`_ gives. A settled
+loop's integrator already holds the frequency far closer than one block's
+estimate, so a zero handoff leaves the channel's output exactly as it would
+be without it.
 
 A channel that loses frame lock starts again at its next frame lock with
 ``handed_off`` clear. The 22-bit sum reaches its limit after about 60 blocks
@@ -229,17 +239,23 @@ Apply
 
 The estimator's write reaches the derotator's update store at Y26 of the pass
 at position 36, where the derotator rounds it to H as the derotator chapter
-gives. The frame sync's pass at position 43 of every frame whose track word
-has ``handed_off`` set writes the update slot with the handoff kind and the
-apply count of position 47 (see the frame sync chapter, Frequency handoff
-apply), and the derotator adds H to its frequency integrator at that symbol.
+gives. For the first handoff, the frame sync's pass at position 43 of the
+frame whose track word has ``handed_off`` set and ``armed`` clear writes the
+update slot with the handoff kind and the apply count of position 47. For a
+re-estimate, the pass at position 162 of a frame whose track word has
+``armed`` set writes it with the apply count of position 166 (see the frame
+sync chapter, Frequency handoff apply). The derotator adds H to its frequency
+integrator at that symbol. A re-estimate therefore never changes the
+frequency while a blind frame's loop coasts through its classification
+window (positions 36 to 165).
 
 The store has a second writer, the corrector's increment of position 32, which
 the derotator reads at s0 of position 36. The estimator's write comes at Y26
 of that same pass, after the read, so the two never overwrite each other at
-any spacing of the channel's passes. The store word is read at s0 of position
-47, at least 44 cycles after the pass at position 36 entered, and the slot
-write of position 43 leaves at least 41 cycles after it.
+any spacing of the channel's passes, and nothing else writes the store before
+position 47 or 166 reads it. The store word is read at s0 of position 47 at
+least 44 cycles after the pass at position 36 entered, and the slot write of
+position 43 leaves at least 41 cycles after it.
 
 Pipeline
 --------
@@ -263,7 +279,8 @@ Pipeline
    * - Y14
      - union write, leading-one search of the sum read
    * - Y15
-     - normalization shift, zero value for a zero sum or a cancelled handoff
+     - normalization shift, zero value for a zero sum, a cancelled handoff or
+       a settled loop (quiet judgement of the pass from Y14)
    * - Y16
      - CORDIC pre-rotation
    * - Y17 to Y24
@@ -280,3 +297,8 @@ The lag-one estimate over one block has a standard deviation of about 0.0024
 cycles per symbol at 10 dB Es/N0, falling to 0.0017, 0.0012 and 0.0008 for 2,
 4 and 8 blocks (floating-point simulation of the estimator over 35 products,
 which 34 products change by about 3 %). At 20 dB one block gives about 5e-4.
+The floating-point study ``dv/model/handoff_study.py`` gives the phase lock of
+a 16-QAM loop at BL·Ts = 1e-3 and 20 dB after a one-block handoff, with and
+without the re-estimates, and the bias of both pilot spans under an I/Q
+image. The 22-bit sum of B = 8 blocks reaches its limit from a power target
+of about 94 (+8.8 dB).

@@ -92,21 +92,21 @@ channel:
   sync writes inc\ :sub:`Q` (bits 7 to 0) into it at Y13 of its decision
   pass. The derotator reads it at s0 of the pass whose slot read is due.
 
-The frequency handoff and its re-estimates keep their apply point (position
-47): the frame sync's pass at position 43 of every frame whose track word has
-``handed_off`` set writes the slot with the handoff kind and the apply count
-of position 47, and the derotator then adds H × 2\ :sup:`16` to its
-integrator. Both writers of the store can write one channel within one pilot
-block, the increment at Y13 of position 32 and the estimator at Y26 of
-position 36. The derotator reads the increment at s0 of position 36, before
-the estimator's write of that same pass, so the increment is never
-overwritten, and the estimator's value is never overwritten before position 47
-reads it. An increment is read at least 3 cycles after its store write (Y13 of
-position 32 against s0 of position 36 at the minimum spacing), and a handoff
-value at least 18 cycles after it (Y26 of position 36 against s0 of position
-47). The pass at position 43 writes the handoff kind whatever its
-``loop_hold``, because the derotator consumes a due update whatever
-``loop_hold`` is. The derotator rounds and clamps the estimator's
+The frequency handoff keeps its apply point (position 47), and its
+re-estimates are applied at position 166: the frame sync's pass at position
+43 of the handoff frame, or at position 162 of every armed frame, writes the
+slot with the handoff kind and the matching apply count, and the derotator
+then adds H × 2\ :sup:`16` to its integrator. Both writers of the store can
+write one channel within one pilot block, the increment at Y13 of position
+32 and the estimator at Y26 of position 36. The derotator reads the increment
+at s0 of position 36, before the estimator's write of that same pass, so the
+increment is never overwritten, and the estimator's value is never
+overwritten before position 47 or 166 reads it. An increment is read at least
+3 cycles after its store write (Y13 of position 32 against s0 of position 36
+at the minimum spacing), and a handoff value at least 17 cycles after it (the
+store write at Y27 of position 36 against s0 of position 47). The writing pass
+writes the handoff kind whatever its ``loop_hold``, because the derotator
+consumes a due update whatever ``loop_hold`` is. The derotator rounds and clamps the estimator's
 value to H in the cycle after the estimator's write, by the formula of the
 derotator chapter, and stores H.
 

@@ -339,9 +339,9 @@ for 8PSK).
 
 T\ :sub:`enter` and T\ :sub:`leave` are in units of 2\ :sup:`-12` signal
 units², T\ :sub:`mean` in units of 2\ :sup:`-10` signal units. The table
-holds at a power target of 0 (unit symbol energy). At any other target the
-lock detector scales them to the target's level, as the phase detector
-chapter gives, and the angles then hold alike. For the
+holds at a power target of 0 (unit symbol energy). Below it the lock
+detector scales them to the target's level, as the phase detector chapter
+gives, and the angles then hold alike. For the
 hierarchical sets T\ :sub:`enter` and T\ :sub:`mean` apply to the
 hierarchical or nested error before lock and T\ :sub:`leave` to the full
 error after it. With the phase error held at any angle from 0 to 45 degrees,

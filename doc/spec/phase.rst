@@ -807,11 +807,12 @@ its deviation grow with the symbol amplitude, so below the unit level a
 carrier that turns through every phase would look quiet, and above it a
 locked one would look loud. Every pass therefore scales its thresholds to its
 ``gain_target`` t (a signed log\ :sub:`2` of the mean power in Q3.5, as the
-gain control chapter gives), rounded to half octaves of power:
+gain control chapter gives), rounded to half octaves of power, and only
+downward:
 
 .. code-block:: text
 
-   k      = (gain_target + 8) >>> 4                  -8 .. 8
+   k      = min(0, (gain_target + 8) >>> 4)          -8 .. 0, formed in 9 bits
    R2(T)  = floor(T * sqrt(2) + 1/2)
    R4(T,q)= floor(T * 2^(q/4) + 1/2)
    shift(x, n) = x << n for n >= 0, x >> -n (floor) for n < 0
@@ -820,7 +821,10 @@ gain control chapter gives), rounded to half octaves of power:
                       = min(4095, shift(R2(T), (k - 1)/2))    k odd
    T_mean'            = min(511, shift(R4(T_mean, k & 3), k >>> 2))
 
-A target of 0 gives k = 0 and the table's values. The scaled constants are
+A target from -8 up gives k = 0 and the table's values. Above unit energy
+the table applies unscaled, because the error is clipped at 31/32 of a signal
+unit, so a scaled T\ :sub:`leave` could lie beyond every variance that the
+clipped error can reach and a locked channel would never lose its lock. The scaled constants are
 R2(T) = 1158, 2028, 406, 550, 144, 464, 1274, 68 and 1273 for the variance
 thresholds T = 819, 1434, 287, 389, 102, 328, 901, 48 and 900, and for the
 mean thresholds:
@@ -849,11 +853,15 @@ mean thresholds:
      - 68
      - 81
 
-The error is clipped at 31/32 of a signal unit before the averages, so far
-above the unit level the variance no longer grows with the amplitude and the
-scaled thresholds lock more easily than at the unit level. QAM decisions use
-fixed thresholds in any case, so only the QPSK and 8PSK modes are meant for
-a target other than 0.
+Above unit energy a carrier's error is larger against the table, so a
+channel there can reach phase lock later or not at all, as in release 1.1.
+QAM decisions use fixed thresholds in any case, so only the QPSK and 8PSK
+modes are meant for a target other than 0.
+
+The judgement of step 2 below, quiet or not, is also formed for every symbol
+pass whose word is read, whether or not the pass writes it, and goes to the
+frame sync with the pass at Y14, where the frequency estimator uses it at
+position 36 (frequency acquisition chapter, Handoff rule).
 
 Loss and bursts
 ~~~~~~~~~~~~~~~
