@@ -66,7 +66,8 @@ takes no decision and writes nothing, because block 0 is not summed.
   value is the estimate, or zero when the loop is settled (see below).
 * Otherwise, when the block is missed or the sum is weak, it restarts the sum.
   It writes the union with both sums zero, so the next block's products start
-  from zero. ``blocks`` counts on.
+  from zero, and with its own symbol (I >> 4, Q >> 4) as the previous symbol,
+  which position 0 replaces before any use. ``blocks`` counts on.
 * Otherwise the sum goes on over the next block. This is the case while
   ``blocks`` is below B, and for a found and strong block whose pass has
   ``loop_hold`` set.
