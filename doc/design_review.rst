@@ -598,3 +598,55 @@ estimator and loop, not from the project's models.
      - Low
      - No change. ``loop_hold`` is a test mode, and the frame chapter states the late report.
      - ``frame`` unit test (the slip reported at the next trusted block)
+
+Frequency re-estimation review
+------------------------------
+
+The change that re-estimates the frequency after the handoff, sums the pilots
+1 to 34 and scales the weak test and the lock thresholds to the power target
+was reviewed before its RTL, from the requirements, the changed rule and the
+chapters it changes. In its first form every re-estimate was applied at
+position 47, the value was zero only under phase lock, and the lock thresholds
+scaled both ways. The figures in the first column come from the reviewer's own
+integer lock rules, estimator and linear loop, not from the project's models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A re-estimate applied at position 47 lands inside a blind frame's classification window, where the loop coasts. One block's noise then turns the loop by 10.7 degrees rms at position 163 at 20 dB and by 25.5 degrees at 14 dB, enough to spoil the verdict. The model run of ``top_blind_cycle`` on the first form lost two first classified frames and reported a slip.
+     - High
+     - A re-estimate is applied at position 166, written by the pass at position 162 of an armed frame. The first handoff keeps position 47.
+     - ``top_blind_cycle``, ``frame`` and ``frame_step`` unit tests (applies only from 43 and 162), ``jd_frame_sync_checker``
+   * - A loop that has pulled in but has not served its eight quiet ticks still has L clear, so a re-estimate adds one block's noise to it: a kick of 2.5e-4 cycle per symbol at 20 dB turns a 16-QAM loop at BL·Ts = 1e-3 by 21 degrees at its peak.
+     - High
+     - Every handoff value is zero when the pass at position 36 read L set or the lock detector judges the word it read quiet.
+     - ``freq`` unit test (quiet passes), ``top_handoff_relock`` and ``_s2`` and ``_zero``, ``quiet_of_word_read``
+   * - Scaled upward, the lock thresholds pass every variance that the clipped error can reach: from k = 4 a turning QPSK carrier locks and never loses the lock, and from k = 3 a locked QPSK channel can never lose it.
+     - Medium
+     - The thresholds scale only below unit energy (k clamped at 0), so above it they are those of the table.
+     - ``lock`` unit test (targets with k from -8 to 8)
+   * - A commit that lowers the power target under frame lock scales the thresholds at once while the gain follows by at most one block step per block. QPSK at 10 dB with the target lowered by 9 or 12 dB lost phase lock for the rest of the frame, and the next re-estimate steps a tracking loop.
+     - Medium
+     - No change. A change of the power target under lock is a reconfiguration of the carrier, and the gain control's pilot step corrects the level in the next frame. Listed in the known issues.
+     - none
+   * - The pass at position 36 of block 0 was not covered by the rule and could write a restart over the differential window's word.
+     - Low
+     - That pass takes no decision and writes nothing.
+     - ``freq`` unit test, model self-test
+   * - The claim that a phase-locked channel is unchanged holds only at k = 0, and a block whose 35-product sum passes the weak test while its 34-product sum does not now restarts, which delays the first armed frame by one frame.
+     - Low
+     - The chapters say that the unchanged output holds for a settled loop's zero handoff, and the known issues list the weak-test edge.
+     - review of the chapters
+   * - k must be formed in at least 9 bits, or targets 120 to 127 wrap to k = -8.
+     - Low
+     - The chapters and the RTL form k in 9 bits.
+     - ``freq`` unit test (target +32 and the limits), ``lock`` unit test, model self-test
+   * - The chapters disagreed on the store's read margin and still named the old apply lead.
+     - Low
+     - The chapters give the write at Y27 and 17 cycles to the read at position 47.
+     - review of the chapters

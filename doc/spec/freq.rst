@@ -238,9 +238,9 @@ count.
 Apply
 -----
 
-The estimator's write reaches the derotator's update store at Y26 of the pass
-at position 36, where the derotator rounds it to H as the derotator chapter
-gives. For the first handoff, the frame sync's pass at position 43 of the
+The estimator's write leaves at Y26 of the pass at position 36, and the
+derotator rounds it to H as the derotator chapter gives and writes it into its
+update store a cycle later. For the first handoff, the frame sync's pass at position 43 of the
 frame whose track word has ``handed_off`` set and ``armed`` clear writes the
 update slot with the handoff kind and the apply count of position 47. For a
 re-estimate, the pass at position 162 of a frame whose track word has

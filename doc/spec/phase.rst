@@ -860,7 +860,8 @@ modes are meant for a target other than 0.
 
 The judgement of step 2 below, quiet or not, is also formed for every symbol
 pass whose word is read, whether or not the pass writes it, and goes to the
-frame sync with the pass at Y14, where the frequency estimator uses it at
+frame sync with the pass at Y14 (``detector_frame_quiet_s4`` of the phase
+detector, s4 being Y14), where the frequency estimator uses it at
 position 36 (frequency acquisition chapter, Handoff rule).
 
 Loss and bursts
