@@ -69,6 +69,10 @@ Ports
      - out
      - ``iq_signs_t``, sign pair and lock state of the symbol toward the frame
        sync
+   * - ``detector_frame_quiet_s4``
+     - out
+     - the lock detector's quiet judgement of the word that the symbol's pass
+       read, toward the frame sync
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
