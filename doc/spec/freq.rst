@@ -88,8 +88,11 @@ pass at position 36 hands off the estimate shifted right by s,
 
    s = min(3, floor(log2(blocks)))      1 for blocks 2 and 3, 2 for 4 to 7, 3 from 8
 
-when the loop is not settled, the block is found, the sum is strong and
-``loop_hold`` is clear, and hands off zero otherwise. The gains 1/2, 1/4 and
+when the loop is not settled, the block is found, the sum is strong,
+``loop_hold`` is clear and the channel is not blind, and hands off zero
+otherwise. A blind channel's lock detector judges with the QPSK thresholds
+until its first winner, so neither L nor the quiet judgement shows whether
+its loop has pulled in, and a blind channel keeps the first handoff alone. The gains 1/2, 1/4 and
 1/8 follow the running mean of the blocks measured since lock, so the
 integrator's error falls about as the inverse square root of the block count
 while the loop stays unsettled. The 1/8 floor keeps a loop that lost its

@@ -863,8 +863,10 @@ QAM decisions use fixed thresholds in any case, so only the QPSK and 8PSK
 modes are meant for a target other than 0.
 
 The judgement of step 2 below, quiet or not, is also formed for every symbol
-pass whose word is read, whether or not the pass writes it, and goes to the
-frame sync with the pass at Y14 (``detector_frame_quiet_s4`` of the phase
+pass whose word is read, whether or not the pass writes it. A pilot pass under
+frame lock decides with the pilot decision, not the hierarchical or nested
+one, so it is judged with the thresholds of the constellation's full
+decision. The judgement goes to the frame sync with the pass at Y14 (``detector_frame_quiet_s4`` of the phase
 detector, s4 being Y14), where the frequency estimator uses it at
 position 36 (frequency acquisition chapter, Handoff rule).
 
