@@ -34,6 +34,13 @@ module jd_frame_sync
 
   typedef union_classifier_t class_word_t;
 
+  // Bits of the union word that an estimator write puts back, the corrector's field aside
+  typedef struct packed {
+    logic [FREQ_KEPT_HIGH_BITS-1:0]               high;
+    logic [IQ_FIELD_LSB-FREQ_KEPT_MIDDLE_LSB-1:0] middle;
+    logic [FREQ_KEPT_LOW_BITS-1:0]                low;
+  } freq_kept_t;
+
   typedef struct packed {
     constellation_e constellation;
     logic           known;
@@ -114,7 +121,8 @@ module jd_frame_sync
   logic                                                  freq_block_s9;
   logic                                                  freq_accumulate_s9;
   logic                                                  freq_clear_s9;
-  logic                                                  freq_handoff_s9;
+  logic                                                  freq_decide_s9;
+  logic                                                  freq_due_s9;
   logic             [                ROTATION_WIDTH-1:0] pilot_slip_s9;
   class_state_t                                          class_state_s9;
   logic                                                  class_frame_s9;
@@ -138,13 +146,14 @@ module jd_frame_sync
   logic             [                               1:0] label_s10;
   logic                                                  freq_accumulate_s10;
   logic                                                  freq_clear_s10;
-  logic                                                  freq_handoff_s10;
+  logic                                                  freq_decide_s10;
+  logic                                                  freq_found_s10;
+  logic                                                  freq_due_s10;
   frame_track_ctx_t                                      base_next_s11;
   frame_track_ctx_t                                      base_next_s12;
   frame_track_ctx_t                                      base_next_s13;
   logic                                                  lose_s11;
-  logic                                                  found_s11;
-  logic                                                  freq_weak_s11;
+  logic                                                  freq_handed_off_s11;
   logic                                                  lose_s12;
   logic                                                  lose_s13;
   logic                                                  detect_s13;
@@ -185,6 +194,9 @@ module jd_frame_sync
   union_window_t                                         window_data_s14;
   logic                                                  freq_write_s14;
   union_freq_t                                           freq_data_s14;
+  freq_kept_t                                            freq_kept_s10;
+  freq_kept_t       [                             14:11] freq_kept_pipe;
+  union_freq_t                                           freq_word_s14;
   logic                                                  union_write_s14;
   union_ctx_t                                            union_write_data_s14;
 
@@ -352,10 +364,9 @@ module jd_frame_sync
       & (info_pipe[9].mode != MODE_BLIND)
       & (position_s9 == position_t'(CLASS_VERDICT_POSITION));
 
-  // Apply the frequency handoff twelve symbols after the pilot 35 that made it, through the
-  // update slot, from the only frame that has handed off and is not armed
+  // Apply each handoff and re-estimate at position 47 through the update slot
   assign handoff_apply_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.handed_off
-      & ~track_ctx_s9.armed & (position_s9 == position_t'(HANDOFF_APPLY_WRITER));
+      & (position_s9 == position_t'(HANDOFF_APPLY_WRITER));
 
   // Build the flags of a locked pass
   always_comb begin
@@ -385,18 +396,20 @@ module jd_frame_sync
   assign commit_s9 = frame_pipe[9] & info_pipe[9].commit_pending
       & (~locked_s9 | flags_s9.frame_start);
 
-  // Sum every pilot block from block 1 until the handoff
+  // Sum pilots 1 to 34 of every block from block 1 on. Pilot 35 is left out, so that the I/Q
+  // image of the pilots cancels over the span.
   assign freq_blocks_log2_s9 = info_pipe[9].freq_blocks_log2;
   assign freq_block_s9 = (block_s9 != '0);
-  assign freq_accumulate_s9 = frame_pipe[9] & locked_s9 & pilot_s9 & freq_block_s9
-      & ~track_ctx_s9.handed_off;
-  assign freq_clear_s9 = (block_s9 == block_t'(1)) & (position_s9 == '0);
+  assign freq_accumulate_s9 = frame_pipe[9] & locked_s9 & pilot_s9 & freq_block_s9 & ~block_end_s9;
+  assign freq_clear_s9 = (position_s9 == '0)
+      & ((block_s9 == block_t'(1)) | track_ctx_s9.handed_off);
 
-  // Hand off at the first pilot 35 at or past block B. A missed block or a weak sum cancels it
-  // at stage 11. The block count saturates at 15, above the largest B, so lowering B after that
-  // block still hands off at the next pilot 35.
-  assign freq_handoff_s9 = block_end_s9 & ~info_pipe[9].loop_hold
-      & ((FRAME_BLOCK_WIDTH + 1)'(block_s9) >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+  // Decide the handoff at the first payload symbol, which is always frame locked. The block
+  // count saturates at 15, above the largest B, so lowering B later still hands off.
+  assign freq_decide_s9 = frame_pipe[9] & locked_s9 & freq_block_s9
+      & (position_s9 == position_t'(PILOT_LENGTH));
+  assign freq_due_s9 = ((FRAME_BLOCK_WIDTH + 1)'(block_s9)
+      >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
 
   // Register the flags and the commit request at stage 10
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,10 +434,12 @@ module jd_frame_sync
       search_s10          <= 1'b0;
       armed_s10           <= 1'b0;
       freq_accumulate_s10 <= 1'b0;
+      freq_decide_s10     <= 1'b0;
     end else begin
       search_s10          <= frame_pipe[9] & ~locked_s9;
       armed_s10           <= frame_pipe[9] & armed_s9;
       freq_accumulate_s10 <= freq_accumulate_s9;
+      freq_decide_s10     <= freq_decide_s9;
     end
   end
 
@@ -432,7 +447,8 @@ module jd_frame_sync
     if (frame_pipe[9]) begin
       label_s10         <= label_s9;
       freq_clear_s10    <= freq_clear_s9;
-      freq_handoff_s10  <= freq_handoff_s9;
+      freq_found_s10    <= (track_ctx_s9.misses == '0);
+      freq_due_s10      <= freq_due_s9;
       position_s10      <= position_s9;
       match_count_s10   <= track_ctx_s9.match_count;
       misses_s10        <= track_ctx_s9.misses;
@@ -509,8 +525,7 @@ module jd_frame_sync
       base_next_s10.blocks = block_s10;
       base_next_s10.match_count = pilot_s10 ? match_count_next_s10 : match_count_s10;
       base_next_s10.misses = misses_s10;
-      base_next_s10.handed_off = handed_off_s10
-          | (freq_accumulate_s10 & freq_handoff_s10 & block_found_s10);
+      base_next_s10.handed_off = handed_off_s10;
       base_next_s10.armed = (position_s10 == '0) ? handed_off_s10 : class_armed_s10;
       if (block_end_s10) begin
         base_next_s10.misses = block_found_s10 ? '0 : FRAME_MISS_WIDTH'(misses_next_s10);
@@ -525,11 +540,10 @@ module jd_frame_sync
     if (frame_pipe[10]) begin
       base_next_s11 <= base_next_s10;
       lose_s11      <= lose_s10;
-      found_s11     <= block_found_s10;
     end
     if (frame_pipe[11]) begin
       base_next_s12            <= base_next_s11;
-      base_next_s12.handed_off <= base_next_s11.handed_off & ~freq_weak_s11;
+      base_next_s12.handed_off <= base_next_s11.handed_off | freq_handed_off_s11;
       lose_s12                 <= lose_s11;
     end
     if (frame_pipe[12]) begin
@@ -630,18 +644,51 @@ module jd_frame_sync
       .frame_freq_flags_s10      (flags_s10),
       .frame_freq_accumulate_s10 (freq_accumulate_s10),
       .frame_freq_clear_s10      (freq_clear_s10),
-      .frame_freq_handoff_s10    (freq_handoff_s10),
-      .frame_freq_found_s11      (found_s11),
-      .frame_freq_keep_s11       (~lose_s11),
+      .frame_freq_decide_s10     (freq_decide_s10),
+      .frame_freq_handed_off_s10 (handed_off_s10),
+      .frame_freq_found_s10      (freq_found_s10),
+      .frame_freq_due_s10        (freq_due_s10),
+      .frame_freq_blocks_s10     (block_s10),
       .detector_freq_locked_s12  (detector_frame_iq_s12.locked),
       .bank_freq_data_s10        (union_ctx_s10.freq),
       .freq_bank_write_s14       (freq_write_s14),
       .freq_bank_data_s14        (freq_data_s14),
-      .freq_frame_weak_s11       (freq_weak_s11),
+      .freq_frame_handed_off_s11 (freq_handed_off_s11),
       .freq_derotator_handoff_s26(freq_derotator_handoff_s26)
   );
 
-  // The classifier owns the union from the frame after the handoff
+  // Carry the bits that an estimator write puts back
+  assign freq_kept_s10 = '{
+          high: union_ctx_s10.freq.kept_high,
+          middle: union_ctx_s10.freq.kept_middle[IQ_FIELD_LSB-FREQ_KEPT_MIDDLE_LSB-1:0],
+          low: union_ctx_s10.freq.kept_low
+      };
+
+  always_ff @(posedge clk) begin
+    if (frame_pipe[10]) begin
+      freq_kept_pipe[11] <= freq_kept_s10;
+    end
+    if (frame_pipe[11]) begin
+      freq_kept_pipe[12] <= freq_kept_pipe[11];
+    end
+    if (frame_pipe[12]) begin
+      freq_kept_pipe[13] <= freq_kept_pipe[12];
+    end
+    if (frame_pipe[13]) begin
+      freq_kept_pipe[14] <= freq_kept_pipe[13];
+    end
+  end
+
+  // Put back the verdict bits and the bits below the field. The field follows with the
+  // corrector's write, so a write-back of the same pass merges with the estimator's write.
+  always_comb begin
+    freq_word_s14 = freq_data_s14;
+    freq_word_s14.kept_high = freq_kept_pipe[14].high;
+    freq_word_s14.kept_middle = FREQ_KEPT_MIDDLE_BITS'(freq_kept_pipe[14].middle);
+    freq_word_s14.kept_low = freq_kept_pipe[14].low;
+  end
+
+  // The classifier owns the union from position 36 of every frame after the handoff
   jd_classifier u_classifier (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -704,7 +751,8 @@ module jd_frame_sync
       | iq_write_s14;
 
   // The window and the classifier's sums fill the word. Every other layout leaves bits 70 to
-  // 96 to the corrector's field, which the pass writes as the adaptation gives it.
+  // 96 to the corrector's field, which the pass writes as the adaptation gives it. The
+  // estimator's word takes precedence over the write-back, whose field it then carries.
   always_comb begin
     if (window_write_s14) begin
       union_write_data_s14 = union_ctx_t'(window_data_s14);
@@ -714,7 +762,7 @@ module jd_frame_sync
       if (clear_s14) begin
         union_write_data_s14 = '0;
       end else if (freq_write_s14) begin
-        union_write_data_s14 = union_ctx_t'(freq_data_s14);
+        union_write_data_s14 = union_ctx_t'(freq_word_s14);
       end else if (class_write_s14) begin
         union_write_data_s14 = union_ctx_t'(class_data_s14);
       end else begin

@@ -25,10 +25,12 @@ module jd_frame_sync_checker
     input union_ctx_t                                 union_write_data_s14,
     input logic                                       window_write_s14,
     input logic                                       freq_write_s14,
+    input union_freq_t                                freq_data_s14,
     input logic                                       class_write_s14,
     input logic                                       class_verdict_s14,
     input logic                                       clear_s14,
     input logic                                       iq_write_s14,
+    input union_ctx_t                                 iq_data_s14,
     input frame_track_ctx_t                           track_ctx_s9,
     input logic                                       match_s10,
     input frame_track_ctx_t                           track_write_data_s13,
@@ -41,10 +43,24 @@ module jd_frame_sync_checker
   localparam int unsigned STATUS_DELAY = 14;
   localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
   localparam int unsigned HANDED_OFF_DELAY = 13;
-  localparam int signed WEAK_LIMIT = 1 << 14;
+  localparam int unsigned UNION_DELAY = 4;
+  localparam int WEAK_LOG2 = 14;
+  localparam int WEAK_ODD_BASE = 23170;
 
-  function automatic logic below_weak(logic signed [FREQ_SUM_WIDTH-1:0] value);
-    return int'(value) > -WEAK_LIMIT && int'(value) < WEAK_LIMIT;
+  // Threshold 2^(14 + k/2) of the pass's power target, with k in half octaves rounded up
+  function automatic int weak_limit(logic [7:0] gain_target);
+    int level;
+    int half;
+    level = (int'($signed(gain_target)) + 8) >>> 4;
+    if (level % 2 == 0) begin
+      return 1 << (WEAK_LOG2 + level / 2);
+    end
+    half = (level - 1) / 2;
+    return (half >= 0) ? (WEAK_ODD_BASE << half) : (WEAK_ODD_BASE >> -half);
+  endfunction
+
+  function automatic logic below_weak(logic signed [FREQ_SUM_WIDTH-1:0] value, int limit);
+    return int'(value) > -limit && int'(value) < limit;
   endfunction
 
   typedef logic [FRAME_MATCH_WIDTH:0] match_total_t;
@@ -58,6 +74,7 @@ module jd_frame_sync_checker
     logic                hierarchical;
     logic                iq_enable;
     logic                iq_hold;
+    logic [1:0]          freq_blocks_log2;
   } entry_t;
 
   typedef struct packed {
@@ -69,6 +86,9 @@ module jd_frame_sync_checker
     logic                         weak_sum;
     logic                         handed_off;
     logic [FRAME_BLOCK_WIDTH-1:0] blocks;
+    logic                         found_before;
+    logic                         loop_hold;
+    logic                         due;
   } handoff_source_t;
 
   logic frame_s0;
@@ -94,6 +114,8 @@ module jd_frame_sync_checker
   logic field_write_s14;
   iq_field_t field_s14;
   union_ctx_t verdict_mask;
+  union_ctx_t union_read[UNION_DELAY];
+  union_ctx_t merged_expect_s14;
 
   assign frame_s0 = timing_frame_pass_s0.valid & timing_frame_pass_s0.strobe
       & ~timing_frame_pass_s0.drain;
@@ -109,6 +131,8 @@ module jd_frame_sync_checker
     frame_regs_status_s14,
     union_ctx_s10,
     union_write_data_s14,
+    freq_data_s14,
+    iq_data_s14,
     track_s10,
     track_write_data_s13,
     pilot_write_data_s13
@@ -129,7 +153,8 @@ module jd_frame_sync_checker
           mode: timing_frame_pass_s0.configuration.constellation_mode,
           hierarchical: timing_frame_pass_s0.configuration.hierarchical,
           iq_enable: timing_frame_pass_s0.configuration.iq_enable,
-          iq_hold: timing_frame_pass_s0.configuration.iq_hold
+          iq_hold: timing_frame_pass_s0.configuration.iq_hold,
+          freq_blocks_log2: timing_frame_pass_s0.configuration.freq_blocks_log2
       };
       for (int stage = 1; stage < STATUS_DELAY; stage++) begin
         entry_history[stage] <= entry_history[stage-1];
@@ -145,8 +170,12 @@ module jd_frame_sync_checker
   assign block_found_s10 = match_total_t'(track_s10.match_count) + match_total_t'(match_s10)
       >= match_total_t'(FRAME_CONFIRM_THRESHOLD);
 
-  // Judge the frequency sum that the pass read
-  assign weak_s10 = below_weak(union_ctx_s10.freq.sum_i) && below_weak(union_ctx_s10.freq.sum_q);
+  // Judge the frequency sum that the pass read, against the threshold of its power target
+  assign weak_s10 = below_weak(
+      union_ctx_s10.freq.sum_i, weak_limit(derotator_frame_pass_s10.configuration.gain_target)
+  ) && below_weak(
+      union_ctx_s10.freq.sum_q, weak_limit(derotator_frame_pass_s10.configuration.gain_target)
+  );
 
   // Delay the source pass of steps and handoffs
   assign source_s10 = '{
@@ -157,7 +186,10 @@ module jd_frame_sync_checker
           block_found: block_found_s10,
           weak_sum: weak_s10,
           handed_off: track_s10.handed_off,
-          blocks: track_s10.blocks
+          blocks: track_s10.blocks,
+          found_before: track_s10.misses == '0,
+          loop_hold: derotator_frame_pass_s10.loop_hold,
+          due: int'(track_s10.blocks) >= (1 << entry_history[DEROTATOR_LATENCY-1].freq_blocks_log2)
       };
 
   always_ff @(posedge clk) begin
@@ -338,6 +370,14 @@ module jd_frame_sync_checker
       IQ_INCREMENT_WIDTH'(IQ_INCREMENT_LIMIT)
   ));
 
+  // Every locked pass at position 43 of a channel that has handed off applies the handoff
+  a_update_handoff_every :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock && source_history[2].handed_off
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(HANDOFF_APPLY_WRITER)
+    |-> frame_derotator_update_s13.valid
+    && frame_derotator_update_s13.value.kind == UPDATE_HANDOFF);
+
   // The handoff applies only from position 43 of a channel that has handed off
   a_update_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -348,23 +388,41 @@ module jd_frame_sync_checker
     && frame_derotator_update_s13.value.payload == '0
     && frame_derotator_update_s13.increment_q == '0);
 
-  // A handoff follows the last pilot of a locked channel
+  // A handoff follows the first payload symbol of a locked channel
   a_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
     ##HANDOFF_DELAY freq_derotator_handoff_s26.valid
     |-> source_history[HANDOFF_DELAY-1].frame_lock
-    && source_history[HANDOFF_DELAY-1].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
+    && source_history[HANDOFF_DELAY-1].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH)
     && freq_derotator_handoff_s26.channel == source_history[HANDOFF_DELAY-1].channel);
 
-  // A missed block makes no handoff
+  // Every first payload symbol after the first handoff re-estimates
+  a_reestimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY source_history[HANDOFF_DELAY-1].frame_lock
+    && source_history[HANDOFF_DELAY-1].handed_off
+    && source_history[HANDOFF_DELAY-1].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH)
+    |-> freq_derotator_handoff_s26.valid);
+
+  // A first handoff needs a found, strong and due block with the loop free
   a_handoff_found :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid |-> source_history[HANDOFF_DELAY-1].block_found);
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && !source_history[HANDOFF_DELAY-1].handed_off
+    |-> source_history[HANDOFF_DELAY-1].found_before && source_history[HANDOFF_DELAY-1].due
+    && !source_history[HANDOFF_DELAY-1].loop_hold);
 
-  // A weak sum makes no handoff
   a_handoff_strong :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid |-> !source_history[HANDOFF_DELAY-1].weak_sum);
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && !source_history[HANDOFF_DELAY-1].handed_off
+    |-> !source_history[HANDOFF_DELAY-1].weak_sum);
+
+  // A re-estimate from a missed block, a weak sum or a held loop is zero
+  a_reestimate_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && source_history[HANDOFF_DELAY-1].handed_off
+    && (!source_history[HANDOFF_DELAY-1].found_before || source_history[HANDOFF_DELAY-1].weak_sum
+        || source_history[HANDOFF_DELAY-1].loop_hold)
+    |-> freq_derotator_handoff_s26.freq == '0);
 
   // Only a pass that hands off sets handed_off
   a_handed_off :
@@ -379,16 +437,24 @@ module jd_frame_sync_checker
     ##3 source_history[2].frame_lock && track_write_data_s13.locked
     |-> track_write_data_s13.blocks >= source_history[2].blocks);
 
-  // A missed block or a weak sum before the handoff writes the sum as zero
+  // A missed block or a weak sum at the first payload symbol before the handoff writes the
+  // sum as zero
   a_restart_zero_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
     ##4 source_history[3].frame_lock
-    && source_history[3].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
-    && !source_history[3].handed_off
-    && (!source_history[3].block_found || source_history[3].weak_sum)
-    && frame_regs_status_s14.frame_lock
+    && source_history[3].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH)
+    && source_history[3].blocks != '0 && !source_history[3].handed_off
+    && (!source_history[3].found_before || source_history[3].weak_sum)
     |-> freq_write_s14 && union_write_data_s14.freq.sum_i == '0
     && union_write_data_s14.freq.sum_q == '0);
+
+  // The estimator writes the union at pilots 0 to 34 and at the first payload symbol only
+  a_union_freq_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##4 freq_write_s14
+    |-> source_history[3].frame_lock
+    && (source_history[3].frame_position < FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
+        || source_history[3].frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH)));
 
   // A block with fewer than 18 matches through pilot 32 resolves as a zero step, with no write
   // and no event
@@ -429,11 +495,47 @@ module jd_frame_sync_checker
     && (!(frame_regs_status_s14.slip || frame_regs_status_s14.correction)
     || frame_regs_status_s14.frame_lock));
 
-  // One member of the union is written per pass, the corrector's write-back included
+  // One member of the union is written per pass, and a write-back that meets the estimator
+  // merges with it in the pilots
   a_union_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {window_write_s14, freq_write_s14, class_write_s14, clear_s14, iq_write_s14}
+      {
+        window_write_s14,
+        freq_write_s14,
+        class_write_s14,
+        clear_s14,
+        iq_write_s14 && !freq_write_s14
+      }
   ));
+
+  a_union_merge_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##4 freq_write_s14 && iq_write_s14
+    |-> source_history[3].frame_position <= FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH));
+
+  // An estimator write is the word as read, with the estimator's fields and the corrector's
+  // field each replaced by its writer
+  always_ff @(posedge clk) begin
+    union_read[0] <= union_ctx_s10;
+    for (int stage = 1; stage < UNION_DELAY; stage++) begin
+      union_read[stage] <= union_read[stage-1];
+    end
+  end
+
+  always_comb begin
+    merged_expect_s14 = union_read[UNION_DELAY-1];
+    merged_expect_s14.freq.sum_i = freq_data_s14.sum_i;
+    merged_expect_s14.freq.sum_q = freq_data_s14.sum_q;
+    merged_expect_s14.freq.previous_i = freq_data_s14.previous_i;
+    merged_expect_s14.freq.previous_q = freq_data_s14.previous_q;
+    if (iq_write_s14) begin
+      merged_expect_s14.iq.field = iq_data_s14.iq.field;
+    end
+  end
+
+  a_union_freq_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##UNION_DELAY freq_write_s14 |-> union_write_data_s14 == merged_expect_s14);
 
   // Track the handoffs that wait for their apply
   always_ff @(posedge clk or negedge rst_n) begin
@@ -490,7 +592,8 @@ module jd_frame_sync_checker
   // The field is never live after a failing pass, and a failing decision writes no increment
   a_iq_drop_on_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(field_write_s14 && !freq_write_s14 && field_s14.live && fail_history[14])
+    !(field_write_s14 && !(freq_write_s14 && !iq_write_s14) && field_s14.live
+      && fail_history[14])
     && !(frame_derotator_update_s13.valid
          && frame_derotator_update_s13.value.kind == UPDATE_INCREMENT && fail_history[13]));
 
@@ -511,10 +614,17 @@ module jd_frame_sync_checker
       IQ_SUM_WIDTH'(IQ_SUM_LIMIT)
   ));
 
-  // A write-back follows a read of a live field in a word of the verdict layout
+  // A write-back follows a read of a live field in a word of the verdict layout, which holds
+  // the estimator's fields too during the pilots
   always_comb begin
     verdict_mask = union_ctx_s10;
     verdict_mask.iq.field = '0;
+    if (frame_symbol_flags_s10.frame_position <= FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)) begin
+      verdict_mask.freq.sum_i = '0;
+      verdict_mask.freq.sum_q = '0;
+      verdict_mask.freq.previous_i = '0;
+      verdict_mask.freq.previous_q = '0;
+    end
     verdict_mask.classifier.verdict.held = 1'b0;
     verdict_mask.classifier.verdict.winner = 1'b0;
     verdict_mask.classifier.verdict.constellation = CONST_QPSK;
@@ -561,10 +671,12 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .union_write_data_s14      (union_write_data_s14),
     .window_write_s14          (window_write_s14),
     .freq_write_s14            (freq_write_s14),
+    .freq_data_s14             (freq_data_s14),
     .class_write_s14           (class_write_s14),
     .class_verdict_s14         (verdict_pipe[14]),
     .clear_s14                 (clear_s14),
     .iq_write_s14              (iq_write_s14),
+    .iq_data_s14               (iq_data_s14),
     .track_ctx_s9              (track_ctx_s9),
     .match_s10                 (match_s10),
     .track_write_data_s13      (track_write_data_s13),

@@ -3,21 +3,23 @@ module jd_freq_est
   import jd_pkg::*;
   import jd_cordic_vector_table_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  rotated_pass_t       derotator_freq_pass_s10,
-    input  frame_flags_t        frame_freq_flags_s10,
-    input  logic                frame_freq_accumulate_s10,
-    input  logic                frame_freq_clear_s10,
-    input  logic                frame_freq_handoff_s10,
-    input  logic                frame_freq_found_s11,
-    input  logic                frame_freq_keep_s11,
-    input  logic                detector_freq_locked_s12,
-    input  union_freq_t         bank_freq_data_s10,
-    output logic                freq_bank_write_s14,
-    output union_freq_t         freq_bank_data_s14,
-    output logic                freq_frame_weak_s11,
-    output freq_handoff_write_t freq_derotator_handoff_s26
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  rotated_pass_t                               derotator_freq_pass_s10,
+    input  frame_flags_t                                frame_freq_flags_s10,
+    input  logic                                        frame_freq_accumulate_s10,
+    input  logic                                        frame_freq_clear_s10,
+    input  logic                                        frame_freq_decide_s10,
+    input  logic                                        frame_freq_handed_off_s10,
+    input  logic                                        frame_freq_found_s10,
+    input  logic                                        frame_freq_due_s10,
+    input  logic                [FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
+    input  logic                                        detector_freq_locked_s12,
+    input  union_freq_t                                 bank_freq_data_s10,
+    output logic                                        freq_bank_write_s14,
+    output union_freq_t                                 freq_bank_data_s14,
+    output logic                                        freq_frame_handed_off_s11,
+    output freq_handoff_write_t                         freq_derotator_handoff_s26
 );
 
   localparam int unsigned PRE_SUM_WIDTH = FREQ_SYMBOL_WIDTH + 1;
@@ -35,6 +37,14 @@ module jd_freq_est
   localparam int unsigned ANGLE_TO_FREQ_SHIFT = FREQ_WIDTH - CORDIC_ANGLE_WIDTH;
   localparam int unsigned MAX_SUM = (1 << (FREQ_SUM_WIDTH - 1)) - 1;
   localparam int unsigned WEAK_LOG2 = 14;
+  localparam int unsigned WEAK_ODD_BASE = 23170;
+  localparam int unsigned GAIN_TARGET_WIDTH = 8;
+  localparam int unsigned LEVEL_SHIFT = 4;
+  localparam int unsigned LEVEL_ROUNDING = 1 << (LEVEL_SHIFT - 1);
+  localparam int unsigned LEVEL_WIDTH = GAIN_TARGET_WIDTH + 1 - LEVEL_SHIFT;
+  localparam int unsigned LEVEL_LIMIT = 8;
+  localparam int unsigned LEVEL_COUNT = 1 << LEVEL_WIDTH;
+  localparam int unsigned SHIFT_WIDTH = 2;
 
   typedef logic signed [FREQ_SYMBOL_WIDTH-1:0] symbol_t;
   typedef logic signed [PRE_SUM_WIDTH-1:0] pre_sum_t;
@@ -44,13 +54,53 @@ module jd_freq_est
   typedef logic signed [FREQ_SUM_WIDTH-1:0] sum_t;
   typedef logic [MAGNITUDE_WIDTH-1:0] magnitude_t;
   typedef logic signed [CORDIC_INPUT_WIDTH-1:0] cordic_input_t;
+  typedef logic signed [GAIN_TARGET_WIDTH:0] target_t;
+  typedef logic signed [LEVEL_WIDTH-1:0] level_t;
+  typedef logic [SHIFT_WIDTH-1:0] shift_t;
+  typedef sum_t [LEVEL_COUNT-1:0] threshold_table_t;
+  typedef logic signed [CORDIC_ANGLE_WIDTH-1:0] angle_t;
+
+  // Weak thresholds 2^(14 + k/2) for k = -8..8, odd k from round(2^14.5) with floor shifts.
+  // The table is indexed by the two's complement level, and levels past +-8 never occur.
+  function automatic threshold_table_t weak_threshold_table();
+    threshold_table_t table_value;
+    int level;
+    for (int index = 0; index < LEVEL_COUNT; index++) begin
+      level = int'(level_t'(index));
+      if (level > int'(LEVEL_LIMIT)) begin
+        level = int'(LEVEL_LIMIT);
+      end else if (level < -int'(LEVEL_LIMIT)) begin
+        level = -int'(LEVEL_LIMIT);
+      end
+      if (level % 2 == 0) begin
+        table_value[index] = sum_t'(1 << (int'(WEAK_LOG2) + level / 2));
+      end else if (level > 0) begin
+        table_value[index] = sum_t'(WEAK_ODD_BASE << ((level - 1) / 2));
+      end else begin
+        table_value[index] = sum_t'(WEAK_ODD_BASE >> ((1 - level) / 2));
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam threshold_table_t WEAK_THRESHOLDS = weak_threshold_table();
 
   // Control, stages 11 to 26
+  logic pass_s10;
+  logic request_s10;
+  target_t target_s10;
+  level_t level_s10;
+  sum_t threshold_s10;
+  shift_t shift_s10;
   logic accumulate_s11;
   logic accumulate_s12;
   logic accumulate_s13;
-  logic handoff_s11;
-  logic last_s11;
+  logic pass_s11;
+  logic pass_s12;
+  logic pass_s13;
+  logic fresh_s11;
+  logic request_s11;
+  logic reestimate_s11;
   logic restart_s11;
   logic handoff_s12;
   logic handoff_s13;
@@ -74,11 +124,14 @@ module jd_freq_est
   symbol_t stripped_q_s10;
   logic [1:0] quadrant_s10;
   logic first_s10;
-  logic last_s10;
-  logic weak_s10;
 
   logic first_s11;
   logic clear_s11;
+  logic found_s11;
+  logic hold_s11;
+  sum_t threshold_s11;
+  sum_t threshold_negative_s11;
+  shift_t shift_s11;
   logic weak_s11;
   symbol_t current_i_s11;
   symbol_t current_q_s11;
@@ -97,6 +150,8 @@ module jd_freq_est
   product_t imag_product_s12;
   sum_t sum_i_s12;
   sum_t sum_q_s12;
+  logic zero_s12;
+  shift_t shift_s12;
 
   logic first_s13;
   symbol_t current_i_s13;
@@ -105,16 +160,19 @@ module jd_freq_est
   term_t term_q_s13;
   sum_t sum_i_s13;
   sum_t sum_q_s13;
-  logic locked_s13;
+  logic zero_s13;
+  shift_t shift_s13;
 
   sum_t sum_i_next_s13;
   sum_t sum_q_next_s13;
 
-  logic locked_s14;
+  logic zero_s14;
+  shift_t shift_s14;
   magnitude_t magnitude_s14;
   logic [LEAD_WIDTH-1:0] lead_s14;
   logic [LEAD_WIDTH-1:0] lead_s15;
   logic zero_s15;
+  shift_t shift_s15;
   sum_t sum_i_s15;
   sum_t sum_q_s15;
   cordic_input_t cordic_x_s15;
@@ -122,11 +180,14 @@ module jd_freq_est
   cordic_input_t cordic_x_s16;
   cordic_input_t cordic_y_s16;
   logic zero_s16;
+  shift_t shift_s16;
   logic [CORDIC_LATENCY-1:0] zero_cordic;
+  shift_t [CORDIC_LATENCY-1:0] shift_cordic;
 
   logic cordic_valid_s25;
   logic unused_inputs;
   logic [CORDIC_ANGLE_WIDTH-1:0] cordic_angle_s25;
+  angle_t estimate_s25;
 
   // Negate with saturation at the most negative value
   function automatic symbol_t negate_symbol(symbol_t value);
@@ -148,11 +209,8 @@ module jd_freq_est
     return sum_t'(wide);
   endfunction
 
-  // Test |value| < 2^14 on the high bits alone, to keep the read path short
-  function automatic logic below_weak(sum_t value);
-    logic [FREQ_SUM_WIDTH-WEAK_LOG2-1:0] high;
-    high = value[FREQ_SUM_WIDTH-1:WEAK_LOG2];
-    return (high == '0) | ((high == '1) & (value[WEAK_LOG2-1:0] != '0));
+  function automatic logic below_weak(sum_t value, sum_t threshold, sum_t threshold_negative);
+    return (value < threshold) & (value > threshold_negative);
   endfunction
 
   function automatic magnitude_t magnitude(sum_t value);
@@ -165,9 +223,13 @@ module jd_freq_est
     derotator_freq_pass_s10.strobe,
     derotator_freq_pass_s10.sample_count,
     derotator_freq_pass_s10.symbol_count,
-    derotator_freq_pass_s10.loop_hold,
     derotator_freq_pass_s10.commit_pending,
-    derotator_freq_pass_s10.configuration,
+    frame_freq_blocks_s10[0],
+    derotator_freq_pass_s10.configuration.constellation_mode,
+    derotator_freq_pass_s10.configuration.detector,
+    derotator_freq_pass_s10.configuration.hierarchical,
+    derotator_freq_pass_s10.configuration.gain_freeze,
+    derotator_freq_pass_s10.configuration.gain_block_code,
     frame_freq_flags_s10.frame_lock,
     frame_freq_flags_s10.frame_start,
     frame_freq_flags_s10.pilot,
@@ -177,7 +239,9 @@ module jd_freq_est
     frame_freq_flags_s10.coast,
     frame_freq_flags_s10.class_applied,
     frame_freq_flags_s10.class_constellation,
-    bank_freq_data_s10.unused
+    bank_freq_data_s10.kept_high,
+    bank_freq_data_s10.kept_middle,
+    bank_freq_data_s10.kept_low
   };
 
   // Strip the known pilot with swaps and negations
@@ -187,11 +251,31 @@ module jd_freq_est
     frame_freq_flags_s10.pilot_label[1],
     frame_freq_flags_s10.pilot_label[1] ^ frame_freq_flags_s10.pilot_label[0]
   };
-  assign first_s10 = (frame_freq_flags_s10.frame_position == '0);
-  assign last_s10 = (frame_freq_flags_s10.frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1));
+  assign first_s10 = (frame_freq_flags_s10.frame_position == '0) | frame_freq_decide_s10;
+  assign pass_s10 = frame_freq_accumulate_s10 | frame_freq_decide_s10;
 
-  // Judge the sum that pilot 35 read, before its own product
-  assign weak_s10 = below_weak(bank_freq_data_s10.sum_i) & below_weak(bank_freq_data_s10.sum_q);
+  // Scale the weak threshold to the power target in half octaves, ties up
+  assign target_s10 = target_t'(signed'(derotator_freq_pass_s10.configuration.gain_target))
+      + target_t'(LEVEL_ROUNDING);
+  assign level_s10 = level_t'(target_s10 >>> LEVEL_SHIFT);
+  assign threshold_s10 = WEAK_THRESHOLDS[unsigned'(level_s10)];
+
+  // Hand off first at a found block at or past B, and re-estimate with a gain of 2^-s after it
+  assign request_s10 = frame_freq_decide_s10 & ~frame_freq_handed_off_s10 & frame_freq_found_s10
+      & frame_freq_due_s10 & ~derotator_freq_pass_s10.loop_hold;
+
+  always_comb begin
+    shift_s10 = '0;
+    if (frame_freq_handed_off_s10) begin
+      if (frame_freq_blocks_s10[3]) begin
+        shift_s10 = shift_t'(3);
+      end else if (frame_freq_blocks_s10[2]) begin
+        shift_s10 = shift_t'(2);
+      end else if (frame_freq_blocks_s10[1]) begin
+        shift_s10 = shift_t'(1);
+      end
+    end
+  end
 
   always_comb begin
     unique case (quadrant_s10)
@@ -217,21 +301,29 @@ module jd_freq_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accumulate_s11 <= 1'b0;
-      handoff_s11    <= 1'b0;
-      last_s11       <= 1'b0;
+      pass_s11       <= 1'b0;
+      fresh_s11      <= 1'b0;
+      request_s11    <= 1'b0;
+      reestimate_s11 <= 1'b0;
     end else begin
       accumulate_s11 <= frame_freq_accumulate_s10;
-      handoff_s11    <= frame_freq_accumulate_s10 & frame_freq_handoff_s10;
-      last_s11       <= frame_freq_accumulate_s10 & last_s10;
+      pass_s11       <= pass_s10;
+      fresh_s11      <= frame_freq_decide_s10 & ~frame_freq_handed_off_s10;
+      request_s11    <= request_s10;
+      reestimate_s11 <= frame_freq_decide_s10 & frame_freq_handed_off_s10;
     end
   end
 
   // Form the three pre-additions
   always_ff @(posedge clk) begin
-    if (frame_freq_accumulate_s10) begin
+    if (pass_s10) begin
       first_s11 <= first_s10;
       clear_s11 <= frame_freq_clear_s10;
-      weak_s11 <= weak_s10;
+      found_s11 <= frame_freq_found_s10;
+      hold_s11 <= derotator_freq_pass_s10.loop_hold;
+      threshold_s11 <= threshold_s10;
+      threshold_negative_s11 <= -threshold_s10;
+      shift_s11 <= shift_s10;
       current_i_s11 <= stripped_i_s10;
       current_q_s11 <= stripped_q_s10;
       previous_i_s11 <= bank_freq_data_s10.previous_i;
@@ -246,25 +338,34 @@ module jd_freq_est
     end
   end
 
-  // Restart the sum after a missed block or a weak sum that keeps lock. The pass then adds no
-  // product, so the union holds zero for the next block.
-  assign restart_s11 = last_s11 & frame_freq_keep_s11 & (~frame_freq_found_s11 | weak_s11);
-  assign freq_frame_weak_s11 = last_s11 & weak_s11;
+  // Judge the finished sum that the first payload symbol read
+  assign weak_s11 = below_weak(
+      sum_i_s11, threshold_s11, threshold_negative_s11
+  ) & below_weak(
+      sum_q_s11, threshold_s11, threshold_negative_s11
+  );
 
-  // Multiply
+  // Restart the sum after a missed block or a weak sum until the first handoff. The pass writes
+  // the union with zero sums, so the next block starts from zero.
+  assign restart_s11 = fresh_s11 & (~found_s11 | weak_s11);
+  assign freq_frame_handed_off_s11 = request_s11 & ~weak_s11;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accumulate_s12 <= 1'b0;
+      pass_s12       <= 1'b0;
       handoff_s12    <= 1'b0;
     end else begin
-      accumulate_s12 <= accumulate_s11;
-      handoff_s12    <= handoff_s11 & frame_freq_keep_s11 & frame_freq_found_s11 & ~weak_s11;
+      accumulate_s12 <= accumulate_s11 | restart_s11;
+      pass_s12       <= pass_s11;
+      handoff_s12    <= freq_frame_handed_off_s11 | reestimate_s11;
     end
   end
 
+  // Multiply, and zero a re-estimate from a missed block, a weak sum or a held loop
   always_ff @(posedge clk) begin
-    if (accumulate_s11) begin
-      first_s12          <= first_s11 | restart_s11;
+    if (pass_s11) begin
+      first_s12          <= first_s11;
       current_i_s12      <= current_i_s11;
       current_q_s12      <= current_q_s11;
       common_product_s12 <= previous_i_s11 * current_sum_s11;
@@ -272,6 +373,8 @@ module jd_freq_est
       imag_product_s12   <= current_i_s11 * previous_sum_s11;
       sum_i_s12          <= (clear_s11 | restart_s11) ? '0 : sum_i_s11;
       sum_q_s12          <= (clear_s11 | restart_s11) ? '0 : sum_q_s11;
+      zero_s12           <= reestimate_s11 & (~found_s11 | weak_s11 | hold_s11);
+      shift_s12          <= shift_s11;
       channel_s12        <= channel_s11;
     end
   end
@@ -280,15 +383,18 @@ module jd_freq_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accumulate_s13 <= 1'b0;
+      pass_s13       <= 1'b0;
       handoff_s13    <= 1'b0;
     end else begin
       accumulate_s13 <= accumulate_s12;
+      pass_s13       <= pass_s12;
       handoff_s13    <= handoff_s12;
     end
   end
 
+  // Hand off zero to a locked phase loop, whose integrator already holds the frequency
   always_ff @(posedge clk) begin
-    if (accumulate_s12) begin
+    if (pass_s12) begin
       first_s13 <= first_s12;
       current_i_s13 <= current_i_s12;
       current_q_s13 <= current_q_s12;
@@ -296,12 +402,13 @@ module jd_freq_est
       term_q_s13 <= term_t'((lag_t'(common_product_s12) + lag_t'(imag_product_s12)) >>> TERM_SHIFT);
       sum_i_s13 <= sum_i_s12;
       sum_q_s13 <= sum_q_s12;
-      locked_s13 <= detector_freq_locked_s12;
+      zero_s13 <= zero_s12 | detector_freq_locked_s12;
+      shift_s13 <= shift_s12;
       channel_s13 <= channel_s12;
     end
   end
 
-  // Accumulate, except at the first pilot of a block and at a restart
+  // Accumulate, except at the first pilot of a block and at the first payload symbol
   assign sum_i_next_s13 = first_s13 ? sum_i_s13 : add_saturate(sum_i_s13, term_i_s13);
   assign sum_q_next_s13 = first_s13 ? sum_q_s13 : add_saturate(sum_q_s13, term_q_s13);
 
@@ -315,15 +422,19 @@ module jd_freq_est
     end
   end
 
+  // Leave the kept bits to the frame sync, which puts them back as the pass read them
   always_ff @(posedge clk) begin
-    if (accumulate_s13) begin
-      freq_bank_data_s14.unused     <= '0;
-      freq_bank_data_s14.sum_i      <= sum_i_next_s13;
-      freq_bank_data_s14.sum_q      <= sum_q_next_s13;
-      freq_bank_data_s14.previous_i <= current_i_s13;
-      freq_bank_data_s14.previous_q <= current_q_s13;
-      locked_s14                    <= locked_s13;
-      channel_s14                   <= channel_s13;
+    if (pass_s13) begin
+      freq_bank_data_s14.kept_high   <= '0;
+      freq_bank_data_s14.kept_middle <= '0;
+      freq_bank_data_s14.kept_low    <= '0;
+      freq_bank_data_s14.sum_i       <= sum_i_next_s13;
+      freq_bank_data_s14.sum_q       <= sum_q_next_s13;
+      freq_bank_data_s14.previous_i  <= current_i_s13;
+      freq_bank_data_s14.previous_q  <= current_q_s13;
+      zero_s14                       <= zero_s13;
+      shift_s14                      <= shift_s13;
+      channel_s14                    <= channel_s13;
     end
   end
 
@@ -347,11 +458,11 @@ module jd_freq_est
     end
   end
 
-  // Hand off zero to a locked phase loop, whose integrator already holds the frequency
   always_ff @(posedge clk) begin
     if (handoff_s14) begin
       lead_s15    <= lead_s14;
-      zero_s15    <= (magnitude_s14 == '0) | locked_s14;
+      zero_s15    <= (magnitude_s14 == '0) | zero_s14;
+      shift_s15   <= shift_s14;
       sum_i_s15   <= freq_bank_data_s14.sum_i;
       sum_q_s15   <= freq_bank_data_s14.sum_q;
       channel_s15 <= channel_s14;
@@ -382,6 +493,7 @@ module jd_freq_est
       cordic_x_s16 <= cordic_x_s15;
       cordic_y_s16 <= cordic_y_s15;
       zero_s16     <= zero_s15;
+      shift_s16    <= shift_s15;
       channel_s16  <= channel_s15;
     end
   end
@@ -413,6 +525,7 @@ module jd_freq_est
     if (handoff_s16) begin
       channel_cordic[0] <= channel_s16;
       zero_cordic[0]    <= zero_s16;
+      shift_cordic[0]   <= shift_s16;
     end
   end
 
@@ -421,11 +534,14 @@ module jd_freq_est
       if (handoff_cordic[stage-1]) begin
         channel_cordic[stage] <= channel_cordic[stage-1];
         zero_cordic[stage]    <= zero_cordic[stage-1];
+        shift_cordic[stage]   <= shift_cordic[stage-1];
       end
     end
   end
 
-  // Scale the angle per symbol to the integrator's units
+  // Scale the angle per symbol to the integrator's units, after the re-estimate's gain
+  assign estimate_s25 = angle_t'(cordic_angle_s25) >>> shift_cordic[CORDIC_LATENCY-1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_derotator_handoff_s26 <= '0;
@@ -434,7 +550,7 @@ module jd_freq_est
       if (cordic_valid_s25) begin
         freq_derotator_handoff_s26.channel <= channel_cordic[CORDIC_LATENCY-1];
         freq_derotator_handoff_s26.freq <= zero_cordic[CORDIC_LATENCY-1] ? '0
-            : freq_t'(signed'(cordic_angle_s25)) <<< ANGLE_TO_FREQ_SHIFT;
+            : freq_t'(estimate_s25) <<< ANGLE_TO_FREQ_SHIFT;
       end
     end
   end

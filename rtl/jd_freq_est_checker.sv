@@ -1,108 +1,176 @@
 // Frequency estimator checker
 module jd_freq_est_checker
   import jd_pkg::*;
+  import jd_cordic_vector_table_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input rotated_pass_t       derotator_freq_pass_s10,
-    input frame_flags_t        frame_freq_flags_s10,
-    input logic                frame_freq_accumulate_s10,
-    input logic                frame_freq_clear_s10,
-    input logic                frame_freq_handoff_s10,
-    input logic                frame_freq_found_s11,
-    input logic                frame_freq_keep_s11,
-    input logic                detector_freq_locked_s12,
-    input union_freq_t         bank_freq_data_s10,
-    input logic                freq_bank_write_s14,
-    input union_freq_t         freq_bank_data_s14,
-    input freq_handoff_write_t freq_derotator_handoff_s26
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input rotated_pass_t                                derotator_freq_pass_s10,
+    input frame_flags_t                                 frame_freq_flags_s10,
+    input logic                                         frame_freq_accumulate_s10,
+    input logic                                         frame_freq_clear_s10,
+    input logic                                         frame_freq_decide_s10,
+    input logic                                         frame_freq_handed_off_s10,
+    input logic                                         frame_freq_found_s10,
+    input logic                                         frame_freq_due_s10,
+    input logic                [ FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
+    input logic                                         detector_freq_locked_s12,
+    input union_freq_t                                  bank_freq_data_s10,
+    input logic                                         freq_bank_write_s14,
+    input union_freq_t                                  freq_bank_data_s14,
+    input logic                                         freq_frame_handed_off_s11,
+    input freq_handoff_write_t                          freq_derotator_handoff_s26,
+    input logic                                         cordic_valid_s25,
+    input logic                [CORDIC_ANGLE_WIDTH-1:0] cordic_angle_s25
 );
 
   localparam int unsigned HANDOFF_LATENCY = 16;
   localparam int unsigned ANGLE_TO_FREQ_SHIFT = 12;
-  localparam int signed WEAK_LIMIT = 1 << 14;
+  localparam int unsigned LOCK_STAGE = 2;
+  localparam int WEAK_LOG2 = 14;
+  localparam int WEAK_ODD_BASE = 23170;
+  localparam int REESTIMATE_SHIFT_LIMIT = 3;
 
-  function automatic logic below_weak(logic signed [FREQ_SUM_WIDTH-1:0] value);
-    return int'(value) > -WEAK_LIMIT && int'(value) < WEAK_LIMIT;
+  typedef logic signed [CORDIC_ANGLE_WIDTH-1:0] angle_t;
+
+  typedef struct packed {
+    logic       handoff;
+    logic       zero;
+    logic       locked;
+    logic [1:0] shift;
+  } handoff_record_t;
+
+  // Threshold 2^(14 + k/2) of the pass's power target, with k in half octaves rounded up
+  function automatic int weak_limit(logic [7:0] gain_target);
+    int level;
+    int half;
+    level = (int'($signed(gain_target)) + 8) >>> 4;
+    if (level % 2 == 0) begin
+      return 1 << (WEAK_LOG2 + level / 2);
+    end
+    half = (level - 1) / 2;
+    return (half >= 0) ? (WEAK_ODD_BASE << half) : (WEAK_ODD_BASE >> -half);
   endfunction
 
-  logic [HANDOFF_LATENCY-1:0] handoff_history;
-  logic [HANDOFF_LATENCY-1:2] locked_history;
-  logic last_s10;
+  function automatic logic below_weak(logic signed [FREQ_SUM_WIDTH-1:0] value, int limit);
+    return int'(value) > -limit && int'(value) < limit;
+  endfunction
+
+  // Gain 2^-s of a re-estimate, s = min(3, floor(log2(blocks)))
+  function automatic logic [1:0] reestimate_shift(logic [FRAME_BLOCK_WIDTH-1:0] blocks);
+    int shift;
+    shift = 0;
+    while (shift < REESTIMATE_SHIFT_LIMIT && (int'(blocks) >> (shift + 1)) != 0) begin
+      shift++;
+    end
+    return 2'(shift);
+  endfunction
+
+  int limit_s10;
   logic weak_s10;
+  logic restart_s10;
+  logic first_s10;
+  handoff_record_t record_s10;
+  handoff_record_t history[HANDOFF_LATENCY];
   logic [14:11] restart_history;
-  logic weak_s11;
+  logic [14:11] write_history;
+  angle_t angle_s26;
   logic unused_fields;
 
   assign unused_fields = ^{
     derotator_freq_pass_s10,
     frame_freq_flags_s10,
     freq_derotator_handoff_s26,
-    freq_bank_data_s14.unused,
-    bank_freq_data_s10
+    freq_bank_data_s14.kept_high,
+    freq_bank_data_s14.kept_middle,
+    freq_bank_data_s14.kept_low,
+    bank_freq_data_s10,
+    cordic_valid_s25
   };
 
-  // Judge the sum that the last pilot read
-  assign last_s10 = frame_freq_accumulate_s10
-      && frame_freq_flags_s10.frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1);
-  assign weak_s10 = below_weak(bank_freq_data_s10.sum_i) && below_weak(bank_freq_data_s10.sum_q);
+  // Judge the finished sum that the first payload symbol read
+  assign limit_s10 = weak_limit(derotator_freq_pass_s10.configuration.gain_target);
+  assign weak_s10 = below_weak(
+      bank_freq_data_s10.sum_i, limit_s10
+  ) && below_weak(
+      bank_freq_data_s10.sum_q, limit_s10
+  );
 
-  // Delay the restarts, a missed block or a weak sum that keeps lock
+  // Restart before the first handoff on a missed block or a weak sum
+  assign first_s10 = frame_freq_decide_s10 && !frame_freq_handed_off_s10;
+  assign restart_s10 = first_s10 && (!frame_freq_found_s10 || weak_s10);
+
+  // Hand off first at a found, strong, due block with the loop free, and re-estimate always
+  assign record_s10 = '{
+          handoff:
+          frame_freq_decide_s10
+          && (
+          frame_freq_handed_off_s10
+          || (
+          frame_freq_found_s10
+          &&
+          frame_freq_due_s10
+          && !
+          weak_s10
+          && !
+          derotator_freq_pass_s10.loop_hold
+          )
+          ),
+          zero:
+          frame_freq_handed_off_s10
+          && (
+          !frame_freq_found_s10 || weak_s10 || derotator_freq_pass_s10.loop_hold
+          ),
+          locked: 1'b0,
+          shift: frame_freq_handed_off_s10 ? reestimate_shift(frame_freq_blocks_s10) : 2'd0
+      };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_history <= '0;
-      weak_s11 <= 1'b0;
+      write_history   <= '0;
+      for (int stage = 0; stage < HANDOFF_LATENCY; stage++) begin
+        history[stage] <= '0;
+      end
     end else begin
-      weak_s11 <= last_s10 && weak_s10;
-      restart_history <= {
-        restart_history[13:12],
-        restart_history[11] && frame_freq_keep_s11 && (!frame_freq_found_s11 || weak_s11),
-        last_s10
-      };
+      restart_history <= {restart_history[13:11], restart_s10};
+      write_history <= {write_history[13:11], frame_freq_accumulate_s10 || restart_s10};
+      history[0] <= record_s10;
+      for (int stage = 1; stage < HANDOFF_LATENCY; stage++) begin
+        history[stage] <= history[stage-1];
+      end
+      history[LOCK_STAGE].locked <= history[LOCK_STAGE-1].handoff && detector_freq_locked_s12;
     end
   end
 
-  // Delay the handoff requests, dropping one from a missed block, a weak sum or a lost lock
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      handoff_history <= '0;
-    end else begin
-      handoff_history <= {
-        handoff_history[HANDOFF_LATENCY-2:1],
-        handoff_history[0] & frame_freq_keep_s11 & frame_freq_found_s11 & ~weak_s11,
-        frame_freq_accumulate_s10 & frame_freq_handoff_s10
-      };
-    end
+  // Take the angle that the handoff was formed from
+  always_ff @(posedge clk) begin
+    angle_s26 <= angle_t'(cordic_angle_s25);
   end
 
-  // Delay the phase lock state of each kept handoff
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locked_history <= '0;
-    end else begin
-      locked_history <= {
-        locked_history[HANDOFF_LATENCY-2:2], handoff_history[1] & detector_freq_locked_s12
-      };
-    end
-  end
-
-  // Only pilots of a locked channel are summed
+  // Only pilots 0 to 34 of a locked channel are summed
   a_accumulate_pilot :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_freq_accumulate_s10
     |-> frame_freq_flags_s10.frame_lock && frame_freq_flags_s10.pilot
+    && frame_freq_flags_s10.frame_position < FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1)
     && derotator_freq_pass_s10.valid && derotator_freq_pass_s10.strobe
     && !derotator_freq_pass_s10.drain);
+
+  // The handoff is decided at the first payload symbol of a locked channel
+  a_decide_first_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_freq_decide_s10
+    |-> frame_freq_flags_s10.frame_lock && frame_freq_flags_s10.first_payload
+    && !frame_freq_accumulate_s10);
 
   a_clear_first_pilot :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_freq_accumulate_s10 && frame_freq_clear_s10 |-> frame_freq_flags_s10.frame_start);
 
-  // Each summed pilot writes the union four cycles later
+  // Each summed pilot and each restart writes the union four cycles later, and nothing else does
   a_union_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ##4 freq_bank_write_s14 == $past(
-      frame_freq_accumulate_s10, 4
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ##4 freq_bank_write_s14 == write_history[14]);
 
   a_union_known :
   assert property (@(posedge clk) disable iff (!rst_n) freq_bank_write_s14 |-> !$isunknown(
@@ -121,23 +189,37 @@ module jd_freq_est_checker
     restart_history[14]
     |-> freq_bank_write_s14 && freq_bank_data_s14.sum_i == '0 && freq_bank_data_s14.sum_q == '0);
 
-  // A handoff comes from the last pilot of the last summed block
+  // Only a first handoff sets handed_off, after the weak test
+  a_handed_off :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_frame_handed_off_s11 |-> $past(
+      first_s10
+  ) && $past(
+      record_s10.handoff
+  ));
+
+  // A handoff or re-estimate leaves exactly 16 cycles after its decision
   a_handoff_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    freq_derotator_handoff_s26.valid == handoff_history[HANDOFF_LATENCY-1]);
+    freq_derotator_handoff_s26.valid == history[HANDOFF_LATENCY-1].handoff);
 
-  a_handoff_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    freq_derotator_handoff_s26.valid
-    |-> !$isunknown(
-      freq_derotator_handoff_s26.freq
-  ) && freq_derotator_handoff_s26.freq[ANGLE_TO_FREQ_SHIFT-1:0] == '0);
-
-  // A handoff to a locked phase loop carries zero
+  // A handoff to a locked phase loop carries zero, and so does a re-estimate without a good block
   a_handoff_locked_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    freq_derotator_handoff_s26.valid && locked_history[HANDOFF_LATENCY-1]
+    freq_derotator_handoff_s26.valid && history[HANDOFF_LATENCY-1].locked
     |-> freq_derotator_handoff_s26.freq == '0);
+
+  a_handoff_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freq_derotator_handoff_s26.valid && history[HANDOFF_LATENCY-1].zero
+    |-> freq_derotator_handoff_s26.freq == '0);
+
+  // Any other handoff is the estimate, a re-estimate shifted by s
+  a_handoff_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freq_derotator_handoff_s26.valid && !history[HANDOFF_LATENCY-1].zero
+    && !history[HANDOFF_LATENCY-1].locked
+    |-> freq_derotator_handoff_s26.freq
+        == (freq_t'(angle_s26) >>> history[HANDOFF_LATENCY-1].shift) <<< ANGLE_TO_FREQ_SHIFT);
 
 endmodule
 
@@ -148,12 +230,17 @@ bind jd_freq_est jd_freq_est_checker u_checker (
     .frame_freq_flags_s10      (frame_freq_flags_s10),
     .frame_freq_accumulate_s10 (frame_freq_accumulate_s10),
     .frame_freq_clear_s10      (frame_freq_clear_s10),
-    .frame_freq_handoff_s10    (frame_freq_handoff_s10),
-    .frame_freq_found_s11      (frame_freq_found_s11),
-    .frame_freq_keep_s11       (frame_freq_keep_s11),
+    .frame_freq_decide_s10     (frame_freq_decide_s10),
+    .frame_freq_handed_off_s10 (frame_freq_handed_off_s10),
+    .frame_freq_found_s10      (frame_freq_found_s10),
+    .frame_freq_due_s10        (frame_freq_due_s10),
+    .frame_freq_blocks_s10     (frame_freq_blocks_s10),
     .detector_freq_locked_s12  (detector_freq_locked_s12),
     .bank_freq_data_s10        (bank_freq_data_s10),
     .freq_bank_write_s14       (freq_bank_write_s14),
     .freq_bank_data_s14        (freq_bank_data_s14),
-    .freq_derotator_handoff_s26(freq_derotator_handoff_s26)
+    .freq_frame_handed_off_s11 (freq_frame_handed_off_s11),
+    .freq_derotator_handoff_s26(freq_derotator_handoff_s26),
+    .cordic_valid_s25          (cordic_valid_s25),
+    .cordic_angle_s25          (cordic_angle_s25)
 );

@@ -983,12 +983,22 @@ package jd_pkg;
     logic [UNION_CONTEXT_BUDGET-2*PILOT_DIFF_LENGTH-1:0] unused;
     logic [PILOT_DIFF_LENGTH-1:0][1:0]                   window;
   } union_window_t;
+  // The estimator's fields leave the verdict bits and the corrector's field where the
+  // classifier's verdict word has them, and every estimator write puts the kept bits back
+  localparam int unsigned FREQ_KEPT_LOW_BITS = CLASS_VERDICT_BITS;
+  localparam int unsigned FREQ_KEPT_HIGH_BITS = 1;
+  localparam int unsigned FREQ_KEPT_MIDDLE_LSB = FREQ_KEPT_LOW_BITS + FREQ_SUM_WIDTH
+      + 2 * FREQ_SYMBOL_WIDTH;
+  localparam int unsigned FREQ_KEPT_MIDDLE_BITS = UNION_CONTEXT_BUDGET - FREQ_KEPT_MIDDLE_LSB
+      - FREQ_SUM_WIDTH - FREQ_KEPT_HIGH_BITS;
   typedef struct packed {
-    logic [UNION_CONTEXT_BUDGET-2*FREQ_SUM_WIDTH-2*FREQ_SYMBOL_WIDTH-1:0] unused;
-    logic signed [FREQ_SUM_WIDTH-1:0]                                     sum_i;
-    logic signed [FREQ_SUM_WIDTH-1:0]                                     sum_q;
-    logic signed [FREQ_SYMBOL_WIDTH-1:0]                                  previous_i;
-    logic signed [FREQ_SYMBOL_WIDTH-1:0]                                  previous_q;
+    logic [FREQ_KEPT_HIGH_BITS-1:0]      kept_high;
+    logic signed [FREQ_SUM_WIDTH-1:0]    sum_q;
+    logic [FREQ_KEPT_MIDDLE_BITS-1:0]    kept_middle;
+    logic signed [FREQ_SYMBOL_WIDTH-1:0] previous_q;
+    logic signed [FREQ_SYMBOL_WIDTH-1:0] previous_i;
+    logic signed [FREQ_SUM_WIDTH-1:0]    sum_i;
+    logic [FREQ_KEPT_LOW_BITS-1:0]       kept_low;
   } union_freq_t;
   typedef union packed {
     class_sums_t [CLASS_CANDIDATES-1:0] sums;
