@@ -2,22 +2,23 @@
 module jd_lock_detector
   import jd_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           detector_lock_symbol_s0,
-    input  channel_t       detector_lock_channel_s0,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 detector_lock_symbol_s0,
+    input  channel_t             detector_lock_channel_s0,
     // Only the low bits of the symbol count time the lock ticks
     /* verilator lint_off UNUSEDSIGNAL */
-    input  symbol_count_t  detector_lock_symbol_count_s0,
+    input  symbol_count_t        detector_lock_symbol_count_s0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  constellation_e detector_lock_constellation_s0,
-    input  logic           detector_lock_blind_s0,
-    input  logic           detector_lock_hierarchical_s0,
-    input  logic           detector_lock_hold_s0,
-    output logic           lock_detector_locked_s1,
-    input  phase_error_t   detector_lock_error_s3,
-    output lock_event_t    lock_registers_event_s5,
-    input  channel_clear_t ingress_ctx_clear
+    input  constellation_e       detector_lock_constellation_s0,
+    input  logic                 detector_lock_blind_s0,
+    input  logic                 detector_lock_hierarchical_s0,
+    input  logic                 detector_lock_hold_s0,
+    input  logic           [7:0] detector_lock_gain_target_s0,
+    output logic                 lock_detector_locked_s1,
+    input  phase_error_t         detector_lock_error_s3,
+    output lock_event_t          lock_registers_event_s5,
+    input  channel_clear_t       ingress_ctx_clear
 );
 
   localparam int unsigned ERROR_WIDTH = 6;
@@ -39,6 +40,15 @@ module jd_lock_detector
   localparam int MEAN_LIMIT = (1 << (LOCK_MEAN_WIDTH - 1)) - 1;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned LOSS_TICKS = 3;
+  localparam int unsigned TARGET_WIDTH = 8;
+  localparam int unsigned TARGET_SUM_WIDTH = TARGET_WIDTH + 1;
+  localparam int unsigned TARGET_ROUND = 8;
+  localparam int unsigned HALF_OCTAVE_SHIFT = 4;
+  localparam int unsigned HALF_OCTAVE_WIDTH = TARGET_SUM_WIDTH - HALF_OCTAVE_SHIFT;
+  localparam int VARIANCE_RAISE = 4;
+  localparam int MEAN_RAISE = 2;
+  localparam int unsigned VARIANCE_DROP_WIDTH = $clog2(2 * VARIANCE_RAISE + 1);
+  localparam int unsigned MEAN_DROP_WIDTH = $clog2(2 * MEAN_RAISE + 1);
 
   typedef logic [LOCK_MOMENT_WIDTH-1:0] moment_t;
   typedef logic signed [ERROR_WIDTH-1:0] lock_error_t;
@@ -49,6 +59,10 @@ module jd_lock_detector
   typedef logic signed [VARIANCE_WIDTH-1:0] variance_t;
   typedef logic signed [STEP_WIDTH-1:0] step_t;
   typedef logic signed [SUM_WIDTH-1:0] mean_sum_t;
+  typedef logic signed [TARGET_SUM_WIDTH-1:0] target_sum_t;
+  typedef logic signed [HALF_OCTAVE_WIDTH-1:0] half_octaves_t;
+  typedef logic [LOCK_MOMENT_WIDTH+VARIANCE_RAISE-1:0] raised_moment_t;
+  typedef logic [LOCK_MEAN_WIDTH+MEAN_RAISE-2:0] raised_mean_t;
 
   // Variance thresholds in units of 2^-12 signal units squared, mean in 2^-10 signal units
   typedef struct packed {
@@ -68,6 +82,65 @@ module jd_lock_detector
   localparam thresholds_t QAM64_THRESHOLDS = '{enter: 12'd48, mean: 9'd48, leave: 12'd102};
   localparam thresholds_t QAM64_HIER_THRESHOLDS = '{enter: 12'd900, mean: 9'd48, leave: 12'd102};
 
+  // Fractional steps of the thresholds above for the power target
+  typedef struct packed {
+    moment_t enter;
+    moment_t leave;
+    mean_magnitude_t mean_quarter;
+    mean_magnitude_t mean_half;
+    mean_magnitude_t mean_three_quarters;
+  } fraction_thresholds_t;
+
+  // Round T x 2^(1/2) for the variance and T x 2^(q/4), q = 1 to 3, for the mean, half up
+  localparam fraction_thresholds_t QPSK_FRACTIONS = '{
+      enter: 12'd1158,
+      leave: 12'd2028,
+      mean_quarter: 9'd238,
+      mean_half: 9'd283,
+      mean_three_quarters: 9'd336
+  };
+  localparam fraction_thresholds_t PSK8_FRACTIONS = '{
+      enter: 12'd406,
+      leave: 12'd550,
+      mean_quarter: 9'd155,
+      mean_half: 9'd184,
+      mean_three_quarters: 9'd219
+  };
+  localparam fraction_thresholds_t QAM16_FRACTIONS = '{
+      enter: 12'd144,
+      leave: 12'd464,
+      mean_quarter: 9'd155,
+      mean_half: 9'd184,
+      mean_three_quarters: 9'd219
+  };
+  localparam fraction_thresholds_t QAM16_HIER_FRACTIONS = '{
+      enter: 12'd1274,
+      leave: 12'd464,
+      mean_quarter: 9'd119,
+      mean_half: 9'd141,
+      mean_three_quarters: 9'd168
+  };
+  localparam fraction_thresholds_t QAM64_FRACTIONS = '{
+      enter: 12'd68,
+      leave: 12'd144,
+      mean_quarter: 9'd57,
+      mean_half: 9'd68,
+      mean_three_quarters: 9'd81
+  };
+  localparam fraction_thresholds_t QAM64_HIER_FRACTIONS = '{
+      enter: 12'd1273,
+      leave: 12'd144,
+      mean_quarter: 9'd57,
+      mean_half: 9'd68,
+      mean_three_quarters: 9'd81
+  };
+
+  // Right shifts of the raised thresholds, VARIANCE_RAISE or MEAN_RAISE less the whole steps
+  typedef struct packed {
+    logic [VARIANCE_DROP_WIDTH-1:0] variance;
+    logic [MEAN_DROP_WIDTH-1:0] mean;
+  } threshold_drop_t;
+
   localparam lock_ctx_t DEFAULT_CONTEXT = '{mean: '0, moment: '1, locked: 1'b0, count: '0};
 
   typedef struct packed {
@@ -80,9 +153,19 @@ module jd_lock_detector
   } lock_info_t;
 
   logic [5:1] update;
+  target_sum_t target_sum_s0;
+  half_octaves_t half_octaves_s0;
+  thresholds_t whole_s0;
+  fraction_thresholds_t fractions_s0;
   thresholds_t thresholds_s0;
+  threshold_drop_t drop_s0;
   lock_info_t info_s0;
   lock_info_t info[5:1];
+  threshold_drop_t drop_s1;
+  raised_moment_t enter_s1;
+  raised_moment_t leave_s1;
+  raised_mean_t mean_s1;
+  lock_info_t scaled_s1;
   lock_ctx_t ctx_s1;
   lock_ctx_t ctx[4:2];
   lock_ctx_t bank_data_s1;
@@ -131,9 +214,48 @@ module jd_lock_detector
     endcase
   endfunction
 
-  assign thresholds_s0 = select_thresholds(
+  function automatic fraction_thresholds_t select_fractions(input constellation_e constellation,
+                                                            input logic hierarchical);
+    unique case (constellation)
+      CONST_8PSK: return PSK8_FRACTIONS;
+      CONST_16QAM: return hierarchical ? QAM16_HIER_FRACTIONS : QAM16_FRACTIONS;
+      CONST_64QAM: return hierarchical ? QAM64_HIER_FRACTIONS : QAM64_FRACTIONS;
+      default: return QPSK_FRACTIONS;
+    endcase
+  endfunction
+
+  // Round the power target to half octaves, ties up
+  assign target_sum_s0 = target_sum_t'(signed'(detector_lock_gain_target_s0))
+      + target_sum_t'(TARGET_ROUND);
+  assign half_octaves_s0 = half_octaves_t'(target_sum_s0 >>> HALF_OCTAVE_SHIFT);
+
+  // Take the entries of the target's fraction of an octave
+  assign whole_s0 = select_thresholds(
       detector_lock_constellation_s0, detector_lock_hierarchical_s0
   );
+  assign fractions_s0 = select_fractions(
+      detector_lock_constellation_s0, detector_lock_hierarchical_s0
+  );
+
+  always_comb begin
+    thresholds_s0 = whole_s0;
+    if (half_octaves_s0[0]) begin
+      thresholds_s0.enter = fractions_s0.enter;
+      thresholds_s0.leave = fractions_s0.leave;
+    end
+    unique case (half_octaves_s0[1:0])
+      2'd1: thresholds_s0.mean = fractions_s0.mean_quarter;
+      2'd2: thresholds_s0.mean = fractions_s0.mean_half;
+      2'd3: thresholds_s0.mean = fractions_s0.mean_three_quarters;
+      default: thresholds_s0.mean = whole_s0.mean;
+    endcase
+  end
+
+  // Count the whole steps as right shifts of the raised thresholds
+  assign drop_s0 = '{
+          variance: VARIANCE_DROP_WIDTH'(VARIANCE_RAISE - (int'(half_octaves_s0) >>> 1)),
+          mean: MEAN_DROP_WIDTH'(MEAN_RAISE - (int'(half_octaves_s0) >>> 2))
+      };
 
   assign info_s0 = '{
           channel: detector_lock_channel_s0,
@@ -176,10 +298,34 @@ module jd_lock_detector
   always_ff @(posedge clk) begin
     if (detector_lock_symbol_s0) begin
       info[1] <= info_s0;
+      drop_s1 <= drop_s0;
     end
   end
 
-  for (genvar stage = 2; stage <= 5; stage++) begin : g_info
+  // Shift the thresholds by whole steps and saturate them at their fields
+  assign enter_s1 = raised_moment_t'({info[1].thresholds.enter, VARIANCE_RAISE'(0)})
+      >> drop_s1.variance;
+  assign leave_s1 = raised_moment_t'({info[1].thresholds.leave, VARIANCE_RAISE'(0)})
+      >> drop_s1.variance;
+  assign mean_s1 = raised_mean_t'({info[1].thresholds.mean, MEAN_RAISE'(0)}) >> drop_s1.mean;
+
+  always_comb begin
+    scaled_s1 = info[1];
+    scaled_s1.thresholds.enter = |enter_s1[LOCK_MOMENT_WIDTH+:VARIANCE_RAISE] ? '1
+        : moment_t'(enter_s1);
+    scaled_s1.thresholds.leave = |leave_s1[LOCK_MOMENT_WIDTH+:VARIANCE_RAISE] ? '1
+        : moment_t'(leave_s1);
+    scaled_s1.thresholds.mean = |mean_s1[LOCK_MEAN_WIDTH-1+:MEAN_RAISE] ? '1
+        : mean_magnitude_t'(mean_s1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (update[1]) begin
+      info[2] <= scaled_s1;
+    end
+  end
+
+  for (genvar stage = 3; stage <= 5; stage++) begin : g_info
     always_ff @(posedge clk) begin
       if (update[stage-1]) begin
         info[stage] <= info[stage-1];

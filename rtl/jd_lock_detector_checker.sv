@@ -4,41 +4,126 @@ module jd_lock_detector_checker
 (
     // A checker reads only the fields that it checks
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic        clk,
-    input logic        rst_n,
-    input logic        detector_lock_symbol_s0,
-    input channel_t    detector_lock_channel_s0,
-    input logic        detector_lock_blind_s0,
-    input logic        detector_lock_hold_s0,
-    input logic        bank_write_s5,
-    input channel_t    bank_write_channel_s5,
-    input lock_ctx_t   next_s5,
-    input logic        tick_s5,
-    input lock_event_t lock_registers_event_s5
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   detector_lock_symbol_s0,
+    input channel_t                               detector_lock_channel_s0,
+    input constellation_e                         detector_lock_constellation_s0,
+    input logic                                   detector_lock_blind_s0,
+    input logic                                   detector_lock_hierarchical_s0,
+    input logic                                   detector_lock_hold_s0,
+    input logic           [                  7:0] detector_lock_gain_target_s0,
+    input logic           [LOCK_MOMENT_WIDTH-1:0] enter_s3,
+    input logic           [  LOCK_MEAN_WIDTH-2:0] mean_s3,
+    input logic           [LOCK_MOMENT_WIDTH-1:0] leave_s3,
+    input logic                                   bank_write_s5,
+    input channel_t                               bank_write_channel_s5,
+    input lock_ctx_t                              next_s5,
+    input logic                                   tick_s5,
+    input lock_event_t                            lock_registers_event_s5
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned WRITE_DELAY = 5;
+  localparam int unsigned COMPARE_DELAY = 3;
+  localparam int VARIANCE_THRESHOLD_LIMIT = 4095;
+  localparam int MEAN_THRESHOLD_LIMIT = 511;
   localparam int MEAN_LIMIT = 511;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned LOSS_TICKS = 3;
 
   typedef struct packed {
-    logic     counted;
-    channel_t channel;
-    logic     blind;
+    logic           symbol;
+    logic           counted;
+    channel_t       channel;
+    logic           blind;
+    constellation_e constellation;
+    logic           hierarchical;
+    logic [7:0]     gain_target;
   } trace_t;
+
+  typedef struct packed {
+    int enter;
+    int mean;
+    int leave;
+  } thresholds_t;
 
   trace_t trace_s0;
   trace_t [WRITE_DELAY:1] trace;
   int written_mean;
   int written_count;
+  int half_octaves_s3;
+  thresholds_t unscaled_s3;
+  thresholds_t expected_s3;
 
-  // Delay the reads to their writes
+  // Give the thresholds of each decision set at unit symbol energy
+  function automatic thresholds_t unit_thresholds(input constellation_e constellation,
+                                                  input logic hierarchical);
+    thresholds_t thresholds;
+    thresholds = '{enter: 819, mean: 200, leave: 1434};
+    if (constellation == CONST_8PSK) begin
+      thresholds = '{enter: 287, mean: 130, leave: 389};
+    end else if (constellation == CONST_16QAM && hierarchical) begin
+      thresholds = '{enter: 901, mean: 100, leave: 328};
+    end else if (constellation == CONST_16QAM) begin
+      thresholds = '{enter: 102, mean: 130, leave: 328};
+    end else if (constellation == CONST_64QAM && hierarchical) begin
+      thresholds = '{enter: 900, mean: 48, leave: 102};
+    end else if (constellation == CONST_64QAM) begin
+      thresholds = '{enter: 48, mean: 48, leave: 102};
+    end
+    return thresholds;
+  endfunction
+
+  function automatic longint fourth_power(input longint value);
+    return value * value * value * value;
+  endfunction
+
+  // Round T x 2^(q/4) half up by search, as the largest r with (2r - 1)^4 <= 2^q x (2T)^4
+  function automatic int round_fraction(input int value, input int quarters);
+    longint bound;
+    int rounded;
+    int candidate;
+    bound   = fourth_power(longint'(2 * value)) <<< quarters;
+    rounded = 0;
+    for (int step = 4096; step > 0; step = step >> 1) begin
+      candidate = 2 * (rounded + step) - 1;
+      if (fourth_power(longint'(candidate)) <= bound) begin
+        rounded += step;
+      end
+    end
+    return rounded;
+  endfunction
+
+  // Scale T by 2^(e/4), the fraction of an octave rounded first and the octaves as a floor shift
+  function automatic int scale_threshold(input int value, input int quarters, input int limit);
+    int fraction;
+    int octaves;
+    int scaled;
+    fraction = quarters;
+    octaves  = 0;
+    while (fraction < 0) begin
+      fraction += 4;
+      octaves -= 1;
+    end
+    while (fraction >= 4) begin
+      fraction -= 4;
+      octaves += 1;
+    end
+    scaled = round_fraction(value, fraction);
+    scaled = octaves >= 0 ? scaled << octaves : scaled >> -octaves;
+    return scaled > limit ? limit : scaled;
+  endfunction
+
+  // Delay the reads to their compares and writes
   assign trace_s0 = '{
+          symbol: detector_lock_symbol_s0,
           counted: detector_lock_symbol_s0 && !detector_lock_hold_s0,
           channel: detector_lock_channel_s0,
-          blind: detector_lock_blind_s0
+          blind: detector_lock_blind_s0,
+          constellation: detector_lock_constellation_s0,
+          hierarchical: detector_lock_hierarchical_s0,
+          gain_target: detector_lock_gain_target_s0
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,6 +132,28 @@ module jd_lock_detector_checker
     end else begin
       trace <= {trace[WRITE_DELAY-1:1], trace_s0};
     end
+  end
+
+  // Scale the thresholds by the power target in half octaves, rounded with ties up
+  always_comb begin
+    half_octaves_s3 = ((int'(signed'(trace[COMPARE_DELAY].gain_target)) + 8 + 256) >> 4) - 16;
+    unscaled_s3 =
+        unit_thresholds(trace[COMPARE_DELAY].constellation, trace[COMPARE_DELAY].hierarchical);
+    expected_s3.enter =
+        scale_threshold(unscaled_s3.enter, 2 * half_octaves_s3, VARIANCE_THRESHOLD_LIMIT);
+    expected_s3.mean = scale_threshold(unscaled_s3.mean, half_octaves_s3, MEAN_THRESHOLD_LIMIT);
+    expected_s3.leave =
+        scale_threshold(unscaled_s3.leave, 2 * half_octaves_s3, VARIANCE_THRESHOLD_LIMIT);
+  end
+
+  thresholds_follow_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace[COMPARE_DELAY].symbol |-> int'(enter_s3) == expected_s3.enter
+      && int'(mean_s3) == expected_s3.mean && int'(leave_s3) == expected_s3.leave)
+  else begin
+    $error("lock thresholds %0d %0d %0d, expected %0d %0d %0d at target half octave %0d",
+           $sampled(enter_s3), $sampled(mean_s3), $sampled(leave_s3), $sampled(expected_s3.enter),
+           $sampled(expected_s3.mean), $sampled(expected_s3.leave), $sampled(half_octaves_s3));
   end
 
   // Write back every counted symbol five cycles after its read
@@ -93,15 +200,21 @@ module jd_lock_detector_checker
 endmodule
 
 bind jd_lock_detector jd_lock_detector_checker u_checker (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .detector_lock_symbol_s0 (detector_lock_symbol_s0),
-    .detector_lock_channel_s0(detector_lock_channel_s0),
-    .detector_lock_blind_s0  (detector_lock_blind_s0),
-    .detector_lock_hold_s0   (detector_lock_hold_s0),
-    .bank_write_s5           (bank_write_s5),
-    .bank_write_channel_s5   (info[5].channel),
-    .next_s5                 (next_s5),
-    .tick_s5                 (info[5].tick),
-    .lock_registers_event_s5 (lock_registers_event_s5)
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .detector_lock_symbol_s0       (detector_lock_symbol_s0),
+    .detector_lock_channel_s0      (detector_lock_channel_s0),
+    .detector_lock_constellation_s0(detector_lock_constellation_s0),
+    .detector_lock_blind_s0        (detector_lock_blind_s0),
+    .detector_lock_hierarchical_s0 (detector_lock_hierarchical_s0),
+    .detector_lock_hold_s0         (detector_lock_hold_s0),
+    .detector_lock_gain_target_s0  (detector_lock_gain_target_s0),
+    .enter_s3                      (info[3].thresholds.enter),
+    .mean_s3                       (info[3].thresholds.mean),
+    .leave_s3                      (info[3].thresholds.leave),
+    .bank_write_s5                 (bank_write_s5),
+    .bank_write_channel_s5         (info[5].channel),
+    .next_s5                       (next_s5),
+    .tick_s5                       (info[5].tick),
+    .lock_registers_event_s5       (lock_registers_event_s5)
 );

@@ -285,6 +285,7 @@ module jd_phase_detector
       .detector_lock_blind_s0        (unlocked_blind_s0),
       .detector_lock_hierarchical_s0 (hierarchical_s0),
       .detector_lock_hold_s0         (coast_s0 || derotator_detector_pass_s0.loop_hold),
+      .detector_lock_gain_target_s0  (derotator_detector_pass_s0.configuration.gain_target),
       .lock_detector_locked_s1       (locked_s1),
       .detector_lock_error_s3        (error_e3_s3),
       .lock_registers_event_s5       (detector_registers_lock_s5),
