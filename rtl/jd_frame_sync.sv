@@ -8,6 +8,7 @@ module jd_frame_sync
     input  symbol_pass_t        timing_frame_pass_s0,
     input  rotated_pass_t       derotator_frame_pass_s10,
     input  iq_signs_t           detector_frame_iq_s12,
+    input  logic                detector_frame_quiet_s14,
     input  channel_clear_t      ingress_ctx_clear,
     output frame_flags_t        frame_symbol_flags_s10,
     output timing_hold_write_t  frame_timing_hold_s10,
@@ -364,9 +365,12 @@ module jd_frame_sync
       & (info_pipe[9].mode != MODE_BLIND)
       & (position_s9 == position_t'(CLASS_VERDICT_POSITION));
 
-  // Apply each handoff and re-estimate at position 47 through the update slot
-  assign handoff_apply_s9 = frame_pipe[9] & locked_s9 & track_ctx_s9.handed_off
-      & (position_s9 == position_t'(HANDOFF_APPLY_WRITER));
+  // Apply the first handoff at position 47 of its frame through the update slot, and each
+  // re-estimate of an armed frame at 166, so that none moves a loop coasting through the window
+  assign handoff_apply_s9 = frame_pipe[9] & locked_s9
+      & ((track_ctx_s9.handed_off & ~track_ctx_s9.armed
+          & (position_s9 == position_t'(HANDOFF_APPLY_WRITER)))
+      | (track_ctx_s9.armed & (position_s9 == position_t'(REESTIMATE_APPLY_WRITER))));
 
   // Build the flags of a locked pass
   always_comb begin
@@ -650,6 +654,7 @@ module jd_frame_sync
       .frame_freq_due_s10        (freq_due_s10),
       .frame_freq_blocks_s10     (block_s10),
       .detector_freq_locked_s12  (detector_frame_iq_s12.locked),
+      .detector_freq_quiet_s14   (detector_frame_quiet_s14),
       .bank_freq_data_s10        (union_ctx_s10.freq),
       .freq_bank_write_s14       (freq_write_s14),
       .freq_bank_data_s14        (freq_data_s14),

@@ -7,6 +7,7 @@ module jd_frame_sync_checker
     input symbol_pass_t                               timing_frame_pass_s0,
     input rotated_pass_t                              derotator_frame_pass_s10,
     input iq_signs_t                                  detector_frame_iq_s12,
+    input logic                                       detector_frame_quiet_s14,
     input channel_clear_t                             ingress_ctx_clear,
     input frame_flags_t                               frame_symbol_flags_s10,
     input timing_hold_write_t                         frame_timing_hold_s10,
@@ -44,6 +45,8 @@ module jd_frame_sync_checker
   localparam int unsigned LABEL_INDEX_WIDTH = $clog2(PILOT_LENGTH);
   localparam int unsigned HANDED_OFF_DELAY = 13;
   localparam int unsigned UNION_DELAY = 4;
+  localparam int unsigned LOCK_STATE_STAGE = 2;
+  localparam int unsigned QUIET_STAGE = 4;
   localparam int WEAK_LOG2 = 14;
   localparam int WEAK_ODD_BASE = 23170;
 
@@ -85,6 +88,7 @@ module jd_frame_sync_checker
     logic                         block_found;
     logic                         weak_sum;
     logic                         handed_off;
+    logic                         armed;
     logic [FRAME_BLOCK_WIDTH-1:0] blocks;
     logic                         found_before;
     logic                         loop_hold;
@@ -100,6 +104,7 @@ module jd_frame_sync_checker
   logic [SPACING_WIDTH-1:0] age[CHANNEL_CODES];
   handoff_source_t source_s10;
   handoff_source_t source_history[HANDOFF_DELAY];
+  logic settled_history[HANDOFF_DELAY];
   entry_t entry_history[STATUS_DELAY];
   logic unused_fields;
   constellation_mode_e mode_s10;
@@ -186,6 +191,7 @@ module jd_frame_sync_checker
           block_found: block_found_s10,
           weak_sum: weak_s10,
           handed_off: track_s10.handed_off,
+          armed: track_s10.armed,
           blocks: track_s10.blocks,
           found_before: track_s10.misses == '0,
           loop_hold: derotator_frame_pass_s10.loop_hold,
@@ -197,6 +203,26 @@ module jd_frame_sync_checker
     for (int stage = 1; stage < HANDOFF_DELAY; stage++) begin
       source_history[stage] <= source_history[stage-1];
     end
+  end
+
+  // Mark a pass settled when it read the phase lock set or its lock word was judged quiet
+  always_ff @(posedge clk) begin
+    settled_history[0] <= 1'b0;
+    for (int stage = 1; stage < HANDOFF_DELAY; stage++) begin
+      settled_history[stage] <= settled_history[stage-1];
+    end
+    settled_history[LOCK_STATE_STAGE] <= detector_frame_iq_s12.locked;
+    settled_history[QUIET_STAGE] <= settled_history[QUIET_STAGE-1] || detector_frame_quiet_s14;
+  end
+
+  // Apply a re-estimate four symbols ahead of the first symbol after the classification window
+  if (REESTIMATE_APPLY_WRITER + UPDATE_LEAD_SYMBOLS != CLASS_APPLY_POSITION) begin : g_apply_point
+    $error(
+        "re-estimate apply writer %0d does not lead position %0d by %0d symbols",
+        REESTIMATE_APPLY_WRITER,
+        CLASS_APPLY_POSITION,
+        UPDATE_LEAD_SYMBOLS
+    );
   end
 
   // Track the cycles since each channel's last frame pass
@@ -370,20 +396,26 @@ module jd_frame_sync_checker
       IQ_INCREMENT_WIDTH'(IQ_INCREMENT_LIMIT)
   ));
 
-  // Every locked pass at position 43 of a channel that has handed off applies the handoff
+  // The first handoff applies from position 43 of the frame that handed off and is not armed,
+  // and a re-estimate from position 162 of an armed frame, each on every such locked pass
   a_update_handoff_every :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ##3 source_history[2].frame_lock && source_history[2].handed_off
-    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(HANDOFF_APPLY_WRITER)
+    ##3 source_history[2].frame_lock
+    && ((source_history[2].handed_off && !source_history[2].armed
+         && source_history[2].frame_position == FRAME_COUNT_WIDTH'(HANDOFF_APPLY_WRITER))
+        || (source_history[2].armed
+         && source_history[2].frame_position == FRAME_COUNT_WIDTH'(REESTIMATE_APPLY_WRITER)))
     |-> frame_derotator_update_s13.valid
     && frame_derotator_update_s13.value.kind == UPDATE_HANDOFF);
 
-  // The handoff applies only from position 43 of a channel that has handed off
   a_update_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_derotator_update_s13.valid
     && frame_derotator_update_s13.value.kind == UPDATE_HANDOFF
-    |-> source_history[2].frame_position == FRAME_COUNT_WIDTH'(HANDOFF_APPLY_WRITER)
+    |-> ((source_history[2].frame_position == FRAME_COUNT_WIDTH'(HANDOFF_APPLY_WRITER)
+          && source_history[2].handed_off && !source_history[2].armed)
+         || (source_history[2].frame_position == FRAME_COUNT_WIDTH'(REESTIMATE_APPLY_WRITER)
+          && source_history[2].armed))
     && handoff_pending[frame_derotator_update_s13.channel]
     && frame_derotator_update_s13.value.payload == '0
     && frame_derotator_update_s13.increment_q == '0);
@@ -415,6 +447,12 @@ module jd_frame_sync_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && !source_history[HANDOFF_DELAY-1].handed_off
     |-> !source_history[HANDOFF_DELAY-1].weak_sum);
+
+  // Any handoff of a settled pass is zero
+  a_handoff_settled_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && settled_history[HANDOFF_DELAY-1]
+    |-> freq_derotator_handoff_s26.freq == '0);
 
   // A re-estimate from a missed block, a weak sum or a held loop is zero
   a_reestimate_zero :
@@ -653,6 +691,7 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .timing_frame_pass_s0      (timing_frame_pass_s0),
     .derotator_frame_pass_s10  (derotator_frame_pass_s10),
     .detector_frame_iq_s12     (detector_frame_iq_s12),
+    .detector_frame_quiet_s14  (detector_frame_quiet_s14),
     .ingress_ctx_clear         (ingress_ctx_clear),
     .frame_symbol_flags_s10    (frame_symbol_flags_s10),
     .frame_timing_hold_s10     (frame_timing_hold_s10),

@@ -15,6 +15,7 @@ module jd_freq_est
     input  logic                                        frame_freq_due_s10,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input  logic                                        detector_freq_locked_s12,
+    input  logic                                        detector_freq_quiet_s14,
     input  union_freq_t                                 bank_freq_data_s10,
     output logic                                        freq_bank_write_s14,
     output union_freq_t                                 freq_bank_data_s14,
@@ -458,10 +459,12 @@ module jd_freq_est
     end
   end
 
+  // Zero the handoff to a loop that the lock detector judged quiet as well. Such a loop has
+  // pulled in and only waits for its lock ticks, so one block's estimate would add only noise.
   always_ff @(posedge clk) begin
     if (handoff_s14) begin
       lead_s15    <= lead_s14;
-      zero_s15    <= (magnitude_s14 == '0) | zero_s14;
+      zero_s15    <= (magnitude_s14 == '0) | zero_s14 | detector_freq_quiet_s14;
       shift_s15   <= shift_s14;
       sum_i_s15   <= freq_bank_data_s14.sum_i;
       sum_q_s15   <= freq_bank_data_s14.sum_q;

@@ -17,6 +17,7 @@ module jd_lock_detector
     input  logic           [7:0] detector_lock_gain_target_s0,
     output logic                 lock_detector_locked_s1,
     input  phase_error_t         detector_lock_error_s3,
+    output logic                 lock_detector_quiet_s4,
     output lock_event_t          lock_registers_event_s5,
     input  channel_clear_t       ingress_ctx_clear
 );
@@ -45,10 +46,9 @@ module jd_lock_detector
   localparam int unsigned TARGET_ROUND = 8;
   localparam int unsigned HALF_OCTAVE_SHIFT = 4;
   localparam int unsigned HALF_OCTAVE_WIDTH = TARGET_SUM_WIDTH - HALF_OCTAVE_SHIFT;
-  localparam int VARIANCE_RAISE = 4;
-  localparam int MEAN_RAISE = 2;
-  localparam int unsigned VARIANCE_DROP_WIDTH = $clog2(2 * VARIANCE_RAISE + 1);
-  localparam int unsigned MEAN_DROP_WIDTH = $clog2(2 * MEAN_RAISE + 1);
+  localparam int unsigned LEVEL_LIMIT = 8;
+  localparam int unsigned VARIANCE_DROP_WIDTH = $clog2(LEVEL_LIMIT / 2 + 1);
+  localparam int unsigned MEAN_DROP_WIDTH = $clog2(LEVEL_LIMIT / 4 + 1);
 
   typedef logic [LOCK_MOMENT_WIDTH-1:0] moment_t;
   typedef logic signed [ERROR_WIDTH-1:0] lock_error_t;
@@ -61,8 +61,6 @@ module jd_lock_detector
   typedef logic signed [SUM_WIDTH-1:0] mean_sum_t;
   typedef logic signed [TARGET_SUM_WIDTH-1:0] target_sum_t;
   typedef logic signed [HALF_OCTAVE_WIDTH-1:0] half_octaves_t;
-  typedef logic [LOCK_MOMENT_WIDTH+VARIANCE_RAISE-1:0] raised_moment_t;
-  typedef logic [LOCK_MEAN_WIDTH+MEAN_RAISE-2:0] raised_mean_t;
 
   // Variance thresholds in units of 2^-12 signal units squared, mean in 2^-10 signal units
   typedef struct packed {
@@ -135,7 +133,7 @@ module jd_lock_detector
       mean_three_quarters: 9'd81
   };
 
-  // Right shifts of the raised thresholds, VARIANCE_RAISE or MEAN_RAISE less the whole steps
+  // Right shifts of the thresholds by the whole steps below unit energy
   typedef struct packed {
     logic [VARIANCE_DROP_WIDTH-1:0] variance;
     logic [MEAN_DROP_WIDTH-1:0] mean;
@@ -155,6 +153,7 @@ module jd_lock_detector
   logic [5:1] update;
   target_sum_t target_sum_s0;
   half_octaves_t half_octaves_s0;
+  half_octaves_t level_s0;
   thresholds_t whole_s0;
   fraction_thresholds_t fractions_s0;
   thresholds_t thresholds_s0;
@@ -162,9 +161,6 @@ module jd_lock_detector
   lock_info_t info_s0;
   lock_info_t info[5:1];
   threshold_drop_t drop_s1;
-  raised_moment_t enter_s1;
-  raised_moment_t leave_s1;
-  raised_mean_t mean_s1;
   lock_info_t scaled_s1;
   lock_ctx_t ctx_s1;
   lock_ctx_t ctx[4:2];
@@ -229,6 +225,10 @@ module jd_lock_detector
       + target_sum_t'(TARGET_ROUND);
   assign half_octaves_s0 = half_octaves_t'(target_sum_s0 >>> HALF_OCTAVE_SHIFT);
 
+  // Scale only below unit energy. Above it the clipped error could never reach a raised
+  // T_leave, and a locked channel would never lose its lock.
+  assign level_s0 = half_octaves_s0[HALF_OCTAVE_WIDTH-1] ? half_octaves_s0 : '0;
+
   // Take the entries of the target's fraction of an octave
   assign whole_s0 = select_thresholds(
       detector_lock_constellation_s0, detector_lock_hierarchical_s0
@@ -239,11 +239,11 @@ module jd_lock_detector
 
   always_comb begin
     thresholds_s0 = whole_s0;
-    if (half_octaves_s0[0]) begin
+    if (level_s0[0]) begin
       thresholds_s0.enter = fractions_s0.enter;
       thresholds_s0.leave = fractions_s0.leave;
     end
-    unique case (half_octaves_s0[1:0])
+    unique case (level_s0[1:0])
       2'd1: thresholds_s0.mean = fractions_s0.mean_quarter;
       2'd2: thresholds_s0.mean = fractions_s0.mean_half;
       2'd3: thresholds_s0.mean = fractions_s0.mean_three_quarters;
@@ -251,10 +251,10 @@ module jd_lock_detector
     endcase
   end
 
-  // Count the whole steps as right shifts of the raised thresholds
+  // Count the whole steps down, floor, as right shifts
   assign drop_s0 = '{
-          variance: VARIANCE_DROP_WIDTH'(VARIANCE_RAISE - (int'(half_octaves_s0) >>> 1)),
-          mean: MEAN_DROP_WIDTH'(MEAN_RAISE - (int'(half_octaves_s0) >>> 2))
+          variance: VARIANCE_DROP_WIDTH'(-(int'(level_s0) >>> 1)),
+          mean: MEAN_DROP_WIDTH'(-(int'(level_s0) >>> 2))
       };
 
   assign info_s0 = '{
@@ -302,21 +302,12 @@ module jd_lock_detector
     end
   end
 
-  // Shift the thresholds by whole steps and saturate them at their fields
-  assign enter_s1 = raised_moment_t'({info[1].thresholds.enter, VARIANCE_RAISE'(0)})
-      >> drop_s1.variance;
-  assign leave_s1 = raised_moment_t'({info[1].thresholds.leave, VARIANCE_RAISE'(0)})
-      >> drop_s1.variance;
-  assign mean_s1 = raised_mean_t'({info[1].thresholds.mean, MEAN_RAISE'(0)}) >> drop_s1.mean;
-
+  // Shift the thresholds down by the whole steps
   always_comb begin
     scaled_s1 = info[1];
-    scaled_s1.thresholds.enter = |enter_s1[LOCK_MOMENT_WIDTH+:VARIANCE_RAISE] ? '1
-        : moment_t'(enter_s1);
-    scaled_s1.thresholds.leave = |leave_s1[LOCK_MOMENT_WIDTH+:VARIANCE_RAISE] ? '1
-        : moment_t'(leave_s1);
-    scaled_s1.thresholds.mean = |mean_s1[LOCK_MEAN_WIDTH-1+:MEAN_RAISE] ? '1
-        : mean_magnitude_t'(mean_s1);
+    scaled_s1.thresholds.enter = info[1].thresholds.enter >> drop_s1.variance;
+    scaled_s1.thresholds.leave = info[1].thresholds.leave >> drop_s1.variance;
+    scaled_s1.thresholds.mean = info[1].thresholds.mean >> drop_s1.mean;
   end
 
   always_ff @(posedge clk) begin
@@ -382,6 +373,9 @@ module jd_lock_detector
       square_s4 <= square_s3;
     end
   end
+
+  // Hand on the judgement of every pass's word as read, whether or not the pass writes it
+  assign lock_detector_quiet_s4 = quiet_s4;
 
   // Move the lock state
   always_comb begin

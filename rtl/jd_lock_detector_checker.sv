@@ -16,6 +16,8 @@ module jd_lock_detector_checker
     input logic           [LOCK_MOMENT_WIDTH-1:0] enter_s3,
     input logic           [  LOCK_MEAN_WIDTH-2:0] mean_s3,
     input logic           [LOCK_MOMENT_WIDTH-1:0] leave_s3,
+    input logic                                   lock_detector_quiet_s4,
+    input channel_clear_t                         ingress_ctx_clear,
     input logic                                   bank_write_s5,
     input channel_t                               bank_write_channel_s5,
     input lock_ctx_t                              next_s5,
@@ -26,6 +28,11 @@ module jd_lock_detector_checker
 
   localparam int unsigned WRITE_DELAY = 5;
   localparam int unsigned COMPARE_DELAY = 3;
+  localparam int unsigned READ_DELAY = 2;
+  localparam int unsigned JUDGEMENT_DELAY = 4;
+  localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
+  localparam int DEFAULT_MOMENT = 4095;
+  localparam int MEAN_SQUARE_SHIFT = 8;
   localparam int VARIANCE_THRESHOLD_LIMIT = 4095;
   localparam int MEAN_THRESHOLD_LIMIT = 511;
   localparam int MEAN_LIMIT = 511;
@@ -55,6 +62,15 @@ module jd_lock_detector_checker
   int half_octaves_s3;
   thresholds_t unscaled_s3;
   thresholds_t expected_s3;
+  lock_ctx_t shadow[CHANNEL_CODES];
+  logic [CHANNEL_CODES-1:0] shadow_valid;
+  int read_mean_s2;
+  int read_moment_s2;
+  int read_mean_s3;
+  int read_moment_s3;
+  int read_variance_s3;
+  logic quiet_expected_s3;
+  logic quiet_expected_s4;
 
   // Give the thresholds of each decision set at unit symbol energy
   function automatic thresholds_t unit_thresholds(input constellation_e constellation,
@@ -134,9 +150,13 @@ module jd_lock_detector_checker
     end
   end
 
-  // Scale the thresholds by the power target in half octaves, rounded with ties up
+  // Scale the thresholds down by the power target in half octaves, rounded with ties up, and
+  // leave them unscaled from unit energy up
   always_comb begin
     half_octaves_s3 = ((int'(signed'(trace[COMPARE_DELAY].gain_target)) + 8 + 256) >> 4) - 16;
+    if (half_octaves_s3 > 0) begin
+      half_octaves_s3 = 0;
+    end
     unscaled_s3 =
         unit_thresholds(trace[COMPARE_DELAY].constellation, trace[COMPARE_DELAY].hierarchical);
     expected_s3.enter =
@@ -154,6 +174,54 @@ module jd_lock_detector_checker
     $error("lock thresholds %0d %0d %0d, expected %0d %0d %0d at target half octave %0d",
            $sampled(enter_s3), $sampled(mean_s3), $sampled(leave_s3), $sampled(expected_s3.enter),
            $sampled(expected_s3.mean), $sampled(expected_s3.leave), $sampled(half_octaves_s3));
+  end
+
+  // Keep every channel's word as written and cleared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+    end else begin
+      if (bank_write_s5) begin
+        shadow[bank_write_channel_s5] <= next_s5;
+        shadow_valid[bank_write_channel_s5] <= 1'b1;
+      end
+      if (ingress_ctx_clear.valid) begin
+        shadow_valid[ingress_ctx_clear.channel] <= 1'b0;
+      end
+    end
+  end
+
+  // Take the word that a pass read, with every write and clear up to its data cycle, and the
+  // default word where none is valid
+  always_comb begin
+    read_mean_s2   = 0;
+    read_moment_s2 = DEFAULT_MOMENT;
+    if (shadow_valid[trace[READ_DELAY].channel]) begin
+      read_mean_s2   = int'(shadow[trace[READ_DELAY].channel].mean);
+      read_moment_s2 = int'(shadow[trace[READ_DELAY].channel].moment);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_mean_s3 <= read_mean_s2;
+    read_moment_s3 <= read_moment_s2;
+    quiet_expected_s4 <= quiet_expected_s3;
+  end
+
+  // Judge it quiet when V = S - floor(M^2 / 256) and |M| lie below the entry thresholds
+  always_comb begin
+    read_variance_s3 = read_moment_s3 - ((read_mean_s3 * read_mean_s3) >> MEAN_SQUARE_SHIFT);
+    quiet_expected_s3 = read_variance_s3 < expected_s3.enter
+        && (read_mean_s3 < 0 ? -read_mean_s3 : read_mean_s3) < expected_s3.mean;
+  end
+
+  quiet_of_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace[JUDGEMENT_DELAY].symbol |-> lock_detector_quiet_s4 == quiet_expected_s4)
+  else begin
+    $error("lock detector judges channel %0d quiet %0b, expected %0b",
+           $sampled(trace[JUDGEMENT_DELAY].channel), $sampled(lock_detector_quiet_s4),
+           $sampled(quiet_expected_s4));
   end
 
   // Write back every counted symbol five cycles after its read
@@ -212,6 +280,8 @@ bind jd_lock_detector jd_lock_detector_checker u_checker (
     .enter_s3                      (info[3].thresholds.enter),
     .mean_s3                       (info[3].thresholds.mean),
     .leave_s3                      (info[3].thresholds.leave),
+    .lock_detector_quiet_s4        (lock_detector_quiet_s4),
+    .ingress_ctx_clear             (ingress_ctx_clear),
     .bank_write_s5                 (bank_write_s5),
     .bank_write_channel_s5         (info[5].channel),
     .next_s5                       (next_s5),

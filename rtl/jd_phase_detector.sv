@@ -15,6 +15,7 @@ module jd_phase_detector
     output logic               detector_output_phase_lock_s4,
     output lock_event_t        detector_registers_lock_s5,
     output iq_signs_t          detector_frame_iq_s2,
+    output logic               detector_frame_quiet_s4,
     input  channel_clear_t     ingress_ctx_clear
 );
 
@@ -288,6 +289,7 @@ module jd_phase_detector
       .detector_lock_gain_target_s0  (derotator_detector_pass_s0.configuration.gain_target),
       .lock_detector_locked_s1       (locked_s1),
       .detector_lock_error_s3        (error_e3_s3),
+      .lock_detector_quiet_s4        (detector_frame_quiet_s4),
       .lock_registers_event_s5       (detector_registers_lock_s5),
       .ingress_ctx_clear             (ingress_ctx_clear)
   );

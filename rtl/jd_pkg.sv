@@ -757,6 +757,8 @@ package jd_pkg;
   localparam int unsigned STEP_LEAD_SYMBOLS = 4;
   localparam int unsigned UPDATE_LEAD_SYMBOLS = 4;
   localparam int unsigned HANDOFF_APPLY_WRITER = PILOT_LENGTH - 1 + FREQ_LEAD_SYMBOLS - UPDATE_LEAD_SYMBOLS;
+  // Four symbols ahead of CLASS_APPLY_POSITION, which the classifier's constants give below
+  localparam int unsigned REESTIMATE_APPLY_WRITER = 162;
   localparam int unsigned FREQ_INTEGRATOR_WIDTH = 28;
   localparam int unsigned FREQ_FRAC_BITS = 7;
   localparam int unsigned HANDOFF_WIDTH = 12;
