@@ -316,8 +316,13 @@ module tb_top;
   endtask
 
   task automatic start_channel_word(input int channel, input logic [31:0] mode_value);
+    start_channel_gain(channel, mode_value, 32'h0200_0000 | 32'(initial_gain));
+  endtask
+
+  task automatic start_channel_gain(input int channel, input logic [31:0] mode_value,
+                                    input logic [31:0] gain_value);
     write_register(channel_address(channel, CFG_MODE_OFFSET), mode_value);
-    write_register(channel_address(channel, CFG_GAIN_OFFSET), 32'h0200_0000 | 32'(initial_gain));
+    write_register(channel_address(channel, CFG_GAIN_OFFSET), gain_value);
     write_register(channel_address(channel, CTRL_OFFSET), CTRL_COMMIT);
     write_register(channel_address(channel, CTRL_OFFSET), CTRL_ENABLE);
     enabled[channel] = 1;
@@ -1017,6 +1022,7 @@ module tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = run_cycles * 2 + 50000;
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 25.0;
     if (!$value$plusargs("ser=%f", ser_limit)) ser_limit = 1.0e-3;
+    if (!$value$plusargs("errors_shown=%d", error_limit)) error_limit = 30;
     if (!$value$plusargs("constellation=%d", constellation)) constellation = CONST_QPSK;
     if (!$value$plusargs("hierarchical=%d", hierarchical)) hierarchical = 0;
     if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 0.25;

@@ -107,7 +107,8 @@ endfunction
 // Poll every channel at the poll position of each transmitted frame, in the order the channels
 // reach it, until each is done or the run ends
 task automatic handoff_run(input int channels, input int blocks[$], input int lock_frames,
-                           input int frames_after, input int error_limit);
+                           input int frames_after, input int error_limit,
+                           input int poll_frames = 0);
   tb_carrier carrier;
   longint next_frame[NUM_CHANNELS];
   longint target;
@@ -149,8 +150,11 @@ task automatic handoff_run(input int channels, input int blocks[$], input int lo
            position
            ));
     next_frame[best]++;
-    done[best] =
-        handoff_done(best, next_frame[best], blocks[best], lock_frames, frames_after, error_limit);
+    if (poll_frames > 0) done[best] = next_frame[best] >= longint'(poll_frames);
+    else
+      done[best] = handoff_done(
+          best, next_frame[best], blocks[best], lock_frames, frames_after, error_limit
+      );
   end
 endtask
 
@@ -348,60 +352,327 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
          ));
 endtask
 
-// Hierarchical 16-QAM channels at a narrow phase loop, with the frequency estimate over 1, 2,
-// 4 or 8 pilot blocks per channel and the carriers' offsets spread over a range
+// Check a channel whose phase lock must come within a bound of frames of the handoff and hold to
+// the end. Frames are judged from the first poll with phase lock, or from the bound when phase
+// lock comes later or never, so a late lock cannot shorten the judged span.
+task automatic check_handoff_held(input int channel, input int blocks, input int error_limit,
+                                  input int lock_frames, input int frames_after,
+                                  input real freq_bound, input real handoff_bound,
+                                  output bit locked_before);
+  tb_carrier carrier;
+  longint locked;
+  longint handoff;
+  longint phase_locked;
+  longint anchor;
+  longint frame;
+  int index;
+  int anchor_poll;
+  int judged;
+  int lost;
+  int unmatched;
+  int polls_unlocked;
+  int frames_unlocked;
+  real freq_handoff;
+  real freq_final;
+  logic [31:0] status;
+  logic [31:0] freq;
+  logic [31:0] events;
+  logic [31:0] lock_count;
+  logic [31:0] corrections;
+  logic [31:0] slips_before;
+  logic [31:0] corrections_before;
+  logic [31:0] events_after;
+  int slip_reports_before;
+  carrier = u_channelizer.carriers[channel];
+  locked_before = 0;
+
+  // Place frame lock, the handoff and phase lock on the transmitted frames
+  locked = first_poll_with(channel, 1);
+  if (locked < 0) begin
+    fail($sformatf("channel %0d: STATUS never shows frame lock", channel));
+    return;
+  end
+  handoff = locked + longint'(blocks);
+  phase_locked = first_poll_with(channel, 2, handoff);
+  index = poll_index(channel, handoff);
+  freq_handoff = index >= 0 ? freq_value(handoff_poll_freq[channel][index]) : 0.0;
+  locked_before = index > 0 && handoff_poll_status[channel][index-1][2];
+  $display(
+      "handoff: channel %0d offset %0.6f, frame lock in frame %0d, handoff in frame %0d (B = %0d), FREQ %0.6f in its poll, phase lock %0d in the frame before, first phase lock from the handoff on in frame %0d",
+      channel, carrier.freq_offset, locked, handoff, blocks, freq_handoff, locked_before,
+      phase_locked);
+
+  // Expect FREQ to take the offset in the handoff frame
+  if (handoff_bound > 0.0) begin
+    if (index < 0)
+      fail($sformatf("channel %0d: handoff frame %0d was not polled", channel, handoff));
+    else if (freq_handoff - carrier.freq_offset > handoff_bound ||
+             carrier.freq_offset - freq_handoff > handoff_bound)
+      fail($sformatf(
+           "channel %0d: FREQ %0.6f in the poll of handoff frame %0d, more than %0.2e from the offset %0.6f",
+           channel,
+           freq_handoff,
+           handoff,
+           handoff_bound,
+           carrier.freq_offset
+           ));
+  end
+
+  // Expect phase lock within the bound
+  if (phase_locked < 0)
+    fail($sformatf("channel %0d: STATUS shows no phase lock from the handoff on", channel));
+  else if (phase_locked > handoff + longint'(lock_frames))
+    fail($sformatf(
+         "channel %0d: phase lock first polled in frame %0d, %0d frames after the handoff in frame %0d, at most %0d allowed",
+         channel,
+         phase_locked,
+         phase_locked - handoff,
+         handoff,
+         lock_frames
+         ));
+  anchor = phase_locked >= 0 && phase_locked <= handoff + longint'(lock_frames) ? phase_locked :
+      handoff + longint'(lock_frames);
+
+  // Expect phase lock to hold in every later poll and on every beat of every later frame
+  polls_unlocked = 0;
+  frames_unlocked = 0;
+  if (phase_locked >= 0) begin
+    foreach (handoff_poll_frames[channel][i])
+    if (handoff_poll_frames[channel][i] > phase_locked && !handoff_poll_status[channel][i][2])
+      polls_unlocked++;
+    foreach (matched_frames[channel][i])
+    if (matched_frames[channel][i] > phase_locked && matched_unlocked[channel][i] > 0)
+      frames_unlocked++;
+    if (polls_unlocked > 0 || frames_unlocked > 0)
+      fail($sformatf(
+           "channel %0d: phase lock lost after frame %0d, %0d polls without STATUS bit 2 and %0d frames with beats without phase lock",
+           channel,
+           phase_locked,
+           polls_unlocked,
+           frames_unlocked
+           ));
+  end
+
+  // Judge every matched frame after the anchor, and count the frames lost after the handoff
+  judged = 0;
+  lost   = 0;
+  foreach (matched_frames[channel][i]) begin
+    frame = matched_frames[channel][i];
+    if (frame > handoff && matched_errors[channel][i] > error_limit) lost++;
+    if (frame <= anchor) continue;
+    judged++;
+    if (matched_errors[channel][i] > error_limit)
+      fail($sformatf(
+           "channel %0d transmitted frame %0d: %0d payload label errors after phase lock in frame %0d, at most %0d allowed",
+           channel,
+           frame,
+           matched_errors[channel][i],
+           anchor,
+           error_limit
+           ));
+  end
+
+  // Place the unmatched frames by the symbol shift of the matched ones
+  unmatched = 0;
+  foreach (unmatched_starts[channel][u]) begin
+    frame = -1;
+    if (symbol_shift_known[channel])
+      frame = carrier.frame_number(unmatched_starts[channel][u] + symbol_shift[channel]);
+    if (frame < 0 || frame > handoff) lost++;
+    if (frame < 0 || frame > anchor) unmatched++;
+  end
+  if (unmatched > 0)
+    fail($sformatf(
+         "channel %0d: %0d locked frames after frame %0d match no transmitted frame",
+         channel,
+         unmatched,
+         anchor
+         ));
+  if (judged < frames_after)
+    fail($sformatf(
+         "channel %0d: %0d frames checked after frame %0d, %0d needed",
+         channel,
+         judged,
+         anchor,
+         frames_after
+         ));
+
+  // Take the counts and events from the poll of the anchor frame. A slip of its block can
+  // reach the output on the next frame start, so the slip reports count from the next poll.
+  anchor_poll = poll_index(channel, anchor);
+  if (anchor_poll < 0) begin
+    fail($sformatf("channel %0d: frame %0d, where the check begins, was not polled", channel, anchor
+         ));
+    return;
+  end
+  slips_before = handoff_poll_lock_counts[channel][anchor_poll];
+  corrections_before = handoff_poll_corrections[channel][anchor_poll];
+  index = poll_index(channel, anchor + 1);
+  slip_reports_before = slip_reports[channel];
+  if (index >= 0) slip_reports_before = handoff_poll_slip_reports[channel][index];
+  events_after = '0;
+  foreach (handoff_poll_frames[channel][i])
+    if (i > anchor_poll) events_after |= handoff_poll_events[channel][i];
+
+  // Read the status once idle
+  read_register(channel_address(channel, STATUS_OFFSET), status);
+  read_register(channel_address(channel, FREQ_OFFSET), freq);
+  read_register(channel_address(channel, EVENT_OFFSET), events);
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
+  read_register(correction_address(channel), corrections);
+  events_after |= events;
+  freq_final = freq_value(freq);
+  $display(
+      "handoff: channel %0d once idle STATUS %08x, FREQ %0.6f (offset %0.6f), LOCK_COUNT %08x, CORRECTION_COUNT %0d, EVENT %02x since frame %0d, %0d slip reports on the output",
+      channel, status, freq_final, carrier.freq_offset, lock_count, corrections, events_after,
+      anchor, slip_reports[channel] - slip_reports_before);
+  $display(
+      "handoff summary: channel %0d offset %0.6f, handoff frame %0d, first phase lock in frame %0d (%0d frames after the handoff), %0d frames lost after the handoff, %0d judged from frame %0d, final FREQ error %0.2e",
+      channel, carrier.freq_offset, handoff, phase_locked,
+      phase_locked >= 0 ? phase_locked - handoff : -1, lost, judged, anchor,
+      freq_final - carrier.freq_offset);
+  if (status[1:0] !== 2'b11 || status[2] !== 1'b1)
+    fail(
+        $sformatf(
+        "channel %0d: STATUS %08x once idle lacks enable, frame lock or phase lock", channel, status
+        ));
+  if (freq_final - carrier.freq_offset > freq_bound || carrier.freq_offset - freq_final > freq_bound)
+    fail($sformatf(
+         "channel %0d: FREQ gives %0.6f cycle a symbol, more than %0.2e from the offset %0.6f",
+         channel,
+         freq_final,
+         freq_bound,
+         carrier.freq_offset
+         ));
+
+  // Expect no slip, correction or loss of frame lock
+  if (frame_lock_drops[channel] != 0 || lock_count[31:16] != 0 || (events_after & EVENT_FRAME_LOST) != 0)
+    fail($sformatf(
+         "channel %0d: frame lock lost (%0d drops on the output, LOCK_COUNT %08x, EVENT %02x)",
+         channel,
+         frame_lock_drops[channel],
+         lock_count,
+         events_after
+         ));
+  if (lock_count[15:0] != slips_before[15:0] || (events_after & EVENT_SLIP) != 0 ||
+      slip_reports[channel] != slip_reports_before)
+    fail($sformatf(
+         "channel %0d: a slip after frame %0d (LOCK_COUNT %0d, %0d in its poll, EVENT %02x, %0d slip reports on the output)",
+         channel,
+         anchor,
+         lock_count[15:0],
+         slips_before[15:0],
+         events_after,
+         slip_reports[channel] - slip_reports_before
+         ));
+  if (corrections != corrections_before || (events_after & EVENT_CORRECTION) != 0)
+    fail($sformatf(
+         "channel %0d: a false-lock correction after frame %0d (CORRECTION_COUNT %0d, %0d in its poll, EVENT %02x)",
+         channel,
+         anchor,
+         corrections,
+         corrections_before,
+         events_after
+         ));
+endtask
+
+// Announced channels, hierarchical 16-QAM at a narrow phase loop unless told otherwise, with the
+// frequency estimate over 1, 2, 4 or 8 pilot blocks per channel and the carriers' offsets spread
+// over a range or drawn at random
 task automatic scenario_handoff();
   tb_carrier carrier;
   real list[$];
+  real freq_range[$];
+  real amplitude_range[$];
+  real gain_targets[$];
   int blocks_log2[$];
   int blocks[$];
   int channels;
+  int handoff_constellation;
   int phase_loop;
   int lock_frames;
   int frames_after;
+  int poll_frames;
   int error_limit;
+  int target;
+  int gain;
+  bit lock_held;
+  bit iq_enable;
   real spread;
   real freq_bound;
+  real handoff_bound;
   int locked_handoffs;
   bit locked_before;
   logic [31:0] mode;
+  logic [31:0] gain_word;
   string text;
   channels = plusarg_int("channels", 8);
+  handoff_constellation = plusarg_int("constellation", CONST_16QAM);
   lock_frames = plusarg_int("lock_frames", -1);
   frames_after = plusarg_int("frames_after", 2);
+  poll_frames = plusarg_int("poll_frames", 0);
+  lock_held = plusarg_int("lock_held", 0) != 0;
+  iq_enable = plusarg_int("iq_enable", 0) != 0;
   spread = plusarg_real("freq_spread", 0.0);
   freq_bound = plusarg_real("freq_bound", 1.7e-4);
+  handoff_bound = plusarg_real("handoff_bound", 0.0);
   error_limit = int'($floor(ser_limit * real'(PAYLOAD_LENGTH)));
   if (!$value$plusargs("phase_loop=%h", phase_loop)) phase_loop = 32'h33EB;
   if (!$value$plusargs("blocks_log2=%s", text)) text = "0";
   parse_offsets(text, list);
   foreach (list[i]) blocks_log2.push_back(int'(list[i]));
+  if ($value$plusargs("freq_range=%s", text)) parse_offsets(text, freq_range);
+  if ($value$plusargs("amplitude_range=%s", text)) parse_offsets(text, amplitude_range);
+  if ($value$plusargs("gain_targets=%s", text)) parse_offsets(text, gain_targets);
+  if (lock_held && lock_frames < 0) fail("+lock_held needs +lock_frames");
   status_reads_exact = 1;
 
   for (int c = 0; c < channels; c++) begin
-    carrier = make_carrier(c, 400.0 / real'(channels), CONST_16QAM);
+    carrier = make_carrier(c, 400.0 / real'(channels), handoff_constellation);
     carrier.freq_offset = channels > 1 ? spread * (2.0 * real'(c) / real'(channels - 1) - 1.0) : 0.0;
     carrier.phase_noise_variance = 0.0;
     carrier.clock_offset_ppm = 0.0;
+    carrier.frame_offset = plusarg_int("frame_offset", carrier.frame_offset);
+
+    // Draw the offset's size from a range and its sign at random
+    if (freq_range.size() == 2)
+      carrier.freq_offset = (carrier.data_rng.uniform() < 0.5 ? -1.0 : 1.0) *
+          (freq_range[0] + (freq_range[1] - freq_range[0]) * carrier.data_rng.uniform());
+
+    // Draw the level, and match the initial gain to it at the channel's power target
+    if (amplitude_range.size() == 2)
+      carrier.amplitude = amplitude_range[0] +
+          (amplitude_range[1] - amplitude_range[0]) * carrier.data_rng.uniform();
+    target = gain_targets.size() > 0 ? int'(gain_targets[c%gain_targets.size()]) : 0;
+    gain   = initial_gain;
+    if (amplitude_range.size() == 2 || gain_targets.size() > 0)
+      gain = int'(4096.0 / (carrier.amplitude * CORDIC_GAIN) * $pow(2.0, real'(target) / 64.0));
+    gain_word = 32'h0200_0000 | (32'(target & 8'hFF) << 16) | 32'(gain & 16'hFFFF);
+
     blocks.push_back(1 << blocks_log2[c%blocks_log2.size()]);
-    mode = mode_word(CONST_16QAM + 1, hierarchical) |
-        (32'(blocks_log2[c%blocks_log2.size()]) << 12);
+    mode = mode_word(handoff_constellation + 1, hierarchical) |
+        (32'(blocks_log2[c%blocks_log2.size()]) << 12) | iq_mode_bits(iq_enable, 0, 0);
     write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
-    start_channel_word(c, mode);
+    start_channel_gain(c, mode, gain_word);
     skip_frames[c]  = 0;
     frame_report[c] = 1;
     $display(
-        "handoff: channel %0d 16-QAM at %0.1f dB, offset %0.6f, phase %0.1f degrees, frame offset %0d, B = %0d",
-        c, carrier.esn0_db, carrier.freq_offset, carrier.initial_phase * 180.0 / PI,
-        carrier.frame_offset, blocks[c]);
+        "handoff: channel %0d %s at %0.1f dB, offset %0.6f, phase %0.1f degrees, frame offset %0d, level %0.4f, imbalance %s, CFG_MODE %08x (B = %0d), CFG_GAIN %08x",
+        c, constellation_name(handoff_constellation), carrier.esn0_db, carrier.freq_offset,
+        carrier.initial_phase * 180.0 / PI, carrier.frame_offset, carrier.amplitude, iq_setting(
+        carrier), mode, blocks[c], gain_word);
   end
   run_source(0);
-  handoff_run(channels, blocks, lock_frames, frames_after, error_limit);
+  handoff_run(channels, blocks, lock_frames, frames_after, error_limit, poll_frames);
   check_counts();
   locked_handoffs = 0;
   for (int c = 0; c < channels; c++) begin
-    check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
-                          locked_before);
+    if (lock_held)
+      check_handoff_held(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
+                         handoff_bound, locked_before);
+    else
+      check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
+                            locked_before);
     locked_handoffs += locked_before ? 1 : 0;
   end
 
