@@ -17,12 +17,12 @@ GAIN_VOTE_PILOTS = 4
 GAIN_PILOT_END = 19
 GAIN_PILOT_DEAD_BAND = 62
 COMMIT_LEAD_SAMPLES = 32
-FREQ_LEAD_SYMBOLS = 12
+HANDOFF_APPLY_POSITION = 47
 STEP_LEAD_SYMBOLS = 4
 PILOT_RESOLVE_LENGTH = 32
 FRAME_DETECT_THRESHOLD = 24
 FRAME_CONFIRM_THRESHOLD = 18
-FREQ_WEAK_LIMIT = 1 << 14
+FREQ_WEAK_ODD = 23170
 
 MODE_BLIND, MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM = range(5)
 CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_64QAM = range(4)
@@ -676,6 +676,45 @@ LOCK_THRESHOLDS = {MODE_QPSK: (819, 200, 1434), MODE_8PSK: (287, 130, 389),
 ACQUISITION_THRESHOLDS = {MODE_16QAM: (901, 100, 328), MODE_64QAM: (900, 48, 102)}
 LOCK_TICK = 64
 LOSS_TICKS = 3
+LOCK_VARIANCE_MAX = 4095
+LOCK_MEAN_MAX = 511
+
+
+def power_step(config):
+    """Half octaves k of the power target, rounded with ties up, -8 to 8."""
+    return (config.gain_target + 8) >> 4
+
+
+def round_root(value, power, root):
+    """floor(value * 2^(power/root) + 1/2) for value >= 0, exact."""
+    # The largest n with (2n - 1)^root <= 2^root value^root 2^power
+    target = (2 * value) ** root << power
+    low, high = 0, 4 * value + 2
+    while low < high:
+        middle = (low + high + 1) // 2
+        if middle ** root <= target:
+            low = middle
+        else:
+            high = middle - 1
+    return (low + 1) // 2
+
+
+def lock_thresholds(config):
+    """T_enter, T_mean and T_leave of the pass's decision set, scaled to the
+    power target: the variances by 2^(k/2) and the mean by 2^(k/4)."""
+    if uses_acquisition_set(config):
+        enter, mean_limit, leave = ACQUISITION_THRESHOLDS[config.mode]
+    else:
+        enter, mean_limit, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
+    k = power_step(config)
+
+    def variance(limit):
+        if k % 2 == 0:
+            return min(LOCK_VARIANCE_MAX, shift(limit, k // 2))
+        return min(LOCK_VARIANCE_MAX, shift(round_root(limit, 1, 2), (k - 1) // 2))
+
+    mean_limit = min(LOCK_MEAN_MAX, shift(round_root(mean_limit, k & 3, 4), k >> 2))
+    return variance(enter), mean_limit, variance(leave)
 
 
 class LockState:
@@ -695,10 +734,7 @@ def lock_update(state, error, count, config, flags, loop_hold=0):
         state.__init__()
         return None
     acquisition = uses_acquisition_set(config)
-    if acquisition:
-        enter, mean_limit, leave = ACQUISITION_THRESHOLDS[config.mode]
-    else:
-        enter, mean_limit, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
+    enter, mean_limit, leave = lock_thresholds(config)
     shift_mean = 8 if acquisition and not state.locked else 6
 
     # Judge the old word
@@ -989,26 +1025,46 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     return write, slip, correction
 
 
-def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, locked_after,
-                  phase_lock):
-    """Lag-one estimator over the pilot blocks. locked_after is the frame lock
-    after the pass and phase_lock the lock state L that the pass read. A
-    block is found when match_count, which at position 35 holds the whole
-    block, reaches FRAME_CONFIRM_THRESHOLD, and its sum is weak when both
-    components that pilot 35 read lie under FREQ_WEAK_LIMIT. Returns the
-    handoff freq (2^-32 cycle per symbol) and its apply count, or None."""
-    if position is None or position >= PILOT_LENGTH or state.handed_off:
+def weak_limit(config):
+    """Weak limit W = 2^(14 + k/2) of the estimator's sum."""
+    k = power_step(config)
+    if k % 2 == 0:
+        return shift(1 << 14, k // 2)
+    return shift(FREQ_WEAK_ODD, (k - 1) // 2)
+
+
+def handoff_angle(freq_sum, gain_shift=0):
+    """Normalized sum through the vectoring CORDIC, shifted right by
+    gain_shift, in units of 2^-20 cycle per symbol."""
+    sum_i, sum_q = freq_sum
+    largest = abs(sum_i) | abs(sum_q)
+    if largest == 0:
+        return 0
+    lead = largest.bit_length() - 1
+    sum_i = shift(sum_i, 13 - lead)
+    sum_q = shift(sum_q, 13 - lead)
+    return wrap_signed(cordic_vector(sum_i, sum_q, 16), 20) >> gain_shift
+
+
+def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, phase_lock):
+    """Lag-one estimator over the pilots 1 to 34 of each block, with its
+    decision at the first payload symbol. phase_lock is the lock state L that
+    the pass read. The block that ended at pilot 35 was found when misses is
+    0, and the sum that the pass at 36 read is weak when both components lie
+    under the weak limit. Returns the handoff freq (2^-32 cycle per symbol)
+    and the apply count of position 47, or None."""
+    if position is None or position > PILOT_LENGTH or state.blocks < 1:
         return None
-    blocks = 1 << config.freq_blocks_log2
-    if state.blocks < 1:
+    if position == PILOT_LENGTH:
+        return freq_decision(state, count, config, loop_hold, phase_lock)
+    if position == PILOT_LENGTH - 1:
         return None
     z = strip_pilot(rotated_i >> 4, rotated_q >> 4, PILOT_QUADRANTS[position], 12)
     if position == 0:
-        if state.blocks == 1:
+        if state.blocks == 1 or state.handed_off:
             state.freq_sum = (0, 0)
         state.freq_previous = z
         return None
-    read = state.freq_sum
     a, b = z
     c, d = state.freq_previous
     k1 = c * (a + b)
@@ -1020,33 +1076,34 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     state.freq_sum = (clamp(state.freq_sum[0] + (real >> 6), -limit, limit),
                       clamp(state.freq_sum[1] + (imag >> 6), -limit, limit))
     state.freq_previous = z
-    if position != 35 or not locked_after:
-        return None
+    return None
 
-    # Restart the sum after a missed block or a weak sum, judged on the sum the pass read
-    weak = abs(read[0]) < FREQ_WEAK_LIMIT and abs(read[1]) < FREQ_WEAK_LIMIT
-    if state.match_count < FRAME_CONFIRM_THRESHOLD or weak:
+
+def freq_decision(state, count, config, loop_hold, phase_lock):
+    """First handoff, restart or re-estimate of the pass at position 36."""
+    apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
+    limit = weak_limit(config)
+    weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
+    found = state.misses == 0
+
+    # Re-estimate one block with a gain that falls as the blocks since lock grow
+    if state.handed_off:
+        if phase_lock or not found or weak or loop_hold:
+            return 0, apply_count
+        gain_shift = min(3, state.blocks.bit_length() - 1)
+        return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count
+
+    # First handoff, zero to a phase-locked loop, whose integrator is already closer
+    if state.blocks >= 1 << config.freq_blocks_log2 and found and not weak and not loop_hold:
+        state.handed_off = True
+        if phase_lock:
+            return 0, apply_count
+        return handoff_angle(state.freq_sum) * (1 << 12), apply_count
+
+    # Restart the sum after a missed block or a weak sum
+    if not found or weak:
         state.freq_sum = (0, 0)
-        return None
-    if state.blocks < blocks or loop_hold:
-        return None
-
-    # Hand off zero to a phase-locked loop, whose integrator is already closer
-    state.handed_off = True
-    if phase_lock:
-        return 0, (count + FREQ_LEAD_SYMBOLS) % 256
-
-    # Normalize and take the angle
-    sum_i, sum_q = state.freq_sum
-    largest = abs(sum_i) | abs(sum_q)
-    if largest == 0:
-        angle = 0
-    else:
-        lead = largest.bit_length() - 1
-        sum_i = shift(sum_i, 13 - lead)
-        sum_q = shift(sum_q, 13 - lead)
-        angle = wrap_signed(cordic_vector(sum_i, sum_q, 16), 20)
-    return angle * (1 << 12), (count + FREQ_LEAD_SYMBOLS) % 256
+    return None
 
 
 # I/Q corrector adaptation in the frame sync
@@ -1216,7 +1273,7 @@ class ChannelModel:
         self.slips += int(slip)
         self.corrections += int(correction)
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
-                                self.frame.locked, self.lock.locked)
+                                self.lock.locked)
         if handoff is not None:
             derotator_write_handoff(self.derotator, handoff[0], handoff[1])
         class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
@@ -1577,8 +1634,7 @@ def run_unit_vectors(unit, lines):
                                       channel in announced)
             if config.mode in MODE_CONSTELLATION:
                 announced.add(channel)
-            handoff = freq_estimate(state, position, count, ri, rq, config, hold, state.locked,
-                                    phase_lock)
+            handoff = freq_estimate(state, position, count, ri, rq, config, hold, phase_lock)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)
             handoff = handoff or (0, -1)

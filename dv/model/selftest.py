@@ -1851,16 +1851,17 @@ def handoff_block(log2_change, change_block, hold_blocks, frames=10):
     for block in range(0, frames):
         state.blocks = min(block, 15)
         state.match_count = 35
+        state.misses = 0
         if block == change_block:
             config.freq_blocks_log2 = log2_change
-        for position in range(bx.PILOT_LENGTH):
+        for position in range(bx.PILOT_LENGTH + 1):
             angle = 2 * np.pi * 0.01 * (block * bx.FRAME_LENGTH + position)
             i = int(round(4096 * np.cos(angle + np.pi / 4)))
             q = int(round(4096 * np.sin(angle + np.pi / 4)))
-            label = bx.PILOT_QUADRANTS[position]
+            label = bx.PILOT_QUADRANTS[position] if position < bx.PILOT_LENGTH else 0
             i, q = [(i, q), (-q, i), (-i, -q), (q, -i)][label]
             hold = int(block in hold_blocks)
-            result = bx.freq_estimate(state, position, position, i, q, config, hold, True, 0)
+            result = bx.freq_estimate(state, position, position, i, q, config, hold, 0)
             if result is not None:
                 handoffs.append((block, position, result[0]))
     return handoffs
@@ -1871,10 +1872,12 @@ def test_freq_handoff():
     lowered = handoff_block(0, 3, ())
     raised = handoff_block(3, 3, ())
     held = handoff_block(2, -1, (4, 5))
-    check([h[:2] for h in constant] == [(4, 35)], f"B = 4 hands off at {constant}")
-    check([h[:2] for h in lowered] == [(3, 35)], f"B lowered to 1 in block 3 hands off at {lowered}")
-    check([h[:2] for h in raised] == [(8, 35)], f"B raised to 8 in block 3 hands off at {raised}")
-    check([h[:2] for h in held] == [(6, 35)], f"held through blocks 4 and 5 hands off at {held}")
+    # The first handoff, then a re-estimate at position 36 of every later block
+    for name, handoffs, first in (("B = 4", constant, 4), ("B lowered to 1 in block 3", lowered, 3),
+                                  ("B raised to 8 in block 3", raised, 8),
+                                  ("held through blocks 4 and 5", held, 6)):
+        want = [(block, 36) for block in range(first, 10)]
+        check([h[:2] for h in handoffs] == want, f"{name} hands off at {handoffs}, {want} expected")
 
     # Saturate the 22-bit sum on a long hold
     state = bx.FrameState()
@@ -1885,15 +1888,16 @@ def test_freq_handoff():
     for position in range(bx.PILOT_LENGTH):
         label = bx.PILOT_QUADRANTS[position]
         i, q = [(32767, 32767), (32767, -32768), (-32768, -32768), (-32768, 32767)][label]
-        bx.freq_estimate(state, position, position, i, q, config, 1, True, 0)
+        bx.freq_estimate(state, position, position, i, q, config, 1, 0)
     for _ in range(80):
         for position in range(1, bx.PILOT_LENGTH):
             label = bx.PILOT_QUADRANTS[position]
             i, q = [(32767, 32767), (32767, -32768), (-32768, -32768), (-32768, 32767)][label]
-            bx.freq_estimate(state, position, position, i, q, config, 1, True, 0)
+            bx.freq_estimate(state, position, position, i, q, config, 1, 0)
     check(max(abs(v) for v in state.freq_sum) == limit, f"sum {state.freq_sum}")
     return ("B = 4 at block 4, lowered to 1 in block 3 at block 3, raised to 8 in block 3 at "
-            "block 8, held through blocks 4 and 5 at block 6, sum saturated at 2^21 - 1")
+            "block 8, held through blocks 4 and 5 at block 6, each followed by a re-estimate "
+            "in every block, sum saturated at 2^21 - 1")
 
 
 def frame_sync_blocks(frames, config, lead=200):
@@ -1906,7 +1910,7 @@ def frame_sync_blocks(frames, config, lead=200):
     (phase_lock). Frame 0 is the block in which lock is found. Returns, per
     frame, the blocks, misses and lock after pilot 35, the handoff, the step
     write, slip, correction, rotation and slipped of position 32 and the slip
-    flag of position 36."""
+    flag of position 36, with the sum as the pass at position 36 left it."""
     state = bx.FrameState()
     cycles = 0.0
     turn = 0.0
@@ -1924,8 +1928,7 @@ def frame_sync_blocks(frames, config, lead=200):
         symbol += 1
         flags, _, position = bx.frame_track(state, i, q, config)
         pilots = bx.frame_pilots(state, position, count, i, q, config, 0, bx.CONST_QPSK, True)
-        handoff = bx.freq_estimate(state, position, count, i, q, config, 0, state.locked,
-                                   phase_lock)
+        handoff = bx.freq_estimate(state, position, count, i, q, config, 0, phase_lock)
         return flags, position, pilots, handoff
 
     # Lead-in of payload before the block that locks
@@ -1953,10 +1956,10 @@ def frame_sync_blocks(frames, config, lead=200):
             if handoff is not None:
                 result["handoff"] = handoff
             if k == 35:
-                result.update(blocks=state.blocks, misses=state.misses, locked=state.locked,
-                              sum=state.freq_sum)
+                result.update(blocks=state.blocks, misses=state.misses, locked=state.locked)
             if position == bx.PILOT_LENGTH:
                 result["slip_flag"] = flags["slip"]
+                result["sum"] = state.freq_sum
         results.append(result)
     return results
 
@@ -1972,15 +1975,16 @@ def handoff_frames(results):
 # Handoff value under phase lock
 def test_handoff_lock():
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
-    apply = (200 + bx.FRAME_LENGTH + 35 + 12) % 256
+    apply = (200 + bx.FRAME_LENGTH + 47) % 256
     tolerance = freq_units(0.0005)
 
-    # Block 1 at 0.01 cycle per symbol with L clear and set at its pilot 35
+    # Block 1 at 0.01 cycle per symbol with L clear and set at its position 36, and the
+    # re-estimate of block 2 at half the gain, since the derotator is not modelled here
     for phase_lock in (0, 1):
         frames = [{"offset": 0.01}, {"offset": 0.01, "phase_lock": phase_lock}, {"offset": 0.01}]
         handoffs = handoff_frames(frame_sync_blocks(frames, config))
-        check(len(handoffs) == 1 and handoffs[0][0] == 1,
-              f"L = {phase_lock}: handoffs {handoffs}, one at block 1 expected")
+        check([k for k, _ in handoffs] == [1, 2],
+              f"L = {phase_lock}: handoffs {handoffs}, blocks 1 and 2 expected")
         value, count = handoffs[0][1]
         check(count == apply, f"L = {phase_lock}: apply count {count}, {apply} expected")
         if phase_lock:
@@ -1988,6 +1992,10 @@ def test_handoff_lock():
         else:
             want = freq_units(0.01)
             check(abs(value - want) <= tolerance, f"L clear: handoff {value}, {want} expected")
+        value, count = handoffs[1][1]
+        want = freq_units(0.005)
+        check(count == (apply + bx.FRAME_LENGTH) % 256 and abs(value - want) <= tolerance // 2,
+              f"re-estimate {value} at count {count}, {want} expected")
 
     # The derotator adds a zero handoff as nothing and 2^20 as 8 * 2^16
     for handoff, added in ((0, 0), (1 << 20, 8 << 16), (-(1 << 20), -(8 << 16))):
@@ -2017,8 +2025,8 @@ def test_handoff_lock():
     check(seen[0] == 1, f"lock state {seen[0]} before the handoff pass, 1 expected")
     check(seen[1] is not None and seen[1][0] == 0, f"store {seen[1]}, 0 expected")
     return ("a found block hands off 0.01 cycle per symbol with L clear and 0 with L set, both "
-            f"applied at count {apply}, the derotator adds 0 for a zero store, and a phase-locked "
-            "QPSK carrier writes a zero store")
+            f"applied at count {apply}, the next block re-estimates at half the gain, the "
+            "derotator adds 0 for a zero store, and a phase-locked QPSK carrier writes a zero store")
 
 
 # Missed block or weak sum before the handoff
@@ -2037,10 +2045,12 @@ def test_handoff_restart():
     check(results[2]["misses"] == 1 and results[2]["locked"] and results[2]["sum"] == (0, 0),
           f"missed block 2: {results[2]}, sum 0 expected")
     handoffs = handoff_frames(results)
-    check(len(handoffs) == 1 and handoffs[0][0] == 3,
-          f"handoffs {handoffs}, one at block 3 expected")
+    check([k for k, _ in handoffs] == [3, 4, 5],
+          f"handoffs {handoffs}, the first at block 3 and re-estimates at 4 and 5 expected")
     check(abs(handoffs[0][1][0] - want) <= tolerance,
           f"handoff {handoffs[0][1][0]}, {want} expected from block 3 alone")
+    check(abs(handoffs[1][1][0] - want // 4) <= tolerance // 4 and abs(handoffs[2][1][0]) <= tolerance // 4,
+          f"re-estimates {handoffs[1:]}, {want // 4} and 0 expected")
 
     # B = 1: exactly 18 matches are found, 17 are missed, and a miss after the handoff counts on.
     # Quarter turns keep the found block's sum strong, because the products they spoil cancel.
@@ -2048,42 +2058,250 @@ def test_handoff_restart():
     found = tuple(range(1, 16, 2)) + (35,)
     results = frame_sync_blocks([{}, {"quarter": found}, {}], config)
     handoffs = handoff_frames(results)
-    check(results[1]["misses"] == 0 and [k for k, _ in handoffs] == [1],
-          f"18 matches: {results[1]}, handoffs {handoffs}, block 1 expected")
+    check(results[1]["misses"] == 0 and [k for k, _ in handoffs] == [1, 2],
+          f"18 matches: {results[1]}, handoffs {handoffs}, blocks 1 and 2 expected")
     results = frame_sync_blocks([{}, {"flipped": missed}, {}, {"flipped": missed}, {}], config)
     blocks = [r["blocks"] for r in results[1:]]
     handoffs = handoff_frames(results)
     check(blocks == [1, 2, 3, 4], f"B = 1: blocks {blocks}, 1 to 4 expected")
-    check([k for k, _ in handoffs] == [2], f"17 matches: handoffs {handoffs}, block 2 expected")
-    check(results[3]["misses"] == 1, f"missed block 3 after the handoff: {results[3]}")
+    check([k for k, _ in handoffs] == [2, 3, 4],
+          f"17 matches: handoffs {handoffs}, blocks 2 to 4 expected")
+    check(results[3]["misses"] == 1 and handoffs[1][1][0] == 0,
+          f"missed block 3 after the handoff: {results[3]}, {handoffs[1]}, a zero re-estimate "
+          "expected")
 
     # B = 1: a found block at a quarter of the level sums about 2,100 and is weak
     results = frame_sync_blocks([{}, {"offset": -0.03, "level": 1024}, {"offset": 0.01}], config)
     handoffs = handoff_frames(results)
     check(results[1]["sum"] == (0, 0) and results[1]["misses"] == 0,
           f"weak block 1: {results[1]}, found with sum 0 expected")
-    check([k for k, _ in handoffs] == [2] and abs(handoffs[0][1][0] - want) <= tolerance,
+    check([k for k, _ in handoffs][:1] == [2] and abs(handoffs[0][1][0] - want) <= tolerance,
           f"weak block 1: handoffs {handoffs}, {want} at block 2 expected")
 
-    # The weak test takes the sum that pilot 35 read, before its own product of 511
-    for read, strong in (((16383, -16383), False), ((16000, 0), False), ((-16383, 16383), False),
-                         ((16384, 0), True), ((0, -16384), True)):
-        state = bx.FrameState()
-        state.blocks = 1
-        state.match_count = 35
-        state.freq_previous = (181, 0)
-        state.freq_sum = read
-        handoff = bx.freq_estimate(state, 35, 100, 0, -2896, config, 0, True, 0)
-        added = (read[0] + 511, read[1])
-        if strong:
-            check(handoff is not None and handoff[1] == 112 and state.freq_sum == added,
-                  f"sum {read}: handoff {handoff}, sum {state.freq_sum}, {added} expected")
-        else:
-            check(handoff is None and state.freq_sum == (0, 0) and not state.handed_off,
-                  f"sum {read}: handoff {handoff}, sum {state.freq_sum}, a restart expected")
+    # Pilot 35 adds no product, and the pass at 36 judges the sum it read
+    state = bx.FrameState()
+    state.blocks = 1
+    state.freq_previous = (181, 0)
+    state.freq_sum = (16384, 0)
+    check(bx.freq_estimate(state, 35, 99, 0, -2896, config, 0, 0) is None
+          and state.freq_sum == (16384, 0) and state.freq_previous == (181, 0),
+          f"pilot 35 changed the sum to {state.freq_sum}")
+    checked = weak_limits(config)
     return ("a missed block or a weak sum before the handoff restarts the sum and not the block "
             "count, the next found block hands off its own estimate, 18 matches are found and 17 "
-            "missed, and a sum is weak below 2^14 in both components as pilot 35 read it")
+            "missed, pilot 35 adds nothing, and a sum is weak below W in both components as the "
+            f"pass at 36 read it: {checked}")
+
+
+def weak_limits(config):
+    """Weak test of the pass at 36 at both sides of W for power targets of
+    k = -8, -3, -2, -1, 0, 1 and 8, with the rounding edges of k."""
+    # W by hand: 2^(14 + k/2), and floor(23170 * 2^((k - 1)/2)) for odd k
+    cases = ((-128, 1024), (-48, 5792), (-32, 8192), (-9, 11585), (-8, 16384), (0, 16384),
+             (7, 16384), (8, 23170), (16, 23170), (127, 262144))
+    for target, limit in cases:
+        for read, strong in (((limit - 1, -(limit - 1)), False), ((-(limit - 1), limit - 1), False),
+                             ((limit - 1, 0), False), ((limit, 0), True), ((0, -limit), True),
+                             ((-limit, limit - 1), True)):
+            state = bx.FrameState()
+            state.blocks = 1
+            state.freq_previous = (181, 0)
+            state.freq_sum = read
+            config.gain_target = target
+            handoff = bx.freq_estimate(state, 36, 100, 0, -2896, config, 0, 0)
+            if strong:
+                check(handoff is not None and handoff[1] == 111 and state.freq_sum == read
+                      and state.handed_off,
+                      f"target {target}, sum {read}: handoff {handoff}, sum {state.freq_sum}")
+            else:
+                check(handoff is None and state.freq_sum == (0, 0) and not state.handed_off,
+                      f"target {target}, sum {read}: handoff {handoff}, sum {state.freq_sum}, "
+                      "a restart expected")
+    config.gain_target = 0
+    return ", ".join(f"{limit} at target {target}" for target, limit in cases)
+
+
+def vector_angle(x, y):
+    """Vectoring CORDIC of the frequency chapter, 16 iterations, as a signed
+    angle in units of 2^-20 cycle."""
+    angles = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(16)]
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, 1 << 19
+    for i in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + angles[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - angles[i]
+    z %= 1 << 20
+    return z - (1 << 20) if z >= 1 << 19 else z
+
+
+# Re-estimates after the first handoff
+def test_reestimate():
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    cases = 0
+
+    # Each shift s = min(3, floor(log2(blocks))), floor on negative angles
+    for read in ((1000000, 31337), (700000, -23457), (-40000, 3001), (16384, -1)):
+        lead = (abs(read[0]) | abs(read[1])).bit_length() - 1
+        x, y = (v >> (lead - 13) for v in read) if lead >= 13 else (v << (13 - lead) for v in read)
+        angle = vector_angle(x, y)
+        for blocks, gain_shift in ((2, 1), (3, 1), (4, 2), (7, 2), (8, 3), (15, 3)):
+            state = bx.FrameState()
+            state.blocks = blocks
+            state.handed_off = True
+            state.freq_sum = read
+            handoff = bx.freq_estimate(state, 36, 250, 0, 0, config, 0, 0)
+            want = (angle >> gain_shift) * 4096
+            check(handoff == (want, 5) and state.freq_sum == read,
+                  f"sum {read}, blocks {blocks}: {handoff}, ({want}, 5) expected")
+            cases += 1
+
+    # Zero under phase lock, after a missed block, on a weak sum and under loop hold
+    for phase_lock, misses, read, hold in ((1, 0, (500000, 9000), 0), (0, 1, (500000, 9000), 0),
+                                           (0, 0, (16383, -16383), 0), (0, 0, (500000, 9000), 1)):
+        state = bx.FrameState()
+        state.blocks = 9
+        state.misses = misses
+        state.handed_off = True
+        state.freq_sum = read
+        handoff = bx.freq_estimate(state, 36, 10, 0, 0, config, hold, phase_lock)
+        check(handoff == (0, 21) and state.freq_sum == read,
+              f"L {phase_lock}, misses {misses}, sum {read}, hold {hold}: {handoff}, sum "
+              f"{state.freq_sum}, (0, 21) and no restart expected")
+        cases += 1
+
+    # Position 0 clears the sum after the handoff, and block 0 decides nothing
+    state = bx.FrameState()
+    state.blocks = 5
+    state.handed_off = True
+    state.freq_sum = (123456, -654321)
+    bx.freq_estimate(state, 0, 0, 4096, 0, config, 0, 0)
+    check(state.freq_sum == (0, 0) and state.freq_previous == (256, 0),
+          f"position 0 after the handoff left {state.freq_sum}, {state.freq_previous}")
+    state = bx.FrameState()
+    state.freq_sum = (0, 0)
+    check(bx.freq_estimate(state, 36, 0, 0, 0, config, 0, 0) is None and not state.handed_off,
+          "the pass at 36 of block 0 decided")
+    return (f"{cases} re-estimates: the angle shifted right by 1 for 2 and 3 blocks, 2 for 4 to "
+            "7 and 3 for 8 to 15, zero under phase lock, a miss, a weak sum or a loop hold, "
+            "without a restart, and the sum cleared at every frame start")
+
+
+# Pilot span 1 to 34 under an I/Q image at zero offset
+def image_estimate(mu, nu, psi, config):
+    """Handoff of one found block of pilots sent as mu s + nu s* at the
+    carrier phase psi, in cycles per symbol, and the lag-one bias over the
+    spans 1 to 35 and 1 to 34 in real arithmetic."""
+    points = []
+    for position in range(bx.PILOT_LENGTH):
+        symbol = np.exp(1j * np.deg2rad(45 + 90 * bx.PILOT_QUADRANTS[position]))
+        points.append((mu * symbol + nu * np.conj(symbol)) * np.exp(1j * np.deg2rad(psi)))
+    stripped = [points[p] * np.exp(-1j * np.pi / 2 * bx.PILOT_QUADRANTS[p])
+                for p in range(bx.PILOT_LENGTH)]
+    products = [stripped[p] * np.conj(stripped[p - 1]) for p in range(1, bx.PILOT_LENGTH)]
+    state = bx.FrameState()
+    state.blocks = 1
+    handoff = None
+    for position in range(bx.PILOT_LENGTH + 1):
+        point = points[min(position, bx.PILOT_LENGTH - 1)]
+        result = bx.freq_estimate(state, position, position, int(round(4096 * point.real)),
+                                  int(round(4096 * point.imag)), config, 0, 0)
+        handoff = handoff or result
+    check(handoff is not None, f"no handoff at {psi} degrees")
+    return (handoff[0] / 2 ** 32, np.angle(sum(products)) / (2 * np.pi),
+            np.angle(sum(products[:34])) / (2 * np.pi))
+
+
+def test_image_span():
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    gain = 10 ** (1 / 20)
+    mu = (1 + gain * np.exp(-1j * np.deg2rad(5))) / 2
+    nu = (1 - gain * np.exp(1j * np.deg2rad(5))) / 2
+    worst_model = 0
+    worst_long = 0
+    worst_short = 0
+
+    # Take the image's share as the change from the same carrier without it, since the
+    # floor shifts of the products alone give a few 10^-5 cycle per symbol
+    for psi in np.arange(0, 360, 22.5):
+        estimate, long_bias, short_bias = image_estimate(mu, nu, psi, config)
+        clean, _, _ = image_estimate(1, 0, psi, config)
+        worst_model = max(worst_model, abs(estimate - clean))
+        worst_long = max(worst_long, abs(long_bias))
+        worst_short = max(worst_short, abs(short_bias))
+    check(worst_long > 4e-4, f"span 1 to 35 bias only {worst_long:.2e}")
+    check(worst_short < 1e-9, f"span 1 to 34 bias {worst_short:.2e} in real arithmetic")
+    check(worst_model < worst_long / 10, f"image bias {worst_model:.2e} of the estimate against "
+                                         f"{worst_long:.2e} over the span 1 to 35")
+    return (f"1 dB and 5 degrees at zero offset over 16 carrier phases: the image moves the "
+            f"estimate by at most {worst_model:.1e} cycle per symbol against a bias of "
+            f"{worst_long:.1e} over the span 1 to 35")
+
+
+# Lock thresholds scaled to the power target
+def test_lock_scaling():
+    # Variance and mean thresholds after R2 and R4 of the release values, from the tables
+    r2 = {819: 1158, 1434: 2028, 287: 406, 389: 550, 102: 144, 328: 464, 901: 1274, 48: 68,
+          900: 1273}
+    r4 = {200: (200, 238, 283, 336), 130: (130, 155, 184, 219), 100: (100, 119, 141, 168),
+          48: (48, 57, 68, 81)}
+
+    def scaled(limit, amount):
+        return limit << amount if amount >= 0 else limit >> -amount
+
+    sets = {(bx.MODE_QPSK, 0): (819, 200, 1434), (bx.MODE_8PSK, 0): (287, 130, 389),
+            (bx.MODE_16QAM, 0): (102, 130, 328), (bx.MODE_16QAM, 1): (901, 100, 328),
+            (bx.MODE_64QAM, 0): (48, 48, 102), (bx.MODE_64QAM, 1): (900, 48, 102),
+            (bx.MODE_BLIND, 0): (819, 200, 1434), (6, 0): (819, 200, 1434)}
+    checked = 0
+    for k in (-8, -3, -2, -1, 0, 1, 3, 8):
+        for (mode, hierarchical), (enter, mean_limit, leave) in sets.items():
+            if k % 2 == 0:
+                want_enter = min(4095, scaled(enter, k // 2))
+                want_leave = min(4095, scaled(leave, k // 2))
+            else:
+                want_enter = min(4095, scaled(r2[enter], (k - 1) // 2))
+                want_leave = min(4095, scaled(r2[leave], (k - 1) // 2))
+            want_mean = min(511, scaled(r4[mean_limit][k % 4], k // 4))
+            for target in (16 * k - 8, 16 * k + 7):
+                if not -128 <= target <= 127:
+                    continue
+                config = bx.Config()
+                config.mode = mode
+                config.hierarchical = hierarchical
+                config.gain_target = target
+                got = bx.lock_thresholds(config)
+                check(got == (want_enter, want_mean, want_leave),
+                      f"mode {mode}, hierarchical {hierarchical}, target {target}: {got}, "
+                      f"{(want_enter, want_mean, want_leave)} expected")
+                checked += 1
+
+    # Rows written out by hand: QPSK at k = -3 and 1, 64-QAM nested at k = -8 and 3
+    for mode, hierarchical, target, want in ((bx.MODE_QPSK, 0, -48, (289, 119, 507)),
+                                             (bx.MODE_QPSK, 0, 16, (1158, 238, 2028)),
+                                             (bx.MODE_64QAM, 1, -128, (56, 12, 6)),
+                                             (bx.MODE_64QAM, 1, 48, (2546, 81, 288))):
+        config = bx.Config()
+        config.mode = mode
+        config.hierarchical = hierarchical
+        config.gain_target = target
+        check(bx.lock_thresholds(config) == want,
+              f"mode {mode} target {target}: {bx.lock_thresholds(config)}, {want} expected")
+
+    # The detector takes them: V = 500 is quiet at target 0 and not at k = -2
+    for target, acquired in ((0, "acquired"), (-32, None)):
+        config = bx.Config()
+        config.mode = bx.MODE_QPSK
+        config.gain_target = target
+        state = bx.LockState()
+        state.moment = 500
+        state.count = 7
+        event = bx.lock_update(state, 0, 64, config, {"frame_lock": 1, "pilot": 0})
+        check(event == acquired, f"target {target}: {event}, {acquired} expected")
+    return (f"{checked} threshold sets at k = -8, -3, -2, -1, 0, 1, 3 and 8 from the R2 and R4 "
+            "tables, both rounding edges of k, and the detector judged with them")
 
 
 # Pilot resolution only from a block with enough matches up to position 32
@@ -2895,6 +3113,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart,
+         test_reestimate, test_image_span, test_lock_scaling,
          test_pilot_trust, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
