@@ -904,16 +904,19 @@ and from the match counts of the noise-free directed carriers.
 The testbench in ``dv/unit/frame_step`` sends noise-free QPSK pilots and
 payloads, with 16-QAM, 64-QAM and blind modes where a case needs them, to 18
 channels in turn through five frames. Each channel locks at pilot 35 of frame
-0 and hands off at pilot 35 of frame 1, so frames 2 to 4 are armed. The
+0 and hands off at position 36 of frame 1, so frames 2 to 4 are armed. The
 fields that frames 2 and 3 start at position 164 are decided at position 32
 of frames 3 and 4, and the table names each decision by its frame. The
-testbench drives the
-sign pair and the lock state of every pass and keeps its own reference of the
-corrector's field, written from the I/Q imbalance corrector chapter. It
-compares every update write with its queue, and, through the unit's union
-write port, the field of every verdict and clear at 164 and every write-back,
-whose other bits must be those of the channel's previous union write. The
-blind channels take their verdicts from the class events.
+testbench drives the sign pair and the lock state of every pass, and forms
+its quiet judgement, which the unit has no input for yet. It keeps its own reference of the corrector's field, written from
+the I/Q imbalance corrector chapter, and of the track fields and the
+estimator's sum, written from this chapter and the frequency acquisition
+chapter, which decide the handoff, ``armed`` and the applies. It compares
+every update write and every handoff with its queue, and, through the unit's
+union write port, the field of every verdict and clear at 164 and every
+write-back, whose other bits must be those of the channel's previous union
+write. It does not predict the estimator's fields or a handoff value that is
+not zero. The blind channels take their verdicts from the class events.
 
 .. list-table::
    :header-rows: 1
@@ -967,3 +970,24 @@ blind channels take their verdicts from the class events.
    * - decision hold
      - ``loop_hold`` at the decision pass of frame 3 drops its field, and
        frame 4 applies
+   * - handoff applies
+     - every channel's first handoff applied from position 43 of frame 1 with
+       the apply count of position 47, and its re-estimates from position 162
+       of frames 2 and 3 with the apply count of position 166, and no other
+       handoff apply
+   * - handoffs
+     - one handoff from position 36 of frames 1 to 3 and no other, zero where
+       the pass read L set or was judged quiet, and zero for the weak sum of
+       the block of frame 3 with eight turned pilots. A 64-QAM carrier with
+       L = 0 throughout is judged quiet in frames 1 and 3 only, and a QPSK
+       carrier takes a random judgement
+   * - estimator's union writes
+     - a union write on pilots 0 to 34 of frames 1 to 4 whose bits outside
+       the estimator's fields are those of the previous union write, with the
+       verdict bits that the verdict or clear of the previous frame left in
+       frames 3 and 4 (``verdict.held`` of the held carrier in frame 4), and
+       no union write at pilot 35 or at position 36 outside a blind window
+   * - merged writes
+     - at positions 0 to 32 of an armed frame with a live field, one union
+       write that carries the reference's field, the same verdict bits, and
+       the previous write's bits outside both writers' fields

@@ -5,18 +5,26 @@ module tb_frame_step;
   localparam int FRAME_LENGTH = 1476;
   localparam int PILOTS = 36;
   localparam int RESOLVE_POSITION = 32;
+  localparam int ESTIMATE_LAST = 34;
+  localparam int FIRST_PAYLOAD = 36;
   localparam int HANDOFF_WRITER = 43;
+  localparam int REESTIMATE_WRITER = 162;
   localparam int SPOIL_FIRST = 33;
   localparam int VERDICT_POSITION = 164;
   localparam int STORE_POSITION = 165;
   localparam int SUM_FIRST = 166;
   localparam int CONFIRM_THRESHOLD = 18;
+  localparam int BLOCKS_LIMIT = 15;
+  localparam int FREQ_SUM_LIMIT = 2 ** 21 - 1;
+  localparam int FREQ_SYMBOL_LIMIT = 2047;
   localparam int SUM_LIMIT = 4095;
   localparam int INCREMENT_LIMIT = 127;
   localparam int FLAG_DELAY = 10;
   localparam int SIGNS_DELAY = 12;
   localparam int UPDATE_DELAY = 13;
   localparam int UNION_DELAY = 14;
+  localparam int QUIET_DELAY = 14;
+  localparam int HANDOFF_DELAY = 26;
   localparam int PASS_DELAY = 10;
   localparam int AMPLITUDE = 2896;
   localparam int LOUD_AMPLITUDE = 4 * AMPLITUDE;
@@ -114,6 +122,32 @@ module tb_frame_step;
     int previous_quadrant;
   } model_t;
 
+  // Reference of the track fields and the estimator's sum, from the frame sync and frequency
+  // acquisition chapters
+  typedef struct {
+    bit locked;
+    int blocks;
+    int misses;
+    int match_count;
+    int previous_quadrant;
+    bit handed_off;
+    bit armed;
+    int sum_i;
+    int sum_q;
+    int previous_i;
+    int previous_q;
+    int handoff_frame;
+    int armed_frames;
+    bit verdict_known;
+    bit verdict_held;
+    bit [2:0] verdict_low;
+  } track_t;
+
+  typedef struct {
+    bit estimator;
+    bit silent;
+  } union_plan_t;
+
   typedef enum {
     FIELD_NONE,
     FIELD_START,
@@ -123,14 +157,29 @@ module tb_frame_step;
   typedef struct {
     int            cycle;
     update_write_t write;
+    bit            reestimate;
   } update_expect_t;
 
   typedef struct {
     int            cycle;
     int            index;
+    int            frame;
+    int            position;
     field_action_e action;
     iq_field_t     field;
+    bit            estimator;
+    bit            silent;
+    bit            check_verdict;
+    bit            verdict_held;
+    bit [2:0]      verdict_low;
   } field_expect_t;
+
+  typedef struct {
+    int cycle;
+    int index;
+    int frame;
+    bit zero;
+  } handoff_expect_t;
 
   typedef struct {
     int cycle;
@@ -146,6 +195,8 @@ module tb_frame_step;
   rotated_pass_t rotated_in;
   iq_signs_t signs_in;
   iq_signs_t signs_s12;
+  logic quiet_in;
+  logic quiet_s14;
   channel_clear_t clear;
   frame_flags_t flags;
   commit_request_t commit;
@@ -158,11 +209,14 @@ module tb_frame_step;
   model_t models[CHANNEL_COUNT];
   symbol_pass_t delay_line[PASS_DELAY];
   iq_signs_t signs_line[SIGNS_DELAY];
+  logic quiet_line[QUIET_DELAY];
+  track_t tracks[CHANNEL_COUNT];
   int sum_i[CHANNEL_COUNT];
   int sum_q[CHANNEL_COUNT];
   bit handed_off[CHANNEL_COUNT];
   union_ctx_t last_union[CHANNEL_COUNT];
   update_expect_t update_queue[$];
+  handoff_expect_t handoff_queue[$];
   field_expect_t field_queue[$];
   flag_expect_t flag_queue[$];
   int cycle;
@@ -170,7 +224,13 @@ module tb_frame_step;
   int errors;
   int steps_seen;
   int steps_expected;
-  int handoff_applies;
+  int first_applies;
+  int reestimate_applies;
+  int handoffs_seen;
+  int zero_handoffs;
+  int estimator_writes;
+  int merged_writes;
+  int verdict_checks;
   int increments_seen;
   int increments_expected[CHANNEL_COUNT];
   int increments_written[CHANNEL_COUNT];
@@ -207,7 +267,7 @@ module tb_frame_step;
     checks++;
     if (!condition) begin
       errors++;
-      if (errors <= 20) begin
+      if (errors <= 100) begin
         $error("cycle %0d: %s", cycle, message);
       end
     end
@@ -307,6 +367,194 @@ module tb_frame_step;
     return clamp(sum >>> (2 + rate), -INCREMENT_LIMIT, INCREMENT_LIMIT);
   endfunction
 
+  // Union bits from high to low
+  function automatic union_ctx_t span(input int high, input int low);
+    union_ctx_t mask;
+    mask = '0;
+    for (int b = low; b <= high; b++) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  // Estimator's fields: sum_q, previous_q, previous_i and sum_i
+  function automatic union_ctx_t estimator_bits();
+    return span(118, 97) | span(48, 3);
+  endfunction
+
+  function automatic union_ctx_t field_bits();
+    return span(96, 70);
+  endfunction
+
+  function automatic int saturate_negate(input int value);
+    return (value == -FREQ_SYMBOL_LIMIT - 1) ? FREQ_SYMBOL_LIMIT : -value;
+  endfunction
+
+  // Strip the pilot's quadrant from I >> 4, Q >> 4
+  function automatic void strip(input int position, input complex_t symbol, output int a,
+                                output int b);
+    int x;
+    int y;
+    x = int'(symbol.i) >>> 4;
+    y = int'(symbol.q) >>> 4;
+    case (QUADRANT[PILOT_LABEL[position]])
+      0: begin
+        a = x;
+        b = y;
+      end
+      1: begin
+        a = y;
+        b = saturate_negate(x);
+      end
+      2: begin
+        a = saturate_negate(x);
+        b = saturate_negate(y);
+      end
+      default: begin
+        a = saturate_negate(y);
+        b = x;
+      end
+    endcase
+  endfunction
+
+  // Weak threshold of the power target, k = (gain_target + 8) >>> 4 in nine bits
+  function automatic int weak_threshold(input logic [7:0] gain_target);
+    int k;
+    int half;
+    k = (int'($signed(gain_target)) + 8) >>> 4;
+    if (k % 2 == 0) return 1 << (14 + k / 2);
+    half = (k - 1) / 2;
+    return (half >= 0) ? (23170 << half) : (23170 >> -half);
+  endfunction
+
+  function automatic int magnitude(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Advance the track and estimator reference by one frame pass, and queue its handoff and apply
+  function automatic union_plan_t track_pass(
+      input int index, input int frame, input int position, input int quadrant,
+      input symbol_pass_t pass, input iq_signs_t signs, input bit quiet, input int now);
+    track_t t;
+    union_plan_t plan;
+    bit blind;
+    bit found;
+    bit sum_strong;
+    bit settled;
+    bit restart;
+    int a;
+    int b;
+    int blocks_needed;
+    t = tracks[index];
+    plan = '{estimator: 1'b0, silent: 1'b0};
+    blind = (carriers[index].mode == MODE_BLIND);
+    restart = 1'b0;
+
+    // Detect at pilot 35 of frame 0
+    if (!t.locked) begin
+      if (frame == 0 && position == PILOTS - 1) begin
+        t.locked = 1'b1;
+        t.blocks = 0;
+        t.misses = 0;
+        t.handed_off = 1'b0;
+        t.armed = 1'b0;
+        t.previous_quadrant = quadrant;
+      end
+      tracks[index] = t;
+      return plan;
+    end
+
+    // Count blocks and matches, and arm at the frame start
+    if (position == 0) begin
+      t.blocks = (t.blocks < BLOCKS_LIMIT) ? t.blocks + 1 : BLOCKS_LIMIT;
+      t.armed = t.handed_off;
+      t.match_count = 0;
+      if (t.armed) t.armed_frames++;
+    end else if (position < PILOTS
+                 && (quadrant - t.previous_quadrant + 4) % 4
+                    == (QUADRANT[PILOT_LABEL[position]] - QUADRANT[PILOT_LABEL[position-1]] + 4) % 4) begin
+      t.match_count++;
+    end
+    t.previous_quadrant = quadrant;
+    if (position == PILOTS - 1) t.misses = (t.match_count >= CONFIRM_THRESHOLD) ? 0 : t.misses + 1;
+
+    // Sum the lag-one products of pilots 1 to 34
+    if (position <= ESTIMATE_LAST) begin
+      strip(position, pass.symbol, a, b);
+      if (position == 0) begin
+        if (t.blocks == 1 || t.handed_off) begin
+          t.sum_i = 0;
+          t.sum_q = 0;
+        end
+      end else begin
+        t.sum_i = clamp(t.sum_i + ((a * t.previous_i + b * t.previous_q) >>> 6), -FREQ_SUM_LIMIT,
+                        FREQ_SUM_LIMIT);
+        t.sum_q = clamp(t.sum_q + ((b * t.previous_i - a * t.previous_q) >>> 6), -FREQ_SUM_LIMIT,
+                        FREQ_SUM_LIMIT);
+      end
+      t.previous_i   = a;
+      t.previous_q   = b;
+      plan.estimator = 1'b1;
+    end
+
+    // Hand off, re-estimate or restart at the first payload symbol from block 1 on
+    if (position == FIRST_PAYLOAD && t.blocks >= 1) begin
+      handoff_expect_t item;
+      found = (t.misses == 0);
+      sum_strong = magnitude(t.sum_i) >= weak_threshold(pass.configuration.gain_target) ||
+          magnitude(t.sum_q) >= weak_threshold(pass.configuration.gain_target);
+      settled = signs.locked || quiet;
+      blocks_needed = 1 << pass.configuration.freq_blocks_log2;
+      item = '{cycle: now + HANDOFF_DELAY, index: index, frame: frame, zero: 1'b0};
+      if (t.handed_off) begin
+        item.zero = settled || !found || !sum_strong || pass.loop_hold;
+        handoff_queue.push_back(item);
+      end else if (t.blocks >= blocks_needed && found && sum_strong && !pass.loop_hold) begin
+        item.zero = settled;
+        handoff_queue.push_back(item);
+        t.handed_off = 1'b1;
+        t.handoff_frame = frame;
+      end else if (!found || !sum_strong) begin
+        restart = 1'b1;
+        t.sum_i = 0;
+        t.sum_q = 0;
+        plan.estimator = 1'b1;
+      end
+      $display(
+          "channel %0d: frame %0d pass 36, blocks %0d, found %0d, sum %0d %0d, L %0d quiet %0d",
+          carriers[index].channel, frame, t.blocks, found, t.sum_i, t.sum_q, signs.locked, quiet);
+    end
+
+    // Nothing writes the union at pilot 35, nor at the first payload symbol outside a window
+    plan.silent = (position == PILOTS - 1)
+        || (position == FIRST_PAYLOAD && !restart && !(t.armed && blind));
+
+    // Apply the first handoff at 47 and a re-estimate at 166
+    if ((position == HANDOFF_WRITER && t.handed_off && !t.armed)
+        || (position == REESTIMATE_WRITER && t.armed)) begin
+      update_expect_t update;
+      update.cycle = now + UPDATE_DELAY;
+      update.reestimate = (position == REESTIMATE_WRITER);
+      update.write = '{
+          valid: 1'b1,
+          channel: pass.channel,
+          apply_count: pass.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS),
+          value: '{kind: UPDATE_HANDOFF, payload: '0},
+          increment_q: '0
+      };
+      update_queue.push_back(update);
+    end
+
+    // Clear the verdict bits at 164 of an armed frame that is not blind
+    if (position == VERDICT_POSITION && t.armed) begin
+      t.verdict_known = 1'b1;
+      if (!blind) begin
+        t.verdict_held = 1'b0;
+        t.verdict_low  = '0;
+      end
+    end
+    tracks[index] = t;
+    return plan;
+  endfunction
+
   function automatic bit damaged(input int index, input int frame, input int position);
     if (carriers[index].kind != MISSED_BLOCK || frame != 3) return 1'b0;
     foreach (DAMAGED_PILOTS[k]) if (DAMAGED_PILOTS[k] == position) return 1'b1;
@@ -315,7 +563,8 @@ module tb_frame_step;
 
   // Controls and sign pair of one pass by the carrier's case
   function automatic void pass_controls(input int index, input int frame, input int position,
-                                        inout symbol_pass_t pass, output iq_signs_t signs);
+                                        inout symbol_pass_t pass, output iq_signs_t signs,
+                                        output bit quiet);
     carrier_t c;
     c = carriers[index];
     signs = '{
@@ -355,12 +604,17 @@ module tb_frame_step;
       DECISION_HOLD: pass.loop_hold = (frame == 3 && position == RESOLVE_POSITION);
       default: ;
     endcase
+    // A locked loop is quiet, and two carriers take the judgement apart from L
+    quiet = signs.locked;
+    if (c.kind == CLEAN) quiet = $urandom_range(1);
+    if (c.kind == LOCK_IGNORED) quiet = frame[0];
   endfunction
 
   // Advance the corrector reference by one locked pass and queue what it writes
   function automatic void model_pass(input int index, input int frame, input int position,
                                      input symbol_pass_t pass, input iq_signs_t signs,
-                                     input int quadrant, input int step, input int due);
+                                     input int quadrant, input int step, input int due,
+                                     input union_plan_t plan);
     model_t m;
     carrier_t c;
     bit blind;
@@ -373,8 +627,7 @@ module tb_frame_step;
     m = models[index];
     c = carriers[index];
     blind = (c.mode == MODE_BLIND);
-    // The handoff is made at pilot 35 of frame 1, so frames from 2 on are armed
-    armed = (frame >= 2);
+    armed = tracks[index].armed;
 
     // Count the labels that match the pilot's differential labels
     if (position == 0) m.label_matches = 0;
@@ -395,7 +648,19 @@ module tb_frame_step;
         || (blind && !m.class_known) || held_read
         || (c.hierarchical && c.mode inside {MODE_16QAM, MODE_64QAM} && !signs.locked);
 
-    item = '{cycle: due, index: index, action: FIELD_NONE, field: '0};
+    item = '{
+        cycle: due,
+        index: index,
+        frame: frame,
+        position: position,
+        action: FIELD_NONE,
+        field: '0,
+        estimator: plan.estimator,
+        silent: plan.silent,
+        check_verdict: plan.estimator && armed && tracks[index].verdict_known,
+        verdict_held: tracks[index].verdict_held,
+        verdict_low: tracks[index].verdict_low
+    };
     if (position == SPOIL_FIRST) m.spoiled = fail;
     else if (position > SPOIL_FIRST && position < VERDICT_POSITION) m.spoiled |= fail;
 
@@ -457,6 +722,8 @@ module tb_frame_step;
   task automatic send(input int index, input int symbol);
     symbol_pass_t pass;
     iq_signs_t signs;
+    bit quiet;
+    union_plan_t plan;
     int position;
     int frame;
     int label;
@@ -480,15 +747,17 @@ module tb_frame_step;
     pass.configuration.constellation_mode = carriers[index].mode;
     pass.symbol = point(damaged(index, frame, position) ? label ^ 2'b11 : label,
                         carriers[index].turns, amplitude);
-    pass_controls(index, frame, position, pass, signs);
+    pass_controls(index, frame, position, pass, signs, quiet);
     // Lock comes at pilot 35 of the first frame, so later frames resolve
     if (frame >= 1 && position < RESOLVE_POSITION) begin
       accumulate(index, position, pass.symbol);
     end
     pass_in  <= pass;
     signs_in <= signs;
+    quiet_in <= quiet;
     // Stamp the due cycle once the count has moved
     @(negedge clk);
+    plan = track_pass(index, frame, position, quadrant, pass, signs, quiet, cycle);
     step = 0;
     if (frame >= 1 && position == RESOLVE_POSITION) begin
       step = resolve(index);
@@ -509,21 +778,8 @@ module tb_frame_step;
         steps_expected++;
       end
     end
-    // The handoff made at pilot 35 of frame 1 applies at position 47 through position 43
-    if (frame == 1 && position == HANDOFF_WRITER) begin
-      update_expect_t item;
-      item.cycle = cycle + UPDATE_DELAY;
-      item.write = '{
-          valid: 1'b1,
-          channel: pass.channel,
-          apply_count: symbol_count_t'(symbol + int'(UPDATE_LEAD_SYMBOLS)),
-          value: '{kind: UPDATE_HANDOFF, payload: '0},
-          increment_q: '0
-      };
-      update_queue.push_back(item);
-    end
     if (frame >= 1 || position >= PILOTS) begin
-      model_pass(index, frame, position, pass, signs, quadrant, step, cycle + UNION_DELAY);
+      model_pass(index, frame, position, pass, signs, quadrant, step, cycle + UNION_DELAY, plan);
       flag_item = '{
           cycle: cycle + FLAG_DELAY,
           index: index,
@@ -541,8 +797,13 @@ module tb_frame_step;
     @(posedge clk);
   endtask
 
-  // Feed the derotator port with the pass of ten cycles before, and the sign pair at stage 12
+  // Feed the derotator port with the pass of ten cycles before, the sign pair at stage 12 and the
+  // quiet judgement at stage 14
   always @(posedge clk) begin
+    quiet_line[0] <= quiet_in;
+    for (int k = 1; k < QUIET_DELAY; k++) begin
+      quiet_line[k] <= quiet_line[k-1];
+    end
     delay_line[0] <= pass_in;
     for (int k = 1; k < PASS_DELAY; k++) begin
       delay_line[k] <= delay_line[k-1];
@@ -554,6 +815,7 @@ module tb_frame_step;
   end
 
   assign signs_s12 = signs_line[SIGNS_DELAY-1];
+  assign quiet_s14 = quiet_line[QUIET_DELAY-1];
 
   assign rotated_in = '{
           valid: delay_line[PASS_DELAY-1].valid,
@@ -586,16 +848,42 @@ module tb_frame_step;
       item = update_queue.pop_front();
       check(update_write == item.write, $sformatf(
             "update write %p, expected %p", update_write, item.write));
-      unique case (item.write.value.kind)
-        UPDATE_PHASE_STEP: steps_seen++;
-        UPDATE_HANDOFF: handoff_applies++;
-        default: begin
-          increments_seen++;
-          increments_written[index_of(item.write.channel)]++;
-        end
-      endcase
+      if (update_write == item.write)
+        unique case (item.write.value.kind)
+          UPDATE_PHASE_STEP: steps_seen++;
+          UPDATE_HANDOFF: begin
+            if (item.reestimate) reestimate_applies++;
+            else first_applies++;
+          end
+          default: begin
+            increments_seen++;
+            increments_written[index_of(item.write.channel)]++;
+          end
+        endcase
     end else if (rst_n) begin
       check(!update_write.valid, $sformatf("unexpected update write %p", update_write));
+    end
+  end
+
+  // Match every handoff with its pass at the first payload symbol
+  always @(posedge clk) begin
+    if (handoff_queue.size() > 0 && handoff_queue[0].cycle == cycle) begin
+      handoff_expect_t item;
+      item = handoff_queue.pop_front();
+      check(
+          handoff.valid && int'(handoff.channel) == carriers[item.index].channel
+            && (!item.zero || handoff.freq == '0),
+          $sformatf(
+          "channel %0d: handoff of frame %0d %p, expected %s",
+          carriers[item.index].channel,
+          item.frame,
+          handoff,
+          item.zero ? "zero" : "any value"
+          ));
+      handoffs_seen++;
+      if (item.zero) zero_handoffs++;
+    end else if (rst_n) begin
+      check(!handoff.valid, $sformatf("unexpected handoff %p", handoff));
     end
   end
 
@@ -610,32 +898,93 @@ module tb_frame_step;
       union_ctx_t kept;
       item = field_queue.pop_front();
       seen = u_dut.union_write_data_s14;
-      unique case (item.action)
-        FIELD_START: begin
-          check(u_dut.union_write_s14 && !u_dut.iq_write_s14 && seen.iq.field == item.field,
-                $sformatf(
-                "channel %0d: field start %p, expected %p",
+      kept = last_union[item.index];
+      if (item.estimator) begin
+        // The estimator's own fields are not predicted here: only the bits it puts back and the
+        // corrector's field that joins it are
+        union_ctx_t outside;
+        outside = ~estimator_bits();
+        check(u_dut.union_write_s14, $sformatf(
+              "channel %0d: no estimator write at frame %0d position %0d",
+              carriers[item.index].channel,
+              item.frame,
+              item.position
+              ));
+        estimator_writes++;
+        if (item.action == FIELD_WRITE_BACK) begin
+          outside &= ~field_bits();
+          check(u_dut.iq_write_s14 && seen.iq.field == item.field, $sformatf(
+                "channel %0d: merged write at frame %0d position %0d, field %p, expected %p",
                 carriers[item.index].channel,
+                item.frame,
+                item.position,
                 seen.iq.field,
                 item.field
                 ));
+          merged_writes++;
           field_writes++;
+        end else begin
+          check(!u_dut.iq_write_s14, $sformatf(
+                "channel %0d: write-back at frame %0d position %0d without a live field",
+                carriers[item.index].channel,
+                item.frame,
+                item.position
+                ));
         end
-        FIELD_WRITE_BACK: begin
-          kept = last_union[item.index];
-          kept.iq.field = item.field;
-          check(u_dut.iq_write_s14 && seen == kept, $sformatf(
+        check(((seen ^ kept) & outside) == '0, $sformatf(
+              "channel %0d: estimator write at frame %0d position %0d changes bits %h outside its fields",
+              carriers[item.index].channel,
+              item.frame,
+              item.position,
+              (seen ^ kept) & outside
+              ));
+        if (item.check_verdict) begin
+          check(seen[119] == item.verdict_held && seen[2:0] == item.verdict_low, $sformatf(
+                "channel %0d: verdict bits %b %b at frame %0d position %0d, expected %b %b",
+                carriers[item.index].channel,
+                seen[119],
+                seen[2:0],
+                item.frame,
+                item.position,
+                item.verdict_held,
+                item.verdict_low
+                ));
+          verdict_checks++;
+        end
+      end else
+        unique case (item.action)
+          FIELD_START: begin
+            check(u_dut.union_write_s14 && !u_dut.iq_write_s14 && seen.iq.field == item.field,
+                  $sformatf(
+                  "channel %0d: field start %p, expected %p",
+                  carriers[item.index].channel,
+                  seen.iq.field,
+                  item.field
+                  ));
+            field_writes++;
+          end
+          FIELD_WRITE_BACK: begin
+            kept.iq.field = item.field;
+            check(
+                u_dut.iq_write_s14 && seen == kept, $sformatf(
                 "channel %0d: write-back %p, expected %p", carriers[item.index].channel, seen, kept
                 ));
-          field_writes++;
-        end
-        default:
-        check(!u_dut.iq_write_s14, $sformatf(
-              "channel %0d: write-back of field %p not expected",
+            field_writes++;
+          end
+          default:
+          check(!u_dut.iq_write_s14, $sformatf(
+                "channel %0d: write-back of field %p not expected",
+                carriers[item.index].channel,
+                seen.iq.field
+                ));
+        endcase
+      if (item.silent)
+        check(!u_dut.union_write_s14, $sformatf(
+              "channel %0d: union write at frame %0d position %0d",
               carriers[item.index].channel,
-              seen.iq.field
+              item.frame,
+              item.position
               ));
-      endcase
     end else if (rst_n) begin
       check(!u_dut.iq_write_s14, "write-back outside a frame pass");
     end
@@ -665,6 +1014,8 @@ module tb_frame_step;
       models[index].pending_winner = !class_event.ambiguous;
       // Only the loud window of the held carrier fails the level ceiling
       models[index].held = class_event.ambiguous && models[index].class_known;
+      tracks[index].verdict_held = models[index].held;
+      tracks[index].verdict_low = {!class_event.ambiguous, 2'(class_event.constellation)};
       if (models[index].held) held_frames++;
       $display("channel %0d: verdict %0d ambiguous %0d", class_event.channel,
                class_event.constellation, class_event.ambiguous);
@@ -700,7 +1051,13 @@ module tb_frame_step;
     errors = 0;
     steps_seen = 0;
     steps_expected = 0;
-    handoff_applies = 0;
+    first_applies = 0;
+    reestimate_applies = 0;
+    handoffs_seen = 0;
+    zero_handoffs = 0;
+    estimator_writes = 0;
+    merged_writes = 0;
+    verdict_checks = 0;
     increments_seen = 0;
     holds_met = 0;
     field_writes = 0;
@@ -755,6 +1112,8 @@ module tb_frame_step;
     add_carrier(17, 34, DECISION_HOLD, MODE_QPSK);
     for (int k = 0; k < CHANNEL_COUNT; k++) begin
       models[k] = '{default: 0};
+      tracks[k] = '{default: 0};
+      tracks[k].handoff_frame = -1;
       increments_expected[k] = 0;
       increments_written[k] = 0;
       drops[k] = 0;
@@ -762,12 +1121,16 @@ module tb_frame_step;
     rst_n = 1'b0;
     pass_in = '0;
     signs_in = '0;
+    quiet_in = 1'b0;
     clear = '0;
     for (int k = 0; k < PASS_DELAY; k++) begin
       delay_line[k] = '0;
     end
     for (int k = 0; k < SIGNS_DELAY; k++) begin
       signs_line[k] = '0;
+    end
+    for (int k = 0; k < QUIET_DELAY; k++) begin
+      quiet_line[k] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -784,6 +1147,7 @@ module tb_frame_step;
       end
       pass_in  <= '0;
       signs_in <= '0;
+      quiet_in <= 1'b0;
       @(posedge clk);
       if (symbol % FRAME_LENGTH == 0 && symbol > 0) begin
         $display("tb_frame_step: frame %0d begins at cycle %0d, %0d checks, %0d failed",
@@ -796,11 +1160,30 @@ module tb_frame_step;
     check(steps_seen == steps_expected && steps_expected == 10, $sformatf(
           "%0d step writes, expected %0d of 10 planned", steps_seen, steps_expected));
     check(holds_met == 2, $sformatf("%0d held resolves with a step, expected 2", holds_met));
-    check(handoff_applies == CHANNEL_COUNT, $sformatf(
-          "%0d handoff applies, expected %0d", handoff_applies, CHANNEL_COUNT));
+    check(handoff_queue.size() == 0, $sformatf("%0d handoffs never came", handoff_queue.size()));
+    check(first_applies == CHANNEL_COUNT, $sformatf(
+          "%0d first handoff applies, expected %0d", first_applies, CHANNEL_COUNT));
+    check(reestimate_applies == 2 * CHANNEL_COUNT, $sformatf(
+          "%0d re-estimate applies, expected %0d", reestimate_applies, 2 * CHANNEL_COUNT));
+    check(handoffs_seen == 3 * CHANNEL_COUNT && zero_handoffs > 2 * CHANNEL_COUNT, $sformatf(
+          "%0d handoffs, %0d of them zero, expected %0d",
+          handoffs_seen,
+          zero_handoffs,
+          3 * CHANNEL_COUNT
+          ));
+    check(merged_writes > 0 && verdict_checks > 0, $sformatf(
+          "%0d merged writes, %0d verdict checks", merged_writes, verdict_checks));
     for (int k = 0; k < CHANNEL_COUNT; k++) begin
       $display("channel %0d: %s, %0d increments, %0d drops", carriers[k].channel,
                carriers[k].kind.name(), increments_written[k], drops[k]);
+      // The handoff at position 36 of frame 1 leaves frames 2 to 4 armed
+      check(tracks[k].handoff_frame == 1 && tracks[k].armed_frames == FRAMES - 2, $sformatf(
+            "channel %0d: handoff in frame %0d and %0d armed frames, expected frame 1 and %0d",
+            carriers[k].channel,
+            tracks[k].handoff_frame,
+            tracks[k].armed_frames,
+            FRAMES - 2
+            ));
       check(increments_expected[k] == planned_increments(carriers[k].kind
             ) && increments_written[k] == increments_expected[k], $sformatf(
             "channel %0d: %0d increments written, %0d expected by the reference, %0d planned",
@@ -815,8 +1198,12 @@ module tb_frame_step;
     check(saturated_sums > 0, "no sum reached its limit");
     check(limited_increments >= 4, $sformatf("%0d limited increments", limited_increments));
     check(held_frames == 1, $sformatf("%0d held frames, expected 1", held_frames));
-    $display("tb_frame_step: %0d step writes, %0d handoff applies, %0d increments", steps_seen,
-             handoff_applies, increments_seen);
+    $display(
+        "tb_frame_step: %0d step writes, %0d first and %0d re-estimate applies, %0d increments",
+        steps_seen, first_applies, reestimate_applies, increments_seen);
+    $display("tb_frame_step: %0d handoffs, %0d of them zero", handoffs_seen, zero_handoffs);
+    $display("tb_frame_step: %0d estimator writes, %0d merged, %0d verdict checks",
+             estimator_writes, merged_writes, verdict_checks);
     $display("tb_frame_step: %0d field writes, %0d passes at the sum limit", field_writes,
              saturated_sums);
     $display("tb_frame_step: %0d checks, %0d failed", checks, errors);
