@@ -907,8 +907,8 @@ channels in turn through five frames. Each channel locks at pilot 35 of frame
 0 and hands off at position 36 of frame 1, so frames 2 to 4 are armed. The
 fields that frames 2 and 3 start at position 164 are decided at position 32
 of frames 3 and 4, and the table names each decision by its frame. The
-testbench drives the sign pair and the lock state of every pass, and forms
-its quiet judgement, which the unit has no input for yet. It keeps its own reference of the corrector's field, written from
+testbench drives the sign pair, the lock state and the quiet judgement of
+every pass. It keeps its own reference of the corrector's field, written from
 the I/Q imbalance corrector chapter, and of the track fields and the
 estimator's sum, written from this chapter and the frequency acquisition
 chapter, which decide the handoff, ``armed`` and the applies. It compares

@@ -247,6 +247,7 @@ module tb_frame_step;
       .timing_frame_pass_s0      (pass_in),
       .derotator_frame_pass_s10  (rotated_in),
       .detector_frame_iq_s12     (signs_s12),
+      .detector_frame_quiet_s14  (quiet_s14),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
       .frame_timing_hold_s10     (),
