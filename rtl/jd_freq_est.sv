@@ -130,6 +130,7 @@ module jd_freq_est
   logic clear_s11;
   logic found_s11;
   logic hold_s11;
+  logic blind_s11;
   sum_t threshold_s11;
   sum_t threshold_negative_s11;
   shift_t shift_s11;
@@ -322,6 +323,7 @@ module jd_freq_est
       clear_s11 <= frame_freq_clear_s10;
       found_s11 <= frame_freq_found_s10;
       hold_s11 <= derotator_freq_pass_s10.loop_hold;
+      blind_s11 <= derotator_freq_pass_s10.configuration.constellation_mode == MODE_BLIND;
       threshold_s11 <= threshold_s10;
       threshold_negative_s11 <= -threshold_s10;
       shift_s11 <= shift_s10;
@@ -374,7 +376,9 @@ module jd_freq_est
       imag_product_s12   <= current_i_s11 * previous_sum_s11;
       sum_i_s12          <= (clear_s11 | restart_s11) ? '0 : sum_i_s11;
       sum_q_s12          <= (clear_s11 | restart_s11) ? '0 : sum_q_s11;
-      zero_s12           <= reestimate_s11 & (~found_s11 | weak_s11 | hold_s11);
+      // Give a blind channel no re-estimate. Its lock detector judges with the QPSK set until
+      // its first winner, so neither L nor the quiet judgement tells whether its loop has pulled in.
+      zero_s12           <= reestimate_s11 & (~found_s11 | weak_s11 | hold_s11 | blind_s11);
       shift_s12          <= shift_s11;
       channel_s12        <= channel_s11;
     end

@@ -71,6 +71,7 @@ module jd_freq_est_checker
 
   int limit_s10;
   logic weak_s10;
+  logic blind_s10;
   logic restart_s10;
   logic first_s10;
   handoff_record_t record_s10;
@@ -90,6 +91,9 @@ module jd_freq_est_checker
     bank_freq_data_s10,
     cordic_valid_s25
   };
+
+  // Note a blind channel, which gets no re-estimate
+  assign blind_s10 = derotator_freq_pass_s10.configuration.constellation_mode == MODE_BLIND;
 
   // Judge the finished sum that the first payload symbol read
   assign limit_s10 = weak_limit(derotator_freq_pass_s10.configuration.gain_target);
@@ -122,7 +126,7 @@ module jd_freq_est_checker
           zero:
           frame_freq_handed_off_s10
           && (
-          !frame_freq_found_s10 || weak_s10 || derotator_freq_pass_s10.loop_hold
+          !frame_freq_found_s10 || weak_s10 || derotator_freq_pass_s10.loop_hold || blind_s10
           ),
           locked: 1'b0,
           quiet: 1'b0,
@@ -208,7 +212,8 @@ module jd_freq_est_checker
     freq_derotator_handoff_s26.valid == history[HANDOFF_LATENCY-1].handoff);
 
   // A handoff, first or re-estimate, to a settled loop carries zero: the pass read the lock state
-  // set or the lock detector judged its word quiet. So does a re-estimate without a good block.
+  // set or the lock detector judged its word quiet. So does a re-estimate without a good block
+  // or of a blind channel.
   a_handoff_settled_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     freq_derotator_handoff_s26.valid
