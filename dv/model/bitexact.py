@@ -18,6 +18,8 @@ GAIN_PILOT_END = 19
 GAIN_PILOT_DEAD_BAND = 62
 COMMIT_LEAD_SAMPLES = 32
 HANDOFF_APPLY_POSITION = 47
+REESTIMATE_APPLY_POSITION = 166
+UPDATE_LEAD_SYMBOLS = 4
 STEP_LEAD_SYMBOLS = 4
 PILOT_RESOLVE_LENGTH = 32
 FRAME_DETECT_THRESHOLD = 24
@@ -362,6 +364,7 @@ class DerotatorState:
         self.freq = 0
         self.coeff = (0, 0)
         self.queue = [None] * ERROR_SLOTS
+        self.freq_store = 0
         self.freq_slot = None
         self.step_slot = None
         self.applied = None
@@ -479,8 +482,16 @@ def derotator_write_error(state, count, error):
 
 
 def derotator_write_handoff(state, freq, apply_count):
-    value = clamp((freq + (1 << 16)) >> 17, -2048, 2047)
-    state.freq_slot = (value, apply_count % 32)
+    derotator_write_store(state, freq)
+    derotator_write_apply(state, apply_count)
+
+
+def derotator_write_store(state, freq):
+    state.freq_store = clamp((freq + (1 << 16)) >> 17, -2048, 2047)
+
+
+def derotator_write_apply(state, apply_count):
+    state.freq_slot = (state.freq_store, apply_count % 32)
 
 
 def derotator_write_step(state, step, apply_count):
@@ -685,6 +696,11 @@ def power_step(config):
     return (config.gain_target + 8) >> 4
 
 
+def lock_power_step(config):
+    """k of the lock thresholds, which scale only downward."""
+    return min(0, power_step(config))
+
+
 def round_root(value, power, root):
     """floor(value * 2^(power/root) + 1/2) for value >= 0, exact."""
     # The largest n with (2n - 1)^root <= 2^root value^root 2^power
@@ -701,12 +717,13 @@ def round_root(value, power, root):
 
 def lock_thresholds(config):
     """T_enter, T_mean and T_leave of the pass's decision set, scaled to the
-    power target: the variances by 2^(k/2) and the mean by 2^(k/4)."""
+    power target below unit energy: the variances by 2^(k/2) and the mean
+    by 2^(k/4)."""
     if uses_acquisition_set(config):
         enter, mean_limit, leave = ACQUISITION_THRESHOLDS[config.mode]
     else:
         enter, mean_limit, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
-    k = power_step(config)
+    k = lock_power_step(config)
 
     def variance(limit):
         if k % 2 == 0:
@@ -725,6 +742,22 @@ class LockState:
         self.count = 0
 
 
+def lock_quiet(state, config):
+    """Judgement of the word as read: V < T_enter and |M| < T_mean."""
+    enter, mean_limit, _ = lock_thresholds(config)
+    variance = state.moment - (state.mean * state.mean >> 8)
+    return variance < enter and abs(state.mean) < mean_limit
+
+
+def pass_quiet(state, config, flags):
+    """Judgement of a symbol pass, whether or not it writes the word, with
+    the thresholds that its update selects or would select: a blind pass
+    under frame lock takes those of its applied constellation or of QPSK."""
+    if config.mode == MODE_BLIND and flags.get("frame_lock") and not flags.get("pilot"):
+        return lock_quiet(state, winner_config(config, flags))
+    return lock_quiet(state, config)
+
+
 def lock_update(state, error, count, config, flags, loop_hold=0):
     """Update of one symbol pass after its e3 word E3, whatever detector is
     selected. Returns 'acquired', 'lost' or None."""
@@ -734,13 +767,13 @@ def lock_update(state, error, count, config, flags, loop_hold=0):
         state.__init__()
         return None
     acquisition = uses_acquisition_set(config)
-    enter, mean_limit, leave = lock_thresholds(config)
+    _, _, leave = lock_thresholds(config)
     shift_mean = 8 if acquisition and not state.locked else 6
 
     # Judge the old word
     clipped = min(31, max(-31, error >> 2))
     variance = state.moment - (state.mean * state.mean >> 8)
-    quiet = variance < enter and abs(state.mean) < mean_limit
+    quiet = lock_quiet(state, config)
     loud = variance >= leave
     tick = count % LOCK_TICK == 0
     event = None
@@ -1046,17 +1079,20 @@ def handoff_angle(freq_sum, gain_shift=0):
     return wrap_signed(cordic_vector(sum_i, sum_q, 16), 20) >> gain_shift
 
 
-def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, phase_lock):
+def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, phase_lock,
+                  quiet=False):
     """Lag-one estimator over the pilots 1 to 34 of each block, with its
     decision at the first payload symbol. phase_lock is the lock state L that
-    the pass read. The block that ended at pilot 35 was found when misses is
-    0, and the sum that the pass at 36 read is weak when both components lie
-    under the weak limit. Returns the handoff freq (2^-32 cycle per symbol)
-    and the apply count of position 47, or None."""
+    the pass read and quiet the lock detector's judgement of that word. The
+    block that ended at pilot 35 was found when misses is 0, and the sum that
+    the pass at 36 read is weak when both components lie under the weak
+    limit. Returns the handoff freq (2^-32 cycle per symbol) and the apply
+    count of the position that adds it (47 for the first handoff, 166 for a
+    re-estimate), or None."""
     if position is None or position > PILOT_LENGTH or state.blocks < 1:
         return None
     if position == PILOT_LENGTH:
-        return freq_decision(state, count, config, loop_hold, phase_lock)
+        return freq_decision(state, count, config, loop_hold, phase_lock or quiet)
     if position == PILOT_LENGTH - 1:
         return None
     z = strip_pilot(rotated_i >> 4, rotated_q >> 4, PILOT_QUADRANTS[position], 12)
@@ -1079,24 +1115,26 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     return None
 
 
-def freq_decision(state, count, config, loop_hold, phase_lock):
-    """First handoff, restart or re-estimate of the pass at position 36."""
-    apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
+def freq_decision(state, count, config, loop_hold, settled):
+    """First handoff, restart or re-estimate of the pass at position 36.
+    settled is L or the quiet judgement of the lock word the pass read."""
     limit = weak_limit(config)
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
 
     # Re-estimate one block with a gain that falls as the blocks since lock grow
     if state.handed_off:
-        if phase_lock or not found or weak or loop_hold:
+        apply_count = (count + REESTIMATE_APPLY_POSITION - PILOT_LENGTH) % 256
+        if settled or not found or weak or loop_hold:
             return 0, apply_count
         gain_shift = min(3, state.blocks.bit_length() - 1)
         return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count
 
-    # First handoff, zero to a phase-locked loop, whose integrator is already closer
+    # First handoff, zero to a settled loop, whose integrator is already closer
+    apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
     if state.blocks >= 1 << config.freq_blocks_log2 and found and not weak and not loop_hold:
         state.handed_off = True
-        if phase_lock:
+        if settled:
             return 0, apply_count
         return handoff_angle(state.freq_sum) * (1 << 12), apply_count
 
@@ -1272,15 +1310,24 @@ class ChannelModel:
             derotator_write_increment(self.derotator, increment[0], increment[1])
         self.slips += int(slip)
         self.corrections += int(correction)
-        handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
-                                self.lock.locked)
-        if handoff is not None:
-            derotator_write_handoff(self.derotator, handoff[0], handoff[1])
+        armed = self.classes.armed
+        handed_off = self.frame.handed_off
         class_event = cl.frame_pass(self.classes, self.frame, flags, config.mode,
                                     rotated_i, rotated_q)
         self.timing.hold[count % 2] = bool(flags["timing_hold"])
         if class_event is not None:
             self.note_verdict(class_event)
+
+        # Handoff into the store at 36, and its apply written at 43 or 162
+        quiet = pass_quiet(self.lock, config, flags)
+        handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
+                                self.lock.locked, quiet)
+        if handoff is not None:
+            derotator_write_store(self.derotator, handoff[0])
+        first = position == HANDOFF_APPLY_POSITION - UPDATE_LEAD_SYMBOLS and handed_off and not armed
+        later = position == REESTIMATE_APPLY_POSITION - UPDATE_LEAD_SYMBOLS and armed
+        if first or later:
+            derotator_write_apply(self.derotator, count + UPDATE_LEAD_SYMBOLS)
         phase_lock = self.lock.locked
         error, error_e3 = blind_words(rotated_i, rotated_q, config, flags, phase_lock)
         derotator_write_error(self.derotator, count, loop_error(error))
@@ -1562,7 +1609,7 @@ def run_unit_vectors(unit, lines):
                [hierarchical [phase_lock]]
                -> channel error loop_error
     frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
-               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock]
+               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock [quiet]]
                -> channel lock start pilot first position label slip
                   step apply handoff apply commit_apply
     """
@@ -1619,12 +1666,13 @@ def run_unit_vectors(unit, lines):
             error = phase_error(w_i, w_q, config, flags, locked)
             out.append(f"{channel} {error} {loop_error(error)}")
         elif unit == "frame":
-            values = [int(v) for v in fields[:13]]
+            values = [int(v) for v in fields[:14]]
             channel, count, sample_count, si, sq, ri, rq = values[:7]
             config = Config()
             config.mode, config.miss_limit, config.freq_blocks_log2 = values[7:10]
             hold, commit_pending = values[10:12]
             phase_lock = values[12] if len(values) > 12 else 0
+            quiet = values[13] if len(values) > 13 else 0
             state = states.setdefault(channel, FrameState())
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
@@ -1634,7 +1682,7 @@ def run_unit_vectors(unit, lines):
                                       channel in announced)
             if config.mode in MODE_CONSTELLATION:
                 announced.add(channel)
-            handoff = freq_estimate(state, position, count, ri, rq, config, hold, phase_lock)
+            handoff = freq_estimate(state, position, count, ri, rq, config, hold, phase_lock, quiet)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)
             handoff = handoff or (0, -1)

@@ -1976,6 +1976,7 @@ def handoff_frames(results):
 def test_handoff_lock():
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
     apply = (200 + bx.FRAME_LENGTH + 47) % 256
+    later = (200 + 2 * bx.FRAME_LENGTH + 166) % 256
     tolerance = freq_units(0.0005)
 
     # Block 1 at 0.01 cycle per symbol with L clear and set at its position 36, and the
@@ -1994,8 +1995,8 @@ def test_handoff_lock():
             check(abs(value - want) <= tolerance, f"L clear: handoff {value}, {want} expected")
         value, count = handoffs[1][1]
         want = freq_units(0.005)
-        check(count == (apply + bx.FRAME_LENGTH) % 256 and abs(value - want) <= tolerance // 2,
-              f"re-estimate {value} at count {count}, {want} expected")
+        check(count == later and abs(value - want) <= tolerance // 2,
+              f"re-estimate {value} at count {count}, {want} at {later} expected")
 
     # The derotator adds a zero handoff as nothing and 2^20 as 8 * 2^16
     for handoff, added in ((0, 0), (1 << 20, 8 << 16), (-(1 << 20), -(8 << 16))):
@@ -2020,13 +2021,14 @@ def test_handoff_lock():
         handed_off = channel.frame.handed_off
         _, record = channel.front(int(word), count % 256, config, 0, 0)
         if record is not None and channel.frame.handed_off and not handed_off:
-            seen = (locked, channel.derotator.freq_slot)
+            seen = (locked, channel.derotator.freq_store)
     check(seen is not None, "no handoff on the clean carrier")
     check(seen[0] == 1, f"lock state {seen[0]} before the handoff pass, 1 expected")
-    check(seen[1] is not None and seen[1][0] == 0, f"store {seen[1]}, 0 expected")
+    check(seen[1] == 0, f"store {seen[1]}, 0 expected")
     return ("a found block hands off 0.01 cycle per symbol with L clear and 0 with L set, both "
-            f"applied at count {apply}, the next block re-estimates at half the gain, the "
-            "derotator adds 0 for a zero store, and a phase-locked QPSK carrier writes a zero store")
+            f"applied at count {apply}, the next block re-estimates at half the gain for count "
+            f"{later} (position 166), the derotator adds 0 for a zero store, and a phase-locked "
+            "QPSK carrier writes a zero store")
 
 
 # Missed block or weak sum before the handoff
@@ -2154,8 +2156,8 @@ def test_reestimate():
             state.freq_sum = read
             handoff = bx.freq_estimate(state, 36, 250, 0, 0, config, 0, 0)
             want = (angle >> gain_shift) * 4096
-            check(handoff == (want, 5) and state.freq_sum == read,
-                  f"sum {read}, blocks {blocks}: {handoff}, ({want}, 5) expected")
+            check(handoff == (want, 124) and state.freq_sum == read,
+                  f"sum {read}, blocks {blocks}: {handoff}, ({want}, 124) expected")
             cases += 1
 
     # Zero under phase lock, after a missed block, on a weak sum and under loop hold
@@ -2167,9 +2169,9 @@ def test_reestimate():
         state.handed_off = True
         state.freq_sum = read
         handoff = bx.freq_estimate(state, 36, 10, 0, 0, config, hold, phase_lock)
-        check(handoff == (0, 21) and state.freq_sum == read,
+        check(handoff == (0, 140) and state.freq_sum == read,
               f"L {phase_lock}, misses {misses}, sum {read}, hold {hold}: {handoff}, sum "
-              f"{state.freq_sum}, (0, 21) and no restart expected")
+              f"{state.freq_sum}, (0, 140) and no restart expected")
         cases += 1
 
     # Position 0 clears the sum after the handoff, and block 0 decides nothing
@@ -2187,6 +2189,111 @@ def test_reestimate():
     return (f"{cases} re-estimates: the angle shifted right by 1 for 2 and 3 blocks, 2 for 4 to "
             "7 and 3 for 8 to 15, zero under phase lock, a miss, a weak sum or a loop hold, "
             "without a restart, and the sum cleared at every frame start")
+
+
+# Settled loop at position 36: L or a quiet judgement of the lock word read
+def settle_run(quiet_blocks, offset=2e-3, frames=6):
+    """A QPSK carrier at offset cycles per symbol through a channel with zero loop
+    gains, so that only handoffs move the integrator. Before every pass at
+    position 36 the lock word is set to V = 0 (quiet) for the blocks in
+    quiet_blocks and to the default word (V = 4095) otherwise, both with L
+    clear. Returns per block the store left by its pass at 36, and every
+    apply written and consumed as (block, position, value, integrator step)."""
+    source = fm.NoiseSource(7)
+    _, symbols = fm.frame_symbols(source, frames, "QPSK", start=700)
+    n = np.arange(len(symbols))
+    received = symbols * np.exp(1j * (0.7 + 2 * np.pi * offset * n))
+    samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 50) * np.sqrt(0.5)
+    channel = bx.ChannelModel(0)
+    config = bx.Config(phase_word=0)
+    stores = {}
+    writes = []
+    applies = []
+    for count, word in enumerate(fm.sample_words(samples, 0.25)):
+        frame = channel.frame
+        if frame.locked and frame.position == bx.PILOT_LENGTH:
+            channel.lock = bx.LockState()
+            if frame.blocks in quiet_blocks:
+                channel.lock.moment = 0
+        slot = channel.derotator.freq_slot
+        freq = channel.derotator.freq
+        _, record = channel.front(int(word), count % 256, config, 0, 0)
+        if record is None or not record["flags"]["frame_lock"]:
+            continue
+        position = record["flags"]["frame_position"]
+        blocks = channel.frame.blocks
+        if position == bx.PILOT_LENGTH and blocks >= 1:
+            stores[blocks] = channel.derotator.freq_store
+        if channel.derotator.freq_slot is not None and channel.derotator.freq_slot != slot:
+            writes.append((blocks, position, channel.derotator.freq_slot[1]
+                           == (record["count"] + 4) % 32))
+        if slot is not None and channel.derotator.freq_slot is None:
+            applies.append((blocks, position, slot[0], channel.derotator.freq - freq))
+    return stores, writes, applies
+
+
+def test_handoff_settle():
+    config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    cases = 0
+
+    # The pass's own judgement: V = 500 is quiet for QPSK and not for 16-QAM, and a blind
+    # window pass, which writes nothing, is judged with the QPSK set
+    word = bx.LockState()
+    word.moment = 500
+    window = {"frame_lock": 1, "pilot": 0, "class_window": 1, "class_applied": 0,
+              "class_constellation": bx.CONST_16QAM}
+    applied = dict(window, class_window=0, class_applied=1)
+    for mode, flags, quiet in ((bx.MODE_QPSK, {"frame_lock": 1, "pilot": 0}, True),
+                               (bx.MODE_16QAM, {"frame_lock": 1, "pilot": 0}, False),
+                               (bx.MODE_BLIND, window, True), (bx.MODE_BLIND, applied, False)):
+        config.mode = mode
+        check(bx.pass_quiet(word, config, flags) == quiet,
+              f"mode {mode}, flags {flags}: quiet {not quiet}")
+        cases += 1
+    word.mean = -200
+    config.mode = bx.MODE_QPSK
+    check(not bx.pass_quiet(word, config, {"frame_lock": 1, "pilot": 0}), "|M| = 200 judged quiet")
+
+    # A quiet judgement with L clear zeroes a first handoff (apply of 47) and a re-estimate
+    # (apply of 166, 130 symbols after the pass), and a loud one does not
+    for handed_off, blocks, apply in ((False, 1, 111), (True, 4, 230)):
+        for quiet in (False, True):
+            state = bx.FrameState()
+            state.blocks = blocks
+            state.handed_off = handed_off
+            state.freq_sum = (500000, 90000)
+            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, 0, quiet)
+            check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == quiet
+                  and state.handed_off and state.freq_sum == (500000, 90000),
+                  f"handed_off {handed_off}, quiet {quiet}: {handoff}, apply {apply} expected")
+            cases += 1
+
+    # Through the channel: H = offset * 2^15 from one block, halved at block 2, each applied
+    # at 47 for the first handoff and at 166 for a re-estimate, with a slot write at 43 or
+    # 162 for the count of four symbols later; a quiet pass stores and adds zero. The floor
+    # of im >> 6 takes half a unit from each product of about 1,024, which moves the
+    # estimate by -0.5 / 1024 rad per symbol.
+    full = round((2e-3 - 0.5 / 1024 / (2 * np.pi)) * 2 ** 15)
+    for quiet_blocks, want in (((1,), {1: 0, 2: full // 2}), ((2,), {1: full, 2: 0})):
+        stores, writes, applies = settle_run(quiet_blocks)
+        for block, value in want.items():
+            check(abs(stores.get(block, 99999) - value) <= 2,
+                  f"quiet at {quiet_blocks}: store {stores.get(block)} of block {block}, "
+                  f"{value} expected")
+        slot_writes = [(block, position) for block, position, lead in writes if lead]
+        check(len(slot_writes) == len(writes), f"quiet at {quiet_blocks}: slot writes {writes}")
+        check(slot_writes[:3] == [(1, 43), (2, 162), (3, 162)],
+              f"quiet at {quiet_blocks}: slot writes {slot_writes}, 43 of block 1 and 162 after")
+        check([a[:2] for a in applies[:3]] == [(1, 47), (2, 166), (3, 166)],
+              f"quiet at {quiet_blocks}: applies {applies}, 47 of block 1 and 166 after")
+        check(all(step == value * 65536 for _, _, value, step in applies),
+              f"quiet at {quiet_blocks}: integrator steps {applies}")
+        check(all(stores[a[0]] == a[2] for a in applies if a[0] in stores),
+              f"quiet at {quiet_blocks}: applied {applies}, stored {stores}")
+        cases += 1
+    return (f"{cases} cases: the judgement of the word read, with the QPSK set on a blind window "
+            "pass, zeroes a first handoff and a re-estimate with L clear, and through the "
+            "channel the first handoff is applied at 47 and each re-estimate at 166")
 
 
 # Pilot span 1 to 34 under an I/Q image at zero offset
@@ -2256,15 +2363,17 @@ def test_lock_scaling():
             (bx.MODE_64QAM, 0): (48, 48, 102), (bx.MODE_64QAM, 1): (900, 48, 102),
             (bx.MODE_BLIND, 0): (819, 200, 1434), (6, 0): (819, 200, 1434)}
     checked = 0
+    # Above unit energy the lock thresholds keep the table, k_lock = min(0, k)
     for k in (-8, -3, -2, -1, 0, 1, 3, 8):
+        k_lock = min(0, k)
         for (mode, hierarchical), (enter, mean_limit, leave) in sets.items():
-            if k % 2 == 0:
-                want_enter = min(4095, scaled(enter, k // 2))
-                want_leave = min(4095, scaled(leave, k // 2))
+            if k_lock % 2 == 0:
+                want_enter = min(4095, scaled(enter, k_lock // 2))
+                want_leave = min(4095, scaled(leave, k_lock // 2))
             else:
-                want_enter = min(4095, scaled(r2[enter], (k - 1) // 2))
-                want_leave = min(4095, scaled(r2[leave], (k - 1) // 2))
-            want_mean = min(511, scaled(r4[mean_limit][k % 4], k // 4))
+                want_enter = min(4095, scaled(r2[enter], (k_lock - 1) // 2))
+                want_leave = min(4095, scaled(r2[leave], (k_lock - 1) // 2))
+            want_mean = min(511, scaled(r4[mean_limit][k_lock % 4], k_lock // 4))
             for target in (16 * k - 8, 16 * k + 7):
                 if not -128 <= target <= 127:
                     continue
@@ -2278,11 +2387,13 @@ def test_lock_scaling():
                       f"{(want_enter, want_mean, want_leave)} expected")
                 checked += 1
 
-    # Rows written out by hand: QPSK at k = -3 and 1, 64-QAM nested at k = -8 and 3
+    # Rows written out by hand: QPSK at k = -3, 1 and 8, 64-QAM nested at k = -8, 3 and 8
     for mode, hierarchical, target, want in ((bx.MODE_QPSK, 0, -48, (289, 119, 507)),
-                                             (bx.MODE_QPSK, 0, 16, (1158, 238, 2028)),
+                                             (bx.MODE_QPSK, 0, 16, (819, 200, 1434)),
+                                             (bx.MODE_QPSK, 0, 127, (819, 200, 1434)),
                                              (bx.MODE_64QAM, 1, -128, (56, 12, 6)),
-                                             (bx.MODE_64QAM, 1, 48, (2546, 81, 288))):
+                                             (bx.MODE_64QAM, 1, 48, (900, 48, 102)),
+                                             (bx.MODE_64QAM, 1, 120, (900, 48, 102))):
         config = bx.Config()
         config.mode = mode
         config.hierarchical = hierarchical
@@ -2290,18 +2401,20 @@ def test_lock_scaling():
         check(bx.lock_thresholds(config) == want,
               f"mode {mode} target {target}: {bx.lock_thresholds(config)}, {want} expected")
 
-    # The detector takes them: V = 500 is quiet at target 0 and not at k = -2
-    for target, acquired in ((0, "acquired"), (-32, None)):
+    # The detector takes them: V = 500 is quiet at target 0 and not at k = -2, and V = 1000
+    # stays loud at k = 4, where 2^(k/2) would have put T_enter at 3276
+    for target, moment, acquired in ((0, 500, "acquired"), (-32, 500, None), (64, 1000, None)):
         config = bx.Config()
         config.mode = bx.MODE_QPSK
         config.gain_target = target
         state = bx.LockState()
-        state.moment = 500
+        state.moment = moment
         state.count = 7
         event = bx.lock_update(state, 0, 64, config, {"frame_lock": 1, "pilot": 0})
-        check(event == acquired, f"target {target}: {event}, {acquired} expected")
+        check(event == acquired, f"target {target}, V {moment}: {event}, {acquired} expected")
     return (f"{checked} threshold sets at k = -8, -3, -2, -1, 0, 1, 3 and 8 from the R2 and R4 "
-            "tables, both rounding edges of k, and the detector judged with them")
+            "tables with k_lock = min(0, k), both rounding edges of k, the table itself at "
+            "targets 16 to 127, and the detector judged with them")
 
 
 # Pilot resolution only from a block with enough matches up to position 32
@@ -3113,7 +3226,7 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart,
-         test_reestimate, test_image_span, test_lock_scaling,
+         test_reestimate, test_handoff_settle, test_image_span, test_lock_scaling,
          test_pilot_trust, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
