@@ -10,6 +10,7 @@ module tb_frame;
   localparam int RECORD_DEPTH = 32;
   localparam int WATCHDOG_CYCLES = 1000000;
   localparam int CLASS_DELAY = 15;
+  localparam int HANDOFF_DELAY = 27;
   // Blind carriers with a QPSK payload and no residual rotation once the pilots are resolved
   localparam int CLASS_QPSK_CARRIERS[3] = '{5, 12, 13};
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
@@ -68,6 +69,7 @@ module tb_frame;
     bit hold_window;
     bit hold_span;
     bit handoff_apply;
+    bit handoff_due;
     timing_hold_write_t hold_seen;
   } record_t;
 
@@ -151,8 +153,8 @@ module tb_frame;
   int commits_seen;
   int commits_expected;
   int handoffs_seen;
+  int reestimates_seen;
   int handoff_applies;
-  bit apply_due[NUM_CARRIERS];
   int flag_checks;
 
   // Classifier state expected per carrier
@@ -653,11 +655,10 @@ module tb_frame;
         e.rotation = record.rotation;
         e.slip = record.slip_event ? record.rotation : 0;
       end
-      // The handoff of this frame's pilot 35 applies at position 47, written by position 43
-      if (e.position == HANDOFF_APPLY_WRITER && apply_due[c]) begin
-        record.handoff_apply = 1'b1;
-        apply_due[c] = 1'b0;
-      end
+      // Every frame from the handoff on writes the store at its first payload symbol and
+      // applies it at position 47, written by position 43
+      if (e.position == PILOT_LENGTH && handed_off[c]) record.handoff_due = 1'b1;
+      if (e.position == HANDOFF_APPLY_WRITER && handed_off[c]) record.handoff_apply = 1'b1;
       if (e.position == PILOT_LENGTH && check_rotation[c]) begin
         record.check_slip = 1'b1;
         record.slip = (e.blocks >= 1) ? e.slip : 0;
@@ -1012,6 +1013,27 @@ module tb_frame;
            ));
   endfunction
 
+  // Take the handoff at stage 26, which only the first payload symbol of a locked frame makes,
+  // and expect one in every frame after the first
+  function automatic void check_handoff(record_t record);
+    int c;
+    c = int'(freq_derotator_handoff_s26.channel);
+    if (record.frame && record.handoff_due) begin
+      reestimates_seen++;
+      if (!freq_derotator_handoff_s26.valid || c != int'(record.rotated.channel))
+        fail($sformatf("channel %0d: no re-estimate from position %0d", record.rotated.channel,
+                       record.position));
+    end
+    if (!freq_derotator_handoff_s26.valid) return;
+    handoffs_seen++;
+    if (!record.frame || !record.locked || record.position != PILOT_LENGTH
+        || int'(record.rotated.channel) != c)
+      fail($sformatf("channel %0d: handoff %0d not from the first payload symbol", c,
+                     freq_derotator_handoff_s26.freq));
+    handed_off[c] = 1'b1;
+    $display("channel %0d: frequency handoff %0d", c, freq_derotator_handoff_s26.freq);
+  endfunction
+
   // Compare the update write at stage 13
   function automatic void check_update(record_t record);
     update_write_t write;
@@ -1145,13 +1167,7 @@ module tb_frame;
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
-      if (freq_derotator_handoff_s26.valid) begin
-        handoffs_seen++;
-        handed_off[freq_derotator_handoff_s26.channel] = 1'b1;
-        apply_due[freq_derotator_handoff_s26.channel]  = 1'b1;
-        $display("channel %0d: frequency handoff %0d", freq_derotator_handoff_s26.channel,
-                 freq_derotator_handoff_s26.freq);
-      end
+      check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
 
       issue(pass, record);
       records[cycle%RECORD_DEPTH] = record;
@@ -1180,6 +1196,7 @@ module tb_frame;
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
+      check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
@@ -1236,12 +1253,13 @@ module tb_frame;
         fail($sformatf(
              "channel %0d: %0d steps written, %0d expected", c, steps_seen[c], steps_expected[c]));
     end
-    $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d applied",
-             flag_checks, commits_seen, commits_expected, handoffs_seen, handoff_applies);
+    $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d re-estimates, %0d applied",
+             flag_checks, commits_seen, commits_expected, handoffs_seen, reestimates_seen,
+             handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
+    if (reestimates_seen < 2 * NUM_CARRIERS) fail("fewer re-estimates than two per carrier");
     if (!untrusted_done) fail("the turn before the untrusted block was never made");
     if (!boundary_done) fail("the turn before the boundary block was never made");
-    if (handoff_applies != handoffs_seen) fail("a handoff was never applied");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
              class_qpsk_correct, class_qpsk_events);
     if (class_qpsk_events < 3 * (RUN_FRAMES - 4) || 10 * class_qpsk_correct < 9 * class_qpsk_events)

@@ -22,4 +22,5 @@ dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
 +incdir+dv/common
 dv/unit/frame/tb_frame_pkg.sv
+dv/unit/freq/tb_freq_model_pkg.sv
 dv/unit/frame_class/tb_frame_class.sv

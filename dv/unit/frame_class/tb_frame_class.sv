@@ -5,8 +5,9 @@ module tb_frame_class;
   import tb_frame_pkg::label_quadrant;
   import tb_frame_pkg::psk_level_word;
   import tb_frame_pkg::LEVEL_SQUARE_LIMIT;
+  import tb_freq_model_pkg::*;
 
-  localparam int CHANNELS = 11;
+  localparam int CHANNELS = 12;
   localparam int RECORD_DEPTH = 32;
   localparam int FLAG_DELAY = 11;
   localparam int UPDATE_DELAY = 14;
@@ -30,12 +31,25 @@ module tb_frame_class;
   localparam int RAISED = 8;  // blind 8PSK, B raised from 1 to 8 in block 3
   localparam int HELD = 9;  // blind 64-QAM, loop hold through block 1
   localparam int FADED = 10;  // blind 16-QAM, B = 2, block 2 without pilots before the handoff
+  localparam int CORRECTED = 11;  // blind 16-QAM with the corrector, one loud frame that is held
   localparam int CHANGE_BLOCK = 3;
   localparam int OUTAGE_FRAME = 5;
   localparam int TURNED_FRAME = 6;
   localparam int CLEAR_FRAME = 5;
   localparam int RESET_FRAME = 10;
   localparam int RESET_LENGTH = 4;
+  // The corrector's field is live from position 164 of the second armed frame, so the pilots of
+  // the third carry write-backs, and the third's payload is four times too loud
+  localparam int LOUD_ARMED_FRAME = 3;
+  localparam real LOUD_LEVEL = 4.0;
+  localparam int PAIR_FIRST = CLASS_APPLY_POSITION;
+
+  typedef enum int {
+    UNION_FREE,
+    UNION_NONE,
+    UNION_SUM,
+    UNION_RESTART
+  } union_check_e;
 
   typedef struct {
     bit frame;
@@ -52,6 +66,23 @@ module tb_frame_class;
     bit winner;
     int constellation;
     bit change;
+    freq_t handoff_value;
+    string handoff_kind;
+    bit increment;
+    int increment_i;
+    int increment_q;
+    union_check_e union_check;
+    longint sum_i;
+    longint sum_q;
+    longint previous_i;
+    longint previous_q;
+    bit field_modeled;
+    iq_field_t read_field;
+    iq_field_t field;
+    bit read_check;
+    bit read_held;
+    bit read_winner;
+    int read_constellation;
   } record_t;
 
   // Expected frame sync and classifier state of a channel
@@ -73,6 +104,17 @@ module tb_frame_class;
     bit pending;
     bit pending_winner;
     int pending_constellation;
+    freq_model_t freq;
+    int armed_frames;
+    bit verdict_written;
+    bit verdict_held;
+    bit verdict_winner;
+    int verdict_constellation;
+    bit field_modeled;
+    bit field_live;
+    int field_re;
+    int field_im;
+    bit spoiled;
   } state_t;
 
   logic clk;
@@ -109,6 +151,9 @@ module tb_frame_class;
   int tx_position[CHANNELS];
   int tx_frames[CHANNELS];
   bit pilots_on[CHANNELS];
+  bit loud[CHANNELS];
+  bit window_loud[CHANNELS];
+  union_ctx_t last_union[CHANNELS];
   int window_constellation[CHANNELS];
   real window_turn[CHANNELS];
   int last_issue[CHANNELS];
@@ -133,6 +178,11 @@ module tb_frame_class;
   int handoffs_seen;
   int handoffs_expected;
   int handoff_applies;
+  int reestimates_seen;
+  int union_checks;
+  int merged_writes;
+  int held_reads;
+  int increments_seen;
   int verdicts[CHANNELS];
 
   initial clk = 1'b0;
@@ -154,6 +204,7 @@ module tb_frame_class;
       ANNOUNCED: return 2;
       LOWERED: return 2;
       FADED: return 2;
+      CORRECTED: return 2;
       RAISED: return 1;
       HELD: return 3;
       default: return 0;
@@ -184,7 +235,9 @@ module tb_frame_class;
       constellation = payload_of(c, tx_frames[c]);
       if (c == TURNED && tx_frames[c] == TURNED_FRAME) turn = -9.0;
       constellation_point(constellation, label, i, q, level);
+      if (loud[c]) level *= LOUD_LEVEL;
       if (position == CLASS_WINDOW_FIRST) begin
+        window_loud[c] = loud[c];
         window_constellation[c] = constellation;
         window_turn[c] = turn;
       end
@@ -199,10 +252,58 @@ module tb_frame_class;
     return symbol;
   endfunction
 
+  // Fail of the corrector's adaptation on a pass of the corrected carrier, which is blind,
+  // enabled and never held by the loop
+  function automatic bit field_fail(state_t s, int position);
+    return !s.known || (position >= CLASS_STORE_POSITION && s.held);
+  endfunction
+
+  // Advance the corrector's field of the corrected carrier by one locked pass
+  function automatic void expect_field(int c, inout state_t s, inout record_t record);
+    bit fail;
+    int pair_re;
+    int pair_im;
+    if (c != CORRECTED) return;
+    fail = field_fail(s, s.position);
+    pair_re = int'(record.rotated.symbol_count) % 5 - 2;
+    pair_im = int'(record.rotated.sample_count) % 5 - 2;
+    if (s.position > PILOT_LENGTH - 4 && s.position < CLASS_VERDICT_POSITION) begin
+      s.spoiled = (s.position == PILOT_RESOLVE_LENGTH + 1) ? fail : (s.spoiled || fail);
+    end
+    if (s.armed && s.position == CLASS_VERDICT_POSITION) begin
+      s.field_modeled = 1'b1;
+      s.field_live = !s.spoiled && !fail;
+      s.field_re = 0;
+      s.field_im = 0;
+    end else if (s.field_live && (s.position >= CLASS_STORE_POSITION
+                                  || s.position < PILOT_RESOLVE_LENGTH)) begin
+      s.field_live = !fail;
+      if (s.position >= PAIR_FIRST) begin
+        s.field_re = tb_frame_pkg::clip_int(s.field_re + pair_re, -int'(IQ_SUM_LIMIT),
+                                            int'(IQ_SUM_LIMIT));
+        s.field_im = tb_frame_pkg::clip_int(s.field_im + pair_im, -int'(IQ_SUM_LIMIT),
+                                            int'(IQ_SUM_LIMIT));
+      end
+    end else if (s.field_live && s.position == PILOT_RESOLVE_LENGTH) begin
+      // The decision of a found block with no step applies the sums
+      if (!fail && s.block_ok) begin
+        record.increment = 1'b1;
+        record.increment_i = tb_frame_pkg::clip_int(s.field_re >>> (2 + int'(configs[c].iq_rate)),
+                                                    -127, 127);
+        record.increment_q = tb_frame_pkg::clip_int(s.field_im >>> (2 + int'(configs[c].iq_rate)),
+                                                    -127, 127);
+        $display("channel %0d: increment %0d %0d from sums %0d %0d expected", c,
+                 record.increment_i, record.increment_q, s.field_re, s.field_im);
+      end
+      s.field_live = 1'b0;
+    end
+  endfunction
+
   // Advance the expected state by one frame pass and fill in its record
   function automatic void expect_pass(int c, int tp, bit pilot, inout record_t record);
     state_t s;
     int blocks_needed;
+    freq_outcome_t outcome;
     s = states[c];
     blocks_needed = 1 << configs[c].freq_blocks_log2;
 
@@ -221,6 +322,11 @@ module tb_frame_class;
         s.blocks = 0;
         s.handed_off = 1'b0;
         s.armed = 1'b0;
+        s.armed_frames = 0;
+        s.verdict_written = 1'b0;
+        s.field_modeled = 1'b0;
+        s.field_live = 1'b0;
+        model_lock(s.freq);
       end else if (s.search_count < PILOT_DIFF_LENGTH) begin
         s.search_count++;
       end
@@ -232,8 +338,38 @@ module tb_frame_class;
         s.blocks   = (s.blocks < 15) ? s.blocks + 1 : 15;
         s.block_ok = 1'b1;
         s.armed    = s.handed_off;
+        if (s.armed) s.armed_frames++;
       end
       if (s.position < PILOT_LENGTH) s.block_ok &= pilot && (tp == s.position);
+
+      // Expect the estimator's union write on pilots 0 to 34, and none on pilot 35
+      if (s.position < PILOT_LENGTH) begin
+        record.union_check = UNION_NONE;
+        if (model_pilot(s.freq, s.position, longint'(record.rotated.symbol.i),
+                        longint'(record.rotated.symbol.q))) begin
+          record.union_check = UNION_SUM;
+          record.sum_i = s.freq.sum_i;
+          record.sum_q = s.freq.sum_q;
+          record.previous_i = s.freq.previous_i;
+          record.previous_q = s.freq.previous_q;
+        end
+      end
+
+      // Expect the word read at 32 and 36 to carry the last verdict of this lock
+      if ((s.position == PILOT_RESOLVE_LENGTH || s.position == PILOT_LENGTH) && s.verdict_written)
+      begin
+        record.read_check = 1'b1;
+        record.read_held = s.verdict_held;
+        record.read_winner = s.verdict_winner;
+        record.read_constellation = s.verdict_constellation;
+      end
+      record.field_modeled = s.field_modeled;
+      record.read_field = '{
+          live: s.field_live,
+          sum_re: IQ_SUM_WIDTH'(s.field_re),
+          sum_im: IQ_SUM_WIDTH'(s.field_im)
+      };
+      record.field = record.read_field;
 
       // Class fields carried by this pass, then the store of a pending verdict
       if (configs[c].constellation_mode == MODE_BLIND) begin
@@ -253,6 +389,7 @@ module tb_frame_class;
           ) ** 2;
         end
         record.class_constellation = s.kept;
+        expect_field(c, s, record);
         if (s.position == CLASS_STORE_POSITION && s.pending) begin
           if (s.pending_winner) begin
             s.kept  = s.pending_constellation;
@@ -262,7 +399,7 @@ module tb_frame_class;
         end
         if (s.armed && s.position == CLASS_VERDICT_POSITION) begin
           record.verdict = 1'b1;
-          record.winner = (window_turn[c] == 0.0);
+          record.winner = (window_turn[c] == 0.0) && !window_loud[c];
           record.constellation = record.winner ? window_constellation[c] : s.kept;
           record.change = record.winner && s.known && (record.constellation != s.kept);
           s.held = !record.winner && s.known && s.level_square >= LEVEL_SQUARE_LIMIT;
@@ -276,6 +413,10 @@ module tb_frame_class;
           s.pending = 1'b1;
           s.pending_winner = record.winner;
           s.pending_constellation = record.constellation;
+          s.verdict_written = 1'b1;
+          s.verdict_held = s.held;
+          s.verdict_winner = record.winner;
+          s.verdict_constellation = record.constellation;
         end
       end else begin
         record.class_applied = 1'b1;
@@ -283,18 +424,26 @@ module tb_frame_class;
         s.kept = record.class_constellation;
         s.known = 1'b1;
         // An armed frame that is not blind clears the union at the verdict position
-        if (s.armed && s.position == CLASS_VERDICT_POSITION) s.held = 1'b0;
+        if (s.armed && s.position == CLASS_VERDICT_POSITION) begin
+          s.held = 1'b0;
+          s.verdict_written = 1'b1;
+          s.verdict_held = 1'b0;
+          s.verdict_winner = 1'b0;
+          s.verdict_constellation = 0;
+        end
+      end
+      if (c == CORRECTED) begin
+        record.field = '{
+            live: s.field_live,
+            sum_re: IQ_SUM_WIDTH'(s.field_re),
+            sum_im: IQ_SUM_WIDTH'(s.field_im)
+        };
       end
 
-      // Apply the handoff at position 47 of its own frame, with the write of position 43
-      if (s.position == HANDOFF_APPLY_WRITER && s.apply_due) begin
-        record.handoff_apply = 1'b1;
-        s.apply_due = 1'b0;
-      end
+      // Apply every handoff at position 47 of its frame, with the write of position 43
+      if (s.position == HANDOFF_APPLY_WRITER && s.handed_off) record.handoff_apply = 1'b1;
 
-      // Hand off at the first found pilot 35 at or past block B with the loop hold clear. A
-      // missed block before the handoff restarts the sum and leaves the block count running.
-      // Every found block here carries its pilots at full level, so its sum is strong.
+      // Judge the block at pilot 35. A missed block leaves the block count running.
       if (s.position == PILOT_LENGTH - 1) begin
         if (s.block_ok) begin
           s.misses = 0;
@@ -310,12 +459,27 @@ module tb_frame_class;
                      c, s.blocks);
           end
         end
-        if (s.locked && !s.handed_off && s.block_ok && s.blocks >= blocks_needed
-            && !record.rotated.loop_hold)
-        begin
-          s.handed_off   = 1'b1;
-          s.apply_due    = 1'b1;
+      end
+
+      // Hand off at the first found and strong first payload symbol at or past block B with
+      // the loop hold clear, restart after a missed block, and re-estimate in every later frame
+      if (s.position == HANDOFF_POSITION) begin
+        outcome = model_first_payload(s.freq, s.misses == 0, record.rotated.symbol_count[0],
+                                      record.rotated.loop_hold, blocks_needed,
+                                      configs[c].gain_target);
+        record.union_check = (outcome.decision == FREQ_RESTART) ? UNION_RESTART
+            : s.armed ? UNION_FREE : UNION_NONE;
+        if (outcome.decision == FREQ_RESTART) begin
+          record.sum_i = 0;
+          record.sum_q = 0;
+        end
+        if (outcome.decision inside {FREQ_HANDOFF, FREQ_REESTIMATE}) begin
           record.handoff = 1'b1;
+          record.handoff_value = outcome.value;
+          record.handoff_kind = outcome.decision.name();
+        end
+        if (outcome.decision == FREQ_HANDOFF) begin
+          s.handed_off = 1'b1;
           $display("channel %0d: handoff expected in block %0d with B = %0d", c, s.blocks,
                    blocks_needed);
           // The faded carrier misses block 2 and hands off from block 3, the first found block
@@ -350,6 +514,23 @@ module tb_frame_class;
     record.winner = 1'b0;
     record.constellation = 0;
     record.change = 1'b0;
+    record.handoff_value = '0;
+    record.handoff_kind = "";
+    record.increment = 1'b0;
+    record.increment_i = 0;
+    record.increment_q = 0;
+    record.union_check = UNION_FREE;
+    record.sum_i = 0;
+    record.sum_q = 0;
+    record.previous_i = 0;
+    record.previous_q = 0;
+    record.field_modeled = 1'b0;
+    record.read_field = '0;
+    record.field = '0;
+    record.read_check = 1'b0;
+    record.read_held = 1'b0;
+    record.read_winner = 1'b0;
+    record.read_constellation = 0;
     return record;
   endfunction
 
@@ -383,6 +564,15 @@ module tb_frame_class;
         fade_done = 1'b1;
         $display("channel %0d: pilots off in block 2", c);
       end
+    end
+
+    // Send the payload of the corrected carrier's third armed frame four times too loud
+    if (c == CORRECTED && tx_position[c] == 0) loud[c] = 1'b0;
+    if (c == CORRECTED && tx_position[c] == CLASS_WINDOW_FIRST && states[c].locked
+        && states[c].armed && states[c].armed_frames == LOUD_ARMED_FRAME && !loud[c]) begin
+      loud[c] = 1'b1;
+      $display("channel %0d: payload of armed frame %0d sent four times too loud", c,
+               states[c].armed_frames);
     end
 
     // Change B in the pilot block of block 3, as a commit would
@@ -492,11 +682,22 @@ module tb_frame_class;
            ));
   endfunction
 
-  // Compare the update write at stage 13: the handoff applies, and no step, because a block
-  // without pilots never reaches the match count that a resolution needs
+  // Compare the update write at stage 13: the handoff applies, the corrected carrier's
+  // increments, and no step, because a block without pilots never reaches the match count
+  // that a resolution needs
   function automatic void check_update(record_t record);
-    if (update_write.valid && update_write.value.kind == UPDATE_INCREMENT)
-      fail($sformatf("increment %p with the corrector disabled", update_write));
+    if (record.frame && record.increment) begin
+      increments_seen++;
+      if (!update_write.valid || update_write.value.kind != UPDATE_INCREMENT
+          || update_write.channel != record.rotated.channel
+          || int'($signed(update_write.value.payload)) != record.increment_i
+          || int'(update_write.increment_q) != record.increment_q
+          || update_write.apply_count != record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS))
+        fail($sformatf("channel %0d: increment %p, expected %0d %0d", record.rotated.channel,
+                       update_write, record.increment_i, record.increment_q));
+    end else if (update_write.valid && update_write.value.kind == UPDATE_INCREMENT) begin
+      fail($sformatf("increment %p not expected", update_write));
+    end
     if (update_write.valid && update_write.value.kind == UPDATE_PHASE_STEP) steps_seen++;
     if (record.frame && record.handoff_apply) begin
       if (!update_write.valid || update_write.value.kind != UPDATE_HANDOFF
@@ -528,9 +729,91 @@ module tb_frame_class;
     end
     if (!handoff.valid) return;
     handoffs_seen++;
-    if (handoff.channel != record.rotated.channel)
+    if (record.handoff_kind == "FREQ_REESTIMATE") reestimates_seen++;
+    if (handoff.channel != record.rotated.channel || handoff.freq != record.handoff_value)
       fail($sformatf(
-           "handoff for channel %0d, expected %0d", handoff.channel, record.rotated.channel));
+           "channel %0d: %s %0d for channel %0d, the reference gives %0d",
+           record.rotated.channel,
+           record.handoff_kind,
+           handoff.freq,
+           handoff.channel,
+           record.handoff_value
+           ));
+  endfunction
+
+  // Compare the union write at stage 14. The estimator's write of a pilot puts back every bit
+  // outside its fields as the pass read it, with the corrector's field as its write-back leaves
+  // it, and the word read at 32 and 36 still carries the last verdict.
+  function automatic void check_union(record_t record);
+    int c;
+    union_ctx_t seen;
+    union_ctx_t kept;
+    union_ctx_t want;
+    bit write;
+    write = u_dut.union_write_s14;
+    seen = u_dut.union_write_data_s14;
+    if (write && !record.frame) begin
+      fail("union write without a frame pass");
+      return;
+    end
+    if (!record.frame) return;
+    c = int'(record.rotated.channel);
+    kept = last_union[c];
+
+    if (record.read_check) begin
+      union_checks++;
+      if (record.read_held) held_reads++;
+      if (kept.classifier.verdict.held != record.read_held
+          || kept.classifier.verdict.winner != record.read_winner
+          || int'(kept.classifier.verdict.constellation) != record.read_constellation
+          || (record.field_modeled && kept.iq.field != record.read_field))
+        fail($sformatf(
+             "channel %0d: position %0d read held %0d winner %0d constellation %0d field %p, expected %0d %0d %0d %p",
+             c,
+             record.position,
+             kept.classifier.verdict.held,
+             kept.classifier.verdict.winner,
+             kept.classifier.verdict.constellation,
+             kept.iq.field,
+             record.read_held,
+             record.read_winner,
+             record.read_constellation,
+             record.read_field
+             ));
+    end
+
+    unique case (record.union_check)
+      UNION_NONE: begin
+        union_checks++;
+        if (write) fail($sformatf("channel %0d: union write at position %0d", c, record.position));
+      end
+      UNION_SUM, UNION_RESTART: begin
+        union_checks++;
+        want = kept;
+        want.freq.sum_i = record.sum_i;
+        want.freq.sum_q = record.sum_q;
+        if (record.union_check == UNION_SUM) begin
+          want.freq.previous_i = record.previous_i;
+          want.freq.previous_q = record.previous_q;
+        end else begin
+          want.freq.previous_i = seen.freq.previous_i;
+          want.freq.previous_q = seen.freq.previous_q;
+        end
+        if (record.field_modeled) want.iq.field = record.field;
+        if (record.field_modeled && record.read_field.live) merged_writes++;
+        if (!write || seen != want)
+          fail($sformatf(
+               "channel %0d: union write %0d at position %0d of %h, expected %h",
+               c,
+               write,
+               record.position,
+               seen,
+               want
+               ));
+      end
+      default: ;
+    endcase
+    if (write) last_union[c] = seen;
   endfunction
 
   initial begin
@@ -550,6 +833,11 @@ module tb_frame_class;
     handoffs_seen = 0;
     handoffs_expected = 0;
     handoff_applies = 0;
+    reestimates_seen = 0;
+    union_checks = 0;
+    merged_writes = 0;
+    held_reads = 0;
+    increments_seen = 0;
     clear_done = 1'b0;
     fade_done = 1'b0;
     fade_judged = 1'b0;
@@ -565,6 +853,10 @@ module tb_frame_class;
       tx_position[c] = $urandom_range(FRAME_LENGTH - 1);
       tx_frames[c] = 0;
       pilots_on[c] = 1'b1;
+      loud[c] = 1'b0;
+      window_loud[c] = 1'b0;
+      last_union[c] = '0;
+      configs[c].iq_enable = (c == CORRECTED);
       window_turn[c] = 0.0;
       window_constellation[c] = 0;
       last_issue[c] = -100;
@@ -595,6 +887,7 @@ module tb_frame_class;
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
+      if (rst_n) check_union(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       if (status.valid && (status.slip || status.correction)) step_reports_seen++;
 
       // Clear the stopped channel once its passes have left
@@ -602,6 +895,7 @@ module tb_frame_class;
       if (clear_done && cycle == quiet_until[CLEARED] - 8) begin
         clear <= '{valid: 1'b1, channel: channel_t'(CLEARED)};
         states[CLEARED] = '{default: 0};
+        last_union[CLEARED] = '0;
         $display("channel %0d: cleared, restarting at position %0d", CLEARED, tx_position[CLEARED]);
       end
 
@@ -611,7 +905,10 @@ module tb_frame_class;
         reset_end  = cycle + RESET_LENGTH;
         rst_n <= 1'b0;
         for (int k = 0; k < RECORD_DEPTH; k++) records[k] = empty_record();
-        for (int c = 0; c < CHANNELS; c++) states[c] = '{default: 0};
+        for (int c = 0; c < CHANNELS; c++) begin
+          states[c] = '{default: 0};
+          last_union[c] = '0;
+        end
         $display("cycle %0d: reset in mid-window", cycle);
       end
       if (reset_done && cycle == reset_end) rst_n <= 1'b1;
@@ -644,12 +941,19 @@ module tb_frame_class;
       check_event(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
+      check_union(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
     end
 
     $display("%0d flag checks, %0d class events of %0d expected, %0d ambiguous, %0d changes",
              flag_checks, events_seen, events_expected, ambiguous_seen, changes_seen);
     $display("%0d held payload passes", held_passes);
+    $display(
+        "%0d re-estimates, %0d union checks, %0d merged writes, %0d held words read, %0d increments",
+        reestimates_seen, union_checks, merged_writes, held_reads, increments_seen);
+    if (reestimates_seen < 4 * CHANNELS || merged_writes < PILOT_RESOLVE_LENGTH + 1
+        || held_reads < 2 || increments_seen < 2 || held_passes == 0)
+      fail("the scenario produced too few re-estimates, merged writes, held words or increments");
     if (steps_seen != 0)
       fail($sformatf("%0d phase steps on carriers without rotation", steps_seen));
     if (step_reports_seen != 0)
@@ -660,7 +964,7 @@ module tb_frame_class;
     $display("%0d handoff applies", handoff_applies);
     if (handoff_applies < CHANNELS)
       fail($sformatf("%0d handoff applies for %0d handoffs", handoff_applies, handoffs_expected));
-    if (events_expected < 3 * CHANNELS || ambiguous_seen != 1 || changes_seen < RUN_FRAMES - 7)
+    if (events_expected < 3 * CHANNELS || ambiguous_seen != 2 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6
         || verdicts[HELD] < 2 || !fade_judged)

@@ -2,19 +2,23 @@
 module tb_freq;
   import jd_pkg::*;
   import tb_frame_pkg::*;
+  import tb_freq_model_pkg::*;
 
   localparam int NUM_CARRIERS = 16;
   localparam int ESTIMATE_TRIALS = 3;
   localparam int LOCKED_TRIAL = ESTIMATE_TRIALS;
   localparam int RESTART_TRIAL = ESTIMATE_TRIALS + 1;
-  localparam int TRIALS = ESTIMATE_TRIALS + 2;
+  localparam int REESTIMATE_TRIAL = ESTIMATE_TRIALS + 2;
+  localparam int LEVEL_TRIAL = ESTIMATE_TRIALS + 3;
+  localparam int TRIALS = ESTIMATE_TRIALS + 4;
   localparam int PAUSE_CYCLES = 32;
-  localparam int WATCHDOG_CYCLES = 1500000;
+  localparam int WATCHDOG_CYCLES = 3000000;
   localparam real ES_N0_DB = 10.0;
   localparam real MAX_OFFSET = 0.05;
   localparam int RESET_CYCLE = 150000;
   localparam int RESET_LENGTH = 4;
   localparam int RESET_QUIET = 12;
+  localparam int RING = 32;
 
   // Standard deviation of the lag-one estimate at 10 dB for 1, 2, 4 and 8 blocks
   localparam real SIGMA[4] = '{0.0024, 0.0017, 0.0012, 0.00084};
@@ -23,39 +27,66 @@ module tb_freq;
 
   // The restart trial sends block 1 at an eighth of the level, found but weak, and block 2
   // without pilots, missed. Each restarts the sum, and the block count runs on, so B = 1 hands
-  // off from block 3 and B = 4 from block 4, over blocks 3 and 4.
+  // off from block 3 and B = 4 from block 4, over blocks 3 and 4. The block after the handoff
+  // holds the loop at its first payload symbol, so its re-estimate is zero.
   localparam real WEAK_LEVEL = 0.125;
   localparam int RESTART_HANDOFF_BLOCK[4] = '{3, 4, 4, 4};
   localparam int RESTARTS_EXPECTED = 2;
 
-  // Reference of the handoff rule, on the estimator's 12-bit pilots and its products shifted
-  // down by 6 bits
+  // The re-estimate trial runs every channel with B = 1 and L clear through block 8, then L set.
+  // Even channels carry an I/Q image of 1 dB and 5 degrees at zero offset and 30 dB, with a new
+  // residual phase within half a 45-degree step of the pilots' frame in every block. Odd channels
+  // carry an offset without an image at 20 dB.
+  localparam int REESTIMATE_BLOCKS = 10;
+  localparam int UNLOCKED_BLOCKS = 8;
+  localparam int EXPECTED_SHIFTS[2:UNLOCKED_BLOCKS] = '{1, 1, 2, 2, 2, 2, 3};
+  localparam real IMAGE_GAIN_DB = 1.0;
+  localparam real IMAGE_PHASE_DEGREES = 5.0;
+  localparam real IMAGE_ES_N0_DB = 30.0;
+  localparam real OFFSET_ES_N0_DB = 20.0;
+  localparam real RESIDUAL_SPAN_DEGREES = 22.5;
+  localparam real REESTIMATE_OFFSET = 0.02;
+  localparam real BIAS_SIGMAS = 4.0;
+
+  // The level trial runs noise-free blocks whose sums lie one below the weak threshold W of the
+  // channel's power target and exactly at it, in blocks 1 to 4, with B = 1
+  localparam int LEVEL_TARGETS[4] = '{-32, -48, -64, 32};
+  localparam int LEVEL_BLOCKS = 4;
+
   localparam int CONFIRM_THRESHOLD = 18;
-  localparam int SYMBOL_SHIFT = 4;
-  localparam int TERM_SHIFT = 6;
-  localparam longint WEAK_LIMIT = 1 << 14;
   localparam int HANDOFF_DELAY = 16;
-  localparam int NORMAL_LEAD = 13;
-  localparam int CORDIC_ITERATIONS = 16;
-  localparam longint CORDIC_ANGLES[CORDIC_ITERATIONS] = '{
-      131072,
-      77376,
-      40884,
-      20753,
-      10417,
-      5213,
-      2607,
-      1304,
-      652,
-      326,
-      163,
-      81,
-      41,
-      20,
-      10,
-      5
-  };
-  localparam int ANGLE_TO_FREQ_SHIFT = 12;
+  localparam int UPDATE_DELAY = 3;
+  localparam int UNION_DELAY = 4;
+
+  typedef enum int {
+    UNION_FREE,
+    UNION_NONE,
+    UNION_SUM,
+    UNION_RESTART
+  } union_check_e;
+
+  typedef struct {
+    union_check_e check;
+    bit frame;
+    int channel;
+    int position;
+    longint sum_i;
+    longint sum_q;
+    longint previous_i;
+    longint previous_q;
+  } union_expect_t;
+
+  typedef struct {
+    int cycle;
+    int block;
+    freq_outcome_t handoff;
+  } handoff_expect_t;
+
+  typedef struct {
+    bit valid;
+    int channel;
+    symbol_count_t apply_count;
+  } apply_expect_t;
 
   logic clk;
   logic rst_n;
@@ -93,6 +124,9 @@ module tb_freq;
   int sample_counts[NUM_CARRIERS];
   int last_issue[NUM_CARRIERS];
   int handoffs_in_trial[NUM_CARRIERS];
+  int handoffs_decided[NUM_CARRIERS];
+  bit phase_lock_first_payload[NUM_CARRIERS];
+  int tx_block[NUM_CARRIERS];
   rotated_pass_t rotated_delay[DEROTATOR_LATENCY];
 
   int cycle;
@@ -101,24 +135,39 @@ module tb_freq;
   real squared_error[4];
   int zero_handoffs;
   int restart_handoffs;
+  int held_reestimates;
+  int unlocked_reestimates;
+  int locked_reestimates;
+  int level_checks;
+  int union_checks;
+  int apply_checks;
   int reset_cycle;
   bit summed_s10;
   bit summed_before;
 
-  // Rule reference state, fed from the frame passes at stage 10
+  // Image bias statistics over the one-block estimates of the image channels
+  int image_estimates;
+  real image_sum;
+  real image_square_sum;
+  real image_read_sum;
+
+  // Weak threshold of each level target, and the blocks that sum to W - 1 and W
+  longint level_limit[4];
+  int level_amplitude[4][2];
+  int level_split[4][2];
+  int level_tail[4][2];
+
+  // Rule reference, fed from the frame passes at stage 10
   bit reference_locked[NUM_CARRIERS];
-  bit reference_handed_off[NUM_CARRIERS];
-  int reference_block[NUM_CARRIERS];
+  freq_model_t models[NUM_CARRIERS];
   int reference_matches[NUM_CARRIERS];
   int reference_restarts[NUM_CARRIERS];
-  longint reference_sum_i[NUM_CARRIERS];
-  longint reference_sum_q[NUM_CARRIERS];
-  longint reference_previous_i[NUM_CARRIERS];
-  longint reference_previous_q[NUM_CARRIERS];
-  int expected_cycle[NUM_CARRIERS];
-  int expected_block[NUM_CARRIERS];
-  longint expected_freq[NUM_CARRIERS];
+  bit block_found[NUM_CARRIERS];
+  handoff_expect_t expected[NUM_CARRIERS];
   bit weak_block[NUM_CARRIERS];
+  union_expect_t union_ring[RING];
+  apply_expect_t apply_ring[RING];
+  union_ctx_t last_union[NUM_CARRIERS];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -131,12 +180,15 @@ module tb_freq;
   // Spread the offsets of the estimate trials over the range, and repeat them under phase lock
   function automatic real trial_offset(int c, int t);
     int index;
+    if (t == REESTIMATE_TRIAL)
+      return (c % 2 == 0) ? 0.0
+          : -REESTIMATE_OFFSET + 2.0 * REESTIMATE_OFFSET * real'(c / 2) / real'(NUM_CARRIERS / 2 - 1);
+    if (t == LEVEL_TRIAL) return 0.0;
     index = (t % ESTIMATE_TRIALS) * NUM_CARRIERS + c;
     return -MAX_OFFSET + 2.0 * MAX_OFFSET * real'((index * 7) % (NUM_CARRIERS * ESTIMATE_TRIALS))
         / real'(NUM_CARRIERS * ESTIMATE_TRIALS - 1);
   endfunction
 
-  // One trial of every channel runs with the phase loop locked at pilot 35
   function automatic bit locked_trial(int c);
     return trial[c] == LOCKED_TRIAL;
   endfunction
@@ -145,245 +197,438 @@ module tb_freq;
     return trial[c] == RESTART_TRIAL;
   endfunction
 
-  function automatic void start_trial(int c);
-    real phase;
-    phase = 360.0 * uniform();
-    carriers[c] = new(c, MODE_QPSK, phase, trial_offset(c, trial[c]), ES_N0_DB,
-                      $urandom_range(FRAME_LENGTH - 1));
-    handoffs_in_trial[c] = 0;
-    reference_locked[c] = 1'b0;
-    reference_handed_off[c] = 1'b0;
-    reference_restarts[c] = 0;
-    expected_cycle[c] = -1;
-    weak_block[c] = 1'b0;
-    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f locked %0d", c, trial[c],
-             carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase, locked_trial(c));
+  function automatic bit image_channel(int c);
+    return trial[c] == REESTIMATE_TRIAL && c % 2 == 0;
   endfunction
 
-  // Judge one handoff against the true offset
+  // Handoffs that end a trial: the first, the held re-estimate after it, or every block's
+  function automatic int trial_handoffs(int c);
+    unique case (trial[c])
+      RESTART_TRIAL: return 2;
+      REESTIMATE_TRIAL: return REESTIMATE_BLOCKS;
+      LEVEL_TRIAL: return LEVEL_BLOCKS - 1;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic void start_trial(int c);
+    real phase;
+    real es_n0;
+    phase = 360.0 * uniform();
+    es_n0 = ES_N0_DB;
+    configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
+    configs[c].gain_target = 8'd0;
+    if (trial[c] == REESTIMATE_TRIAL) begin
+      configs[c].freq_blocks_log2 = 2'd0;
+      es_n0 = (c % 2 == 0) ? IMAGE_ES_N0_DB : OFFSET_ES_N0_DB;
+    end
+    if (trial[c] == LEVEL_TRIAL) begin
+      configs[c].freq_blocks_log2 = 2'd0;
+      configs[c].gain_target = 8'(LEVEL_TARGETS[c%4]);
+      es_n0 = 200.0;
+    end
+    carriers[c] = new(c, MODE_QPSK, phase, trial_offset(c, trial[c]), es_n0,
+                      $urandom_range(FRAME_LENGTH - 1));
+    handoffs_in_trial[c] = 0;
+    handoffs_decided[c] = 0;
+    reference_locked[c] = 1'b0;
+    model_lock(models[c]);
+    reference_restarts[c] = 0;
+    expected[c].cycle = -1;
+    weak_block[c] = 1'b0;
+    tx_block[c] = 0;
+    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f target %0d", c, trial[c],
+             carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase,
+             $signed(configs[c].gain_target));
+  endfunction
+
+  // Stripped sums of a level block: z(p) = (A, p) up to the split, (A + 1, p) after it, and
+  // (A + 1, tail) at pilot 34
+  function automatic void level_pilot(int amplitude, int split, int tail, int position,
+                                      output longint a, output longint b);
+    a = (position <= split) ? amplitude : amplitude + 1;
+    b = (position == LAST_SUMMED) ? tail : position;
+  endfunction
+
+  function automatic longint level_sum(int amplitude, int split, int tail, output longint sum_q);
+    longint a;
+    longint b;
+    longint c;
+    longint d;
+    longint product_i;
+    longint product_q;
+    longint sum_i;
+    sum_i = 0;
+    sum_q = 0;
+    level_pilot(amplitude, split, tail, 0, c, d);
+    for (int p = 1; p <= LAST_SUMMED; p++) begin
+      level_pilot(amplitude, split, tail, p, a, b);
+      lag_product(a, b, c, d, product_i, product_q);
+      sum_i += shift_floor(product_i, TERM_SHIFT);
+      sum_q += shift_floor(product_q, TERM_SHIFT);
+      c = a;
+      d = b;
+    end
+    return sum_i;
+  endfunction
+
+  // Find a block whose real sum is exactly the target
+  function automatic void find_level_block(longint target, output int amplitude, output int split,
+                                           output int tail);
+    longint sum_i;
+    longint sum_q;
+    int start;
+    start = $rtoi($sqrt(real'(target) * 64.0 / real'(LAST_SUMMED)));
+    for (int a = start - 3; a <= start + 1; a++) begin
+      for (int j = 0; j <= LAST_SUMMED; j++) begin
+        for (int t = LAST_SUMMED; t < 400; t++) begin
+          sum_i = level_sum(a, j, t, sum_q);
+          if (sum_i == target) begin
+            amplitude = a;
+            split = j;
+            tail = t;
+            return;
+          end
+          if (sum_i > target) break;
+        end
+      end
+    end
+    amplitude = 0;
+    split = 0;
+    tail = 0;
+    fail($sformatf("no level block sums to %0d", target));
+  endfunction
+
+  // Judge one handoff against the rule's pass 36 and, for an estimate, the true offset
   function automatic void check_handoff();
     int  c;
     int  log2_blocks;
     real estimate;
     real error_value;
+    handoff_expect_t e;
     c = int'(freq_derotator_handoff_s26.channel);
     if (c >= NUM_CARRIERS) begin
       fail($sformatf("handoff for channel %0d, which carries no traffic", c));
       return;
     end
+    e = expected[c];
+    estimate = real'(freq_derotator_handoff_s26.freq) / 4294967296.0;
+
+    // Take one block's estimate of an image channel back from its gain, whenever it comes
+    if (image_channel(c) && models[c].blocks >= 1 && models[c].blocks <= UNLOCKED_BLOCKS) begin
+      if (cycle == e.cycle) estimate = estimate * real'(1 << e.handoff.shift);
+      image_estimates++;
+      image_sum += estimate;
+      image_square_sum += estimate * estimate;
+      image_read_sum += real'(models[c].sum_i);
+    end
+    if (cycle != e.cycle) begin
+      fail($sformatf(
+           "channel %0d: handoff %0d at cycle %0d, the rule expects one at cycle %0d",
+           c,
+           freq_derotator_handoff_s26.freq,
+           cycle,
+           e.cycle
+           ));
+      return;
+    end
+    expected[c].cycle = -1;
+    if (freq_derotator_handoff_s26.freq != e.handoff.value)
+      fail($sformatf(
+           "channel %0d block %0d: %s %0d, the reference gives %0d (angle %0d, shift %0d)",
+           c,
+           e.block,
+           e.handoff.decision.name(),
+           freq_derotator_handoff_s26.freq,
+           e.handoff.value,
+           e.handoff.angle,
+           e.handoff.shift
+           ));
+    handoffs_in_trial[c]++;
     log2_blocks = int'(configs[c].freq_blocks_log2);
     estimate = real'(freq_derotator_handoff_s26.freq) / 4294967296.0;
     error_value = estimate - carriers[c].offset;
 
-    // Expect the handoff at the pilot 35 that the rule picks, carrying the angle of its sum
-    if (freq_derotator_handoff_s26.valid && cycle != expected_cycle[c])
-      fail($sformatf(
-           "channel %0d: handoff at cycle %0d, the rule expects cycle %0d",
-           c,
-           cycle,
-           expected_cycle[c]
-           ));
-    if (!locked_trial(c) && longint'(freq_derotator_handoff_s26.freq) != expected_freq[c])
-      fail($sformatf(
-           "channel %0d: handoff %0d, the sum since the last restart gives %0d",
-           c,
-           freq_derotator_handoff_s26.freq,
-           expected_freq[c]
-           ));
-    if (restart_trial(c)) begin
-      restart_handoffs++;
-      $display("channel %0d trial %0d: handoff from block %0d after %0d restarts", c, trial[c],
-               expected_block[c], reference_restarts[c]);
-      if (expected_block[c] != RESTART_HANDOFF_BLOCK[configs[c].freq_blocks_log2]
-          || reference_restarts[c] != RESTARTS_EXPECTED)
-        fail($sformatf(
-             "channel %0d: handoff from block %0d after %0d restarts, expected block %0d after %0d",
-             c,
-             expected_block[c],
-             reference_restarts[c],
-             RESTART_HANDOFF_BLOCK[configs[c].freq_blocks_log2],
-             RESTARTS_EXPECTED
-             ));
-    end
-
-    // Expect zero when pilot 35 read the phase lock set, and the estimate otherwise
-    if (locked_trial(c)) begin
-      zero_handoffs++;
-      $display("channel %0d trial %0d: handoff %0d under phase lock", c, trial[c],
-               freq_derotator_handoff_s26.freq);
-      if (freq_derotator_handoff_s26.freq != '0)
-        fail($sformatf(
-             "channel %0d: handoff %0d under phase lock, expected 0",
-             c,
-             freq_derotator_handoff_s26.freq
-             ));
-    end else if (!restart_trial(c)) begin
-      estimates[log2_blocks]++;
-      squared_error[log2_blocks] += error_value * error_value;
-      $display("channel %0d trial %0d: estimate %0.5f true %0.5f error %0.5f", c, trial[c],
-               estimate, carriers[c].offset, error_value);
-      if (error_value > ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
-          || error_value < -ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks])
-        fail($sformatf(
-             "channel %0d: estimate error %0.5f beyond %0.5f",
-             c,
-             error_value,
-             ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
-             ));
-    end
-    handoffs_in_trial[c]++;
-    if (handoffs_in_trial[c] > 1) fail($sformatf("channel %0d: second handoff in one lock", c));
-    trial[c]++;
-    pause[c] = PAUSE_CYCLES;
-    clear_due[c] = 1'b1;
-  endfunction
-
-  // Shift down with the floor, as an arithmetic shift does
-  function automatic longint shift_floor(longint value, int shift);
-    return (value >= 0) ? value / (longint'(1) << shift)
-        : -((-value + (longint'(1) << shift) - 1) / (longint'(1) << shift));
-  endfunction
-
-  // Scale the sum so that its leading one lies at bit 13, take its angle with the vectoring
-  // CORDIC of the frequency chapter, and scale it to the integrator's units
-  function automatic longint sum_freq(longint sum_i, longint sum_q);
-    longint magnitude;
-    longint x;
-    longint y;
-    longint z;
-    longint x_next;
-    int lead;
-    magnitude = ((sum_i < 0) ? -sum_i : sum_i) | ((sum_q < 0) ? -sum_q : sum_q);
-    if (magnitude == 0) return 0;
-    lead = 0;
-    for (int k = 0; k < 63; k++) if (magnitude[k]) lead = k;
-    if (lead > NORMAL_LEAD) begin
-      x = shift_floor(sum_i, lead - NORMAL_LEAD);
-      y = shift_floor(sum_q, lead - NORMAL_LEAD);
-    end else begin
-      x = sum_i * (longint'(1) << (NORMAL_LEAD - lead));
-      y = sum_q * (longint'(1) << (NORMAL_LEAD - lead));
-    end
-    z = 0;
-    if (x < 0) begin
-      x = -x;
-      y = -y;
-      z = longint'(1) << 19;
-    end
-    for (int k = 0; k < CORDIC_ITERATIONS; k++) begin
-      if (y >= 0) begin
-        x_next = x + shift_floor(y, k);
-        y = y - shift_floor(x, k);
-        z = z + CORDIC_ANGLES[k];
-      end else begin
-        x_next = x - shift_floor(y, k);
-        y = y + shift_floor(x, k);
-        z = z - CORDIC_ANGLES[k];
+    unique case (trial[c])
+      LOCKED_TRIAL: begin
+        zero_handoffs++;
+        $display("channel %0d trial %0d: handoff %0d under phase lock", c, trial[c],
+                 freq_derotator_handoff_s26.freq);
+        if (freq_derotator_handoff_s26.freq != '0)
+          fail($sformatf("channel %0d: handoff %0d under phase lock, expected 0", c,
+                         freq_derotator_handoff_s26.freq));
       end
-      x = x_next;
-    end
+      RESTART_TRIAL: begin
+        if (e.handoff.decision == FREQ_HANDOFF) begin
+          restart_handoffs++;
+          $display("channel %0d trial %0d: handoff from block %0d after %0d restarts", c,
+                   trial[c], e.block, reference_restarts[c]);
+          if (e.block != RESTART_HANDOFF_BLOCK[log2_blocks]
+              || reference_restarts[c] != RESTARTS_EXPECTED)
+            fail($sformatf(
+                 "channel %0d: handoff from block %0d after %0d restarts, expected block %0d after %0d",
+                 c,
+                 e.block,
+                 reference_restarts[c],
+                 RESTART_HANDOFF_BLOCK[log2_blocks],
+                 RESTARTS_EXPECTED
+                 ));
+        end else begin
+          held_reestimates++;
+          $display("channel %0d trial %0d: re-estimate %0d of block %0d under loop hold", c,
+                   trial[c], freq_derotator_handoff_s26.freq, e.block);
+          if (freq_derotator_handoff_s26.freq != '0)
+            fail($sformatf("channel %0d: re-estimate %0d under loop hold, expected 0", c,
+                           freq_derotator_handoff_s26.freq));
+        end
+      end
+      REESTIMATE_TRIAL: begin
+        $display("channel %0d block %0d: %s %0d, shift %0d, angle %0d", c, e.block,
+                 e.handoff.decision.name(), freq_derotator_handoff_s26.freq, e.handoff.shift,
+                 e.handoff.angle);
+        if ((e.block == 1) != (e.handoff.decision == FREQ_HANDOFF))
+          fail($sformatf("channel %0d: %s in block %0d", c, e.handoff.decision.name(), e.block));
+        if (e.block >= 2 && e.block <= UNLOCKED_BLOCKS) begin
+          unlocked_reestimates++;
+          if (e.handoff.shift != EXPECTED_SHIFTS[e.block])
+            fail($sformatf("channel %0d block %0d: shift %0d, the sequence gives %0d", c, e.block,
+                           e.handoff.shift, EXPECTED_SHIFTS[e.block]));
+        end
+        if (e.block > UNLOCKED_BLOCKS) begin
+          locked_reestimates++;
+          if (freq_derotator_handoff_s26.freq != '0)
+            fail($sformatf("channel %0d block %0d: re-estimate %0d under phase lock", c, e.block,
+                           freq_derotator_handoff_s26.freq));
+        end
+      end
+      LEVEL_TRIAL: begin
+        $display("channel %0d block %0d: %s %0d at target %0d", c, e.block,
+                 e.handoff.decision.name(), freq_derotator_handoff_s26.freq,
+                 $signed(configs[c].gain_target));
+      end
+      default: begin
+        estimates[log2_blocks]++;
+        squared_error[log2_blocks] += error_value * error_value;
+        $display("channel %0d trial %0d: estimate %0.5f true %0.5f error %0.5f", c, trial[c],
+                 estimate, carriers[c].offset, error_value);
+        if (error_value > ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
+            || error_value < -ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks])
+          fail($sformatf(
+               "channel %0d: estimate error %0.5f beyond %0.5f",
+               c,
+               error_value,
+               ERROR_LIMIT_SIGMAS * SIGMA[log2_blocks]
+               ));
+      end
+    endcase
+  endfunction
 
-    // Wrap the angle to 20 bits, signed
-    z = z & ((longint'(1) << 20) - 1);
-    if (z >= (longint'(1) << 19)) z -= longint'(1) << 20;
-    return z * (longint'(1) << ANGLE_TO_FREQ_SHIFT);
+  // Expect the level trial's outcome of each block: a restart below W, the handoff at W, then a
+  // zero re-estimate below W and a value at W
+  function automatic void check_level(int c, freq_outcome_t result);
+    int index;
+    int block;
+    longint want;
+    freq_decision_e decision;
+    index = c % 4;
+    block = models[c].blocks;
+    if (block < 1 || block > LEVEL_BLOCKS) return;
+    want = level_limit[index] - ((block % 2 == 1) ? 1 : 0);
+    decision = (block == 1) ? FREQ_RESTART : (block == 2) ? FREQ_HANDOFF : FREQ_REESTIMATE;
+    level_checks++;
+    $display("channel %0d block %0d: sum (%0d, %0d) against W = %0d, %s, value %0d", c, block,
+             result.read_i, result.read_q, level_limit[index], result.decision.name(),
+             result.value);
+    if (result.read_i != want || result.decision != decision || result.weak_read != (block % 2 == 1)
+        || (block == LEVEL_BLOCKS && result.value == '0))
+      fail($sformatf(
+           "channel %0d block %0d: the level block summed to %0d and gave %s, expected %0d and %s",
+           c,
+           block,
+           result.read_i,
+           result.decision.name(),
+           want,
+           decision.name()
+           ));
   endfunction
 
   // Apply the handoff rule to a frame pass at stage 10. Only the frame position comes from the
-  // flags, and the labels, sum, restarts and handoff follow from the symbols.
+  // flags, and the labels, sum, restarts and handoffs follow from the symbols.
   function automatic void reference_pass();
     int c;
     int position;
-    int quadrant;
-    longint symbol_i;
-    longint symbol_q;
     longint stripped_i;
     longint stripped_q;
     longint product_i;
     longint product_q;
-    longint read_i;
-    longint read_q;
-    bit found;
-    bit weak_sum;
+    freq_outcome_t result;
+    union_expect_t check;
+    int slot;
     summed_s10 = 1'b0;
+    slot = (cycle + UNION_DELAY) % RING;
+    union_ring[slot] = '{check: UNION_FREE, frame: 1'b0, channel: 0, position: 0, default: 0};
     if (!(derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
           && !derotator_frame_pass_s10.drain))
       return;
     c = int'(derotator_frame_pass_s10.channel);
+    union_ring[slot].frame = 1'b1;
+    union_ring[slot].channel = c;
+    if (c >= NUM_CARRIERS) return;
     if (!frame_symbol_flags_s10.frame_lock) begin
       reference_locked[c] = 1'b0;
       return;
     end
     if (!reference_locked[c]) begin
       reference_locked[c] = 1'b1;
-      reference_handed_off[c] = 1'b0;
-      reference_block[c] = 0;
+      model_lock(models[c]);
     end
     position = int'(frame_symbol_flags_s10.frame_position);
-    if (position >= PILOT_LENGTH || reference_handed_off[c]) return;
+    check = union_ring[slot];
+    check.position = position;
 
-    // Strip the pilot by quarter turns and count the block from its first pilot
-    symbol_i = shift_floor(longint'(derotator_frame_pass_s10.symbol.i), SYMBOL_SHIFT);
-    symbol_q = shift_floor(longint'(derotator_frame_pass_s10.symbol.q), SYMBOL_SHIFT);
-    quadrant = label_quadrant(PILOT_LABELS[position]);
-    case (quadrant)
-      0: begin
-        stripped_i = symbol_i;
-        stripped_q = symbol_q;
+    // Count a label within 45 degrees of the pilot's as a match, then sum positions 0 to 34
+    if (position < PILOT_LENGTH) begin
+      strip_pilot(longint'(derotator_frame_pass_s10.symbol.i),
+                  longint'(derotator_frame_pass_s10.symbol.q), position, stripped_i, stripped_q);
+      if (position == 0) begin
+        reference_matches[c] = 0;
+      end else if (models[c].blocks >= 1) begin
+        lag_product(stripped_i, stripped_q, models[c].previous_i, models[c].previous_q, product_i,
+                    product_q);
+        if (product_i > product_q && product_i > -product_q) reference_matches[c]++;
       end
-      1: begin
-        stripped_i = symbol_q;
-        stripped_q = -symbol_i;
+      summed_s10 = model_pilot(models[c], position, longint'(derotator_frame_pass_s10.symbol.i),
+                               longint'(derotator_frame_pass_s10.symbol.q));
+      if (summed_s10) begin
+        check.check = UNION_SUM;
+        check.sum_i = models[c].sum_i;
+        check.sum_q = models[c].sum_q;
+        check.previous_i = models[c].previous_i;
+        check.previous_q = models[c].previous_q;
+      end else if (models[c].blocks >= 1) begin
+        check.check = UNION_NONE;
       end
-      2: begin
-        stripped_i = -symbol_i;
-        stripped_q = -symbol_q;
-      end
-      default: begin
-        stripped_i = -symbol_q;
-        stripped_q = symbol_i;
-      end
-    endcase
-    if (position == 0) begin
-      reference_block[c]   = (reference_block[c] < 15) ? reference_block[c] + 1 : 15;
-      reference_matches[c] = 0;
-      if (reference_block[c] == 1) begin
-        reference_sum_i[c] = 0;
-        reference_sum_q[c] = 0;
-      end
+      if (position == PILOT_LENGTH - 1) block_found[c] = reference_matches[c] >= CONFIRM_THRESHOLD;
     end
 
-    // Add the lag-one product, and count a label within 45 degrees of the pilot's as a match
-    summed_s10 = reference_block[c] >= 1;
-    read_i = reference_sum_i[c];
-    read_q = reference_sum_q[c];
-    if (position > 0 && reference_block[c] >= 1) begin
-      product_i = stripped_i * reference_previous_i[c] + stripped_q * reference_previous_q[c];
-      product_q = stripped_q * reference_previous_i[c] - stripped_i * reference_previous_q[c];
-      reference_sum_i[c] += shift_floor(product_i, TERM_SHIFT);
-      reference_sum_q[c] += shift_floor(product_q, TERM_SHIFT);
-      if (product_i > product_q && product_i > -product_q) reference_matches[c]++;
-    end
-    reference_previous_i[c] = stripped_i;
-    reference_previous_q[c] = stripped_q;
-
-    // Restart after a missed block or a weak sum, or hand off at or past block B
-    if (position == PILOT_LENGTH - 1 && reference_block[c] >= 1) begin
-      found = reference_matches[c] >= CONFIRM_THRESHOLD;
-      weak_sum = read_i < WEAK_LIMIT && read_i > -WEAK_LIMIT && read_q < WEAK_LIMIT
-          && read_q > -WEAK_LIMIT;
-      if (!found || weak_sum) begin
-        reference_sum_i[c] = 0;
-        reference_sum_q[c] = 0;
+    // Restart, hand off or re-estimate at the first payload symbol
+    if (position == HANDOFF_POSITION && models[c].blocks >= 1) begin
+      result = model_first_payload(models[c], block_found[c], phase_lock_first_payload[c],
+                                   derotator_frame_pass_s10.loop_hold,
+                                   1 << configs[c].freq_blocks_log2, configs[c].gain_target);
+      check.check = UNION_NONE;
+      if (trial[c] == LEVEL_TRIAL) check_level(c, result);
+      if (result.decision == FREQ_RESTART) begin
+        check.check = UNION_RESTART;
         reference_restarts[c]++;
         $display("channel %0d: block %0d with %0d matches and sum (%0d, %0d) restarts the sum", c,
-                 reference_block[c], reference_matches[c], read_i, read_q);
-      end else if (reference_block[c] >= (1 << configs[c].freq_blocks_log2)) begin
-        reference_handed_off[c] = 1'b1;
-        expected_cycle[c] = cycle + HANDOFF_DELAY;
-        expected_block[c] = reference_block[c];
-        expected_freq[c] = sum_freq(reference_sum_i[c], reference_sum_q[c]);
+                 models[c].blocks, reference_matches[c], result.read_i, result.read_q);
       end
+      if (result.decision inside {FREQ_HANDOFF, FREQ_REESTIMATE}) begin
+        if (expected[c].cycle >= 0)
+          fail($sformatf("channel %0d: handoff of cycle %0d never came", c, expected[c].cycle));
+        expected[c] = '{cycle: cycle + HANDOFF_DELAY, block: models[c].blocks, handoff: result};
+        handoffs_decided[c]++;
+      end
+    end
+    union_ring[slot] = check;
+
+    // Expect the apply from position 43 of every frame from the handoff on
+    if (position == HANDOFF_APPLY_WRITER && models[c].handed_off)
+      apply_ring[(cycle+UPDATE_DELAY)%RING] = '{
+          valid: 1'b1,
+          channel: c,
+          apply_count: derotator_frame_pass_s10.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS)
+      };
+
+    // End the trial once its last handoff has been applied
+    if (position == HANDOFF_APPLY_WRITER + 1 && handoffs_decided[c] >= trial_handoffs(c)
+        && pause[c] == 0 && !clear_due[c]) begin
+      pause[c] = PAUSE_CYCLES;
+      clear_due[c] = 1'b1;
+    end
+  endfunction
+
+  // Compare the union write of the pass that reached stage 14. A summed pilot writes the
+  // reference's fields and puts back every other bit as the pass read it.
+  function automatic void check_union();
+    union_expect_t e;
+    union_ctx_t seen;
+    union_ctx_t kept;
+    union_ctx_t mask;
+    bit write;
+    e = union_ring[cycle%RING];
+    union_ring[cycle%RING].check = UNION_FREE;
+    union_ring[cycle%RING].frame = 1'b0;
+    write = u_dut.union_write_s14;
+    seen = u_dut.union_write_data_s14;
+    if (write && !e.frame) begin
+      fail("union write without a frame pass");
+      return;
+    end
+    if (!e.frame || e.channel >= NUM_CARRIERS) return;
+    mask = planned_estimator_bits();
+    kept = last_union[e.channel];
+    unique case (e.check)
+      UNION_NONE: begin
+        union_checks++;
+        if (write)
+          fail($sformatf("channel %0d: union write at position %0d, none expected", e.channel,
+                         e.position));
+      end
+      UNION_SUM, UNION_RESTART: begin
+        union_checks++;
+        if (!write) begin
+          fail($sformatf("channel %0d: no union write at position %0d", e.channel, e.position));
+        end else begin
+          if ((seen & ~mask) != (kept & ~mask))
+            fail($sformatf(
+                 "channel %0d: union write at position %0d changes bits outside the estimator's: %h, read %h",
+                 e.channel,
+                 e.position,
+                 seen & ~mask,
+                 kept & ~mask
+                 ));
+          if (longint'(seen.freq.sum_i) != e.sum_i || longint'(seen.freq.sum_q) != e.sum_q
+              || (e.check == UNION_SUM && (longint'(seen.freq.previous_i) != e.previous_i
+                                           || longint'(seen.freq.previous_q) != e.previous_q)))
+            fail($sformatf(
+                 "channel %0d: union write at position %0d holds sum (%0d, %0d) previous (%0d, %0d), expected (%0d, %0d) (%0d, %0d)",
+                 e.channel,
+                 e.position,
+                 seen.freq.sum_i,
+                 seen.freq.sum_q,
+                 seen.freq.previous_i,
+                 seen.freq.previous_q,
+                 e.sum_i,
+                 e.sum_q,
+                 e.previous_i,
+                 e.previous_q
+                 ));
+        end
+      end
+      default: ;
+    endcase
+    if (write) last_union[e.channel] = seen;
+  endfunction
+
+  // Compare the update write at stage 13: the handoff apply from position 43 of every frame
+  // from the handoff on, and no other
+  function automatic void check_apply();
+    apply_expect_t e;
+    update_write_t write;
+    e = apply_ring[cycle%RING];
+    apply_ring[cycle%RING].valid = 1'b0;
+    write = frame_derotator_update_s13;
+    if (e.valid) begin
+      apply_checks++;
+      if (!write.valid || write.value.kind != UPDATE_HANDOFF || int'(write.channel) != e.channel
+          || write.apply_count != e.apply_count || write.value.payload != '0
+          || write.increment_q != '0)
+        fail($sformatf("channel %0d: handoff apply %p, expected one with count %0d", e.channel,
+                       write, e.apply_count));
+    end else if (write.valid && write.value.kind == UPDATE_HANDOFF) begin
+      fail($sformatf("handoff apply %p not expected", write));
     end
   endfunction
 
@@ -394,12 +639,20 @@ module tb_freq;
     int c;
     real i_value;
     real q_value;
+    real image_i;
+    real image_q;
     int tp;
     bit pilot;
+    int index;
+    int symbol_i;
+    int symbol_q;
+    longint a;
+    longint b;
     pass = '0;
     if (!rst_n) return pass;
     for (int k = 0; k < NUM_CARRIERS; k++) begin
-      if (cycle - last_issue[k] >= MIN_SPACING && pause[k] == 0 && trial[k] < TRIALS)
+      if (cycle - last_issue[k] >= MIN_SPACING && pause[k] == 0 && !clear_due[k]
+          && trial[k] < TRIALS)
         eligible.push_back(k);
     end
     if (eligible.size() == 0 || $urandom_range(7) == 0) return pass;
@@ -412,22 +665,63 @@ module tb_freq;
     sample_counts[c]++;
     if ($urandom_range(3) == 0) return pass;
 
+    // Number the block that starts, as the reference will count it
+    if (carriers[c].position == 0 && carriers[c].lead.size() == 0)
+      tx_block[c] = reference_locked[c] ? models[c].blocks + 1 : 0;
+
     // Send block 1 weak and block 2 without pilots in the restart trial
     if (restart_trial(c) && carriers[c].position == 0 && carriers[c].lead.size() == 0) begin
-      weak_block[c] = reference_locked[c] && reference_block[c] == 0;
-      carriers[c].pilots_on = !(reference_locked[c] && reference_block[c] == 1);
+      weak_block[c] = reference_locked[c] && models[c].blocks == 0;
+      carriers[c].pilots_on = !(reference_locked[c] && models[c].blocks == 1);
       if (weak_block[c]) $display("channel %0d: block 1 sent at an eighth of the level", c);
       if (!carriers[c].pilots_on) $display("channel %0d: block 2 sent without pilots", c);
     end
+
+    // Turn the image channels to a new residual phase in every block
+    if (image_channel(c) && carriers[c].position == 0)
+      carriers[c].phase_degrees = RESIDUAL_SPAN_DEGREES * (2.0 * uniform() - 1.0);
+
+    // Hold the loop at the first payload symbol after the restart trial's handoff, and give
+    // pass 36 the lock state of its trial and block
+    if (carriers[c].position == PILOT_LENGTH - 1)
+      phase_lock_first_payload[c] = locked_trial(c)
+          || (trial[c] == REESTIMATE_TRIAL && models[c].blocks > UNLOCKED_BLOCKS);
+    if (carriers[c].position == HANDOFF_POSITION)
+      pass.loop_hold = restart_trial(c) && models[c].handed_off;
+
     carriers[c].next(i_value, q_value, tp, pilot);
     if (weak_block[c] && tp >= 0 && tp < PILOT_LENGTH) begin
       i_value *= WEAK_LEVEL;
       q_value *= WEAK_LEVEL;
     end
+
+    // Image of the modulator: I stays, Q takes g*(Q*cos(phi) - I*sin(phi))
+    if (image_channel(c)) begin
+      image_i = i_value;
+      image_q = $pow(10.0, IMAGE_GAIN_DB / 20.0) * (q_value * $cos(IMAGE_PHASE_DEGREES * PI / 180.0)
+          - i_value * $sin(IMAGE_PHASE_DEGREES * PI / 180.0));
+      i_value = image_i;
+      q_value = image_q;
+    end
     pass.strobe = 1'b1;
     pass.symbol_count = symbol_count_t'(symbol_counts[c]);
     pass.symbol.i = quantize(i_value);
     pass.symbol.q = quantize(q_value);
+
+    // Send the level trial's pilots exactly, one below W in odd blocks and at W in even ones
+    if (trial[c] == LEVEL_TRIAL) begin
+      index = (tx_block[c] % 2 == 1) ? 0 : 1;
+      if (tp >= 0 && tp < PILOT_LENGTH) begin
+        level_pilot(level_amplitude[c%4][index], level_split[c%4][index], level_tail[c%4][index],
+                    (tp == PILOT_LENGTH - 1) ? 0 : tp, a, b);
+        unstrip_pilot(a, b, tp, symbol_i, symbol_q);
+      end else begin
+        symbol_i = ($urandom_range(1) ? 16 : -16) * level_amplitude[c%4][1];
+        symbol_q = ($urandom_range(1) ? 16 : -16) * level_amplitude[c%4][1];
+      end
+      pass.symbol.i = sample_word_t'(symbol_i);
+      pass.symbol.q = sample_word_t'(symbol_q);
+    end
     symbol_counts[c]++;
     return pass;
   endfunction
@@ -455,10 +749,24 @@ module tb_freq;
     channel_clear_t clear;
     bit done;
     real rms[4];
+    real mean;
+    real deviation;
+    real quantization_bias;
+    real bias_bound;
 
     errors = 0;
     zero_handoffs = 0;
     restart_handoffs = 0;
+    held_reestimates = 0;
+    unlocked_reestimates = 0;
+    locked_reestimates = 0;
+    level_checks = 0;
+    union_checks = 0;
+    apply_checks = 0;
+    image_estimates = 0;
+    image_sum = 0.0;
+    image_square_sum = 0.0;
+    image_read_sum = 0.0;
     reset_cycle = -1;
     summed_s10 = 1'b0;
     cycle = 0;
@@ -467,10 +775,35 @@ module tb_freq;
     derotator_frame_pass_s10 = '0;
     ingress_ctx_clear = '0;
     for (int k = 0; k < DEROTATOR_LATENCY; k++) rotated_delay[k] = '0;
+    for (int k = 0; k < RING; k++) begin
+      union_ring[k] = '{check: UNION_FREE, frame: 1'b0, default: 0};
+      apply_ring[k] = '{valid: 1'b0, channel: 0, apply_count: '0};
+    end
+
+    // Expect the estimator's fields where the plan places them
+    if (estimator_bits() != planned_estimator_bits())
+      fail($sformatf("union_freq_t places the estimator's fields at %h, the plan at %h",
+                     estimator_bits(), planned_estimator_bits()));
+
+    // Find the level blocks one below W and at W for each target
+    for (int k = 0; k < 4; k++) begin
+      level_limit[k] = weak_limit(8'(LEVEL_TARGETS[k]));
+      for (int h = 0; h < 2; h++)
+        find_level_block(level_limit[k] - 1 + h, level_amplitude[k][h], level_split[k][h],
+                         level_tail[k][h]);
+      $display("target %0d: W = %0d, blocks (%0d, %0d, %0d) and (%0d, %0d, %0d)",
+               LEVEL_TARGETS[k], level_limit[k], level_amplitude[k][0], level_split[k][0],
+               level_tail[k][0], level_amplitude[k][1], level_split[k][1], level_tail[k][1]);
+    end
+
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       configs[c] = CONFIG_RESET;
-      configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
       last_issue[c] = -100;
+      last_union[c] = '0;
+      pause[c] = 0;
+      clear_due[c] = 1'b0;
+      trial[c] = 0;
+      phase_lock_first_payload[c] = 1'b0;
       start_trial(c);
     end
     repeat (5) @(posedge clk);
@@ -482,6 +815,17 @@ module tb_freq;
       @(posedge clk);
       cycle++;
       if (freq_derotator_handoff_s26.valid) check_handoff();
+      for (int c = 0; c < NUM_CARRIERS; c++)
+        if (expected[c].cycle >= 0 && cycle > expected[c].cycle) begin
+          fail($sformatf("channel %0d: no handoff at cycle %0d, the rule expects %s %0d of block %0d",
+                         c, expected[c].cycle, expected[c].handoff.decision.name(),
+                         expected[c].handoff.value, expected[c].block));
+          expected[c].cycle = -1;
+        end
+      if (rst_n) begin
+        check_union();
+        check_apply();
+      end
       summed_before = summed_s10;
       reference_pass();
 
@@ -491,6 +835,16 @@ module tb_freq;
         $display("cycle %0d: reset in mid-traffic", cycle);
         reset_cycle = cycle;
         rst_n <= 1'b0;
+        for (int c = 0; c < NUM_CARRIERS; c++) begin
+          if (expected[c].cycle >= 0) handoffs_decided[c]--;
+          expected[c].cycle = -1;
+          last_union[c] = '0;
+        end
+        for (int k = 0; k < RING; k++) begin
+          union_ring[k].check = UNION_FREE;
+          union_ring[k].frame = 1'b0;
+          apply_ring[k].valid = 1'b0;
+        end
       end
       if (reset_cycle >= 0 && cycle == reset_cycle + RESET_LENGTH) begin
         rst_n <= 1'b1;
@@ -516,6 +870,8 @@ module tb_freq;
           if (pause[c] == 0 && clear_due[c] && clear.valid == 1'b0) begin
             clear = '{valid: 1'b1, channel: channel_t'(c)};
             clear_due[c] = 1'b0;
+            last_union[c] = '0;
+            trial[c]++;
             if (trial[c] < TRIALS) start_trial(c);
           end else if (pause[c] == 0 && clear_due[c]) begin
             pause[c] = 1;
@@ -559,28 +915,67 @@ module tb_freq;
     else if (rms[2] >= rms[0]) fail("four blocks do not improve on one");
     $display("%0d handoffs under phase lock, expected %0d", zero_handoffs, NUM_CARRIERS);
     if (zero_handoffs != NUM_CARRIERS) fail("handoffs under phase lock missing");
-    $display("%0d handoffs after restarts, expected %0d", restart_handoffs, NUM_CARRIERS);
-    if (restart_handoffs != NUM_CARRIERS) fail("handoffs of the restart trial missing");
+    $display("%0d handoffs after restarts and %0d held re-estimates, expected %0d each",
+             restart_handoffs, held_reestimates, NUM_CARRIERS);
+    if (restart_handoffs != NUM_CARRIERS || held_reestimates != NUM_CARRIERS)
+      fail("handoffs or re-estimates of the restart trial missing");
+    $display("%0d re-estimates with L clear and %0d with L set, expected %0d and %0d",
+             unlocked_reestimates, locked_reestimates, NUM_CARRIERS * (UNLOCKED_BLOCKS - 1),
+             NUM_CARRIERS * (REESTIMATE_BLOCKS - UNLOCKED_BLOCKS));
+    if (unlocked_reestimates != NUM_CARRIERS * (UNLOCKED_BLOCKS - 1)
+        || locked_reestimates != NUM_CARRIERS * (REESTIMATE_BLOCKS - UNLOCKED_BLOCKS))
+      fail("re-estimates of the re-estimate trial missing");
+    $display("%0d level blocks judged, expected %0d", level_checks, NUM_CARRIERS * LEVEL_BLOCKS);
+    if (level_checks != NUM_CARRIERS * LEVEL_BLOCKS) fail("level blocks missing");
+    $display("%0d union writes and %0d handoff applies checked", union_checks, apply_checks);
+
+    // Judge the image bias of the one-block estimates at zero offset. The image leaves no bias
+    // over products 1 to 34, so the mean may differ from zero by the floor of each product's
+    // imaginary term (half an LSB of 34 terms against the real sum), by the floor of the gain
+    // shift, and by four standard errors of the noise.
+    if (image_estimates != NUM_CARRIERS / 2 * UNLOCKED_BLOCKS)
+      fail($sformatf("%0d image estimates, expected %0d", image_estimates,
+                     NUM_CARRIERS / 2 * UNLOCKED_BLOCKS));
+    if (image_estimates > 1) begin
+      mean = image_sum / real'(image_estimates);
+      deviation = $sqrt((image_square_sum / real'(image_estimates) - mean * mean)
+                        * real'(image_estimates) / real'(image_estimates - 1));
+      quantization_bias = 0.5 * real'(LAST_SUMMED)
+          / (image_read_sum / real'(image_estimates)) / (2.0 * PI);
+      bias_bound = quantization_bias + real'(1 << MAX_SHIFT) / 1048576.0
+          + BIAS_SIGMAS * deviation / $sqrt(real'(image_estimates));
+      $display("image: %0d one-block estimates, mean %0.7f, deviation %0.7f, bound %0.7f", 
+               image_estimates, mean, deviation, bias_bound);
+      if (mean > bias_bound || mean < -bias_bound)
+        fail($sformatf("image bias %0.7f cycle per symbol beyond %0.7f", mean, bias_bound));
+    end
     if (reset_cycle < 0) fail("no reset in mid-traffic");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
-  // Hand over a sign pair with every frame pass. Pilot 35 reads the lock state of its trial,
-  // and every other pass takes it from its symbol count, so only pilot 35 decides the handoff.
+  // Hand over a sign pair with every frame pass. The first payload symbol reads the lock state
+  // of its trial and block, and every other pass takes it from its symbol count. Pilot 35 reads
+  // the opposite state, so that a handoff that took L from it would be wrong, except in the
+  // re-estimate trial, where it reads the same and a handoff at pilot 35 shows its image bias.
   logic sign_frame_s10;
+  logic first_payload_s10;
   logic pilot_end_s10;
+  logic trial_lock_s10;
   logic locked_s10;
   iq_signs_t signs_s11;
 
   assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
       && !derotator_frame_pass_s10.drain;
+  assign first_payload_s10 = frame_symbol_flags_s10.frame_lock
+      && frame_symbol_flags_s10.frame_position == FRAME_COUNT_WIDTH'(HANDOFF_POSITION);
   assign pilot_end_s10 = frame_symbol_flags_s10.frame_lock
       && frame_symbol_flags_s10.frame_position == FRAME_COUNT_WIDTH'(PILOT_LENGTH - 1);
-  assign locked_s10 = pilot_end_s10 ? locked_trial(
-      int'(derotator_frame_pass_s10.channel)
-  ) : derotator_frame_pass_s10.symbol_count[0];
+  assign trial_lock_s10 = phase_lock_first_payload[int'(derotator_frame_pass_s10.channel)];
+  assign locked_s10 = first_payload_s10 ? trial_lock_s10
+      : pilot_end_s10 ? (trial[int'(derotator_frame_pass_s10.channel)] == REESTIMATE_TRIAL)
+      == trial_lock_s10 : derotator_frame_pass_s10.symbol_count[0];
 
   always @(posedge clk) begin
     signs_s11 <= '{
