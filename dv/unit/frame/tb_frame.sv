@@ -1021,15 +1021,20 @@ module tb_frame;
     if (record.frame && record.handoff_due) begin
       reestimates_seen++;
       if (!freq_derotator_handoff_s26.valid || c != int'(record.rotated.channel))
-        fail($sformatf("channel %0d: no re-estimate from position %0d", record.rotated.channel,
-                       record.position));
+        fail(
+            $sformatf(
+            "channel %0d: no re-estimate from position %0d", record.rotated.channel, record.position
+            ));
     end
     if (!freq_derotator_handoff_s26.valid) return;
     handoffs_seen++;
     if (!record.frame || !record.locked || record.position != PILOT_LENGTH
         || int'(record.rotated.channel) != c)
-      fail($sformatf("channel %0d: handoff %0d not from the first payload symbol", c,
-                     freq_derotator_handoff_s26.freq));
+      fail($sformatf(
+           "channel %0d: handoff %0d not from the first payload symbol",
+           c,
+           freq_derotator_handoff_s26.freq
+           ));
     handed_off[c] = 1'b1;
     $display("channel %0d: frequency handoff %0d", c, freq_derotator_handoff_s26.freq);
   endfunction
@@ -1253,9 +1258,10 @@ module tb_frame;
         fail($sformatf(
              "channel %0d: %0d steps written, %0d expected", c, steps_seen[c], steps_expected[c]));
     end
-    $display("%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d re-estimates, %0d applied",
-             flag_checks, commits_seen, commits_expected, handoffs_seen, reestimates_seen,
-             handoff_applies);
+    $display(
+        "%0d flag checks, %0d commits of %0d expected, %0d handoffs, %0d re-estimates, %0d applied",
+        flag_checks, commits_seen, commits_expected, handoffs_seen, reestimates_seen,
+        handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
     if (reestimates_seen < 2 * NUM_CARRIERS) fail("fewer re-estimates than two per carrier");
     if (!untrusted_done) fail("the turn before the untrusted block was never made");

@@ -279,19 +279,19 @@ module tb_frame_class;
                                   || s.position < PILOT_RESOLVE_LENGTH)) begin
       s.field_live = !fail;
       if (s.position >= PAIR_FIRST) begin
-        s.field_re = tb_frame_pkg::clip_int(s.field_re + pair_re, -int'(IQ_SUM_LIMIT),
-                                            int'(IQ_SUM_LIMIT));
-        s.field_im = tb_frame_pkg::clip_int(s.field_im + pair_im, -int'(IQ_SUM_LIMIT),
-                                            int'(IQ_SUM_LIMIT));
+        s.field_re =
+            tb_frame_pkg::clip_int(s.field_re + pair_re, -int'(IQ_SUM_LIMIT), int'(IQ_SUM_LIMIT));
+        s.field_im =
+            tb_frame_pkg::clip_int(s.field_im + pair_im, -int'(IQ_SUM_LIMIT), int'(IQ_SUM_LIMIT));
       end
     end else if (s.field_live && s.position == PILOT_RESOLVE_LENGTH) begin
       // The decision of a found block with no step applies the sums
       if (!fail && s.block_ok) begin
         record.increment = 1'b1;
-        record.increment_i = tb_frame_pkg::clip_int(s.field_re >>> (2 + int'(configs[c].iq_rate)),
-                                                    -127, 127);
-        record.increment_q = tb_frame_pkg::clip_int(s.field_im >>> (2 + int'(configs[c].iq_rate)),
-                                                    -127, 127);
+        record.increment_i =
+            tb_frame_pkg::clip_int(s.field_re >>> (2 + int'(configs[c].iq_rate)), -127, 127);
+        record.increment_q =
+            tb_frame_pkg::clip_int(s.field_im >>> (2 + int'(configs[c].iq_rate)), -127, 127);
         $display("channel %0d: increment %0d %0d from sums %0d %0d expected", c,
                  record.increment_i, record.increment_q, s.field_re, s.field_im);
       end
@@ -345,8 +345,12 @@ module tb_frame_class;
       // Expect the estimator's union write on pilots 0 to 34, and none on pilot 35
       if (s.position < PILOT_LENGTH) begin
         record.union_check = UNION_NONE;
-        if (model_pilot(s.freq, s.position, longint'(record.rotated.symbol.i),
-                        longint'(record.rotated.symbol.q))) begin
+        if (model_pilot(
+                s.freq,
+                s.position,
+                longint'(record.rotated.symbol.i),
+                longint'(record.rotated.symbol.q)
+            )) begin
           record.union_check = UNION_SUM;
           record.sum_i = s.freq.sum_i;
           record.sum_q = s.freq.sum_q;
@@ -464,9 +468,14 @@ module tb_frame_class;
       // Hand off at the first found and strong first payload symbol at or past block B with
       // the loop hold clear, restart after a missed block, and re-estimate in every later frame
       if (s.position == HANDOFF_POSITION) begin
-        outcome = model_first_payload(s.freq, s.misses == 0, record.rotated.symbol_count[0],
-                                      record.rotated.loop_hold, blocks_needed,
-                                      configs[c].gain_target);
+        outcome = model_first_payload(
+            s.freq,
+            s.misses == 0,
+            record.rotated.symbol_count[0],
+            record.rotated.loop_hold,
+            blocks_needed,
+            configs[c].gain_target
+        );
         record.union_check = (outcome.decision == FREQ_RESTART) ? UNION_RESTART
             : s.armed ? UNION_FREE : UNION_NONE;
         if (outcome.decision == FREQ_RESTART) begin
@@ -690,11 +699,18 @@ module tb_frame_class;
       increments_seen++;
       if (!update_write.valid || update_write.value.kind != UPDATE_INCREMENT
           || update_write.channel != record.rotated.channel
-          || int'($signed(update_write.value.payload)) != record.increment_i
-          || int'(update_write.increment_q) != record.increment_q
-          || update_write.apply_count != record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS))
-        fail($sformatf("channel %0d: increment %p, expected %0d %0d", record.rotated.channel,
-                       update_write, record.increment_i, record.increment_q));
+          || int'($signed(
+              update_write.value.payload
+          )) != record.increment_i || int'(update_write.increment_q) != record.increment_q ||
+              update_write.apply_count !=
+              record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS))
+        fail($sformatf(
+             "channel %0d: increment %p, expected %0d %0d",
+             record.rotated.channel,
+             update_write,
+             record.increment_i,
+             record.increment_q
+             ));
     end else if (update_write.valid && update_write.value.kind == UPDATE_INCREMENT) begin
       fail($sformatf("increment %p not expected", update_write));
     end
@@ -751,7 +767,7 @@ module tb_frame_class;
     union_ctx_t want;
     bit write;
     write = u_dut.union_write_s14;
-    seen = u_dut.union_write_data_s14;
+    seen  = u_dut.union_write_data_s14;
     if (write && !record.frame) begin
       fail("union write without a frame pass");
       return;

@@ -301,8 +301,8 @@ module tb_freq;
 
   // Judge one handoff against the rule's pass 36 and, for an estimate, the true offset
   function automatic void check_handoff();
-    int  c;
-    int  log2_blocks;
+    int c;
+    int log2_blocks;
     real estimate;
     real error_value;
     handoff_expect_t e;
@@ -355,14 +355,17 @@ module tb_freq;
         $display("channel %0d trial %0d: handoff %0d under phase lock", c, trial[c],
                  freq_derotator_handoff_s26.freq);
         if (freq_derotator_handoff_s26.freq != '0)
-          fail($sformatf("channel %0d: handoff %0d under phase lock, expected 0", c,
-                         freq_derotator_handoff_s26.freq));
+          fail($sformatf(
+               "channel %0d: handoff %0d under phase lock, expected 0",
+               c,
+               freq_derotator_handoff_s26.freq
+               ));
       end
       RESTART_TRIAL: begin
         if (e.handoff.decision == FREQ_HANDOFF) begin
           restart_handoffs++;
-          $display("channel %0d trial %0d: handoff from block %0d after %0d restarts", c,
-                   trial[c], e.block, reference_restarts[c]);
+          $display("channel %0d trial %0d: handoff from block %0d after %0d restarts", c, trial[c],
+                   e.block, reference_restarts[c]);
           if (e.block != RESTART_HANDOFF_BLOCK[log2_blocks]
               || reference_restarts[c] != RESTARTS_EXPECTED)
             fail($sformatf(
@@ -378,8 +381,11 @@ module tb_freq;
           $display("channel %0d trial %0d: re-estimate %0d of block %0d under loop hold", c,
                    trial[c], freq_derotator_handoff_s26.freq, e.block);
           if (freq_derotator_handoff_s26.freq != '0)
-            fail($sformatf("channel %0d: re-estimate %0d under loop hold, expected 0", c,
-                           freq_derotator_handoff_s26.freq));
+            fail($sformatf(
+                 "channel %0d: re-estimate %0d under loop hold, expected 0",
+                 c,
+                 freq_derotator_handoff_s26.freq
+                 ));
         end
       end
       REESTIMATE_TRIAL: begin
@@ -391,14 +397,23 @@ module tb_freq;
         if (e.block >= 2 && e.block <= UNLOCKED_BLOCKS) begin
           unlocked_reestimates++;
           if (e.handoff.shift != EXPECTED_SHIFTS[e.block])
-            fail($sformatf("channel %0d block %0d: shift %0d, the sequence gives %0d", c, e.block,
-                           e.handoff.shift, EXPECTED_SHIFTS[e.block]));
+            fail($sformatf(
+                 "channel %0d block %0d: shift %0d, the sequence gives %0d",
+                 c,
+                 e.block,
+                 e.handoff.shift,
+                 EXPECTED_SHIFTS[e.block]
+                 ));
         end
         if (e.block > UNLOCKED_BLOCKS) begin
           locked_reestimates++;
           if (freq_derotator_handoff_s26.freq != '0)
-            fail($sformatf("channel %0d block %0d: re-estimate %0d under phase lock", c, e.block,
-                           freq_derotator_handoff_s26.freq));
+            fail($sformatf(
+                 "channel %0d block %0d: re-estimate %0d under phase lock",
+                 c,
+                 e.block,
+                 freq_derotator_handoff_s26.freq
+                 ));
         end
       end
       LEVEL_TRIAL: begin
@@ -497,8 +512,12 @@ module tb_freq;
                     product_q);
         if (product_i > product_q && product_i > -product_q) reference_matches[c]++;
       end
-      summed_s10 = model_pilot(models[c], position, longint'(derotator_frame_pass_s10.symbol.i),
-                               longint'(derotator_frame_pass_s10.symbol.q));
+      summed_s10 = model_pilot(
+          models[c],
+          position,
+          longint'(derotator_frame_pass_s10.symbol.i),
+          longint'(derotator_frame_pass_s10.symbol.q)
+      );
       if (summed_s10) begin
         check.check = UNION_SUM;
         check.sum_i = models[c].sum_i;
@@ -513,9 +532,14 @@ module tb_freq;
 
     // Restart, hand off or re-estimate at the first payload symbol
     if (position == HANDOFF_POSITION && models[c].blocks >= 1) begin
-      result = model_first_payload(models[c], block_found[c], phase_lock_first_payload[c],
-                                   derotator_frame_pass_s10.loop_hold,
-                                   1 << configs[c].freq_blocks_log2, configs[c].gain_target);
+      result = model_first_payload(
+          models[c],
+          block_found[c],
+          phase_lock_first_payload[c],
+          derotator_frame_pass_s10.loop_hold,
+          1 << configs[c].freq_blocks_log2,
+          configs[c].gain_target
+      );
       check.check = UNION_NONE;
       if (trial[c] == LEVEL_TRIAL) check_level(c, result);
       if (result.decision == FREQ_RESTART) begin
@@ -542,8 +566,9 @@ module tb_freq;
       };
 
     // End the trial once its last handoff has been applied
-    if (position == HANDOFF_APPLY_WRITER + 1 && handoffs_decided[c] >= trial_handoffs(c)
-        && pause[c] == 0 && !clear_due[c]) begin
+    if (position == HANDOFF_APPLY_WRITER + 1 && handoffs_decided[c] >= trial_handoffs(
+            c
+        ) && pause[c] == 0 && !clear_due[c]) begin
       pause[c] = PAUSE_CYCLES;
       clear_due[c] = 1'b1;
     end
@@ -573,8 +598,8 @@ module tb_freq;
       UNION_NONE: begin
         union_checks++;
         if (write)
-          fail($sformatf("channel %0d: union write at position %0d, none expected", e.channel,
-                         e.position));
+          fail($sformatf(
+               "channel %0d: union write at position %0d, none expected", e.channel, e.position));
       end
       UNION_SUM, UNION_RESTART: begin
         union_checks++;
@@ -625,8 +650,12 @@ module tb_freq;
       if (!write.valid || write.value.kind != UPDATE_HANDOFF || int'(write.channel) != e.channel
           || write.apply_count != e.apply_count || write.value.payload != '0
           || write.increment_q != '0)
-        fail($sformatf("channel %0d: handoff apply %p, expected one with count %0d", e.channel,
-                       write, e.apply_count));
+        fail($sformatf(
+             "channel %0d: handoff apply %p, expected one with count %0d",
+             e.channel,
+             write,
+             e.apply_count
+             ));
     end else if (write.valid && write.value.kind == UPDATE_HANDOFF) begin
       fail($sformatf("handoff apply %p not expected", write));
     end
@@ -684,8 +713,9 @@ module tb_freq;
     // Hold the loop at the first payload symbol after the restart trial's handoff, and give
     // pass 36 the lock state of its trial and block
     if (carriers[c].position == PILOT_LENGTH - 1)
-      phase_lock_first_payload[c] = locked_trial(c)
-          || (trial[c] == REESTIMATE_TRIAL && models[c].blocks > UNLOCKED_BLOCKS);
+      phase_lock_first_payload[c] = locked_trial(
+          c
+      ) || (trial[c] == REESTIMATE_TRIAL && models[c].blocks > UNLOCKED_BLOCKS);
     if (carriers[c].position == HANDOFF_POSITION)
       pass.loop_hold = restart_trial(c) && models[c].handed_off;
 
@@ -698,8 +728,9 @@ module tb_freq;
     // Image of the modulator: I stays, Q takes g*(Q*cos(phi) - I*sin(phi))
     if (image_channel(c)) begin
       image_i = i_value;
-      image_q = $pow(10.0, IMAGE_GAIN_DB / 20.0) * (q_value * $cos(IMAGE_PHASE_DEGREES * PI / 180.0)
-          - i_value * $sin(IMAGE_PHASE_DEGREES * PI / 180.0));
+      image_q = $pow(10.0, IMAGE_GAIN_DB / 20.0) *
+          (q_value * $cos(IMAGE_PHASE_DEGREES * PI / 180.0) -
+           i_value * $sin(IMAGE_PHASE_DEGREES * PI / 180.0));
       i_value = image_i;
       q_value = image_q;
     end
@@ -782,18 +813,21 @@ module tb_freq;
 
     // Expect the estimator's fields where the plan places them
     if (estimator_bits() != planned_estimator_bits())
-      fail($sformatf("union_freq_t places the estimator's fields at %h, the plan at %h",
-                     estimator_bits(), planned_estimator_bits()));
+      fail($sformatf(
+           "union_freq_t places the estimator's fields at %h, the plan at %h",
+           estimator_bits(),
+           planned_estimator_bits()
+           ));
 
     // Find the level blocks one below W and at W for each target
     for (int k = 0; k < 4; k++) begin
       level_limit[k] = weak_limit(8'(LEVEL_TARGETS[k]));
       for (int h = 0; h < 2; h++)
-        find_level_block(level_limit[k] - 1 + h, level_amplitude[k][h], level_split[k][h],
-                         level_tail[k][h]);
-      $display("target %0d: W = %0d, blocks (%0d, %0d, %0d) and (%0d, %0d, %0d)",
-               LEVEL_TARGETS[k], level_limit[k], level_amplitude[k][0], level_split[k][0],
-               level_tail[k][0], level_amplitude[k][1], level_split[k][1], level_tail[k][1]);
+      find_level_block(level_limit[k] - 1 + h, level_amplitude[k][h], level_split[k][h],
+                       level_tail[k][h]);
+      $display("target %0d: W = %0d, blocks (%0d, %0d, %0d) and (%0d, %0d, %0d)", LEVEL_TARGETS[k],
+               level_limit[k], level_amplitude[k][0], level_split[k][0], level_tail[k][0],
+               level_amplitude[k][1], level_split[k][1], level_tail[k][1]);
     end
 
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -816,12 +850,17 @@ module tb_freq;
       cycle++;
       if (freq_derotator_handoff_s26.valid) check_handoff();
       for (int c = 0; c < NUM_CARRIERS; c++)
-        if (expected[c].cycle >= 0 && cycle > expected[c].cycle) begin
-          fail($sformatf("channel %0d: no handoff at cycle %0d, the rule expects %s %0d of block %0d",
-                         c, expected[c].cycle, expected[c].handoff.decision.name(),
-                         expected[c].handoff.value, expected[c].block));
-          expected[c].cycle = -1;
-        end
+      if (expected[c].cycle >= 0 && cycle > expected[c].cycle) begin
+        fail($sformatf(
+             "channel %0d: no handoff at cycle %0d, the rule expects %s %0d of block %0d",
+             c,
+             expected[c].cycle,
+             expected[c].handoff.decision.name(),
+             expected[c].handoff.value,
+             expected[c].block
+             ));
+        expected[c].cycle = -1;
+      end
       if (rst_n) begin
         check_union();
         check_apply();
@@ -934,8 +973,9 @@ module tb_freq;
     // imaginary term (half an LSB of 34 terms against the real sum), by the floor of the gain
     // shift, and by four standard errors of the noise.
     if (image_estimates != NUM_CARRIERS / 2 * UNLOCKED_BLOCKS)
-      fail($sformatf("%0d image estimates, expected %0d", image_estimates,
-                     NUM_CARRIERS / 2 * UNLOCKED_BLOCKS));
+      fail($sformatf(
+           "%0d image estimates, expected %0d", image_estimates, NUM_CARRIERS / 2 * UNLOCKED_BLOCKS
+           ));
     if (image_estimates > 1) begin
       mean = image_sum / real'(image_estimates);
       deviation = $sqrt((image_square_sum / real'(image_estimates) - mean * mean)
@@ -944,7 +984,7 @@ module tb_freq;
           / (image_read_sum / real'(image_estimates)) / (2.0 * PI);
       bias_bound = quantization_bias + real'(1 << MAX_SHIFT) / 1048576.0
           + BIAS_SIGMAS * deviation / $sqrt(real'(image_estimates));
-      $display("image: %0d one-block estimates, mean %0.7f, deviation %0.7f, bound %0.7f", 
+      $display("image: %0d one-block estimates, mean %0.7f, deviation %0.7f, bound %0.7f",
                image_estimates, mean, deviation, bias_bound);
       if (mean > bias_bound || mean < -bias_bound)
         fail($sformatf("image bias %0.7f cycle per symbol beyond %0.7f", mean, bias_bound));

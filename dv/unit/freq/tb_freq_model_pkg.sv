@@ -83,7 +83,9 @@ package tb_freq_model_pkg;
     longint q;
     i = shift_floor(symbol_i, SYMBOL_SHIFT);
     q = shift_floor(symbol_q, SYMBOL_SHIFT);
-    unique case (tb_frame_pkg::label_quadrant(PILOT_LABELS[position]))
+    unique case (tb_frame_pkg::label_quadrant(
+        PILOT_LABELS[position]
+    ))
       0: begin
         stripped_i = i;
         stripped_q = q;
@@ -109,7 +111,9 @@ package tb_freq_model_pkg;
                                         output int symbol_q);
     longint i;
     longint q;
-    unique case (tb_frame_pkg::label_quadrant(PILOT_LABELS[position]))
+    unique case (tb_frame_pkg::label_quadrant(
+        PILOT_LABELS[position]
+    ))
       0: begin
         i = stripped_i;
         q = stripped_q;
@@ -258,7 +262,7 @@ package tb_freq_model_pkg;
         result.value = angle_value(result.angle, result.shift);
       end
     end else if (model.blocks >= blocks_needed && found && !result.weak_read && !loop_hold) begin
-      result.decision = FREQ_HANDOFF;
+      result.decision  = FREQ_HANDOFF;
       model.handed_off = 1'b1;
       if (!phase_locked) begin
         result.angle = sum_angle(model.sum_i, model.sum_q);
