@@ -203,44 +203,64 @@ about 0.0024 cycles per symbol at 10 dB Es/N0, falling to 0.0017, 0.0012 and
 Unit test
 ---------
 
-The testbench in ``dv/unit/freq`` runs 48 estimates at 10 dB, with offsets
-spread evenly over -0.05 to 0.05 cycles per symbol and random phases, half
-over one block and half over four blocks. The derotator model holds a zero
-phase, so every estimate is compared with the carrier's true offset. Each
-estimate must lie within five times the figure above, the root mean square
-error over each half within 1.5 times it, and the four-block error must be
-smaller than the one-block error. A channel is cleared after its handoff and
-acquires again for its next estimate, and a second handoff within one lock
-fails the test. Every channel then runs a fourth trial in which its pilot 35
-reads L set, while every other pass takes L from bit 0 of its symbol count,
-and each of these 16 handoffs must be exactly zero. In a fifth trial every
-channel sends block 1 at an eighth of the level, so that it is found but its
-sum is weak, and block 2 without pilots, so that it is missed. Both restart
-the sum and ``blocks`` counts on, so a channel with B = 1 must hand off at
-pilot 35 of block 3 and one with B = 4 at pilot 35 of block 4, over blocks 3
-and 4, after exactly two restarts. The unit is reset once in mid-traffic, one
-cycle after a summed pilot, so that the pilot is still inside the estimator.
-No lock or handoff may appear in the first 16 cycles after that reset, and
-the estimator must write no union word in them or in the first 12 cycles
-after the first reset, because no pilot has been summed since.
+The testbench in ``dv/unit/freq`` drives the frame sync with 16 channels and
+a derotator model that holds a zero phase, so every estimate sees the whole
+offset. Three trials run 48 first handoffs at 10 dB, with offsets spread
+evenly over -0.05 to 0.05 cycles per symbol and random phases, half with
+B = 1 and half with B = 4. Each estimate must lie within five times the
+figure above, the root mean square error of each half within 1.5 times it,
+and the four-block error must be smaller than the one-block error. A fourth
+trial gives the first payload symbol L set, and its 16 handoffs must be zero.
+A fifth sends block 1 at an eighth of the level (found, weak) and block 2
+without pilots (missed), so B = 1 must hand off at position 36 of block 3 and
+B = 4 at position 36 of block 4 after exactly two restarts, and the
+re-estimate of the next block, whose pass 36 has ``loop_hold`` set, must be
+zero. A sixth runs ten blocks with B = 1 and L clear through block 8, and
+expects the shifts 1, 1, 2, 2, 2, 2, 3 and a zero re-estimate under L. Its
+even channels carry an I/Q image of 1 dB and 5 degrees at zero offset and
+30 dB, and the mean of their one-block estimates must stay within the floor
+terms of the products and four standard errors of zero. A seventh sends
+noise-free blocks that sum to W - 1 and to W at power targets of -32, -48,
+-64 and 32, and expects a restart, the handoff, a zero re-estimate and a
+value in blocks 1 to 4.
 
-The testbench also applies the handoff rule of this chapter to every locked
-frame pass, with the arithmetic above (stripping, floor shifts, normalization
-and CORDIC iterations) written in the testbench, and counts a label as a match
-when the stripped product lies within 45 degrees of zero. Every handoff must
-leave exactly 16 cycles after the pilot 35 that the rule picks, and every
-handoff with L clear must equal the reference value bit for bit.
+An eighth trial checks the quiet gate. From the block of the first handoff
+on, the first payload symbol reads quiet set with L clear at the first
+handoff and at one re-estimate, both clear at another, and both set at the
+last. The two quiet handoffs must be zero although their sums are found,
+strong and of a non-zero angle, and the re-estimate with both clear must
+carry the reference value, which is not zero. In every trial the first
+payload symbol's judgement is the one the trial gives, pilot 35 and every
+other frame pass read the opposite, and cycles without a frame pass
+alternate, so a gate that takes the judgement of another pass gives a wrong
+value. Pilot 35 likewise reads the opposite L except in
+the sixth trial.
 
-The frame classification test (``dv/unit/frame_class``) checks the block of
-every handoff when B is lowered or raised within a lock, when ``loop_hold``
-holds the handoff back and when the block at which the handoff is due has no
-pilots. That carrier has B = 2 and misses block 2, and must hand off at pilot
-35 of block 3, the first found block after the restart.
+The testbench applies the handoff rule to every locked frame pass with its
+own reference of the estimator (``tb_freq_model_pkg``: stripping, products 1
+to 34, floor shifts, the weak threshold of the power target, normalization,
+CORDIC and the gain shift), which also serves the frame classification test.
+Every handoff must leave 16 cycles after its pass 36 and equal the reference
+bit for bit. Each pilot's union write must hold the reference's sums and
+previous symbol at bits 3 to 48 and 97 to 118 and put back every other bit.
+Pilot 35 and a pass 36 that does not restart write nothing, and a restart
+writes both sums zero. The first handoff's apply must come from position 43 of its own frame
+with the apply count of position 47, each re-estimate's from position 162 of
+its armed frame with the count of position 166, and no other handoff apply
+may appear. The unit is reset once in mid-traffic, one cycle after a summed
+pilot, and no lock, handoff or union write of the estimator may follow within
+16 cycles.
 
-``jd_freq_est_checker`` is bound to the estimator. It asserts that only pilots
-of a locked channel are summed, that the sum is cleared only at a frame start,
-that each summed pilot writes the union four cycles later, that a handoff
-leaves exactly 16 cycles after the last pilot of its last block unless a lost
-lock, a missed block or a weak sum cancels it at Y11, that a pilot 35 that
-restarts the sum writes it as zero, and that a handoff whose pilot 35 read L
-set is zero. The checker forms the weak test itself from the union word.
+The frame classification test (``dv/unit/frame_class``) checks the handoffs
+of 12 blind and announced carriers against the same reference, bit for bit:
+B lowered from 8 to 1 and raised from 1 to 8 in block 3, ``loop_hold`` over
+block 1, and a carrier with B = 2 that misses block 2 and must hand off at
+position 36 of block 3. L is bit 0 of the pass's symbol count. The first
+payload symbol reads quiet on even carriers and clear on odd ones before the
+first handoff, and bit 2 of its count after it, which turns with every frame
+because a frame is 4 modulo 64 symbols, so re-estimates alternate; every
+other pass reads the opposite of its frame's first payload symbol. The test
+fails unless first handoffs and re-estimates whose sums would hand off each
+occur with L clear and quiet clear and with L clear and quiet set. Its
+applies follow the rule above, and at least 24 of them must come from
+position 162.

@@ -11,6 +11,7 @@ module tb_frame;
   localparam int WATCHDOG_CYCLES = 1000000;
   localparam int CLASS_DELAY = 15;
   localparam int HANDOFF_DELAY = 27;
+  localparam int QUIET_DELAY = DEROTATOR_LATENCY + 4;
   // Blind carriers with a QPSK payload and no residual rotation once the pilots are resolved
   localparam int CLASS_QPSK_CARRIERS[3] = '{5, 12, 13};
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
@@ -70,6 +71,7 @@ module tb_frame;
     bit hold_span;
     bit handoff_apply;
     bit handoff_due;
+    bit quiet;
     timing_hold_write_t hold_seen;
   } record_t;
 
@@ -94,6 +96,7 @@ module tb_frame;
   symbol_pass_t timing_frame_pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
   iq_signs_t detector_frame_iq_s12;
+  logic detector_frame_quiet_s14;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
   timing_hold_write_t frame_timing_hold_s10;
@@ -110,6 +113,7 @@ module tb_frame;
       .timing_frame_pass_s0      (timing_frame_pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .detector_frame_iq_s12     (detector_frame_iq_s12),
+      .detector_frame_quiet_s14  (detector_frame_quiet_s14),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
       .frame_timing_hold_s10     (frame_timing_hold_s10),
@@ -155,6 +159,7 @@ module tb_frame;
   int handoffs_seen;
   int reestimates_seen;
   int handoff_applies;
+  int reestimate_applies;
   int flag_checks;
 
   // Classifier state expected per carrier
@@ -553,6 +558,7 @@ module tb_frame;
     constellation_mode_e mode;
     bit detect;
     int matches_resolved;
+    symbol_count_t first_count;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
     mode = record.rotated.configuration.constellation_mode;
@@ -560,6 +566,14 @@ module tb_frame;
     if (pilot && tp == 0) e.run = 1;
     else if (pilot && tp == e.run) e.run++;
     else e.run = 0;
+
+    // Give the first payload symbol the quiet judgement of bit 2 of its count, which turns with
+    // every frame, and every other pass the opposite of its frame's first payload symbol
+    record.quiet = record.rotated.symbol_count[1];
+    if (e.locked) begin
+      first_count  = symbol_count_t'(int'(record.rotated.symbol_count) + PILOT_LENGTH - e.position);
+      record.quiet = (e.position == PILOT_LENGTH) ? first_count[2] : !first_count[2];
+    end
 
     if (!e.locked) begin
       record.locked = 1'b0;
@@ -655,10 +669,13 @@ module tb_frame;
         e.rotation = record.rotation;
         e.slip = record.slip_event ? record.rotation : 0;
       end
-      // Every frame from the handoff on writes the store at its first payload symbol and
-      // applies it at position 47, written by position 43
+      // Every frame from the handoff on writes the store at its first payload symbol. The
+      // first handoff is applied at position 47, written by position 43, and a re-estimate of an
+      // armed frame at position 166, written by position 162.
       if (e.position == PILOT_LENGTH && handed_off[c]) record.handoff_due = 1'b1;
-      if (e.position == HANDOFF_APPLY_WRITER && handed_off[c]) record.handoff_apply = 1'b1;
+      if ((e.position == HANDOFF_APPLY_WRITER && handed_off[c] && !armed[c])
+          || (e.position == REESTIMATE_APPLY_WRITER && armed[c]))
+        record.handoff_apply = 1'b1;
       if (e.position == PILOT_LENGTH && check_rotation[c]) begin
         record.check_slip = 1'b1;
         record.slip = (e.blocks >= 1) ? e.slip : 0;
@@ -1055,6 +1072,7 @@ module tb_frame;
     end
     if (write.valid && write.value.kind == UPDATE_HANDOFF) begin
       handoff_applies++;
+      if (record.position == REESTIMATE_APPLY_WRITER) reestimate_applies++;
       if (!record.handoff_apply || write.value.payload != '0 || write.increment_q != '0)
         fail($sformatf("channel %0d: handoff apply %p at position %0d", c, write, record.position));
     end else if (record.handoff_apply) begin
@@ -1147,10 +1165,12 @@ module tb_frame;
     bit done;
 
     errors = 0;
+    reestimate_applies = 0;
     cycle = RECORD_DEPTH;
     rst_n = 1'b0;
     timing_frame_pass_s0 = '0;
     derotator_frame_pass_s10 = '0;
+    detector_frame_quiet_s14 = 1'b0;
     ingress_ctx_clear = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) last_issue[c] = -100;
     for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
@@ -1178,6 +1198,8 @@ module tb_frame;
       records[cycle%RECORD_DEPTH] = record;
       timing_frame_pass_s0 <= pass;
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].frame
+          ? records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet : cycle[0];
 
       if (cycle % 20000 == 0)
         $display("cycle %0d: %0d flag checks, %0d errors", cycle, flag_checks, errors);
@@ -1203,6 +1225,8 @@ module tb_frame;
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].frame
+          ? records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet : cycle[0];
     end
 
     // Judge the scenario totals
@@ -1264,6 +1288,9 @@ module tb_frame;
         handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
     if (reestimates_seen < 2 * NUM_CARRIERS) fail("fewer re-estimates than two per carrier");
+    $display("%0d handoff applies from position %0d", reestimate_applies, REESTIMATE_APPLY_WRITER);
+    if (reestimate_applies < 2 * NUM_CARRIERS)
+      fail("fewer re-estimate applies than two per carrier");
     if (!untrusted_done) fail("the turn before the untrusted block was never made");
     if (!boundary_done) fail("the turn before the boundary block was never made");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,

@@ -13,6 +13,7 @@ module tb_frame_class;
   localparam int UPDATE_DELAY = 14;
   localparam int EVENT_DELAY = 15;
   localparam int HANDOFF_DELAY = 27;
+  localparam int QUIET_DELAY = DEROTATOR_LATENCY + 4;
   localparam int NOISE = 100;
   localparam int RUN_FRAMES = 12;
   localparam int CLEAR_QUIET = 48;
@@ -62,6 +63,7 @@ module tb_frame_class;
     int class_constellation;
     bit handoff;
     bit handoff_apply;
+    bit quiet;
     bit verdict;
     bit winner;
     int constellation;
@@ -122,6 +124,7 @@ module tb_frame_class;
   symbol_pass_t pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
   iq_signs_t detector_frame_iq_s12;
+  logic detector_frame_quiet_s14;
   channel_clear_t clear;
   frame_flags_t flags;
   commit_request_t commit;
@@ -136,6 +139,7 @@ module tb_frame_class;
       .timing_frame_pass_s0      (pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .detector_frame_iq_s12     (detector_frame_iq_s12),
+      .detector_frame_quiet_s14  (detector_frame_quiet_s14),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
       .frame_timing_hold_s10     (),
@@ -179,6 +183,8 @@ module tb_frame_class;
   int handoffs_expected;
   int handoff_applies;
   int reestimates_seen;
+  int reestimate_applies;
+  int settled_cases[2][2][2];
   int union_checks;
   int merged_writes;
   int held_reads;
@@ -299,6 +305,26 @@ module tb_frame_class;
     end
   endfunction
 
+  // Quiet judgement of the first payload symbol at a symbol count. Bit 2 of the count at
+  // position 36 turns with every frame (a frame is 4 modulo 64 symbols), so re-estimates
+  // alternate. Before the first handoff even channels read quiet and odd ones clear, so that
+  // first handoffs with L clear meet both.
+  function automatic bit first_payload_quiet(int c, int count, bit handed_off);
+    if (!handed_off) return (c % 2 == 0);
+    return count[2];
+  endfunction
+
+  // Judgement of any pass: the first payload symbol's, and the opposite for every other locked
+  // pass, taken for the first payload symbol of the same frame, so that a handoff gated by
+  // another pass's judgement is wrong
+  function automatic bit pass_quiet(int c, state_t s, int count);
+    int first_count;
+    if (!s.locked) return count[1];
+    first_count = (count + int'(HANDOFF_POSITION) - s.position) & ((1 << SYMBOL_COUNT_WIDTH) - 1);
+    if (s.position == HANDOFF_POSITION) return first_payload_quiet(c, count, s.handed_off);
+    return !first_payload_quiet(c, first_count, s.handed_off);
+  endfunction
+
   // Advance the expected state by one frame pass and fill in its record
   function automatic void expect_pass(int c, int tp, bit pilot, inout record_t record);
     state_t s;
@@ -311,8 +337,9 @@ module tb_frame_class;
     else if (pilot && tp == s.run) s.run++;
     else s.run = 0;
 
-    record.locked   = s.locked;
+    record.locked = s.locked;
     record.position = s.position;
+    record.quiet = pass_quiet(c, s, int'(record.rotated.symbol_count));
     if (!s.locked) begin
       if (s.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1 && s.run == PILOT_LENGTH)
       begin
@@ -444,8 +471,11 @@ module tb_frame_class;
         };
       end
 
-      // Apply every handoff at position 47 of its frame, with the write of position 43
-      if (s.position == HANDOFF_APPLY_WRITER && s.handed_off) record.handoff_apply = 1'b1;
+      // Apply the first handoff at position 47 of its own frame, written by position 43, and
+      // every re-estimate at position 166 of its armed frame, written by position 162
+      if ((s.position == HANDOFF_APPLY_WRITER && s.handed_off && !s.armed)
+          || (s.position == REESTIMATE_APPLY_WRITER && s.armed))
+        record.handoff_apply = 1'b1;
 
       // Judge the block at pilot 35. A missed block leaves the block count running.
       if (s.position == PILOT_LENGTH - 1) begin
@@ -472,6 +502,7 @@ module tb_frame_class;
             s.freq,
             s.misses == 0,
             record.rotated.symbol_count[0],
+            record.quiet,
             record.rotated.loop_hold,
             blocks_needed,
             configs[c].gain_target
@@ -482,6 +513,9 @@ module tb_frame_class;
           record.sum_i = 0;
           record.sum_q = 0;
         end
+        // Count the eligible handoffs by kind, L and quiet
+        if (outcome.eligible && outcome.angle != 0)
+          settled_cases[outcome.decision == FREQ_REESTIMATE][record.rotated.symbol_count[0]][record.quiet]++;
         if (outcome.decision inside {FREQ_HANDOFF, FREQ_REESTIMATE}) begin
           record.handoff = 1'b1;
           record.handoff_value = outcome.value;
@@ -519,6 +553,7 @@ module tb_frame_class;
     record.class_constellation = 0;
     record.handoff = 1'b0;
     record.handoff_apply = 1'b0;
+    record.quiet = cycle[0];
     record.verdict = 1'b0;
     record.winner = 1'b0;
     record.constellation = 0;
@@ -720,12 +755,14 @@ module tb_frame_class;
           || update_write.channel != record.rotated.channel
           || update_write.apply_count != record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS))
         fail($sformatf(
-             "channel %0d: handoff apply %p, expected at symbol count %0d",
+             "channel %0d: handoff apply %p, expected from position %0d at symbol count %0d",
              record.rotated.channel,
              update_write,
+             record.position,
              record.rotated.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS)
              ));
       handoff_applies++;
+      if (record.position == REESTIMATE_APPLY_WRITER) reestimate_applies++;
     end else if (update_write.valid && update_write.value.kind == UPDATE_HANDOFF) begin
       fail($sformatf("handoff apply %p not expected", update_write));
     end
@@ -745,6 +782,16 @@ module tb_frame_class;
     end
     if (!handoff.valid) return;
     handoffs_seen++;
+    if (record.handoff_kind != "" && handoff.channel == record.rotated.channel)
+      $display(
+          "channel %0d: %s %0d with L %0d quiet %0d, reference %0d",
+          handoff.channel,
+          record.handoff_kind,
+          handoff.freq,
+          record.rotated.symbol_count[0],
+          record.quiet,
+          record.handoff_value
+      );
     if (record.handoff_kind == "FREQ_REESTIMATE") reestimates_seen++;
     if (handoff.channel != record.rotated.channel || handoff.freq != record.handoff_value)
       fail($sformatf(
@@ -850,6 +897,8 @@ module tb_frame_class;
     handoffs_expected = 0;
     handoff_applies = 0;
     reestimates_seen = 0;
+    reestimate_applies = 0;
+    settled_cases = '{default: 0};
     union_checks = 0;
     merged_writes = 0;
     held_reads = 0;
@@ -889,6 +938,7 @@ module tb_frame_class;
     rst_n = 1'b0;
     pass_s0 = '0;
     derotator_frame_pass_s10 = '0;
+    detector_frame_quiet_s14 = 1'b0;
     clear = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -938,6 +988,7 @@ module tb_frame_class;
       records[cycle%RECORD_DEPTH] = record;
       pass_s0 <= pass;
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet;
 
       done = 1'b1;
       for (int c = 0; c < CHANNELS; c++) if (tx_frames[c] < RUN_FRAMES) done = 1'b0;
@@ -959,6 +1010,7 @@ module tb_frame_class;
       check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
       check_union(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet;
     end
 
     $display("%0d flag checks, %0d class events of %0d expected, %0d ambiguous, %0d changes",
@@ -977,9 +1029,24 @@ module tb_frame_class;
     $display(
         "%0d handoffs of %0d expected, verdicts of the lowered, raised and held carriers %0d %0d %0d",
         handoffs_seen, handoffs_expected, verdicts[LOWERED], verdicts[RAISED], verdicts[HELD]);
-    $display("%0d handoff applies", handoff_applies);
-    if (handoff_applies < CHANNELS)
+    $display("%0d handoff applies, %0d of them from position %0d", handoff_applies,
+             reestimate_applies, REESTIMATE_APPLY_WRITER);
+    if (handoff_applies < CHANNELS || reestimate_applies < 2 * CHANNELS)
       fail($sformatf("%0d handoff applies for %0d handoffs", handoff_applies, handoffs_expected));
+
+    // Expect each settled case among the handoffs whose sum would hand off
+    for (int kind = 0; kind < 2; kind++) begin
+      $display(
+          "%s with a sum to hand off: L clear %0d and %0d, L set %0d and %0d (quiet clear and set)",
+          kind ? "re-estimates" : "first handoffs", settled_cases[kind][0][0],
+          settled_cases[kind][0][1], settled_cases[kind][1][0], settled_cases[kind][1][1]);
+      if (settled_cases[kind][0][0] == 0 || settled_cases[kind][0][1] == 0)
+        fail($sformatf(
+             "no %s with L clear and quiet %s",
+             kind ? "re-estimate" : "first handoff",
+             (settled_cases[kind][0][0] == 0) ? "clear" : "set"
+             ));
+    end
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 2 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6

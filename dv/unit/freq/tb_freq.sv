@@ -10,7 +10,8 @@ module tb_freq;
   localparam int RESTART_TRIAL = ESTIMATE_TRIALS + 1;
   localparam int REESTIMATE_TRIAL = ESTIMATE_TRIALS + 2;
   localparam int LEVEL_TRIAL = ESTIMATE_TRIALS + 3;
-  localparam int TRIALS = ESTIMATE_TRIALS + 4;
+  localparam int QUIET_TRIAL = ESTIMATE_TRIALS + 4;
+  localparam int TRIALS = ESTIMATE_TRIALS + 5;
   localparam int PAUSE_CYCLES = 32;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam real ES_N0_DB = 10.0;
@@ -53,6 +54,14 @@ module tb_freq;
   localparam int LEVEL_TARGETS[4] = '{-32, -48, -64, 32};
   localparam int LEVEL_BLOCKS = 4;
 
+  // The quiet trial gives the first payload symbol the quiet judgement and L of a table, from the
+  // block of the first handoff on: B = 1 on even channels and B = 4 on odd ones. Only the
+  // re-estimate with both clear carries a value. Every other pass reads the opposite quiet.
+  localparam int QUIET_HANDOFFS = 4;
+  localparam bit QUIET_PLAN[2][QUIET_HANDOFFS] = '{'{1, 1, 0, 1}, '{1, 0, 1, 1}};
+  localparam bit QUIET_LOCK_PLAN[QUIET_HANDOFFS] = '{0, 0, 0, 1};
+  localparam real QUIET_OFFSET = 0.01;
+
   localparam int CONFIRM_THRESHOLD = 18;
   localparam int HANDOFF_DELAY = 16;
   localparam int UPDATE_DELAY = 3;
@@ -85,6 +94,7 @@ module tb_freq;
   typedef struct {
     bit valid;
     int channel;
+    int position;
     symbol_count_t apply_count;
   } apply_expect_t;
 
@@ -99,6 +109,7 @@ module tb_freq;
   update_write_t frame_derotator_update_s13;
   freq_handoff_write_t freq_derotator_handoff_s26;
   frame_status_t frame_regs_status_s14;
+  logic detector_frame_quiet_s14;
 
   jd_frame_sync u_dut (
       .clk                       (clk),
@@ -106,6 +117,7 @@ module tb_freq;
       .timing_frame_pass_s0      (timing_frame_pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .detector_frame_iq_s12     (detector_frame_iq_s12),
+      .detector_frame_quiet_s14  (detector_frame_quiet_s14),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
       .frame_timing_hold_s10     (),
@@ -126,6 +138,7 @@ module tb_freq;
   int handoffs_in_trial[NUM_CARRIERS];
   int handoffs_decided[NUM_CARRIERS];
   bit phase_lock_first_payload[NUM_CARRIERS];
+  bit quiet_first_payload[NUM_CARRIERS];
   int tx_block[NUM_CARRIERS];
   rotated_pass_t rotated_delay[DEROTATOR_LATENCY];
 
@@ -139,6 +152,10 @@ module tb_freq;
   int unlocked_reestimates;
   int locked_reestimates;
   int level_checks;
+  int quiet_handoffs;
+  int quiet_reestimates;
+  int quiet_values;
+  int reestimate_applies;
   int union_checks;
   int apply_checks;
   int reset_cycle;
@@ -184,6 +201,7 @@ module tb_freq;
       return (c % 2 == 0) ? 0.0
           : -REESTIMATE_OFFSET + 2.0 * REESTIMATE_OFFSET * real'(c / 2) / real'(NUM_CARRIERS / 2 - 1);
     if (t == LEVEL_TRIAL) return 0.0;
+    if (t == QUIET_TRIAL) return ((c % 2 == 0) ? 1.0 : -1.0) * (QUIET_OFFSET + 0.002 * real'(c));
     index = (t % ESTIMATE_TRIALS) * NUM_CARRIERS + c;
     return -MAX_OFFSET + 2.0 * MAX_OFFSET * real'((index * 7) % (NUM_CARRIERS * ESTIMATE_TRIALS))
         / real'(NUM_CARRIERS * ESTIMATE_TRIALS - 1);
@@ -207,6 +225,7 @@ module tb_freq;
       RESTART_TRIAL: return 2;
       REESTIMATE_TRIAL: return REESTIMATE_BLOCKS;
       LEVEL_TRIAL: return LEVEL_BLOCKS - 1;
+      QUIET_TRIAL: return QUIET_HANDOFFS;
       default: return 1;
     endcase
   endfunction
@@ -222,6 +241,7 @@ module tb_freq;
       configs[c].freq_blocks_log2 = 2'd0;
       es_n0 = (c % 2 == 0) ? IMAGE_ES_N0_DB : OFFSET_ES_N0_DB;
     end
+    if (trial[c] == QUIET_TRIAL) configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
     if (trial[c] == LEVEL_TRIAL) begin
       configs[c].freq_blocks_log2 = 2'd0;
       configs[c].gain_target = 8'(LEVEL_TARGETS[c%4]);
@@ -416,6 +436,9 @@ module tb_freq;
                  ));
         end
       end
+      QUIET_TRIAL: begin
+        check_quiet(c, e);
+      end
       LEVEL_TRIAL: begin
         $display("channel %0d block %0d: %s %0d at target %0d", c, e.block,
                  e.handoff.decision.name(), freq_derotator_handoff_s26.freq,
@@ -436,6 +459,62 @@ module tb_freq;
                ));
       end
     endcase
+  endfunction
+
+  // Step of the quiet trial's table that a block's first payload symbol reads, or -1 before it
+  function automatic int quiet_step(int c, int block);
+    return block - ((c % 2 == 0) ? 1 : 4);
+  endfunction
+
+  // Expect the quiet trial's handoffs: zero for a quiet pass 36 with L clear, first handoff or
+  // re-estimate, whose sum would otherwise hand off, and the reference's value with both clear
+  function automatic void check_quiet(int c, handoff_expect_t e);
+    int step;
+    bit quiet;
+    bit locked;
+    step = quiet_step(c, e.block);
+    if (step < 0 || step >= QUIET_HANDOFFS) begin
+      fail($sformatf(
+           "channel %0d: %s in block %0d, outside the quiet table",
+           c,
+           e.handoff.decision.name(),
+           e.block
+           ));
+      return;
+    end
+    quiet  = QUIET_PLAN[c%2][step];
+    locked = QUIET_LOCK_PLAN[step];
+    $display("channel %0d block %0d: %s %0d with L %0d quiet %0d, angle %0d shift %0d", c, e.block,
+             e.handoff.decision.name(), freq_derotator_handoff_s26.freq, locked, quiet,
+             e.handoff.angle, e.handoff.shift);
+    if ((step == 0) != (e.handoff.decision == FREQ_HANDOFF) || !e.handoff.eligible
+        || e.handoff.angle == 0)
+      fail($sformatf(
+           "channel %0d block %0d: %s, eligible %0d, angle %0d; the case wants %s with a sum to hand off",
+           c,
+           e.block,
+           e.handoff.decision.name(),
+           e.handoff.eligible,
+           e.handoff.angle,
+           (step == 0) ? "FREQ_HANDOFF" : "FREQ_REESTIMATE"
+           ));
+    if (locked) return;
+    if (quiet) begin
+      if (step == 0) quiet_handoffs++;
+      else quiet_reestimates++;
+      if (freq_derotator_handoff_s26.freq != '0)
+        fail($sformatf(
+             "channel %0d block %0d: %s %0d from a quiet first payload symbol, expected 0",
+             c,
+             e.block,
+             e.handoff.decision.name(),
+             freq_derotator_handoff_s26.freq
+             ));
+    end else begin
+      quiet_values++;
+      if (freq_derotator_handoff_s26.freq == '0)
+        fail($sformatf("channel %0d block %0d: re-estimate 0 with L and quiet clear", c, e.block));
+    end
   endfunction
 
   // Expect the level trial's outcome of each block: a restart below W, the handoff at W, then a
@@ -536,6 +615,7 @@ module tb_freq;
           models[c],
           block_found[c],
           phase_lock_first_payload[c],
+          quiet_first_payload[c],
           derotator_frame_pass_s10.loop_hold,
           1 << configs[c].freq_blocks_log2,
           configs[c].gain_target
@@ -557,16 +637,20 @@ module tb_freq;
     end
     union_ring[slot] = check;
 
-    // Expect the apply from position 43 of every frame from the handoff on
-    if (position == HANDOFF_APPLY_WRITER && models[c].handed_off)
+    // Expect the first handoff's apply from position 43 of its own frame, and a re-estimate's
+    // from position 162 of every armed frame
+    if ((position == HANDOFF_APPLY_WRITER && models[c].handed_off && !models[c].armed)
+        || (position == REESTIMATE_APPLY_WRITER && models[c].armed))
       apply_ring[(cycle+UPDATE_DELAY)%RING] = '{
           valid: 1'b1,
           channel: c,
+          position: position,
           apply_count: derotator_frame_pass_s10.symbol_count + symbol_count_t'(UPDATE_LEAD_SYMBOLS)
       };
 
     // End the trial once its last handoff has been applied
-    if (position == HANDOFF_APPLY_WRITER + 1 && handoffs_decided[c] >= trial_handoffs(
+    if (position == (models[c].armed ? REESTIMATE_APPLY_WRITER : HANDOFF_APPLY_WRITER) + 1
+        && handoffs_decided[c] >= trial_handoffs(
             c
         ) && pause[c] == 0 && !clear_due[c]) begin
       pause[c] = PAUSE_CYCLES;
@@ -647,13 +731,15 @@ module tb_freq;
     write = frame_derotator_update_s13;
     if (e.valid) begin
       apply_checks++;
+      if (e.position == REESTIMATE_APPLY_WRITER) reestimate_applies++;
       if (!write.valid || write.value.kind != UPDATE_HANDOFF || int'(write.channel) != e.channel
           || write.apply_count != e.apply_count || write.value.payload != '0
           || write.increment_q != '0)
         fail($sformatf(
-             "channel %0d: handoff apply %p, expected one with count %0d",
+             "channel %0d: handoff apply %p, expected one from position %0d with count %0d",
              e.channel,
              write,
+             e.position,
              e.apply_count
              ));
     end else if (write.valid && write.value.kind == UPDATE_HANDOFF) begin
@@ -712,10 +798,16 @@ module tb_freq;
 
     // Hold the loop at the first payload symbol after the restart trial's handoff, and give
     // pass 36 the lock state of its trial and block
-    if (carriers[c].position == PILOT_LENGTH - 1)
-      phase_lock_first_payload[c] = locked_trial(
-          c
-      ) || (trial[c] == REESTIMATE_TRIAL && models[c].blocks > UNLOCKED_BLOCKS);
+    if (carriers[c].position == PILOT_LENGTH - 1) begin
+      phase_lock_first_payload[c] = locked_trial(c) ||
+          (trial[c] == REESTIMATE_TRIAL && models[c].blocks > UNLOCKED_BLOCKS);
+      quiet_first_payload[c] = 1'b0;
+      if (trial[c] == QUIET_TRIAL) begin
+        index = quiet_step(c, models[c].blocks);
+        quiet_first_payload[c] = (index < 0) || QUIET_PLAN[c%2][index%QUIET_HANDOFFS];
+        phase_lock_first_payload[c] = (index >= 0) && QUIET_LOCK_PLAN[index%QUIET_HANDOFFS];
+      end
+    end
     if (carriers[c].position == HANDOFF_POSITION)
       pass.loop_hold = restart_trial(c) && models[c].handed_off;
 
@@ -792,6 +884,10 @@ module tb_freq;
     unlocked_reestimates = 0;
     locked_reestimates = 0;
     level_checks = 0;
+    quiet_handoffs = 0;
+    quiet_reestimates = 0;
+    quiet_values = 0;
+    reestimate_applies = 0;
     union_checks = 0;
     apply_checks = 0;
     image_estimates = 0;
@@ -808,7 +904,7 @@ module tb_freq;
     for (int k = 0; k < DEROTATOR_LATENCY; k++) rotated_delay[k] = '0;
     for (int k = 0; k < RING; k++) begin
       union_ring[k] = '{check: UNION_FREE, frame: 1'b0, default: 0};
-      apply_ring[k] = '{valid: 1'b0, channel: 0, apply_count: '0};
+      apply_ring[k] = '{valid: 1'b0, channel: 0, position: 0, apply_count: '0};
     end
 
     // Expect the estimator's fields where the plan places them
@@ -838,6 +934,7 @@ module tb_freq;
       clear_due[c] = 1'b0;
       trial[c] = 0;
       phase_lock_first_payload[c] = 1'b0;
+      quiet_first_payload[c] = 1'b0;
       start_trial(c);
     end
     repeat (5) @(posedge clk);
@@ -966,7 +1063,15 @@ module tb_freq;
       fail("re-estimates of the re-estimate trial missing");
     $display("%0d level blocks judged, expected %0d", level_checks, NUM_CARRIERS * LEVEL_BLOCKS);
     if (level_checks != NUM_CARRIERS * LEVEL_BLOCKS) fail("level blocks missing");
-    $display("%0d union writes and %0d handoff applies checked", union_checks, apply_checks);
+    $display(
+        "%0d quiet first handoffs, %0d quiet re-estimates and %0d re-estimates with L and quiet clear, expected %0d each",
+        quiet_handoffs, quiet_reestimates, quiet_values, NUM_CARRIERS);
+    if (quiet_handoffs != NUM_CARRIERS || quiet_reestimates != NUM_CARRIERS
+        || quiet_values != NUM_CARRIERS)
+      fail("handoffs of the quiet trial missing");
+    $display("%0d union writes and %0d handoff applies checked, %0d of them from position %0d",
+             union_checks, apply_checks, reestimate_applies, REESTIMATE_APPLY_WRITER);
+    if (reestimate_applies == 0) fail("no re-estimate apply checked");
 
     // Judge the image bias of the one-block estimates at zero offset. The image leaves no bias
     // over products 1 to 34, so the mean may differ from zero by the floor of each product's
@@ -1004,6 +1109,9 @@ module tb_freq;
   logic pilot_end_s10;
   logic trial_lock_s10;
   logic locked_s10;
+  logic quiet_s10;
+  logic idle_quiet;
+  logic [13:11] quiet_delay;
   iq_signs_t signs_s11;
 
   assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
@@ -1017,6 +1125,13 @@ module tb_freq;
       : pilot_end_s10 ? (trial[int'(derotator_frame_pass_s10.channel)] == REESTIMATE_TRIAL)
       == trial_lock_s10 : derotator_frame_pass_s10.symbol_count[0];
 
+  // Give the first payload symbol the quiet judgement of its trial and block, and pilot 35 and
+  // every other frame pass the opposite, so that a handoff gated by another pass's judgement is
+  // wrong. Cycles without a frame pass alternate.
+  assign quiet_s10 = !sign_frame_s10 ? idle_quiet
+      : first_payload_s10 ? quiet_first_payload[int'(derotator_frame_pass_s10.channel)]
+      : !quiet_first_payload[int'(derotator_frame_pass_s10.channel)];
+
   always @(posedge clk) begin
     signs_s11 <= '{
         valid: sign_frame_s10,
@@ -1026,6 +1141,19 @@ module tb_freq;
         pair_im: iq_pair_t'(int'(derotator_frame_pass_s10.sample_count) % 5 - 2)
     };
     detector_frame_iq_s12 <= signs_s11;
+  end
+
+  // Delay the judgement to Y14
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_quiet <= 1'b0;
+      quiet_delay <= '0;
+      detector_frame_quiet_s14 <= 1'b0;
+    end else begin
+      idle_quiet <= !idle_quiet;
+      quiet_delay <= {quiet_delay[12:11], quiet_s10};
+      detector_frame_quiet_s14 <= quiet_delay[13];
+    end
   end
 
 endmodule

@@ -45,6 +45,7 @@ package tb_freq_model_pkg;
   // Estimator state of one channel within a frame lock
   typedef struct {
     bit     handed_off;
+    bit     armed;
     int     blocks;
     longint sum_i;
     longint sum_q;
@@ -58,6 +59,8 @@ package tb_freq_model_pkg;
     longint read_i;
     longint read_q;
     bit weak_read;
+    bit settled;
+    bit eligible;
     int shift;
     longint angle;
     freq_t value;
@@ -210,6 +213,7 @@ package tb_freq_model_pkg;
 
   function automatic void model_lock(inout freq_model_t model);
     model.handed_off = 1'b0;
+    model.armed = 1'b0;
     model.blocks = 0;
   endfunction
 
@@ -223,6 +227,7 @@ package tb_freq_model_pkg;
     longint product_q;
     if (position == 0) begin
       model.blocks = (model.blocks < 15) ? model.blocks + 1 : 15;
+      model.armed  = model.handed_off;
       if (model.blocks == 1 || model.handed_off) begin
         model.sum_i = 0;
         model.sum_q = 0;
@@ -240,16 +245,19 @@ package tb_freq_model_pkg;
     return 1'b1;
   endfunction
 
-  // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the loop
-  // hold of the pass, and the configured blocks and power target
+  // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the quiet
+  // judgement of the pass, its loop hold, and the configured blocks and power target. A settled
+  // loop (L or quiet) zeroes the value of a first handoff and of a re-estimate alike.
   function automatic freq_outcome_t model_first_payload(
-      inout freq_model_t model, input bit found, input bit phase_locked, input bit loop_hold,
-      input int blocks_needed, input logic [7:0] gain_target);
+      inout freq_model_t model, input bit found, input bit phase_locked, input bit quiet,
+      input bit loop_hold, input int blocks_needed, input logic [7:0] gain_target);
     freq_outcome_t result;
     result.decision = FREQ_NONE;
     result.read_i = model.sum_i;
     result.read_q = model.sum_q;
     result.weak_read = weak_sum(model.sum_i, model.sum_q, weak_limit(gain_target));
+    result.settled = phase_locked || quiet;
+    result.eligible = 1'b0;
     result.shift = 0;
     result.angle = 0;
     result.value = '0;
@@ -257,23 +265,23 @@ package tb_freq_model_pkg;
     if (model.handed_off) begin
       result.decision = FREQ_REESTIMATE;
       result.shift = reestimate_shift(model.blocks);
-      if (!phase_locked && found && !result.weak_read && !loop_hold) begin
-        result.angle = sum_angle(model.sum_i, model.sum_q);
-        result.value = angle_value(result.angle, result.shift);
-      end
+      result.eligible = found && !result.weak_read && !loop_hold;
     end else if (model.blocks >= blocks_needed && found && !result.weak_read && !loop_hold) begin
       result.decision  = FREQ_HANDOFF;
+      result.eligible  = 1'b1;
       model.handed_off = 1'b1;
-      if (!phase_locked) begin
-        result.angle = sum_angle(model.sum_i, model.sum_q);
-        result.value = angle_value(result.angle, 0);
-      end
     end else if (!found || result.weak_read) begin
       result.decision = FREQ_RESTART;
       model.sum_i = 0;
       model.sum_q = 0;
     end else begin
       result.decision = FREQ_CONTINUE;
+    end
+
+    // Take the angle of an eligible sum, and hand it off unless the loop is settled
+    if (result.eligible) begin
+      result.angle = sum_angle(result.read_i, result.read_q);
+      if (!result.settled) result.value = angle_value(result.angle, result.shift);
     end
     return result;
   endfunction
