@@ -6,13 +6,17 @@ module tb_lock;
   localparam real PI = 3.141592653589793;
   localparam real ONE = 4096.0;
   localparam int OUTPUT_DELAY = 4;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 40_000_000;
   localparam int STREAMS = 2;
   localparam int HELD_CHANNELS = 48;
   localparam int CHANNELS = 3 + HELD_CHANNELS;
   localparam int HELD_SYMBOLS = 4000;
   localparam int HELD_LOCK_LIMIT = 2000;
   localparam int HELD_SETS = 6;
+  localparam int OUTER_BASE = 6000;
+  localparam int SCALED_SYMBOLS = 4000;
+  localparam int TURNING_SYMBOLS = 4000;
+  localparam real TURN_CYCLES = 0.022;
 
   typedef struct {
     string       name;
@@ -27,6 +31,19 @@ module tb_lock;
     int          lost_at[$];
     int          full_after_lock;
     int          differing_after_lock;
+    int          gain_target;
+    real         turn;
+    real         profile[3];
+    lock_state_t unscaled;
+    int          unscaled_acquired_at;
+    int          model_acquired[$];
+    int          model_lost[$];
+    int          design_locked;
+    int          design_first_lock;
+    int          mismatches;
+    string       first_mismatch;
+    longint      variance_sum;
+    int          variance_count;
   } channel_state_t;
 
   typedef struct {
@@ -92,6 +109,15 @@ module tb_lock;
       if (errors <= 20) begin
         $error("cycle %0d: %s", cycle, message);
       end
+    end
+  endfunction
+
+  // Check that reports every failure, for the few checks of a section's outcome
+  function automatic void check_always(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, message);
     end
   endfunction
 
@@ -167,6 +193,23 @@ module tb_lock;
               phase_lock,
               head.locked
               ));
+        if (phase_lock) begin
+          channels[head.index].design_locked++;
+          if (channels[head.index].design_first_lock < 0)
+            channels[head.index].design_first_lock = head.symbol;
+        end
+        if (phase_lock != head.locked || int'(status.error) != head.error) begin
+          if (channels[head.index].mismatches == 0)
+            channels[head.index].first_mismatch = $sformatf(
+                "symbol %0d: phase lock %0b error word %0d, reference %0b and %0d",
+                head.symbol,
+                phase_lock,
+                status.error,
+                head.locked,
+                head.error
+            );
+          channels[head.index].mismatches++;
+        end
       end
     end else begin
       check(!phase_lock, "phase lock without a symbol");
@@ -207,20 +250,29 @@ module tb_lock;
     real sample_q;
     real sigma;
     real angle;
+    real amplitude;
     int  a_i;
     int  a_q;
     int  error;
     bit  locked;
     bit  acquired;
     bit  lost;
+    bit  unscaled_acquired;
+    bit  unscaled_lost;
     int  mode;
     next_cycle();
     mode = blind ? MODEL_BLIND : channels[index].mode;
     draw_point(pilot ? MODEL_QPSK : channels[index].mode, point_i, point_q);
-    angle = channels[index].phase * PI / 180.0;
+    angle = (channels[index].phase + 360.0 * channels[index].turn * channels[index].symbols)
+        * PI / 180.0;
     sigma = $sqrt($pow(10.0, -snr_db / 10.0) / 2.0);
     sample_i = point_i * $cos(angle) - point_q * $sin(angle) + sigma * gaussian();
     sample_q = point_i * $sin(angle) + point_q * $cos(angle) + sigma * gaussian();
+
+    // Scale the symbol to the amplitude of the power target
+    amplitude = $pow(2.0, real'(channels[index].gain_target) / 64.0);
+    sample_i = amplitude * sample_i;
+    sample_q = amplitude * sample_q;
 
     pass = '0;
     pass.valid = 1'b1;
@@ -231,6 +283,7 @@ module tb_lock;
     pass.configuration.constellation_mode = constellation_mode_e'(mode);
     pass.configuration.detector = DETECTOR_E3;
     pass.configuration.hierarchical = channels[index].hierarchical;
+    pass.configuration.gain_target = 8'(channels[index].gain_target);
     pass.loop_hold = hold_loop;
     pass.symbol.i = quantize(sample_i);
     pass.symbol.q = quantize(sample_q);
@@ -253,7 +306,18 @@ module tb_lock;
       if (hier_i != a_i || hier_q != a_q) channels[index].differing_after_lock++;
     end
     lock_update(channels[index].model, error, channels[index].symbols, mode,
-                channels[index].hierarchical, pilot || hold_loop, acquired, lost);
+                channels[index].hierarchical, pilot || hold_loop, acquired, lost,
+                channels[index].gain_target);
+    lock_update(channels[index].unscaled, error, channels[index].symbols, mode,
+                channels[index].hierarchical, pilot || hold_loop, unscaled_acquired, unscaled_lost);
+    if (acquired) channels[index].model_acquired.push_back(channels[index].symbols);
+    if (lost) channels[index].model_lost.push_back(channels[index].symbols);
+    if (unscaled_acquired && channels[index].unscaled_acquired_at < 0)
+      channels[index].unscaled_acquired_at = channels[index].symbols;
+    if (!pilot && !hold_loop) begin
+      channels[index].variance_sum += variance_of(channels[index].model);
+      channels[index].variance_count++;
+    end
 
     // Expect a zero error on the pilots of a frame-locked channel
     if (pilot) begin
@@ -271,7 +335,7 @@ module tb_lock;
   endtask
 
   // Send a symbol whose e3 error word is exactly the given value, inside the inner 16-QAM square
-  task automatic send_word(input int index, input int word);
+  task automatic send_word(input int index, input int word, input int base = 1295);
     int a_i;
     int a_q;
     int error;
@@ -288,8 +352,9 @@ module tb_lock;
     pass.configuration.constellation_mode = constellation_mode_e'(channels[index].mode);
     pass.configuration.detector = DETECTOR_E3;
     pass.configuration.hierarchical = channels[index].hierarchical;
-    pass.symbol.i = signal_t'(1295 - 16 * word);
-    pass.symbol.q = signal_t'(1295 + 16 * word);
+    pass.configuration.gain_target = 8'(channels[index].gain_target);
+    pass.symbol.i = signal_t'(base - 16 * word);
+    pass.symbol.q = signal_t'(base + 16 * word);
     flags = '0;
     freq = '0;
     locked = channels[index].model.locked;
@@ -298,7 +363,7 @@ module tb_lock;
     error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
     check(error == word, $sformatf("edge symbol gives error word %0d, not %0d", error, word));
     lock_update(channels[index].model, error, channels[index].symbols, channels[index].mode,
-                channels[index].hierarchical, 1'b0, acquired, lost);
+                channels[index].hierarchical, 1'b0, acquired, lost, channels[index].gain_target);
     expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                            channel: pass.channel, error: error, locked: locked,
                            acquired: acquired, lost: lost});
@@ -330,7 +395,7 @@ module tb_lock;
     for (int e = -20; e <= 20; e++) begin
       trial = channels[index].model;
       lock_update(trial, 4 * e, 1, channels[index].mode, channels[index].hierarchical, 1'b0,
-                  acquired, lost);
+                  acquired, lost, channels[index].gain_target);
       variance = variance_of(trial);
       if ((side < 0 && variance > target) || (side > 0 && variance < target)) continue;
       if (magnitude(variance - target) < best_distance) begin
@@ -430,7 +495,7 @@ module tb_lock;
     for (int e = -31; e <= 31; e++) begin
       trial = channels[index].model;
       lock_update(trial, 4 * e, 1, channels[index].mode, channels[index].hierarchical, 1'b0,
-                  acquired, lost);
+                  acquired, lost, channels[index].gain_target);
       if (trial.mean > target) continue;
       if (target - trial.mean < best_distance) begin
         best_distance = target - trial.mean;
@@ -591,9 +656,9 @@ module tb_lock;
     end
   endtask
 
-  function automatic channel_state_t new_channel(input string name, input channel_t channel,
-                                                 input int mode, input real snr_db,
-                                                 input real phase, input bit hierarchical = 1'b1);
+  function automatic channel_state_t new_channel(
+      input string name, input channel_t channel, input int mode, input real snr_db,
+      input real phase, input bit hierarchical = 1'b1, input int gain_target = 0);
     channel_state_t state;
     state.name = name;
     state.channel = channel;
@@ -605,6 +670,19 @@ module tb_lock;
     state.model = lock_default();
     state.full_after_lock = 0;
     state.differing_after_lock = 0;
+    state.gain_target = gain_target;
+    state.turn = 0.0;
+    state.profile = '{phase, phase, phase};
+    state.unscaled = lock_default();
+    state.unscaled_acquired_at = -1;
+    state.model_acquired = {};
+    state.model_lost = {};
+    state.design_locked = 0;
+    state.design_first_lock = -1;
+    state.mismatches = 0;
+    state.first_mismatch = "";
+    state.variance_sum = 0;
+    state.variance_count = 0;
     return state;
   endfunction
 
@@ -623,6 +701,628 @@ module tb_lock;
     check(values.size() == count, $sformatf(
           "%s: %0d %s events, expected %0d", channels[index].name, values.size(), what, count));
   endfunction
+
+  // Decision sets of the threshold table
+  localparam int SET_MODES[HELD_SETS] = '{
+      MODEL_QPSK,
+      MODEL_8PSK,
+      MODEL_16QAM,
+      MODEL_16QAM,
+      MODEL_64QAM,
+      MODEL_64QAM
+  };
+  localparam bit SET_HIERARCHICAL[HELD_SETS] = '{0, 0, 0, 1, 0, 1};
+  localparam real SET_NEVER[HELD_SETS] = '{15.0, 10.0, 10.0, 10.0, 6.0, 6.0};
+  localparam real SET_ALWAYS[HELD_SETS] = '{6.0, 4.0, 4.0, 2.0, 1.0, 1.0};
+
+  // Edges of the scaled compare
+  localparam int EDGE_ENTER = 0;
+  localparam int EDGE_MEAN = 1;
+  localparam int EDGE_LEAVE = 2;
+  localparam int EDGE_KINDS = 3;
+  localparam int VARIANCE_REACH = 3700;
+  localparam int MOMENT_FLOOR = 32;
+  localparam int UNBOUNDED = 1 << 20;
+
+  // Power targets of the scaled passes: both ends of every half octave and the named ones
+  int scaled_targets[$];
+  int edge_targets[$] = '{
+      -128,
+      -120,
+      -104,
+      -88,
+      -72,
+      -48,
+      -32,
+      -24,
+      0,
+      8,
+      24,
+      40,
+      56,
+      72,
+      88,
+      104,
+      127
+  };
+  int edge_hits[int][EDGE_KINDS][2];
+  int edge_skips;
+
+  function automatic string set_name(input int set);
+    string names[HELD_SETS] = '{
+        "QPSK",
+        "8PSK",
+        "16-QAM full",
+        "16-QAM hierarchical",
+        "64-QAM full",
+        "64-QAM nested"
+    };
+    return names[set];
+  endfunction
+
+  function automatic string edge_name(input int kind, input int offset);
+    string names[EDGE_KINDS] = '{"entry variance", "mean", "exit variance"};
+    return $sformatf("%s %s", names[kind], offset < 0 ? "one below" : "on");
+  endfunction
+
+  function automatic thresholds_t channel_thresholds(input int index);
+    return target_thresholds(
+        channels[index].mode,
+        channels[index].hierarchical
+            && (channels[index].mode == MODEL_16QAM || channels[index].mode == MODEL_64QAM),
+        channels[index].gain_target
+    );
+  endfunction
+
+  // Check the rule against the tables of the scaled thresholds
+  task automatic test_scaled_rule();
+    int variance_base[9] = '{819, 1434, 287, 389, 102, 328, 901, 48, 900};
+    int variance_root[9] = '{1158, 2028, 406, 550, 144, 464, 1274, 68, 1273};
+    int mean_base[4] = '{200, 130, 100, 48};
+    int mean_root[3][4] = '{'{238, 155, 119, 57}, '{283, 184, 141, 68}, '{336, 219, 168, 81}};
+    thresholds_t limits;
+    $display("tb_lock: scaled thresholds from the power target");
+    foreach (variance_base[n]) begin
+      check_always(scaled_variance(variance_base[n], 1) == variance_root[n], $sformatf(
+                   "variance threshold %0d scales to %0d at k = 1, the table gives %0d",
+                   variance_base[n],
+                   scaled_variance(
+                       variance_base[n], 1
+                   ),
+                   variance_root[n]
+                   ));
+      check_always(scaled_variance(variance_base[n], 0) == variance_base[n],
+                   "variance threshold moves at k = 0");
+    end
+    foreach (mean_base[n]) begin
+      for (int q = 1; q <= 3; q++) begin
+        check_always(scaled_mean(mean_base[n], q) == mean_root[q-1][n], $sformatf(
+                     "mean threshold %0d scales to %0d at k = %0d, the table gives %0d",
+                     mean_base[n],
+                     scaled_mean(
+                         mean_base[n], q
+                     ),
+                     q,
+                     mean_root[q-1][n]
+                     ));
+      end
+      check_always(scaled_mean(mean_base[n], 0) == mean_base[n], "mean threshold moves at k = 0");
+    end
+    check_always(target_step(-128) == -8 && target_step(-48) == -3 && target_step(-32
+                 ) == -2 && target_step(-24) == -1 && target_step(-9) == -1 && target_step(-8
+                 ) == 0 && target_step(0) == 0 && target_step(7) == 0 && target_step(8
+                 ) == 1 && target_step(24) == 2 && target_step(40) == 3 && target_step(127) == 8,
+                 "half octaves of the power target");
+    for (int step = -8; step <= 8; step++) begin
+      string line;
+      line = "";
+      for (int set = 0; set < HELD_SETS; set++) begin
+        limits = target_thresholds(SET_MODES[set], SET_HIERARCHICAL[set], 16 * step);
+        line   = {line, $sformatf(" %0d/%0d/%0d", limits.enter, limits.mean, limits.leave)};
+      end
+      $display("tb_lock: k %2d enter/mean/exit:%s", step, line);
+    end
+  endtask
+
+  // Cost of one error word from a state: distance to the steered targets, to the limits and to a
+  // held mean, and whether the targets are met exactly within the limits
+  function automatic void steer_cost(input lock_state_t state, input int index, input int symbol,
+                                     input int e, input int variance_low, input int variance_high,
+                                     input int mean_limit, input int variance_target,
+                                     input int mean_target, input int mean_hold,
+                                     output lock_state_t trial, output int cost, output bit exact);
+    bit acquired;
+    bit lost;
+    int variance;
+    int miss;
+    trial = state;
+    lock_update(trial, 4 * e, symbol, channels[index].mode, channels[index].hierarchical, 1'b0,
+                acquired, lost, channels[index].gain_target);
+    variance = variance_of(trial);
+    miss = 0;
+    if (variance_target >= 0) miss += magnitude(variance - variance_target);
+    if (mean_target >= 0) miss += magnitude(magnitude(trial.mean) - mean_target);
+    cost = miss;
+    if (variance < variance_low) cost += 1_000_000 + variance_low - variance;
+    if (variance > variance_high) cost += 1_000_000 + variance - variance_high;
+    if (magnitude(trial.mean) > mean_limit) cost += 1_000_000 + magnitude(trial.mean) - mean_limit;
+    if (trial.locked != state.locked) cost += 100_000_000;
+    exact = cost == miss && miss == 0;
+    if (mean_hold >= 0) cost += magnitude(magnitude(trial.mean) - mean_hold);
+  endfunction
+
+  function automatic int word_of_step(input int step);
+    return step % 2 == 1 ? -(step + 1) / 2 : step / 2;
+  endfunction
+
+  // Pick the error word whose next state lands nearest a target within limits on the variance
+  // and the mean; a negative target is not steered, and a held mean pulls the mean along. Near
+  // the target, look two words ahead, because a large word moves the moment only in coarse steps.
+  function automatic int steer_within(
+      input int index, input int variance_low, input int variance_high, input int mean_limit,
+      input int variance_target, input int mean_target, output bit hit, input int mean_hold = -1);
+    lock_state_t trial;
+    lock_state_t second;
+    int best;
+    int best_cost;
+    int cost;
+    bit exact;
+    best = 0;
+    best_cost = 1 << 30;
+    hit = 1'b0;
+    for (int step = 0; step <= 62; step++) begin
+      steer_cost(channels[index].model, index, channels[index].symbols, word_of_step(step),
+                 variance_low, variance_high, mean_limit, variance_target, mean_target, mean_hold,
+                 trial, cost, exact);
+      if (exact) begin
+        hit = 1'b1;
+        return 4 * word_of_step(step);
+      end
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best = 4 * word_of_step(step);
+      end
+    end
+    if (best_cost > 400) return best;
+    for (int step = 0; step <= 62; step++) begin
+      steer_cost(channels[index].model, index, channels[index].symbols, word_of_step(step),
+                 variance_low, variance_high, mean_limit, -1, -1, -1, trial, cost, exact);
+      if (!exact) continue;
+      for (int next = 0; next <= 62; next++) begin
+        steer_cost(trial, index, channels[index].symbols + 1, word_of_step(next), variance_low,
+                   variance_high, mean_limit, variance_target, mean_target, -1, second, cost,
+                   exact);
+        if (exact) return 4 * word_of_step(step);
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic restart_channel(input int index);
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+    clear = '{valid: 1'b1, channel: channels[index].channel};
+    channels[index].model = lock_default();
+    next_cycle();
+  endtask
+
+  // Land one scaled threshold exactly with ticks counted, judge it, then run on to the next lock
+  // event. A design that judges the edge otherwise counts differently and moves that event.
+  task automatic land_scaled_edge(input int index, input int kind, input int offset,
+                                  output bit landed);
+    thresholds_t limits;
+    int target;
+    int loud_level;
+    int mean_hold;
+    int count_before;
+    bit hit;
+    bit judged;
+    limits = channel_thresholds(index);
+    target = (kind == EDGE_ENTER ? limits.enter : (kind == EDGE_MEAN ? limits.mean : limits.leave))
+        + offset;
+    loud_level = limits.leave + (limits.leave / 8 > 8 ? limits.leave / 8 : 8);
+    mean_hold = limits.leave < 4 * MOMENT_FLOOR ? 112 : -1;
+    landed = 1'b0;
+    for (int attempt = 0; attempt < 6 && !landed; attempt++) begin
+      restart_channel(index);
+
+      // Count quiet ticks from the default context
+      for (int count = 0; count < 1000 && channels[index].model.count == 0; count++)
+      send_word(index, 0, OUTER_BASE);
+      if (channels[index].model.count == 0) continue;
+
+      // Approach the edge without crossing it
+      hit = 1'b0;
+      if (kind == EDGE_LEAVE) begin
+        for (int count = 0; count < 1000 && !channels[index].model.locked; count++)
+        send_word(index, 0, OUTER_BASE);
+        if (!channels[index].model.locked) continue;
+
+        // Raise the mean first where the moment floor keeps the exit threshold out of reach
+        for (
+            int count = 0;
+            count < 200 && mean_hold >= 0 && channels[index].model.locked && magnitude(
+                channels[index].model.mean
+            ) < mean_hold - 4;
+            count++
+        )
+        send_word(index, steer_within(
+                  index, -UNBOUNDED, limits.leave - 1, UNBOUNDED, -1, mean_hold, judged),
+                  OUTER_BASE);
+        for (
+            int count = 0;
+            count < 300 && channels[index].model.locked && channels[index].model.count == 0;
+            count++
+        )
+        send_word(index, steer_within(
+                  index, limits.leave, UNBOUNDED, UNBOUNDED, loud_level, -1, judged, mean_hold),
+                  OUTER_BASE);
+        for (
+            int count = 0;
+            count < 120 && !hit && channels[index].model.locked && channels[index].model.count > 0;
+            count++
+        )
+        send_word(index, steer_within(
+                  index, target, UNBOUNDED, UNBOUNDED, target, -1, hit, mean_hold), OUTER_BASE);
+        landed = hit && channels[index].model.locked && channels[index].model.count > 0;
+      end else begin
+        for (
+            int count = 0;
+            count < 300 && !hit && !channels[index].model.locked && channels[index].model.count > 0;
+            count++
+        ) begin
+          if (kind == EDGE_ENTER)
+            send_word(index, steer_within(
+                      index,
+                      -UNBOUNDED,
+                      target,
+                      limits.mean - 1,
+                      target,
+                      -1,
+                      hit,
+                      target > 1024 ? limits.mean / 4 : -1
+                      ), OUTER_BASE);
+          else
+            send_word(index, steer_within(
+                      index, -UNBOUNDED, limits.enter - 1, target, -1, target, hit), OUTER_BASE);
+        end
+        landed = hit && !channels[index].model.locked && channels[index].model.count > 0;
+      end
+    end
+    if (!landed) return;
+
+    // Judge the landed state and check the rule's verdict in the reference
+    count_before = channels[index].model.count;
+    if (kind == EDGE_LEAVE) begin
+      send_word(index, steer_within(
+                index, limits.leave, UNBOUNDED, UNBOUNDED, loud_level, -1, judged), OUTER_BASE);
+      judged = offset < 0 ? channels[index].model.locked && channels[index].model.count == 0
+          : !channels[index].model.locked || channels[index].model.count >= count_before;
+    end else begin
+      send_word(index, steer_within(index, -UNBOUNDED, limits.enter - 1, limits.mean - 1, -1, 0, hit
+                ), OUTER_BASE);
+      judged = offset < 0 ? channels[index].model.locked || channels[index].model.count > 0
+          : channels[index].model.count == 0;
+    end
+    check_always(judged, $sformatf(
+                 "%s: the reference judges the %s edge %0d against the rule",
+                 channels[index].name,
+                 edge_name(
+                     kind, offset
+                 ),
+                 target
+                 ));
+
+    // Run on to the event that shows the count
+    if (kind == EDGE_LEAVE) begin
+      for (int count = 0; count < 400 && channels[index].model.locked; count++)
+      send_word(index, steer_within(
+                index, limits.leave, UNBOUNDED, UNBOUNDED, loud_level, -1, judged), OUTER_BASE);
+      check_always(!channels[index].model.locked, $sformatf(
+                   "%s: no loss after the %s edge", channels[index].name, edge_name(kind, offset)));
+    end else begin
+      for (int count = 0; count < 1000 && !channels[index].model.locked; count++)
+      send_word(index, steer_within(index, -UNBOUNDED, limits.enter - 1, limits.mean - 1, -1, 0, hit
+                ), OUTER_BASE);
+      check_always(channels[index].model.locked, $sformatf(
+                   "%s: no lock after the %s edge", channels[index].name, edge_name(kind, offset)));
+    end
+  endtask
+
+  // Hold the variance and the mean exactly on and one below every scaled threshold
+  task automatic test_scaled_edges();
+    thresholds_t limits;
+    int first_errors;
+    first_errors = errors;
+    edge_skips   = 0;
+    $display("tb_lock: scaled thresholds met exactly at %0d power targets", edge_targets.size());
+    foreach (edge_targets[n]) begin
+      for (int kind = 0; kind < EDGE_KINDS; kind++) edge_hits[edge_targets[n]][kind] = '{0, 0};
+      for (int set = 0; set < HELD_SETS; set++) begin
+        bit quiet_possible;
+        channels[2] = new_channel(
+            $sformatf(
+                "%s edges gain_target %0d (k %0d)",
+                set_name(
+                    set
+                ),
+                edge_targets[n],
+                target_step(
+                    edge_targets[n]
+                )
+            ),
+            6'd17,
+            SET_MODES[set],
+            20.0,
+            0.0,
+            SET_HIERARCHICAL[set],
+            edge_targets[n]
+        );
+        limits = channel_thresholds(2);
+
+        // Skip a set that is never quiet after a clear with a small mean: S stays at or above its
+        // floor, so only a mean near its own threshold, or none at all, brings V under the entry
+        quiet_possible = limits.enter >
+            MOMENT_FLOOR - floor_shift(longint'(limits.mean - 1) * (limits.mean - 1), 8);
+        if (limits.enter <= MOMENT_FLOOR) begin
+          $display(
+              "tb_lock: %s: %s after a clear (entry %0d, mean %0d, moment floor %0d), not steered",
+              channels[2].name,
+              quiet_possible ? "quiet only with a mean near its threshold" : "never quiet",
+              limits.enter, limits.mean, MOMENT_FLOOR);
+          edge_skips++;
+          continue;
+        end
+        for (int kind = 0; kind < EDGE_KINDS; kind++) begin
+          for (int offset = -1; offset <= 0; offset++) begin
+            int target;
+            bit landed;
+            target = (kind == EDGE_ENTER ? limits.enter : (kind == EDGE_MEAN ? limits.mean
+                : limits.leave)) + offset;
+            if (kind != EDGE_MEAN && target > VARIANCE_REACH) begin
+              $display("tb_lock: %s: %s edge %0d beyond the reach of a clipped error",
+                       channels[2].name, edge_name(kind, offset), target);
+              edge_skips++;
+              continue;
+            end
+            land_scaled_edge(2, kind, offset, landed);
+
+            // Report a variance under the moment floor that the steering misses
+            if (!landed && kind != EDGE_MEAN && target < MOMENT_FLOOR) begin
+              $display("tb_lock: %s: %s edge %0d under the moment floor, not reached by steering",
+                       channels[2].name, edge_name(kind, offset), target);
+              edge_skips++;
+              continue;
+            end
+            check_always(landed, $sformatf(
+                         "%s: the %s edge %0d never landed",
+                         channels[2].name,
+                         edge_name(
+                             kind, offset
+                         ),
+                         target
+                         ));
+            if (landed) edge_hits[edge_targets[n]][kind][offset+1]++;
+          end
+        end
+        repeat (OUTPUT_DELAY + 4) next_cycle();
+        if (channels[2].mismatches > 0)
+          $display(
+              "tb_lock: %s: %0d passes differ, first at %s",
+              channels[2].name,
+              channels[2].mismatches,
+              channels[2].first_mismatch
+          );
+      end
+      $display(
+          "tb_lock: gain_target %0d (k %0d): sets landed on entry %0d/%0d, mean %0d/%0d, exit %0d/%0d (one below/on)",
+          edge_targets[n], target_step(edge_targets[n]), edge_hits[edge_targets[n]][EDGE_ENTER][0],
+          edge_hits[edge_targets[n]][EDGE_ENTER][1], edge_hits[edge_targets[n]][EDGE_MEAN][0],
+          edge_hits[edge_targets[n]][EDGE_MEAN][1], edge_hits[edge_targets[n]][EDGE_LEAVE][0],
+          edge_hits[edge_targets[n]][EDGE_LEAVE][1]);
+      for (int kind = 0; kind < EDGE_KINDS; kind++)
+      check_always(
+          edge_hits[edge_targets[n]][kind][0] > 0 && edge_hits[edge_targets[n]][kind][1] > 0,
+          $sformatf(
+          "gain_target %0d: no set lands on both sides of the %s edge",
+          edge_targets[n],
+          edge_name(
+              kind, 0
+          )
+          ));
+    end
+    $display("tb_lock: scaled edges: %0d edges or sets out of reach, %0d checks failed",
+             edge_skips, errors - first_errors);
+  endtask
+
+  // Run a list of channels together from the default context, with their profiles of phase
+  task automatic run_together(input int first, input int total, input int symbols);
+    int id;
+    id = 0;
+    for (int k = 0; k < total; k++) begin
+      while (id == 5 || id == 17 || id == 42) id++;
+      channels[first+k].channel = channel_t'(id);
+      clear = '{valid: 1'b1, channel: channel_t'(id)};
+      next_cycle();
+      id++;
+    end
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+    for (int symbol = 0; symbol < symbols; symbol++) begin
+      for (int k = 0; k < total; k++) begin
+        int part;
+        part = symbol < 3 * symbols / 8 ? 0 : (symbol < 5 * symbols / 8 ? 1 : 2);
+        channels[first+k].phase = channels[first+k].profile[part];
+        send(first + k, channels[first+k].snr_db, 1'b0, 1'b0);
+      end
+    end
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+  endtask
+
+  // A QPSK carrier turning below unit energy must never lock, and the same carrier held still must
+  task automatic test_turning();
+    int targets[3] = '{-32, -48, -64};
+    real snrs[2] = '{100.0, 20.0};
+    int total;
+    int first_errors;
+    first_errors = errors;
+    total = 0;
+    $display("tb_lock: turning QPSK carrier below unit energy, %0.3f cycle per symbol",
+             TURN_CYCLES);
+    foreach (targets[t]) begin
+      foreach (snrs[s]) begin
+        for (int turning = 1; turning >= 0; turning--) begin
+          channels[3+total] = new_channel(
+              $sformatf(
+                  "QPSK %s gain_target %0d %s",
+                  turning ? "turning" : "held at 3 deg",
+                  targets[t],
+                  snrs[s] > 50.0 ? "no noise" : "20 dB"
+              ),
+              6'd0,
+              MODEL_QPSK,
+              snrs[s] > 50.0 ? 200.0 : snrs[s],
+              turning ? 10.0 : 3.0,
+              1'b0,
+              targets[t]
+          );
+          channels[3+total].turn = turning ? TURN_CYCLES : 0.0;
+          channels[3+total].profile = '{
+              channels[3+total].phase,
+              channels[3+total].phase,
+              channels[3+total].phase
+          };
+          total++;
+        end
+      end
+    end
+    run_together(3, total, TURNING_SYMBOLS);
+    for (int k = 0; k < total; k++) begin
+      int index;
+      index = 3 + k;
+      $display(
+          "tb_lock: %s: design phase lock on %0d of %0d passes, first at %0d; reference %s; thresholds of target 0 lock at %0d; mean V %0d",
+          channels[index].name, channels[index].design_locked, TURNING_SYMBOLS,
+          channels[index].design_first_lock, channels[index].model_acquired.size() > 0 ? $sformatf
+          ("locks at %0d", channels[index].model_acquired[0]) : "never locks",
+          channels[index].unscaled_acquired_at,
+          channels[index].variance_count > 0 ? int'(channels[index].variance_sum / channels[index].variance_count) : -1);
+      if (channels[index].turn != 0.0) begin
+        check_always(channels[index].design_locked == 0, $sformatf(
+                     "%s: phase lock reported on %0d passes, first at symbol %0d",
+                     channels[index].name,
+                     channels[index].design_locked,
+                     channels[index].design_first_lock
+                     ));
+      end else begin
+        check_always(
+            channels[index].design_first_lock >= 0
+              && channels[index].design_first_lock <= HELD_LOCK_LIMIT,
+            $sformatf(
+            "%s: phase lock first reported at %0d, later than %0d",
+            channels[index].name,
+            channels[index].design_first_lock,
+            HELD_LOCK_LIMIT
+            ));
+      end
+    end
+    $display("tb_lock: turning carrier: %0d checks failed", errors - first_errors);
+  endtask
+
+  // Random phase errors on every decision set at every half octave of the power target
+  task automatic test_scaled_random();
+    int cases[$];
+    int acquired_by_step[int];
+    int lost_by_step[int];
+    int first_errors;
+    first_errors = errors;
+    for (int step = -8; step <= 8; step++) begin
+      int low;
+      int high;
+      low  = 16 * step - 8 < -128 ? -128 : 16 * step - 8;
+      high = 16 * step + 7 > 127 ? 127 : 16 * step + 7;
+      scaled_targets.push_back(low);
+      scaled_targets.push_back(high);
+      acquired_by_step[step] = 0;
+      lost_by_step[step] = 0;
+    end
+    foreach (edge_targets[n]) begin
+      bit listed;
+      listed = 1'b0;
+      foreach (scaled_targets[m]) if (scaled_targets[m] == edge_targets[n]) listed = 1'b1;
+      if (!listed) scaled_targets.push_back(edge_targets[n]);
+    end
+    scaled_targets.sort();
+
+    // One channel per decision set and target, and a turning QPSK carrier
+    foreach (scaled_targets[n])
+      for (int set = 0; set <= HELD_SETS; set++)
+        cases.push_back((scaled_targets[n] + 128) * 16 + set);
+    $display("tb_lock: random phase errors at %0d power targets, %0d channels of %0d symbols",
+             scaled_targets.size(), cases.size(), SCALED_SYMBOLS);
+    for (int first = 0; first < cases.size(); first += HELD_CHANNELS) begin
+      int total;
+      total = cases.size() - first < HELD_CHANNELS ? cases.size() - first : HELD_CHANNELS;
+      for (int k = 0; k < total; k++) begin
+        int  set;
+        int  target;
+        int  mode;
+        real snr_db;
+        real near;
+        real far;
+        real hang_up;
+        set = cases[first+k] % 16;
+        target = cases[first+k] / 16 - 128;
+        mode = set == HELD_SETS ? MODEL_QPSK : SET_MODES[set];
+        snr_db = 20.0 + real'($urandom_range(150)) / 10.0;
+        hang_up = mode == MODEL_8PSK ? 22.5 : 45.0;
+        near = set == HELD_SETS ? 0.0 :
+            SET_ALWAYS[set] * (real'($urandom_range(200)) / 100.0 - 1.0);
+        far = set == HELD_SETS ? 0.0 :
+            SET_NEVER[set] + (hang_up - SET_NEVER[set]) * real'($urandom_range(100)) / 100.0;
+        if ($urandom_range(1)) far = -far;
+        channels[3+k] = new_channel(
+            $sformatf(
+                "%s gain_target %0d (k %0d) %.1f dB",
+                set == HELD_SETS ? "QPSK turning" : set_name(
+                    set
+                ),
+                target,
+                target_step(
+                    target
+                ),
+                snr_db
+            ),
+            6'd0,
+            mode,
+            snr_db,
+            near,
+            set == HELD_SETS ? 1'b0 : SET_HIERARCHICAL[set],
+            target
+        );
+        channels[3+k].profile = '{near, far, near};
+        if (set == HELD_SETS) channels[3+k].turn = TURN_CYCLES;
+      end
+      run_together(3, total, SCALED_SYMBOLS);
+      for (int k = 0; k < total; k++) begin
+        int index;
+        int step;
+        index = 3 + k;
+        step  = target_step(channels[index].gain_target);
+        acquired_by_step[step] += channels[index].model_acquired.size();
+        lost_by_step[step] += channels[index].model_lost.size();
+        $display("tb_lock: %s: reference %0d acquired, %0d lost%s", channels[index].name,
+                 channels[index].model_acquired.size(), channels[index].model_lost.size(),
+                 channels[index].mismatches > 0 ? $sformatf("; %0d passes differ, first at %s",
+                                                            channels[index].mismatches,
+                                                            channels[index].first_mismatch) : "");
+      end
+    end
+    for (int step = -8; step <= 8; step++) begin
+      $display("tb_lock: k %0d: %0d locks acquired, %0d lost", step, acquired_by_step[step],
+               lost_by_step[step]);
+      check_always(acquired_by_step[step] > 0, $sformatf("k %0d: no lock acquired", step));
+    end
+    $display("tb_lock: random scaled passes: %0d checks failed", errors - first_errors);
+  endtask
 
   initial begin
     real quiet[STREAMS];
@@ -732,6 +1432,10 @@ module tb_lock;
     test_threshold_edges();
     test_mean_edge();
     test_held();
+    test_scaled_rule();
+    test_turning();
+    test_scaled_edges();
+    test_scaled_random();
 
     check(expect_queue.size() == 0 && event_queue.size() == 0, "outputs still expected");
     $display("tb_lock: %0d checks, %0d failed", checks, errors);

@@ -57,6 +57,54 @@ package tb_lock_model_pkg;
     endcase
   endfunction
 
+  // Power target in half octaves, rounded with ties up
+  function automatic int target_step(input int gain_target);
+    return (gain_target + 8) >>> 4;
+  endfunction
+
+  function automatic int power_shift(input int value, input int shift);
+    return shift >= 0 ? value << shift : value >>> -shift;
+  endfunction
+
+  function automatic int round_half_up(input real value);
+    return $rtoi($floor(value + 0.5));
+  endfunction
+
+  // Scale a variance threshold by the power target, 2^(k/2)
+  function automatic int scaled_variance(input int threshold, input int step);
+    int scaled;
+    if (step % 2 == 0) begin
+      scaled = power_shift(threshold, step / 2);
+    end else begin
+      scaled = power_shift(round_half_up(real'(threshold) * $sqrt(2.0)), (step - 1) / 2);
+    end
+    return scaled > MOMENT_DEFAULT ? MOMENT_DEFAULT : scaled;
+  endfunction
+
+  // Scale a mean threshold by the symbol amplitude, 2^(k/4)
+  function automatic int scaled_mean(input int threshold, input int step);
+    int scaled;
+    scaled =
+        power_shift(round_half_up(real'(threshold) * $pow(2.0, real'(step & 3) / 4.0)), step >>> 2);
+    return scaled > MEAN_LIMIT ? MEAN_LIMIT : scaled;
+  endfunction
+
+  // Thresholds of a pass at its power target
+  function automatic thresholds_t target_thresholds(input int mode, input bit hierarchical,
+                                                    input int gain_target);
+    thresholds_t base;
+    int step;
+    base = lock_thresholds(mode, hierarchical);
+    step = target_step(gain_target);
+    return
+    '{
+        enter: scaled_variance(base.enter, step),
+        mean: scaled_mean(base.mean, step),
+        leave: scaled_variance(base.leave, step)
+    }
+    ;
+  endfunction
+
   function automatic int floor_shift(input longint value, input int shift);
     longint divisor;
     longint quotient;
@@ -66,10 +114,12 @@ package tb_lock_model_pkg;
     return int'(quotient);
   endfunction
 
-  // Advance one channel by one symbol with the e3 error word E3, unless the symbol holds the state
-  function automatic void lock_update(
-      inout lock_state_t state, input int error_word, input int symbol_count, input int mode,
-      input bit hierarchical, input bit hold, output bit acquired, output bit lost);
+  // Advance one channel by one symbol with the e3 error word E3 at its power target, unless the
+  // symbol holds the state
+  function automatic void lock_update(inout lock_state_t state, input int error_word,
+                                      input int symbol_count, input int mode,
+                                      input bit hierarchical, input bit hold, output bit acquired,
+                                      output bit lost, input int gain_target = 0);
     thresholds_t thresholds;
     int variance;
     int clipped;
@@ -84,9 +134,10 @@ package tb_lock_model_pkg;
       state = lock_default();
       return;
     end
-    thresholds = lock_thresholds(
+    thresholds = target_thresholds(
         mode > MODEL_64QAM ? MODEL_QPSK : mode,
-        hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM)
+        hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM),
+        gain_target
     );
     acquiring = hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM) && !state.locked;
     variance = state.moment - floor_shift(longint'(state.mean) * state.mean, 8);

@@ -832,7 +832,8 @@ module tb_phase;
       note_bins(pass, flags, locked, exact);
       lock_mode = lock_code(pass, flags);
       lock_update(open_model[pass.channel], exact_e3, int'(pass.symbol_count), lock_mode,
-                  hierarchical, coasts(pass, flags) || pass.loop_hold, acquired, lost);
+                  hierarchical, coasts(pass, flags) || pass.loop_hold, acquired, lost, int'($signed(
+                  pass.configuration.gain_target)));
       cover_phase_pass(pass, flags, locked, acquired, lost);
 
       // Expect a zero error where the loop coasts
