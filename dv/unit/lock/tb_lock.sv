@@ -55,13 +55,27 @@ module tb_lock;
     bit       locked;
     bit       acquired;
     bit       lost;
+    bit       quiet;
+    int       kind;
+    int       variance;
+    int       mean;
   } expect_t;
+
+  // Kinds of pass for the judgement counts
+  localparam int PASS_WRITTEN = 0;
+  localparam int PASS_HELD = 1;
+  localparam int PASS_COASTING = 2;
+  localparam int PASS_BLIND = 3;
+  localparam int PASS_KINDS = 4;
 
   logic clk;
   logic rst_n;
   longint cycle;
   int checks;
   int errors;
+  int judged[PASS_KINDS][2];
+  int design_judged[PASS_KINDS][2];
+  int judgement_errors[PASS_KINDS];
 
   rotated_pass_t pass;
   freq_integrator_t freq;
@@ -69,6 +83,7 @@ module tb_lock;
   phase_error_write_t error_write;
   phase_status_t status;
   logic phase_lock;
+  logic quiet;
   lock_event_t lock_event;
   channel_clear_t clear;
 
@@ -87,6 +102,8 @@ module tb_lock;
       .detector_registers_status_s4 (status),
       .detector_output_phase_lock_s4(phase_lock),
       .detector_registers_lock_s5   (lock_event),
+      .detector_frame_iq_s2         (),
+      .detector_frame_quiet_s4      (quiet),
       .ingress_ctx_clear            (clear)
   );
 
@@ -162,6 +179,11 @@ module tb_lock;
     return error;
   endfunction
 
+  function automatic string kind_name(input int kind);
+    string names[PASS_KINDS] = '{"written", "loop hold", "coasting", "blind"};
+    return names[kind];
+  endfunction
+
   // Compare the outputs of this cycle with the model
   task automatic monitor();
     expect_t head;
@@ -193,6 +215,19 @@ module tb_lock;
               phase_lock,
               head.locked
               ));
+        check(quiet == head.quiet, $sformatf(
+              "%s symbol %0d (%s): quiet %0b, reference %0b for V %0d and M %0d",
+              channels[head.index].name,
+              head.symbol,
+              kind_name(head.kind),
+              quiet,
+              head.quiet,
+              head.variance,
+              head.mean
+              ));
+        judged[head.kind][head.quiet]++;
+        design_judged[head.kind][quiet]++;
+        if (quiet != head.quiet) judgement_errors[head.kind]++;
         if (phase_lock) begin
           channels[head.index].design_locked++;
           if (channels[head.index].design_first_lock < 0)
@@ -259,6 +294,10 @@ module tb_lock;
     bit  lost;
     bit  unscaled_acquired;
     bit  unscaled_lost;
+    bit  judgement;
+    int  kind;
+    int  variance;
+    int  mean;
     int  mode;
     next_cycle();
     mode = blind ? MODEL_BLIND : channels[index].mode;
@@ -295,6 +334,10 @@ module tb_lock;
 
     // Predict the error word and the lock state from the model
     locked = channels[index].model.locked;
+    judgement = lock_quiet(channels[index].model, mode, channels[index].hierarchical,
+                           channels[index].gain_target);
+    variance = variance_of(channels[index].model);
+    mean = channels[index].model.mean;
     decide(mode, channels[index].hierarchical && !locked, pilot, int'(flags.pilot_label),
            int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
     error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
@@ -323,25 +366,33 @@ module tb_lock;
     if (pilot) begin
       error = 0;
     end
+    kind = pilot ? PASS_COASTING : (hold_loop ? PASS_HELD : (blind ? PASS_BLIND : PASS_WRITTEN));
     expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                            channel: pass.channel, error: error, locked: locked,
-                           acquired: acquired, lost: lost});
+                           acquired: acquired, lost: lost, quiet: judgement, kind: kind,
+                           variance: variance, mean: mean});
     if (acquired || lost) begin
       event_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                             channel: pass.channel, error: error, locked: locked,
-                            acquired: acquired, lost: lost});
+                            acquired: acquired, lost: lost, quiet: judgement, kind: kind,
+                            variance: variance, mean: mean});
     end
     channels[index].symbols++;
   endtask
 
   // Send a symbol whose e3 error word is exactly the given value, inside the inner 16-QAM square
-  task automatic send_word(input int index, input int word, input int base = 1295);
+  task automatic send_word(input int index, input int word, input int base = 1295,
+                          input bit held = 1'b0, input bit coasting = 1'b0);
     int a_i;
     int a_q;
     int error;
     bit locked;
     bit acquired;
     bit lost;
+    bit judgement;
+    int kind;
+    int variance;
+    int mean;
     next_cycle();
     pass = '0;
     pass.valid = 1'b1;
@@ -355,22 +406,36 @@ module tb_lock;
     pass.configuration.gain_target = 8'(channels[index].gain_target);
     pass.symbol.i = signal_t'(base - 16 * word);
     pass.symbol.q = signal_t'(base + 16 * word);
+    pass.loop_hold = held;
     flags = '0;
+    flags.frame_lock = coasting;
+    flags.pilot = coasting;
     freq = '0;
     locked = channels[index].model.locked;
+    judgement = lock_quiet(channels[index].model, channels[index].mode,
+                           channels[index].hierarchical, channels[index].gain_target);
+    variance = variance_of(channels[index].model);
+    mean = channels[index].model.mean;
     decide(channels[index].mode, channels[index].hierarchical && !locked, 1'b0, 0,
            int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
     error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
     check(error == word, $sformatf("edge symbol gives error word %0d, not %0d", error, word));
     lock_update(channels[index].model, error, channels[index].symbols, channels[index].mode,
-                channels[index].hierarchical, 1'b0, acquired, lost, channels[index].gain_target);
+                channels[index].hierarchical, held || coasting, acquired, lost,
+                channels[index].gain_target);
+
+    // Expect a zero error on a pilot, whose label is that of the first quadrant
+    if (coasting) error = 0;
+    kind = coasting ? PASS_COASTING : (held ? PASS_HELD : PASS_WRITTEN);
     expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                            channel: pass.channel, error: error, locked: locked,
-                           acquired: acquired, lost: lost});
+                           acquired: acquired, lost: lost, quiet: judgement, kind: kind,
+                           variance: variance, mean: mean});
     if (acquired || lost) begin
       event_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                             channel: pass.channel, error: error, locked: locked,
-                            acquired: acquired, lost: lost});
+                            acquired: acquired, lost: lost, quiet: judgement, kind: kind,
+                            variance: variance, mean: mean});
     end
     channels[index].symbols++;
     repeat (MIN_SPACING - 1) next_cycle();
@@ -813,6 +878,32 @@ module tb_lock;
                  ) == 0 && target_step(0) == 0 && target_step(7) == 0 && target_step(8
                  ) == 1 && target_step(24) == 2 && target_step(40) == 3 && target_step(127) == 8,
                  "half octaves of the power target");
+
+    // Check that the lock thresholds scale only below unit energy, over every power target
+    for (int target = -128; target <= 127; target++) begin
+      check_always(lock_step(target) == (target_step(target) < 0 ? target_step(target) : 0),
+                   $sformatf("gain_target %0d: lock step %0d", target, lock_step(target)));
+      if (target >= 120)
+        check_always(target_step(target) == 8, $sformatf(
+                     "gain_target %0d gives k %0d, not 8", target, target_step(target)));
+      for (int set = 0; set < HELD_SETS; set++) begin
+        thresholds_t listed;
+        thresholds_t expected;
+        listed = lock_thresholds(SET_MODES[set], SET_HIERARCHICAL[set]);
+        limits = target_thresholds(SET_MODES[set], SET_HIERARCHICAL[set], target);
+        expected = listed;
+        if (target < -8)
+          expected = '{
+              enter: scaled_variance(listed.enter, target_step(target)),
+              mean: scaled_mean(listed.mean, target_step(target)),
+              leave: scaled_variance(listed.leave, target_step(target))
+          };
+        check_always(limits == expected, $sformatf(
+                     "%s gain_target %0d: thresholds %0d/%0d/%0d, expected %0d/%0d/%0d",
+                     set_name(set), target, limits.enter, limits.mean, limits.leave,
+                     expected.enter, expected.mean, expected.leave));
+      end
+    end
     for (int step = -8; step <= 8; step++) begin
       string line;
       line = "";
@@ -1134,6 +1225,80 @@ module tb_lock;
              edge_skips, errors - first_errors);
   endtask
 
+  // Send held and coasting passes on the word as it stands, counting those whose judgement would
+  // differ under the table's thresholds or under thresholds scaled by the full k
+  task automatic judge_still(input int index, inout int telling);
+    thresholds_t listed;
+    thresholds_t full;
+    lock_state_t word;
+    int step;
+    bit judgement;
+    bit table_quiet;
+    bit full_quiet;
+    step  = target_step(channels[index].gain_target);
+    listed = lock_thresholds(channels[index].mode, channels[index].hierarchical);
+    full = '{
+        enter: scaled_variance(listed.enter, step),
+        mean: scaled_mean(listed.mean, step),
+        leave: scaled_variance(listed.leave, step)
+    };
+    for (int count = 0; count < 6; count++) begin
+      word = channels[index].model;
+      judgement = lock_quiet(word, channels[index].mode, channels[index].hierarchical,
+                             channels[index].gain_target);
+      table_quiet = variance_of(word) < listed.enter && magnitude(word.mean) < listed.mean;
+      full_quiet = variance_of(word) < full.enter && magnitude(word.mean) < full.mean;
+      if (judgement != table_quiet || judgement != full_quiet) telling++;
+      send_word(index, 0, 1295, count < 3, count >= 3);
+    end
+  endtask
+
+  // Judge the word read by held and coasting passes with the scaled entry thresholds
+  task automatic test_quiet_judgement();
+    int targets[4] = '{-48, 0, 40, 127};
+    int levels[3] = '{1200, 600, 200};
+    int first_errors;
+    int telling;
+    first_errors = errors;
+    $display("tb_lock: quiet judgement of held and coasting passes at %0d power targets",
+             $size(targets));
+    foreach (targets[t]) begin
+      channels[2] = new_channel(
+          $sformatf(
+              "16-QAM hierarchical judged at gain_target %0d (k %0d)",
+              targets[t],
+              target_step(
+                  targets[t]
+              )
+          ),
+          6'd17,
+          MODEL_16QAM,
+          20.0,
+          0.0,
+          1'b1,
+          targets[t]
+      );
+      restart_channel(2);
+      telling = 0;
+      judge_still(2, telling);
+      foreach (levels[n]) begin
+        hold_variance(2, levels[n], 150);
+        $display("tb_lock: %s: variance %0d mean %0d, quiet %0b", channels[2].name, variance_of(
+                 channels[2].model), channels[2].model.mean, lock_quiet(
+                 channels[2].model, MODEL_16QAM, 1'b1, targets[t]));
+        judge_still(2, telling);
+      end
+      repeat (OUTPUT_DELAY + 4) next_cycle();
+      $display("tb_lock: %s: %0d held or coasting passes tell the lock thresholds from others",
+               channels[2].name, telling);
+      if (targets[t] != 0)
+        check_always(telling > 0, $sformatf(
+                     "%s: no held or coasting pass tells the lock thresholds from others",
+                     channels[2].name));
+    end
+    $display("tb_lock: quiet judgement: %0d checks failed", errors - first_errors);
+  endtask
+
   // Run a list of channels together from the default context, with their profiles of phase
   task automatic run_together(input int first, input int total, input int symbols);
     int id;
@@ -1159,13 +1324,13 @@ module tb_lock;
 
   // A QPSK carrier turning below unit energy must never lock, and the same carrier held still must
   task automatic test_turning();
-    int targets[3] = '{-32, -48, -64};
+    int targets[6] = '{-32, -48, -64, 24, 72, 127};
     real snrs[2] = '{100.0, 20.0};
     int total;
     int first_errors;
     first_errors = errors;
     total = 0;
-    $display("tb_lock: turning QPSK carrier below unit energy, %0.3f cycle per symbol",
+    $display("tb_lock: turning QPSK carrier below and above unit energy, %0.3f cycle per symbol",
              TURN_CYCLES);
     foreach (targets[t]) begin
       foreach (snrs[s]) begin
@@ -1197,15 +1362,22 @@ module tb_lock;
     run_together(3, total, TURNING_SYMBOLS);
     for (int k = 0; k < total; k++) begin
       int index;
-      index = 3 + k;
+      thresholds_t limits;
+      index  = 3 + k;
+      limits = channel_thresholds(index);
       $display(
-          "tb_lock: %s: design phase lock on %0d of %0d passes, first at %0d; reference %s; thresholds of target 0 lock at %0d; mean V %0d",
+          "tb_lock: %s: design phase lock on %0d of %0d passes, first at %0d; reference %s; thresholds of target 0 lock at %0d; mean V %0d against entry %0d and exit %0d",
           channels[index].name, channels[index].design_locked, TURNING_SYMBOLS,
           channels[index].design_first_lock, channels[index].model_acquired.size() > 0 ? $sformatf
           ("locks at %0d", channels[index].model_acquired[0]) : "never locks",
           channels[index].unscaled_acquired_at,
-          channels[index].variance_count > 0 ? int'(channels[index].variance_sum / channels[index].variance_count) : -1);
-      if (channels[index].turn != 0.0) begin
+          channels[index].variance_count > 0 ? int'(channels[index].variance_sum / channels[index].variance_count) : -1,
+          limits.enter, limits.leave);
+
+      // Leave a held carrier above unit energy unjudged, since it may lock late or never there
+      if (channels[index].turn == 0.0 && target_step(channels[index].gain_target) > 0) begin
+        $display("tb_lock: %s: above unit energy, lock time not checked", channels[index].name);
+      end else if (channels[index].turn != 0.0) begin
         check_always(channels[index].design_locked == 0, $sformatf(
                      "%s: phase lock reported on %0d passes, first at symbol %0d",
                      channels[index].name,
@@ -1314,12 +1486,29 @@ module tb_lock;
                  channels[index].mismatches > 0 ? $sformatf("; %0d passes differ, first at %s",
                                                             channels[index].mismatches,
                                                             channels[index].first_mismatch) : "");
+        if (channels[index].turn != 0.0) begin
+          $display("tb_lock: %s: mean V %0d against entry %0d and exit %0d", channels[index].name,
+                   channels[index].variance_count > 0 ?
+                       int'(channels[index].variance_sum / channels[index].variance_count) : -1,
+                   channel_thresholds(index).enter, channel_thresholds(index).leave);
+          check_always(
+              channels[index].design_locked == 0 && channels[index].model_acquired.size() == 0,
+              $sformatf(
+              "%s: turning carrier locks, design on %0d passes, reference %0d times",
+              channels[index].name,
+              channels[index].design_locked,
+              channels[index].model_acquired.size()
+              ));
+        end
       end
     end
     for (int step = -8; step <= 8; step++) begin
       $display("tb_lock: k %0d: %0d locks acquired, %0d lost", step, acquired_by_step[step],
                lost_by_step[step]);
-      check_always(acquired_by_step[step] > 0, $sformatf("k %0d: no lock acquired", step));
+
+      // Expect locks only up to unit energy, where the thresholds follow the amplitude
+      if (step <= 0)
+        check_always(acquired_by_step[step] > 0, $sformatf("k %0d: no lock acquired", step));
     end
     $display("tb_lock: random scaled passes: %0d checks failed", errors - first_errors);
   endtask
@@ -1431,6 +1620,7 @@ module tb_lock;
 
     test_threshold_edges();
     test_mean_edge();
+    test_quiet_judgement();
     test_held();
     test_scaled_rule();
     test_turning();
@@ -1438,6 +1628,16 @@ module tb_lock;
     test_scaled_random();
 
     check(expect_queue.size() == 0 && event_queue.size() == 0, "outputs still expected");
+
+    // Show the judgements seen on every kind of pass, and fail a kind that never saw both
+    for (int kind = 0; kind < PASS_KINDS; kind++) begin
+      $display(
+          "tb_lock: %s passes judged quiet %0d, not quiet %0d; the design %0d and %0d; %0d differ",
+          kind_name(kind), judged[kind][1], judged[kind][0], design_judged[kind][1],
+          design_judged[kind][0], judgement_errors[kind]);
+      check_always(judged[kind][0] > 0 && (kind == PASS_BLIND || judged[kind][1] > 0), $sformatf(
+                   "%s passes never judged both ways", kind_name(kind)));
+    end
     $display("tb_lock: %0d checks, %0d failed", checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");

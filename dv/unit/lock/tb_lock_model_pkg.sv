@@ -62,6 +62,13 @@ package tb_lock_model_pkg;
     return (gain_target + 8) >>> 4;
   endfunction
 
+  // Half octaves of the lock thresholds, which scale only below unit energy
+  function automatic int lock_step(input int gain_target);
+    int step;
+    step = target_step(gain_target);
+    return step > 0 ? 0 : step;
+  endfunction
+
   function automatic int power_shift(input int value, input int shift);
     return shift >= 0 ? value << shift : value >>> -shift;
   endfunction
@@ -95,7 +102,7 @@ package tb_lock_model_pkg;
     thresholds_t base;
     int step;
     base = lock_thresholds(mode, hierarchical);
-    step = target_step(gain_target);
+    step = lock_step(gain_target);
     return
     '{
         enter: scaled_variance(base.enter, step),
@@ -112,6 +119,23 @@ package tb_lock_model_pkg;
     quotient = value / divisor;
     if (value % divisor != 0 && value < 0) quotient--;
     return int'(quotient);
+  endfunction
+
+  function automatic int word_variance(input lock_state_t state);
+    return state.moment - floor_shift(longint'(state.mean) * state.mean, 8);
+  endfunction
+
+  // Judge the word a pass reads quiet against the entry thresholds of its decision set and power
+  // target. A blind pass without a class is judged with those of QPSK.
+  function automatic bit lock_quiet(input lock_state_t state, input int mode,
+                                    input bit hierarchical, input int gain_target = 0);
+    thresholds_t thresholds;
+    thresholds = target_thresholds(
+        mode > MODEL_64QAM || mode == MODEL_BLIND ? MODEL_QPSK : mode,
+        hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM),
+        gain_target
+    );
+    return word_variance(state) < thresholds.enter && magnitude(state.mean) < thresholds.mean;
   endfunction
 
   // Advance one channel by one symbol with the e3 error word E3 at its power target, unless the
@@ -140,8 +164,8 @@ package tb_lock_model_pkg;
         gain_target
     );
     acquiring = hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM) && !state.locked;
-    variance = state.moment - floor_shift(longint'(state.mean) * state.mean, 8);
-    quiet = variance < thresholds.enter && magnitude(state.mean) < thresholds.mean;
+    variance = word_variance(state);
+    quiet = lock_quiet(state, mode, hierarchical, gain_target);
     loud = variance >= thresholds.leave;
     if (state.locked) begin
       if (!loud) begin
