@@ -359,7 +359,7 @@ pilot, and no lock, handoff or union write of the estimator may follow within
 16 cycles.
 
 The frame classification test (``dv/unit/frame_class``) checks the handoffs
-of 12 blind and announced carriers against the same reference, bit for bit:
+of 14 blind and announced carriers against the same reference, bit for bit:
 B lowered from 8 to 1 and raised from 1 to 8 in block 3, ``loop_hold`` over
 block 1, and a carrier with B = 2 that misses block 2 and must hand off at
 position 36 of block 3. L is bit 0 of the pass's symbol count. The first
@@ -368,6 +368,9 @@ first handoff, and bit 2 of its count after it, which turns with every frame
 because a frame is 4 modulo 64 symbols, so re-estimates alternate; every
 other pass reads the opposite of its frame's first payload symbol. The test
 fails unless first handoffs and re-estimates whose sums would hand off each
-occur with L clear and quiet clear and with L clear and quiet set. Its
-applies follow the rule above, and at least 24 of them must come from
-position 162.
+occur with L clear and quiet clear and with L clear and quiet set, counting
+the re-estimates of the three announced carriers alone. Every re-estimate of
+a blind carrier must be zero, including one with L and quiet clear whose sum
+would hand off, which the test requires, and the frame test checks the same
+on its blind carriers. Its applies follow the rule above, and at least 28 of
+them must come from position 162.

@@ -752,9 +752,16 @@ def lock_quiet(state, config):
 def pass_quiet(state, config, flags):
     """Judgement of a symbol pass, whether or not it writes the word, with
     the thresholds that its update selects or would select: a blind pass
-    under frame lock takes those of its applied constellation or of QPSK."""
+    under frame lock takes those of its applied constellation or of QPSK,
+    and a pilot under frame lock, which takes the pilot decision, those of
+    the constellation's full decision."""
     if config.mode == MODE_BLIND and flags.get("frame_lock") and not flags.get("pilot"):
         return lock_quiet(state, winner_config(config, flags))
+    if flags.get("frame_lock") and flags.get("pilot") and uses_acquisition_set(config):
+        full = Config()
+        full.__dict__.update(config.__dict__)
+        full.hierarchical = 0
+        return lock_quiet(state, full)
     return lock_quiet(state, config)
 
 
@@ -1122,10 +1129,12 @@ def freq_decision(state, count, config, loop_hold, settled):
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
 
-    # Re-estimate one block with a gain that falls as the blocks since lock grow
+    # Re-estimate one block with a gain that falls as the blocks since lock grow. A blind
+    # channel's re-estimate is zero, since its L and quiet judgement use the QPSK thresholds until
+    # its first winner and cannot show whether its loop has pulled in.
     if state.handed_off:
         apply_count = (count + REESTIMATE_APPLY_POSITION - PILOT_LENGTH) % 256
-        if settled or not found or weak or loop_hold:
+        if settled or not found or weak or loop_hold or config.mode == MODE_BLIND:
             return 0, apply_count
         gain_shift = min(3, state.blocks.bit_length() - 1)
         return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count

@@ -2174,6 +2174,21 @@ def test_reestimate():
               f"{state.freq_sum}, (0, 140) and no restart expected")
         cases += 1
 
+    # Zero for a blind channel whose sum would hand off, while its first handoff carries the angle
+    blind = bx.Config(mode_word=0x00000620 | (3 << 9))
+    read = (500000, 9000)
+    lead = (abs(read[0]) | abs(read[1])).bit_length() - 1
+    angle = vector_angle(*(v >> (lead - 13) for v in read))
+    for handed_off, blocks, want in ((True, 3, (0, 140)), (False, 1, (angle * 4096, 21))):
+        state = bx.FrameState()
+        state.blocks = blocks
+        state.handed_off = handed_off
+        state.freq_sum = read
+        handoff = bx.freq_estimate(state, 36, 10, 0, 0, blind, 0, 0)
+        check(angle != 0 and handoff == want and state.freq_sum == read and state.handed_off,
+              f"blind, handed_off {handed_off}: {handoff}, {want} expected")
+        cases += 1
+
     # Position 0 clears the sum after the handoff, and block 0 decides nothing
     state = bx.FrameState()
     state.blocks = 5
@@ -2187,8 +2202,8 @@ def test_reestimate():
     check(bx.freq_estimate(state, 36, 0, 0, 0, config, 0, 0) is None and not state.handed_off,
           "the pass at 36 of block 0 decided")
     return (f"{cases} re-estimates: the angle shifted right by 1 for 2 and 3 blocks, 2 for 4 to "
-            "7 and 3 for 8 to 15, zero under phase lock, a miss, a weak sum or a loop hold, "
-            "without a restart, and the sum cleared at every frame start")
+            "7 and 3 for 8 to 15, zero under phase lock, a miss, a weak sum, a loop hold or on "
+            "a blind channel, without a restart, and the sum cleared at every frame start")
 
 
 # Settled loop at position 36: L or a quiet judgement of the lock word read
@@ -2250,6 +2265,15 @@ def test_handoff_settle():
         check(bx.pass_quiet(word, config, flags) == quiet,
               f"mode {mode}, flags {flags}: quiet {not quiet}")
         cases += 1
+
+    # A hierarchical 16-QAM payload pass is judged with the acquisition set (T_enter 901), a pilot
+    # under frame lock with the full decision's (T_enter 102)
+    hierarchical = bx.Config(mode_word=0x00000723)
+    for flags, quiet in (({"frame_lock": 1, "pilot": 0}, True), ({"frame_lock": 0, "pilot": 0}, True),
+                         ({"frame_lock": 1, "pilot": 1}, False)):
+        check(bx.pass_quiet(word, hierarchical, flags) == quiet,
+              f"hierarchical 16-QAM, flags {flags}: quiet {not quiet}")
+        cases += 1
     word.mean = -200
     config.mode = bx.MODE_QPSK
     check(not bx.pass_quiet(word, config, {"frame_lock": 1, "pilot": 0}), "|M| = 200 judged quiet")
@@ -2292,7 +2316,7 @@ def test_handoff_settle():
               f"quiet at {quiet_blocks}: applied {applies}, stored {stores}")
         cases += 1
     return (f"{cases} cases: the judgement of the word read, with the QPSK set on a blind window "
-            "pass, zeroes a first handoff and a re-estimate with L clear, and through the "
+            "pass and the full decision's set on a hierarchical pilot, zeroes a first handoff and a re-estimate with L clear, and through the "
             "channel the first handoff is applied at 47 and each re-estimate at 166")
 
 

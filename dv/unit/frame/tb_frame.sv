@@ -158,6 +158,7 @@ module tb_frame;
   int commits_expected;
   int handoffs_seen;
   int reestimates_seen;
+  int blind_reestimates;
   int handoff_applies;
   int reestimate_applies;
   int flag_checks;
@@ -1031,7 +1032,7 @@ module tb_frame;
   endfunction
 
   // Take the handoff at stage 26, which only the first payload symbol of a locked frame makes,
-  // and expect one in every frame after the first
+  // and expect one in every frame after the first, zero on a blind channel
   function automatic void check_handoff(record_t record);
     int c;
     c = int'(freq_derotator_handoff_s26.channel);
@@ -1042,6 +1043,13 @@ module tb_frame;
             $sformatf(
             "channel %0d: no re-estimate from position %0d", record.rotated.channel, record.position
             ));
+      else if (record.rotated.configuration.constellation_mode == MODE_BLIND) begin
+        blind_reestimates++;
+        if (freq_derotator_handoff_s26.freq != '0)
+          fail($sformatf(
+               "channel %0d: blind re-estimate %0d, expected 0", c, freq_derotator_handoff_s26.freq
+               ));
+      end
     end
     if (!freq_derotator_handoff_s26.valid) return;
     handoffs_seen++;
@@ -1166,6 +1174,7 @@ module tb_frame;
 
     errors = 0;
     reestimate_applies = 0;
+    blind_reestimates = 0;
     cycle = RECORD_DEPTH;
     rst_n = 1'b0;
     timing_frame_pass_s0 = '0;
@@ -1288,6 +1297,8 @@ module tb_frame;
         handoff_applies);
     if (handoffs_seen < NUM_CARRIERS) fail("fewer handoffs than carriers");
     if (reestimates_seen < 2 * NUM_CARRIERS) fail("fewer re-estimates than two per carrier");
+    $display("%0d blind re-estimates, each expected zero", blind_reestimates);
+    if (blind_reestimates == 0) fail("no blind re-estimate");
     $display("%0d handoff applies from position %0d", reestimate_applies, REESTIMATE_APPLY_WRITER);
     if (reestimate_applies < 2 * NUM_CARRIERS)
       fail("fewer re-estimate applies than two per carrier");

@@ -7,7 +7,7 @@ module tb_frame_class;
   import tb_frame_pkg::LEVEL_SQUARE_LIMIT;
   import tb_freq_model_pkg::*;
 
-  localparam int CHANNELS = 12;
+  localparam int CHANNELS = 14;
   localparam int RECORD_DEPTH = 32;
   localparam int FLAG_DELAY = 11;
   localparam int UPDATE_DELAY = 14;
@@ -33,6 +33,8 @@ module tb_frame_class;
   localparam int HELD = 9;  // blind 64-QAM, loop hold through block 1
   localparam int FADED = 10;  // blind 16-QAM, B = 2, block 2 without pilots before the handoff
   localparam int CORRECTED = 11;  // blind 16-QAM with the corrector, one loud frame that is held
+  localparam int ANNOUNCED_8PSK = 12;  // forced 8PSK
+  localparam int ANNOUNCED_QPSK = 13;  // forced QPSK, B = 2
   localparam int CHANGE_BLOCK = 3;
   localparam int OUTAGE_FRAME = 5;
   localparam int TURNED_FRAME = 6;
@@ -185,6 +187,8 @@ module tb_frame_class;
   int reestimates_seen;
   int reestimate_applies;
   int settled_cases[2][2][2];
+  int blind_reestimates[2][2];
+  int blind_nonzero;
   int union_checks;
   int merged_writes;
   int held_reads;
@@ -208,6 +212,7 @@ module tb_frame_class;
       OUTAGE: return (frame < OUTAGE_FRAME + 2) ? 3 : 2;
       TURNED: return (frame == TURNED_FRAME) ? 0 : 2;
       ANNOUNCED: return 2;
+      ANNOUNCED_8PSK: return 1;
       LOWERED: return 2;
       FADED: return 2;
       CORRECTED: return 2;
@@ -504,6 +509,7 @@ module tb_frame_class;
             record.rotated.symbol_count[0],
             record.quiet,
             record.rotated.loop_hold,
+            configs[c].constellation_mode == MODE_BLIND,
             blocks_needed,
             configs[c].gain_target
         );
@@ -513,9 +519,14 @@ module tb_frame_class;
           record.sum_i = 0;
           record.sum_q = 0;
         end
-        // Count the eligible handoffs by kind, L and quiet
-        if (outcome.eligible && outcome.angle != 0)
-          settled_cases[outcome.decision == FREQ_REESTIMATE][record.rotated.symbol_count[0]][record.quiet]++;
+        // Count the eligible handoffs by kind, L and quiet, re-estimates of announced carriers
+        // alone, since a blind carrier's re-estimate is zero whatever L and quiet are
+        if (outcome.eligible && outcome.angle != 0) begin
+          if (outcome.decision == FREQ_REESTIMATE && outcome.blind)
+            blind_reestimates[record.rotated.symbol_count[0]][record.quiet]++;
+          else
+            settled_cases[outcome.decision == FREQ_REESTIMATE][record.rotated.symbol_count[0]][record.quiet]++;
+        end
         if (outcome.decision inside {FREQ_HANDOFF, FREQ_REESTIMATE}) begin
           record.handoff = 1'b1;
           record.handoff_value = outcome.value;
@@ -793,6 +804,12 @@ module tb_frame_class;
           record.handoff_value
       );
     if (record.handoff_kind == "FREQ_REESTIMATE") reestimates_seen++;
+    if (record.handoff_kind == "FREQ_REESTIMATE"
+        && record.rotated.configuration.constellation_mode == MODE_BLIND && handoff.freq != '0) begin
+      blind_nonzero++;
+      fail($sformatf("channel %0d: blind re-estimate %0d, expected 0", record.rotated.channel,
+                     handoff.freq));
+    end
     if (handoff.channel != record.rotated.channel || handoff.freq != record.handoff_value)
       fail($sformatf(
            "channel %0d: %s %0d for channel %0d, the reference gives %0d",
@@ -899,6 +916,8 @@ module tb_frame_class;
     reestimates_seen = 0;
     reestimate_applies = 0;
     settled_cases = '{default: 0};
+    blind_reestimates = '{default: 0};
+    blind_nonzero = 0;
     union_checks = 0;
     merged_writes = 0;
     held_reads = 0;
@@ -910,12 +929,18 @@ module tb_frame_class;
     reset_end = 0;
     for (int c = 0; c < CHANNELS; c++) begin
       configs[c] = CONFIG_RESET;
-      configs[c].constellation_mode = (c == ANNOUNCED) ? MODE_16QAM : MODE_BLIND;
+      configs[c].constellation_mode = (c == ANNOUNCED) ? MODE_16QAM
+          : (c == ANNOUNCED_8PSK) ? MODE_8PSK : (c == ANNOUNCED_QPSK) ? MODE_QPSK : MODE_BLIND;
       configs[c].freq_blocks_log2 = (c == LONG_SUM) ? 2'd2 : (c == LOWERED) ? 2'd3
-          : (c == FADED) ? 2'd1 : 2'd0;
+          : (c == FADED || c == ANNOUNCED_QPSK) ? 2'd1 : 2'd0;
       configs[c].frame_miss_limit = 3'd2;
       states[c] = '{default: 0};
       tx_position[c] = $urandom_range(FRAME_LENGTH - 1);
+
+      // Start the forced 16-QAM and 8PSK carriers on an even position and the forced QPSK one
+      // on an odd position, so that their first payload symbols read L clear and L set
+      if (c == ANNOUNCED || c == ANNOUNCED_8PSK) tx_position[c] = tx_position[c] & ~1;
+      if (c == ANNOUNCED_QPSK) tx_position[c] = tx_position[c] | 1;
       tx_frames[c] = 0;
       pilots_on[c] = 1'b1;
       loud[c] = 1'b0;
@@ -1034,11 +1059,18 @@ module tb_frame_class;
     if (handoff_applies < CHANNELS || reestimate_applies < 2 * CHANNELS)
       fail($sformatf("%0d handoff applies for %0d handoffs", handoff_applies, handoffs_expected));
 
-    // Expect each settled case among the handoffs whose sum would hand off
+    // Expect each settled case among the handoffs whose sum would hand off, and blind
+    // re-estimates that are zero for being blind alone
+    $display("blind re-estimates with a sum to hand off: L clear %0d and %0d, L set %0d and %0d",
+             blind_reestimates[0][0], blind_reestimates[0][1], blind_reestimates[1][0],
+             blind_reestimates[1][1]);
+    if (blind_reestimates[0][0] == 0)
+      fail("no blind re-estimate with L clear and quiet clear whose sum would hand off");
+    $display("%0d blind re-estimates were not zero", blind_nonzero);
     for (int kind = 0; kind < 2; kind++) begin
       $display(
           "%s with a sum to hand off: L clear %0d and %0d, L set %0d and %0d (quiet clear and set)",
-          kind ? "re-estimates" : "first handoffs", settled_cases[kind][0][0],
+          kind ? "announced re-estimates" : "first handoffs", settled_cases[kind][0][0],
           settled_cases[kind][0][1], settled_cases[kind][1][0], settled_cases[kind][1][1]);
       if (settled_cases[kind][0][0] == 0 || settled_cases[kind][0][1] == 0)
         fail($sformatf(

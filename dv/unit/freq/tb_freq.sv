@@ -617,6 +617,7 @@ module tb_freq;
           phase_lock_first_payload[c],
           quiet_first_payload[c],
           derotator_frame_pass_s10.loop_hold,
+          derotator_frame_pass_s10.configuration.constellation_mode == MODE_BLIND,
           1 << configs[c].freq_blocks_log2,
           configs[c].gain_target
       );

@@ -60,6 +60,7 @@ package tb_freq_model_pkg;
     longint read_q;
     bit weak_read;
     bit settled;
+    bit blind;
     bit eligible;
     int shift;
     longint angle;
@@ -246,17 +247,21 @@ package tb_freq_model_pkg;
   endfunction
 
   // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the quiet
-  // judgement of the pass, its loop hold, and the configured blocks and power target. A settled
-  // loop (L or quiet) zeroes the value of a first handoff and of a re-estimate alike.
+  // judgement of the pass, its loop hold, whether the channel is blind, and the configured blocks
+  // and power target. A settled loop (L or quiet) zeroes the value of a first handoff and of a
+  // re-estimate alike, and a blind channel's re-estimate is always zero. The angle of an eligible
+  // sum is kept either way, so a test can tell a gated zero from an ineligible one.
   function automatic freq_outcome_t model_first_payload(
       inout freq_model_t model, input bit found, input bit phase_locked, input bit quiet,
-      input bit loop_hold, input int blocks_needed, input logic [7:0] gain_target);
+      input bit loop_hold, input bit blind, input int blocks_needed,
+      input logic [7:0] gain_target);
     freq_outcome_t result;
     result.decision = FREQ_NONE;
     result.read_i = model.sum_i;
     result.read_q = model.sum_q;
     result.weak_read = weak_sum(model.sum_i, model.sum_q, weak_limit(gain_target));
     result.settled = phase_locked || quiet;
+    result.blind = blind;
     result.eligible = 1'b0;
     result.shift = 0;
     result.angle = 0;
@@ -278,10 +283,11 @@ package tb_freq_model_pkg;
       result.decision = FREQ_CONTINUE;
     end
 
-    // Take the angle of an eligible sum, and hand it off unless the loop is settled
+    // Take the angle of an eligible sum, and hand it off unless the loop is settled or blind
     if (result.eligible) begin
       result.angle = sum_angle(result.read_i, result.read_q);
-      if (!result.settled) result.value = angle_value(result.angle, result.shift);
+      if (!result.settled && !(blind && result.decision == FREQ_REESTIMATE))
+        result.value = angle_value(result.angle, result.shift);
     end
     return result;
   endfunction

@@ -334,7 +334,7 @@ module tb_lock;
 
     // Predict the error word and the lock state from the model
     locked = channels[index].model.locked;
-    judgement = lock_quiet(channels[index].model, mode, channels[index].hierarchical,
+    judgement = lock_quiet(channels[index].model, mode, channels[index].hierarchical, pilot,
                            channels[index].gain_target);
     variance = variance_of(channels[index].model);
     mean = channels[index].model.mean;
@@ -413,7 +413,7 @@ module tb_lock;
     freq = '0;
     locked = channels[index].model.locked;
     judgement = lock_quiet(channels[index].model, channels[index].mode,
-                           channels[index].hierarchical, channels[index].gain_target);
+                           channels[index].hierarchical, coasting, channels[index].gain_target);
     variance = variance_of(channels[index].model);
     mean = channels[index].model.mean;
     decide(channels[index].mode, channels[index].hierarchical && !locked, 1'b0, 0,
@@ -1226,30 +1226,37 @@ module tb_lock;
   endtask
 
   // Send held and coasting passes on the word as it stands, counting those whose judgement would
-  // differ under the table's thresholds or under thresholds scaled by the full k
-  task automatic judge_still(input int index, inout int telling);
+  // differ under the table's thresholds or under thresholds scaled by the full k, and the
+  // coasting pilots whose judgement would differ under the hierarchical set
+  task automatic judge_still(input int index, inout int telling, inout int pilot_telling);
     thresholds_t listed;
     thresholds_t full;
     lock_state_t word;
     int step;
+    bit coasting;
     bit judgement;
     bit table_quiet;
     bit full_quiet;
-    step  = target_step(channels[index].gain_target);
-    listed = lock_thresholds(channels[index].mode, channels[index].hierarchical);
-    full = '{
-        enter: scaled_variance(listed.enter, step),
-        mean: scaled_mean(listed.mean, step),
-        leave: scaled_variance(listed.leave, step)
-    };
+    step = target_step(channels[index].gain_target);
     for (int count = 0; count < 6; count++) begin
+      coasting = count >= 3;
+      listed = lock_thresholds(channels[index].mode, channels[index].hierarchical && !coasting);
+      full = '{
+          enter: scaled_variance(listed.enter, step),
+          mean: scaled_mean(listed.mean, step),
+          leave: scaled_variance(listed.leave, step)
+      };
       word = channels[index].model;
-      judgement = lock_quiet(word, channels[index].mode, channels[index].hierarchical,
+      judgement = lock_quiet(word, channels[index].mode, channels[index].hierarchical, coasting,
                              channels[index].gain_target);
       table_quiet = variance_of(word) < listed.enter && magnitude(word.mean) < listed.mean;
       full_quiet = variance_of(word) < full.enter && magnitude(word.mean) < full.mean;
       if (judgement != table_quiet || judgement != full_quiet) telling++;
-      send_word(index, 0, 1295, count < 3, count >= 3);
+      if (coasting
+          && judgement != lock_quiet(word, channels[index].mode, channels[index].hierarchical, 1'b0,
+                                     channels[index].gain_target))
+        pilot_telling++;
+      send_word(index, 0, 1295, !coasting, coasting);
     end
   endtask
 
@@ -1259,7 +1266,9 @@ module tb_lock;
     int levels[3] = '{1200, 600, 200};
     int first_errors;
     int telling;
+    int pilot_telling;
     first_errors = errors;
+    pilot_telling = 0;
     $display("tb_lock: quiet judgement of held and coasting passes at %0d power targets",
              $size(targets));
     foreach (targets[t]) begin
@@ -1280,13 +1289,13 @@ module tb_lock;
       );
       restart_channel(2);
       telling = 0;
-      judge_still(2, telling);
+      judge_still(2, telling, pilot_telling);
       foreach (levels[n]) begin
         hold_variance(2, levels[n], 150);
         $display("tb_lock: %s: variance %0d mean %0d, quiet %0b", channels[2].name, variance_of(
                  channels[2].model), channels[2].model.mean, lock_quiet(
-                 channels[2].model, MODEL_16QAM, 1'b1, targets[t]));
-        judge_still(2, telling);
+                 channels[2].model, MODEL_16QAM, 1'b1, 1'b0, targets[t]));
+        judge_still(2, telling, pilot_telling);
       end
       repeat (OUTPUT_DELAY + 4) next_cycle();
       $display("tb_lock: %s: %0d held or coasting passes tell the lock thresholds from others",
@@ -1296,6 +1305,10 @@ module tb_lock;
                      "%s: no held or coasting pass tells the lock thresholds from others",
                      channels[2].name));
     end
+    $display("tb_lock: %0d coasting pilots judged with the full decision's thresholds tell them from the hierarchical ones",
+             pilot_telling);
+    check_always(pilot_telling > 0,
+                 "no coasting pilot tells the full decision's thresholds from the hierarchical ones");
     $display("tb_lock: quiet judgement: %0d checks failed", errors - first_errors);
   endtask
 

@@ -126,13 +126,15 @@ package tb_lock_model_pkg;
   endfunction
 
   // Judge the word a pass reads quiet against the entry thresholds of its decision set and power
-  // target. A blind pass without a class is judged with those of QPSK.
+  // target. A blind pass without a class is judged with those of QPSK, and a pilot under frame
+  // lock, which takes the pilot decision, with those of the full decision.
   function automatic bit lock_quiet(input lock_state_t state, input int mode,
-                                    input bit hierarchical, input int gain_target = 0);
+                                    input bit hierarchical, input bit frame_pilot,
+                                    input int gain_target = 0);
     thresholds_t thresholds;
     thresholds = target_thresholds(
         mode > MODEL_64QAM || mode == MODEL_BLIND ? MODEL_QPSK : mode,
-        hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM),
+        hierarchical && !frame_pilot && (mode == MODEL_16QAM || mode == MODEL_64QAM),
         gain_target
     );
     return word_variance(state) < thresholds.enter && magnitude(state.mean) < thresholds.mean;
@@ -165,7 +167,7 @@ package tb_lock_model_pkg;
     );
     acquiring = hierarchical && (mode == MODEL_16QAM || mode == MODEL_64QAM) && !state.locked;
     variance = word_variance(state);
-    quiet = lock_quiet(state, mode, hierarchical, gain_target);
+    quiet = lock_quiet(state, mode, hierarchical, 1'b0, gain_target);
     loud = variance >= thresholds.leave;
     if (state.locked) begin
       if (!loud) begin
