@@ -69,6 +69,10 @@ Ports
      - out
      - ``iq_signs_t``, sign pair and lock state of the symbol toward the frame
        sync
+   * - ``detector_frame_quiet_s4``
+     - out
+     - the lock detector's quiet judgement of the word that the symbol's pass
+       read, toward the frame sync
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
@@ -860,7 +864,8 @@ modes are meant for a target other than 0.
 
 The judgement of step 2 below, quiet or not, is also formed for every symbol
 pass whose word is read, whether or not the pass writes it, and goes to the
-frame sync with the pass at Y14, where the frequency estimator uses it at
+frame sync with the pass at Y14 (``detector_frame_quiet_s4`` of the phase
+detector, s4 being Y14), where the frequency estimator uses it at
 position 36 (frequency acquisition chapter, Handoff rule).
 
 Loss and bursts
