@@ -533,7 +533,9 @@ module tb_frame;
         if (c == DIRECTED_CARRIERS[k]) begin
           build_directed(c, DIRECTED_MATCHES[k]);
           build_damage(c, DAMAGED_MATCHES[k]);
-          configs[c].frame_miss_limit = 3'd1;
+
+          // Give the carrier whose damaged block misses the limit 0, which acts as 1
+          configs[c].frame_miss_limit = (DAMAGED_MATCHES[k] < FRAME_CONFIRM_THRESHOLD) ? 3'd0 : 3'd1;
         end
       end
       configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
