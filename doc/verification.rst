@@ -2126,6 +2126,46 @@ dv/assertions/negative.py --only`` in both simulators. Every clean run passed
 and fired none of the named assertions, and every fault fired all the
 assertions it names and failed its test in both simulators.
 
+The re-estimation of the frequency removed the text of the nine rows above
+and of ``frame_handoff_apply_armed``, ``freq_clear_every_pilot`` and
+``freq_handoff_scale``. Each row now plants the same fault in the line that
+holds its rule today. ``freq_handoff_locked_value`` names
+``a_handoff_settled_zero``, and ``frame_weak_handed_off`` sets the frame
+sync's handed_off at a first payload symbol that did not hand off, because
+the weak test now lives in the estimator, which gives the frame sync its
+handed_off. Fourteen rows were added for the new and changed checks:
+``freq_handoff_quiet_value`` (``a_handoff_settled_zero``),
+``freq_reestimate_missed_value`` (``a_handoff_zero`` and
+``a_reestimate_zero``), ``freq_reestimate_gain`` (``a_handoff_value``),
+``freq_reestimate_sets_handed_off`` (``a_handed_off``),
+``freq_reestimate_skipped`` (``a_reestimate`` and ``a_handoff_source``),
+``freq_decide_late`` (``a_decide_first_payload``) and
+``freq_weak_target_wrapped`` (``a_sum_restart`` and ``a_restart_zero_sum``)
+on ``unit/freq/1``; ``frame_reestimate_apply_missing``
+(``a_update_handoff_every``), ``frame_freq_kept_flip``
+(``a_union_freq_merge``) and ``frame_freq_pilot_35``
+(``a_union_freq_position`` and ``a_accumulate_pilot``) on
+``unit/frame_step/1``; and ``lock_quiet_on_write_only``
+(``quiet_of_word_read``), ``lock_level_above_unit``, ``lock_mean_fraction``
+and ``lock_target_wrapped`` (each ``thresholds_follow_target``) on
+``unit/lock/1``.
+
+These 23 rows were run with ``python3 dv/assertions/negative.py --only`` in
+both simulators, on the revision 2 unit tests. On ``unit/freq/1``,
+``unit/frame_class/1`` and ``unit/frame_step/1`` the clean runs passed, and
+every row fired all its assertions in both simulators except two.
+``freq_reestimate_missed_value`` fired nothing and its test passed, because
+no trial makes a re-estimate from a missed block while L and the quiet
+judgement are clear. ``freq_weak_target_wrapped`` fired nothing, because no
+test gives the estimator a power target of 120 to 127, the only targets
+that a k formed in eight bits changes. Both rows stay and fail. The clean run
+of ``unit/lock/1`` fails in both simulators with 78 checks: on a coasting
+pilot pass of a hierarchical 16-QAM or 64-QAM channel the testbench expects
+the quiet judgement under the hierarchical thresholds, while the phase
+detector hands the lock detector a pilot pass as not hierarchical. Its four
+rows are therefore not judged. Their logs show each named assertion firing
+in both simulators, and the clean logs show none.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
