@@ -32,6 +32,8 @@ rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp -r "$root/rtl" "$work/gold/rtl"
 cp -r "$root/rtl" "$work/gate/rtl"
+cp -r "$root/dv/macros" "$work/gold/macros"
+cp -r "$root/dv/macros" "$work/gate/macros"
 OLD=$old NEW=$new LINE=$line python3 - "$work/gate/$file" <<'PYTHON'
 import os
 import sys
