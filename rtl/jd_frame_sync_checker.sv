@@ -205,14 +205,16 @@ module jd_frame_sync_checker
     end
   end
 
-  // Mark a pass settled when it read the phase lock set or its lock word was judged quiet
+  // Mark a pass settled when it read the phase lock set, or when it re-estimates and its lock
+  // word was judged quiet
   always_ff @(posedge clk) begin
     settled_history[0] <= 1'b0;
     for (int stage = 1; stage < HANDOFF_DELAY; stage++) begin
       settled_history[stage] <= settled_history[stage-1];
     end
     settled_history[LOCK_STATE_STAGE] <= detector_frame_iq_s12.locked;
-    settled_history[QUIET_STAGE] <= settled_history[QUIET_STAGE-1] || detector_frame_quiet_s14;
+    settled_history[QUIET_STAGE] <= settled_history[QUIET_STAGE-1]
+        || (detector_frame_quiet_s14 && source_history[QUIET_STAGE-1].handed_off);
   end
 
   // Apply a re-estimate four symbols ahead of the first symbol after the classification window

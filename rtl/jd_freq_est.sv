@@ -153,6 +153,7 @@ module jd_freq_est
   sum_t sum_i_s12;
   sum_t sum_q_s12;
   logic zero_s12;
+  logic reestimate_s12;
   shift_t shift_s12;
 
   logic first_s13;
@@ -163,12 +164,14 @@ module jd_freq_est
   sum_t sum_i_s13;
   sum_t sum_q_s13;
   logic zero_s13;
+  logic reestimate_s13;
   shift_t shift_s13;
 
   sum_t sum_i_next_s13;
   sum_t sum_q_next_s13;
 
   logic zero_s14;
+  logic reestimate_s14;
   shift_t shift_s14;
   magnitude_t magnitude_s14;
   logic [LEAD_WIDTH-1:0] lead_s14;
@@ -379,6 +382,7 @@ module jd_freq_est
       // Give a blind channel no re-estimate. Its lock detector judges with the QPSK set until
       // its first winner, so neither L nor the quiet judgement tells whether its loop has pulled in.
       zero_s12           <= reestimate_s11 & (~found_s11 | weak_s11 | hold_s11 | blind_s11);
+      reestimate_s12     <= reestimate_s11;
       shift_s12          <= shift_s11;
       channel_s12        <= channel_s11;
     end
@@ -408,6 +412,7 @@ module jd_freq_est
       sum_i_s13 <= sum_i_s12;
       sum_q_s13 <= sum_q_s12;
       zero_s13 <= zero_s12 | detector_freq_locked_s12;
+      reestimate_s13 <= reestimate_s12;
       shift_s13 <= shift_s12;
       channel_s13 <= channel_s12;
     end
@@ -438,6 +443,7 @@ module jd_freq_est
       freq_bank_data_s14.previous_i  <= current_i_s13;
       freq_bank_data_s14.previous_q  <= current_q_s13;
       zero_s14                       <= zero_s13;
+      reestimate_s14                 <= reestimate_s13;
       shift_s14                      <= shift_s13;
       channel_s14                    <= channel_s13;
     end
@@ -463,12 +469,14 @@ module jd_freq_est
     end
   end
 
-  // Zero the handoff to a loop that the lock detector judged quiet as well. Such a loop has
+  // Zero a re-estimate to a loop that the lock detector judged quiet as well. Such a loop has
   // pulled in and only waits for its lock ticks, so one block's estimate would add only noise.
+  // The first handoff ignores the judgement, because under hierarchical and nested decisions a
+  // loop that still turns can look quiet.
   always_ff @(posedge clk) begin
     if (handoff_s14) begin
       lead_s15    <= lead_s14;
-      zero_s15    <= (magnitude_s14 == '0) | zero_s14 | detector_freq_quiet_s14;
+      zero_s15    <= (magnitude_s14 == '0) | zero_s14 | (reestimate_s14 & detector_freq_quiet_s14);
       shift_s15   <= shift_s14;
       sum_i_s15   <= freq_bank_data_s14.sum_i;
       sum_q_s15   <= freq_bank_data_s14.sum_q;

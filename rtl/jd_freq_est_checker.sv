@@ -40,6 +40,7 @@ module jd_freq_est_checker
     logic       zero;
     logic       locked;
     logic       quiet;
+    logic       reestimate;
     logic [1:0] shift;
   } handoff_record_t;
 
@@ -130,6 +131,7 @@ module jd_freq_est_checker
           ),
           locked: 1'b0,
           quiet: 1'b0,
+          reestimate: frame_freq_handed_off_s10,
           shift: frame_freq_handed_off_s10 ? reestimate_shift(frame_freq_blocks_s10) : 2'd0
       };
 
@@ -148,7 +150,8 @@ module jd_freq_est_checker
         history[stage] <= history[stage-1];
       end
       history[LOCK_STAGE].locked <= history[LOCK_STAGE-1].handoff && detector_freq_locked_s12;
-      history[QUIET_STAGE].quiet <= history[QUIET_STAGE-1].handoff && detector_freq_quiet_s14;
+      history[QUIET_STAGE].quiet <= history[QUIET_STAGE-1].handoff
+          && history[QUIET_STAGE-1].reestimate && detector_freq_quiet_s14;
     end
   end
 
@@ -212,7 +215,8 @@ module jd_freq_est_checker
     freq_derotator_handoff_s26.valid == history[HANDOFF_LATENCY-1].handoff);
 
   // A handoff, first or re-estimate, to a settled loop carries zero: the pass read the lock state
-  // set or the lock detector judged its word quiet. So does a re-estimate without a good block
+  // set, or it is a re-estimate and the lock detector judged its word quiet. So does a
+  // re-estimate without a good block
   // or of a blind channel.
   a_handoff_settled_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
