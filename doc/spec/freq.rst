@@ -63,7 +63,7 @@ takes no decision and writes nothing, because block 0 is not summed.
 
 * It hands off when ``blocks`` is at least B, the block is found, the sum is
   strong and its ``loop_hold`` is clear, and it sets ``handed_off``. The
-  value is the estimate, or zero when the loop is settled (see below).
+  value is the estimate, or zero when the pass read L set.
 * Otherwise, when the block is missed or the sum is weak, it restarts the sum.
   It writes the union with both sums zero, so the next block's products start
   from zero, and with its own symbol (I >> 4, Q >> 4) as the previous symbol,
@@ -99,12 +99,15 @@ while the loop stays unsettled. The 1/8 floor keeps a loop that lost its
 phase lock within reach of later blocks. A re-estimate never restarts
 anything and never changes ``handed_off``.
 
-The loop is settled when the pass at position 36 read the phase lock state L
-set from the lock detector's bank, or when the lock detector judges the word
-that the pass read quiet (its variance and mean below the entry thresholds,
-as the phase detector chapter gives), whether or not the pass then writes
-that word. A quiet loop has pulled in and only waits for its eight quiet
-ticks, and one block's estimate would only add its noise to it. The frame
+For a re-estimate, the loop is settled when the pass at position 36 read the
+phase lock state L set from the lock detector's bank, or when the lock
+detector judges the word that the pass read quiet (its variance and mean below
+the entry thresholds, as the phase detector chapter gives), whether or not the
+pass then writes that word. A quiet loop has pulled in and only waits for its
+eight quiet ticks, and one block's estimate would only add its noise to it.
+The first handoff ignores the quiet judgement, because under hierarchical and
+nested decisions a loop that still turns can be judged quiet, and a zero first
+handoff would leave it the whole offset. The frame
 sync takes L from the phase detector's sign pair at Y12 and the judgement
 from the phase detector at Y14.
 
@@ -334,9 +337,9 @@ value in blocks 1 to 4.
 An eighth trial checks the quiet gate. From the block of the first handoff
 on, the first payload symbol reads quiet set with L clear at the first
 handoff and at one re-estimate, both clear at another, and both set at the
-last. The two quiet handoffs must be zero although their sums are found,
-strong and of a non-zero angle, and the re-estimate with both clear must
-carry the reference value, which is not zero. In every trial the first
+last. The quiet re-estimate must be zero although its sum is found, strong
+and of a non-zero angle, and the quiet first handoff and the re-estimate with
+both clear must carry the reference value, which is not zero. In every trial the first
 payload symbol's judgement is the one the trial gives, pilot 35 and every
 other frame pass read the opposite, and cycles without a frame pass
 alternate, so a gate that takes the judgement of another pass gives a wrong
@@ -369,7 +372,9 @@ because a frame is 4 modulo 64 symbols, so re-estimates alternate; every
 other pass reads the opposite of its frame's first payload symbol. The test
 fails unless first handoffs and re-estimates whose sums would hand off each
 occur with L clear and quiet clear and with L clear and quiet set, counting
-the re-estimates of the three announced carriers alone. Every re-estimate of
+the re-estimates of the three announced carriers alone, and unless a first
+handoff with L clear and quiet set carries the reference's non-zero value.
+Every re-estimate of
 a blind carrier must be zero, including one with L and quiet clear whose sum
 would hand off, which the test requires, and the frame test checks the same
 on its blind carriers. Its applies follow the rule above, and at least 28 of

@@ -1099,7 +1099,7 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     if position is None or position > PILOT_LENGTH or state.blocks < 1:
         return None
     if position == PILOT_LENGTH:
-        return freq_decision(state, count, config, loop_hold, phase_lock or quiet)
+        return freq_decision(state, count, config, loop_hold, phase_lock, quiet)
     if position == PILOT_LENGTH - 1:
         return None
     z = strip_pilot(rotated_i >> 4, rotated_q >> 4, PILOT_QUADRANTS[position], 12)
@@ -1122,9 +1122,9 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     return None
 
 
-def freq_decision(state, count, config, loop_hold, settled):
+def freq_decision(state, count, config, loop_hold, phase_lock, quiet):
     """First handoff, restart or re-estimate of the pass at position 36.
-    settled is L or the quiet judgement of the lock word the pass read."""
+    phase_lock is L and quiet the judgement of the lock word the pass read."""
     limit = weak_limit(config)
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
@@ -1134,16 +1134,18 @@ def freq_decision(state, count, config, loop_hold, settled):
     # its first winner and cannot show whether its loop has pulled in.
     if state.handed_off:
         apply_count = (count + REESTIMATE_APPLY_POSITION - PILOT_LENGTH) % 256
+        settled = phase_lock or quiet
         if settled or not found or weak or loop_hold or config.mode == MODE_BLIND:
             return 0, apply_count
         gain_shift = min(3, state.blocks.bit_length() - 1)
         return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count
 
-    # First handoff, zero to a settled loop, whose integrator is already closer
+    # First handoff, zero under phase lock alone. A loop that still turns can be judged quiet
+    # under hierarchical and nested decisions, and a zero would leave it the whole offset.
     apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
     if state.blocks >= 1 << config.freq_blocks_log2 and found and not weak and not loop_hold:
         state.handed_off = True
-        if settled:
+        if phase_lock:
             return 0, apply_count
         return handoff_angle(state.freq_sum) * (1 << 12), apply_count
 

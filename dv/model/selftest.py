@@ -2206,14 +2206,15 @@ def test_reestimate():
             "a blind channel, without a restart, and the sum cleared at every frame start")
 
 
-# Settled loop at position 36: L or a quiet judgement of the lock word read
-def settle_run(quiet_blocks, offset=2e-3, frames=6):
+# Settled loop at position 36: L, or for a re-estimate a quiet judgement of the lock word read
+def settle_run(quiet_blocks, locked_blocks=(), offset=2e-3, frames=6):
     """A QPSK carrier at offset cycles per symbol through a channel with zero loop
     gains, so that only handoffs move the integrator. Before every pass at
     position 36 the lock word is set to V = 0 (quiet) for the blocks in
-    quiet_blocks and to the default word (V = 4095) otherwise, both with L
-    clear. Returns per block the store left by its pass at 36, and every
-    apply written and consumed as (block, position, value, integrator step)."""
+    quiet_blocks and to the default word (V = 4095) otherwise, with L set for
+    the blocks in locked_blocks and clear otherwise. Returns per block the
+    store left by its pass at 36, and every apply written and consumed as
+    (block, position, value, integrator step)."""
     source = fm.NoiseSource(7)
     _, symbols = fm.frame_symbols(source, frames, "QPSK", start=700)
     n = np.arange(len(symbols))
@@ -2230,6 +2231,7 @@ def settle_run(quiet_blocks, offset=2e-3, frames=6):
             channel.lock = bx.LockState()
             if frame.blocks in quiet_blocks:
                 channel.lock.moment = 0
+            channel.lock.locked = int(frame.blocks in locked_blocks)
         slot = channel.derotator.freq_slot
         freq = channel.derotator.freq
         _, record = channel.front(int(word), count % 256, config, 0, 0)
@@ -2278,46 +2280,53 @@ def test_handoff_settle():
     config.mode = bx.MODE_QPSK
     check(not bx.pass_quiet(word, config, {"frame_lock": 1, "pilot": 0}), "|M| = 200 judged quiet")
 
-    # A quiet judgement with L clear zeroes a first handoff (apply of 47) and a re-estimate
-    # (apply of 166, 130 symbols after the pass), and a loud one does not
+    # Check the gates at 36: L zeroes a first handoff (apply of 47) and a re-estimate (apply of
+    # 166, 130 symbols after the pass), a quiet judgement only the re-estimate
     for handed_off, blocks, apply in ((False, 1, 111), (True, 4, 230)):
-        for quiet in (False, True):
+        for phase_lock, quiet in ((0, False), (0, True), (1, False), (1, True)):
             state = bx.FrameState()
             state.blocks = blocks
             state.handed_off = handed_off
             state.freq_sum = (500000, 90000)
-            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, 0, quiet)
-            check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == quiet
+            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, phase_lock, quiet)
+            zero = bool(phase_lock or (quiet and handed_off))
+            check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == zero
                   and state.handed_off and state.freq_sum == (500000, 90000),
-                  f"handed_off {handed_off}, quiet {quiet}: {handoff}, apply {apply} expected")
+                  f"handed_off {handed_off}, L {phase_lock}, quiet {quiet}: {handoff}, "
+                  f"zero {zero} and apply {apply} expected")
             cases += 1
 
-    # Through the channel: H = offset * 2^15 from one block, halved at block 2, each applied
-    # at 47 for the first handoff and at 166 for a re-estimate, with a slot write at 43 or
-    # 162 for the count of four symbols later; a quiet pass stores and adds zero. The floor
-    # of im >> 6 takes half a unit from each product of about 1,024, which moves the
+    # Through the channel: H = offset * 2^15 from one block, halved at block 2 or 3, each
+    # applied at 47 for the first handoff and at 166 for a re-estimate, with a slot write at 43
+    # or 162 for the count of four symbols later. A quiet first handoff carries the estimate,
+    # which leaves later blocks about zero; under L at block 1 a quiet re-estimate at block 2
+    # stores zero where a loud one would carry half the offset, and block 3 then does. The
+    # floor of im >> 6 takes half a unit from each product of about 1,024, which moves the
     # estimate by -0.5 / 1024 rad per symbol.
     full = round((2e-3 - 0.5 / 1024 / (2 * np.pi)) * 2 ** 15)
-    for quiet_blocks, want in (((1,), {1: 0, 2: full // 2}), ((2,), {1: full, 2: 0})):
-        stores, writes, applies = settle_run(quiet_blocks)
+    for quiet_blocks, locked_blocks, want in (((1,), (), {1: full, 2: 0}),
+                                              ((2,), (1,), {1: 0, 2: 0, 3: full // 2}),
+                                              ((), (1,), {1: 0, 2: full // 2})):
+        stores, writes, applies = settle_run(quiet_blocks, locked_blocks)
         for block, value in want.items():
             check(abs(stores.get(block, 99999) - value) <= 2,
-                  f"quiet at {quiet_blocks}: store {stores.get(block)} of block {block}, "
+                  f"quiet at {quiet_blocks}, L at {locked_blocks}: store {stores.get(block)} of block {block}, "
                   f"{value} expected")
         slot_writes = [(block, position) for block, position, lead in writes if lead]
-        check(len(slot_writes) == len(writes), f"quiet at {quiet_blocks}: slot writes {writes}")
+        check(len(slot_writes) == len(writes), f"quiet at {quiet_blocks}, L at {locked_blocks}: slot writes {writes}")
         check(slot_writes[:3] == [(1, 43), (2, 162), (3, 162)],
-              f"quiet at {quiet_blocks}: slot writes {slot_writes}, 43 of block 1 and 162 after")
+              f"quiet at {quiet_blocks}, L at {locked_blocks}: slot writes {slot_writes}, 43 of block 1 and 162 after")
         check([a[:2] for a in applies[:3]] == [(1, 47), (2, 166), (3, 166)],
-              f"quiet at {quiet_blocks}: applies {applies}, 47 of block 1 and 166 after")
+              f"quiet at {quiet_blocks}, L at {locked_blocks}: applies {applies}, 47 of block 1 and 166 after")
         check(all(step == value * 65536 for _, _, value, step in applies),
-              f"quiet at {quiet_blocks}: integrator steps {applies}")
+              f"quiet at {quiet_blocks}, L at {locked_blocks}: integrator steps {applies}")
         check(all(stores[a[0]] == a[2] for a in applies if a[0] in stores),
-              f"quiet at {quiet_blocks}: applied {applies}, stored {stores}")
+              f"quiet at {quiet_blocks}, L at {locked_blocks}: applied {applies}, stored {stores}")
         cases += 1
     return (f"{cases} cases: the judgement of the word read, with the QPSK set on a blind window "
-            "pass and the full decision's set on a hierarchical pilot, zeroes a first handoff and a re-estimate with L clear, and through the "
-            "channel the first handoff is applied at 47 and each re-estimate at 166")
+            "pass and the full decision's set on a hierarchical pilot, zeroes a re-estimate and "
+            "leaves a first handoff with L clear, L zeroes both, and through the channel the "
+            "first handoff is applied at 47 and each re-estimate at 166")
 
 
 # Pilot span 1 to 34 under an I/Q image at zero offset

@@ -187,6 +187,7 @@ module tb_frame_class;
   int reestimates_seen;
   int reestimate_applies;
   int settled_cases[2][2][2];
+  int quiet_first_values;
   int blind_reestimates[2][2];
   int blind_nonzero;
   int union_checks;
@@ -804,6 +805,11 @@ module tb_frame_class;
           record.handoff_value
       );
     if (record.handoff_kind == "FREQ_REESTIMATE") reestimates_seen++;
+
+    // Count quiet first handoffs with L clear that carry the reference's value
+    if (record.handoff_kind == "FREQ_HANDOFF" && !record.rotated.symbol_count[0] && record.quiet
+        && record.handoff_value != '0 && handoff.freq == record.handoff_value)
+      quiet_first_values++;
     if (record.handoff_kind == "FREQ_REESTIMATE"
         && record.rotated.configuration.constellation_mode == MODE_BLIND && handoff.freq != '0) begin
       blind_nonzero++;
@@ -911,6 +917,7 @@ module tb_frame_class;
     steps_seen = 0;
     step_reports_seen = 0;
     handoffs_seen = 0;
+    quiet_first_values = 0;
     handoffs_expected = 0;
     handoff_applies = 0;
     reestimates_seen = 0;
@@ -1079,6 +1086,10 @@ module tb_frame_class;
              (settled_cases[kind][0][0] == 0) ? "clear" : "set"
              ));
     end
+    $display("%0d first handoffs with L clear and quiet set carried the reference's value",
+             quiet_first_values);
+    if (quiet_first_values == 0)
+      fail("no first handoff with L clear and quiet set carried the reference's value");
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 2 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6

@@ -509,7 +509,8 @@ module tb_frame_step;
         item.zero = settled || !found || !sum_strong || pass.loop_hold;
         handoff_queue.push_back(item);
       end else if (t.blocks >= blocks_needed && found && sum_strong && !pass.loop_hold) begin
-        item.zero = settled;
+        // Expect zero under L alone, since a loop that still turns can be judged quiet
+        item.zero = signs.locked;
         handoff_queue.push_back(item);
         t.handed_off = 1'b1;
         t.handoff_frame = frame;

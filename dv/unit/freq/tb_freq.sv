@@ -55,8 +55,9 @@ module tb_freq;
   localparam int LEVEL_BLOCKS = 4;
 
   // The quiet trial gives the first payload symbol the quiet judgement and L of a table, from the
-  // block of the first handoff on: B = 1 on even channels and B = 4 on odd ones. Only the
-  // re-estimate with both clear carries a value. Every other pass reads the opposite quiet.
+  // block of the first handoff on: B = 1 on even channels and B = 4 on odd ones. The quiet first
+  // handoff and the re-estimate with both clear carry a value. Every other pass reads the
+  // opposite quiet.
   localparam int QUIET_HANDOFFS = 4;
   localparam bit QUIET_PLAN[2][QUIET_HANDOFFS] = '{'{1, 1, 0, 1}, '{1, 0, 1, 1}};
   localparam bit QUIET_LOCK_PLAN[QUIET_HANDOFFS] = '{0, 0, 0, 1};
@@ -466,8 +467,9 @@ module tb_freq;
     return block - ((c % 2 == 0) ? 1 : 4);
   endfunction
 
-  // Expect the quiet trial's handoffs: zero for a quiet pass 36 with L clear, first handoff or
-  // re-estimate, whose sum would otherwise hand off, and the reference's value with both clear
+  // Expect the quiet trial's handoffs with L clear: zero for a quiet re-estimate whose sum would
+  // otherwise hand off, and the reference's value for the quiet first handoff and for a
+  // re-estimate with quiet clear
   function automatic void check_quiet(int c, handoff_expect_t e);
     int step;
     bit quiet;
@@ -499,21 +501,28 @@ module tb_freq;
            (step == 0) ? "FREQ_HANDOFF" : "FREQ_REESTIMATE"
            ));
     if (locked) return;
-    if (quiet) begin
-      if (step == 0) quiet_handoffs++;
-      else quiet_reestimates++;
+    if (quiet && step > 0) begin
+      quiet_reestimates++;
       if (freq_derotator_handoff_s26.freq != '0)
         fail($sformatf(
-             "channel %0d block %0d: %s %0d from a quiet first payload symbol, expected 0",
+             "channel %0d block %0d: re-estimate %0d from a quiet first payload symbol, expected 0",
              c,
              e.block,
-             e.handoff.decision.name(),
              freq_derotator_handoff_s26.freq
              ));
     end else begin
-      quiet_values++;
-      if (freq_derotator_handoff_s26.freq == '0)
-        fail($sformatf("channel %0d block %0d: re-estimate 0 with L and quiet clear", c, e.block));
+      if (step == 0) quiet_handoffs++;
+      else quiet_values++;
+      if (freq_derotator_handoff_s26.freq == '0 || freq_derotator_handoff_s26.freq != e.handoff.value)
+        fail($sformatf(
+             "channel %0d block %0d: %s %0d with L clear and quiet %0d, expected the reference's %0d",
+             c,
+             e.block,
+             e.handoff.decision.name(),
+             $signed(freq_derotator_handoff_s26.freq),
+             quiet,
+             $signed(e.handoff.value)
+             ));
     end
   endfunction
 
@@ -1065,7 +1074,7 @@ module tb_freq;
     $display("%0d level blocks judged, expected %0d", level_checks, NUM_CARRIERS * LEVEL_BLOCKS);
     if (level_checks != NUM_CARRIERS * LEVEL_BLOCKS) fail("level blocks missing");
     $display(
-        "%0d quiet first handoffs, %0d quiet re-estimates and %0d re-estimates with L and quiet clear, expected %0d each",
+        "%0d quiet first handoffs with a value, %0d quiet re-estimates of zero and %0d re-estimates with L and quiet clear, expected %0d each",
         quiet_handoffs, quiet_reestimates, quiet_values, NUM_CARRIERS);
     if (quiet_handoffs != NUM_CARRIERS || quiet_reestimates != NUM_CARRIERS
         || quiet_values != NUM_CARRIERS)

@@ -248,9 +248,9 @@ package tb_freq_model_pkg;
 
   // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the quiet
   // judgement of the pass, its loop hold, whether the channel is blind, and the configured blocks
-  // and power target. A settled loop (L or quiet) zeroes the value of a first handoff and of a
-  // re-estimate alike, and a blind channel's re-estimate is always zero. The angle of an eligible
-  // sum is kept either way, so a test can tell a gated zero from an ineligible one.
+  // and power target. L zeroes the value of a first handoff, a settled loop (L or quiet) that of a
+  // re-estimate, and a blind channel's re-estimate is always zero. The angle of an eligible sum is
+  // kept either way, so a test can tell a gated zero from an ineligible one.
   function automatic freq_outcome_t model_first_payload(
       inout freq_model_t model, input bit found, input bit phase_locked, input bit quiet,
       input bit loop_hold, input bit blind, input int blocks_needed,
@@ -283,10 +283,10 @@ package tb_freq_model_pkg;
       result.decision = FREQ_CONTINUE;
     end
 
-    // Take the angle of an eligible sum, and hand it off unless the loop is settled or blind
+    // Take the angle of an eligible sum, and hand it off unless gated
     if (result.eligible) begin
       result.angle = sum_angle(result.read_i, result.read_q);
-      if (!result.settled && !(blind && result.decision == FREQ_REESTIMATE))
+      if ((result.decision == FREQ_HANDOFF) ? !phase_locked : (!result.settled && !blind))
         result.value = angle_value(result.angle, result.shift);
     end
     return result;
