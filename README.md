@@ -35,22 +35,37 @@ over AXI4-Lite and raises one interrupt.
         pending slots with leads, per-channel valid bits
 ```
 
-## Release 1.1.1
+## Release 1.1.2
 
-This is release 1.1.1 of the block. It mends the frequency handoff of
-release 1.1, gives the clock a setup and hold uncertainty in the
-constraints, and counts the context's valid bits and queue slot flags in
+This is release 1.1.2 of the block. It mends the frequency acquisition of
+release 1.1.1 for carriers whose phase loop is not yet locked at the handoff
+and for power targets below unit energy. Release 1.1.1 mended the frequency
+handoff of release 1.1, gave the clock a setup and hold uncertainty in the
+constraints, and counted the context's valid bits and queue slot flags in
 target (d), which is therefore missed. Release 1.1 added per-channel I/Q
 imbalance correction to release 1.0, which had every unit and feature that
 the requirements ask of the first release (the table below). The measured
 results further down are those of the released RTL, each with the make
 target that measured it. The known issues at the end list the missed
-figures, the failing tests and the weaknesses that remain. None of them is a
-known data corruption or hang. The rest of the requirements' later work (an
-adaptive equalizer, APSK, burst-mode acquisition and pilot-interpolated phase
-tracking) is not part of this release.
+figures, the failing tests and the weaknesses that remain. The rest of the
+requirements' later work (an adaptive equalizer, APSK, burst-mode
+acquisition and pilot-interpolated phase tracking) is not part of this
+release.
 
-The frequency estimate is now handed off only from a pilot block that the
+After the first handoff the estimator now measures every later pilot block
+of an announced channel and, while the phase loop is neither locked nor
+quiet, hands 1/2, 1/4 and then 1/8 of the residual to the loop after the
+classification window, so a loop that the first estimate left beside the
+carrier is brought to lock instead of staying there. The estimate sums the
+pilots 1 to 34, which leaves out the bias of the terminal's I/Q image, and a
+handoff to a loop that the lock detector judges quiet is zero. The weak test
+of the sum and the lock detector's thresholds follow the power target, so a
+carrier below unit energy is acquired and a turning one is not taken as
+locked. A channel whose loop is locked at its handoff, at a target from -8
+up, gives the outputs of release 1.1.1, except at the edge of the weak test
+that the known issues give.
+
+Since release 1.1.1 the frequency estimate is handed off only from a pilot block that the
 flywheel finds and whose sum is strong, a missed or weak block before the
 handoff restarts the estimate, and a phase loop that reports lock at the
 handoff takes zero. The pilot resolution acts only on a block whose labels
@@ -72,7 +87,7 @@ chapter gives each cut and what it costs).
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean, with loss at the third loud tick | built, tested |
 | Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots of a block whose labels match through pilot 32 and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
-| Frequency acquisition over one or more pilot blocks, with a handoff into the phase loop only from a found block with a strong sum, a restart after a missed or weak block, and a handoff of zero to a phase loop that reports lock | built, tested (mended in release 1.1.1) |
+| Frequency acquisition over one or more pilot blocks of pilots 1 to 34, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a phase loop that reports lock or is quiet, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is neither | built, tested (mended in releases 1.1.1 and 1.1.2) |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
@@ -152,10 +167,10 @@ sign-off runs are in `syn/README.rst`.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 70 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files and rows 72 to 77 from the files of the changed frequency handoff (rows 50 and 53 left with their lines) | 65 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 220 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); the rows of the changed frequency handoff and pilot resolution and the rows whose lines it moved fire in both simulators on this RTL (`negative.py --only`) | `make negative` |
-| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +81 ps (the ingress queue into its channel clear, and the 8PSK demapper's projection) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 138,139 cells, 30,842 registers, 40,668 um2 (66 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +169.5 ps and hold +35.5 ps at WC, setup +1,301.0 ps and hold +8.8 ps at BC | `make pnr` |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 254 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
+| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +67 ps (the SNR unit's multiples into the phase detector's terms, and the status RAM's S-curve row) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 138,022 cells, 30,845 registers, 40,659 um2 (66 macros) | `make synth` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +199.6 ps and hold +37.6 ps at WC, setup +1,316.0 ps and hold +7.0 ps at BC | `make pnr` |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 234 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
