@@ -160,13 +160,15 @@ sign-off runs are in `syn/README.rst`.
 | Recovery after a level step | the carrier 6 dB up or down at a frame start, blind and announced 16-QAM | the pilot step corrects the gain before the payload, every checked frame within the label limit, no slip; +3 dB passes too, -3 dB does not (known issues) | `make test` (`top_level_step_*`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; one imbalanced channel and nine of the offset channels fail (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 119 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_iq_commits`, `top_handoff_image` and `top_handoff_offset` fail their own checks (known issues) | `make test` |
+| Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; the six imbalanced channels pass; seven of the offset channels lock later than the case's three frames (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
+| Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol on two seeds and none on a third, 16 channels each | every one of the 48 channels reaches phase lock within 9 frames of its handoff and decodes after it, 42 of them within 4; at most 7 frames lost on a channel, 43 lost in all, and FREQ within 3.5e-6 of the offset at the end; four channels lock later than the cases' own bound of 5 frames and one loses its first lock (known issues) | `make test` (`top_handoff_relock`, `_s2`, `_zero`) |
+| Handoff with the I/Q image and below unit energy | twelve 64-QAM channels at 27 dB with the reset loop gains, the corrector and 1 dB and 5 degrees of imbalance, no offset, B = 1; nine QPSK channels at 14 dB at power targets of -3, -4.5 and -6 dB with offsets of 0.011 to 0.028 cycle per symbol | every 64-QAM channel locked within 2 frames of its handoff, one frame lost in all; every QPSK channel hands off within 1.6e-3 of its offset, locks within 2 frames and loses at most one | `make test` (`top_handoff_image_relock`, `top_handoff_weak`) |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 124 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,102 of 4,155), 97.9 % branches (1,780 of 1,819), every unit at 90 % or more in both (limit 90 %), 472 of 476 covergroup bins (the corrector's rate codes 1 to 3 and its hold are known misses, hit only by the known failure `top_iq_commits`), 30 of 30 cover properties, over 164 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 70 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files and rows 72 to 77 from the files of the changed frequency handoff (rows 50 and 53 left with their lines) | 65 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 220 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); the rows of the changed frequency handoff and pilot resolution and the rows whose lines it moved fire in both simulators on this RTL (`negative.py --only`) | `make negative` |
+| Negative assertion tests | 235 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +67 ps (the SNR unit's multiples into the phase detector's terms, and the status RAM's S-curve row) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,022 cells, 30,845 registers, 40,659 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +199.6 ps and hold +37.6 ps at WC, setup +1,316.0 ps and hold +7.0 ps at BC | `make pnr` |
@@ -419,29 +421,49 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Changing `freq_blocks_log2` within a lock moves the first block whose pilot
   step counts as a slip, because the slip rule compares the block count with
   the B of the pass.
-- A phase loop that has not reported lock by the frequency handoff takes
-  the estimate, whose error for one block is about 2.4e-3 cycle per symbol
-  at 10 dB and 4.9e-4 at 20 dB (0.8e-3 and 1.7e-4 over eight blocks,
-  `python3 analysis.py --section estimator` in `dv/model`). The loop at
-  BL·Ts = 1e-3 pulls in only a small share of such residuals within a few
-  frames, so a carrier whose offset one block estimates is often not locked
-  for many frames after its handoff. More blocks (CFG_MODE bits 13:12)
-  shorten this. `top_handoff_offset` fails for this reason: at 20 dB with one
-  block, its seven channels left with residuals of 1.6e-4 or less lock one
-  to three frames after the handoff, and the nine left with 3.5e-4 to
-  8.6e-4 show no phase lock within three frames. A fine stage from the pilot phase
-  between blocks, or a wider loop for a bounded time after the handoff, is
-  not built.
-- The handoff of zero rests on the lock detector. Where it reports lock late
-  or not at all (16-QAM at 17 dB with full decisions and the example image,
-  or a blind channel before its first winner on a QAM carrier, whose lock
-  uses the QPSK thresholds), a loop that has pulled in still takes the
-  estimate and can lose frames to it. `top_handoff_image` fails on one of
-  its six 64-QAM channels at 27 dB: starting near the hang-up point, it is
-  not yet phase locked at its one-block handoff, takes the estimate with the
-  image's bias of about -5.4e-4 cycle per symbol, and loses frames 2 to 6
-  with one slip and two false-lock corrections. A test of lock that does not
-  depend on the lock detector needs context bits.
+- A phase loop that is not locked at its one-block handoff takes the
+  estimate, whose error is about 2.4e-3 cycle per symbol at 10 dB and 5e-4
+  at 20 dB, and the re-estimates of the later blocks bring it to lock over
+  several frames, not at once. At 20 dB with hierarchical 16-QAM and
+  BL·Ts = 1e-3 the 48 channels of `top_handoff_relock`, `_s2` and `_zero`
+  lock within 9 frames and lose up to 7, and `top_handoff_relock` and `_s2`
+  fail their own bound of 5 frames on four channels. `top_handoff_offset`
+  fails its bound of 3 frames on seven channels for the same reason. The
+  floating-point study (`dv/model/handoff_study.py`) gives a median of 3
+  frames and a 90th percentile of 8. More blocks (CFG_MODE bits 13:12)
+  shorten this.
+- The hierarchical 16-QAM decision can report phase lock on a loop that
+  still turns by a few 1e-4 cycle per symbol. Channel 2 of
+  `top_handoff_relock` did so in its handoff frame, which held back its
+  re-estimates until the lock detector dropped the lock, and it lost five
+  frames with a slip and four false-lock corrections. A test of lock that
+  does not rest on the lock detector needs context bits.
+- A blind channel gets no re-estimate, because its lock detector judges with
+  the QPSK thresholds until its first winner, so its loop keeps the first
+  handoff alone, as in release 1.1.1. The first handoff is zero only under
+  phase lock, as in release 1.1.1, because a loop that still turns can look
+  quiet under the hierarchical and nested decisions.
+- The span of pilots 1 to 34 changes every first estimate a little, which
+  moves the blind cases onto other random outcomes. `top_blind_cycle`,
+  `top_blind_8psk_first` and `top_blind_detectors` now fail on their seeds
+  with slips or a wrong call. Over seeds 11 to 16 of each case, release
+  1.1.1 and this release pass the same share (3, 5 and 2 of 6), so blind
+  acquisition with these detectors slips on some seeds in both, which the
+  fixed seeds of release 1.1.1 did not show. These are data lost on a
+  channel during acquisition, and the cause was not pursued further.
+- A commit that lowers the power target under frame lock scales the lock
+  thresholds at once, while the gain follows by one block step per block. By
+  the review's integer rules, QPSK at 10 dB with the target lowered by 9 or
+  12 dB loses its phase lock for the rest of that frame, and the next
+  re-estimate steps a loop that tracks. Not run on the design.
+- A block whose sum of 35 products passes the weak test while that of
+  pilots 1 to 34 does not now restarts the estimate, which delays the first
+  armed frame by one frame against release 1.1.1.
+- Below unit energy some full-decision sets can no longer enter lock,
+  because the lock detector's moment stays at or above 32 after a clear while
+  the scaled entry threshold falls below it: 64-QAM full at a target of -25
+  or less, 16-QAM full at -57 or less and 8PSK at -105 or less. QAM decisions
+  are meant for a target of 0 only.
 - A block of noise that the flywheel finds by chance and whose sum is strong
   still hands off noise. By reckoning, not measured, that is about 1e-5 a
   block (7e-4 of noise blocks reach the confirmation threshold and about
@@ -463,6 +485,12 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   run of the `unit/regs` group alone took about 30 minutes on the shared
   machine, because several of its faults hang the host until the
   testbench's watchdog, so a whole run of the 212 rows will take longer.
+  The rows of the frequency re-estimation, the nine that it repointed and
+  the 14 it added, were run alone in both simulators. Two of them fire
+  nothing, because no test reaches their fault: `freq_reestimate_missed_value`
+  (a re-estimate from a missed block with L and the quiet judgement clear)
+  and `freq_weak_target_wrapped` (a power target of 120 to 127 at the weak
+  test).
   These assertions have no negative test for a known reason:
   `pass_channel_range` and the context store's range checks cannot fire at
   64 channels, `request_not_in_apply` and `clear_after_samples` are not
