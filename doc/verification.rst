@@ -597,7 +597,7 @@ Msample/s, and the sink is always ready. The
 testbench reads STATUS, FREQ, EVENT (and clears it), LOCK_COUNT and
 CORRECTION_COUNT of every channel at position 700 of every transmitted frame.
 The first read with frame lock gives the frame of frame lock, and the handoff
-is placed at pilot 35 of the frame B later. Every locked frame is checked,
+is placed at the first payload symbol (position 36) of the frame B later. Every locked frame is checked,
 the first two included.
 
 From the first frame of a channel whose payload has at most 7 label errors
@@ -634,18 +634,50 @@ read. Three frames (4,428 symbols) are over twice the lock time of target (c),
 2/(BL·Ts) or 1,600 symbols at this loop, which leaves the loop time to pull in
 the residual of a one-block estimate.
 
-``top_handoff_locked`` and ``top_handoff_locked_s2`` pass on the design
-(``make build/top/top_handoff_locked/result``), with ten and eleven channels
-phase locked before their handoff. ``top_handoff_offset`` fails and is listed in
-``dv/known_failures.tsv``. None of its channels is phase locked at its
-handoff, so each takes the estimate, and the nine that are left with a
-residual of 3.5e-4 cycle per symbol or more do not lock within three frames.
+``top_handoff_relock``, ``_s2`` and ``_zero`` run 16 channels each at 0.25
+to 0.35 of full scale, with B = 1 and offsets uniform in +-0.002 cycle per
+symbol (seeds 51 and 52) or none (seed 53), and poll every channel for 13
+frames. Each channel must show phase lock within 5 frames of its handoff and
+hold it on every poll and every beat from then on, have at most 7 payload
+label errors in every later frame with at least three frames judged, report
+no slip or false-lock correction after its first lock, and end with FREQ
+within 1.7e-4 of its offset. The bound of 5 frames was set before the first
+run from the re-estimate gains, which take the one-block deviation of 4.9e-4
+to about 2.6e-4 in three frames, with two frames more for the loop's own
+pull-in. The testbench prints a summary line per channel with the frame of
+first phase lock, the frames lost and the final FREQ error.
+
+``top_handoff_image_relock`` runs twelve 64-QAM channels at 27 dB with e3,
+full decisions, B = 1, the reset loop gains, the corrector on at rate code 0
+and 1 dB and 5 degrees of imbalance, without offset, each starting 48 symbols
+ahead of a frame start so that frame lock comes at its first pilot block. It
+requires phase lock within 2 frames of the handoff, at most 28 label errors a
+frame after it and the other checks above. ``top_handoff_weak`` runs nine QPSK
+channels at 14 dB with the reset loop gains and power targets of -32, -48 and
+-64 in turn, the initial gain matched, and offsets of 0.011 to 0.028 cycle
+per symbol of either sign. FREQ must lie within 5e-3 of the offset in the
+poll of the handoff frame, and lock within 2 frames, at most 1 label error a
+frame and the other checks above must hold.
+
+On the design (``make test``, every run bit-exact with the model),
+``top_handoff_locked``, ``_s2``, ``top_handoff_relock_zero``,
+``top_handoff_image_relock`` and ``top_handoff_weak`` pass. In
+``top_handoff_relock`` and ``_s2`` every channel reaches phase lock within
+9 frames of its handoff and ends with FREQ within 3.5e-6 of its offset, but
+four channels lock after 6 to 9 frames and one reads a false phase lock in
+its handoff frame and loses five frames, so both fail and are listed in
+``dv/known_failures.tsv``. ``top_handoff_offset`` fails for the same reason
+against its bound of three frames. On the design before the re-estimates all
+five new cases failed: the 16-QAM runs on one to six channels each, eight of
+them never phase locked in the run, the 64-QAM channels with the image's bias, and
+every QPSK channel below unit energy without a handoff or under a false
+phase lock.
 
 Blind channels
 --------------
 
 A blind channel (CFG_MODE constellation mode 0) is never told its payload
-constellation. Its frequency handoff comes at pilot 35 of block B after frame
+constellation. Its frequency handoff comes at position 36 of block B after frame
 lock, B being the pilot blocks of the frequency estimate, and every frame that
 starts after the handoff is classified. The classifier scores the first 128
 payload symbols of the frame while the loop coasts over the window (frame
@@ -1311,17 +1343,17 @@ block and hands off zero under phase lock, in the simulator
 (``build/top-verilator/<case>/result``), with the same verdicts and figures,
 and every run was bit-exact with the model. ``top_handoff_fade`` passes. FREQ lies within 2.1e-5 cycle
 per symbol of every offset once idle, and no payload label error occurs from
-frame 4 on. ``top_handoff_image`` fails on channel 4 alone and is listed in
-``dv/known_failures.tsv``. The other five channels hand off zero under phase
-lock and pass, with at most 22 payload label errors in a frame. The 1 dB and
+frame 4 on. ``top_handoff_image`` passes since the pilot span of 1 to 34.
+With the span of 1 to 35 it failed on channel 4 alone, and the other five
+channels handed off zero under phase lock and passed, with at most 22 payload label errors in a frame. The 1 dB and
 5 degree imbalance biases the lag-one estimate by -5.4e-4 cycle per symbol
 with the pilot sequence, whatever the carrier phase, which follows from the
 image term of the stripped pilots. The carrier of channel 4 has an initial
 phase of 41.6 degrees, near the hang-up point, so its phase lock is still
 clear at pilot 35 of its first block after frame lock (TUSER[4] is 0 on every
-beat of frames 2 to 4), and it takes the biased estimate.
-Its frames 2 to 6 then match no transmitted frame, and it reports one slip
-and two false-lock corrections before it is decided right again.
+beat of frames 2 to 4), and it took the biased estimate. Its frames 2 to 6
+then matched no transmitted frame, with one slip and two false-lock
+corrections.
 
 Classifier unit test
 --------------------
