@@ -624,8 +624,8 @@ integer lock rules, estimator and linear loop, not from the project's models.
      - ``top_blind_cycle``, ``frame`` and ``frame_step`` unit tests (applies only from 43 and 162), ``jd_frame_sync_checker``
    * - A loop that has pulled in but has not served its eight quiet ticks still has L clear, so a re-estimate adds one block's noise to it: a kick of 2.5e-4 cycle per symbol at 20 dB turns a 16-QAM loop at BL·Ts = 1e-3 by 21 degrees at its peak.
      - High
-     - Every handoff value is zero when the pass at position 36 read L set or the lock detector judges the word it read quiet.
-     - ``freq`` unit test (quiet passes), ``top_handoff_relock`` and ``_s2`` and ``_zero``, ``quiet_of_word_read``
+     - A re-estimate is zero when the pass at position 36 read L set or the lock detector judges the word it read quiet. The first handoff is zero under L alone, because on the design a 64-QAM channel with nested decisions was judged quiet at its handoff while its loop still turned, and a first handoff of zero left it with its whole offset (``top_64qam_s2``).
+     - ``freq`` unit test (quiet passes), ``top_handoff_relock`` and ``_s2`` and ``_zero``, ``top_64qam_s2``, ``quiet_of_word_read``
    * - Scaled upward, the lock thresholds pass every variance that the clipped error can reach: from k = 4 a turning QPSK carrier locks and never loses the lock, and from k = 3 a locked QPSK channel can never lose it.
      - Medium
      - The thresholds scale only below unit energy (k clamped at 0), so above it they are those of the table.

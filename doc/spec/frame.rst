@@ -981,7 +981,8 @@ not zero. The blind channels take their verdicts from the class events.
        handoff apply
    * - handoffs
      - one handoff from position 36 of frames 1 to 3 and no other, zero where
-       the pass read L set or was judged quiet, and zero for the weak sum of
+       the pass read L set, or for a re-estimate was judged quiet, and zero
+       for the weak sum of
        the block of frame 3 with eight turned pilots. A 64-QAM carrier with
        L = 0 throughout is judged quiet in frames 1 and 3 only, and a QPSK
        carrier takes a random judgement

@@ -58,7 +58,7 @@ quiet, hands 1/2, 1/4 and then 1/8 of the residual to the loop after the
 classification window, so a loop that the first estimate left beside the
 carrier is brought to lock instead of staying there. The estimate sums the
 pilots 1 to 34, which leaves out the bias of the terminal's I/Q image, and a
-handoff to a loop that the lock detector judges quiet is zero. The weak test
+re-estimate to a loop that the lock detector judges quiet is zero. The weak test
 of the sum and the lock detector's thresholds follow the power target, so a
 carrier below unit energy is acquired and a turning one is not taken as
 locked. A channel whose loop is locked at its handoff, at a target from -8
@@ -87,7 +87,7 @@ chapter gives each cut and what it costs).
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean, with loss at the third loud tick | built, tested |
 | Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots of a block whose labels match through pilot 32 and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
-| Frequency acquisition over one or more pilot blocks of pilots 1 to 34, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a phase loop that reports lock or is quiet, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is neither | built, tested (mended in releases 1.1.1 and 1.1.2) |
+| Frequency acquisition over one or more pilot blocks of pilots 1 to 34, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a phase loop that reports lock, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is neither locked nor quiet | built, tested (mended in releases 1.1.1 and 1.1.2) |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
