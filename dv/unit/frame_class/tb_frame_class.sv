@@ -813,8 +813,8 @@ module tb_frame_class;
     if (record.handoff_kind == "FREQ_REESTIMATE"
         && record.rotated.configuration.constellation_mode == MODE_BLIND && handoff.freq != '0) begin
       blind_nonzero++;
-      fail($sformatf("channel %0d: blind re-estimate %0d, expected 0", record.rotated.channel,
-                     handoff.freq));
+      fail($sformatf(
+           "channel %0d: blind re-estimate %0d, expected 0", record.rotated.channel, handoff.freq));
     end
     if (handoff.channel != record.rotated.channel || handoff.freq != record.handoff_value)
       fail($sformatf(

@@ -519,9 +519,13 @@ module tb_freq;
              c,
              e.block,
              e.handoff.decision.name(),
-             $signed(freq_derotator_handoff_s26.freq),
+             $signed(
+                 freq_derotator_handoff_s26.freq
+             ),
              quiet,
-             $signed(e.handoff.value)
+             $signed(
+                 e.handoff.value
+             )
              ));
     end
   endfunction

@@ -253,8 +253,7 @@ package tb_freq_model_pkg;
   // kept either way, so a test can tell a gated zero from an ineligible one.
   function automatic freq_outcome_t model_first_payload(
       inout freq_model_t model, input bit found, input bit phase_locked, input bit quiet,
-      input bit loop_hold, input bit blind, input int blocks_needed,
-      input logic [7:0] gain_target);
+      input bit loop_hold, input bit blind, input int blocks_needed, input logic [7:0] gain_target);
     freq_outcome_t result;
     result.decision = FREQ_NONE;
     result.read_i = model.sum_i;

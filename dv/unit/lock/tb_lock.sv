@@ -219,7 +219,9 @@ module tb_lock;
               "%s symbol %0d (%s): quiet %0b, reference %0b for V %0d and M %0d",
               channels[head.index].name,
               head.symbol,
-              kind_name(head.kind),
+              kind_name(
+                  head.kind
+              ),
               quiet,
               head.quiet,
               head.variance,
@@ -334,8 +336,13 @@ module tb_lock;
 
     // Predict the error word and the lock state from the model
     locked = channels[index].model.locked;
-    judgement = lock_quiet(channels[index].model, mode, channels[index].hierarchical, pilot,
-                           channels[index].gain_target);
+    judgement = lock_quiet(
+        channels[index].model,
+        mode,
+        channels[index].hierarchical,
+        pilot,
+        channels[index].gain_target
+    );
     variance = variance_of(channels[index].model);
     mean = channels[index].model.mean;
     decide(mode, channels[index].hierarchical && !locked, pilot, int'(flags.pilot_label),
@@ -382,7 +389,7 @@ module tb_lock;
 
   // Send a symbol whose e3 error word is exactly the given value, inside the inner 16-QAM square
   task automatic send_word(input int index, input int word, input int base = 1295,
-                          input bit held = 1'b0, input bit coasting = 1'b0);
+                           input bit held = 1'b0, input bit coasting = 1'b0);
     int a_i;
     int a_q;
     int error;
@@ -412,8 +419,13 @@ module tb_lock;
     flags.pilot = coasting;
     freq = '0;
     locked = channels[index].model.locked;
-    judgement = lock_quiet(channels[index].model, channels[index].mode,
-                           channels[index].hierarchical, coasting, channels[index].gain_target);
+    judgement = lock_quiet(
+        channels[index].model,
+        channels[index].mode,
+        channels[index].hierarchical,
+        coasting,
+        channels[index].gain_target
+    );
     variance = variance_of(channels[index].model);
     mean = channels[index].model.mean;
     decide(channels[index].mode, channels[index].hierarchical && !locked, 1'b0, 0,
@@ -889,8 +901,8 @@ module tb_lock;
       for (int set = 0; set < HELD_SETS; set++) begin
         thresholds_t listed;
         thresholds_t expected;
-        listed = lock_thresholds(SET_MODES[set], SET_HIERARCHICAL[set]);
-        limits = target_thresholds(SET_MODES[set], SET_HIERARCHICAL[set], target);
+        listed   = lock_thresholds(SET_MODES[set], SET_HIERARCHICAL[set]);
+        limits   = target_thresholds(SET_MODES[set], SET_HIERARCHICAL[set], target);
         expected = listed;
         if (target < -8)
           expected = '{
@@ -900,8 +912,17 @@ module tb_lock;
           };
         check_always(limits == expected, $sformatf(
                      "%s gain_target %0d: thresholds %0d/%0d/%0d, expected %0d/%0d/%0d",
-                     set_name(set), target, limits.enter, limits.mean, limits.leave,
-                     expected.enter, expected.mean, expected.leave));
+                     set_name(
+                         set
+                     ),
+                     target,
+                     limits.enter,
+                     limits.mean,
+                     limits.leave,
+                     expected.enter,
+                     expected.mean,
+                     expected.leave
+                     ));
       end
     end
     for (int step = -8; step <= 8; step++) begin
@@ -1247,14 +1268,23 @@ module tb_lock;
           leave: scaled_variance(listed.leave, step)
       };
       word = channels[index].model;
-      judgement = lock_quiet(word, channels[index].mode, channels[index].hierarchical, coasting,
-                             channels[index].gain_target);
+      judgement = lock_quiet(
+          word,
+          channels[index].mode,
+          channels[index].hierarchical,
+          coasting,
+          channels[index].gain_target
+      );
       table_quiet = variance_of(word) < listed.enter && magnitude(word.mean) < listed.mean;
       full_quiet = variance_of(word) < full.enter && magnitude(word.mean) < full.mean;
       if (judgement != table_quiet || judgement != full_quiet) telling++;
-      if (coasting
-          && judgement != lock_quiet(word, channels[index].mode, channels[index].hierarchical, 1'b0,
-                                     channels[index].gain_target))
+      if (coasting && judgement != lock_quiet(
+              word,
+              channels[index].mode,
+              channels[index].hierarchical,
+              1'b0,
+              channels[index].gain_target
+          ))
         pilot_telling++;
       send_word(index, 0, 1295, !coasting, coasting);
     end
@@ -1267,7 +1297,7 @@ module tb_lock;
     int first_errors;
     int telling;
     int pilot_telling;
-    first_errors = errors;
+    first_errors  = errors;
     pilot_telling = 0;
     $display("tb_lock: quiet judgement of held and coasting passes at %0d power targets",
              $size(targets));
@@ -1301,14 +1331,17 @@ module tb_lock;
       $display("tb_lock: %s: %0d held or coasting passes tell the lock thresholds from others",
                channels[2].name, telling);
       if (targets[t] != 0)
-        check_always(telling > 0, $sformatf(
-                     "%s: no held or coasting pass tells the lock thresholds from others",
-                     channels[2].name));
+        check_always(
+            telling > 0, $sformatf(
+            "%s: no held or coasting pass tells the lock thresholds from others", channels[2].name
+            ));
     end
-    $display("tb_lock: %0d coasting pilots judged with the full decision's thresholds tell them from the hierarchical ones",
-             pilot_telling);
-    check_always(pilot_telling > 0,
-                 "no coasting pilot tells the full decision's thresholds from the hierarchical ones");
+    $display(
+        "tb_lock: %0d coasting pilots judged with the full decision's thresholds tell them from the hierarchical ones",
+        pilot_telling);
+    check_always(
+        pilot_telling > 0,
+        "no coasting pilot tells the full decision's thresholds from the hierarchical ones");
     $display("tb_lock: quiet judgement: %0d checks failed", errors - first_errors);
   endtask
 
@@ -1500,10 +1533,10 @@ module tb_lock;
                                                             channels[index].mismatches,
                                                             channels[index].first_mismatch) : "");
         if (channels[index].turn != 0.0) begin
-          $display("tb_lock: %s: mean V %0d against entry %0d and exit %0d", channels[index].name,
-                   channels[index].variance_count > 0 ?
-                       int'(channels[index].variance_sum / channels[index].variance_count) : -1,
-                   channel_thresholds(index).enter, channel_thresholds(index).leave);
+          $display(
+              "tb_lock: %s: mean V %0d against entry %0d and exit %0d", channels[index].name,
+              channels[index].variance_count > 0 ? int'(channels[index].variance_sum / channels[index].variance_count) : -1,
+              channel_thresholds(index).enter, channel_thresholds(index).leave);
           check_always(
               channels[index].design_locked == 0 && channels[index].model_acquired.size() == 0,
               $sformatf(
