@@ -1143,3 +1143,18 @@ in these windows of symbols.
 For the last three cases a third channel is driven with symbols of the inner
 16-QAM square whose error words the testbench chooses, so that the model's
 variance lands exactly on each threshold or stays at the level chosen.
+
+A third part drives the power target. The testbench's integer model scales
+the thresholds by the rule above, from real arithmetic, and every threshold
+is checked against the table for every target from -128 to 127 and every
+decision set. At one target of each k from -8 to 8, each decision set is
+steered onto each scaled threshold and one below it while ticks are counted,
+and random phase errors run at both ends of every k band. A QPSK carrier
+turning by 0.022 cycle per symbol at targets of -32, -48, -64, 24, 72 and 127
+must never reach phase lock, and the same carrier held at 3 degrees must lock
+within 2,000 symbols at the targets below unit energy. The quiet judgement
+that the phase detector hands to the frame sync is compared with the model
+on every symbol pass, including passes under ``loop_hold``, coasting pilots
+(judged with the full decision's thresholds) and blind passes, and a
+directed case puts the variance where the scaled, the table's and the pilot
+thresholds give different answers.
