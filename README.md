@@ -152,7 +152,7 @@ sign-off runs are in `syn/README.rst`.
 | I/Q corrector on the design | residual image from IQ_COEFF read over the host bus against the plant's imbalance of 1 dB and 5 degrees, after 32 frames at rate code 0 | -46.0 dB at QPSK 10 dB, -57.4 dB at 16-QAM 17 dB, -60.1 dB at 64-QAM 23 dB (limit -35 dB), and -52.1 dB at 8PSK 14 dB, bit-exact with the model | `make test` (`top_iq_converge`) |
 | I/Q corrector on the floating-point model | as above, 64 carriers a point; then 64-QAM at 23 dB against the same carrier without imbalance; and no imbalance with the corrector on against off | residual -47.83, -53.25 and -57.06 dB (limit -35 dB); phase-error variance +0.004 dB and SNR -0.065 dB (limit 0.5 dB); +0.002 dB at QPSK 10 dB and -0.001 dB at 16-QAM 17 dB (limit 0.1 dB); (b) with the corrector on +0.239 and +0.381 dB (limit 1 dB) | `make test` (`targets/iq`) |
 | Blind identification with the image and the corrector | four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB with 1 dB and 5 degrees, two seeds | 80 of 80 frames from frame 12 identified on each seed, residual image at or below -35 dB on every channel after 32 frames | `make test` (`top_iq_blind_cycle`, `_s2`) |
-| I/Q corrector cases | a 90-degree slip and a silenced pilot block with w converged, a held payload, frames under loop hold 45 degrees off, disabled then enabled by a commit, restart, commits of enable, hold and rate, an imbalance past the range with its clamp event and interrupt, reset in mid-traffic, isolation with every channel adapting, phase lock lost under hierarchical and nested decisions, a blind channel before its first winner, an increment applied under loop hold, so that every drop reason of the corrector chapter is reached | every check passes except the slip and lock checks of `top_iq_converge` and `top_iq_commits` (known issues), every run is bit-exact with the model, and so is every IQ_COEFF read that the logs decide | `make test` (`top_iq_*`, `iq_isolation`) |
+| I/Q corrector cases | a 90-degree slip and a silenced pilot block with w converged, a held payload, frames under loop hold 45 degrees off, disabled then enabled by a commit, restart, commits of enable, hold and rate, an imbalance past the range with its clamp event and interrupt, reset in mid-traffic, isolation with every channel adapting, phase lock lost under hierarchical and nested decisions, a blind channel before its first winner, an increment applied under loop hold, so that every drop reason of the corrector chapter is reached | every check passes except the slip and lock checks of `top_iq_converge` (known issues), every run is bit-exact with the model, and so is every IQ_COEFF read that the logs decide | `make test` (`top_iq_*`, `iq_isolation`) |
 | Blind identification on the design | eight blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB | 176 of 180 frames (97.78 %) against the parameter chapter's 96.40 %, no slip; one acquisition frame has one label error over the test's limit (known issues) | `make test` (`top_blind_cycle`) |
 | Blind identification with every detector | four blind channels with e1, e2, e4 and e5 cycling as above, at those Es/N0 and 6 dB higher | 40 of 40 frames at each level, phase lock on every channel, no slip | `make test` (`top_blind_detectors`, `top_blind_detectors_high`) |
 | Blind corner cases with every detector | five blind channels with e1 to e5: a QPSK to 64-QAM switch while tracking, starts at the hang-up point of the QPSK decision on 16-QAM, QPSK and 8PSK, and a 64-QAM frame turned to an ambiguous verdict | every check passes (identification, no slip, phase lock, label errors) | `make test` (`top_blind_detector_switch`, `top_blind_hangup*`, `top_blind_stale*`) |
@@ -314,15 +314,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   the first classified frame and tracking through the window before the
   first winner each cut these errors but made other blind channels worse, so
   neither is built.
-- `top_iq_converge` (seed 201) and `top_iq_commits` (seed 208) fail on
-  slips that no scenario forces, each also counted in LOCK_COUNT. The first
-  reports one slip on its 16-QAM channel at 17 dB, its 8PSK channel at 14 dB
-  and its hierarchical 16-QAM channel at 17 dB, each at the third frame start
-  of the port. The second reports one slip on its 64-QAM channel at 26 dB at
-  the fourth frame start. The 16-QAM and 64-QAM loops had not reached phase
-  lock at the slip (it follows 40 to 1,765 symbols later), and the 8PSK loop
-  had reached it 471 symbols before. The cause of the slips has not been
-  found. Both runs are bit-exact with the model in both simulators.
+- `top_iq_converge` (seed 201) fails on a slip that no scenario forces,
+  also counted in LOCK_COUNT: its 8PSK channel at 14 dB slips at the third
+  frame start of the port, 471 symbols after its first phase lock. The
+  cause has not been found. The slips of its two 16-QAM channels before
+  their first phase lock, and that of the 64-QAM channel of
+  `top_iq_commits`, are gone since the pilot span of 1 to 34, and
+  `top_iq_commits` passes. Both runs are bit-exact with the model.
 - The per-channel flops (7,360 of 8,192) stay within their limit because
   the SNR bank's word takes the last context bit as a spare, which makes it
   16 bits wide and moves it from 960 flops into a register-file macro.
