@@ -165,9 +165,9 @@ sign-off runs are in `syn/README.rst`.
 | Handoff with the I/Q image and below unit energy | twelve 64-QAM channels at 27 dB with the reset loop gains, the corrector and 1 dB and 5 degrees of imbalance, no offset, B = 1; nine QPSK channels at 14 dB at power targets of -3, -4.5 and -6 dB with offsets of 0.011 to 0.028 cycle per symbol | every 64-QAM channel locked within 2 frames of its handoff, one frame lost in all; every QPSK channel hands off within 1.6e-3 of its offset, locks within 2 frames and loses at most one | `make test` (`top_handoff_image_relock`, `top_handoff_weak`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 124 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.7 % lines (4,102 of 4,155), 97.9 % branches (1,780 of 1,819), every unit at 90 % or more in both (limit 90 %), 472 of 476 covergroup bins (the corrector's rate codes 1 to 3 and its hold are known misses, hit only by the known failure `top_iq_commits`), 30 of 30 cover properties, over 164 passing runs | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,174 of 4,245), 97.6 % branches (1,806 of 1,851), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 167 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 70 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files and rows 72 to 77 from the files of the changed frequency handoff (rows 50 and 53 left with their lines) | 65 killed, 3 proved equivalent, 2 waived (the limit) | `make mutants` |
+| Planted faults | 78 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff and rows 78 to 85 from those of the re-estimation (rows moved by a change repointed to their old text) | 72 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 235 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +67 ps (the SNR unit's multiples into the phase detector's terms, and the status RAM's S-curve row) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,022 cells, 30,845 registers, 40,659 um2 (66 macros) | `make synth` |
