@@ -2183,20 +2183,18 @@ and ``lock_target_wrapped`` (each ``thresholds_follow_target``) on
 ``unit/lock/1``.
 
 These 23 rows were run with ``python3 dv/assertions/negative.py --only`` in
-both simulators, on the revision 2 unit tests. On ``unit/freq/1``,
+both simulators, on the unit tests of the re-estimation. On ``unit/freq/1``,
 ``unit/frame_class/1`` and ``unit/frame_step/1`` the clean runs passed, and
 every row fired all its assertions in both simulators except two.
 ``freq_reestimate_missed_value`` fired nothing and its test passed, because
 no trial makes a re-estimate from a missed block while L and the quiet
 judgement are clear. ``freq_weak_target_wrapped`` fired nothing, because no
 test gives the estimator a power target of 120 to 127, the only targets
-that a k formed in eight bits changes. Both rows stay and fail. The clean run
-of ``unit/lock/1`` fails in both simulators with 78 checks: on a coasting
-pilot pass of a hierarchical 16-QAM or 64-QAM channel the testbench expects
-the quiet judgement under the hierarchical thresholds, while the phase
-detector hands the lock detector a pilot pass as not hierarchical. Its four
-rows are therefore not judged. Their logs show each named assertion firing
-in both simulators, and the clean logs show none.
+that a k formed in eight bits changes. Both rows stay and fail. The four
+rows of ``unit/lock/1`` were run after the lock test judged a coasting pilot
+pass with the full decision's thresholds, as the phase detector chapter now
+gives, and each fires its assertion in both simulators with a clean run
+that passes.
 
 These assertions have no negative test for a known reason:
 
