@@ -533,12 +533,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
-  passed in about 1,750 s: lint and elab, the tests (52 unit runs and 1 known
-  failure, 118 top-level runs and 7 known failures, 2 model runs, 3
-  accuracy targets), coverage (the row above, 164 passing runs and 8 known
-  failures), 15 of 15 proofs and the planted faults (65 killed, 3
-  equivalent, 2 waived). That is inside the CI limit of 120 minutes and
-  the 30 minutes the project aims at. The top-level test runs have
+  (commit 31d4853; the commits after it change only documents) passed in
+  about 1,910 s: lint and elab, the tests (52 unit runs and 1 known failure,
+  121 top-level runs and 9 known failures, 2 model runs, 3 accuracy
+  targets), coverage (the row above, 167 passing runs and 10 known
+  failures), 16 of 16 proofs and the planted faults (72 killed, 4
+  equivalent, 2 waived). That is inside the CI limit of 120 minutes, and
+  about two minutes over the 30 minutes the project aims at. The top-level test runs have
   a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
