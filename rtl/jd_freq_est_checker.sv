@@ -216,8 +216,7 @@ module jd_freq_est_checker
 
   // A handoff, first or re-estimate, to a settled loop carries zero: the pass read the lock state
   // set, or it is a re-estimate and the lock detector judged its word quiet. So does a
-  // re-estimate without a good block
-  // or of a blind channel.
+  // re-estimate without a good block or of a blind channel.
   a_handoff_settled_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     freq_derotator_handoff_s26.valid
