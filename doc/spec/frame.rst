@@ -67,10 +67,10 @@ pair at Y12. Stage sN of this unit is cycle YN of the symbol section.
      - in
      - ``iq_signs_t`` of the same pass at Y12: the decision-error sign pair
        and the lock state that the pass read
-   * - ``detector_frame_quiet_s14``
+   * - ``detector_frame_settled_s14``
      - in
-     - the lock detector's quiet judgement of the word that the same pass
-       read, at Y14
+     - the lock detector's settled judgement of the word that the same pass
+       read (quiet, with at least four quiet ticks counted), at Y14
    * - ``ingress_ctx_clear``
      - in
      - channel clear after a restart

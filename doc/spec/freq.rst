@@ -11,12 +11,12 @@ symbol.
 
 After this first handoff the estimator goes on measuring one pilot block per
 frame for as long as the channel keeps frame lock. While the phase loop is
-neither locked nor settling, each of these re-estimates hands a fraction of
-the measured residual to the integrator, so a loop that was left beside the
-true frequency by the first estimate's error is moved closer to it at every
-pilot block until it locks. A loop that is locked, or quiet on its way to
-lock, gets a re-estimate of zero, so a tracking loop is never stepped by one
-block's noise.
+not settled, each of these re-estimates hands a fraction of the measured
+residual to the integrator, so a loop that was left beside the true frequency
+by the first estimate's error is moved closer to it at every pilot block
+until it locks. A settled loop, one that is locked or has stayed quiet for
+four lock detector ticks in a row, gets a handoff of zero, first or later, so
+a loop that has pulled in is never stepped by one block's noise.
 
 The estimator sits inside the frame sync, which owns the shared context union
 and passes it the union word read at Y9. It takes the derotated pass
@@ -63,7 +63,7 @@ takes no decision and writes nothing, because block 0 is not summed.
 
 * It hands off when ``blocks`` is at least B, the block is found, the sum is
   strong and its ``loop_hold`` is clear, and it sets ``handed_off``. The
-  value is the estimate, or zero when the pass read L set.
+  value is the estimate, or zero when the loop is settled (below).
 * Otherwise, when the block is missed or the sum is weak, it restarts the sum.
   It writes the union with both sums zero, so the next block's products start
   from zero, and with its own symbol (I >> 4, Q >> 4) as the previous symbol,
@@ -91,7 +91,7 @@ pass at position 36 hands off the estimate shifted right by s,
 when the loop is not settled, the block is found, the sum is strong,
 ``loop_hold`` is clear and the channel is not blind, and hands off zero
 otherwise. A blind channel's lock detector judges with the QPSK thresholds
-until its first winner, so neither L nor the quiet judgement shows whether
+until its first winner, so neither L nor the settled judgement shows whether
 its loop has pulled in, and a blind channel keeps the first handoff alone. The gains 1/2, 1/4 and
 1/8 follow the running mean of the blocks measured since lock, so the
 integrator's error falls about as the inverse square root of the block count
@@ -99,17 +99,28 @@ while the loop stays unsettled. The 1/8 floor keeps a loop that lost its
 phase lock within reach of later blocks. A re-estimate never restarts
 anything and never changes ``handed_off``.
 
-For a re-estimate, the loop is settled when the pass at position 36 read the
-phase lock state L set from the lock detector's bank, or when the lock
-detector judges the word that the pass read quiet (its variance and mean below
-the entry thresholds, as the phase detector chapter gives), whether or not the
-pass then writes that word. A quiet loop has pulled in and only waits for its
-eight quiet ticks, and one block's estimate would only add its noise to it.
-The first handoff ignores the quiet judgement, because under hierarchical and
-nested decisions a loop that still turns can be judged quiet, and a zero first
-handoff would leave it the whole offset. The frame
-sync takes L from the phase detector's sign pair at Y12 and the judgement
-from the phase detector at Y14.
+Settled loop. For the first handoff and for every re-estimate alike, the
+loop is settled when the pass at position 36 read the phase lock state L set
+from the lock detector's bank, or when the lock detector finds the word that
+the pass read settled: the word is quiet (its variance and mean below the
+entry thresholds, as the phase detector chapter gives) and its count C of
+quiet ticks is at least 4, whether or not the pass then writes that word. Such
+a loop has stayed within the entry thresholds' angle θ\ :sub:`T` for at least
+193 written symbols (the three ticks between the first and the fourth quiet
+tick and the tick itself). A loop that turns crosses the span of
+±θ\ :sub:`T` in 2θ\ :sub:`T` / Δf symbols, so a settled loop's frequency error
+Δf is below about 2θ\ :sub:`T` / 193: 1.7e-4 cycle per symbol for 64-QAM (6 degrees),
+2.9e-4 for 8PSK and 16-QAM (10 degrees) and 4.3e-4 for QPSK (15 degrees).
+The loop has held that error for four ticks, and one block's estimate (about
+5e-4 at 20 dB, see `Accuracy`_) would only add its noise to the integrator. A
+single quiet judgement is not enough. A loop that still turns passes through
+the entry region of its S-curve, and under the hierarchical and nested
+decisions, whose entry thresholds are wide, a loop turning by several 1e-4
+cycle per symbol can read quiet at position 36 of many frames. Such a loop
+crosses the hang-up region, where the variance is high, at least once a
+quadrant, so it rarely collects four quiet ticks. The frame sync takes L
+from the phase detector's sign pair at Y12 and the settled judgement from
+the phase detector at Y14.
 
 Every handoff, first or later, zero or not, writes the derotator's update
 store. The first is applied at position 47 of its frame and a re-estimate at
@@ -198,8 +209,13 @@ c + jd read from the union, the product z(p) * conj(z(p-1)) is
    im = k1 + k2          # b*c - a*d
 
 These are the three multipliers of the unit (12 by 13 bits). The term added to
-the sum is (re >> 6, im >> 6), floor, and each 22-bit sum saturates at
-+-(2^21 - 1). Position 0 of block 1, and of every block after the first
+the sum is ((re + 32) >> 6, (im + 32) >> 6), rounded half up, and each 22-bit
+sum saturates at +-(2^21 - 1). The rounding keeps the sum free of bias at
+every power target. A floor would take half an LSB from each term on average,
+which turns the sum by about -0.5 / \|z\|\ :sup:`2` radian per product, and
+\|z\|\ :sup:`2` falls with the target: over the 34 products of one block at
+20 dB the floor gave a mean estimate of -6.5e-5 cycle per symbol at a target
+of 0 and -1.22e-3 at -128, and the rounding at most 3.7e-5 at every target. Position 0 of block 1, and of every block after the first
 handoff, clears the sum. Position 0 of every other block leaves the sum. Each
 position 0 stores z(0) as the previous symbol, and positions 1 to 34 store
 z(p) and the new sum.
@@ -287,7 +303,7 @@ Pipeline
      - union write, leading-one search of the sum read
    * - Y15
      - normalization shift, zero value for a zero sum, a cancelled handoff or
-       a settled loop (quiet judgement of the pass from Y14)
+       a settled loop (settled judgement of the pass from Y14)
    * - Y16
      - CORDIC pre-rotation
    * - Y17 to Y24

@@ -69,10 +69,11 @@ Ports
      - out
      - ``iq_signs_t``, sign pair and lock state of the symbol toward the frame
        sync
-   * - ``detector_frame_quiet_s4``
+   * - ``detector_frame_settled_s4``
      - out
-     - the lock detector's quiet judgement of the word that the symbol's pass
-       read, toward the frame sync
+     - the lock detector's settled judgement of the word that the symbol's
+       pass read (quiet, with at least four quiet ticks counted), toward the
+       frame sync
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
@@ -335,6 +336,30 @@ and \|E\| of e2 and e4 stays below 257. The e1 product is of two Q4.12 words,
 hence the larger shift. The signs are chosen so that a positive E means that
 the symbol lies counterclockwise of its decision, and the loop then increases
 the derotation phase. Detector codes 5 to 7 select e3.
+
+8PSK axis decisions in e3. Below unit energy the e3 row, that is E when e3 is
+selected or substituted and E\ :sub:`3` whatever detector is selected, takes
+an 8PSK decision on an axis, (±4096, 0) or (0, ±4096), at the level D of the
+pass's power target in place of 4096:
+
+.. code-block:: text
+
+   kL = min(0, (gain_target + 8) >>> 4)     -8 .. 0, formed in 9 bits, as for the lock thresholds
+   D  = floor(4096 * 2^(kL/4) + 1/2)        4096 3444 2896 2435 2048 1722 1448 1218 1024
+                                            for kL = 0, -1, ..., -8
+
+For a symbol of amplitude A near the I axis, e3 = sgn(wI) × wQ - sgn(wQ) ×
+(wI - aI) holds the term (aI - A) × sgn(wQ), whose sign follows the noise on
+Q. With aI = 4096 below unit energy that term grows as the target falls and
+its noise with it, so the variance of the e3 output no longer shrinks with the
+level as the lock detector's scaled thresholds assume (at -3 dB and 20 dB
+Es/N0 the lock word stayed above the scaled entry threshold, and the loop
+took that noise on every axis symbol). With aI = D the term is as small as at
+unit energy. Every other row keeps the magnitude 4096, and so do the sign pair
+and the e1 product. QPSK, the diagonal 8PSK decisions and the pilot decision
+have equal magnitudes on both components, which cancel from e3, so they need
+no level. The QAM decisions keep their fixed levels, which hold at a target
+of 0 only. From a target of -8 up, D = 4096 and nothing changes.
 
 The derotator's error queue takes E clamped to [-255, 255], a 9-bit queue
 word (``loop_error_t``, ``LOOP_ERROR_WIDTH``), and the loop update uses that
@@ -862,13 +887,17 @@ channel there can reach phase lock later or not at all, as in release 1.1.
 QAM decisions use fixed thresholds in any case, so only the QPSK and 8PSK
 modes are meant for a target other than 0.
 
-The judgement of step 2 below, quiet or not, is also formed for every symbol
-pass whose word is read, whether or not the pass writes it. A pilot pass under
+The judgement of step 2, quiet or not, is also formed for every symbol pass
+whose word is read, whether or not the pass writes it. A pilot pass under
 frame lock decides with the pilot decision, not the hierarchical or nested
 one, so it is judged with the thresholds of the constellation's full
-decision. The judgement goes to the frame sync with the pass at Y14 (``detector_frame_quiet_s4`` of the phase
-detector, s4 being Y14), where the frequency estimator uses it at
-position 36 (frequency acquisition chapter, Handoff rule).
+decision. The word is settled when the pass judges it quiet and its count C
+is at least 4 (bit 2 of C set), that is after at least four quiet ticks in a
+row. Under L = 1, C counts loud ticks and never exceeds 2, so a settled word
+always has L = 0. The settled judgement goes to the frame sync with the pass
+at Y14 (``detector_frame_settled_s4`` of the phase detector, s4 being Y14),
+where the frequency estimator uses it at position 36 (frequency acquisition
+chapter, Settled loop).
 
 Loss and bursts
 ~~~~~~~~~~~~~~~
@@ -1152,7 +1181,7 @@ steered onto each scaled threshold and one below it while ticks are counted,
 and random phase errors run at both ends of every k band. A QPSK carrier
 turning by 0.022 cycle per symbol at targets of -32, -48, -64, 24, 72 and 127
 must never reach phase lock, and the same carrier held at 3 degrees must lock
-within 2,000 symbols at the targets below unit energy. The quiet judgement
+within 2,000 symbols at the targets below unit energy. The settled judgement
 that the phase detector hands to the frame sync is compared with the model
 on every symbol pass, including passes under ``loop_hold``, coasting pilots
 (judged with the full decision's thresholds) and blind passes, and a

@@ -156,6 +156,33 @@ coefficients`_). The Gardner words feed only the detector, whose own noise at
 10 dB Es/N0 is far above the 7-bit rounding. The integrator covers a rate
 offset of ±0.78 % with a resolution of 7.5 × 10\ :sup:`-9` per sample.
 
+Gardner word level
+~~~~~~~~~~~~~~~~~~
+
+The Gardner error is the product of two words, so its gain follows the square
+of the symbol amplitude, which gain control sets by ``gain_target``. At a
+target of -128 (-12 dB) a word of G / 32 would hold a symbol in about 3 bits
+and the detector would give 1/16 of its gain at unit energy. With a fixed
+shift of 7, QPSK carriers at 14 dB Es/N0 with offsets of 0.01 to 0.03 cycle
+per symbol at targets of -80 to -128 reached phase lock late or never in the
+bit-accurate model, with the estimator's terms rounded, and all of them
+locked within four frames of the handoff once the words followed the target.
+The words are therefore taken with a shift g that follows the target in
+steps of one bit of amplitude,
+
+.. code-block:: text
+
+   kL = min(0, (gain_target + 8) >>> 4)      half octaves of power, -8 .. 0, formed in 9 bits
+   g  = 7 + ((kL + 2) >>> 2)                  7 for kL = 0 .. -2, 6 for -3 .. -6, 5 for -7 and -8
+
+so a word holds a symbol at 0.71 to 1.19 of its size at unit energy and the
+detector gain stays within 0.5 to 1.41 of it at every target. Above unit
+energy g stays 7, as the lock detector's thresholds stay unscaled there. The
+stored words (``strobe_previous``, ``mid_previous``) keep their 7 bits, so the
+context is unchanged. A commit that moves the target across a step mixes one
+stored word of the old level into the next error, which the loop takes like
+any other noise.
+
 Compared with the words of release 1.0 (10-bit history samples, 8-bit
 Gardner words and a 9-bit error with two fewer bits of loop gain), these widths
 cost the symbol MER in the table below. You can measure it with::
@@ -280,7 +307,9 @@ valid pass of channel c with sample S runs the steps below on the context
    bits (at most 16,546 and 14,542 in magnitude). The constant
    21845 / 2\ :sup:`17` stands for 1/6. The interpolant lies at U / 32768 of
    the way from the sample of X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
-   interpolant is G = sat\ :sub:`7`\ ((Y + 64) >> 7).
+   interpolant is G = sat\ :sub:`7`\ ((Y + 2\ :sup:`g-1`) >> g), with the shift g
+   of the pass's power target (`Gardner word level`_): 7 from a target of -40
+   up, 6 from -104 to -41 and 5 from -128 to -105.
 
 5. If a mid-symbol interpolant was computed, store its G in
    ``mid_previous`` and set ``mid_valid``.
