@@ -255,8 +255,14 @@ def history_word(value):
     return sat((value + 16) >> 5, HISTORY_WIDTH)
 
 
-def gardner_word(value):
-    return sat((value + 64) >> 7, GARDNER_WIDTH)
+def gardner_shift(config):
+    """Shift g of the Gardner words, one bit of amplitude per two half octaves
+    of power below unit energy: 7, 6 from a target of -41 and 5 from -105."""
+    return 7 + ((lock_power_step(config) + 2) >> 2)
+
+
+def gardner_word(value, level_shift=7):
+    return sat((value + (1 << (level_shift - 1))) >> level_shift, GARDNER_WIDTH)
 
 
 def timing_error_word(raw):
@@ -306,8 +312,10 @@ def timing_sample(state, sample_i, sample_q, config):
     if strobe or mid:
         symbol = (farrow(xm1[0], x0[0], x1[0], x2[0], fraction),
                   farrow(xm1[1], x0[1], x1[1], x2[1], fraction))
+    level_shift = gardner_shift(config)
     if mid:
-        state.mid_previous = (gardner_word(symbol[0]), gardner_word(symbol[1]))
+        state.mid_previous = (gardner_word(symbol[0], level_shift),
+                              gardner_word(symbol[1], level_shift))
         state.mid_valid = True
 
     count = state.symbol_count
@@ -322,7 +330,7 @@ def timing_sample(state, sample_i, sample_q, config):
         state.integrator = sat(state.integrator + shift(m_beta * old, 24 - x_beta), 21)
 
         # Gardner error of this symbol
-        now = (gardner_word(symbol[0]), gardner_word(symbol[1]))
+        now = (gardner_word(symbol[0], level_shift), gardner_word(symbol[1], level_shift))
         error = 0
         if state.mid_valid:
             previous = state.strobe_previous
@@ -608,11 +616,28 @@ def detector_row(detector, w_i, w_q, a_i, a_q):
     return clamp((x + (1 << 4)) >> 5, -512, 511)
 
 
+def axis_level(config):
+    """Level D = floor(4096 * 2^(kL/4) + 1/2) of the 8PSK axis decisions in
+    the e3 row, 4096 from a target of -8 up and 1024 at -128."""
+    k = lock_power_step(config)
+    return round_root(1 << (12 + (k >> 2)), k & 3, 4)
+
+
+def e3_decision(a_i, a_q, mode, config):
+    """Decision of the e3 row. An 8PSK decision on an axis takes the level D
+    of the power target, every other decision keeps its magnitudes."""
+    if mode != MODE_8PSK or (a_i != 0 and a_q != 0):
+        return a_i, a_q
+    level = axis_level(config)
+    return sgn(a_i) * level, sgn(a_q) * level
+
+
 def detector_words(w_i, w_q, config, flags, locked=0, blind=None):
     """Error word E of the detector in use and the e3 word E3 of the same
     symbol and decision, which the lock detector takes. Every pass of a blind
     channel (blind is None: the configured mode is blind) forms e3 in place
-    of e2, e4 and e5, with the decision of its decision mode."""
+    of e2, e4 and e5, with the decision of its decision mode. The e3 row, E
+    included when e3 is in use, takes its 8PSK axis decisions at the level D."""
     if flags.get("frame_lock") and flags.get("pilot"):
         return 0, 0
     if blind is None:
@@ -623,8 +648,10 @@ def detector_words(w_i, w_q, config, flags, locked=0, blind=None):
     detector = config.detector if config.detector <= 4 else DETECTOR_E3
     if blind and detector in SCALED_DETECTORS:
         detector = DETECTOR_E3
-    return (detector_row(detector, w_i, w_q, a_i, a_q),
-            detector_row(DETECTOR_E3, w_i, w_q, a_i, a_q))
+    e3 = detector_row(DETECTOR_E3, w_i, w_q, *e3_decision(a_i, a_q, mode, config))
+    if detector == DETECTOR_E3:
+        return e3, e3
+    return detector_row(detector, w_i, w_q, a_i, a_q), e3
 
 
 def loop_error(error):
@@ -763,6 +790,16 @@ def pass_quiet(state, config, flags):
         full.hierarchical = 0
         return lock_quiet(state, full)
     return lock_quiet(state, config)
+
+
+SETTLED_TICKS = 4
+
+
+def pass_settled(state, config, flags):
+    """Settled judgement of a symbol pass: the word it read is quiet by
+    pass_quiet and its count C holds at least four quiet ticks. Under L the
+    count holds loud ticks and stays below 3, so a settled word has L clear."""
+    return pass_quiet(state, config, flags) and state.count >= SETTLED_TICKS
 
 
 def lock_update(state, error, count, config, flags, loop_hold=0):
@@ -1087,19 +1124,19 @@ def handoff_angle(freq_sum, gain_shift=0):
 
 
 def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hold, phase_lock,
-                  quiet=False):
+                  settled=False):
     """Lag-one estimator over the pilots 1 to 34 of each block, with its
     decision at the first payload symbol. phase_lock is the lock state L that
-    the pass read and quiet the lock detector's judgement of that word. The
-    block that ended at pilot 35 was found when misses is 0, and the sum that
-    the pass at 36 read is weak when both components lie under the weak
-    limit. Returns the handoff freq (2^-32 cycle per symbol) and the apply
+    the pass read and settled the lock detector's settled judgement of that
+    word. The block that ended at pilot 35 was found when misses is 0, and
+    the sum that the pass at 36 read is weak when both components lie under
+    the weak limit. Returns the handoff freq (2^-32 cycle per symbol) and the apply
     count of the position that adds it (47 for the first handoff, 166 for a
     re-estimate), or None."""
     if position is None or position > PILOT_LENGTH or state.blocks < 1:
         return None
     if position == PILOT_LENGTH:
-        return freq_decision(state, count, config, loop_hold, phase_lock, quiet)
+        return freq_decision(state, count, config, loop_hold, phase_lock, settled)
     if position == PILOT_LENGTH - 1:
         return None
     z = strip_pilot(rotated_i >> 4, rotated_q >> 4, PILOT_QUADRANTS[position], 12)
@@ -1116,36 +1153,36 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     real = k1 - k3
     imag = k1 + k2
     limit = (1 << 21) - 1
-    state.freq_sum = (clamp(state.freq_sum[0] + (real >> 6), -limit, limit),
-                      clamp(state.freq_sum[1] + (imag >> 6), -limit, limit))
+    state.freq_sum = (clamp(state.freq_sum[0] + ((real + 32) >> 6), -limit, limit),
+                      clamp(state.freq_sum[1] + ((imag + 32) >> 6), -limit, limit))
     state.freq_previous = z
     return None
 
 
-def freq_decision(state, count, config, loop_hold, phase_lock, quiet):
+def freq_decision(state, count, config, loop_hold, phase_lock, settled):
     """First handoff, restart or re-estimate of the pass at position 36.
-    phase_lock is L and quiet the judgement of the lock word the pass read."""
+    phase_lock is L and settled the settled judgement of the lock word the
+    pass read. Either makes the handoff zero, first or later."""
     limit = weak_limit(config)
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
+    settled = bool(phase_lock or settled)
 
     # Re-estimate one block with a gain that falls as the blocks since lock grow. A blind
-    # channel's re-estimate is zero, since its L and quiet judgement use the QPSK thresholds until
-    # its first winner and cannot show whether its loop has pulled in.
+    # channel's re-estimate is zero, since its L and settled judgement use the QPSK thresholds
+    # until its first winner and cannot show whether its loop has pulled in.
     if state.handed_off:
         apply_count = (count + REESTIMATE_APPLY_POSITION - PILOT_LENGTH) % 256
-        settled = phase_lock or quiet
         if settled or not found or weak or loop_hold or config.mode == MODE_BLIND:
             return 0, apply_count
         gain_shift = min(3, state.blocks.bit_length() - 1)
         return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count
 
-    # First handoff, zero under phase lock alone. A loop that still turns can be judged quiet
-    # under hierarchical and nested decisions, and a zero would leave it the whole offset.
+    # First handoff
     apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
     if state.blocks >= 1 << config.freq_blocks_log2 and found and not weak and not loop_hold:
         state.handed_off = True
-        if phase_lock:
+        if settled:
             return 0, apply_count
         return handoff_angle(state.freq_sum) * (1 << 12), apply_count
 
@@ -1330,9 +1367,9 @@ class ChannelModel:
             self.note_verdict(class_event)
 
         # Handoff into the store at 36, and its apply written at 43 or 162
-        quiet = pass_quiet(self.lock, config, flags)
+        settled = pass_settled(self.lock, config, flags)
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
-                                self.lock.locked, quiet)
+                                self.lock.locked, settled)
         if handoff is not None:
             derotator_write_store(self.derotator, handoff[0])
         first = position == HANDOFF_APPLY_POSITION - UPDATE_LEAD_SYMBOLS and handed_off and not armed
@@ -1606,21 +1643,21 @@ def run_unit_vectors(unit, lines):
     pass, fields separated by blanks, integers in decimal and gain bytes in
     hex. Channels keep separate state.
 
-    timing:    channel sample_i sample_q alpha_byte beta_byte [hold_pattern]
+    timing:    channel sample_i sample_q alpha_byte beta_byte [hold_pattern [gain_target]]
                -> channel strobe symbol_count symbol_i symbol_q
                (with hold_pattern 1, each strobe of symbol n writes the hold
                pair entry n mod 2 with held_pattern(n + 2), as a frame pass
-               would)
+               would, and gain_target sets the Gardner word shift)
     derotator: S channel count i q alpha_byte beta_byte loop_hold [iq_enable]
                -> channel count out_i out_q phase freq [w_i w_q clamp]
                E channel count loop_error | F channel freq apply_count |
                T channel step apply_count |
                I channel inc_i inc_q apply_count (writes, no output)
     phase:     channel w_i w_q mode detector frame_lock pilot pilot_label
-               [hierarchical [phase_lock]]
+               [hierarchical [phase_lock [gain_target]]]
                -> channel error loop_error
     frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
-               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock [quiet]]
+               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock [settled]]
                -> channel lock start pilot first position label slip
                   step apply handoff apply commit_apply
     """
@@ -1636,6 +1673,8 @@ def run_unit_vectors(unit, lines):
             config = Config()
             config.timing_alpha = _gain_pair(fields[3])
             config.timing_beta = _gain_pair(fields[4])
+            if len(fields) > 6:
+                config.gain_target = int(fields[6])
             state = states.setdefault(channel, TimingState())
             strobe, count, yi, yq = timing_sample(state, sample_i, sample_q, config)
             if strobe and len(fields) > 5 and int(fields[5]):
@@ -1673,6 +1712,7 @@ def run_unit_vectors(unit, lines):
             config.detector = detector
             config.hierarchical = int(fields[8]) if len(fields) > 8 else 0
             locked = int(fields[9]) if len(fields) > 9 else 0
+            config.gain_target = int(fields[10]) if len(fields) > 10 else 0
             flags = {"frame_lock": lock, "pilot": pilot, "pilot_label": label}
             error = phase_error(w_i, w_q, config, flags, locked)
             out.append(f"{channel} {error} {loop_error(error)}")
@@ -1683,7 +1723,7 @@ def run_unit_vectors(unit, lines):
             config.mode, config.miss_limit, config.freq_blocks_log2 = values[7:10]
             hold, commit_pending = values[10:12]
             phase_lock = values[12] if len(values) > 12 else 0
-            quiet = values[13] if len(values) > 13 else 0
+            settled = values[13] if len(values) > 13 else 0
             state = states.setdefault(channel, FrameState())
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)
@@ -1693,7 +1733,7 @@ def run_unit_vectors(unit, lines):
                                       channel in announced)
             if config.mode in MODE_CONSTELLATION:
                 announced.add(channel)
-            handoff = freq_estimate(state, position, count, ri, rq, config, hold, phase_lock, quiet)
+            handoff = freq_estimate(state, position, count, ri, rq, config, hold, phase_lock, settled)
             commit = (sample_count + COMMIT_LEAD_SAMPLES) % 256 if flags["frame_start"] and commit_pending else -1
             step = step or (0, -1)
             handoff = handoff or (0, -1)

@@ -36,7 +36,8 @@ def release_history_word(value):
     return bx.sat((value + 8) >> 4, 10)
 
 
-def release_gardner_word(value):
+def release_gardner_word(value, level_shift=7):
+    # Release 1.0 had no level shift, and the study runs at a target of 0
     return bx.sat((value + 32) >> 6, 8)
 
 

@@ -618,6 +618,73 @@ def test_loop_words():
             f"timing loop updates of which {moves} moved the NCO")
 
 
+# Gardner word shift g of the power target
+GARDNER_SHIFTS = {-40: 7, -41: 6, -104: 6, -105: 5, 0: 7, 127: 7, -128: 5, -8: 7, -9: 7}
+
+
+def gain_word_of(target):
+    return ((target & 0xFF) << 16) | 0x1000
+
+
+def test_gardner_level():
+    # g from the register's target, with the steps at -41 and -105
+    for target, level_shift in GARDNER_SHIFTS.items():
+        config = bx.Config(gain_word=gain_word_of(target))
+        check(config.gain_target == target, f"target {target} decoded as {config.gain_target}")
+        check(bx.gardner_shift(config) == level_shift,
+              f"target {target}: g {bx.gardner_shift(config)}, {level_shift} expected")
+
+    # Every interpolant at g = 5, 6 and 7 against sat7(floor((Y + 2^(g-1)) / 2^g))
+    for level_shift in (5, 6, 7):
+        for value in range(-32768, 32768):
+            want = floor_word(value, 1 << (level_shift - 1), 1 << level_shift, 7)
+            check(bx.gardner_word(value, level_shift) == want,
+                  f"g {level_shift}: Gardner word of {value} is {bx.gardner_word(value, level_shift)}")
+    check([bx.gardner_word(v, 5) for v in (-17, -16, 15, 16, 2015, 2016, -2064, -2065)]
+          == [-1, 0, 0, 1, 63, 63, -64, -64], "pinned words at g = 5")
+
+    # The timing pass stores the words of its own interpolants at the target's g
+    source = fm.NoiseSource(54)
+    stored = 0
+    for target, level_shift in ((0, 7), (-64, 6), (-128, 5)):
+        config = bx.Config(gain_word=gain_word_of(target))
+        state = bx.TimingState()
+        state.integrator = 40000
+        amplitude = 4096 * 2 ** (target / 64)
+        values = (source.gaussian(3000) + 1j * source.gaussian(3000)) * amplitude * 0.7
+        for value in values:
+            mid_before = state.mid_valid
+            strobe, _, yi, yq = bx.timing_sample(state, int(value.real), int(value.imag), config)
+            words = tuple(floor_word(y, 1 << (level_shift - 1), 1 << level_shift, 7) for y in (yi, yq))
+            if strobe:
+                check(state.strobe_previous == words, f"target {target}: strobe words "
+                      f"{state.strobe_previous}, {words} expected")
+                stored += 1
+            elif state.mid_valid and not mid_before:
+                check(state.mid_previous == words, f"target {target}: mid words "
+                      f"{state.mid_previous}, {words} expected")
+                stored += 1
+    check(stored > 5000, f"only {stored} words stored")
+
+    # The timing vectors take the target as an optional last field
+    lines = [f"0 {int(v.real)} {int(v.imag)} 27 30 0" for v in
+             (source.gaussian(600) + 1j * source.gaussian(600)) * 1500]
+    plain = bx.run_unit_vectors("timing", lines)
+    low = bx.run_unit_vectors("timing", [line + " -128" for line in lines])
+    state = bx.TimingState()
+    config = bx.Config(gain_word=gain_word_of(-128))
+    config.timing_alpha, config.timing_beta = (1, 7), (1, 16)
+    direct = []
+    for line in lines:
+        _, i, q = (int(v) for v in line.split()[:3])
+        strobe, count, yi, yq = bx.timing_sample(state, i, q, config)
+        direct.append(f"0 {int(strobe)} {count} {yi} {yq}")
+    check(low == direct and low != plain, "timing vectors ignore the target field")
+    return (f"g of 7, 6 and 5 at targets {', '.join(str(t) for t in GARDNER_SHIFTS)}, every interpolant's "
+            f"word at g = 5, 6 and 7, {stored} stored words of the timing pass at targets 0, -64 "
+            "and -128, and the target field of the timing vectors")
+
+
 # Bit-exact loop against the float loop at symbol rate
 def bitexact_loop(received, config):
     state = bx.DerotatorState()
@@ -1202,6 +1269,152 @@ def test_blind_substitution():
     return ("a blind channel forms e3 for e2, e4 and e5 with the QPSK decision or that of its "
             "known constellation, e1 keeps its row, an announced channel takes the scaled rows, "
             "and the lock word is e3 of the same decision")
+
+
+# Level D of the 8PSK axis decisions in the e3 row
+AXIS_LEVELS = (4096, 3444, 2896, 2435, 2048, 1722, 1448, 1218, 1024)
+
+
+def spec_row(code, w_i, w_q, a_i, a_q):
+    """Error word of detector code 0 to 4 (e1 to e5) from the table of the detectors."""
+    def sign(v):
+        return (v > 0) - (v < 0)
+
+    d_i, d_q = w_i - a_i, w_q - a_q
+    if code == 0:
+        x, shift = a_i * w_q - a_q * w_i, 17
+    elif code == 1:
+        x, shift = w_i * sign(d_q) - w_q * sign(d_i), 8
+    elif code == 2:
+        x, shift = sign(w_i) * d_q - sign(w_q) * d_i, 5
+    elif code == 3:
+        x, shift = a_i * sign(d_q) - a_q * sign(d_i), 8
+    else:
+        return 16 * (sign(w_i) * sign(d_q) - sign(w_q) * sign(d_i))
+    return max(-512, min(511, math.floor((x + (1 << (shift - 1))) / (1 << shift))))
+
+
+def axis_lock(target, es_n0_db, seed, level_of_e3, count):
+    """First symbol at which an 8PSK carrier at the target's amplitude, phase
+    error 0, declares lock with its e3 row taken at an axis level, or None."""
+    config = bx.Config(mode_word=0x00000622, gain_word=gain_word_of(target))
+    source = fm.NoiseSource(seed)
+    _, symbols = fm.random_symbols(source, count, "8PSK")
+    received = (symbols + fm.awgn(source, count, es_n0_db)) * 2 ** (target / 64)
+    lock = bx.LockState()
+    flags = {"frame_lock": 0, "pilot": 0}
+    for n, value in enumerate(received):
+        w_i, w_q = int(round(value.real * 4096)), int(round(value.imag * 4096))
+        a_i, a_q = bx.decide(w_i, w_q, bx.MODE_8PSK, flags)
+        if a_i == 0 or a_q == 0:
+            a_i = (a_i > 0) - (a_i < 0)
+            a_q = (a_q > 0) - (a_q < 0)
+            a_i, a_q = a_i * level_of_e3, a_q * level_of_e3
+        error_e3 = spec_row(2, w_i, w_q, a_i, a_q)
+        if level_of_e3 == bx.axis_level(config):
+            check(bx.detector_words(w_i, w_q, config, flags, lock.locked)[1] == error_e3,
+                  f"target {target}: E3 of ({w_i}, {w_q}) differs from the row at level {level_of_e3}")
+        if bx.lock_update(lock, error_e3, n % 256, config, flags) == "acquired":
+            return n
+    return None
+
+
+def test_axis_level():
+    # D for every kL at both rounding edges of the target, against the table and real arithmetic
+    for k, level in enumerate(AXIS_LEVELS):
+        check(level == math.floor(4096 * 2 ** (-k / 4) + 0.5), f"table entry {level} at kL = {-k}")
+        for target in (max(-128, -16 * k - 8), -16 * k + 7) if k else (-8, 0, 127):
+            config = bx.Config(gain_word=gain_word_of(target))
+            check(bx.axis_level(config) == level,
+                  f"target {target}: D {bx.axis_level(config)}, {level} expected")
+
+    # An 8PSK axis symbol at -6 dB, 3 degrees either side of each axis: a small E3 of
+    # A sin(3 deg) / 32 for e3, while e1, e2, e4, e5, the decision and the sign pair keep 4096
+    flags = {"frame_lock": 1, "pilot": 0, "pilot_label": 0}
+    amplitude = 2048
+    for axis in range(4):
+        for degrees in (3.0, -3.0):
+            angle = np.deg2rad(90 * axis + degrees)
+            w_i = int(round(amplitude * np.cos(angle)))
+            w_q = int(round(amplitude * np.sin(angle)))
+            unit = [(1, 0), (0, 1), (-1, 0), (0, -1)][axis]
+            full = (4096 * unit[0], 4096 * unit[1])
+            level = (2048 * unit[0], 2048 * unit[1])
+            check(bx.decide(w_i, w_q, bx.MODE_8PSK, flags) == full, f"decision of ({w_i}, {w_q})")
+            small = amplitude * math.sin(math.radians(degrees)) / 32
+            for code in range(8):
+                config = bx.Config(mode_word=0x00000602 | (code << 4), gain_word=gain_word_of(-64))
+                error, error_e3 = bx.detector_words(w_i, w_q, config, flags)
+                want_e3 = spec_row(2, w_i, w_q, *level)
+                want = want_e3 if code in (2, 5, 6, 7) else spec_row(code, w_i, w_q, *full)
+                check((error, error_e3) == (want, want_e3),
+                      f"code {code} ({w_i}, {w_q}) at -64: {error}, {error_e3}, {want}, {want_e3} expected")
+                check(abs(error_e3 - small) <= 1, f"({w_i}, {w_q}) at -64: E3 {error_e3}, {small:.2f} expected")
+            large = spec_row(2, w_i, w_q, *full)
+            check(abs(large) > 60, f"({w_i}, {w_q}): the row at 4096 gives only {large}")
+            pair = bx.iq_signs(w_i, w_q, bx.CONST_8PSK)
+            e_i = (w_i > full[0]) - (w_i < full[0])
+            e_q = (w_q > full[1]) - (w_q < full[1])
+            check(pair == (e_i * unit[0] - e_q * unit[1], e_i * unit[1] + e_q * unit[0]),
+                  f"sign pair {pair} of ({w_i}, {w_q})")
+
+    # Random symbols: the e2 row and every decision but the 8PSK axes keep their magnitudes, and
+    # from a target of -8 up nothing changes
+    source = fm.NoiseSource(56)
+    values = (source.gaussian(1500) + 1j * source.gaussian(1500)) * 2500
+    compared = 0
+    for mode in (1, 2, 3, 4):
+        for hierarchical in (0, 1):
+            for target in (-128, -64, -8, 127):
+                e2 = bx.Config(mode_word=0x00000610 | mode | (hierarchical << 8), gain_word=gain_word_of(target))
+                plain = bx.Config(mode_word=0x00000610 | mode | (hierarchical << 8))
+                for value in values:
+                    w_i, w_q = int(value.real), int(value.imag)
+                    a_i, a_q = bx.decide(w_i, w_q, mode, flags, bx.uses_acquisition_set(e2))
+                    level = bx.axis_level(e2)
+                    on_axis = mode == bx.MODE_8PSK and (a_i == 0 or a_q == 0)
+                    b_i = (level if a_i > 0 else -level if a_i < 0 else 0) if on_axis else a_i
+                    b_q = (level if a_q > 0 else -level if a_q < 0 else 0) if on_axis else a_q
+                    got = bx.detector_words(w_i, w_q, e2, flags)
+                    check(got == (spec_row(1, w_i, w_q, a_i, a_q), spec_row(2, w_i, w_q, b_i, b_q)),
+                          f"mode {mode}, hierarchical {hierarchical}, target {target}, ({w_i}, {w_q}): {got}")
+                    if target >= -8:
+                        check(got == bx.detector_words(w_i, w_q, plain, flags), "a change at unit energy")
+                    compared += 1
+
+    # A blind pass takes D with 8PSK applied, and the QPSK decision without a class
+    applied = {"frame_lock": 1, "pilot": 0, "pilot_label": 0, "class_window": 0, "class_applied": 1,
+               "class_constellation": bx.CONST_8PSK}
+    unknown = dict(applied, class_applied=0)
+    w_i, w_q = 2045, 107
+    for code in (1, 2):
+        blind = bx.Config(mode_word=0x00000600 | (code << 4), gain_word=gain_word_of(-64))
+        want = spec_row(2, w_i, w_q, 2048, 0)
+        check(bx.blind_words(w_i, w_q, blind, applied) == (want, want),
+              f"blind code {code}, 8PSK applied: {bx.blind_words(w_i, w_q, blind, applied)}, {want} expected")
+        want = spec_row(2, w_i, w_q, 2896, 2896)
+        check(bx.blind_words(w_i, w_q, blind, unknown) == (want, want),
+              f"blind code {code}, no class: {bx.blind_words(w_i, w_q, blind, unknown)}, {want} expected")
+
+    # The phase vectors take the target as an optional last field
+    lines = bx.run_unit_vectors("phase", ["0 2045 107 2 2 0 0 0 0 0 -64", "0 2045 107 2 2 0 0 0 0 0",
+                                          "0 2045 107 2 1 0 0 0 0 0 -64"])
+    check(lines == ["0 3 3", "0 67 67", "0 8 8"], f"phase vectors {lines}")
+
+    # An 8PSK carrier at 20 dB and phase error 0 locks at -3, -6 and -9 dB with D, and not
+    # within 4,000 symbols with the e3 row at 4096
+    locks = []
+    for target in (-32, -64, -96):
+        level = bx.axis_level(bx.Config(gain_word=gain_word_of(target)))
+        first = axis_lock(target, 20.0, 60 - target, level, 2000)
+        check(first is not None, f"target {target}: no lock within 2,000 symbols with D = {level}")
+        check(axis_lock(target, 20.0, 60 - target, 4096, 4000) is None, f"target {target}: lock at 4096")
+        locks.append(f"{first} at {target}")
+    return (f"D of the table at both edges of every kL, an axis symbol at -6 dB gives E3 within one "
+            f"LSB of A sin(3 deg) / 32 on all four axes for every code with e1, e2, e4, e5, the "
+            f"decision and the sign pair at 4096, {compared} random words with e2 and the other "
+            f"decisions unchanged, the blind path, the phase vectors, and 8PSK at 20 dB locks at "
+            f"symbol {', '.join(locks)} with D and never with 4096")
 
 
 # Lock judged on the e3 word, whatever detector is selected
@@ -2139,6 +2352,51 @@ def vector_angle(x, y):
     return z - (1 << 20) if z >= 1 << 19 else z
 
 
+# Rounded terms of the lag-one products
+def pilot_word(a, b, quadrant):
+    """Q4.12 pilot whose stripped 12-bit value is (a, b): turned back by
+    +90 degrees per quadrant and put above the four bits that the strip drops."""
+    for _ in range(quadrant):
+        a, b = -b, a
+    return 16 * a + 15, 16 * b
+
+
+def term_step(previous, z, position, start=(1000, -1000)):
+    """Sum after one product at a position from 1 to 34."""
+    state = bx.FrameState()
+    state.blocks = 1
+    state.freq_previous = previous
+    state.freq_sum = start
+    i, q = pilot_word(*z, bx.PILOT_QUADRANTS[position])
+    check(bx.freq_estimate(state, position, position, i, q, bx.Config(), 0, 0) is None,
+          f"position {position} decided")
+    check(state.freq_previous == z, f"position {position} stored {state.freq_previous}, {z} expected")
+    return state.freq_sum[0] - start[0], state.freq_sum[1] - start[1]
+
+
+def test_estimator_rounding():
+    # re = a and im = b against the previous symbol 1 + 0j, at both sides of every tie
+    pinned = {-33: -1, -32: 0, 31: 0, 32: 1, -97: -2, -96: -1, 95: 1, 96: 2, 0: 0, -1: 0}
+    for value, term in pinned.items():
+        for position in (1, 17, 34):
+            got = term_step((1, 0), (value, -value - 1), position)
+            want = (term, pinned.get(-value - 1, math.floor((-value - 1 + 32) / 64)))
+            check(got == want, f"re {value}, im {-value - 1} at position {position}: terms {got}, {want} expected")
+
+    # Random products against floor(x / 64 + 1/2) of the complex product in real arithmetic
+    source = fm.NoiseSource(55)
+    values = [int(v) for v in source.integers(5 * 3000, 4095) - 2047]
+    for k in range(3000):
+        a, b, c, d, position = values[5 * k:5 * k + 5]
+        position = 1 + position % 34
+        product = complex(a, b) * complex(c, -d)
+        want = (math.floor(product.real / 64 + 0.5), math.floor(product.imag / 64 + 0.5))
+        got = term_step((c, d), (a, b), position, (0, 0))
+        check(got == want, f"z {a, b}, previous {c, d}: terms {got}, {want} expected")
+    return ("terms of re and im at -97, -96, -33, -32, -1, 0, 31, 32, 95 and 96 round half up "
+            "at positions 1, 17 and 34, and 3,000 random products equal floor(x / 64 + 1/2)")
+
+
 # Re-estimates after the first handoff
 def test_reestimate():
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
@@ -2206,15 +2464,18 @@ def test_reestimate():
             "a blind channel, without a restart, and the sum cleared at every frame start")
 
 
-# Settled loop at position 36: L, or for a re-estimate a quiet judgement of the lock word read
-def settle_run(quiet_blocks, locked_blocks=(), offset=2e-3, frames=6):
+# Settled loop at position 36: L, or a quiet word read with at least four quiet ticks
+QUIET = 0
+LOUD = 4095
+
+
+def settle_run(words, offset=2e-3, frames=6):
     """A QPSK carrier at offset cycles per symbol through a channel with zero loop
     gains, so that only handoffs move the integrator. Before every pass at
-    position 36 the lock word is set to V = 0 (quiet) for the blocks in
-    quiet_blocks and to the default word (V = 4095) otherwise, with L set for
-    the blocks in locked_blocks and clear otherwise. Returns per block the
-    store left by its pass at 36, and every apply written and consumed as
-    (block, position, value, integrator step)."""
+    position 36 the lock word is set to (S, C, L) of words for its block and to
+    the default word (S = 4095, C = 0, L = 0) otherwise, with M = 0. Returns
+    per block the store left by its pass at 36, and every apply written and
+    consumed as (block, position, value, integrator step)."""
     source = fm.NoiseSource(7)
     _, symbols = fm.frame_symbols(source, frames, "QPSK", start=700)
     n = np.arange(len(symbols))
@@ -2229,9 +2490,10 @@ def settle_run(quiet_blocks, locked_blocks=(), offset=2e-3, frames=6):
         frame = channel.frame
         if frame.locked and frame.position == bx.PILOT_LENGTH:
             channel.lock = bx.LockState()
-            if frame.blocks in quiet_blocks:
-                channel.lock.moment = 0
-            channel.lock.locked = int(frame.blocks in locked_blocks)
+            moment, ticks, locked = words.get(frame.blocks, (LOUD, 0, 0))
+            channel.lock.moment = moment
+            channel.lock.count = ticks
+            channel.lock.locked = locked
         slot = channel.derotator.freq_slot
         freq = channel.derotator.freq
         _, record = channel.front(int(word), count % 256, config, 0, 0)
@@ -2253,7 +2515,7 @@ def test_handoff_settle():
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
     cases = 0
 
-    # The pass's own judgement: V = 500 is quiet for QPSK and not for 16-QAM, and a blind
+    # The pass's own quiet judgement: V = 500 is quiet for QPSK and not for 16-QAM, and a blind
     # window pass, which writes nothing, is judged with the QPSK set
     word = bx.LockState()
     word.moment = 500
@@ -2264,69 +2526,87 @@ def test_handoff_settle():
                                (bx.MODE_16QAM, {"frame_lock": 1, "pilot": 0}, False),
                                (bx.MODE_BLIND, window, True), (bx.MODE_BLIND, applied, False)):
         config.mode = mode
-        check(bx.pass_quiet(word, config, flags) == quiet,
-              f"mode {mode}, flags {flags}: quiet {not quiet}")
-        cases += 1
+        for ticks in (3, 4):
+            word.count = ticks
+            check(bx.pass_quiet(word, config, flags) == quiet,
+                  f"mode {mode}, flags {flags}: quiet {not quiet}")
+            check(bx.pass_settled(word, config, flags) == (quiet and ticks == 4),
+                  f"mode {mode}, flags {flags}, C {ticks}: settled {not (quiet and ticks == 4)}")
+            cases += 1
 
     # A hierarchical 16-QAM payload pass is judged with the acquisition set (T_enter 901), a pilot
     # under frame lock with the full decision's (T_enter 102)
     hierarchical = bx.Config(mode_word=0x00000723)
+    word.count = 5
     for flags, quiet in (({"frame_lock": 1, "pilot": 0}, True), ({"frame_lock": 0, "pilot": 0}, True),
                          ({"frame_lock": 1, "pilot": 1}, False)):
-        check(bx.pass_quiet(word, hierarchical, flags) == quiet,
+        check(bx.pass_quiet(word, hierarchical, flags) == quiet
+              and bx.pass_settled(word, hierarchical, flags) == quiet,
               f"hierarchical 16-QAM, flags {flags}: quiet {not quiet}")
         cases += 1
     word.mean = -200
     config.mode = bx.MODE_QPSK
-    check(not bx.pass_quiet(word, config, {"frame_lock": 1, "pilot": 0}), "|M| = 200 judged quiet")
+    check(not bx.pass_quiet(word, config, {"frame_lock": 1, "pilot": 0})
+          and not bx.pass_settled(word, config, {"frame_lock": 1, "pilot": 0}), "|M| = 200 judged quiet")
 
-    # Check the gates at 36: L zeroes a first handoff (apply of 47) and a re-estimate (apply of
-    # 166, 130 symbols after the pass), a quiet judgement only the re-estimate
+    # The gate at 36, first handoff (apply of 47) and re-estimate (apply of 166, 130 symbols after
+    # the pass) alike: zero under L, or for a quiet word read with C at least 4
+    payload = {"frame_lock": 1, "pilot": 0}
     for handed_off, blocks, apply in ((False, 1, 111), (True, 4, 230)):
-        for phase_lock, quiet in ((0, False), (0, True), (1, False), (1, True)):
+        for phase_lock, moment, ticks in ((0, LOUD, 3), (0, LOUD, 4), (0, QUIET, 3), (0, QUIET, 4),
+                                          (0, QUIET, 7), (0, QUIET, 0), (1, LOUD, 2), (1, QUIET, 0)):
+            word = bx.LockState()
+            word.moment = moment
+            word.count = ticks
+            word.locked = phase_lock
+            settled = bx.pass_settled(word, config, payload)
+            check(settled == (moment == QUIET and ticks >= 4),
+                  f"S {moment}, C {ticks}, L {phase_lock}: settled {settled}")
             state = bx.FrameState()
             state.blocks = blocks
             state.handed_off = handed_off
             state.freq_sum = (500000, 90000)
-            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, phase_lock, quiet)
-            zero = bool(phase_lock or (quiet and handed_off))
+            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, phase_lock, settled)
+            zero = bool(phase_lock or (moment == QUIET and ticks >= 4))
             check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == zero
                   and state.handed_off and state.freq_sum == (500000, 90000),
-                  f"handed_off {handed_off}, L {phase_lock}, quiet {quiet}: {handoff}, "
+                  f"handed_off {handed_off}, L {phase_lock}, S {moment}, C {ticks}: {handoff}, "
                   f"zero {zero} and apply {apply} expected")
             cases += 1
 
     # Through the channel: H = offset * 2^15 from one block, halved at block 2 or 3, each
     # applied at 47 for the first handoff and at 166 for a re-estimate, with a slot write at 43
-    # or 162 for the count of four symbols later. A quiet first handoff carries the estimate,
-    # which leaves later blocks about zero; under L at block 1 a quiet re-estimate at block 2
-    # stores zero where a loud one would carry half the offset, and block 3 then does. The
-    # floor of im >> 6 takes half a unit from each product of about 1,024, which moves the
-    # estimate by -0.5 / 1024 rad per symbol.
-    full = round((2e-3 - 0.5 / 1024 / (2 * np.pi)) * 2 ** 15)
-    for quiet_blocks, locked_blocks, want in (((1,), (), {1: full, 2: 0}),
-                                              ((2,), (1,), {1: 0, 2: 0, 3: full // 2}),
-                                              ((), (1,), {1: 0, 2: full // 2})):
-        stores, writes, applies = settle_run(quiet_blocks, locked_blocks)
+    # or 162 for the count of four symbols later. A settled first handoff stores zero and leaves
+    # block 2 half the offset, a quiet word with C = 3 or a loud one with C = 4 carries the
+    # estimate and leaves later blocks about zero.
+    full = round(2e-3 * 2 ** 15)
+    runs = (({1: (QUIET, 4, 0)}, {1: 0, 2: full // 2}),
+            ({1: (QUIET, 3, 0)}, {1: full, 2: 0}),
+            ({1: (LOUD, 4, 0)}, {1: full, 2: 0}),
+            ({1: (LOUD, 0, 1), 2: (QUIET, 4, 0)}, {1: 0, 2: 0, 3: full // 2}),
+            ({1: (LOUD, 0, 1), 2: (QUIET, 3, 0)}, {1: 0, 2: full // 2}))
+    for words, want in runs:
+        stores, writes, applies = settle_run(words)
+        name = f"words {words}"
         for block, value in want.items():
             check(abs(stores.get(block, 99999) - value) <= 2,
-                  f"quiet at {quiet_blocks}, L at {locked_blocks}: store {stores.get(block)} of block {block}, "
-                  f"{value} expected")
+                  f"{name}: store {stores.get(block)} of block {block}, {value} expected")
         slot_writes = [(block, position) for block, position, lead in writes if lead]
-        check(len(slot_writes) == len(writes), f"quiet at {quiet_blocks}, L at {locked_blocks}: slot writes {writes}")
+        check(len(slot_writes) == len(writes), f"{name}: slot writes {writes}")
         check(slot_writes[:3] == [(1, 43), (2, 162), (3, 162)],
-              f"quiet at {quiet_blocks}, L at {locked_blocks}: slot writes {slot_writes}, 43 of block 1 and 162 after")
+              f"{name}: slot writes {slot_writes}, 43 of block 1 and 162 after")
         check([a[:2] for a in applies[:3]] == [(1, 47), (2, 166), (3, 166)],
-              f"quiet at {quiet_blocks}, L at {locked_blocks}: applies {applies}, 47 of block 1 and 166 after")
+              f"{name}: applies {applies}, 47 of block 1 and 166 after")
         check(all(step == value * 65536 for _, _, value, step in applies),
-              f"quiet at {quiet_blocks}, L at {locked_blocks}: integrator steps {applies}")
+              f"{name}: integrator steps {applies}")
         check(all(stores[a[0]] == a[2] for a in applies if a[0] in stores),
-              f"quiet at {quiet_blocks}, L at {locked_blocks}: applied {applies}, stored {stores}")
+              f"{name}: applied {applies}, stored {stores}")
         cases += 1
-    return (f"{cases} cases: the judgement of the word read, with the QPSK set on a blind window "
-            "pass and the full decision's set on a hierarchical pilot, zeroes a re-estimate and "
-            "leaves a first handoff with L clear, L zeroes both, and through the channel the "
-            "first handoff is applied at 47 and each re-estimate at 166")
+    return (f"{cases} cases: the settled judgement is the quiet judgement of the word read (QPSK "
+            "set on a blind window pass, the full decision's set on a hierarchical pilot) with "
+            "C of 4 or more, it zeroes the first handoff and a re-estimate alike, C = 3 or a loud "
+            "word does not, L zeroes both, and through the channel the first handoff is applied "
+            "at 47 and each re-estimate at 166")
 
 
 # Pilot span 1 to 34 under an I/Q image at zero offset
@@ -2359,25 +2639,30 @@ def test_image_span():
     gain = 10 ** (1 / 20)
     mu = (1 + gain * np.exp(-1j * np.deg2rad(5))) / 2
     nu = (1 - gain * np.exp(1j * np.deg2rad(5))) / 2
-    worst_model = 0
+    shares = []
     worst_long = 0
     worst_short = 0
 
-    # Take the image's share as the change from the same carrier without it, since the
-    # floor shifts of the products alone give a few 10^-5 cycle per symbol
+    # Take the image's share as the change from the same carrier without it. The 12-bit pilot
+    # words of a noiseless carrier round differently with and without the image, which moves a
+    # single phase by up to about 5e-5 cycle per symbol, so the bias is judged on the mean
     for psi in np.arange(0, 360, 22.5):
         estimate, long_bias, short_bias = image_estimate(mu, nu, psi, config)
         clean, _, _ = image_estimate(1, 0, psi, config)
-        worst_model = max(worst_model, abs(estimate - clean))
+        shares.append(estimate - clean)
         worst_long = max(worst_long, abs(long_bias))
         worst_short = max(worst_short, abs(short_bias))
+    mean_share = abs(np.mean(shares))
+    worst_share = np.max(np.abs(shares))
     check(worst_long > 4e-4, f"span 1 to 35 bias only {worst_long:.2e}")
     check(worst_short < 1e-9, f"span 1 to 34 bias {worst_short:.2e} in real arithmetic")
-    check(worst_model < worst_long / 10, f"image bias {worst_model:.2e} of the estimate against "
-                                         f"{worst_long:.2e} over the span 1 to 35")
+    check(mean_share < worst_long / 20, f"image bias {mean_share:.2e} of the estimate over 16 phases "
+                                        f"against {worst_long:.2e} over the span 1 to 35")
+    check(worst_share < worst_long / 5, f"image share {worst_share:.2e} at one phase against "
+                                        f"{worst_long:.2e} over the span 1 to 35")
     return (f"1 dB and 5 degrees at zero offset over 16 carrier phases: the image moves the "
-            f"estimate by at most {worst_model:.1e} cycle per symbol against a bias of "
-            f"{worst_long:.1e} over the span 1 to 35")
+            f"estimate by {mean_share:.1e} cycle per symbol on average and {worst_share:.1e} at "
+            f"most against a bias of {worst_long:.1e} over the span 1 to 35")
 
 
 # Lock thresholds scaled to the power target
@@ -3255,14 +3540,14 @@ def test_iq_reads():
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_agc_pilot_step, test_agc_level_step, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
-         test_run_model, test_lock_hold, test_farrow, test_loop_words, test_commit_rule,
+         test_run_model, test_lock_hold, test_farrow, test_loop_words, test_gardner_level, test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
-         test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart,
+         test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart, test_estimator_rounding,
          test_reestimate, test_handoff_settle, test_image_span, test_lock_scaling,
          test_pilot_trust, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
-         test_blind_substitution, test_detector_lock, test_blind_detectors, test_fine_step,
+         test_blind_substitution, test_axis_level, test_detector_lock, test_blind_detectors, test_fine_step,
          test_held_payload, test_timing_hold, test_iq_disabled, test_iq_arithmetic,
          test_iq_convergence, test_iq_rules, test_iq_drops, test_iq_registers, test_iq_reads]
 
