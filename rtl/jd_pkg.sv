@@ -111,19 +111,26 @@ package jd_pkg;
     DECISION_PILOT        = 2'd3
   } decision_mode_e;
 
-  // Power target in half octaves below unit energy
+  // Power target in half octaves
   // The target is log2 of the mean power in Q3.5, so 16 LSBs make a half octave. The sum is
   // formed in 9 bits, so a target of 120 to 127 rounds to 8 and never wraps.
   localparam int unsigned POWER_TARGET_WIDTH = 8;
-  localparam int unsigned POWER_LEVEL_WIDTH = 4;
+  localparam int unsigned POWER_LEVEL_WIDTH = 5;
   typedef logic signed [POWER_LEVEL_WIDTH-1:0] power_level_t;
 
-  // Round to half octaves, ties up, and keep levels below unit energy
-  function automatic power_level_t power_level_below(input logic [POWER_TARGET_WIDTH-1:0] target);
+  // Round to half octaves, ties up, -8 to 8
+  function automatic power_level_t power_level(input logic [POWER_TARGET_WIDTH-1:0] target);
     logic signed [POWER_TARGET_WIDTH:0] rounded;
     rounded = (POWER_TARGET_WIDTH + 1)'(signed'(target)) + (POWER_TARGET_WIDTH + 1)'(8);
     rounded = rounded >>> 4;
-    return rounded[POWER_TARGET_WIDTH] ? power_level_t'(rounded) : '0;
+    return power_level_t'(rounded);
+  endfunction
+
+  // Keep only the levels below unit energy
+  function automatic power_level_t power_level_below(input logic [POWER_TARGET_WIDTH-1:0] target);
+    power_level_t level;
+    level = power_level(target);
+    return level[POWER_LEVEL_WIDTH-1] ? level : '0;
   endfunction
 
   // Loop gain of mantissa times 2^-exponent
