@@ -70,7 +70,8 @@ pair at Y12. Stage sN of this unit is cycle YN of the symbol section.
    * - ``detector_frame_settled_s14``
      - in
      - the lock detector's settled judgement of the word that the same pass
-       read (quiet, with at least four quiet ticks counted), at Y14
+       read (quiet, and judged with a full decision set or after at least
+       four quiet ticks), at Y14
    * - ``ingress_ctx_clear``
      - in
      - channel clear after a restart

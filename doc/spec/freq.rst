@@ -14,9 +14,9 @@ frame for as long as the channel keeps frame lock. While the phase loop is
 not settled, each of these re-estimates hands a fraction of the measured
 residual to the integrator, so a loop that was left beside the true frequency
 by the first estimate's error is moved closer to it at every pilot block
-until it locks. A settled loop, one that is locked or has stayed quiet for
-four lock detector ticks in a row, gets a handoff of zero, first or later, so
-a loop that has pulled in is never stepped by one block's noise.
+until it locks. A loop that the lock detector finds settled gets a handoff of
+zero, first or later, so a loop that has pulled in is not stepped by one
+block's noise.
 
 The estimator sits inside the frame sync, which owns the shared context union
 and passes it the union word read at Y9. It takes the derotated pass
@@ -99,28 +99,35 @@ while the loop stays unsettled. The 1/8 floor keeps a loop that lost its
 phase lock within reach of later blocks. A re-estimate never restarts
 anything and never changes ``handed_off``.
 
-Settled loop. For the first handoff and for every re-estimate alike, the
-loop is settled when the pass at position 36 read the phase lock state L set
-from the lock detector's bank, or when the lock detector finds the word that
-the pass read settled: the word is quiet (its variance and mean below the
-entry thresholds, as the phase detector chapter gives) and its count C of
-quiet ticks is at least 4, whether or not the pass then writes that word. Such
-a loop has stayed within the entry thresholds' angle θ\ :sub:`T` for at least
-193 written symbols (the three ticks between the first and the fourth quiet
-tick and the tick itself). A loop that turns crosses the span of
-±θ\ :sub:`T` in 2θ\ :sub:`T` / Δf symbols, so a settled loop's frequency error
-Δf is below about 2θ\ :sub:`T` / 193: 1.7e-4 cycle per symbol for 64-QAM (6 degrees),
-2.9e-4 for 8PSK and 16-QAM (10 degrees) and 4.3e-4 for QPSK (15 degrees).
-The loop has held that error for four ticks, and one block's estimate (about
-5e-4 at 20 dB, see `Accuracy`_) would only add its noise to the integrator. A
-single quiet judgement is not enough. A loop that still turns passes through
-the entry region of its S-curve, and under the hierarchical and nested
-decisions, whose entry thresholds are wide, a loop turning by several 1e-4
-cycle per symbol can read quiet at position 36 of many frames. Such a loop
-crosses the hang-up region, where the variance is high, at least once a
-quadrant, so it rarely collects four quiet ticks. The frame sync takes L
-from the phase detector's sign pair at Y12 and the settled judgement from
+Settled loop. For the first handoff and for every re-estimate of an
+announced channel, the loop is settled when the pass at position 36 read the
+phase lock state L set from the lock detector's bank, or when the lock
+detector finds the word that the pass read settled, whether or not the pass
+then writes that word. A word is settled when it is quiet (its variance and
+mean below the entry thresholds, as the phase detector chapter gives) and
+either the pass judged it with the thresholds of a full decision set or its
+count C of quiet ticks is at least 4. A blind channel's first handoff is zero
+under L alone, as its lock detector judges with the QPSK thresholds until its
+first winner.
+
+The full sets' entry thresholds rule out every phase error from θ\ :sub:`T`
+to the hang-up point, so a quiet word under a full decision shows a loop that
+has pulled in. It takes a handoff of zero even while it still waits for the
+eight quiet ticks of L, because a 64-QAM loop at 27 dB that has pulled in
+loses over a hundred decisions to one block's error. The hierarchical and
+nested sets have wide entry thresholds, and a loop that still turns by
+several 1e-4 cycle per symbol reads quiet at position 36 of many frames.
+Such a loop crosses the hang-up region, where the variance is high, at least
+once a quadrant, so it rarely collects four quiet ticks in a row, and it keeps
+its re-estimates. A hierarchical or nested loop that pulled in less than four
+ticks before position 36 takes the whole first handoff. The frame sync takes
+L from the phase detector's sign pair at Y12 and the settled judgement from
 the phase detector at Y14.
+
+The pass at position 36 judges the word as the last written pass left it.
+After a ``loop_hold`` over the end of the payload that word is older than the
+hold, so the first handoff that follows a long hold is zero if the loop was
+settled before it.
 
 Every handoff, first or later, zero or not, writes the derotator's update
 store. The first is applied at position 47 of its frame and a re-estimate at
@@ -210,12 +217,33 @@ c + jd read from the union, the product z(p) * conj(z(p-1)) is
 
 These are the three multipliers of the unit (12 by 13 bits). The term added to
 the sum is ((re + 32) >> 6, (im + 32) >> 6), rounded half up, and each 22-bit
-sum saturates at +-(2^21 - 1). The rounding keeps the sum free of bias at
-every power target. A floor would take half an LSB from each term on average,
-which turns the sum by about -0.5 / \|z\|\ :sup:`2` radian per product, and
-\|z\|\ :sup:`2` falls with the target: over the 34 products of one block at
-20 dB the floor gave a mean estimate of -6.5e-5 cycle per symbol at a target
-of 0 and -1.22e-3 at -128, and the rounding at most 3.7e-5 at every target. Position 0 of block 1, and of every block after the first
+sum saturates at +-(2^21 - 1). A floor would take half an LSB from each term
+on average, which turns the sum by about -0.5 / \|z\|\ :sup:`2` radian per
+product, and \|z\|\ :sup:`2` falls with the power target. Over 3,000 blocks
+at 20 dB Es/N0 with no offset, the mean of the one-block estimate is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Floor
+     - Rounded
+   * - 0
+     - -8.5e-5
+     - -0.7e-5
+   * - -64 (-6 dB)
+     - -2.9e-4
+     - +1.9e-5
+   * - -96 (-9 dB)
+     - -5.9e-4
+     - +3.2e-5
+   * - -128 (-12 dB)
+     - -1.23e-3
+     - +1.7e-5
+
+in cycles per symbol, with a deviation of 5.0e-4 to 5.3e-4 either way
+(``python3 dv/model/handoff_study.py --section terms``, whose means have a
+standard error of at most 1e-5). Position 0 of block 1, and of every block after the first
 handoff, clears the sum. Position 0 of every other block leaves the sum. Each
 position 0 stores z(0) as the previous symbol, and positions 1 to 34 store
 z(p) and the new sum.

@@ -72,8 +72,8 @@ Ports
    * - ``detector_frame_settled_s4``
      - out
      - the lock detector's settled judgement of the word that the symbol's
-       pass read (quiet, with at least four quiet ticks counted), toward the
-       frame sync
+       pass read (quiet, and judged with a full decision set or after at
+       least four quiet ticks), toward the frame sync
 
 Every symbol pass (``valid`` and ``strobe`` set, ``drain`` clear) produces
 one error write and one status report four cycles after it arrives. The error
@@ -337,29 +337,34 @@ hence the larger shift. The signs are chosen so that a positive E means that
 the symbol lies counterclockwise of its decision, and the loop then increases
 the derotation phase. Detector codes 5 to 7 select e3.
 
-8PSK axis decisions in e3. Below unit energy the e3 row, that is E when e3 is
-selected or substituted and E\ :sub:`3` whatever detector is selected, takes
-an 8PSK decision on an axis, (±4096, 0) or (0, ±4096), at the level D of the
-pass's power target in place of 4096:
+8PSK axis decisions in e3. The e3 row, that is E when e3 is selected or
+substituted and E\ :sub:`3` whatever detector is selected, takes the
+difference of an 8PSK decision on an axis, (±4096, 0) or (0, ±4096), against
+the level D of the pass's power target in place of 4096:
 
 .. code-block:: text
 
-   kL = min(0, (gain_target + 8) >>> 4)     -8 .. 0, formed in 9 bits, as for the lock thresholds
-   D  = floor(4096 * 2^(kL/4) + 1/2)        4096 3444 2896 2435 2048 1722 1448 1218 1024
-                                            for kL = 0, -1, ..., -8
+   k = (gain_target + 8) >>> 4              -8 .. 8, formed in 9 bits
+   D = floor(4096 * 2^(k/4) + 1/2)          1024 1218 1448 1722 2048 2435 2896 3444 4096
+                                            4871 5793 6889 8192 9742 11585 13777 16384
+                                            for k = -8, -7, ..., 8
 
 For a symbol of amplitude A near the I axis, e3 = sgn(wI) × wQ - sgn(wQ) ×
 (wI - aI) holds the term (aI - A) × sgn(wQ), whose sign follows the noise on
 Q. With aI = 4096 below unit energy that term grows as the target falls and
 its noise with it, so the variance of the e3 output no longer shrinks with the
-level as the lock detector's scaled thresholds assume (at -3 dB and 20 dB
-Es/N0 the lock word stayed above the scaled entry threshold, and the loop
-took that noise on every axis symbol). With aI = D the term is as small as at
-unit energy. Every other row keeps the magnitude 4096, and so do the sign pair
-and the e1 product. QPSK, the diagonal 8PSK decisions and the pilot decision
+level as the lock detector assumes, and the loop takes that noise on every
+axis symbol. Above unit energy the term changes sign and pushes the loop away
+from zero, and an 8PSK carrier at 20 dB and a target of 32 or 64 then never
+reaches phase lock. With aI = D the term stays within the ±9 % by which
+the level can differ from D after the target is rounded to half octaves, as
+at unit energy. D replaces 4096 in this difference alone. The decision
+itself, which the classifier shares, the other rows, the e1 product and the
+sign pair keep 4096, and so does the (4096, 0) point of the hierarchical
+16-QAM decision. QPSK, the diagonal 8PSK decisions and the pilot decision
 have equal magnitudes on both components, which cancel from e3, so they need
 no level. The QAM decisions keep their fixed levels, which hold at a target
-of 0 only. From a target of -8 up, D = 4096 and nothing changes.
+of 0 only. From a target of -8 to 7, D = 4096 and nothing changes.
 
 The derotator's error queue takes E clamped to [-255, 255], a 9-bit queue
 word (``loop_error_t``, ``LOOP_ERROR_WIDTH``), and the loop update uses that
@@ -788,9 +793,11 @@ when it is clear. The coast takes priority, so a held symbol, which has
 ``coast`` and ``class_applied`` set, writes nothing. A blind symbol without frame lock writes the default
 context and reports no event. In the rules below, ⌊x⌋ is the floor and all values are integers.
 
-1. Clip the e3 error: e = min(31, max(-31, ⌊E\ :sub:`3` / 4⌋)), so e / 32
-   is the e3 output in signal units, limited to ±31/32. The thresholds were
-   set on the e3 output, so they hold for every selected detector.
+1. Clip the e3 error: e = min(31, max(-31, ⌊E\ :sub:`3` × 2\ :sup:`n` / 4⌋)),
+   with n of the power target (0 from a target of -56 up, see below), so
+   e / 32 is the e3 output in signal units at unit energy, limited to
+   ±31/32. The thresholds were set on the e3 output, so they hold for every
+   selected detector.
 2. Judge the old word: V = S - ⌊M\ :sup:`2` / 256⌋ in units of
    2\ :sup:`-12`. The pass is quiet when V < T\ :sub:`enter` and
    \|M\| < T\ :sub:`mean`, and loud when V ≥ T\ :sub:`leave`.
@@ -834,14 +841,18 @@ detector and classifier parameters chapter.
 The table's thresholds hold at unit symbol energy. The e3 output, its mean and
 its deviation grow with the symbol amplitude, so below the unit level a
 carrier that turns through every phase would look quiet, and above it a
-locked one would look loud. Every pass therefore scales its thresholds to its
-``gain_target`` t (a signed log\ :sub:`2` of the mean power in Q3.5, as the
-gain control chapter gives), rounded to half octaves of power, and only
-downward:
+locked one would look loud. Every pass therefore brings its error and its
+thresholds to the level of its ``gain_target`` t (a signed log\ :sub:`2` of
+the mean power in Q3.5, as the gain control chapter gives), rounded to half
+octaves of power, and only downward. It takes the error n whole octaves of
+amplitude larger (step 1) and scales the thresholds by the remaining k half
+octaves of power:
 
 .. code-block:: text
 
-   k      = min(0, (gain_target + 8) >>> 4)          -8 .. 0, formed in 9 bits
+   kL     = min(0, (gain_target + 8) >>> 4)         -8 .. 0, formed in 9 bits
+   n      = (-kL) >> 2                              0 for kL = 0 .. -3, 1 for -4 .. -7, 2 for -8
+   k      = kL + 4n                                 -3 .. 0
    R2(T)  = floor(T * sqrt(2) + 1/2)
    R4(T,q)= floor(T * 2^(q/4) + 1/2)
    shift(x, n) = x << n for n >= 0, x >> -n (floor) for n < 0
@@ -850,7 +861,15 @@ downward:
                       = min(4095, shift(R2(T), (k - 1)/2))    k odd
    T_mean'            = min(511, shift(R4(T_mean, k & 3), k >>> 2))
 
-A target from -8 up gives k = 0 and the table's values. Above unit energy
+The second moment cannot settle much below 32 however small the error,
+because its update S' = S + ⌊(4e\ :sup:`2` - S + 32) / 64⌋ stops where the
+step rounds to zero. Thresholds scaled by a whole kL of -8 would be 1/16 of the
+table's, and the 8PSK entry threshold of 287 would fall to 17, under that
+floor, so an 8PSK carrier at a target of -105 or below could never lock. With
+the error taken 2\ :sup:`n` larger the thresholds are scaled by k alone, to at
+least 0.35 of the table's (101 for 8PSK). A target from -8 up gives kL = 0,
+n = 0 and the table's values, and a target from -56 up the thresholds of the
+rule without n. Above unit energy
 the table applies unscaled, because the error is clipped at 31/32 of a signal
 unit, so a scaled T\ :sub:`leave` could lie beyond every variance that the
 clipped error can reach and a locked channel would never lose its lock. The scaled constants are
@@ -891,10 +910,11 @@ The judgement of step 2, quiet or not, is also formed for every symbol pass
 whose word is read, whether or not the pass writes it. A pilot pass under
 frame lock decides with the pilot decision, not the hierarchical or nested
 one, so it is judged with the thresholds of the constellation's full
-decision. The word is settled when the pass judges it quiet and its count C
-is at least 4 (bit 2 of C set), that is after at least four quiet ticks in a
-row. Under L = 1, C counts loud ticks and never exceeds 2, so a settled word
-always has L = 0. The settled judgement goes to the frame sync with the pass
+decision. The word is settled when the pass judges it quiet and either
+judges it with the thresholds of a full decision set (every set but the
+hierarchical and nested ones, which apply while L = 0) or finds its count C
+at least 4 (bit 2 of C set), that is after at least four quiet ticks in a
+row. The settled judgement goes to the frame sync with the pass
 at Y14 (``detector_frame_settled_s4`` of the phase detector, s4 being Y14),
 where the frequency estimator uses it at position 36 (frequency acquisition
 chapter, Settled loop).

@@ -172,16 +172,24 @@ steps of one bit of amplitude,
 
 .. code-block:: text
 
-   kL = min(0, (gain_target + 8) >>> 4)      half octaves of power, -8 .. 0, formed in 9 bits
-   g  = 7 + ((kL + 2) >>> 2)                  7 for kL = 0 .. -2, 6 for -3 .. -6, 5 for -7 and -8
+   k = (gain_target + 8) >>> 4       half octaves of power, -8 .. 8, formed in 9 bits
+   g = 7 + ((k + 2) >>> 2)            5 for k = -8, -7, 6 for -6 .. -3, 7 for -2 .. 2,
+                                      8 for 3 .. 6, 9 for 7 and 8
 
-so a word holds a symbol at 0.71 to 1.19 of its size at unit energy and the
-detector gain stays within 0.5 to 1.41 of it at every target. Above unit
-energy g stays 7, as the lock detector's thresholds stay unscaled there. The
-stored words (``strobe_previous``, ``mid_previous``) keep their 7 bits, so the
-context is unchanged. A commit that moves the target across a step mixes one
-stored word of the old level into the next error, which the loop takes like
-any other noise.
+so a word holds a symbol at 0.65 to 1.28 of its size at unit energy (the
+ends at targets of -40 and -41, -104 and -105) and the detector gain lies
+within 0.42 to 1.65 of that at unit energy at every target. Between two
+adjacent targets at a step of g the gain changes by a factor of 3.9, which
+the timing loop's margin takes. The stored words (``strobe_previous``,
+``mid_previous``) keep their 7 bits, so the context is unchanged.
+
+A commit that changes ``gain_target`` changes g from the next pass on, while
+the signal level follows by the gain control's steps over the blocks after
+the commit. Until it has, the detector gain is off by the factor of the level
+step squared, and a word can saturate (a commit from 0 to -128 saturates the
+words of a QPSK symbol at g = 5 until the level has fallen by 6 dB). The
+timing loop then runs faster or slower for those blocks, as it would with
+loop gains changed by the same factor.
 
 Compared with the words of release 1.0 (10-bit history samples, 8-bit
 Gardner words and a 9-bit error with two fewer bits of loop gain), these widths
@@ -308,8 +316,8 @@ valid pass of channel c with sample S runs the steps below on the context
    21845 / 2\ :sup:`17` stands for 1/6. The interpolant lies at U / 32768 of
    the way from the sample of X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
    interpolant is G = sat\ :sub:`7`\ ((Y + 2\ :sup:`g-1`) >> g), with the shift g
-   of the pass's power target (`Gardner word level`_): 7 from a target of -40
-   up, 6 from -104 to -41 and 5 from -128 to -105.
+   of the pass's power target (`Gardner word level`_): 5 from a target of -128
+   to -105, 6 to -41, 7 to 39, 8 to 103 and 9 from 104 up.
 
 5. If a mid-symbol interpolant was computed, store its G in
    ``mid_previous`` and set ``mid_valid``.
