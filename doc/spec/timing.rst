@@ -173,11 +173,11 @@ steps of one bit of amplitude,
 .. code-block:: text
 
    k = (gain_target + 8) >>> 4       half octaves of power, -8 .. 8, formed in 9 bits
-   g = 7 + ((k + 2) >>> 2)            5 for k = -8, -7, 6 for -6 .. -3, 7 for -2 .. 2,
-                                      8 for 3 .. 6, 9 for 7 and 8
+   g = 7 + ((k + 2) >>> 2)            5 for k = -8, -7, 6 for -6 .. -3, 7 for -2 .. 1,
+                                      8 for 2 .. 5, 9 for 6 .. 8
 
 so a word holds a symbol at 0.65 to 1.28 of its size at unit energy (the
-ends at targets of -40 and -41, -104 and -105) and the detector gain lies
+ends at the targets on either side of each step, such as -40 and -41) and the detector gain lies
 within 0.42 to 1.65 of that at unit energy at every target. Between two
 adjacent targets at a step of g the gain changes by a factor of 3.9, which
 the timing loop's margin takes. The stored words (``strobe_previous``,
@@ -317,7 +317,7 @@ valid pass of channel c with sample S runs the steps below on the context
    the way from the sample of X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
    interpolant is G = sat\ :sub:`7`\ ((Y + 2\ :sup:`g-1`) >> g), with the shift g
    of the pass's power target (`Gardner word level`_): 5 from a target of -128
-   to -105, 6 to -41, 7 to 39, 8 to 103 and 9 from 104 up.
+   to -105, 6 to -41, 7 to 23, 8 to 87 and 9 from 88 up.
 
 5. If a mid-symbol interpolant was computed, store its G in
    ``mid_previous`` and set ``mid_valid``.
