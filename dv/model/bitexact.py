@@ -257,8 +257,9 @@ def history_word(value):
 
 def gardner_shift(config):
     """Shift g of the Gardner words, one bit of amplitude per two half octaves
-    of power below unit energy: 7, 6 from a target of -41 and 5 from -105."""
-    return 7 + ((lock_power_step(config) + 2) >> 2)
+    of power either side of unit energy: 5 up to a target of -105, 6 up to
+    -41, 7 up to 23, 8 up to 87 and 9 above."""
+    return 7 + ((power_step(config) + 2) >> 2)
 
 
 def gardner_word(value, level_shift=7):
@@ -617,9 +618,10 @@ def detector_row(detector, w_i, w_q, a_i, a_q):
 
 
 def axis_level(config):
-    """Level D = floor(4096 * 2^(kL/4) + 1/2) of the 8PSK axis decisions in
-    the e3 row, 4096 from a target of -8 up and 1024 at -128."""
-    k = lock_power_step(config)
+    """Level D = floor(4096 * 2^(k/4) + 1/2) of the 8PSK axis decisions in
+    the e3 difference, 4096 from a target of -8 to 7, 1024 at -128 and 16384
+    from 120 up."""
+    k = power_step(config)
     return round_root(1 << (12 + (k >> 2)), k & 3, 4)
 
 
@@ -724,8 +726,19 @@ def power_step(config):
 
 
 def lock_power_step(config):
-    """k of the lock thresholds, which scale only downward."""
+    """kL of the lock detector, which scales only downward."""
     return min(0, power_step(config))
+
+
+def lock_error_shift(config):
+    """Whole octaves n of amplitude by which the lock detector takes the e3
+    word larger, 0 from a target of -56 up, 1 from -120 to -57 and 2 below."""
+    return (-lock_power_step(config)) >> 2
+
+
+def lock_threshold_step(config):
+    """Half octaves k = kL + 4n, -3 to 0, by which the thresholds scale."""
+    return lock_power_step(config) + 4 * lock_error_shift(config)
 
 
 def round_root(value, power, root):
@@ -745,12 +758,12 @@ def round_root(value, power, root):
 def lock_thresholds(config):
     """T_enter, T_mean and T_leave of the pass's decision set, scaled to the
     power target below unit energy: the variances by 2^(k/2) and the mean
-    by 2^(k/4)."""
+    by 2^(k/4), with k = kL + 4n since the error is taken 2^n larger."""
     if uses_acquisition_set(config):
         enter, mean_limit, leave = ACQUISITION_THRESHOLDS[config.mode]
     else:
         enter, mean_limit, leave = LOCK_THRESHOLDS.get(config.mode, LOCK_THRESHOLDS[MODE_QPSK])
-    k = lock_power_step(config)
+    k = lock_threshold_step(config)
 
     def variance(limit):
         if k % 2 == 0:
@@ -776,20 +789,24 @@ def lock_quiet(state, config):
     return variance < enter and abs(state.mean) < mean_limit
 
 
-def pass_quiet(state, config, flags):
-    """Judgement of a symbol pass, whether or not it writes the word, with
-    the thresholds that its update selects or would select: a blind pass
-    under frame lock takes those of its applied constellation or of QPSK,
-    and a pilot under frame lock, which takes the pilot decision, those of
-    the constellation's full decision."""
+def judging_config(config, flags):
+    """Configuration whose thresholds a symbol pass judges its word with,
+    whether or not it writes the word: a blind pass under frame lock takes
+    those of its applied constellation or of QPSK, and a pilot under frame
+    lock, which takes the pilot decision, those of the constellation's full
+    decision."""
     if config.mode == MODE_BLIND and flags.get("frame_lock") and not flags.get("pilot"):
-        return lock_quiet(state, winner_config(config, flags))
+        return winner_config(config, flags)
     if flags.get("frame_lock") and flags.get("pilot") and uses_acquisition_set(config):
         full = Config()
         full.__dict__.update(config.__dict__)
         full.hierarchical = 0
-        return lock_quiet(state, full)
-    return lock_quiet(state, config)
+        return full
+    return config
+
+
+def pass_quiet(state, config, flags):
+    return lock_quiet(state, judging_config(config, flags))
 
 
 SETTLED_TICKS = 4
@@ -797,9 +814,14 @@ SETTLED_TICKS = 4
 
 def pass_settled(state, config, flags):
     """Settled judgement of a symbol pass: the word it read is quiet by
-    pass_quiet and its count C holds at least four quiet ticks. Under L the
-    count holds loud ticks and stays below 3, so a settled word has L clear."""
-    return pass_quiet(state, config, flags) and state.count >= SETTLED_TICKS
+    pass_quiet, and either the pass judged it with a full decision set or its
+    count C holds at least four quiet ticks. The hierarchical and nested sets
+    are the only ones that are not full, and they apply while L is clear."""
+    judged = judging_config(config, flags)
+    if not lock_quiet(state, judged):
+        return False
+    full = not uses_acquisition_set(judged) or bool(state.locked)
+    return full or state.count >= SETTLED_TICKS
 
 
 def lock_update(state, error, count, config, flags, loop_hold=0):
@@ -815,7 +837,7 @@ def lock_update(state, error, count, config, flags, loop_hold=0):
     shift_mean = 8 if acquisition and not state.locked else 6
 
     # Judge the old word
-    clipped = min(31, max(-31, error >> 2))
+    clipped = min(31, max(-31, (error << lock_error_shift(config)) >> 2))
     variance = state.moment - (state.mean * state.mean >> 8)
     quiet = lock_quiet(state, config)
     loud = variance >= leave
@@ -1162,18 +1184,22 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
 def freq_decision(state, count, config, loop_hold, phase_lock, settled):
     """First handoff, restart or re-estimate of the pass at position 36.
     phase_lock is L and settled the settled judgement of the lock word the
-    pass read. Either makes the handoff zero, first or later."""
+    pass read. Either makes the handoff of an announced channel zero, first
+    or later, and L alone a blind channel's first handoff."""
     limit = weak_limit(config)
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
-    settled = bool(phase_lock or settled)
 
-    # Re-estimate one block with a gain that falls as the blocks since lock grow. A blind
-    # channel's re-estimate is zero, since its L and settled judgement use the QPSK thresholds
-    # until its first winner and cannot show whether its loop has pulled in.
+    # Ignore a blind channel's settled judgement. Its lock detector judges with the QPSK
+    # thresholds until its first winner, so a quiet word does not show a loop that pulled in.
+    blind = config.mode == MODE_BLIND
+    settled = bool(phase_lock or (settled and not blind))
+
+    # Re-estimate one block with a gain that falls as the blocks since lock grow, never on a
+    # blind channel
     if state.handed_off:
         apply_count = (count + REESTIMATE_APPLY_POSITION - PILOT_LENGTH) % 256
-        if settled or not found or weak or loop_hold or config.mode == MODE_BLIND:
+        if settled or not found or weak or loop_hold or blind:
             return 0, apply_count
         gain_shift = min(3, state.blocks.bit_length() - 1)
         return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count

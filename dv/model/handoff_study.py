@@ -6,7 +6,8 @@ settled, and one block's estimate in the estimator's own arithmetic at low
 power targets. In the loop sections every channel is frame locked from its
 first symbol and never loses it, every sum is strong, the estimate is the
 angle of the sum in real arithmetic, and a handoff is zero under phase lock
-or when the lock word holds four quiet ticks. A frame is lost when more than
+or when the lock word is quiet, under the full decision at any count and
+under the hierarchical one after four quiet ticks. A frame is lost when more than
 1 % of its payload symbols are decided wrong. Figures of one run (seed 3660,
 about 15 s, --section picks one part):
 
@@ -23,11 +24,9 @@ Estimate error, 1 dB and 5 degrees of image, 4,000 phases (cycle/symbol), image:
 Seeds 4100 and 4200 gave floor 1/8 maxima of 14 and 14 and floor 1/4 maxima of 17 and 18.
 
 64-QAM, 27 dB, 48 channels, frames lost from the handoff frame on (lost in frames 1, 2, 3), frames:
-  no handoff:                  10 on 10 channels (10 0 0)
-  one handoff, span 1..35:     23 on 12 channels, most 7 (12 3 2)
-  one handoff, span 1..34:     13 on 13 channels, most 1 (13 0 0)
-  re-estimate 1/8, span 1..35: 21 on 12 channels, most 6 (12 3 2)
-  re-estimate 1/8, span 1..34: 13 on 13 channels, most 1 (13 0 0)
+  no handoff, and every handoff rule and span: 10 on 10 channels (10 0 0)
+Every loop here is locked or quiet under the full 64-QAM set at position 36 of
+frame 1, so every handoff is zero and the spans make no difference.
 
 One block at 20 dB, zero offset, 3,000 random phases, terms of the products
 floored and rounded, mean and standard deviation (cycle/symbol), terms:
@@ -170,10 +169,12 @@ def term_bias():
 
 
 def settled(lock):
-    """Unlocked rows whose word is quiet after at least four quiet ticks."""
+    """Unlocked rows whose word is quiet, judged with a full decision set or
+    after at least four quiet ticks under the hierarchical or nested one."""
     spread = lock.moment - lock.mean ** 2
     quiet = (spread < lock.enter) & (np.abs(lock.mean) < lock.mean_limit)
-    return ~lock.locked & quiet & (lock.count >= SETTLED_TICKS)
+    full = np.full(lock.count.shape, not lock.hierarchical)
+    return ~lock.locked & quiet & (full | (lock.count >= SETTLED_TICKS))
 
 
 # Phase loop of whole frames with the estimator, one carrier per row

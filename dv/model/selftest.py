@@ -618,8 +618,10 @@ def test_loop_words():
             f"timing loop updates of which {moves} moved the NCO")
 
 
-# Gardner word shift g of the power target
-GARDNER_SHIFTS = {-40: 7, -41: 6, -104: 6, -105: 5, 0: 7, 127: 7, -128: 5, -8: 7, -9: 7}
+# Gardner word shift g of the power target, and its steps as the timing chapter lists them
+GARDNER_SHIFTS = {-40: 7, -41: 6, -104: 6, -105: 5, 0: 7, -128: 5, -8: 7, -9: 7, 23: 7, 24: 8, 87: 8,
+                  88: 9, 127: 9}
+GARDNER_STEPS = ((-128, 5), (-104, 6), (-40, 7), (24, 8), (88, 9))
 
 
 def gain_word_of(target):
@@ -627,26 +629,32 @@ def gain_word_of(target):
 
 
 def test_gardner_level():
-    # g from the register's target, with the steps at -41 and -105
+    # g from the register's target at both sides of every step, and at every target from the list
     for target, level_shift in GARDNER_SHIFTS.items():
         config = bx.Config(gain_word=gain_word_of(target))
         check(config.gain_target == target, f"target {target} decoded as {config.gain_target}")
         check(bx.gardner_shift(config) == level_shift,
               f"target {target}: g {bx.gardner_shift(config)}, {level_shift} expected")
+    for target in range(-128, 128):
+        want = max(level for start, level in GARDNER_STEPS if start <= target)
+        got = bx.gardner_shift(bx.Config(gain_word=gain_word_of(target)))
+        check(got == want, f"target {target}: g {got}, {want} expected")
 
-    # Every interpolant at g = 5, 6 and 7 against sat7(floor((Y + 2^(g-1)) / 2^g))
-    for level_shift in (5, 6, 7):
+    # Every interpolant at g = 5 to 9 against sat7(floor((Y + 2^(g-1)) / 2^g))
+    for level_shift in (5, 6, 7, 8, 9):
         for value in range(-32768, 32768):
             want = floor_word(value, 1 << (level_shift - 1), 1 << level_shift, 7)
             check(bx.gardner_word(value, level_shift) == want,
                   f"g {level_shift}: Gardner word of {value} is {bx.gardner_word(value, level_shift)}")
     check([bx.gardner_word(v, 5) for v in (-17, -16, 15, 16, 2015, 2016, -2064, -2065)]
           == [-1, 0, 0, 1, 63, 63, -64, -64], "pinned words at g = 5")
+    check([bx.gardner_word(v, 9) for v in (-257, -256, 255, 256, 32511, 32512, -32768)]
+          == [-1, 0, 0, 1, 63, 63, -64], "pinned words at g = 9")
 
     # The timing pass stores the words of its own interpolants at the target's g
     source = fm.NoiseSource(54)
     stored = 0
-    for target, level_shift in ((0, 7), (-64, 6), (-128, 5)):
+    for target, level_shift in ((0, 7), (-64, 6), (-128, 5), (64, 8), (127, 9)):
         config = bx.Config(gain_word=gain_word_of(target))
         state = bx.TimingState()
         state.integrator = 40000
@@ -680,9 +688,10 @@ def test_gardner_level():
         strobe, count, yi, yq = bx.timing_sample(state, i, q, config)
         direct.append(f"0 {int(strobe)} {count} {yi} {yq}")
     check(low == direct and low != plain, "timing vectors ignore the target field")
-    return (f"g of 7, 6 and 5 at targets {', '.join(str(t) for t in GARDNER_SHIFTS)}, every interpolant's "
-            f"word at g = 5, 6 and 7, {stored} stored words of the timing pass at targets 0, -64 "
-            "and -128, and the target field of the timing vectors")
+    return (f"g of 5 to 9 at targets {', '.join(str(t) for t in GARDNER_SHIFTS)} and at every target "
+            f"against the listed steps, every interpolant's word at g = 5 to 9, {stored} stored words "
+            "of the timing pass at targets 0, -64, -128, 64 and 127, and the target field of the "
+            "timing vectors")
 
 
 # Bit-exact loop against the float loop at symbol rate
@@ -1272,7 +1281,8 @@ def test_blind_substitution():
 
 
 # Level D of the 8PSK axis decisions in the e3 row
-AXIS_LEVELS = (4096, 3444, 2896, 2435, 2048, 1722, 1448, 1218, 1024)
+AXIS_LEVELS = {-8: 1024, -7: 1218, -6: 1448, -5: 1722, -4: 2048, -3: 2435, -2: 2896, -1: 3444, 0: 4096,
+               1: 4871, 2: 5793, 3: 6889, 4: 8192, 5: 9742, 6: 11585, 7: 13777, 8: 16384}
 
 
 def spec_row(code, w_i, w_q, a_i, a_q):
@@ -1320,52 +1330,60 @@ def axis_lock(target, es_n0_db, seed, level_of_e3, count):
 
 
 def test_axis_level():
-    # D for every kL at both rounding edges of the target, against the table and real arithmetic
-    for k, level in enumerate(AXIS_LEVELS):
-        check(level == math.floor(4096 * 2 ** (-k / 4) + 0.5), f"table entry {level} at kL = {-k}")
-        for target in (max(-128, -16 * k - 8), -16 * k + 7) if k else (-8, 0, 127):
+    # D for every k at both rounding edges of the target, against the table and real arithmetic
+    for k, level in AXIS_LEVELS.items():
+        check(level == math.floor(4096 * 2 ** (k / 4) + 0.5), f"table entry {level} at k = {k}")
+        for target in (max(-128, 16 * k - 8), min(127, 16 * k + 7)):
             config = bx.Config(gain_word=gain_word_of(target))
             check(bx.axis_level(config) == level,
                   f"target {target}: D {bx.axis_level(config)}, {level} expected")
 
-    # An 8PSK axis symbol at -6 dB, 3 degrees either side of each axis: a small E3 of
-    # A sin(3 deg) / 32 for e3, while e1, e2, e4, e5, the decision and the sign pair keep 4096
+    # An 8PSK axis symbol 3 degrees either side of each axis at -6 dB and above unit energy at
+    # +6 dB and at a target of 127 (amplitude D): a small E3 of A sin(3 deg) / 32 of the sign of
+    # the angle for e3, while e1, e2, e4, e5, the decision and the sign pair keep 4096. Above unit
+    # energy the row at 4096 takes the sign of the angle's opposite.
     flags = {"frame_lock": 1, "pilot": 0, "pilot_label": 0}
-    amplitude = 2048
-    for axis in range(4):
-        for degrees in (3.0, -3.0):
-            angle = np.deg2rad(90 * axis + degrees)
-            w_i = int(round(amplitude * np.cos(angle)))
-            w_q = int(round(amplitude * np.sin(angle)))
-            unit = [(1, 0), (0, 1), (-1, 0), (0, -1)][axis]
-            full = (4096 * unit[0], 4096 * unit[1])
-            level = (2048 * unit[0], 2048 * unit[1])
-            check(bx.decide(w_i, w_q, bx.MODE_8PSK, flags) == full, f"decision of ({w_i}, {w_q})")
-            small = amplitude * math.sin(math.radians(degrees)) / 32
-            for code in range(8):
-                config = bx.Config(mode_word=0x00000602 | (code << 4), gain_word=gain_word_of(-64))
-                error, error_e3 = bx.detector_words(w_i, w_q, config, flags)
-                want_e3 = spec_row(2, w_i, w_q, *level)
-                want = want_e3 if code in (2, 5, 6, 7) else spec_row(code, w_i, w_q, *full)
-                check((error, error_e3) == (want, want_e3),
-                      f"code {code} ({w_i}, {w_q}) at -64: {error}, {error_e3}, {want}, {want_e3} expected")
-                check(abs(error_e3 - small) <= 1, f"({w_i}, {w_q}) at -64: E3 {error_e3}, {small:.2f} expected")
-            large = spec_row(2, w_i, w_q, *full)
-            check(abs(large) > 60, f"({w_i}, {w_q}): the row at 4096 gives only {large}")
-            pair = bx.iq_signs(w_i, w_q, bx.CONST_8PSK)
-            e_i = (w_i > full[0]) - (w_i < full[0])
-            e_q = (w_q > full[1]) - (w_q < full[1])
-            check(pair == (e_i * unit[0] - e_q * unit[1], e_i * unit[1] + e_q * unit[0]),
-                  f"sign pair {pair} of ({w_i}, {w_q})")
+    symbols = 0
+    for target, amplitude in ((-64, 2048), (64, 8192), (127, 16384)):
+        for axis in range(4):
+            for degrees in (3.0, -3.0):
+                angle = np.deg2rad(90 * axis + degrees)
+                w_i = int(round(amplitude * np.cos(angle)))
+                w_q = int(round(amplitude * np.sin(angle)))
+                unit = [(1, 0), (0, 1), (-1, 0), (0, -1)][axis]
+                full = (4096 * unit[0], 4096 * unit[1])
+                level = (amplitude * unit[0], amplitude * unit[1])
+                name = f"({w_i}, {w_q}) at {target}"
+                check(bx.decide(w_i, w_q, bx.MODE_8PSK, flags) == full, f"decision of {name}")
+                small = amplitude * math.sin(math.radians(degrees)) / 32
+                for code in range(8):
+                    config = bx.Config(mode_word=0x00000602 | (code << 4), gain_word=gain_word_of(target))
+                    error, error_e3 = bx.detector_words(w_i, w_q, config, flags)
+                    want_e3 = spec_row(2, w_i, w_q, *level)
+                    want = want_e3 if code in (2, 5, 6, 7) else spec_row(code, w_i, w_q, *full)
+                    check((error, error_e3) == (want, want_e3),
+                          f"code {code} {name}: {error}, {error_e3}, {want}, {want_e3} expected")
+                    check(abs(error_e3 - small) <= 1 and error_e3 * degrees > 0,
+                          f"{name}: E3 {error_e3}, {small:.2f} expected")
+                large = spec_row(2, w_i, w_q, *full)
+                check(abs(large) > 60, f"{name}: the row at 4096 gives only {large}")
+                if target > 0:
+                    check(large * degrees < 0, f"{name}: the row at 4096 gives {large}")
+                pair = bx.iq_signs(w_i, w_q, bx.CONST_8PSK)
+                e_i = (w_i > full[0]) - (w_i < full[0])
+                e_q = (w_q > full[1]) - (w_q < full[1])
+                check(pair == (e_i * unit[0] - e_q * unit[1], e_i * unit[1] + e_q * unit[0]),
+                      f"sign pair {pair} of {name}")
+                symbols += 1
 
     # Random symbols: the e2 row and every decision but the 8PSK axes keep their magnitudes, and
-    # from a target of -8 up nothing changes
+    # from a target of -8 to 7 nothing changes
     source = fm.NoiseSource(56)
     values = (source.gaussian(1500) + 1j * source.gaussian(1500)) * 2500
     compared = 0
     for mode in (1, 2, 3, 4):
         for hierarchical in (0, 1):
-            for target in (-128, -64, -8, 127):
+            for target in (-128, -64, -8, 7, 8, 64, 127):
                 e2 = bx.Config(mode_word=0x00000610 | mode | (hierarchical << 8), gain_word=gain_word_of(target))
                 plain = bx.Config(mode_word=0x00000610 | mode | (hierarchical << 8))
                 for value in values:
@@ -1378,7 +1396,7 @@ def test_axis_level():
                     got = bx.detector_words(w_i, w_q, e2, flags)
                     check(got == (spec_row(1, w_i, w_q, a_i, a_q), spec_row(2, w_i, w_q, b_i, b_q)),
                           f"mode {mode}, hierarchical {hierarchical}, target {target}, ({w_i}, {w_q}): {got}")
-                    if target >= -8:
+                    if -8 <= target <= 7:
                         check(got == bx.detector_words(w_i, w_q, plain, flags), "a change at unit energy")
                     compared += 1
 
@@ -1401,20 +1419,20 @@ def test_axis_level():
                                           "0 2045 107 2 1 0 0 0 0 0 -64"])
     check(lines == ["0 3 3", "0 67 67", "0 8 8"], f"phase vectors {lines}")
 
-    # An 8PSK carrier at 20 dB and phase error 0 locks at -3, -6 and -9 dB with D, and not
-    # within 4,000 symbols with the e3 row at 4096
+    # An 8PSK carrier at 20 dB and phase error 0 locks at -3, -6, -9, +3 and +6 dB with D, and
+    # not within 4,000 symbols with the e3 row at 4096
     locks = []
-    for target in (-32, -64, -96):
+    for target in (-32, -64, -96, 32, 64):
         level = bx.axis_level(bx.Config(gain_word=gain_word_of(target)))
-        first = axis_lock(target, 20.0, 60 - target, level, 2000)
+        first = axis_lock(target, 20.0, 60 + abs(target), level, 2000)
         check(first is not None, f"target {target}: no lock within 2,000 symbols with D = {level}")
-        check(axis_lock(target, 20.0, 60 - target, 4096, 4000) is None, f"target {target}: lock at 4096")
+        check(axis_lock(target, 20.0, 60 + abs(target), 4096, 4000) is None, f"target {target}: lock at 4096")
         locks.append(f"{first} at {target}")
-    return (f"D of the table at both edges of every kL, an axis symbol at -6 dB gives E3 within one "
-            f"LSB of A sin(3 deg) / 32 on all four axes for every code with e1, e2, e4, e5, the "
-            f"decision and the sign pair at 4096, {compared} random words with e2 and the other "
-            f"decisions unchanged, the blind path, the phase vectors, and 8PSK at 20 dB locks at "
-            f"symbol {', '.join(locks)} with D and never with 4096")
+    return (f"D of the table at both edges of every k from -8 to 8, {symbols} axis symbols at -6 dB, "
+            f"+6 dB and a target of 127 give E3 within one LSB of A sin(3 deg) / 32 on all four axes "
+            f"for every code with e1, e2, e4, e5, the decision and the sign pair at 4096, {compared} "
+            f"random words with e2 and the other decisions unchanged, the blind path, the phase "
+            f"vectors, and 8PSK at 20 dB locks at symbol {', '.join(locks)} with D and never with 4096")
 
 
 # Lock judged on the e3 word, whatever detector is selected
@@ -2464,12 +2482,12 @@ def test_reestimate():
             "a blind channel, without a restart, and the sum cleared at every frame start")
 
 
-# Settled loop at position 36: L, or a quiet word read with at least four quiet ticks
+# Settled loop at position 36: L, or a quiet word judged with a full set or after four quiet ticks
 QUIET = 0
 LOUD = 4095
 
 
-def settle_run(words, offset=2e-3, frames=6):
+def settle_run(words, offset=2e-3, frames=6, mode_word=0x00000621):
     """A QPSK carrier at offset cycles per symbol through a channel with zero loop
     gains, so that only handoffs move the integrator. Before every pass at
     position 36 the lock word is set to (S, C, L) of words for its block and to
@@ -2482,7 +2500,7 @@ def settle_run(words, offset=2e-3, frames=6):
     received = symbols * np.exp(1j * (0.7 + 2 * np.pi * offset * n))
     samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 50) * np.sqrt(0.5)
     channel = bx.ChannelModel(0)
-    config = bx.Config(phase_word=0)
+    config = bx.Config(mode_word=mode_word, phase_word=0)
     stores = {}
     writes = []
     applies = []
@@ -2513,81 +2531,120 @@ def settle_run(words, offset=2e-3, frames=6):
 
 def test_handoff_settle():
     config = bx.Config(mode_word=0x00000621 | (3 << 9))
+    payload = {"frame_lock": 1, "pilot": 0}
     cases = 0
 
-    # The pass's own quiet judgement: V = 500 is quiet for QPSK and not for 16-QAM, and a blind
-    # window pass, which writes nothing, is judged with the QPSK set
+    # A full set settles a quiet word at any C: V = 500 is quiet for QPSK and not for 16-QAM, and
+    # a blind window pass, which writes nothing, is judged with the QPSK set
     word = bx.LockState()
     word.moment = 500
     window = {"frame_lock": 1, "pilot": 0, "class_window": 1, "class_applied": 0,
               "class_constellation": bx.CONST_16QAM}
     applied = dict(window, class_window=0, class_applied=1)
-    for mode, flags, quiet in ((bx.MODE_QPSK, {"frame_lock": 1, "pilot": 0}, True),
-                               (bx.MODE_16QAM, {"frame_lock": 1, "pilot": 0}, False),
-                               (bx.MODE_BLIND, window, True), (bx.MODE_BLIND, applied, False)):
+    for mode, flags, quiet in ((bx.MODE_QPSK, payload, True), (bx.MODE_16QAM, payload, False),
+                               (bx.MODE_BLIND, window, True), (bx.MODE_BLIND, applied, False),
+                               (bx.MODE_BLIND, {"frame_lock": 0, "pilot": 0}, True)):
         config.mode = mode
-        for ticks in (3, 4):
+        for ticks in (0, 3, 4):
             word.count = ticks
             check(bx.pass_quiet(word, config, flags) == quiet,
                   f"mode {mode}, flags {flags}: quiet {not quiet}")
-            check(bx.pass_settled(word, config, flags) == (quiet and ticks == 4),
-                  f"mode {mode}, flags {flags}, C {ticks}: settled {not (quiet and ticks == 4)}")
+            check(bx.pass_settled(word, config, flags) == quiet,
+                  f"mode {mode}, flags {flags}, C {ticks}: settled {not quiet}")
             cases += 1
 
-    # A hierarchical 16-QAM payload pass is judged with the acquisition set (T_enter 901), a pilot
-    # under frame lock with the full decision's (T_enter 102)
-    hierarchical = bx.Config(mode_word=0x00000723)
-    word.count = 5
-    for flags, quiet in (({"frame_lock": 1, "pilot": 0}, True), ({"frame_lock": 0, "pilot": 0}, True),
-                         ({"frame_lock": 1, "pilot": 1}, False)):
-        check(bx.pass_quiet(word, hierarchical, flags) == quiet
-              and bx.pass_settled(word, hierarchical, flags) == quiet,
-              f"hierarchical 16-QAM, flags {flags}: quiet {not quiet}")
-        cases += 1
-    word.mean = -200
-    config.mode = bx.MODE_QPSK
-    check(not bx.pass_quiet(word, config, {"frame_lock": 1, "pilot": 0})
-          and not bx.pass_settled(word, config, {"frame_lock": 1, "pilot": 0}), "|M| = 200 judged quiet")
-
-    # The gate at 36, first handoff (apply of 47) and re-estimate (apply of 166, 130 symbols after
-    # the pass) alike: zero under L, or for a quiet word read with C at least 4
-    payload = {"frame_lock": 1, "pilot": 0}
-    for handed_off, blocks, apply in ((False, 1, 111), (True, 4, 230)):
-        for phase_lock, moment, ticks in ((0, LOUD, 3), (0, LOUD, 4), (0, QUIET, 3), (0, QUIET, 4),
-                                          (0, QUIET, 7), (0, QUIET, 0), (1, LOUD, 2), (1, QUIET, 0)):
+    # A hierarchical 16-QAM or nested 64-QAM payload pass with L clear is judged with the
+    # acquisition set (T_enter 901 and 900) and settles only at C of 4 or more, and a
+    # hierarchical pilot under frame lock with the full decision's set (T_enter 102) at any C
+    for mode_word in (0x00000723, 0x00000724):
+        hierarchical = bx.Config(mode_word=mode_word)
+        for moment, flags, quiet, full in ((500, payload, True, False),
+                                           (500, {"frame_lock": 0, "pilot": 0}, True, False),
+                                           (500, {"frame_lock": 1, "pilot": 1}, False, True),
+                                           (40, {"frame_lock": 1, "pilot": 1}, True, True)):
             word = bx.LockState()
             word.moment = moment
-            word.count = ticks
-            word.locked = phase_lock
-            settled = bx.pass_settled(word, config, payload)
-            check(settled == (moment == QUIET and ticks >= 4),
-                  f"S {moment}, C {ticks}, L {phase_lock}: settled {settled}")
+            for ticks in (0, 3, 4, 7):
+                word.count = ticks
+                want = quiet and (full or ticks >= 4)
+                check(bx.pass_quiet(word, hierarchical, flags) == quiet
+                      and bx.pass_settled(word, hierarchical, flags) == want,
+                      f"mode word {mode_word:#x}, S {moment}, flags {flags}, C {ticks}: settled "
+                      f"{bx.pass_settled(word, hierarchical, flags)}, {want} expected")
+                cases += 1
+    word = bx.LockState()
+    word.mean = -200
+    config.mode = bx.MODE_QPSK
+    check(not bx.pass_quiet(word, config, payload) and not bx.pass_settled(word, config, payload),
+          "|M| = 200 judged quiet")
+
+    # The gate at 36 of an announced channel, first handoff (apply of 47) and re-estimate (apply
+    # of 166, 130 symbols after the pass) alike: zero under L or a settled word, that is a quiet
+    # word at any C under QPSK and at C of 4 or more under the hierarchical 16-QAM set
+    qpsk = bx.Config(mode_word=0x00000621 | (3 << 9))
+    hierarchical = bx.Config(mode_word=0x00000723 | (3 << 9))
+    for announced, needs_ticks in ((qpsk, False), (hierarchical, True)):
+        for handed_off, blocks, apply in ((False, 1, 111), (True, 4, 230)):
+            for phase_lock, moment, ticks in ((0, LOUD, 3), (0, LOUD, 4), (0, QUIET, 0), (0, QUIET, 3),
+                                              (0, QUIET, 4), (0, QUIET, 7), (1, LOUD, 2), (1, QUIET, 0)):
+                word = bx.LockState()
+                word.moment = moment
+                word.count = ticks
+                word.locked = phase_lock
+                settled = bx.pass_settled(word, announced, payload)
+                if not phase_lock:
+                    want = moment == QUIET and (ticks >= 4 or not needs_ticks)
+                    check(settled == want, f"mode {announced.mode}, S {moment}, C {ticks}: settled {settled}")
+                state = bx.FrameState()
+                state.blocks = blocks
+                state.handed_off = handed_off
+                state.freq_sum = (500000, 90000)
+                handoff = bx.freq_estimate(state, 36, 100, 0, 0, announced, 0, phase_lock, settled)
+                zero = bool(phase_lock or (moment == QUIET and (ticks >= 4 or not needs_ticks)))
+                check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == zero
+                      and state.handed_off and state.freq_sum == (500000, 90000),
+                      f"mode {announced.mode}, handed_off {handed_off}, L {phase_lock}, S {moment}, "
+                      f"C {ticks}: {handoff}, zero {zero} and apply {apply} expected")
+                cases += 1
+
+    # A blind channel's first handoff is zero under L alone, and its re-estimate always
+    blind = bx.Config(mode_word=0x00000620 | (3 << 9))
+    for handed_off, blocks, apply in ((False, 1, 111), (True, 4, 230)):
+        for phase_lock, settled in ((0, 0), (0, 1), (1, 0), (1, 1)):
             state = bx.FrameState()
             state.blocks = blocks
             state.handed_off = handed_off
             state.freq_sum = (500000, 90000)
-            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, phase_lock, settled)
-            zero = bool(phase_lock or (moment == QUIET and ticks >= 4))
-            check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == zero
-                  and state.handed_off and state.freq_sum == (500000, 90000),
-                  f"handed_off {handed_off}, L {phase_lock}, S {moment}, C {ticks}: {handoff}, "
-                  f"zero {zero} and apply {apply} expected")
+            handoff = bx.freq_estimate(state, 36, 100, 0, 0, blind, 0, phase_lock, settled)
+            zero = bool(phase_lock or handed_off)
+            check(handoff is not None and handoff[1] == apply and (handoff[0] == 0) == zero,
+                  f"blind, handed_off {handed_off}, L {phase_lock}, settled {settled}: {handoff}, "
+                  f"zero {zero} expected")
             cases += 1
 
     # Through the channel: H = offset * 2^15 from one block, halved at block 2 or 3, each
     # applied at 47 for the first handoff and at 166 for a re-estimate, with a slot write at 43
     # or 162 for the count of four symbols later. A settled first handoff stores zero and leaves
-    # block 2 half the offset, a quiet word with C = 3 or a loud one with C = 4 carries the
-    # estimate and leaves later blocks about zero.
+    # block 2 half the offset. Under QPSK a quiet word settles at C = 0 and 3, a loud one with
+    # C = 4 does not. Under the hierarchical 16-QAM set a quiet word settles at C = 4 and not
+    # at 3. A blind channel takes the whole first handoff from a quiet word at C = 0, zero under
+    # L, and no re-estimate.
     full = round(2e-3 * 2 ** 15)
-    runs = (({1: (QUIET, 4, 0)}, {1: 0, 2: full // 2}),
-            ({1: (QUIET, 3, 0)}, {1: full, 2: 0}),
-            ({1: (LOUD, 4, 0)}, {1: full, 2: 0}),
-            ({1: (LOUD, 0, 1), 2: (QUIET, 4, 0)}, {1: 0, 2: 0, 3: full // 2}),
-            ({1: (LOUD, 0, 1), 2: (QUIET, 3, 0)}, {1: 0, 2: full // 2}))
-    for words, want in runs:
-        stores, writes, applies = settle_run(words)
-        name = f"words {words}"
+    runs = ((0x00000621, {1: (QUIET, 4, 0)}, {1: 0, 2: full // 2}),
+            (0x00000621, {1: (QUIET, 3, 0)}, {1: 0, 2: full // 2}),
+            (0x00000621, {1: (QUIET, 0, 0)}, {1: 0, 2: full // 2}),
+            (0x00000621, {1: (LOUD, 4, 0)}, {1: full, 2: 0}),
+            (0x00000621, {1: (LOUD, 0, 1), 2: (QUIET, 0, 0)}, {1: 0, 2: 0, 3: full // 2}),
+            (0x00000621, {1: (LOUD, 0, 1), 2: (LOUD, 3, 0)}, {1: 0, 2: full // 2}),
+            (0x00000723, {1: (QUIET, 4, 0)}, {1: 0, 2: full // 2}),
+            (0x00000723, {1: (QUIET, 3, 0)}, {1: full, 2: 0}),
+            (0x00000723, {1: (LOUD, 0, 1), 2: (QUIET, 3, 0)}, {1: 0, 2: full // 2}),
+            (0x00000620, {1: (QUIET, 0, 0)}, {1: full, 2: 0}),
+            (0x00000620, {1: (QUIET, 4, 0)}, {1: full, 2: 0}),
+            (0x00000620, {1: (LOUD, 0, 1)}, {1: 0, 2: 0, 3: 0}))
+    for mode_word, words, want in runs:
+        stores, writes, applies = settle_run(words, mode_word=mode_word)
+        name = f"mode word {mode_word:#x}, words {words}"
         for block, value in want.items():
             check(abs(stores.get(block, 99999) - value) <= 2,
                   f"{name}: store {stores.get(block)} of block {block}, {value} expected")
@@ -2602,11 +2659,12 @@ def test_handoff_settle():
         check(all(stores[a[0]] == a[2] for a in applies if a[0] in stores),
               f"{name}: applied {applies}, stored {stores}")
         cases += 1
-    return (f"{cases} cases: the settled judgement is the quiet judgement of the word read (QPSK "
-            "set on a blind window pass, the full decision's set on a hierarchical pilot) with "
-            "C of 4 or more, it zeroes the first handoff and a re-estimate alike, C = 3 or a loud "
-            "word does not, L zeroes both, and through the channel the first handoff is applied "
-            "at 47 and each re-estimate at 166")
+    return (f"{cases} cases: a quiet word is settled at any C under a full set (QPSK, the QPSK "
+            "set of a blind pass, the full decision's set on a hierarchical pilot) and only at C "
+            "of 4 or more under the hierarchical and nested sets, L or a settled word zeroes an "
+            "announced channel's first handoff and re-estimates alike, a blind channel's first "
+            "handoff is zero under L alone and its re-estimates always, and through the channel "
+            "the first handoff is applied at 47 and each re-estimate at 166")
 
 
 # Pilot span 1 to 34 under an I/Q image at zero offset
@@ -2665,74 +2723,231 @@ def test_image_span():
             f"most against a bias of {worst_long:.1e} over the span 1 to 35")
 
 
-# Lock thresholds scaled to the power target
-def test_lock_scaling():
-    # Variance and mean thresholds after R2 and R4 of the release values, from the tables
-    r2 = {819: 1158, 1434: 2028, 287: 406, 389: 550, 102: 144, 328: 464, 901: 1274, 48: 68,
-          900: 1273}
-    r4 = {200: (200, 238, 283, 336), 130: (130, 155, 184, 219), 100: (100, 119, 141, 168),
-          48: (48, 57, 68, 81)}
+# Lock detector brought to the power target's level
+LOCK_R2 = {819: 1158, 1434: 2028, 287: 406, 389: 550, 102: 144, 328: 464, 901: 1274, 48: 68, 900: 1273}
+LOCK_R4 = {200: (200, 238, 283, 336), 130: (130, 155, 184, 219), 100: (100, 119, 141, 168),
+           48: (48, 57, 68, 81)}
+LOCK_SETS = {(bx.MODE_QPSK, 0): (819, 200, 1434), (bx.MODE_8PSK, 0): (287, 130, 389),
+             (bx.MODE_16QAM, 0): (102, 130, 328), (bx.MODE_16QAM, 1): (901, 100, 328),
+             (bx.MODE_64QAM, 0): (48, 48, 102), (bx.MODE_64QAM, 1): (900, 48, 102),
+             (bx.MODE_BLIND, 0): (819, 200, 1434), (6, 0): (819, 200, 1434)}
+
+
+def lock_levels(target):
+    """kL, n and the remainder k = kL + 4n of a power target."""
+    k_lock = min(0, (target + 8) >> 4)
+    n = (-k_lock) >> 2
+    return k_lock, n, k_lock + 4 * n
+
+
+def scaled_set(thresholds, k):
+    """A set of the table scaled by k half octaves through the R2 and R4 tables."""
+    enter, mean_limit, leave = thresholds
 
     def scaled(limit, amount):
         return limit << amount if amount >= 0 else limit >> -amount
 
-    sets = {(bx.MODE_QPSK, 0): (819, 200, 1434), (bx.MODE_8PSK, 0): (287, 130, 389),
-            (bx.MODE_16QAM, 0): (102, 130, 328), (bx.MODE_16QAM, 1): (901, 100, 328),
-            (bx.MODE_64QAM, 0): (48, 48, 102), (bx.MODE_64QAM, 1): (900, 48, 102),
-            (bx.MODE_BLIND, 0): (819, 200, 1434), (6, 0): (819, 200, 1434)}
-    checked = 0
-    # Above unit energy the lock thresholds keep the table, k_lock = min(0, k)
-    for k in (-8, -3, -2, -1, 0, 1, 3, 8):
-        k_lock = min(0, k)
-        for (mode, hierarchical), (enter, mean_limit, leave) in sets.items():
-            if k_lock % 2 == 0:
-                want_enter = min(4095, scaled(enter, k_lock // 2))
-                want_leave = min(4095, scaled(leave, k_lock // 2))
-            else:
-                want_enter = min(4095, scaled(r2[enter], (k_lock - 1) // 2))
-                want_leave = min(4095, scaled(r2[leave], (k_lock - 1) // 2))
-            want_mean = min(511, scaled(r4[mean_limit][k_lock % 4], k_lock // 4))
-            for target in (16 * k - 8, 16 * k + 7):
-                if not -128 <= target <= 127:
-                    continue
-                config = bx.Config()
-                config.mode = mode
-                config.hierarchical = hierarchical
-                config.gain_target = target
-                got = bx.lock_thresholds(config)
-                check(got == (want_enter, want_mean, want_leave),
-                      f"mode {mode}, hierarchical {hierarchical}, target {target}: {got}, "
-                      f"{(want_enter, want_mean, want_leave)} expected")
-                checked += 1
+    if k % 2 == 0:
+        variances = [min(4095, scaled(limit, k // 2)) for limit in (enter, leave)]
+    else:
+        variances = [min(4095, scaled(LOCK_R2[limit], (k - 1) // 2)) for limit in (enter, leave)]
+    return variances[0], min(511, scaled(LOCK_R4[mean_limit][k % 4], k // 4)), variances[1]
 
-    # Rows written out by hand: QPSK at k = -3, 1 and 8, 64-QAM nested at k = -8, 3 and 8
-    for mode, hierarchical, target, want in ((bx.MODE_QPSK, 0, -48, (289, 119, 507)),
+
+def lock_config(mode, target, hierarchical=0):
+    config = bx.Config()
+    config.mode = mode
+    config.hierarchical = hierarchical
+    config.gain_target = target
+    return config
+
+
+def lock_clip(error, config):
+    """Clipped error e that the model's update takes from E3: from M = 0 the mean moves by
+    floor((e + 1) / 2) and from M = -32 by floor(e / 2) + 1, so e is their sum less 1."""
+    steps = []
+    for mean in (0, -32):
+        state = bx.LockState()
+        state.mean = mean
+        bx.lock_update(state, error, 1, config, {"frame_lock": 1, "pilot": 0})
+        steps.append(state.mean - mean)
+    return steps[0] + steps[1] - 1
+
+
+def reference_lock_pass(word, error, count, thresholds, n):
+    """Steps 1 to 5 of the lock detector's update for a full decision set, written out."""
+    mean, moment, locked, ticks = word
+    enter, mean_limit, leave = thresholds
+    e = min(31, max(-31, math.floor(error * 2 ** n / 4)))
+    variance = moment - math.floor(mean * mean / 256)
+    quiet = variance < enter and abs(mean) < mean_limit
+    loud = variance >= leave
+    tick = count % 64 == 0
+    event = None
+    if not locked:
+        if not quiet:
+            ticks = 0
+        elif tick and ticks == 7:
+            locked, ticks, event = 1, 0, "acquired"
+        elif tick:
+            ticks += 1
+    else:
+        if not loud:
+            ticks = 0
+        elif tick and ticks == 2:
+            locked, ticks, event = 0, 0, "lost"
+        elif tick:
+            ticks += 1
+    mean = min(511, max(-511, mean + math.floor((32 * e - mean + 32) / 64)))
+    moment = moment + math.floor((4 * e * e - moment + 32) / 64)
+    if event == "acquired":
+        mean, moment = 0, 0
+    elif event == "lost":
+        mean, moment = 0, 4095
+    return (mean, moment, locked, ticks), event
+
+
+def test_lock_scaling():
+    # Check every set at both rounding edges of every kL against the table scaled by k = kL + 4n,
+    # and from a target of -56 up against the rule without n, which scales by kL itself
+    checked = 0
+    for k_full in range(-8, 9):
+        for target in (max(-128, 16 * k_full - 8), min(127, 16 * k_full + 7)):
+            k_lock, n, k = lock_levels(target)
+            check(-3 <= k <= 0 and n == (0 if k_lock > -4 else 1 if k_lock > -8 else 2),
+                  f"target {target}: kL {k_lock}, n {n}, k {k}")
+            for (mode, hierarchical), table in LOCK_SETS.items():
+                got = bx.lock_thresholds(lock_config(mode, target, hierarchical))
+                check(got == scaled_set(table, k),
+                      f"mode {mode}, hierarchical {hierarchical}, target {target}: {got}, "
+                      f"{scaled_set(table, k)} expected")
+                checked += 1
+    unchanged = 0
+    for target in range(-128, 128):
+        k_lock, n, k = lock_levels(target)
+        for (mode, hierarchical), table in LOCK_SETS.items():
+            got = bx.lock_thresholds(lock_config(mode, target, hierarchical))
+            check(got == scaled_set(table, k), f"mode {mode}, target {target}: {got}")
+            if target >= -56:
+                check(n == 0 and got == scaled_set(table, k_lock),
+                      f"mode {mode}, target {target}: {got} differs from the rule without n")
+                unchanged += 1
+
+    # Check rows written out by hand at the edges of n
+    for mode, hierarchical, target, want in ((bx.MODE_QPSK, 0, -56, (289, 119, 507)),
+                                             (bx.MODE_QPSK, 0, -57, (819, 200, 1434)),
+                                             (bx.MODE_QPSK, 0, -120, (289, 119, 507)),
+                                             (bx.MODE_QPSK, 0, -121, (819, 200, 1434)),
+                                             (bx.MODE_QPSK, 0, -128, (819, 200, 1434)),
+                                             (bx.MODE_8PSK, 0, -120, (101, 77, 137)),
+                                             (bx.MODE_8PSK, 0, -128, (287, 130, 389)),
+                                             (bx.MODE_64QAM, 1, -128, (900, 48, 102)),
                                              (bx.MODE_QPSK, 0, 16, (819, 200, 1434)),
                                              (bx.MODE_QPSK, 0, 127, (819, 200, 1434)),
-                                             (bx.MODE_64QAM, 1, -128, (56, 12, 6)),
-                                             (bx.MODE_64QAM, 1, 48, (900, 48, 102)),
                                              (bx.MODE_64QAM, 1, 120, (900, 48, 102))):
-        config = bx.Config()
-        config.mode = mode
-        config.hierarchical = hierarchical
-        config.gain_target = target
-        check(bx.lock_thresholds(config) == want,
-              f"mode {mode} target {target}: {bx.lock_thresholds(config)}, {want} expected")
+        got = bx.lock_thresholds(lock_config(mode, target, hierarchical))
+        check(got == want, f"mode {mode} target {target}: {got}, {want} expected")
+
+    # Check the clip e = min(31, max(-31, floor(E3 2^n / 4))) over every E3, and pinned values
+    clipped = 0
+    for target, n in ((0, 0), (127, 0), (-56, 0), (-57, 1), (-120, 1), (-121, 2), (-128, 2)):
+        config = lock_config(bx.MODE_QPSK, target)
+        for error in range(-512, 512):
+            want = min(31, max(-31, math.floor(error * 2 ** n / 4)))
+            check(lock_clip(error, config) == want,
+                  f"target {target}: E3 {error} clipped to {lock_clip(error, config)}, {want} expected")
+            clipped += 1
+    pinned = {-56: {-1: -1, 3: 0, 4: 1, 127: 31, 128: 31}, -57: {-1: -1, 1: 0, 2: 1, 63: 31, -62: -31},
+              -128: {-1: -1, 1: 1, 7: 7, 31: 31, 32: 31, -32: -31}}
+    for target, values in pinned.items():
+        for error, want in values.items():
+            got = lock_clip(error, lock_config(bx.MODE_QPSK, target))
+            check(got == want, f"target {target}: E3 {error} clipped to {got}, {want} expected")
+    for target in range(-56, 128):
+        config = lock_config(bx.MODE_8PSK, target)
+        for error in (-512, -5, -4, -1, 0, 3, 4, 127, 511):
+            check(lock_clip(error, config) == min(31, max(-31, error >> 2)),
+                  f"target {target}: E3 {error} clipped differently from the rule without n")
+
+    # Run whole updates against the rules written out, with lock acquired and lost on the way
+    source = fm.NoiseSource(61)
+    events = {}
+    for mode in (bx.MODE_QPSK, bx.MODE_8PSK):
+        for target in (0, -56, -57, -120, -121, -128, 127):
+            config = lock_config(mode, target)
+            thresholds = scaled_set(LOCK_SETS[(mode, 0)], lock_levels(target)[2])
+            n = lock_levels(target)[1]
+            state = bx.LockState()
+            word = (0, 4095, 0, 0)
+            spread = np.repeat([1.0, 8.0, 1.0, 200.0] * 3, 250) * 2.0 ** (-n)
+            errors = np.round(source.gaussian(len(spread)) * spread).astype(int)
+            for count, error in enumerate(errors):
+                event = bx.lock_update(state, int(error), count % 256, config, {"frame_lock": 1, "pilot": 0})
+                word, want = reference_lock_pass(word, int(error), count % 256, thresholds, n)
+                got = (state.mean, state.moment, state.locked, state.count)
+                check(got == word and event == want,
+                      f"mode {mode}, target {target}, pass {count}: {got} {event}, {word} {want} expected")
+                if event:
+                    events[event] = events.get(event, 0) + 1
+    check(events.get("acquired", 0) >= 14 and events.get("lost", 0) >= 14, f"events {events}")
+
+    # Lock an 8PSK word at -128 on an error of 0. Its second moment stops at 32, which the table's
+    # T_enter of 287 takes as quiet and the rule without n, at 287 / 16 = 17, never did.
+    config = lock_config(bx.MODE_8PSK, -128)
+    unshifted_enter = scaled_set(LOCK_SETS[(bx.MODE_8PSK, 0)], -8)[0]
+    check(unshifted_enter == 17, f"unshifted entry threshold {unshifted_enter}")
+    state = bx.LockState()
+    lowest = 4095
+    acquired = None
+    for count in range(1, 3000):
+        lowest = min(lowest, state.moment)
+        if bx.lock_update(state, 0, count % 256, config, {"frame_lock": 1, "pilot": 0}) == "acquired":
+            acquired = count
+            break
+    check(lowest == 32 and lowest >= unshifted_enter, f"lowest second moment {lowest}")
+    check(acquired is not None, "no lock on a word that stops at S = 32")
+    word = bx.LockState()
+    word.moment = 32
+    for target in (-105, -120, -121, -128):
+        unshifted_set = scaled_set(LOCK_SETS[(bx.MODE_8PSK, 0)], lock_levels(target)[0])
+        check(bx.lock_quiet(word, lock_config(bx.MODE_8PSK, target)) and unshifted_set[0] <= 32,
+              f"target {target}: S = 32 not quiet, or quiet under the rule without n {unshifted_set}")
+
+    # Lock an 8PSK carrier at -12 dB and 30 dB, whose words the rule without n never judges quiet
+    source = fm.NoiseSource(62)
+    _, symbols = fm.random_symbols(source, 3000, "8PSK")
+    received = (symbols + fm.awgn(source, 3000, 30.0)) * 2 ** (-128 / 64)
+    state = bx.LockState()
+    unshifted = (0, 4095, 0, 0)
+    unshifted_quiet = 0
+    carrier_lock = None
+    flags = {"frame_lock": 1, "pilot": 0}
+    for count, value in enumerate(received):
+        w_i, w_q = int(round(value.real * 4096)), int(round(value.imag * 4096))
+        error = bx.detector_words(w_i, w_q, config, flags, state.locked)[1]
+        unshifted_quiet += unshifted[1] - math.floor(unshifted[0] ** 2 / 256) < unshifted_enter
+        unshifted, _ = reference_lock_pass(unshifted, error, count % 256,
+                                           scaled_set(LOCK_SETS[(bx.MODE_8PSK, 0)], -8), 0)
+        if bx.lock_update(state, error, count % 256, config, flags) == "acquired" and carrier_lock is None:
+            carrier_lock = count
+    check(carrier_lock is not None and unshifted_quiet == 0,
+          f"8PSK at -128: lock at {carrier_lock}, {unshifted_quiet} quiet passes under the rule without n")
 
     # The detector takes them: V = 500 is quiet at target 0 and not at k = -2, and V = 1000
     # stays loud at k = 4, where 2^(k/2) would have put T_enter at 3276
-    for target, moment, acquired in ((0, 500, "acquired"), (-32, 500, None), (64, 1000, None)):
-        config = bx.Config()
-        config.mode = bx.MODE_QPSK
-        config.gain_target = target
+    for target, moment, want in ((0, 500, "acquired"), (-32, 500, None), (64, 1000, None)):
         state = bx.LockState()
         state.moment = moment
         state.count = 7
-        event = bx.lock_update(state, 0, 64, config, {"frame_lock": 1, "pilot": 0})
-        check(event == acquired, f"target {target}, V {moment}: {event}, {acquired} expected")
-    return (f"{checked} threshold sets at k = -8, -3, -2, -1, 0, 1, 3 and 8 from the R2 and R4 "
-            "tables with k_lock = min(0, k), both rounding edges of k, the table itself at "
-            "targets 16 to 127, and the detector judged with them")
+        event = bx.lock_update(state, 0, 64, lock_config(bx.MODE_QPSK, target), {"frame_lock": 1, "pilot": 0})
+        check(event == want, f"target {target}, V {moment}: {event}, {want} expected")
+    return (f"{checked} threshold sets at both edges of every kL scaled by kL + 4n, every target "
+            f"against the rule and {unchanged} sets from -56 up equal to the rule without n, hand "
+            f"rows at -56, -57, -120, -121 and -128, {clipped} clipped errors with n of 0 to 2, "
+            f"whole updates against the written rules with {events['acquired']} locks and "
+            f"{events['lost']} losses, an 8PSK word stopping at S = {lowest} locking at -128 "
+            f"(pass {acquired}) and an 8PSK carrier there at pass {carrier_lock}, which the rule "
+            "without n never judged quiet")
 
 
 # Pilot resolution only from a block with enough matches up to position 32
