@@ -2,28 +2,31 @@
 module jd_gardner
   import jd_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                timing_gardner_active_s11,
-    input  channel_t            timing_gardner_channel_s11,
-    input  logic                timing_gardner_strobe_s11,
-    input  logic                timing_gardner_mid_s11,
-    input  symbol_count_t       timing_gardner_symbol_count_s11,
-    input  complex_t            farrow_gardner_interpolant_s12,
-    output logic                gardner_bank_read_s11,
-    output channel_t            gardner_bank_read_channel_s11,
-    input  timing_gardner_ctx_t bank_gardner_read_data_s12,
-    input  logic                bank_gardner_read_valid_s12,
-    output logic                gardner_bank_write_s13,
-    output channel_t            gardner_bank_write_channel_s13,
-    output timing_gardner_ctx_t gardner_bank_write_data_s13,
-    output logic                gardner_queue_write_s15,
-    output channel_t            gardner_queue_channel_s15,
-    output symbol_count_t       gardner_queue_count_s15,
-    output timing_error_t       gardner_queue_error_s15
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         timing_gardner_active_s11,
+    input  channel_t                                     timing_gardner_channel_s11,
+    input  logic                                         timing_gardner_strobe_s11,
+    input  logic                                         timing_gardner_mid_s11,
+    input  symbol_count_t                                timing_gardner_symbol_count_s11,
+    input  logic                [POWER_TARGET_WIDTH-1:0] timing_gardner_target_s11,
+    input  complex_t                                     farrow_gardner_interpolant_s12,
+    output logic                                         gardner_bank_read_s11,
+    output channel_t                                     gardner_bank_read_channel_s11,
+    input  timing_gardner_ctx_t                          bank_gardner_read_data_s12,
+    input  logic                                         bank_gardner_read_valid_s12,
+    output logic                                         gardner_bank_write_s13,
+    output channel_t                                     gardner_bank_write_channel_s13,
+    output timing_gardner_ctx_t                          gardner_bank_write_data_s13,
+    output logic                                         gardner_queue_write_s15,
+    output channel_t                                     gardner_queue_channel_s15,
+    output symbol_count_t                                gardner_queue_count_s15,
+    output timing_error_t                                gardner_queue_error_s15
 );
 
   localparam int unsigned ROUND_SHIFT = SIGNAL_FRAC_BITS - GARDNER_FRAC_BITS;
+  localparam int unsigned SHIFT_MIN = ROUND_SHIFT - 2;
+  localparam int unsigned SHIFT_MAX = ROUND_SHIFT + 2;
   localparam int unsigned DIFFERENCE_WIDTH = GARDNER_WIDTH + 1;
   localparam int unsigned PRODUCT_WIDTH = GARDNER_WIDTH + DIFFERENCE_WIDTH;
   localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 1;
@@ -34,6 +37,8 @@ module jd_gardner
   localparam int signed ERROR_MIN = -(2 ** (TIMING_ERROR_WIDTH - 1));
 
   typedef logic signed [SIGNAL_WIDTH:0] rounding_t;
+  typedef logic [$clog2(SHIFT_MAX+1)-1:0] word_shift_t;
+  typedef logic signed [POWER_LEVEL_WIDTH:0] level_step_t;
   typedef logic signed [DIFFERENCE_WIDTH-1:0] difference_t;
   typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
@@ -43,6 +48,7 @@ module jd_gardner
   logic                strobe_s12;
   logic                mid_s12;
   symbol_count_t       symbol_count_s12;
+  word_shift_t         shift_s12;
   timing_gardner_ctx_t context_s12;
   gardner_t            word_s12;
 
@@ -70,10 +76,22 @@ module jd_gardner
   symbol_count_t       symbol_count_s15;
   timing_error_t       error_s15;
 
+  // Find the word shift of a power target
+  function automatic word_shift_t word_shift(input logic [POWER_TARGET_WIDTH-1:0] target);
+    level_step_t step;
+    step = (level_step_t'(power_level(target)) + level_step_t'(2)) >>> 2;
+    return word_shift_t'(int'(ROUND_SHIFT) + int'(step));
+  endfunction
+
   // Round an interpolant to a Gardner word
-  function automatic gardner_word_t rounded(input signal_t value);
+  function automatic gardner_word_t rounded(input signal_t value, input word_shift_t shift);
     rounding_t sum;
-    sum = (rounding_t'(value) + rounding_t'(2 ** (ROUND_SHIFT - 1))) >>> ROUND_SHIFT;
+    sum = '0;
+    for (int unsigned candidate = SHIFT_MIN; candidate <= SHIFT_MAX; candidate++) begin
+      if (shift == word_shift_t'(candidate)) begin
+        sum = (rounding_t'(value) + rounding_t'(2 ** (candidate - 1))) >>> candidate;
+      end
+    end
     if (sum > rounding_t'(GARDNER_MAX)) begin
       return gardner_word_t'(GARDNER_MAX);
     end
@@ -107,14 +125,15 @@ module jd_gardner
       strobe_s12 <= timing_gardner_strobe_s11;
       mid_s12 <= timing_gardner_mid_s11;
       symbol_count_s12 <= timing_gardner_symbol_count_s11;
+      shift_s12 <= word_shift(timing_gardner_target_s11);
     end
   end
 
   // Round the interpolant and difference the strobes
   assign context_s12 = bank_gardner_read_valid_s12 ? bank_gardner_read_data_s12 : '0;
   assign word_s12 = '{
-          i: rounded(farrow_gardner_interpolant_s12.i),
-          q: rounded(farrow_gardner_interpolant_s12.q)
+          i: rounded(farrow_gardner_interpolant_s12.i, shift_s12),
+          q: rounded(farrow_gardner_interpolant_s12.q, shift_s12)
       };
 
   always_ff @(posedge clk) begin

@@ -207,6 +207,7 @@ module jd_timing
       .timing_gardner_strobe_s11      (strobe_s[GARDNER_STAGE]),
       .timing_gardner_mid_s11         (mid_s[GARDNER_STAGE]),
       .timing_gardner_symbol_count_s11(symbol_count_s[GARDNER_STAGE]),
+      .timing_gardner_target_s11      (info_s[GARDNER_STAGE].configuration.gain_target),
       .farrow_gardner_interpolant_s12 (interpolant_s12),
       .gardner_bank_read_s11          (gardner_bank_read_s11),
       .gardner_bank_read_channel_s11  (gardner_bank_read_channel_s11),
