@@ -534,3 +534,25 @@ own channel and symbol-count parity, and sets h only for a locked pass of a
 blind channel. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
 no mid-symbol interpolant, that a skip computes nothing, and that no pass
 computes two interpolants.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/timing`` drives ``jd_timing`` with raised-cosine
+QPSK at two samples per symbol and compares every output pass, every Gardner
+bank write and every error queue write bit for bit with an integer model of
+this chapter in the testbench. Channels must acquire from eight timing offsets
+and track a sample-rate offset of ±0.2 %, with no decision error in the last
+1,000 strobes and an error vector below 0.1 rms. The testbench also checks the
+loop delay, the isolation of a channel among others and the hold pair.
+
+For the Gardner word level, channels at the targets -40, -41, -104, -105,
+-128, 23, 24, 87, 88 and 127, and one channel whose target changes with every
+pass, take every history word with zero loop gains. The fraction then stays at
+0 and each interpolant is 32 times a history word, which reaches the ties of
+shifts 6 to 9 and the saturated words of shifts 5 to 7. The same targets must
+then acquire QPSK at the power of the target. A second ``jd_gardner`` alone
+rounds interpolants at the ties of every shift, at both ends of the 7-bit word
+and at the ends of the 16-bit range, at each of these targets and at every
+other target. You can run the test with ``make build/test/unit/timing/1/result``
+or in Verilator with ``make build/verilator/unit/timing/1/result``.

@@ -8,6 +8,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import bitexact  # noqa: E402
 
+# The design counts symbols modulo 64, the model modulo 256
+SYMBOL_COUNT_MODULUS = 64
+
 
 def gain_byte(mantissa, exponent):
     return f"{(mantissa << 5) | exponent:02x}"
@@ -27,10 +30,11 @@ def read_dump(path):
         if kind == "I":
             channel, drain, sample_i, sample_q, alpha_m, alpha_x, beta_m, beta_x = values[:8]
             hold = values[8] if len(values) > 8 else 0
+            target = values[9] if len(values) > 9 else 0
             if not drain:
                 key = channel + bitexact.NUM_CHANNELS * epoch[channel]
                 inputs.append(f"{key} {sample_i} {sample_q} {gain_byte(alpha_m, alpha_x)} "
-                              f"{gain_byte(beta_m, beta_x)} {hold}")
+                              f"{gain_byte(beta_m, beta_x)} {hold} {target}")
         elif kind == "O":
             channel, drain, strobe, count, symbol_i, symbol_q = values
             observed[channel].append((drain, strobe, count, symbol_i, symbol_q))
@@ -56,7 +60,8 @@ def main(argv):
     expected = defaultdict(deque)
     for line in bitexact.run_unit_vectors("timing", inputs):
         key, strobe, count, symbol_i, symbol_q = (int(v) for v in line.split())
-        expected[key % bitexact.NUM_CHANNELS].append((strobe, count, symbol_i, symbol_q))
+        expected[key % bitexact.NUM_CHANNELS].append(
+            (strobe, count % SYMBOL_COUNT_MODULUS, symbol_i, symbol_q))
 
     # Compare pass by pass, skipping drain passes
     compared = 0

@@ -7,7 +7,7 @@ module tb_timing;
   localparam real CORDIC_GAIN = 1.6468;
   localparam int SPAN = 10;
   localparam int MAX_SYMBOLS = 6000;
-  localparam int SOURCES = 16;
+  localparam int SOURCES = 40;
   localparam int ACQUISITION_SOURCES = 8;
   localparam int ACQUISITION_SYMBOLS = 6000;
   localparam int DRIFT_SYMBOLS = 5000;
@@ -20,7 +20,27 @@ module tb_timing;
   localparam int DELAY_PULSE_SAMPLE = 41;
   localparam int ALONE_CHANNEL = 30;
   localparam int ALONE_SAMPLES = 5000;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int LEVEL_FIRST_CHANNEL = 40;
+  localparam int LEVEL_WORD_SAMPLES = 1024;
+  localparam int LEVEL_SYMBOLS = 6000;
+  localparam int LEVEL_FIRST_SOURCE = 16;
+  localparam int TARGET_FIRST_SOURCE = 27;
+  localparam int TARGET_FIRST_CHANNEL = 52;
+  localparam int WATCHDOG_CYCLES = 600000;
+  // Power targets on either side of each step of the Gardner word shift
+  localparam int LEVEL_TARGET_COUNT = 10;
+  localparam int LEVEL_TARGETS[LEVEL_TARGET_COUNT] = '{
+      -40,
+      -41,
+      -104,
+      -105,
+      -128,
+      23,
+      24,
+      87,
+      88,
+      127
+  };
   // Cycles from a strobe at stage 12 to its hold write, as the frame sync writes it at stage 22
   localparam int HOLD_WRITE_DELAY = 9;
 
@@ -55,6 +75,11 @@ module tb_timing;
   loop_gain_t         source_alpha              [     SOURCES];
   loop_gain_t         source_beta               [     SOURCES];
   bit                 source_pulse              [     SOURCES];
+  int                 source_target             [     SOURCES];
+  real                source_scale              [     SOURCES];
+  bit                 source_cycle              [     SOURCES];
+  int                 source_words_i            [     SOURCES] [          $];
+  int                 source_words_q            [     SOURCES] [          $];
 
   // Observations per channel
   output_t            observed                  [NUM_CHANNELS] [          $];
@@ -92,7 +117,18 @@ module tb_timing;
     int         sample_q;
     loop_gain_t alpha;
     loop_gain_t beta;
+    int         target;
   } reference_input_t;
+
+  // Gardner bank write that a pass leaves a cycle after it
+  typedef struct {
+    int channel;
+    int strobe_i;
+    int strobe_q;
+    int mid_i;
+    int mid_q;
+    bit mid_valid;
+  } word_write_t;
 
   reference_t       reference         [NUM_CHANNELS];
   reference_input_t reference_inputs  [NUM_CHANNELS] [$];
@@ -100,6 +136,15 @@ module tb_timing;
   int               reference_passes;
   int               reference_strobes;
   int               reference_writes;
+  word_write_t      word_writes_due   [int];
+  int               word_write_checks;
+
+  // Ties and saturations of the Gardner words, by shift, in the unit and in the rounding part
+  int               timing_ties       [          10];
+  int               timing_saturated  [          10];
+  int               rounding_ties     [          10];
+  int               rounding_high     [          10];
+  int               rounding_low      [          10];
 
   jd_timing u_dut (
       .clk                      (clk),
@@ -168,9 +213,47 @@ module tb_timing;
     return int'(saturated((longint'(sample) + 16) >>> 5, 9));
   endfunction
 
+  // Shift of the Gardner words, from the power target's level in half octaves
+  function automatic int gardner_shift(input int target);
+    int level;
+    level = (target + 8) >>> 4;
+    return 7 + ((level + 2) >>> 2);
+  endfunction
+
+  // Shift by the target ranges of step 4, to cross-check the rule above
+  function automatic int gardner_shift_by_range(input int target);
+    if (target <= -105) return 5;
+    if (target <= -41) return 6;
+    if (target <= 23) return 7;
+    if (target <= 87) return 8;
+    return 9;
+  endfunction
+
+  // Round an interpolant before saturation
+  function automatic longint gardner_unclamped(input int interpolant, input int target);
+    int shift;
+    shift = gardner_shift(target);
+    return (longint'(interpolant) + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
   // Round an interpolant to a Gardner word
-  function automatic int gardner_word(input int interpolant);
-    return int'(saturated((longint'(interpolant) + 64) >>> 7, 7));
+  function automatic int gardner_word(input int interpolant, input int target);
+    return int'(saturated(gardner_unclamped(interpolant, target), 7));
+  endfunction
+
+  // Tell whether an interpolant lies halfway between two words
+  function automatic bit gardner_tie(input int interpolant, input int target);
+    int shift;
+    shift = gardner_shift(target);
+    return (interpolant & ((1 << shift) - 1)) == (1 << (shift - 1));
+  endfunction
+
+  // Count the ties and saturations of the words formed in the unit
+  function automatic void count_timing_word(input int interpolant, input int target);
+    longint unclamped;
+    unclamped = gardner_unclamped(interpolant, target);
+    if (gardner_tie(interpolant, target)) timing_ties[gardner_shift(target)]++;
+    if (unclamped > 63 || unclamped < -64) timing_saturated[gardner_shift(target)]++;
   endfunction
 
   // Cubic interpolant of four history samples, each taken as 2X
@@ -201,8 +284,8 @@ module tb_timing;
 
   // Run one sample pass of a channel through the reference
   function automatic void reference_pass(input int channel, input reference_input_t pass,
-                                         output bit strobe, output int count, output int symbol_i,
-                                         output int symbol_q);
+                                         output bit strobe, output bit mid, output int count,
+                                         output int symbol_i, output int symbol_q);
     longint step;
     longint advanced;
     longint remainder;
@@ -210,7 +293,6 @@ module tb_timing;
     bit first;
     bit second;
     bit first_is_strobe;
-    bit mid;
     int fraction;
     int arriving_i;
     int arriving_q;
@@ -244,8 +326,10 @@ module tb_timing;
                             fraction);
       value_q = interpolant(state.history_q[2], state.history_q[1], state.history_q[0], arriving_q,
                             fraction);
-      word_i = gardner_word(value_i);
-      word_q = gardner_word(value_q);
+      word_i = gardner_word(value_i, pass.target);
+      word_q = gardner_word(value_q, pass.target);
+      count_timing_word(value_i, pass.target);
+      count_timing_word(value_q, pass.target);
     end
     if (mid) begin
       state.mid_i = word_i;
@@ -333,18 +417,24 @@ module tb_timing;
     return signal_t'($rtoi(scaled));
   endfunction
 
-  // Sample k of a source, scaled so the derotated symbols have unit energy
+  // Sample k of a source, with the derotated symbols at the power of its target
   function automatic complex_t source_sample(input int source, input int k);
     real t;
     real sum_i;
     real sum_q;
     real pulse;
-    int  first;
-    int  last;
+    int first;
+    int last;
+    complex_t sample;
     if (source_pulse[source]) begin
       return (k == DELAY_PULSE_SAMPLE || k == DELAY_PULSE_SAMPLE + 1) ? complex_t
 '{i: 16'sd2000, q: 16'sd0}
       : '0;
+    end
+    if (source_words_i[source].size() != 0) begin
+      sample.i = signal_t'(32 * source_words_i[source][k]);
+      sample.q = signal_t'(32 * source_words_q[source][k]);
+      return sample;
     end
     t = k * 0.5 * (1.0 + source_drift[source]) + source_offset[source];
     first = $rtoi(t) - SPAN;
@@ -358,7 +448,9 @@ module tb_timing;
         sum_q += symbol_q[source][n] * pulse;
       end
     end
-    return '{i: quantized(sum_i / CORDIC_GAIN), q: quantized(sum_q / CORDIC_GAIN)};
+    sample.i = quantized(sum_i * source_scale[source] / CORDIC_GAIN);
+    sample.q = quantized(sum_q * source_scale[source] / CORDIC_GAIN);
+    return sample;
   endfunction
 
   // Set up one source of random QPSK symbols
@@ -374,6 +466,11 @@ module tb_timing;
     source_alpha[source] = alpha;
     source_beta[source] = beta;
     source_pulse[source] = 1'b0;
+    source_target[source] = 0;
+    source_scale[source] = 1.0;
+    source_cycle[source] = 1'b0;
+    source_words_i[source].delete();
+    source_words_q[source].delete();
     for (int n = 0; n < symbols; n++) begin
       logic [31:0] bits;
       bits = $urandom;
@@ -382,13 +479,42 @@ module tb_timing;
     end
   endtask
 
+  // Set a source's power target and scale its symbols to the power of the target
+  task automatic set_source_target(input int source, input int target);
+    source_target[source] = target;
+    source_scale[source]  = 2.0 ** (target / 64.0);
+  endtask
+
+  // Fill a word source with every history word in random order, twice, and other orders on Q
+  task automatic make_word_source(input int source, input int channel, input int target);
+    loop_gain_t still;
+    int words_i[$];
+    int words_q[$];
+    still = '{mantissa: 3'd0, exponent: 5'd0};
+    make_source(source, channel, 0.0, 0.0, 1, LEVEL_WORD_SAMPLES, still, still);
+    source_target[source] = target;
+    for (int copy = 0; copy < LEVEL_WORD_SAMPLES / 512; copy++) begin
+      words_i.delete();
+      words_q.delete();
+      for (int word = -256; word < 256; word++) begin
+        words_i.push_back(word);
+        words_q.push_back(word);
+      end
+      words_i.shuffle();
+      words_q.shuffle();
+      source_words_i[source] = {source_words_i[source], words_i};
+      source_words_q[source] = {source_words_q[source], words_q};
+    end
+  endtask
+
   // Drive one pass in the coming cycle
   task automatic drive(input int channel, input logic drain, input complex_t sample,
-                       input loop_gain_t alpha, input loop_gain_t beta);
+                       input loop_gain_t alpha, input loop_gain_t beta, input int target);
     chan_config_t configuration;
     configuration = CONFIG_RESET;
     configuration.timing_alpha = alpha;
     configuration.timing_beta = beta;
+    configuration.gain_target = 8'(target);
     if (cycle - last_issue[channel] < int'(MIN_SPACING)) begin
       fail($sformatf("testbench broke the spacing on channel %0d", channel));
     end
@@ -408,13 +534,13 @@ module tb_timing;
       signal_t dump_q;
       dump_i = agc_timing_pass_s0.sample.i;
       dump_q = agc_timing_pass_s0.sample.q;
-      $fdisplay(dump_file, "I %0d %0d %0d %0d %0d %0d %0d %0d %0d", channel, drain, dump_i, dump_q,
-                alpha.mantissa, alpha.exponent, beta.mantissa, beta.exponent,
-                hold_pattern[channel]);
+      $fdisplay(dump_file, "I %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", channel, drain, dump_i,
+                dump_q, alpha.mantissa, alpha.exponent, beta.mantissa, beta.exponent,
+                hold_pattern[channel], target);
     end
     reference_inputs[channel].push_back(
         '{drain: drain, sample_i: int'(agc_timing_pass_s0.sample.i),
-        sample_q: int'(agc_timing_pass_s0.sample.q), alpha: alpha, beta: beta});
+        sample_q: int'(agc_timing_pass_s0.sample.q), alpha: alpha, beta: beta, target: target});
     if (!drain) begin
       issued_count[channel] = issued_count[channel] + 1'b1;
     end
@@ -441,11 +567,14 @@ module tb_timing;
           s = first + (pointer + step) % count;
           if (source_next[s] < source_samples[s]
               && cycle - last_issue[source_channel[s]] >= int'(MIN_SPACING)) begin
+            int target;
+            target = source_cycle[s] ? LEVEL_TARGETS[source_next[s] % LEVEL_TARGET_COUNT]
+                : source_target[s];
             if (int'($urandom % 100) < drain_percent) begin
-              drive(source_channel[s], 1'b1, '0, source_alpha[s], source_beta[s]);
+              drive(source_channel[s], 1'b1, '0, source_alpha[s], source_beta[s], target);
             end else begin
               drive(source_channel[s], 1'b0, source_sample(s, source_next[s]), source_alpha[s],
-                    source_beta[s]);
+                    source_beta[s], target);
               source_next[s]++;
               remaining--;
             end
@@ -496,16 +625,31 @@ module tb_timing;
       end else begin
         reference_input_t pass;
         bit expected_strobe;
+        bit expected_mid;
         int expected_count;
         int expected_i;
         int expected_q;
         pass = reference_inputs[channel].pop_front();
         expected_strobe = 1'b0;
+        expected_mid = 1'b0;
         expected_count = 0;
         expected_i = 0;
         expected_q = 0;
         if (!pass.drain) begin
-          reference_pass(channel, pass, expected_strobe, expected_count, expected_i, expected_q);
+          reference_pass(channel, pass, expected_strobe, expected_mid, expected_count, expected_i,
+                         expected_q);
+        end
+
+        // Expect the words of an interpolant in the Gardner bank a cycle later
+        if (expected_strobe || expected_mid) begin
+          word_writes_due[cycle+1] = '{
+              channel: channel,
+              strobe_i: reference[channel].strobe_i,
+              strobe_q: reference[channel].strobe_q,
+              mid_i: reference[channel].mid_i,
+              mid_q: reference[channel].mid_q,
+              mid_valid: expected_mid
+          };
         end
         if (entry.drain != pass.drain || entry.strobe != expected_strobe
             || int'(entry.symbol_count) != expected_count || int'(entry.i) != expected_i
@@ -768,8 +912,8 @@ module tb_timing;
       real error_q;
       entry = observed[channel][strobes[n]];
       sent = n + best_lag;
-      error_i = entry.i / 4096.0 * CORDIC_GAIN - symbol_i[source][sent];
-      error_q = entry.q / 4096.0 * CORDIC_GAIN - symbol_q[source][sent];
+      error_i = entry.i / 4096.0 * CORDIC_GAIN / source_scale[source] - symbol_i[source][sent];
+      error_q = entry.q / 4096.0 * CORDIC_GAIN / source_scale[source] - symbol_q[source][sent];
       evm += error_i ** 2 + error_q ** 2;
     end
     evm = $sqrt(evm / CHECK_SYMBOLS);
@@ -809,6 +953,146 @@ module tb_timing;
     end
   endtask
 
+  // Detector alone for the rounding at every target, with an empty bank
+  logic                      rounding_active_s11;
+  logic                      rounding_strobe_s11;
+  logic                [7:0] rounding_target_s11;
+  complex_t                  rounding_interpolant_s12;
+  logic                      rounding_read_s11;
+  channel_t                  rounding_read_channel_s11;
+  logic                      rounding_write_s13;
+  channel_t                  rounding_write_channel_s13;
+  timing_gardner_ctx_t       rounding_write_data_s13;
+  logic                      rounding_queue_write_s15;
+  channel_t                  rounding_queue_channel_s15;
+  symbol_count_t             rounding_queue_count_s15;
+  timing_error_t             rounding_queue_error_s15;
+
+  typedef struct {
+    int target;
+    int value_i;
+    int value_q;
+    bit strobe;
+  } rounding_item_t;
+
+  // Check one word of the detector alone and count its tie or saturation
+  function automatic void check_rounded(input int target, input int value, input int word,
+                                        input string axis);
+    longint unclamped;
+    int shift;
+    int expected;
+    shift = gardner_shift(target);
+    unclamped = gardner_unclamped(value, target);
+    expected = gardner_word(value, target);
+    if (word != expected) begin
+      fail($sformatf(
+           "target %0d interpolant %0d %s gives word %0d, the reference %0d",
+           target,
+           value,
+           axis,
+           word,
+           expected
+           ));
+    end
+    if (gardner_tie(value, target)) rounding_ties[shift]++;
+    if (unclamped > 63) rounding_high[shift]++;
+    if (unclamped < -64) rounding_low[shift]++;
+  endfunction
+
+  // Interpolants at the ties of every shift and at both ends of the word, and the extremes
+  function automatic void rounding_values(ref int values[$]);
+    int offsets[9] = '{-65, -64, -63, -2, -1, 0, 1, 62, 63};
+    values.delete();
+    for (int shift = 5; shift <= 9; shift++) begin
+      foreach (offsets[index]) begin
+        for (int step = -1; step <= 1; step++) begin
+          longint value;
+          value = longint'(offsets[index]) * (longint'(1) << shift) + (longint'(1) << (shift - 1))
+              + longint'(step);
+          if (value >= -32768 && value <= 32767) values.push_back(int'(value));
+        end
+      end
+    end
+    values.push_back(-32768);
+    values.push_back(-32767);
+    values.push_back(0);
+    values.push_back(32767);
+  endfunction
+
+  // Round every interpolant of the set at the listed targets, then at every target
+  task automatic run_rounding();
+    rounding_item_t items[$];
+    int values[$];
+    int targets[$];
+    int checks;
+    rounding_values(values);
+    foreach (LEVEL_TARGETS[index]) targets.push_back(LEVEL_TARGETS[index]);
+    for (int target = -128; target <= 127; target++) targets.push_back(target);
+    foreach (targets[t]) begin
+      foreach (values[v]) begin
+        int value_q;
+        value_q = values[v] == -32768 ? 32767 : -values[v];
+        items.push_back('{target: targets[t], value_i: values[v], value_q: value_q,
+                        strobe: items.size() % 2 == 1});
+      end
+    end
+    checks = 0;
+    for (int index = 0; index < items.size() + 2; index++) begin
+      @(negedge clk);
+
+      // Check the words of the item that entered two cycles ago
+      if (index >= 2) begin
+        rounding_item_t item;
+        gardner_t word;
+        gardner_t other;
+        item = items[index-2];
+        word  = item.strobe ? rounding_write_data_s13.strobe_previous
+            : rounding_write_data_s13.mid_previous;
+        other = item.strobe ? rounding_write_data_s13.mid_previous
+            : rounding_write_data_s13.strobe_previous;
+        if (!rounding_write_s13 || rounding_write_data_s13.mid_valid == item.strobe
+            || other != '0) begin
+          fail($sformatf(
+               "detector alone writes %0b with %p for item %0d",
+               rounding_write_s13,
+               rounding_write_data_s13,
+               index - 2
+               ));
+        end
+        check_rounded(item.target, item.value_i, int'(word.i), "I");
+        check_rounded(item.target, item.value_q, int'(word.q), "Q");
+        checks++;
+      end
+
+      // Give the interpolant of the item that entered a cycle ago, and start the next
+      rounding_interpolant_s12 = '0;
+      if (index >= 1 && index <= items.size()) begin
+        rounding_interpolant_s12 = '{
+            i: signal_t'(items[index-1].value_i),
+            q: signal_t'(items[index-1].value_q)
+        };
+      end
+      rounding_active_s11 = index < items.size();
+      rounding_strobe_s11 = 1'b0;
+      rounding_target_s11 = '0;
+      if (index < items.size()) begin
+        rounding_strobe_s11 = items[index].strobe;
+        rounding_target_s11 = 8'(items[index].target);
+      end
+    end
+    $display("rounding: %0d interpolant pairs at %0d targets (%0d values each), %0d checked",
+             items.size(), targets.size(), values.size(), checks);
+    for (int shift = 5; shift <= 9; shift++) begin
+      $display("rounding: shift %0d, %0d ties, %0d saturated high, %0d saturated low", shift,
+               rounding_ties[shift], rounding_high[shift], rounding_low[shift]);
+      // The lowest interpolant rounds to exactly -64 at shift 9
+      if (rounding_ties[shift] == 0 || rounding_high[shift] == 0
+          || (shift < 9 && rounding_low[shift] == 0)) begin
+        fail($sformatf("rounding: shift %0d misses a tie or a saturation", shift));
+      end
+    end
+  endtask
+
   initial begin
     loop_gain_t fast_alpha;
     loop_gain_t fast_beta;
@@ -837,6 +1121,18 @@ module tb_timing;
     reference_passes = 0;
     reference_strobes = 0;
     reference_writes = 0;
+    word_write_checks = 0;
+    for (int shift = 0; shift < 10; shift++) begin
+      timing_ties[shift] = 0;
+      timing_saturated[shift] = 0;
+      rounding_ties[shift] = 0;
+      rounding_high[shift] = 0;
+      rounding_low[shift] = 0;
+    end
+    rounding_active_s11 = 1'b0;
+    rounding_strobe_s11 = 1'b0;
+    rounding_target_s11 = '0;
+    rounding_interpolant_s12 = '0;
     agc_timing_pass_s0 = '0;
     ingress_ctx_clear = '0;
     frame_timing_hold = '0;
@@ -928,6 +1224,59 @@ module tb_timing;
     $display("isolation: %0d passes compared bit for bit", compared);
     check_lock(11, ALONE_CHANNEL, "shared run");
 
+    // Word shift rule against the ranges of step 4
+    begin
+      int differences;
+      differences = 0;
+      for (int target = -128; target <= 127; target++) begin
+        if (gardner_shift(target) != gardner_shift_by_range(target)) differences++;
+      end
+      $display("word shift: rule and target ranges differ at %0d of 256 targets", differences);
+      if (differences != 0) fail("the reference's word shift rule disagrees with the ranges");
+    end
+
+    // Every history word, held at fraction 0 by zero loop gains, at the listed targets and at
+    // a target that changes with every pass
+    $display("Gardner words of every history word at %0d targets on channels %0d to %0d",
+             LEVEL_TARGET_COUNT, LEVEL_FIRST_CHANNEL, LEVEL_FIRST_CHANNEL + LEVEL_TARGET_COUNT);
+    for (int index = 0; index < LEVEL_TARGET_COUNT; index++) begin
+      make_word_source(LEVEL_FIRST_SOURCE + index, LEVEL_FIRST_CHANNEL + index,
+                       LEVEL_TARGETS[index]);
+    end
+    make_word_source(LEVEL_FIRST_SOURCE + LEVEL_TARGET_COUNT,
+                     LEVEL_FIRST_CHANNEL + LEVEL_TARGET_COUNT, 0);
+    source_cycle[LEVEL_FIRST_SOURCE+LEVEL_TARGET_COUNT] = 1'b1;
+    run_sources(LEVEL_FIRST_SOURCE, LEVEL_TARGET_COUNT + 1, 10, 5);
+
+    // Acquisition at the listed targets, with the symbols at the power of the target
+    $display("Acquisition at %0d power targets on channels %0d to %0d", LEVEL_TARGET_COUNT,
+             TARGET_FIRST_CHANNEL, TARGET_FIRST_CHANNEL + LEVEL_TARGET_COUNT - 1);
+    for (int index = 0; index < LEVEL_TARGET_COUNT; index++) begin
+      make_source(TARGET_FIRST_SOURCE + index, TARGET_FIRST_CHANNEL + index, 0.05 + 0.09 * index,
+                  0.0, LEVEL_SYMBOLS, 2 * LEVEL_SYMBOLS, CONFIG_RESET.timing_alpha,
+                  CONFIG_RESET.timing_beta);
+      set_source_target(TARGET_FIRST_SOURCE + index, LEVEL_TARGETS[index]);
+    end
+    run_sources(TARGET_FIRST_SOURCE, LEVEL_TARGET_COUNT, 0, 0);
+    for (int index = 0; index < LEVEL_TARGET_COUNT; index++) begin
+      check_lock(TARGET_FIRST_SOURCE + index, TARGET_FIRST_CHANNEL + index, $sformatf(
+                 "target %0d", LEVEL_TARGETS[index]));
+    end
+    for (int shift = 5; shift <= 9; shift++) begin
+      $display("unit words: shift %0d, %0d ties, %0d saturated", shift, timing_ties[shift],
+               timing_saturated[shift]);
+      if (timing_ties[shift] == 0) fail($sformatf("unit words: no tie at shift %0d", shift));
+      if (shift <= 7 && timing_saturated[shift] == 0) begin
+        fail($sformatf("unit words: no saturation at shift %0d", shift));
+      end
+    end
+    $display("Gardner bank: %0d writes checked against the reference's words", word_write_checks);
+    if (word_write_checks == 0) fail("no Gardner bank write was checked");
+
+    // Rounding of the detector alone
+    $display("Rounding of the detector alone at every target");
+    run_rounding();
+
     // Report the reference checks
     $display("reference: %0d passes, %0d strobes and %0d error writes checked", reference_passes,
              reference_strobes, reference_writes);
@@ -959,5 +1308,73 @@ module tb_timing;
     end
     $finish;
   end
+
+
+  // Check every Gardner bank write against the words of the reference
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit due;
+      due = word_writes_due.exists(cycle);
+      if (u_dut.gardner_bank_write_s13 != due) begin
+        fail($sformatf(
+             "Gardner bank write is %0b, the reference expects %0b",
+             u_dut.gardner_bank_write_s13,
+             due
+             ));
+      end else if (due) begin
+        word_write_t expected;
+        timing_gardner_ctx_t written;
+        expected = word_writes_due[cycle];
+        written  = u_dut.gardner_bank_write_data_s13;
+        if (int'(u_dut.gardner_bank_write_channel_s13) != expected.channel
+            || int'(written.strobe_previous.i) != expected.strobe_i
+            || int'(written.strobe_previous.q) != expected.strobe_q
+            || int'(written.mid_previous.i) != expected.mid_i
+            || int'(written.mid_previous.q) != expected.mid_q
+            || written.mid_valid != expected.mid_valid) begin
+          fail($sformatf(
+               "channel %0d Gardner words strobe (%0d, %0d) mid (%0d, %0d) %0b, reference channel %0d (%0d, %0d) (%0d, %0d) %0b",
+               u_dut.gardner_bank_write_channel_s13,
+               written.strobe_previous.i,
+               written.strobe_previous.q,
+               written.mid_previous.i,
+               written.mid_previous.q,
+               written.mid_valid,
+               expected.channel,
+               expected.strobe_i,
+               expected.strobe_q,
+               expected.mid_i,
+               expected.mid_q,
+               expected.mid_valid
+               ));
+        end
+        word_write_checks++;
+      end
+      if (due) word_writes_due.delete(cycle);
+    end
+  end
+
+  jd_gardner u_rounding (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .timing_gardner_active_s11      (rounding_active_s11),
+      .timing_gardner_channel_s11     ('0),
+      .timing_gardner_strobe_s11      (rounding_strobe_s11),
+      .timing_gardner_mid_s11         (!rounding_strobe_s11),
+      .timing_gardner_symbol_count_s11('0),
+      .timing_gardner_target_s11      (rounding_target_s11),
+      .farrow_gardner_interpolant_s12 (rounding_interpolant_s12),
+      .gardner_bank_read_s11          (rounding_read_s11),
+      .gardner_bank_read_channel_s11  (rounding_read_channel_s11),
+      .bank_gardner_read_data_s12     ('0),
+      .bank_gardner_read_valid_s12    (1'b0),
+      .gardner_bank_write_s13         (rounding_write_s13),
+      .gardner_bank_write_channel_s13 (rounding_write_channel_s13),
+      .gardner_bank_write_data_s13    (rounding_write_data_s13),
+      .gardner_queue_write_s15        (rounding_queue_write_s15),
+      .gardner_queue_channel_s15      (rounding_queue_channel_s15),
+      .gardner_queue_count_s15        (rounding_queue_count_s15),
+      .gardner_queue_error_s15        (rounding_queue_error_s15)
+  );
 
 endmodule
