@@ -89,7 +89,7 @@ module jd_demod_top
   class_event_t                           frame_regs_class_event;
   phase_error_write_t                     detector_derotator_error;
   iq_signs_t                              detector_frame_iq;
-  logic                                   detector_frame_quiet;
+  logic                                   detector_frame_settled;
   phase_status_t                          phase_regs_status;
   lock_event_t                            phase_regs_lock;
   logic                                   detector_snr_phase_lock;
@@ -194,7 +194,7 @@ module jd_demod_top
       .timing_frame_pass_s0      (timing_symbol_pass),
       .derotator_frame_pass_s10  (derotator_symbol_pass),
       .detector_frame_iq_s12     (detector_frame_iq),
-      .detector_frame_quiet_s14  (detector_frame_quiet),
+      .detector_frame_settled_s14(detector_frame_settled),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags),
       .frame_timing_hold_s10     (frame_timing_hold),
@@ -212,7 +212,7 @@ module jd_demod_top
       .derotator_detector_freq_s0   (derotator_detector_freq),
       .frame_detector_flags_s0      (frame_symbol_flags),
       .detector_frame_iq_s2         (detector_frame_iq),
-      .detector_frame_quiet_s4      (detector_frame_quiet),
+      .detector_frame_settled_s4    (detector_frame_settled),
       .detector_derotator_error_s4  (detector_derotator_error),
       .detector_registers_status_s4 (phase_regs_status),
       .detector_output_phase_lock_s4(detector_snr_phase_lock),

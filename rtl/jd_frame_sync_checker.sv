@@ -7,7 +7,7 @@ module jd_frame_sync_checker
     input symbol_pass_t                               timing_frame_pass_s0,
     input rotated_pass_t                              derotator_frame_pass_s10,
     input iq_signs_t                                  detector_frame_iq_s12,
-    input logic                                       detector_frame_quiet_s14,
+    input logic                                       detector_frame_settled_s14,
     input channel_clear_t                             ingress_ctx_clear,
     input frame_flags_t                               frame_symbol_flags_s10,
     input timing_hold_write_t                         frame_timing_hold_s10,
@@ -46,7 +46,7 @@ module jd_frame_sync_checker
   localparam int unsigned HANDED_OFF_DELAY = 13;
   localparam int unsigned UNION_DELAY = 4;
   localparam int unsigned LOCK_STATE_STAGE = 2;
-  localparam int unsigned QUIET_STAGE = 4;
+  localparam int unsigned SETTLED_STAGE = 4;
   localparam int WEAK_LOG2 = 14;
   localparam int WEAK_ODD_BASE = 23170;
 
@@ -88,6 +88,7 @@ module jd_frame_sync_checker
     logic                         block_found;
     logic                         weak_sum;
     logic                         handed_off;
+    logic                         blind;
     logic                         armed;
     logic [FRAME_BLOCK_WIDTH-1:0] blocks;
     logic                         found_before;
@@ -191,6 +192,7 @@ module jd_frame_sync_checker
           block_found: block_found_s10,
           weak_sum: weak_s10,
           handed_off: track_s10.handed_off,
+          blind: mode_s10 == MODE_BLIND,
           armed: track_s10.armed,
           blocks: track_s10.blocks,
           found_before: track_s10.misses == '0,
@@ -205,16 +207,16 @@ module jd_frame_sync_checker
     end
   end
 
-  // Mark a pass settled when it read the phase lock set, or when it re-estimates and its lock
-  // word was judged quiet
+  // Mark a pass settled when it read the phase lock set, or when its lock word was judged
+  // settled and the channel is not blind. A blind channel's first handoff heeds L alone.
   always_ff @(posedge clk) begin
     settled_history[0] <= 1'b0;
     for (int stage = 1; stage < HANDOFF_DELAY; stage++) begin
       settled_history[stage] <= settled_history[stage-1];
     end
     settled_history[LOCK_STATE_STAGE] <= detector_frame_iq_s12.locked;
-    settled_history[QUIET_STAGE] <= settled_history[QUIET_STAGE-1]
-        || (detector_frame_quiet_s14 && source_history[QUIET_STAGE-1].handed_off);
+    settled_history[SETTLED_STAGE] <= settled_history[SETTLED_STAGE-1]
+        || (detector_frame_settled_s14 && !source_history[SETTLED_STAGE-1].blind);
   end
 
   // Apply a re-estimate four symbols ahead of the first symbol after the classification window
@@ -693,7 +695,7 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .timing_frame_pass_s0      (timing_frame_pass_s0),
     .derotator_frame_pass_s10  (derotator_frame_pass_s10),
     .detector_frame_iq_s12     (detector_frame_iq_s12),
-    .detector_frame_quiet_s14  (detector_frame_quiet_s14),
+    .detector_frame_settled_s14(detector_frame_settled_s14),
     .ingress_ctx_clear         (ingress_ctx_clear),
     .frame_symbol_flags_s10    (frame_symbol_flags_s10),
     .frame_timing_hold_s10     (frame_timing_hold_s10),

@@ -15,7 +15,7 @@ module jd_freq_est
     input  logic                                        frame_freq_due_s10,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input  logic                                        detector_freq_locked_s12,
-    input  logic                                        detector_freq_quiet_s14,
+    input  logic                                        detector_freq_settled_s14,
     input  union_freq_t                                 bank_freq_data_s10,
     output logic                                        freq_bank_write_s14,
     output union_freq_t                                 freq_bank_data_s14,
@@ -153,7 +153,7 @@ module jd_freq_est
   sum_t sum_i_s12;
   sum_t sum_q_s12;
   logic zero_s12;
-  logic reestimate_s12;
+  logic blind_s12;
   shift_t shift_s12;
 
   logic first_s13;
@@ -164,14 +164,14 @@ module jd_freq_est
   sum_t sum_i_s13;
   sum_t sum_q_s13;
   logic zero_s13;
-  logic reestimate_s13;
+  logic blind_s13;
   shift_t shift_s13;
 
   sum_t sum_i_next_s13;
   sum_t sum_q_next_s13;
 
   logic zero_s14;
-  logic reestimate_s14;
+  logic blind_s14;
   shift_t shift_s14;
   magnitude_t magnitude_s14;
   logic [LEAD_WIDTH-1:0] lead_s14;
@@ -380,15 +380,15 @@ module jd_freq_est
       sum_i_s12          <= (clear_s11 | restart_s11) ? '0 : sum_i_s11;
       sum_q_s12          <= (clear_s11 | restart_s11) ? '0 : sum_q_s11;
       // Give a blind channel no re-estimate. Its lock detector judges with the QPSK set until
-      // its first winner, so neither L nor the quiet judgement tells whether its loop has pulled in.
+      // its first winner, so neither L nor the settled judgement shows that its loop pulled in.
       zero_s12           <= reestimate_s11 & (~found_s11 | weak_s11 | hold_s11 | blind_s11);
-      reestimate_s12     <= reestimate_s11;
+      blind_s12          <= blind_s11;
       shift_s12          <= shift_s11;
       channel_s12        <= channel_s11;
     end
   end
 
-  // Add the products and drop the low bits
+  // Add the products and round off the low bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accumulate_s13 <= 1'b0;
@@ -407,12 +407,14 @@ module jd_freq_est
       first_s13 <= first_s12;
       current_i_s13 <= current_i_s12;
       current_q_s13 <= current_q_s12;
-      term_i_s13 <= term_t'((lag_t'(common_product_s12) - lag_t'(real_product_s12)) >>> TERM_SHIFT);
-      term_q_s13 <= term_t'((lag_t'(common_product_s12) + lag_t'(imag_product_s12)) >>> TERM_SHIFT);
+      term_i_s13 <= term_t'((lag_t'(common_product_s12) - lag_t'(real_product_s12)
+          + lag_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
+      term_q_s13 <= term_t'((lag_t'(common_product_s12) + lag_t'(imag_product_s12)
+          + lag_t'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT);
       sum_i_s13 <= sum_i_s12;
       sum_q_s13 <= sum_q_s12;
       zero_s13 <= zero_s12 | detector_freq_locked_s12;
-      reestimate_s13 <= reestimate_s12;
+      blind_s13 <= blind_s12;
       shift_s13 <= shift_s12;
       channel_s13 <= channel_s12;
     end
@@ -443,7 +445,7 @@ module jd_freq_est
       freq_bank_data_s14.previous_i  <= current_i_s13;
       freq_bank_data_s14.previous_q  <= current_q_s13;
       zero_s14                       <= zero_s13;
-      reestimate_s14                 <= reestimate_s13;
+      blind_s14                      <= blind_s13;
       shift_s14                      <= shift_s13;
       channel_s14                    <= channel_s13;
     end
@@ -469,14 +471,12 @@ module jd_freq_est
     end
   end
 
-  // Zero a re-estimate to a loop that the lock detector judged quiet as well. Such a loop has
-  // pulled in and only waits for its lock ticks, so one block's estimate would add only noise.
-  // The first handoff ignores the judgement, because under hierarchical and nested decisions a
-  // loop that still turns can look quiet.
+  // Zero any handoff to a loop that the lock detector finds settled as well. A blind channel's
+  // first handoff ignores the judgement, which its lock detector forms with the QPSK set.
   always_ff @(posedge clk) begin
     if (handoff_s14) begin
       lead_s15    <= lead_s14;
-      zero_s15    <= (magnitude_s14 == '0) | zero_s14 | (reestimate_s14 & detector_freq_quiet_s14);
+      zero_s15    <= (magnitude_s14 == '0) | zero_s14 | (detector_freq_settled_s14 & ~blind_s14);
       shift_s15   <= shift_s14;
       sum_i_s15   <= freq_bank_data_s14.sum_i;
       sum_q_s15   <= freq_bank_data_s14.sum_q;

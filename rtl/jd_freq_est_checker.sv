@@ -15,7 +15,7 @@ module jd_freq_est_checker
     input logic                                         frame_freq_due_s10,
     input logic                [ FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input logic                                         detector_freq_locked_s12,
-    input logic                                         detector_freq_quiet_s14,
+    input logic                                         detector_freq_settled_s14,
     input union_freq_t                                  bank_freq_data_s10,
     input logic                                         freq_bank_write_s14,
     input union_freq_t                                  freq_bank_data_s14,
@@ -28,7 +28,7 @@ module jd_freq_est_checker
   localparam int unsigned HANDOFF_LATENCY = 16;
   localparam int unsigned ANGLE_TO_FREQ_SHIFT = 12;
   localparam int unsigned LOCK_STAGE = 2;
-  localparam int unsigned QUIET_STAGE = 4;
+  localparam int unsigned SETTLED_STAGE = 4;
   localparam int WEAK_LOG2 = 14;
   localparam int WEAK_ODD_BASE = 23170;
   localparam int REESTIMATE_SHIFT_LIMIT = 3;
@@ -39,8 +39,8 @@ module jd_freq_est_checker
     logic       handoff;
     logic       zero;
     logic       locked;
-    logic       quiet;
-    logic       reestimate;
+    logic       settled;
+    logic       blind;
     logic [1:0] shift;
   } handoff_record_t;
 
@@ -130,8 +130,8 @@ module jd_freq_est_checker
           !frame_freq_found_s10 || weak_s10 || derotator_freq_pass_s10.loop_hold || blind_s10
           ),
           locked: 1'b0,
-          quiet: 1'b0,
-          reestimate: frame_freq_handed_off_s10,
+          settled: 1'b0,
+          blind: blind_s10,
           shift: frame_freq_handed_off_s10 ? reestimate_shift(frame_freq_blocks_s10) : 2'd0
       };
 
@@ -150,8 +150,8 @@ module jd_freq_est_checker
         history[stage] <= history[stage-1];
       end
       history[LOCK_STAGE].locked <= history[LOCK_STAGE-1].handoff && detector_freq_locked_s12;
-      history[QUIET_STAGE].quiet <= history[QUIET_STAGE-1].handoff
-          && history[QUIET_STAGE-1].reestimate && detector_freq_quiet_s14;
+      history[SETTLED_STAGE].settled <= history[SETTLED_STAGE-1].handoff
+          && !history[SETTLED_STAGE-1].blind && detector_freq_settled_s14;
     end
   end
 
@@ -215,12 +215,12 @@ module jd_freq_est_checker
     freq_derotator_handoff_s26.valid == history[HANDOFF_LATENCY-1].handoff);
 
   // A handoff, first or re-estimate, to a settled loop carries zero: the pass read the lock state
-  // set, or it is a re-estimate and the lock detector judged its word quiet. So does a
+  // set, or the lock detector found its word settled and the channel is not blind. So does a
   // re-estimate without a good block or of a blind channel.
   a_handoff_settled_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     freq_derotator_handoff_s26.valid
-    && (history[HANDOFF_LATENCY-1].locked || history[HANDOFF_LATENCY-1].quiet)
+    && (history[HANDOFF_LATENCY-1].locked || history[HANDOFF_LATENCY-1].settled)
     |-> freq_derotator_handoff_s26.freq == '0);
 
   a_handoff_zero :
@@ -228,11 +228,12 @@ module jd_freq_est_checker
     freq_derotator_handoff_s26.valid && history[HANDOFF_LATENCY-1].zero
     |-> freq_derotator_handoff_s26.freq == '0);
 
-  // Any other handoff is the estimate, a re-estimate shifted by s
+  // Any other handoff is the estimate, a re-estimate shifted by s. A blind channel's first
+  // handoff under a settled judgement with L clear is among them.
   a_handoff_value :
   assert property (@(posedge clk) disable iff (!rst_n)
     freq_derotator_handoff_s26.valid && !history[HANDOFF_LATENCY-1].zero
-    && !history[HANDOFF_LATENCY-1].locked && !history[HANDOFF_LATENCY-1].quiet
+    && !history[HANDOFF_LATENCY-1].locked && !history[HANDOFF_LATENCY-1].settled
     |-> freq_derotator_handoff_s26.freq
         == (freq_t'(angle_s26) >>> history[HANDOFF_LATENCY-1].shift) <<< ANGLE_TO_FREQ_SHIFT);
 
@@ -251,7 +252,7 @@ bind jd_freq_est jd_freq_est_checker u_checker (
     .frame_freq_due_s10        (frame_freq_due_s10),
     .frame_freq_blocks_s10     (frame_freq_blocks_s10),
     .detector_freq_locked_s12  (detector_freq_locked_s12),
-    .detector_freq_quiet_s14   (detector_freq_quiet_s14),
+    .detector_freq_settled_s14 (detector_freq_settled_s14),
     .bank_freq_data_s10        (bank_freq_data_s10),
     .freq_bank_write_s14       (freq_bank_write_s14),
     .freq_bank_data_s14        (freq_bank_data_s14),

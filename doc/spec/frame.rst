@@ -912,7 +912,7 @@ channels in turn through five frames. Each channel locks at pilot 35 of frame
 0 and hands off at position 36 of frame 1, so frames 2 to 4 are armed. The
 fields that frames 2 and 3 start at position 164 are decided at position 32
 of frames 3 and 4, and the table names each decision by its frame. The
-testbench drives the sign pair, the lock state and the quiet judgement of
+testbench drives the sign pair, the lock state and the settled judgement of
 every pass. It keeps its own reference of the corrector's field, written from
 the I/Q imbalance corrector chapter, and of the track fields and the
 estimator's sum, written from this chapter and the frequency acquisition
@@ -982,11 +982,11 @@ not zero. The blind channels take their verdicts from the class events.
        handoff apply
    * - handoffs
      - one handoff from position 36 of frames 1 to 3 and no other, zero where
-       the pass read L set, or for a re-estimate was judged quiet, and zero
-       for the weak sum of
-       the block of frame 3 with eight turned pilots. A 64-QAM carrier with
-       L = 0 throughout is judged quiet in frames 1 and 3 only, and a QPSK
-       carrier takes a random judgement
+       the pass read L set or, on a carrier that is not blind, was judged
+       settled, zero for every blind re-estimate, and zero for the weak sum
+       of the block of frame 3 with eight turned pilots. A 64-QAM carrier
+       with L = 0 throughout is judged settled in frames 1 and 3 only, and a
+       QPSK carrier takes a random judgement
    * - estimator's union writes
      - a union write on pilots 0 to 34 of frames 1 to 4 whose bits outside
        the estimator's fields are those of the previous union write, with the

@@ -372,27 +372,33 @@ re-estimate of the next block, whose pass 36 has ``loop_hold`` set, must be
 zero. A sixth runs ten blocks with B = 1 and L clear through block 8, and
 expects the shifts 1, 1, 2, 2, 2, 2, 3 and a zero re-estimate under L. Its
 even channels carry an I/Q image of 1 dB and 5 degrees at zero offset and
-30 dB, and the mean of their one-block estimates must stay within the floor
-terms of the products and four standard errors of zero. A seventh sends
-noise-free blocks that sum to W - 1 and to W at power targets of -32, -48,
--64 and 32, and expects a restart, the handoff, a zero re-estimate and a
-value in blocks 1 to 4.
+30 dB, and the mean of their one-block estimates must stay within four
+standard errors of zero and the mean error of the rounded product terms
+(1/128 LSB each, because ties round up). A seventh sends noise-free blocks
+that sum to W - 1 and to W at power targets of -32, -48, -64 and 32, and
+expects a restart, the handoff, a zero re-estimate and a value in blocks 1
+to 4.
 
-An eighth trial checks the quiet gate. From the block of the first handoff
-on, the first payload symbol reads quiet set with L clear at the first
-handoff and at one re-estimate, both clear at another, and both set at the
-last. The quiet re-estimate must be zero although its sum is found, strong
-and of a non-zero angle, and the quiet first handoff and the re-estimate with
-both clear must carry the reference value, which is not zero. In every trial the first
-payload symbol's judgement is the one the trial gives, pilot 35 and every
-other frame pass read the opposite, and cycles without a frame pass
-alternate, so a gate that takes the judgement of another pass gives a wrong
-value. Pilot 35 likewise reads the opposite L except in
-the sixth trial.
+An eighth trial checks the settled gate in four groups of four channels, each
+with a sum that is found, strong and of a non-zero angle at every handoff.
+From the block of the first handoff on, the first payload symbol reads the
+settled judgement and L of a table. On QPSK channels with B = 1 the first
+handoff reads the judgement set and L clear and must be zero, and on QPSK
+channels with B = 4 it reads both clear and must carry the reference value,
+which is not zero. Their three re-estimates read the judgement clear, then
+set, with L clear (in the opposite order for B = 4), and then both set, so
+only the re-estimate with both clear may carry a value. The blind channels
+stop after the first handoff, which reads the judgement set and L clear with
+B = 1 and must carry the reference value, and reads L set with B = 4 and
+must be zero. In every trial the first payload symbol's judgement is the one
+the trial gives, while pilot 35 and every other frame pass read the opposite
+and cycles without a frame pass alternate, so a gate that takes the
+judgement of another pass gives a wrong value. Pilot 35 likewise reads the
+opposite L except in the sixth trial.
 
 The testbench applies the handoff rule to every locked frame pass with its
 own reference of the estimator (``tb_freq_model_pkg``: stripping, products 1
-to 34, floor shifts, the weak threshold of the power target, normalization,
+to 34, rounded terms, the weak threshold of the power target, normalization,
 CORDIC and the gain shift), which also serves the frame classification test.
 Every handoff must leave 16 cycles after its pass 36 and equal the reference
 bit for bit. Each pilot's union write must hold the reference's sums and
@@ -409,17 +415,19 @@ The frame classification test (``dv/unit/frame_class``) checks the handoffs
 of 14 blind and announced carriers against the same reference, bit for bit:
 B lowered from 8 to 1 and raised from 1 to 8 in block 3, ``loop_hold`` over
 block 1, and a carrier with B = 2 that misses block 2 and must hand off at
-position 36 of block 3. L is bit 0 of the pass's symbol count. The first
-payload symbol reads quiet on even carriers and clear on odd ones before the
-first handoff, and bit 2 of its count after it, which turns with every frame
-because a frame is 4 modulo 64 symbols, so re-estimates alternate; every
-other pass reads the opposite of its frame's first payload symbol. The test
-fails unless first handoffs and re-estimates whose sums would hand off each
-occur with L clear and quiet clear and with L clear and quiet set, counting
-the re-estimates of the three announced carriers alone, and unless a first
-handoff with L clear and quiet set carries the reference's non-zero value.
-Every re-estimate of
-a blind carrier must be zero, including one with L and quiet clear whose sum
-would hand off, which the test requires, and the frame test checks the same
-on its blind carriers. Its applies follow the rule above, and at least 28 of
-them must come from position 162.
+position 36 of block 3. L is bit 0 of the pass's symbol count. Before the
+first handoff the first payload symbol reads the settled judgement set on the
+announced carriers and on even blind carriers, and clear on odd blind
+carriers. After it the judgement is bit 2 of its count, which turns with
+every frame because a frame is 4 modulo 64 symbols, so re-estimates
+alternate. Every other pass reads the opposite of its frame's first payload
+symbol. The test fails unless first handoffs and re-estimates whose sums
+would hand off each occur with L clear and the judgement clear and with L
+clear and the judgement set, counting the re-estimates of the three
+announced carriers alone. It also fails unless a blind first handoff with L
+clear and the judgement set carries the reference's non-zero value and an
+announced one is zero. Every re-estimate of a blind carrier must be zero,
+including one with L and the judgement clear whose sum would hand off, which
+the test requires, and the frame test checks the same on its blind carriers.
+Its applies follow the rule above, and at least 28 of them must come from
+position 162.

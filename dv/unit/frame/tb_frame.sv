@@ -11,7 +11,7 @@ module tb_frame;
   localparam int WATCHDOG_CYCLES = 1000000;
   localparam int CLASS_DELAY = 15;
   localparam int HANDOFF_DELAY = 27;
-  localparam int QUIET_DELAY = DEROTATOR_LATENCY + 4;
+  localparam int SETTLED_DELAY = DEROTATOR_LATENCY + 4;
   // Blind carriers with a QPSK payload and no residual rotation once the pilots are resolved
   localparam int CLASS_QPSK_CARRIERS[3] = '{5, 12, 13};
   // Blind carriers turned by 90 degrees, one with a silent payload that never wins a verdict
@@ -71,7 +71,7 @@ module tb_frame;
     bit hold_span;
     bit handoff_apply;
     bit handoff_due;
-    bit quiet;
+    bit settled;
     timing_hold_write_t hold_seen;
   } record_t;
 
@@ -96,7 +96,7 @@ module tb_frame;
   symbol_pass_t timing_frame_pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
   iq_signs_t detector_frame_iq_s12;
-  logic detector_frame_quiet_s14;
+  logic detector_frame_settled_s14;
   channel_clear_t ingress_ctx_clear;
   frame_flags_t frame_symbol_flags_s10;
   timing_hold_write_t frame_timing_hold_s10;
@@ -113,7 +113,7 @@ module tb_frame;
       .timing_frame_pass_s0      (timing_frame_pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .detector_frame_iq_s12     (detector_frame_iq_s12),
-      .detector_frame_quiet_s14  (detector_frame_quiet_s14),
+      .detector_frame_settled_s14(detector_frame_settled_s14),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
       .frame_timing_hold_s10     (frame_timing_hold_s10),
@@ -570,12 +570,12 @@ module tb_frame;
     else if (pilot && tp == e.run) e.run++;
     else e.run = 0;
 
-    // Give the first payload symbol the quiet judgement of bit 2 of its count, which turns with
+    // Give the first payload symbol the settled judgement of bit 2 of its count, which turns with
     // every frame, and every other pass the opposite of its frame's first payload symbol
-    record.quiet = record.rotated.symbol_count[1];
+    record.settled = record.rotated.symbol_count[1];
     if (e.locked) begin
-      first_count  = symbol_count_t'(int'(record.rotated.symbol_count) + PILOT_LENGTH - e.position);
-      record.quiet = (e.position == PILOT_LENGTH) ? first_count[2] : !first_count[2];
+      first_count = symbol_count_t'(int'(record.rotated.symbol_count) + PILOT_LENGTH - e.position);
+      record.settled = (e.position == PILOT_LENGTH) ? first_count[2] : !first_count[2];
     end
 
     if (!e.locked) begin
@@ -1181,7 +1181,7 @@ module tb_frame;
     rst_n = 1'b0;
     timing_frame_pass_s0 = '0;
     derotator_frame_pass_s10 = '0;
-    detector_frame_quiet_s14 = 1'b0;
+    detector_frame_settled_s14 = 1'b0;
     ingress_ctx_clear = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) last_issue[c] = -100;
     for (int k = 0; k < RECORD_DEPTH; k++) records[k] = '{default: 0};
@@ -1209,8 +1209,8 @@ module tb_frame;
       records[cycle%RECORD_DEPTH] = record;
       timing_frame_pass_s0 <= pass;
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
-      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].frame
-          ? records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet : cycle[0];
+      detector_frame_settled_s14 <= records[(cycle-SETTLED_DELAY)%RECORD_DEPTH].frame
+          ? records[(cycle-SETTLED_DELAY)%RECORD_DEPTH].settled : cycle[0];
 
       if (cycle % 20000 == 0)
         $display("cycle %0d: %0d flag checks, %0d errors", cycle, flag_checks, errors);
@@ -1236,8 +1236,8 @@ module tb_frame;
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
-      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].frame
-          ? records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet : cycle[0];
+      detector_frame_settled_s14 <= records[(cycle-SETTLED_DELAY)%RECORD_DEPTH].frame
+          ? records[(cycle-SETTLED_DELAY)%RECORD_DEPTH].settled : cycle[0];
     end
 
     // Judge the scenario totals

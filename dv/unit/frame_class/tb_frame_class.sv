@@ -13,7 +13,7 @@ module tb_frame_class;
   localparam int UPDATE_DELAY = 14;
   localparam int EVENT_DELAY = 15;
   localparam int HANDOFF_DELAY = 27;
-  localparam int QUIET_DELAY = DEROTATOR_LATENCY + 4;
+  localparam int SETTLED_DELAY = DEROTATOR_LATENCY + 4;
   localparam int NOISE = 100;
   localparam int RUN_FRAMES = 12;
   localparam int CLEAR_QUIET = 48;
@@ -65,7 +65,7 @@ module tb_frame_class;
     int class_constellation;
     bit handoff;
     bit handoff_apply;
-    bit quiet;
+    bit settled;
     bit verdict;
     bit winner;
     int constellation;
@@ -126,7 +126,7 @@ module tb_frame_class;
   symbol_pass_t pass_s0;
   rotated_pass_t derotator_frame_pass_s10;
   iq_signs_t detector_frame_iq_s12;
-  logic detector_frame_quiet_s14;
+  logic detector_frame_settled_s14;
   channel_clear_t clear;
   frame_flags_t flags;
   commit_request_t commit;
@@ -141,7 +141,7 @@ module tb_frame_class;
       .timing_frame_pass_s0      (pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .detector_frame_iq_s12     (detector_frame_iq_s12),
-      .detector_frame_quiet_s14  (detector_frame_quiet_s14),
+      .detector_frame_settled_s14(detector_frame_settled_s14),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
       .frame_timing_hold_s10     (),
@@ -187,7 +187,8 @@ module tb_frame_class;
   int reestimates_seen;
   int reestimate_applies;
   int settled_cases[2][2][2];
-  int quiet_first_values;
+  int blind_settled_values;
+  int announced_settled_zeros;
   int blind_reestimates[2][2];
   int blind_nonzero;
   int union_checks;
@@ -311,24 +312,25 @@ module tb_frame_class;
     end
   endfunction
 
-  // Quiet judgement of the first payload symbol at a symbol count. Bit 2 of the count at
+  // Settled judgement of the first payload symbol at a symbol count. Bit 2 of the count at
   // position 36 turns with every frame (a frame is 4 modulo 64 symbols), so re-estimates
-  // alternate. Before the first handoff even channels read quiet and odd ones clear, so that
-  // first handoffs with L clear meet both.
-  function automatic bit first_payload_quiet(int c, int count, bit handed_off);
-    if (!handed_off) return (c % 2 == 0);
+  // alternate. Before the first handoff even blind carriers and every announced carrier read
+  // settled and odd blind carriers clear, so that first handoffs with L clear meet both, on blind
+  // and on announced carriers.
+  function automatic bit first_payload_settled(int c, int count, bit handed_off);
+    if (!handed_off) return (c % 2 == 0) || configs[c].constellation_mode != MODE_BLIND;
     return count[2];
   endfunction
 
   // Judgement of any pass: the first payload symbol's, and the opposite for every other locked
   // pass, taken for the first payload symbol of the same frame, so that a handoff gated by
   // another pass's judgement is wrong
-  function automatic bit pass_quiet(int c, state_t s, int count);
+  function automatic bit pass_settled(int c, state_t s, int count);
     int first_count;
     if (!s.locked) return count[1];
     first_count = (count + int'(HANDOFF_POSITION) - s.position) & ((1 << SYMBOL_COUNT_WIDTH) - 1);
-    if (s.position == HANDOFF_POSITION) return first_payload_quiet(c, count, s.handed_off);
-    return !first_payload_quiet(c, first_count, s.handed_off);
+    if (s.position == HANDOFF_POSITION) return first_payload_settled(c, count, s.handed_off);
+    return !first_payload_settled(c, first_count, s.handed_off);
   endfunction
 
   // Advance the expected state by one frame pass and fill in its record
@@ -343,9 +345,9 @@ module tb_frame_class;
     else if (pilot && tp == s.run) s.run++;
     else s.run = 0;
 
-    record.locked = s.locked;
+    record.locked   = s.locked;
     record.position = s.position;
-    record.quiet = pass_quiet(c, s, int'(record.rotated.symbol_count));
+    record.settled  = pass_settled(c, s, int'(record.rotated.symbol_count));
     if (!s.locked) begin
       if (s.search_count >= PILOT_DIFF_LENGTH && tp == PILOT_LENGTH - 1 && s.run == PILOT_LENGTH)
       begin
@@ -508,7 +510,7 @@ module tb_frame_class;
             s.freq,
             s.misses == 0,
             record.rotated.symbol_count[0],
-            record.quiet,
+            record.settled,
             record.rotated.loop_hold,
             configs[c].constellation_mode == MODE_BLIND,
             blocks_needed,
@@ -520,13 +522,14 @@ module tb_frame_class;
           record.sum_i = 0;
           record.sum_q = 0;
         end
-        // Count the eligible handoffs by kind, L and quiet, re-estimates of announced carriers
-        // alone, since a blind carrier's re-estimate is zero whatever L and quiet are
+        // Count the eligible handoffs by kind, L and judgement, re-estimates of announced
+        // carriers alone, since a blind carrier's re-estimate is zero whatever L and the
+        // judgement are
         if (outcome.eligible && outcome.angle != 0) begin
           if (outcome.decision == FREQ_REESTIMATE && outcome.blind)
-            blind_reestimates[record.rotated.symbol_count[0]][record.quiet]++;
+            blind_reestimates[record.rotated.symbol_count[0]][record.settled]++;
           else
-            settled_cases[outcome.decision == FREQ_REESTIMATE][record.rotated.symbol_count[0]][record.quiet]++;
+            settled_cases[outcome.decision == FREQ_REESTIMATE][record.rotated.symbol_count[0]][record.settled]++;
         end
         if (outcome.decision inside {FREQ_HANDOFF, FREQ_REESTIMATE}) begin
           record.handoff = 1'b1;
@@ -565,7 +568,7 @@ module tb_frame_class;
     record.class_constellation = 0;
     record.handoff = 1'b0;
     record.handoff_apply = 1'b0;
-    record.quiet = cycle[0];
+    record.settled = cycle[0];
     record.verdict = 1'b0;
     record.winner = 1'b0;
     record.constellation = 0;
@@ -796,20 +799,26 @@ module tb_frame_class;
     handoffs_seen++;
     if (record.handoff_kind != "" && handoff.channel == record.rotated.channel)
       $display(
-          "channel %0d: %s %0d with L %0d quiet %0d, reference %0d",
+          "channel %0d: %s %0d with L %0d settled %0d, reference %0d",
           handoff.channel,
           record.handoff_kind,
           handoff.freq,
           record.rotated.symbol_count[0],
-          record.quiet,
+          record.settled,
           record.handoff_value
       );
     if (record.handoff_kind == "FREQ_REESTIMATE") reestimates_seen++;
 
-    // Count quiet first handoffs with L clear that carry the reference's value
-    if (record.handoff_kind == "FREQ_HANDOFF" && !record.rotated.symbol_count[0] && record.quiet
-        && record.handoff_value != '0 && handoff.freq == record.handoff_value)
-      quiet_first_values++;
+    // Count the first handoffs with L clear under the settled judgement: a blind carrier's
+    // carries the reference's value and an announced carrier's is zero
+    if (record.handoff_kind == "FREQ_HANDOFF" && !record.rotated.symbol_count[0] && record.settled
+        && handoff.channel == record.rotated.channel && handoff.freq == record.handoff_value) begin
+      if (record.rotated.configuration.constellation_mode != MODE_BLIND) begin
+        if (handoff.freq == '0) announced_settled_zeros++;
+      end else if (handoff.freq != '0) begin
+        blind_settled_values++;
+      end
+    end
     if (record.handoff_kind == "FREQ_REESTIMATE"
         && record.rotated.configuration.constellation_mode == MODE_BLIND && handoff.freq != '0) begin
       blind_nonzero++;
@@ -917,7 +926,8 @@ module tb_frame_class;
     steps_seen = 0;
     step_reports_seen = 0;
     handoffs_seen = 0;
-    quiet_first_values = 0;
+    blind_settled_values = 0;
+    announced_settled_zeros = 0;
     handoffs_expected = 0;
     handoff_applies = 0;
     reestimates_seen = 0;
@@ -970,7 +980,7 @@ module tb_frame_class;
     rst_n = 1'b0;
     pass_s0 = '0;
     derotator_frame_pass_s10 = '0;
-    detector_frame_quiet_s14 = 1'b0;
+    detector_frame_settled_s14 = 1'b0;
     clear = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1020,7 +1030,7 @@ module tb_frame_class;
       records[cycle%RECORD_DEPTH] = record;
       pass_s0 <= pass;
       derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
-      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet;
+      detector_frame_settled_s14 <= records[(cycle-SETTLED_DELAY)%RECORD_DEPTH].settled;
 
       done = 1'b1;
       for (int c = 0; c < CHANNELS; c++) if (tx_frames[c] < RUN_FRAMES) done = 1'b0;
@@ -1041,8 +1051,8 @@ module tb_frame_class;
       check_handoff(records[(cycle-HANDOFF_DELAY)%RECORD_DEPTH]);
       check_update(records[(cycle-UPDATE_DELAY)%RECORD_DEPTH]);
       check_union(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
-      derotator_frame_pass_s10 <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
-      detector_frame_quiet_s14 <= records[(cycle-QUIET_DELAY)%RECORD_DEPTH].quiet;
+      derotator_frame_pass_s10   <= records[(cycle-DEROTATOR_LATENCY)%RECORD_DEPTH].rotated;
+      detector_frame_settled_s14 <= records[(cycle-SETTLED_DELAY)%RECORD_DEPTH].settled;
     end
 
     $display("%0d flag checks, %0d class events of %0d expected, %0d ambiguous, %0d changes",
@@ -1072,24 +1082,27 @@ module tb_frame_class;
              blind_reestimates[0][0], blind_reestimates[0][1], blind_reestimates[1][0],
              blind_reestimates[1][1]);
     if (blind_reestimates[0][0] == 0)
-      fail("no blind re-estimate with L clear and quiet clear whose sum would hand off");
+      fail("no blind re-estimate with L clear and the judgement clear whose sum would hand off");
     $display("%0d blind re-estimates were not zero", blind_nonzero);
     for (int kind = 0; kind < 2; kind++) begin
       $display(
-          "%s with a sum to hand off: L clear %0d and %0d, L set %0d and %0d (quiet clear and set)",
+          "%s with a sum to hand off: L clear %0d and %0d, L set %0d and %0d (settled clear and set)",
           kind ? "announced re-estimates" : "first handoffs", settled_cases[kind][0][0],
           settled_cases[kind][0][1], settled_cases[kind][1][0], settled_cases[kind][1][1]);
       if (settled_cases[kind][0][0] == 0 || settled_cases[kind][0][1] == 0)
         fail($sformatf(
-             "no %s with L clear and quiet %s",
+             "no %s with L clear and settled %s",
              kind ? "re-estimate" : "first handoff",
              (settled_cases[kind][0][0] == 0) ? "clear" : "set"
              ));
     end
-    $display("%0d first handoffs with L clear and quiet set carried the reference's value",
-             quiet_first_values);
-    if (quiet_first_values == 0)
-      fail("no first handoff with L clear and quiet set carried the reference's value");
+    $display(
+        "first handoffs with L clear and settled set: %0d blind with the reference's value, %0d announced of zero",
+        blind_settled_values, announced_settled_zeros);
+    if (blind_settled_values == 0)
+      fail("no blind first handoff with L clear and settled set carried the reference's value");
+    if (announced_settled_zeros == 0)
+      fail("no announced first handoff with L clear and settled set was zero");
     if (events_expected < 3 * CHANNELS || ambiguous_seen != 2 || changes_seen < RUN_FRAMES - 7)
       fail("the scenario produced too few verdicts, ambiguities or changes");
     if (handoffs_expected < CHANNELS || verdicts[LOWERED] < 2 || verdicts[RAISED] < 6

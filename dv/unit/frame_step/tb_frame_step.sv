@@ -23,7 +23,7 @@ module tb_frame_step;
   localparam int SIGNS_DELAY = 12;
   localparam int UPDATE_DELAY = 13;
   localparam int UNION_DELAY = 14;
-  localparam int QUIET_DELAY = 14;
+  localparam int SETTLED_DELAY = 14;
   localparam int HANDOFF_DELAY = 26;
   localparam int PASS_DELAY = 10;
   localparam int AMPLITUDE = 2896;
@@ -195,8 +195,8 @@ module tb_frame_step;
   rotated_pass_t rotated_in;
   iq_signs_t signs_in;
   iq_signs_t signs_s12;
-  logic quiet_in;
-  logic quiet_s14;
+  logic settled_in;
+  logic settled_s14;
   channel_clear_t clear;
   frame_flags_t flags;
   commit_request_t commit;
@@ -209,7 +209,7 @@ module tb_frame_step;
   model_t models[CHANNEL_COUNT];
   symbol_pass_t delay_line[PASS_DELAY];
   iq_signs_t signs_line[SIGNS_DELAY];
-  logic quiet_line[QUIET_DELAY];
+  logic settled_line[SETTLED_DELAY];
   track_t tracks[CHANNEL_COUNT];
   int sum_i[CHANNEL_COUNT];
   int sum_q[CHANNEL_COUNT];
@@ -247,7 +247,7 @@ module tb_frame_step;
       .timing_frame_pass_s0      (pass_in),
       .derotator_frame_pass_s10  (rotated_in),
       .detector_frame_iq_s12     (signs_s12),
-      .detector_frame_quiet_s14  (quiet_s14),
+      .detector_frame_settled_s14(settled_s14),
       .ingress_ctx_clear         (clear),
       .frame_symbol_flags_s10    (flags),
       .frame_timing_hold_s10     (),
@@ -430,10 +430,15 @@ module tb_frame_step;
     return (value < 0) ? -value : value;
   endfunction
 
+  // Term of one lag-one product, rounded half up
+  function automatic int product_term(input int product);
+    return (product + 32) >>> 6;
+  endfunction
+
   // Advance the track and estimator reference by one frame pass, and queue its handoff and apply
   function automatic union_plan_t track_pass(
       input int index, input int frame, input int position, input int quadrant,
-      input symbol_pass_t pass, input iq_signs_t signs, input bit quiet, input int now);
+      input symbol_pass_t pass, input iq_signs_t signs, input bit judged_settled, input int now);
     track_t t;
     union_plan_t plan;
     bit blind;
@@ -443,6 +448,8 @@ module tb_frame_step;
     bit restart;
     int a;
     int b;
+    int term_i;
+    int term_q;
     int blocks_needed;
     t = tracks[index];
     plan = '{estimator: 1'b0, silent: 1'b0};
@@ -486,10 +493,10 @@ module tb_frame_step;
           t.sum_q = 0;
         end
       end else begin
-        t.sum_i = clamp(t.sum_i + ((a * t.previous_i + b * t.previous_q) >>> 6), -FREQ_SUM_LIMIT,
-                        FREQ_SUM_LIMIT);
-        t.sum_q = clamp(t.sum_q + ((b * t.previous_i - a * t.previous_q) >>> 6), -FREQ_SUM_LIMIT,
-                        FREQ_SUM_LIMIT);
+        term_i  = product_term(a * t.previous_i + b * t.previous_q);
+        term_q  = product_term(b * t.previous_i - a * t.previous_q);
+        t.sum_i = clamp(t.sum_i + term_i, -FREQ_SUM_LIMIT, FREQ_SUM_LIMIT);
+        t.sum_q = clamp(t.sum_q + term_q, -FREQ_SUM_LIMIT, FREQ_SUM_LIMIT);
       end
       t.previous_i   = a;
       t.previous_q   = b;
@@ -502,15 +509,15 @@ module tb_frame_step;
       found = (t.misses == 0);
       sum_strong = magnitude(t.sum_i) >= weak_threshold(pass.configuration.gain_target) ||
           magnitude(t.sum_q) >= weak_threshold(pass.configuration.gain_target);
-      settled = signs.locked || quiet;
+      // Take the loop as settled under L, or under the judgement unless the carrier is blind
+      settled = signs.locked || (judged_settled && !blind);
       blocks_needed = 1 << pass.configuration.freq_blocks_log2;
       item = '{cycle: now + HANDOFF_DELAY, index: index, frame: frame, zero: 1'b0};
       if (t.handed_off) begin
-        item.zero = settled || !found || !sum_strong || pass.loop_hold;
+        item.zero = settled || !found || !sum_strong || pass.loop_hold || blind;
         handoff_queue.push_back(item);
       end else if (t.blocks >= blocks_needed && found && sum_strong && !pass.loop_hold) begin
-        // Expect zero under L alone, since a loop that still turns can be judged quiet
-        item.zero = signs.locked;
+        item.zero = settled;
         handoff_queue.push_back(item);
         t.handed_off = 1'b1;
         t.handoff_frame = frame;
@@ -521,8 +528,9 @@ module tb_frame_step;
         plan.estimator = 1'b1;
       end
       $display(
-          "channel %0d: frame %0d pass 36, blocks %0d, found %0d, sum %0d %0d, L %0d quiet %0d",
-          carriers[index].channel, frame, t.blocks, found, t.sum_i, t.sum_q, signs.locked, quiet);
+          "channel %0d: frame %0d pass 36, blocks %0d, found %0d, sum %0d %0d, L %0d settled %0d",
+          carriers[index].channel, frame, t.blocks, found, t.sum_i, t.sum_q, signs.locked,
+          judged_settled);
     end
 
     // Nothing writes the union at pilot 35, nor at the first payload symbol outside a window
@@ -566,7 +574,7 @@ module tb_frame_step;
   // Controls and sign pair of one pass by the carrier's case
   function automatic void pass_controls(input int index, input int frame, input int position,
                                         inout symbol_pass_t pass, output iq_signs_t signs,
-                                        output bit quiet);
+                                        output bit settled);
     carrier_t c;
     c = carriers[index];
     signs = '{
@@ -606,10 +614,10 @@ module tb_frame_step;
       DECISION_HOLD: pass.loop_hold = (frame == 3 && position == RESOLVE_POSITION);
       default: ;
     endcase
-    // A locked loop is quiet, and two carriers take the judgement apart from L
-    quiet = signs.locked;
-    if (c.kind == CLEAN) quiet = $urandom_range(1);
-    if (c.kind == LOCK_IGNORED) quiet = frame[0];
+    // A locked loop is settled, and two carriers take the judgement apart from L
+    settled = signs.locked;
+    if (c.kind == CLEAN) settled = $urandom_range(1);
+    if (c.kind == LOCK_IGNORED) settled = frame[0];
   endfunction
 
   // Advance the corrector reference by one locked pass and queue what it writes
@@ -724,7 +732,7 @@ module tb_frame_step;
   task automatic send(input int index, input int symbol);
     symbol_pass_t pass;
     iq_signs_t signs;
-    bit quiet;
+    bit settled;
     union_plan_t plan;
     int position;
     int frame;
@@ -749,17 +757,17 @@ module tb_frame_step;
     pass.configuration.constellation_mode = carriers[index].mode;
     pass.symbol = point(damaged(index, frame, position) ? label ^ 2'b11 : label,
                         carriers[index].turns, amplitude);
-    pass_controls(index, frame, position, pass, signs, quiet);
+    pass_controls(index, frame, position, pass, signs, settled);
     // Lock comes at pilot 35 of the first frame, so later frames resolve
     if (frame >= 1 && position < RESOLVE_POSITION) begin
       accumulate(index, position, pass.symbol);
     end
-    pass_in  <= pass;
+    pass_in <= pass;
     signs_in <= signs;
-    quiet_in <= quiet;
+    settled_in <= settled;
     // Stamp the due cycle once the count has moved
     @(negedge clk);
-    plan = track_pass(index, frame, position, quadrant, pass, signs, quiet, cycle);
+    plan = track_pass(index, frame, position, quadrant, pass, signs, settled, cycle);
     step = 0;
     if (frame >= 1 && position == RESOLVE_POSITION) begin
       step = resolve(index);
@@ -800,11 +808,11 @@ module tb_frame_step;
   endtask
 
   // Feed the derotator port with the pass of ten cycles before, the sign pair at stage 12 and the
-  // quiet judgement at stage 14
+  // settled judgement at stage 14
   always @(posedge clk) begin
-    quiet_line[0] <= quiet_in;
-    for (int k = 1; k < QUIET_DELAY; k++) begin
-      quiet_line[k] <= quiet_line[k-1];
+    settled_line[0] <= settled_in;
+    for (int k = 1; k < SETTLED_DELAY; k++) begin
+      settled_line[k] <= settled_line[k-1];
     end
     delay_line[0] <= pass_in;
     for (int k = 1; k < PASS_DELAY; k++) begin
@@ -817,7 +825,7 @@ module tb_frame_step;
   end
 
   assign signs_s12 = signs_line[SIGNS_DELAY-1];
-  assign quiet_s14 = quiet_line[QUIET_DELAY-1];
+  assign settled_s14 = settled_line[SETTLED_DELAY-1];
 
   assign rotated_in = '{
           valid: delay_line[PASS_DELAY-1].valid,
@@ -1123,7 +1131,7 @@ module tb_frame_step;
     rst_n = 1'b0;
     pass_in = '0;
     signs_in = '0;
-    quiet_in = 1'b0;
+    settled_in = 1'b0;
     clear = '0;
     for (int k = 0; k < PASS_DELAY; k++) begin
       delay_line[k] = '0;
@@ -1131,8 +1139,8 @@ module tb_frame_step;
     for (int k = 0; k < SIGNS_DELAY; k++) begin
       signs_line[k] = '0;
     end
-    for (int k = 0; k < QUIET_DELAY; k++) begin
-      quiet_line[k] = 1'b0;
+    for (int k = 0; k < SETTLED_DELAY; k++) begin
+      settled_line[k] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1147,9 +1155,9 @@ module tb_frame_step;
       for (int index = 0; index < CHANNEL_COUNT; index++) begin
         send(index, symbol);
       end
-      pass_in  <= '0;
+      pass_in <= '0;
       signs_in <= '0;
-      quiet_in <= 1'b0;
+      settled_in <= 1'b0;
       @(posedge clk);
       if (symbol % FRAME_LENGTH == 0 && symbol > 0) begin
         $display("tb_frame_step: frame %0d begins at cycle %0d, %0d checks, %0d failed",

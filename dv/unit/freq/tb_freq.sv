@@ -10,7 +10,7 @@ module tb_freq;
   localparam int RESTART_TRIAL = ESTIMATE_TRIALS + 1;
   localparam int REESTIMATE_TRIAL = ESTIMATE_TRIALS + 2;
   localparam int LEVEL_TRIAL = ESTIMATE_TRIALS + 3;
-  localparam int QUIET_TRIAL = ESTIMATE_TRIALS + 4;
+  localparam int SETTLED_TRIAL = ESTIMATE_TRIALS + 4;
   localparam int TRIALS = ESTIMATE_TRIALS + 5;
   localparam int PAUSE_CYCLES = 32;
   localparam int WATCHDOG_CYCLES = 3000000;
@@ -48,20 +48,32 @@ module tb_freq;
   localparam real RESIDUAL_SPAN_DEGREES = 22.5;
   localparam real REESTIMATE_OFFSET = 0.02;
   localparam real BIAS_SIGMAS = 4.0;
+  localparam real TERM_ROUNDING_BIAS = 1.0 / 128.0;
 
   // The level trial runs noise-free blocks whose sums lie one below the weak threshold W of the
   // channel's power target and exactly at it, in blocks 1 to 4, with B = 1
   localparam int LEVEL_TARGETS[4] = '{-32, -48, -64, 32};
   localparam int LEVEL_BLOCKS = 4;
 
-  // The quiet trial gives the first payload symbol the quiet judgement and L of a table, from the
-  // block of the first handoff on: B = 1 on even channels and B = 4 on odd ones. The quiet first
-  // handoff and the re-estimate with both clear carry a value. Every other pass reads the
-  // opposite quiet.
-  localparam int QUIET_HANDOFFS = 4;
-  localparam bit QUIET_PLAN[2][QUIET_HANDOFFS] = '{'{1, 1, 0, 1}, '{1, 0, 1, 1}};
-  localparam bit QUIET_LOCK_PLAN[QUIET_HANDOFFS] = '{0, 0, 0, 1};
-  localparam real QUIET_OFFSET = 0.01;
+  // The settled trial gives the first payload symbol the settled judgement and L of a table, from
+  // the block of the first handoff on, in four groups of channels by c % 4: QPSK with B = 1 and
+  // B = 4, which make the first handoff and three re-estimates, and blind with B = 1 and B = 4,
+  // which end at the first handoff. Every other pass reads the opposite judgement.
+  localparam int SETTLED_HANDOFFS = 4;
+  localparam int SETTLED_GROUPS = 4;
+  localparam bit SETTLED_PLAN[SETTLED_GROUPS][SETTLED_HANDOFFS] = '{
+      '{1, 0, 1, 1},
+      '{0, 1, 0, 1},
+      '{1, 0, 0, 0},
+      '{0, 0, 0, 0}
+  };
+  localparam bit SETTLED_LOCK_PLAN[SETTLED_GROUPS][SETTLED_HANDOFFS] = '{
+      '{0, 0, 0, 1},
+      '{0, 0, 0, 1},
+      '{0, 0, 0, 0},
+      '{1, 0, 0, 0}
+  };
+  localparam real SETTLED_OFFSET = 0.01;
 
   localparam int CONFIRM_THRESHOLD = 18;
   localparam int HANDOFF_DELAY = 16;
@@ -110,7 +122,7 @@ module tb_freq;
   update_write_t frame_derotator_update_s13;
   freq_handoff_write_t freq_derotator_handoff_s26;
   frame_status_t frame_regs_status_s14;
-  logic detector_frame_quiet_s14;
+  logic detector_frame_settled_s14;
 
   jd_frame_sync u_dut (
       .clk                       (clk),
@@ -118,7 +130,7 @@ module tb_freq;
       .timing_frame_pass_s0      (timing_frame_pass_s0),
       .derotator_frame_pass_s10  (derotator_frame_pass_s10),
       .detector_frame_iq_s12     (detector_frame_iq_s12),
-      .detector_frame_quiet_s14  (detector_frame_quiet_s14),
+      .detector_frame_settled_s14(detector_frame_settled_s14),
       .ingress_ctx_clear         (ingress_ctx_clear),
       .frame_symbol_flags_s10    (frame_symbol_flags_s10),
       .frame_timing_hold_s10     (),
@@ -139,7 +151,7 @@ module tb_freq;
   int handoffs_in_trial[NUM_CARRIERS];
   int handoffs_decided[NUM_CARRIERS];
   bit phase_lock_first_payload[NUM_CARRIERS];
-  bit quiet_first_payload[NUM_CARRIERS];
+  bit settled_first_payload[NUM_CARRIERS];
   int tx_block[NUM_CARRIERS];
   rotated_pass_t rotated_delay[DEROTATOR_LATENCY];
 
@@ -153,9 +165,10 @@ module tb_freq;
   int unlocked_reestimates;
   int locked_reestimates;
   int level_checks;
-  int quiet_handoffs;
-  int quiet_reestimates;
-  int quiet_values;
+  int settled_zeros[2];
+  int clear_values[2];
+  int blind_values;
+  int settled_locked_zeros;
   int reestimate_applies;
   int union_checks;
   int apply_checks;
@@ -202,7 +215,8 @@ module tb_freq;
       return (c % 2 == 0) ? 0.0
           : -REESTIMATE_OFFSET + 2.0 * REESTIMATE_OFFSET * real'(c / 2) / real'(NUM_CARRIERS / 2 - 1);
     if (t == LEVEL_TRIAL) return 0.0;
-    if (t == QUIET_TRIAL) return ((c % 2 == 0) ? 1.0 : -1.0) * (QUIET_OFFSET + 0.002 * real'(c));
+    if (t == SETTLED_TRIAL)
+      return ((c % 2 == 0) ? 1.0 : -1.0) * (SETTLED_OFFSET + 0.002 * real'(c));
     index = (t % ESTIMATE_TRIALS) * NUM_CARRIERS + c;
     return -MAX_OFFSET + 2.0 * MAX_OFFSET * real'((index * 7) % (NUM_CARRIERS * ESTIMATE_TRIALS))
         / real'(NUM_CARRIERS * ESTIMATE_TRIALS - 1);
@@ -220,13 +234,18 @@ module tb_freq;
     return trial[c] == REESTIMATE_TRIAL && c % 2 == 0;
   endfunction
 
+  // Blind channels of the settled trial, the groups 2 and 3
+  function automatic bit blind_channel(int c);
+    return trial[c] == SETTLED_TRIAL && c % SETTLED_GROUPS >= 2;
+  endfunction
+
   // Handoffs that end a trial: the first, the held re-estimate after it, or every block's
   function automatic int trial_handoffs(int c);
     unique case (trial[c])
       RESTART_TRIAL: return 2;
       REESTIMATE_TRIAL: return REESTIMATE_BLOCKS;
       LEVEL_TRIAL: return LEVEL_BLOCKS - 1;
-      QUIET_TRIAL: return QUIET_HANDOFFS;
+      SETTLED_TRIAL: return blind_channel(c) ? 1 : SETTLED_HANDOFFS;
       default: return 1;
     endcase
   endfunction
@@ -238,11 +257,12 @@ module tb_freq;
     es_n0 = ES_N0_DB;
     configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
     configs[c].gain_target = 8'd0;
+    configs[c].constellation_mode = blind_channel(c) ? MODE_BLIND : MODE_QPSK;
     if (trial[c] == REESTIMATE_TRIAL) begin
       configs[c].freq_blocks_log2 = 2'd0;
       es_n0 = (c % 2 == 0) ? IMAGE_ES_N0_DB : OFFSET_ES_N0_DB;
     end
-    if (trial[c] == QUIET_TRIAL) configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
+    if (trial[c] == SETTLED_TRIAL) configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
     if (trial[c] == LEVEL_TRIAL) begin
       configs[c].freq_blocks_log2 = 2'd0;
       configs[c].gain_target = 8'(LEVEL_TARGETS[c%4]);
@@ -258,9 +278,9 @@ module tb_freq;
     expected[c].cycle = -1;
     weak_block[c] = 1'b0;
     tx_block[c] = 0;
-    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f target %0d", c, trial[c],
-             carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase,
-             $signed(configs[c].gain_target));
+    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f target %0d mode %s", c,
+             trial[c], carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase,
+             $signed(configs[c].gain_target), configs[c].constellation_mode.name());
   endfunction
 
   // Stripped sums of a level block: z(p) = (A, p) up to the split, (A + 1, p) after it, and
@@ -285,8 +305,8 @@ module tb_freq;
     for (int p = 1; p <= LAST_SUMMED; p++) begin
       level_pilot(amplitude, split, tail, p, a, b);
       lag_product(a, b, c, d, product_i, product_q);
-      sum_i += shift_floor(product_i, TERM_SHIFT);
-      sum_q += shift_floor(product_q, TERM_SHIFT);
+      sum_i += product_term(product_i);
+      sum_q += product_term(product_q);
       c = a;
       d = b;
     end
@@ -437,8 +457,8 @@ module tb_freq;
                  ));
         end
       end
-      QUIET_TRIAL: begin
-        check_quiet(c, e);
+      SETTLED_TRIAL: begin
+        check_settled(c, e);
       end
       LEVEL_TRIAL: begin
         $display("channel %0d block %0d: %s %0d at target %0d", c, e.block,
@@ -462,33 +482,39 @@ module tb_freq;
     endcase
   endfunction
 
-  // Step of the quiet trial's table that a block's first payload symbol reads, or -1 before it
-  function automatic int quiet_step(int c, int block);
+  // Step of the settled trial's table that a block's first payload symbol reads, or -1 before it
+  function automatic int settled_step(int c, int block);
     return block - ((c % 2 == 0) ? 1 : 4);
   endfunction
 
-  // Expect the quiet trial's handoffs with L clear: zero for a quiet re-estimate whose sum would
-  // otherwise hand off, and the reference's value for the quiet first handoff and for a
-  // re-estimate with quiet clear
-  function automatic void check_quiet(int c, handoff_expect_t e);
+  // Expect the settled trial's handoffs: zero under L, zero under the settled judgement on a QPSK
+  // channel, first handoff or re-estimate, and the reference's value, which is not zero, with
+  // both clear and for a blind first handoff under the judgement alone
+  function automatic void check_settled(int c, handoff_expect_t e);
     int step;
-    bit quiet;
+    int group;
+    int kind;
+    bit settled;
     bit locked;
-    step = quiet_step(c, e.block);
-    if (step < 0 || step >= QUIET_HANDOFFS) begin
+    bit blind;
+    group = c % SETTLED_GROUPS;
+    blind = blind_channel(c);
+    step  = settled_step(c, e.block);
+    if (step < 0 || step >= (blind ? 1 : SETTLED_HANDOFFS)) begin
       fail($sformatf(
-           "channel %0d: %s in block %0d, outside the quiet table",
+           "channel %0d: %s in block %0d, outside the settled table",
            c,
            e.handoff.decision.name(),
            e.block
            ));
       return;
     end
-    quiet  = QUIET_PLAN[c%2][step];
-    locked = QUIET_LOCK_PLAN[step];
-    $display("channel %0d block %0d: %s %0d with L %0d quiet %0d, angle %0d shift %0d", c, e.block,
-             e.handoff.decision.name(), freq_derotator_handoff_s26.freq, locked, quiet,
-             e.handoff.angle, e.handoff.shift);
+    settled = SETTLED_PLAN[group][step];
+    locked = SETTLED_LOCK_PLAN[group][step];
+    kind = (step == 0) ? 0 : 1;
+    $display("channel %0d block %0d: %s %0d with L %0d settled %0d blind %0d, angle %0d shift %0d",
+             c, e.block, e.handoff.decision.name(), $signed(freq_derotator_handoff_s26.freq),
+             locked, settled, blind, e.handoff.angle, e.handoff.shift);
     if ((step == 0) != (e.handoff.decision == FREQ_HANDOFF) || !e.handoff.eligible
         || e.handoff.angle == 0)
       fail($sformatf(
@@ -500,29 +526,35 @@ module tb_freq;
            e.handoff.angle,
            (step == 0) ? "FREQ_HANDOFF" : "FREQ_REESTIMATE"
            ));
-    if (locked) return;
-    if (quiet && step > 0) begin
-      quiet_reestimates++;
+    if (locked || (settled && !blind)) begin
+      if (locked) settled_locked_zeros++;
+      else settled_zeros[kind]++;
       if (freq_derotator_handoff_s26.freq != '0)
         fail($sformatf(
-             "channel %0d block %0d: re-estimate %0d from a quiet first payload symbol, expected 0",
-             c,
-             e.block,
-             freq_derotator_handoff_s26.freq
-             ));
-    end else begin
-      if (step == 0) quiet_handoffs++;
-      else quiet_values++;
-      if (freq_derotator_handoff_s26.freq == '0 || freq_derotator_handoff_s26.freq != e.handoff.value)
-        fail($sformatf(
-             "channel %0d block %0d: %s %0d with L clear and quiet %0d, expected the reference's %0d",
+             "channel %0d block %0d: %s %0d with L %0d and settled %0d, expected 0",
              c,
              e.block,
              e.handoff.decision.name(),
              $signed(
                  freq_derotator_handoff_s26.freq
              ),
-             quiet,
+             locked,
+             settled
+             ));
+    end else begin
+      if (blind) blind_values++;
+      else clear_values[kind]++;
+      if (freq_derotator_handoff_s26.freq == '0 || freq_derotator_handoff_s26.freq != e.handoff.value)
+        fail($sformatf(
+             "channel %0d block %0d: %s %0d with L clear, settled %0d and blind %0d, expected the reference's %0d",
+             c,
+             e.block,
+             e.handoff.decision.name(),
+             $signed(
+                 freq_derotator_handoff_s26.freq
+             ),
+             settled,
+             blind,
              $signed(
                  e.handoff.value
              )
@@ -628,7 +660,7 @@ module tb_freq;
           models[c],
           block_found[c],
           phase_lock_first_payload[c],
-          quiet_first_payload[c],
+          settled_first_payload[c],
           derotator_frame_pass_s10.loop_hold,
           derotator_frame_pass_s10.configuration.constellation_mode == MODE_BLIND,
           1 << configs[c].freq_blocks_log2,
@@ -811,15 +843,17 @@ module tb_freq;
       carriers[c].phase_degrees = RESIDUAL_SPAN_DEGREES * (2.0 * uniform() - 1.0);
 
     // Hold the loop at the first payload symbol after the restart trial's handoff, and give
-    // pass 36 the lock state of its trial and block
+    // pass 36 the lock state and the settled judgement of its trial and block
     if (carriers[c].position == PILOT_LENGTH - 1) begin
       phase_lock_first_payload[c] = locked_trial(c) ||
           (trial[c] == REESTIMATE_TRIAL && models[c].blocks > UNLOCKED_BLOCKS);
-      quiet_first_payload[c] = 1'b0;
-      if (trial[c] == QUIET_TRIAL) begin
-        index = quiet_step(c, models[c].blocks);
-        quiet_first_payload[c] = (index < 0) || QUIET_PLAN[c%2][index%QUIET_HANDOFFS];
-        phase_lock_first_payload[c] = (index >= 0) && QUIET_LOCK_PLAN[index%QUIET_HANDOFFS];
+      settled_first_payload[c] = 1'b0;
+      if (trial[c] == SETTLED_TRIAL) begin
+        index = settled_step(c, models[c].blocks);
+        settled_first_payload[c] = (index < 0)
+            || SETTLED_PLAN[c%SETTLED_GROUPS][index%SETTLED_HANDOFFS];
+        phase_lock_first_payload[c] = (index >= 0)
+            && SETTLED_LOCK_PLAN[c%SETTLED_GROUPS][index%SETTLED_HANDOFFS];
       end
     end
     if (carriers[c].position == HANDOFF_POSITION)
@@ -898,9 +932,10 @@ module tb_freq;
     unlocked_reestimates = 0;
     locked_reestimates = 0;
     level_checks = 0;
-    quiet_handoffs = 0;
-    quiet_reestimates = 0;
-    quiet_values = 0;
+    settled_zeros = '{0, 0};
+    clear_values = '{0, 0};
+    blind_values = 0;
+    settled_locked_zeros = 0;
     reestimate_applies = 0;
     union_checks = 0;
     apply_checks = 0;
@@ -948,7 +983,7 @@ module tb_freq;
       clear_due[c] = 1'b0;
       trial[c] = 0;
       phase_lock_first_payload[c] = 1'b0;
-      quiet_first_payload[c] = 1'b0;
+      settled_first_payload[c] = 1'b0;
       start_trial(c);
     end
     repeat (5) @(posedge clk);
@@ -1078,19 +1113,29 @@ module tb_freq;
     $display("%0d level blocks judged, expected %0d", level_checks, NUM_CARRIERS * LEVEL_BLOCKS);
     if (level_checks != NUM_CARRIERS * LEVEL_BLOCKS) fail("level blocks missing");
     $display(
-        "%0d quiet first handoffs with a value, %0d quiet re-estimates of zero and %0d re-estimates with L and quiet clear, expected %0d each",
-        quiet_handoffs, quiet_reestimates, quiet_values, NUM_CARRIERS);
-    if (quiet_handoffs != NUM_CARRIERS || quiet_reestimates != NUM_CARRIERS
-        || quiet_values != NUM_CARRIERS)
-      fail("handoffs of the quiet trial missing");
+        "settled trial: %0d and %0d settled first handoffs and re-estimates of zero, %0d and %0d with a value, %0d blind first handoffs with a value, %0d zeros under L",
+        settled_zeros[0], settled_zeros[1], clear_values[0], clear_values[1], blind_values,
+        settled_locked_zeros);
+    if (settled_zeros[0] != NUM_CARRIERS / 4 || settled_zeros[1] != NUM_CARRIERS / 2
+        || clear_values[0] != NUM_CARRIERS / 4 || clear_values[1] != NUM_CARRIERS / 2
+        || blind_values != NUM_CARRIERS / 4 || settled_locked_zeros != 3 * NUM_CARRIERS / 4)
+      fail($sformatf(
+           "handoffs of the settled trial missing, expected %0d, %0d, %0d, %0d, %0d and %0d",
+           NUM_CARRIERS / 4,
+           NUM_CARRIERS / 2,
+           NUM_CARRIERS / 4,
+           NUM_CARRIERS / 2,
+           NUM_CARRIERS / 4,
+           3 * NUM_CARRIERS / 4
+           ));
     $display("%0d union writes and %0d handoff applies checked, %0d of them from position %0d",
              union_checks, apply_checks, reestimate_applies, REESTIMATE_APPLY_WRITER);
     if (reestimate_applies == 0) fail("no re-estimate apply checked");
 
     // Judge the image bias of the one-block estimates at zero offset. The image leaves no bias
-    // over products 1 to 34, so the mean may differ from zero by the floor of each product's
-    // imaginary term (half an LSB of 34 terms against the real sum), by the floor of the gain
-    // shift, and by four standard errors of the noise.
+    // over products 1 to 34, so the mean may differ from zero by the mean rounding error of each
+    // product's imaginary term (1/128 LSB of 34 terms against the real sum, because ties round
+    // up), by the floor of the gain shift, and by four standard errors of the noise.
     if (image_estimates != NUM_CARRIERS / 2 * UNLOCKED_BLOCKS)
       fail($sformatf(
            "%0d image estimates, expected %0d", image_estimates, NUM_CARRIERS / 2 * UNLOCKED_BLOCKS
@@ -1099,7 +1144,7 @@ module tb_freq;
       mean = image_sum / real'(image_estimates);
       deviation = $sqrt((image_square_sum / real'(image_estimates) - mean * mean)
                         * real'(image_estimates) / real'(image_estimates - 1));
-      quantization_bias = 0.5 * real'(LAST_SUMMED)
+      quantization_bias = TERM_ROUNDING_BIAS * real'(LAST_SUMMED)
           / (image_read_sum / real'(image_estimates)) / (2.0 * PI);
       bias_bound = quantization_bias + real'(1 << MAX_SHIFT) / 1048576.0
           + BIAS_SIGMAS * deviation / $sqrt(real'(image_estimates));
@@ -1123,9 +1168,9 @@ module tb_freq;
   logic pilot_end_s10;
   logic trial_lock_s10;
   logic locked_s10;
-  logic quiet_s10;
-  logic idle_quiet;
-  logic [13:11] quiet_delay;
+  logic settled_s10;
+  logic idle_settled;
+  logic [13:11] settled_delay;
   iq_signs_t signs_s11;
 
   assign sign_frame_s10 = derotator_frame_pass_s10.valid && derotator_frame_pass_s10.strobe
@@ -1139,12 +1184,12 @@ module tb_freq;
       : pilot_end_s10 ? (trial[int'(derotator_frame_pass_s10.channel)] == REESTIMATE_TRIAL)
       == trial_lock_s10 : derotator_frame_pass_s10.symbol_count[0];
 
-  // Give the first payload symbol the quiet judgement of its trial and block, and pilot 35 and
+  // Give the first payload symbol the settled judgement of its trial and block, and pilot 35 and
   // every other frame pass the opposite, so that a handoff gated by another pass's judgement is
   // wrong. Cycles without a frame pass alternate.
-  assign quiet_s10 = !sign_frame_s10 ? idle_quiet
-      : first_payload_s10 ? quiet_first_payload[int'(derotator_frame_pass_s10.channel)]
-      : !quiet_first_payload[int'(derotator_frame_pass_s10.channel)];
+  assign settled_s10 = !sign_frame_s10 ? idle_settled
+      : first_payload_s10 ? settled_first_payload[int'(derotator_frame_pass_s10.channel)]
+      : !settled_first_payload[int'(derotator_frame_pass_s10.channel)];
 
   always @(posedge clk) begin
     signs_s11 <= '{
@@ -1160,13 +1205,13 @@ module tb_freq;
   // Delay the judgement to Y14
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_quiet <= 1'b0;
-      quiet_delay <= '0;
-      detector_frame_quiet_s14 <= 1'b0;
+      idle_settled <= 1'b0;
+      settled_delay <= '0;
+      detector_frame_settled_s14 <= 1'b0;
     end else begin
-      idle_quiet <= !idle_quiet;
-      quiet_delay <= {quiet_delay[12:11], quiet_s10};
-      detector_frame_quiet_s14 <= quiet_delay[13];
+      idle_settled <= !idle_settled;
+      settled_delay <= {settled_delay[12:11], settled_s10};
+      detector_frame_settled_s14 <= settled_delay[13];
     end
   end
 

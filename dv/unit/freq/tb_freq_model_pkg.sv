@@ -139,6 +139,11 @@ package tb_freq_model_pkg;
     symbol_q = int'(q) * (1 << SYMBOL_SHIFT);
   endfunction
 
+  // Term of one product added to the sum, rounded half up
+  function automatic longint product_term(longint product);
+    return shift_floor(product + (longint'(1) << (TERM_SHIFT - 1)), TERM_SHIFT);
+  endfunction
+
   // Lag-one product z(p) * conj(z(p-1)) before the shift
   function automatic void lag_product(input longint a, input longint b, input longint c,
                                       input longint d, output longint product_i,
@@ -238,28 +243,29 @@ package tb_freq_model_pkg;
     strip_pilot(symbol_i, symbol_q, position, a, b);
     if (position > 0) begin
       lag_product(a, b, model.previous_i, model.previous_q, product_i, product_q);
-      model.sum_i = saturate(model.sum_i + shift_floor(product_i, TERM_SHIFT), SUM_LIMIT);
-      model.sum_q = saturate(model.sum_q + shift_floor(product_q, TERM_SHIFT), SUM_LIMIT);
+      model.sum_i = saturate(model.sum_i + product_term(product_i), SUM_LIMIT);
+      model.sum_q = saturate(model.sum_q + product_term(product_q), SUM_LIMIT);
     end
     model.previous_i = a;
     model.previous_q = b;
     return 1'b1;
   endfunction
 
-  // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the quiet
+  // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the settled
   // judgement of the pass, its loop hold, whether the channel is blind, and the configured blocks
-  // and power target. L zeroes the value of a first handoff, a settled loop (L or quiet) that of a
-  // re-estimate, and a blind channel's re-estimate is always zero. The angle of an eligible sum is
-  // kept either way, so a test can tell a gated zero from an ineligible one.
+  // and power target. A settled loop gets zero, first handoff or re-estimate. It is settled when L
+  // is set or the judgement is, except that a blind channel heeds L alone, and a blind channel's
+  // re-estimate is always zero. The angle of an eligible sum is kept either way, so a test can
+  // tell a gated zero from an ineligible one.
   function automatic freq_outcome_t model_first_payload(
-      inout freq_model_t model, input bit found, input bit phase_locked, input bit quiet,
+      inout freq_model_t model, input bit found, input bit phase_locked, input bit settled,
       input bit loop_hold, input bit blind, input int blocks_needed, input logic [7:0] gain_target);
     freq_outcome_t result;
     result.decision = FREQ_NONE;
     result.read_i = model.sum_i;
     result.read_q = model.sum_q;
     result.weak_read = weak_sum(model.sum_i, model.sum_q, weak_limit(gain_target));
-    result.settled = phase_locked || quiet;
+    result.settled = phase_locked || (settled && !blind);
     result.blind = blind;
     result.eligible = 1'b0;
     result.shift = 0;
@@ -285,7 +291,7 @@ package tb_freq_model_pkg;
     // Take the angle of an eligible sum, and hand it off unless gated
     if (result.eligible) begin
       result.angle = sum_angle(result.read_i, result.read_q);
-      if ((result.decision == FREQ_HANDOFF) ? !phase_locked : (!result.settled && !blind))
+      if (!result.settled && (result.decision == FREQ_HANDOFF || !blind))
         result.value = angle_value(result.angle, result.shift);
     end
     return result;
