@@ -17,7 +17,7 @@ module jd_lock_detector
     input  logic           [7:0] detector_lock_gain_target_s0,
     output logic                 lock_detector_locked_s1,
     input  phase_error_t         detector_lock_error_s3,
-    output logic                 lock_detector_quiet_s4,
+    output logic                 lock_detector_settled_s4,
     output lock_event_t          lock_registers_event_s5,
     input  channel_clear_t       ingress_ctx_clear
 );
@@ -38,17 +38,16 @@ module jd_lock_detector
   localparam int unsigned MOMENT_SHIFT = 2;
   localparam int unsigned SQUARE_SHIFT = 2 * MEAN_SHIFT - MOMENT_SHIFT;
   localparam int unsigned TICK_SHIFT = 6;
+  localparam int unsigned SETTLED_COUNT_BIT = 2;
   localparam int MEAN_LIMIT = (1 << (LOCK_MEAN_WIDTH - 1)) - 1;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned LOSS_TICKS = 3;
-  localparam int unsigned TARGET_WIDTH = 8;
-  localparam int unsigned TARGET_SUM_WIDTH = TARGET_WIDTH + 1;
-  localparam int unsigned TARGET_ROUND = 8;
-  localparam int unsigned HALF_OCTAVE_SHIFT = 4;
-  localparam int unsigned HALF_OCTAVE_WIDTH = TARGET_SUM_WIDTH - HALF_OCTAVE_SHIFT;
-  localparam int unsigned LEVEL_LIMIT = 8;
-  localparam int unsigned VARIANCE_DROP_WIDTH = $clog2(LEVEL_LIMIT / 2 + 1);
-  localparam int unsigned MEAN_DROP_WIDTH = $clog2(LEVEL_LIMIT / 4 + 1);
+  localparam int unsigned DEPTH_WIDTH = POWER_LEVEL_WIDTH - 1;
+  localparam int unsigned OCTAVE_WIDTH = 2;
+  localparam int unsigned LEVEL_WIDTH = 3;
+  localparam int unsigned LEVEL_LIMIT = 3;
+  localparam int unsigned VARIANCE_DROP_WIDTH = $clog2((LEVEL_LIMIT + 1) / 2 + 1);
+  localparam int unsigned MEAN_DROP_WIDTH = $clog2((LEVEL_LIMIT + 3) / 4 + 1);
 
   typedef logic [LOCK_MOMENT_WIDTH-1:0] moment_t;
   typedef logic signed [ERROR_WIDTH-1:0] lock_error_t;
@@ -59,8 +58,9 @@ module jd_lock_detector
   typedef logic signed [VARIANCE_WIDTH-1:0] variance_t;
   typedef logic signed [STEP_WIDTH-1:0] step_t;
   typedef logic signed [SUM_WIDTH-1:0] mean_sum_t;
-  typedef logic signed [TARGET_SUM_WIDTH-1:0] target_sum_t;
-  typedef logic signed [HALF_OCTAVE_WIDTH-1:0] half_octaves_t;
+  typedef logic [DEPTH_WIDTH-1:0] depth_t;
+  typedef logic [OCTAVE_WIDTH-1:0] octaves_t;
+  typedef logic signed [LEVEL_WIDTH-1:0] level_t;
 
   // Variance thresholds in units of 2^-12 signal units squared, mean in 2^-10 signal units
   typedef struct packed {
@@ -147,13 +147,15 @@ module jd_lock_detector
     logic        blind;
     logic        hierarchical;
     logic        write;
+    octaves_t    octaves;
     thresholds_t thresholds;
   } lock_info_t;
 
   logic [5:1] update;
-  target_sum_t target_sum_s0;
-  half_octaves_t half_octaves_s0;
-  half_octaves_t level_s0;
+  power_level_t below_s0;
+  depth_t depth_s0;
+  octaves_t octaves_s0;
+  level_t level_s0;
   thresholds_t whole_s0;
   fraction_thresholds_t fractions_s0;
   thresholds_t thresholds_s0;
@@ -173,6 +175,7 @@ module jd_lock_detector
   mean_magnitude_t mean_magnitude_s3;
   variance_t variance_s3;
   logic quiet_s3;
+  logic settled_s3;
   logic loud_s3;
   phase_error_t dropped_s3;
   lock_error_t error_s3;
@@ -180,6 +183,7 @@ module jd_lock_detector
   square_t square_s3;
 
   logic quiet_s4;
+  logic settled_s4;
   logic loud_s4;
   lock_error_t error_s4;
   square_t square_s4;
@@ -220,14 +224,16 @@ module jd_lock_detector
     endcase
   endfunction
 
-  // Round the power target to half octaves, ties up
-  assign target_sum_s0 = target_sum_t'(signed'(detector_lock_gain_target_s0))
-      + target_sum_t'(TARGET_ROUND);
-  assign half_octaves_s0 = half_octaves_t'(target_sum_s0 >>> HALF_OCTAVE_SHIFT);
-
   // Scale only below unit energy. Above it the clipped error could never reach a raised
   // T_leave, and a locked channel would never lose its lock.
-  assign level_s0 = half_octaves_s0[HALF_OCTAVE_WIDTH-1] ? half_octaves_s0 : '0;
+  assign below_s0 = power_level_below(detector_lock_gain_target_s0);
+
+  // Split the level into whole octaves of amplitude for the error and up to three half octaves
+  // of power for the thresholds. Thresholds scaled by the whole level would fall under the
+  // floor of the second moment at the lowest targets.
+  assign depth_s0 = depth_t'(-below_s0);
+  assign octaves_s0 = octaves_t'(depth_s0 >> 2);
+  assign level_s0 = -level_t'(depth_s0[1:0]);
 
   // Take the entries of the target's fraction of an octave
   assign whole_s0 = select_thresholds(
@@ -263,6 +269,7 @@ module jd_lock_detector
           blind: detector_lock_blind_s0,
           hierarchical: detector_lock_hierarchical_s0,
           write: !detector_lock_hold_s0,
+          octaves: octaves_s0,
           thresholds: thresholds_s0
       };
 
@@ -349,8 +356,19 @@ module jd_lock_detector
       && (mean_magnitude_s3 < info[3].thresholds.mean);
   assign loud_s3 = variance_s3 >= variance_t'(info[3].thresholds.leave);
 
-  // Clip this symbol's error and square it
-  assign dropped_s3 = detector_lock_error_s3 >>> ERROR_DROP;
+  // Call a quiet word settled under a full decision set, or after four quiet ticks of the
+  // hierarchical or nested set, whose wide thresholds pass a loop that still turns
+  assign settled_s3 = quiet_s3 && (!(info[3].hierarchical && !ctx[3].locked)
+      || ctx[3].count[SETTLED_COUNT_BIT]);
+
+  // Bring this symbol's error to unit energy by the whole octaves, clip it and square it
+  always_comb begin
+    unique case (info[3].octaves)
+      2'd1: dropped_s3 = detector_lock_error_s3 >>> (ERROR_DROP - 1);
+      2'd2: dropped_s3 = detector_lock_error_s3;
+      default: dropped_s3 = detector_lock_error_s3 >>> ERROR_DROP;
+    endcase
+  end
 
   always_comb begin
     error_s3 = lock_error_t'(dropped_s3);
@@ -367,15 +385,16 @@ module jd_lock_detector
 
   always_ff @(posedge clk) begin
     if (update[3]) begin
-      quiet_s4  <= quiet_s3;
-      loud_s4   <= loud_s3;
-      error_s4  <= error_s3;
+      quiet_s4 <= quiet_s3;
+      settled_s4 <= settled_s3;
+      loud_s4 <= loud_s3;
+      error_s4 <= error_s3;
       square_s4 <= square_s3;
     end
   end
 
   // Hand on the judgement of every pass's word as read, whether or not the pass writes it
-  assign lock_detector_quiet_s4 = quiet_s4;
+  assign lock_detector_settled_s4 = settled_s4;
 
   // Move the lock state
   always_comb begin

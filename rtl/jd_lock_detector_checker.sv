@@ -16,7 +16,10 @@ module jd_lock_detector_checker
     input logic           [LOCK_MOMENT_WIDTH-1:0] enter_s3,
     input logic           [  LOCK_MEAN_WIDTH-2:0] mean_s3,
     input logic           [LOCK_MOMENT_WIDTH-1:0] leave_s3,
-    input logic                                   lock_detector_quiet_s4,
+    input phase_error_t                           detector_lock_error_s3,
+    input logic signed    [                  5:0] clipped_s3,
+    input logic                                   quiet_s4,
+    input logic                                   lock_detector_settled_s4,
     input channel_clear_t                         ingress_ctx_clear,
     input logic                                   bank_write_s5,
     input channel_t                               bank_write_channel_s5,
@@ -36,6 +39,8 @@ module jd_lock_detector_checker
   localparam int VARIANCE_THRESHOLD_LIMIT = 4095;
   localparam int MEAN_THRESHOLD_LIMIT = 511;
   localparam int MEAN_LIMIT = 511;
+  localparam int ERROR_LIMIT = 31;
+  localparam int SETTLED_COUNT = 4;
   localparam int unsigned LOCK_TICKS = 8;
   localparam int unsigned LOSS_TICKS = 3;
 
@@ -60,17 +65,26 @@ module jd_lock_detector_checker
   int written_mean;
   int written_count;
   int half_octaves_s3;
+  int octaves_s3;
+  int level_s3;
+  int expected_error_s3;
   thresholds_t unscaled_s3;
   thresholds_t expected_s3;
   lock_ctx_t shadow[CHANNEL_CODES];
   logic [CHANNEL_CODES-1:0] shadow_valid;
   int read_mean_s2;
   int read_moment_s2;
+  logic read_locked_s2;
+  int read_count_s2;
   int read_mean_s3;
   int read_moment_s3;
+  logic read_locked_s3;
+  int read_count_s3;
   int read_variance_s3;
   logic quiet_expected_s3;
   logic quiet_expected_s4;
+  logic settled_expected_s3;
+  logic settled_expected_s4;
 
   // Give the thresholds of each decision set at unit symbol energy
   function automatic thresholds_t unit_thresholds(input constellation_e constellation,
@@ -150,20 +164,21 @@ module jd_lock_detector_checker
     end
   end
 
-  // Scale the thresholds down by the power target in half octaves, rounded with ties up, and
-  // leave them unscaled from unit energy up
+  // Round the power target to half octaves with ties up, leave it at zero from unit energy up,
+  // and take whole octaves of amplitude from it onto the error, so that the thresholds scale by
+  // at most three half octaves
   always_comb begin
     half_octaves_s3 = ((int'(signed'(trace[COMPARE_DELAY].gain_target)) + 8 + 256) >> 4) - 16;
     if (half_octaves_s3 > 0) begin
       half_octaves_s3 = 0;
     end
+    octaves_s3 = -half_octaves_s3 / 4;
+    level_s3 = half_octaves_s3 + 4 * octaves_s3;
     unscaled_s3 =
         unit_thresholds(trace[COMPARE_DELAY].constellation, trace[COMPARE_DELAY].hierarchical);
-    expected_s3.enter =
-        scale_threshold(unscaled_s3.enter, 2 * half_octaves_s3, VARIANCE_THRESHOLD_LIMIT);
-    expected_s3.mean = scale_threshold(unscaled_s3.mean, half_octaves_s3, MEAN_THRESHOLD_LIMIT);
-    expected_s3.leave =
-        scale_threshold(unscaled_s3.leave, 2 * half_octaves_s3, VARIANCE_THRESHOLD_LIMIT);
+    expected_s3.enter = scale_threshold(unscaled_s3.enter, 2 * level_s3, VARIANCE_THRESHOLD_LIMIT);
+    expected_s3.mean = scale_threshold(unscaled_s3.mean, level_s3, MEAN_THRESHOLD_LIMIT);
+    expected_s3.leave = scale_threshold(unscaled_s3.leave, 2 * level_s3, VARIANCE_THRESHOLD_LIMIT);
   end
 
   thresholds_follow_target :
@@ -174,6 +189,25 @@ module jd_lock_detector_checker
     $error("lock thresholds %0d %0d %0d, expected %0d %0d %0d at target half octave %0d",
            $sampled(enter_s3), $sampled(mean_s3), $sampled(leave_s3), $sampled(expected_s3.enter),
            $sampled(expected_s3.mean), $sampled(expected_s3.leave), $sampled(half_octaves_s3));
+  end
+
+  // Clip floor(E3 x 2^n / 4) to 31 in magnitude
+  always_comb begin
+    expected_error_s3 = (int'(detector_lock_error_s3) <<< octaves_s3) >>> 2;
+    if (expected_error_s3 > ERROR_LIMIT) begin
+      expected_error_s3 = ERROR_LIMIT;
+    end else if (expected_error_s3 < -ERROR_LIMIT) begin
+      expected_error_s3 = -ERROR_LIMIT;
+    end
+  end
+
+  error_follows_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace[COMPARE_DELAY].symbol |-> int'(clipped_s3) == expected_error_s3)
+  else begin
+    $error("lock detector clips E3 %0d to %0d, expected %0d at %0d octaves",
+           $sampled(detector_lock_error_s3), $sampled(clipped_s3), $sampled(expected_error_s3),
+           $sampled(octaves_s3));
   end
 
   // Keep every channel's word as written and cleared
@@ -196,16 +230,23 @@ module jd_lock_detector_checker
   always_comb begin
     read_mean_s2   = 0;
     read_moment_s2 = DEFAULT_MOMENT;
+    read_locked_s2 = 1'b0;
+    read_count_s2  = 0;
     if (shadow_valid[trace[READ_DELAY].channel]) begin
       read_mean_s2   = int'(shadow[trace[READ_DELAY].channel].mean);
       read_moment_s2 = int'(shadow[trace[READ_DELAY].channel].moment);
+      read_locked_s2 = shadow[trace[READ_DELAY].channel].locked;
+      read_count_s2  = int'(shadow[trace[READ_DELAY].channel].count);
     end
   end
 
   always_ff @(posedge clk) begin
     read_mean_s3 <= read_mean_s2;
     read_moment_s3 <= read_moment_s2;
+    read_locked_s3 <= read_locked_s2;
+    read_count_s3 <= read_count_s2;
     quiet_expected_s4 <= quiet_expected_s3;
+    settled_expected_s4 <= settled_expected_s3;
   end
 
   // Judge it quiet when V = S - floor(M^2 / 256) and |M| lie below the entry thresholds
@@ -217,11 +258,24 @@ module jd_lock_detector_checker
 
   quiet_of_word_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trace[JUDGEMENT_DELAY].symbol |-> lock_detector_quiet_s4 == quiet_expected_s4)
+      trace[JUDGEMENT_DELAY].symbol |-> quiet_s4 == quiet_expected_s4)
   else begin
-    $error("lock detector judges channel %0d quiet %0b, expected %0b",
-           $sampled(trace[JUDGEMENT_DELAY].channel), $sampled(lock_detector_quiet_s4),
-           $sampled(quiet_expected_s4));
+    $error("lock detector judges quiet %0b, expected %0b on channel %0d", $sampled(quiet_s4),
+           $sampled(quiet_expected_s4), $sampled(trace[JUDGEMENT_DELAY].channel));
+  end
+
+  // Call the word settled when it is quiet and the pass judged it with a full decision set, that
+  // is not the hierarchical or nested one before lock, or its count C is at least 4
+  assign settled_expected_s3 = quiet_expected_s3
+      && (!(trace[COMPARE_DELAY].hierarchical && !read_locked_s3) || read_count_s3 >= SETTLED_COUNT);
+
+  settled_of_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace[JUDGEMENT_DELAY].symbol |-> lock_detector_settled_s4 == settled_expected_s4)
+  else begin
+    $error("lock detector judges channel %0d settled %0b, expected %0b",
+           $sampled(trace[JUDGEMENT_DELAY].channel), $sampled(lock_detector_settled_s4),
+           $sampled(settled_expected_s4));
   end
 
   // Write back every counted symbol five cycles after its read
@@ -280,7 +334,10 @@ bind jd_lock_detector jd_lock_detector_checker u_checker (
     .enter_s3                      (info[3].thresholds.enter),
     .mean_s3                       (info[3].thresholds.mean),
     .leave_s3                      (info[3].thresholds.leave),
-    .lock_detector_quiet_s4        (lock_detector_quiet_s4),
+    .detector_lock_error_s3        (detector_lock_error_s3),
+    .clipped_s3                    (error_s3),
+    .quiet_s4                      (quiet_s4),
+    .lock_detector_settled_s4      (lock_detector_settled_s4),
     .ingress_ctx_clear             (ingress_ctx_clear),
     .bank_write_s5                 (bank_write_s5),
     .bank_write_channel_s5         (info[5].channel),

@@ -15,7 +15,7 @@ module jd_phase_detector
     output logic               detector_output_phase_lock_s4,
     output lock_event_t        detector_registers_lock_s5,
     output iq_signs_t          detector_frame_iq_s2,
-    output logic               detector_frame_quiet_s4,
+    output logic               detector_frame_settled_s4,
     input  channel_clear_t     ingress_ctx_clear
 );
 
@@ -102,6 +102,8 @@ module jd_phase_detector
   logic unlocked_blind_s0;
   detector_e detector_s0;
   logic scaled_s0;
+  logic psk8_s0;
+  signal_t axis_level_s0;
   report_info_t info_s0;
   logic locked_s1;
 
@@ -111,7 +113,11 @@ module jd_phase_detector
 
   complex_t symbol_s1;
   complex_t decision_s1;
+  complex_t decision_e3_s1;
   complex_t decision_full_s1;
+  logic psk8_s1;
+  signal_t axis_level_s1;
+  signal_t axis_negative_s1;
   logic hierarchical_s1;
   detector_e detector_s1;
   logic scaled_s1;
@@ -163,6 +169,31 @@ module jd_phase_detector
       16'sd5437, -16'sd5437: return LEVEL_5437;
       default: return LEVEL_ZERO;
     endcase
+  endfunction
+
+  // Round 4096 x 2^(k/4) for the power target's half octaves k
+  function automatic signal_t axis_level(input power_level_t level);
+    signal_t value;
+    unique case (level)
+      -5'sd8:  value = 16'sd1024;
+      -5'sd7:  value = 16'sd1218;
+      -5'sd6:  value = 16'sd1448;
+      -5'sd5:  value = 16'sd1722;
+      -5'sd4:  value = 16'sd2048;
+      -5'sd3:  value = 16'sd2435;
+      -5'sd2:  value = 16'sd2896;
+      -5'sd1:  value = 16'sd3444;
+      5'sd1:   value = 16'sd4871;
+      5'sd2:   value = 16'sd5793;
+      5'sd3:   value = 16'sd6889;
+      5'sd4:   value = 16'sd8192;
+      5'sd5:   value = 16'sd9742;
+      5'sd6:   value = 16'sd11585;
+      5'sd7:   value = 16'sd13777;
+      5'sd8:   value = 16'sd16384;
+      default: value = 16'sd4096;
+    endcase
+    return value;
   endfunction
 
   // Multiply a component by a decision magnitude with shifts and adds
@@ -249,6 +280,12 @@ module jd_phase_detector
     end
   end
 
+  // Form the level of the 8PSK axis decisions early, from the configuration alone
+  assign psk8_s0 = decision_mode_s0 == DECISION_FULL && constellation_s0 == CONST_8PSK;
+  assign axis_level_s0 = axis_level(
+      power_level(derotator_detector_pass_s0.configuration.gain_target)
+  );
+
   // Give the full decision the class constellation on every blind pass, as the sign pair needs.
   // A blind pass that tracks with the full decision is classified, so its set is unchanged.
   always_comb begin
@@ -289,7 +326,7 @@ module jd_phase_detector
       .detector_lock_gain_target_s0  (derotator_detector_pass_s0.configuration.gain_target),
       .lock_detector_locked_s1       (locked_s1),
       .detector_lock_error_s3        (error_e3_s3),
-      .lock_detector_quiet_s4        (detector_frame_quiet_s4),
+      .lock_detector_settled_s4      (detector_frame_settled_s4),
       .lock_registers_event_s5       (detector_registers_lock_s5),
       .ingress_ctx_clear             (ingress_ctx_clear)
   );
@@ -318,6 +355,9 @@ module jd_phase_detector
       symbol_s1 <= derotator_detector_pass_s0.symbol;
       decision_s1 <= decision_s0;
       decision_full_s1 <= decision_full_s0;
+      psk8_s1 <= psk8_s0;
+      axis_level_s1 <= axis_level_s0;
+      axis_negative_s1 <= -axis_level_s0;
       hierarchical_s1 <= hierarchical_s0;
       detector_s1 <= detector_s0;
       scaled_s1 <= scaled_s0;
@@ -347,14 +387,19 @@ module jd_phase_detector
     end
   end
 
-  // Form the two terms of the selected detector and the signs they take
+  // Form the two terms of the selected detector and the signs they take. The e3 row takes its
+  // differences against its own point.
   function automatic terms_t detector_terms(input complex_t symbol, input complex_t point,
-                                            input detector_e detector);
+                                            input complex_t e3_point, input detector_e detector);
     difference_t difference_i;
     difference_t difference_q;
+    difference_t e3_difference_i;
+    difference_t e3_difference_q;
     terms_t terms;
     difference_i = difference_t'(symbol.i) - difference_t'(point.i);
     difference_q = difference_t'(symbol.q) - difference_t'(point.q);
+    e3_difference_i = difference_t'(symbol.i) - difference_t'(e3_point.i);
+    e3_difference_q = difference_t'(symbol.q) - difference_t'(e3_point.q);
     unique case (detector)
       DETECTOR_E1: begin
         terms.first = scale_by_level(symbol.q, level_code(point.i));
@@ -381,8 +426,8 @@ module jd_phase_detector
         terms.negate_second = symbol.q[SIGNAL_WIDTH-1] ^ difference_i[DIFFERENCE_WIDTH-1];
       end
       default: begin
-        terms.first = (symbol.i == '0) ? '0 : term_t'(difference_q) <<< SIGNAL_FRAC_BITS;
-        terms.second = (symbol.q == '0) ? '0 : term_t'(difference_i) <<< SIGNAL_FRAC_BITS;
+        terms.first = (symbol.i == '0) ? '0 : term_t'(e3_difference_q) <<< SIGNAL_FRAC_BITS;
+        terms.second = (symbol.q == '0) ? '0 : term_t'(e3_difference_i) <<< SIGNAL_FRAC_BITS;
         terms.negate_first = symbol.i[SIGNAL_WIDTH-1];
         terms.negate_second = symbol.q[SIGNAL_WIDTH-1];
       end
@@ -390,13 +435,28 @@ module jd_phase_detector
     return terms;
   endfunction
 
+  // Difference an 8PSK axis decision against the level of the power target in e3 alone. The
+  // decision keeps 4096 for the other rows and the sign pair. An 8PSK decision is on an axis
+  // exactly when one component is zero.
+  always_comb begin
+    decision_e3_s1 = decision_s1;
+    if (psk8_s1 && decision_s1.q == '0) begin
+      decision_e3_s1.i = decision_s1.i[SIGNAL_WIDTH-1] ? axis_negative_s1 : axis_level_s1;
+    end
+    if (psk8_s1 && decision_s1.i == '0) begin
+      decision_e3_s1.q = decision_s1.q[SIGNAL_WIDTH-1] ? axis_negative_s1 : axis_level_s1;
+    end
+  end
+
   // Form the terms of both decisions, because the lock state arrives late in s1
-  assign terms_s1 = detector_terms(symbol_s1, decision_s1, detector_s1);
-  assign terms_full_s1 = detector_terms(symbol_s1, decision_full_s1, detector_s1);
+  assign terms_s1 = detector_terms(symbol_s1, decision_s1, decision_e3_s1, detector_s1);
+  assign terms_full_s1 = detector_terms(symbol_s1, decision_full_s1, decision_full_s1, detector_s1);
 
   // Form e3 beside the detector in use, for the lock detector
-  assign terms_e3_s1 = detector_terms(symbol_s1, decision_s1, DETECTOR_E3);
-  assign terms_e3_full_s1 = detector_terms(symbol_s1, decision_full_s1, DETECTOR_E3);
+  assign terms_e3_s1 = detector_terms(symbol_s1, decision_s1, decision_e3_s1, DETECTOR_E3);
+  assign terms_e3_full_s1 = detector_terms(
+      symbol_s1, decision_full_s1, decision_full_s1, DETECTOR_E3
+  );
 
   // Split a value into its sign of -1, 0 or 1
   function automatic sign_t sign_of(input difference_t value);

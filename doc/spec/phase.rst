@@ -1120,6 +1120,18 @@ report phase lock. The hierarchical 16-QAM runs start at 25 and -24 degrees
 and the nested 64-QAM runs at 15 and -20 degrees, beyond the first step of
 the full decision.
 
+The 8PSK axis level is swept at one target of each k from -8 to 8 and at
+the targets -8, -9, -24, -25, 7, 8 and 127. 8PSK symbols on each axis and 0.3
+to 21 degrees beside it, at 0.9 to 1.1 times the amplitude of the target, run
+announced and as classified blind passes through every detector. Each error
+word must equal the integer model and lie within one LSB of real arithmetic
+in which the e3 row takes an axis decision at 2\ :sup:`k/4` and every other
+row at 1, except for points within 3 signal LSBs of a sign change. The
+model's D must equal the table at every k, and the level must change some e3
+words at every k but 0 and none at k = 0. Symbols of the hierarchical 16-QAM
+regions of (4096, 0) and (0, 4096) and QPSK symbols run at the same targets
+and must keep their decisions.
+
 Blind channels are swept on all 64 channels for ten frames of 300 symbols,
 each frame with a random payload constellation and a phase offset of up to 2
 degrees. Three frames in four are classified: their window starts at position
@@ -1193,15 +1205,65 @@ For the last three cases a third channel is driven with symbols of the inner
 16-QAM square whose error words the testbench chooses, so that the model's
 variance lands exactly on each threshold or stays at the level chosen.
 
-A third part drives the power target. The testbench's integer model scales
-the thresholds by the rule above, from real arithmetic, and every threshold
-is checked against the table for every target from -128 to 127 and every
-decision set. At one target of each k from -8 to 8, each decision set is
-steered onto each scaled threshold and one below it while ticks are counted,
-and random phase errors run at both ends of every k band. A QPSK carrier
-turning by 0.022 cycle per symbol at targets of -32, -48, -64, 24, 72 and 127
-must never reach phase lock, and the same carrier held at 3 degrees must lock
-within 2,000 symbols at the targets below unit energy. The settled judgement
+A third part drives the power target. The testbench's integer model takes
+the error 2\ :sup:`n` larger and scales the thresholds by k, from real
+arithmetic, and every threshold is checked against the table for every
+target from -128 to 127 and every decision set. At one target of each half
+octave from -8 to 8, each decision set is steered onto each scaled threshold
+and one below it while ticks are counted, and random phase errors run at both
+ends of every half octave. A QPSK carrier turning by 0.022 cycle per symbol
+at targets of -32, -48, -64, 24, 72 and 127 must never reach phase lock, and the same carrier held at 3 degrees must lock
+within 2,000 symbols at the targets below unit energy. So must an 8PSK
+carrier at 20 dB held at 3 degrees at the targets 0, -57, -105, -121 and
+-128, where thresholds scaled by the whole kL would lie under the floor of
+the second moment.
+
+QPSK channels driven with one E\ :sub:`3` word of alternating sign show the
+octaves n of the clip. Each word gives e = ±7, or 7 and -8, which is quiet
+at every k, or e = ±15, which is not, so the channel must lock or not as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - n
+     - Words that lock
+     - Words that never lock
+   * - -56
+     - 0
+     - ±30
+     -
+   * - -57
+     - 1
+     - ±14
+     - ±30
+   * - -120
+     - 1
+     - ±15
+     - ±30
+   * - -121, -128
+     - 2
+     - ±7
+     - ±15
+
+Held passes judge a 16-QAM word at each count on its way to lock, and the
+settled output must then follow the rule, as below. A coasting pilot judges
+the same word with the full decision's thresholds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision set and word
+     - Required
+   * - full, first quiet word (C = 0)
+     - settled
+   * - hierarchical, quiet with C = 0 to 3
+     - not settled
+   * - hierarchical, quiet with C = 4 to 7
+     - settled
+
+The settled judgement
 that the phase detector hands to the frame sync is compared with the model
 on every symbol pass, including passes under ``loop_hold``, coasting pilots
 (judged with the full decision's thresholds) and blind passes, and a

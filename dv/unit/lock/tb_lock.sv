@@ -55,7 +55,8 @@ module tb_lock;
     bit       locked;
     bit       acquired;
     bit       lost;
-    bit       quiet;
+    bit       settled;
+    int       required;
     int       kind;
     int       variance;
     int       mean;
@@ -83,7 +84,7 @@ module tb_lock;
   phase_error_write_t error_write;
   phase_status_t status;
   logic phase_lock;
-  logic quiet;
+  logic settled;
   lock_event_t lock_event;
   channel_clear_t clear;
 
@@ -103,7 +104,7 @@ module tb_lock;
       .detector_output_phase_lock_s4(phase_lock),
       .detector_registers_lock_s5   (lock_event),
       .detector_frame_iq_s2         (),
-      .detector_frame_quiet_s4      (quiet),
+      .detector_frame_settled_s4    (settled),
       .ingress_ctx_clear            (clear)
   );
 
@@ -215,21 +216,32 @@ module tb_lock;
               phase_lock,
               head.locked
               ));
-        check(quiet == head.quiet, $sformatf(
-              "%s symbol %0d (%s): quiet %0b, reference %0b for V %0d and M %0d",
+        check(settled == head.settled, $sformatf(
+              "%s symbol %0d (%s): settled %0b, reference %0b for V %0d and M %0d",
               channels[head.index].name,
               head.symbol,
               kind_name(
                   head.kind
               ),
-              quiet,
-              head.quiet,
+              settled,
+              head.settled,
               head.variance,
               head.mean
               ));
-        judged[head.kind][head.quiet]++;
-        design_judged[head.kind][quiet]++;
-        if (quiet != head.quiet) judgement_errors[head.kind]++;
+        if (head.required >= 0)
+          check_always(settled == head.required[0], $sformatf(
+                       "%s symbol %0d (%s): settled %0b, the rule gives %0b",
+                       channels[head.index].name,
+                       head.symbol,
+                       kind_name(
+                           head.kind
+                       ),
+                       settled,
+                       head.required[0]
+                       ));
+        judged[head.kind][head.settled]++;
+        design_judged[head.kind][settled]++;
+        if (settled != head.settled) judgement_errors[head.kind]++;
         if (phase_lock) begin
           channels[head.index].design_locked++;
           if (channels[head.index].design_first_lock < 0)
@@ -290,6 +302,8 @@ module tb_lock;
     real amplitude;
     int  a_i;
     int  a_q;
+    int  e3_i;
+    int  e3_q;
     int  error;
     bit  locked;
     bit  acquired;
@@ -336,7 +350,7 @@ module tb_lock;
 
     // Predict the error word and the lock state from the model
     locked = channels[index].model.locked;
-    judgement = lock_quiet(
+    judgement = lock_settled(
         channels[index].model,
         mode,
         channels[index].hierarchical,
@@ -347,7 +361,10 @@ module tb_lock;
     mean = channels[index].model.mean;
     decide(mode, channels[index].hierarchical && !locked, pilot, int'(flags.pilot_label),
            int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
-    error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+    e3_i = a_i;
+    e3_q = a_q;
+    e3_point(mode, pilot, channels[index].gain_target, e3_i, e3_q);
+    error = error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), e3_i, e3_q);
     if (locked && !pilot && !blind && channels[index].hierarchical) begin
       int hier_i;
       int hier_q;
@@ -376,20 +393,21 @@ module tb_lock;
     kind = pilot ? PASS_COASTING : (hold_loop ? PASS_HELD : (blind ? PASS_BLIND : PASS_WRITTEN));
     expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                            channel: pass.channel, error: error, locked: locked,
-                           acquired: acquired, lost: lost, quiet: judgement, kind: kind,
-                           variance: variance, mean: mean});
+                           acquired: acquired, lost: lost, settled: judgement, required: -1,
+                           kind: kind, variance: variance, mean: mean});
     if (acquired || lost) begin
       event_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                             channel: pass.channel, error: error, locked: locked,
-                            acquired: acquired, lost: lost, quiet: judgement, kind: kind,
-                            variance: variance, mean: mean});
+                            acquired: acquired, lost: lost, settled: judgement, required: -1,
+                            kind: kind, variance: variance, mean: mean});
     end
     channels[index].symbols++;
   endtask
 
   // Send a symbol whose e3 error word is exactly the given value, inside the inner 16-QAM square
   task automatic send_word(input int index, input int word, input int base = 1295,
-                           input bit held = 1'b0, input bit coasting = 1'b0);
+                           input bit held = 1'b0, input bit coasting = 1'b0,
+                           input int required = -1);
     int a_i;
     int a_q;
     int error;
@@ -419,7 +437,7 @@ module tb_lock;
     flags.pilot = coasting;
     freq = '0;
     locked = channels[index].model.locked;
-    judgement = lock_quiet(
+    judgement = lock_settled(
         channels[index].model,
         channels[index].mode,
         channels[index].hierarchical,
@@ -441,17 +459,22 @@ module tb_lock;
     kind = coasting ? PASS_COASTING : (held ? PASS_HELD : PASS_WRITTEN);
     expect_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                            channel: pass.channel, error: error, locked: locked,
-                           acquired: acquired, lost: lost, quiet: judgement, kind: kind,
-                           variance: variance, mean: mean});
+                           acquired: acquired, lost: lost, settled: judgement,
+                           required: required, kind: kind, variance: variance, mean: mean});
     if (acquired || lost) begin
       event_queue.push_back('{cycle: cycle, index: index, symbol: channels[index].symbols,
                             channel: pass.channel, error: error, locked: locked,
-                            acquired: acquired, lost: lost, quiet: judgement, kind: kind,
-                            variance: variance, mean: mean});
+                            acquired: acquired, lost: lost, settled: judgement,
+                            required: required, kind: kind, variance: variance, mean: mean});
     end
     channels[index].symbols++;
     repeat (MIN_SPACING - 1) next_cycle();
   endtask
+
+  // Error word E3 whose clipped lock error is e at the channel's power target
+  function automatic int word_for(input int index, input int e);
+    return e * (4 >> lock_octaves(channels[index].gain_target));
+  endfunction
 
   function automatic int variance_of(input lock_state_t state);
     return state.moment - floor_shift(longint'(state.mean) * state.mean, 8);
@@ -471,13 +494,13 @@ module tb_lock;
     hit = 1'b0;
     for (int e = -20; e <= 20; e++) begin
       trial = channels[index].model;
-      lock_update(trial, 4 * e, 1, channels[index].mode, channels[index].hierarchical, 1'b0,
-                  acquired, lost, channels[index].gain_target);
+      lock_update(trial, word_for(index, e), 1, channels[index].mode, channels[index].hierarchical,
+                  1'b0, acquired, lost, channels[index].gain_target);
       variance = variance_of(trial);
       if ((side < 0 && variance > target) || (side > 0 && variance < target)) continue;
       if (magnitude(variance - target) < best_distance) begin
         best_distance = magnitude(variance - target);
-        best = 4 * e;
+        best = word_for(index, e);
       end
     end
     hit = best_distance == 0;
@@ -571,12 +594,12 @@ module tb_lock;
     hit = 1'b0;
     for (int e = -31; e <= 31; e++) begin
       trial = channels[index].model;
-      lock_update(trial, 4 * e, 1, channels[index].mode, channels[index].hierarchical, 1'b0,
-                  acquired, lost, channels[index].gain_target);
+      lock_update(trial, word_for(index, e), 1, channels[index].mode, channels[index].hierarchical,
+                  1'b0, acquired, lost, channels[index].gain_target);
       if (trial.mean > target) continue;
       if (target - trial.mean < best_distance) begin
         best_distance = target - trial.mean;
-        best = 4 * e;
+        best = word_for(index, e);
       end
     end
     hit = best_distance == 0;
@@ -904,11 +927,13 @@ module tb_lock;
         listed   = lock_thresholds(SET_MODES[set], SET_HIERARCHICAL[set]);
         limits   = target_thresholds(SET_MODES[set], SET_HIERARCHICAL[set], target);
         expected = listed;
+
+        // Scale by the half octaves left over whole octaves, the remainder of kL / 4
         if (target < -8)
           expected = '{
-              enter: scaled_variance(listed.enter, target_step(target)),
-              mean: scaled_mean(listed.mean, target_step(target)),
-              leave: scaled_variance(listed.leave, target_step(target))
+              enter: scaled_variance(listed.enter, target_step(target) % 4),
+              mean: scaled_mean(listed.mean, target_step(target) % 4),
+              leave: scaled_variance(listed.leave, target_step(target) % 4)
           };
         check_always(limits == expected, $sformatf(
                      "%s gain_target %0d: thresholds %0d/%0d/%0d, expected %0d/%0d/%0d",
@@ -948,8 +973,8 @@ module tb_lock;
     int variance;
     int miss;
     trial = state;
-    lock_update(trial, 4 * e, symbol, channels[index].mode, channels[index].hierarchical, 1'b0,
-                acquired, lost, channels[index].gain_target);
+    lock_update(trial, word_for(index, e), symbol, channels[index].mode,
+                channels[index].hierarchical, 1'b0, acquired, lost, channels[index].gain_target);
     variance = variance_of(trial);
     miss = 0;
     if (variance_target >= 0) miss += magnitude(variance - variance_target);
@@ -988,11 +1013,11 @@ module tb_lock;
                  trial, cost, exact);
       if (exact) begin
         hit = 1'b1;
-        return 4 * word_of_step(step);
+        return word_for(index, word_of_step(step));
       end
       if (cost < best_cost) begin
         best_cost = cost;
-        best = 4 * word_of_step(step);
+        best = word_for(index, word_of_step(step));
       end
     end
     if (best_cost > 400) return best;
@@ -1004,7 +1029,7 @@ module tb_lock;
         steer_cost(trial, index, channels[index].symbols + 1, word_of_step(next), variance_low,
                    variance_high, mean_limit, variance_target, mean_target, -1, second, cost,
                    exact);
-        if (exact) return 4 * word_of_step(step);
+        if (exact) return word_for(index, word_of_step(step));
       end
     end
     return best;
@@ -1246,6 +1271,167 @@ module tb_lock;
              edge_skips, errors - first_errors);
   endtask
 
+  // Judge one word settled by a held and by a coasting pass, and give the rule's answer for the
+  // held one
+  task automatic judge_settled(input int index, input int required);
+    send_word(index, 0, 1295, 1'b1, 1'b0, required);
+    send_word(index, 0, 1295, 1'b0, 1'b1);
+  endtask
+
+  // A quiet word is settled at once under a full decision set, and under the hierarchical set
+  // only from four quiet ticks on
+  task automatic test_settled();
+    int first_errors;
+    first_errors = errors;
+    $display("tb_lock: settled judgement under a full and under the hierarchical decision set");
+    for (int set = 0; set < 2; set++) begin
+      bit hierarchical;
+      hierarchical = set == 1;
+      channels[2] = new_channel(
+          hierarchical ? "16-QAM hierarchical settled" : "16-QAM full settled",
+          6'd17,
+          MODEL_16QAM,
+          20.0,
+          0.0,
+          hierarchical
+      );
+      restart_channel(2);
+
+      // Bring the word down to the first quiet read, where C is still 0
+      for (
+          int count = 0;
+          count < 1000 && !lock_quiet(channels[2].model, MODEL_16QAM, hierarchical, 1'b0);
+          count++
+      )
+      send_word(2, 0);
+      check_always(lock_quiet(channels[2].model, MODEL_16QAM, hierarchical, 1'b0
+                   ) && channels[2].model.count == 0, $sformatf(
+                   "%s: no quiet word with C = 0", channels[2].name));
+      $display("tb_lock: %s: quiet with C = 0 at symbol %0d, the rule gives settled %0b",
+               channels[2].name, channels[2].symbols, !hierarchical);
+      judge_settled(2, hierarchical ? 0 : 1);
+      if (!hierarchical) continue;
+
+      // Count quiet ticks up to C = 7, judging the word at each
+      for (int ticks = 1; ticks <= 7; ticks++) begin
+        for (int count = 0; count < 200 && channels[2].model.count < ticks; count++)
+        send_word(2, 0);
+        check_always(channels[2].model.count == ticks && !channels[2].model.locked, $sformatf(
+                     "%s: C = %0d not reached", channels[2].name, ticks));
+        $display("tb_lock: %s: quiet with C = %0d at symbol %0d, the rule gives settled %0b",
+                 channels[2].name, ticks, channels[2].symbols, ticks >= 4);
+        judge_settled(2, ticks >= 4 ? 1 : 0);
+      end
+
+      // Leave the acquisition set at lock, after which the pass judges with the full set
+      for (int count = 0; count < 200 && !channels[2].model.locked; count++) send_word(2, 0);
+      check_always(channels[2].model.locked, $sformatf("%s: no lock", channels[2].name));
+      send_word(2, 0);
+      judge_settled(2, -1);
+    end
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+    $display("tb_lock: settled judgement: %0d checks failed", errors - first_errors);
+  endtask
+
+  // One case of the clipped error: a power target, a word of alternating sign and the outcome
+  typedef struct {
+    int target;
+    int word;
+    bit locks;
+  } clip_case_t;
+
+  // Alternate the sign of one E3 word on QPSK channels either side of the octave steps of the
+  // error. Each word gives e = +-7, or 7 and -8, which is quiet, or e = +-15, which is not, so the
+  // lock tells the octaves n that the pass used.
+  task automatic test_normalized_clip();
+    clip_case_t cases[9] = '{
+        '{target: -56, word: 30, locks: 1'b1},
+        '{target: -57, word: 30, locks: 1'b0},
+        '{target: -57, word: 14, locks: 1'b1},
+        '{target: -120, word: 15, locks: 1'b1},
+        '{target: -120, word: 30, locks: 1'b0},
+        '{target: -121, word: 15, locks: 1'b0},
+        '{target: -121, word: 7, locks: 1'b1},
+        '{target: -128, word: 15, locks: 1'b0},
+        '{target: -128, word: 7, locks: 1'b1}
+    };
+    int octave_targets[5] = '{-56, -57, -120, -121, -128};
+    int expected_octaves[5] = '{0, 1, 1, 2, 2};
+    int expected_levels[5] = '{-3, 0, -3, 0, 0};
+    int clip_words[8] = '{100, 100, -7, -7, -7, -40, 30, -30};
+    int clip_targets[8] = '{-56, -57, -56, -57, -121, -128, 0, 0};
+    int clip_values[8] = '{25, 31, -2, -4, -7, -31, 7, -8};
+    int first_errors;
+    first_errors = errors;
+    $display("tb_lock: error taken whole octaves larger at targets -56 to -128");
+
+    // Check the reference's octaves, remaining half octaves and clip
+    foreach (octave_targets[n]) begin
+      int octaves;
+      int level;
+      octaves = lock_octaves(octave_targets[n]);
+      level   = threshold_step(octave_targets[n]);
+      check_always(octaves == expected_octaves[n] && level == expected_levels[n], $sformatf(
+                   "gain_target %0d: n %0d and k %0d in the reference, expected %0d and %0d",
+                   octave_targets[n],
+                   octaves,
+                   level,
+                   expected_octaves[n],
+                   expected_levels[n]
+                   ));
+    end
+    foreach (clip_words[n]) begin
+      int clipped;
+      clipped = clipped_error(clip_words[n], clip_targets[n]);
+      check_always(clipped == clip_values[n], $sformatf(
+                   "E3 %0d at gain_target %0d clips to %0d in the reference, expected %0d",
+                   clip_words[n],
+                   clip_targets[n],
+                   clipped,
+                   clip_values[n]
+                   ));
+    end
+
+    // Run every case on its own channel from a clear
+    foreach (cases[k]) begin
+      channels[3+k] = new_channel(
+          $sformatf(
+              "QPSK words of +-%0d at gain_target %0d", cases[k].word, cases[k].target
+          ),
+          channel_t'(20 + k),
+          MODEL_QPSK,
+          20.0,
+          0.0,
+          1'b0,
+          cases[k].target
+      );
+      clear = '{valid: 1'b1, channel: channel_t'(20 + k)};
+      next_cycle();
+    end
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+    for (int symbol = 0; symbol < 1200; symbol++) begin
+      foreach (cases[k]) send_word(3 + k, symbol % 2 == 0 ? cases[k].word : -cases[k].word, 2896);
+    end
+    repeat (OUTPUT_DELAY + 4) next_cycle();
+    foreach (cases[k]) begin
+      $display("tb_lock: %s (n %0d): reference locked %0b, design lock event at %0d",
+               channels[3+k].name, lock_octaves(cases[k].target), channels[3+k].model.locked,
+               channels[3+k].acquired_at.size() > 0 ? channels[3+k].acquired_at[0] : -1);
+      check_always(
+          channels[3+k].model.locked == cases[k].locks
+            && (channels[3+k].acquired_at.size() > 0) == cases[k].locks
+            && (channels[3+k].design_locked > 0) == cases[k].locks,
+          $sformatf(
+          "%s: %0d lock events, reference locked %0b, expected %s",
+          channels[3+k].name,
+          channels[3+k].acquired_at.size(),
+          channels[3+k].model.locked,
+          cases[k].locks ? "a lock" : "none"
+          ));
+    end
+    $display("tb_lock: normalized clip: %0d checks failed", errors - first_errors);
+  endtask
+
   // Send held and coasting passes on the word as it stands, counting those whose judgement would
   // differ under the table's thresholds or under thresholds scaled by the full k, and the
   // coasting pilots whose judgement would differ under the hierarchical set
@@ -1255,9 +1441,10 @@ module tb_lock;
     lock_state_t word;
     int step;
     bit coasting;
+    bit acquisition;
     bit judgement;
-    bit table_quiet;
-    bit full_quiet;
+    bit table_settled;
+    bit full_settled;
     step = target_step(channels[index].gain_target);
     for (int count = 0; count < 6; count++) begin
       coasting = count >= 3;
@@ -1268,17 +1455,20 @@ module tb_lock;
           leave: scaled_variance(listed.leave, step)
       };
       word = channels[index].model;
-      judgement = lock_quiet(
+      acquisition = channels[index].hierarchical && !coasting && !word.locked;
+      judgement = lock_settled(
           word,
           channels[index].mode,
           channels[index].hierarchical,
           coasting,
           channels[index].gain_target
       );
-      table_quiet = variance_of(word) < listed.enter && magnitude(word.mean) < listed.mean;
-      full_quiet = variance_of(word) < full.enter && magnitude(word.mean) < full.mean;
-      if (judgement != table_quiet || judgement != full_quiet) telling++;
-      if (coasting && judgement != lock_quiet(
+      table_settled = variance_of(word) < listed.enter && magnitude(word.mean) < listed.mean &&
+          (!acquisition || word.count >= SETTLED_TICKS);
+      full_settled = variance_of(word) < full.enter && magnitude(word.mean) < full.mean &&
+          (!acquisition || word.count >= SETTLED_TICKS);
+      if (judgement != table_settled || judgement != full_settled) telling++;
+      if (coasting && judgement != lock_settled(
               word,
               channels[index].mode,
               channels[index].hierarchical,
@@ -1299,7 +1489,7 @@ module tb_lock;
     int pilot_telling;
     first_errors  = errors;
     pilot_telling = 0;
-    $display("tb_lock: quiet judgement of held and coasting passes at %0d power targets",
+    $display("tb_lock: settled judgement of held and coasting passes at %0d power targets",
              $size(targets));
     foreach (targets[t]) begin
       channels[2] = new_channel(
@@ -1327,6 +1517,17 @@ module tb_lock;
                  channels[2].model, MODEL_16QAM, 1'b1, 1'b0, targets[t]));
         judge_still(2, telling, pilot_telling);
       end
+
+      // Hold a low variance with a small mean, where the full set of the pilots tells the scaled
+      // thresholds from the table's before the hierarchical set counts four quiet ticks
+      for (int count = 0; count < 150; count++) begin
+        bit hit;
+        send_word(2, steer_within(2, -UNBOUNDED, UNBOUNDED, UNBOUNDED, 60, 0, hit));
+      end
+      $display("tb_lock: %s: variance %0d mean %0d, C %0d, settled %0b", channels[2].name,
+               variance_of(channels[2].model), channels[2].model.mean, channels[2].model.count,
+               lock_settled(channels[2].model, MODEL_16QAM, 1'b1, 1'b0, targets[t]));
+      judge_still(2, telling, pilot_telling);
       repeat (OUTPUT_DELAY + 4) next_cycle();
       $display("tb_lock: %s: %0d held or coasting passes tell the lock thresholds from others",
                channels[2].name, telling);
@@ -1342,7 +1543,7 @@ module tb_lock;
     check_always(
         pilot_telling > 0,
         "no coasting pilot tells the full decision's thresholds from the hierarchical ones");
-    $display("tb_lock: quiet judgement: %0d checks failed", errors - first_errors);
+    $display("tb_lock: held and coasting judgement: %0d checks failed", errors - first_errors);
   endtask
 
   // Run a list of channels together from the default context, with their profiles of phase
@@ -1371,6 +1572,7 @@ module tb_lock;
   // A QPSK carrier turning below unit energy must never lock, and the same carrier held still must
   task automatic test_turning();
     int targets[6] = '{-32, -48, -64, 24, 72, 127};
+    int psk_targets[5] = '{0, -57, -105, -121, -128};
     real snrs[2] = '{100.0, 20.0};
     int total;
     int first_errors;
@@ -1404,6 +1606,24 @@ module tb_lock;
           total++;
         end
       end
+    end
+
+    // Hold an 8PSK carrier at 3 degrees, down to the targets where the thresholds scaled by the
+    // whole level would lie under the floor of the second moment
+    foreach (psk_targets[t]) begin
+      channels[3+total] = new_channel(
+          $sformatf(
+              "8PSK held at 3 deg gain_target %0d 20 dB", psk_targets[t]
+          ),
+          6'd0,
+          MODEL_8PSK,
+          20.0,
+          3.0,
+          1'b0,
+          psk_targets[t]
+      );
+      channels[3+total].profile = '{3.0, 3.0, 3.0};
+      total++;
     end
     run_together(3, total, TURNING_SYMBOLS);
     for (int k = 0; k < total; k++) begin
@@ -1667,6 +1887,8 @@ module tb_lock;
     test_threshold_edges();
     test_mean_edge();
     test_quiet_judgement();
+    test_settled();
+    test_normalized_clip();
     test_held();
     test_scaled_rule();
     test_turning();
@@ -1678,7 +1900,7 @@ module tb_lock;
     // Show the judgements seen on every kind of pass, and fail a kind that never saw both
     for (int kind = 0; kind < PASS_KINDS; kind++) begin
       $display(
-          "tb_lock: %s passes judged quiet %0d, not quiet %0d; the design %0d and %0d; %0d differ",
+          "tb_lock: %s passes judged settled %0d, not settled %0d; the design %0d and %0d; %0d differ",
           kind_name(kind), judged[kind][1], judged[kind][0], design_judged[kind][1],
           design_judged[kind][0], judgement_errors[kind]);
       check_always(judged[kind][0] > 0 && (kind == PASS_BLIND || judged[kind][1] > 0), $sformatf(

@@ -16,6 +16,8 @@ package tb_lock_model_pkg;
   localparam int TICK_PERIOD = 64;
   localparam int LOCK_TICKS = 8;
   localparam int LOSS_TICKS = 3;
+  localparam int SETTLED_TICKS = 4;
+  localparam int ERROR_LIMIT = 31;
 
   typedef struct {
     int mean;
@@ -57,16 +59,44 @@ package tb_lock_model_pkg;
     endcase
   endfunction
 
+  function automatic int floor_shift(input longint value, input int shift);
+    longint divisor;
+    longint quotient;
+    divisor  = longint'(1) << shift;
+    quotient = value / divisor;
+    if (value % divisor != 0 && value < 0) quotient--;
+    return int'(quotient);
+  endfunction
+
   // Power target in half octaves, rounded with ties up
   function automatic int target_step(input int gain_target);
     return (gain_target + 8) >>> 4;
   endfunction
 
-  // Half octaves of the lock thresholds, which scale only below unit energy
+  // Half octaves kL of the power target below unit energy, 0 from unit energy up
   function automatic int lock_step(input int gain_target);
     int step;
     step = target_step(gain_target);
     return step > 0 ? 0 : step;
+  endfunction
+
+  // Whole octaves n of amplitude by which the lock detector takes the error larger
+  function automatic int lock_octaves(input int gain_target);
+    return (-lock_step(gain_target)) >> 2;
+  endfunction
+
+  // Half octaves k = kL + 4n left for the thresholds, -3 to 0
+  function automatic int threshold_step(input int gain_target);
+    return lock_step(gain_target) + 4 * lock_octaves(gain_target);
+  endfunction
+
+  // Clipped lock error e = min(31, max(-31, floor(E3 x 2^n / 4)))
+  function automatic int clipped_error(input int error_word, input int gain_target);
+    int clipped;
+    clipped = floor_shift(longint'(error_word) * (longint'(1) << lock_octaves(gain_target)), 2);
+    if (clipped > ERROR_LIMIT) clipped = ERROR_LIMIT;
+    if (clipped < -ERROR_LIMIT) clipped = -ERROR_LIMIT;
+    return clipped;
   endfunction
 
   function automatic int power_shift(input int value, input int shift);
@@ -102,7 +132,7 @@ package tb_lock_model_pkg;
     thresholds_t base;
     int step;
     base = lock_thresholds(mode, hierarchical);
-    step = lock_step(gain_target);
+    step = threshold_step(gain_target);
     return
     '{
         enter: scaled_variance(base.enter, step),
@@ -110,15 +140,6 @@ package tb_lock_model_pkg;
         leave: scaled_variance(base.leave, step)
     }
     ;
-  endfunction
-
-  function automatic int floor_shift(input longint value, input int shift);
-    longint divisor;
-    longint quotient;
-    divisor  = longint'(1) << shift;
-    quotient = value / divisor;
-    if (value % divisor != 0 && value < 0) quotient--;
-    return int'(quotient);
   endfunction
 
   function automatic int word_variance(input lock_state_t state);
@@ -138,6 +159,19 @@ package tb_lock_model_pkg;
         gain_target
     );
     return word_variance(state) < thresholds.enter && magnitude(state.mean) < thresholds.mean;
+  endfunction
+
+  // Judge the word settled: quiet, and judged either with the thresholds of a full decision set
+  // or, under the hierarchical or nested set before lock, with a count C of at least 4
+  function automatic bit lock_settled(input lock_state_t state, input int mode,
+                                      input bit hierarchical, input bit frame_pilot,
+                                      input int gain_target = 0);
+    bit acquisition_set;
+    acquisition_set = hierarchical && !frame_pilot && !state.locked
+        && (mode == MODEL_16QAM || mode == MODEL_64QAM);
+    return lock_quiet(
+        state, mode, hierarchical, frame_pilot, gain_target
+    ) && (!acquisition_set || state.count >= SETTLED_TICKS);
   endfunction
 
   // Advance one channel by one symbol with the e3 error word E3 at its power target, unless the
@@ -192,9 +226,7 @@ package tb_lock_model_pkg;
         state.count++;
       end
     end
-    clipped = floor_shift(longint'(error_word), 2);
-    if (clipped > 31) clipped = 31;
-    if (clipped < -31) clipped = -31;
+    clipped = clipped_error(error_word, gain_target);
     shift = acquiring ? ACQUISITION_SHIFT : SMOOTHING_SHIFT;
     state.mean = state.mean +
         floor_shift(longint'(clipped * 32 - state.mean + (1 << (shift - 1))), shift);
@@ -213,6 +245,21 @@ package tb_lock_model_pkg;
 
   function automatic int with_sign(input int level, input int value);
     return value < 0 ? -level : level;
+  endfunction
+
+  // Level D of the 8PSK axis decisions in e3, 4096 x 2^(k/4) rounded half up, k of the power
+  // target from -8 to 8
+  function automatic int axis_level(input int gain_target);
+    return round_half_up(4096.0 * $pow(2.0, real'(target_step(gain_target)) / 4.0));
+  endfunction
+
+  // Point that the e3 row takes its differences against: an 8PSK decision on an axis moves to
+  // the level D, every other decision stays
+  function automatic void e3_point(input int mode, input bit pilot, input int gain_target,
+                                   inout int a_i, inout int a_q);
+    if (mode != MODEL_8PSK || pilot) return;
+    if (a_q == 0) a_i = with_sign(axis_level(gain_target), a_i);
+    if (a_i == 0) a_q = with_sign(axis_level(gain_target), a_q);
   endfunction
 
   function automatic int full_level(input int value, input int mode);

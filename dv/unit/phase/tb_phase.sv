@@ -489,6 +489,8 @@ module tb_phase;
     int mode;
     int a_i;
     int a_q;
+    int e3_i;
+    int e3_q;
     int detector;
     bit pilot;
     mode  = decision_code(pass, flags);
@@ -498,7 +500,15 @@ module tb_phase;
                               a_i, a_q);
     detector = tb_lock_model_pkg::detector_in_use(
         int'(pass.configuration.detector), pass.configuration.constellation_mode == MODE_BLIND);
-    exact_e3 = tb_lock_model_pkg::error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q);
+
+    // Take the e3 row against the 8PSK axis level of the power target
+    e3_i = a_i;
+    e3_q = a_q;
+    tb_lock_model_pkg::e3_point(mode, pilot, int'($signed(pass.configuration.gain_target)), e3_i,
+                                e3_q);
+    exact_e3 =
+        tb_lock_model_pkg::error_word(2, int'(pass.symbol.i), int'(pass.symbol.q), e3_i, e3_q);
+    if (detector == 2) return exact_e3;
     return tb_lock_model_pkg::error_word(
         detector, int'(pass.symbol.i), int'(pass.symbol.q), a_i, a_q
     );
@@ -784,7 +794,7 @@ module tb_phase;
   task automatic drive_open(input int mode_code, input int detector, input bit hierarchical,
                             input real in_i, input real in_q, input frame_flags_t flags,
                             input bit strobe, input bit drain, input bit compare,
-                            input int expected, input int group);
+                            input int expected, input int group, input int gain_target = 0);
     rotated_pass_t pass;
     bit locked;
     bit acquired;
@@ -807,6 +817,7 @@ module tb_phase;
     pass.configuration.constellation_mode = constellation_mode_e'(mode_code);
     pass.configuration.detector = detector_e'(detector);
     pass.configuration.hierarchical = hierarchical;
+    pass.configuration.gain_target = 8'(gain_target);
     pass.symbol.i = quantize(in_i);
     pass.symbol.q = quantize(in_q);
 
@@ -1625,6 +1636,163 @@ module tb_phase;
     end
   endtask
 
+  // 8PSK symbols on and near the axes at the amplitude of the power target, announced and as a
+  // classified blind pass, through every detector. The e3 row takes an axis decision against the
+  // level D of the target, every other row against 4096. The hierarchical 16-QAM (4096, 0) point
+  // and QPSK keep their levels.
+  task automatic test_axis_level();
+    int named_targets[7] = '{-8, -9, -24, -25, 8, 7, 127};
+    int named_levels[7] = '{4096, 3444, 3444, 2896, 4871, 4096, 16384};
+    int table_levels[17] = '{
+        1024,
+        1218,
+        1448,
+        1722,
+        2048,
+        2435,
+        2896,
+        3444,
+        4096,
+        4871,
+        5793,
+        6889,
+        8192,
+        9742,
+        11585,
+        13777,
+        16384
+    };
+    real offsets[13] = '{0.0, 0.3, -0.3, 1.0, -1.0, 3.0, -3.0, 8.0, -8.0, 15.0, -15.0, 21.0, -21.0};
+    real radii[5] = '{1.0, 0.9, 0.97, 1.03, 1.1};
+    int targets[$];
+    frame_flags_t flags;
+    real amplitude;
+    real level;
+    real symbol_i;
+    real symbol_q;
+    real decision_i;
+    real decision_q;
+    real distance;
+    real sign_margin;
+    real value;
+    int used;
+    int first_errors;
+    first_errors = errors;
+
+    // Check the model's level against the table at every k and at the named targets
+    for (int k = -8; k <= 8; k++) targets.push_back(16 * k > 127 ? 127 : 16 * k);
+    foreach (named_targets[n]) targets.push_back(named_targets[n]);
+    foreach (targets[t]) begin
+      int model_level;
+      int listed;
+      model_level = tb_lock_model_pkg::axis_level(targets[t]);
+      listed = t < 17 ? table_levels[t] : named_levels[t-17];
+      check(model_level == listed, $sformatf(
+            "model axis level %0d at gain_target %0d, the table gives %0d",
+            model_level,
+            targets[t],
+            listed
+            ));
+    end
+
+    clear_sweep = 1'b1;
+    foreach (targets[t]) begin
+      int moved;
+      int passes;
+      amplitude = $pow(2.0, real'(targets[t]) / 64.0);
+      level = $pow(2.0, real'(tb_lock_model_pkg::target_step(targets[t])) / 4.0);
+      moved = 0;
+      passes = 0;
+      for (int axis = 0; axis < 4; axis++) begin
+        foreach (offsets[o]) begin
+          foreach (radii[r]) begin
+            symbol_i = amplitude * radii[r] * $cos((90.0 * axis + offsets[o]) * PI / 180.0);
+            symbol_q = amplitude * radii[r] * $sin((90.0 * axis + offsets[o]) * PI / 180.0);
+
+            // Decide in real arithmetic and move an axis decision to the real level in e3
+            decide(1, symbol_i, symbol_q, decision_i, decision_q, distance);
+            for (int blind = 0; blind < 2; blind++) begin
+              for (int detector = 0; detector < 5; detector++) begin
+                real point_i;
+                real point_q;
+                int  e3_i;
+                int  e3_q;
+                int  a_i;
+                int  a_q;
+                used = tb_lock_model_pkg::detector_in_use(detector, 1'(blind));
+                point_i = decision_i;
+                point_q = decision_q;
+                if (used == 2 && absolute(decision_q) < 1.0e-9) point_i = level * sign(decision_i);
+                if (used == 2 && absolute(decision_i) < 1.0e-9) point_q = level * sign(decision_q);
+                value = detect(used, symbol_i, symbol_q, point_i, point_q, sign_margin);
+                flags = '0;
+                if (blind == 1) begin
+                  flags.frame_lock = 1'b1;
+                  flags.class_applied = 1'b1;
+                  flags.class_constellation = CONST_8PSK;
+                end
+                drive_open(blind == 1 ? 0 : 2, detector, 1'($urandom), symbol_i, symbol_q, flags,
+                           1'b1, 1'b0, distance >= MARGIN && sign_margin >= MARGIN, error_word(
+                           value * detector_scale(used)), -1, targets[t]);
+
+                // Count the e3 words that the level moves, from the model with and without it
+                tb_lock_model_pkg::decide(tb_lock_model_pkg::MODEL_8PSK, 1'b0, 1'b0, 0,
+                                          int'(quantize(symbol_i)), int'(quantize(symbol_q)), a_i,
+                                          a_q);
+                e3_i = a_i;
+                e3_q = a_q;
+                tb_lock_model_pkg::e3_point(tb_lock_model_pkg::MODEL_8PSK, 1'b0, targets[t], e3_i,
+                                            e3_q);
+                if (used == 2) begin
+                  passes++;
+                  if (tb_lock_model_pkg::error_word(
+                          2, int'(quantize(symbol_i)), int'(quantize(symbol_q)), e3_i, e3_q
+                      ) != tb_lock_model_pkg::error_word(
+                          2, int'(quantize(symbol_i)), int'(quantize(symbol_q)), a_i, a_q
+                      ))
+                    moved++;
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // Drive the hierarchical 16-QAM (4096, 0) region and QPSK at the same target
+      for (int count = 0; count < 40; count++) begin
+        real larger;
+        real smaller;
+        larger  = (2700.0 + 40.0 * count) / ONE;
+        smaller = (real'($urandom_range(2800)) - 1400.0) / ONE;
+        decide(4, larger, smaller, decision_i, decision_q, distance);
+        value = detect(2, larger, smaller, decision_i, decision_q, sign_margin);
+        drive_open(3, 2, 1'b1, larger, smaller, '0, 1'b1, 1'b0,
+                   distance >= MARGIN && sign_margin >= MARGIN, error_word(value), -1, targets[t]);
+        decide(4, -smaller, -larger, decision_i, decision_q, distance);
+        value = detect(2, -smaller, -larger, decision_i, decision_q, sign_margin);
+        drive_open(3, 2, 1'b1, -smaller, -larger, '0, 1'b1, 1'b0,
+                   distance >= MARGIN && sign_margin >= MARGIN, error_word(value), -1, targets[t]);
+        value = real'($urandom_range(3599)) * PI / 1800.0;
+        symbol_i = amplitude * $cos(value);
+        symbol_q = amplitude * $sin(value);
+        decide(0, symbol_i, symbol_q, decision_i, decision_q, distance);
+        value = detect(2, symbol_i, symbol_q, decision_i, decision_q, sign_margin);
+        drive_open(1, 2, 1'b0, symbol_i, symbol_q, '0, 1'b1, 1'b0,
+                   distance >= MARGIN && sign_margin >= MARGIN, error_word(value), -1, targets[t]);
+      end
+      $display("tb_phase: gain_target %0d (k %0d, D %0d): the level moves %0d of %0d e3 words",
+               targets[t], tb_lock_model_pkg::target_step(targets[t]),
+               tb_lock_model_pkg::axis_level(targets[t]), moved, passes);
+      if (tb_lock_model_pkg::target_step(targets[t]) == 0)
+        check(moved == 0, $sformatf(
+              "gain_target %0d: the level moves %0d e3 words at D = 4096", targets[t], moved));
+      else check(moved > 0, $sformatf("gain_target %0d: no e3 word tells D from 4096", targets[t]));
+    end
+    drain_open();
+    clear_sweep = 1'b0;
+    $display("tb_phase: 8PSK axis level: %0d checks failed", errors - first_errors);
+  endtask
+
   `include "tb_phase_coverage.svh"
 
   initial begin
@@ -1658,6 +1826,8 @@ module tb_phase;
     test_discontinuities();
     clear_sweep = 1'b0;
     test_modes();
+    $display("tb_phase: 8PSK axis level of e3 at the power target");
+    test_axis_level();
     test_blind_frames();
     $display("tb_phase: sign pairs of symbols with a conjugate image");
     test_image();
