@@ -266,6 +266,16 @@ module tb_top;
   bit frame_lock_seen[NUM_CHANNELS];
   longint locked_starts[NUM_CHANNELS][$];
 
+  // Labels ahead of the first collected frame, judged over the last lead_length symbols when
+  // lead_length is set
+  int lead_length = 0;
+  byte unsigned lead_labels[NUM_CHANNELS][$];
+  bit lead_closed[NUM_CHANNELS];
+  longint lead_end_index[NUM_CHANNELS];
+  int lead_errors[NUM_CHANNELS];
+  int lead_quarter[NUM_CHANNELS];
+  longint lead_frame[NUM_CHANNELS];
+
   // Strobe rhythm read from the beat spacing of a channel with evenly spaced samples
   real rhythm_period[NUM_CHANNELS];
   longint last_beat_cycle[NUM_CHANNELS];
@@ -556,6 +566,17 @@ module tb_top;
              "channel %0d beat %0d: slip %0d off a frame start", channel, beats[channel], slip));
     end
 
+    // Keep the latest labels ahead of the first frame start under frame lock
+    if (lead_length > 0 && !lead_closed[channel]) begin
+      if (frame_start && frame_lock) begin
+        lead_closed[channel] = 1;
+        lead_end_index[channel] = index;
+      end else begin
+        lead_labels[channel].push_back(byte'(hard));
+        if (lead_labels[channel].size() > FRAME_LENGTH) void'(lead_labels[channel].pop_front());
+      end
+    end
+
     // Frame structure under frame lock, forgotten when the lock drops
     if (!frame_lock) begin
       previous_start_locked[channel] = 0;
@@ -638,6 +659,36 @@ module tb_top;
     last_beat_cycle[channel] = cycle;
   endfunction
 
+  // Label of a point turned counterclockwise by a number of quarter turns
+  function automatic int rotated_label(input int constellation, input int label,
+                                       input int quarters);
+    real re;
+    real im;
+    real turned;
+    real point_re;
+    real point_im;
+    real distance;
+    real best_distance;
+    int  best;
+    map_label(constellation, label, re, im);
+    for (int q = 0; q < quarters; q++) begin
+      turned = re;
+      re = -im;
+      im = turned;
+    end
+    best = label;
+    best_distance = -1.0;
+    for (int candidate = 0; candidate < (1 << bits_per_symbol(constellation)); candidate++) begin
+      map_label(constellation, candidate, point_re, point_im);
+      distance = (point_re - re) * (point_re - re) + (point_im - im) * (point_im - im);
+      if (best_distance < 0.0 || distance < best_distance) begin
+        best = candidate;
+        best_distance = distance;
+      end
+    end
+    return best;
+  endfunction
+
   // Match a received frame to the transmitted frame it is closest to
   function automatic void finish_frame(input int channel);
     tb_carrier carrier;
@@ -645,6 +696,9 @@ module tb_top;
     longint best_first;
     int best_errors;
     int errors;
+    longint lead_start;
+    bit lead_ready;
+    int expected;
     int payload_constellation;
     int reported;
     int payload_errors;
@@ -709,6 +763,29 @@ module tb_top;
     matched_order[channel].push_back(frames_checked[channel]);
     symbol_shift[channel] = best_first - frame_start_index[channel];
     symbol_shift_known[channel] = 1;
+
+    // Judge the payload symbols just ahead of the first collected frame by the symbol shift of
+    // the first matched one, which need not be the same frame. They precede the first pilot
+    // block that resolves the rotation, so take the best quadrant.
+    lead_start = lead_end_index[channel] + symbol_shift[channel];
+    lead_ready = lead_length > 0 && lead_errors[channel] < 0 && lead_closed[channel] &&
+        matched_frames[channel].size() == 1 && lead_labels[channel].size() >= lead_length &&
+        lead_start >= longint'(lead_length);
+    if (lead_ready && carrier.frame_position(lead_start) == 0) begin
+      for (int quarter = 0; quarter < 4; quarter++) begin
+        errors = 0;
+        for (int k = 1; k <= lead_length; k++) begin
+          expected = rotated_label(carrier.constellation_at(lead_start - k),
+                                   carrier.label_at(lead_start - k), quarter);
+          if (expected != int'(lead_labels[channel][lead_labels[channel].size()-k])) errors++;
+        end
+        if (lead_errors[channel] < 0 || errors < lead_errors[channel]) begin
+          lead_errors[channel]  = errors;
+          lead_quarter[channel] = quarter;
+        end
+      end
+      lead_frame[channel] = carrier.frame_number(lead_start) - 1;
+    end
     if (frame_report[channel]) begin
       $display(
           "frame: channel %0d transmitted frame %0d (%s), %0d payload label errors, %0d beats in another constellation, %0d beats without phase lock",
@@ -1053,6 +1130,11 @@ module tb_top;
       symbol_shift_known[c] = 0;
       frame_lock_drops[c] = 0;
       frame_lock_seen[c] = 0;
+      lead_closed[c] = 0;
+      lead_end_index[c] = -1;
+      lead_errors[c] = -1;
+      lead_quarter[c] = 0;
+      lead_frame[c] = -1;
       rhythm_period[c] = 0.0;
       last_beat_cycle[c] = -1;
       rhythm_irregular[c] = 0;

@@ -161,7 +161,8 @@ endtask
 // Check the frames of a channel from the first one decided right, and its steps and status
 task automatic check_handoff_channel(input int channel, input int blocks, input int error_limit,
                                      input int lock_frames, input int frames_after,
-                                     input real freq_bound, output bit locked_before);
+                                     input real freq_bound, output bit locked_before,
+                                     output bit decided_ahead);
   tb_carrier carrier;
   longint locked;
   longint handoff;
@@ -174,6 +175,7 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   int after;
   int bad;
   int index;
+  int lead_limit;
   bit matched_order_seen[int];
   logic [31:0] status;
   logic [31:0] freq;
@@ -188,6 +190,7 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   real freq_after;
   carrier = u_channelizer.carriers[channel];
   locked_before = 0;
+  decided_ahead = 0;
 
   // Place frame lock, the handoff and phase lock on the transmitted frames
   locked = first_poll_with(channel, 1);
@@ -225,6 +228,25 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
   anchor = handoff_anchor(channel, blocks, lock_frames);
   frames_decided(channel, error_limit, anchor, decided, decided_order, after);
   foreach (matched_order[channel][i]) matched_order_seen[matched_order[channel][i]] = 1;
+
+  // Take a channel decided right in the payload just ahead of its first collected frame as
+  // decided right in that earlier frame, so that every collected frame is then judged. With
+  // B = 1 this earlier frame is the one before the handoff, which the output does not frame.
+  if (lead_length > 0) begin
+    lead_limit = int'($floor(ser_limit * real'(lead_length)));
+    $display(
+        "handoff: channel %0d has %0d label errors in the last %0d payload symbols of frame %0d, ahead of its first collected frame, at %0d degrees (%0d allowed)",
+        channel, lead_errors[channel], lead_length, lead_frame[channel],
+        90 * lead_quarter[channel], lead_limit);
+    if (lead_errors[channel] >= 0 && lead_errors[channel] <= lead_limit &&
+        lead_frame[channel] < handoff) begin
+      decided_ahead = 1;
+      decided = lead_frame[channel];
+      decided_order = 0;
+      after = 0;
+      foreach (matched_frames[channel][i]) if (matched_frames[channel][i] > anchor) after++;
+    end
+  end
   if (decided < 0) begin
     fail($sformatf(
          "channel %0d: none of %0d checked frames has at most %0d payload label errors",
@@ -602,7 +624,10 @@ task automatic scenario_handoff();
   real freq_bound;
   real handoff_bound;
   int locked_handoffs;
+  int handoffs_decided_ahead;
+  int lead_decided;
   bit locked_before;
+  bit decided_ahead;
   logic [31:0] mode;
   logic [31:0] gain_word;
   string text;
@@ -625,6 +650,11 @@ task automatic scenario_handoff();
   if ($value$plusargs("amplitude_range=%s", text)) parse_offsets(text, amplitude_range);
   if ($value$plusargs("gain_targets=%s", text)) parse_offsets(text, gain_targets);
   if (lock_held && lock_frames < 0) fail("+lock_held needs +lock_frames");
+  lead_length  = plusarg_int("lead_symbols", 0);
+  lead_decided = plusarg_int("lead_decided", 1);
+  if (lead_length < 0 || lead_length > PAYLOAD_LENGTH)
+    fail($sformatf("+lead_symbols=%0d outside 0 to %0d", lead_length, PAYLOAD_LENGTH));
+  if (lock_held && lead_length > 0) fail("+lead_symbols is judged without +lock_held only");
   status_reads_exact = 1;
 
   for (int c = 0; c < channels; c++) begin
@@ -666,14 +696,29 @@ task automatic scenario_handoff();
   handoff_run(channels, blocks, lock_frames, frames_after, error_limit, poll_frames);
   check_counts();
   locked_handoffs = 0;
+  handoffs_decided_ahead = 0;
   for (int c = 0; c < channels; c++) begin
+    decided_ahead = 0;
     if (lock_held)
       check_handoff_held(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
                          handoff_bound, locked_before);
     else
       check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
-                            locked_before);
+                            locked_before, decided_ahead);
     locked_handoffs += locked_before ? 1 : 0;
+    handoffs_decided_ahead += decided_ahead ? 1 : 0;
+  end
+
+  // Require enough channels decided right ahead of the handoff, so that the run judges them
+  if (lead_length > 0) begin
+    $display("handoff: %0d of %0d channels decided right ahead of their first collected frame",
+             handoffs_decided_ahead, channels);
+    if (handoffs_decided_ahead < lead_decided)
+      fail($sformatf(
+           "%0d channels decided right ahead of their first collected frame, %0d needed",
+           handoffs_decided_ahead,
+           lead_decided
+           ));
   end
 
   // Require the handoff under phase lock on enough channels, so that the run exercises it
