@@ -2196,6 +2196,41 @@ pass with the full decision's thresholds, as the phase detector chapter now
 gives, and each fires its assertion in both simulators with a clean run
 that passes.
 
+The settled judgement of the handoffs and the lock error shifted by whole
+octaves of the power target removed the text of four rows. Each row now plants
+the same fault in the line that holds its rule today.
+``freq_handoff_quiet_value`` drops the settled term of the handoff's zero,
+which now covers every handoff of a channel that is not blind.
+``lock_quiet_on_write_only`` drops the quiet judgement of a pass that does not
+write, which ``quiet_of_word_read`` now reads inside the lock detector, because
+the port carries the settled judgement. ``lock_level_above_unit`` scales by a
+level above unit energy. ``lock_target_wrapped`` forms the half octaves of the
+package's power level in eight bits and now names ``error_follows_target``,
+because a wrapped target of 120 to 127 gives the error the shift of a target
+of -128 while the thresholds stay unscaled. Four rows were added for the new
+and changed checks: ``lock_settled_count_low`` (``settled_of_word_read``) takes
+the settled count from bit 1 of C, ``lock_error_octave_kept``
+(``error_follows_target``) shifts the error of the first octave below unit
+energy by two bits, as at unit energy, ``freq_blind_settled_zero``
+(``a_handoff_value``) zeroes a blind channel's first handoff under the settled
+judgement, and ``frame_settled_withheld`` (``a_handoff_settled_zero`` of the
+frame sync checker) hides the settled judgement from the estimator alone. The
+timing and phase detector checkers did not change, so they have no new row.
+
+These eight rows, the other rows of ``unit/lock/1`` and the unchanged rows
+of ``a_handoff_settled_zero`` and ``a_handoff_value``
+(``freq_handoff_locked_value``, ``freq_handoff_scale`` and
+``freq_reestimate_gain``) were run with ``python3 dv/assertions/negative.py
+--only``, first with ``--simulators simulator`` and then with ``--simulators
+verilator``. Both clean runs passed in both simulators, and all 19 rows fired
+every assertion that they name in both. The logs show
+``frame_settled_withheld`` firing only in the frame sync checker,
+``freq_blind_settled_zero`` only in the estimator's, and
+``freq_handoff_quiet_value`` in both. ``lock_quiet_on_write_only`` cannot
+change an output, because the state moves on the quiet judgement of written
+passes alone, so its test passes in Verilator, which continues past the
+assertion.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
