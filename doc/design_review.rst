@@ -650,3 +650,79 @@ integer lock rules, estimator and linear loop, not from the project's models.
      - Low
      - The chapters give the write at Y27 and 17 cycles to the read at position 47.
      - review of the chapters
+
+Settled loop and level review
+-----------------------------
+
+The change that zeroes every frequency handoff to a settled loop, rounds the
+estimator's product terms, scales the Gardner words and the 8PSK axis level
+of e3 with the power target and takes the lock detector's error whole octaves
+larger below unit energy was reviewed before its RTL, from the requirements
+and the changed chapters. In its first form a word was settled only when it
+was quiet with a count C of at least 4 on every decision set, D and the
+Gardner shift followed the target only below unit energy, and the lock
+detector scaled its thresholds by the whole level. The figures in the first
+column come from the reviewer's own NumPy runs of the chapters' arithmetic,
+not from the project's models. The last row was found while the model was
+brought to the revised rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A 64-QAM loop at 27 dB that turns quiet at position 1300 of the frame before the handoff has at most three quiet ticks at position 36 of the next block, so it is not settled and takes the whole one-block error, about 2.2e-4 cycle per symbol, which throws it off as before.
+     - High
+     - A quiet word judged with a full decision set is settled at any count, because those sets' entry thresholds rule out every angle from θ\ :sub:`T` to the hang-up point. Only the hierarchical and nested sets, whose entry thresholds are wide, need four quiet ticks. A hierarchical or nested loop that pulled in less than four ticks before position 36 still takes the first handoff (known issues).
+     - ``top_handoff_pulled_in``, ``top_handoff_pulled_in_image``, ``freq`` unit test (eighth trial), ``lock`` unit test (settled cases), model self-test
+   * - 8PSK above unit energy: with D held at 4096 the axis term changes sign and pushes the loop away from zero. At a target of 32 the e3 S-curve has an unstable zero, and at 16 its slope is about 30 % of nominal.
+     - Medium
+     - D follows the target above unit energy as well, up to 16384 at k = 8, and so does the Gardner shift (up to 9). The lock thresholds stay unscaled above unit energy.
+     - ``top_handoff_8psk_high``, ``phase`` unit test (axis level sweep), model self-test
+   * - The Gardner word's level and gain ranges were wrong: rounding the target to half octaves spreads each step's level over 0.65 to 1.28 of unit energy, a detector gain of 0.42 to 1.65, with a factor of 3.9 between adjacent targets at a step.
+     - Medium
+     - The timing chapter gives the corrected ranges.
+     - ``timing`` unit test (targets on both sides of every step, and acquisition at each)
+   * - A commit of ``gain_target`` moves g, D and the lock thresholds at once, while the level follows by the gain control's block steps. A commit from 0 to -128 saturates the Gardner words of a QPSK symbol and raises the detector gain about elevenfold until the level has fallen.
+     - Medium
+     - No change. A change of the power target is a reconfiguration of the carrier, and the transient lasts until the gain control has reached the new level. The timing chapter states it, and the known issues list it.
+     - none
+   * - The sign pair keeps the decision magnitudes of unit energy, so below it the error of every QPSK symbol has the sign opposite to its decision, and the I/Q corrector cannot adapt.
+     - Medium
+     - No change in this release. The corrector of release 1.1 is meant for a target of 0, and the known issues say so.
+     - none
+   * - The unit-test paragraphs still described the first handoff's quiet input and floor terms, and no directed case covered C = 3 against C = 4, the D table or the Gardner steps.
+     - Medium
+     - The paragraphs were rewritten and the cases added.
+     - ``freq``, ``frame_class``, ``frame_step``, ``lock``, ``phase`` and ``timing`` unit tests
+   * - The bound 2θ\ :sub:`T` / 193 on a settled loop's frequency error does not follow, because the quiet test judges averages and the hierarchical mean lags by about 256 symbols.
+     - Low
+     - The derivation was removed. The chapter gives the threshold design of the full sets and the measured lock of turning loops instead.
+     - ``top_handoff_turning``, the sweep in ``doc/verification.rst``
+   * - A blind channel's first handoff comes before its first winner, when its lock detector judges with the QPSK thresholds, so a settled judgement says nothing about its loop.
+     - Low
+     - A blind channel's first handoff is zero under L alone, as before.
+     - ``freq`` unit test (blind first handoff with the judgement set), ``frame_class`` unit test, ``jd_freq_est_checker``
+   * - The chapters overstated the rounding (which leaves about 1/128 LSB a term) and the axis level (the level differs from D by up to 9 %).
+     - Low
+     - Reworded, with the measured bias table.
+     - ``handoff_study.py --section terms``
+   * - New figures named no command or make target.
+     - Low
+     - Each figure now names the run that gives it.
+     - review of the chapters
+   * - The classifier shares the decision logic, so D must replace 4096 only in the e3 difference and only for the 8PSK set, not in the decision or for the hierarchical 16-QAM (4096, 0) point.
+     - Low
+     - The phase detector chapter says so.
+     - ``phase`` unit test (16-QAM and e2 rows unchanged), the blind top-level cases
+   * - After a long ``loop_hold`` the pass at position 36 judges a word older than the hold.
+     - Low
+     - Stated in the frequency acquisition chapter. A first handoff after a hold over the end of a payload is zero if the loop was settled before it.
+     - none
+   * - The second moment stops about 32 above a small error, so with thresholds scaled by a whole level of -7 or -8 the 8PSK entry threshold (25, 17) lies under it and 8PSK could never lock at a target of -105 or below.
+     - Medium
+     - Below unit energy the lock detector takes the error 2\ :sup:`n` larger for n whole octaves of amplitude and scales the thresholds by the remaining k of -3 to 0.
+     - ``lock`` unit test (8PSK held at 3 degrees at -128), ``top_handoff_8psk_edges``, model self-test
