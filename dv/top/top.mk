@@ -112,3 +112,19 @@ build/plant/result: FORCE
 	@mkdir -p $(@D)
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
 	  '$(call SIM_RUN,dv/top/plant_files.f,tb_plant,1,) +out=$(@D) +pilot_file=$(TOP_CASE_DIR)/pilot_sequence.hex +cycles=60000 && python3 dv/top/check_plant.py $(@D) $(TOP_CASE_DIR)/pilot_sequence.hex'
+
+# Lock time of turning hierarchical loops over many seeds, outside CI. Each run is the turning
+# case on its own seed, polled for 30 frames, and the script gathers the channels' summaries.
+HANDOFF_SWEEP_SEEDS ?= $(shell seq 201 216)
+HANDOFF_SWEEP_CASE ?= top_handoff_turning
+handoff_sweep_args = $(filter-out +seed=% +cycles=%,$(call top_args,$(HANDOFF_SWEEP_CASE))) +seed=$(1) +poll_frames=30 +cycles=1750000
+
+.PHONY: handoff-sweep
+handoff-sweep: $(foreach s,$(HANDOFF_SWEEP_SEEDS),build/sweep/handoff_$(s)/result)
+	@python3 dv/top/handoff_sweep.py $(foreach s,$(HANDOFF_SWEEP_SEEDS),build/sweep/handoff_$(s))
+
+build/sweep/handoff_%/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	  '$(call SIM_RUN,$(TOP_FILES),tb_top,$*,u_dut) +out=$(@D) $(call handoff_sweep_args,$*); $(call top_check_after,handoff_$*,sweep)' \
+	  '$(call SIM_COMPILE,$(TOP_FILES),tb_top)'
