@@ -659,19 +659,64 @@ per symbol of either sign. FREQ must lie within 5e-3 of the offset in the
 poll of the handoff frame, and lock within 2 frames, at most 1 label error a
 frame and the other checks above must hold.
 
+``top_handoff_turning`` runs the same 16 hierarchical 16-QAM channels as
+``top_handoff_relock`` on seed 90, polled until each is judged, with a bound
+of 14 frames from the handoff to phase lock. The bound is that of the sweep
+below. ``make handoff-sweep`` (outside CI, about four minutes on eight cores)
+runs this case on seeds 201 to 216, each polled for 30 frames, and prints the
+distribution of the frames from the handoff to the first phase lock.
+
+``top_handoff_pulled_in`` and ``top_handoff_pulled_in_image`` run 16 64-QAM
+channels each at 27 dB with full decisions, the reset loop gains and the
+corrector on at rate code 0, without offset, the second with 1 dB and 5
+degrees of imbalance. They take the default check with ``+lead_symbols=480``:
+the last 480 payload symbols that reach the output ahead of the first framed
+frame are judged at the best quarter turn and aligned with the first matched
+frame, a channel with at most ``ser`` of them wrong there counts as decided
+right in that frame, and from then on every frame must be decided right,
+the handoff frame included. ``+lead_decided`` sets how many channels must
+qualify, so the check cannot pass by judging none. The image case allows
+5e-2 label errors a frame, the rate that the uncorrected image of the first
+frames leaves at 27 dB.
+
+``top_handoff_low_target`` and ``top_handoff_low_target_offset`` run eight
+QPSK channels at power targets of -80, -96, -112 and -128 in turn, the first
+at 20 dB with offsets within +-0.002 and a bound of 3 frames to phase lock,
+the second at 14 dB with offsets of 0.01 to 0.03 of either sign and a bound
+of 4 frames. ``top_handoff_low_target_6db`` runs QPSK at 14 dB at targets of
+-32, -48 and -64 with offsets of 0.01 to 0.03 and a bound of 2 frames.
+``top_handoff_8psk_low``, ``_high`` and ``_edges`` run nine 8PSK channels
+each at 20 dB with offsets within +-0.002, at targets of -32 to -64 (bound 4
+frames), 16 to 64 (bound 2) and -112 to -128 (bound 8). The bounds follow the
+2 frames of the unit-energy cases and the loop's bandwidth, which falls with
+the e3 gain to half at -6 dB and a quarter at -12 dB. Every one of these
+cases also takes the lock_held checks above.
+
 On the design (``make test``, every run bit-exact with the model),
 ``top_handoff_locked``, ``_s2``, ``top_handoff_relock_zero``,
-``top_handoff_image_relock`` and ``top_handoff_weak`` pass. In
-``top_handoff_relock`` and ``_s2`` every channel reaches phase lock within
-9 frames of its handoff and ends with FREQ within 3.5e-6 of its offset, but
-four channels lock after 6 to 9 frames and one reads a false phase lock in
-its handoff frame and loses five frames, so both fail and are listed in
-``dv/known_failures.tsv``. ``top_handoff_offset`` fails for the same reason
-against its bound of three frames. On the design before the re-estimates all
-five new cases failed: the 16-QAM runs on one to six channels each, eight of
-them never phase locked in the run, the 64-QAM channels with the image's bias, and
-every QPSK channel below unit energy without a handoff or under a false
-phase lock.
+``top_handoff_image_relock``, ``top_handoff_weak`` and the ten cases above
+pass. ``make handoff-sweep`` gives these figures for its 256 channels:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - channels that reach phase lock
+     - 256 of 256
+   * - frames from the handoff to phase lock
+     - median 4, 90th percentile 8, largest 13
+   * - frames lost after the handoff
+     - 490 in all, at most 11 on a channel
+   * - channels that lose their first phase lock
+     - 3 (a false lock of the hierarchical decision on a loop that still
+       turns, known issues)
+
+``top_handoff_relock`` and ``_s2`` keep their bound of 5 frames, which was set
+before their first run from the re-estimate gains, and ``top_handoff_offset``
+its bound of 3 frames. A one-block estimate's deviation of about 5e-4 at
+20 dB does not allow them on every channel, so all three fail on a few
+channels and are listed in ``dv/known_failures.tsv``.
 
 Blind channels
 --------------

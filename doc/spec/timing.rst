@@ -164,9 +164,11 @@ of the symbol amplitude, which gain control sets by ``gain_target``. At a
 target of -128 (-12 dB) a word of G / 32 would hold a symbol in about 3 bits
 and the detector would give 1/16 of its gain at unit energy. With a fixed
 shift of 7, QPSK carriers at 14 dB Es/N0 with offsets of 0.01 to 0.03 cycle
-per symbol at targets of -80 to -128 reached phase lock late or never in the
-bit-accurate model, with the estimator's terms rounded, and all of them
-locked within four frames of the handoff once the words followed the target.
+per symbol at targets of -80 to -128 reached phase lock late or never, even
+with the frequency estimator's terms rounded (a run of the bit-accurate model
+on the inputs of such a case, outside ``make test``), and with the words
+following the target ``top_handoff_low_target_offset`` locks every channel
+within its bound of four frames.
 The words are therefore taken with a shift g that follows the target in
 steps of one bit of amplitude,
 

@@ -35,35 +35,40 @@ over AXI4-Lite and raises one interrupt.
         pending slots with leads, per-channel valid bits
 ```
 
-## Release 1.1.2
+## Release 1.1.3
 
-This is release 1.1.2 of the block. It mends the frequency acquisition of
-release 1.1.1 for carriers whose phase loop is not yet locked at the handoff
-and for power targets below unit energy. Release 1.1.1 mended the frequency
-handoff of release 1.1, gave the clock a setup and hold uncertainty in the
-constraints, and counted the context's valid bits and queue slot flags in
-target (d), which is therefore missed. Release 1.1 added per-channel I/Q
-imbalance correction to release 1.0, which had every unit and feature that
-the requirements ask of the first release (the table below). The measured
-results further down are those of the released RTL, each with the make
-target that measured it. The known issues at the end list the missed
-figures, the failing tests and the weaknesses that remain. The rest of the
-requirements' later work (an adaptive equalizer, APSK, burst-mode
-acquisition and pilot-interpolated phase tracking) is not part of this
-release.
+This is release 1.1.3 of the block. It mends the frequency acquisition and
+the lock detector of release 1.1.2 for loops that still turn or have just
+pulled in at the handoff, and for power targets away from unit energy.
+Release 1.1.2 added the re-estimates after the first handoff and scaled the
+weak test and the lock thresholds to the power target. Release 1.1.1 mended
+the frequency handoff of release 1.1, gave the clock a setup and hold
+uncertainty in the constraints, and counted the context's valid bits and
+queue slot flags in target (d), which is therefore missed. Release 1.1 added
+per-channel I/Q imbalance correction to release 1.0, which had every unit
+and feature that the requirements ask of the first release (the table
+below). The measured results further down are those of the released RTL,
+each with the make target that measured it. The known issues at the end list
+the missed figures, the failing tests and the weaknesses that remain. The
+rest of the requirements' later work (an adaptive equalizer, APSK,
+burst-mode acquisition and pilot-interpolated phase tracking) is not part of
+this release.
 
-After the first handoff the estimator now measures every later pilot block
-of an announced channel and, while the phase loop is neither locked nor
-quiet, hands 1/2, 1/4 and then 1/8 of the residual to the loop after the
-classification window, so a loop that the first estimate left beside the
-carrier is brought to lock instead of staying there. The estimate sums the
-pilots 1 to 34, which leaves out the bias of the terminal's I/Q image, and a
-re-estimate to a loop that the lock detector judges quiet is zero. The weak test
-of the sum and the lock detector's thresholds follow the power target, so a
-carrier below unit energy is acquired and a turning one is not taken as
-locked. A channel whose loop is locked at its handoff, at a target from -8
-up, gives the outputs of release 1.1.1, except at the edge of the weak test
-that the known issues give.
+Every frequency handoff, first or later, is now zero to a settled loop: one
+that reports phase lock, or whose lock word is quiet under a full decision
+set or has stayed quiet for four ticks under the hierarchical and nested
+ones. A loop that has pulled in therefore keeps its decisions through the
+first handoff, and a hierarchical loop that still turns keeps its
+re-estimates. The estimator rounds its product terms, so the estimate has no
+bias at low power targets. Three parts now follow the power target: the
+Gardner detector's words (so the timing loop keeps its gain), the level of
+the 8PSK axis decisions in e3 (so 8PSK locks below and above unit energy),
+and the lock detector's error, which it takes whole octaves larger below unit
+energy so that its thresholds stay above the floor of its second moment. At
+a target from -8 to 7 the Gardner words, e3 and the lock detector are
+unchanged, and every channel's output differs from release 1.1.2 only
+through the rounded estimate and the settled loop. No context bit and no
+multiplier were added.
 
 Since release 1.1.1 the frequency estimate is handed off only from a pilot block that the
 flywheel finds and whose sum is strong, a missed or weak block before the
@@ -83,11 +88,11 @@ chapter gives each cut and what it costs).
 | AXI4-Stream input with an ingress queue that lets other channels pass a waiting one, four-cycle same-channel spacing, credits, discard and count of disabled channels | built, tested |
 | Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear | built, tested, bank proved |
 | Gain control with a log-domain gain through a pending slot, and a one-shot correction from 16 pilots when the first pilots of a frame show a level error of about 4 dB or more | built, tested |
-| Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested |
+| Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector with its words taken at the power target's level, second-order loop | built, tested (mended in release 1.1.3) |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
-| Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean, with loss at the third loud tick | built, tested |
+| Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels, e3 against 8PSK axis decisions at the power target's level), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean at the power target's level, with loss at the third loud tick | built, tested (mended in release 1.1.3) |
 | Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots of a block whose labels match through pilot 32 and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
-| Frequency acquisition over one or more pilot blocks of pilots 1 to 34, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a phase loop that reports lock, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is neither locked nor quiet | built, tested (mended in releases 1.1.1 and 1.1.2) |
+| Frequency acquisition over one or more pilot blocks of pilots 1 to 34 with rounded product terms, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a settled phase loop, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is not settled | built, tested (mended in releases 1.1.1, 1.1.2 and 1.1.3) |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
