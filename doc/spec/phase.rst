@@ -356,7 +356,8 @@ its noise with it, so the variance of the e3 output no longer shrinks with the
 level as the lock detector assumes, and the loop takes that noise on every
 axis symbol. Above unit energy the term changes sign and pushes the loop away
 from zero, and an 8PSK carrier at 20 dB and a target of 32 or 64 then never
-reaches phase lock (``top_handoff_8psk_high`` fails with aI = 4096). With aI = D the term stays within the ±9 % by which
+reaches phase lock (a run of the bit-accurate model with D held at 4096 and
+everything else of this chapter, outside ``make test``). With aI = D the term stays within the ±9 % by which
 the level can differ from D after the target is rounded to half octaves, as
 at unit energy. D replaces 4096 in this difference alone. The decision
 itself, which the classifier shares, the other rows, the e1 product and the
