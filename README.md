@@ -424,49 +424,71 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - Changing `freq_blocks_log2` within a lock moves the first block whose pilot
   step counts as a slip, because the slip rule compares the block count with
   the B of the pass.
-- A phase loop that is not locked at its one-block handoff takes the
+- A phase loop that is not settled at its one-block handoff takes the
   estimate, whose error is about 2.4e-3 cycle per symbol at 10 dB and 5e-4
   at 20 dB, and the re-estimates of the later blocks bring it to lock over
   several frames, not at once. At 20 dB with hierarchical 16-QAM and
-  BL·Ts = 1e-3 the 48 channels of `top_handoff_relock`, `_s2` and `_zero`
-  lock within 9 frames and lose up to 7, and `top_handoff_relock` and `_s2`
-  fail their own bound of 5 frames on four channels. `top_handoff_offset`
-  fails its bound of 3 frames on seven channels for the same reason. The
-  floating-point study (`dv/model/handoff_study.py`) gives a median of 3
-  frames and a 90th percentile of 8. More blocks (CFG_MODE bits 13:12)
-  shorten this.
+  BL·Ts = 1e-3, the 256 channels of `make handoff-sweep` lock a median of 4
+  frames after their handoff, 90 % within 8 and all within 13, and lose 490
+  frames in all, at most 11 on a channel. `top_handoff_relock` and `_s2`
+  fail their own bound of 5 frames and `top_handoff_offset` its bound of 3
+  frames on a few channels, and are listed as known failures.
+  `top_handoff_turning` checks the bound of 14 frames. More blocks
+  (CFG_MODE bits 13:12) shorten the lock.
 - The hierarchical 16-QAM decision can report phase lock on a loop that
-  still turns by a few 1e-4 cycle per symbol. Channel 2 of
-  `top_handoff_relock` did so in its handoff frame, which held back its
-  re-estimates until the lock detector dropped the lock, and it lost five
-  frames with a slip and four false-lock corrections. A test of lock that
-  does not rest on the lock detector needs context bits.
+  still turns by a few 1e-4 cycle per symbol. The full decision that follows
+  loses the lock again, with slips or false-lock corrections, and the
+  re-estimates resume. In `make handoff-sweep` 3 of 256 channels lost their
+  first lock this way, and channel 12 of `top_handoff_relock` does. A test of
+  lock that does not rest on the lock detector needs context bits.
+- A hierarchical or nested loop that pulled in less than four lock ticks
+  before the first payload symbol of its handoff block is not yet settled and
+  takes the whole first handoff, which can cost it the frame. A full
+  decision set's quiet word settles the loop at once, so 64-QAM and 16-QAM
+  with full decisions, QPSK and 8PSK are not affected
+  (`top_handoff_pulled_in`, `_image`).
 - A blind channel gets no re-estimate, because its lock detector judges with
   the QPSK thresholds until its first winner, so its loop keeps the first
-  handoff alone, as in release 1.1.1. The first handoff is zero only under
-  phase lock, as in release 1.1.1, because a loop that still turns can look
-  quiet under the hierarchical and nested decisions.
-- The span of pilots 1 to 34 changes every first estimate a little, which
+  handoff alone, and that handoff is zero only under phase lock.
+- The rounded estimator terms change every first estimate a little, which
   moves the blind cases onto other random outcomes. `top_blind_cycle`,
-  `top_blind_8psk_first` and `top_blind_detectors` now fail on their seeds
-  with slips or a wrong call. Over seeds 11 to 16 of each case, release
-  1.1.1 and this release pass the same share (3, 5 and 2 of 6), so blind
-  acquisition with these detectors slips on some seeds in both, which the
-  fixed seeds of release 1.1.1 did not show. These are data lost on a
-  channel during acquisition, and the cause was not pursued further.
-- A commit that lowers the power target under frame lock scales the lock
-  thresholds at once, while the gain follows by one block step per block. By
-  the review's integer rules, QPSK at 10 dB with the target lowered by 9 or
-  12 dB loses its phase lock for the rest of that frame, and the next
-  re-estimate steps a loop that tracks. Not run on the design.
+  `top_blind_8psk_first`, `top_blind_detectors` and `top_iq_blind_cycle`
+  fail on their fixed seeds with slips or wrong calls, and the image of
+  `top_iq_blind_cycle`'s channel 0 stays at -25.9 dB because its loop never
+  pulls in. Over seeds 11 to 16 of the first three, release 1.1.2 passes 3,
+  5 and 2 of 6 and this release 4, 5 and 3 of 6, and over seeds 11 to 28 of
+  `top_iq_blind_cycle` 15 and 16 of 18. Blind acquisition with these
+  detectors slips on some seeds in both releases, with data lost on the
+  channel during acquisition. The cause was not pursued further.
+- A commit that changes the power target under frame lock changes the lock
+  thresholds, the lock detector's error shift, the Gardner word shift and
+  the 8PSK axis level of e3 at once, while the gain follows by one block step
+  per block. By the integer rules of the review of release 1.1.2, QPSK at
+  10 dB with the target lowered by 9 or 12 dB loses its phase lock for the
+  rest of that frame. A commit from 0 to -128 saturates the Gardner words of
+  a QPSK symbol and raises the timing detector's gain about elevenfold until
+  the level has fallen. Neither was run on the design.
 - A block whose sum of 35 products passes the weak test while that of
   pilots 1 to 34 does not now restarts the estimate, which delays the first
   armed frame by one frame against release 1.1.1.
-- Below unit energy some full-decision sets can no longer enter lock,
-  because the lock detector's moment stays at or above 32 after a clear while
-  the scaled entry threshold falls below it: 64-QAM full at a target of -25
-  or less, 16-QAM full at -57 or less and 8PSK at -105 or less. QAM decisions
-  are meant for a target of 0 only.
+- Below unit energy the 64-QAM full decision set cannot enter lock at
+  targets of -56 to -25 and -120 to -89, where its entry threshold of 48,
+  scaled by the remaining half octaves, falls under the floor of about 32
+  that the lock detector's second moment keeps. The error taken whole
+  octaves larger keeps every other set above that floor, and 8PSK locks at
+  every target down to -128 (`top_handoff_8psk_edges`). QAM decisions are
+  meant for a target of 0 only.
+- Above a target of about 64 (+6 dB) the timing recovery's 9-bit history
+  samples (±2 signal units) saturate on the carrier's peaks. QPSK and 8PSK
+  carriers at 20 dB and a target of 127 did not reach phase lock in a run
+  outside `make test`, while those at 16, 32 and 64 did.
+- The I/Q corrector forms its sign pairs from the decision magnitudes of unit
+  energy, so below unit energy the error of every QPSK symbol has the sign
+  opposite to its decision and the corrector cannot adapt. It is meant for a
+  target of 0.
+- After a `loop_hold` over the end of a payload, the first payload symbol of
+  the next block judges a lock word older than the hold, so the first
+  handoff after a long hold is zero if the loop was settled before it.
 - A block of noise that the flywheel finds by chance and whose sum is strong
   still hands off noise. By reckoning, not measured, that is about 1e-5 a
   block (7e-4 of noise blocks reach the confirmation threshold and about
