@@ -174,10 +174,10 @@ sign-off runs are in `syn/README.rst`.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 78 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff and rows 78 to 85 from those of the re-estimation (rows moved by a change repointed to their old text) | 72 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 235 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues) | `make negative` |
-| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +67 ps (the SNR unit's multiples into the phase detector's terms, and the status RAM's S-curve row) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 138,022 cells, 30,845 registers, 40,659 um2 (66 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +199.6 ps and hold +37.6 ps at WC, setup +1,316.0 ps and hold +7.0 ps at BC | `make pnr` |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 234 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
+| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +54 ps (the frequency estimator's vectoring CORDIC and the 8PSK demapper's partial products) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 138,463 cells, 30,885 registers, 40,731 um2 (66 macros) | `make synth` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +156.4 ps and hold +36.6 ps at WC, setup +1,251.0 ps and hold +7.1 ps at BC | `make pnr` |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 237 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
