@@ -165,9 +165,10 @@ sign-off runs are in `syn/README.rst`.
 | Recovery after a level step | the carrier 6 dB up or down at a frame start, blind and announced 16-QAM | the pilot step corrects the gain before the payload, every checked frame within the label limit, no slip; +3 dB passes too, -3 dB does not (known issues) | `make test` (`top_level_step_*`) |
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
-| Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; the six imbalanced channels pass; seven of the offset channels lock later than the case's three frames (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
-| Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol on two seeds and none on a third, 16 channels each | every one of the 48 channels reaches phase lock within 9 frames of its handoff and decodes after it, 42 of them within 4; at most 7 frames lost on a channel, 43 lost in all, and FREQ within 3.5e-6 of the offset at the end; four channels lock later than the cases' own bound of 5 frames and one loses its first lock (known issues) | `make test` (`top_handoff_relock`, `_s2`, `_zero`) |
-| Handoff with the I/Q image and below unit energy | twelve 64-QAM channels at 27 dB with the reset loop gains, the corrector and 1 dB and 5 degrees of imbalance, no offset, B = 1; nine QPSK channels at 14 dB at power targets of -3, -4.5 and -6 dB with offsets of 0.011 to 0.028 cycle per symbol | every 64-QAM channel locked within 2 frames of its handoff, one frame lost in all; every QPSK channel hands off within 1.6e-3 of its offset, locks within 2 frames and loses at most one | `make test` (`top_handoff_image_relock`, `top_handoff_weak`) |
+| Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; the six imbalanced channels pass; eleven of the offset channels lock later than the case's three frames (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
+| Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol, 16 channels a run, 16 seeds of 30 frames | all 256 channels reach phase lock, a median of 4 frames after their handoff, 90 % within 8 and all within 13; 490 frames lost in all, at most 11 on a channel; 3 channels lose their first lock (known issues); `top_handoff_turning` locks every channel within its bound of 14 frames and `top_handoff_relock_zero` passes, while `top_handoff_relock` and `_s2` miss their own bound of 5 frames (known issues) | `make handoff-sweep`, `make test` (`top_handoff_turning`, `top_handoff_relock`, `_s2`, `_zero`) |
+| Handoff into a loop that has pulled in | 16 64-QAM channels at 27 dB, full decisions, reset loop gains, corrector on, no offset, with and without 1 dB and 5 degrees of imbalance; twelve 64-QAM channels with the imbalance starting just ahead of a frame | every channel decided right ahead of its first framed frame keeps every later frame, the handoff frame included; every channel of the second case locks within 2 frames of its handoff | `make test` (`top_handoff_pulled_in`, `_image`, `top_handoff_image_relock`) |
+| Handoff away from unit energy | QPSK at 20 dB (offsets within ±0.002) and 14 dB (0.01 to 0.03) at power targets of -7.5 to -12 dB; QPSK at 14 dB at -3 to -6 dB with offsets of 0.01 to 0.03 (two cases); 8PSK at 20 dB at -3 to -6, -10.5 to -12 and +1.5 to +6 dB | every channel locks within its case's bound (2 to 4 frames for QPSK, 4, 8 and 2 for 8PSK, following the loop bandwidth at the level) and decides every later frame right | `make test` (`top_handoff_low_target`, `_offset`, `_6db`, `top_handoff_weak`, `top_handoff_8psk_low`, `_edges`, `_high`) |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 124 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,174 of 4,245), 97.6 % branches (1,806 of 1,851), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 167 passing runs | `make coverage` |
