@@ -514,7 +514,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   The rows of the frequency re-estimation, the nine that it repointed and
   the 14 it added, were run alone in both simulators. Two of them fire
   nothing, because no test reaches their fault: `freq_reestimate_missed_value`
-  (a re-estimate from a missed block with L and the quiet judgement clear)
+  (a re-estimate from a missed block with L and the settled judgement clear)
   and `freq_weak_target_wrapped` (a power target of 120 to 127 at the weak
   test). The eight rows that the settled judgement and the lock error shift
   repointed or added were run alone with 11 other rows of the lock and
