@@ -118,13 +118,16 @@ known failure by `make test` and `make coverage` and does not fail them, and
 any other failing run does. `doc/verification.rst` (Known failures) gives the
 rule.
 
-Five targets are not part of CI. `make synth` gives the synthesis figures.
+Six targets are not part of CI. `make synth` gives the synthesis figures.
 `make pnr` lays out the whole block in one piece and proves the routed
 netlist unit by unit (`syn/README.rst`). `make gate` runs the synthesized
 netlist in the simulator. `make signoff` runs these three for a release, one
 after another from a clean build, and fails if any of them fails. `make
 negative` plants the faults of `dv/assertions/negative.tsv` and checks that
-each fires the assertion it names in both simulators. `tools/README.rst` names the tool behind each step and holds
+each fires the assertion it names in both simulators. `make handoff-sweep`
+runs `top_handoff_turning` on 16 seeds of 30 frames and prints the frames
+from the handoff to phase lock (about four minutes on eight cores).
+`tools/README.rst` names the tool behind each step and holds
 their command lines, so the flow can move to other tools there.
 
 | Folder | Contents |
@@ -169,11 +172,11 @@ sign-off runs are in `syn/README.rst`.
 | Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol, 16 channels a run, 16 seeds of 30 frames | all 256 channels reach phase lock, a median of 4 frames after their handoff, 90 % within 8 and all within 13; 490 frames lost in all, at most 11 on a channel; 3 channels lose their first lock (known issues); `top_handoff_turning` locks every channel within its bound of 14 frames and `top_handoff_relock_zero` passes, while `top_handoff_relock` and `_s2` miss their own bound of 5 frames (known issues) | `make handoff-sweep`, `make test` (`top_handoff_turning`, `top_handoff_relock`, `_s2`, `_zero`) |
 | Handoff into a loop that has pulled in | 16 64-QAM channels at 27 dB, full decisions, reset loop gains, corrector on, no offset, with and without 1 dB and 5 degrees of imbalance; twelve 64-QAM channels with the imbalance starting just ahead of a frame | every channel decided right ahead of its first framed frame keeps every later frame, the handoff frame included; every channel of the second case locks within 2 frames of its handoff | `make test` (`top_handoff_pulled_in`, `_image`, `top_handoff_image_relock`) |
 | Handoff away from unit energy | QPSK at 20 dB (offsets within ±0.002) and 14 dB (0.01 to 0.03) at power targets of -7.5 to -12 dB; QPSK at 14 dB at -3 to -6 dB with offsets of 0.01 to 0.03 (two cases); 8PSK at 20 dB at -3 to -6, -10.5 to -12 and +1.5 to +6 dB | every channel locks within its case's bound (2 to 4 frames for QPSK, 4, 8 and 2 for 8PSK, following the loop bandwidth at the level) and decides every later frame right | `make test` (`top_handoff_low_target`, `_offset`, `_6db`, `top_handoff_weak`, `top_handoff_8psk_low`, `_edges`, `_high`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 124 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 133 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,174 of 4,245), 97.6 % branches (1,806 of 1,851), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 167 passing runs | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,232 of 4,303), 97.7 % branches (1,835 of 1,879), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 175 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 78 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff and rows 78 to 85 from those of the re-estimation (rows moved by a change repointed to their old text) | 72 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
+| Planted faults | 86 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text) | 80 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 239 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +54 ps (the frequency estimator's vectoring CORDIC and the 8PSK demapper's partial products) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,463 cells, 30,885 registers, 40,731 um2 (66 macros) | `make synth` |
@@ -552,9 +555,12 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   that run only at elaboration (`pilot_differences`,
   `pilot_quadrant` and `square_table`). `dv/coverage/exclusions.txt` gives
   each reason. Every unit has at least 90 % of its lines and branches, but
-  three files stay under 90 % in one figure: `jd_pkg.sv` (branches, 0 of 4,
+  four files stay under 90 % in one figure: `jd_pkg.sv` (branches, 0 of 4,
   the returning case items of `mode_constellation`), `jd_gardner.sv`
-  (branches, 87.5 %, the saturation of the timing error is never reached) and
+  (branches, 88.9 %, the saturation of the timing error is never reached),
+  `jd_lock_detector.sv` (branches, 87.7 %, the returning case items of
+  `select_thresholds` and `select_fractions` for 8PSK and QPSK, which run
+  but which Verilator does not count) and
   `jd_classifier.sv` (branches, 89.3 %, the `if` arms that end in `return` in
   `round_turn` and `signed_term`, which Verilator does not count either).
 - `top_skip_pilot` and `top_skip_payload` place the plant's NCO events
@@ -563,13 +569,13 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
-  (commit 31d4853; the commits after it change only documents) passed in
-  about 1,910 s: lint and elab, the tests (52 unit runs and 1 known failure,
-  121 top-level runs and 9 known failures, 2 model runs, 3 accuracy
-  targets), coverage (the row above, 167 passing runs and 10 known
-  failures), 16 of 16 proofs and the planted faults (72 killed, 4
+  (commit f47c620; the commits after it change only documents) passed in
+  about 1,864 s: lint and elab, the tests (52 unit runs and 1 known failure,
+  129 top-level runs and 10 known failures, 2 model runs, 3 accuracy
+  targets), coverage (the row above, 175 passing runs and 11 known
+  failures), 16 of 16 proofs and the planted faults (80 killed, 4
   equivalent, 2 waived). That is inside the CI limit of 120 minutes, and
-  about two minutes over the 30 minutes the project aims at. The top-level test runs have
+  about a minute over the 30 minutes the project aims at. The top-level test runs have
   a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
