@@ -39,12 +39,8 @@ module jd_freq_est
   localparam int unsigned MAX_SUM = (1 << (FREQ_SUM_WIDTH - 1)) - 1;
   localparam int unsigned WEAK_LOG2 = 14;
   localparam int unsigned WEAK_ODD_BASE = 23170;
-  localparam int unsigned GAIN_TARGET_WIDTH = 8;
-  localparam int unsigned LEVEL_SHIFT = 4;
-  localparam int unsigned LEVEL_ROUNDING = 1 << (LEVEL_SHIFT - 1);
-  localparam int unsigned LEVEL_WIDTH = GAIN_TARGET_WIDTH + 1 - LEVEL_SHIFT;
   localparam int unsigned LEVEL_LIMIT = 8;
-  localparam int unsigned LEVEL_COUNT = 1 << LEVEL_WIDTH;
+  localparam int unsigned LEVEL_COUNT = 1 << POWER_LEVEL_WIDTH;
   localparam int unsigned SHIFT_WIDTH = 2;
 
   typedef logic signed [FREQ_SYMBOL_WIDTH-1:0] symbol_t;
@@ -55,8 +51,6 @@ module jd_freq_est
   typedef logic signed [FREQ_SUM_WIDTH-1:0] sum_t;
   typedef logic [MAGNITUDE_WIDTH-1:0] magnitude_t;
   typedef logic signed [CORDIC_INPUT_WIDTH-1:0] cordic_input_t;
-  typedef logic signed [GAIN_TARGET_WIDTH:0] target_t;
-  typedef logic signed [LEVEL_WIDTH-1:0] level_t;
   typedef logic [SHIFT_WIDTH-1:0] shift_t;
   typedef sum_t [LEVEL_COUNT-1:0] threshold_table_t;
   typedef logic signed [CORDIC_ANGLE_WIDTH-1:0] angle_t;
@@ -67,7 +61,7 @@ module jd_freq_est
     threshold_table_t table_value;
     int level;
     for (int index = 0; index < LEVEL_COUNT; index++) begin
-      level = int'(level_t'(index));
+      level = int'(power_level_t'(index));
       if (level > int'(LEVEL_LIMIT)) begin
         level = int'(LEVEL_LIMIT);
       end else if (level < -int'(LEVEL_LIMIT)) begin
@@ -89,8 +83,7 @@ module jd_freq_est
   // Control, stages 11 to 26
   logic pass_s10;
   logic request_s10;
-  target_t target_s10;
-  level_t level_s10;
+  power_level_t level_s10;
   sum_t threshold_s10;
   shift_t shift_s10;
   logic accumulate_s11;
@@ -259,10 +252,8 @@ module jd_freq_est
   assign first_s10 = (frame_freq_flags_s10.frame_position == '0) | frame_freq_decide_s10;
   assign pass_s10 = frame_freq_accumulate_s10 | frame_freq_decide_s10;
 
-  // Scale the weak threshold to the power target in half octaves, ties up
-  assign target_s10 = target_t'(signed'(derotator_freq_pass_s10.configuration.gain_target))
-      + target_t'(LEVEL_ROUNDING);
-  assign level_s10 = level_t'(target_s10 >>> LEVEL_SHIFT);
+  // Scale the weak threshold to the power target in half octaves
+  assign level_s10 = power_level(derotator_freq_pass_s10.configuration.gain_target);
   assign threshold_s10 = WEAK_THRESHOLDS[unsigned'(level_s10)];
 
   // Hand off first at a found block at or past B, and re-estimate with a gain of 2^-s after it
