@@ -181,7 +181,7 @@ sign-off runs are in `syn/README.rst`.
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +54 ps (the frequency estimator's vectoring CORDIC and the 8PSK demapper's partial products) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,463 cells, 30,885 registers, 40,731 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +156.4 ps and hold +36.6 ps at WC, setup +1,251.0 ps and hold +7.1 ps at BC | `make pnr` |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 237 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 211 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
