@@ -569,8 +569,8 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
-  (commit f47c620; the commits after it change only documents) passed in
-  about 1,864 s: lint and elab, the tests (52 unit runs and 1 known failure,
+  (commit d8d4255; the commits after it change only documents) passed in
+  about 1,888 s: lint and elab, the tests (52 unit runs and 1 known failure,
   129 top-level runs and 10 known failures, 2 model runs, 3 accuracy
   targets), coverage (the row above, 175 passing runs and 11 known
   failures), 16 of 16 proofs and the planted faults (80 killed, 4
