@@ -16,6 +16,11 @@ module tb_ingress;
   localparam int COPY_CHANNEL = 33;
   localparam int COPY_RESTART_FIRST = 54;
   localparam int COPY_TRIALS = 8;
+  localparam int COLLISION_PAIRS = 2;
+  localparam int COLLISION_CHANNELS[COLLISION_PAIRS][2] = '{'{42, 43}, '{45, 44}};
+  localparam int COLLISION_FILLER = 46;
+  localparam int COLLISION_LEAD = 20;
+  localparam int COLLISION_SWEEP = 2;
 
   typedef struct {
     channel_t channel;
@@ -103,6 +108,15 @@ module tb_ingress;
   lock_change_t lock_changes[NUM_CHANNELS][$];
   int issue_index[NUM_CHANNELS];
 
+  // Directed requests of the collision phase
+  int hold_channel = -1;
+  timed_request_t held_requests[$];
+  bit release_armed = 0;
+  int unsigned release_cycle;
+  bit own_armed = 0;
+  int unsigned own_cycle;
+  commit_request_t own_request;
+
   // Model of the channel state
   bit [NUM_CHANNELS-1:0] model_enable;
   bit [NUM_CHANNELS-1:0] model_loop_hold;
@@ -130,7 +144,9 @@ module tb_ingress;
   int unsigned lookup_pending = 0;
   channel_t lookup_channel;
   logic [31:0] lookup_data;
+  int apply_channel;
   int unsigned lookup_cycle[NUM_CHANNELS][int];
+  int unsigned decision_request_cycle[NUM_CHANNELS];
   int unsigned last_write_cycle = 0;
 
   // Host write awaiting its response
@@ -150,6 +166,8 @@ module tb_ingress;
   int unsigned copies_reset = 0;
   int unsigned clear_copy_waits = 0;
   int unsigned engine_copies = 0;
+  int unsigned exact_collisions = 0;
+  int unsigned own_collisions = 0;
   int unsigned stall_cycles = 0;
   int unsigned transfers = 0;
   bit measure = 0;
@@ -313,24 +331,33 @@ module tb_ingress;
       if (ingress_agc_pass.valid && !ingress_agc_pass.drain) begin
         automatic int c = int'(ingress_agc_pass.channel);
         if (ingress_agc_pass.commit_pending && commit_point(c, issue_index[c])) begin
-          request_queue.push_back('{due: cycle + FRAME_SYNC_LATENCY,
-                                  request: '{
-                                      valid: 1'b1,
-                                      channel: ingress_agc_pass.channel,
-                                      apply_count:
-                                      ingress_agc_pass.sample_count
-                                      +
-                                      sample_count_t
-                                      '(
-                                      COMMIT_LEAD_SAMPLES
-                                      )
-                                  }
-                                  });
+          timed_request_t timed;
+          timed.due = cycle + FRAME_SYNC_LATENCY;
+          timed.request = '{
+              valid: 1'b1,
+              channel: ingress_agc_pass.channel,
+              apply_count: ingress_agc_pass.sample_count + sample_count_t'(COMMIT_LEAD_SAMPLES)
+          };
+          if (c == hold_channel) held_requests.push_back(timed);
+          else request_queue.push_back(timed);
         end
         issue_index[c]++;
       end
       if (ingress_ctx_clear.valid) issue_index[ingress_ctx_clear.channel] = 0;
-      if (request_queue.size() > 0 && request_queue[0].due <= cycle) begin
+
+      // Present a directed request in its own cycle, ahead of the queue. The
+      // requests held behind it follow as soon as the port is free.
+      if (release_armed && cycle + 1 == release_cycle && held_requests.size() > 0) begin
+        frame_ingress_commit_request <= held_requests.pop_front().request;
+        while (held_requests.size() > 0) request_queue.push_front(held_requests.pop_back());
+        hold_channel  = -1;
+        release_armed = 0;
+        requests_seen++;
+      end else if (own_armed && cycle + 1 == own_cycle) begin
+        frame_ingress_commit_request <= own_request;
+        own_armed = 0;
+        requests_seen++;
+      end else if (request_queue.size() > 0 && request_queue[0].due <= cycle) begin
         frame_ingress_commit_request <= request_queue.pop_front().request;
         requests_seen++;
       end
@@ -339,6 +366,7 @@ module tb_ingress;
       end
     end else begin
       request_queue.delete();
+      held_requests.delete();
       for (int c = 0; c < NUM_CHANNELS; c++) issue_index[c] = 0;
     end
   end
@@ -490,6 +518,19 @@ module tb_ingress;
     model_index[channel]++;
   endtask
 
+  // Time the request that decides its channel's commit, and count the
+  // requests that meet an applying lookup
+  function automatic void model_request(input int applying);
+    int c = int'(frame_ingress_commit_request.channel);
+    if (c == applying) begin
+      own_collisions++;
+    end else if (model_commit_pending[c] && model_decided[c]
+        && frame_ingress_commit_request.apply_count == sample_count_t'(model_apply_index[c])) begin
+      if (decision_request_cycle[c] == 0) decision_request_cycle[c] = cycle;
+      if (applying >= 0) exact_collisions++;
+    end
+  endfunction
+
   // Step the model once per cycle, in the order of the ingress rules
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !rst_sync_n) begin
@@ -510,9 +551,14 @@ module tb_ingress;
 
       // Look up the sample accepted in the previous cycle
       if (lookup_pending != 0) begin
+        automatic int unsigned applies_before = lookup_applies;
         model_lookup(lookup_channel, lookup_data);
+        apply_channel  = lookup_applies != applies_before ? int'(lookup_channel) : -1;
         lookup_pending = 0;
+      end else begin
+        apply_channel = -1;
       end
+      if (frame_ingress_commit_request.valid) model_request(apply_channel);
 
       // Copy while disabled once no sample of the channel waits. While a
       // drain is requested, the copy is left to the clear or to the first
@@ -1138,6 +1184,136 @@ module tb_ingress;
     $display("[%0d] %0d clear cycles with a copy queued", cycle, clear_copy_waits - waits_before);
   endtask
 
+  // Present one channel's first commit request at an offset from the lookup
+  // of another channel's applying sample, and return the offset measured by
+  // the model
+  task automatic collision_trial(input int applying, input int requesting, input int offset,
+                                 input int trial, output int measured);
+    int commit_index;
+    int apply_index;
+    int filler = COLLISION_FILLER;
+    int unsigned predicted;
+    int unsigned arrival;
+    logic [31:0] data;
+
+    // Give both channels a new shadow
+    axi_write(channel_address(applying, 'h08), 32'h6000 | 32'(2 * trial));
+    axi_write(channel_address(requesting, 'h08), 32'h6001 | 32'(2 * trial));
+
+    // Place the requesting channel's commit point, at a frame start with frame lock
+    commit_index = model_index[requesting] + COLLISION_LEAD + 4;
+    if (lock_at(requesting, commit_index)) begin
+      commit_index = (commit_index + FRAME_SAMPLES - 1) / FRAME_SAMPLES * FRAME_SAMPLES;
+    end
+
+    // Run both channels every fourth transfer until the later apply is past
+    source_hold = 1;
+    for (int group = model_index[requesting]; group < commit_index + 48; group++) begin
+      source_queue.push_back('{channel: channel_t'(applying), data: $urandom, gap: 0});
+      source_queue.push_back('{channel: channel_t'(requesting), data: $urandom, gap: 0});
+      for (int k = 0; k < 2; k++) begin
+        source_queue.push_back('{channel: channel_t'(filler), data: $urandom, gap: 0});
+        filler = filler == COLLISION_FILLER + 3 ? COLLISION_FILLER : filler + 1;
+      end
+    end
+    source_hold = 0;
+
+    // Schedule the first commit so that it applies after the second is requested
+    while (model_index[requesting] < commit_index - COLLISION_LEAD) @(posedge clk);
+    axi_write(channel_address(applying, 'h00), 32'h101, 1);
+    while (!model_decided[applying]) @(posedge clk);
+    apply_index = model_apply_index[applying];
+
+    // Hold the second channel's requests from its COMMIT write on
+    while (model_index[requesting] < commit_index - 4) @(posedge clk);
+    hold_channel = requesting;
+    decision_request_cycle[requesting] = 0;
+    axi_write(channel_address(requesting, 'h00), 32'h101, 1);
+
+    // Predict the applying lookup from the one before it, four transfers earlier
+    do @(negedge clk); while (!lookup_cycle[applying].exists(apply_index - 1));
+    predicted = lookup_cycle[applying][apply_index-1] + 4;
+    release_cycle = predicted + offset;
+    release_armed = 1;
+    if (offset != 0) begin
+      own_request = '{
+          valid: 1'b1,
+          channel: channel_t'(applying),
+          apply_count: sample_count_t'(apply_index + 2)
+      };
+      own_cycle = predicted;
+      own_armed = 1;
+    end
+
+    // Let both commits apply and the stream run out
+    while (source_queue.size() != 0) @(posedge clk);
+    repeat (PASS_LATENCY + FRAME_SYNC_LATENCY) @(posedge clk);
+    check(!release_armed && !own_armed, $sformatf(
+          "trial %0d: a directed request of channel %0d or %0d was never presented",
+          trial,
+          requesting,
+          applying
+          ));
+    if (release_armed) begin
+      while (held_requests.size() > 0) request_queue.push_back(held_requests.pop_front());
+      hold_channel  = -1;
+      release_armed = 0;
+    end
+    own_armed = 0;
+    check(!model_commit_pending[applying] && !model_commit_pending[requesting], $sformatf(
+          "trial %0d: a commit of channel %0d or %0d did not apply", trial, applying, requesting));
+    arrival = decision_request_cycle[requesting];
+    check(arrival != 0 && arrival < lookup_cycle[requesting][model_apply_index[requesting]],
+          $sformatf(
+          "trial %0d: the request of channel %0d did not arrive before sample %0d",
+          trial,
+          requesting,
+          model_apply_index[requesting]
+          ));
+    measured = int'(arrival) - int'(lookup_cycle[applying][apply_index]);
+    axi_read(channel_address(requesting, 'h00), data);
+    check(!data[8], $sformatf("trial %0d: COMMIT of channel %0d still reads 1", trial, requesting));
+    $display(
+        "[%0d] request of channel %0d at %0d cycles from the apply of channel %0d, apply at sample %0d",
+        cycle, requesting, measured, applying, model_apply_index[requesting]);
+  endtask
+
+  // Sweep the first commit request of one channel across the lookup cycle of
+  // another channel's applying sample, with and without frame lock
+  task automatic test_commit_collision();
+    int unsigned exact_before = exact_collisions;
+    int unsigned own_before = own_collisions;
+    int trial = 0;
+    $display("[%0d] commit requests around another channel's apply", cycle);
+    for (int pair = 0; pair < COLLISION_PAIRS; pair++) begin
+      int applying = COLLISION_CHANNELS[pair][0];
+      int requesting = COLLISION_CHANNELS[pair][1];
+      for (int lock = 0; lock < 2; lock++) begin
+        bit offsets_seen[int];
+        if (lock) set_frame_lock(requesting, 1);
+        for (int offset = -COLLISION_SWEEP; offset <= COLLISION_SWEEP; offset++) begin
+          int measured;
+          collision_trial(applying, requesting, offset, trial, measured);
+          offsets_seen[measured] = 1;
+          trial++;
+        end
+        for (int offset = -COLLISION_SWEEP; offset <= COLLISION_SWEEP; offset++) begin
+          check(offsets_seen.exists(offset), $sformatf(
+                "channel %0d made no request %0d cycles from the apply of channel %0d%s",
+                requesting,
+                offset,
+                applying,
+                lock ? " with frame lock" : ""
+                ));
+        end
+        if (lock) set_frame_lock(requesting, 0);
+      end
+    end
+    wait_idle();
+    $display("[%0d] %0d requests in another channel's apply, %0d in their own channel's", cycle,
+             exact_collisions - exact_before, own_collisions - own_before);
+  endtask
+
   // Reset in traffic and access every port in the first cycle after it
   task automatic test_reset_in_traffic();
     logic [31:0] data;
@@ -1241,6 +1417,7 @@ module tb_ingress;
     test_commit_lock_window();
     test_commit_after_restart();
     test_copy_at_clear();
+    test_commit_collision();
     check_counts();
     test_reset_in_traffic();
     enable_all();
@@ -1253,12 +1430,25 @@ module tb_ingress;
         lookup_applies);
     $display("[%0d] copies: %0d at issue, %0d while disabled, %0d clear cycles with a copy queued",
              cycle, copy_issues, engine_copies, clear_copy_waits);
+    $display(
+        "[%0d] collisions: %0d first requests in another channel's applying lookup, %0d requests of the applying channel in its own",
+        cycle, exact_collisions, own_collisions);
     check(
         clears_seen == 13 + COPY_TRIALS + window_trials && drains_seen == 6 && frame_applies >= 8
             && unlocked_applies >= 1 && lookup_applies == frame_applies + unlocked_applies,
         "a scenario did not reach its restart, drain or commit");
     check(copy_issues + copies_reset == lookup_applies && engine_copies >= 1,
           "an applying sample did not copy its commit at issue, or no disabled copy was made");
+    // Expect per pair and lock state one request exactly in the other channel's
+    // applying lookup, and four requests of the applying channel in its own
+    check(exact_collisions >= 2 * COLLISION_PAIRS && own_collisions >= 8 * COLLISION_PAIRS,
+          $sformatf(
+          "%0d first requests met another channel's apply and %0d its own, expected %0d and %0d",
+          exact_collisions,
+          own_collisions,
+          2 * COLLISION_PAIRS,
+          8 * COLLISION_PAIRS
+          ));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
