@@ -1149,6 +1149,7 @@ endtask
 
 `include "tb_top_scurve.svh"
 `include "tb_top_commit.svh"
+`include "tb_top_commit_collide.svh"
 `include "tb_top_blind.svh"
 `include "tb_top_status.svh"
 `include "tb_top_correction.svh"
@@ -1179,6 +1180,7 @@ task automatic run_scenario();
     "skip_pilot": scenario_skip_pilot();
     "scurve": scenario_scurve();
     "commit": scenario_commit();
+    "commit_collide": scenario_commit_collide();
     "blind_switch": scenario_blind_switch();
     "blind_8psk": scenario_blind_8psk();
     "blind_freq_blocks": scenario_blind_freq_blocks();
