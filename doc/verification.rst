@@ -344,6 +344,13 @@ Scenarios
        the loss on a silenced pilot block
      - every commit bit-exact with the model, frame lock seen in the probe
        trial, COMMIT read at the end of each trial where the rule fixes it
+   * - ``top_commit_collide``
+     - 16 channels of noise alone, never frame-locked, at 20 Msample/s with
+       the source valid in 85 % of the cycles it could send, each channel
+       committing 100 times with its phase loop gains alternating between
+       0x2E26 and 0x2EE3
+     - every beat bit-exact with the model, all 1,600 commits copied
+       (COMMIT read back at 0) before the cycle limit
    * - ``top_slip_together``, ``top_cut_together``
      - all 64 channels at 6.25 Msample/s with frames and symbols aligned
        (QPSK, 8PSK, hierarchical 16-QAM and blind), a quarter-turn slip at
@@ -442,6 +449,44 @@ whose symbol first has none, as ``commits.log`` of
 ``PASS_LATENCY`` after the change. The frame start of the frame in which the
 lock is lost lies about 290 cycles before the loss and is not swept there.
 A commit at a frame start is covered by the switch scenarios.
+
+Commit requests during another channel's apply
+----------------------------------------------
+
+A commit request is refused only while a sample of its own channel applies
+a commit (ingress chapter, Configuration commit). A request of another
+channel that arrives in that cycle must be taken, and if it were dropped,
+the channel's next request would be taken instead and its commit would
+apply a symbol later without frame lock, or a frame later with it. Two
+tests present such requests.
+
+The ingress unit test (``make unit-ingress``) aims them. For the channel
+pairs 42 and 43, and 45 and 44, the first channel's commit is scheduled, and
+the stand-in frame sync holds the second channel's first request and
+presents it from two cycles before to two cycles after the lookup of the
+first channel's applying sample, once without frame lock and once with it.
+The testbench's model expects the second request to be taken, and every
+pass of both channels is checked for its ``copy`` and ``commit_pending``
+flags and its configuration. In the trials off the applying cycle, a request
+of the applying channel itself is presented in that cycle, where it must be
+ignored. The test fails unless each pair and lock state reaches every
+offset, and the summary prints the requests that met an applying lookup of
+another channel (4 on each seed) and of their own channel (16 or 17).
+
+The top-level case ``top_commit_collide`` reaches the same event at the
+ports of the block by chance alignment. Sixteen unlocked channels commit
+over and over under random input gaps, so every symbol of a channel with
+COMMIT set sends a request, and the requests fall on the lookups of the
+other channels. The shadow is written only while COMMIT reads 0, so the run
+model knows the applying sample of every commit, and a commit that applies
+a symbol late changes the derotation of the following symbols. The case
+fails unless all 1,600 commits are copied within its cycle limit.
+
+The planted faults 94 and 95 drop a request that arrives while another
+channel applies, and both tests catch them (``make mutants``). The same
+faults let a request of the applying channel through, which cannot change
+any output, because the applying channel's record is ``SCHEDULED`` and that
+state refuses every request.
 
 S-curves through the loop hold
 ------------------------------
@@ -2281,10 +2326,12 @@ These assertions have no negative test for a known reason:
 * ``pass_channel_range`` and the channel range checks of the context store
   cannot fire at 64 channels, because the 6-bit channel field has no code out
   of range.
-* ``request_not_in_apply`` and ``clear_after_samples``: the ingress unit test
-  never presents a commit request in the cycle of its channel's apply, and
-  its restarts find the channel's queue empty, so no one-line fault reaches
-  them.
+* ``request_not_in_apply``: the ingress unit test presents requests of a
+  channel in the cycle of its own apply, but two terms of the take
+  condition refuse each of them (the record in state ``SCHEDULED`` and the
+  applying sample of the same channel), so no one-line fault reaches it.
+* ``clear_after_samples``: the ingress unit test's restarts find the
+  channel's queue empty, so no one-line fault reaches it.
 * ``commit_record_cleared``: the clear's branch of the commit record shares
   its line with the sample count's, so a one-line fault cannot take it alone.
 * ``drain_after_every_sample``: none of the top-level cases of the table
