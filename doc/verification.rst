@@ -480,7 +480,13 @@ COMMIT set sends a request, and the requests fall on the lookups of the
 other channels. The shadow is written only while COMMIT reads 0, so the run
 model knows the applying sample of every commit, and a commit that applies
 a symbol late changes the derotation of the following symbols. The case
-fails unless all 1,600 commits are copied within its cycle limit.
+fails unless all 1,600 commits are copied within its cycle limit. The ports
+do not show when two channels' requests and applies meet, so the case
+cannot count its collisions itself. A probe copy of the ingress counted 35
+requests on seed 131 that met another channel's apply and would be taken,
+and 32 to 54 on seeds 132 to 134. Planted fault 95 (below) guards the case,
+because ``make mutants`` fails if a change of the traffic or of the
+pipeline removes these collisions and the fault survives.
 
 The planted faults 94 and 95 drop a request that arrives while another
 channel applies, and both tests catch them (``make mutants``). The same

@@ -7,9 +7,8 @@ function automatic int commit_collide_channel(input int index);
   return 4 * index + index % 4;
 endfunction
 
-// Commit every channel again and again, alternating its phase loop gains. The carriers send noise
-// alone, so no channel finds frame lock and every symbol of a channel with COMMIT set sends a
-// request. Random input gaps let these requests fall on the applying samples of other channels.
+// Commit every channel again and again, alternating its phase loop gains. Noise alone keeps every
+// channel unlocked, so each symbol sends a request while COMMIT is set.
 task automatic scenario_commit_collide();
   tb_carrier carrier;
   logic [31:0] control;
@@ -73,12 +72,11 @@ task automatic scenario_commit_collide();
   $display("commit collide: %0d of %0d commits copied by cycle %0d", total_done, total_wanted,
            cycle);
   for (int k = 0; k < COMMIT_COLLIDE_CHANNELS; k++) begin
+    channel = commit_collide_channel(k);
     if (done[k] != commits_wanted)
       fail($sformatf(
            "channel %0d: %0d of %0d commits copied within %0d cycles",
-           commit_collide_channel(
-               k
-           ),
+           channel,
            done[k],
            commits_wanted,
            run_cycles

@@ -1248,6 +1248,8 @@ module tb_ingress;
     // Let both commits apply and the stream run out
     while (source_queue.size() != 0) @(posedge clk);
     repeat (PASS_LATENCY + FRAME_SYNC_LATENCY) @(posedge clk);
+
+    // Release any request still held, so that later phases see every request
     check(!release_armed && !own_armed, $sformatf(
           "trial %0d: a directed request of channel %0d or %0d was never presented",
           trial,
@@ -1260,6 +1262,8 @@ module tb_ingress;
       release_armed = 0;
     end
     own_armed = 0;
+
+    // Check both applies and measure the request's offset from the first
     check(!model_commit_pending[applying] && !model_commit_pending[requesting], $sformatf(
           "trial %0d: a commit of channel %0d or %0d did not apply", trial, applying, requesting));
     arrival = decision_request_cycle[requesting];
