@@ -70,6 +70,13 @@ unchanged, and every channel's output differs from release 1.1.2 only
 through the rounded estimate and the settled loop. No context bit and no
 multiplier were added.
 
+The tests of this release also present commit requests of one channel in
+the cycle in which another channel's sample applies its commit, which the
+ingress must take: the ingress unit test aims them at exact cycles, and the
+top-level case `top_commit_collide` meets them at the ports by chance
+alignment (`doc/verification.rst`, Commit requests during another channel's
+apply). The RTL is the same as when these tests were added.
+
 Since release 1.1.1 the frequency estimate is handed off only from a pilot block that the
 flywheel finds and whose sum is strong, a missed or weak block before the
 handoff restarts the estimate, and a phase loop that reports lock at the
@@ -172,11 +179,11 @@ sign-off runs are in `syn/README.rst`.
 | Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol, 16 channels a run, 16 seeds of 30 frames | all 256 channels reach phase lock, a median of 4 frames after their handoff, 90 % within 8 and all within 13; 490 frames lost in all, at most 11 on a channel; 3 channels lose their first lock (known issues); `top_handoff_turning` locks every channel within its bound of 14 frames and `top_handoff_relock_zero` passes, while `top_handoff_relock` and `_s2` miss their own bound of 5 frames (known issues) | `make handoff-sweep`, `make test` (`top_handoff_turning`, `top_handoff_relock`, `_s2`, `_zero`) |
 | Handoff into a loop that has pulled in | 16 64-QAM channels at 27 dB, full decisions, reset loop gains, corrector on, no offset, with and without 1 dB and 5 degrees of imbalance; twelve 64-QAM channels with the imbalance starting just ahead of a frame | every channel decided right ahead of its first framed frame keeps every later frame, the handoff frame included; every channel of the second case locks within 2 frames of its handoff | `make test` (`top_handoff_pulled_in`, `_image`, `top_handoff_image_relock`) |
 | Handoff away from unit energy | QPSK at 20 dB (offsets within ±0.002) and 14 dB (0.01 to 0.03) at power targets of -7.5 to -12 dB; QPSK at 14 dB at -3 to -6 dB with offsets of 0.01 to 0.03 (two cases); 8PSK at 20 dB at -3 to -6, -10.5 to -12 and +1.5 to +6 dB | every channel locks within its case's bound (2 to 4 frames for QPSK, 4, 8 and 2 for 8PSK, following the loop bandwidth at the level) and decides every later frame right | `make test` (`top_handoff_low_target`, `_offset`, `_6db`, `top_handoff_weak`, `top_handoff_8psk_low`, `_edges`, `_high`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 133 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 134 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,232 of 4,303), 97.7 % branches (1,835 of 1,879), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 175 passing runs | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,232 of 4,303), 97.7 % branches (1,835 of 1,879), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 176 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 86 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text) | 80 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
+| Planted faults | 88 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide` | 82 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 239 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +54 ps (the frequency estimator's vectoring CORDIC and the 8PSK demapper's partial products) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,463 cells, 30,885 registers, 40,731 um2 (66 macros) | `make synth` |
@@ -425,6 +432,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - A commit on a channel without frame lock applies 32 samples after the first
   symbol that sees it, so when frame lock arrives in between it can land in
   the payload of the frame that brings lock, not at a frame start.
+- The take condition of a commit request also asks that COMMIT reads 1. No
+  test makes a request reach the ingress while COMMIT reads 0, its record
+  is not `SCHEDULED` and the request is not stale, so a fault that drops
+  that term passes the ingress unit test and `top_commit_collide`. After a
+  copy at issue every later request is stale, so only a request in flight
+  across a copy by the register block's copy engine could reach it. The
+  record it schedules returns to `IDLE` in the next cycle, unless a new
+  COMMIT is written in that cycle, whose commit could then apply at the old
+  request's count. Neither case was run or proved, and no test for it was
+  added.
 - Changing `freq_blocks_log2` within a lock moves the first block whose pilot
   step counts as a slip, because the slip rule compares the block count with
   the B of the pass.
@@ -524,8 +541,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   estimator checkers, and all fire in both simulators.
   These assertions have no negative test for a known reason:
   `pass_channel_range` and the context store's range checks cannot fire at
-  64 channels, `request_not_in_apply` and `clear_after_samples` are not
-  reached by the unit test, `commit_record_cleared` shares its line with
+  64 channels, `request_not_in_apply` is kept from firing by two terms of
+  the take condition at once, `clear_after_samples` is not reached by the
+  unit test, `commit_record_cleared` shares its line with
   another clear, `copy_applied_once` has two guards that one fault cannot
   both remove, `drain_after_every_sample` needs a top-level case that
   drains, `write_one_at_a_time` and `read_one_at_a_time` need a fault on
@@ -569,13 +587,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
-  (commit d8d4255; the commits after it change only documents) passed in
-  about 1,888 s: lint and elab, the tests (52 unit runs and 1 known failure,
-  129 top-level runs and 10 known failures, 2 model runs, 3 accuracy
-  targets), coverage (the row above, 175 passing runs and 11 known
-  failures), 16 of 16 proofs and the planted faults (80 killed, 4
+  (commit e718b42; the commit after it changes only documents) passed in
+  about 2,583 s: lint and elab, the tests (52 unit runs and 1 known failure,
+  130 top-level runs and 10 known failures, 2 model runs, 3 accuracy
+  targets), coverage (the row above, 176 passing runs and 11 known
+  failures), 16 of 16 proofs and the planted faults (82 killed, 4
   equivalent, 2 waived). That is inside the CI limit of 120 minutes, and
-  about a minute over the 30 minutes the project aims at. The top-level test runs have
+  about 13 minutes over the 30 minutes the project aims at. The run before
+  the collision tests took 1,888 s. The new top-level case adds about 40 s
+  of run time (8 s in the simulator, 30 s in its coverage run), and the rest
+  of the difference was not traced. The top-level test runs have
   a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
