@@ -117,6 +117,13 @@ module tb_ingress;
   int unsigned own_cycle;
   commit_request_t own_request;
 
+  // End the hold and put the held requests ahead of the queue, oldest first
+  function automatic void release_held();
+    while (held_requests.size() > 0) request_queue.push_front(held_requests.pop_back());
+    hold_channel  = -1;
+    release_armed = 0;
+  endfunction
+
   // Model of the channel state
   bit [NUM_CHANNELS-1:0] model_enable;
   bit [NUM_CHANNELS-1:0] model_loop_hold;
@@ -144,7 +151,6 @@ module tb_ingress;
   int unsigned lookup_pending = 0;
   channel_t lookup_channel;
   logic [31:0] lookup_data;
-  int apply_channel;
   int unsigned lookup_cycle[NUM_CHANNELS][int];
   int unsigned decision_request_cycle[NUM_CHANNELS];
   int unsigned last_write_cycle = 0;
@@ -349,9 +355,7 @@ module tb_ingress;
       // requests held behind it follow as soon as the port is free.
       if (release_armed && cycle + 1 == release_cycle && held_requests.size() > 0) begin
         frame_ingress_commit_request <= held_requests.pop_front().request;
-        while (held_requests.size() > 0) request_queue.push_front(held_requests.pop_back());
-        hold_channel  = -1;
-        release_armed = 0;
+        release_held();
         requests_seen++;
       end else if (own_armed && cycle + 1 == own_cycle) begin
         frame_ingress_commit_request <= own_request;
@@ -536,6 +540,8 @@ module tb_ingress;
     if (!rst_n || !rst_sync_n) begin
       model_reset();
     end else begin
+      automatic int apply_channel = -1;
+
       // Check the passes and beats of this cycle. A pass read its
       // configuration in the previous cycle, so it is checked before this
       // cycle's write, and a COMMIT set by that write survives the copy.
@@ -553,10 +559,8 @@ module tb_ingress;
       if (lookup_pending != 0) begin
         automatic int unsigned applies_before = lookup_applies;
         model_lookup(lookup_channel, lookup_data);
-        apply_channel  = lookup_applies != applies_before ? int'(lookup_channel) : -1;
+        if (lookup_applies != applies_before) apply_channel = int'(lookup_channel);
         lookup_pending = 0;
-      end else begin
-        apply_channel = -1;
       end
       if (frame_ingress_commit_request.valid) model_request(apply_channel);
 
@@ -1256,11 +1260,7 @@ module tb_ingress;
           requesting,
           applying
           ));
-    if (release_armed) begin
-      while (held_requests.size() > 0) request_queue.push_back(held_requests.pop_front());
-      hold_channel  = -1;
-      release_armed = 0;
-    end
+    if (release_armed) release_held();
     own_armed = 0;
 
     // Check both applies and measure the request's offset from the first
