@@ -587,14 +587,15 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
-  (commit e718b42; the commit after it changes only documents) passed in
-  about 2,583 s: lint and elab, the tests (52 unit runs and 1 known failure,
+  (commit 819ec6a; the commit after it changes only documents) passed in
+  about 2,304 s: lint and elab, the tests (52 unit runs and 1 known failure,
   130 top-level runs and 10 known failures, 2 model runs, 3 accuracy
   targets), coverage (the row above, 176 passing runs and 11 known
   failures), 16 of 16 proofs and the planted faults (82 killed, 4
   equivalent, 2 waived). That is inside the CI limit of 120 minutes, and
-  about 13 minutes over the 30 minutes the project aims at. The run before
-  the collision tests took 1,888 s. The new top-level case adds about 40 s
+  about 8 minutes over the 30 minutes the project aims at. The run before
+  the collision tests took 1,888 s, and one on commit e718b42 with the same
+  tests took 2,583 s. The new top-level case adds about 40 s
   of run time (8 s in the simulator, 30 s in its coverage run), and the rest
   of the difference was not traced. The top-level test runs have
   a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
