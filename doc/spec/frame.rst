@@ -168,6 +168,10 @@ which is the search state.
      - 1 of 28
      - the corrector's spoil flag, in the low bit of the sum from position 33
        to 164
+   * - ``coherent.spoil.pilots_aligned``
+     - 1 of 28
+     - the block's pilots need no phase step, in bit 1 of the sum from
+       position 32 to the next frame start, for the frequency estimator
    * - ``rotation``
      - 3
      - rotation resolved at the last pilot block, in report units
@@ -188,8 +192,10 @@ bits). The slip is kept as one bit, because a slip always equals the
 ``rotation`` of its own block. The pilot sum is loaded at position 0 and
 read for the last time at position 32, so its 28 bits are free until the
 next frame start. The packed union ``pilot_coherent_t`` gives them a second
-view, in which the corrector keeps ``iq_spoiled`` from position 33 to 163,
-and every other field keeps its bits. ``armed`` and the two class fields belong to the
+view, in which the pass at position 32 leaves ``pilots_aligned`` for the
+frequency estimator's pass at position 36, the corrector keeps
+``iq_spoiled`` from position 33 to 163, and every other field keeps its
+bits. Neither flag adds a context bit. ``armed`` and the two class fields belong to the
 classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
@@ -398,6 +404,16 @@ in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
          16 + s8     if sum_i <  0 and sum_q <  0
          31 - s8     if sum_i >= 0 and sum_q <  0
    r32 = (s32 - 4) mod 32
+
+The pass writes ``pilots_aligned`` (bit 1 of the coherent field) set when r32
+is 0 or 31, so the sum lies within 11.25 degrees of the right rotation, and
+clear otherwise. Every other locked pass at position 32 (an untrusted block)
+writes it clear, and every pass from position 33 to the next frame start
+keeps it, so the pass at position 36 reads the judgement of its own block's
+pilots. It does not depend on the mode, and only the frequency estimator
+reads it (frequency acquisition chapter, Settled on its pilots). In the
+16-QAM, 64-QAM and blind modes it is set exactly when the step k below is
+zero.
 
 The rotation step k, in units of 22.5 degrees (0 to 15), is r32 rounded to
 the resolution of the ``configuration.constellation_mode`` of the pass at

@@ -101,14 +101,14 @@ anything and never changes ``handed_off``.
 
 Settled loop. For the first handoff and for every re-estimate of an
 announced channel, the loop is settled when the pass at position 36 read the
-phase lock state L set from the lock detector's bank, or when the lock
-detector finds the word that the pass read settled, whether or not the pass
-then writes that word. A word is settled when it is quiet (its variance and
-mean below the entry thresholds, as the phase detector chapter gives) and
-either the pass judged it with the thresholds of a full decision set or its
-count C of quiet ticks is at least 4. A blind channel's first handoff is zero
-under L alone, as its lock detector judges with the QPSK thresholds until its
-first winner.
+phase lock state L set from the lock detector's bank, when the lock detector
+finds the word that the pass read settled, whether or not the pass then
+writes that word, or when the loop is settled on its pilots (below). A word is
+settled when it is quiet (its variance and mean below the entry thresholds, as
+the phase detector chapter gives) and either the pass judged it with the
+thresholds of a full decision set or its count C of quiet ticks is at least 4.
+A blind channel's first handoff is zero under L alone, as its lock detector
+judges with the QPSK thresholds until its first winner.
 
 The full sets' entry thresholds rule out every phase error from θ\ :sub:`T`
 to the hang-up point, so a quiet word under a full decision shows a loop that
@@ -118,11 +118,50 @@ loses over a hundred decisions to one block's error. The hierarchical and
 nested sets have wide entry thresholds, and a loop that still turns by
 several 1e-4 cycle per symbol reads quiet at position 36 of many frames.
 Such a loop crosses the hang-up region, where the variance is high, at least
-once a quadrant, so it rarely collects four quiet ticks in a row, and it keeps
-its re-estimates. A hierarchical or nested loop that pulled in less than four
-ticks before position 36 takes the whole first handoff. The frame sync takes
-L from the phase detector's sign pair at Y12 and the settled judgement from
-the phase detector at Y14.
+once a quadrant, so it rarely collects four quiet ticks in a row. The word
+alone cannot show a hierarchical or nested loop that has pulled in either:
+the nested mean's self-noise keeps it near T\ :sub:`mean` at 27 dB, so a
+pulled-in nested 64-QAM loop at BL·Ts = 1e-3 often reads a word that is not
+quiet, or has fewer than four quiet ticks, at position 36 of every block, and
+a step of one block's estimate error (1e-4 to 3.4e-4 cycle per symbol at
+27 dB) costs it one to four frames.
+
+Settled on its pilots. A pass at position 36 whose channel is announced
+16-QAM or 64-QAM with ``hierarchical`` set (the sets that the lock detector
+judges with the hierarchical or nested thresholds while L = 0) also finds the
+loop settled when both hold:
+
+* the pass read ``pilots_aligned`` set in the frame bank's pilot fields: the
+  pass at position 32 of the same block found the block trusted and its
+  coherent pilot sum within 11.25 degrees of the right rotation (r32 of 0 or
+  31, so the block needs no phase step, frame sync chapter, Quadrant
+  resolution), and
+* the estimate of this pass is below 2^-9 cycle per symbol in magnitude, that
+  is the angle z of the vectoring CORDIC (a signed 20-bit value in units of
+  2^-20 cycle) lies in -2,047 to 2,047.
+
+The pilots are the one part of a block whose points are known. A loop that
+has pulled in holds them within a few degrees of their points: at
+BL·Ts = 1e-3 the phase jitter of a pulled-in nested 64-QAM loop at 27 dB or a
+hierarchical 16-QAM loop at 20 dB reckons at one to two degrees from the
+error variances and S-curve slopes of the parameter chapter, and the coherent
+sum of 32 pilots adds under one degree at 20 dB. A loop that still turns
+meets the pilot block at any phase, and at a uniform phase it would lie
+within 11.25 degrees of the right rotation in one block of sixteen, so it
+keeps most of its re-estimates. The estimate bound keeps a loop that turns at more than
+2^-9 (about 2e-3) cycle per symbol from being taken as settled by such a
+chance alignment, because zero at its first handoff would leave it to the
+halved re-estimates. A pulled-in loop's one-block estimate stays inside the
+bound by about four standard deviations at 20 dB (5e-4) and more at higher
+Es/N0 or with more blocks. Full decision sets, QPSK, 8PSK and blind channels
+do not use the pilots, so their handoffs follow the lock detector alone as
+before.
+
+The frame sync takes L from the phase detector's sign pair at Y12, the
+settled judgement from the phase detector at Y14 and ``pilots_aligned`` from
+its own frame bank read at Y8 of the pass at position 36. The lock
+detector's judgement zeroes the value at Y15, and the pilots' judgement,
+which needs z, at Y25.
 
 The pass at position 36 judges the word as the last written pass left it.
 After a ``loop_hold`` over the end of the payload that word is older than the
@@ -337,7 +376,8 @@ Pipeline
    * - Y17 to Y24
      - CORDIC iterations, two per stage
    * - Y25
-     - handoff value and the shift by s
+     - handoff value and the shift by s, zero for a loop settled on its
+       pilots
    * - Y26
      - ``freq_handoff_write_t`` registered
 

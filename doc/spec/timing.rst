@@ -69,7 +69,7 @@ its weight in signal units (unit symbol energy at the derotator output).
      - Q4.12, value S / 4096
    * - history sample X (I, Q)
      - 9
-     - Q2.7, value X / 128
+     - Q2.7 at history level h = 0, value X · 2\ :sup:`h` / 128
    * - fraction U
      - 15
      - unsigned, fractional interval U / 32768
@@ -193,6 +193,43 @@ words of a QPSK symbol at g = 5 until the level has fallen by 6 dB). The
 timing loop then runs faster or slower for those blocks, as it would with
 loop gains changed by the same factor.
 
+History level
+~~~~~~~~~~~~~
+
+The history samples hold the gained input at a fixed grid of 2\ :sup:`-7`
+signal units up to ±2 at unit energy, where a symbol's component at the
+timing input (1/K of the derotated symbol, K the CORDIC gain) and the peaks
+of its pulses stay far inside that range. Above unit energy the symbols
+grow by 2\ :sup:`t/64` at a target t, so at a target of 127 (3.96 signal
+units) the samples of a 9-bit word at that grid would saturate on most
+symbols: each component is clipped alone, which turns an 8PSK symbol toward
+its decision boundary, and the timing loop works on clipped samples. The
+samples are therefore taken at a coarser grid above unit energy, in the same
+steps as the Gardner words, with the level
+
+.. code-block:: text
+
+   h = max(0, g - 7) = max(0, (k + 2) >>> 2)    0 up to a target of 23, 1 from 24 to 87,
+                                                 2 from 88 to 127
+
+where k and g are those of `Gardner word level`_. A history sample then
+holds ±2\ :sup:`1+h` signal units at a grid of 2\ :sup:`h-7`, and the
+interpolant is scaled back by 2\ :sup:`h` (step 4). At every target the
+range is at least 1.56 times the symbol amplitude 2\ :sup:`t/64` (the ends at
+23 and 87), where the timing input's largest symbol component is 0.66 of it
+for 64-QAM, 0.61 for 8PSK and 0.43 for QPSK. From a target of 0 up the
+rounding grid is at most 1.54 times that of unit energy against the symbol
+(the ends at 24 and 88), so the rounding noise stays at least 41.8 dB under
+the per-component signal power, where it is 45.6 dB at unit energy. From a
+target of -128 to 23 nothing changes. The context is unchanged: each stored word keeps its 9 bits and its
+level is that of the pass that stored it.
+
+A commit that changes ``gain_target`` across a step of h changes the grid of
+the arriving samples from the next pass on, while the three stored samples
+keep theirs, so the first interpolants after the commit mix two grids and are
+off by up to a factor of 2 in the older samples' part. The gain control's
+level steps follow over the next blocks as for the Gardner words.
+
 Compared with the words of release 1.0 (10-bit history samples, 8-bit
 Gardner words and a 9-bit error with two fewer bits of loop gain), these widths
 cost the symbol MER in the table below. You can measure it with::
@@ -270,8 +307,10 @@ valid pass of channel c with sample S runs the steps below on the context
 ``history[0]``, X\ :sub:`0` = ``history[1]`` and X\ :sub:`-1` =
 ``history[2]``.
 
-1. Round the arriving sample, separately for I and Q:
-   X\ :sub:`2` = sat\ :sub:`9`\ ((S + 16) >> 5).
+1. Round the arriving sample, separately for I and Q, with the history level
+   h of the pass's power target (`History level`_):
+   X\ :sub:`2` = sat\ :sub:`9`\ ((S + 2\ :sup:`4+h`) >> (5 + h)), which is
+   sat\ :sub:`9`\ ((S + 16) >> 5) at h = 0.
 
 2. Form the step T = 2\ :sup:`31` + 16·F and the advanced phase
    P' = (P + T) mod 2\ :sup:`32`.
@@ -308,14 +347,16 @@ valid pass of channel c with sample S runs the steps below on the context
       B  = 2·V2 + ((V3·U) >> 14)
       C  = 2·V1 + ((B·U) >> 15)
       Z  = (C·U) >> 12
-      Y  = sat16(16·W0 + ((Z·21845 + 65536) >> 17))
+      Y  = sat16(2^h · (16·W0 + ((Z·21845 + 65536) >> 17)))
 
    W\ :sub:`k` has the grid of the 10-bit history samples of release 1.0, so
    the rows, their rounding and the bounds below are those of that release.
 
    V1 and V3 fit 14 signed bits and V2 fits 15. B and C always fit 16 signed
    bits (at most 16,546 and 14,542 in magnitude). The constant
-   21845 / 2\ :sup:`17` stands for 1/6. The interpolant lies at U / 32768 of
+   21845 / 2\ :sup:`17` stands for 1/6. The factor 2\ :sup:`h` returns the
+   interpolant to the Q4.12 grid of the input, so at h = 1 and 2 its lowest
+   one or two bits are zero. The interpolant lies at U / 32768 of
    the way from the sample of X\ :sub:`0` to the sample of X\ :sub:`1`. The Gardner word of the
    interpolant is G = sat\ :sub:`7`\ ((Y + 2\ :sup:`g-1`) >> g), with the shift g
    of the pass's power target (`Gardner word level`_): 5 from a target of -128
@@ -406,7 +447,8 @@ stage does for a non-drain pass.
    * - Stage
      - Work
    * - 0
-     - NCO bank read, rounding of the arriving sample
+     - NCO bank read, history level h of the pass, rounding of the arriving
+       sample
    * - 1
      - NCO context (or zero), T, P + T, D1
    * - 2
@@ -428,7 +470,7 @@ stage does for a non-drain pass.
    * - 9, 10
      - Z·21845 by shifts and adds
    * - 11
-     - Y, Gardner bank read
+     - Y with the factor 2\ :sup:`h`, Gardner bank read
    * - 12
      - output pass, Gardner bank data, G and the differences
    * - 13
