@@ -170,8 +170,9 @@ which is the search state.
        to 164
    * - ``coherent.spoil.pilots_aligned``
      - 1 of 28
-     - the block's pilots need no phase step, in bit 1 of the sum from
-       position 32 to the next frame start, for the frequency estimator
+     - the block was trusted and its pilot sum lay within 11.25 degrees of
+       the right rotation, in bit 1 of the sum from position 32 to the next
+       frame start, for the frequency estimator
    * - ``rotation``
      - 3
      - rotation resolved at the last pilot block, in report units
@@ -412,8 +413,8 @@ writes it clear, and every pass from position 33 to the next frame start
 keeps it, so the pass at position 36 reads the judgement of its own block's
 pilots. It does not depend on the mode, and only the frequency estimator
 reads it (frequency acquisition chapter, Settled on its pilots). In the
-16-QAM, 64-QAM and blind modes it is set exactly when the step k below is
-zero.
+16-QAM and 64-QAM modes, which are the only ones that use it, a trusted
+block sets it exactly when the step k below is zero.
 
 The rotation step k, in units of 22.5 degrees (0 to 15), is r32 rounded to
 the resolution of the ``configuration.constellation_mode`` of the pass at

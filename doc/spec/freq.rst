@@ -14,9 +14,10 @@ frame for as long as the channel keeps frame lock. While the phase loop is
 not settled, each of these re-estimates hands a fraction of the measured
 residual to the integrator, so a loop that was left beside the true frequency
 by the first estimate's error is moved closer to it at every pilot block
-until it locks. A loop that the lock detector finds settled gets a handoff of
-zero, first or later, so a loop that has pulled in is not stepped by one
-block's noise.
+until it locks. A settled loop gets a handoff of zero, first or later, so a
+loop that has pulled in is not stepped by one block's noise. The lock
+detector judges whether a loop is settled, and for the hierarchical and
+nested decision sets the pilots of the block can find it settled as well.
 
 The estimator sits inside the frame sync, which owns the shared context union
 and passes it the union word read at Y9. It takes the derotated pass
@@ -136,24 +137,35 @@ loop settled when both hold:
   coherent pilot sum within 11.25 degrees of the right rotation (r32 of 0 or
   31, so the block needs no phase step, frame sync chapter, Quadrant
   resolution), and
-* the estimate of this pass is below 2^-9 cycle per symbol in magnitude, that
-  is the angle z of the vectoring CORDIC (a signed 20-bit value in units of
-  2^-20 cycle) lies in -2,047 to 2,047.
+* the estimate of this pass is below 2^-10 cycle per symbol in magnitude,
+  that is the angle z of the vectoring CORDIC (a signed 20-bit value in units
+  of 2^-20 cycle) lies in -1,023 to 1,023.
 
 The pilots are the one part of a block whose points are known. A loop that
 has pulled in holds them within a few degrees of their points: at
 BL·Ts = 1e-3 the phase jitter of a pulled-in nested 64-QAM loop at 27 dB or a
-hierarchical 16-QAM loop at 20 dB reckons at one to two degrees from the
-error variances and S-curve slopes of the parameter chapter, and the coherent
-sum of 32 pilots adds under one degree at 20 dB. A loop that still turns
-meets the pilot block at any phase, and at a uniform phase it would lie
+hierarchical 16-QAM loop at 20 dB reckons at about half a degree from the
+error variances and S-curve slopes of the parameter chapter, and the
+coherent sum of 32 pilots adds under one degree at 20 dB. A loop that still
+turns meets the pilot block at any phase, and at a uniform phase it would lie
 within 11.25 degrees of the right rotation in one block of sixteen, so it
-keeps most of its re-estimates. The estimate bound keeps a loop that turns at more than
-2^-9 (about 2e-3) cycle per symbol from being taken as settled by such a
-chance alignment, because zero at its first handoff would leave it to the
-halved re-estimates. A pulled-in loop's one-block estimate stays inside the
-bound by about four standard deviations at 20 dB (5e-4) and more at higher
-Es/N0 or with more blocks. Full decision sets, QPSK, 8PSK and blind channels
+keeps most of its re-estimates. The estimate bound keeps most loops that
+turn faster than 2^-10 (about 9.8e-4) cycle per symbol from being taken as
+settled by such a chance alignment, because a zero first handoff would leave
+them to the halved re-estimates. It is a cut on a noisy estimate, so a loop
+just above it still passes in some blocks. A pulled-in nested 64-QAM loop's
+one-block estimate has a deviation of about 2.1e-4 at 27 dB and 3.3e-4 at
+23 dB, so it stays inside the bound by 4.6 and 2.9 deviations. At 20 dB the
+bound is two deviations (5e-4) of a one-block estimate, and a hierarchical
+16-QAM loop that has pulled in still takes the estimate in about one block
+of twenty, as it did in every block before this judgement.
+
+A loop that turns by a whole cycle per frame (about 6.8e-4 cycle per symbol,
+inside the bound) meets every pilot block at the phase of the one before, so
+once the frame sync's step has aligned it, its pilots read aligned at every
+block and it keeps only the re-estimates whose estimate happens to fall
+outside the bound. Such a loop still pulls in through its own integrator, but
+later than with every re-estimate. Full decision sets, QPSK, 8PSK and blind channels
 do not use the pilots, so their handoffs follow the lock detector alone as
 before.
 

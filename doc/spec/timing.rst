@@ -201,9 +201,11 @@ signal units up to ±2 at unit energy, where a symbol's component at the
 timing input (1/K of the derotated symbol, K the CORDIC gain) and the peaks
 of its pulses stay far inside that range. Above unit energy the symbols
 grow by 2\ :sup:`t/64` at a target t, so at a target of 127 (3.96 signal
-units) the samples of a 9-bit word at that grid would saturate on most
-symbols: each component is clipped alone, which turns an 8PSK symbol toward
-its decision boundary, and the timing loop works on clipped samples. The
+units) a large share of the samples of a 9-bit word at that grid would
+saturate (about half of the samples of an 8PSK carrier, by a reckoning of
+raised-cosine samples outside the project's models). Each component is
+clipped alone, which turns an 8PSK symbol toward its decision boundary, and
+the timing loop works on clipped samples. The
 samples are therefore taken at a coarser grid above unit energy, in the same
 steps as the Gardner words, with the level
 
@@ -226,9 +228,14 @@ level is that of the pass that stored it.
 
 A commit that changes ``gain_target`` across a step of h changes the grid of
 the arriving samples from the next pass on, while the three stored samples
-keep theirs, so the first interpolants after the commit mix two grids and are
-off by up to a factor of 2 in the older samples' part. The gain control's
-level steps follow over the next blocks as for the Gardner words.
+keep theirs, so the interpolants of the next three samples mix two grids and
+are off by a factor of 2 or 4 (h changing by 1 or 2) in the older samples'
+part. Under frame lock a commit applies near pilot 16, so those interpolants
+are pilots, on which the phase loop coasts, but they enter the coherent
+pilot sum, the estimator's products and the gain control's block. The signal
+level follows the new target by the gain control's block steps, so after a
+commit from a high target to a low one the history clips as it did before
+this level was added until the level has come down.
 
 Compared with the words of release 1.0 (10-bit history samples, 8-bit
 Gardner words and a 9-bit error with two fewer bits of loop gain), these widths
