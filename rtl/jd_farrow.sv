@@ -2,12 +2,13 @@
 module jd_farrow
   import jd_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               nco_farrow_valid_s2,
-    input  history_word_t [               3:0] nco_farrow_points_s2,
-    input  logic          [FRACTION_WIDTH-1:0] nco_farrow_fraction_s3,
-    output signal_t                            farrow_gardner_interpolant_s12
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                nco_farrow_valid_s2,
+    input  history_word_t  [               3:0] nco_farrow_points_s2,
+    input  logic           [FRACTION_WIDTH-1:0] nco_farrow_fraction_s3,
+    input  history_level_t                      timing_farrow_level_s11,
+    output signal_t                             farrow_gardner_interpolant_s12
 );
 
   localparam int unsigned FIRST_STAGE = 2;
@@ -27,6 +28,7 @@ module jd_farrow
   localparam int unsigned SIXTH_SHIFT = 17;
   localparam int unsigned SIXTH_WIDTH = TAIL_WIDTH + SIXTH_SHIFT;
   localparam int unsigned OUTPUT_SUM_WIDTH = SIXTH_WIDTH - SIXTH_SHIFT + 1;
+  localparam int unsigned SCALED_WIDTH = OUTPUT_SUM_WIDTH + HISTORY_LEVEL_MAX;
   localparam int signed SIGNAL_MAX = 2 ** (SIGNAL_WIDTH - 1) - 1;
   localparam int signed SIGNAL_MIN = -(2 ** (SIGNAL_WIDTH - 1));
 
@@ -42,6 +44,7 @@ module jd_farrow
   typedef logic signed [TAIL_WIDTH-1:0] tail_t;
   typedef logic signed [SIXTH_WIDTH-1:0] sixth_t;
   typedef logic signed [OUTPUT_SUM_WIDTH-1:0] output_sum_t;
+  typedef logic signed [SCALED_WIDTH-1:0] scaled_t;
 
   logic          [LAST_STAGE:FIRST_STAGE+1] valid_s;
 
@@ -102,6 +105,7 @@ module jd_farrow
   sixth_t                                   tail_sixth_s11;
   history_word_t                            x_zero_s11;
   output_sum_t                              output_sum_s11;
+  scaled_t                                  scaled_s11;
 
   // Shift the stage valid flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -240,18 +244,19 @@ module jd_farrow
     end
   end
 
-  // Add the base sample and saturate
+  // Add the base sample, scale back to the input grid and saturate
   assign output_sum_s11 = (output_sum_t'(x_zero_s11) <<< (SIGNAL_FRAC_BITS - HISTORY_FRAC_BITS))
       + output_sum_t'(tail_sixth_s11 >>> SIXTH_SHIFT);
+  assign scaled_s11 = scaled_t'(output_sum_s11) <<< timing_farrow_level_s11;
 
   always_ff @(posedge clk) begin
     if (valid_s[11]) begin
-      if (output_sum_s11 > output_sum_t'(SIGNAL_MAX)) begin
+      if (scaled_s11 > scaled_t'(SIGNAL_MAX)) begin
         farrow_gardner_interpolant_s12 <= signal_t'(SIGNAL_MAX);
-      end else if (output_sum_s11 < output_sum_t'(SIGNAL_MIN)) begin
+      end else if (scaled_s11 < scaled_t'(SIGNAL_MIN)) begin
         farrow_gardner_interpolant_s12 <= signal_t'(SIGNAL_MIN);
       end else begin
-        farrow_gardner_interpolant_s12 <= signal_t'(output_sum_s11);
+        farrow_gardner_interpolant_s12 <= signal_t'(scaled_s11);
       end
     end
   end

@@ -747,6 +747,17 @@ package jd_pkg;
     history_word_t q;
     history_word_t i;
   } history_t;
+
+  // History level of the timing samples, 0 to 2 octaves of amplitude above unit energy
+  localparam int unsigned HISTORY_LEVEL_MAX = 2;
+  typedef logic [1:0] history_level_t;
+
+  // Step the level with the Gardner word shift, never below zero
+  function automatic history_level_t history_level(input logic [POWER_TARGET_WIDTH-1:0] target);
+    logic signed [POWER_LEVEL_WIDTH:0] step;
+    step = ((POWER_LEVEL_WIDTH + 1)'(power_level(target)) + (POWER_LEVEL_WIDTH + 1)'(2)) >>> 2;
+    return step[POWER_LEVEL_WIDTH] ? '0 : history_level_t'(step);
+  endfunction
   typedef logic signed [GARDNER_WIDTH-1:0] gardner_word_t;
   typedef struct packed {
     gardner_word_t q;

@@ -62,6 +62,8 @@ module jd_timing
   timing_error_t                            queue_write_error_s15;
   timing_error_t                            gardner_error_s15;
   logic                                     hold_s15;
+  history_level_t                           level_s0;
+  history_level_t                           level_s11;
 
   // Carry the pass fields down the stages
   assign valid_s[0] = agc_timing_pass_s0.valid;
@@ -111,6 +113,10 @@ module jd_timing
     end
   end
 
+  // Take the history level of each pass where it rounds and where it scales back
+  assign level_s0  = history_level(agc_timing_pass_s0.configuration.gain_target);
+  assign level_s11 = history_level(info_s[GARDNER_STAGE].configuration.gain_target);
+
   // NCO, instants and loop update
   jd_timing_nco u_nco (
       .clk                      (clk),
@@ -118,6 +124,7 @@ module jd_timing
       .timing_nco_active_s0     (active_s[0]),
       .timing_nco_channel_s0    (agc_timing_pass_s0.channel),
       .timing_nco_sample_s0     (agc_timing_pass_s0.sample),
+      .timing_nco_level_s0      (level_s0),
       .timing_nco_alpha_s0      (agc_timing_pass_s0.configuration.timing_alpha),
       .timing_nco_beta_s0       (agc_timing_pass_s0.configuration.timing_beta),
       .nco_bank_read_s0         (nco_bank_read_s0),
@@ -186,6 +193,7 @@ module jd_timing
       .nco_farrow_valid_s2           (active_s[2]),
       .nco_farrow_points_s2          (farrow_points_i_s2),
       .nco_farrow_fraction_s3        (farrow_fraction_s3),
+      .timing_farrow_level_s11       (level_s11),
       .farrow_gardner_interpolant_s12(interpolant_s12.i)
   );
 
@@ -195,6 +203,7 @@ module jd_timing
       .nco_farrow_valid_s2           (active_s[2]),
       .nco_farrow_points_s2          (farrow_points_q_s2),
       .nco_farrow_fraction_s3        (farrow_fraction_s3),
+      .timing_farrow_level_s11       (level_s11),
       .farrow_gardner_interpolant_s12(interpolant_s12.q)
   );
 

@@ -4,29 +4,31 @@ module jd_timing_checker
 #(
     parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           input_valid_s0,
-    input logic           input_drain_s0,
-    input channel_t       input_channel_s0,
-    input logic           output_valid_s12,
-    input logic           output_drain_s12,
-    input logic           output_strobe_s12,
-    input channel_t       output_channel_s12,
-    input symbol_count_t  output_symbol_count_s12,
-    input logic           status_valid_s12,
-    input channel_clear_t ingress_ctx_clear,
-    input logic           nco_bank_write_s5,
-    input channel_t       nco_bank_write_channel_s5,
-    input logic           gardner_bank_write_s13,
-    input logic           queue_read_s2,
-    input channel_t       queue_read_channel_s2,
-    input symbol_count_t  queue_read_count_s2,
-    input logic           queue_write_s15,
-    input channel_t       queue_write_channel_s15,
-    input symbol_count_t  queue_write_count_s15,
-    input timing_error_t  queue_write_error_s15,
-    input logic           hold_s15
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 input_valid_s0,
+    input logic                 input_drain_s0,
+    input channel_t             input_channel_s0,
+    input logic                 output_valid_s12,
+    input logic                 output_drain_s12,
+    input logic                 output_strobe_s12,
+    input channel_t             output_channel_s12,
+    input symbol_count_t        output_symbol_count_s12,
+    input complex_t             output_symbol_s12,
+    input logic           [7:0] output_target_s12,
+    input logic                 status_valid_s12,
+    input channel_clear_t       ingress_ctx_clear,
+    input logic                 nco_bank_write_s5,
+    input channel_t             nco_bank_write_channel_s5,
+    input logic                 gardner_bank_write_s13,
+    input logic                 queue_read_s2,
+    input channel_t             queue_read_channel_s2,
+    input symbol_count_t        queue_read_count_s2,
+    input logic                 queue_write_s15,
+    input channel_t             queue_write_channel_s15,
+    input symbol_count_t        queue_write_count_s15,
+    input timing_error_t        queue_write_error_s15,
+    input logic                 hold_s15
 );
 
   localparam int unsigned QUEUE_SPAN = 13;
@@ -43,6 +45,8 @@ module jd_timing_checker
   } trace_t;
 
   logic                    active_s0;
+  int unsigned             output_level;
+  signal_t                 level_mask;
   trace_t                  now;
   trace_t        [DEPTH:1] delayed;
   logic          [DEPTH:1] filled;
@@ -88,6 +92,17 @@ module jd_timing_checker
     end
   end
 
+  // Find the history level of the output pass from the target ranges
+  always_comb begin
+    output_level = 0;
+    if (signed'(output_target_s12) >= 8'sd88) begin
+      output_level = 2;
+    end else if (signed'(output_target_s12) >= 8'sd24) begin
+      output_level = 1;
+    end
+    level_mask = signal_t'((1 << output_level) - 1);
+  end
+
   // Every pass leaves after the latency
   pass_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,6 +140,18 @@ module jd_timing_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       gardner_bank_write_s13 |-> delayed[13].active)
   else $error("Gardner bank write without a sample pass");
+
+  // A strobe scaled back from a coarse history keeps the input grid's low bits clear
+  interpolant_on_level_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_valid_s12 && output_strobe_s12
+      |-> ((output_symbol_s12.i & level_mask) == '0 || output_symbol_s12.i == signal_t'(16'sh7FFF))
+      && ((output_symbol_s12.q & level_mask) == '0 || output_symbol_s12.q == signal_t'(16'sh7FFF)))
+  else begin
+    $error("channel %0d strobe (%0d, %0d) is off the grid of history level %0d",
+           $sampled(output_channel_s12), $sampled(output_symbol_s12.i),
+           $sampled(output_symbol_s12.q), $sampled(output_level));
+  end
 
   // Symbol counts follow the strobes
   strobe_count :
@@ -182,6 +209,8 @@ bind jd_timing jd_timing_checker #(
     .output_strobe_s12        (timing_derotator_pass_s12.strobe),
     .output_channel_s12       (timing_derotator_pass_s12.channel),
     .output_symbol_count_s12  (timing_derotator_pass_s12.symbol_count),
+    .output_symbol_s12        (timing_derotator_pass_s12.symbol),
+    .output_target_s12        (timing_derotator_pass_s12.configuration.gain_target),
     .status_valid_s12         (timing_regs_status_s12.valid),
     .ingress_ctx_clear        (ingress_ctx_clear),
     .nco_bank_write_s5        (nco_bank_write_s5),

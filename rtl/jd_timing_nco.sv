@@ -7,6 +7,7 @@ module jd_timing_nco
     input  logic                                 timing_nco_active_s0,
     input  channel_t                             timing_nco_channel_s0,
     input  complex_t                             timing_nco_sample_s0,
+    input  history_level_t                       timing_nco_level_s0,
     input  loop_gain_t                           timing_nco_alpha_s0,
     input  loop_gain_t                           timing_nco_beta_s0,
     output logic                                 nco_bank_read_s0,
@@ -109,10 +110,16 @@ module jd_timing_nco
   integrator_sum_t                      integrator_sum_s4;
   integrator_t                          integrator_next_s4;
 
-  // Round a gained sample to the history format
-  function automatic history_word_t rounded(input signal_t value);
+  // Round a gained sample to the history format at its level
+  function automatic history_word_t rounded(input signal_t value, input history_level_t level);
     rounding_t sum;
-    sum = (rounding_t'(value) + rounding_t'(2 ** (ROUND_SHIFT - 1))) >>> ROUND_SHIFT;
+    sum = '0;
+    for (int unsigned candidate = 0; candidate <= HISTORY_LEVEL_MAX; candidate++) begin
+      if (level == history_level_t'(candidate)) begin
+        sum = (rounding_t'(value) + rounding_t'(2 ** (ROUND_SHIFT + candidate - 1)))
+            >>> (ROUND_SHIFT + candidate);
+      end
+    end
     if (sum > rounding_t'(HISTORY_MAX)) begin
       return history_word_t'(HISTORY_MAX);
     end
@@ -138,7 +145,10 @@ module jd_timing_nco
   assign active_s0 = timing_nco_active_s0;
   assign nco_bank_read_s0 = active_s0;
   assign nco_bank_read_channel_s0 = timing_nco_channel_s0;
-  assign arriving_s0 = '{i: rounded(timing_nco_sample_s0.i), q: rounded(timing_nco_sample_s0.q)};
+  assign arriving_s0 = '{
+          i: rounded(timing_nco_sample_s0.i, timing_nco_level_s0),
+          q: rounded(timing_nco_sample_s0.q, timing_nco_level_s0)
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
