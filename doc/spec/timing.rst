@@ -572,10 +572,11 @@ flag, that a drain pass writes no context and leaves without a strobe or a
 status, that every strobe of a channel carries the symbol count that follows
 the previous strobe's, that the error queue is read only by strobe passes, and
 that it is written exactly 13 cycles after each read with the same channel and
-count, and that a symbol whose hold-pair entry is set writes a zero error. The
-frame sync checker asserts that every frame pass writes the hold pair with its
-own channel and symbol-count parity, and sets h only for a locked pass of a
-blind channel. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
+count, that a symbol whose hold-pair entry is set writes a zero error, and
+that every strobe has its lowest h bits zero for the history level h of its
+target unless it is saturated at 32,767. The frame sync checker asserts that
+every frame pass writes the hold pair with its own channel and symbol-count
+parity, and sets h only for a locked pass of a blind channel. ``jd_timing_nco_checker`` asserts that a stuff computes its strobe and
 no mid-symbol interpolant, that a skip computes nothing, and that no pass
 computes two interpolants.
 
@@ -590,13 +591,16 @@ and track a sample-rate offset of ±0.2 %, with no decision error in the last
 1,000 strobes and an error vector below 0.1 rms. The testbench also checks the
 loop delay, the isolation of a channel among others and the hold pair.
 
-For the Gardner word level, channels at the targets -40, -41, -104, -105,
--128, 23, 24, 87, 88 and 127, and one channel whose target changes with every
-pass, take every history word with zero loop gains. The fraction then stays at
-0 and each interpolant is 32 times a history word, which reaches the ties of
-shifts 6 to 9 and the saturated words of shifts 5 to 7. The same targets must
-then acquire QPSK at the power of the target. A second ``jd_gardner`` alone
-rounds interpolants at the ties of every shift, at both ends of the 7-bit word
-and at the ends of the 16-bit range, at each of these targets and at every
-other target. You can run the test with ``make build/test/unit/timing/1/result``
+For the Gardner word and history levels, channels at the targets -40, -41,
+-104, -105, -128, 23, 24, 87, 88 and 127, and one channel whose target changes
+with every pass, take every history word and a few beyond its range, each at
+the level of its pass, with zero loop gains. The fraction then stays at 0 and
+each interpolant is 2\ :sup:`5+h` times a history word, which reaches every
+history word and saturated samples at each level, the ties of shifts 6 to 9
+and saturated words at every shift. The same targets must then acquire QPSK
+at the power of the target, and 8PSK and 64-QAM must acquire at the ends of
+levels 1 and 2 (targets 24, 87, 88 and 127) without a saturated history
+sample. A second ``jd_gardner`` alone rounds interpolants at the ties of
+every shift, at both ends of the 7-bit word and at the ends of the 16-bit
+range, at each of these targets and at every other target. You can run the test with ``make build/test/unit/timing/1/result``
 or in Verilator with ``make build/verilator/unit/timing/1/result``.

@@ -7,7 +7,7 @@ module tb_timing;
   localparam real CORDIC_GAIN = 1.6468;
   localparam int SPAN = 10;
   localparam int MAX_SYMBOLS = 6000;
-  localparam int SOURCES = 40;
+  localparam int SOURCES = 48;
   localparam int ACQUISITION_SOURCES = 8;
   localparam int ACQUISITION_SYMBOLS = 6000;
   localparam int DRIFT_SYMBOLS = 5000;
@@ -21,11 +21,13 @@ module tb_timing;
   localparam int ALONE_CHANNEL = 30;
   localparam int ALONE_SAMPLES = 5000;
   localparam int LEVEL_FIRST_CHANNEL = 40;
-  localparam int LEVEL_WORD_SAMPLES = 1024;
+  localparam int LEVEL_WORD_COPIES = 2;
   localparam int LEVEL_SYMBOLS = 6000;
   localparam int LEVEL_FIRST_SOURCE = 16;
   localparam int TARGET_FIRST_SOURCE = 27;
   localparam int TARGET_FIRST_CHANNEL = 52;
+  localparam int HIGH_FIRST_SOURCE = 37;
+  localparam int HIGH_FIRST_CHANNEL = 10;
   localparam int WATCHDOG_CYCLES = 600000;
   // Power targets on either side of each step of the Gardner word shift
   localparam int LEVEL_TARGET_COUNT = 10;
@@ -41,6 +43,13 @@ module tb_timing;
       88,
       127
   };
+  // Targets at both ends of history levels 1 and 2, for 8PSK and 64-QAM at the power of the target
+  localparam int HIGH_TARGET_COUNT = 4;
+  localparam int HIGH_TARGETS[HIGH_TARGET_COUNT] = '{24, 87, 88, 127};
+  localparam int HIGH_ORDERS[2] = '{8, 64};
+  // History words outside the 9-bit range, so that every level saturates
+  localparam int OUTSIDE_WORD_COUNT = 6;
+  localparam int OUTSIDE_WORDS[OUTSIDE_WORD_COUNT] = '{-384, -320, -257, 256, 320, 383};
   // Cycles from a strobe at stage 12 to its hold write, as the frame sync writes it at stage 22
   localparam int HOLD_WRITE_DELAY = 9;
 
@@ -78,6 +87,7 @@ module tb_timing;
   int                 source_target             [     SOURCES];
   real                source_scale              [     SOURCES];
   bit                 source_cycle              [     SOURCES];
+  int                 source_order              [     SOURCES];
   int                 source_words_i            [     SOURCES] [          $];
   int                 source_words_q            [     SOURCES] [          $];
 
@@ -131,7 +141,7 @@ module tb_timing;
   } word_write_t;
 
   reference_t       reference         [NUM_CHANNELS];
-  reference_input_t reference_inputs  [NUM_CHANNELS] [$];
+  reference_input_t reference_inputs  [NUM_CHANNELS] [       $];
   int               reference_gardner [NUM_CHANNELS] [int];
   int               reference_passes;
   int               reference_strobes;
@@ -145,6 +155,11 @@ module tb_timing;
   int               rounding_ties     [          10];
   int               rounding_high     [          10];
   int               rounding_low      [          10];
+
+  // History words formed in the unit by level, and the saturated samples of each channel
+  bit               history_reached   [           3] [-256:255];
+  int               history_saturated [           3];
+  int               channel_saturated [NUM_CHANNELS];
 
   jd_timing u_dut (
       .clk                      (clk),
@@ -208,9 +223,39 @@ module tb_timing;
     reference_gardner[channel].delete();
   endfunction
 
-  // Round a Q4.12 sample to a history sample
-  function automatic int history_sample(input int sample);
-    return int'(saturated((longint'(sample) + 16) >>> 5, 9));
+  // History level from the power target's level in half octaves
+  function automatic int history_level(input int target);
+    int level;
+    int step;
+    level = (target + 8) >>> 4;
+    step  = (level + 2) >>> 2;
+    return step < 0 ? 0 : step;
+  endfunction
+
+  // Level by the target ranges of the history level, to cross-check the rule above
+  function automatic int history_level_by_range(input int target);
+    if (target <= 23) return 0;
+    if (target <= 87) return 1;
+    return 2;
+  endfunction
+
+  // Round a Q4.12 sample to a history sample before saturation
+  function automatic longint history_unclamped(input int sample, input int level);
+    return (longint'(sample) + (longint'(1) << (4 + level))) >>> (5 + level);
+  endfunction
+
+  // Round a Q4.12 sample to a history sample at its level, and count what it reaches
+  function automatic int history_sample(input int channel, input int sample, input int level);
+    longint unclamped;
+    int word;
+    unclamped = history_unclamped(sample, level);
+    word = int'(saturated(unclamped, 9));
+    history_reached[level][word] = 1'b1;
+    if (unclamped != longint'(word)) begin
+      history_saturated[level]++;
+      channel_saturated[channel]++;
+    end
+    return word;
   endfunction
 
   // Shift of the Gardner words, from the power target's level in half octaves
@@ -256,9 +301,9 @@ module tb_timing;
     if (unclamped > 63 || unclamped < -64) timing_saturated[gardner_shift(target)]++;
   endfunction
 
-  // Cubic interpolant of four history samples, each taken as 2X
+  // Cubic interpolant of four history samples, each taken as 2X, scaled back by 2^level
   function automatic int interpolant(input int x_minus, input int x_zero, input int x_one,
-                                     input int x_two, input int fraction);
+                                     input int x_two, input int fraction, input int level);
     longint xm;
     longint x0;
     longint x1;
@@ -279,7 +324,7 @@ module tb_timing;
     b  = 2 * v2 + ((v3 * fraction) >>> 14);
     c  = 2 * v1 + ((b * fraction) >>> 15);
     z  = (c * fraction) >>> 12;
-    return int'(saturated(16 * x0 + ((z * 21845 + 65536) >>> 17), 16));
+    return int'(saturated((16 * x0 + ((z * 21845 + 65536) >>> 17)) <<< level, 16));
   endfunction
 
   // Run one sample pass of a channel through the reference
@@ -294,6 +339,7 @@ module tb_timing;
     bit second;
     bit first_is_strobe;
     int fraction;
+    int level;
     int arriving_i;
     int arriving_q;
     int value_i;
@@ -302,8 +348,9 @@ module tb_timing;
     int word_q;
     reference_t state;
     state = reference[channel];
-    arriving_i = history_sample(pass.sample_i);
-    arriving_q = history_sample(pass.sample_q);
+    level = history_level(pass.target);
+    arriving_i = history_sample(channel, pass.sample_i, level);
+    arriving_q = history_sample(channel, pass.sample_q, level);
 
     // Advance the phase and find the instants
     step = (longint'(1) << 31) + 16 * state.integrator;
@@ -323,9 +370,9 @@ module tb_timing;
     // Interpolate at the instant
     if (strobe || mid) begin
       value_i = interpolant(state.history_i[2], state.history_i[1], state.history_i[0], arriving_i,
-                            fraction);
+                            fraction, level);
       value_q = interpolant(state.history_q[2], state.history_q[1], state.history_q[0], arriving_q,
-                            fraction);
+                            fraction, level);
       word_i = gardner_word(value_i, pass.target);
       word_q = gardner_word(value_q, pass.target);
       count_timing_word(value_i, pass.target);
@@ -417,6 +464,11 @@ module tb_timing;
     return signal_t'($rtoi(scaled));
   endfunction
 
+  // Power target of sample k of a source
+  function automatic int pass_target(input int source, input int k);
+    return source_cycle[source] ? LEVEL_TARGETS[k%LEVEL_TARGET_COUNT] : source_target[source];
+  endfunction
+
   // Sample k of a source, with the derotated symbols at the power of its target
   function automatic complex_t source_sample(input int source, input int k);
     real t;
@@ -432,8 +484,10 @@ module tb_timing;
       : '0;
     end
     if (source_words_i[source].size() != 0) begin
-      sample.i = signal_t'(32 * source_words_i[source][k]);
-      sample.q = signal_t'(32 * source_words_q[source][k]);
+      int shift;
+      shift = 5 + history_level(pass_target(source, k));
+      sample.i = signal_t'(saturated(longint'(source_words_i[source][k]) <<< shift, 16));
+      sample.q = signal_t'(saturated(longint'(source_words_q[source][k]) <<< shift, 16));
       return sample;
     end
     t = k * 0.5 * (1.0 + source_drift[source]) + source_offset[source];
@@ -471,13 +525,52 @@ module tb_timing;
     source_cycle[source] = 1'b0;
     source_words_i[source].delete();
     source_words_q[source].delete();
-    for (int n = 0; n < symbols; n++) begin
+    set_source_order(source, 4);
+  endtask
+
+  // Draw random symbols of QPSK, 8PSK or 64-QAM at unit energy
+  task automatic set_source_order(input int source, input int order);
+    source_order[source] = order;
+    for (int n = 0; n < source_symbols[source]; n++) begin
       logic [31:0] bits;
       bits = $urandom;
-      symbol_i[source][n] = bits[16] ? 0.70710678 : -0.70710678;
-      symbol_q[source][n] = bits[24] ? 0.70710678 : -0.70710678;
+      case (order)
+        8: begin
+          symbol_i[source][n] = $cos(PI / 4.0 * bits[2:0]);
+          symbol_q[source][n] = $sin(PI / 4.0 * bits[2:0]);
+        end
+        64: begin
+          symbol_i[source][n] = (2.0 * bits[2:0] - 7.0) / $sqrt(42.0);
+          symbol_q[source][n] = (2.0 * bits[10:8] - 7.0) / $sqrt(42.0);
+        end
+        default: begin
+          symbol_i[source][n] = bits[16] ? 0.70710678 : -0.70710678;
+          symbol_q[source][n] = bits[24] ? 0.70710678 : -0.70710678;
+        end
+      endcase
     end
   endtask
+
+  // Index of the constellation point nearest to a symbol at unit energy
+  function automatic int decision(input int order, input real value_i, input real value_q);
+    case (order)
+      8: begin
+        int sector;
+        sector = $rtoi($floor($atan2(value_q, value_i) / (PI / 4.0) + 0.5));
+        return (sector + 8) % 8;
+      end
+      64: begin
+        int level_i;
+        int level_q;
+        level_i = $rtoi($floor((value_i * $sqrt(42.0) + 7.0) / 2.0 + 0.5));
+        level_q = $rtoi($floor((value_q * $sqrt(42.0) + 7.0) / 2.0 + 0.5));
+        level_i = level_i < 0 ? 0 : (level_i > 7 ? 7 : level_i);
+        level_q = level_q < 0 ? 0 : (level_q > 7 ? 7 : level_q);
+        return 8 * level_q + level_i;
+      end
+      default: return 2 * int'(value_q >= 0.0) + int'(value_i >= 0.0);
+    endcase
+  endfunction
 
   // Set a source's power target and scale its symbols to the power of the target
   task automatic set_source_target(input int source, input int target);
@@ -485,20 +578,26 @@ module tb_timing;
     source_scale[source]  = 2.0 ** (target / 64.0);
   endtask
 
-  // Fill a word source with every history word in random order, twice, and other orders on Q
+  // Fill a word source with every history word and a few beyond the range in random order,
+  // twice, and other orders on Q. Each sample is the word at the level of its pass's target.
   task automatic make_word_source(input int source, input int channel, input int target);
     loop_gain_t still;
     int words_i[$];
     int words_q[$];
     still = '{mantissa: 3'd0, exponent: 5'd0};
-    make_source(source, channel, 0.0, 0.0, 1, LEVEL_WORD_SAMPLES, still, still);
+    make_source(source, channel, 0.0, 0.0, 1, LEVEL_WORD_COPIES * (512 + OUTSIDE_WORD_COUNT), still,
+                still);
     source_target[source] = target;
-    for (int copy = 0; copy < LEVEL_WORD_SAMPLES / 512; copy++) begin
+    for (int copy = 0; copy < LEVEL_WORD_COPIES; copy++) begin
       words_i.delete();
       words_q.delete();
       for (int word = -256; word < 256; word++) begin
         words_i.push_back(word);
         words_q.push_back(word);
+      end
+      foreach (OUTSIDE_WORDS[index]) begin
+        words_i.push_back(OUTSIDE_WORDS[index]);
+        words_q.push_back(OUTSIDE_WORDS[index]);
       end
       words_i.shuffle();
       words_q.shuffle();
@@ -568,8 +667,7 @@ module tb_timing;
           if (source_next[s] < source_samples[s]
               && cycle - last_issue[source_channel[s]] >= int'(MIN_SPACING)) begin
             int target;
-            target = source_cycle[s] ? LEVEL_TARGETS[source_next[s] % LEVEL_TARGET_COUNT]
-                : source_target[s];
+            target = pass_target(s, source_next[s]);
             if (int'($urandom % 100) < drain_percent) begin
               drive(source_channel[s], 1'b1, '0, source_alpha[s], source_beta[s], target);
             end else begin
@@ -868,6 +966,11 @@ module tb_timing;
     end
   end
 
+  // Return a strobe to the symbol scale at unit energy
+  function automatic real rescaled(input int source, input signal_t value);
+    return value / 4096.0 * CORDIC_GAIN / source_scale[source];
+  endfunction
+
   // Match decisions against the sent symbols and measure the error vector
   task automatic check_lock(input int source, input int channel, input string name);
     int strobes[$];
@@ -893,10 +996,15 @@ module tb_timing;
         output_t entry;
         entry = observed[channel][strobes[n]];
         sent  = n + lag;
-        if (sent >= 0 && sent < source_symbols[source]
-            && ((entry.i >= 0) == (symbol_i[source][sent] > 0.0))
-            && ((entry.q >= 0) == (symbol_q[source][sent] > 0.0))) begin
-          hits++;
+        if (sent >= 0 && sent < source_symbols[source]) begin
+          int decided;
+          decided =
+              decision(source_order[source], rescaled(source, entry.i), rescaled(source, entry.q));
+          if (decided == decision(
+                  source_order[source], symbol_i[source][sent], symbol_q[source][sent]
+              )) begin
+            hits++;
+          end
         end
       end
       if (hits > best_hits) begin
@@ -912,8 +1020,8 @@ module tb_timing;
       real error_q;
       entry = observed[channel][strobes[n]];
       sent = n + best_lag;
-      error_i = entry.i / 4096.0 * CORDIC_GAIN / source_scale[source] - symbol_i[source][sent];
-      error_q = entry.q / 4096.0 * CORDIC_GAIN / source_scale[source] - symbol_q[source][sent];
+      error_i = rescaled(source, entry.i) - symbol_i[source][sent];
+      error_q = rescaled(source, entry.q) - symbol_q[source][sent];
       evm += error_i ** 2 + error_q ** 2;
     end
     evm = $sqrt(evm / CHECK_SYMBOLS);
@@ -1122,6 +1230,10 @@ module tb_timing;
     reference_strobes = 0;
     reference_writes = 0;
     word_write_checks = 0;
+    for (int level = 0; level <= 2; level++) begin
+      history_saturated[level] = 0;
+      for (int word = -256; word < 256; word++) history_reached[level][word] = 1'b0;
+    end
     for (int shift = 0; shift < 10; shift++) begin
       timing_ties[shift] = 0;
       timing_saturated[shift] = 0;
@@ -1144,6 +1256,7 @@ module tb_timing;
       skips_seen[channel]   = 0;
       stuffs_seen[channel]  = 0;
       reference_clear(channel);
+      channel_saturated[channel] = 0;
     end
     for (int n = 0; n < 256; n++) begin
       delay_written[n] = 1'b0;
@@ -1224,19 +1337,27 @@ module tb_timing;
     $display("isolation: %0d passes compared bit for bit", compared);
     check_lock(11, ALONE_CHANNEL, "shared run");
 
-    // Word shift rule against the ranges of step 4
+    // Word shift and history level rules against their target ranges
     begin
       int differences;
+      int level_differences;
       differences = 0;
+      level_differences = 0;
       for (int target = -128; target <= 127; target++) begin
         if (gardner_shift(target) != gardner_shift_by_range(target)) differences++;
+        if (history_level(target) != history_level_by_range(target)) level_differences++;
       end
       $display("word shift: rule and target ranges differ at %0d of 256 targets", differences);
+      $display("history level: rule and target ranges differ at %0d of 256 targets",
+               level_differences);
       if (differences != 0) fail("the reference's word shift rule disagrees with the ranges");
+      if (level_differences != 0) begin
+        fail("the reference's history level rule disagrees with the ranges");
+      end
     end
 
-    // Every history word, held at fraction 0 by zero loop gains, at the listed targets and at
-    // a target that changes with every pass
+    // Every history word and a few beyond, held at fraction 0 by zero loop gains, at the listed
+    // targets and at a target that changes with every pass
     $display("Gardner words of every history word at %0d targets on channels %0d to %0d",
              LEVEL_TARGET_COUNT, LEVEL_FIRST_CHANNEL, LEVEL_FIRST_CHANNEL + LEVEL_TARGET_COUNT);
     for (int index = 0; index < LEVEL_TARGET_COUNT; index++) begin
@@ -1247,6 +1368,19 @@ module tb_timing;
                      LEVEL_FIRST_CHANNEL + LEVEL_TARGET_COUNT, 0);
     source_cycle[LEVEL_FIRST_SOURCE+LEVEL_TARGET_COUNT] = 1'b1;
     run_sources(LEVEL_FIRST_SOURCE, LEVEL_TARGET_COUNT + 1, 10, 5);
+    for (int level = 0; level <= 2; level++) begin
+      int missing;
+      missing = 0;
+      for (int word = -256; word < 256; word++) begin
+        if (!history_reached[level][word]) missing++;
+      end
+      $display("history level %0d: %0d of 512 words reached, %0d saturated samples", level,
+               512 - missing, history_saturated[level]);
+      if (missing != 0) fail($sformatf("history level %0d misses %0d words", level, missing));
+      if (history_saturated[level] == 0) begin
+        fail($sformatf("history level %0d saw no saturated sample", level));
+      end
+    end
 
     // Acquisition at the listed targets, with the symbols at the power of the target
     $display("Acquisition at %0d power targets on channels %0d to %0d", LEVEL_TARGET_COUNT,
@@ -1262,11 +1396,36 @@ module tb_timing;
       check_lock(TARGET_FIRST_SOURCE + index, TARGET_FIRST_CHANNEL + index, $sformatf(
                  "target %0d", LEVEL_TARGETS[index]));
     end
+
+    // 8PSK and 64-QAM at both ends of history levels 1 and 2, which must not saturate a sample
+    $display("Acquisition of 8PSK and 64-QAM at %0d power targets on channels %0d to %0d",
+             HIGH_TARGET_COUNT, HIGH_FIRST_CHANNEL, HIGH_FIRST_CHANNEL + 2 * HIGH_TARGET_COUNT - 1);
+    for (int index = 0; index < 2 * HIGH_TARGET_COUNT; index++) begin
+      int source;
+      source = HIGH_FIRST_SOURCE + index;
+      make_source(source, HIGH_FIRST_CHANNEL + index, 0.1 + 0.1 * index, 0.0, LEVEL_SYMBOLS,
+                  2 * LEVEL_SYMBOLS, CONFIG_RESET.timing_alpha, CONFIG_RESET.timing_beta);
+      set_source_order(source, HIGH_ORDERS[index%2]);
+      set_source_target(source, HIGH_TARGETS[index/2]);
+    end
+    run_sources(HIGH_FIRST_SOURCE, 2 * HIGH_TARGET_COUNT, 0, 0);
+    for (int index = 0; index < 2 * HIGH_TARGET_COUNT; index++) begin
+      int channel;
+      string name;
+      channel = HIGH_FIRST_CHANNEL + index;
+      name = $sformatf("%0d-point at target %0d", HIGH_ORDERS[index%2], HIGH_TARGETS[index/2]);
+      check_lock(HIGH_FIRST_SOURCE + index, channel, name);
+      $display("%s: %0d saturated history samples", name, channel_saturated[channel]);
+      if (channel_saturated[channel] != 0) begin
+        fail($sformatf("%s: %0d history samples saturate", name, channel_saturated[channel]));
+      end
+    end
+
     for (int shift = 5; shift <= 9; shift++) begin
       $display("unit words: shift %0d, %0d ties, %0d saturated", shift, timing_ties[shift],
                timing_saturated[shift]);
       if (timing_ties[shift] == 0) fail($sformatf("unit words: no tie at shift %0d", shift));
-      if (shift <= 7 && timing_saturated[shift] == 0) begin
+      if (timing_saturated[shift] == 0) begin
         fail($sformatf("unit words: no saturation at shift %0d", shift));
       end
     end
