@@ -2327,6 +2327,14 @@ change an output, because the state moves on the quiet judgement of written
 passes alone, so its test passes in Verilator, which continues past the
 assertion.
 
+The history level of the timing recovery added ``interpolant_on_level_grid``
+to the timing checker, with the row ``timing_interpolant_level_lost``, which
+drops the factor 2\ :sup:`h` of the interpolant. The change moved lines of
+``rtl/jd_timing.sv`` and ``rtl/jd_timing_nco.sv``, so all 15 rows of
+``unit/timing/1`` were run with ``python3 dv/assertions/negative.py --only``
+and the row names, in both simulators. Both clean runs passed, and every row
+fired the assertion that it names in both simulators.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
