@@ -139,6 +139,7 @@ module jd_frame_sync_pilot
   logic [2:0] octant_sector_s12;
   sector_t sector_s12;
   sector_t residual_s12;
+  logic aligned_s12;
   step_t step_s12;
   logic negative_step_s12;
   step_t rounded_step_s12;
@@ -389,6 +390,9 @@ module jd_frame_sync_pilot
 
   assign residual_s12 = sector_s12 - sector_t'(4);
 
+  // Mark a sum within 11.25 degrees of the right rotation, which needs no step
+  assign aligned_s12  = (residual_s12 == '0) | (residual_s12 == sector_t'(31));
+
   // Round to the resolution of the mode
   always_comb begin
     unique case (mode_s12)
@@ -476,6 +480,11 @@ module jd_frame_sync_pilot
       if (resolve_s12) begin
         pilot_ctx_s13.rotation <= act_s12 ? rotation_s12 : '0;
         pilot_ctx_s13.slipped  <= act_s12 & slip_s12;
+      end
+
+      // Leave the judgement in the idle sum for the estimator's pass at position 36
+      if (resolve_s12) begin
+        pilot_ctx_s13.coherent.spoil.pilots_aligned <= act_s12 & aligned_s12;
       end
     end
   end
