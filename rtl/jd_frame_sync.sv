@@ -149,6 +149,7 @@ module jd_frame_sync
   logic                                                  freq_clear_s10;
   logic                                                  freq_decide_s10;
   logic                                                  freq_found_s10;
+  logic                                                  freq_aligned_s10;
   logic                                                  freq_due_s10;
   frame_track_ctx_t                                      base_next_s11;
   frame_track_ctx_t                                      base_next_s12;
@@ -452,6 +453,7 @@ module jd_frame_sync
       label_s10         <= label_s9;
       freq_clear_s10    <= freq_clear_s9;
       freq_found_s10    <= (track_ctx_s9.misses == '0);
+      freq_aligned_s10  <= pilot_ctx_s9.coherent.spoil.pilots_aligned;
       freq_due_s10      <= freq_due_s9;
       position_s10      <= position_s9;
       match_count_s10   <= track_ctx_s9.match_count;
@@ -651,6 +653,7 @@ module jd_frame_sync
       .frame_freq_decide_s10     (freq_decide_s10),
       .frame_freq_handed_off_s10 (handed_off_s10),
       .frame_freq_found_s10      (freq_found_s10),
+      .frame_freq_aligned_s10    (freq_aligned_s10),
       .frame_freq_due_s10        (freq_due_s10),
       .frame_freq_blocks_s10     (block_s10),
       .detector_freq_locked_s12  (detector_frame_iq_s12.locked),

@@ -12,6 +12,7 @@ module jd_freq_est
     input  logic                                        frame_freq_decide_s10,
     input  logic                                        frame_freq_handed_off_s10,
     input  logic                                        frame_freq_found_s10,
+    input  logic                                        frame_freq_aligned_s10,
     input  logic                                        frame_freq_due_s10,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input  logic                                        detector_freq_locked_s12,
@@ -42,6 +43,7 @@ module jd_freq_est
   localparam int unsigned LEVEL_LIMIT = 8;
   localparam int unsigned LEVEL_COUNT = 1 << POWER_LEVEL_WIDTH;
   localparam int unsigned SHIFT_WIDTH = 2;
+  localparam int unsigned ALIGNED_ANGLE_LIMIT = 1 << 11;
 
   typedef logic signed [FREQ_SYMBOL_WIDTH-1:0] symbol_t;
   typedef logic signed [PRE_SUM_WIDTH-1:0] pre_sum_t;
@@ -83,6 +85,7 @@ module jd_freq_est
   // Control, stages 11 to 26
   logic pass_s10;
   logic request_s10;
+  logic aligned_s10;
   power_level_t level_s10;
   sum_t threshold_s10;
   shift_t shift_s10;
@@ -124,6 +127,7 @@ module jd_freq_est
   logic found_s11;
   logic hold_s11;
   logic blind_s11;
+  logic aligned_s11;
   sum_t threshold_s11;
   sum_t threshold_negative_s11;
   shift_t shift_s11;
@@ -147,6 +151,7 @@ module jd_freq_est
   sum_t sum_q_s12;
   logic zero_s12;
   logic blind_s12;
+  logic aligned_s12;
   shift_t shift_s12;
 
   logic first_s13;
@@ -158,6 +163,7 @@ module jd_freq_est
   sum_t sum_q_s13;
   logic zero_s13;
   logic blind_s13;
+  logic aligned_s13;
   shift_t shift_s13;
 
   sum_t sum_i_next_s13;
@@ -165,11 +171,13 @@ module jd_freq_est
 
   logic zero_s14;
   logic blind_s14;
+  logic aligned_s14;
   shift_t shift_s14;
   magnitude_t magnitude_s14;
   logic [LEAD_WIDTH-1:0] lead_s14;
   logic [LEAD_WIDTH-1:0] lead_s15;
   logic zero_s15;
+  logic aligned_s15;
   shift_t shift_s15;
   sum_t sum_i_s15;
   sum_t sum_q_s15;
@@ -178,14 +186,17 @@ module jd_freq_est
   cordic_input_t cordic_x_s16;
   cordic_input_t cordic_y_s16;
   logic zero_s16;
+  logic aligned_s16;
   shift_t shift_s16;
   logic [CORDIC_LATENCY-1:0] zero_cordic;
+  logic [CORDIC_LATENCY-1:0] aligned_cordic;
   shift_t [CORDIC_LATENCY-1:0] shift_cordic;
 
   logic cordic_valid_s25;
   logic unused_inputs;
   logic [CORDIC_ANGLE_WIDTH-1:0] cordic_angle_s25;
   angle_t estimate_s25;
+  logic pilot_settled_s25;
 
   // Negate with saturation at the most negative value
   function automatic symbol_t negate_symbol(symbol_t value);
@@ -225,7 +236,6 @@ module jd_freq_est
     frame_freq_blocks_s10[0],
     derotator_freq_pass_s10.configuration.constellation_mode,
     derotator_freq_pass_s10.configuration.detector,
-    derotator_freq_pass_s10.configuration.hierarchical,
     derotator_freq_pass_s10.configuration.gain_freeze,
     derotator_freq_pass_s10.configuration.gain_block_code,
     frame_freq_flags_s10.frame_lock,
@@ -255,6 +265,12 @@ module jd_freq_est
   // Scale the weak threshold to the power target in half octaves
   assign level_s10 = power_level(derotator_freq_pass_s10.configuration.gain_target);
   assign threshold_s10 = WEAK_THRESHOLDS[unsigned'(level_s10)];
+
+  // Carry the pilots' judgement of a hierarchical or nested pass alone, the sets whose lock
+  // detector cannot show a loop that has pulled in
+  assign aligned_s10 = frame_freq_aligned_s10 & derotator_freq_pass_s10.configuration.hierarchical
+      & ((derotator_freq_pass_s10.configuration.constellation_mode == MODE_16QAM)
+      | (derotator_freq_pass_s10.configuration.constellation_mode == MODE_64QAM));
 
   // Hand off first at a found block at or past B, and re-estimate with a gain of 2^-s after it
   assign request_s10 = frame_freq_decide_s10 & ~frame_freq_handed_off_s10 & frame_freq_found_s10
@@ -318,6 +334,7 @@ module jd_freq_est
       found_s11 <= frame_freq_found_s10;
       hold_s11 <= derotator_freq_pass_s10.loop_hold;
       blind_s11 <= derotator_freq_pass_s10.configuration.constellation_mode == MODE_BLIND;
+      aligned_s11 <= aligned_s10;
       threshold_s11 <= threshold_s10;
       threshold_negative_s11 <= -threshold_s10;
       shift_s11 <= shift_s10;
@@ -374,6 +391,7 @@ module jd_freq_est
       // its first winner, so neither L nor the settled judgement shows that its loop pulled in.
       zero_s12           <= reestimate_s11 & (~found_s11 | weak_s11 | hold_s11 | blind_s11);
       blind_s12          <= blind_s11;
+      aligned_s12        <= aligned_s11;
       shift_s12          <= shift_s11;
       channel_s12        <= channel_s11;
     end
@@ -406,6 +424,7 @@ module jd_freq_est
       sum_q_s13 <= sum_q_s12;
       zero_s13 <= zero_s12 | detector_freq_locked_s12;
       blind_s13 <= blind_s12;
+      aligned_s13 <= aligned_s12;
       shift_s13 <= shift_s12;
       channel_s13 <= channel_s12;
     end
@@ -437,6 +456,7 @@ module jd_freq_est
       freq_bank_data_s14.previous_q  <= current_q_s13;
       zero_s14                       <= zero_s13;
       blind_s14                      <= blind_s13;
+      aligned_s14                    <= aligned_s13;
       shift_s14                      <= shift_s13;
       channel_s14                    <= channel_s13;
     end
@@ -468,6 +488,7 @@ module jd_freq_est
     if (handoff_s14) begin
       lead_s15    <= lead_s14;
       zero_s15    <= (magnitude_s14 == '0) | zero_s14 | (detector_freq_settled_s14 & ~blind_s14);
+      aligned_s15 <= aligned_s14;
       shift_s15   <= shift_s14;
       sum_i_s15   <= freq_bank_data_s14.sum_i;
       sum_q_s15   <= freq_bank_data_s14.sum_q;
@@ -499,6 +520,7 @@ module jd_freq_est
       cordic_x_s16 <= cordic_x_s15;
       cordic_y_s16 <= cordic_y_s15;
       zero_s16     <= zero_s15;
+      aligned_s16  <= aligned_s15;
       shift_s16    <= shift_s15;
       channel_s16  <= channel_s15;
     end
@@ -531,6 +553,7 @@ module jd_freq_est
     if (handoff_s16) begin
       channel_cordic[0] <= channel_s16;
       zero_cordic[0]    <= zero_s16;
+      aligned_cordic[0] <= aligned_s16;
       shift_cordic[0]   <= shift_s16;
     end
   end
@@ -540,6 +563,7 @@ module jd_freq_est
       if (handoff_cordic[stage-1]) begin
         channel_cordic[stage] <= channel_cordic[stage-1];
         zero_cordic[stage]    <= zero_cordic[stage-1];
+        aligned_cordic[stage] <= aligned_cordic[stage-1];
         shift_cordic[stage]   <= shift_cordic[stage-1];
       end
     end
@@ -548,6 +572,12 @@ module jd_freq_est
   // Scale the angle per symbol to the integrator's units, after the re-estimate's gain
   assign estimate_s25 = angle_t'(cordic_angle_s25) >>> shift_cordic[CORDIC_LATENCY-1];
 
+  // Zero the handoff of a loop settled on its pilots, which turns by less than 2^-9 cycle per
+  // symbol. The bound applies to the angle before the shift by s.
+  assign pilot_settled_s25 = aligned_cordic[CORDIC_LATENCY-1]
+      & (angle_t'(cordic_angle_s25) < angle_t'(ALIGNED_ANGLE_LIMIT))
+      & (angle_t'(cordic_angle_s25) > -angle_t'(ALIGNED_ANGLE_LIMIT));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_derotator_handoff_s26 <= '0;
@@ -555,7 +585,7 @@ module jd_freq_est
       freq_derotator_handoff_s26.valid <= cordic_valid_s25;
       if (cordic_valid_s25) begin
         freq_derotator_handoff_s26.channel <= channel_cordic[CORDIC_LATENCY-1];
-        freq_derotator_handoff_s26.freq <= zero_cordic[CORDIC_LATENCY-1] ? '0
+        freq_derotator_handoff_s26.freq <= (zero_cordic[CORDIC_LATENCY-1] | pilot_settled_s25) ? '0
             : freq_t'(estimate_s25) <<< ANGLE_TO_FREQ_SHIFT;
       end
     end
