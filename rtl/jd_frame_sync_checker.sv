@@ -35,7 +35,9 @@ module jd_frame_sync_checker
     input frame_track_ctx_t                           track_ctx_s9,
     input logic                                       match_s10,
     input frame_track_ctx_t                           track_write_data_s13,
-    input frame_pilot_ctx_t                           pilot_write_data_s13
+    input frame_pilot_ctx_t                           pilot_write_data_s13,
+    input frame_pilot_ctx_t                           pilot_ctx_s9,
+    input frame_pilot_ctx_t                           pilot_bank_data_s13
 );
 
   localparam int unsigned CHANNEL_CODES = 1 << CHANNEL_WIDTH;
@@ -49,6 +51,10 @@ module jd_frame_sync_checker
   localparam int unsigned SETTLED_STAGE = 4;
   localparam int WEAK_LOG2 = 14;
   localparam int WEAK_ODD_BASE = 23170;
+  localparam int REESTIMATE_SHIFT_LIMIT = 3;
+  localparam int ALIGNED_ANGLE_LIMIT = 2048;
+  localparam int SECTORS = 32;
+  localparam int PILOT_TANGENTS[3] = '{51, 106, 171};
 
   // Threshold 2^(14 + k/2) of the pass's power target, with k in half octaves rounded up
   function automatic int weak_limit(logic [7:0] gain_target);
@@ -64,6 +70,44 @@ module jd_frame_sync_checker
 
   function automatic logic below_weak(logic signed [FREQ_SUM_WIDTH-1:0] value, int limit);
     return int'(value) > -limit && int'(value) < limit;
+  endfunction
+
+  // Residual rotation r32 of a coherent pilot sum, in units of 11.25 degrees
+  function automatic int pilot_residual(int sum_i, int sum_q);
+    int magnitude_i;
+    int magnitude_q;
+    int crossings;
+    int octant;
+    int sector;
+    magnitude_i = (sum_i < 0) ? -sum_i : sum_i;
+    magnitude_q = (sum_q < 0) ? -sum_q : sum_q;
+    crossings   = 0;
+    foreach (PILOT_TANGENTS[k]) begin
+      if (magnitude_q <= magnitude_i) begin
+        crossings += int'(256 * magnitude_q >= PILOT_TANGENTS[k] * magnitude_i);
+      end else begin
+        crossings += int'(256 * magnitude_i >= PILOT_TANGENTS[k] * magnitude_q);
+      end
+    end
+    octant = (magnitude_q <= magnitude_i) ? crossings : 7 - crossings;
+    if (sum_i >= 0 && sum_q >= 0) sector = octant;
+    else if (sum_q >= 0) sector = 15 - octant;
+    else if (sum_i < 0) sector = 16 + octant;
+    else sector = 31 - octant;
+    return (sector + SECTORS - 4) % SECTORS;
+  endfunction
+
+  // A non-zero handoff whose angle, before the shift by s, lies outside 2^-9 cycle per symbol
+  function automatic logic pilot_unsettled(freq_t value, logic handed_off,
+                                           logic [FRAME_BLOCK_WIDTH-1:0] blocks);
+    int shift;
+    int shifted;
+    shift = 0;
+    while (handed_off && shift < REESTIMATE_SHIFT_LIMIT && (int'(blocks) >> (shift + 1)) != 0) begin
+      shift++;
+    end
+    shifted = int'(value >>> 12);
+    return shifted >= (ALIGNED_ANGLE_LIMIT >> shift) || shifted <= -(ALIGNED_ANGLE_LIMIT >> shift);
   endfunction
 
   typedef logic [FRAME_MATCH_WIDTH:0] match_total_t;
@@ -94,11 +138,17 @@ module jd_frame_sync_checker
     logic                         found_before;
     logic                         loop_hold;
     logic                         due;
+    logic                         aligned_read;
+    logic                         aligned_rule;
+    logic                         pilot_judged;
   } handoff_source_t;
 
   logic frame_s0;
   logic frame_s10;
   frame_track_ctx_t track_s10;
+  frame_pilot_ctx_t pilot_read_s10;
+  logic aligned_rule_s10;
+  logic pilot_judged_s10;
   logic block_found_s10;
   logic weak_s10;
   logic [CHANNEL_CODES-1:0] seen;
@@ -141,7 +191,9 @@ module jd_frame_sync_checker
     iq_data_s14,
     track_s10,
     track_write_data_s13,
-    pilot_write_data_s13
+    pilot_write_data_s13,
+    pilot_read_s10,
+    pilot_bank_data_s13
   };
 
   // Delay the entering pass
@@ -171,10 +223,19 @@ module jd_frame_sync_checker
   // Count the block's matches through the pass's own label
   always_ff @(posedge clk) begin
     track_s10 <= track_ctx_s9;
+    pilot_read_s10 <= pilot_ctx_s9;
   end
 
   assign block_found_s10 = match_total_t'(track_s10.match_count) + match_total_t'(match_s10)
       >= match_total_t'(FRAME_CONFIRM_THRESHOLD);
+
+  // Align a trusted block whose coherent sum lies within 11.25 degrees of the right rotation
+  always_comb begin
+    int residual;
+    residual = pilot_residual(int'(pilot_read_s10.coherent.total.sum_i),
+                              int'(pilot_read_s10.coherent.total.sum_q));
+    aligned_rule_s10 = block_found_s10 && (residual == 0 || residual == SECTORS - 1);
+  end
 
   // Judge the frequency sum that the pass read, against the threshold of its power target
   assign weak_s10 = below_weak(
@@ -182,6 +243,11 @@ module jd_frame_sync_checker
   ) && below_weak(
       union_ctx_s10.freq.sum_q, weak_limit(derotator_frame_pass_s10.configuration.gain_target)
   );
+
+  // Note a hierarchical or nested 16-QAM or 64-QAM pass that read its pilots aligned
+  assign pilot_judged_s10 = pilot_read_s10.coherent.spoil.pilots_aligned
+      && derotator_frame_pass_s10.configuration.hierarchical
+      && (mode_s10 == MODE_16QAM || mode_s10 == MODE_64QAM);
 
   // Delay the source pass of steps and handoffs
   assign source_s10 = '{
@@ -197,6 +263,9 @@ module jd_frame_sync_checker
           blocks: track_s10.blocks,
           found_before: track_s10.misses == '0,
           loop_hold: derotator_frame_pass_s10.loop_hold,
+          aligned_read: pilot_read_s10.coherent.spoil.pilots_aligned,
+          aligned_rule: aligned_rule_s10,
+          pilot_judged: pilot_judged_s10,
           due: int'(track_s10.blocks) >= (1 << entry_history[DEROTATOR_LATENCY-1].freq_blocks_log2)
       };
 
@@ -458,6 +527,19 @@ module jd_frame_sync_checker
     ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && settled_history[HANDOFF_DELAY-1]
     |-> freq_derotator_handoff_s26.freq == '0);
 
+  // A non-zero handoff of a hierarchical or nested pass that read its pilots aligned comes from
+  // an angle of 2^-9 cycle per symbol or more. After the shift by s a re-estimate cannot tell
+  // -2048 from the few angles just above it, which the estimator's checker judges.
+  a_handoff_pilots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid
+    && source_history[HANDOFF_DELAY-1].pilot_judged && freq_derotator_handoff_s26.freq != '0
+    |-> pilot_unsettled(
+      freq_derotator_handoff_s26.freq,
+      source_history[HANDOFF_DELAY-1].handed_off,
+      source_history[HANDOFF_DELAY-1].blocks
+  ));
+
   // A re-estimate from a missed block, a weak sum or a held loop is zero
   a_reestimate_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -516,6 +598,21 @@ module jd_frame_sync_checker
     ##4 frame_regs_status_s14.valid
     && (frame_regs_status_s14.slip || frame_regs_status_s14.correction)
     |-> source_history[3].block_found);
+
+  // The locked pass at position 32 writes the pilots' alignment by the rule, and every pass
+  // that leaves the coherent sum idle, unlocked or from position 33 on, keeps the flag it read
+  a_pilots_aligned_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
+    |-> pilot_bank_data_s13.coherent.spoil.pilots_aligned == source_history[2].aligned_rule);
+
+  a_pilots_aligned_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 entry_history[12].frame
+    && !(source_history[2].frame_lock
+         && source_history[2].frame_position <= FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH))
+    |-> pilot_bank_data_s13.coherent.spoil.pilots_aligned == source_history[2].aligned_read);
 
   // Status reports every frame pass
   a_status :
@@ -723,5 +820,7 @@ bind jd_frame_sync jd_frame_sync_checker u_checker (
     .track_ctx_s9              (track_ctx_s9),
     .match_s10                 (match_s10),
     .track_write_data_s13      (track_write_data_s13),
-    .pilot_write_data_s13      (pilot_write_data_s13)
+    .pilot_write_data_s13      (pilot_write_data_s13),
+    .pilot_ctx_s9              (pilot_ctx_s9),
+    .pilot_bank_data_s13       (pilot_bank_data_s13)
 );

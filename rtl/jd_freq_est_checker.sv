@@ -12,6 +12,7 @@ module jd_freq_est_checker
     input logic                                         frame_freq_decide_s10,
     input logic                                         frame_freq_handed_off_s10,
     input logic                                         frame_freq_found_s10,
+    input logic                                         frame_freq_aligned_s10,
     input logic                                         frame_freq_due_s10,
     input logic                [ FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input logic                                         detector_freq_locked_s12,
@@ -32,6 +33,7 @@ module jd_freq_est_checker
   localparam int WEAK_LOG2 = 14;
   localparam int WEAK_ODD_BASE = 23170;
   localparam int REESTIMATE_SHIFT_LIMIT = 3;
+  localparam int ALIGNED_ANGLE_LIMIT = 2048;
 
   typedef logic signed [CORDIC_ANGLE_WIDTH-1:0] angle_t;
 
@@ -41,6 +43,7 @@ module jd_freq_est_checker
     logic       locked;
     logic       settled;
     logic       blind;
+    logic       aligned;
     logic [1:0] shift;
   } handoff_record_t;
 
@@ -73,6 +76,7 @@ module jd_freq_est_checker
   int limit_s10;
   logic weak_s10;
   logic blind_s10;
+  logic aligned_s10;
   logic restart_s10;
   logic first_s10;
   handoff_record_t record_s10;
@@ -80,6 +84,7 @@ module jd_freq_est_checker
   logic [14:11] restart_history;
   logic [14:11] write_history;
   angle_t angle_s26;
+  logic pilot_settled_s26;
   logic unused_fields;
 
   assign unused_fields = ^{
@@ -95,6 +100,11 @@ module jd_freq_est_checker
 
   // Note a blind channel, which gets no re-estimate
   assign blind_s10 = derotator_freq_pass_s10.configuration.constellation_mode == MODE_BLIND;
+
+  // Note a hierarchical or nested 16-QAM or 64-QAM pass that read its pilots aligned
+  assign aligned_s10 = frame_freq_aligned_s10 && derotator_freq_pass_s10.configuration.hierarchical
+      && (derotator_freq_pass_s10.configuration.constellation_mode == MODE_16QAM
+          || derotator_freq_pass_s10.configuration.constellation_mode == MODE_64QAM);
 
   // Judge the finished sum that the first payload symbol read
   assign limit_s10 = weak_limit(derotator_freq_pass_s10.configuration.gain_target);
@@ -132,6 +142,7 @@ module jd_freq_est_checker
           locked: 1'b0,
           settled: 1'b0,
           blind: blind_s10,
+          aligned: aligned_s10,
           shift: frame_freq_handed_off_s10 ? reestimate_shift(frame_freq_blocks_s10) : 2'd0
       };
 
@@ -159,6 +170,11 @@ module jd_freq_est_checker
   always_ff @(posedge clk) begin
     angle_s26 <= angle_t'(cordic_angle_s25);
   end
+
+  // Settle a hierarchical or nested pass that read its pilots aligned, when its angle before the
+  // shift lies within 2^-9 cycle per symbol
+  assign pilot_settled_s26 = history[HANDOFF_LATENCY-1].aligned
+      && int'(angle_s26) > -ALIGNED_ANGLE_LIMIT && int'(angle_s26) < ALIGNED_ANGLE_LIMIT;
 
   // Only pilots 0 to 34 of a locked channel are summed
   a_accumulate_pilot :
@@ -228,12 +244,19 @@ module jd_freq_est_checker
     freq_derotator_handoff_s26.valid && history[HANDOFF_LATENCY-1].zero
     |-> freq_derotator_handoff_s26.freq == '0);
 
+  // A handoff, first or re-estimate, of a loop settled on its pilots is zero
+  a_handoff_pilots_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freq_derotator_handoff_s26.valid && pilot_settled_s26 |-> freq_derotator_handoff_s26.freq == '0);
+
   // Any other handoff is the estimate, a re-estimate shifted by s. A blind channel's first
-  // handoff under a settled judgement with L clear is among them.
+  // handoff under a settled judgement with L clear is among them, and so is a handoff of a pass
+  // that read its pilots aligned with an angle of 2^-9 cycle per symbol or more.
   a_handoff_value :
   assert property (@(posedge clk) disable iff (!rst_n)
     freq_derotator_handoff_s26.valid && !history[HANDOFF_LATENCY-1].zero
     && !history[HANDOFF_LATENCY-1].locked && !history[HANDOFF_LATENCY-1].settled
+    && !pilot_settled_s26
     |-> freq_derotator_handoff_s26.freq
         == (freq_t'(angle_s26) >>> history[HANDOFF_LATENCY-1].shift) <<< ANGLE_TO_FREQ_SHIFT);
 
@@ -249,6 +272,7 @@ bind jd_freq_est jd_freq_est_checker u_checker (
     .frame_freq_decide_s10     (frame_freq_decide_s10),
     .frame_freq_handed_off_s10 (frame_freq_handed_off_s10),
     .frame_freq_found_s10      (frame_freq_found_s10),
+    .frame_freq_aligned_s10    (frame_freq_aligned_s10),
     .frame_freq_due_s10        (frame_freq_due_s10),
     .frame_freq_blocks_s10     (frame_freq_blocks_s10),
     .detector_freq_locked_s12  (detector_freq_locked_s12),
