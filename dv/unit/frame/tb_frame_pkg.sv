@@ -89,6 +89,82 @@ package tb_frame_pkg;
     return (value > 0) ? 1 : (value < 0) ? -1 : 0;
   endfunction
 
+  // Coherent pilot sum of quadrant resolution, loaded at pilot 0 and added through pilot 31.
+  // Each term is the derotated symbol shifted right by 6 and turned back by its pilot's quadrant,
+  // a negation saturating at 511, and the sum saturates at +-8191.
+  localparam int COHERENT_SHIFT = 6;
+  localparam int COHERENT_TERM_LIMIT = 511;
+  localparam int COHERENT_SUM_LIMIT = 8191;
+  localparam int COHERENT_TANGENTS[3] = '{51, 106, 171};
+  localparam int RESIDUAL_SECTORS = 32;
+
+  function automatic void coherent_pilot(inout int sum_i, inout int sum_q, input int symbol_i,
+                                         input int symbol_q, input int position);
+    int i;
+    int q;
+    int term_i;
+    int term_q;
+    i = symbol_i >>> COHERENT_SHIFT;
+    q = symbol_q >>> COHERENT_SHIFT;
+    unique case (label_quadrant(
+        PILOT_LABELS[position]
+    ))
+      0: begin
+        term_i = i;
+        term_q = q;
+      end
+      1: begin
+        term_i = q;
+        term_q = clip_int(-i, -COHERENT_TERM_LIMIT - 1, COHERENT_TERM_LIMIT);
+      end
+      2: begin
+        term_i = clip_int(-i, -COHERENT_TERM_LIMIT - 1, COHERENT_TERM_LIMIT);
+        term_q = clip_int(-q, -COHERENT_TERM_LIMIT - 1, COHERENT_TERM_LIMIT);
+      end
+      default: begin
+        term_i = clip_int(-q, -COHERENT_TERM_LIMIT - 1, COHERENT_TERM_LIMIT);
+        term_q = i;
+      end
+    endcase
+    if (position == 0) begin
+      sum_i = term_i;
+      sum_q = term_q;
+    end else begin
+      sum_i = clip_int(sum_i + term_i, -COHERENT_SUM_LIMIT, COHERENT_SUM_LIMIT);
+      sum_q = clip_int(sum_q + term_q, -COHERENT_SUM_LIMIT, COHERENT_SUM_LIMIT);
+    end
+  endfunction
+
+  // Residual rotation r32 of a coherent sum in 11.25-degree units: the sector s32 of the sum
+  // from the tangents of 11.25, 22.5 and 33.75 degrees, less the 45 degrees of the pilots
+  function automatic int pilot_residual(int sum_i, int sum_q);
+    int magnitude_i;
+    int magnitude_q;
+    int octant;
+    int sector;
+    magnitude_i = (sum_i < 0) ? -sum_i : sum_i;
+    magnitude_q = (sum_q < 0) ? -sum_q : sum_q;
+    octant = 0;
+    foreach (COHERENT_TANGENTS[k]) begin
+      if (magnitude_q <= magnitude_i) begin
+        octant += int'(256 * magnitude_q >= COHERENT_TANGENTS[k] * magnitude_i);
+      end else begin
+        octant += int'(256 * magnitude_i >= COHERENT_TANGENTS[k] * magnitude_q);
+      end
+    end
+    if (magnitude_q > magnitude_i) octant = 7 - octant;
+    if (sum_i >= 0 && sum_q >= 0) sector = octant;
+    else if (sum_q >= 0) sector = 15 - octant;
+    else if (sum_i < 0) sector = 16 + octant;
+    else sector = 31 - octant;
+    return (sector + RESIDUAL_SECTORS - 4) % RESIDUAL_SECTORS;
+  endfunction
+
+  // The pass at position 32 finds the pilots aligned on a trusted block with r32 of 0 or 31
+  function automatic bit pilots_aligned(bit trusted, int residual);
+    return trusted && (residual == 0 || residual == RESIDUAL_SECTORS - 1);
+  endfunction
+
   // Classifier error word of the 8PSK candidate for a derotated Q4.12 symbol
   function automatic int psk_level_word(int symbol_i, int symbol_q);
     int w_i;

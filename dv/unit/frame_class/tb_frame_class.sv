@@ -394,6 +394,9 @@ module tb_frame_class;
         end
       end
 
+      // Judge the pilots' alignment at position 32, on a block whose pilots all came through it
+      if (s.position == PILOT_RESOLVE_LENGTH) model_resolve(s.freq, s.block_ok);
+
       // Expect the word read at 32 and 36 to carry the last verdict of this lock
       if ((s.position == PILOT_RESOLVE_LENGTH || s.position == PILOT_LENGTH) && s.verdict_written)
       begin
@@ -512,7 +515,8 @@ module tb_frame_class;
             record.rotated.symbol_count[0],
             record.settled,
             record.rotated.loop_hold,
-            configs[c].constellation_mode == MODE_BLIND,
+            configs[c].constellation_mode,
+            configs[c].hierarchical,
             blocks_needed,
             configs[c].gain_target
         );

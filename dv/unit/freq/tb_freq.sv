@@ -11,7 +11,8 @@ module tb_freq;
   localparam int REESTIMATE_TRIAL = ESTIMATE_TRIALS + 2;
   localparam int LEVEL_TRIAL = ESTIMATE_TRIALS + 3;
   localparam int SETTLED_TRIAL = ESTIMATE_TRIALS + 4;
-  localparam int TRIALS = ESTIMATE_TRIALS + 5;
+  localparam int PILOT_TRIAL = ESTIMATE_TRIALS + 5;
+  localparam int TRIALS = ESTIMATE_TRIALS + 6;
   localparam int PAUSE_CYCLES = 32;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam real ES_N0_DB = 10.0;
@@ -74,6 +75,112 @@ module tb_freq;
       '{1, 0, 0, 0}
   };
   localparam real SETTLED_OFFSET = 0.01;
+
+  // The pilot trial sends noise-free blocks of a kind built at the start for an angle z of the
+  // estimate and a residual r32 of the pilot sum at position 32 (0 and 31 aligned, 1 and 30
+  // not). The CORDIC forms every angle as a sum of +-A(i), and the nearest to the bound of 2048
+  // are 2044 inside and 2054 outside, with their negatives, so 2047 and 2048 never occur. The
+  // other kinds lie within 64 of 600 or -900. The damaged kind turns pilots 2, 6, ... 30 by 90
+  // degrees either way, so its block is found with 19 matches but untrusted with 16 through
+  // pilot 32, while its sum stays aligned and strong.
+  localparam int PILOT_KINDS = 13;
+  localparam int PILOT_ANGLES[PILOT_KINDS] = '{
+      2044,
+      -2044,
+      2054,
+      -2054,
+      2044,
+      -2044,
+      2054,
+      -2054,
+      600,
+      -900,
+      600,
+      -900,
+      600
+  };
+  localparam int PILOT_RESIDUALS[PILOT_KINDS] = '{0, 31, 0, 31, 31, 0, 31, 0, 0, 31, 1, 30, 0};
+  localparam bit PILOT_EXACT[PILOT_KINDS] = '{1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
+  localparam bit PILOT_DAMAGED[PILOT_KINDS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+  localparam int PILOT_NEAR = 64;
+  localparam int PILOT_TURNED[8] = '{2, 6, 10, 14, 18, 22, 26, 30};
+  localparam int PILOT_RADIUS_FIRST = 300;
+  localparam int PILOT_RADIUS_LAST = 340;
+  localparam int PILOT_STEP_TRIES = 480;
+  localparam int PILOT_PAYLOAD_LEVEL = 212;
+
+  // Every channel of the pilot trial acquires on the kind 600 aligned and then runs blocks 1 to
+  // 4 of its plan with B = 1, L and the settled judgement clear, so block 1 makes the first
+  // handoff and blocks 2 to 4 re-estimate. Channels 0 to 7 and 13 to 15 are hierarchical 16-QAM
+  // or nested 64-QAM, 8 and 9 the same modes without the hierarchical bit, and 10 to 12 set the
+  // bit on QPSK, 8PSK and blind.
+  localparam int PILOT_BLOCKS = 4;
+  localparam int PILOT_ACQUIRE_KIND = 8;
+  localparam int PILOT_PLAN[NUM_CARRIERS][PILOT_BLOCKS] = '{
+      '{0, 1, 2, 3},
+      '{3, 2, 1, 0},
+      '{4, 5, 6, 7},
+      '{7, 6, 5, 4},
+      '{8, 10, 9, 11},
+      '{10, 8, 11, 9},
+      '{12, 8, 12, 9},
+      '{9, 12, 8, 12},
+      '{8, 0, 9, 1},
+      '{9, 1, 8, 0},
+      '{8, 0, 9, 1},
+      '{9, 1, 8, 0},
+      '{8, 0, 9, 1},
+      '{11, 4, 10, 5},
+      '{5, 11, 4, 10},
+      '{2, 7, 0, 1}
+  };
+  localparam constellation_mode_e PILOT_MODES[NUM_CARRIERS] = '{
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_QPSK,
+      MODE_8PSK,
+      MODE_BLIND,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM
+  };
+  localparam bit PILOT_HIERARCHICAL[NUM_CARRIERS] = '{
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1
+  };
+
+  // Outcomes of a pilot trial handoff
+  typedef enum int {
+    PILOT_SETTLED,
+    PILOT_OUTSIDE,
+    PILOT_TURNED_SUM,
+    PILOT_UNTRUSTED,
+    PILOT_OTHER_SET,
+    PILOT_BLIND_ZERO,
+    PILOT_OUTCOMES
+  } pilot_outcome_e;
 
   localparam int CONFIRM_THRESHOLD = 18;
   localparam int HANDOFF_DELAY = 16;
@@ -176,6 +283,17 @@ module tb_freq;
   bit summed_s10;
   bit summed_before;
 
+  // Blocks of the pilot trial: the stripped pilot p lies at radius * exp(j * (start + step * p))
+  real pilot_radius[PILOT_KINDS];
+  real pilot_start[PILOT_KINDS];
+  real pilot_step[PILOT_KINDS];
+  int pilot_angle[PILOT_KINDS];
+  real pilot_turn[NUM_CARRIERS];
+  int pilot_counts[PILOT_OUTCOMES][2];
+  int pilot_expected[PILOT_OUTCOMES][2];
+  bit built_valid;
+  complex_t built_symbol;
+
   // Image bias statistics over the one-block estimates of the image channels
   int image_estimates;
   real image_sum;
@@ -214,7 +332,7 @@ module tb_freq;
     if (t == REESTIMATE_TRIAL)
       return (c % 2 == 0) ? 0.0
           : -REESTIMATE_OFFSET + 2.0 * REESTIMATE_OFFSET * real'(c / 2) / real'(NUM_CARRIERS / 2 - 1);
-    if (t == LEVEL_TRIAL) return 0.0;
+    if (t == LEVEL_TRIAL || t == PILOT_TRIAL) return 0.0;
     if (t == SETTLED_TRIAL)
       return ((c % 2 == 0) ? 1.0 : -1.0) * (SETTLED_OFFSET + 0.002 * real'(c));
     index = (t % ESTIMATE_TRIALS) * NUM_CARRIERS + c;
@@ -246,6 +364,7 @@ module tb_freq;
       REESTIMATE_TRIAL: return REESTIMATE_BLOCKS;
       LEVEL_TRIAL: return LEVEL_BLOCKS - 1;
       SETTLED_TRIAL: return blind_channel(c) ? 1 : SETTLED_HANDOFFS;
+      PILOT_TRIAL: return PILOT_BLOCKS;
       default: return 1;
     endcase
   endfunction
@@ -258,6 +377,7 @@ module tb_freq;
     configs[c].freq_blocks_log2 = (c % 2 == 0) ? 2'd0 : 2'd2;
     configs[c].gain_target = 8'd0;
     configs[c].constellation_mode = blind_channel(c) ? MODE_BLIND : MODE_QPSK;
+    configs[c].hierarchical = 1'b0;
     if (trial[c] == REESTIMATE_TRIAL) begin
       configs[c].freq_blocks_log2 = 2'd0;
       es_n0 = (c % 2 == 0) ? IMAGE_ES_N0_DB : OFFSET_ES_N0_DB;
@@ -266,6 +386,12 @@ module tb_freq;
     if (trial[c] == LEVEL_TRIAL) begin
       configs[c].freq_blocks_log2 = 2'd0;
       configs[c].gain_target = 8'(LEVEL_TARGETS[c%4]);
+      es_n0 = 200.0;
+    end
+    if (trial[c] == PILOT_TRIAL) begin
+      configs[c].freq_blocks_log2 = 2'd0;
+      configs[c].constellation_mode = PILOT_MODES[c];
+      configs[c].hierarchical = PILOT_HIERARCHICAL[c];
       es_n0 = 200.0;
     end
     carriers[c] = new(c, MODE_QPSK, phase, trial_offset(c, trial[c]), es_n0,
@@ -278,9 +404,11 @@ module tb_freq;
     expected[c].cycle = -1;
     weak_block[c] = 1'b0;
     tx_block[c] = 0;
-    $display("channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f target %0d mode %s", c,
-             trial[c], carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase,
-             $signed(configs[c].gain_target), configs[c].constellation_mode.name());
+    $display(
+        "channel %0d trial %0d: offset %0.5f blocks %0d phase %0.1f target %0d mode %s hierarchical %0d",
+        c, trial[c], carriers[c].offset, 1 << configs[c].freq_blocks_log2, phase,
+        $signed(configs[c].gain_target), configs[c].constellation_mode.name(),
+        configs[c].hierarchical);
   endfunction
 
   // Stripped sums of a level block: z(p) = (A, p) up to the split, (A + 1, p) after it, and
@@ -338,6 +466,184 @@ module tb_freq;
     split = 0;
     tail = 0;
     fail($sformatf("no level block sums to %0d", target));
+  endfunction
+
+  function automatic longint round_real(real value);
+    return (value >= 0.0) ? longint'($rtoi(value + 0.5)) : -longint'($rtoi(0.5 - value));
+  endfunction
+
+  // Stripped pilot of a pilot trial block, turned by 90 degrees at the damaged positions
+  function automatic void pilot_stripped(int kind, int position, output longint a,
+                                         output longint b);
+    real angle;
+    longint kept;
+    angle = pilot_start[kind] + pilot_step[kind] * real'(position);
+    a = round_real(pilot_radius[kind] * $cos(angle));
+    b = round_real(pilot_radius[kind] * $sin(angle));
+    if (PILOT_DAMAGED[kind]) begin
+      foreach (PILOT_TURNED[n]) begin
+        if (position == PILOT_TURNED[n]) begin
+          kept = a;
+          a = (n % 2 == 0) ? -b : b;
+          b = (n % 2 == 0) ? kept : -kept;
+        end
+      end
+    end
+  endfunction
+
+  // Run a pilot trial block through the reference: the angle of its sum, its residual at
+  // position 32 and its matches through pilots 32 and 35
+  function automatic void pilot_block_outcome(int kind, output longint angle, output int residual,
+                                              output bit weak_read, output int trusted_matches,
+                                              output int found_matches);
+    freq_model_t model;
+    longint a;
+    longint b;
+    longint previous_a;
+    longint previous_b;
+    longint product_i;
+    longint product_q;
+    int symbol_i;
+    int symbol_q;
+    bit summed;
+    model_lock(model);
+    model.coherent_i = 0;
+    model.coherent_q = 0;
+    trusted_matches = 0;
+    found_matches = 0;
+    previous_a = 0;
+    previous_b = 0;
+    for (int p = 0; p < PILOT_LENGTH; p++) begin
+      pilot_stripped(kind, p, a, b);
+      if (p > 0) begin
+        lag_product(a, b, previous_a, previous_b, product_i, product_q);
+        if (product_i > product_q && product_i > -product_q) begin
+          found_matches++;
+          if (p <= PILOT_RESOLVE_LENGTH) trusted_matches++;
+        end
+      end
+      previous_a = a;
+      previous_b = b;
+      unstrip_pilot(a, b, p, symbol_i, symbol_q);
+      summed = model_pilot(model, p, longint'(symbol_i), longint'(symbol_q));
+      if (p == PILOT_RESOLVE_LENGTH) model_resolve(model, trusted_matches >= CONFIRM_THRESHOLD);
+    end
+    angle = sum_angle(model.sum_i, model.sum_q);
+    residual = model.residual;
+    weak_read = weak_sum(model.sum_i, model.sum_q, weak_limit(8'd0));
+  endfunction
+
+  // Find a block of each kind: a radius and a step around the kind's angle, with the pilots of 0
+  // to 31 centred on the residual's sector
+  function automatic void build_pilot_kind(int kind);
+    real centre;
+    longint angle;
+    int residual;
+    bit weak_read;
+    int trusted_matches;
+    int found_matches;
+    int offset;
+    int signed_residual;
+    signed_residual = (PILOT_RESIDUALS[kind] >= 16) ? PILOT_RESIDUALS[kind] - 32
+        : PILOT_RESIDUALS[kind];
+    centre = (45.0 + 11.25 * real'(signed_residual) + 5.625) * PI / 180.0;
+    for (int radius = PILOT_RADIUS_FIRST; radius <= PILOT_RADIUS_LAST; radius++) begin
+      for (int k = 0; k <= PILOT_STEP_TRIES; k++) begin
+        offset = ((k + 1) / 2) * ((k % 2 == 1) ? 1 : -1);
+        pilot_radius[kind] = real'(radius);
+        pilot_step[kind] = 2.0 * PI * (real'(PILOT_ANGLES[kind]) + 0.25 * real'(offset))
+            / 1048576.0;
+        pilot_start[kind] = centre - 15.5 * pilot_step[kind];
+        pilot_block_outcome(kind, angle, residual, weak_read, trusted_matches, found_matches);
+        if (residual == PILOT_RESIDUALS[kind] && !weak_read && found_matches >= CONFIRM_THRESHOLD
+            && (trusted_matches < CONFIRM_THRESHOLD) == PILOT_DAMAGED[kind]
+            && (PILOT_EXACT[kind] ? angle == PILOT_ANGLES[kind]
+                : angle >= PILOT_ANGLES[kind] - PILOT_NEAR && angle <= PILOT_ANGLES[kind] + PILOT_NEAR))
+        begin
+          pilot_angle[kind] = int'(angle);
+          $display(
+              "pilot kind %0d: angle %0d residual %0d, %0d and %0d matches, radius %0d step %0.3e",
+              kind, angle, residual, trusted_matches, found_matches, radius, pilot_step[kind]);
+          return;
+        end
+      end
+    end
+    pilot_angle[kind] = 0;
+    fail($sformatf(
+         "no block of pilot kind %0d for angle %0d and residual %0d",
+         kind,
+         PILOT_ANGLES[kind],
+         PILOT_RESIDUALS[kind]
+         ));
+  endfunction
+
+  // Outcome of block b of a pilot trial channel by its plan: zero for a hierarchical or nested
+  // 16-QAM or 64-QAM channel whose trusted block is aligned with an angle inside the bound and
+  // for a blind re-estimate, and otherwise the estimate for the reason named
+  function automatic pilot_outcome_e pilot_plan_outcome(int c, int block);
+    int kind;
+    kind = PILOT_PLAN[c][block-1];
+    if (PILOT_MODES[c] == MODE_BLIND && block > 1) return PILOT_BLIND_ZERO;
+    if (!PILOT_HIERARCHICAL[c] || !(PILOT_MODES[c] inside {MODE_16QAM, MODE_64QAM}))
+      return PILOT_OTHER_SET;
+    if (PILOT_DAMAGED[kind]) return PILOT_UNTRUSTED;
+    if (PILOT_RESIDUALS[kind] != 0 && PILOT_RESIDUALS[kind] != 31) return PILOT_TURNED_SUM;
+    if (pilot_angle[kind] <= -2048 || pilot_angle[kind] >= 2048) return PILOT_OUTSIDE;
+    return PILOT_SETTLED;
+  endfunction
+
+  // Expect a pilot trial handoff by the plan, and count it by its outcome
+  function automatic void check_pilot(int c, handoff_expect_t e);
+    int kind;
+    bit first;
+    pilot_outcome_e outcome;
+    if (e.block < 1 || e.block > PILOT_BLOCKS) begin
+      fail($sformatf(
+           "channel %0d: %s in block %0d, outside the pilot plan",
+           c,
+           e.handoff.decision.name(),
+           e.block
+           ));
+      return;
+    end
+    kind = PILOT_PLAN[c][e.block-1];
+    first = (e.block == 1);
+    outcome = pilot_plan_outcome(c, e.block);
+    $display("channel %0d block %0d: %s %0d, kind %0d angle %0d residual %0d aligned %0d, %s", c,
+             e.block, e.handoff.decision.name(), $signed(freq_derotator_handoff_s26.freq), kind,
+             e.handoff.angle, e.handoff.residual, e.handoff.aligned, outcome.name());
+    if (first != (e.handoff.decision == FREQ_HANDOFF) || !e.handoff.eligible
+        || e.handoff.angle != pilot_angle[kind] || e.handoff.residual != PILOT_RESIDUALS[kind])
+      fail($sformatf(
+           "channel %0d block %0d: %s of angle %0d and residual %0d, the plan's kind %0d has %0d and %0d",
+           c,
+           e.block,
+           e.handoff.decision.name(),
+           e.handoff.angle,
+           e.handoff.residual,
+           kind,
+           pilot_angle[kind],
+           PILOT_RESIDUALS[kind]
+           ));
+    if (e.handoff.pilot_settled != (outcome == PILOT_SETTLED))
+      fail($sformatf(
+           "channel %0d block %0d: the reference settles %0d on the pilots, the plan %s",
+           c,
+           e.block,
+           e.handoff.pilot_settled,
+           outcome.name()
+           ));
+    if ((outcome == PILOT_SETTLED || outcome == PILOT_BLIND_ZERO) != (freq_derotator_handoff_s26.freq == '0))
+      fail($sformatf(
+           "channel %0d block %0d: handoff %0d, the plan gives %s",
+           c,
+           e.block,
+           $signed(
+               freq_derotator_handoff_s26.freq
+           ),
+           outcome.name()
+           ));
+    pilot_counts[outcome][!first]++;
   endfunction
 
   // Judge one handoff against the rule's pass 36 and, for an estimate, the true offset
@@ -459,6 +765,9 @@ module tb_freq;
       end
       SETTLED_TRIAL: begin
         check_settled(c, e);
+      end
+      PILOT_TRIAL: begin
+        check_pilot(c, e);
       end
       LEVEL_TRIAL: begin
         $display("channel %0d block %0d: %s %0d at target %0d", c, e.block,
@@ -651,6 +960,8 @@ module tb_freq;
       end else if (models[c].blocks >= 1) begin
         check.check = UNION_NONE;
       end
+      if (position == PILOT_RESOLVE_LENGTH)
+        model_resolve(models[c], reference_matches[c] >= CONFIRM_THRESHOLD);
       if (position == PILOT_LENGTH - 1) block_found[c] = reference_matches[c] >= CONFIRM_THRESHOLD;
     end
 
@@ -662,11 +973,13 @@ module tb_freq;
           phase_lock_first_payload[c],
           settled_first_payload[c],
           derotator_frame_pass_s10.loop_hold,
-          derotator_frame_pass_s10.configuration.constellation_mode == MODE_BLIND,
+          derotator_frame_pass_s10.configuration.constellation_mode,
+          derotator_frame_pass_s10.configuration.hierarchical,
           1 << configs[c].freq_blocks_log2,
           configs[c].gain_target
       );
-      check.check = UNION_NONE;
+      // The classifier's window takes the union from pass 36 of an armed blind frame
+      check.check = (result.blind && models[c].armed) ? UNION_FREE : UNION_NONE;
       if (trial[c] == LEVEL_TRIAL) check_level(c, result);
       if (result.decision == FREQ_RESTART) begin
         check.check = UNION_RESTART;
@@ -809,7 +1122,10 @@ module tb_freq;
     int symbol_q;
     longint a;
     longint b;
+    int kind;
+    real turn;
     pass = '0;
+    built_valid = 1'b0;
     if (!rst_n) return pass;
     for (int k = 0; k < NUM_CARRIERS; k++) begin
       if (cycle - last_issue[k] >= MIN_SPACING && pause[k] == 0 && !clear_due[k]
@@ -893,6 +1209,28 @@ module tb_freq;
       pass.symbol.i = sample_word_t'(symbol_i);
       pass.symbol.q = sample_word_t'(symbol_q);
     end
+
+    // Send the pilot trial's block of the plan. The timing symbols are turned by a new phase in
+    // every block, which the derotator model takes off again.
+    if (trial[c] == PILOT_TRIAL) begin
+      if (tp == 0) pilot_turn[c] = 2.0 * PI * uniform();
+      if (tp >= 0 && tp < PILOT_LENGTH) begin
+        kind = (tx_block[c] >= 1 && tx_block[c] <= PILOT_BLOCKS) ? PILOT_PLAN[c][tx_block[c]-1]
+            : PILOT_ACQUIRE_KIND;
+        pilot_stripped(kind, tp, a, b);
+        unstrip_pilot(a, b, tp, symbol_i, symbol_q);
+      end else begin
+        symbol_i = ($urandom_range(1) ? 16 : -16) * PILOT_PAYLOAD_LEVEL;
+        symbol_q = ($urandom_range(1) ? 16 : -16) * PILOT_PAYLOAD_LEVEL;
+      end
+      turn = pilot_turn[c];
+      built_valid = 1'b1;
+      built_symbol = '{i: signal_t'(symbol_i), q: signal_t'(symbol_q)};
+      pass.symbol.i =
+          quantize((real'(symbol_i) * $cos(turn) - real'(symbol_q) * $sin(turn)) / SIGNAL_SCALE);
+      pass.symbol.q =
+          quantize((real'(symbol_i) * $sin(turn) + real'(symbol_q) * $cos(turn)) / SIGNAL_SCALE);
+    end
     symbol_counts[c]++;
     return pass;
   endfunction
@@ -919,6 +1257,7 @@ module tb_freq;
     symbol_pass_t pass;
     channel_clear_t clear;
     bit done;
+    pilot_outcome_e outcome;
     real rms[4];
     real mean;
     real deviation;
@@ -973,6 +1312,16 @@ module tb_freq;
       $display("target %0d: W = %0d, blocks (%0d, %0d, %0d) and (%0d, %0d, %0d)", LEVEL_TARGETS[k],
                level_limit[k], level_amplitude[k][0], level_split[k][0], level_tail[k][0],
                level_amplitude[k][1], level_split[k][1], level_tail[k][1]);
+    end
+
+    // Build the blocks of the pilot trial and count the outcomes of its plan
+    pilot_counts   = '{default: 0};
+    pilot_expected = '{default: 0};
+    for (int k = 0; k < PILOT_KINDS; k++) build_pilot_kind(k);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      pilot_turn[c] = 0.0;
+      for (int block = 1; block <= PILOT_BLOCKS; block++)
+      pilot_expected[pilot_plan_outcome(c, block)][block>1]++;
     end
 
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -1070,6 +1419,7 @@ module tb_freq;
       derotator_frame_pass_s10 <= rotated_delay[DEROTATOR_LATENCY-1];
       for (int k = DEROTATOR_LATENCY - 1; k > 0; k--) rotated_delay[k] = rotated_delay[k-1];
       rotated_delay[0] = pass_through(pass);
+      if (built_valid) rotated_delay[0].symbol = built_symbol;
 
       if (cycle % 100000 == 0) $display("cycle %0d: %0d errors", cycle, errors);
       done = 1'b1;
@@ -1128,6 +1478,18 @@ module tb_freq;
            NUM_CARRIERS / 4,
            3 * NUM_CARRIERS / 4
            ));
+    for (int k = 0; k < PILOT_OUTCOMES; k++) begin
+      outcome = pilot_outcome_e'(k);
+      $display("pilot trial %s: %0d first handoffs and %0d re-estimates, expected %0d and %0d",
+               outcome.name(), pilot_counts[k][0], pilot_counts[k][1], pilot_expected[k][0],
+               pilot_expected[k][1]);
+      if (pilot_counts[k] != pilot_expected[k])
+        fail($sformatf("pilot trial handoffs of outcome %s missing", outcome.name()));
+      if (outcome != PILOT_BLIND_ZERO && (pilot_expected[k][0] == 0 || pilot_expected[k][1] == 0))
+        fail($sformatf(
+             "the pilot plan has no first handoff or no re-estimate of outcome %s", outcome.name()
+             ));
+    end
     $display("%0d union writes and %0d handoff applies checked, %0d of them from position %0d",
              union_checks, apply_checks, reestimate_applies, REESTIMATE_APPLY_WRITER);
     if (reestimate_applies == 0) fail("no re-estimate apply checked");

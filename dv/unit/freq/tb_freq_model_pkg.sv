@@ -33,6 +33,7 @@ package tb_freq_model_pkg;
   localparam int MAX_SHIFT = 3;
   localparam longint WEAK_EXPONENT = 14;
   localparam longint ROOT_TWO_WEAK = 23170;
+  localparam longint ALIGNED_ANGLE_LIMIT = 2048;
 
   typedef enum int {
     FREQ_NONE,
@@ -51,6 +52,10 @@ package tb_freq_model_pkg;
     longint sum_q;
     longint previous_i;
     longint previous_q;
+    int     coherent_i;
+    int     coherent_q;
+    int     residual;
+    bit     aligned;
   } freq_model_t;
 
   // What pass 36 decides, and the sum it read
@@ -61,6 +66,10 @@ package tb_freq_model_pkg;
     bit weak_read;
     bit settled;
     bit blind;
+    int residual;
+    bit aligned;
+    bit pilot_judged;
+    bit pilot_settled;
     bit eligible;
     int shift;
     longint angle;
@@ -224,7 +233,8 @@ package tb_freq_model_pkg;
   endfunction
 
   // Take one pilot of a locked frame, positions 0 to 35. Returns whether the estimator writes
-  // the union on it: positions 0 to 34 of every block from block 1 on.
+  // the union on it: positions 0 to 34 of every block from block 1 on. Pilots 0 to 31 also form
+  // the frame sync's coherent sum.
   function automatic bit model_pilot(inout freq_model_t model, input int position,
                                      input longint symbol_i, input longint symbol_q);
     longint a;
@@ -239,6 +249,9 @@ package tb_freq_model_pkg;
         model.sum_q = 0;
       end
     end
+    if (position < PILOT_RESOLVE_LENGTH)
+      tb_frame_pkg::coherent_pilot(model.coherent_i, model.coherent_q, int'(symbol_i),
+                                   int'(symbol_q), position);
     if (model.blocks < 1 || position > LAST_SUMMED) return 1'b0;
     strip_pilot(symbol_i, symbol_q, position, a, b);
     if (position > 0) begin
@@ -251,22 +264,38 @@ package tb_freq_model_pkg;
     return 1'b1;
   endfunction
 
+  // Judge the pilots at position 32, whose block is trusted when its labels through pilot 32
+  // reach the confirm threshold. Every later pass of the frame reads the flag.
+  function automatic void model_resolve(inout freq_model_t model, input bit trusted);
+    model.residual = tb_frame_pkg::pilot_residual(model.coherent_i, model.coherent_q);
+    model.aligned  = tb_frame_pkg::pilots_aligned(trusted, model.residual);
+  endfunction
+
   // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the settled
-  // judgement of the pass, its loop hold, whether the channel is blind, and the configured blocks
+  // judgement of the pass, its loop hold, mode and hierarchical bit, and the configured blocks
   // and power target. A settled loop gets zero, first handoff or re-estimate. It is settled when L
   // is set or the judgement is, except that a blind channel heeds L alone, and a blind channel's
-  // re-estimate is always zero. The angle of an eligible sum is kept either way, so a test can
-  // tell a gated zero from an ineligible one.
+  // re-estimate is always zero. A hierarchical or nested 16-QAM or 64-QAM loop is also settled
+  // when its pilots were aligned at position 32 and the angle lies within 2^-9 cycle per symbol.
+  // The angle of an eligible sum is kept either way, so a test can tell a gated zero from an
+  // ineligible one.
   function automatic freq_outcome_t model_first_payload(
       inout freq_model_t model, input bit found, input bit phase_locked, input bit settled,
-      input bit loop_hold, input bit blind, input int blocks_needed, input logic [7:0] gain_target);
+      input bit loop_hold, input constellation_mode_e mode, input bit hierarchical,
+      input int blocks_needed, input logic [7:0] gain_target);
     freq_outcome_t result;
+    bit blind;
+    blind = (mode == MODE_BLIND);
     result.decision = FREQ_NONE;
     result.read_i = model.sum_i;
     result.read_q = model.sum_q;
     result.weak_read = weak_sum(model.sum_i, model.sum_q, weak_limit(gain_target));
     result.settled = phase_locked || (settled && !blind);
     result.blind = blind;
+    result.residual = model.residual;
+    result.aligned = model.aligned;
+    result.pilot_judged = model.aligned && hierarchical && (mode inside {MODE_16QAM, MODE_64QAM});
+    result.pilot_settled = 1'b0;
     result.eligible = 1'b0;
     result.shift = 0;
     result.angle = 0;
@@ -291,7 +320,9 @@ package tb_freq_model_pkg;
     // Take the angle of an eligible sum, and hand it off unless gated
     if (result.eligible) begin
       result.angle = sum_angle(result.read_i, result.read_q);
-      if (!result.settled && (result.decision == FREQ_HANDOFF || !blind))
+      result.pilot_settled = result.pilot_judged && result.angle > -ALIGNED_ANGLE_LIMIT
+          && result.angle < ALIGNED_ANGLE_LIMIT;
+      if (!result.settled && !result.pilot_settled && (result.decision == FREQ_HANDOFF || !blind))
         result.value = angle_value(result.angle, result.shift);
     end
     return result;
