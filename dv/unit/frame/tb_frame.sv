@@ -48,6 +48,18 @@ module tb_frame;
   // resolves the turn itself.
   localparam int BOUNDARY_FRAME = 7;
 
+  // Outcomes of the pilots' alignment at position 32, by trust and residual r32
+  typedef enum int {
+    ALIGNED_R0,
+    ALIGNED_R31,
+    TURNED_R1,
+    TURNED_R30,
+    TURNED_FURTHER,
+    UNTRUSTED_NEAR,
+    UNTRUSTED_FURTHER,
+    ALIGNMENT_CASES
+  } alignment_case_e;
+
   // Expected outcome of one issued pass
   typedef struct {
     bit frame;
@@ -72,6 +84,10 @@ module tb_frame;
     bit handoff_apply;
     bit handoff_due;
     bit settled;
+    bit check_aligned;
+    bit aligned;
+    bit trusted;
+    int residual;
     timing_hold_write_t hold_seen;
   } record_t;
 
@@ -89,6 +105,9 @@ module tb_frame;
     int slip;
     bit octant_symmetry;
     bit octant_unit;
+    int coherent_i;
+    int coherent_q;
+    bit aligned;
   } expect_t;
 
   logic clk;
@@ -162,6 +181,8 @@ module tb_frame;
   int handoff_applies;
   int reestimate_applies;
   int flag_checks;
+  int alignment_checks[ALIGNMENT_CASES];
+  int kept_alignment_checks;
 
   // Classifier state expected per carrier
   bit handed_off[NUM_CARRIERS];
@@ -578,6 +599,9 @@ module tb_frame;
       record.settled = (e.position == PILOT_LENGTH) ? first_count[2] : !first_count[2];
     end
 
+    // Every pass but a locked one at positions 0 to 31 writes the alignment flag it expects
+    record.check_aligned = !e.locked || e.position >= PILOT_RESOLVE_LENGTH;
+
     if (!e.locked) begin
       record.locked = 1'b0;
       if (window_model[c]) detect = window_detect(c, e.search_count);
@@ -611,6 +635,17 @@ module tb_frame;
           && (carriers[c].quadrant - previous_quadrant[c] + 4) % 4 == pilot_diff[e.position-1])
         e.label_matches++;
       matches_resolved = e.label_matches;
+
+      // Sum pilots 0 to 31 coherently and judge their alignment at position 32. Only the directed
+      // carriers' labels are counted, and any other block is trusted when its pilots came.
+      if (e.position < PILOT_RESOLVE_LENGTH)
+        coherent_pilot(e.coherent_i, e.coherent_q, int'(record.rotated.symbol.i),
+                       int'(record.rotated.symbol.q), e.position);
+      if (e.position == PILOT_RESOLVE_LENGTH) begin
+        record.trusted = window_model[c] ? (matches_resolved >= CONFIRM_THRESHOLD) : e.block_ok;
+        record.residual = pilot_residual(e.coherent_i, e.coherent_q);
+        e.aligned = pilots_aligned(record.trusted, record.residual);
+      end
       // An armed frame that is not blind clears the union at the verdict position
       if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
       record.class_window = (mode == MODE_BLIND) && armed[c]
@@ -710,6 +745,7 @@ module tb_frame;
           && (e.position == CLASS_VERDICT_POSITION);
       if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
     end
+    record.aligned = e.aligned;
     previous_quadrant[c] = carriers[c].quadrant;
     expects[c] = e;
   endfunction
@@ -1113,6 +1149,42 @@ module tb_frame;
     end
   endfunction
 
+  // Compare the alignment flag of the frame bank write at stage 13, and count the judgements of
+  // position 32 by their case
+  function automatic void check_alignment(record_t record);
+    bit written;
+    alignment_case_e kind;
+    if (!record.frame || !record.check_aligned) return;
+    written = u_dut.frame_write_data_s13.pilot.coherent.spoil.pilots_aligned;
+    if (written != record.aligned)
+      fail($sformatf(
+           "channel %0d: alignment %0d written at position %0d lock %0d, expected %0d (trusted %0d, r32 %0d)",
+           record.rotated.channel,
+           written,
+           record.position,
+           record.locked,
+           record.aligned,
+           record.trusted,
+           record.residual
+           ));
+    if (!record.locked || record.position != PILOT_RESOLVE_LENGTH) begin
+      kept_alignment_checks++;
+      return;
+    end
+    if (!record.trusted) begin
+      kind = (record.residual == 0 || record.residual == 31) ? UNTRUSTED_NEAR : UNTRUSTED_FURTHER;
+    end else begin
+      unique case (record.residual)
+        0: kind = ALIGNED_R0;
+        31: kind = ALIGNED_R31;
+        1: kind = TURNED_R1;
+        30: kind = TURNED_R30;
+        default: kind = TURNED_FURTHER;
+      endcase
+    end
+    alignment_checks[kind]++;
+  endfunction
+
   // Compare the status at stage 14
   function automatic void check_status(record_t record);
     frame_status_t status;
@@ -1173,8 +1245,11 @@ module tb_frame;
     symbol_pass_t pass;
     record_t record;
     bit done;
+    alignment_case_e alignment;
 
     errors = 0;
+    alignment_checks = '{default: 0};
+    kept_alignment_checks = 0;
     reestimate_applies = 0;
     blind_reestimates = 0;
     cycle = RECORD_DEPTH;
@@ -1200,6 +1275,7 @@ module tb_frame;
       records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_update(records[(cycle-14)%RECORD_DEPTH]);
+      check_alignment(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
@@ -1231,6 +1307,7 @@ module tb_frame;
       records[(cycle-11)%RECORD_DEPTH].hold_seen = frame_timing_hold_s10;
       check_flags(records[(cycle-11)%RECORD_DEPTH]);
       check_update(records[(cycle-14)%RECORD_DEPTH]);
+      check_alignment(records[(cycle-14)%RECORD_DEPTH]);
       check_status(records[(cycle-15)%RECORD_DEPTH]);
       check_class_event(records[(cycle-CLASS_DELAY)%RECORD_DEPTH]);
       check_timing_hold(records[(cycle-CLASS_DELAY-1)%RECORD_DEPTH]);
@@ -1304,6 +1381,15 @@ module tb_frame;
     $display("%0d handoff applies from position %0d", reestimate_applies, REESTIMATE_APPLY_WRITER);
     if (reestimate_applies < 2 * NUM_CARRIERS)
       fail("fewer re-estimate applies than two per carrier");
+    // Expect every case of the alignment among the judgements of position 32
+    for (int k = 0; k < ALIGNMENT_CASES; k++) begin
+      alignment = alignment_case_e'(k);
+      $display("alignment %s: %0d judgements at position %0d", alignment.name(),
+               alignment_checks[k], PILOT_RESOLVE_LENGTH);
+      if (alignment_checks[k] == 0)
+        fail($sformatf("no judgement of alignment case %s", alignment.name()));
+    end
+    $display("%0d alignment flags kept by later passes checked", kept_alignment_checks);
     if (!untrusted_done) fail("the turn before the untrusted block was never made");
     if (!boundary_done) fail("the turn before the boundary block was never made");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
