@@ -1173,6 +1173,8 @@ module tb_frame;
     end
     if (!record.trusted) begin
       kind = (record.residual == 0 || record.residual == 31) ? UNTRUSTED_NEAR : UNTRUSTED_FURTHER;
+      $display("channel %0d: untrusted block with r32 %0d writes alignment %0d",
+               record.rotated.channel, record.residual, written);
     end else begin
       unique case (record.residual)
         0: kind = ALIGNED_R0;
