@@ -862,7 +862,12 @@ their apply count and ignores the frequency handoffs, so the residual rotation
 of a carrier without offset stays where the steps leave it. Every carrier
 leaves the corrector disabled, and the sign pairs come from each pass's counts.
 Expected values come from the transmitted frame positions and carrier phases,
-and from the match counts of the noise-free directed carriers.
+and from the match counts of the noise-free directed carriers. The
+alignment flag is expected from the testbench's own coherent sum of the
+derotated pilots 0 to 31, formed with the arithmetic of quadrant resolution,
+and from its own r32 of that sum. A block of a directed carrier is trusted by
+its label count through pilot 32, and a block of any other carrier when each
+of its pilots came, because its labels match far above the threshold.
 
 .. list-table::
    :header-rows: 1
@@ -912,6 +917,16 @@ and from the match counts of the noise-free directed carriers.
      - the same carrier turned by 90 degrees again before a pilot block with
        17 matches through pilot 31, a match at pilot 32 and 18 in all, which
        corrects the turn itself and reports it as a slip
+   * - pilots' alignment
+     - the frame bank write of every pass that leaves the coherent sum idle
+       (unlocked, or locked at position 32 or later) holds the expected
+       ``pilots_aligned``. The pass at position 32 writes it set only for a
+       trusted block with r32 of 0 or 31, and every later pass keeps it. The
+       run must judge trusted blocks at r32 of 0, 31, 1, 30 and further,
+       untrusted blocks far from alignment (the turned untrusted block above
+       and the blocks without pilots) and an untrusted block with r32 of 0 or
+       31 (the other directed carrier's block, with 16 matches through pilot
+       32 and no turn)
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other

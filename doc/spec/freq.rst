@@ -398,8 +398,9 @@ Unit test
 ---------
 
 The testbench in ``dv/unit/freq`` drives the frame sync with 16 channels and
-a derotator model that holds a zero phase, so every estimate sees the whole
-offset. Three trials run 48 first handoffs at 10 dB, with offsets spread
+a derotator model that holds a zero phase in all but the last trial, so every
+estimate sees the whole offset. Three trials run 48 first handoffs at 10 dB,
+with offsets spread
 evenly over -0.05 to 0.05 cycles per symbol and random phases, half with
 B = 1 and half with B = 4. Each estimate must lie within five times the
 figure above, the root mean square error of each half within 1.5 times it,
@@ -436,38 +437,67 @@ and cycles without a frame pass alternate, so a gate that takes the
 judgement of another pass gives a wrong value. Pilot 35 likewise reads the
 opposite L except in the sixth trial.
 
-The testbench applies the handoff rule to every locked frame pass with its
-own reference of the estimator (``tb_freq_model_pkg``: stripping, products 1
-to 34, rounded terms, the weak threshold of the power target, normalization,
-CORDIC and the gain shift), which also serves the frame classification test.
-Every handoff must leave 16 cycles after its pass 36 and equal the reference
-bit for bit. Each pilot's union write must hold the reference's sums and
-previous symbol at bits 3 to 48 and 97 to 118 and put back every other bit.
-Pilot 35 and a pass 36 that does not restart write nothing, and a restart
-writes both sums zero. The first handoff's apply must come from position 43 of its own frame
-with the apply count of position 47, each re-estimate's from position 162 of
-its armed frame with the count of position 166, and no other handoff apply
-may appear. The unit is reset once in mid-traffic, one cycle after a summed
-pilot, and no lock, handoff or union write of the estimator may follow within
-16 cycles.
+A ninth trial checks the loop settled on its pilots. Before the run the
+testbench builds 13 kinds of noise-free block, each for an angle z and a
+residual r32 of the pilot sum at position 32: z of 2,044, -2,044, 2,054 and
+-2,054 at r32 of 0 and of 31, z within 64 of 600 or -900 at r32 of 0, 31, 1
+and 30, and a damaged block near 600 at r32 of 0 whose pilots 2, 6 to 30 are
+turned by 90 degrees in alternate directions, so that it is found with 19
+matches but untrusted with 16 through pilot 32. The angle is a sum of
++-A(i), which is always even and never lies from 2,045 to 2,049, so a block
+of 2,047 or 2,048 cannot be built. 2,044 and 2,054 and their negatives are
+the nearest angles on either side that the build finds. Every channel
+acquires on an aligned block and then sends the four blocks of its plan with
+B = 1 and L and the settled judgement clear, so block 1 makes the first
+handoff and blocks 2 to 4 re-estimate. Eleven channels are hierarchical
+16-QAM or nested 64-QAM, two run 16-QAM and 64-QAM without the hierarchical
+bit, and three set the bit on QPSK, 8PSK and blind. The derotator model takes
+off a random phase that turns every block's timing symbols and hands on the
+built symbols. Each handoff must come from a block with its kind's angle and
+residual, be zero exactly where the plan gives a loop settled on its pilots
+or a blind re-estimate, and equal the reference bit for bit. The plan holds
+5 first handoffs and 17 re-estimates settled on the pilots, 3 and 7 outside
+the bound, 2 and 6 at r32 of 1 or 30, 1 and 3 from the untrusted block, 5
+and 12 of the other modes or without the hierarchical bit, and 3 blind
+re-estimates, and the run must meet each count.
 
-The frame classification test (``dv/unit/frame_class``) checks the handoffs
-of 14 blind and announced carriers against the same reference, bit for bit:
-B lowered from 8 to 1 and raised from 1 to 8 in block 3, ``loop_hold`` over
+The testbench applies the handoff rule to every locked frame pass with its own
+reference of the estimator (``tb_freq_model_pkg``: stripping, products 1 to
+34, rounded terms, the weak threshold of the power target, normalization,
+CORDIC, the gain shift and the settlement on the pilots), which also serves
+the frame classification test. The reference forms the coherent pilot sum and
+r32 of the frame sync chapter from the derotated symbols, and counts a block
+as trusted when 18 or more of its labels of pilots 1 to 32 lie within 45
+degrees of the pilot's. Every handoff must leave 16 cycles after its pass 36
+and equal the reference bit for bit. Each pilot's union write must hold the
+reference's sums and previous symbol at bits 3 to 48 and 97 to 118 and put
+back every other bit. Pilot 35 and a pass 36 that does not restart write
+nothing, except that the classifier's window takes the union from pass 36 of
+an armed blind frame, and a restart writes both sums zero. The first handoff's
+apply must come from position 43 of its own frame with the apply count of
+position 47, each re-estimate's from position 162 of its armed frame with the
+count of position 166, and no other handoff apply may appear. The unit is
+reset once in mid-traffic, one cycle after a summed pilot, and no lock,
+handoff or union write of the estimator may follow within 16 cycles.
+
+The frame classification test (``dv/unit/frame_class``) checks the handoffs of
+14 blind and announced carriers against the same reference, bit for bit, and
+takes a block as trusted when each of its pilots came. None of its carriers
+sets the hierarchical bit, so the pilots never settle its loops. It gives B
+lowered from 8 to 1 and raised from 1 to 8 in block 3, ``loop_hold`` over
 block 1, and a carrier with B = 2 that misses block 2 and must hand off at
 position 36 of block 3. L is bit 0 of the pass's symbol count. Before the
 first handoff the first payload symbol reads the settled judgement set on the
 announced carriers and on even blind carriers, and clear on odd blind
-carriers. After it the judgement is bit 2 of its count, which turns with
-every frame because a frame is 4 modulo 64 symbols, so re-estimates
-alternate. Every other pass reads the opposite of its frame's first payload
-symbol. The test fails unless first handoffs and re-estimates whose sums
-would hand off each occur with L clear and the judgement clear and with L
-clear and the judgement set, counting the re-estimates of the three
-announced carriers alone. It also fails unless a blind first handoff with L
-clear and the judgement set carries the reference's non-zero value and an
-announced one is zero. Every re-estimate of a blind carrier must be zero,
-including one with L and the judgement clear whose sum would hand off, which
-the test requires, and the frame test checks the same on its blind carriers.
-Its applies follow the rule above, and at least 28 of them must come from
-position 162.
+carriers. After it the judgement is bit 2 of its count, which turns with every
+frame because a frame is 4 modulo 64 symbols, so re-estimates alternate. Every
+other pass reads the opposite of its frame's first payload symbol. The test
+fails unless first handoffs and re-estimates whose sums would hand off each
+occur with L clear and the judgement clear and with L clear and the judgement
+set, counting the re-estimates of the three announced carriers alone. It also
+fails unless a blind first handoff with L clear and the judgement set carries
+the reference's non-zero value and an announced one is zero. Every re-estimate
+of a blind carrier must be zero, including one with L and the judgement clear
+whose sum would hand off, which the test requires, and the frame test checks
+the same on its blind carriers. Its applies follow the rule above, and at
+least 28 of them must come from position 162.
