@@ -2327,6 +2327,30 @@ change an output, because the state moves on the quiet judgement of written
 passes alone, so its test passes in Verilator, which continues past the
 assertion.
 
+The settlement on the pilots added four assertions and five rows.
+``frame_aligned_near_turn`` (``a_pilots_aligned_rule``) also aligns a
+trusted block at r32 of 1, on ``unit/frame/1``. ``frame_aligned_spoiled``
+(``a_pilots_aligned_kept``) clears the alignment with every spoil write of the
+corrector, on ``unit/frame_step/1``, the unit test that runs the corrector. On
+``unit/freq/1``, ``frame_aligned_withheld`` (``a_handoff_pilots_bound`` of the
+frame sync checker) hides the alignment from the estimator,
+``freq_pilot_zero_lost`` (``a_handoff_pilots_zero`` and
+``a_handoff_pilots_bound``) drops the zero of a loop settled on its pilots,
+and ``freq_pilot_bound_dropped`` (``a_handoff_value``) drops the lower bound
+of the angle. These five rows and the seven rows of ``a_handoff_value``,
+``a_handoff_settled_zero`` and the untrusted resolution
+(``freq_handoff_scale``, ``freq_reestimate_gain``, ``freq_blind_settled_zero``,
+``freq_handoff_locked_value``, ``freq_handoff_quiet_value``,
+``frame_settled_withheld`` and ``frame_untrusted_resolved``) were run with
+``python3 dv/assertions/negative.py --only``, once with ``--simulators
+simulator`` and once with ``--simulators verilator``. Every clean run passed,
+and every row fired all the assertions that it names in both simulators. The
+simulator's logs show ``frame_aligned_withheld`` firing only
+``a_handoff_pilots_bound`` and ``freq_pilot_bound_dropped`` only
+``a_handoff_value``. Under ``frame_aligned_spoiled`` the frame step test
+passes in Verilator, which continues past the assertion, because that test
+does not read the flag.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
