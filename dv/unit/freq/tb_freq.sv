@@ -78,9 +78,10 @@ module tb_freq;
 
   // The pilot trial sends noise-free blocks of a kind built at the start for an angle z of the
   // estimate and a residual r32 of the pilot sum at position 32 (0 and 31 aligned, 1 and 30
-  // not). The CORDIC forms every angle as a sum of +-A(i), and the nearest to the bound of 2048
-  // are 2044 inside and 2054 outside, with their negatives, so 2047 and 2048 never occur. The
-  // other kinds lie within 64 of 600 or -900. The damaged kind turns pilots 2, 6, ... 30 by 90
+  // not). The CORDIC forms every angle as a sum of +-A(i), which is even and never lies from
+  // 2045 to 2049, so no block gives 2047 or 2048. The build finds 2044 and 2054 and their
+  // negatives as the nearest on either side of the bound. The other kinds lie within 64 of 600
+  // or -900. The damaged kind turns pilots 2, 6, ... 30 by 90
   // degrees either way, so its block is found with 19 matches but untrusted with 16 through
   // pilot 32, while its sum stays aligned and strong.
   localparam int PILOT_KINDS = 13;
