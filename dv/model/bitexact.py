@@ -25,6 +25,7 @@ PILOT_RESOLVE_LENGTH = 32
 FRAME_DETECT_THRESHOLD = 24
 FRAME_CONFIRM_THRESHOLD = 18
 FREQ_WEAK_ODD = 23170
+PILOT_SETTLE_LIMIT = 2048
 
 MODE_BLIND, MODE_QPSK, MODE_8PSK, MODE_16QAM, MODE_64QAM = range(5)
 CONST_QPSK, CONST_8PSK, CONST_16QAM, CONST_64QAM = range(4)
@@ -251,8 +252,8 @@ TIMING_ERROR_WIDTH = 7
 FARROW_WEIGHTS = ((-46, -32, 97, -24), (68, -127, 63, 1), (-22, 63, -64, 23))
 
 
-def history_word(value):
-    return sat((value + 16) >> 5, HISTORY_WIDTH)
+def history_word(value, level=0):
+    return sat((value + (1 << (4 + level))) >> (5 + level), HISTORY_WIDTH)
 
 
 def gardner_shift(config):
@@ -260,6 +261,12 @@ def gardner_shift(config):
     of power either side of unit energy: 5 up to a target of -105, 6 up to
     -41, 7 up to 23, 8 up to 87 and 9 above."""
     return 7 + ((power_step(config) + 2) >> 2)
+
+
+def history_level(config):
+    """History level h, the Gardner steps above unit energy only: 0 up to a
+    target of 23, 1 up to 87 and 2 above."""
+    return max(0, gardner_shift(config) - 7)
 
 
 def gardner_word(value, level_shift=7):
@@ -270,21 +277,23 @@ def timing_error_word(raw):
     return sat((raw + 32) >> 6, TIMING_ERROR_WIDTH)
 
 
-def farrow(x_m1, x_0, x_1, x_2, fraction):
-    """Interpolant Y in Q4.12 from four history words. The arithmetic is
-    written for Q2.8 samples, so each word enters doubled."""
+def farrow(x_m1, x_0, x_1, x_2, fraction, level=0):
+    """Interpolant Y in Q4.12 from four history words of level h. The
+    arithmetic is written for Q2.8 samples, so each word enters doubled, and
+    the result is scaled back by 2^h before it saturates."""
     x_m1, x_0, x_1, x_2 = 2 * x_m1, 2 * x_0, 2 * x_1, 2 * x_2
     v1, v2, v3 = ((w[0] * x_m1 + w[1] * x_0 + w[2] * x_1 + w[3] * x_2 + 8) >> 4
                   for w in FARROW_WEIGHTS)
     b = 2 * v2 + ((v3 * fraction) >> 14)
     c = 2 * v1 + ((b * fraction) >> 15)
     z = (c * fraction) >> 12
-    return sat(16 * x_0 + ((z * 21845 + 65536) >> 17), 16)
+    return sat((16 * x_0 + ((z * 21845 + 65536) >> 17)) << level, 16)
 
 
 def timing_sample(state, sample_i, sample_q, config):
     """One non-drain pass. Returns (strobe, symbol_count, symbol_i, symbol_q)."""
-    x2 = (history_word(sample_i), history_word(sample_q))
+    level = history_level(config)
+    x2 = (history_word(sample_i, level), history_word(sample_q, level))
     x1, x0, xm1 = state.history
 
     # Find the instants of this sample
@@ -311,8 +320,8 @@ def timing_sample(state, sample_i, sample_q, config):
     # Interpolate
     symbol = (0, 0)
     if strobe or mid:
-        symbol = (farrow(xm1[0], x0[0], x1[0], x2[0], fraction),
-                  farrow(xm1[1], x0[1], x1[1], x2[1], fraction))
+        symbol = (farrow(xm1[0], x0[0], x1[0], x2[0], fraction, level),
+                  farrow(xm1[1], x0[1], x1[1], x2[1], fraction, level))
     level_shift = gardner_shift(config)
     if mid:
         state.mid_previous = (gardner_word(symbol[0], level_shift),
@@ -926,10 +935,12 @@ class FrameState:
         self.slipped = False
         self.octant_symmetry = False
         self.octant_unit = False
+        self.pilots_aligned = False
         self.window = [0] * 35
         self.freq_previous = (0, 0)
         self.freq_sum = (0, 0)
         self.handed_off = False
+        self.decision = None
         self.iq_live = False
         self.iq_sum_re = 0
         self.iq_sum_im = 0
@@ -1022,6 +1033,12 @@ def fine_sector(sum_i, sum_q):
     return (32 - c8) % 32
 
 
+def pilots_aligned(sum_i, sum_q):
+    """The coherent pilot sum lies within 11.25 degrees of the right rotation
+    (r32 of 0 or 31), so the block needs no phase step."""
+    return (frame_sector(sum_i, sum_q) - 4) % 32 in (0, 31)
+
+
 def rotation_step(sum_i, sum_q, mode, octant_unit=None):
     """Step in 22.5-degree units at the mode's resolution and its value in
     report units, rounded to the nearest unit with a tie away from zero. The
@@ -1092,7 +1109,11 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     if state.match_count < FRAME_CONFIRM_THRESHOLD:
         state.rotation = 0
         state.slipped = False
+        state.pilots_aligned = False
         return None, False, False
+
+    # Judge the pilots for the estimator, in every mode
+    state.pilots_aligned = pilots_aligned(state.sum_i, state.sum_q)
 
     # Resolve the rotation at position 32, after a held payload from the fine step
     step, report = rotation_step(state.sum_i, state.sum_q, config.mode, state.octant_unit)
@@ -1181,19 +1202,33 @@ def freq_estimate(state, position, count, rotated_i, rotated_q, config, loop_hol
     return None
 
 
+def pilots_settle(config, aligned, angle):
+    """Settled on its pilots: an announced hierarchical 16-QAM or nested
+    64-QAM channel whose pass read pilots_aligned set and whose estimate z
+    lies in -2047 to 2047 (under 2^-9 cycle per symbol)."""
+    return uses_acquisition_set(config) and bool(aligned) and abs(angle) < PILOT_SETTLE_LIMIT
+
+
 def freq_decision(state, count, config, loop_hold, phase_lock, settled):
     """First handoff, restart or re-estimate of the pass at position 36.
     phase_lock is L and settled the settled judgement of the lock word the
     pass read. Either makes the handoff of an announced channel zero, first
-    or later, and L alone a blind channel's first handoff."""
+    or later, and L alone a blind channel's first handoff. A hierarchical or
+    nested channel is also settled on its pilots. The pass leaves its angle z
+    and judgements in state.decision."""
     limit = weak_limit(config)
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
+    angle = handoff_angle(state.freq_sum)
+    on_pilots = pilots_settle(config, state.pilots_aligned, angle)
+    state.decision = {"phase_lock": int(bool(phase_lock)), "settled": int(bool(settled)),
+                      "pilots_aligned": int(state.pilots_aligned), "angle": angle,
+                      "on_pilots": int(on_pilots), "found": int(found), "weak": int(weak)}
 
     # Ignore a blind channel's settled judgement. Its lock detector judges with the QPSK
     # thresholds until its first winner, so a quiet word does not show a loop that pulled in.
     blind = config.mode == MODE_BLIND
-    settled = bool(phase_lock or (settled and not blind))
+    settled = bool(phase_lock or (settled and not blind) or on_pilots)
 
     # Re-estimate one block with a gain that falls as the blocks since lock grow, never on a
     # blind channel
@@ -1202,7 +1237,7 @@ def freq_decision(state, count, config, loop_hold, phase_lock, settled):
         if settled or not found or weak or loop_hold or blind:
             return 0, apply_count
         gain_shift = min(3, state.blocks.bit_length() - 1)
-        return handoff_angle(state.freq_sum, gain_shift) * (1 << 12), apply_count
+        return (angle >> gain_shift) * (1 << 12), apply_count
 
     # First handoff
     apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
@@ -1210,7 +1245,7 @@ def freq_decision(state, count, config, loop_hold, phase_lock, settled):
         state.handed_off = True
         if settled:
             return 0, apply_count
-        return handoff_angle(state.freq_sum) * (1 << 12), apply_count
+        return angle * (1 << 12), apply_count
 
     # Restart the sum after a missed block or a weak sum
     if not found or weak:
@@ -1394,6 +1429,7 @@ class ChannelModel:
 
         # Handoff into the store at 36, and its apply written at 43 or 162
         settled = pass_settled(self.lock, config, flags)
+        self.frame.decision = None
         handoff = freq_estimate(self.frame, position, count, rotated_i, rotated_q, config, loop_hold,
                                 self.lock.locked, settled)
         if handoff is not None:
@@ -1415,7 +1451,8 @@ class ChannelModel:
                   "timing_symbol": (symbol_i, symbol_q), "power": power, "phase_lock": phase_lock,
                   "class_event": class_event, "lock_event": lock_event, "frame_events": events,
                   "slip": slip, "correction": correction, "step": step, "iq_coeff": self.iq_coeff,
-                  "iq_clamp": self.derotator.clamp, "iq_increment": increment}
+                  "iq_clamp": self.derotator.clamp, "iq_increment": increment,
+                  "decision": self.frame.decision, "handoff": handoff}
         return commit_apply, record
 
     def pass_constellation(self, config):
@@ -1683,7 +1720,8 @@ def run_unit_vectors(unit, lines):
                [hierarchical [phase_lock [gain_target]]]
                -> channel error loop_error
     frame:     channel count sample_count symbol_i symbol_q rotated_i rotated_q
-               mode miss_limit freq_blocks_log2 loop_hold commit_pending [phase_lock [settled]]
+               mode miss_limit freq_blocks_log2 loop_hold commit_pending
+               [phase_lock [settled [hierarchical]]]
                -> channel lock start pilot first position label slip
                   step apply handoff apply commit_apply
     """
@@ -1743,13 +1781,14 @@ def run_unit_vectors(unit, lines):
             error = phase_error(w_i, w_q, config, flags, locked)
             out.append(f"{channel} {error} {loop_error(error)}")
         elif unit == "frame":
-            values = [int(v) for v in fields[:14]]
+            values = [int(v) for v in fields[:15]]
             channel, count, sample_count, si, sq, ri, rq = values[:7]
             config = Config()
             config.mode, config.miss_limit, config.freq_blocks_log2 = values[7:10]
             hold, commit_pending = values[10:12]
             phase_lock = values[12] if len(values) > 12 else 0
             settled = values[13] if len(values) > 13 else 0
+            config.hierarchical = values[14] if len(values) > 14 else 0
             state = states.setdefault(channel, FrameState())
             flags, _, position = frame_track(state, si, sq, config)
             constellation = MODE_CONSTELLATION.get(config.mode, CONST_QPSK)

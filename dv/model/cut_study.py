@@ -32,7 +32,8 @@ def log(text):
 
 
 # Release 1.0 words: history Q2.8, Gardner word Q2.6, error E / 64 symbol
-def release_history_word(value):
+def release_history_word(value, level=0):
+    # Release 1.0 had no history level, and the study runs at a target of 0
     return bx.sat((value + 8) >> 4, 10)
 
 
@@ -45,7 +46,7 @@ def release_timing_error_word(raw):
     return bx.sat((raw + 32) >> 6, 9)
 
 
-def release_farrow(x_m1, x_0, x_1, x_2, fraction):
+def release_farrow(x_m1, x_0, x_1, x_2, fraction, level=0):
     v1, v2, v3 = ((w[0] * x_m1 + w[1] * x_0 + w[2] * x_1 + w[3] * x_2 + 8) >> 4
                   for w in bx.FARROW_WEIGHTS)
     b = 2 * v2 + ((v3 * fraction) >> 14)

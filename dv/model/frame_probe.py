@@ -37,6 +37,7 @@ def run_model(run_dir, channels):
 
     # Wrap the channel pass to keep its record beside the gain and loop state
     def sample_pass(self, word, sample_count, config, loop_hold, commit_pending):
+        handed_off = self.frame.handed_off
         out, apply_count, record = original(self, word, sample_count, config, loop_hold,
                                             commit_pending)
         if self.channel not in records:
@@ -46,13 +47,18 @@ def run_model(run_dir, channels):
             pilot_power = min((record["power"] + 4) >> 3, 32767)
             records[self.channel].append({
                 "start": flags["frame_start"], "lock": flags["frame_lock"],
+                "position": flags["frame_position"], "index": self.symbol_total - 1,
                 "applied": bool(flags.get("class_applied")),
                 "class": flags.get("class_constellation", 0),
                 "symbol": complex(*record["symbol"]) / 4096.0,
                 "phase_lock": record["phase_lock"], "log_gain": self.agc.log_gain,
                 "freq": self.derotator.freq, "timing": self.timing.integrator,
                 "event": record["class_event"], "step": record["step"],
-                "vote": bx.agc_pilot_vote(pilot_power, config)})
+                "vote": bx.agc_pilot_vote(pilot_power, config),
+                "blocks": self.frame.blocks, "handed_off": handed_off,
+                "mode": config.mode, "hierarchical": config.hierarchical,
+                "loop_hold": loop_hold, "decision": record["decision"],
+                "handoff": record["handoff"]})
         for tdata, tuser in out:
             beats[self.channel].append((tdata >> 36, tuser))
         return out, apply_count, record
@@ -150,6 +156,48 @@ def show_frame(records, beats, sent, r0, t0, span, before):
                 f"squares {event['squares']}")
 
 
+def show_handoffs(records, channel):
+    """One line per locked pass at position 36 with the judgements it read and its handoff."""
+    log(f"handoffs of channel {channel}: symbol, block, mode, hierarchical, kind, L, settled, "
+        "pilots_aligned, on pilots, z, value, apply count, loop hold")
+    totals = {"handoffs": 0, "zero": 0, "pilots alone": 0}
+    for record in records:
+        if not record["lock"] or record["position"] != bx.PILOT_LENGTH:
+            continue
+        decision = record["decision"]
+        head = (f"  {record['index']:8d} block {record['blocks']:2d} mode {record['mode']} "
+                f"hier {record['hierarchical']}")
+        if decision is None:
+            log(f"{head} no decision in block 0")
+            continue
+        handoff = record["handoff"]
+        if handoff is None:
+            kind = "none"
+        else:
+            kind = "re-estimate" if record["handed_off"] else "first"
+        value, apply_count = handoff if handoff is not None else ("-", "-")
+        log(f"{head} {kind:11s} L {decision['phase_lock']} settled {decision['settled']} "
+            f"pilots_aligned {decision['pilots_aligned']} on_pilots {decision['on_pilots']} "
+            f"z {decision['angle']:+6d} value {value} apply {apply_count} hold {record['loop_hold']}")
+        if handoff is None:
+            continue
+
+        # Count the zero handoffs that the pilots' judgement alone decided, where the value
+        # without it would have rounded to a step H that is not zero
+        totals["handoffs"] += 1
+        totals["zero"] += int(value == 0)
+        gain_shift = min(3, record["blocks"].bit_length() - 1) if record["handed_off"] else 0
+        store = bx.DerotatorState()
+        bx.derotator_write_store(store, (decision["angle"] >> gain_shift) * (1 << 12))
+        carried = (decision["found"] and not decision["weak"] and not record["loop_hold"]
+                   and store.freq_store != 0
+                   and not (record["handed_off"] and record["mode"] == bx.MODE_BLIND))
+        alone = decision["on_pilots"] and not decision["phase_lock"] and not decision["settled"]
+        totals["pilots alone"] += int(bool(carried and alone))
+    log(f"channel {channel}: {totals['handoffs']} handoffs, {totals['zero']} zero, "
+        f"{totals['pilots alone']} zeroed by the pilots alone with H not zero")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run_dir", help="a top-level run made with RUN_ARGS=+symbols")
@@ -158,8 +206,20 @@ def main():
     parser.add_argument("--span", type=int, default=64, help="symbols per line of a shown frame")
     parser.add_argument("--before", type=int, default=0,
                         help="symbols of the previous frame to show, at the frame's own shift")
+    parser.add_argument("--handoffs", action="store_true",
+                        help="print every pass at position 36 with its judgements and handoff, "
+                             "which needs no symbols.log")
     args = parser.parse_args()
     low, high = (int(x) for x in args.frames.split(":")) if args.frames else (1, 0)
+    if args.handoffs:
+        try:
+            records, _ = run_model(args.run_dir, args.channel)
+        except (OSError, rm.ModelError) as error:
+            log(f"frame_probe: FAILED: {error}")
+            return 2
+        for channel in args.channel:
+            show_handoffs(records[channel], channel)
+        return 0
     try:
         sent = read_symbols(os.path.join(args.run_dir, "symbols.log"))
         records, beats = run_model(args.run_dir, args.channel)

@@ -694,6 +694,177 @@ def test_gardner_level():
             "timing vectors")
 
 
+# History level h of the power target, the rounding of the arriving sample and the scaled interpolant
+HISTORY_LEVELS = {-128: 0, -9: 0, 0: 0, 23: 0, 24: 1, 87: 1, 88: 2, 127: 2}
+HISTORY_STEPS = ((-128, 0), (24, 1), (88, 2))
+HISTORY_PINS = {0: ((-17, -1), (-16, 0), (15, 0), (16, 1), (8143, 254), (8144, 255), (32767, 255),
+                    (-8208, -256), (-32768, -256)),
+                1: ((-33, -1), (-32, 0), (31, 0), (32, 1), (95, 1), (96, 2), (16287, 254),
+                    (16288, 255), (32767, 255), (-16352, -255), (-16353, -256), (-32768, -256)),
+                2: ((-65, -1), (-64, 0), (63, 0), (64, 1), (32575, 254), (32576, 255), (32767, 255),
+                    (-32576, -254), (-32577, -255), (-32768, -256))}
+
+
+def spec_interpolant(words, fraction, level):
+    """Step 4 of the timing recovery's per-sample operation on X-1, X0, X1 and X2."""
+    w_m1, w_0, w_1, w_2 = (2 * x for x in words)
+    s1 = -46 * w_m1 - 32 * w_0 + 97 * w_1 - 24 * w_2
+    s2 = 68 * w_m1 - 127 * w_0 + 63 * w_1 + w_2
+    s3 = -22 * w_m1 + 63 * w_0 - 64 * w_1 + 23 * w_2
+    v1, v2, v3 = ((s + 8) >> 4 for s in (s1, s2, s3))
+    b = 2 * v2 + ((v3 * fraction) >> 14)
+    c = 2 * v1 + ((b * fraction) >> 15)
+    z = (c * fraction) >> 12
+    return max(-32768, min(32767, 2 ** level * (16 * w_0 + ((z * 21845 + 65536) >> 17))))
+
+
+def spec_instant(phase, integrator):
+    """Steps 2 and 3: the interpolant that a sample computes as (strobe, U), or None for a skip."""
+    step = 2 ** 31 + 16 * integrator
+    distance = (2 ** 31 - phase % 2 ** 31) % 2 ** 31
+    strobe_first = ((phase + distance) % 2 ** 32) >> 31 == 0
+    if distance + 2 ** 31 < step:
+        return True, distance >> 16 if strobe_first else 32767
+    if distance < step:
+        return strobe_first, distance >> 16
+    return None
+
+
+def test_history_level():
+    # Check h at each step and at every target
+    for target, level in HISTORY_LEVELS.items():
+        config = bx.Config(gain_word=gain_word_of(target))
+        check(bx.history_level(config) == level,
+              f"target {target}: h {bx.history_level(config)}, {level} expected")
+    for target in range(-128, 128):
+        config = bx.Config(gain_word=gain_word_of(target))
+        want = max(level for start, level in HISTORY_STEPS if start <= target)
+        check(bx.history_level(config) == want == max(0, bx.gardner_shift(config) - 7),
+              f"target {target}: h {bx.history_level(config)}, {want} expected")
+
+    # Round every 16-bit sample at h = 0 to 2
+    for level, pins in HISTORY_PINS.items():
+        for value, word in pins:
+            check(bx.history_word(value, level) == word,
+                  f"h {level}: word of {value} is {bx.history_word(value, level)}, {word} expected")
+        for value in range(-32768, 32768):
+            want = floor_word(value, 1 << (4 + level), 1 << (5 + level), 9)
+            check(bx.history_word(value, level) == want, f"h {level}: word of {value}")
+
+    # Compare the interpolant with step 4 at every corner and on random words
+    source = fm.NoiseSource(57)
+    corners = [(a, b, c, d) for a in (-256, 255) for b in (-256, 255) for c in (-256, 255)
+               for d in (-256, 255)]
+    words = [tuple(int(v) for v in row) for row in source.integers(4 * 4000, 512).reshape(-1, 4) - 256]
+    fractions = [int(v) for v in source.integers(4000, 32768)]
+    compared = 0
+    for level in (0, 1, 2):
+        for history, fraction in list(zip(words, fractions)) + [(c, f) for c in corners
+                                                               for f in (0, 1, 16384, 32767)]:
+            want = spec_interpolant(history, fraction, level)
+            got = bx.farrow(*history, fraction, level)
+            check(got == want, f"h {level}: Y of {history} at U {fraction} is {got}, {want} expected")
+            compared += 1
+        check(bx.farrow(100, -37, 5, 255, 0, level) == 2 ** level * 32 * -37,
+              f"h {level}: Y differs from 2^h X0 at U = 0")
+
+    # Run timing passes whose target changes from pass to pass. Each stored word keeps the
+    # level of the pass that stored it, so the interpolants mix grids.
+    targets = list(HISTORY_LEVELS)
+    picks = [targets[int(v)] for v in source.integers(3000, len(targets))]
+    state = bx.TimingState()
+    state.integrator = 30000
+    counts = {"strobes": 0, "mids": 0, "saturated": 0}
+    amplitudes = [int(v) for v in source.integers(6000, 65536) - 32768]
+    for k, target in enumerate(picks):
+        config = bx.Config(gain_word=gain_word_of(target))
+        level = HISTORY_LEVELS[target]
+        scale = 1 if k % 5 else 4
+        sample = (amplitudes[2 * k] // scale, amplitudes[2 * k + 1] // scale)
+        before = list(state.history)
+        instant = spec_instant(state.nco, state.integrator)
+        mid_before = state.mid_valid
+        strobe, _, y_i, y_q = bx.timing_sample(state, sample[0], sample[1], config)
+        arriving = tuple(floor_word(s, 1 << (4 + level), 1 << (5 + level), 9) for s in sample)
+        check(state.history == [arriving, before[0], before[1]],
+              f"pass {k} at target {target}: history {state.history}, {[arriving] + before[:2]} "
+              "expected")
+        if instant is None:
+            check(not strobe, f"pass {k}: strobe on a skip")
+            continue
+        wants = [spec_interpolant((before[2][n], before[1][n], before[0][n], arriving[n]),
+                                  instant[1], level) for n in (0, 1)]
+        if instant[0]:
+            check(strobe and [y_i, y_q] == wants,
+                  f"pass {k} at target {target}: strobe {strobe}, Y {y_i, y_q}, {wants} expected")
+            counts["strobes"] += 1
+        else:
+            g = bx.gardner_shift(config)
+            gardner = tuple(floor_word(y, 1 << (g - 1), 1 << g, 7) for y in wants)
+            check(not strobe and state.mid_valid and not mid_before and state.mid_previous == gardner,
+                  f"pass {k} at target {target}: mid words {state.mid_previous}, {gardner} expected")
+            counts["mids"] += 1
+        for y in wants:
+            counts["saturated"] += int(y == 32767)
+            check(y == 32767 or y % (1 << level) == 0, f"pass {k}: Y {y} at h {level}")
+    check(counts["strobes"] > 1000 and counts["mids"] > 1000 and counts["saturated"] > 0,
+          f"timing passes {counts}")
+
+    # Check the chapter's range, grid and rounding noise figures
+    def level_of(target):
+        return bx.history_level(bx.Config(gain_word=gain_word_of(target)))
+
+    def noise_margin_db(target):
+        signal = 2 ** (target / 32) / (2 * CORDIC_GAIN ** 2)
+        return 10 * math.log10(signal / (2 ** (2 * (level_of(target) - 7)) / 12))
+
+    ranges = {t: 2 ** (1 + level_of(t)) / 2 ** (t / 64) for t in range(-128, 128)}
+    grids = {t: 2 ** level_of(t) / 2 ** (t / 64) for t in range(0, 128)}
+    check(min(ranges.values()) >= 1.555 and sorted(ranges, key=ranges.get)[:2] in ([23, 87], [87, 23]),
+          f"range {min(ranges.values()):.3f} at {sorted(ranges, key=ranges.get)[:2]}")
+    check(max(grids.values()) <= 1.545 and sorted(grids, key=grids.get)[-2:] in ([24, 88], [88, 24]),
+          f"grid {max(grids.values()):.3f} at {sorted(grids, key=grids.get)[-2:]}")
+    margins = [noise_margin_db(t) for t in range(0, 128)]
+    check(abs(noise_margin_db(0) - 45.6) < 0.05 and abs(min(margins) - 41.8) < 0.05,
+          f"rounding noise {noise_margin_db(0):.2f} dB at 0, {min(margins):.2f} dB at the worst")
+
+    # Clip 8PSK and 64-QAM at a target of 127
+    clipped = {}
+    for name in ("8PSK", "64QAM"):
+        _, symbols = fm.random_symbols(source, 4000, name)
+        samples = fm.waveform(symbols) * 4096 * 2 ** (127 / 64) / CORDIC_GAIN
+        values = [int(round(v)) for v in np.concatenate((samples.real, samples.imag))[100:-100]]
+        for level in (0, 2):
+            clipped[(name, level)] = sum(1 for v in values if bx.history_word(v, level) in (-256, 255))
+        clipped[(name, "samples")] = len(values)
+        check(clipped[(name, 2)] == 0 and clipped[(name, 0)] > 0.05 * len(values),
+              f"{name} at target 127: {clipped[(name, 2)]} words clip at h = 2, "
+              f"{clipped[(name, 0)]} of {len(values)} at h = 0")
+
+    # Check the target field of the timing vectors
+    lines = [f"0 {int(v.real)} {int(v.imag)} 27 30 0" for v in
+             (source.gaussian(600) + 1j * source.gaussian(600)) * 9000]
+    for target in (24, 127):
+        state = bx.TimingState()
+        config = bx.Config(gain_word=gain_word_of(target))
+        config.timing_alpha, config.timing_beta = (1, 7), (1, 16)
+        direct = []
+        for line in lines:
+            _, i, q = (int(v) for v in line.split()[:3])
+            strobe, count, yi, yq = bx.timing_sample(state, i, q, config)
+            direct.append(f"0 {int(strobe)} {count} {yi} {yq}")
+        vectors = bx.run_unit_vectors("timing", [f"{line} {target}" for line in lines])
+        check(vectors == direct and vectors != bx.run_unit_vectors("timing", [f"{line} 23" for line in lines]),
+              f"timing vectors at target {target} do not take h")
+    return (f"h of 0, 0, 1, 1, 2 and 2 at -128, 23, 24, 87, 88 and 127 and at every target against "
+            f"the steps, every arriving sample at h = 0 to 2 with pinned edges, {compared} "
+            f"interpolants scaled by 2^h, {counts['strobes']} strobes and {counts['mids']} mid "
+            f"interpolants of passes with changing targets ({counts['saturated']} saturated at "
+            f"32767), the chapter's range, grid and noise figures, 8PSK and 64-QAM at 127 clipping "
+            f"{clipped[('8PSK', 0)]} and {clipped[('64QAM', 0)]} words at h = 0 and none at h = 2, "
+            "and the target field of the timing vectors")
+
+
 # Bit-exact loop against the float loop at symbol rate
 def bitexact_loop(received, config):
     state = bx.DerotatorState()
@@ -2131,7 +2302,7 @@ def test_freq_handoff():
             "in every block, sum saturated at 2^21 - 1")
 
 
-def frame_sync_blocks(frames, config, lead=200):
+def frame_sync_blocks(frames, config, lead=200, vectors=None):
     """Noise-free pilot blocks through the frame sync and the estimator, with
     the derotator at zero phase. Each frame is a dict with the offset in
     cycles per symbol (offset), a carrier phase in degrees from its start
@@ -2141,7 +2312,8 @@ def frame_sync_blocks(frames, config, lead=200):
     (phase_lock). Frame 0 is the block in which lock is found. Returns, per
     frame, the blocks, misses and lock after pilot 35, the handoff, the step
     write, slip, correction, rotation and slipped of position 32 and the slip
-    flag of position 36, with the sum as the pass at position 36 left it."""
+    flag of position 36, with the sum as the pass at position 36 left it. The
+    frame vector of every symbol is added to vectors when it is given."""
     state = bx.FrameState()
     cycles = 0.0
     turn = 0.0
@@ -2157,6 +2329,9 @@ def frame_sync_blocks(frames, config, lead=200):
         q = int(round(level * np.sin(angle)))
         count = symbol % 256
         symbol += 1
+        if vectors is not None:
+            vectors.append(f"0 {count} {count} {i} {q} {i} {q} {config.mode} {config.miss_limit} "
+                           f"{config.freq_blocks_log2} 0 0 {phase_lock} 0 {config.hierarchical}")
         flags, _, position = bx.frame_track(state, i, q, config)
         pilots = bx.frame_pilots(state, position, count, i, q, config, 0, bx.CONST_QPSK, True)
         handoff = bx.freq_estimate(state, position, count, i, q, config, 0, phase_lock)
@@ -2487,17 +2662,18 @@ QUIET = 0
 LOUD = 4095
 
 
-def settle_run(words, offset=2e-3, frames=6, mode_word=0x00000621):
+def settle_run(words, offset=2e-3, frames=6, mode_word=0x00000621, phase=0.7, pilots=None):
     """A QPSK carrier at offset cycles per symbol through a channel with zero loop
     gains, so that only handoffs move the integrator. Before every pass at
     position 36 the lock word is set to (S, C, L) of words for its block and to
     the default word (S = 4095, C = 0, L = 0) otherwise, with M = 0. Returns
     per block the store left by its pass at 36, and every apply written and
-    consumed as (block, position, value, integrator step)."""
+    consumed as (block, position, value, integrator step). With pilots given,
+    it collects there the derotated symbols of positions 0 to 31 per block."""
     source = fm.NoiseSource(7)
     _, symbols = fm.frame_symbols(source, frames, "QPSK", start=700)
     n = np.arange(len(symbols))
-    received = symbols * np.exp(1j * (0.7 + 2 * np.pi * offset * n))
+    received = symbols * np.exp(1j * (phase + 2 * np.pi * offset * n))
     samples = fm.waveform(received, delay=0.3) + fm.awgn(source, 2 * len(symbols), 50) * np.sqrt(0.5)
     channel = bx.ChannelModel(0)
     config = bx.Config(mode_word=mode_word, phase_word=0)
@@ -2519,6 +2695,8 @@ def settle_run(words, offset=2e-3, frames=6, mode_word=0x00000621):
             continue
         position = record["flags"]["frame_position"]
         blocks = channel.frame.blocks
+        if pilots is not None and position < bx.PILOT_RESOLVE_LENGTH:
+            pilots.setdefault(blocks, []).append(complex(*record["symbol"]))
         if position == bx.PILOT_LENGTH and blocks >= 1:
             stores[blocks] = channel.derotator.freq_store
         if channel.derotator.freq_slot is not None and channel.derotator.freq_slot != slot:
@@ -2665,6 +2843,216 @@ def test_handoff_settle():
             "announced channel's first handoff and re-estimates alike, a blind channel's first "
             "handoff is zero under L alone and its re-estimates always, and through the channel "
             "the first handoff is applied at 47 and each re-estimate at 166")
+
+
+# Settled on its pilots: pilots_aligned of position 32 and the estimate bound of position 36
+PILOT_MODES = {0x00000723: True, 0x00000724: True, 0x00000623: False, 0x00000624: False,
+               0x00000721: False, 0x00000722: False, 0x00000720: False, 0x00000725: False,
+               0x00000727: False}
+PILOT_BOUND = 2047
+
+
+def residual_sum(residual_deg, radius=6000):
+    """Coherent pilot sum of a block turned by the residual, which points at it plus 45 degrees."""
+    angle = math.radians(45.0 + residual_deg)
+    return int(round(radius * math.cos(angle))), int(round(radius * math.sin(angle)))
+
+
+def edge_sums():
+    """Normalized sums whose angle z is the nearest to the bound inside and outside it, in
+    both signs, found with the CORDIC written in this file."""
+    angles = {}
+    for y in list(range(150, 260)) + list(range(-260, -150)):
+        for x in (16383, 16000, 12000):
+            angles.setdefault(vector_angle(x, y), (x, y))
+    picked = {}
+    for sign in (1, -1):
+        own = [z for z in angles if z * sign > 0]
+        inside = max((z for z in own if abs(z) <= PILOT_BOUND), key=abs)
+        outside = min((z for z in own if abs(z) > PILOT_BOUND), key=abs)
+        picked[inside] = angles[inside]
+        picked[outside] = angles[outside]
+    return picked
+
+
+def pilot_turn(residual_deg, offset):
+    """Carrier phase at pilot 0 that puts the mean phase of pilots 0 to 31 at the residual."""
+    return residual_deg - 360.0 * offset * 15.5
+
+
+def test_pilot_settle():
+    cases = 0
+
+    # Write the flag at 32 over the whole circle, away from the sector edges
+    residuals = [r for r in np.arange(-180.0, 180.0, 0.75) if min(abs(r - 11.25), abs(r + 11.25)) > 0.3]
+    for residual in residuals:
+        aligned = -11.25 < residual < 11.25
+        for mode in (bx.MODE_QPSK, bx.MODE_8PSK, bx.MODE_16QAM, bx.MODE_64QAM, bx.MODE_BLIND, 5):
+            for matches, held, hold, before in ((18, False, 0, not aligned), (35, False, 1, not aligned),
+                                                (17, False, 0, True), (18, True, 0, not aligned)):
+                if held and mode != bx.MODE_BLIND:
+                    continue
+                config = bx.Config(mode_word=0x00000620 | mode)
+                state = bx.FrameState()
+                state.blocks = 5
+                state.match_count = matches
+                state.sum_i, state.sum_q = residual_sum(residual)
+                state.pilots_aligned = before
+                write, _, _ = bx.frame_pilots(state, 32, 100, 0, 0, config, hold, bx.CONST_QPSK,
+                                              True, held)
+                want = aligned and matches >= bx.FRAME_CONFIRM_THRESHOLD
+                check(state.pilots_aligned == want,
+                      f"mode {mode}, residual {residual}, {matches} matches, held {held}, hold "
+                      f"{hold}: flag {state.pilots_aligned}, {want} expected")
+                if mode in (bx.MODE_16QAM, bx.MODE_64QAM, bx.MODE_BLIND) and matches >= 18 and not hold and not held:
+                    check(state.pilots_aligned == (write is None),
+                          f"mode {mode}, residual {residual}: flag {state.pilots_aligned}, step {write}")
+                cases += 1
+
+    # Keep the flag from 33 on
+    for flag in (False, True):
+        state = bx.FrameState()
+        state.blocks = 3
+        state.match_count = 30
+        state.handed_off = True
+        state.pilots_aligned = flag
+        config = bx.Config(mode_word=0x00000723)
+        for position in (33, 34, 35, 36, 100, 164, 1475):
+            bx.frame_pilots(state, position, position, 3000, -2000, config, 0)
+            bx.freq_estimate(state, position, position, 3000, -2000, config, 0, 0)
+            check(state.pilots_aligned == flag, f"position {position} changed the flag from {flag}")
+            cases += 1
+
+    # Judge every mode, flag and z next to the bound
+    for mode_word, uses in PILOT_MODES.items():
+        config = bx.Config(mode_word=mode_word)
+        for aligned in (False, True):
+            for z in (-2049, -2048, -2047, -1, 0, 1, 2047, 2048, 2049):
+                want = uses and aligned and abs(z) <= PILOT_BOUND
+                check(bx.pilots_settle(config, aligned, z) == want,
+                      f"mode word {mode_word:#x}, flag {aligned}, z {z}: {not want}")
+                cases += 1
+
+    # Decide at 36 on the sums whose z lies nearest the bound. The CORDIC's angles there are
+    # 10 apart (2,044 and 2,054), so only the judgement above sees 2,047 and 2,048.
+    sums = edge_sums()
+    sums.update({vector_angle(16383, 100): (16383, 100), vector_angle(16383, -3000): (16383, -3000)})
+    for mode_word, uses in PILOT_MODES.items():
+        config = bx.Config(mode_word=mode_word)
+        blind = config.mode == bx.MODE_BLIND
+        for z, (x, y) in sums.items():
+            for aligned in (False, True):
+                for handed_off, blocks, gain_shift, apply in ((False, 1, 0, 111), (True, 2, 1, 230),
+                                                              (True, 4, 2, 230), (True, 8, 3, 230)):
+                    state = bx.FrameState()
+                    state.blocks = blocks
+                    state.handed_off = handed_off
+                    state.freq_sum = (16 * x, 16 * y)
+                    state.pilots_aligned = aligned
+                    handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, 0, False)
+                    zero = (uses and aligned and abs(z) <= PILOT_BOUND) or (handed_off and blind)
+                    want = (0 if zero else (z >> gain_shift) * 4096, apply)
+                    check(handoff == want and state.handed_off and state.decision["angle"] == z,
+                          f"mode word {mode_word:#x}, z {z}, flag {aligned}, blocks {blocks}, "
+                          f"handed_off {handed_off}: {handoff}, {want} expected")
+                    cases += 1
+    edges = sorted(z for z in sums if 2000 < abs(z) < 3000)
+
+    # Restart after a missed block or a weak sum
+    config = bx.Config(mode_word=0x00000723)
+    for misses, read in ((1, (16 * 16383, 1600)), (0, (16383, 100))):
+        state = bx.FrameState()
+        state.blocks = 1
+        state.misses = misses
+        state.freq_sum = read
+        state.pilots_aligned = True
+        handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, 0, False)
+        check(handoff is None and state.freq_sum == (0, 0) and not state.handed_off,
+              f"misses {misses}, sum {read}: {handoff}, a restart expected")
+        cases += 1
+
+    # Run whole pilot blocks through the frame sync and the estimator with B = 1. No derotator
+    # runs, so each block sees the whole offset, and block 1 hands off first. The tolerance
+    # takes the normalized sum's 14 bits, which resolve about 20 units of z.
+    tolerance = freq_units(1e-4)
+    untrusted = {"quarter": (1, 3, 5, 7, 9, 11, 13, 15), "flipped": (9, 11, 13, 15)}
+    runs = (("aligned, turned, aligned", 1e-3, ({}, {}, {}), (0.0, 16.0, -8.0), (True, False, True)),
+            ("turned, aligned, turned", 1e-3, ({}, {}, {}), (45.0, 8.0, 90.0), (False, True, False)),
+            ("outside the bound", 2.5e-3, ({}, {}, {}), (0.0, -5.0, 5.0), (False, False, False)),
+            ("untrusted", 1e-3, (untrusted, {}, {}), (0.0, 0.0, -10.0), (False, True, True)))
+    vector_runs = 0
+    for mode_word, uses in ((0x00000723, True), (0x00000724, True), (0x00000623, False),
+                            (0x00000721, False)):
+        config = bx.Config(mode_word=mode_word)
+        for name, offset, extras, residuals, settles in runs:
+            frames = [{"offset": offset, "turn": 0.0, "level": 16000}]
+            frames += [dict(extra, offset=offset, turn=pilot_turn(r, offset), level=16000)
+                       for extra, r in zip(extras, residuals)]
+            vectors = []
+            results = frame_sync_blocks(frames, config, vectors=vectors)
+            handoffs = handoff_frames(results)
+            check([k for k, _ in handoffs] == [1, 2, 3] and all(r["misses"] == 0 for r in results[1:]),
+                  f"{name}, mode word {mode_word:#x}: handoffs {handoffs}")
+            if extras[0]:
+                check(results[1]["write"] is None and results[1]["rotation"] == 0,
+                      f"{name}: the untrusted pass at 32 acted: {results[1]}")
+            for (block, (value, _)), settled in zip(handoffs, settles):
+                want = 0 if uses and settled else freq_units(offset) >> (block > 1)
+                check(abs(value - want) <= tolerance and (value == 0) == (want == 0),
+                      f"{name}, mode word {mode_word:#x}, block {block}: {value}, {want} expected")
+                cases += 1
+
+            # Repeat through the frame vectors, with and without the hierarchical field
+            lines = bx.run_unit_vectors("frame", vectors)
+            given = [(int(f[10]), int(f[11])) for f in (line.split() for line in lines) if f[11] != "-1"]
+            check(given == [h for _, h in handoffs], f"{name}: frame vectors {given}, {handoffs}")
+            plain = bx.run_unit_vectors("frame", [" ".join(v.split()[:14]) for v in vectors])
+            first = [int(f[10]) for f in (line.split() for line in plain) if f[11] != "-1"][0]
+            check((first == 0) == (handoffs[0][1][0] == 0 and not uses),
+                  f"{name}: first handoff {first} without the hierarchical field")
+            vector_runs += 1
+
+    # Hand off through the whole channel with a loud lock word. The block's rotation is
+    # measured from the derotated pilots in real arithmetic and set by the carrier phase.
+    sent = fm.points("QPSK")[list(fm.PILOT_LABELS)][:bx.PILOT_RESOLVE_LENGTH]
+
+    def block_rotation(symbols):
+        return math.degrees(np.angle(np.sum(np.array(symbols) * np.conj(sent))))
+
+    channel_runs = []
+    for offset in (1.5e-3, 2.5e-3):
+        pilots = {}
+        settle_run({}, offset=offset, frames=3, phase=0.0, pilots=pilots)
+        start = block_rotation(pilots[1])
+        points = [(0x00000723, r) for r in (0.0, 7.0, -7.0, 15.0, -15.0, 45.0, 180.0)]
+        points += [(0x00000724, r) for r in (0.0, 30.0)]
+        if offset < 2e-3:
+            points += [(mode_word, 0.0) for mode_word in (0x00000623, 0x00000621, 0x00000620)]
+        for mode_word, residual in points:
+            pilots = {}
+            stores, _, _ = settle_run({}, offset=offset, frames=3, mode_word=mode_word,
+                                      phase=math.radians(residual - start), pilots=pilots)
+            rotation = block_rotation(pilots[1])
+            check(abs(abs(rotation) - 11.25) > 1.0, f"rotation {rotation:.2f} too near the edge")
+            uses = PILOT_MODES.get(mode_word, False)
+            zero = uses and abs(rotation) < 11.25 and offset * 2 ** 20 < PILOT_BOUND
+            full = round(offset * 2 ** 15)
+            store = stores.get(1)
+            check(store is not None and (store == 0 if zero else abs(store - full) <= full // 8),
+                  f"offset {offset}, mode word {mode_word:#x}, rotation {rotation:.2f}: store "
+                  f"{store}, {0 if zero else full} expected")
+            channel_runs.append(zero)
+    check(channel_runs.count(True) >= 4 and channel_runs.count(False) >= 10,
+          f"channel runs settled {channel_runs}")
+    return (f"{cases} cases: the flag of a trusted pass at 32 within 11.25 degrees in every mode "
+            "and equal to a zero step in the 16-QAM, 64-QAM and blind modes, cleared by an "
+            "untrusted pass and kept from 33 on, the judgement only for hierarchical 16-QAM and "
+            f"nested 64-QAM at z of +-2047 and not +-2048, the pass at 36 at z of {edges} and "
+            "at about 1,000 and 29,000 for the first handoff and re-estimates, no handoff from a "
+            f"missed or weak block, {vector_runs} runs of whole blocks (with the frame vectors) "
+            "where each pass at 36 takes its own block's flag and an untrusted block carries its "
+            f"estimate, and {len(channel_runs)} first handoffs through the channel of which "
+            f"{channel_runs.count(True)} settled on their pilots")
 
 
 # Pilot span 1 to 34 under an I/Q image at zero offset
@@ -3755,11 +4143,12 @@ def test_iq_reads():
 TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cordic_rotate,
          test_cordic_vector, test_agc_tables, test_agc_pilot_step, test_agc_level_step, test_demapper, test_noise_estimate, test_timing,
          test_channel_clean, test_lock_switch, test_loop_agreement, test_receiver_agreement, test_compare_script,
-         test_run_model, test_lock_hold, test_farrow, test_loop_words, test_gardner_level, test_commit_rule,
+         test_run_model, test_lock_hold, test_farrow, test_loop_words, test_gardner_level, test_history_level,
+         test_commit_rule,
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart, test_estimator_rounding,
-         test_reestimate, test_handoff_settle, test_image_span, test_lock_scaling,
+         test_reestimate, test_handoff_settle, test_pilot_settle, test_image_span, test_lock_scaling,
          test_pilot_trust, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_axis_level, test_detector_lock, test_blind_detectors, test_fine_step,
