@@ -17,6 +17,21 @@ function automatic real freq_value(input logic [31:0] word);
   return real'($signed(word)) / FREQ_UNIT;
 endfunction
 
+// Parse a comma-separated list of hexadecimal register words
+function automatic void parse_words(input string text, ref int words[$]);
+  int start;
+  int value;
+  words.delete();
+  start = 0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i == text.len() || text[i] == ",") begin
+      if (i > start && $sscanf(text.substr(start, i - 1), "%h", value) == 1) words.push_back(value);
+      else fail($sformatf("cannot read the word list '%s'", text));
+      start = i + 1;
+    end
+  end
+endfunction
+
 // Read the status of a channel at a poll, clearing the events it saw
 task automatic handoff_poll(input int channel, input longint frame);
   logic [31:0] status;
@@ -105,8 +120,8 @@ function automatic bit handoff_done(input int channel, input longint next_frame,
 endfunction
 
 // Poll every channel at the poll position of each transmitted frame, in the order the channels
-// reach it, until each is done or the run ends
-task automatic handoff_run(input int channels, input int blocks[$], input int lock_frames,
+// reach it, until each is done or the run ends. The block counts follow the channel list.
+task automatic handoff_run(input int channel_list[$], input int blocks[$], input int lock_frames,
                            input int frames_after, input int error_limit,
                            input int poll_frames = 0);
   tb_carrier carrier;
@@ -116,36 +131,39 @@ task automatic handoff_run(input int channels, input int blocks[$], input int lo
   longint position;
   bit done[NUM_CHANNELS];
   int best;
-  for (int c = 0; c < channels; c++) begin
-    carrier = u_channelizer.carriers[c];
-    next_frame[c] = 0;
-    done[c] = 0;
-    while (symbol_at(carrier, int'(next_frame[c]), HANDOFF_POLL_POSITION) < 0) next_frame[c]++;
+  int channel;
+  foreach (channel_list[k]) begin
+    carrier = u_channelizer.carriers[channel_list[k]];
+    next_frame[k] = 0;
+    done[k] = 0;
+    while (symbol_at(carrier, int'(next_frame[k]), HANDOFF_POLL_POSITION) < 0) next_frame[k]++;
   end
   forever begin
     best = -1;
     best_target = 0;
-    for (int c = 0; c < channels; c++) begin
-      if (done[c]) continue;
-      target = sample_at(u_channelizer.carriers[c], int'(next_frame[c]), HANDOFF_POLL_POSITION);
+    foreach (channel_list[k]) begin
+      if (done[k]) continue;
+      target = sample_at(u_channelizer.carriers[channel_list[k]], int'(next_frame[k]),
+                         HANDOFF_POLL_POSITION);
       if (best < 0 || target < best_target) begin
-        best = c;
+        best = k;
         best_target = target;
       end
     end
     if (best < 0) break;
-    while (u_channelizer.accepted[best] < best_target && cycle < run_cycles) @(posedge clk);
+    channel = channel_list[best];
+    while (u_channelizer.accepted[channel] < best_target && cycle < run_cycles) @(posedge clk);
     if (cycle >= run_cycles) begin
       $display("handoff: run ends at cycle %0d with channels still polled", cycle);
       break;
     end
-    handoff_poll(best, next_frame[best]);
-    carrier  = u_channelizer.carriers[best];
-    position = u_channelizer.accepted[best] / 2 - symbol_at(carrier, int'(next_frame[best]), 0);
+    handoff_poll(channel, next_frame[best]);
+    carrier  = u_channelizer.carriers[channel];
+    position = u_channelizer.accepted[channel] / 2 - symbol_at(carrier, int'(next_frame[best]), 0);
     if (position > HANDOFF_POLL_LATEST)
       fail($sformatf(
            "channel %0d: status of frame %0d read at frame position %0d, after the poll window",
-           best,
+           channel,
            next_frame[best],
            position
            ));
@@ -153,16 +171,16 @@ task automatic handoff_run(input int channels, input int blocks[$], input int lo
     if (poll_frames > 0) done[best] = next_frame[best] >= longint'(poll_frames);
     else
       done[best] = handoff_done(
-          best, next_frame[best], blocks[best], lock_frames, frames_after, error_limit
+          channel, next_frame[best], blocks[best], lock_frames, frames_after, error_limit
       );
   end
 endtask
 
 // Check the frames of a channel from the first one decided right, and its steps and status
-task automatic check_handoff_channel(input int channel, input int blocks, input int error_limit,
-                                     input int lock_frames, input int frames_after,
-                                     input real freq_bound, output bit locked_before,
-                                     output bit decided_ahead);
+task automatic check_handoff_channel(
+    input int channel, input int blocks, input int error_limit, input int lock_frames,
+    input int frames_after, input real freq_bound, input bit ahead_only, input bit idle_lock,
+    output bit locked_before, output bit decided_ahead);
   tb_carrier carrier;
   longint locked;
   longint handoff;
@@ -247,6 +265,12 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
       foreach (matched_frames[channel][i]) if (matched_frames[channel][i] > anchor) after++;
     end
   end
+  if (ahead_only && !decided_ahead) begin
+    $display(
+        "handoff: channel %0d was not decided right ahead of its first collected frame and is not judged",
+        channel);
+    return;
+  end
   if (decided < 0) begin
     fail($sformatf(
          "channel %0d: none of %0d checked frames has at most %0d payload label errors",
@@ -325,16 +349,19 @@ task automatic check_handoff_channel(input int channel, input int blocks, input 
       "handoff: channel %0d once idle STATUS %08x, FREQ %0.6f (offset %0.6f), LOCK_COUNT %08x, CORRECTION_COUNT %0d, EVENT %02x since the check began, %0d slip reports on the output",
       channel, status, freq_value(freq), carrier.freq_offset, lock_count, corrections,
       events_after, slip_reports[channel] - slip_reports_before);
-  if (status[1:0] !== 2'b11 || status[2] !== 1'b1)
+  if (idle_lock && (status[1:0] !== 2'b11 || status[2] !== 1'b1))
     fail(
         $sformatf(
         "channel %0d: STATUS %08x once idle lacks enable, frame lock or phase lock", channel, status
         ));
-  if (freq_value(
+  if (!idle_lock && status[1:0] !== 2'b11)
+    fail($sformatf("channel %0d: STATUS %08x once idle lacks enable or frame lock", channel, status
+         ));
+  if (freq_bound > 0.0 && (freq_value(
           freq
       ) - carrier.freq_offset > freq_bound || carrier.freq_offset - freq_value(
           freq
-      ) > freq_bound)
+      ) > freq_bound))
     fail($sformatf(
          "channel %0d: FREQ gives %0.6f cycle a symbol, more than %0.2e from the offset %0.6f",
          channel,
@@ -598,28 +625,202 @@ task automatic check_handoff_held(input int channel, input int blocks, input int
          ));
 endtask
 
+// Check a channel whose every frame from a set number of frames after frame lock on must be
+// decided right, whatever its phase lock, which is only recorded
+task automatic check_handoff_from(input int channel, input int from_frames, input int error_limit,
+                                  input int frames_after, input int target);
+  tb_carrier carrier;
+  longint locked;
+  longint first;
+  longint phase_locked;
+  longint frame;
+  int first_poll;
+  int index;
+  int judged;
+  int wrong;
+  int unmatched;
+  int polls_judged;
+  int polls_locked;
+  int frames_locked;
+  real freq_final;
+  logic [31:0] status;
+  logic [31:0] freq;
+  logic [31:0] events;
+  logic [31:0] lock_count;
+  logic [31:0] corrections;
+  logic [31:0] slips_before;
+  logic [31:0] corrections_before;
+  logic [31:0] events_after;
+  int slip_reports_before;
+  carrier = u_channelizer.carriers[channel];
+
+  // Place frame lock, the first judged frame and the first phase lock on the transmitted frames
+  locked  = first_poll_with(channel, 1);
+  if (locked < 0) begin
+    fail($sformatf("channel %0d: STATUS never shows frame lock", channel));
+    return;
+  end
+  first = locked + longint'(from_frames);
+  phase_locked = first_poll_with(channel, 2);
+
+  // Judge every matched frame from the first judged frame on
+  judged = 0;
+  wrong = 0;
+  frames_locked = 0;
+  foreach (matched_frames[channel][i]) begin
+    frame = matched_frames[channel][i];
+    if (frame < first) continue;
+    judged++;
+    if (matched_unlocked[channel][i] == 0) frames_locked++;
+    if (matched_errors[channel][i] > error_limit) begin
+      wrong++;
+      fail($sformatf(
+           "channel %0d transmitted frame %0d: %0d payload label errors, at most %0d allowed from frame %0d on",
+           channel,
+           frame,
+           matched_errors[channel][i],
+           error_limit,
+           first
+           ));
+    end
+  end
+
+  // Place the unmatched frames by the symbol shift of the matched ones
+  unmatched = 0;
+  foreach (unmatched_starts[channel][u]) begin
+    frame = -1;
+    if (symbol_shift_known[channel])
+      frame = carrier.frame_number(unmatched_starts[channel][u] + symbol_shift[channel]);
+    if (frame < 0 || frame >= first) unmatched++;
+  end
+  if (unmatched > 0)
+    fail($sformatf(
+         "channel %0d: %0d locked frames from frame %0d on match no transmitted frame",
+         channel,
+         unmatched,
+         first
+         ));
+  if (judged < frames_after)
+    fail($sformatf(
+         "channel %0d: %0d frames checked from frame %0d on, %0d needed",
+         channel,
+         judged,
+         first,
+         frames_after
+         ));
+
+  // Count the polls with phase lock from the first judged frame on
+  polls_judged = 0;
+  polls_locked = 0;
+  foreach (handoff_poll_frames[channel][i]) begin
+    if (handoff_poll_frames[channel][i] < first) continue;
+    polls_judged++;
+    if (handoff_poll_status[channel][i][2]) polls_locked++;
+  end
+
+  // Take the counts and events from the poll of the first judged frame, which follows the step
+  // of its own pilot block. A slip of that block can reach the output on the next frame start,
+  // so the output's slip reports count from the poll of the frame after it.
+  first_poll = poll_index(channel, first);
+  if (first_poll < 0) begin
+    fail($sformatf("channel %0d: frame %0d, the first judged, was not polled", channel, first));
+    return;
+  end
+  slips_before = handoff_poll_lock_counts[channel][first_poll];
+  corrections_before = handoff_poll_corrections[channel][first_poll];
+  index = poll_index(channel, first + 1);
+  slip_reports_before = slip_reports[channel];
+  if (index >= 0) slip_reports_before = handoff_poll_slip_reports[channel][index];
+  events_after = '0;
+  foreach (handoff_poll_frames[channel][i])
+    if (i > first_poll) events_after |= handoff_poll_events[channel][i];
+
+  // Read the status once idle
+  read_register(channel_address(channel, STATUS_OFFSET), status);
+  read_register(channel_address(channel, FREQ_OFFSET), freq);
+  read_register(channel_address(channel, EVENT_OFFSET), events);
+  read_register(channel_address(channel, LOCK_COUNT_OFFSET), lock_count);
+  read_register(correction_address(channel), corrections);
+  events_after |= events;
+  freq_final = freq_value(freq);
+  $display(
+      "handoff: channel %0d once idle STATUS %08x, FREQ %0.6f (offset %0.6f), LOCK_COUNT %08x, CORRECTION_COUNT %0d, EVENT %02x since frame %0d, %0d slip reports on the output",
+      channel, status, freq_final, carrier.freq_offset, lock_count, corrections, events_after,
+      first, slip_reports[channel] - slip_reports_before);
+  $display(
+      "target summary: channel %0d %s target %0d offset %0.6f, frame lock in frame %0d, %0d frames judged from frame %0d, %0d wrong, %0d unmatched, first phase lock in frame %0d, phase lock in %0d of %0d polls and on every beat of %0d judged frames, %0d slips in all, final FREQ error %0.2e",
+      channel, constellation_name(carrier.constellation_sequence[0]), target, carrier.freq_offset,
+      locked, judged, first, wrong, unmatched, phase_locked, polls_locked, polls_judged,
+      frames_locked, lock_count[15:0], freq_final - carrier.freq_offset);
+
+  // Expect no slip, correction or loss of frame lock
+  if (status[1:0] !== 2'b11)
+    fail($sformatf("channel %0d: STATUS %08x once idle lacks enable or frame lock", channel, status
+         ));
+  if (frame_lock_drops[channel] != 0 || lock_count[31:16] != 0 || (events_after & EVENT_FRAME_LOST) != 0)
+    fail($sformatf(
+         "channel %0d: frame lock lost (%0d drops on the output, LOCK_COUNT %08x, EVENT %02x)",
+         channel,
+         frame_lock_drops[channel],
+         lock_count,
+         events_after
+         ));
+  if (lock_count[15:0] != slips_before[15:0] || (events_after & EVENT_SLIP) != 0 ||
+      slip_reports[channel] != slip_reports_before)
+    fail($sformatf(
+         "channel %0d: a slip after frame %0d (LOCK_COUNT %0d, %0d in its poll, EVENT %02x, %0d slip reports on the output)",
+         channel,
+         first,
+         lock_count[15:0],
+         slips_before[15:0],
+         events_after,
+         slip_reports[channel] - slip_reports_before
+         ));
+  if (corrections != corrections_before || (events_after & EVENT_CORRECTION) != 0)
+    fail($sformatf(
+         "channel %0d: a false-lock correction after frame %0d (CORRECTION_COUNT %0d, %0d in its poll, EVENT %02x)",
+         channel,
+         first,
+         corrections,
+         corrections_before,
+         events_after
+         ));
+endtask
+
 // Announced channels, hierarchical 16-QAM at a narrow phase loop unless told otherwise, with the
 // frequency estimate over 1, 2, 4 or 8 pilot blocks per channel and the carriers' offsets spread
-// over a range or drawn at random
+// over a range or drawn at random. The per-channel lists follow the channel list and repeat.
 task automatic scenario_handoff();
   tb_carrier carrier;
   real list[$];
   real freq_range[$];
   real amplitude_range[$];
   real gain_targets[$];
+  real constellation_list[$];
+  real esn0_list[$];
+  int phase_loop_list[$];
   int blocks_log2[$];
   int blocks[$];
+  int channel_list[$];
+  int targets[$];
   int channels;
+  int channel_first;
+  int channel_step;
+  int channel;
   int handoff_constellation;
+  int channel_constellation;
   int phase_loop;
   int lock_frames;
   int frames_after;
   int poll_frames;
   int error_limit;
+  int judge_from;
   int target;
   int gain;
   bit lock_held;
   bit iq_enable;
+  bit ahead_only;
+  bit idle_lock;
   real spread;
   real freq_bound;
   real handoff_bound;
@@ -632,12 +833,17 @@ task automatic scenario_handoff();
   logic [31:0] gain_word;
   string text;
   channels = plusarg_int("channels", 8);
+  channel_first = plusarg_int("channel_first", 0);
+  channel_step = plusarg_int("channel_step", 1);
   handoff_constellation = plusarg_int("constellation", CONST_16QAM);
   lock_frames = plusarg_int("lock_frames", -1);
   frames_after = plusarg_int("frames_after", 2);
   poll_frames = plusarg_int("poll_frames", 0);
+  judge_from = plusarg_int("judge_from", -1);
   lock_held = plusarg_int("lock_held", 0) != 0;
   iq_enable = plusarg_int("iq_enable", 0) != 0;
+  ahead_only = plusarg_int("ahead_only", 0) != 0;
+  idle_lock = plusarg_int("idle_lock", 1) != 0;
   spread = plusarg_real("freq_spread", 0.0);
   freq_bound = plusarg_real("freq_bound", 1.7e-4);
   handoff_bound = plusarg_real("handoff_bound", 0.0);
@@ -649,20 +855,39 @@ task automatic scenario_handoff();
   if ($value$plusargs("freq_range=%s", text)) parse_offsets(text, freq_range);
   if ($value$plusargs("amplitude_range=%s", text)) parse_offsets(text, amplitude_range);
   if ($value$plusargs("gain_targets=%s", text)) parse_offsets(text, gain_targets);
+  if ($value$plusargs("constellations=%s", text)) parse_offsets(text, constellation_list);
+  if ($value$plusargs("esn0_list=%s", text)) parse_offsets(text, esn0_list);
+  if ($value$plusargs("phase_loops=%s", text)) parse_words(text, phase_loop_list);
   if (lock_held && lock_frames < 0) fail("+lock_held needs +lock_frames");
   lead_length  = plusarg_int("lead_symbols", 0);
   lead_decided = plusarg_int("lead_decided", 1);
   if (lead_length < 0 || lead_length > PAYLOAD_LENGTH)
     fail($sformatf("+lead_symbols=%0d outside 0 to %0d", lead_length, PAYLOAD_LENGTH));
   if (lock_held && lead_length > 0) fail("+lead_symbols is judged without +lock_held only");
+  if (judge_from >= 0 && (lock_held || lead_length > 0))
+    fail("+judge_from is judged without +lock_held and +lead_symbols only");
+  if (channel_first < 0 || channel_step < 1 ||
+      channel_first + channel_step * (channels - 1) >= NUM_CHANNELS)
+    fail($sformatf(
+         "%0d channels from channel %0d in steps of %0d do not fit in %0d",
+         channels,
+         channel_first,
+         channel_step,
+         NUM_CHANNELS
+         ));
   status_reads_exact = 1;
 
-  for (int c = 0; c < channels; c++) begin
-    carrier = make_carrier(c, 400.0 / real'(channels), handoff_constellation);
-    carrier.freq_offset = channels > 1 ? spread * (2.0 * real'(c) / real'(channels - 1) - 1.0) : 0.0;
+  for (int k = 0; k < channels; k++) begin
+    channel = channel_first + channel_step * k;
+    channel_list.push_back(channel);
+    channel_constellation = constellation_list.size() > 0 ?
+        int'(constellation_list[k%constellation_list.size()]) : handoff_constellation;
+    carrier = make_carrier(channel, 400.0 / real'(channels), channel_constellation);
+    carrier.freq_offset = channels > 1 ? spread * (2.0 * real'(k) / real'(channels - 1) - 1.0) : 0.0;
     carrier.phase_noise_variance = 0.0;
     carrier.clock_offset_ppm = 0.0;
     carrier.frame_offset = plusarg_int("frame_offset", carrier.frame_offset);
+    if (esn0_list.size() > 0) carrier.esn0_db = esn0_list[k%esn0_list.size()];
 
     // Draw the offset's size from a range and its sign at random
     if (freq_range.size() == 2)
@@ -673,38 +898,44 @@ task automatic scenario_handoff();
     if (amplitude_range.size() == 2)
       carrier.amplitude = amplitude_range[0] +
           (amplitude_range[1] - amplitude_range[0]) * carrier.data_rng.uniform();
-    target = gain_targets.size() > 0 ? int'(gain_targets[c%gain_targets.size()]) : 0;
-    gain   = initial_gain;
+    target = gain_targets.size() > 0 ? int'(gain_targets[k%gain_targets.size()]) : 0;
+    targets.push_back(target);
+    gain = initial_gain;
     if (amplitude_range.size() == 2 || gain_targets.size() > 0)
       gain = int'(4096.0 / (carrier.amplitude * CORDIC_GAIN) * $pow(2.0, real'(target) / 64.0));
+    if (gain > 65535) gain = 65535;
     gain_word = 32'h0200_0000 | (32'(target & 8'hFF) << 16) | 32'(gain & 16'hFFFF);
 
-    blocks.push_back(1 << blocks_log2[c%blocks_log2.size()]);
-    mode = mode_word(handoff_constellation + 1, hierarchical) |
-        (32'(blocks_log2[c%blocks_log2.size()]) << 12) | iq_mode_bits(iq_enable, 0, 0);
-    write_register(channel_address(c, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
-    start_channel_gain(c, mode, gain_word);
-    skip_frames[c]  = 0;
-    frame_report[c] = 1;
+    blocks.push_back(1 << blocks_log2[k%blocks_log2.size()]);
+    mode = mode_word(channel_constellation + 1, hierarchical) |
+        (32'(blocks_log2[k%blocks_log2.size()]) << 12) | iq_mode_bits(iq_enable, 0, 0);
+    if (phase_loop_list.size() > 0) phase_loop = phase_loop_list[k%phase_loop_list.size()];
+    write_register(channel_address(channel, CFG_PHASE_LOOP_OFFSET), 32'(phase_loop));
+    start_channel_gain(channel, mode, gain_word);
+    skip_frames[channel]  = 0;
+    frame_report[channel] = 1;
     $display(
-        "handoff: channel %0d %s at %0.1f dB, offset %0.6f, phase %0.1f degrees, frame offset %0d, level %0.4f, imbalance %s, CFG_MODE %08x (B = %0d), CFG_GAIN %08x",
-        c, constellation_name(handoff_constellation), carrier.esn0_db, carrier.freq_offset,
+        "handoff: channel %0d %s at %0.1f dB, offset %0.6f, phase %0.1f degrees, frame offset %0d, level %0.4f, imbalance %s, CFG_MODE %08x (B = %0d), CFG_PHASE_LOOP %08x, CFG_GAIN %08x",
+        channel, constellation_name(channel_constellation), carrier.esn0_db, carrier.freq_offset,
         carrier.initial_phase * 180.0 / PI, carrier.frame_offset, carrier.amplitude, iq_setting(
-        carrier), mode, blocks[c], gain_word);
+        carrier), mode, blocks[k], phase_loop, gain_word);
   end
   run_source(0);
-  handoff_run(channels, blocks, lock_frames, frames_after, error_limit, poll_frames);
+  handoff_run(channel_list, blocks, lock_frames, frames_after, error_limit, poll_frames);
   check_counts();
   locked_handoffs = 0;
   handoffs_decided_ahead = 0;
-  for (int c = 0; c < channels; c++) begin
+  foreach (channel_list[k]) begin
     decided_ahead = 0;
-    if (lock_held)
-      check_handoff_held(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
-                         handoff_bound, locked_before);
+    locked_before = 0;
+    if (judge_from >= 0)
+      check_handoff_from(channel_list[k], judge_from, error_limit, frames_after, targets[k]);
+    else if (lock_held)
+      check_handoff_held(channel_list[k], blocks[k], error_limit, lock_frames, frames_after,
+                         freq_bound, handoff_bound, locked_before);
     else
-      check_handoff_channel(c, blocks[c], error_limit, lock_frames, frames_after, freq_bound,
-                            locked_before, decided_ahead);
+      check_handoff_channel(channel_list[k], blocks[k], error_limit, lock_frames, frames_after,
+                            freq_bound, ahead_only, idle_lock, locked_before, decided_ahead);
     locked_handoffs += locked_before ? 1 : 0;
     handoffs_decided_ahead += decided_ahead ? 1 : 0;
   end
