@@ -769,6 +769,92 @@ its bound of 3 frames. A one-block estimate's deviation of about 5e-4 at
 20 dB does not allow them on every channel, so all three fail on a few
 channels and are listed in ``dv/known_failures.tsv``.
 
+Two cases mix settings across the channels. ``+channel_first`` and
+``+channel_step`` place the *n* channels anywhere among the 64, and
+``+constellations``, ``+esn0_list``, ``+phase_loops`` (hexadecimal) and
+``+gain_targets`` give one value per channel in the order of the channels,
+the list repeated when it is shorter. Each channel still takes 400 / *n*
+Msample/s, so a channel of the first case gets a sample every 16 cycles and
+one of the second every 8. The initial gain is the unit-energy gain times
+2\ :sup:`target/64`, capped at 0xFFFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``top_handoff_nested``
+     - 16 channels 1, 5, ..., 61 at 0.25 to 0.35 of full scale, target 0,
+       without offset, each starting 48 symbols ahead of a frame start:
+       hierarchical 16-QAM at 20 dB on 1 to 29 and nested 64-QAM at 27 dB on
+       33 to 61, CFG_PHASE_LOOP at its reset value on 1, 9, 17, ... and
+       0x33EB (BL·Ts = 1e-3) on 5, 13, 21, ..., polled up to frame 7
+     - the lead check of ``top_handoff_pulled_in`` (at most 2 label errors
+       in the 480 payload symbols ahead of the first framed frame), and on
+       every channel that passes it, at least 8 of them
+       (``+ahead_only``), at most 7 label errors in every frame from the
+       handoff frame on with at least 2 frames after it, no unmatched frame,
+       slip or correction, and frame lock held. Phase lock and FREQ once idle
+       are not checked (``+idle_lock=0``, ``+freq_bound=0``).
+   * - ``top_handoff_high_target``
+     - 8 channels 7, 15, ..., 63 at 20 dB and 0.25 to 0.35 of full scale
+       with the reset loop gains and offsets uniform in +-0.002 cycle per
+       symbol, 8PSK on 7 to 31 and QPSK on 39 to 63, each group at targets
+       64, 88, 104 and 127, polled up to frame 10
+     - from the second frame after frame lock on (``+judge_from=2``), at most
+       1 label error (1e-3) in every frame with at least 6 frames, no
+       unmatched frame, slip or correction, and frame lock held. Phase lock
+       is not required. A ``target summary`` line per channel gives the frame
+       of its first phase lock and the polls and frames that show it.
+
+``make target-sweep`` (outside CI) runs ``top_handoff_high_target`` with
+every channel at one target, for each target of ``TARGET_SWEEP_TARGETS``
+(0, 64, 88, 104 and 127) and each seed of ``TARGET_SWEEP_SEEDS`` (301 to 303).
+``dv/top/target_sweep.py`` then prints, per constellation and target, how
+many channels decided every frame right from the third on and the frames from
+frame lock to the first phase lock. It fails when a channel decided a frame
+wrong or a run was not bit-exact with the model.
+
+Both cases fail on the design, bit-exact with the model in both simulators,
+and are listed as known failures. The figures come from
+``make build/top/top_handoff_nested/result`` and
+``make build/top/top_handoff_high_target/result``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Case
+     - Seed
+     - Result
+   * - ``top_handoff_nested``
+     - 10
+     - 15 of 16 channels qualify. Channel 45 (nested 64-QAM at 0x33EB) loses
+       frames 3 to 5, whose output matches no transmitted frame, and frame 6
+       with 201 label errors, from its handoff in frame 3 on, with two
+       false-lock corrections. Channel 61 (nested 64-QAM at 0x33EB) loses
+       frame 3, the first re-estimate after its handoff, with one
+       correction. The 13 other channels keep every frame. The run takes
+       about 24 s in the simulator and 116 s in Verilator.
+   * - ``top_handoff_high_target``
+     - 1
+     - Channel 31 (8PSK at target 127) slips 7 times, and none of its 8
+       locked frames from frame 3 on matches its transmitted frame. The
+       other seven channels decide every frame right. 8PSK at 64 and QPSK
+       at 64, 88 and 104 reach phase lock in the frame of frame lock or the
+       one after it, while 8PSK at 88, 104 and 127 and QPSK at 127 never
+       do. The run takes about 19 s in the simulator and 91 s in Verilator.
+
+Seeds 2 to 21 of ``top_handoff_nested``, run by hand with the same
+settings, fail in 7 of the 20 runs, on 6 of 46 qualifying nested 64-QAM
+channels at 0x33EB and on 2 of 75 qualifying hierarchical 16-QAM channels at
+0x33EB. None of the 129 qualifying channels at the reset gains fails. On
+seeds 161 to 163 of ``top_handoff_high_target``, run the same way, the 8PSK
+channel at 127 fails every time and the QPSK channel at 127 of seed 161 has
+3 label errors in frame 9.
+
 Blind channels
 --------------
 

@@ -125,7 +125,7 @@ known failure by `make test` and `make coverage` and does not fail them, and
 any other failing run does. `doc/verification.rst` (Known failures) gives the
 rule.
 
-Six targets are not part of CI. `make synth` gives the synthesis figures.
+Seven targets are not part of CI. `make synth` gives the synthesis figures.
 `make pnr` lays out the whole block in one piece and proves the routed
 netlist unit by unit (`syn/README.rst`). `make gate` runs the synthesized
 netlist in the simulator. `make signoff` runs these three for a release, one
@@ -134,6 +134,10 @@ negative` plants the faults of `dv/assertions/negative.tsv` and checks that
 each fires the assertion it names in both simulators. `make handoff-sweep`
 runs `top_handoff_turning` on 16 seeds of 30 frames and prints the frames
 from the handoff to phase lock (about four minutes on eight cores).
+`make target-sweep` runs `top_handoff_high_target` at power targets of 0 to
+127 on three seeds and prints, per constellation and target, whether every
+channel decided every frame right from the third on and when it reached
+phase lock.
 `tools/README.rst` names the tool behind each step and holds
 their command lines, so the flow can move to other tools there.
 
@@ -602,3 +606,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
   coverage run on a loaded machine. Every case has its own cycle watchdog.
+- `top_handoff_nested` (seed 10) and `top_handoff_high_target` (seed 1)
+  fail on this release and are listed as known failures. In the first, two
+  nested 64-QAM channels at BL·Ts = 1e-3 that were decided right ahead of
+  their handoff lose one and four frames after the handoff or a re-estimate,
+  with false-lock corrections. In the second, the 8PSK channel at a target
+  of 127 slips 7 times and loses every frame from the third on
+  (`doc/verification.rst`, Frequency handoff).
