@@ -128,3 +128,24 @@ build/sweep/handoff_%/result: FORCE
 	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
 	  '$(call SIM_RUN,$(TOP_FILES),tb_top,$*,u_dut) +out=$(@D) $(call handoff_sweep_args,$*); $(call top_check_after,handoff_$*,sweep)' \
 	  '$(call SIM_COMPILE,$(TOP_FILES),tb_top)'
+
+# Decisions and phase lock of QPSK and 8PSK at high power targets, outside CI. Each run is the
+# high-target case on its own seed with every channel at one target of the list, and the script
+# gathers the channels' summaries per mode and target.
+TARGET_SWEEP_TARGETS ?= 0 64 88 104 127
+TARGET_SWEEP_SEEDS ?= 301 302 303
+TARGET_SWEEP_CASE ?= top_handoff_high_target
+target_sweep_runs = $(foreach t,$(TARGET_SWEEP_TARGETS),$(foreach s,$(TARGET_SWEEP_SEEDS),build/sweep/target_$(t)_$(s)))
+target_sweep_args = $(filter-out +seed=% +gain_targets=%,$(call top_args,$(TARGET_SWEEP_CASE))) +seed=$(2) +gain_targets=$(1)
+target_sweep_target = $(word 1,$(subst _, ,$(1)))
+target_sweep_seed = $(word 2,$(subst _, ,$(1)))
+
+.PHONY: target-sweep
+target-sweep: $(addsuffix /result,$(target_sweep_runs))
+	@python3 dv/top/target_sweep.py $(target_sweep_runs)
+
+build/sweep/target_%/result: FORCE
+	@mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(@D)/simulation.log $(TOP_TIMEOUT) \
+	  '$(call SIM_RUN,$(TOP_FILES),tb_top,$(call target_sweep_seed,$*),u_dut) +out=$(@D) $(call target_sweep_args,$(call target_sweep_target,$*),$(call target_sweep_seed,$*)); $(call top_check_after,target_$*,sweep)' \
+	  '$(call SIM_COMPILE,$(TOP_FILES),tb_top)'
