@@ -137,9 +137,9 @@ loop settled when both hold:
   coherent pilot sum within 11.25 degrees of the right rotation (r32 of 0 or
   31, so the block needs no phase step, frame sync chapter, Quadrant
   resolution), and
-* the estimate of this pass is below 2^-10 cycle per symbol in magnitude,
+* the estimate of this pass is below 2^-9 cycle per symbol in magnitude,
   that is the angle z of the vectoring CORDIC (a signed 20-bit value in units
-  of 2^-20 cycle) lies in -1,023 to 1,023.
+  of 2^-20 cycle) lies in -2,047 to 2,047.
 
 The pilots are the one part of a block whose points are known. A loop that
 has pulled in holds them within a few degrees of their points: at
@@ -150,22 +150,22 @@ coherent sum of 32 pilots adds under one degree at 20 dB. A loop that still
 turns meets the pilot block at any phase, and at a uniform phase it would lie
 within 11.25 degrees of the right rotation in one block of sixteen, so it
 keeps most of its re-estimates. The estimate bound keeps most loops that
-turn faster than 2^-10 (about 9.8e-4) cycle per symbol from being taken as
+turn faster than 2^-9 (about 2e-3) cycle per symbol from being taken as
 settled by such a chance alignment, because a zero first handoff would leave
 them to the halved re-estimates. It is a cut on a noisy estimate, so a loop
-just above it still passes in some blocks. A pulled-in nested 64-QAM loop's
-one-block estimate has a deviation of about 2.1e-4 at 27 dB and 3.3e-4 at
-23 dB, so it stays inside the bound by 4.6 and 2.9 deviations. At 20 dB the
-bound is two deviations (5e-4) of a one-block estimate, and a hierarchical
-16-QAM loop that has pulled in still takes the estimate in about one block
-of twenty, as it did in every block before this judgement.
+just above it still passes in some blocks. The bound lies 3.9 deviations of
+a one-block estimate out at 20 dB (5e-4), where a hierarchical 16-QAM loop
+at BL·Ts = 1e-3 that has pulled in loses frames to a one-block step, and
+further at the higher Es/N0 of nested 64-QAM (a deviation of about 2.1e-4 at
+27 dB) or with more blocks.
 
-A loop that turns by a whole cycle per frame (about 6.8e-4 cycle per symbol,
-inside the bound) meets every pilot block at the phase of the one before, so
-once the frame sync's step has aligned it, its pilots read aligned at every
-block and it keeps only the re-estimates whose estimate happens to fall
-outside the bound. Such a loop still pulls in through its own integrator, but
-later than with every re-estimate. Full decision sets, QPSK, 8PSK and blind channels
+A loop that turns by a whole number of cycles per frame (about 6.8e-4 and
+1.36e-3 cycle per symbol for one and two, both inside the bound) meets every
+pilot block at the phase of the one before, so once the frame sync's step
+has aligned it, its pilots read aligned at every block and it keeps only the
+re-estimates whose estimate happens to fall outside the bound. Such a loop
+still pulls in through its own integrator, but later than with every
+re-estimate. Full decision sets, QPSK, 8PSK and blind channels
 do not use the pilots, so their handoffs follow the lock detector alone as
 before.
 
