@@ -168,6 +168,11 @@ which is the search state.
      - 1 of 28
      - the corrector's spoil flag, in the low bit of the sum from position 33
        to 164
+   * - ``coherent.spoil.pilots_quadrant``
+     - 1 of 28
+     - the block was trusted and its pilot sum lay within 11.25 degrees of
+       a rotation by 90, 180 or 270 degrees, in bit 2 of the sum from
+       position 32 to the next frame start, for the frequency estimator
    * - ``coherent.spoil.pilots_aligned``
      - 1 of 28
      - the block was trusted and its pilot sum lay within 11.25 degrees of
@@ -193,10 +198,10 @@ bits). The slip is kept as one bit, because a slip always equals the
 ``rotation`` of its own block. The pilot sum is loaded at position 0 and
 read for the last time at position 32, so its 28 bits are free until the
 next frame start. The packed union ``pilot_coherent_t`` gives them a second
-view, in which the pass at position 32 leaves ``pilots_aligned`` for the
-frequency estimator's pass at position 36, the corrector keeps
-``iq_spoiled`` from position 33 to 163, and every other field keeps its
-bits. Neither flag adds a context bit. ``armed`` and the two class fields belong to the
+view, in which the pass at position 32 leaves ``pilots_aligned`` and
+``pilots_quadrant`` for the frequency estimator's pass at position 36, the
+corrector keeps ``iq_spoiled`` from position 33 to 163, and every other
+field keeps its bits. None of the three flags adds a context bit. ``armed`` and the two class fields belong to the
 classifier and follow the rules of the constellation classifier chapter. The 120-bit union holds the
 differential window (``union_window_t``, 70 bits used) while the channel is
 not frame locked. From frame lock until the frequency handoff it holds the
@@ -408,13 +413,16 @@ in units of 11.25 degrees with ax = abs(sum_i) and ay = abs(sum_q):
 
 The pass writes ``pilots_aligned`` (bit 1 of the coherent field) set when r32
 is 0 or 31, so the sum lies within 11.25 degrees of the right rotation, and
-clear otherwise. Every other locked pass at position 32 (an untrusted block)
-writes it clear, and every pass from position 33 to the next frame start
-keeps it, so the pass at position 36 reads the judgement of its own block's
-pilots. It does not depend on the mode, and only the frequency estimator
-reads it (frequency acquisition chapter, Settled on its pilots). In the
-16-QAM and 64-QAM modes, which are the only ones that use it, a trusted
-block sets it exactly when the step k below is zero.
+clear otherwise. It writes ``pilots_quadrant`` (bit 2) set when r32 is 7, 8,
+15, 16, 23 or 24, so the sum lies within 11.25 degrees of a rotation by 90,
+180 or 270 degrees, and clear otherwise. Every other locked pass at position
+32 (an untrusted block) writes both clear, and every pass from position 33
+to the next frame start keeps them, so the pass at position 36 reads the
+judgement of its own block's pilots. They do not depend on the mode, and only the frequency estimator
+reads them (frequency acquisition chapter, Quadrant deferral and Settled on
+its pilots). In the 16-QAM and 64-QAM modes, which are the only ones that
+use them, a trusted block sets ``pilots_aligned`` exactly when the step k
+below is zero and ``pilots_quadrant`` exactly when k is 4, 8 or 12.
 
 The rotation step k, in units of 22.5 degrees (0 to 15), is r32 rounded to
 the resolution of the ``configuration.constellation_mode`` of the pass at

@@ -63,15 +63,35 @@ block 1 or a later block acts as follows. The pass at position 36 of block 0
 takes no decision and writes nothing, because block 0 is not summed.
 
 * It hands off when ``blocks`` is at least B, the block is found, the sum is
-  strong and its ``loop_hold`` is clear, and it sets ``handed_off``. The
-  value is the estimate, or zero when the loop is settled (below).
+  strong, its ``loop_hold`` is clear and the handoff is not deferred for the
+  quadrant (below), and it sets ``handed_off``. The value is the estimate, or
+  zero when the loop is settled (below).
 * Otherwise, when the block is missed or the sum is weak, it restarts the sum.
   It writes the union with both sums zero, so the next block's products start
   from zero, and with its own symbol (I >> 4, Q >> 4) as the previous symbol,
   which position 0 replaces before any use. ``blocks`` counts on.
 * Otherwise the sum goes on over the next block. This is the case while
-  ``blocks`` is below B, and for a found and strong block whose pass has
-  ``loop_hold`` set.
+  ``blocks`` is below B, for a found and strong block whose pass has
+  ``loop_hold`` set, and for a deferred handoff.
+
+Quadrant deferral. The frame sync resolves a block's rotation at position 32
+only once frame lock holds, so the first block that it resolves is block 1,
+the block of a first handoff with B = 1. A loop that pulled in before frame
+lock sits at one of the four rotations of the QAM symmetry, and in three of
+four cases its first trusted block needs a step of 90, 180 or 270 degrees,
+which the pass at position 36 of that block applies. Its pilots then do not
+read aligned, so they cannot settle it (below). The pass at position 36 of a
+channel announced as 16-QAM or 64-QAM with ``hierarchical`` set therefore
+defers the first handoff when ``blocks`` equals B and the pass read
+``pilots_quadrant`` set: the pass at position 32 of the same block found it
+trusted and its pilot sum within 11.25 degrees of a rotation by 90, 180 or
+270 degrees (r32 of 7, 8, 15, 16, 23 or 24, frame sync chapter). The sum goes
+on over the next block, whose pilots the step has turned back, and its pass
+at position 36 makes the first handoff from both blocks, judged as any other.
+A handoff is deferred at most once, because ``blocks`` exceeds B after it.
+A loop that still turns and meets block B near a quadrant rotation by
+chance, about one block in four at a uniform phase, takes its first handoff
+one frame later from two blocks.
 
 The estimate therefore spans the blocks since block 1 or since the last
 restart. With a constant B and every block found and strong, it spans blocks 1
@@ -170,8 +190,9 @@ do not use the pilots, so their handoffs follow the lock detector alone as
 before.
 
 The frame sync takes L from the phase detector's sign pair at Y12, the
-settled judgement from the phase detector at Y14 and ``pilots_aligned`` from
-its own frame bank read at Y8 of the pass at position 36. The lock
+settled judgement from the phase detector at Y14, and ``pilots_aligned`` and
+``pilots_quadrant`` from its own frame bank read at Y8 of the pass at
+position 36. The lock
 detector's judgement zeroes the value at Y15, and the pilots' judgement,
 which needs z, at Y25.
 
@@ -373,7 +394,7 @@ Pipeline
    * - Y10
      - pilot stripping, the three pre-additions, weak test of the sum read
    * - Y11
-     - three multiplications, restart and handoff cancel
+     - three multiplications, restart, handoff cancel and quadrant deferral
    * - Y12
      - post-additions and the shift by 6, lock state L of the pass
    * - Y13
