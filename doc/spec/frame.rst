@@ -579,11 +579,18 @@ Slips and corrections
 
 Let B = 2^``configuration.freq_blocks_log2``. With a constant B and no missed
 block the frequency handoff happens in block B after lock, so the rotations
-resolved in blocks 1 to B+1 are acquisition. They are corrected and reported
-as neither a slip nor a correction. The comparison takes the B of the pass,
-so a change of B within a lock moves the first block whose step is reported.
+resolved in blocks 1 to B+1 are acquisition. A channel announced as 16-QAM
+or 64-QAM with ``hierarchical`` set can defer its first handoff to block B+1
+(frequency acquisition chapter, Quadrant deferral), so for it blocks 1 to
+B+2 are acquisition. Let A be B+1, or B+2 for such a channel, taken from the
+``configuration`` of the pass at position 32. The rotations resolved in
+blocks 1 to A are corrected and reported as neither a slip nor a
+correction. The comparison takes the B of the pass, so a change of B within
+a lock moves the first block whose step is reported. A slip of such a
+channel in block B+2 is therefore corrected but not reported, whether or not
+its handoff was deferred, because no context bit records the deferral.
 
-From block B+2 on (``blocks`` > B + 1), a step k that is not zero is
+From block A+1 on (``blocks`` > A), a step k that is not zero is
 classified against the symmetry step S stored in ``octant_symmetry`` by the
 pass at position 0 of the same pilot block, unless the channel has never
 identified its constellation (see below). That pass took it from its own
@@ -651,7 +658,7 @@ decision. Its payload was then demapped without an identified constellation,
 and no symmetry applies. The pass at position 32 therefore takes the
 ``class_known`` bit of its own track fields, and when its
 ``configuration.constellation_mode`` is blind and that bit is 0, a step k
-that is not zero from block B+2 on is a correction and never a slip, whatever
+that is not zero from block A+1 on is a correction and never a slip, whatever
 ``octant_symmetry`` holds. The ``rotation`` field is written as usual, in
 45-degree units, and ``slipped`` is 0. The bit reads the same at
 positions 0 and 32 of a blind pass, because it is set only by a winning

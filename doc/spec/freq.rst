@@ -88,10 +88,31 @@ trusted and its pilot sum within 11.25 degrees of a rotation by 90, 180 or
 270 degrees (r32 of 7, 8, 15, 16, 23 or 24, frame sync chapter). The sum goes
 on over the next block, whose pilots the step has turned back, and its pass
 at position 36 makes the first handoff from both blocks, judged as any other.
-A handoff is deferred at most once, because ``blocks`` exceeds B after it.
-A loop that still turns and meets block B near a quadrant rotation by
-chance, about one block in four at a uniform phase, takes its first handoff
-one frame later from two blocks.
+A handoff is deferred at most once while B stays constant, because
+``blocks`` exceeds B after it. A loop that still turns and meets block B near
+a quadrant rotation by chance, in three blocks of sixteen at a uniform phase,
+takes its first handoff one frame later from two blocks, when block B+1 is
+found, strong and clear of ``loop_hold``. Its loop may then pull in during
+block B+1's payload at any of the four rotations, which block B+2 resolves,
+so the frame sync counts block B+2 of these channels as acquisition (frame
+sync chapter, Slips and corrections). With B = 8 a deferred sum spans nine
+blocks, which saturates the 22-bit sum from a power target of about 88.
+
+The deferral asks for ``blocks`` equal to B and needs no context bit, so it
+does not cover every way in which a pulled-in loop can meet its first
+handoff at another rotation. When block B is missed, weak or untrusted, or
+its pass at position 32 has ``loop_hold`` set and writes no step, the block
+that makes the first handoff has ``blocks`` above B and is not deferred, so
+such a loop takes the estimate as in the releases before the deferral.
+Raising B within the lock after a deferral can defer the handoff a second
+time. A pulled-in loop that slips by a quadrant in a later frame reads its
+next block's pilots turned, so that block's re-estimate is not settled on
+the pilots and steps the loop by the shifted estimate. A loop that turns by
+a whole number of cycles per frame and meets block B at a quadrant rotation
+is aligned by that block's step, so block B+1 and every later block can
+read aligned and hand off zero. With the deferral this happens in four
+blocks of sixteen at a uniform phase of block B, against one in sixteen
+without it.
 
 The estimate therefore spans the blocks since block 1 or since the last
 restart. With a constant B and every block found and strong, it spans blocks 1
