@@ -936,6 +936,7 @@ class FrameState:
         self.octant_symmetry = False
         self.octant_unit = False
         self.pilots_aligned = False
+        self.pilots_quadrant = False
         self.window = [0] * 35
         self.freq_previous = (0, 0)
         self.freq_sum = (0, 0)
@@ -1039,6 +1040,12 @@ def pilots_aligned(sum_i, sum_q):
     return (frame_sector(sum_i, sum_q) - 4) % 32 in (0, 31)
 
 
+def pilots_quadrant(sum_i, sum_q):
+    """The coherent pilot sum lies within 11.25 degrees of a rotation by 90, 180
+    or 270 degrees (r32 of 7, 8, 15, 16, 23 or 24)."""
+    return (frame_sector(sum_i, sum_q) - 4) % 32 in (7, 8, 15, 16, 23, 24)
+
+
 def rotation_step(sum_i, sum_q, mode, octant_unit=None):
     """Step in 22.5-degree units at the mode's resolution and its value in
     report units, rounded to the nearest unit with a tie away from zero. The
@@ -1110,10 +1117,12 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
         state.rotation = 0
         state.slipped = False
         state.pilots_aligned = False
+        state.pilots_quadrant = False
         return None, False, False
 
     # Judge the pilots for the estimator, in every mode
     state.pilots_aligned = pilots_aligned(state.sum_i, state.sum_q)
+    state.pilots_quadrant = pilots_quadrant(state.sum_i, state.sum_q)
 
     # Resolve the rotation at position 32, after a held payload from the fine step
     step, report = rotation_step(state.sum_i, state.sum_q, config.mode, state.octant_unit)
@@ -1209,21 +1218,33 @@ def pilots_settle(config, aligned, angle):
     return uses_acquisition_set(config) and bool(aligned) and abs(angle) < PILOT_SETTLE_LIMIT
 
 
+def quadrant_defers(state, config):
+    """Quadrant deferral: an announced hierarchical 16-QAM or nested 64-QAM
+    channel whose pass at 36 of block B read pilots_quadrant set sums on over
+    block B + 1 before its first handoff."""
+    return (uses_acquisition_set(config) and not state.handed_off and state.pilots_quadrant
+            and state.blocks == 1 << config.freq_blocks_log2)
+
+
 def freq_decision(state, count, config, loop_hold, phase_lock, settled):
     """First handoff, restart or re-estimate of the pass at position 36.
     phase_lock is L and settled the settled judgement of the lock word the
     pass read. Either makes the handoff of an announced channel zero, first
     or later, and L alone a blind channel's first handoff. A hierarchical or
-    nested channel is also settled on its pilots. The pass leaves its angle z
+    nested channel is also settled on its pilots, and its first handoff waits
+    one block when block B needs a quadrant step. The pass leaves its angle z
     and judgements in state.decision."""
     limit = weak_limit(config)
     weak = abs(state.freq_sum[0]) < limit and abs(state.freq_sum[1]) < limit
     found = state.misses == 0
     angle = handoff_angle(state.freq_sum)
     on_pilots = pilots_settle(config, state.pilots_aligned, angle)
+    deferred = quadrant_defers(state, config) and found and not weak and not loop_hold
     state.decision = {"phase_lock": int(bool(phase_lock)), "settled": int(bool(settled)),
-                      "pilots_aligned": int(state.pilots_aligned), "angle": angle,
-                      "on_pilots": int(on_pilots), "found": int(found), "weak": int(weak)}
+                      "pilots_aligned": int(state.pilots_aligned),
+                      "pilots_quadrant": int(state.pilots_quadrant), "angle": angle,
+                      "on_pilots": int(on_pilots), "found": int(found), "weak": int(weak),
+                      "deferred": int(deferred)}
 
     # Ignore a blind channel's settled judgement. Its lock detector judges with the QPSK
     # thresholds until its first winner, so a quiet word does not show a loop that pulled in.
@@ -1241,7 +1262,8 @@ def freq_decision(state, count, config, loop_hold, phase_lock, settled):
 
     # First handoff
     apply_count = (count + HANDOFF_APPLY_POSITION - PILOT_LENGTH) % 256
-    if state.blocks >= 1 << config.freq_blocks_log2 and found and not weak and not loop_hold:
+    if (state.blocks >= 1 << config.freq_blocks_log2 and found and not weak and not loop_hold
+            and not deferred):
         state.handed_off = True
         if settled:
             return 0, apply_count

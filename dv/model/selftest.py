@@ -2312,7 +2312,8 @@ def frame_sync_blocks(frames, config, lead=200, vectors=None):
     (phase_lock). Frame 0 is the block in which lock is found. Returns, per
     frame, the blocks, misses and lock after pilot 35, the handoff, the step
     write, slip, correction, rotation and slipped of position 32 and the slip
-    flag of position 36, with the sum as the pass at position 36 left it. The
+    flag of position 36, with the sum and the decision record as the pass at
+    position 36 left them. The
     frame vector of every symbol is added to vectors when it is given."""
     state = bx.FrameState()
     cycles = 0.0
@@ -2334,6 +2335,7 @@ def frame_sync_blocks(frames, config, lead=200, vectors=None):
                            f"{config.freq_blocks_log2} 0 0 {phase_lock} 0 {config.hierarchical}")
         flags, _, position = bx.frame_track(state, i, q, config)
         pilots = bx.frame_pilots(state, position, count, i, q, config, 0, bx.CONST_QPSK, True)
+        state.decision = None
         handoff = bx.freq_estimate(state, position, count, i, q, config, 0, phase_lock)
         return flags, position, pilots, handoff
 
@@ -2366,6 +2368,7 @@ def frame_sync_blocks(frames, config, lead=200, vectors=None):
             if position == bx.PILOT_LENGTH:
                 result["slip_flag"] = flags["slip"]
                 result["sum"] = state.freq_sum
+                result["decision"] = state.decision
         results.append(result)
     return results
 
@@ -2880,6 +2883,26 @@ def pilot_turn(residual_deg, offset):
     return residual_deg - 360.0 * offset * 15.5
 
 
+SENT_PILOTS = fm.points("QPSK")[list(fm.PILOT_LABELS)][:bx.PILOT_RESOLVE_LENGTH]
+
+
+def block_rotation(symbols):
+    """Rotation in degrees of derotated pilots 0 to 31 against the sent ones, in real arithmetic."""
+    return math.degrees(np.angle(np.sum(np.array(symbols) * np.conj(SENT_PILOTS))))
+
+
+def quadrant_turned(rotation_deg):
+    """A rotation within 11.25 degrees of a turn by 90, 180 or 270 degrees."""
+    turns = round(rotation_deg / 90.0)
+    return turns % 4 != 0 and abs(rotation_deg - 90.0 * turns) < 11.25
+
+
+def step_edge(rotation_deg):
+    """Distance in degrees to the nearest edge of a 22.5-degree step, where the windows of
+    pilots_aligned and pilots_quadrant end."""
+    return abs(rotation_deg % 22.5 - 11.25)
+
+
 def test_pilot_settle():
     cases = 0
 
@@ -3013,12 +3036,8 @@ def test_pilot_settle():
             vector_runs += 1
 
     # Hand off through the whole channel with a loud lock word. The block's rotation is
-    # measured from the derotated pilots in real arithmetic and set by the carrier phase.
-    sent = fm.points("QPSK")[list(fm.PILOT_LABELS)][:bx.PILOT_RESOLVE_LENGTH]
-
-    def block_rotation(symbols):
-        return math.degrees(np.angle(np.sum(np.array(symbols) * np.conj(sent))))
-
+    # measured from the derotated pilots in real arithmetic and set by the carrier phase. A
+    # hierarchical or nested block 1 turned by a quadrant defers the handoff to block 2.
     channel_runs = []
     for offset in (1.5e-3, 2.5e-3):
         pilots = {}
@@ -3030,14 +3049,21 @@ def test_pilot_settle():
             points += [(mode_word, 0.0) for mode_word in (0x00000623, 0x00000621, 0x00000620)]
         for mode_word, residual in points:
             pilots = {}
-            stores, _, _ = settle_run({}, offset=offset, frames=3, mode_word=mode_word,
-                                      phase=math.radians(residual - start), pilots=pilots)
+            stores, _, applies = settle_run({}, offset=offset, frames=4, mode_word=mode_word,
+                                            phase=math.radians(residual - start), pilots=pilots)
             rotation = block_rotation(pilots[1])
-            check(abs(abs(rotation) - 11.25) > 1.0, f"rotation {rotation:.2f} too near the edge")
+            check(step_edge(rotation) > 1.0, f"rotation {rotation:.2f} too near the edge")
             uses = PILOT_MODES.get(mode_word, False)
+            block = 2 if uses and quadrant_turned(rotation) else 1
+            if block == 2:
+                rotation = block_rotation(pilots[2])
+                check(step_edge(rotation) > 1.0, f"block 2 rotation {rotation:.2f} too near the edge")
             zero = uses and abs(rotation) < 11.25 and offset * 2 ** 20 < PILOT_BOUND
             full = round(offset * 2 ** 15)
-            store = stores.get(1)
+            store = stores.get(block)
+            check(applies and applies[0][:2] == (block, bx.HANDOFF_APPLY_POSITION),
+                  f"offset {offset}, mode word {mode_word:#x}: first apply {applies[:1]}, block "
+                  f"{block} expected")
             check(store is not None and (store == 0 if zero else abs(store - full) <= full // 8),
                   f"offset {offset}, mode word {mode_word:#x}, rotation {rotation:.2f}: store "
                   f"{store}, {0 if zero else full} expected")
@@ -3053,6 +3079,236 @@ def test_pilot_settle():
             "where each pass at 36 takes its own block's flag and an untrusted block carries its "
             f"estimate, and {len(channel_runs)} first handoffs through the channel of which "
             f"{channel_runs.count(True)} settled on their pilots")
+
+
+# Quadrant deferral: pilots_quadrant of position 32 and a first handoff one block later
+QUADRANT_SECTORS = (7, 8, 15, 16, 23, 24)
+DEFER_MODES = {0x00000723: True, 0x00000724: True, 0x00000623: False, 0x00000624: False,
+               0x00000721: False, 0x00000722: False, 0x00000720: False}
+SLOW_OFFSET = 2e-4
+FAST_OFFSET = 1.6e-3
+UNTRUSTED = {"quarter": (1, 3, 5, 7, 9, 11, 13, 15), "flipped": (9, 11, 13, 15)}
+MISSED = {"flipped": tuple(range(1, 18, 2))}
+
+
+def deferral_plans(blocks_needed, turn):
+    """Block plans of the deferral runs as (name, [(residual, offset, extras) for blocks 1 to
+    B + 2], block B read as quadrant-turned, handoff from block B + 1 alone). Blocks before
+    B are aligned and slow, and the blocks from B + 1 on are fast unless the plan says
+    otherwise."""
+    early = [(3.0, SLOW_OFFSET, {})] * (blocks_needed - 1)
+    outside = 2.5e-3
+    return (
+        ("B turned, B + 1 aligned", early + [(turn + 4.0, SLOW_OFFSET, {}), (-5.0, FAST_OFFSET, {}),
+                                             (2.0, FAST_OFFSET, {})], True, False),
+        ("B turned, B + 1 aligned outside the bound", [(3.0, outside, {})] * (blocks_needed - 1)
+         + [(turn + 4.0, outside, {}), (-5.0, outside, {}), (2.0, outside, {})], True, False),
+        ("B turned, B + 1 at 45 degrees", early + [(turn - 6.0, SLOW_OFFSET, {}),
+                                                   (45.0, FAST_OFFSET, {}), (2.0, FAST_OFFSET, {})],
+         True, False),
+        ("B and B + 1 turned", early + [(turn + 4.0, SLOW_OFFSET, {}), (turn - 3.0, FAST_OFFSET, {}),
+                                        (2.0, FAST_OFFSET, {})], True, False),
+        ("B aligned, B + 1 turned", early + [(-4.0, SLOW_OFFSET, {}), (turn + 4.0, FAST_OFFSET, {}),
+                                             (2.0, FAST_OFFSET, {})], False, False),
+        ("B untrusted and turned", early + [(turn + 4.0, SLOW_OFFSET, UNTRUSTED),
+                                            (-5.0, FAST_OFFSET, {}), (2.0, FAST_OFFSET, {})],
+         False, False),
+        ("B missed, B + 1 turned", early + [(0.0, SLOW_OFFSET, MISSED), (turn + 4.0, FAST_OFFSET, {}),
+                                            (-5.0, FAST_OFFSET, {})], False, True))
+
+
+def test_quadrant_deferral():
+    cases = 0
+
+    # Write both flags at 32 in every sector near its edges and at its centre, in every mode
+    quadrant_set = set()
+    for r32 in range(32):
+        quadrant = r32 in QUADRANT_SECTORS
+        aligned = r32 in (0, 31)
+        for within in (0.4, 5.625, 10.85):
+            for mode in (bx.MODE_QPSK, bx.MODE_8PSK, bx.MODE_16QAM, bx.MODE_64QAM, bx.MODE_BLIND, 5):
+                for matches, hold, before in ((18, 0, False), (35, 0, True), (35, 1, not quadrant),
+                                              (17, 0, True)):
+                    config = bx.Config(mode_word=0x00000720 | mode)
+                    state = bx.FrameState()
+                    state.blocks = 5
+                    state.match_count = matches
+                    state.sum_i, state.sum_q = residual_sum(11.25 * r32 + within)
+                    state.pilots_quadrant = before
+                    state.pilots_aligned = before
+                    write, _, _ = bx.frame_pilots(state, 32, 100, 0, 0, config, hold, bx.CONST_QPSK,
+                                                  True, False)
+                    trusted = matches >= bx.FRAME_CONFIRM_THRESHOLD
+                    check(state.pilots_quadrant == (quadrant and trusted)
+                          and state.pilots_aligned == (aligned and trusted),
+                          f"r32 {r32} + {within} deg, mode {mode}, {matches} matches, hold {hold}: "
+                          f"quadrant {state.pilots_quadrant}, aligned {state.pilots_aligned}")
+                    if state.pilots_quadrant:
+                        quadrant_set.add(r32)
+                    if mode in (bx.MODE_16QAM, bx.MODE_64QAM) and trusted and not hold:
+                        step = write[0] // 2 if write is not None else 0
+                        check((step in (4, 8, 12)) == state.pilots_quadrant,
+                              f"r32 {r32}, mode {mode}: step {step}, flag {state.pilots_quadrant}")
+                    cases += 1
+    check(quadrant_set == set(QUADRANT_SECTORS) and not {6, 9, 25} & quadrant_set,
+          f"pilots_quadrant set at r32 {sorted(quadrant_set)}")
+
+    # Keep the flag from 33 on
+    for flag in (False, True):
+        state = bx.FrameState()
+        state.blocks = 3
+        state.match_count = 30
+        state.handed_off = True
+        state.pilots_quadrant = flag
+        config = bx.Config(mode_word=0x00000724)
+        for position in (33, 34, 35, 36, 100, 164, 1475):
+            bx.frame_pilots(state, position, position, 3000, -2000, config, 0)
+            bx.freq_estimate(state, position, position, 3000, -2000, config, 0, 0)
+            check(state.pilots_quadrant == flag, f"position {position} changed the flag from {flag}")
+            cases += 1
+
+    # Decide at 36 for every B, block count, flag pair, miss, weak sum and hold
+    strong = (16 * 16383, 16 * 100)
+    weak = (16383, 100)
+    angle = vector_angle(16383, 100)
+    for mode_word, uses in DEFER_MODES.items():
+        for log2 in range(4):
+            config = bx.Config(mode_word=mode_word | (log2 << 12))
+            needed = 1 << log2
+            for blocks in range(1, needed + 3):
+                for quadrant, aligned in ((False, False), (True, False), (False, True)):
+                    for misses, read, hold in ((0, strong, 0), (1, strong, 0), (0, weak, 0),
+                                               (0, strong, 1)):
+                        state = bx.FrameState()
+                        state.blocks = blocks
+                        state.misses = misses
+                        state.freq_sum = read
+                        state.pilots_quadrant = quadrant
+                        state.pilots_aligned = aligned
+                        handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, hold, 0, False)
+                        usable = misses == 0 and read == strong and not hold
+                        deferred = uses and quadrant and blocks == needed and usable
+                        label = (f"mode word {mode_word:#x}, B {needed}, blocks {blocks}, quadrant "
+                                 f"{quadrant}, aligned {aligned}, misses {misses}, sum {read}, hold "
+                                 f"{hold}")
+                        if blocks >= needed and usable and not deferred:
+                            want = (0 if uses and aligned else angle * 4096, 111)
+                            check(handoff == want and state.handed_off,
+                                  f"{label}: {handoff}, {want} expected")
+                        else:
+                            kept = read if usable or hold else (0, 0)
+                            check(handoff is None and not state.handed_off and state.freq_sum == kept,
+                                  f"{label}: {handoff}, sum {state.freq_sum}, {kept} expected")
+                        check(state.decision["deferred"] == int(deferred)
+                              and state.decision["pilots_quadrant"] == int(quadrant),
+                              f"{label}: decision {state.decision}")
+                        cases += 1
+
+            # Re-estimate after the handoff whatever the flag
+            state = bx.FrameState()
+            state.blocks = needed
+            state.handed_off = True
+            state.freq_sum = strong
+            state.pilots_quadrant = True
+            handoff = bx.freq_estimate(state, 36, 100, 0, 0, config, 0, 0, False)
+            check(handoff is not None and handoff[1] == 230 and not state.decision["deferred"],
+                  f"mode word {mode_word:#x}, B {needed}: re-estimate {handoff} after the handoff")
+            cases += 1
+
+    # Run whole pilot blocks through the frame sync and the estimator with B = 1 and 2. No
+    # derotator runs, so each block keeps its own residual and offset. The deferred handoff
+    # spans blocks 1 to B + 1, whose mean offset lies apart from the offset of each block.
+    tolerance = freq_units(1e-4)
+    block_runs = 0
+    vector_runs = 0
+    deferred_runs = 0
+    for index, (mode_word, uses) in enumerate(DEFER_MODES.items()):
+        turns = (90.0, 180.0, 270.0) if uses else ((90.0, 180.0, 270.0)[index % 3],)
+        for log2 in (0, 1):
+            needed = 1 << log2
+            config = bx.Config(mode_word=mode_word | (log2 << 12))
+            for turn in turns:
+                for name, plan, quadrant, alone in deferral_plans(needed, turn):
+                    frames = [{"offset": plan[0][1], "turn": 0.0, "level": 16000}]
+                    frames += [dict(extras, offset=offset, turn=pilot_turn(residual, offset),
+                                    level=16000) for residual, offset, extras in plan]
+                    vectors = [] if turn == turns[0] else None
+                    results = frame_sync_blocks(frames, config, vectors=vectors)
+                    label = f"{name}, turn {turn}, B {needed}, mode word {mode_word:#x}"
+                    handoffs = handoff_frames(results)
+                    deferred = uses and quadrant
+                    first = needed + 1 if deferred or alone else needed
+                    check([k for k, _ in handoffs] == list(range(first, needed + 3)),
+                          f"{label}: handoffs {handoffs}, first at block {first} expected")
+                    decision = results[needed]["decision"]
+                    check(decision["deferred"] == int(deferred)
+                          and decision["pilots_quadrant"] == int(quadrant),
+                          f"{label}: decision of block B {decision}")
+
+                    # Expect the mean offset of the blocks since block 1, or block B + 1 alone
+                    spanned = plan[first - 1:first] if alone else plan[:first]
+                    mean = sum(offset for _, offset, _ in spanned) / len(spanned)
+                    residual = plan[first - 1][0]
+                    zero = uses and abs(residual) < 11.25 and mean * 2 ** 20 < PILOT_BOUND
+                    value = handoffs[0][1][0] if handoffs else None
+                    check(value is not None and (value == 0) == zero
+                          and abs(results[first]["decision"]["angle"] * 4096 - freq_units(mean)) <= tolerance,
+                          f"{label}: value {value}, z {results[first]['decision']['angle']}, mean "
+                          f"{mean:.2e}, zero {zero}")
+                    if not zero:
+                        check(abs(value - freq_units(mean)) <= tolerance,
+                              f"{label}: value {value}, {freq_units(mean)} expected")
+                    block_runs += 1
+                    deferred_runs += int(deferred)
+
+                    # Repeat through the frame vectors
+                    if vectors is not None:
+                        lines = bx.run_unit_vectors("frame", vectors)
+                        given = [(int(f[10]), int(f[11])) for f in (line.split() for line in lines)
+                                 if f[11] != "-1"]
+                        check(given == [h for _, h in handoffs],
+                              f"{label}: frame vectors {given}, {handoffs}")
+                        vector_runs += 1
+                    cases += 1
+
+    # Defer through the whole channel at one cycle per frame, so that block 2 meets the pilots at
+    # the phase of block 1 less the frame sync's step. Rotations are measured as above.
+    offset = 1.0 / bx.FRAME_LENGTH
+    pilots = {}
+    settle_run({}, offset=offset, frames=4, phase=0.0, pilots=pilots)
+    start = block_rotation(pilots[1])
+    channel_runs = []
+    points = [(mode_word, r) for mode_word in (0x00000723, 0x00000724) for r in (93.0, 183.0, -87.0, 3.0)]
+    points += [(0x00000623, 93.0), (0x00000721, 183.0), (0x00000720, -87.0)]
+    for mode_word, residual in points:
+        pilots = {}
+        stores, _, applies = settle_run({}, offset=offset, frames=4, mode_word=mode_word,
+                                        phase=math.radians(residual - start), pilots=pilots)
+        rotations = [block_rotation(pilots[block]) for block in (1, 2)]
+        check(all(step_edge(r) > 1.0 for r in rotations), f"rotations {rotations} too near an edge")
+        uses = DEFER_MODES[mode_word]
+        block = 2 if uses and quadrant_turned(rotations[0]) else 1
+        zero = uses and abs(rotations[block - 1]) < 11.25
+        full = round(offset * 2 ** 15)
+        store = stores.get(block)
+        label = f"mode word {mode_word:#x}, rotations {rotations[0]:.2f} and {rotations[1]:.2f}"
+        check(applies and applies[0][:2] == (block, bx.HANDOFF_APPLY_POSITION),
+              f"{label}: first apply {applies[:1]}, block {block} expected")
+        check(store is not None and (store == 0 if zero else abs(store - full) <= full // 8),
+              f"{label}: store {store}, {0 if zero else full} expected")
+        channel_runs.append((block, zero))
+    check(channel_runs.count((2, True)) == 6, f"channel runs {channel_runs}")
+    return (f"{cases} cases: pilots_quadrant of a trusted pass at 32 exactly at r32 of "
+            f"{sorted(quadrant_set)} (not 6, 9 or 25) in every mode and equal to a step of 4, 8 or "
+            "12 in the 16-QAM and 64-QAM modes, cleared by an untrusted pass and kept from 33 on, "
+            "the pass at 36 of block B deferring only for hierarchical 16-QAM and nested 64-QAM "
+            "with the flag, a found block, a strong sum and no hold, at B of 1 to 8, "
+            f"{block_runs} runs of whole blocks at B = 1 and 2 ({deferred_runs} deferred, "
+            f"{vector_runs} with the frame vectors) with block B turned by 90, 180 and 270 "
+            "degrees, the deferred handoff at B + 1 from the mean offset of blocks 1 to B + 1 and "
+            "zero when B + 1 is aligned inside the bound, no deferral for a block B that is aligned, "
+            "untrusted or after a missed block B, and through the channel at one cycle per frame "
+            f"{channel_runs.count((2, True))} zero handoffs from block 2 after a quadrant step")
 
 
 # Pilot span 1 to 34 under an I/Q image at zero offset
@@ -4148,7 +4404,8 @@ TESTS = [test_constellations, test_hierarchical_scurve, test_decisions, test_cor
          test_nested_scurve, test_lock_thresholds, test_classifier_clean, test_classifier_decisions,
          test_classifier_margins, test_classifier_agreement, test_classifier_log, test_blind_channel,
          test_class_track, test_freq_handoff, test_handoff_lock, test_handoff_restart, test_estimator_rounding,
-         test_reestimate, test_handoff_settle, test_pilot_settle, test_image_span, test_lock_scaling,
+         test_reestimate, test_handoff_settle, test_pilot_settle, test_quadrant_deferral,
+         test_image_span, test_lock_scaling,
          test_pilot_trust, test_blind_lock, test_lock_loss, test_commit_record,
          test_commit_copies, test_classifier_ceiling, test_slip_correction, test_detector_scale,
          test_blind_substitution, test_axis_level, test_detector_lock, test_blind_detectors, test_fine_step,
