@@ -159,8 +159,8 @@ def show_frame(records, beats, sent, r0, t0, span, before):
 def show_handoffs(records, channel):
     """One line per locked pass at position 36 with the judgements it read and its handoff."""
     log(f"handoffs of channel {channel}: symbol, block, mode, hierarchical, kind, L, settled, "
-        "pilots_aligned, on pilots, z, value, apply count, loop hold")
-    totals = {"handoffs": 0, "zero": 0, "pilots alone": 0}
+        "pilots_aligned, pilots_quadrant, on pilots, z, value, apply count, loop hold")
+    totals = {"handoffs": 0, "zero": 0, "pilots alone": 0, "deferred": 0}
     for record in records:
         if not record["lock"] or record["position"] != bx.PILOT_LENGTH:
             continue
@@ -171,14 +171,18 @@ def show_handoffs(records, channel):
             log(f"{head} no decision in block 0")
             continue
         handoff = record["handoff"]
-        if handoff is None:
+        if decision["deferred"]:
+            kind = "deferred"
+        elif handoff is None:
             kind = "none"
         else:
             kind = "re-estimate" if record["handed_off"] else "first"
         value, apply_count = handoff if handoff is not None else ("-", "-")
         log(f"{head} {kind:11s} L {decision['phase_lock']} settled {decision['settled']} "
-            f"pilots_aligned {decision['pilots_aligned']} on_pilots {decision['on_pilots']} "
+            f"pilots_aligned {decision['pilots_aligned']} "
+            f"pilots_quadrant {decision['pilots_quadrant']} on_pilots {decision['on_pilots']} "
             f"z {decision['angle']:+6d} value {value} apply {apply_count} hold {record['loop_hold']}")
+        totals["deferred"] += decision["deferred"]
         if handoff is None:
             continue
 
@@ -195,7 +199,8 @@ def show_handoffs(records, channel):
         alone = decision["on_pilots"] and not decision["phase_lock"] and not decision["settled"]
         totals["pilots alone"] += int(bool(carried and alone))
     log(f"channel {channel}: {totals['handoffs']} handoffs, {totals['zero']} zero, "
-        f"{totals['pilots alone']} zeroed by the pilots alone with H not zero")
+        f"{totals['pilots alone']} zeroed by the pilots alone with H not zero, "
+        f"{totals['deferred']} deferred for the quadrant")
 
 
 def main():
