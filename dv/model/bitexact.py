@@ -1137,7 +1137,8 @@ def frame_pilots(state, position, count, rotated_i, rotated_q, config, loop_hold
     state.rotation = report
     slip = False
     correction = False
-    blocks_needed = (1 << config.freq_blocks_log2) + 1
+    # A channel that can defer its first handoff counts block B+2 as acquisition too
+    blocks_needed = (1 << config.freq_blocks_log2) + 1 + int(uses_acquisition_set(config))
 
     # A blind channel without a winner or an announced constellation since its
     # restart has no symmetry to slip on, so each of its steps is a correction

@@ -1913,6 +1913,28 @@ def test_slip_correction():
                 check(write[0] == want, f"{label}: written step {write[0]}, {want} expected")
             checked += 1
 
+    # A hierarchical or nested channel counts block B + 2 as acquisition, so it reports from B + 3
+    for mode, constellation in ((bx.MODE_16QAM, bx.CONST_16QAM), (bx.MODE_64QAM, bx.CONST_64QAM)):
+        for blocks_log2, blocks, hierarchical, outcome in (
+                (0, 3, 1, "none"), (0, 4, 1, "slip"), (0, 3, 0, "slip"), (1, 4, 1, "none"),
+                (1, 5, 1, "slip"), (1, 4, 0, "slip")):
+            config = bx.Config()
+            config.mode = mode
+            config.hierarchical = hierarchical
+            config.freq_blocks_log2 = blocks_log2
+            state = bx.FrameState()
+            state.match_count = 32
+            state.blocks = blocks
+            state.sum_i, state.sum_q = pilot_sum(90.0)
+            write, slip, correction = bx.frame_pilots(state, bx.PILOT_RESOLVE_LENGTH, 100, 0, 0,
+                                                      config, 0, constellation)
+            reported = "slip" if slip else "correction" if correction else "none"
+            label = (f"mode {mode}, hierarchical {hierarchical}, B = {1 << blocks_log2}, "
+                     f"block {blocks}")
+            check(reported == outcome and write is not None,
+                  f"{label}: {reported} with write {write}, {outcome} expected")
+            checked += 1
+
     # A blind channel slips only once its class is known
     for mode, constellation, turn, known, outcome in (
             (bx.MODE_BLIND, bx.CONST_QPSK, 90.0, False, "correction"),
