@@ -140,6 +140,7 @@ module jd_frame_sync_pilot
   sector_t sector_s12;
   sector_t residual_s12;
   logic aligned_s12;
+  logic quadrant_s12;
   step_t step_s12;
   logic negative_step_s12;
   step_t rounded_step_s12;
@@ -402,6 +403,11 @@ module jd_frame_sync_pilot
     endcase
   end
 
+  // Mark a sum within 11.25 degrees of a turn by 90, 180 or 270 degrees
+  assign quadrant_s12 = (residual_s12 == sector_t'(7)) | (residual_s12 == sector_t'(8))
+      | (residual_s12 == sector_t'(15)) | (residual_s12 == sector_t'(16))
+      | (residual_s12 == sector_t'(23)) | (residual_s12 == sector_t'(24));
+
   // Find the sector rounded to the nearest 11.25 degrees for the step after a held payload
   assign fine_count_s12 = 3'(fine_crossings_s12[0]) + 3'(fine_crossings_s12[1])
       + 3'(fine_crossings_s12[2]) + 3'(fine_crossings_s12[3]);
@@ -482,9 +488,10 @@ module jd_frame_sync_pilot
         pilot_ctx_s13.slipped  <= act_s12 & slip_s12;
       end
 
-      // Leave the judgement in the idle sum for the estimator's pass at position 36
+      // Leave both judgements in the idle sum for the estimator's pass at position 36
       if (resolve_s12) begin
-        pilot_ctx_s13.coherent.spoil.pilots_aligned <= act_s12 & aligned_s12;
+        pilot_ctx_s13.coherent.spoil.pilots_aligned  <= act_s12 & aligned_s12;
+        pilot_ctx_s13.coherent.spoil.pilots_quadrant <= act_s12 & quadrant_s12;
       end
     end
   end

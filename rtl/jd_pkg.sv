@@ -902,13 +902,15 @@ package jd_pkg;
     logic signed [PILOT_SUM_WIDTH-1:0] sum_q;
   } pilot_sum_t;
   typedef struct packed {
-    logic [2*PILOT_SUM_WIDTH-3:0] unused;
+    logic [2*PILOT_SUM_WIDTH-4:0] unused;
+    logic                         pilots_quadrant;
     logic                         pilots_aligned;
     logic                         iq_spoiled;
   } pilot_spoil_t;
   // The coherent sum is idle from position 33 to the next frame start. The pass
-  // at position 32 leaves its alignment flag in bit 1 for the frequency
-  // estimator, and the corrector keeps its spoil flag in bit 0 from 33 to 163.
+  // at position 32 leaves its alignment flag in bit 1 and its quadrant flag in
+  // bit 2 for the frequency estimator, and the corrector keeps its spoil flag in
+  // bit 0 from 33 to 163.
   typedef union packed {
     pilot_sum_t   total;
     pilot_spoil_t spoil;
