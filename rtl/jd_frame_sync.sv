@@ -124,6 +124,7 @@ module jd_frame_sync
   logic                                                  freq_clear_s9;
   logic                                                  freq_decide_s9;
   logic                                                  freq_due_s9;
+  logic                                                  freq_exact_s9;
   logic             [                ROTATION_WIDTH-1:0] pilot_slip_s9;
   class_state_t                                          class_state_s9;
   logic                                                  class_frame_s9;
@@ -150,7 +151,9 @@ module jd_frame_sync
   logic                                                  freq_decide_s10;
   logic                                                  freq_found_s10;
   logic                                                  freq_aligned_s10;
+  logic                                                  freq_quadrant_s10;
   logic                                                  freq_due_s10;
+  logic                                                  freq_exact_s10;
   frame_track_ctx_t                                      base_next_s11;
   frame_track_ctx_t                                      base_next_s12;
   frame_track_ctx_t                                      base_next_s13;
@@ -416,6 +419,10 @@ module jd_frame_sync
   assign freq_due_s9 = ((FRAME_BLOCK_WIDTH + 1)'(block_s9)
       >= ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
 
+  // Mark the block B itself, the only block whose first handoff waits for a quadrant step
+  assign freq_exact_s9 = ((FRAME_BLOCK_WIDTH + 1)'(block_s9)
+      == ((FRAME_BLOCK_WIDTH + 1)'(1) << freq_blocks_log2_s9));
+
   // Register the flags and the commit request at stage 10
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,7 +461,9 @@ module jd_frame_sync
       freq_clear_s10    <= freq_clear_s9;
       freq_found_s10    <= (track_ctx_s9.misses == '0);
       freq_aligned_s10  <= pilot_ctx_s9.coherent.spoil.pilots_aligned;
+      freq_quadrant_s10 <= pilot_ctx_s9.coherent.spoil.pilots_quadrant;
       freq_due_s10      <= freq_due_s9;
+      freq_exact_s10    <= freq_exact_s9;
       position_s10      <= position_s9;
       match_count_s10   <= track_ctx_s9.match_count;
       misses_s10        <= track_ctx_s9.misses;
@@ -654,7 +663,9 @@ module jd_frame_sync
       .frame_freq_handed_off_s10 (handed_off_s10),
       .frame_freq_found_s10      (freq_found_s10),
       .frame_freq_aligned_s10    (freq_aligned_s10),
+      .frame_freq_quadrant_s10   (freq_quadrant_s10),
       .frame_freq_due_s10        (freq_due_s10),
+      .frame_freq_exact_s10      (freq_exact_s10),
       .frame_freq_blocks_s10     (block_s10),
       .detector_freq_locked_s12  (detector_frame_iq_s12.locked),
       .detector_freq_settled_s14 (detector_frame_settled_s14),

@@ -13,7 +13,9 @@ module jd_freq_est
     input  logic                                        frame_freq_handed_off_s10,
     input  logic                                        frame_freq_found_s10,
     input  logic                                        frame_freq_aligned_s10,
+    input  logic                                        frame_freq_quadrant_s10,
     input  logic                                        frame_freq_due_s10,
+    input  logic                                        frame_freq_exact_s10,
     input  logic                [FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input  logic                                        detector_freq_locked_s12,
     input  logic                                        detector_freq_settled_s14,
@@ -85,7 +87,9 @@ module jd_freq_est
   // Control, stages 11 to 26
   logic pass_s10;
   logic request_s10;
+  logic pilot_rule_s10;
   logic aligned_s10;
+  logic defer_s10;
   power_level_t level_s10;
   sum_t threshold_s10;
   shift_t shift_s10;
@@ -266,15 +270,21 @@ module jd_freq_est
   assign level_s10 = power_level(derotator_freq_pass_s10.configuration.gain_target);
   assign threshold_s10 = WEAK_THRESHOLDS[unsigned'(level_s10)];
 
-  // Carry the pilots' judgement of a hierarchical or nested pass alone, the sets whose lock
-  // detector cannot show a loop that has pulled in
-  assign aligned_s10 = frame_freq_aligned_s10 & derotator_freq_pass_s10.configuration.hierarchical
+  // Heed the pilots of a hierarchical or nested pass alone, the sets whose lock detector cannot
+  // show a loop that has pulled in
+  assign pilot_rule_s10 = derotator_freq_pass_s10.configuration.hierarchical
       & ((derotator_freq_pass_s10.configuration.constellation_mode == MODE_16QAM)
       | (derotator_freq_pass_s10.configuration.constellation_mode == MODE_64QAM));
+  assign aligned_s10 = frame_freq_aligned_s10 & pilot_rule_s10;
+
+  // Defer the first handoff of block B by one block when its pilots take a quadrant step. The
+  // step turns the next block's pilots back, so they can show a loop that pulled in at another
+  // rotation before frame lock.
+  assign defer_s10 = frame_freq_quadrant_s10 & frame_freq_exact_s10 & pilot_rule_s10;
 
   // Hand off first at a found block at or past B, and re-estimate with a gain of 2^-s after it
   assign request_s10 = frame_freq_decide_s10 & ~frame_freq_handed_off_s10 & frame_freq_found_s10
-      & frame_freq_due_s10 & ~derotator_freq_pass_s10.loop_hold;
+      & frame_freq_due_s10 & ~derotator_freq_pass_s10.loop_hold & ~defer_s10;
 
   always_comb begin
     shift_s10 = '0;
