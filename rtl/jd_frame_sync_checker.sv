@@ -141,6 +141,9 @@ module jd_frame_sync_checker
     logic                         aligned_read;
     logic                         aligned_rule;
     logic                         pilot_judged;
+    logic                         quadrant_read;
+    logic                         quadrant_rule;
+    logic                         deferred;
   } handoff_source_t;
 
   logic frame_s0;
@@ -148,7 +151,9 @@ module jd_frame_sync_checker
   frame_track_ctx_t track_s10;
   frame_pilot_ctx_t pilot_read_s10;
   logic aligned_rule_s10;
+  logic quadrant_rule_s10;
   logic pilot_judged_s10;
+  logic deferred_s10;
   logic block_found_s10;
   logic weak_s10;
   logic [CHANNEL_CODES-1:0] seen;
@@ -229,12 +234,17 @@ module jd_frame_sync_checker
   assign block_found_s10 = match_total_t'(track_s10.match_count) + match_total_t'(match_s10)
       >= match_total_t'(FRAME_CONFIRM_THRESHOLD);
 
-  // Align a trusted block whose coherent sum lies within 11.25 degrees of the right rotation
+  // Align a trusted block whose coherent sum lies within 11.25 degrees of the right rotation, and
+  // mark one within 11.25 degrees of a turn by 90, 180 or 270 degrees
   always_comb begin
     int residual;
+    int quadrant_offset;
     residual = pilot_residual(int'(pilot_read_s10.coherent.total.sum_i),
                               int'(pilot_read_s10.coherent.total.sum_q));
     aligned_rule_s10 = block_found_s10 && (residual == 0 || residual == SECTORS - 1);
+    quadrant_offset = (residual + 1) % (SECTORS / 4);
+    quadrant_rule_s10 = block_found_s10 && (quadrant_offset == 0 || quadrant_offset == 1)
+        && !(residual == 0 || residual == SECTORS - 1);
   end
 
   // Judge the frequency sum that the pass read, against the threshold of its power target
@@ -248,6 +258,12 @@ module jd_frame_sync_checker
   assign pilot_judged_s10 = pilot_read_s10.coherent.spoil.pilots_aligned
       && derotator_frame_pass_s10.configuration.hierarchical
       && (mode_s10 == MODE_16QAM || mode_s10 == MODE_64QAM);
+
+  // Note such a pass at block B that read the quadrant flag, whose first handoff waits a block
+  assign deferred_s10 = pilot_read_s10.coherent.spoil.pilots_quadrant
+      && derotator_frame_pass_s10.configuration.hierarchical
+      && (mode_s10 == MODE_16QAM || mode_s10 == MODE_64QAM)
+      && int'(track_s10.blocks) == (1 << entry_history[DEROTATOR_LATENCY-1].freq_blocks_log2);
 
   // Delay the source pass of steps and handoffs
   assign source_s10 = '{
@@ -266,6 +282,9 @@ module jd_frame_sync_checker
           aligned_read: pilot_read_s10.coherent.spoil.pilots_aligned,
           aligned_rule: aligned_rule_s10,
           pilot_judged: pilot_judged_s10,
+          quadrant_read: pilot_read_s10.coherent.spoil.pilots_quadrant,
+          quadrant_rule: quadrant_rule_s10,
+          deferred: deferred_s10,
           due: int'(track_s10.blocks) >= (1 << entry_history[DEROTATOR_LATENCY-1].freq_blocks_log2)
       };
 
@@ -527,6 +546,12 @@ module jd_frame_sync_checker
     ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && settled_history[HANDOFF_DELAY-1]
     |-> freq_derotator_handoff_s26.freq == '0);
 
+  // A hierarchical or nested pass at block B that read the quadrant flag makes no first handoff
+  a_handoff_quadrant_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##HANDOFF_DELAY freq_derotator_handoff_s26.valid && !source_history[HANDOFF_DELAY-1].handed_off
+    |-> !source_history[HANDOFF_DELAY-1].deferred);
+
   // A non-zero handoff of a hierarchical or nested pass that read its pilots aligned comes from
   // an angle of 2^-9 cycle per symbol or more. After the shift by s a re-estimate cannot tell
   // -2048 from the few angles just above it, which the estimator's checker judges.
@@ -613,6 +638,20 @@ module jd_frame_sync_checker
     && !(source_history[2].frame_lock
          && source_history[2].frame_position <= FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH))
     |-> pilot_bank_data_s13.coherent.spoil.pilots_aligned == source_history[2].aligned_read);
+
+  // The same pass writes the quadrant flag by its rule, and the same passes keep it
+  a_pilots_quadrant_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 source_history[2].frame_lock
+    && source_history[2].frame_position == FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH)
+    |-> pilot_bank_data_s13.coherent.spoil.pilots_quadrant == source_history[2].quadrant_rule);
+
+  a_pilots_quadrant_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 entry_history[12].frame
+    && !(source_history[2].frame_lock
+         && source_history[2].frame_position <= FRAME_COUNT_WIDTH'(PILOT_RESOLVE_LENGTH))
+    |-> pilot_bank_data_s13.coherent.spoil.pilots_quadrant == source_history[2].quadrant_read);
 
   // Status reports every frame pass
   a_status :

@@ -13,7 +13,9 @@ module jd_freq_est_checker
     input logic                                         frame_freq_handed_off_s10,
     input logic                                         frame_freq_found_s10,
     input logic                                         frame_freq_aligned_s10,
+    input logic                                         frame_freq_quadrant_s10,
     input logic                                         frame_freq_due_s10,
+    input logic                                         frame_freq_exact_s10,
     input logic                [ FRAME_BLOCK_WIDTH-1:0] frame_freq_blocks_s10,
     input logic                                         detector_freq_locked_s12,
     input logic                                         detector_freq_settled_s14,
@@ -77,6 +79,7 @@ module jd_freq_est_checker
   logic weak_s10;
   logic blind_s10;
   logic aligned_s10;
+  logic deferred_s10;
   logic restart_s10;
   logic first_s10;
   handoff_record_t record_s10;
@@ -106,6 +109,12 @@ module jd_freq_est_checker
       && (derotator_freq_pass_s10.configuration.constellation_mode == MODE_16QAM
           || derotator_freq_pass_s10.configuration.constellation_mode == MODE_64QAM);
 
+  // Note such a pass at block B that read the quadrant flag, whose first handoff waits a block
+  assign deferred_s10 = frame_freq_quadrant_s10 && frame_freq_exact_s10
+      && derotator_freq_pass_s10.configuration.hierarchical
+      && (derotator_freq_pass_s10.configuration.constellation_mode == MODE_16QAM
+          || derotator_freq_pass_s10.configuration.constellation_mode == MODE_64QAM);
+
   // Judge the finished sum that the first payload symbol read
   assign limit_s10 = weak_limit(derotator_freq_pass_s10.configuration.gain_target);
   assign weak_s10 = below_weak(
@@ -118,7 +127,8 @@ module jd_freq_est_checker
   assign first_s10 = frame_freq_decide_s10 && !frame_freq_handed_off_s10;
   assign restart_s10 = first_s10 && (!frame_freq_found_s10 || weak_s10);
 
-  // Hand off first at a found, strong, due block with the loop free, and re-estimate always
+  // Hand off first at a found, strong, due block with the loop free and no deferral, and
+  // re-estimate always
   assign record_s10 = '{
           handoff:
           frame_freq_decide_s10
@@ -132,6 +142,8 @@ module jd_freq_est_checker
           weak_s10
           && !
           derotator_freq_pass_s10.loop_hold
+          && !
+          deferred_s10
           )
           ),
           zero:
@@ -273,7 +285,9 @@ bind jd_freq_est jd_freq_est_checker u_checker (
     .frame_freq_handed_off_s10 (frame_freq_handed_off_s10),
     .frame_freq_found_s10      (frame_freq_found_s10),
     .frame_freq_aligned_s10    (frame_freq_aligned_s10),
+    .frame_freq_quadrant_s10   (frame_freq_quadrant_s10),
     .frame_freq_due_s10        (frame_freq_due_s10),
+    .frame_freq_exact_s10      (frame_freq_exact_s10),
     .frame_freq_blocks_s10     (frame_freq_blocks_s10),
     .detector_freq_locked_s12  (detector_freq_locked_s12),
     .detector_freq_settled_s14 (detector_freq_settled_s14),
