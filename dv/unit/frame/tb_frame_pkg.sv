@@ -165,6 +165,18 @@ package tb_frame_pkg;
     return trusted && (residual == 0 || residual == RESIDUAL_SECTORS - 1);
   endfunction
 
+  // It finds them a quadrant step away on a trusted block with r32 of 7, 8, 15, 16, 23 or 24, the
+  // two sectors either side of a turn by 90, 180 or 270 degrees
+  function automatic bit pilots_quadrant(bit trusted, int residual);
+    int turn;
+    if (!trusted) return 1'b0;
+    for (int quarter = 1; quarter < 4; quarter++) begin
+      turn = quarter * RESIDUAL_SECTORS / 4;
+      if (residual == turn - 1 || residual == turn) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Classifier error word of the 8PSK candidate for a derotated Q4.12 symbol
   function automatic int psk_level_word(int symbol_i, int symbol_q);
     int w_i;

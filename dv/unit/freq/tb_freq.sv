@@ -12,7 +12,8 @@ module tb_freq;
   localparam int LEVEL_TRIAL = ESTIMATE_TRIALS + 3;
   localparam int SETTLED_TRIAL = ESTIMATE_TRIALS + 4;
   localparam int PILOT_TRIAL = ESTIMATE_TRIALS + 5;
-  localparam int TRIALS = ESTIMATE_TRIALS + 6;
+  localparam int QUADRANT_TRIAL = ESTIMATE_TRIALS + 6;
+  localparam int TRIALS = ESTIMATE_TRIALS + 7;
   localparam int PAUSE_CYCLES = 32;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam real ES_N0_DB = 10.0;
@@ -83,8 +84,10 @@ module tb_freq;
   // negatives as the nearest on either side of the bound. The other kinds lie within 64 of 600
   // or -900. The damaged kind turns pilots 2, 6, ... 30 by 90
   // degrees either way, so its block is found with 19 matches but untrusted with 16 through
-  // pilot 32, while its sum stays aligned and strong.
-  localparam int PILOT_KINDS = 13;
+  // pilot 32, while its sum stays aligned and strong. Kinds 13 to 19 serve the quadrant trial,
+  // turned by 90, 180 and 270 degrees to r32 of 8, 7, 16, 15, 24, 23 and 16, and kind 20 is
+  // aligned. Kinds 19 and 20 lie within 64 of 3000, outside the bound.
+  localparam int PILOT_KINDS = 21;
   localparam int PILOT_ANGLES[PILOT_KINDS] = '{
       2044,
       -2044,
@@ -98,11 +101,85 @@ module tb_freq;
       -900,
       600,
       -900,
-      600
+      600,
+      600,
+      -900,
+      600,
+      -900,
+      600,
+      -900,
+      3000,
+      3000
   };
-  localparam int PILOT_RESIDUALS[PILOT_KINDS] = '{0, 31, 0, 31, 31, 0, 31, 0, 0, 31, 1, 30, 0};
-  localparam bit PILOT_EXACT[PILOT_KINDS] = '{1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
-  localparam bit PILOT_DAMAGED[PILOT_KINDS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+  localparam int PILOT_RESIDUALS[PILOT_KINDS] = '{
+      0,
+      31,
+      0,
+      31,
+      31,
+      0,
+      31,
+      0,
+      0,
+      31,
+      1,
+      30,
+      0,
+      8,
+      7,
+      16,
+      15,
+      24,
+      23,
+      16,
+      0
+  };
+  localparam bit PILOT_EXACT[PILOT_KINDS] = '{
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
+  localparam bit PILOT_DAMAGED[PILOT_KINDS] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
   localparam int PILOT_NEAR = 64;
   localparam int PILOT_TURNED[8] = '{2, 6, 10, 14, 18, 22, 26, 30};
   localparam int PILOT_RADIUS_FIRST = 300;
@@ -171,6 +248,107 @@ module tb_freq;
       1,
       1
   };
+
+  // The quadrant trial acquires on kind 8 like the pilot trial and sends the six blocks of its
+  // plan, with L and the settled judgement clear. QUADRANT_FIRST gives the block of the first
+  // handoff by the handoff rule: block B, or block B + 1 where a hierarchical or nested 16-QAM
+  // or 64-QAM channel meets a turned block at block B. Channels 0 to 3, 7 and 15 defer at B = 1,
+  // 4 and 14 at B = 2 and 6 at B = 4, and 3 and 14 meet a turned block again at B + 1, which
+  // hands off. Channel 5 is turned in block 1 before its B = 2. Channels 8 to 12 are turned at
+  // block B without deferral: 16-QAM and 64-QAM without the hierarchical bit, and QPSK, 8PSK and
+  // blind with it. Channel 13 hands off at block 1 and is raised to B = 2 in block 2, whose
+  // turned re-estimate must still carry its value.
+  localparam int QUADRANT_BLOCKS = 6;
+  localparam int QUADRANT_RAISED = 13;
+  localparam int QUADRANT_PLAN[NUM_CARRIERS][QUADRANT_BLOCKS] = '{
+      '{13, 8, 9, 8, 10, 9},
+      '{15, 9, 13, 8, 9, 8},
+      '{17, 8, 8, 15, 9, 8},
+      '{14, 13, 8, 9, 8, 9},
+      '{8, 16, 9, 8, 13, 8},
+      '{13, 8, 9, 8, 9, 8},
+      '{8, 9, 8, 18, 9, 8},
+      '{19, 20, 20, 8, 9, 8},
+      '{13, 8, 9, 8, 9, 8},
+      '{15, 8, 9, 8, 9, 8},
+      '{8, 17, 8, 9, 8, 9},
+      '{14, 8, 9, 8, 9, 8},
+      '{16, 8, 9, 8, 9, 8},
+      '{10, 13, 8, 9, 8, 9},
+      '{8, 14, 16, 8, 9, 8},
+      '{16, 11, 8, 9, 8, 9}
+  };
+  localparam constellation_mode_e QUADRANT_MODES[NUM_CARRIERS] = '{
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_16QAM,
+      MODE_QPSK,
+      MODE_64QAM,
+      MODE_8PSK,
+      MODE_BLIND,
+      MODE_16QAM,
+      MODE_64QAM,
+      MODE_64QAM
+  };
+  localparam bit QUADRANT_HIERARCHICAL[NUM_CARRIERS] = '{
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      1,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1
+  };
+  localparam int QUADRANT_BLOCKS_LOG2[NUM_CARRIERS] = '{
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      2,
+      0,
+      0,
+      0,
+      1,
+      0,
+      0,
+      0,
+      1,
+      0
+  };
+  localparam int QUADRANT_FIRST[NUM_CARRIERS] = '{2, 2, 2, 2, 3, 2, 5, 2, 1, 1, 2, 1, 1, 1, 3, 2};
+
+  // Outcomes of a quadrant trial pass 36: a deferral, a first handoff one block later from a
+  // block without a step (zero or a value), from a turned block past B, and from a turned block
+  // of a channel outside the rule, a first handoff at B from a block without a step, and
+  // re-estimates from a turned block or any other
+  typedef enum int {
+    QUADRANT_DEFERRED,
+    QUADRANT_LATE_ZERO,
+    QUADRANT_LATE_VALUE,
+    QUADRANT_TURNED_LATE,
+    QUADRANT_TURNED_OTHER_SET,
+    QUADRANT_ON_TIME,
+    QUADRANT_TURNED_REESTIMATE,
+    QUADRANT_OTHER_REESTIMATE,
+    QUADRANT_OUTCOMES
+  } quadrant_outcome_e;
 
   // Outcomes of a pilot trial handoff
   typedef enum int {
@@ -289,6 +467,10 @@ module tb_freq;
   real pilot_start[PILOT_KINDS];
   real pilot_step[PILOT_KINDS];
   int pilot_angle[PILOT_KINDS];
+  longint pilot_sum_i[PILOT_KINDS];
+  longint pilot_sum_q[PILOT_KINDS];
+  int quadrant_counts[QUADRANT_OUTCOMES];
+  int quadrant_expected[QUADRANT_OUTCOMES];
   real pilot_turn[NUM_CARRIERS];
   int pilot_counts[PILOT_OUTCOMES][2];
   int pilot_expected[PILOT_OUTCOMES][2];
@@ -333,7 +515,7 @@ module tb_freq;
     if (t == REESTIMATE_TRIAL)
       return (c % 2 == 0) ? 0.0
           : -REESTIMATE_OFFSET + 2.0 * REESTIMATE_OFFSET * real'(c / 2) / real'(NUM_CARRIERS / 2 - 1);
-    if (t == LEVEL_TRIAL || t == PILOT_TRIAL) return 0.0;
+    if (t == LEVEL_TRIAL || t == PILOT_TRIAL || t == QUADRANT_TRIAL) return 0.0;
     if (t == SETTLED_TRIAL)
       return ((c % 2 == 0) ? 1.0 : -1.0) * (SETTLED_OFFSET + 0.002 * real'(c));
     index = (t % ESTIMATE_TRIALS) * NUM_CARRIERS + c;
@@ -366,6 +548,7 @@ module tb_freq;
       LEVEL_TRIAL: return LEVEL_BLOCKS - 1;
       SETTLED_TRIAL: return blind_channel(c) ? 1 : SETTLED_HANDOFFS;
       PILOT_TRIAL: return PILOT_BLOCKS;
+      QUADRANT_TRIAL: return QUADRANT_BLOCKS - QUADRANT_FIRST[c] + 1;
       default: return 1;
     endcase
   endfunction
@@ -393,6 +576,12 @@ module tb_freq;
       configs[c].freq_blocks_log2 = 2'd0;
       configs[c].constellation_mode = PILOT_MODES[c];
       configs[c].hierarchical = PILOT_HIERARCHICAL[c];
+      es_n0 = 200.0;
+    end
+    if (trial[c] == QUADRANT_TRIAL) begin
+      configs[c].freq_blocks_log2 = 2'(QUADRANT_BLOCKS_LOG2[c]);
+      configs[c].constellation_mode = QUADRANT_MODES[c];
+      configs[c].hierarchical = QUADRANT_HIERARCHICAL[c];
       es_n0 = 200.0;
     end
     carriers[c] = new(c, MODE_QPSK, phase, trial_offset(c, trial[c]), es_n0,
@@ -496,7 +685,8 @@ module tb_freq;
   // position 32 and its matches through pilots 32 and 35
   function automatic void pilot_block_outcome(int kind, output longint angle, output int residual,
                                               output bit weak_read, output int trusted_matches,
-                                              output int found_matches);
+                                              output int found_matches, output longint sum_i,
+                                              output longint sum_q);
     freq_model_t model;
     longint a;
     longint b;
@@ -532,6 +722,8 @@ module tb_freq;
     angle = sum_angle(model.sum_i, model.sum_q);
     residual = model.residual;
     weak_read = weak_sum(model.sum_i, model.sum_q, weak_limit(8'd0));
+    sum_i = model.sum_i;
+    sum_q = model.sum_q;
   endfunction
 
   // Find a block of each kind: a radius and a step around the kind's angle, with the pilots of 0
@@ -555,7 +747,8 @@ module tb_freq;
         pilot_step[kind] = 2.0 * PI * (real'(PILOT_ANGLES[kind]) + 0.25 * real'(offset))
             / 1048576.0;
         pilot_start[kind] = centre - 15.5 * pilot_step[kind];
-        pilot_block_outcome(kind, angle, residual, weak_read, trusted_matches, found_matches);
+        pilot_block_outcome(kind, angle, residual, weak_read, trusted_matches, found_matches,
+                            pilot_sum_i[kind], pilot_sum_q[kind]);
         if (residual == PILOT_RESIDUALS[kind] && !weak_read && found_matches >= CONFIRM_THRESHOLD
             && (trusted_matches < CONFIRM_THRESHOLD) == PILOT_DAMAGED[kind]
             && (PILOT_EXACT[kind] ? angle == PILOT_ANGLES[kind]
@@ -645,6 +838,130 @@ module tb_freq;
            outcome.name()
            ));
     pilot_counts[outcome][!first]++;
+  endfunction
+
+  // A quadrant trial channel whose pilots the rule judges: hierarchical or nested 16-QAM or
+  // 64-QAM
+  function automatic bit quadrant_judged(int c);
+    return QUADRANT_HIERARCHICAL[c] && (QUADRANT_MODES[c] inside {MODE_16QAM, MODE_64QAM});
+  endfunction
+
+  // A kind turned by 90, 180 or 270 degrees, and one that needs no step
+  function automatic bit kind_turned(int kind);
+    return PILOT_RESIDUALS[kind] inside {7, 8, 15, 16, 23, 24};
+  endfunction
+
+  function automatic bit kind_aligned(int kind);
+    return !PILOT_DAMAGED[kind] && (PILOT_RESIDUALS[kind] inside {0, 31});
+  endfunction
+
+  // Angle of the first handoff of a quadrant trial channel, from the sums of its blocks 1 to the
+  // handoff block, as the rule spans them
+  function automatic longint quadrant_first_angle(int c);
+    longint sum_i;
+    longint sum_q;
+    sum_i = 0;
+    sum_q = 0;
+    for (int block = 1; block <= QUADRANT_FIRST[c]; block++) begin
+      sum_i += pilot_sum_i[QUADRANT_PLAN[c][block-1]];
+      sum_q += pilot_sum_q[QUADRANT_PLAN[c][block-1]];
+    end
+    return sum_angle(sum_i, sum_q);
+  endfunction
+
+  // Angle, zero and outcome that the plan gives a quadrant trial handoff of a block from the
+  // first on. The first handoff is zero where the rule judges the channel, its block is aligned
+  // and the angle of all its blocks lies inside the bound. A re-estimate is zero on the same
+  // terms for its own block, and on a blind channel.
+  function automatic void quadrant_plan(int c, int block, output longint angle, output bit zero,
+                                        output quadrant_outcome_e outcome);
+    int kind;
+    bit late;
+    kind = QUADRANT_PLAN[c][block-1];
+    late = QUADRANT_FIRST[c] > (1 << QUADRANT_BLOCKS_LOG2[c]);
+    if (block == QUADRANT_FIRST[c]) begin
+      angle = quadrant_first_angle(c);
+      if (kind_turned(kind)) outcome = late ? QUADRANT_TURNED_LATE : QUADRANT_TURNED_OTHER_SET;
+    end else begin
+      angle = longint'(pilot_angle[kind]);
+      outcome = (kind_turned(kind) && QUADRANT_MODES[c] != MODE_BLIND) ?
+          QUADRANT_TURNED_REESTIMATE : QUADRANT_OTHER_REESTIMATE;
+    end
+    zero = quadrant_judged(c) && kind_aligned(kind) && angle > -2048 && angle < 2048;
+    if (block != QUADRANT_FIRST[c] && QUADRANT_MODES[c] == MODE_BLIND) zero = 1'b1;
+    if (block == QUADRANT_FIRST[c] && !kind_turned(kind))
+      outcome = !late ? QUADRANT_ON_TIME : zero ? QUADRANT_LATE_ZERO : QUADRANT_LATE_VALUE;
+  endfunction
+
+  // Expect a quadrant trial handoff by the plan, and count it by its outcome
+  function automatic void check_quadrant(int c, handoff_expect_t e);
+    longint angle;
+    bit zero;
+    quadrant_outcome_e outcome;
+    if (e.block < QUADRANT_FIRST[c] || e.block > QUADRANT_BLOCKS) begin
+      fail($sformatf(
+           "channel %0d: %s in block %0d, the quadrant plan hands off from block %0d to %0d",
+           c,
+           e.handoff.decision.name(),
+           e.block,
+           QUADRANT_FIRST[c],
+           QUADRANT_BLOCKS
+           ));
+      return;
+    end
+    quadrant_plan(c, e.block, angle, zero, outcome);
+    $display("channel %0d block %0d: %s %0d, kind %0d angle %0d residual %0d, %s", c, e.block,
+             e.handoff.decision.name(), $signed(freq_derotator_handoff_s26.freq),
+             QUADRANT_PLAN[c][e.block-1], e.handoff.angle, e.handoff.residual, outcome.name());
+    if ((e.block == QUADRANT_FIRST[c]) != (e.handoff.decision == FREQ_HANDOFF)
+        || !e.handoff.eligible || e.handoff.angle != angle)
+      fail($sformatf(
+           "channel %0d block %0d: %s of angle %0d, the plan gives %s of angle %0d",
+           c,
+           e.block,
+           e.handoff.decision.name(),
+           e.handoff.angle,
+           (e.block == QUADRANT_FIRST[c]) ? "FREQ_HANDOFF" : "FREQ_REESTIMATE",
+           angle
+           ));
+    if (zero != (freq_derotator_handoff_s26.freq == '0))
+      fail($sformatf(
+           "channel %0d block %0d: handoff %0d, the plan gives %s",
+           c,
+           e.block,
+           $signed(
+               freq_derotator_handoff_s26.freq
+           ),
+           zero ? "zero" : "the estimate"
+           ));
+    quadrant_counts[outcome]++;
+  endfunction
+
+  // Expect a quadrant trial pass 36 that hands nothing off to be block B of a deferral, or a
+  // block before B
+  function automatic void check_quadrant_pass(int c, freq_outcome_t result);
+    int block;
+    int needed;
+    bit deferral;
+    block = models[c].blocks;
+    needed = 1 << configs[c].freq_blocks_log2;
+    deferral = block == needed && QUADRANT_FIRST[c] > needed;
+    if (result.decision == FREQ_RESTART
+        || (result.decision == FREQ_CONTINUE && (block >= QUADRANT_FIRST[c]
+                                                 || result.deferred != deferral)))
+      fail($sformatf(
+           "channel %0d block %0d: %s with deferral %0d, the plan hands off first at block %0d",
+           c,
+           block,
+           result.decision.name(),
+           result.deferred,
+           QUADRANT_FIRST[c]
+           ));
+    if (result.decision == FREQ_CONTINUE && result.deferred) begin
+      $display("channel %0d block %0d: first handoff deferred, kind %0d residual %0d", c, block,
+               QUADRANT_PLAN[c][block-1], result.residual);
+      quadrant_counts[QUADRANT_DEFERRED]++;
+    end
   endfunction
 
   // Judge one handoff against the rule's pass 36 and, for an estimate, the true offset
@@ -769,6 +1086,9 @@ module tb_freq;
       end
       PILOT_TRIAL: begin
         check_pilot(c, e);
+      end
+      QUADRANT_TRIAL: begin
+        check_quadrant(c, e);
       end
       LEVEL_TRIAL: begin
         $display("channel %0d block %0d: %s %0d at target %0d", c, e.block,
@@ -982,6 +1302,8 @@ module tb_freq;
       // The classifier's window takes the union from pass 36 of an armed blind frame
       check.check = (result.blind && models[c].armed) ? UNION_FREE : UNION_NONE;
       if (trial[c] == LEVEL_TRIAL) check_level(c, result);
+      if (trial[c] == QUADRANT_TRIAL && result.decision inside {FREQ_CONTINUE, FREQ_RESTART})
+        check_quadrant_pass(c, result);
       if (result.decision == FREQ_RESTART) begin
         check.check = UNION_RESTART;
         reference_restarts[c]++;
@@ -1147,6 +1469,11 @@ module tb_freq;
     if (carriers[c].position == 0 && carriers[c].lead.size() == 0)
       tx_block[c] = reference_locked[c] ? models[c].blocks + 1 : 0;
 
+    // Raise B to 2 from block 2 of the quadrant trial's raised channel, after its first handoff
+    if (trial[c] == QUADRANT_TRIAL && c == QUADRANT_RAISED && carriers[c].position == 0
+        && tx_block[c] == 2)
+      configs[c].freq_blocks_log2 = 2'd1;
+
     // Send block 1 weak and block 2 without pilots in the restart trial
     if (restart_trial(c) && carriers[c].position == 0 && carriers[c].lead.size() == 0) begin
       weak_block[c] = reference_locked[c] && models[c].blocks == 0;
@@ -1211,13 +1538,16 @@ module tb_freq;
       pass.symbol.q = sample_word_t'(symbol_q);
     end
 
-    // Send the pilot trial's block of the plan. The timing symbols are turned by a new phase in
-    // every block, which the derotator model takes off again.
-    if (trial[c] == PILOT_TRIAL) begin
+    // Send the pilot or quadrant trial's block of the plan. The timing symbols are turned by a
+    // new phase in every block, which the derotator model takes off again.
+    if (trial[c] == PILOT_TRIAL || trial[c] == QUADRANT_TRIAL) begin
       if (tp == 0) pilot_turn[c] = 2.0 * PI * uniform();
       if (tp >= 0 && tp < PILOT_LENGTH) begin
-        kind = (tx_block[c] >= 1 && tx_block[c] <= PILOT_BLOCKS) ? PILOT_PLAN[c][tx_block[c]-1]
-            : PILOT_ACQUIRE_KIND;
+        kind = PILOT_ACQUIRE_KIND;
+        if (trial[c] == PILOT_TRIAL && tx_block[c] >= 1 && tx_block[c] <= PILOT_BLOCKS)
+          kind = PILOT_PLAN[c][tx_block[c]-1];
+        if (trial[c] == QUADRANT_TRIAL && tx_block[c] >= 1 && tx_block[c] <= QUADRANT_BLOCKS)
+          kind = QUADRANT_PLAN[c][tx_block[c]-1];
         pilot_stripped(kind, tp, a, b);
         unstrip_pilot(a, b, tp, symbol_i, symbol_q);
       end else begin
@@ -1259,6 +1589,9 @@ module tb_freq;
     channel_clear_t clear;
     bit done;
     pilot_outcome_e outcome;
+    quadrant_outcome_e quadrant_outcome;
+    longint quadrant_angle;
+    bit quadrant_zero;
     real rms[4];
     real mean;
     real deviation;
@@ -1323,6 +1656,18 @@ module tb_freq;
       pilot_turn[c] = 0.0;
       for (int block = 1; block <= PILOT_BLOCKS; block++)
       pilot_expected[pilot_plan_outcome(c, block)][block>1]++;
+    end
+
+    // Count the outcomes of the quadrant plan
+    quadrant_counts   = '{default: 0};
+    quadrant_expected = '{default: 0};
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (QUADRANT_FIRST[c] > (1 << QUADRANT_BLOCKS_LOG2[c]))
+        quadrant_expected[QUADRANT_DEFERRED]++;
+      for (int block = QUADRANT_FIRST[c]; block <= QUADRANT_BLOCKS; block++) begin
+        quadrant_plan(c, block, quadrant_angle, quadrant_zero, quadrant_outcome);
+        quadrant_expected[quadrant_outcome]++;
+      end
     end
 
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -1490,6 +1835,13 @@ module tb_freq;
         fail($sformatf(
              "the pilot plan has no first handoff or no re-estimate of outcome %s", outcome.name()
              ));
+    end
+    for (int k = 0; k < QUADRANT_OUTCOMES; k++) begin
+      quadrant_outcome = quadrant_outcome_e'(k);
+      $display("quadrant trial %s: %0d, expected %0d", quadrant_outcome.name(), quadrant_counts[k],
+               quadrant_expected[k]);
+      if (quadrant_counts[k] != quadrant_expected[k] || quadrant_expected[k] == 0)
+        fail($sformatf("quadrant trial outcome %s missing", quadrant_outcome.name()));
     end
     $display("%0d union writes and %0d handoff applies checked, %0d of them from position %0d",
              union_checks, apply_checks, reestimate_applies, REESTIMATE_APPLY_WRITER);

@@ -56,6 +56,7 @@ package tb_freq_model_pkg;
     int     coherent_q;
     int     residual;
     bit     aligned;
+    bit     quadrant;
   } freq_model_t;
 
   // What pass 36 decides, and the sum it read
@@ -68,6 +69,8 @@ package tb_freq_model_pkg;
     bit blind;
     int residual;
     bit aligned;
+    bit quadrant;
+    bit deferred;
     bit pilot_judged;
     bit pilot_settled;
     bit eligible;
@@ -265,10 +268,11 @@ package tb_freq_model_pkg;
   endfunction
 
   // Judge the pilots at position 32, whose block is trusted when its labels through pilot 32
-  // reach the confirm threshold. Every later pass of the frame reads the flag.
+  // reach the confirm threshold. Every later pass of the frame reads both flags.
   function automatic void model_resolve(inout freq_model_t model, input bit trusted);
     model.residual = tb_frame_pkg::pilot_residual(model.coherent_i, model.coherent_q);
     model.aligned  = tb_frame_pkg::pilots_aligned(trusted, model.residual);
+    model.quadrant = tb_frame_pkg::pilots_quadrant(trusted, model.residual);
   endfunction
 
   // Apply the rule of pass 36 with the block found at pilot 35, the lock state L and the settled
@@ -277,15 +281,18 @@ package tb_freq_model_pkg;
   // is set or the judgement is, except that a blind channel heeds L alone, and a blind channel's
   // re-estimate is always zero. A hierarchical or nested 16-QAM or 64-QAM loop is also settled
   // when its pilots were aligned at position 32 and the angle lies within 2^-9 cycle per symbol.
-  // The angle of an eligible sum is kept either way, so a test can tell a gated zero from an
-  // ineligible one.
+  // Such a channel defers its first handoff at block B when its pilots were a quadrant step away,
+  // and the sum goes on. The angle of an eligible sum is kept either way, so a test can tell a
+  // gated zero from an ineligible one.
   function automatic freq_outcome_t model_first_payload(
       inout freq_model_t model, input bit found, input bit phase_locked, input bit settled,
       input bit loop_hold, input constellation_mode_e mode, input bit hierarchical,
       input int blocks_needed, input logic [7:0] gain_target);
     freq_outcome_t result;
     bit blind;
+    bit pilot_rule;
     blind = (mode == MODE_BLIND);
+    pilot_rule = hierarchical && (mode inside {MODE_16QAM, MODE_64QAM});
     result.decision = FREQ_NONE;
     result.read_i = model.sum_i;
     result.read_q = model.sum_q;
@@ -294,7 +301,10 @@ package tb_freq_model_pkg;
     result.blind = blind;
     result.residual = model.residual;
     result.aligned = model.aligned;
-    result.pilot_judged = model.aligned && hierarchical && (mode inside {MODE_16QAM, MODE_64QAM});
+    result.quadrant = model.quadrant;
+    result.deferred = !model.handed_off && model.quadrant && pilot_rule
+        && model.blocks == blocks_needed;
+    result.pilot_judged = model.aligned && pilot_rule;
     result.pilot_settled = 1'b0;
     result.eligible = 1'b0;
     result.shift = 0;
@@ -305,7 +315,8 @@ package tb_freq_model_pkg;
       result.decision = FREQ_REESTIMATE;
       result.shift = reestimate_shift(model.blocks);
       result.eligible = found && !result.weak_read && !loop_hold;
-    end else if (model.blocks >= blocks_needed && found && !result.weak_read && !loop_hold) begin
+    end else if (model.blocks >= blocks_needed && found && !result.weak_read && !loop_hold
+                 && !result.deferred) begin
       result.decision  = FREQ_HANDOFF;
       result.eligible  = 1'b1;
       model.handed_off = 1'b1;
