@@ -3,7 +3,7 @@ module tb_frame;
   import jd_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int NUM_CARRIERS = 32;
+  localparam int NUM_CARRIERS = 41;
   localparam int RUN_FRAMES = 9;
   localparam int SLIP_FRAME = 6;
   localparam int SLIP_POSITION = 700;
@@ -48,6 +48,11 @@ module tb_frame;
   // resolves the turn itself.
   localparam int BOUNDARY_FRAME = 7;
 
+  // Carriers 32 to 40 sit at the middle of the sectors r32 of 6, 7, 8, 9, 15, 16, 23, 24 and 25
+  // at 40 dB, so their first resolved block is judged a quadrant step away or just beside one
+  localparam int QUADRANT_RESIDUALS[9] = '{6, 7, 8, 9, 15, 16, 23, 24, 25};
+  localparam int RESIDUAL_SECTORS = 32;
+
   // Outcomes of the pilots' alignment at position 32, by trust and residual r32
   typedef enum int {
     ALIGNED_R0,
@@ -86,6 +91,7 @@ module tb_frame;
     bit settled;
     bit check_aligned;
     bit aligned;
+    bit quadrant;
     bit trusted;
     int residual;
     timing_hold_write_t hold_seen;
@@ -108,6 +114,7 @@ module tb_frame;
     int coherent_i;
     int coherent_q;
     bit aligned;
+    bit quadrant;
   } expect_t;
 
   logic clk;
@@ -183,6 +190,8 @@ module tb_frame;
   int flag_checks;
   int alignment_checks[ALIGNMENT_CASES];
   int kept_alignment_checks;
+  int trusted_residuals[RESIDUAL_SECTORS];
+  int untrusted_quadrant_checks;
 
   // Classifier state expected per carrier
   bit handed_off[NUM_CARRIERS];
@@ -362,6 +371,15 @@ module tb_frame;
         MODE_BLIND,
         MODE_BLIND,
         MODE_QPSK,
+        MODE_QPSK,
+        MODE_16QAM,
+        MODE_64QAM,
+        MODE_QPSK,
+        MODE_16QAM,
+        MODE_64QAM,
+        MODE_QPSK,
+        MODE_16QAM,
+        MODE_64QAM,
         MODE_QPSK
     };
     real phases[NUM_CARRIERS] = '{
@@ -396,7 +414,16 @@ module tb_frame;
         0.0,
         0.0,
         0.0,
-        0.0
+        0.0,
+        73.125,
+        84.375,
+        95.625,
+        106.875,
+        174.375,
+        185.625,
+        264.375,
+        275.625,
+        286.875
     };
     real offsets[NUM_CARRIERS] = '{
         0.0,
@@ -415,6 +442,15 @@ module tb_frame;
         0.0,
         0.0,
         -0.03,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
         0.0,
         0.0,
         0.0,
@@ -464,6 +500,15 @@ module tb_frame;
         -90.0,
         90.0,
         0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
+        0.0,
         0.0
     };
     // Outcome of each turn by the symmetry rules: 0 none, 1 slip, 2 correction. A blind carrier
@@ -500,6 +545,15 @@ module tb_frame;
         2,
         1,
         0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
         0
     };
     real es_n0_db[NUM_CARRIERS] = '{
@@ -527,6 +581,15 @@ module tb_frame;
         17.0,
         23.0,
         17.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
+        40.0,
         40.0,
         40.0,
         40.0,
@@ -645,6 +708,7 @@ module tb_frame;
         record.trusted = window_model[c] ? (matches_resolved >= CONFIRM_THRESHOLD) : e.block_ok;
         record.residual = pilot_residual(e.coherent_i, e.coherent_q);
         e.aligned = pilots_aligned(record.trusted, record.residual);
+        e.quadrant = pilots_quadrant(record.trusted, record.residual);
       end
       // An armed frame that is not blind clears the union at the verdict position
       if (mode != MODE_BLIND && armed[c] && e.position == CLASS_VERDICT_POSITION) held[c] = 1'b0;
@@ -746,6 +810,7 @@ module tb_frame;
       if (e.locked) e.position = (e.position + 1) % FRAME_LENGTH;
     end
     record.aligned = e.aligned;
+    record.quadrant = e.quadrant;
     previous_quadrant[c] = carriers[c].quadrant;
     expects[c] = e;
   endfunction
@@ -1149,21 +1214,25 @@ module tb_frame;
     end
   endfunction
 
-  // Compare the alignment flag of the frame bank write at stage 13, and count the judgements of
-  // position 32 by their case
+  // Compare the alignment and quadrant flags of the frame bank write at stage 13, and count the
+  // judgements of position 32 by their case and residual
   function automatic void check_alignment(record_t record);
     bit written;
+    bit quadrant;
     alignment_case_e kind;
     if (!record.frame || !record.check_aligned) return;
-    written = u_dut.frame_write_data_s13.pilot.coherent.spoil.pilots_aligned;
-    if (written != record.aligned)
+    written  = u_dut.frame_write_data_s13.pilot.coherent.spoil.pilots_aligned;
+    quadrant = u_dut.frame_write_data_s13.pilot.coherent.spoil.pilots_quadrant;
+    if (written != record.aligned || quadrant != record.quadrant)
       fail($sformatf(
-           "channel %0d: alignment %0d written at position %0d lock %0d, expected %0d (trusted %0d, r32 %0d)",
+           "channel %0d: alignment %0d and quadrant %0d written at position %0d lock %0d, expected %0d and %0d (trusted %0d, r32 %0d)",
            record.rotated.channel,
            written,
+           quadrant,
            record.position,
            record.locked,
            record.aligned,
+           record.quadrant,
            record.trusted,
            record.residual
            ));
@@ -1171,10 +1240,21 @@ module tb_frame;
       kept_alignment_checks++;
       return;
     end
+    if (record.trusted) trusted_residuals[record.residual]++;
+    foreach (QUADRANT_RESIDUALS[k]) begin
+      if (record.trusted && record.residual == QUADRANT_RESIDUALS[k])
+        $display(
+            "channel %0d: trusted block with r32 %0d writes quadrant %0d",
+            record.rotated.channel,
+            record.residual,
+            quadrant
+        );
+    end
     if (!record.trusted) begin
       kind = (record.residual == 0 || record.residual == 31) ? UNTRUSTED_NEAR : UNTRUSTED_FURTHER;
-      $display("channel %0d: untrusted block with r32 %0d writes alignment %0d",
-               record.rotated.channel, record.residual, written);
+      if (pilots_quadrant(1'b1, record.residual)) untrusted_quadrant_checks++;
+      $display("channel %0d: untrusted block with r32 %0d writes alignment %0d and quadrant %0d",
+               record.rotated.channel, record.residual, written, quadrant);
     end else begin
       unique case (record.residual)
         0: kind = ALIGNED_R0;
@@ -1252,6 +1332,8 @@ module tb_frame;
     errors = 0;
     alignment_checks = '{default: 0};
     kept_alignment_checks = 0;
+    trusted_residuals = '{default: 0};
+    untrusted_quadrant_checks = 0;
     reestimate_applies = 0;
     blind_reestimates = 0;
     cycle = RECORD_DEPTH;
@@ -1392,6 +1474,18 @@ module tb_frame;
         fail($sformatf("no judgement of alignment case %s", alignment.name()));
     end
     $display("%0d alignment flags kept by later passes checked", kept_alignment_checks);
+
+    // Expect trusted blocks a quadrant step away and beside one, and an untrusted block at such
+    // a step, whose quadrant flag is clear
+    foreach (QUADRANT_RESIDUALS[k]) begin
+      $display("quadrant flag: %0d trusted judgements at r32 %0d",
+               trusted_residuals[QUADRANT_RESIDUALS[k]], QUADRANT_RESIDUALS[k]);
+      if (trusted_residuals[QUADRANT_RESIDUALS[k]] == 0)
+        fail($sformatf("no trusted block judged at r32 %0d", QUADRANT_RESIDUALS[k]));
+    end
+    $display("quadrant flag: %0d untrusted judgements a quadrant step away",
+             untrusted_quadrant_checks);
+    if (untrusted_quadrant_checks == 0) fail("no untrusted block judged a quadrant step away");
     if (!untrusted_done) fail("the turn before the untrusted block was never made");
     if (!boundary_done) fail("the turn before the boundary block was never made");
     $display("%0d class events, %0d of %0d on QPSK blind carriers called QPSK", class_events,
