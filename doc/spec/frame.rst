@@ -872,9 +872,9 @@ of a carrier without offset stays where the steps leave it. Every carrier
 leaves the corrector disabled, and the sign pairs come from each pass's counts.
 Expected values come from the transmitted frame positions and carrier phases,
 and from the match counts of the noise-free directed carriers. The
-alignment flag is expected from the testbench's own coherent sum of the
-derotated pilots 0 to 31, formed with the arithmetic of quadrant resolution,
-and from its own r32 of that sum. A block of a directed carrier is trusted by
+alignment and quadrant flags are expected from the testbench's own coherent
+sum of the derotated pilots 0 to 31, formed with the arithmetic of quadrant
+resolution, and from its own r32 of that sum. A block of a directed carrier is trusted by
 its label count through pilot 32, and a block of any other carrier when each
 of its pilots came, because its labels match far above the threshold.
 
@@ -936,6 +936,15 @@ of its pilots came, because its labels match far above the threshold.
        and the blocks without pilots) and an untrusted block with r32 of 0 or
        31 (the other directed carrier's block, with 16 matches through pilot
        32 and no turn)
+   * - pilots' quadrant
+     - the same writes hold the expected ``pilots_quadrant``. The pass at
+       position 32 writes it set only for a trusted block with r32 of 7, 8,
+       15, 16, 23 or 24, and every later pass keeps it. Nine QPSK, 16-QAM and
+       64-QAM carriers at 40 dB sit in the middle of the sectors r32 of 6, 7,
+       8, 9, 15, 16, 23, 24 and 25, so their first resolved block lies a
+       quadrant step away or beside one. The run must judge a trusted block at
+       each of these residuals and an untrusted block a quadrant step away
+       (the turned untrusted block above, at r32 of 7)
    * - commit
      - a request for every locked frame start with ``commit_pending``, and no
        other

@@ -494,14 +494,44 @@ the bound, 2 and 6 at r32 of 1 or 30, 1 and 3 from the untrusted block, 5
 and 12 of the other modes or without the hierarchical bit, and 3 blind
 re-estimates, and the run must meet each count.
 
+A tenth trial checks the quadrant deferral with the same build and eight more
+kinds: six turned by 90, 180 or 270 degrees to r32 of 8, 7, 16, 15, 24 and 23
+at angles within 64 of 600 or -900, and two within 64 of 3,000, outside the
+bound, one turned to r32 of 16 and one aligned. Every channel acquires on an
+aligned block and sends the six blocks of its plan with L and the settled
+judgement clear. Nine hierarchical 16-QAM or nested 64-QAM channels meet a
+turned block at block B (six with B = 1, two with B = 2 and one with B = 4),
+and their pass at position 36 must defer without a restart. Their first
+handoff comes at block B + 1 and must carry the angle of the sum of blocks 1
+to B + 1, which the testbench forms from the sums of the built blocks. It is
+zero on the five channels whose block B + 1 is aligned with that angle inside
+the bound, and carries the estimate on two whose block B + 1 is aligned
+outside the bound or lies at r32 of 30, and on two whose block B + 1 is
+turned again, which is not deferred because ``blocks`` exceeds B. Five
+channels hand off a turned block B without deferral: 16-QAM with B = 1 and
+64-QAM with B = 2 without the hierarchical bit, and QPSK, 8PSK and blind with
+it. A nested 64-QAM channel turned in block 1 hands off at its B = 2, and a
+hierarchical 16-QAM channel hands off at block 1 and is raised to B = 2 in
+block 2, whose turned re-estimate must carry its value. Every re-estimate of
+the trial is zero exactly where the channel is blind, or is hierarchical or
+nested and its own block is aligned with its angle inside the bound. The run
+must meet the plan's count of each outcome:
+
+* 9 deferrals,
+* 5 zero and 2 non-zero first handoffs one block late from a block that needs
+  no step, and 2 from a block turned again,
+* 5 first handoffs from a turned block of a channel outside the rule, and 2 at
+  block B from a block that needs no step,
+* 4 re-estimates of a turned block among 64 re-estimates.
+
 The testbench applies the handoff rule to every locked frame pass with its own
 reference of the estimator (``tb_freq_model_pkg``: stripping, products 1 to
 34, rounded terms, the weak threshold of the power target, normalization,
-CORDIC, the gain shift and the settlement on the pilots), which also serves
-the frame classification test. The reference forms the coherent pilot sum and
-r32 of the frame sync chapter from the derotated symbols, and counts a block
-as trusted when 18 or more of its labels of pilots 1 to 32 lie within 45
-degrees of the pilot's. Every handoff must leave 16 cycles after its pass 36
+CORDIC, the gain shift, the settlement on the pilots and the quadrant
+deferral), which also serves the frame classification test. The reference
+forms the coherent pilot sum and r32 of the frame sync chapter from the
+derotated symbols, and counts a block as trusted when 18 or more of its labels
+of pilots 1 to 32 lie within 45 degrees of the pilot's. Every handoff must leave 16 cycles after its pass 36
 and equal the reference bit for bit. Each pilot's union write must hold the
 reference's sums and previous symbol at bits 3 to 48 and 97 to 118 and put
 back every other bit. Pilot 35 and a pass 36 that does not restart write
@@ -516,7 +546,7 @@ handoff or union write of the estimator may follow within 16 cycles.
 The frame classification test (``dv/unit/frame_class``) checks the handoffs of
 14 blind and announced carriers against the same reference, bit for bit, and
 takes a block as trusted when each of its pilots came. None of its carriers
-sets the hierarchical bit, so the pilots never settle its loops. It gives B
+sets the hierarchical bit, so the pilots never settle or defer its loops. It gives B
 lowered from 8 to 1 and raised from 1 to 8 in block 3, ``loop_hold`` over
 block 1, and a carrier with B = 2 that misses block 2 and must hand off at
 position 36 of block 3. L is bit 0 of the pass's symbol count. Before the
