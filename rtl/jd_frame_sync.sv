@@ -803,6 +803,7 @@ module jd_frame_sync
       .track_pilot_constellation_s9    (flags_s9.class_constellation),
       .track_pilot_class_known_s9      (track_ctx_s9.class_known),
       .track_pilot_freq_blocks_log2_s9 (freq_blocks_log2_s9),
+      .track_pilot_hierarchical_s9     (info_pipe[9].hierarchical),
       .track_pilot_loop_hold_s9        (info_pipe[9].loop_hold),
       .track_pilot_held_s10            (union_ctx_s10.classifier.verdict.held),
       .track_pilot_found_s10           (block_found_s10),

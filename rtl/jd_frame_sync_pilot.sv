@@ -13,6 +13,7 @@ module jd_frame_sync_pilot
     input  constellation_e                              track_pilot_constellation_s9,
     input  logic                                        track_pilot_class_known_s9,
     input  logic                [                  1:0] track_pilot_freq_blocks_log2_s9,
+    input  logic                                        track_pilot_hierarchical_s9,
     input  logic                                        track_pilot_loop_hold_s9,
     input  logic                                        track_pilot_held_s10,
     input  logic                                        track_pilot_found_s10,
@@ -71,6 +72,7 @@ module jd_frame_sync_pilot
   logic accumulate_s9;
   logic resolve_s9;
   logic store_s9;
+  logic deferring_s9;
   magnitude_t magnitude_i_s9;
   magnitude_t magnitude_q_s9;
 
@@ -214,6 +216,10 @@ module jd_frame_sync_pilot
   assign pilot_track_slip_s9 = ((track_pilot_block_s9 != '0) && pilot_ctx_s9.slipped)
       ? pilot_ctx_s9.rotation : '0;
 
+  // A channel that can defer its first handoff acquires through block B+2
+  assign deferring_s9 = track_pilot_hierarchical_s9
+      & ((track_pilot_mode_s9 == MODE_16QAM) | (track_pilot_mode_s9 == MODE_64QAM));
+
   assign magnitude_i_s9 = magnitude(pilot_ctx_s9.coherent.total.sum_i);
   assign magnitude_q_s9 = magnitude(pilot_ctx_s9.coherent.total.sum_q);
 
@@ -248,7 +254,8 @@ module jd_frame_sync_pilot
       mode_s10 <= track_pilot_mode_s9;
       unidentified_s10 <= (track_pilot_mode_s9 == MODE_BLIND) & ~track_pilot_class_known_s9;
       slip_allowed_s10 <= SLIP_BLOCK_WIDTH'(track_pilot_block_s9)
-          > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1);
+          > (SLIP_BLOCK_WIDTH'(1) << track_pilot_freq_blocks_log2_s9) + SLIP_BLOCK_WIDTH'(1)
+          + SLIP_BLOCK_WIDTH'(deferring_s9);
       step_enable_s10 <= ~track_pilot_loop_hold_s9;
     end
   end
