@@ -35,47 +35,79 @@ over AXI4-Lite and raises one interrupt.
         pending slots with leads, per-channel valid bits
 ```
 
-## Release 1.1.3
+## Release 1.1.4
 
-This is release 1.1.3 of the block. It mends the frequency acquisition and
-the lock detector of release 1.1.2 for loops that still turn or have just
-pulled in at the handoff, and for power targets away from unit energy.
-Release 1.1.2 added the re-estimates after the first handoff and scaled the
-weak test and the lock thresholds to the power target. Release 1.1.1 mended
-the frequency handoff of release 1.1, gave the clock a setup and hold
-uncertainty in the constraints, and counted the context's valid bits and
-queue slot flags in target (d), which is therefore missed. Release 1.1 added
-per-channel I/Q imbalance correction to release 1.0, which had every unit
-and feature that the requirements ask of the first release (the table
-below). The measured results further down are those of the released RTL,
-each with the make target that measured it. The known issues at the end list
-the missed figures, the failing tests and the weaknesses that remain. The
-rest of the requirements' later work (an adaptive equalizer, APSK,
-burst-mode acquisition and pilot-interpolated phase tracking) is not part of
-this release.
+This is release 1.1.4 of the block. It mends two defects of release 1.1.3
+that lose data at legal settings. A hierarchical 16-QAM or nested 64-QAM loop
+that had pulled in could still be stepped by one block's frequency-estimate
+error at its first handoff or at a re-estimate, which cost a nested 64-QAM
+loop at BL·Ts = 1e-3 up to four frames. The timing recovery's history
+samples clipped the symbols above a power target of about 64, so 8PSK at a
+target of 127 slipped and lost every frame. Release 1.1.3 mended the
+frequency acquisition and the lock detector of release 1.1.2 for loops that
+still turn or have just pulled in at the handoff, and for power targets away
+from unit energy. Release 1.1.2 added the re-estimates after the first
+handoff and scaled the weak test and the lock thresholds to the power
+target. Release 1.1.1 mended the frequency handoff of release 1.1, gave the
+clock a setup and hold uncertainty in the constraints, and counted the
+context's valid bits and queue slot flags in target (d), which is therefore
+missed. Release 1.1 added per-channel I/Q imbalance correction to release
+1.0, which had every unit and feature that the requirements ask of the first
+release (the table below). The measured results further down are those of
+the released RTL, each with the make target that measured it. The known
+issues at the end list the missed figures, the failing tests and the
+weaknesses that remain. The rest of the requirements' later work (an
+adaptive equalizer, APSK, burst-mode acquisition and pilot-interpolated
+phase tracking) is not part of this release.
 
-Every frequency handoff, first or later, is now zero to a settled loop: one
-that reports phase lock, or whose lock word is quiet under a full decision
-set or has stayed quiet for four ticks under the hierarchical and nested
-ones. A loop that has pulled in therefore keeps its decisions through the
-first handoff, and a hierarchical loop that still turns keeps its
-re-estimates. The estimator rounds its product terms, so the estimate has no
-bias at low power targets. Three parts now follow the power target: the
-Gardner detector's words (so the timing loop keeps its gain), the level of
-the 8PSK axis decisions in e3 (so 8PSK locks below and above unit energy),
-and the lock detector's error, which it takes whole octaves larger below unit
-energy so that its thresholds stay above the floor of its second moment. At
-a target from -8 to 7 the Gardner words, e3 and the lock detector are
-unchanged, and every channel's output differs from release 1.1.2 only
-through the rounded estimate and the settled loop. No context bit and no
-multiplier were added.
+Every frequency handoff, first or later, is zero to a settled loop. The lock
+detector finds a loop settled when it reports phase lock, when its word is
+quiet under a full decision set, or when it has stayed quiet for four ticks
+under the hierarchical and nested sets. The nested word alone cannot show a
+pulled-in 64-QAM loop at 27 dB, whose mean hovers near its threshold, so a
+hierarchical or nested loop is now also settled on its pilots: the pass at
+pilot 32 finds the block's coherent pilot sum within 11.25 degrees of the
+right rotation, and the block's estimate is below 2^-9 cycle per symbol.
+Frame lock comes at pilot 35 of block 0, so block 1 is the first block whose
+rotation the frame sync resolves, and a loop that pulled in at another
+quadrant before frame lock meets it turned. Such a channel defers its first
+handoff by one block when block B needs a quadrant step, so the handoff is
+judged on pilots that the step has turned back, and it counts block B+2 as
+acquisition in its slip report. Two flags in idle bits of the frame bank
+carry the pilots' judgement from pilot 32 to the first payload symbol, so
+no context bit was added (`doc/spec/freq.rst`, Settled on its pilots and
+Quadrant deferral). QPSK, 8PSK, blind channels, and 16-QAM and 64-QAM
+without hierarchical decisions give the outputs of release 1.1.3.
 
-The tests of this release also present commit requests of one channel in
+The timing recovery now rounds its history samples at a level h that follows
+the power target in the steps of the Gardner words (0 up to a target of 23, 1
+from 24 to 87 and 2 from 88), and scales the interpolant back by 2^h. A
+sample keeps its 9 bits, so the range grows to ±8 signal units at the top
+targets and the context is unchanged (`doc/spec/timing.rst`, History level).
+A channel at a target up to 23 gives the outputs of release 1.1.3. No
+multiplier was added.
+
+In release 1.1.3 the estimator came to round its product terms, so the
+estimate has no bias at low power targets, and three parts came to follow
+the power target: the Gardner detector's words (so the timing loop keeps its
+gain), the level of the 8PSK axis decisions in e3, and the lock detector's
+error, which it takes whole octaves larger below unit energy so that its
+thresholds stay above the floor of its second moment. At a target from -8 to
+7 the Gardner words, e3 and the lock detector are those of release 1.1.2.
+QPSK decides every frame right from the third after frame lock at every
+target from -128 to 127 and reaches phase lock at all of them, but on 2 of
+12 channels at 127 not within the 11 frames of the run. 8PSK decides so
+from -32 to 127, and below it reaches phase lock later, so that 2 to 6 of
+12 channels at -64 to -128 still lose a frame after the third. 8PSK reaches
+phase lock from -128 to 64 and at 80, on some channels at 96, and not at 72,
+88 or 104 to 127, where it still decides right (`make target-sweep`, below).
+
+The tests of release 1.1.3 also present commit requests of one channel in
 the cycle in which another channel's sample applies its commit, which the
 ingress must take: the ingress unit test aims them at exact cycles, and the
 top-level case `top_commit_collide` meets them at the ports by chance
 alignment (`doc/verification.rst`, Commit requests during another channel's
-apply). The RTL is the same as when these tests were added.
+apply).
 
 Since release 1.1.1 the frequency estimate is handed off only from a pilot block that the
 flywheel finds and whose sum is strong, a missed or weak block before the
@@ -95,11 +127,11 @@ chapter gives each cut and what it costs).
 | AXI4-Stream input with an ingress queue that lets other channels pass a waiting one, four-cycle same-channel spacing, credits, discard and count of disabled channels | built, tested |
 | Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear | built, tested, bank proved |
 | Gain control with a log-domain gain through a pending slot, and a one-shot correction from 16 pilots when the first pilots of a frame show a level error of about 4 dB or more | built, tested |
-| Timing recovery: 32-bit NCO with skip and stuff, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector with its words taken at the power target's level, second-order loop | built, tested (mended in release 1.1.3) |
+| Timing recovery: 32-bit NCO with skip and stuff, history samples and Gardner words taken at the power target's level, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested (mended in releases 1.1.3 and 1.1.4) |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
 | Phase detectors e1 to e5 (e2, e4 and e5 scaled by 1/8, e3 in their place on blind channels, e3 against 8PSK axis decisions at the power target's level), full decisions for QPSK, 8PSK, 16-QAM and 64-QAM, hierarchical 16-QAM and ring-based nested 64-QAM decisions, lock detector gated on the e3 error's variance and mean at the power target's level, with loss at the third loud tick | built, tested (mended in release 1.1.3) |
 | Frame sync: differential pilot acquisition, flywheel, rotation resolved from the pilots of a block whose labels match through pilot 32 and corrected by a phase step at the first payload symbol, a step by the constellation's symmetry reported as a slip and any other step as a false-lock correction, and a step to the nearest 11.25 degrees after a held payload | built, tested |
-| Frequency acquisition over one or more pilot blocks of pilots 1 to 34 with rounded product terms, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a settled phase loop, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is not settled | built, tested (mended in releases 1.1.1, 1.1.2 and 1.1.3) |
+| Frequency acquisition over one or more pilot blocks of pilots 1 to 34 with rounded product terms, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a loop that the lock detector or, under hierarchical and nested decisions, the block's pilots find settled, a first handoff deferred by one block when those pilots need a quadrant step, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is not settled | built, tested (mended in releases 1.1.1 to 1.1.4) |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
 | AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
@@ -180,19 +212,22 @@ sign-off runs are in `syn/README.rst`.
 | Blind identification on the model | 2,000 windows per point of the classifier study, with the ceilings | every point within three standard deviations of the parameter chapter, worst 96.35 % (QPSK 10 dB, 2 degrees rms), at most 0.55 % of windows ambiguous at an operating point; noise-only windows ambiguous in 86.30 % at unit power and 100.00 % at power 4.16 | `make test` (`build/model/confusion/result`) |
 | Invariant | channel output alone and among 63 reconfigured channels | bit-identical, for an announced channel on three seeds and for a blind channel | `make test` (`top_isolation_*`, `top_blind_isolation_*`) |
 | Frequency handoff | hierarchical 16-QAM at 20 dB with no offset, B = 1, 4 and 8, 16 channels, two seeds; six imbalanced 64-QAM channels at 27 dB with the corrector; QPSK at 18 dB and 16-QAM at 24 dB with offsets up to 0.002 cycle per symbol and the carrier absent for a whole frame; 16 channels with offsets up to 0.002 and one block | every channel decided right before its handoff stays so, with no slip or correction, on both seeds; the absent frame hands nothing off and every later frame is decided right with FREQ within 2.1e-5 of the offset; the six imbalanced channels pass; eleven of the offset channels lock later than the case's three frames (known issues) | `make test` (`top_handoff_locked`, `_s2`, `top_handoff_image`, `top_handoff_fade`, `top_handoff_offset`) |
-| Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol, 16 channels a run, 16 seeds of 30 frames | all 256 channels reach phase lock, a median of 4 frames after their handoff, 90 % within 8 and all within 13; 490 frames lost in all, at most 11 on a channel; 3 channels lose their first lock (known issues); `top_handoff_turning` locks every channel within its bound of 14 frames and `top_handoff_relock_zero` passes, while `top_handoff_relock` and `_s2` miss their own bound of 5 frames (known issues) | `make handoff-sweep`, `make test` (`top_handoff_turning`, `top_handoff_relock`, `_s2`, `_zero`) |
+| Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol, 16 channels a run, 16 seeds of 30 frames | all 256 channels reach phase lock, a median of 3 frames after their handoff, 90 % within 6 and all within 13; 309 frames lost in all, at most 10 on a channel; 1 channel loses its first lock (known issues); `top_handoff_turning` locks every channel within its bound of 14 frames and `top_handoff_relock_zero` passes, while `top_handoff_relock` and `_s2` miss their own bound of 5 frames (known issues) | `make handoff-sweep`, `make test` (`top_handoff_turning`, `top_handoff_relock`, `_s2`, `_zero`) |
 | Handoff into a loop that has pulled in | 16 64-QAM channels at 27 dB, full decisions, reset loop gains, corrector on, no offset, with and without 1 dB and 5 degrees of imbalance; twelve 64-QAM channels with the imbalance starting just ahead of a frame | every channel decided right ahead of its first framed frame keeps every later frame, the handoff frame included; every channel of the second case locks within 2 frames of its handoff | `make test` (`top_handoff_pulled_in`, `_image`, `top_handoff_image_relock`) |
 | Handoff away from unit energy | QPSK at 20 dB (offsets within ±0.002) and 14 dB (0.01 to 0.03) at power targets of -7.5 to -12 dB; QPSK at 14 dB at -3 to -6 dB with offsets of 0.01 to 0.03 (two cases); 8PSK at 20 dB at -3 to -6, -10.5 to -12 and +1.5 to +6 dB | every channel locks within its case's bound (2 to 4 frames for QPSK, 4, 8 and 2 for 8PSK, following the loop bandwidth at the level) and decides every later frame right | `make test` (`top_handoff_low_target`, `_offset`, `_6db`, `top_handoff_weak`, `top_handoff_8psk_low`, `_edges`, `_high`) |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 134 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
+| Handoff into a pulled-in hierarchical or nested loop | 16 channels 1, 5, ... 61: hierarchical 16-QAM at 20 dB and nested 64-QAM at 27 dB, reset loop gains and BL·Ts = 1e-3 in turn, no offset, each starting 48 symbols ahead of a frame start | every channel decided right ahead of its first framed frame keeps every frame from the handoff frame on, with no slip or correction; on seeds 1 to 21 of the same case every channel keeps its frames as well, where release 1.1.3 lost frames on 7 of them (seeds 7, 10, 13, 16, 18, 19 and 21, each run with its seed outside `make test`) | `make test` (`top_handoff_nested`) |
+| High power targets | 8PSK and QPSK at 20 dB at targets 64, 88, 104 and 127, offsets within ±0.002 cycle per symbol, 10 frames | every channel decides every frame right from the second after frame lock, with no slip or correction; QPSK reaches phase lock at every target and 8PSK at 64 | `make test` (`top_handoff_high_target`) |
+| Decisions and phase lock against the power target | QPSK and 8PSK at 20 dB, 4 channels each, targets -128, -96, -64, -32, 0, 24, 48, 64, 72, 80, 88, 96, 104, 112, 120 and 127, seeds 301 to 303 | QPSK: 12 of 12 channels decide every frame right from the third at every target and lock, except 2 of 12 at 127 that do not lock within the run; 8PSK: 12 of 12 decide right from -32 to 127, and 10, 10 and 6 of 12 at -64, -96 and -128, where phase lock comes up to 5 frames after frame lock; 8PSK locks at every target from -128 to 64 and at 80, on 4 of 12 channels at 96, and on none at 72, 88 and 104 to 127 | `make target-sweep TARGET_SWEEP_TARGETS="-128 -96 -64 -32 0 24 48 64 72 80 88 96 104 112 120 127"` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 136 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,232 of 4,303), 97.7 % branches (1,835 of 1,879), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 176 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 88 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide` | 82 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
 | Negative assertion tests | 239 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs) | `make negative` |
-| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +54 ps (the frequency estimator's vectoring CORDIC and the 8PSK demapper's partial products) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 138,463 cells, 30,885 registers, 40,731 um2 (66 macros) | `make synth` |
-| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +156.4 ps and hold +36.6 ps at WC, setup +1,251.0 ps and hold +7.1 ps at BC | `make pnr` |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 211 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
+| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +61 ps (the status RAM's update row and the frequency estimator's vectoring CORDIC) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 138,957 cells, 30,904 registers, 40,783 um2 (66 macros) | `make synth` |
+| Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +170.9 ps and hold +37.5 ps at WC, setup +1,294.1 ps and hold +8.0 ps at BC | `make pnr` |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 302 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
