@@ -855,23 +855,17 @@ seeds 161 to 163 of ``top_handoff_high_target``, run the same way, the 8PSK
 channel at 127 fails every time and the QPSK channel at 127 of seed 161 has
 3 label errors in frame 9.
 
-The planted faults 104 to 117 (``dv/mutants/README.rst``) each drop one term
+The planted faults 104 to 114 (``dv/mutants/README.rst``) each drop one term
 of the pilots' judgement, the quadrant deferral, the slip window or the
-history level, once against its unit test and once against one of these
-cases. They were run with ``python3 dv/mutants/run.py --units
-dv/mutants/units.txt --ids``, which first found both cases passing without a
-fault. ``top_handoff_nested`` catches the dropped pilot-settled term (105)
-and the removed deferral (111), and ``top_handoff_high_target`` catches the
-history level dropped from the NCO's rounding (115) and from the Farrow
-output (117). Faults 107, 109 and 113 survive ``top_handoff_nested``,
-because no pass of the case meets their terms. No pass that read its pilots
-aligned hands off an estimate of 2\ :sup:`-9` cycle per symbol or more, no
-pass after block B reads the quadrant flag before its first handoff, and no
-hierarchical or nested channel resolves a step in block B+2. The frequency
-unit test catches the first two (106 and 108). The third also survives the
-frame unit test (112), which has no hierarchical carrier, and so does the
-drawn fault 97 in the coherent pilot sum, which that test's carriers at unit
-energy never bring to half its range.
+history level, against its unit test and, where one of these cases reaches
+the term, against that case. They were run with ``python3 dv/mutants/run.py
+--units dv/mutants/units.txt --ids``, which first found both cases passing
+without a fault. ``top_handoff_nested`` catches the dropped pilot-settled
+term (105) and the removed deferral (109), and ``top_handoff_high_target``
+catches the history level dropped from the NCO's rounding (112) and from the
+Farrow output (114). No pass of ``top_handoff_nested`` meets the estimate
+bound, the deferral's ``blocks`` = B term or the slip window of block B+2,
+so only the unit tests show those terms.
 
 Blind channels
 --------------
