@@ -855,6 +855,18 @@ seeds 161 to 163 of ``top_handoff_high_target``, run the same way, the 8PSK
 channel at 127 fails every time and the QPSK channel at 127 of seed 161 has
 3 label errors in frame 9.
 
+The planted faults 104 to 114 (``dv/mutants/README.rst``) each drop one term
+of the pilots' judgement, the quadrant deferral, the slip window or the
+history level, against its unit test and, where one of these cases reaches
+the term, against that case. They were run with ``python3 dv/mutants/run.py
+--units dv/mutants/units.txt --ids``, which first found both cases passing
+without a fault. ``top_handoff_nested`` catches the dropped pilot-settled
+term (105) and the removed deferral (109), and ``top_handoff_high_target``
+catches the history level dropped from the NCO's rounding (112) and from the
+Farrow output (114). No pass of ``top_handoff_nested`` meets the estimate
+bound, the deferral's ``blocks`` = B term or the slip window of block B+2,
+so only the unit tests show those terms.
+
 Blind channels
 --------------
 
