@@ -924,6 +924,15 @@ of its pilots came, because its labels match far above the threshold.
        turn reports a correction with a rotation of 1 in 90-degree units
    * - steps in acquisition
      - a turn within acquisition is corrected and reported as neither
+   * - block B+2
+     - three carriers at 40 dB without offset turn by 90 degrees after block
+       B+1. On a 16-QAM carrier with ``hierarchical`` set (B = 1) and a 64-QAM
+       carrier with it set (B = 2), block B+2 corrects the turn and reports
+       nothing, and a second turn after block B+2 is reported once as a slip by
+       block B+3. On a 16-QAM carrier without the bit, block B+2 reports the
+       turn as a slip. The reference takes A as B+1, or B+2 for a pass at
+       position 32 announced as 16-QAM or 64-QAM with ``hierarchical`` set, and
+       the run must resolve each turn in its planned block
    * - untrusted block
      - a noise-free QPSK carrier turned by 90 degrees before a pilot block
        with 18 matches, 16 of them through pilot 32, keeps lock and gets no

@@ -3,7 +3,7 @@ module tb_frame;
   import jd_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int NUM_CARRIERS = 41;
+  localparam int NUM_CARRIERS = 44;
   localparam int RUN_FRAMES = 9;
   localparam int SLIP_FRAME = 6;
   localparam int SLIP_POSITION = 700;
@@ -52,6 +52,14 @@ module tb_frame;
   // at 40 dB, so their first resolved block is judged a quadrant step away or just beside one
   localparam int QUADRANT_RESIDUALS[9] = '{6, 7, 8, 9, 15, 16, 23, 24, 25};
   localparam int RESIDUAL_SECTORS = 32;
+
+  // Carriers 41 to 43 turn by 90 degrees after block B+1 of their lock. On the hierarchical
+  // 16-QAM carrier (B = 1) and the nested 64-QAM carrier (B = 2) block B+2 is still acquisition,
+  // so they turn again after it and block B+3 reports the slip. The 16-QAM carrier without the
+  // bit reports its first turn.
+  localparam int LATE_CARRIERS[3] = '{41, 42, 43};
+  localparam bit LATE_HIERARCHICAL[3] = '{1'b1, 1'b1, 1'b0};
+  localparam int LATE_TURNS[3] = '{2, 2, 1};
 
   // Outcomes of the pilots' alignment at position 32, by trust and residual r32
   typedef enum int {
@@ -160,6 +168,9 @@ module tb_frame;
   constellation_mode_e commit_mode[NUM_CARRIERS];
   bit commit_done[NUM_CARRIERS];
   bit early_done;
+  int late_turns[NUM_CARRIERS];
+  int late_steps[NUM_CARRIERS][$];
+  int late_reports[NUM_CARRIERS][$];
   bit untrusted_done;
   bit boundary_done;
   int frames_sent[NUM_CARRIERS];
@@ -380,7 +391,10 @@ module tb_frame;
         MODE_QPSK,
         MODE_16QAM,
         MODE_64QAM,
-        MODE_QPSK
+        MODE_QPSK,
+        MODE_16QAM,
+        MODE_64QAM,
+        MODE_16QAM
     };
     real phases[NUM_CARRIERS] = '{
         100.0,
@@ -423,7 +437,10 @@ module tb_frame;
         185.625,
         264.375,
         275.625,
-        286.875
+        286.875,
+        0.0,
+        0.0,
+        0.0
     };
     real offsets[NUM_CARRIERS] = '{
         0.0,
@@ -442,6 +459,9 @@ module tb_frame;
         0.0,
         0.0,
         -0.03,
+        0.0,
+        0.0,
+        0.0,
         0.0,
         0.0,
         0.0,
@@ -509,6 +529,9 @@ module tb_frame;
         0.0,
         0.0,
         0.0,
+        0.0,
+        0.0,
+        0.0,
         0.0
     };
     // Outcome of each turn by the symmetry rules: 0 none, 1 slip, 2 correction. A blind carrier
@@ -554,7 +577,10 @@ module tb_frame;
         0,
         0,
         0,
-        0
+        0,
+        1,
+        1,
+        1
     };
     real es_n0_db[NUM_CARRIERS] = '{
         10.0,
@@ -597,6 +623,9 @@ module tb_frame;
         40.0,
         40.0,
         40.0,
+        40.0,
+        40.0,
+        40.0,
         40.0
     };
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -623,7 +652,10 @@ module tb_frame;
           configs[c].frame_miss_limit = (DAMAGED_MATCHES[k] < FRAME_CONFIRM_THRESHOLD) ? 3'd0 : 3'd1;
         end
       end
-      configs[c].freq_blocks_log2 = (c == 6) ? 2'd1 : 2'd0;
+      configs[c].freq_blocks_log2 = (c == 6 || c == LATE_CARRIERS[1]) ? 2'd1 : 2'd0;
+      foreach (LATE_CARRIERS[k]) begin
+        if (c == LATE_CARRIERS[k]) configs[c].hierarchical = LATE_HIERARCHICAL[k];
+      end
       check_rotation[c] = (offsets[c] == 0.0);
       slip_degrees[c] = slip_sizes[c];
       slip_kind[c] = (c == UNTRUSTED_CARRIER) ? 1 : kinds[c];
@@ -643,12 +675,18 @@ module tb_frame;
     expect_t e;
     int block_length;
     constellation_mode_e mode;
+    int acquisition_blocks;
     bit detect;
     int matches_resolved;
     symbol_count_t first_count;
     e = expects[c];
     block_length = 1 << configs[c].freq_blocks_log2;
     mode = record.rotated.configuration.constellation_mode;
+
+    // Count blocks 1 to B+1 as acquisition, and B+2 too on an announced hierarchical 16-QAM or
+    // nested 64-QAM channel, which can defer its first handoff by a block
+    acquisition_blocks = block_length + 1
+        + int'(record.rotated.configuration.hierarchical && mode inside {MODE_16QAM, MODE_64QAM});
 
     if (pilot && tp == 0) e.run = 1;
     else if (pilot && tp == e.run) e.run++;
@@ -763,10 +801,16 @@ module tb_frame;
         end
         // Classify against the stored symmetry, or as a correction on a blind carrier that
         // has had no winner
-        if (e.blocks > block_length + 1 && record.step != 0) begin
+        if (e.blocks > acquisition_blocks && record.step != 0) begin
           if (mode == MODE_BLIND && !class_known[c]) record.correction_event = 1'b1;
           else if (record.step % (e.octant_symmetry ? 2 : 4) == 0) record.slip_event = 1'b1;
           else record.correction_event = 1'b1;
+        end
+        foreach (LATE_CARRIERS[k]) begin
+          if (c == LATE_CARRIERS[k] && record.step != 0) begin
+            late_steps[c].push_back(e.blocks - block_length);
+            late_reports[c].push_back(record.slip_event);
+          end
         end
         e.rotation = record.rotation;
         e.slip = record.slip_event ? record.rotation : 0;
@@ -850,6 +894,16 @@ module tb_frame;
       boundary_done = 1'b1;
       $display("carrier %0d: carrier turns by %0.1f degrees before its boundary block", c,
                UNTRUSTED_TURN);
+    end
+    // Turn the late carriers after blocks B+1 and B+2
+    foreach (LATE_CARRIERS[k]) begin
+      if (c == LATE_CARRIERS[k] && late_turns[c] < LATE_TURNS[k] && expects[c].locked
+          && expects[c].blocks == (1 << configs[c].freq_blocks_log2) + 1 + late_turns[c]
+          && carriers[c].position == SLIP_POSITION) begin
+        carriers[c].phase_degrees += 90.0;
+        late_turns[c]++;
+        $display("carrier %0d: carrier turns by 90 degrees after block %0d", c, expects[c].blocks);
+      end
     end
     // Turn carrier 8 after the first resolved block, which is still acquisition
     if (c == 8 && !early_done && expects[c].locked && expects[c].blocks == 1
@@ -1448,6 +1502,35 @@ module tb_frame;
              ));
       if (c != HELD_CARRIER && c != SILENT_CARRIER && held_frames[c] != 0)
         $display("channel %0d: %0d held frames", c, held_frames[c]);
+      // Expect each late turn resolved in its block, unreported in block B+2 of a hierarchical or
+      // nested carrier and reported as a slip otherwise
+      foreach (LATE_CARRIERS[k]) begin
+        if (c != LATE_CARRIERS[k]) continue;
+        foreach (late_steps[c][n]) begin
+          $display("channel %0d: late step in block B+%0d, reported %0d", c, late_steps[c][n],
+                   late_reports[c][n]);
+        end
+        if (late_turns[c] != LATE_TURNS[k] || late_steps[c].size() != LATE_TURNS[k])
+          fail($sformatf(
+               "channel %0d: %0d late turns made and %0d steps resolved, %0d planned",
+               c,
+               late_turns[c],
+               late_steps[c].size(),
+               LATE_TURNS[k]
+               ));
+        else begin
+          foreach (late_steps[c][n]) begin
+            if (late_steps[c][n] != 2 + n || late_reports[c][n] != (!LATE_HIERARCHICAL[k] || n > 0))
+              fail($sformatf(
+                   "channel %0d: late step %0d in block B+%0d, reported %0d",
+                   c,
+                   n,
+                   late_steps[c][n],
+                   late_reports[c][n]
+                   ));
+          end
+        end
+      end
       if ((c == 4 || c == 23) && !commit_done[c])
         fail($sformatf("channel %0d: commit within the pilot block never made", c));
       if (check_rotation[c] && steps_seen[c] != steps_expected[c])
