@@ -2513,15 +2513,18 @@ The cover points of this plan are covergroups, collected by ``make coverage``
 as ``dv/coverage/README.rst`` describes. The top-level testbench samples them
 from its own view of the block: the plant's settings, the host's transactions
 at the AXI4-Lite port and the beats at the stream ports. The configuration of
-a channel is the CFG_MODE value that the host last committed. Events inside
-a unit that the ports cannot show are sampled in the unit testbenches of the
-phase detector, the classifier and the register block, from their stimulus
-and their reference models. ``make coverage`` fails when a bin below has no
+a channel is the CFG_MODE and CFG_GAIN values that the host last committed.
+Events inside a unit that the ports cannot show are sampled in the unit
+testbenches of the phase detector, the classifier and the register block,
+from their stimulus and their reference models. The pilots' flags that the
+pass at position 36 reads, and the deferred and zeroed frequency handoffs
+that follow from them, are such events, but no unit testbench samples them
+into a covergroup, so the plan has no bin for them. ``make coverage`` fails when a bin below has no
 hit in a passing run, so a scenario that fails its own checks adds nothing,
 unless the bin is listed with its reason in
 ``dv/coverage/known_missed_bins.tsv``. Such a bin is reported as a known
 miss, and the target fails once it is hit, so that the list only shrinks.
-No bin is listed there now.
+One bin is listed there now (`Frequency handoff and timing history`_).
 The last column names the runs that hit each bin, and
 ``build/coverage/report.txt`` gives every count.
 
@@ -2573,6 +2576,44 @@ before the frame start and on the frame start itself.
      - ``top_skip_pilot`` and ``top_skip_payload``, the only scenarios
        that time the beats. The first places its events on the first pilot
        symbol, the second on the first payload symbol
+
+Frequency handoff and timing history
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cg_history`` is sampled on every output beat, each of which carries the
+symbol of a strobe pass, with the history level h that the timing recovery
+takes from the power target of the committed CFG_GAIN (timing recovery
+chapter, History level). ``cg_late_step`` is sampled in the handoff
+scenario, which reads STATUS, EVENT and LOCK_COUNT of every channel once in
+every frame. Block k is the k-th frame after the first one read with frame
+lock, as the scenario places the handoff, and the count stops at a frame
+that was not read or at a loss of frame lock. A step is counted when the
+read of block B+2 of a channel announced as 16-QAM or 64-QAM with the
+hierarchical bit shows a rotation in STATUS[7:5] and EVENT shows neither a
+slip nor a correction. A step under 45 degrees reads 0 in STATUS[7:5] and is
+not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Covergroup
+     - Bins
+     - Hit by
+   * - ``cg_history``
+     - history level 0, 1 and 2, 3 bins
+     - 0: every case at the reset target. 1: ``top_handoff_8psk_high``
+       (targets 32 and 64) and ``top_handoff_high_target`` (64). 2:
+       ``top_handoff_high_target`` (88, 104 and 127)
+   * - ``cg_late_step``
+     - a step corrected and not reported in block B+2, on a hierarchical
+       16-QAM or a nested 64-QAM channel, 2 bins
+     - hierarchical: ``top_handoff_turning``, whose turning loops pull in
+       late. Nested: no case, and the bin is listed in
+       ``known_missed_bins.tsv``. Only the handoff cases read the status in
+       every frame, and ``top_handoff_nested`` is the only one of them with
+       nested channels. The frame unit test shows the same step of a nested
+       carrier corrected and not reported
 
 Streams and rates
 ~~~~~~~~~~~~~~~~~

@@ -34,6 +34,8 @@ logic [3:0] cover_w_strobe;
 // Configuration written by the host, as the shadow and as last committed
 logic [31:0] cover_shadow_mode[COVER_CHANNELS];
 logic [31:0] cover_active_mode[COVER_CHANNELS];
+logic [31:0] cover_shadow_gain[COVER_CHANNELS];
+logic [31:0] cover_active_gain[COVER_CHANNELS];
 
 // Sampled values
 int cover_access_register;
@@ -220,19 +222,28 @@ always @(posedge clk) begin
   end
 end
 
-// Keep the shadow mode and copy it on a COMMIT write
+// Keep the shadow mode and gain and copy them on a COMMIT write
 function automatic void cover_note_write(input int channel, input int register);
   if (register == COVER_REG_CHANNEL + 1 && cover_w_strobe == 4'hF)
     cover_shadow_mode[channel] = cover_w_data;
-  if (register == COVER_REG_CHANNEL && cover_w_strobe[1] && cover_w_data[8])
+  if (register == COVER_REG_CHANNEL + 4) begin
+    for (int b = 0; b < 4; b++) begin
+      if (cover_w_strobe[b]) cover_shadow_gain[channel][8*b+:8] = cover_w_data[8*b+:8];
+    end
+  end
+  if (register == COVER_REG_CHANNEL && cover_w_strobe[1] && cover_w_data[8]) begin
     cover_active_mode[channel] = cover_shadow_mode[channel];
+    cover_active_gain[channel] = cover_shadow_gain[channel];
+  end
 endfunction
 
-// Take the reset value of CFG_MODE
+// Take the reset values of CFG_MODE and CFG_GAIN
 function automatic void cover_reset_modes();
   for (int c = 0; c < COVER_CHANNELS; c++) begin
     cover_shadow_mode[c] = 32'h0000_0621;
     cover_active_mode[c] = 32'h0000_0621;
+    cover_shadow_gain[c] = 32'h0200_1000;
+    cover_active_gain[c] = 32'h0200_1000;
   end
 endfunction
 

@@ -58,6 +58,8 @@ int cover_reset_port;
 int cover_iq_update;
 int cover_iq_rate;
 int cover_iq_clamp;
+int cover_history_level;
+int cover_late_step_set;
 
 // Channel state seen at the output
 int cover_last_constellation[COVER_CHANNELS];
@@ -66,6 +68,11 @@ bit cover_start_tracking[COVER_CHANNELS];
 bit cover_payload_next[COVER_CHANNELS];
 bit cover_last_phase_lock[COVER_CHANNELS];
 longint cover_last_accept[COVER_CHANNELS];
+
+// First frame polled with frame lock, last frame polled and frame lock losses, per channel
+longint cover_poll_locked[COVER_CHANNELS];
+longint cover_poll_last[COVER_CHANNELS];
+int cover_poll_losses[COVER_CHANNELS];
 
 // Stream windows
 int cover_window_cycles = 0;
@@ -207,6 +214,18 @@ covergroup cg_iq;
   }
 endgroup
 
+covergroup cg_history;
+  cp_level: coverpoint cover_history_level {
+    bins level0 = {0}; bins level1 = {1}; bins level2 = {2};
+  }
+endgroup
+
+covergroup cg_late_step;
+  cp_set: coverpoint cover_late_step_set {
+    bins hierarchical = {COVER_SET_HIERARCHICAL}; bins nested = {COVER_SET_NESTED};
+  }
+endgroup
+
 cg_decision cover_decision = new();
 cg_transition cover_transition = new();
 cg_input cover_input = new();
@@ -215,6 +234,8 @@ cg_slip cover_slip = new();
 cg_timing_event cover_timing = new();
 cg_reset cover_reset = new();
 cg_iq cover_iq = new();
+cg_history cover_history = new();
+cg_late_step cover_late_step = new();
 
 // Decision set and detector of a committed CFG_MODE
 function automatic int cover_set_of(input logic [31:0] mode, input int constellation);
@@ -226,6 +247,13 @@ endfunction
 
 function automatic int cover_detector_of(input logic [31:0] mode);
   return mode[6:4] > 3'd4 ? 2 : int'(mode[6:4]);
+endfunction
+
+// Timing history level of a committed CFG_GAIN, from its power target
+function automatic int cover_history_of(input logic [31:0] gain);
+  int target;
+  target = int'($signed(gain[23:16]));
+  return target >= 88 ? 2 : target >= 24 ? 1 : 0;
 endfunction
 
 // Follow frames and constellations on the output beats
@@ -240,6 +268,8 @@ function automatic void cover_output_beat(input int channel, input logic [8:0] u
   phase_lock = user[4];
   frame_lock = user[5];
   mode = cover_active_mode[channel];
+  cover_history_level = cover_history_of(cover_active_gain[channel]);
+  cover_history.sample();
   if (frame_start) begin
     cover_start_locked[channel]   = frame_lock;
     cover_start_tracking[channel] = cover_last_phase_lock[channel] && phase_lock;
@@ -295,6 +325,40 @@ function automatic void cover_iq_read(input int channel, input int update, input
   cover_iq.sample();
 endfunction
 
+// Sample a step that block B+2 of an announced hierarchical 16-QAM or nested 64-QAM channel
+// resolved without a report, from the handoff scenario's poll of every frame. Block k is the k-th
+// frame after the first one polled with frame lock, as the scenario places the handoff.
+function automatic void cover_handoff_poll(input int channel, input longint frame,
+                                           input logic [31:0] status, input logic [31:0] events,
+                                           input logic [31:0] lock_count);
+  logic [31:0] mode;
+  int set;
+  longint block;
+  mode = cover_active_mode[channel];
+
+  // Restart the count on a poll without frame lock, and give it up on a gap or a loss
+  if (!status[1]) begin
+    cover_poll_locked[channel] = -1;
+  end else if (cover_poll_locked[channel] == -1) begin
+    cover_poll_locked[channel] = frame;
+    cover_poll_losses[channel] = int'(lock_count[31:16]);
+  end else if (frame != cover_poll_last[channel] + 1
+               || int'(lock_count[31:16]) != cover_poll_losses[channel]) begin
+    cover_poll_locked[channel] = -2;
+  end
+  cover_poll_last[channel] = frame;
+  if (cover_poll_locked[channel] < 0 || mode[2:0] == 3'd0) return;
+
+  // Take a rotation in STATUS[7:5] with neither a slip nor a correction event
+  set   = cover_set_of(mode, int'(mode[2:0]) - 1);
+  block = frame - cover_poll_locked[channel];
+  if (set != COVER_SET_FULL && block == (longint'(1) << mode[13:12]) + 2 && status[7:5] != 3'd0
+      && !events[3] && !events[6]) begin
+    cover_late_step_set = set;
+    cover_late_step.sample();
+  end
+endfunction
+
 function automatic void cover_reset_channels();
   for (int c = 0; c < COVER_CHANNELS; c++) begin
     cover_last_constellation[c] = -1;
@@ -303,6 +367,9 @@ function automatic void cover_reset_channels();
     cover_payload_next[c] = 0;
     cover_last_phase_lock[c] = 0;
     cover_last_accept[c] = -1;
+    cover_poll_locked[c] = -1;
+    cover_poll_last[c] = -1;
+    cover_poll_losses[c] = 0;
   end
 endfunction
 

@@ -52,6 +52,7 @@ task automatic handoff_poll(input int channel, input longint frame);
   handoff_poll_lock_counts[channel].push_back(lock_count);
   handoff_poll_corrections[channel].push_back(corrections);
   handoff_poll_slip_reports[channel].push_back(slip_reports[channel]);
+  cover_handoff_poll(channel, frame, status, events, lock_count);
   $display(
       "handoff: channel %0d frame %0d STATUS %08x FREQ %0.6f EVENT %02x LOCK_COUNT %08x CORRECTION_COUNT %0d",
       channel, frame, status, freq_value(freq), events, lock_count, corrections);

@@ -585,6 +585,15 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   but which Verilator does not count) and
   `jd_classifier.sv` (branches, 89.3 %, the `if` arms that end in `return` in
   `round_turn` and `signed_term`, which Verilator does not count either).
+- The covergroup bin `cg_late_step.cp_set.nested`, a step corrected and not
+  reported in block B+2 of a nested 64-QAM channel, is hit by no passing
+  case and is listed in `dv/coverage/known_missed_bins.tsv`. Only the handoff
+  cases sample it, and the nested channels of `top_handoff_nested` take no
+  step there. The coverage row of the measured results predates
+  `cg_history` and `cg_late_step`, whose five bins were measured over six
+  handoff cases only (`dv/coverage/README.rst`, Results). The pilots'
+  flags at position 36 and the deferred and zeroed handoffs have no bin,
+  because the ports do not show them.
 - `top_skip_pilot` and `top_skip_payload` place the plant's NCO events
   exactly before the first pilot symbol and the first payload symbol by
   computation. The design's own NCO event of the same kind falls within 12
