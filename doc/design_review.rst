@@ -726,3 +726,67 @@ brought to the revised rule.
      - Medium
      - Below unit energy the lock detector takes the error 2\ :sup:`n` larger for n whole octaves of amplitude and scales the thresholds by the remaining k of -3 to 0.
      - ``lock`` unit test (8PSK held at 3 degrees at -128), ``top_handoff_8psk_edges``, model self-test
+
+Pilot-settled handoff and history level review
+----------------------------------------------
+
+The changes that settle a hierarchical or nested loop on its pilots, defer
+its first handoff when block B needs a quadrant step, and take the timing
+history at a level that follows the power target were reviewed before their
+RTL, each by a reviewer who had only the requirements and the changed
+chapters. The first review saw the pilots' judgement and the history level,
+the second the quadrant deferral, which the first design's top-level run
+made necessary: frame lock comes at pilot 35 of block 0, so the first block
+whose rotation is resolved is the block of a first handoff with B = 1, and a
+loop that pulled in at another quadrant met it with its pilots turned. The
+figures in the first column come from the reviewers' own scripts of the
+chapters' arithmetic, not from the project's models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - A loop that turns by a whole number of cycles per frame (about 6.8e-4 or 1.36e-3 cycle per symbol) meets every pilot block at the phase of the one before, so once a step has aligned it its pilots read aligned at every block and it loses its re-estimates. In the reviewer's loop model such loops took 7 to 14 frames to come within 3e-5 of the carrier, against at most 6.
+     - Medium
+     - A bound of 2^-10 cycle per symbol was tried against it and dropped, because at 20 dB it lies two deviations out and would step pulled-in hierarchical 16-QAM loops, which lose frames to it. Handing off an eighth of the estimate instead of zero was rejected, because a step of 9e-5 cycle per symbol costs a nested 64-QAM loop at BL·Ts = 1e-3 hundreds of decisions. The bound stays at 2^-9 and the case is stated in the chapter and the known issues.
+     - ``make handoff-sweep`` (median 3 frames to lock, all within 13), ``top_handoff_turning``
+   * - The plan added no test for either mend, and left the unit-test text and references of the estimator, the frame sync and the timing recovery describing the old rules.
+     - Medium
+     - The references model both rules and the unit-test paragraphs were rewritten, with top-level cases for both defects.
+     - ``freq`` unit test (ninth and tenth trials), ``frame`` unit test (both flags at r32 of 0, 1, 6 to 9, 15, 16, 23 to 25, 30 and 31, untrusted blocks, the B+2 window), ``timing`` unit test (every level, saturated samples, acquisition at 24, 87, 88 and 127), ``top_handoff_nested``, ``top_handoff_high_target``, model self-test
+   * - A commit across two steps of the history level scales the older samples by 4 or 1/4, not 2.
+     - Low
+     - The chapter gives the factor and where the mixed interpolants fall.
+     - ``timing`` unit test (a channel whose target changes with every pass)
+   * - The jitter, clipping and bound figures of the first text were wrong or overstated.
+     - Low
+     - Reworded with the reviewer's figures, marked as reckoned.
+     - review of the chapters
+   * - The flag's text said it equals a zero step in every mode and that the block needs no step, which fails for an untrusted block and for QPSK and 8PSK.
+     - Low
+     - Reworded for the 16-QAM and 64-QAM modes, the only ones that read it.
+     - ``frame`` unit test
+   * - A turning loop whose handoff is deferred can pull in during block B+1 at any of four rotations, which block B+2 resolves and the frame sync reported as a slip or correction, in about 14 % of these acquisitions.
+     - High
+     - A hierarchical or nested 16-QAM or 64-QAM channel counts block B+2 as acquisition. A real slip in that block is corrected but not reported, which the known issues state.
+     - ``frame`` unit test (steps in block B+2 and B+3 of hierarchical, nested and plain carriers), planted fault 110
+   * - A pulled-in loop that slips a quadrant in a later frame reads its next block turned and takes that block's re-estimate.
+     - Medium
+     - No change. A later quadrant slip is a disturbance, and treating turned pilots as settled would cost loops that turn by a quarter cycle per frame every re-estimate. Stated in the chapter and the known issues.
+     - none
+   * - The deferral asks for ``blocks`` equal to B, so it misses a block B that is missed, weak, untrusted or under ``loop_hold``, and raising B can defer twice.
+     - Medium
+     - No change, because a stored deferral needs a context bit. Stated in the chapter and the known issues.
+     - ``freq`` unit test (a turned block at blocks above B, B raised after a handoff)
+   * - The whole-cycle loops of the first row are aligned by the deferred block's step too, which raises their share from one block in sixteen to four.
+     - Medium
+     - Stated in the chapter.
+     - none
+   * - With B = 8 a deferred sum spans nine blocks and saturates from a target of about 88, and the chapter's "one block in four" for a quadrant should read three in sixteen.
+     - Low
+     - Both are in the chapter.
+     - review of the chapters

@@ -817,8 +817,7 @@ many channels decided every frame right from the third on and the frames from
 frame lock to the first phase lock. It fails when a channel decided a frame
 wrong or a run was not bit-exact with the model.
 
-Both cases fail on the design, bit-exact with the model in both simulators,
-and are listed as known failures. The figures come from
+Both cases pass, bit-exact with the model. The figures come from
 ``make build/top/top_handoff_nested/result`` and
 ``make build/top/top_handoff_high_target/result``.
 
@@ -831,29 +830,20 @@ and are listed as known failures. The figures come from
      - Result
    * - ``top_handoff_nested``
      - 10
-     - 15 of 16 channels qualify. Channel 45 (nested 64-QAM at 0x33EB) loses
-       frames 3 to 5, whose output matches no transmitted frame, and frame 6
-       with 201 label errors, from its handoff in frame 3 on, with two
-       false-lock corrections. Channel 61 (nested 64-QAM at 0x33EB) loses
-       frame 3, the first re-estimate after its handoff, with one
-       correction. The 13 other channels keep every frame. The run takes
-       about 24 s in the simulator and 116 s in Verilator.
+     - 15 of 16 channels qualify, and each keeps every frame from its
+       handoff frame on with no slip or correction. The run takes about
+       26 s in the simulator.
    * - ``top_handoff_high_target``
      - 1
-     - Channel 31 (8PSK at target 127) slips 7 times, and none of its 8
-       locked frames from frame 3 on matches its transmitted frame. The
-       other seven channels decide every frame right. 8PSK at 64 and QPSK
-       at 64, 88 and 104 reach phase lock in the frame of frame lock or the
-       one after it, while 8PSK at 88, 104 and 127 and QPSK at 127 never
-       do. The run takes about 19 s in the simulator and 91 s in Verilator.
+     - Every channel decides every frame from frame 3 on right, with no slip
+       or correction. QPSK reaches phase lock at every target, in the frame
+       of frame lock or the one after it, and 8PSK at 64. 8PSK at 88, 104
+       and 127 decides right without phase lock. The run takes about 19 s in
+       the simulator.
 
-Seeds 2 to 21 of ``top_handoff_nested``, run by hand with the same
-settings, fail in 7 of the 20 runs, on 6 of 46 qualifying nested 64-QAM
-channels at 0x33EB and on 2 of 75 qualifying hierarchical 16-QAM channels at
-0x33EB. None of the 129 qualifying channels at the reset gains fails. On
-seeds 161 to 163 of ``top_handoff_high_target``, run the same way, the 8PSK
-channel at 127 fails every time and the QPSK channel at 127 of seed 161 has
-3 label errors in frame 9.
+Seeds 1 to 21 of ``top_handoff_nested``, each run by hand with the same
+settings, all pass: 263 of their 336 channels qualify, and every one keeps
+its frames.
 
 The planted faults 104 to 114 (``dv/mutants/README.rst``) each drop one term
 of the pilots' judgement, the quadrant deferral, the slip window or the

@@ -215,7 +215,7 @@ sign-off runs are in `syn/README.rst`.
 | Phase lock after a one-block handoff (no target of the requirements; the bound the re-estimates reach) | hierarchical 16-QAM at 20 dB, BL·Ts = 1e-3, B = 1, 0.25 to 0.35 of full scale, offsets uniform in ±0.002 cycle per symbol, 16 channels a run, 16 seeds of 30 frames | all 256 channels reach phase lock, a median of 3 frames after their handoff, 90 % within 6 and all within 13; 309 frames lost in all, at most 10 on a channel; 1 channel loses its first lock (known issues); `top_handoff_turning` locks every channel within its bound of 14 frames and `top_handoff_relock_zero` passes, while `top_handoff_relock` and `_s2` miss their own bound of 5 frames (known issues) | `make handoff-sweep`, `make test` (`top_handoff_turning`, `top_handoff_relock`, `_s2`, `_zero`) |
 | Handoff into a loop that has pulled in | 16 64-QAM channels at 27 dB, full decisions, reset loop gains, corrector on, no offset, with and without 1 dB and 5 degrees of imbalance; twelve 64-QAM channels with the imbalance starting just ahead of a frame | every channel decided right ahead of its first framed frame keeps every later frame, the handoff frame included; every channel of the second case locks within 2 frames of its handoff | `make test` (`top_handoff_pulled_in`, `_image`, `top_handoff_image_relock`) |
 | Handoff away from unit energy | QPSK at 20 dB (offsets within ±0.002) and 14 dB (0.01 to 0.03) at power targets of -7.5 to -12 dB; QPSK at 14 dB at -3 to -6 dB with offsets of 0.01 to 0.03 (two cases); 8PSK at 20 dB at -3 to -6, -10.5 to -12 and +1.5 to +6 dB | every channel locks within its case's bound (2 to 4 frames for QPSK, 4, 8 and 2 for 8PSK, following the loop bandwidth at the level) and decides every later frame right | `make test` (`top_handoff_low_target`, `_offset`, `_6db`, `top_handoff_weak`, `top_handoff_8psk_low`, `_edges`, `_high`) |
-| Handoff into a pulled-in hierarchical or nested loop | 16 channels 1, 5, ... 61: hierarchical 16-QAM at 20 dB and nested 64-QAM at 27 dB, reset loop gains and BL·Ts = 1e-3 in turn, no offset, each starting 48 symbols ahead of a frame start | every channel decided right ahead of its first framed frame keeps every frame from the handoff frame on, with no slip or correction; on seeds 1 to 21 of the same case every channel keeps its frames as well, where release 1.1.3 lost frames on 7 of them (seeds 7, 10, 13, 16, 18, 19 and 21, each run with its seed outside `make test`) | `make test` (`top_handoff_nested`) |
+| Handoff into a pulled-in hierarchical or nested loop | 16 channels 1, 5, ... 61: hierarchical 16-QAM at 20 dB and nested 64-QAM at 27 dB, reset loop gains and BL·Ts = 1e-3 in turn, no offset, each starting 48 symbols ahead of a frame start | every channel decided right ahead of its first framed frame keeps every frame from the handoff frame on, with no slip or correction; on seeds 1 to 21 of the same case every channel keeps its frames as well (263 of 336 channels qualify; each seed run by hand outside `make test`) | `make test` (`top_handoff_nested`) |
 | High power targets | 8PSK and QPSK at 20 dB at targets 64, 88, 104 and 127, offsets within ±0.002 cycle per symbol, 10 frames | every channel decides every frame right from the second after frame lock, with no slip or correction; QPSK reaches phase lock at every target and 8PSK at 64 | `make test` (`top_handoff_high_target`) |
 | Decisions and phase lock against the power target | QPSK and 8PSK at 20 dB, 4 channels each, targets -128, -96, -64, -32, 0, 24, 48, 64, 72, 80, 88, 96, 104, 112, 120 and 127, seeds 301 to 303 | QPSK: 12 of 12 channels decide every frame right from the third at every target and lock, except 2 of 12 at 127 that do not lock within the run; 8PSK: 12 of 12 decide right from -32 to 127, and 10, 10 and 6 of 12 at -64, -96 and -128, where phase lock comes up to 5 frames after frame lock; 8PSK locks at every target from -128 to 64 and at 80, on 4 of 12 channels at 96, and on none at 72, 88 and 104 to 127 | `make target-sweep TARGET_SWEEP_TARGETS="-128 -96 -64 -32 0 24 48 64 72 80 88 96 104 112 120 127"` |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 136 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
@@ -488,9 +488,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   estimate, whose error is about 2.4e-3 cycle per symbol at 10 dB and 5e-4
   at 20 dB, and the re-estimates of the later blocks bring it to lock over
   several frames, not at once. At 20 dB with hierarchical 16-QAM and
-  BL·Ts = 1e-3, the 256 channels of `make handoff-sweep` lock a median of 4
-  frames after their handoff, 90 % within 8 and all within 13, and lose 490
-  frames in all, at most 11 on a channel. `top_handoff_relock` and `_s2`
+  BL·Ts = 1e-3, the 256 channels of `make handoff-sweep` lock a median of 3
+  frames after their handoff, 90 % within 6 and all within 13, and lose 309
+  frames in all, at most 10 on a channel. `top_handoff_relock` and `_s2`
   fail their own bound of 5 frames and `top_handoff_offset` its bound of 3
   frames on a few channels, and are listed as known failures.
   `top_handoff_turning` checks the bound of 14 frames. More blocks
@@ -498,15 +498,33 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
 - The hierarchical 16-QAM decision can report phase lock on a loop that
   still turns by a few 1e-4 cycle per symbol. The full decision that follows
   loses the lock again, with slips or false-lock corrections, and the
-  re-estimates resume. In `make handoff-sweep` 3 of 256 channels lost their
-  first lock this way, and channel 12 of `top_handoff_relock` does. A test of
-  lock that does not rest on the lock detector needs context bits.
-- A hierarchical or nested loop that pulled in less than four lock ticks
-  before the first payload symbol of its handoff block is not yet settled and
-  takes the whole first handoff, which can cost it the frame. A full
-  decision set's quiet word settles the loop at once, so 64-QAM and 16-QAM
-  with full decisions, QPSK and 8PSK are not affected
-  (`top_handoff_pulled_in`, `_image`).
+  re-estimates resume. In `make handoff-sweep` 1 of 256 channels lost its
+  first lock this way. A test of lock that does not rest on the lock
+  detector needs context bits.
+- The pilots settle a hierarchical or nested loop only when the block's
+  estimate is below 2^-9 cycle per symbol, a cut on a noisy estimate. A
+  pulled-in hierarchical 16-QAM loop at 20 dB lies 3.9 deviations inside
+  it, so by reckoning about one block in ten thousand still steps it. A loop that still
+  turns and meets its pilots aligned by chance loses that block's
+  re-estimate: channel 4 of `top_handoff_relock` loses one of about
+  -1.5e-3 cycle per symbol in block 2 and locks 7 frames after its handoff.
+  A loop that turns by a whole number of cycles per frame (about 6.8e-4 or
+  1.36e-3 cycle per symbol) reads its pilots aligned at every block once a
+  step has aligned it, and keeps only the re-estimates whose estimate falls
+  outside the bound. Neither the deviation figure nor the aliased loops were
+  measured on the design.
+- The quadrant deferral asks for `blocks` equal to B and has no context bit.
+  A pulled-in loop at another quadrant whose block B is missed, weak,
+  untrusted or under `loop_hold` at pilot 32 is not deferred and takes its
+  first handoff as in release 1.1.3, raising B after a deferral can defer a
+  second time, and a pulled-in loop that slips a quadrant in a later frame
+  takes the next re-estimate. A hierarchical or nested channel counts block
+  B+2 as acquisition, so a real slip in that block is corrected but not
+  reported. A turning loop that meets block B at a quadrant rotation (three
+  blocks in sixteen at a uniform phase) takes its first handoff one frame
+  later. None of these cases is run at the top level: `top_handoff_nested`
+  reaches neither the estimate bound, the `blocks` = B term of the deferral
+  nor a step in block B+2, which only the unit tests show.
 - A blind channel gets no re-estimate, because its lock detector judges with
   the QPSK thresholds until its first winner, so its loop keeps the first
   handoff alone, and that handoff is zero only under phase lock.
@@ -538,10 +556,19 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   octaves larger keeps every other set above that floor, and 8PSK locks at
   every target down to -128 (`top_handoff_8psk_edges`). QAM decisions are
   meant for a target of 0 only.
-- Above a target of about 64 (+6 dB) the timing recovery's 9-bit history
-  samples (±2 signal units) saturate on the carrier's peaks. QPSK and 8PSK
-  carriers at 20 dB and a target of 127 did not reach phase lock in a run
-  outside `make test`, while those at 16, 32 and 64 did.
+- Above unit energy the lock thresholds are those of the table, so 8PSK at
+  20 dB reaches phase lock only near the level of its axis decisions' steps:
+  at every target up to 64 and at 80, on 4 of 12 channels at 96, and on none
+  at 72, 88 and 104 to 127, where it still decides every frame right. QPSK
+  locks at every target, but 2 of 12 channels at 127 did not within the 11
+  frames of a run. Below unit energy 8PSK locks later, up to 5 frames after
+  frame lock at -128, so 2, 2 and 6 of 12 channels at -64, -96 and -128 lose
+  a frame after the second (`make target-sweep` with the targets of the
+  measured results).
+- A commit that moves the power target across a step of the history level
+  mixes two grids in the next three interpolants, by a factor of 2 or 4 in
+  the older samples' part. Under frame lock those are pilots. It was not run
+  on the design.
 - The I/Q corrector forms its sign pairs from the decision magnitudes of unit
   energy, so below unit energy the error of every QPSK symbol has the sign
   opposite to its decision and the corrector cannot adapt. It is meant for a
@@ -650,10 +677,3 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
   coverage run on a loaded machine. Every case has its own cycle watchdog.
-- `top_handoff_nested` (seed 10) and `top_handoff_high_target` (seed 1)
-  fail on this release and are listed as known failures. In the first, two
-  nested 64-QAM channels at BL·Ts = 1e-3 that were decided right ahead of
-  their handoff lose one and four frames after the handoff or a re-estimate,
-  with false-lock corrections. In the second, the 8PSK channel at a target
-  of 127 slips 7 times and loses every frame from the third on
-  (`doc/verification.rst`, Frequency handoff).
