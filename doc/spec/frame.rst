@@ -860,7 +860,14 @@ recovery's ``frame_timing_hold`` port and the status goes to the registers.
 * the field starts with zero sums, its sums never read -4096, a write-back
   follows a read of ``live`` set in a word of the verdict layout, and the
   spoil flag is written only at positions 33 to 163,
-* no status carries both ``slip`` and ``correction``.
+* no status carries both ``slip`` and ``correction``,
+* every locked pass at position 32 writes ``pilots_aligned`` and
+  ``pilots_quadrant`` by the rules of `Quadrant resolution`_ and every later
+  pass keeps them (``a_pilots_aligned_rule``, ``a_pilots_aligned_kept``,
+  ``a_pilots_quadrant_rule``, ``a_pilots_quadrant_kept``),
+* a handoff of a hierarchical or nested channel that read its pilots aligned
+  is zero when its angle lies inside the bound, and a deferred pass makes no
+  first handoff (``a_handoff_pilots_bound``, ``a_handoff_quadrant_deferred``).
 
 Unit test
 ---------
