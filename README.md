@@ -223,7 +223,7 @@ sign-off runs are in `syn/README.rst`.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,232 of 4,303), 97.7 % branches (1,835 of 1,879), every unit at 90 % or more in both (limit 90 %), 476 of 476 covergroup bins, 30 of 30 cover properties, over 176 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 88 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide` | 82 killed, 4 proved equivalent, 2 waived (the limit) | `make mutants` |
-| Negative assertion tests | 239 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs) | `make negative` |
+| Negative assertion tests | 248 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +61 ps (the status RAM's update row and the frequency estimator's vectoring CORDIC) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,957 cells, 30,904 registers, 40,783 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +170.9 ps and hold +37.5 ps at WC, setup +1,294.1 ps and hold +8.0 ps at BC | `make pnr` |
@@ -586,7 +586,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 239 faults and shows that each named assertion
+- `make negative` plants 248 faults and shows that each named assertion
   fires in both simulators. It runs outside CI. The whole run on the final
   RTL was made with the table of 118 rows, and all 236 runs showed their
   assertion, in about 60 minutes on a machine shared with a CI run. The 94
@@ -596,7 +596,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   it and were run alone in both simulators, where each fires. The Verilator
   run of the `unit/regs` group alone took about 30 minutes on the shared
   machine, because several of its faults hang the host until the
-  testbench's watchdog, so a whole run of the 239 rows will take longer.
+  testbench's watchdog, so a whole run of the 248 rows will take longer.
   The rows of the frequency re-estimation, the nine that it repointed and
   the 14 it added, were run alone in both simulators. Two of them fire
   nothing, because no test reaches their fault: `freq_reestimate_missed_value`
@@ -604,7 +604,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   and `freq_weak_target_wrapped` (a power target of 120 to 127 at the weak
   test). The eight rows that the settled judgement and the lock error shift
   repointed or added were run alone with 11 other rows of the lock and
-  estimator checkers, and all fire in both simulators.
+  estimator checkers, and all fire in both simulators. The nine rows of the
+  pilots' flags, the quadrant deferral and the history level were run alone
+  in both simulators with the existing rows near their lines, and each
+  fires the assertion it names.
   These assertions have no negative test for a known reason:
   `pass_channel_range` and the context store's range checks cannot fire at
   64 channels, `request_not_in_apply` is kept from firing by two terms of
