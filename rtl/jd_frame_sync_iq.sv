@@ -164,8 +164,7 @@ module jd_frame_sync_iq
   // Fail on the controls and the class state, and later on the lock state where decisions need it
   assign fail_s9 = ~track_iq_enable_s9 | track_iq_hold_s9 | track_iq_loop_hold_s9
       | ((track_iq_mode_s9 == MODE_BLIND) & ~track_iq_class_known_s9);
-  assign lock_gated_s9 = track_iq_hierarchical_s9
-      & ((track_iq_mode_s9 == MODE_16QAM) | (track_iq_mode_s9 == MODE_64QAM));
+  assign lock_gated_s9 = mode_acquisition_set(track_iq_mode_s9, track_iq_hierarchical_s9);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

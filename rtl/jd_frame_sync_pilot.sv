@@ -217,8 +217,7 @@ module jd_frame_sync_pilot
       ? pilot_ctx_s9.rotation : '0;
 
   // A channel that can defer its first handoff acquires through block B+2
-  assign deferring_s9 = track_pilot_hierarchical_s9
-      & ((track_pilot_mode_s9 == MODE_16QAM) | (track_pilot_mode_s9 == MODE_64QAM));
+  assign deferring_s9 = mode_acquisition_set(track_pilot_mode_s9, track_pilot_hierarchical_s9);
 
   assign magnitude_i_s9 = magnitude(pilot_ctx_s9.coherent.total.sum_i);
   assign magnitude_q_s9 = magnitude(pilot_ctx_s9.coherent.total.sum_q);

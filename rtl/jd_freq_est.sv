@@ -272,9 +272,10 @@ module jd_freq_est
 
   // Heed the pilots of a hierarchical or nested pass alone, the sets whose lock detector cannot
   // show a loop that has pulled in
-  assign pilot_rule_s10 = derotator_freq_pass_s10.configuration.hierarchical
-      & ((derotator_freq_pass_s10.configuration.constellation_mode == MODE_16QAM)
-      | (derotator_freq_pass_s10.configuration.constellation_mode == MODE_64QAM));
+  assign pilot_rule_s10 = mode_acquisition_set(
+      derotator_freq_pass_s10.configuration.constellation_mode,
+      derotator_freq_pass_s10.configuration.hierarchical
+  );
   assign aligned_s10 = frame_freq_aligned_s10 & pilot_rule_s10;
 
   // Defer the first handoff of block B by one block when its pilots take a quadrant step. The

@@ -95,6 +95,12 @@ package jd_pkg;
         || (mode == MODE_64QAM);
   endfunction
 
+  // Tell an announced 16-QAM or 64-QAM mode that decides hierarchically or nested before lock
+  function automatic logic mode_acquisition_set(input constellation_mode_e mode,
+                                                input logic hierarchical);
+    return hierarchical && ((mode == MODE_16QAM) || (mode == MODE_64QAM));
+  endfunction
+
   typedef enum logic [2:0] {
     DETECTOR_E1 = 3'd0,
     DETECTOR_E2 = 3'd1,
