@@ -2925,6 +2925,25 @@ def step_edge(rotation_deg):
     return abs(rotation_deg % 22.5 - 11.25)
 
 
+def pilot_flag_kept(name, mode_word):
+    """Check that the passes from position 33 on keep a pilot flag of position 32, both ways."""
+    cases = 0
+    for flag in (False, True):
+        state = bx.FrameState()
+        state.blocks = 3
+        state.match_count = 30
+        state.handed_off = True
+        setattr(state, name, flag)
+        config = bx.Config(mode_word=mode_word)
+        for position in (33, 34, 35, 36, 100, 164, 1475):
+            bx.frame_pilots(state, position, position, 3000, -2000, config, 0)
+            bx.freq_estimate(state, position, position, 3000, -2000, config, 0, 0)
+            check(getattr(state, name) == flag,
+                  f"position {position} changed {name} from {flag}")
+            cases += 1
+    return cases
+
+
 def test_pilot_settle():
     cases = 0
 
@@ -2955,18 +2974,7 @@ def test_pilot_settle():
                 cases += 1
 
     # Keep the flag from 33 on
-    for flag in (False, True):
-        state = bx.FrameState()
-        state.blocks = 3
-        state.match_count = 30
-        state.handed_off = True
-        state.pilots_aligned = flag
-        config = bx.Config(mode_word=0x00000723)
-        for position in (33, 34, 35, 36, 100, 164, 1475):
-            bx.frame_pilots(state, position, position, 3000, -2000, config, 0)
-            bx.freq_estimate(state, position, position, 3000, -2000, config, 0, 0)
-            check(state.pilots_aligned == flag, f"position {position} changed the flag from {flag}")
-            cases += 1
+    cases += pilot_flag_kept("pilots_aligned", 0x00000723)
 
     # Judge every mode, flag and z next to the bound
     for mode_word, uses in PILOT_MODES.items():
@@ -3176,18 +3184,7 @@ def test_quadrant_deferral():
           f"pilots_quadrant set at r32 {sorted(quadrant_set)}")
 
     # Keep the flag from 33 on
-    for flag in (False, True):
-        state = bx.FrameState()
-        state.blocks = 3
-        state.match_count = 30
-        state.handed_off = True
-        state.pilots_quadrant = flag
-        config = bx.Config(mode_word=0x00000724)
-        for position in (33, 34, 35, 36, 100, 164, 1475):
-            bx.frame_pilots(state, position, position, 3000, -2000, config, 0)
-            bx.freq_estimate(state, position, position, 3000, -2000, config, 0, 0)
-            check(state.pilots_quadrant == flag, f"position {position} changed the flag from {flag}")
-            cases += 1
+    cases += pilot_flag_kept("pilots_quadrant", 0x00000724)
 
     # Decide at 36 for every B, block count, flag pair, miss, weak sum and hold
     strong = (16 * 16383, 16 * 100)
