@@ -227,7 +227,7 @@ sign-off runs are in `syn/README.rst`.
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +61 ps (the status RAM's update row and the frequency estimator's vectoring CORDIC) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 138,957 cells, 30,904 registers, 40,783 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +170.9 ps and hold +37.5 ps at WC, setup +1,294.1 ps and hold +8.0 ps at BC | `make pnr` |
-| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 302 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
+| Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 276 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
 
 The accuracy targets, the classifier figures and the choice of loop gains
