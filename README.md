@@ -220,7 +220,7 @@ sign-off runs are in `syn/README.rst`.
 | Decisions and phase lock against the power target | QPSK and 8PSK at 20 dB, 4 channels each, targets -128, -96, -64, -32, 0, 24, 48, 64, 72, 80, 88, 96, 104, 112, 120 and 127, seeds 301 to 303 | QPSK: 12 of 12 channels decide every frame right from the third at every target and lock, except 2 of 12 at 127 that do not lock within the run; 8PSK: 12 of 12 decide right from -32 to 127, and 10, 10 and 6 of 12 at -64, -96 and -128, where phase lock comes up to 5 frames after frame lock; 8PSK locks at every target from -128 to 64 and at 80, on 4 of 12 channels at 96, and on none at 72, 88 and 104 to 127 | `make target-sweep TARGET_SWEEP_TARGETS="-128 -96 -64 -32 0 24 48 64 72 80 88 96 104 112 120 127"` |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 136 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.4 % lines (4,255 of 4,326), 97.7 % branches (1,839 of 1,883), every unit at 90 % or more in both (limit 90 %), 480 of 481 covergroup bins with the one miss known (known issues), 30 of 30 cover properties, over 178 passing runs | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.4 % lines (4,257 of 4,328), 97.7 % branches (1,839 of 1,883), every unit at 90 % or more in both (limit 90 %), 480 of 481 covergroup bins with the one miss known (known issues), 30 of 30 cover properties, over 178 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 107 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide`, rows 96 to 103 drawn from the files of the pilots' flags, the quadrant deferral and the history level, and rows 104 to 114 one fault per new term planted by hand against its unit test and, where a top-level case reaches the term, against that case | 101 killed, 4 proved equivalent, 2 waived (the limit), of 107 rows | `make mutants` |
 | Negative assertion tests | 248 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`) | `make negative` |
@@ -663,17 +663,16 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   symbols of it, because of timing-loop jitter, and exactly on it in only
   some of the frames.
 - A clean-clone `.ci/run` with an empty HOME on the final RTL and tests
-  (commit 117d4ba; the commits after it change only documents) passed in
-  about 2,864 s: lint and elab, the tests (52 unit runs and 1 known failure,
+  (commit cae75aa; the commits after it change only documents) passed in
+  about 2,753 s: lint and elab, the tests (52 unit runs and 1 known failure,
   132 top-level runs and 10 known failures, 2 model runs, 3 accuracy
   targets), coverage (the row above, 178 passing runs and 11 known
   failures), 16 of 16 proofs and the planted faults (101 killed, 4
   equivalent, 2 waived). That is inside the CI limit of 120 minutes, and
-  about 18 minutes over the 30 minutes the project aims at. The two new
+  about 16 minutes over the 30 minutes the project aims at. The two new
   top-level cases and the 19 new planted faults account for part of the
   difference to the 2,304 s of release 1.1.3, and the rest was not traced;
-  the run shared the machine with the netlist runs for its first minutes. The
-  top-level test runs have
+  The top-level test runs have
   a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
