@@ -670,9 +670,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   failures), 16 of 16 proofs and the planted faults (101 killed, 4
   equivalent, 2 waived). That is inside the CI limit of 120 minutes, and
   about 16 minutes over the 30 minutes the project aims at. The two new
-  top-level cases and the 19 new planted faults account for part of the
-  difference to the 2,304 s of release 1.1.3, and the rest was not traced;
-  The top-level test runs have
+  top-level cases and the 19 new planted faults add runs against the
+  2,304 s of release 1.1.3, but how much of the difference they make was
+  not measured. The top-level test runs have
   a wall-clock limit of 1,800 s (`TOP_TIMEOUT` in `dv/top/top.mk`) and the
   top-level coverage runs 3,600 s (`COVERAGE_TOP_TIMEOUT` in the
   Makefile), because `top_status_collide` once took 1,608 s in its
