@@ -62,6 +62,15 @@ package jd_pkg;
   // PASS_LATENCY because every pass holds a credit from issue to retire.
   localparam int unsigned EGRESS_DEPTH = 128;
 
+  // Channel restart. The clear goes out in a selection cycle that issues no
+  // pass, so every bank and queue finds a free write cycle for its wipe within
+  // the pass latency. A waiting restart forces such a cycle after
+  // CLEAR_WAIT_LIMIT cycles, no other clear follows within CLEAR_SPAN cycles,
+  // and the restarted channel issues nothing for CLEAR_HOLD cycles.
+  localparam int unsigned CLEAR_WAIT_LIMIT = 16;
+  localparam int unsigned CLEAR_SPAN = 48;
+  localparam int unsigned CLEAR_HOLD = MIN_SPACING * ERROR_SLOTS;
+
   // ---------------------------------------------------------------------------
   // Constellations, detectors and loop gains
   // ---------------------------------------------------------------------------
@@ -332,6 +341,7 @@ package jd_pkg;
     sample_count_t   sample_count;
     logic            loop_hold;
     logic            commit_pending;
+    logic            fresh;
     chan_config_t    configuration;
     sample_t sample;
   } issue_pass_t;
@@ -663,10 +673,12 @@ package jd_pkg;
   localparam int unsigned COMMIT_COUNT_WIDTH = $clog2(COMMIT_LEAD_SAMPLES) + 1;
   localparam int unsigned COMMIT_WINDOW_SAMPLES = 1 << (COMMIT_COUNT_WIDTH - 1);
   typedef logic [COMMIT_COUNT_WIDTH-1:0] commit_count_t;
+  // A restarted channel's record stays FRESH until its first sample is queued
   typedef enum logic [1:0] {
     COMMIT_IDLE,
     COMMIT_SCHEDULED,
-    COMMIT_WINDOW
+    COMMIT_WINDOW,
+    COMMIT_FRESH
   } commit_state_e;
   typedef struct packed {
     commit_state_e state;
@@ -1070,17 +1082,10 @@ package jd_pkg;
   } union_ctx_t;
   localparam int unsigned UNION_CONTEXT_BITS = $bits(union_ctx_t);
 
-  // Bank valid bits and queue slot flags
-  // Every bank keeps a valid bit and every error-queue slot a flag per channel
-  // in flops. They are counted in the total but have no share of the budgets.
-  localparam int unsigned CONTEXT_BANKS = 10;
-  localparam int unsigned CONTEXT_ERROR_QUEUES = 2;
-  localparam int unsigned CONTEXT_FLAG_BITS = CONTEXT_BANKS + CONTEXT_ERROR_QUEUES * ERROR_SLOTS;
-
   localparam int unsigned CONTEXT_BITS_TOTAL =
       INGRESS_CONTEXT_BITS + AGC_CONTEXT_BITS + TIMING_CONTEXT_BITS
       + DEROTATOR_CONTEXT_BITS + LOCK_CONTEXT_BITS + FRAME_CONTEXT_BITS
-      + OUTPUT_CONTEXT_BITS + UNION_CONTEXT_BITS + CONTEXT_FLAG_BITS;
+      + OUTPUT_CONTEXT_BITS + UNION_CONTEXT_BITS;
   localparam int unsigned CONTEXT_BITS_LIMIT = 640;
 
 endpackage
