@@ -1,14 +1,14 @@
 // Context bank with forwarding
 module jd_ctx_bank #(
     parameter int unsigned WIDTH = 64,
-    parameter int unsigned NUM_CHANNELS = jd_pkg::NUM_CHANNELS
+    parameter int unsigned NUM_CHANNELS = jd_pkg::NUM_CHANNELS,
+    parameter logic [WIDTH-1:0] CLEAR_WORD = '0
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               owner_bank_read,
     input  jd_pkg::channel_t                   owner_bank_read_channel,
     output logic                   [WIDTH-1:0] bank_owner_read_data,
-    output logic                               bank_owner_read_valid,
     input  logic                               owner_bank_write,
     input  jd_pkg::channel_t                   owner_bank_write_channel,
     input  logic                   [WIDTH-1:0] owner_bank_write_data,
@@ -140,7 +140,6 @@ module jd_ctx_bank #(
   end
 
   assign read_word_valid_s1 = read_s1 && (read_valid_s1 || late_write_hit_s1) && !late_clear_hit_s1;
-  assign bank_owner_read_valid = read_word_valid_s1;
-  assign bank_owner_read_data = read_word_s1 & {WIDTH{read_word_valid_s1}};
+  assign bank_owner_read_data = read_word_valid_s1 ? read_word_s1 : CLEAR_WORD;
 
 endmodule

@@ -1,7 +1,8 @@
 // Context bank checker
 module jd_ctx_bank_checker #(
     parameter int unsigned WIDTH = 64,
-    parameter int unsigned NUM_CHANNELS = jd_pkg::NUM_CHANNELS
+    parameter int unsigned NUM_CHANNELS = jd_pkg::NUM_CHANNELS,
+    parameter logic [WIDTH-1:0] CLEAR_WORD = '0
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -94,7 +95,7 @@ module jd_ctx_bank_checker #(
 
   invalid_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !bank_owner_read_valid |-> bank_owner_read_data == '0)
+      !bank_owner_read_valid |-> bank_owner_read_data == CLEAR_WORD)
   else $error("context bank returned data without valid");
 
   idle_not_valid :
@@ -113,14 +114,15 @@ endmodule
 
 bind jd_ctx_bank jd_ctx_bank_checker #(
     .WIDTH       (WIDTH),
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .CLEAR_WORD  (CLEAR_WORD)
 ) u_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .owner_bank_read         (owner_bank_read),
     .owner_bank_read_channel (owner_bank_read_channel),
     .bank_owner_read_data    (bank_owner_read_data),
-    .bank_owner_read_valid   (bank_owner_read_valid),
+    .bank_owner_read_valid   (read_word_valid_s1),
     .owner_bank_write        (owner_bank_write),
     .owner_bank_write_channel(owner_bank_write_channel),
     .owner_bank_write_data   (owner_bank_write_data),

@@ -62,14 +62,14 @@ package jd_pkg;
   // PASS_LATENCY because every pass holds a credit from issue to retire.
   localparam int unsigned EGRESS_DEPTH = 128;
 
-  // Channel restart. The clear goes out in a selection cycle that issues no
-  // pass, so every bank and queue finds a free write cycle for its wipe within
-  // the pass latency. A waiting restart forces such a cycle after
-  // CLEAR_WAIT_LIMIT cycles, no other clear follows within CLEAR_SPAN cycles,
-  // and the restarted channel issues nothing for CLEAR_HOLD cycles.
+  // Channel restart. The clear goes out in a cycle that issues no pass, so
+  // every bank and queue finds a free write cycle for its wipe at the latest
+  // CONTEXT_WRITE_LATEST cycles later, the largest issue-to-write offset of any
+  // owner. A waiting restart forces such a cycle after CLEAR_WAIT_LIMIT cycles,
+  // and no other clear follows within CLEAR_SPAN cycles.
   localparam int unsigned CLEAR_WAIT_LIMIT = 16;
   localparam int unsigned CLEAR_SPAN = 48;
-  localparam int unsigned CLEAR_HOLD = MIN_SPACING * ERROR_SLOTS;
+  localparam int unsigned CONTEXT_WRITE_LATEST = 45;
 
   // ---------------------------------------------------------------------------
   // Constellations, detectors and loop gains
