@@ -1,20 +1,24 @@
-# Newest-value proof of the context bank at four channels, words in flops and in a register file
+# Newest-value and wipe proof of the context bank at four channels, words in flops and in a register file
 
 [tasks]
 prove
 bmc
 macro
+cover
 
 [options]
 prove: mode prove
 macro: mode prove
 bmc: mode bmc
 bmc: depth 24
+cover: mode cover
+cover: depth 16
 
 [engines]
 prove: abc pdr
 macro: abc pdr
 bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 ~macro: read_slang -D FORMAL --top ctx_bank_harness jd_pkg.sv jd_ram_1r1w.sv jd_ctx_bank.sv ctx_bank_harness.sv
