@@ -31,32 +31,112 @@ module jd_ctx_queue #(
     $error("jd_ctx_queue needs a power-of-two SLOTS of at least 2");
   end
 
-  logic [INDEX_WIDTH-1:0] read_index;
   logic [SLOT_WIDTH-1:0] read_slot;
-  logic [INDEX_WIDTH-1:0] write_index;
   logic [SLOT_WIDTH-1:0] write_slot;
-  logic [INDEX_WIDTH-1:0] clear_index;
-  logic [ROW_WIDTH-1:0] write_row;
-  logic [SLOTS-1:0][WIDTH-1:0] write_row_mask;
-  logic [NUM_CHANNELS-1:0][SLOTS-1:0] slot_valid;
-  logic [NUM_CHANNELS-1:0][SLOTS-1:0] slot_valid_next;
-  logic read_valid_s1;
+
+  logic sweep_active;
+  logic [INDEX_WIDTH-1:0] sweep_index;
+  logic sweep_last;
+
+  logic wipe_pending;
+  jd_pkg::channel_t wipe_channel;
+  logic wipe_request;
+  jd_pkg::channel_t wipe_request_channel;
+  logic wipe_stage;
+
+  logic producer_stage;
+  logic stage_write;
+  jd_pkg::channel_t stage_channel;
+  logic ram_write_s1;
+  logic ram_write_row_s1;
+  jd_pkg::channel_t ram_write_channel_s1;
+  logic [SLOT_WIDTH-1:0] ram_write_slot_s1;
+  logic [WIDTH-1:0] ram_write_error_s1;
+  logic [ROW_WIDTH-1:0] ram_write_data_s1;
+  logic [SLOTS-1:0][WIDTH-1:0] ram_write_mask_s1;
+
+  logic read_hits_wipe;
+  logic read_hits_ram_write;
+  logic forward_hit_s1;
+  logic [WIDTH-1:0] forward_error_s1;
   logic [SLOT_WIDTH-1:0] read_slot_s1;
   logic [SLOTS-1:0][WIDTH-1:0] ram_read_row_s1;
 
   // Address one row per channel, one slot per symbol
-  assign read_index  = consumer_queue_channel[INDEX_WIDTH-1:0];
-  assign read_slot   = consumer_queue_count[SLOT_WIDTH-1:0];
-  assign write_index = producer_queue_channel[INDEX_WIDTH-1:0];
-  assign write_slot  = producer_queue_count[SLOT_WIDTH-1:0];
-  assign clear_index = ingress_ctx_clear.channel[INDEX_WIDTH-1:0];
+  assign read_slot  = consumer_queue_count[SLOT_WIDTH-1:0];
+  assign write_slot = producer_queue_count[SLOT_WIDTH-1:0];
 
-  // Write the error into its slot of the row
-  assign write_row   = {SLOTS{producer_queue_error}};
+  // Sweep zero rows into the RAM after reset
+  assign sweep_last = sweep_index == INDEX_WIDTH'(NUM_CHANNELS - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active <= 1'b1;
+      sweep_index  <= '0;
+    end else if (sweep_active) begin
+      sweep_active <= !sweep_last;
+      sweep_index  <= sweep_index + 1'b1;
+    end
+  end
+
+  // Hold a clear until a cycle without a producer write
+  assign wipe_request = wipe_pending || ingress_ctx_clear.valid;
+  assign wipe_request_channel = wipe_pending ? wipe_channel : ingress_ctx_clear.channel;
+  assign wipe_stage = wipe_request && !producer_queue_write && !sweep_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wipe_pending <= 1'b0;
+    end else if (wipe_request) begin
+      wipe_pending <= !wipe_stage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingress_ctx_clear.valid && !wipe_pending) begin
+      wipe_channel <= ingress_ctx_clear.channel;
+    end
+  end
+
+  // Stage the sweep, the producer write or the wipe ahead of the RAM
+  assign producer_stage = producer_queue_write && !sweep_active;
+  assign stage_write = sweep_active || producer_queue_write || wipe_request;
+
+  always_comb begin
+    if (sweep_active) begin
+      stage_channel = jd_pkg::channel_t'(sweep_index);
+    end else if (producer_queue_write) begin
+      stage_channel = producer_queue_channel;
+    end else begin
+      stage_channel = wipe_request_channel;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write_s1 <= 1'b0;
+    end else begin
+      ram_write_s1 <= stage_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_write) begin
+      ram_write_row_s1 <= !producer_stage;
+      ram_write_channel_s1 <= stage_channel;
+    end
+    if (producer_stage) begin
+      ram_write_slot_s1  <= write_slot;
+      ram_write_error_s1 <= producer_queue_error;
+    end
+  end
+
+  // Write the error into its slot, or zero into the whole row
+  assign ram_write_data_s1 = {SLOTS{ram_write_error_s1 & {WIDTH{!ram_write_row_s1}}}};
 
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
-      write_row_mask[k] = {WIDTH{write_slot == SLOT_WIDTH'(k)}};
+      ram_write_mask_s1[k] = {WIDTH{ram_write_row_s1 || (ram_write_slot_s1 == SLOT_WIDTH'(k))}};
     end
   end
 
@@ -66,39 +146,24 @@ module jd_ctx_queue #(
   ) u_ram (
       .clk          (clk),
       .read_enable  (consumer_queue_read),
-      .read_address (read_index),
+      .read_address (consumer_queue_channel[INDEX_WIDTH-1:0]),
       .read_data    (ram_read_row_s1),
-      .write_enable (producer_queue_write),
-      .write_address(write_index),
-      .write_data   (write_row),
-      .write_mask   (write_row_mask)
+      .write_enable (ram_write_s1),
+      .write_address(ram_write_channel_s1[INDEX_WIDTH-1:0]),
+      .write_data   (ram_write_data_s1),
+      .write_mask   (ram_write_mask_s1)
   );
 
-  // Mark written slots, then apply the clear
-  always_comb begin
-    slot_valid_next = slot_valid;
-    if (producer_queue_write) begin
-      slot_valid_next[write_index][write_slot] = 1'b1;
-    end
-    if (ingress_ctx_clear.valid) begin
-      slot_valid_next[clear_index] = '0;
-    end
-  end
+  // Match the read against the waiting wipe and the staged write
+  assign read_hits_wipe = wipe_pending && (wipe_channel == consumer_queue_channel);
+  assign read_hits_ram_write = ram_write_s1 && (ram_write_channel_s1 == consumer_queue_channel)
+      && (ram_write_row_s1 || (ram_write_slot_s1 == read_slot));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid <= '0;
-    end else if (producer_queue_write || ingress_ctx_clear.valid) begin
-      slot_valid <= slot_valid_next;
-    end
-  end
-
-  // Sample the slot state of the read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_s1 <= 1'b0;
-    end else begin
-      read_valid_s1 <= consumer_queue_read && slot_valid[read_index][read_slot];
+      forward_hit_s1 <= 1'b0;
+    end else if (consumer_queue_read) begin
+      forward_hit_s1 <= read_hits_wipe || read_hits_ram_write;
     end
   end
 
@@ -106,9 +171,12 @@ module jd_ctx_queue #(
     if (consumer_queue_read) begin
       read_slot_s1 <= read_slot;
     end
+    if (consumer_queue_read && (read_hits_wipe || read_hits_ram_write)) begin
+      forward_error_s1 <= (read_hits_wipe || ram_write_row_s1) ? '0 : ram_write_error_s1;
+    end
   end
 
   // Pick the slot of the read from the row
-  assign queue_consumer_error = ram_read_row_s1[read_slot_s1] & {WIDTH{read_valid_s1}};
+  assign queue_consumer_error = forward_hit_s1 ? forward_error_s1 : ram_read_row_s1[read_slot_s1];
 
 endmodule

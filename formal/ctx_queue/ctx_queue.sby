@@ -1,4 +1,4 @@
-# Error queue proof at four channels and four slots, rows in flops and in a register file
+# Error queue proof with sweep and wipe at four channels and four slots, rows in flops and in a register file
 
 [tasks]
 prove
