@@ -4,13 +4,16 @@ module tb_ctx_bank_owner #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned WRITE_STAGE = 2,
     parameter int unsigned SPACING = 1,
+    parameter logic [WIDTH-1:0] CLEAR_WORD = '0,
     parameter string NAME = "bank"
 ) (
     input  logic        clk,
     input  logic        rst_n,
     input  logic        run,
     output int unsigned errors,
-    output int unsigned passes
+    output int unsigned passes,
+    output int unsigned clears,
+    output int unsigned wipe_reads
 );
 
   localparam int unsigned WORDS32 = (WIDTH + 31) / 32;
@@ -26,7 +29,6 @@ module tb_ctx_bank_owner #(
   logic owner_bank_read;
   jd_pkg::channel_t owner_bank_read_channel;
   logic [WIDTH-1:0] bank_owner_read_data;
-  logic bank_owner_read_valid;
   logic owner_bank_write;
   jd_pkg::channel_t owner_bank_write_channel;
   logic [WIDTH-1:0] owner_bank_write_data;
@@ -34,14 +36,14 @@ module tb_ctx_bank_owner #(
 
   jd_ctx_bank #(
       .WIDTH       (WIDTH),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CLEAR_WORD  (CLEAR_WORD)
   ) u_bank (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .owner_bank_read         (owner_bank_read),
       .owner_bank_read_channel (owner_bank_read_channel),
       .bank_owner_read_data    (bank_owner_read_data),
-      .bank_owner_read_valid   (bank_owner_read_valid),
       .owner_bank_write        (owner_bank_write),
       .owner_bank_write_channel(owner_bank_write_channel),
       .owner_bank_write_data   (owner_bank_write_data),
@@ -50,8 +52,10 @@ module tb_ctx_bank_owner #(
 
   // Sequential reference, one word per channel
   logic [WIDTH-1:0] reference_word[NUM_CHANNELS];
-  bit reference_valid[NUM_CHANNELS];
+  bit reference_written[NUM_CHANNELS];
   longint signed last_issue[NUM_CHANNELS];
+  longint signed last_clear[NUM_CHANNELS];
+  longint signed last_clear_any;
   pass_t in_flight[$];
   longint unsigned cycle;
   longint unsigned cycles_since_reset;
@@ -59,10 +63,11 @@ module tb_ctx_bank_owner #(
 
   // Coverage counters
   int unsigned same_channel_at_spacing;
-  int unsigned reads_in_clear_cycle;
-  int unsigned valid_reads;
-  int unsigned clears;
-  int unsigned clears_in_data_cycle;
+  int unsigned written_reads;
+  int unsigned clear_word_reads;
+  int unsigned clears_after_write;
+  int unsigned clears_beside_write;
+  int unsigned first_reads_after_sweep;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WORDS32*32-1:0] wide;
@@ -72,25 +77,21 @@ module tb_ctx_bank_owner #(
     return wide[WIDTH-1:0];
   endfunction
 
-  function automatic logic [WIDTH-1:0] default_word(input int unsigned channel);
-    logic [WIDTH-1:0] word;
-    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      word[bit_index] = ((bit_index * 7 + channel) % 3) == 0;
-    end
-    return word;
-  endfunction
-
   function automatic logic [WIDTH-1:0] update(input logic [WIDTH-1:0] word,
                                               input logic [WIDTH-1:0] stimulus);
     return {word[WIDTH-2:0], word[WIDTH-1]} ^ stimulus;
   endfunction
 
-  // Every earlier pass of the channel has written, and at most one is in its data cycle
+  // Clear as the ingress does: spaced by CLEAR_SPAN, with no pass of the channel in flight
   function automatic bit clear_allowed(input int unsigned channel);
+    if (last_clear_any >= 0 && longint'(cycle) - last_clear_any <= longint'(jd_pkg::CLEAR_SPAN)) begin
+      return 1'b0;
+    end
+    if (owner_bank_write && owner_bank_write_channel == jd_pkg::channel_t'(channel)) begin
+      return 1'b0;
+    end
     foreach (in_flight[index]) begin
-      if (in_flight[index].channel == channel
-          && in_flight[index].read_cycle + longint'(WRITE_STAGE) >= cycle
-          && in_flight[index].read_cycle + 1 != cycle) begin
+      if (in_flight[index].channel == channel) begin
         return 1'b0;
       end
     end
@@ -112,9 +113,12 @@ module tb_ctx_bank_owner #(
 
   task automatic forget_everything();
     in_flight.delete();
+    last_clear_any = -1;
     for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
-      reference_valid[channel] = 1'b0;
+      reference_word[channel] = CLEAR_WORD;
+      reference_written[channel] = 1'b0;
       last_issue[channel] = -1;
+      last_clear[channel] = -1;
     end
   endtask
 
@@ -135,29 +139,39 @@ module tb_ctx_bank_owner #(
       void'(in_flight.pop_front());
     end
 
-    if (!run) begin
+    // Keep off the bank during its sweep
+    if (!run || cycles_since_reset < longint'(NUM_CHANNELS)) begin
       return;
     end
 
-    // Clear a channel now and then, sometimes in the data cycle of its last read
-    if ($urandom_range(99) < 3) begin
-      channel = ($urandom_range(2) == 0) ? previous_channel : $urandom_range(NUM_CHANNELS - 1);
+    // Clear a channel now and then, in a cycle that issues no pass
+    if (cycles_since_reset > longint'(NUM_CHANNELS) && $urandom_range(99) < 30) begin
+      channel = ($urandom_range(1) == 0) ? previous_channel : $urandom_range(NUM_CHANNELS - 1);
       if (clear_allowed(channel)) begin
-        foreach (in_flight[index]) begin
-          if (in_flight[index].channel == channel && in_flight[index].read_cycle + 1 == cycle) begin
-            clears_in_data_cycle++;
-          end
+        if (reference_written[channel]) begin
+          clears_after_write++;
         end
-        ingress_ctx_clear.valid   = 1'b1;
+        if (owner_bank_write) begin
+          clears_beside_write++;
+        end
+        ingress_ctx_clear.valid = 1'b1;
         ingress_ctx_clear.channel = jd_pkg::channel_t'(channel);
-        reference_valid[channel]  = 1'b0;
+        reference_word[channel] = CLEAR_WORD;
+        reference_written[channel] = 1'b0;
+        last_clear[channel] = longint'(cycle);
+        last_clear_any = longint'(cycle);
         clears++;
+        return;
       end
     end
 
-    // Issue a pass, often on the previous channel
-    issue   = cycles_since_reset == 0 || $urandom_range(99) < 80;
+    // Issue a pass, often on the previous channel, and first on the row the sweep wrote last
+    issue   = cycles_since_reset == longint'(NUM_CHANNELS) || $urandom_range(99) < 80;
     channel = ($urandom_range(99) < 40) ? previous_channel : $urandom_range(NUM_CHANNELS - 1);
+    if (cycles_since_reset == longint'(NUM_CHANNELS)) begin
+      channel = NUM_CHANNELS - 1;
+      first_reads_after_sweep++;
+    end
     if (!spacing_met(channel)) begin
       channel = $urandom_range(NUM_CHANNELS - 1);
     end
@@ -171,8 +185,10 @@ module tb_ctx_bank_owner #(
       if (last_issue[channel] >= 0 && longint'(cycle) - last_issue[channel] == longint'(SPACING)) begin
         same_channel_at_spacing++;
       end
-      if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == jd_pkg::channel_t'(channel)) begin
-        reads_in_clear_cycle++;
+      // Count reads that can meet the wipe before it reaches the RAM
+      if (last_clear[channel] >= 0
+          && longint'(cycle) - last_clear[channel] <= longint'(WRITE_STAGE) + 1) begin
+        wipe_reads++;
       end
       last_issue[channel] = longint'(cycle);
       previous_channel = channel;
@@ -188,30 +204,23 @@ module tb_ctx_bank_owner #(
     foreach (in_flight[index]) begin
       if (in_flight[index].read_cycle + 1 == cycle) begin
         int unsigned channel = in_flight[index].channel;
-        logic [WIDTH-1:0] expected = reference_valid[channel] ? reference_word[channel] : '0;
-        logic [WIDTH-1:0] base;
-        if (bank_owner_read_valid !== reference_valid[channel]
-            || bank_owner_read_data !== expected) begin
+        logic [WIDTH-1:0] expected = reference_word[channel];
+        if (bank_owner_read_data !== expected) begin
           errors++;
-          $error("%s cycle %0d channel %0d: valid %b data %h, expected valid %b data %h", NAME,
-                 cycle, channel, bank_owner_read_valid, bank_owner_read_data,
-                 reference_valid[channel], expected);
+          $error("%s cycle %0d channel %0d: data %h, expected %h", NAME, cycle, channel,
+                 bank_owner_read_data, expected);
         end
-        if (bank_owner_read_valid) begin
-          valid_reads++;
+        if (reference_written[channel]) begin
+          written_reads++;
+        end else begin
+          clear_word_reads++;
         end
 
         // Owner works from the bank, the reference from its own word
-        base = bank_owner_read_valid ? bank_owner_read_data : default_word(channel);
-        in_flight[index].new_word = update(base, in_flight[index].stimulus);
+        in_flight[index].new_word = update(bank_owner_read_data, in_flight[index].stimulus);
         if (in_flight[index].writes) begin
-          reference_word[channel] = update(
-              reference_valid[channel] ? reference_word[channel] : default_word(
-                  channel
-              ),
-              in_flight[index].stimulus
-          );
-          reference_valid[channel] = 1'b1;
+          reference_word[channel] = update(reference_word[channel], in_flight[index].stimulus);
+          reference_written[channel] = 1'b1;
         end
       end
     end
@@ -224,10 +233,13 @@ module tb_ctx_bank_owner #(
     cycles_since_reset = 0;
     previous_channel = 0;
     same_channel_at_spacing = 0;
-    reads_in_clear_cycle = 0;
-    valid_reads = 0;
+    written_reads = 0;
+    clear_word_reads = 0;
     clears = 0;
-    clears_in_data_cycle = 0;
+    clears_after_write = 0;
+    clears_beside_write = 0;
+    wipe_reads = 0;
+    first_reads_after_sweep = 0;
     forget_everything();
     drive_idle();
     forever begin
@@ -247,11 +259,14 @@ module tb_ctx_bank_owner #(
   end
 
   final begin
-    $display("%s: %0d passes, %0d valid reads, %0d same-channel at spacing %0d, %0d clears,", NAME,
-             passes, valid_reads, same_channel_at_spacing, SPACING, clears);
-    $display("%s: %0d reads in their channel's clear cycle, %0d clears in a data cycle,", NAME,
-             reads_in_clear_cycle, clears_in_data_cycle);
-    $display("%s: %0d errors", NAME, errors);
+    $display("%s: %0d passes, %0d reads of written words, %0d of the clear word,", NAME, passes,
+             written_reads, clear_word_reads);
+    $display("%s: %0d same-channel at spacing %0d, %0d first reads after a sweep,", NAME,
+             same_channel_at_spacing, SPACING, first_reads_after_sweep);
+    $display("%s: %0d clears, %0d of written channels, %0d beside an owner write,", NAME, clears,
+             clears_after_write, clears_beside_write);
+    $display("%s: %0d reads within the wipe's latest landing, %0d errors", NAME, wipe_reads,
+             errors);
   end
 
 endmodule

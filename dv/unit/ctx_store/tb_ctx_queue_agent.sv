@@ -12,6 +12,8 @@ module tb_ctx_queue_agent #(
     output int unsigned errors,
     output int unsigned reads,
     output int unsigned row_checks,
+    output int unsigned clears,
+    output int unsigned wipe_reads,
     output logic        busy
 );
 
@@ -64,13 +66,22 @@ module tb_ctx_queue_agent #(
   longint signed last_read[NUM_CHANNELS];
   symbol_t in_flight[$];
   longint unsigned cycle;
+  longint unsigned cycles_since_reset;
+  longint signed last_clear[NUM_CHANNELS];
+  longint signed last_clear_any;
   int unsigned nonzero_reads;
-  int unsigned clears;
-  bit first_cycle;
+  int unsigned clears_beside_write;
 
-  // RAM row of every channel, kept through clears and resets like the RAM
+  // RAM row of every channel, written a cycle after the write register takes it
   logic [SLOTS-1:0][WIDTH-1:0] ram_rows[NUM_CHANNELS];
   logic [SLOTS-1:0] ram_known[NUM_CHANNELS];
+  bit staged;
+  bit staged_row;
+  int unsigned staged_channel;
+  int unsigned staged_slot;
+  logic [WIDTH-1:0] staged_error;
+  bit wipe_waiting;
+  int unsigned wipe_channel;
 
   function automatic logic [WIDTH-1:0] random_error();
     logic [63:0] wide = {$urandom, $urandom};
@@ -95,9 +106,14 @@ module tb_ctx_queue_agent #(
 
   task automatic forget_everything();
     in_flight.delete();
+    last_clear_any = -1;
+    staged = 1'b0;
+    wipe_waiting = 1'b0;
     for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
       restart_channel(channel);
-      last_read[channel] = -1;
+      last_read[channel]  = -1;
+      last_clear[channel] = -1;
+      ram_known[channel]  = '0;
     end
   endtask
 
@@ -108,6 +124,16 @@ module tb_ctx_queue_agent #(
       end
     end
     return 1'b1;
+  endfunction
+
+  // Clear as the ingress does: spaced by CLEAR_SPAN, with no symbol of the channel in flight
+  function automatic bit clear_allowed(input int unsigned channel);
+    if (last_clear_any >= 0 && longint'(cycle) - last_clear_any <= longint'(jd_pkg::CLEAR_SPAN)) begin
+      return 1'b0;
+    end
+    return channel_idle(
+        channel
+    ) && !(producer_queue_write && producer_queue_channel == jd_pkg::channel_t'(channel));
   endfunction
 
   function automatic bit spacing_met(input int unsigned channel);
@@ -129,28 +155,34 @@ module tb_ctx_queue_agent #(
       end
     end
 
-    if (!run) begin
+    // Keep off the queue during its sweep
+    if (!run || cycles_since_reset < longint'(NUM_CHANNELS)) begin
       return;
     end
 
-    // Clear an idle channel now and then
-    if ($urandom_range(99) < 2) begin
+    // Clear an idle channel now and then, in a cycle without a read
+    if (cycles_since_reset > longint'(NUM_CHANNELS) && $urandom_range(99) < 30) begin
       channel = $urandom_range(NUM_CHANNELS - 1);
-      if (channel_idle(
-              channel
-          ) && !(producer_queue_write &&
-                 producer_queue_channel == jd_pkg::channel_t'(channel))) begin
+      if (clear_allowed(channel)) begin
+        if (producer_queue_write) begin
+          clears_beside_write++;
+        end
         ingress_ctx_clear.valid   = 1'b1;
         ingress_ctx_clear.channel = jd_pkg::channel_t'(channel);
         restart_channel(channel);
+        last_clear[channel] = longint'(cycle);
+        last_clear_any = longint'(cycle);
         clears++;
         return;
       end
     end
 
-    // Consumer reads the slot of the channel's next symbol
+    // Consumer reads the slot of the channel's next symbol, first on the row the sweep wrote last
     channel = $urandom_range(NUM_CHANNELS - 1);
-    issue   = first_cycle || $urandom_range(99) < 85;
+    issue   = cycles_since_reset == longint'(NUM_CHANNELS) || $urandom_range(99) < 85;
+    if (cycles_since_reset == longint'(NUM_CHANNELS)) begin
+      channel = NUM_CHANNELS - 1;
+    end
     if (issue && spacing_met(channel)) begin
       symbol_t symbol;
       logic [COUNT_WIDTH-1:0] count = next_count[channel];
@@ -173,6 +205,12 @@ module tb_ctx_queue_agent #(
       consumer_queue_count = count;
       reads++;
 
+      // Count reads that can meet the wipe before it reaches the RAM
+      if (last_clear[channel] >= 0
+          && longint'(cycle) - last_clear[channel] <= longint'(producer_latency) + 1) begin
+        wipe_reads++;
+      end
+
       // A zero-latency producer writes in the read's own cycle
       if (producer_latency == 0) begin
         producer_queue_write   = 1'b1;
@@ -183,15 +221,39 @@ module tb_ctx_queue_agent #(
     end
   endtask
 
-  // Store this cycle's write in the row model after the read took its copy
+  // Write last cycle's staged write into the row model after the read took its copy, then
+  // stage the sweep row, this cycle's write or the wipe, which takes the first cycle without a write
   task automatic record_write();
-    int unsigned channel;
-    int unsigned slot;
-    if (producer_queue_write) begin
-      channel = int'(producer_queue_channel);
-      slot = int'(producer_queue_count) % SLOTS;
-      ram_rows[channel][slot] = producer_queue_error;
-      ram_known[channel][slot] = 1'b1;
+    bit wipe_request;
+    int unsigned wipe_request_channel;
+    if (staged && staged_row) begin
+      ram_rows[staged_channel]  = '0;
+      ram_known[staged_channel] = '1;
+    end else if (staged) begin
+      ram_rows[staged_channel][staged_slot]  = staged_error;
+      ram_known[staged_channel][staged_slot] = 1'b1;
+    end
+
+    wipe_request = wipe_waiting || ingress_ctx_clear.valid;
+    wipe_request_channel = wipe_waiting ? wipe_channel : int'(ingress_ctx_clear.channel);
+    staged = 1'b1;
+    staged_row = 1'b1;
+    if (cycles_since_reset < longint'(NUM_CHANNELS)) begin
+      staged_channel = int'(cycles_since_reset);
+      wipe_waiting   = wipe_request;
+      wipe_channel   = wipe_request_channel;
+    end else if (producer_queue_write) begin
+      staged_row = 1'b0;
+      staged_channel = int'(producer_queue_channel);
+      staged_slot = int'(producer_queue_count) % SLOTS;
+      staged_error = producer_queue_error;
+      wipe_waiting = wipe_request;
+      wipe_channel = wipe_request_channel;
+    end else if (wipe_request) begin
+      staged_channel = wipe_request_channel;
+      wipe_waiting   = 1'b0;
+    end else begin
+      staged = 1'b0;
     end
   endtask
 
@@ -238,9 +300,10 @@ module tb_ctx_queue_agent #(
     cycle = 0;
     nonzero_reads = 0;
     clears = 0;
+    clears_beside_write = 0;
+    wipe_reads = 0;
     row_checks = 0;
-    foreach (ram_known[channel]) ram_known[channel] = '0;
-    first_cycle = 1'b1;
+    cycles_since_reset = 0;
     busy = 1'b0;
     forget_everything();
     drive_idle();
@@ -250,22 +313,24 @@ module tb_ctx_queue_agent #(
       if (!rst_n) begin
         forget_everything();
         drive_idle();
-        first_cycle = 1'b1;
+        cycles_since_reset = 0;
       end else begin
         drive_cycle();
         record_write();
         #1;
         check_cycle();
-        first_cycle = 1'b0;
+        cycles_since_reset++;
       end
       busy = in_flight.size() != 0;
     end
   end
 
   final begin
-    $display(
-        "%s: %0d reads, %0d with a stored error, %0d clears, %0d RAM row slots checked, %0d errors",
-        NAME, reads, nonzero_reads, clears, row_checks, errors);
+    $display("%s: %0d reads, %0d with a stored error, %0d RAM row slots checked,", NAME, reads,
+             nonzero_reads, row_checks);
+    $display("%s: %0d clears, %0d beside a producer write, %0d reads within the wipe's landing,",
+             NAME, clears, clears_beside_write, wipe_reads);
+    $display("%s: %0d errors", NAME, errors);
   end
 
 endmodule

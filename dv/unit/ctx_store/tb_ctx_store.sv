@@ -15,16 +15,21 @@ module tb_ctx_store;
   int unsigned producer_latency;
   int unsigned bank_errors[BANKS];
   int unsigned bank_passes[BANKS];
+  int unsigned bank_clears[BANKS];
+  int unsigned bank_wipe_reads[BANKS];
   int unsigned queue_errors[QUEUES];
   int unsigned queue_reads[QUEUES];
   int unsigned queue_row_checks[QUEUES];
+  int unsigned queue_clears[QUEUES];
+  int unsigned queue_wipe_reads[QUEUES];
   logic [QUEUES-1:0] queue_busy;
   int unsigned slot_errors[SLOTS];
   int unsigned slot_reads[SLOTS];
   int unsigned ram_errors[RAMS];
   int unsigned ram_reads[RAMS];
 
-  // Banks at 4 and 64 channels, writing at R+2 and R+5, words in flops and register files
+  // Banks at 4 and 64 channels, writing at R+2 and R+5, words in flops and register files,
+  // two of them with a clear word other than zero
   tb_ctx_bank_owner #(
       .WIDTH       (12),
       .NUM_CHANNELS(4),
@@ -32,11 +37,13 @@ module tb_ctx_store;
       .SPACING     (1),
       .NAME        ("bank 4ch R+2 flops")
   ) u_bank_4_r2 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run),
-      .errors(bank_errors[0]),
-      .passes(bank_passes[0])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (run),
+      .errors    (bank_errors[0]),
+      .passes    (bank_passes[0]),
+      .clears    (bank_clears[0]),
+      .wipe_reads(bank_wipe_reads[0])
   );
 
   tb_ctx_bank_owner #(
@@ -44,13 +51,16 @@ module tb_ctx_store;
       .NUM_CHANNELS(4),
       .WRITE_STAGE (5),
       .SPACING     (jd_pkg::MIN_SPACING),
-      .NAME        ("bank 4ch R+5")
+      .CLEAR_WORD  (16'ha5c3),
+      .NAME        ("bank 4ch R+5 clear word a5c3")
   ) u_bank_4_r5 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run),
-      .errors(bank_errors[1]),
-      .passes(bank_passes[1])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (run),
+      .errors    (bank_errors[1]),
+      .passes    (bank_passes[1]),
+      .clears    (bank_clears[1]),
+      .wipe_reads(bank_wipe_reads[1])
   );
 
   tb_ctx_bank_owner #(
@@ -58,13 +68,16 @@ module tb_ctx_store;
       .NUM_CHANNELS(64),
       .WRITE_STAGE (2),
       .SPACING     (1),
-      .NAME        ("bank 64ch R+2")
+      .CLEAR_WORD  (190'({6{32'h9e37_79b9}})),
+      .NAME        ("bank 64ch R+2 clear word 9e3779b9")
   ) u_bank_64_r2 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run),
-      .errors(bank_errors[2]),
-      .passes(bank_passes[2])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (run),
+      .errors    (bank_errors[2]),
+      .passes    (bank_passes[2]),
+      .clears    (bank_clears[2]),
+      .wipe_reads(bank_wipe_reads[2])
   );
 
   tb_ctx_bank_owner #(
@@ -74,11 +87,13 @@ module tb_ctx_store;
       .SPACING     (jd_pkg::MIN_SPACING),
       .NAME        ("bank 64ch R+5")
   ) u_bank_64_r5 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run),
-      .errors(bank_errors[3]),
-      .passes(bank_passes[3])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (run),
+      .errors    (bank_errors[3]),
+      .passes    (bank_passes[3]),
+      .clears    (bank_clears[3]),
+      .wipe_reads(bank_wipe_reads[3])
   );
 
   // Error queues at the four-cycle spacing, rows in register files and in flops
@@ -94,6 +109,8 @@ module tb_ctx_store;
       .errors          (queue_errors[0]),
       .reads           (queue_reads[0]),
       .row_checks      (queue_row_checks[0]),
+      .clears          (queue_clears[0]),
+      .wipe_reads      (queue_wipe_reads[0]),
       .busy            (queue_busy[0])
   );
 
@@ -109,6 +126,8 @@ module tb_ctx_store;
       .errors          (queue_errors[1]),
       .reads           (queue_reads[1]),
       .row_checks      (queue_row_checks[1]),
+      .clears          (queue_clears[1]),
+      .wipe_reads      (queue_wipe_reads[1]),
       .busy            (queue_busy[1])
   );
 
@@ -124,6 +143,8 @@ module tb_ctx_store;
       .errors          (queue_errors[2]),
       .reads           (queue_reads[2]),
       .row_checks      (queue_row_checks[2]),
+      .clears          (queue_clears[2]),
+      .wipe_reads      (queue_wipe_reads[2]),
       .busy            (queue_busy[2])
   );
 
@@ -348,6 +369,7 @@ module tb_ctx_store;
   initial begin
     int unsigned errors;
     int unsigned passes;
+    int unsigned thin_stores;
     int unsigned queue_total;
     int unsigned row_total;
     int unsigned slot_total;
@@ -377,6 +399,7 @@ module tb_ctx_store;
     // Add up the agents' results
     errors = 0;
     passes = 0;
+    thin_stores = 0;
     queue_total = 0;
     row_total = 0;
     slot_total = 0;
@@ -384,9 +407,19 @@ module tb_ctx_store;
     foreach (bank_errors[index]) begin
       errors += bank_errors[index];
       passes += bank_passes[index];
+      if (bank_clears[index] == 0 || bank_wipe_reads[index] == 0) begin
+        thin_stores++;
+        $error("tb_ctx_store: bank %0d saw %0d clears and %0d reads in a wipe window", index,
+               bank_clears[index], bank_wipe_reads[index]);
+      end
     end
     foreach (queue_errors[index]) begin
       errors += queue_errors[index];
+      if (queue_clears[index] == 0 || queue_wipe_reads[index] == 0) begin
+        thin_stores++;
+        $error("tb_ctx_store: queue %0d saw %0d clears and %0d reads in a wipe window", index,
+               queue_clears[index], queue_wipe_reads[index]);
+      end
       queue_total += queue_reads[index];
       row_total += queue_row_checks[index];
     end
@@ -401,7 +434,7 @@ module tb_ctx_store;
     $display(
         "tb_ctx_store: %0d bank passes, %0d queue reads, %0d queue row slots, %0d slot reads, %0d RAM reads",
         passes, queue_total, row_total, slot_total, ram_total);
-    if (errors == 0 && passes > 0 && queue_total > 0 && row_total > 0 && slot_total > 0
+    if (errors == 0 && thin_stores == 0 && passes > 0 && queue_total > 0 && row_total > 0 && slot_total > 0
         && ram_total > 0) begin
       $display("TEST PASSED");
     end else begin

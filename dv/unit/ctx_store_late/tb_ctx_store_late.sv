@@ -108,6 +108,10 @@ module tb_ctx_store_late;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    // Wait out the sweep of both stores
+    $display("tb_ctx_store_late: waiting %0d cycles for the sweep after reset", NUM_CHANNELS);
+    repeat (NUM_CHANNELS) @(negedge clk);
+
     // Queue with symbols every four cycles, each error written sixteen cycles after its read
     $display("tb_ctx_store_late: error queue producer %0d cycles after the read", LATE_LATENCY);
     u_queue.u_checker.late_expected = 1'b1;
