@@ -17,6 +17,11 @@ module jd_ctx_bank #(
 
   localparam int unsigned INDEX_WIDTH = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
+  // A wipe lands by CONTEXT_WRITE_LATEST + 1 cycles after its clear, before the next clear
+  if (jd_pkg::CONTEXT_WRITE_LATEST + 1 >= jd_pkg::CLEAR_SPAN) begin : g_clear_span_check
+    $error("jd_ctx_bank needs CONTEXT_WRITE_LATEST + 1 below CLEAR_SPAN");
+  end
+
   logic sweep_active;
   logic [INDEX_WIDTH-1:0] sweep_index;
   logic sweep_last;
