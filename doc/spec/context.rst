@@ -9,9 +9,10 @@ producer back to the upstream loop update. A pending slot (``jd_ctx_slot``)
 carries a block-rate value, such as a new gain or a phase step, to the pass at
 which the consumer applies it. All three keep their words in the two-port RAM
 wrapper ``jd_ram_1r1w``, which places words of 16 bits or more in the PDK's
-register-file macros and narrower words in flops. Only the valid bits, the
-queue slot flags, the pending flags and words narrower than 16 bits stay in
-flops.
+register-file macros and narrower words in flops. Only the pending flags and
+words narrower than 16 bits stay in flops. Banks and queues keep no flag per
+channel. They write a known word into the RAM after reset and after a channel
+clear instead (see Reset and Channel clear).
 
 The storage keeps no notion of a pass. It sees reads and writes addressed by
 channel, and the rules below say exactly which value a read returns. Channel
@@ -25,7 +26,7 @@ and the cycle in which its data appear is t+1 (the data cycle).
    * - Module
      - Parameters (default)
    * - ``jd_ctx_bank``
-     - ``WIDTH`` (64), ``NUM_CHANNELS`` (64)
+     - ``WIDTH`` (64), ``NUM_CHANNELS`` (64), ``CLEAR_WORD`` (all zero)
    * - ``jd_ctx_queue``
      - ``WIDTH`` (``LOOP_ERROR_WIDTH``), ``NUM_CHANNELS`` (64), ``SLOTS``
        (``ERROR_SLOTS``), ``COUNT_WIDTH`` (``SYMBOL_COUNT_WIDTH``)
@@ -62,10 +63,7 @@ other closely, so the owner needs no forwarding of its own.
      - channel of the read
    * - ``bank_owner_read_data[WIDTH-1:0]``
      - out
-     - word of the channel in cycle t+1, zero when not valid
-   * - ``bank_owner_read_valid``
-     - out
-     - the channel holds a written word, in cycle t+1
+     - word of the channel in cycle t+1
    * - ``owner_bank_write``
      - in
      - write request
@@ -83,18 +81,23 @@ Read semantics
 ~~~~~~~~~~~~~~
 
 Take every write and every clear of the channel that was presented in cycles up
-to and including the data cycle t+1, in cycle order, and within one cycle the
-write before the clear. If the last of them is a write, the read returns that
-write's data with ``bank_owner_read_valid`` asserted. If the last is a clear,
-or there is none since reset, valid is 0 and the data are zero. In the
-following cycles ``bank_owner_read_valid`` is 0 unless another read was
-presented. A read presented while the owner writes the same channel in the same
-cycle therefore sees that write, and so does a read whose data cycle holds the
-write.
+to and including the data cycle t+1, in cycle order. If the last of them is a
+write, the read returns that write's data. If the last is a clear, or there is
+none since reset, the read returns ``CLEAR_WORD``. A read presented while the
+owner writes the same channel in the same cycle therefore sees that write, and
+so does a read whose data cycle holds the write. Outside a data cycle the
+output is not defined.
 
-When valid is 0 the owner uses its own default context. Nothing else about the
-RAM contents is visible, so the state of the arrays after power-up never
-matters.
+``CLEAR_WORD`` is the owner's default context, so the owner uses the returned
+word as it is. The lock detector's bank clears to its ``DEFAULT_CONTEXT``, the
+SNR bank to the word with the noise estimate at ``NOISE_DEFAULT`` and the
+other fields zero, and every other bank to zero. The sweep after reset writes
+every word before the first access, so the state of the arrays after power-up
+never matters.
+
+These rules hold while the ingress keeps to the rules given under Reset and
+Channel clear. A write and a clear of one channel in one cycle are not
+allowed, so their order within a cycle is not defined.
 
 Owner write window
 ~~~~~~~~~~~~~~~~~~
@@ -143,12 +146,10 @@ Merged banks
 
 Two parts of one unit's context share one bank when the unit reads both at the
 same stage and writes both at the same stage. The word is then a packed struct
-of ``jd_pkg`` with one field per part, and the bank has one valid bit, one
-write register and one set of forwarding paths. The owner must write the whole
-word whenever it writes either part, putting back the part that the pass did
-not change as it was read (or its default when the word was not valid). A
-write of one part alone after a clear would set the shared valid bit over the
-other part's stale RAM bits, so a masked half-word write is not allowed.
+of ``jd_pkg`` with one field per part, and the bank has one clear word, one
+write register and one set of forwarding paths. The bank has no write mask, so
+the owner must write the whole word whenever it writes either part, putting
+back the part that the pass did not change as it was read.
 
 .. list-table::
    :header-rows: 1
@@ -182,7 +183,7 @@ other part's stale RAM bits, so a masked half-word write is not allowed.
 The frame bank is written by every frame pass at Y13. A pass that neither adds
 to the pilot sum nor resolves the rotation writes the pilot fields back as it
 read them. This keeps the outputs bit-exact with two separate banks, because
-the default of both parts is the all-zero word.
+the clear word of both parts is zero.
 
 The other three pairs stay apart because their stages differ:
 
@@ -202,26 +203,46 @@ write away from the stage at which the unit computes that part.
 Structure
 ~~~~~~~~~
 
-The word is stored in a ``jd_ram_1r1w`` of ``NUM_CHANNELS`` words. Every write
-is first registered for one cycle and presented to the RAM in the next cycle,
-so that the macro inputs are driven from flops. The RAM returns the old word
-for an address written in the cycle of the read. Three forwarding paths cover
-the writes that the RAM does not hold yet:
+The word is stored in a ``jd_ram_1r1w`` of ``NUM_CHANNELS`` words. Every RAM
+write goes through the bank's write register, so that the macro inputs are
+driven from flops. In each cycle the register takes a sweep row after reset,
+else the owner's write, else the waiting wipe, and presents it to the RAM in
+the next cycle. The RAM returns the old word for an address written in the
+cycle of the read. These forwarding paths cover what the RAM does not hold
+yet, newest first:
 
-* the write in the bank's register (presented by the owner in cycle t-1),
-* the owner's write in cycle t,
-* the owner's write in the data cycle t+1.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
 
-The first two are compared with the read channel in cycle t and registered with
-the newer one taking priority. The third is compared in cycle t+1 and takes
-priority over both and over the RAM. Each path is one 6-bit compare and one
-2:1 multiplexer, and the data cycle adds one compare, two multiplexers and the
-zero gating between the RAM output and the owner.
+   * - Source
+     - Compared in
+     - Returns
+   * - owner's write in the data cycle t+1
+     - t+1
+     - the write's data
+   * - clear in the data cycle t+1
+     - t+1
+     - ``CLEAR_WORD``
+   * - owner's write in cycle t
+     - t
+     - the write's data
+   * - clear in cycle t, or the channel's wipe waiting in the wipe register
+     - t
+     - ``CLEAR_WORD``
+   * - write register (owner's write of cycle t-1, a wipe or a sweep row)
+     - t
+     - the register's word
+   * - RAM
+     -
+     - the stored word
 
-The valid bits are ``NUM_CHANNELS`` flops, reset to 0, set by a write in the
-cycle it is presented and cleared by the clear, the clear winning within one
-cycle. A read samples its channel's bit in cycle t, merges the write and the
-clear of cycle t, and merges those of cycle t+1 again in the data cycle.
+The sources compared in cycle t are four 6-bit compares in parallel, and the
+newest hit is registered for the data cycle. The data cycle adds two compares
+and one multiplexer between the RAM output and the owner. The clears of cycles
+t and t+1 never decide a read in operation, because the ingress clears only a
+channel without a pass in flight. They keep the rules above exact without
+that assumption.
 
 Error queue
 -----------
@@ -273,8 +294,9 @@ once it has been computed.
 uses slot n mod ``SLOTS``. A read in cycle t returns in cycle t+1 the last
 error written to that slot of the channel in cycles up to t-1, or zero if the
 slot was not written since reset or the channel's last clear. A write or a
-clear presented in cycle t is not seen by a read in the same cycle. A clear
-presented with a write of the same channel in one cycle wins.
+clear presented in cycle t is not seen by a read in the same cycle. As in the
+bank, no access may come during the sweep, and the producer must not write a
+channel in its clear's cycle or while its wipe waits.
 
 The consumer must read once per symbol in increasing symbol order, and the
 producer must write the error of every symbol that was read, writing zero for a
@@ -292,14 +314,18 @@ The errors of one channel are stored in one row of a ``jd_ram_1r1w`` of
 Slot k occupies bits k·``WIDTH`` to (k+1)·``WIDTH`` - 1 of the row, so the
 9-bit queue word of the phase loop for symbol n lies in bits 9·(n mod 4) to
 9·(n mod 4) + 8.
-The producer writes the error replicated into every slot position with a write
-mask that selects the slot of its symbol, so the other slots of the row are
-left as they are. The consumer reads the whole row in cycle t, and the slot
-n mod ``SLOTS`` of the read, registered in cycle t, selects the error from the
-row in the data cycle. A valid flop per slot marks the written ones and gates
-the selected error to zero. Because the RAM returns the old row for a row
-written in the read cycle, a write presented in cycle t is seen by reads from
-cycle t+1 on, as the rules above require.
+Writes go through a write register, as in the bank. It holds the channel,
+slot and error of a producer write, or marks a sweep row or a wipe, which
+writes zero into the whole row. The RAM gets the error replicated into every
+slot position with a write mask that selects the slot of its symbol, so the
+other slots of the row are left as they are, or zero with the full mask. The
+consumer reads the whole row in cycle t, and the slot n mod ``SLOTS`` of the
+read, registered in cycle t, selects the error from the row in the data cycle.
+In cycle t the read is also compared with the write register (same channel,
+and same slot unless the register writes the whole row) and with the waiting
+wipe. A hit returns the register's error, or zero for a wipe or a sweep row,
+in place of the RAM's slot. So a write presented in cycle t is seen by reads
+from cycle t+1 on, as the rules above require.
 
 Pending slot
 ------------
@@ -376,19 +402,56 @@ Channel clear
 -------------
 
 The ingress sends ``ingress_ctx_clear`` for a channel once no pass of that
-channel is in flight. In every bank, queue and slot it clears the channel's
-valid bits, queue slots and pending flag in the cycle it is presented. The RAM
-words are left as they are and are never returned, because every read of
-unwritten state returns zero or not valid. The derotator's update store has no
-valid flag and keeps its words through the clear. A store word is used only by
-a due update, which the clear empties, and the derotator checker requires that
-the word a due update reads was written after the channel's last clear.
+channel is in flight. A pending slot clears its pending flag in the cycle the
+clear is presented. A bank writes ``CLEAR_WORD`` into the channel's row, and a
+queue writes zero into every slot of the row. The derotator's update store is
+not cleared and keeps its words. A store word is used only by a due update,
+which the clear empties, and the derotator checker requires that the word a
+due update reads was written after the channel's last clear.
 
-A pass stays in flight until its entry reaches the egress at Y42, 60 cycles
-after its issue cycle, and the clear follows at the earliest three cycles
-later. Every unit writes the context of a pass before that point, so the clear
-comes after the last write of the channel's passes. The table gives the latest
-writes and their margin to the earliest clear.
+Wipe
+~~~~
+
+The clear loads the bank's or queue's wipe register, which holds one channel.
+The wipe goes into the write register in the first cycle, from the clear's
+cycle on, in which the owner (the producer, for a queue) presents no write, and
+the RAM takes it one cycle later. Until then a read of the channel is
+forwarded the clear word (zero in a queue). With the clear in cycle k and the
+first cycle without an owner write in cycle k + w, the wipe is written into the
+RAM in cycle k + w + 1, so the latency from clear to landing is w + 1 cycles.
+It is 1 cycle when the clear's own cycle has no owner write.
+
+The store relies on these rules of the ingress, which the checkers assert:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``clear_after_wipe``
+     - no clear while a wipe waits
+   * - ``write_not_wiped_channel``
+     - no owner write of the channel in the clear's cycle or while its wipe
+       waits
+   * - ``wipe_lands_in_time``
+     - the wipe is written into the RAM less than ``CLEAR_SPAN`` (48) cycles
+       after its clear
+
+The ingress presents a clear only in a cycle that issues no pass. Every owner
+writes a pass's word at a fixed offset d after the pass's issue cycle, and no
+offset exceeds ``CONTEXT_WRITE_LATEST`` (45). So cycle k + d has no owner
+write at that bank or queue, w is at most d, and the wipe lands by cycle
+k + d + 1, at the latest k + 46. The ingress spaces clears by more than
+``CLEAR_SPAN`` cycles, so every wipe has landed when the next clear comes. A
+pass of the restarted channel may be issued while the wipe waits. Its reads
+are forwarded the clear word, and its writes come after the wipe, because its
+issue cycle is after k.
+
+The table gives the latest context writes after a pass's issue cycle, which
+set ``CONTEXT_WRITE_LATEST``. Every write also comes before the pass reaches
+the egress at Y42, 60 cycles after issue, so the clear comes after the last
+write of the channel's passes.
 
 .. list-table::
    :header-rows: 1
@@ -396,43 +459,53 @@ writes and their margin to the earliest clear.
    * - Write
      - Stage
      - Cycles after issue
-     - Margin (cycles)
    * - Hold buffer data RAM
      - Y27
      - 45
-     - 18
    * - Derotator update store, from the frequency handoff
      - Y27
      - 45
-     - 18
    * - Hold buffer bank
      - Y26
      - 44
-     - 19
    * - SNR bank
      - Y22
      - 40
-     - 23
    * - Gain slot and power bank, from the gain control power side
      - Y18
      - 36
-     - 27
    * - Lock detector bank
      - Y15
      - 33
-     - 30
 
-If you add a unit that writes context after its pass reaches the egress, the
-clear no longer covers that write and would let it land in the restarted
-channel.
+If you add a unit that writes context later than ``CONTEXT_WRITE_LATEST``
+cycles after issue, or at more than one offset into one bank or queue, a wipe
+can find no free cycle in time. Raise ``CONTEXT_WRITE_LATEST`` with it. The
+bank and the queue refuse to elaborate unless ``CONTEXT_WRITE_LATEST`` + 1 is
+below ``CLEAR_SPAN``.
 
 Reset
 -----
 
-``rst_n`` clears every valid bit, queue slot flag, pending flag and pipeline
-control flop. The RAM arrays and the data flops are not reset. The first read
-after reset returns not valid, zero or not due, including a read presented in
-the first cycle after reset is released.
+``rst_n`` clears the pending flags, the wipe registers and every pipeline
+control flop. The RAM arrays and the data flops are not reset. After reset is
+released, every bank and queue sweeps its clear word (zero in a queue) into
+rows 0 to ``NUM_CHANNELS`` - 1 through its write register, one row per cycle.
+With the first cycle after reset counted as cycle 0, row i enters the write
+register in cycle i and the RAM in cycle i + 1. A wipe that was waiting at
+reset is dropped, because the sweep covers it.
+
+No read, write or clear may be presented to a bank or queue in cycles 0 to
+``NUM_CHANNELS`` - 1 (0 to 63). From cycle ``NUM_CHANNELS`` on, a read
+returns the clear word until the channel is written. A read of the last row in
+cycle ``NUM_CHANNELS`` is forwarded from the write register. At the top level
+the register block's own initialization keeps the input closed for the same
+64 cycles, TREADY follows one cycle later and ENABLE is 0 after reset, so no
+pass reaches a bank or queue during the sweep. Only the checkers'
+``no_access_in_sweep`` assertion checks this.
+
+A pending slot has no sweep. Its first read after reset returns not due, even
+in the first cycle after reset is released.
 
 RAM wrappers
 ------------
@@ -509,8 +582,9 @@ Storage and flops
 The table gives the storage of every bank, queue and slot of the design at 64
 channels. The word of a queue is its row of four errors, and that of a slot
 is its value and apply count. The flop count includes the write register,
-the forwarding registers, the valid bits or flags and the read control, and
-for a word in flops also the array and its read register. ``make
+the wipe register, the sweep counter, the forwarding registers, the pending
+flags of a slot and the read control, and for a word in flops also the array
+and its read register. ``make
 ctx-storage`` measures the table. It elaborates each instance's configuration
 in Yosys with the widths of ``jd_pkg``, maps the flop arrays to flops and
 counts the flop cells and the macros (``proc; flatten; memory; opt; techmap;
@@ -528,12 +602,12 @@ stat``).
      - 10
      - 640
      - none
-     - 750
+     - 698
    * - Gain control, power bank
      - 33
      - 2,112
      - 1 × ``fakeregfile_64x64``
-     - 146
+     - 94
    * - Gain control, gain slot
      - 12
      - 768
@@ -543,27 +617,27 @@ stat``).
      - 113
      - 7,232
      - 2 × ``fakeregfile_64x64``
-     - 306
+     - 254
    * - Timing recovery, Gardner bank
      - 29
      - 1,856
      - 1 × ``fakeregfile_64x64``
-     - 138
+     - 86
    * - Timing recovery, error queue
      - 28
      - 1,792
      - 1 × ``fakeregfile_64x64``
-     - 259
+     - 41
    * - Derotator bank
      - 78
      - 4,992
      - 2 × ``fakeregfile_64x64``
-     - 236
+     - 184
    * - Phase loop, error queue
      - 36
      - 2,304
      - 1 × ``fakeregfile_64x64``
-     - 259
+     - 45
    * - Derotator, update slot
      - 13
      - 832
@@ -573,36 +647,34 @@ stat``).
      - 26
      - 1,664
      - 1 × ``fakeregfile_64x64``
-     - 132
+     - 80
    * - Frame sync, frame bank
      - 72
      - 4,608
      - 2 × ``fakeregfile_64x64``
-     - 224
+     - 172
    * - Frame sync, union bank
      - 120
      - 7,680
      - 2 × ``fakeregfile_64x64``
-     - 320
+     - 268
    * - SNR bank
      - 16
      - 1,024
      - 1 × ``fakeregfile_64x64``
-     - 112
+     - 60
    * - Hold buffer bank
      - 24
      - 1,536
      - 1 × ``fakeregfile_64x64``
-     - 128
+     - 76
    * - Total
      -
      - 39,040
      - 15 × ``fakeregfile_64x64``
-     - 4,814
+     - 3,862
 
-With the previous rule (flops up to 4,096 array bits) and separate track and
-pilot banks, the same storage had 27,190 flops and 4 macros, as counted by
-the same script on the earlier sources. The derotator's update store is not
+The derotator's update store is not
 a context store module and is not in the table. It holds 768 flops (64 words
 of 12 bits) and a 12-bit read register, as counted in the netlist of
 ``jd_derotator`` synthesized on its own. The ingress's sample count and
@@ -612,10 +684,10 @@ The ingress's fields are 14 flops per channel (896 in all) inside
 ``jd_ingress``, counted from the widths of ``sample_count_t`` and
 ``commit_record_t``.
 
-A bank of ``WIDTH`` bits at 64 channels has 80 + 67 × ``WIDTH`` flops when
-its word is narrower than 16 bits and 80 + 2 × ``WIDTH`` flops beside its
-macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
-1 + log\ :sub:`2` ``SLOTS`` flops (259 for four slots). A pending slot of a
+A bank of ``WIDTH`` bits at 64 channels has 28 + 67 × ``WIDTH`` flops when
+its word is narrower than 16 bits and 28 + 2 × ``WIDTH`` flops beside its
+macros otherwise. An error queue of four slots with its rows in macros has
+27 + 2 × ``WIDTH`` flops. A pending slot of a
 ``WIDTH``-bit value and a ``COUNT_WIDTH``-bit count has 66 × (``WIDTH`` +
 ``COUNT_WIDTH``) + ``COUNT_WIDTH`` + 73 flops when the two are narrower than
 16 bits together and ``WIDTH`` + 2 × ``COUNT_WIDTH`` + 73 flops otherwise.
@@ -623,11 +695,11 @@ macros otherwise. An error queue with its rows in macros has 64 × ``SLOTS`` +
 Per-channel flop arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These arrays indexed by channel stay in flops outside the macros, 5,312 bits
-in all. A valid bit, slot flag or pending flag is cleared by reset, and the
-channel clear changes it in the same cycle as an owner's write, which a RAM
-with one write port and no reset cannot do. Words narrower than 16 bits stay
-in flops by the wrapper's rule.
+These arrays indexed by channel stay in flops outside the macros, 4,160 bits
+in all. A pending flag is cleared by reset, and the channel clear changes it
+in the same cycle as a producer's write, which a RAM with one write port and
+no reset cannot do. Words narrower than 16 bits stay in flops by the wrapper's
+rule.
 
 .. list-table::
    :header-rows: 1
@@ -637,18 +709,10 @@ in flops by the wrapper's rule.
      - Bits per channel
      - Bits
      - Reason
-   * - Valid bits of the ten banks
-     - 10
-     - 640
-     - valid bit
-   * - Slot flags of the two error queues
-     - 8
-     - 512
-     - slot flag
    * - Pending flags of the gain slot and the derotator's update slot
      - 2
      - 128
-     - slot flag
+     - pending flag
    * - Gain bank word (``agc_gain_ctx_t``)
      - 10
      - 640
@@ -736,26 +800,11 @@ cost is given in symbol MER at the operating points.
 The owners' budgets in ``jd_pkg`` are split again to the bits of their
 fields after these cuts (see the budget table of the specification).
 
-The context also holds the valid bit of each bank and the flag of each
-error-queue slot, which these figures leave out. Counted with them, the
-context misses the specification's limit of 640 bits by 18 bits, as
-``make test`` (``ctx_budget``) and ``make synth`` report.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Part of the context
-     - Bits per channel
-   * - Fields of the owners (banks, error-queue words, pending slots, update
-       store, ingress count and commit record, timing hold pair)
-     - 640
-   * - Valid bits of the ten banks
-     - 10
-   * - Slot flags of the two error queues (four slots each)
-     - 8
-   * - Total, against the limit of 640
-     - 658, missed by 18
+Banks and error queues keep no flag per channel, so the owners' fields (banks,
+error-queue words, pending slots, update store, ingress count and commit
+record, timing hold pair) are the whole context, 640 bits per channel against
+the specification's limit of 640. The context total that ``make synth``
+evaluates from ``jd_pkg`` gives the same figure.
 
 Assertions
 ----------
@@ -773,15 +822,30 @@ sets to have the producer-late and written-after-due failures counted in
      - Assertion
      - Rule
    * - ``jd_ctx_bank_checker``
-     - ``newest_valid``, ``newest_data``
+     - ``newest_data``
      - the read returns the newest word as defined above, against a shadow
-       register per channel
-   * -
-     - ``invalid_data_zero``, ``idle_not_valid``
-     - data are zero when not valid, valid only in a data cycle
+       register per channel that returns to ``CLEAR_WORD`` at reset and at
+       every clear
    * -
      - ``*_channel_range``
      - every channel presented is below ``NUM_CHANNELS``
+   * - ``jd_ctx_bank_checker``, ``jd_ctx_queue_checker``
+     - ``no_access_in_sweep``
+     - no read, write or clear in the first ``NUM_CHANNELS`` cycles after
+       reset
+   * -
+     - ``sweep_clears_rows``
+     - the RAM takes row i with the clear word in cycle i + 1 after reset
+   * -
+     - ``clear_after_wipe``, ``write_not_wiped_channel``
+     - the ingress rules of Channel clear
+   * -
+     - ``wipe_takes_free_cycle``
+     - the RAM takes the wipe in the cycle after the first cycle without an
+       owner write, from the clear's cycle on
+   * -
+     - ``wipe_lands_in_time``
+     - the wipe is in the RAM less than ``CLEAR_SPAN`` cycles after its clear
    * - ``jd_ctx_queue_checker``
      - ``producer_in_time``
      - a write matches an earlier or same-cycle read of the same channel and
@@ -792,7 +856,8 @@ sets to have the producer-late and written-after-due failures counted in
        its write
    * -
      - ``read_error_value``
-     - the read returns the error of symbol n - ``SLOTS`` or zero
+     - the read returns the error of symbol n - ``SLOTS``, or zero after reset
+       or a clear
    * - ``jd_ctx_slot_checker``
      - ``write_ahead_of_due``
      - a write's apply count lies ahead of the last count read (written after
@@ -813,12 +878,25 @@ testbench, with words in flops and in register files, and the RAM wrappers at
 flop and macro sizes against an array model. The two-port wrapper is driven
 with random write masks (all ones, random bits and single fields) and checked
 on both sides of the 16-bit limit. In the data cycle of every queue read the
-testbench also compares the whole RAM row with its own row model, so each
-slot must sit at its place in the row. The testbench fails to build if a
+testbench also compares the whole RAM row with its own row model, which
+follows the write register, the sweep and each wipe's first free cycle, so
+each slot must sit at its place in the row. The testbench fails to build if a
 wrapper picks flops or macros against the rule.
+
+Two of the four banks have a clear word other than zero. The owners and
+queue agents keep off the stores during the sweep and make their first access
+in the first cycle after it, a read of the last row swept. They clear as the
+ingress does, at most once per ``CLEAR_SPAN`` cycles, for a channel with
+nothing in flight, in a cycle without a read. A bank or queue that sees no
+clear or no read within a wipe's latest landing fails the test. The test
+resets once in mid-traffic. ``dv/unit/ctx_store_late`` waits out the sweep and
+then shows that the queue and slot checkers catch late producers.
 
 The formal proofs in ``formal/ctx_bank``, ``formal/ctx_queue`` and
 ``formal/ctx_slot`` show at four channels that the bank returns the newest
-written word, that the queue returns the error of symbol n - ``SLOTS`` and
-that the slot is due exactly once (see *Formal proofs*). The bank and queue
-proofs run once with the words in flops and once in a register-file macro.
+written word or its clear word, that the queue returns the error of symbol
+n - ``SLOTS`` or zero, and that the slot is due exactly once (see *Formal
+proofs*). The bank and queue proofs also show that every wipe is written in
+its first free cycle and lands within ``CLEAR_SPAN`` cycles, under the
+ingress's rules as assumptions. They run once with the words in flops and
+once in a register-file macro.
