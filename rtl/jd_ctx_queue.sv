@@ -24,16 +24,16 @@ module jd_ctx_queue #(
 );
 
   localparam int unsigned INDEX_WIDTH = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-
-  // A wipe lands by CONTEXT_WRITE_LATEST + 1 cycles after its clear, before the next clear
-  if (jd_pkg::CONTEXT_WRITE_LATEST + 1 >= jd_pkg::CLEAR_SPAN) begin : g_clear_span_check
-    $error("jd_ctx_queue needs CONTEXT_WRITE_LATEST + 1 below CLEAR_SPAN");
-  end
   localparam int unsigned SLOT_WIDTH = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned ROW_WIDTH = SLOTS * WIDTH;
 
   if ((SLOTS & (SLOTS - 1)) != 0 || SLOTS < 2) begin : g_slots_check
     $error("jd_ctx_queue needs a power-of-two SLOTS of at least 2");
+  end
+
+  // A wipe lands by CONTEXT_WRITE_LATEST + 1 cycles after its clear, before the next clear
+  if (jd_pkg::CONTEXT_WRITE_LATEST + 1 >= jd_pkg::CLEAR_SPAN) begin : g_clear_span_check
+    $error("jd_ctx_queue needs CONTEXT_WRITE_LATEST + 1 below CLEAR_SPAN");
   end
 
   logic [SLOT_WIDTH-1:0] read_slot;
