@@ -239,7 +239,7 @@ yet, newest first:
 
 The sources compared in cycle t are four 6-bit compares in parallel, and the
 newest hit is registered for the data cycle. The data cycle adds two compares
-and one multiplexer between the RAM output and the owner. The clears of cycles
+and a 4:1 multiplexer between the RAM output and the owner. The clears of cycles
 t and t+1 never decide a read in operation, because the ingress clears only a
 channel without a pass in flight. They keep the rules above exact without
 that assumption.
