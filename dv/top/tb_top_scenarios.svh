@@ -1156,6 +1156,7 @@ endtask
 `include "tb_top_iq.svh"
 `include "tb_top_handoff.svh"
 `include "tb_top_fade.svh"
+`include "tb_top_restart.svh"
 
 task automatic run_scenario();
   case (test_name)
@@ -1174,6 +1175,11 @@ task automatic run_scenario();
     "phase_wrap": scenario_phase_wrap();
     "jitter": scenario_jitter();
     "restart_commit": scenario_restart_commit();
+    "restart_load": scenario_restart_load();
+    "restart_drain": scenario_restart_drain();
+    "restart_quiet": scenario_restart_quiet();
+    "restart_first_pass": scenario_restart_first_pass();
+    "reset_first_pass": scenario_reset_first_pass();
     "lock_trials": scenario_lock_trials();
     "variance": scenario_variance();
     "switch": scenario_switch();

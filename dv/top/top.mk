@@ -29,8 +29,12 @@ TOP_VERILATOR_RESULTS += $(foreach s,$(TOP_ISOLATION_SEEDS),build/top-verilator/
 top_args = $(call read_list,$(TOP_CASE_DIR)/$(1).args)
 top_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$(call top_args,$(1)))),1)
 
+# Cases whose restarted channels are also run through a new channel model
+TOP_FRESH_CASES ?= top_restart_load top_restart_drain top_restart_quiet top_restart_first_pass top_reset_first_pass
+TOP_FRESH = python3 dv/top/check_fresh.py
+
 # Run the model and compare bit for bit
-top_check = $(TOP_MODEL) build/$(2)/$(1) && $(TOP_COMPARE) build/$(2)/$(1)
+top_check = $(TOP_MODEL) build/$(2)/$(1) && $(TOP_COMPARE) build/$(2)/$(1)$(if $(filter $(1),$(TOP_FRESH_CASES)), && $(TOP_FRESH) build/$(2)/$(1))
 
 # The same after a simulation, which keeps its own exit status and fails the test on any error
 top_check_after = status=$$?; $(call top_check,$(1),$(2)) && exit $$status; exit 1
