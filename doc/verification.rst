@@ -27,7 +27,8 @@ A run passes only if the simulation prints ``TEST PASSED`` and exits with 0,
 and the model and the comparison both exit with 0. The model and the
 comparison run even when the simulation fails, so that you see both verdicts.
 A missing model script, a log that does not parse or a comparison with no
-beats is a failure.
+beats is a failure. The restart scenarios (see `Restarts against a fresh
+channel`_) also run ``dv/top/check_fresh.py``, which must exit with 0 as well.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -94,6 +95,11 @@ Each run writes into ``build/top/NAME/``:
      - written by the blind scenarios only, the registers of each blind
        channel read once the run is idle (STATUS, CLASS_COUNT, EVENT, SNR,
        FREQ)
+   * - ``fresh.txt``
+     - written by the restart scenarios only, one line per channel window
+       that ``dv/top/check_fresh.py`` checks: channel, hold and resume
+       cycles, the four CFG words in force and the initial gains that the
+       window must tell apart from its own
    * - ``simulation.log``
      - the simulator's, the model's and the comparison's output
 
@@ -381,6 +387,43 @@ Scenarios
        LOCK_COUNT as the sweep leaves them,
        the write read back, counts and registers after the last reset equal
        to the model
+   * - ``top_restart_load``
+     - 16 channels at 10 Msample/s restarted by one burst of CTRL writes
+       among 48 others whose rates alone sum to 400 Msample/s, so the input
+       stays saturated while the restarted channels are held back
+     - every channel clear within 20,000 cycles of the first write, at least
+       0.97 sample a cycle taken from the burst until 2,000 cycles after the
+       last resume, every channel equal to a fresh channel model
+   * - ``top_restart_drain``
+     - eight channels at 50 Msample/s, channels 3 and 6 disabled one after
+       the other while the others run, channel 3 enabled as it was and
+       drained once more before its first sample, channel 6 committed with
+       QPSK and 1.5 times the initial gain while disabled and then enabled
+     - both clear within 20,000 cycles, STATUS and GAIN zero after the clear,
+       GAIN after the first passes, every channel equal to a fresh channel
+       model
+   * - ``top_restart_quiet``
+     - channels 12 to 14 at 100 and 50 Msample/s and channel 40 enabled
+       without samples, held back for 2,000 cycles so the pipeline is empty,
+       then channel 12 restarted alone and the other three together
+     - each restart clear within 5,000 cycles, GAIN zero after the clear,
+       the restarted channels equal to a fresh channel model
+   * - ``top_restart_first_pass``
+     - four QPSK channels at 50 Msample/s beside eight at 25 Msample/s,
+       restarted together: channel 20 with twice the initial gain committed
+       just before the restart, channel 21 with it committed and applied
+       before, channel 22 with half the gain written to the shadow only,
+       channel 23 unchanged at 1.6 times the gain of unit symbol energy
+     - COMMIT of channel 20 set before the restart and clear after it, GAIN
+       zero after the clear and equal to the gain of the initial gain in
+       force after the first passes, every channel equal to a fresh channel
+       model that the other initial gains do not match
+   * - ``top_reset_first_pass``
+     - eight channels at 50 Msample/s reset in traffic, then channels 0 to 3
+       started with initial gains of 0, a third, 1.6 times and 3 times the
+       gain of unit symbol energy
+     - GAIN zero after the reset and equal to the gain of each initial gain
+       after the first passes, channels 0 to 3 equal to a fresh channel model
 
 The blind scenarios are listed under `Blind channels`_. Every scenario is
 also compared bit-exactly with the model. The isolation check compares the two
@@ -399,6 +442,56 @@ noise. Every isolation pair of one seed is compared as the first one is
 (``build/top/isolation_s2/result`` and ``build/top/isolation_s3/result``).
 A seed that fails stays in the suite and is listed in
 ``dv/known_failures.tsv`` with its reason.
+
+Restarts against a fresh channel
+--------------------------------
+
+The restart scenarios (``dv/top/tb_top_restart.svh``) check that a restarted
+or reset channel starts exactly as a channel that has never run. Each holds
+the channel's samples back before the restart or reset, polls CTRL until
+RESTART and DRAIN read 0, and only then lets the samples in again. The port
+behaviour is then independent of when the clear happened, so the same
+checks hold whatever the restart timing of the design.
+
+For every such channel, and for every channel that is not restarted, the
+testbench writes a window into ``fresh.txt``. ``dv/top/check_fresh.py``
+builds a new channel model of ``dv/model/bitexact.py`` for each window, with
+the CFG words that the testbench wrote and so knows to be in force, and
+feeds it the channel's samples from the resume cycle on. The channel's beats
+from the resume cycle on must equal the model's beats exactly, with no
+further beat, and the window must hold at least 100 beats. A sample of the
+channel between the hold and the resume cycle fails the window. The script
+takes neither the host log nor the run model's restart handling, so it
+checks the run model's clear as well as the design. For each initial gain
+that a window lists beside its own (4096, which gives a log gain of zero,
+and the gain before a change), the script runs the model once more with that
+gain and fails unless the beats differ, so the window shows which initial
+gain the first passes used.
+
+The first passes are also checked at the registers. GAIN must read 0 in the
+first read after CTRL shows the restart complete, or after a reset. Once
+eight samples of the channel have been taken and 400 more cycles have
+passed, GAIN must equal the gain A that the gain control chapter derives
+from the initial gain in force, which the testbench computes on its own from
+the logarithm and exponent formulas. No gain step can land by then, because
+the first power block is 64 symbols long.
+
+The time from the first restart write until every channel of the burst reads
+clear is bounded at 20,000 cycles for ``top_restart_load``,
+``top_restart_drain`` and ``top_restart_first_pass`` and at 5,000 cycles
+for ``top_restart_quiet``, so that a restart that never completes fails at
+the bound. These are generous figures and not the specification's limits.
+
+With the restart timing of the present design, every restarted channel of
+``top_restart_load`` read clear 52 to 232 cycles after the first write and
+``top_restart_quiet``'s within 37 cycles, both with one read a channel per
+poll. The drains of ``top_restart_drain`` took 658 and 1,226 cycles to the
+clear.
+
+The first beat after a restart is the same for every initial gain tried,
+and the windows differ from the second or third beat on. The first pass's
+gain is therefore seen at the port only through the following beats, and
+directly through the GAIN read.
 
 Commits across a change of frame lock
 -------------------------------------
