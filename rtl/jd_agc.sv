@@ -16,7 +16,6 @@ module jd_agc
   logic                                      gain_bank_read_s0;
   channel_t                                  gain_bank_read_channel_s0;
   agc_gain_ctx_t                             gain_bank_read_data_s1;
-  logic                                      gain_bank_read_valid_s1;
   logic                                      gain_bank_write_s2;
   channel_t                                  gain_bank_write_channel_s2;
   agc_gain_ctx_t                             gain_bank_write_data_s2;
@@ -28,7 +27,6 @@ module jd_agc
   logic                                      power_bank_read_p0;
   channel_t                                  power_bank_read_channel_p0;
   agc_power_ctx_t                            power_bank_read_data_p1;
-  logic                                      power_bank_read_valid_p1;
   logic                                      power_bank_write_p5;
   channel_t                                  power_bank_write_channel_p5;
   agc_power_ctx_t                            power_bank_write_data_p5;
@@ -45,7 +43,6 @@ module jd_agc
       .agc_bank_read_s0         (gain_bank_read_s0),
       .agc_bank_read_channel_s0 (gain_bank_read_channel_s0),
       .bank_agc_read_data_s1    (gain_bank_read_data_s1),
-      .bank_agc_read_valid_s1   (gain_bank_read_valid_s1),
       .agc_bank_write_s2        (gain_bank_write_s2),
       .agc_bank_write_channel_s2(gain_bank_write_channel_s2),
       .agc_bank_write_data_s2   (gain_bank_write_data_s2),
@@ -67,7 +64,6 @@ module jd_agc
       .owner_bank_read         (gain_bank_read_s0),
       .owner_bank_read_channel (gain_bank_read_channel_s0),
       .bank_owner_read_data    (gain_bank_read_data_s1),
-      .bank_owner_read_valid   (gain_bank_read_valid_s1),
       .owner_bank_write        (gain_bank_write_s2),
       .owner_bank_write_channel(gain_bank_write_channel_s2),
       .owner_bank_write_data   (gain_bank_write_data_s2),
@@ -102,7 +98,6 @@ module jd_agc
       .agc_bank_read_p0             (power_bank_read_p0),
       .agc_bank_read_channel_p0     (power_bank_read_channel_p0),
       .bank_agc_read_data_p1        (power_bank_read_data_p1),
-      .bank_agc_read_valid_p1       (power_bank_read_valid_p1),
       .agc_bank_write_p5            (power_bank_write_p5),
       .agc_bank_write_channel_p5    (power_bank_write_channel_p5),
       .agc_bank_write_data_p5       (power_bank_write_data_p5),
@@ -121,7 +116,6 @@ module jd_agc
       .owner_bank_read         (power_bank_read_p0),
       .owner_bank_read_channel (power_bank_read_channel_p0),
       .bank_owner_read_data    (power_bank_read_data_p1),
-      .bank_owner_read_valid   (power_bank_read_valid_p1),
       .owner_bank_write        (power_bank_write_p5),
       .owner_bank_write_channel(power_bank_write_channel_p5),
       .owner_bank_write_data   (power_bank_write_data_p5),

@@ -8,7 +8,6 @@ module jd_agc_power
     output logic                                      agc_bank_read_p0,
     output channel_t                                  agc_bank_read_channel_p0,
     input  agc_power_ctx_t                            bank_agc_read_data_p1,
-    input  logic                                      bank_agc_read_valid_p1,
     output logic                                      agc_bank_write_p5,
     output channel_t                                  agc_bank_write_channel_p5,
     output agc_power_ctx_t                            agc_bank_write_data_p5,
@@ -263,7 +262,7 @@ module jd_agc_power
   end
 
   // Split the word into the block and the vote
-  assign context_p1 = bank_agc_read_valid_p1 ? bank_agc_read_data_p1 : '0;
+  assign context_p1 = bank_agc_read_data_p1;
   assign count_p1 = class_p1.split ? {1'b0, context_p1.block_count[SPLIT_COUNT_WIDTH-1:0]}
       : context_p1.block_count;
   assign sum_p1 = class_p1.split ? {1'b0, context_p1.accumulator[SPLIT_SUM_WIDTH-1:0]}

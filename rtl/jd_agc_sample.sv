@@ -8,7 +8,6 @@ module jd_agc_sample
     output logic                                      agc_bank_read_s0,
     output channel_t                                  agc_bank_read_channel_s0,
     input  agc_gain_ctx_t                             bank_agc_read_data_s1,
-    input  logic                                      bank_agc_read_valid_s1,
     output logic                                      agc_bank_write_s2,
     output channel_t                                  agc_bank_write_channel_s2,
     output agc_gain_ctx_t                             agc_bank_write_data_s2,
@@ -57,6 +56,7 @@ module jd_agc_sample
   logic          [      GAIN_WIDTH-1:0] initial_normalized_s0;
   /* verilator lint_on UNUSEDSIGNAL */
   sample_t                              sample_s1;
+  logic                                 fresh_s1;
   bit_index_t                           initial_top_s1;
   logic                                 initial_zero_s1;
   logic          [  MANTISSA_WIDTH-1:0] initial_mantissa_s1;
@@ -158,13 +158,14 @@ module jd_agc_sample
   always_ff @(posedge clk) begin
     if (active_s[0]) begin
       sample_s1 <= ingress_agc_pass_s0.sample;
+      fresh_s1 <= ingress_agc_pass_s0.fresh;
       initial_top_s1 <= initial_top_s0;
       initial_zero_s1 <= initial_zero_s0;
       initial_mantissa_s1 <= initial_normalized_s0[GAIN_WIDTH-2-:MANTISSA_WIDTH];
     end
   end
 
-  // Take the stored log gain or the initial one
+  // Take the initial log gain on a fresh pass, else the stored one
   jd_agc_log_rom u_initial_log_rom (
       .mantissa (initial_mantissa_s1),
       .logarithm(initial_logarithm_s1)
@@ -181,8 +182,7 @@ module jd_agc_sample
     end
   end
 
-  assign current_log_gain_s1 = bank_agc_read_valid_s1 ? bank_agc_read_data_s1.log_gain
-      : default_log_gain_s1;
+  assign current_log_gain_s1 = fresh_s1 ? default_log_gain_s1 : bank_agc_read_data_s1.log_gain;
 
   // Scale a coarse step from the pilots by eight
   assign slot_increment_s1 = slot_agc_step_s1.coarse

@@ -47,8 +47,6 @@ module jd_derotator
   freq_integrator_t freq[LAST_STAGE:WRITE_STAGE+1];
 
   derotator_ctx_t bank_context_s1;
-  logic bank_context_valid_s1;
-  derotator_ctx_t bank_loop_context_s1;
   loop_error_t queue_loop_error_s1;
   logic update_slot_due_s1;
   update_value_t update_slot_value_s1;
@@ -113,7 +111,6 @@ module jd_derotator
       .owner_bank_read         (update_s0),
       .owner_bank_read_channel (timing_derotator_pass_s0.channel),
       .bank_owner_read_data    (bank_context_s1),
-      .bank_owner_read_valid   (bank_context_valid_s1),
       .owner_bank_write        (update[WRITE_STAGE]),
       .owner_bank_write_channel(info[WRITE_STAGE].channel),
       .owner_bank_write_data   (bank_write_context_s4),
@@ -262,9 +259,6 @@ module jd_derotator
     end
   end
 
-  // Start an unwritten channel from zero phase and frequency
-  assign bank_loop_context_s1 = bank_context_valid_s1 ? bank_context_s1 : '0;
-
   // Decode the due update
   assign slot_loop_step_s1 = (update_slot_due_s1 && update_slot_value_s1.kind == UPDATE_PHASE_STEP)
       ? update_slot_value_s1.payload[PHASE_STEP_WIDTH-1:0] : '0;
@@ -286,8 +280,8 @@ module jd_derotator
       .derotator_loop_hold_s1  (info[1].loop_hold),
       .derotator_loop_alpha_s1 (info[1].configuration.phase_alpha),
       .derotator_loop_beta_s1  (info[1].configuration.phase_beta),
-      .bank_loop_phase_s1      (bank_loop_context_s1.phase),
-      .bank_loop_freq_s1       (bank_loop_context_s1.freq),
+      .bank_loop_phase_s1      (bank_context_s1.phase),
+      .bank_loop_freq_s1       (bank_context_s1.freq),
       .queue_loop_error_s1     (queue_loop_error_s1),
       .slot_loop_handoff_s1    (slot_loop_handoff_s1),
       .slot_loop_step_s1       (slot_loop_step_s1),
@@ -302,8 +296,7 @@ module jd_derotator
       .rst_n                      (rst_n),
       .derotator_correct_update_s1(update[1]),
       .derotator_correct_enable_s1(info[1].configuration.iq_enable),
-      .bank_correct_coeff_s1      (bank_loop_context_s1.coeff),
-      .bank_correct_valid_s1      (bank_context_valid_s1),
+      .bank_correct_coeff_s1      (bank_context_s1.coeff),
       .slot_correct_due_s1        (slot_correct_due_s1),
       .slot_correct_increment_s1  (slot_correct_increment_s1),
       .derotator_correct_symbol_s2(symbol[2]),

@@ -16,7 +16,6 @@ module jd_derotator_checker
     input logic                                      bank_read,
     input channel_t                                  bank_read_channel,
     input derotator_ctx_t                            bank_read_data,
-    input logic                                      bank_read_valid,
     input logic                                      queue_read,
     input logic                                      update_slot_read,
     input logic                                      update_slot_due,
@@ -89,7 +88,7 @@ module jd_derotator_checker
     end
   end
 
-  assign read_coeff_s1 = bank_read_valid ? bank_read_data.coeff : '0;
+  assign read_coeff_s1 = bank_read_data.coeff;
   assign increment_due_s1 = update_slot_due && (update_slot_value.kind == UPDATE_INCREMENT);
   assign store_due_s1 = update_slot_due && ((update_slot_value.kind == UPDATE_INCREMENT)
       || (update_slot_value.kind == UPDATE_HANDOFF));
@@ -250,7 +249,6 @@ bind jd_derotator jd_derotator_checker u_checker (
     .bank_read                     (u_bank.owner_bank_read),
     .bank_read_channel             (u_bank.owner_bank_read_channel),
     .bank_read_data                (u_bank.bank_owner_read_data),
-    .bank_read_valid               (u_bank.bank_owner_read_valid),
     .queue_read                    (u_queue.consumer_queue_read),
     .update_slot_read              (u_update_slot.consumer_slot_read),
     .update_slot_due               (u_update_slot.slot_consumer_due),

@@ -101,7 +101,6 @@ module jd_frame_sync
 
   // Frame bank and stage 9
   frame_ctx_t                                            frame_data_s9;
-  logic                                                  frame_valid_s9;
   frame_track_ctx_t                                      track_ctx_s9;
   frame_pilot_ctx_t                                      pilot_ctx_s9;
   angle_t                                                angle_s9;
@@ -193,7 +192,6 @@ module jd_frame_sync
 
   // Union bank
   union_ctx_t                                            union_data_s10;
-  logic                                                  union_valid_s10;
   union_ctx_t                                            union_ctx_s10;
   logic                                                  window_write_s14;
   union_window_t                                         window_data_s14;
@@ -313,15 +311,14 @@ module jd_frame_sync
       .owner_bank_read         (frame_pipe[TRACK_READ_STAGE]),
       .owner_bank_read_channel (info_pipe[TRACK_READ_STAGE].channel),
       .bank_owner_read_data    (frame_data_s9),
-      .bank_owner_read_valid   (frame_valid_s9),
       .owner_bank_write        (frame_pipe[13]),
       .owner_bank_write_channel(info_pipe[13].channel),
       .owner_bank_write_data   (frame_write_data_s13),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 
-  assign track_ctx_s9 = frame_valid_s9 ? frame_data_s9.track : '0;
-  assign pilot_ctx_s9 = frame_valid_s9 ? frame_data_s9.pilot : '0;
+  assign track_ctx_s9 = frame_data_s9.track;
+  assign pilot_ctx_s9 = frame_data_s9.pilot;
   assign angle_s9 = angle_pipe[9];
 
   // Decide the differential label to the nearest quarter turn
@@ -602,14 +599,13 @@ module jd_frame_sync
       .owner_bank_read         (frame_pipe[9]),
       .owner_bank_read_channel (info_pipe[9].channel),
       .bank_owner_read_data    (union_data_s10),
-      .bank_owner_read_valid   (union_valid_s10),
       .owner_bank_write        (union_write_s14),
       .owner_bank_write_channel(info_pipe[14].channel),
       .owner_bank_write_data   (union_write_data_s14),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 
-  assign union_ctx_s10 = union_valid_s10 ? union_data_s10 : '0;
+  assign union_ctx_s10 = union_data_s10;
 
   // Coast a held payload from the verdict's union word, read in its data cycle
   assign held_s10 = class_frame_s10 & union_ctx_s10.classifier.verdict.held

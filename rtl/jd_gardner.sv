@@ -14,7 +14,6 @@ module jd_gardner
     output logic                                         gardner_bank_read_s11,
     output channel_t                                     gardner_bank_read_channel_s11,
     input  timing_gardner_ctx_t                          bank_gardner_read_data_s12,
-    input  logic                                         bank_gardner_read_valid_s12,
     output logic                                         gardner_bank_write_s13,
     output channel_t                                     gardner_bank_write_channel_s13,
     output timing_gardner_ctx_t                          gardner_bank_write_data_s13,
@@ -130,7 +129,7 @@ module jd_gardner
   end
 
   // Round the interpolant and difference the strobes
-  assign context_s12 = bank_gardner_read_valid_s12 ? bank_gardner_read_data_s12 : '0;
+  assign context_s12 = bank_gardner_read_data_s12;
   assign word_s12 = '{
           i: rounded(farrow_gardner_interpolant_s12.i, shift_s12),
           q: rounded(farrow_gardner_interpolant_s12.q, shift_s12)

@@ -56,7 +56,6 @@ module jd_hold_buffer
 
   // Context bank
   hold_ctx_t bank_hold_read_data;
-  logic bank_hold_read_valid;
 
   // Classify the pass
   assign symbol_s24 = snr_hold_pass_s24.valid && snr_hold_pass_s24.strobe
@@ -72,7 +71,6 @@ module jd_hold_buffer
       .owner_bank_read         (access_s24),
       .owner_bank_read_channel (snr_hold_pass_s24.channel),
       .bank_owner_read_data    (bank_hold_read_data),
-      .bank_owner_read_valid   (bank_hold_read_valid),
       .owner_bank_write        (access_s26),
       .owner_bank_write_channel(pass_s26.channel),
       .owner_bank_write_data   (context_s26),
@@ -153,7 +151,7 @@ module jd_hold_buffer
   endfunction
 
   // Update the fill count, slots, parity and constellations
-  assign context_s25 = bank_hold_read_valid ? bank_hold_read_data : '0;
+  assign context_s25 = bank_hold_read_data;
   assign drain_slot_s25 = {1'b0, context_s25.write_slot} - {1'b0, context_s25.fill};
 
   always_comb begin

@@ -7,7 +7,6 @@ module jd_iq_correct
     input  logic                                derotator_correct_update_s1,
     input  logic                                derotator_correct_enable_s1,
     input  iq_coeff_t                           bank_correct_coeff_s1,
-    input  logic                                bank_correct_valid_s1,
     input  logic                                slot_correct_due_s1,
     input  iq_increment_t                       slot_correct_increment_s1,
     input  complex_t                            derotator_correct_symbol_s2,
@@ -40,7 +39,6 @@ module jd_iq_correct
 
   logic [LAST_STAGE:FIRST_STAGE] valid;
 
-  iq_coeff_t read_coeff_s1;
   coeff_sum_t sum_i_s1;
   coeff_sum_t sum_q_s1;
   iq_coeff_t stepped_coeff_s1;
@@ -101,21 +99,20 @@ module jd_iq_correct
   end
 
   // Step the coefficient by a due increment
-  assign read_coeff_s1 = bank_correct_valid_s1 ? bank_correct_coeff_s1 : '0;
-  assign sum_i_s1 = coeff_sum_t'(read_coeff_s1.i) + coeff_sum_t'(slot_correct_increment_s1.i);
-  assign sum_q_s1 = coeff_sum_t'(read_coeff_s1.q) + coeff_sum_t'(slot_correct_increment_s1.q);
+  assign sum_i_s1 = coeff_sum_t'(bank_correct_coeff_s1.i) + coeff_sum_t'(slot_correct_increment_s1.i);
+  assign sum_q_s1 = coeff_sum_t'(bank_correct_coeff_s1.q) + coeff_sum_t'(slot_correct_increment_s1.q);
   assign stepped_coeff_s1 = '{q: clamp_word(sum_q_s1), i: clamp_word(sum_i_s1)};
   assign stepped_clamp_s1 = out_of_range(sum_i_s1) || out_of_range(sum_q_s1);
 
-  // Use zero on a disabled pass and on a channel without a written word
+  // Use zero on a disabled pass
   always_comb begin
-    coeff_s1 = read_coeff_s1;
+    coeff_s1 = bank_correct_coeff_s1;
     clamp_s1 = 1'b0;
     if (slot_correct_due_s1) begin
       coeff_s1 = stepped_coeff_s1;
       clamp_s1 = stepped_clamp_s1;
     end
-    if (!derotator_correct_enable_s1 || !bank_correct_valid_s1) begin
+    if (!derotator_correct_enable_s1) begin
       coeff_s1 = '0;
       clamp_s1 = 1'b0;
     end

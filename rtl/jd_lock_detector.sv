@@ -166,8 +166,6 @@ module jd_lock_detector
   lock_info_t scaled_s1;
   lock_ctx_t ctx_s1;
   lock_ctx_t ctx[4:2];
-  lock_ctx_t bank_data_s1;
-  logic bank_valid_s1;
 
   mean_magnitude_t mean_magnitude_s2;
   mean_square_t mean_square_s2;
@@ -276,21 +274,20 @@ module jd_lock_detector
   // Read the channel's statistics
   jd_ctx_bank #(
       .WIDTH       ($bits(lock_ctx_t)),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CLEAR_WORD  (DEFAULT_CONTEXT)
   ) u_bank (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .owner_bank_read         (detector_lock_symbol_s0),
       .owner_bank_read_channel (detector_lock_channel_s0),
-      .bank_owner_read_data    (bank_data_s1),
-      .bank_owner_read_valid   (bank_valid_s1),
+      .bank_owner_read_data    (ctx_s1),
       .owner_bank_write        (bank_write_s5),
       .owner_bank_write_channel(info[5].channel),
       .owner_bank_write_data   (next_s5),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 
-  assign ctx_s1 = bank_valid_s1 ? bank_data_s1 : DEFAULT_CONTEXT;
   assign lock_detector_locked_s1 = ctx_s1.locked;
 
   // Carry the pass fields

@@ -35,6 +35,7 @@ module jd_snr
   localparam int unsigned SCALE_INDEX_WIDTH = 8;
   localparam logic [NOISE_VALUE_WIDTH-1:0] NOISE_VALUE_MAX = NOISE_VALUE_WIDTH'(4095) << 15;
   localparam noise_t NOISE_DEFAULT = '{exponent: 4'd12, mantissa: '0};
+  localparam snr_ctx_t CLEAR_CONTEXT = '{spare: 1'b0, noise: NOISE_DEFAULT};
 
   // Decision thresholds and units in Q4.12
   localparam int unsigned QAM16_OUTER = 2591;
@@ -120,7 +121,6 @@ module jd_snr
   /* verilator lint_off UNUSEDSIGNAL */
   snr_ctx_t bank_snr_read_data;  // the spare bit is never read
   /* verilator lint_on UNUSEDSIGNAL */
-  logic bank_snr_read_valid;
   logic snr_bank_write;
   snr_ctx_t snr_bank_write_data;
 
@@ -431,21 +431,21 @@ module jd_snr
 
   jd_ctx_bank #(
       .WIDTH       ($bits(snr_ctx_t)),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CLEAR_WORD  (CLEAR_CONTEXT)
   ) u_bank (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .owner_bank_read         (snr_bank_read),
       .owner_bank_read_channel (snr_bank_read_channel),
       .bank_owner_read_data    (bank_snr_read_data),
-      .bank_owner_read_valid   (bank_snr_read_valid),
       .owner_bank_write        (snr_bank_write),
       .owner_bank_write_channel(pass_s[22].channel),
       .owner_bank_write_data   (snr_bank_write_data),
       .ingress_ctx_clear       (ingress_ctx_clear)
   );
 
-  assign noise_old_s18 = bank_snr_read_valid ? bank_snr_read_data.noise : NOISE_DEFAULT;
+  assign noise_old_s18 = bank_snr_read_data.noise;
 
   // Clamp the error and expand the estimate
   always_ff @(posedge clk) begin

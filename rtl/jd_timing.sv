@@ -36,7 +36,6 @@ module jd_timing
   logic                                     nco_bank_read_s0;
   channel_t                                 nco_bank_read_channel_s0;
   timing_nco_ctx_t                          nco_bank_read_data_s1;
-  logic                                     nco_bank_read_valid_s1;
   logic                                     nco_bank_write_s5;
   channel_t                                 nco_bank_write_channel_s5;
   timing_nco_ctx_t                          nco_bank_write_data_s5;
@@ -52,7 +51,6 @@ module jd_timing
   logic                                     gardner_bank_read_s11;
   channel_t                                 gardner_bank_read_channel_s11;
   timing_gardner_ctx_t                      gardner_bank_read_data_s12;
-  logic                                     gardner_bank_read_valid_s12;
   logic                                     gardner_bank_write_s13;
   channel_t                                 gardner_bank_write_channel_s13;
   timing_gardner_ctx_t                      gardner_bank_write_data_s13;
@@ -130,7 +128,6 @@ module jd_timing
       .nco_bank_read_s0         (nco_bank_read_s0),
       .nco_bank_read_channel_s0 (nco_bank_read_channel_s0),
       .bank_nco_read_data_s1    (nco_bank_read_data_s1),
-      .bank_nco_read_valid_s1   (nco_bank_read_valid_s1),
       .nco_bank_write_s5        (nco_bank_write_s5),
       .nco_bank_write_channel_s5(nco_bank_write_channel_s5),
       .nco_bank_write_data_s5   (nco_bank_write_data_s5),
@@ -154,7 +151,6 @@ module jd_timing
       .owner_bank_read         (nco_bank_read_s0),
       .owner_bank_read_channel (nco_bank_read_channel_s0),
       .bank_owner_read_data    (nco_bank_read_data_s1),
-      .bank_owner_read_valid   (nco_bank_read_valid_s1),
       .owner_bank_write        (nco_bank_write_s5),
       .owner_bank_write_channel(nco_bank_write_channel_s5),
       .owner_bank_write_data   (nco_bank_write_data_s5),
@@ -221,7 +217,6 @@ module jd_timing
       .gardner_bank_read_s11          (gardner_bank_read_s11),
       .gardner_bank_read_channel_s11  (gardner_bank_read_channel_s11),
       .bank_gardner_read_data_s12     (gardner_bank_read_data_s12),
-      .bank_gardner_read_valid_s12    (gardner_bank_read_valid_s12),
       .gardner_bank_write_s13         (gardner_bank_write_s13),
       .gardner_bank_write_channel_s13 (gardner_bank_write_channel_s13),
       .gardner_bank_write_data_s13    (gardner_bank_write_data_s13),
@@ -240,7 +235,6 @@ module jd_timing
       .owner_bank_read         (gardner_bank_read_s11),
       .owner_bank_read_channel (gardner_bank_read_channel_s11),
       .bank_owner_read_data    (gardner_bank_read_data_s12),
-      .bank_owner_read_valid   (gardner_bank_read_valid_s12),
       .owner_bank_write        (gardner_bank_write_s13),
       .owner_bank_write_channel(gardner_bank_write_channel_s13),
       .owner_bank_write_data   (gardner_bank_write_data_s13),

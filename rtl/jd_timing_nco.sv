@@ -13,7 +13,6 @@ module jd_timing_nco
     output logic                                 nco_bank_read_s0,
     output channel_t                             nco_bank_read_channel_s0,
     input  timing_nco_ctx_t                      bank_nco_read_data_s1,
-    input  logic                                 bank_nco_read_valid_s1,
     output logic                                 nco_bank_write_s5,
     output channel_t                             nco_bank_write_channel_s5,
     output timing_nco_ctx_t                      nco_bank_write_data_s5,
@@ -174,7 +173,7 @@ module jd_timing_nco
   end
 
   // Advance the phase and find the first boundary
-  assign context_s1 = bank_nco_read_valid_s1 ? bank_nco_read_data_s1 : '0;
+  assign context_s1 = bank_nco_read_data_s1;
   assign step_s1 = phase_t'(signed'(context_s1.integrator)) <<< INTEGRATOR_SHIFT
       ^ phase_t'(2 ** HALF_WIDTH);
   assign advanced_s1 = context_s1.nco + step_s1;
