@@ -47,11 +47,24 @@ module jd_ingress
   localparam int unsigned QUEUE_INDEX_WIDTH = $clog2(QUEUE_DEPTH);
   localparam int unsigned RECENT_DEPTH = MIN_SPACING - 1;
   localparam int unsigned DRAIN_COUNT_WIDTH = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned RESTART_COUNT_WIDTH = $clog2(CLEAR_SPAN);
+
+  // Every wipe must land before the next clear
+  if (CONTEXT_WRITE_LATEST + 1 >= CLEAR_SPAN || CLEAR_WAIT_LIMIT >= CLEAR_SPAN) begin : g_span_check
+    $error("jd_ingress needs CONTEXT_WRITE_LATEST + 1 and CLEAR_WAIT_LIMIT below CLEAR_SPAN");
+  end
 
   typedef logic [CREDIT_WIDTH-1:0] credit_count_t;
   typedef logic [QUEUE_COUNT_WIDTH-1:0] queue_count_t;
   typedef logic [QUEUE_INDEX_WIDTH-1:0] queue_index_t;
   typedef logic [DRAIN_COUNT_WIDTH-1:0] drain_count_t;
+  typedef logic [RESTART_COUNT_WIDTH-1:0] restart_count_t;
+
+  typedef enum logic [1:0] {
+    RESTART_IDLE,
+    RESTART_WAIT,
+    RESTART_SPAN
+  } restart_state_e;
 
   typedef struct packed {
     channel_t        channel;
@@ -59,6 +72,7 @@ module jd_ingress
     logic            loop_hold;
     logic            commit_pending;
     logic            copy;
+    logic            fresh;
     sample_t sample;
   } queue_entry_t;
 
@@ -134,8 +148,18 @@ module jd_ingress
   logic                              drain_issue;
   logic                              drain_last;
 
-  // Clear engine
-  logic           [    CHANNELS-1:0] clear_candidates;
+  // Restart engine
+  logic           [    CHANNELS-1:0] restart_ready;
+  logic           [    CHANNELS-1:0] restart_ready_q;
+  logic           [    CHANNELS-1:0] restart_ahead;
+  restart_state_e                    restart_state;
+  channel_t                          restart_channel;
+  channel_t                          restart_next;
+  restart_count_t                    restart_count;
+  logic                              restart_pick;
+  logic                              restart_force;
+  logic                              restart_channel_ready;
+  logic                              restart_go;
 
   // Issue
   logic                              issue_valid;
@@ -209,6 +233,7 @@ module jd_ingress
     entry_s1.commit_pending = regs_ingress_commit_pending[lookup_index_s1] && !commit_apply_s1
         && !copy_channels[lookup_index_s1];
     entry_s1.copy = commit_apply_s1;
+    entry_s1.fresh = lookup_record_s1.state == COMMIT_FRESH;
     entry_s1.sample = sample_data_s1;
   end
 
@@ -253,18 +278,22 @@ module jd_ingress
   assign request_take = frame_ingress_commit_request.valid
       && 32'(frame_ingress_commit_request.channel) < CHANNELS
       && regs_ingress_commit_pending[request_index]
-      && request_record.state != COMMIT_SCHEDULED && !request_stale
+      && request_record.state != COMMIT_SCHEDULED && request_record.state != COMMIT_FRESH
+      && !request_stale
       && !(commit_apply_s1 && lookup_index_s1 == request_index);
 
   // Update the commit record per channel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        commit_record[c] <= '{state: COMMIT_IDLE, count: '0};
+        commit_record[c] <= '{state: COMMIT_FRESH, count: '0};
       end
     end else begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
+          commit_record[c].state <= COMMIT_FRESH;
+        end else if (queue_write_s1 && lookup_index_s1 == channel_t'(c)
+                     && commit_record[c].state == COMMIT_FRESH) begin
           commit_record[c].state <= COMMIT_IDLE;
         end else if (commit_apply_s1 && lookup_index_s1 == channel_t'(c)) begin
           commit_record[c].state <= COMMIT_WINDOW;
@@ -333,12 +362,13 @@ module jd_ingress
   end
 
   // Give a ready drain pass priority over the queue
-  assign drain_issue = drain_active && credit_available && !queued_channels[drain_channel]
+  assign drain_issue = drain_active && credit_available && !restart_force
+      && !queued_channels[drain_channel]
       && !recently_issued(
       drain_channel, recent_valid, recent_channel
   );
   assign drain_last = drain_issue && drain_remaining == drain_count_t'(1);
-  assign queue_issue = !drain_issue && |queue_select_onehot;
+  assign queue_issue = !drain_issue && !restart_force && |queue_select_onehot;
   assign issue_valid = drain_issue || queue_issue;
   assign issue_channel = drain_issue ? drain_channel : queue_entry[queue_select_index].channel;
   assign issue_copy = queue_issue && queue_entry[queue_select_index].copy;
@@ -451,6 +481,11 @@ module jd_ingress
     if (ingress_regs_drain_done_valid) begin
       drain_candidates[ingress_regs_drain_done_channel] = 1'b0;
     end
+    // Take a channel being cleared only after its clear, whose commit copy
+    // writes the active row in the cycle that would select the first drain pass
+    if (ingress_ctx_clear.valid) begin
+      drain_candidates[ingress_ctx_clear.channel] = 1'b0;
+    end
   end
 
   // Issue K drain passes for one channel at a time
@@ -492,28 +527,91 @@ module jd_ingress
     drain_entry.loop_hold = drain_loop_hold;
     drain_entry.commit_pending = 1'b0;
     drain_entry.copy = 1'b0;
+    drain_entry.fresh = 1'b0;
     drain_entry.sample = '0;
   end
 
   // Find channels whose restart can complete
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      clear_candidates[c] = regs_ingress_restart_busy[c] && !regs_ingress_drain_busy[c]
+      restart_ready[c] = regs_ingress_restart_busy[c] && !regs_ingress_drain_busy[c]
           && in_flight[c] == '0 && !queued_channels[c]
-          && !(drain_active && drain_channel == channel_t'(c))
-          && !(ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c))
-          && !(issue_valid && issue_channel == channel_t'(c));
+          && !(drain_active && drain_channel == channel_t'(c));
     end
   end
 
-  // Send one clear per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_ready_q <= '0;
+    end else begin
+      restart_ready_q <= restart_ready;
+    end
+  end
+
+  // Pick round robin from the channel after the last clear
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      restart_ahead[c] = restart_ready_q[c] && channel_t'(c) >= restart_next;
+    end
+  end
+
+  assign restart_pick = |restart_ready_q && (restart_state == RESTART_IDLE
+      || (restart_state == RESTART_SPAN && restart_count == restart_count_t'(CLEAR_SPAN - 1)));
+
+  // Check the picked channel again in the cycle of its clear. The clear goes
+  // out after a selection cycle without a pass, forced after the wait limit.
+  assign restart_channel_ready = restart_ready[restart_channel];
+  assign restart_force = restart_state == RESTART_WAIT
+      && restart_count == restart_count_t'(CLEAR_WAIT_LIMIT);
+  assign restart_go = restart_state == RESTART_WAIT && restart_channel_ready && !issue_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_state <= RESTART_IDLE;
+      restart_channel <= '0;
+      restart_next <= '0;
+      restart_count <= '0;
+    end else begin
+      case (restart_state)
+        RESTART_WAIT: begin
+          if (restart_go) begin
+            restart_state <= RESTART_SPAN;
+            restart_next <= restart_channel + 1'b1;
+            restart_count <= '0;
+          end else if (!restart_channel_ready || restart_force) begin
+            restart_state <= RESTART_IDLE;
+          end else begin
+            restart_count <= restart_count + 1'b1;
+          end
+        end
+        RESTART_SPAN: begin
+          if (restart_count == restart_count_t'(CLEAR_SPAN - 1)) begin
+            restart_state <= restart_pick ? RESTART_WAIT : RESTART_IDLE;
+          end
+          restart_count <= restart_count + 1'b1;
+        end
+        default: begin
+          if (restart_pick) begin
+            restart_state <= RESTART_WAIT;
+          end
+        end
+      endcase
+      if (restart_pick) begin
+        restart_channel <= |restart_ahead ? lowest_channel(restart_ahead)
+            : lowest_channel(restart_ready_q);
+        restart_count <= '0;
+      end
+    end
+  end
+
+  // Send the clear in the cycle of the missing pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingress_ctx_clear <= '0;
     end else begin
-      ingress_ctx_clear.valid <= |clear_candidates;
-      if (|clear_candidates) begin
-        ingress_ctx_clear.channel <= lowest_channel(clear_candidates);
+      ingress_ctx_clear.valid <= restart_go;
+      if (restart_go) begin
+        ingress_ctx_clear.channel <= restart_channel;
       end
     end
   end
@@ -542,6 +640,7 @@ module jd_ingress
     ingress_agc_pass.sample_count = issue_entry.sample_count;
     ingress_agc_pass.loop_hold = issue_entry.loop_hold;
     ingress_agc_pass.commit_pending = issue_entry.commit_pending;
+    ingress_agc_pass.fresh = issue_entry.fresh;
     ingress_agc_pass.configuration = regs_ingress_config;
     ingress_agc_pass.sample = issue_entry.sample;
   end

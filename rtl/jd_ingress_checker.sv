@@ -40,6 +40,9 @@ module jd_ingress_checker
     input channel_t                                drain_channel,
     input logic                                    egress_ingress_retire_valid,
     input channel_t                                egress_ingress_retire_channel,
+    input logic            [         CHANNELS-1:0] regs_ingress_restart_busy,
+    input logic            [         CHANNELS-1:0] regs_ingress_drain_busy,
+    input logic                                    restart_force,
     input channel_clear_t                          ingress_ctx_clear
 );
 
@@ -50,6 +53,13 @@ module jd_ingress_checker
   // four-cycle spacing, whatever depth the unit is built with.
   localparam int unsigned SPEC_QUEUE_ENTRIES = 8;
   localparam int unsigned ISSUE_BOUND = MIN_SPACING * SPEC_QUEUE_ENTRIES;
+
+  // Cycles from a channel's readiness to its clear: the registered ready
+  // vector, the pick, at most CLEAR_WAIT_LIMIT + 1 waiting cycles and the
+  // clear's register, then one span and wait for every channel picked ahead
+  localparam int unsigned RESTART_FIRST_BOUND = CLEAR_WAIT_LIMIT + 4;
+  localparam int unsigned RESTART_STEP = CLEAR_SPAN + CLEAR_WAIT_LIMIT + 1;
+  localparam int unsigned RESTART_BOUND = RESTART_FIRST_BOUND + RESTART_STEP * (CHANNELS - 1);
 
   // Waiting samples per channel, more than the queue and the issue register hold
   localparam int unsigned RING_DEPTH = 16;
@@ -111,6 +121,13 @@ module jd_ingress_checker
   logic           [        CHANNELS-1:0] copy_waiting_s1;
   logic                                  drain_active_s1;
 
+  // Restart model
+  logic           [        CHANNELS-1:0] ready_now;
+  logic           [        CHANNELS-1:0] ready_s1;
+  int unsigned                           ready_age              [     CHANNELS];
+  int unsigned                           since_clear;
+  logic           [        CHANNELS-1:0] sample_since_clear;
+
   // Track the last three issued channels
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +178,7 @@ module jd_ingress_checker
   // queue. A cycle without a credit or with a drain pass is left out for every
   // channel. A clear cycle is left out only for a channel with a commit copy
   // queued, because the scheduler holds back that channel alone.
-  assign queue_open = credit_count != '0 && !drain_issue;
+  assign queue_open = credit_count != '0 && !drain_issue && !restart_force;
   assign clear_held = ingress_ctx_clear.valid ? CHANNEL_CODES'(copy_outstanding) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -489,15 +506,96 @@ module jd_ingress_checker
         request_pass
     );
 
-  commit_record_cleared :
+  commit_record_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_s1.valid |-> commit_record[clear_s1.channel].state == COMMIT_IDLE);
+      clear_s1.valid |-> commit_record[clear_s1.channel].state == COMMIT_FRESH)
+  else $error("channel %0d record not fresh after its clear", clear_s1.channel);
+
+  request_after_first_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_ingress_commit_request.valid && 32'(frame_ingress_commit_request.channel) < CHANNELS
+      |-> commit_record[frame_ingress_commit_request.channel].state != COMMIT_FRESH)
+  else $error("channel %0d commit request before its first sample",
+              frame_ingress_commit_request.channel);
+
+  // Restarts
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      ready_now[c] = regs_ingress_restart_busy[c] && !regs_ingress_drain_busy[c]
+          && in_flight[c] == '0 && !queued_channels[c]
+          && !(drain_active && drain_channel == channel_t'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_clear <= CLEAR_SPAN + 1;
+      sample_since_clear <= '0;
+      ready_s1 <= '0;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        ready_age[c] <= 0;
+      end
+    end else begin
+      since_clear <= ingress_ctx_clear.valid ? 1 : since_clear + 1;
+      ready_s1 <= ready_now;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        ready_age[c] <= (ready_now[c] && !(ingress_ctx_clear.valid
+            && ingress_ctx_clear.channel == channel_t'(c))) ? ready_age[c] + 1 : 0;
+        if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
+          sample_since_clear[c] <= 1'b0;
+        end else if (ingress_agc_pass.valid && !ingress_agc_pass.drain
+                     && ingress_agc_pass.channel == channel_t'(c)) begin
+          sample_since_clear[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  clear_in_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid |-> !ingress_agc_pass.valid)
+  else $error("clear of channel %0d with a pass issued", ingress_ctx_clear.channel);
+
+  clear_of_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid |-> ready_s1[ingress_ctx_clear.channel])
+  else $error("clear of channel %0d, which was not ready", ingress_ctx_clear.channel);
+
+  clear_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid |-> since_clear > CLEAR_SPAN)
+  else $error("clear of channel %0d %0d cycles after the last", ingress_ctx_clear.channel,
+              since_clear);
+
+  restart_force_free :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_force |-> !issue_valid);
+
+  restart_cleared_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid |-> ready_age[ingress_ctx_clear.channel] <= RESTART_BOUND)
+  else $error("channel %0d cleared after %0d ready cycles", ingress_ctx_clear.channel,
+              ready_age[ingress_ctx_clear.channel]);
+
+  restart_not_starved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_age[0] <= RESTART_BOUND && ready_age[CHANNELS-1] <= RESTART_BOUND)
+  else $error("a ready channel waits over %0d cycles for its clear", RESTART_BOUND);
+
+  pass_fresh_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_agc_pass.valid && !ingress_agc_pass.drain
+      |-> ingress_agc_pass.fresh == !sample_since_clear[ingress_agc_pass.channel])
+  else $error("channel %0d sample pass with fresh %0d", ingress_agc_pass.channel,
+              ingress_agc_pass.fresh);
+
+  drain_not_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_agc_pass.valid && ingress_agc_pass.drain |-> !ingress_agc_pass.fresh);
 
   commit_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_record[lookup_index_s1].state inside {COMMIT_IDLE, COMMIT_SCHEDULED, COMMIT_WINDOW}
-      && commit_record[frame_ingress_commit_request.channel].state
-      inside {COMMIT_IDLE, COMMIT_SCHEDULED, COMMIT_WINDOW});
+      commit_record[lookup_index_s1].state
+      inside {COMMIT_IDLE, COMMIT_SCHEDULED, COMMIT_WINDOW, COMMIT_FRESH});
 
   request_not_in_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -526,6 +624,13 @@ module jd_ingress_checker
 
   channel_cleared :
   cover property (@(posedge clk) disable iff (!rst_n) ingress_ctx_clear.valid);
+
+  restart_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) restart_force && ready_now != '0);
+
+  clear_at_span :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ingress_ctx_clear.valid && since_clear == CLEAR_SPAN + 1);
 
   copy_issued :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -572,5 +677,8 @@ bind jd_ingress jd_ingress_checker #(
     .drain_channel                (drain_channel),
     .egress_ingress_retire_valid  (egress_ingress_retire_valid),
     .egress_ingress_retire_channel(egress_ingress_retire_channel),
+    .regs_ingress_restart_busy    (regs_ingress_restart_busy),
+    .regs_ingress_drain_busy      (regs_ingress_drain_busy),
+    .restart_force                (restart_force),
     .ingress_ctx_clear            (ingress_ctx_clear)
 );
