@@ -6,7 +6,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 10
 cover: mode cover
 cover: depth 16
 

@@ -351,17 +351,73 @@ module ingress_harness
   end
 
   // Check the commit record
+  logic [CHANNELS-1:0] sample_since_clear;
+  logic [CHANNELS-1:0] fresh_queued;
+
+  always_comb begin
+    fresh_queued = '0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (u_ingress.queue_valid[i] && u_ingress.queue_entry[i].fresh) begin
+        fresh_queued[u_ingress.queue_entry[i].channel[INDEX_WIDTH-1:0]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        assert (u_ingress.commit_record[c].state inside {COMMIT_IDLE, COMMIT_SCHEDULED,
-                                                         COMMIT_WINDOW});
-        assert (!cleared_s1[c] || u_ingress.commit_record[c].state == COMMIT_IDLE);
+        assert (!cleared_s1[c] || u_ingress.commit_record[c].state == COMMIT_FRESH);
       end
       assert (!u_ingress.commit_apply_s1
           || u_ingress.commit_record[u_ingress.lookup_index_s1].state == COMMIT_SCHEDULED);
       assert (!(u_ingress.request_take && u_ingress.commit_apply_s1
           && frame_ingress_commit_request.channel == u_ingress.lookup_index_s1));
+    end
+  end
+
+  // Send the clear in a cycle without a pass, and mark exactly the first
+  // sample pass after reset or a clear as fresh
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_since_clear <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if (ingress_ctx_clear.valid && ingress_ctx_clear.channel == channel_t'(c)) begin
+          sample_since_clear[c] <= 1'b0;
+        end else if (ingress_agc_pass.valid && !ingress_agc_pass.drain
+                     && ingress_agc_pass.channel == channel_t'(c)) begin
+          sample_since_clear[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!(ingress_ctx_clear.valid && ingress_agc_pass.valid));
+      assert (!(u_ingress.restart_force && u_ingress.issue_valid));
+      assert (!(ingress_agc_pass.valid && ingress_agc_pass.drain && ingress_agc_pass.fresh));
+      assert (!(ingress_agc_pass.valid && !ingress_agc_pass.drain
+          && ingress_agc_pass.fresh
+          != !sample_since_clear[ingress_agc_pass.channel[INDEX_WIDTH-1:0]]));
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        assert (!(u_ingress.commit_record[c].state == COMMIT_FRESH
+            && (u_ingress.queued_channels[c] || sample_since_clear[c])));
+        assert (sample_since_clear[c] || u_ingress.commit_record[c].state == COMMIT_FRESH
+            || fresh_queued[c] || (ingress_agc_pass.valid && !ingress_agc_pass.drain
+            && ingress_agc_pass.fresh && ingress_agc_pass.channel == channel_t'(c)));
+        assert (!(fresh_queued[c] && sample_since_clear[c]));
+        assert (!(fresh_queued[c] && ingress_agc_pass.valid && !ingress_agc_pass.drain
+            && ingress_agc_pass.channel == channel_t'(c)));
+      end
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        for (int unsigned j = 0; j < QUEUE_DEPTH; j++) begin
+          assert (!(i < j && u_ingress.queue_valid[i] && u_ingress.queue_valid[j]
+              && u_ingress.queue_entry[j].fresh
+              && u_ingress.queue_entry[i].channel == u_ingress.queue_entry[j].channel));
+        end
+      end
     end
   end
 
