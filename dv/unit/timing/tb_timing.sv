@@ -1526,7 +1526,6 @@ module tb_timing;
       .gardner_bank_read_s11          (rounding_read_s11),
       .gardner_bank_read_channel_s11  (rounding_read_channel_s11),
       .bank_gardner_read_data_s12     ('0),
-      .bank_gardner_read_valid_s12    (1'b0),
       .gardner_bank_write_s13         (rounding_write_s13),
       .gardner_bank_write_channel_s13 (rounding_write_channel_s13),
       .gardner_bank_write_data_s13    (rounding_write_data_s13),
