@@ -32,12 +32,27 @@ over AXI4-Lite and raises one interrupt.
   +-----------+    |                                                   +-----------+
                    v
         context store: 1R1W banks with forwarding, error queues (D = 3),
-        pending slots with leads, per-channel valid bits
+        pending slots with leads, clear words swept and wiped in RAM
 ```
 
-## Release 1.1.4
+## Release 1.1.5
 
-This is release 1.1.4 of the block. It mends two defects of release 1.1.3
+This is release 1.1.5 of the block. It brings the context to the
+requirements' limit of 640 bits per channel, so `make synth` meets every
+target. The context banks and error queues keep no valid bits or slot flags
+any more. After reset each bank writes its clear word into every row in the
+first 64 cycles, and a channel clear writes the clear word into the
+channel's row in the first cycle without an owner write, with reads of that
+channel given the clear word until then (`doc/spec/context.rst`). The gain
+control, which took the configured initial gain for a word never written,
+now takes it on the first sample pass after reset or a clear, which the
+ingress marks as fresh. To give every bank such a cycle in time, the
+ingress sends a clear only in a cycle without a pass, handles one restart
+at a time in round robin and spaces the clears at least 49 cycles apart
+(`doc/spec/ingress.rst`, Restart). A restarted channel's outputs are those
+of release 1.1.4, and only the time until RESTART reads 0 changes.
+
+Release 1.1.4 mended two defects of release 1.1.3
 that lose data at legal settings. A hierarchical 16-QAM or nested 64-QAM loop
 that had pulled in could still be stepped by one block's frequency-estimate
 error at its first handoff or at a re-estimate, which cost a nested 64-QAM
@@ -50,8 +65,8 @@ from unit energy. Release 1.1.2 added the re-estimates after the first
 handoff and scaled the weak test and the lock thresholds to the power
 target. Release 1.1.1 mended the frequency handoff of release 1.1, gave the
 clock a setup and hold uncertainty in the constraints, and counted the
-context's valid bits and queue slot flags in target (d), which is therefore
-missed. Release 1.1 added per-channel I/Q imbalance correction to release
+context's valid bits and queue slot flags in target (d), which release 1.1.5
+removed. Release 1.1 added per-channel I/Q imbalance correction to release
 1.0, which had every unit and feature that the requirements ask of the first
 release (the table below). The measured results further down are those of
 the released RTL, each with the make target that measured it. The known
@@ -125,7 +140,7 @@ chapter gives each cut and what it costs).
 | Feature | State |
 | --- | --- |
 | AXI4-Stream input with an ingress queue that lets other channels pass a waiting one, four-cycle same-channel spacing, credits, discard and count of disabled channels | built, tested |
-| Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear | built, tested, bank proved |
+| Context store: 1R1W banks on ASAP7 register-file macros with forwarding, error queues with a fixed loop delay of D = 3 symbols, pending slots with per-slot leads, channel clear by a clear word swept after reset and written on a clear, no valid bits | built, tested, bank and queue proved (release 1.1.5) |
 | Gain control with a log-domain gain through a pending slot, and a one-shot correction from 16 pilots when the first pilots of a frame show a level error of about 4 dB or more | built, tested |
 | Timing recovery: 32-bit NCO with skip and stuff, history samples and Gardner words taken at the power target's level, cubic Farrow interpolator with coefficients fitted to the signal band, Gardner detector, second-order loop | built, tested (mended in releases 1.1.3 and 1.1.4) |
 | Derotator: 24-bit phase accumulator, multiplier-free CORDIC, phase loop with power-of-two mantissa gains and loop hold | built, tested |
@@ -134,7 +149,7 @@ chapter gives each cut and what it costs).
 | Frequency acquisition over one or more pilot blocks of pilots 1 to 34 with rounded product terms, with a handoff into the phase loop only from a found block with a sum strong against the power target, a restart after a missed or weak block, a handoff of zero to a loop that the lock detector or, under hierarchical and nested decisions, the block's pilots find settled, a first handoff deferred by one block when those pilots need a quadrant step, and on announced channels a re-estimate of every later block at a gain of 1/2 to 1/8 while the loop is not settled | built, tested (mended in releases 1.1.1 to 1.1.4) |
 | Blind constellation identification: four e3 reliability sums per frame over a 128-symbol window, a log-domain score with a margin per order step, a winner confirmed only under ceilings on its own error and on the 8PSK error, the winner applied to the phase loop, the SNR estimate and every payload symbol of its frame, ambiguity and change events, a payload held (timing and phase loops, lock detector and noise estimate coasting) when its window is ambiguous and fails the level ceiling on a channel with a known constellation, and the timing loop coasting over every classification window | built, tested |
 | Decision-directed SNR, symbol hold buffer of K = 143 symbols in one-port macros, max-log LLRs scaled by 1/σ² and saturated to 6 bits | built, tested |
-| AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart, drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
+| AXI4-Lite registers: shadow and active configuration with a commit decided by the channel's own samples, enable, restart (one at a time, round robin, each clear in a cycle without a pass), drain, loop hold, S-curve capture, status, classified constellation, lock, classifier and false-lock correction counters, events and interrupt | built, tested |
 | Register block in RAM: configuration read by the ingress at issue, one status update per pass at retirement, a second status copy for host reads, initialization sweep after reset | built, tested |
 | I/Q imbalance corrector per channel: y = z - w·z* with the product w·r* formed ahead of the derotator's CORDIC and turned in a second, 21-bit CORDIC that follows the first one's directions, the difference inside the last stage's rounding; w adapted once per frame from decision-error sign pairs summed in the context union, applied at the next pilot block only after a detected block with no pilot step and a frame without hold, loop hold or lost lock; enable, adaptation hold and rate in the committed configuration, w readable per channel (IQ_COEFF), a clamp event through EVENT bit 7 | built, tested (release 1.1) |
 
@@ -198,8 +213,8 @@ sign-off runs are in `syn/README.rst`.
 | (c) lock trials | 1,000 16-QAM trials at 20 dB, hierarchical decisions, lock within 2,000 symbols, damping 1.23 | 100.0 % (95 % required), median 356 symbols | `make test` (`test-targets`) |
 | (c) lock trials, standard damping | as above with each gain of the equation at damping 0.707 rounded to its byte (0x6A and 0x32, damping 0.747, BL·Ts 1.065e-3) | 98.6 %, median 354 symbols | `make test` (`test-targets`, `targets/damping`) |
 | (d) multipliers | 16x16 or smaller in Yosys stat | 23 (limit 24), four of them 13x16 in the I/Q corrector, none in the classifier or the register block | `make synth` |
-| (d) context | bits per channel | 658 (limit 640), missed by 18 bits: the owners' fields use 640 bits with the corrector, the cuts that pay for it and a spare bit that puts the SNR word into a macro, and the valid bits of the ten banks (10) and the slot flags of the two error queues (8) come on top | `make test` (`ctx_budget`, a known failure), `make synth` |
-| Channel state in RAM | per-channel flop bits outside the RAM macros | 7,360 (limit 8,192), with the corrector's update store | `make synth` |
+| (d) context | bits per channel | 640 (limit 640): the owners' fields, with the corrector, the cuts that pay for it and a spare bit that puts the SNR word into a macro; no valid bit or slot flag | `make test` (`ctx_budget`), `make synth` |
+| Channel state in RAM | per-channel flop bits outside the RAM macros | 6,208 (limit 8,192), with the corrector's update store | `make synth` |
 | I/Q corrector on the design | residual image from IQ_COEFF read over the host bus against the plant's imbalance of 1 dB and 5 degrees, after 32 frames at rate code 0 | -46.0 dB at QPSK 10 dB, -57.4 dB at 16-QAM 17 dB, -60.1 dB at 64-QAM 23 dB (limit -35 dB), and -52.1 dB at 8PSK 14 dB, bit-exact with the model | `make test` (`top_iq_converge`) |
 | I/Q corrector on the floating-point model | as above, 64 carriers a point; then 64-QAM at 23 dB against the same carrier without imbalance; and no imbalance with the corrector on against off | residual -47.83, -53.25 and -57.06 dB (limit -35 dB); phase-error variance +0.004 dB and SNR -0.065 dB (limit 0.5 dB); +0.002 dB at QPSK 10 dB and -0.001 dB at 16-QAM 17 dB (limit 0.1 dB); (b) with the corrector on +0.239 and +0.381 dB (limit 1 dB) | `make test` (`targets/iq`) |
 | Blind identification with the image and the corrector | four blind channels cycling QPSK, 8PSK, 16-QAM and 64-QAM at 10, 14, 17 and 23 dB with 1 dB and 5 degrees, two seeds | 80 of 80 frames from frame 12 identified on each seed, residual image at or below -35 dB on every channel after 32 frames | `make test` (`top_iq_blind_cycle`, `_s2`) |
@@ -224,8 +239,8 @@ sign-off runs are in `syn/README.rst`.
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 107 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide`, rows 96 to 103 drawn from the files of the pilots' flags, the quadrant deferral and the history level, and rows 104 to 114 one fault per new term planted by hand against its unit test and, where a top-level case reaches the term, against that case | 101 killed, 4 proved equivalent, 2 waived (the limit), of 107 rows | `make mutants` |
 | Negative assertion tests | 248 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`) | `make negative` |
-| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +61 ps (the status RAM's update row and the frequency estimator's vectoring CORDIC) | `make synth` |
-| Size | cells, registers and cell and macro area of the whole design | 138,957 cells, 30,904 registers, 40,783 um2 (66 macros) | `make synth` |
+| Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +16 ps (the SNR estimator's multiple into the phase detector's terms, and the derotator's CORDIC into the phase detector's decision) | `make synth` |
+| Size | cells, registers and cell and macro area of the whole design | 136,027 cells, 30,106 registers, 40,227 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +170.9 ps and hold +37.5 ps at WC, setup +1,294.1 ps and hold +8.0 ps at BC | `make pnr` |
 | Equivalence | routed netlist against the RTL | 13 of 13 proofs pass in 276 s (the routed against the synthesized netlist, then each of the 11 units, the corrector inside the derotator, and the top with the units as boxes) | `make pnr` |
 | Netlist runs | the netlist of `make synth` in the simulator, started from x, no timing | every control output known for 300 cycles after reset, `top_backpressure` (14,070 beats) and `top_mix` (108,862 beats) bit-exact with the model | `make gate` |
@@ -334,12 +349,18 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   with no frequency offset or phase noise, because the false lock point of
   16-QAM under the default detector holds the loop only over a basin about
   2 degrees wide, and the loop escapes within a few hundred symbols.
-- Target (d) is missed: the context is 658 bits per channel against the
-  specification's limit of 640. The owners' fields use all 640 bits, and the
-  valid bits of the ten banks and the slot flags of the two error queues
-  (18 bits) come on top, so 18 bits of cuts are needed, and new per-channel
-  state needs a further cut. `ctx_budget` fails on it in both simulators and
-  is listed as a known failure, and `make synth` reports the target missed. The I/Q corrector's 25 bits were
+- A channel restart waits for a cycle without a pass, and after 16 cycles
+  of full load the ingress makes one, so a restart can cost one issue slot
+  (two if the picked channel stops being ready in that cycle). Clears come
+  one at a time, 49 to 65 cycles apart, so a restart of all 64 channels
+  takes about 4,200 cycles, during which the last channel discards its
+  input.
+- The banks' reset sweep ends in cycle 64 after reset, and the first pass
+  can read a bank from cycle 68. Nothing but the register block's own
+  64-cycle initialization and the input path's latency keeps the two apart,
+  and only the checker assertion `no_access_in_sweep` watches it.
+- The context is at its limit of 640 bits per channel, so new per-channel
+  state needs a cut first. The I/Q corrector's 25 bits were
   paid for by six cuts (the context chapter's table): the symbol and sample
   counts change no output, the phase loop's queue word clamp changed no word
   on the runs of targets (b) and (c), and the narrower timing words (history
