@@ -790,3 +790,52 @@ chapters' arithmetic, not from the project's models.
      - Low
      - Both are in the chapter.
      - review of the chapters
+
+Context without flag bits review
+--------------------------------
+
+The change that removes the banks' valid bits and the error queues' slot
+flags, so that the context meets its limit of 640 bits, was reviewed before
+its RTL by a reviewer who had only the requirements and the changed plan.
+The reviewer read the RTL of the release before it for the write offsets of
+the banks and found the latest owner write 44 cycles after issue (the hold
+buffer's bank), against a clear spacing of 49 cycles. No case lost or
+corrupted a channel's state at the ports. The first column's cycle figures
+come from reading the RTL and the chapters, not from runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - The plan let a read see a clear only once the wipe was pending, so a read of the channel in the clear's own cycle, or with its data cycle there, returned the stale word. The ingress never makes such a read, but the bank's own rule and its proof did.
+     - Low
+     - The bank keeps its compares against the presented clear and forwards the clear word in both cycles.
+     - ``ctx_store`` unit test (random clears), ``formal/ctx_bank``
+   * - The reset sweep ends in cycle 64 and the register block opens the host port in the same cycle, so only the input path's latency (first bank read in cycle 68) keeps passes out of the sweep. The plan's reason, a longer register initialization, was wrong.
+     - Low
+     - No change. The margin is structural and the checker assertion ``no_access_in_sweep`` watches every bank and queue. Stated in the context chapter and the known issues.
+     - ``no_access_in_sweep`` in every simulation, ``top_reset_first_pass``
+   * - A DRAIN write that lands in the cycle that decides a clear let the drain engine take the channel in the clear's cycle, so its first drain pass read the active configuration in the cycle in which the clear's commit copy wrote it, and got the old word. The release before had the same race.
+     - Low
+     - The drain engine leaves the channel of a presented clear out of its candidates for that cycle.
+     - ``ingress`` unit test, ``top_restart_drain``
+   * - The error queue wrote the producer straight into its RAM, so a wipe had no staging register to go through.
+     - Low
+     - The queue stages its writes and wipes like the bank and forwards the staged word, so a producer write is still seen by the next read.
+     - ``ctx_store`` unit test, ``formal/ctx_queue``
+   * - A round-robin pick over 64 channels in the cycle of the clear decision would lengthen the scheduler's path.
+     - Timing risk
+     - The ready vector is registered and the pick is made from it in its own cycle, and only the picked channel is checked again in the decision cycle.
+     - ``make synth`` (no path of the ingress among the latest)
+   * - The old constant for a hold after the clear stayed in the package, the commit record's check still expected IDLE after a clear, and the corrector's and the derotator checker's use of the valid bit were not named.
+     - Low
+     - The constant is gone, the record enters the FRESH state and its checks say so, and the corrector takes its word from the bank like every other owner.
+     - ``ingress`` checker (``commit_record_fresh``, ``request_after_first_sample``), ``derotator`` unit test
+   * - A pick dropped in its forced cycle costs a second forced cycle, and a restart of every channel takes about 4,200 cycles.
+     - Low
+     - Stated in the ingress chapter and the known issues.
+     - ``top_restart_load``
