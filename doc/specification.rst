@@ -117,9 +117,12 @@ Context and deferred updates
 Each unit owns one or more context banks of 64 words, each a 1R1W memory behind
 the RAM wrapper with a forwarding network. A bank returns the newest value of
 the channel, so an owner that writes within five stages of its read is always
-correct at the four-cycle spacing. A per-channel valid bit, cleared by reset
-and by a channel restart, makes the first pass of a channel use the owner's
-default context.
+correct at the four-cycle spacing. Each bank has a clear word, the owner's
+default context. The bank writes it into every row after reset and into a
+channel's row after a channel clear, so the first pass of a channel reads
+it without a valid bit. The gain control's default depends on the
+configuration, so it takes the configured initial gain on the pass that the
+ingress marks as the channel's first (fresh).
 
 Values produced downstream and consumed upstream never use a latest-value path,
 because that would make a channel's output depend on its spacing from its own
@@ -200,9 +203,9 @@ The context of one channel is at most 640 bits. It is the state that a
 channel carries from one of its passes to the next and that no other channel
 can use meanwhile:
 
-* every context bank of the units, with its valid bit,
+* every context bank of the units,
 * the error queues of timing recovery and the phase loop (``ERROR_SLOTS``
-  errors each, each slot with its flag),
+  errors each),
 * the pending slots (gain and the derotator's update slot) with their value,
   apply count and pending flag, and the derotator's update store,
 * the ingress's per-channel flops: the sample count and the commit record,
@@ -217,13 +220,11 @@ zero whenever the channel's passes have retired.
 
 The budget is split by owner as below, each owner's share equal to the bits
 of its fields with the sample and symbol counts at 6 bits. The shares use the
-whole limit, so the valid bits of the ten banks and the slot flags of the two
-error queues have no share. With them the context is 658 bits per channel,
-and the limit of 640 bits is missed by 18 bits. The context chapter lists the
-cuts that brought the fields back within the limit after the I/Q imbalance
-corrector. The ``ctx_budget`` unit test sums the packed struct widths of the
-package and the flags for exactly the items above and reports the total
-beside the limit.
+whole limit, and the banks and queues keep no flags beside the fields. The
+context chapter lists the cuts that brought the fields back within the limit
+after the I/Q imbalance corrector. The ``ctx_budget`` unit test sums the
+packed struct widths of the package for exactly the items above and reports
+the total beside the limit.
 
 .. list-table::
    :header-rows: 1
@@ -249,10 +250,6 @@ beside the limit.
      - 40
    * - Shared union
      - 120
-   * - Valid bits (gain control 2, timing recovery 2, derotator 1, lock
-       detector 1, frame sync 1, shared union 1, SNR and hold buffer 2) and
-       error-queue slot flags (timing recovery 4, phase loop 4), 18 bits
-     - none
    * - Total
      - 640
 
