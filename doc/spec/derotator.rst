@@ -98,9 +98,9 @@ The state of a channel takes 140 bits (``DEROTATOR_CONTEXT_BUDGET``).
      - the handoff H or the imaginary increment, no valid flag
 
 The frequency integrator covers ±0.0625 cycle per symbol, which holds the
-specified frequency range of ±0.05. A bank read that returns not valid (after
-reset or a channel clear) gives zero phase, frequency and coefficient, which
-is the default context.
+specified frequency range of ±0.05. After reset or a channel clear the bank
+returns its clear word, zero phase, frequency and coefficient, which is the
+default context.
 
 The update slot keeps only the low 3 bits (``UPDATE_SLOT_COUNT_WIDTH``) of the
 apply count. The frame sync writes it ``UPDATE_LEAD_SYMBOLS`` (4) symbols

@@ -111,9 +111,8 @@ The unit owns two banks. The frame bank (``frame_ctx_t``) holds the track
 fields and the pilot fields of the tables below in one word. It is read at Y8
 and written at Y13 by every frame pass, and a pass that neither adds to the
 pilot sum nor resolves the rotation writes the pilot fields back as it read
-them. The union bank is read at Y9 and written at Y14. A channel whose bank
-word is not valid (after reset or a clear) starts from the all-zero word,
-which is the search state.
+them. The union bank is read at Y9 and written at Y14. After reset or a clear both
+banks return their clear word, all zeros, which is the search state.
 
 .. list-table:: Track fields (``frame_track_ctx_t``)
    :header-rows: 1

@@ -185,7 +185,7 @@ hold buffer are a data delay line and are not counted.
      - 3
      - slip pending for the next frame-start beat
 
-A bank that returns not valid (after reset or a channel clear) gives the
+After reset or a channel clear the banks return their clear words, the
 default context: noise e = 12 and m = 0 (σ\ :sup:`2` = 1/8, 9 dB Es/N0), and
 all hold fields zero (constellation QPSK).
 

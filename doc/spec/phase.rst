@@ -773,8 +773,8 @@ The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 26 bits, which is
      - 3
      - C, quiet ticks while unlocked, loud ticks while locked
 
-A read that returns not valid (after reset or a channel clear) gives the
-default context M = 0, S = 4095, L = 0 and C = 0. The full second moment
+After reset or a channel clear the bank returns its clear word, the default
+context M = 0, S = 4095, L = 0 and C = 0. The full second moment
 makes the first symbols of a channel look unlocked.
 
 Update

@@ -96,9 +96,10 @@ and all other arithmetic is exact on integers unless a modulus is given.
 Context
 -------
 
-The context is held in two banks and the error queue. Each bank returns not
-valid for a channel that was not written since reset or its last clear, and
-the unit then uses the default, which is zero in every field.
+The context is held in two banks and the error queue. For a channel that
+was not written since reset or its last clear, each bank returns its clear
+word and the queue returns zero errors, which is the default in every
+field.
 
 .. list-table::
    :header-rows: 1
