@@ -9,6 +9,8 @@ module tb_frame;
   localparam int SLIP_POSITION = 700;
   localparam int RECORD_DEPTH = 32;
   localparam int WATCHDOG_CYCLES = 1000000;
+  // Idle cycles after reset, while the banks sweep their clear words into every row
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS + 2;
   localparam int CLASS_DELAY = 15;
   localparam int HANDOFF_DELAY = 27;
   localparam int SETTLED_DELAY = DEROTATOR_LATENCY + 4;
@@ -1403,6 +1405,10 @@ module tb_frame;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // Wait out the sweep
+    $display("waiting %0d cycles for the bank sweep", SWEEP_HOLD_CYCLES);
+    repeat (SWEEP_HOLD_CYCLES) @(posedge clk);
 
     done = 1'b0;
     while (!done) begin
