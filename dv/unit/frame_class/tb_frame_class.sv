@@ -18,6 +18,8 @@ module tb_frame_class;
   localparam int RUN_FRAMES = 12;
   localparam int CLEAR_QUIET = 48;
   localparam int WATCHDOG_CYCLES = 600000;
+  // Idle cycles after each reset, while the banks sweep their clear words into every row
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS;
   localparam real PI = 3.14159265358979;
 
   // Channel roles
@@ -170,6 +172,7 @@ module tb_frame_class;
   bit fade_judged;
   bit reset_done;
   int reset_end;
+  int traffic_start;
   record_t records[RECORD_DEPTH];
   int cycle;
   int errors;
@@ -919,6 +922,7 @@ module tb_frame_class;
     symbol_pass_t pass;
     record_t record;
     bit done;
+    bit clearing;
 
     errors = 0;
     flag_checks = 0;
@@ -948,6 +952,7 @@ module tb_frame_class;
     fade_judged = 1'b0;
     reset_done = 1'b0;
     reset_end = 0;
+    traffic_start = RECORD_DEPTH + SWEEP_HOLD_CYCLES;
     for (int c = 0; c < CHANNELS; c++) begin
       configs[c] = CONFIG_RESET;
       configs[c].constellation_mode = (c == ANNOUNCED) ? MODE_16QAM
@@ -989,6 +994,7 @@ module tb_frame_class;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    $display("holding passes for %0d cycles while the banks sweep", SWEEP_HOLD_CYCLES);
 
     done = 1'b0;
     while (!done) begin
@@ -1002,9 +1008,12 @@ module tb_frame_class;
       if (rst_n) check_union(records[(cycle-EVENT_DELAY)%RECORD_DEPTH]);
       if (status.valid && (status.slip || status.correction)) step_reports_seen++;
 
-      // Clear the stopped channel once its passes have left
+      // Clear the stopped channel once its passes have left, in a cycle without a pass so that
+      // the banks' wipes find a free write cycle
       clear <= '0;
+      clearing = 1'b0;
       if (clear_done && cycle == quiet_until[CLEARED] - 8) begin
+        clearing = 1'b1;
         clear <= '{valid: 1'b1, channel: channel_t'(CLEARED)};
         states[CLEARED] = '{default: 0};
         last_union[CLEARED] = '0;
@@ -1014,7 +1023,8 @@ module tb_frame_class;
       // Reset the unit in mid-window, which forgets every channel's state and passes in flight
       if (!reset_done && tx_frames[STEADY] == RESET_FRAME && tx_position[STEADY] == 100) begin
         reset_done = 1'b1;
-        reset_end  = cycle + RESET_LENGTH;
+        reset_end = cycle + RESET_LENGTH;
+        traffic_start = reset_end + SWEEP_HOLD_CYCLES;
         rst_n <= 1'b0;
         for (int k = 0; k < RECORD_DEPTH; k++) records[k] = empty_record();
         for (int c = 0; c < CHANNELS; c++) begin
@@ -1025,7 +1035,7 @@ module tb_frame_class;
       end
       if (reset_done && cycle == reset_end) rst_n <= 1'b1;
 
-      if (reset_done && cycle < reset_end) begin
+      if (cycle < traffic_start || clearing) begin
         pass   = '0;
         record = empty_record();
       end else begin
