@@ -31,6 +31,8 @@ module tb_frame_step;
   localparam int CHANNEL_COUNT = 18;
   localparam int FRAMES = 5;
   localparam int WATCHDOG_CYCLES = 200000;
+  // Idle cycles after reset, while the banks sweep their clear words into every row
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS + 3;
 
   // Pilot labels and quadrant index of each label
   localparam int PILOT_LABEL[PILOTS] = '{
@@ -1144,7 +1146,8 @@ module tb_frame_step;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    $display("tb_frame_step: waiting %0d cycles for the bank sweep", SWEEP_HOLD_CYCLES);
+    repeat (SWEEP_HOLD_CYCLES) @(posedge clk);
 
     // Issue the carriers in turn, one idle cycle per round
     $display("tb_frame_step: lock, hand off in frame 1, adapt in frames 2 to 4 of %0d carriers",
