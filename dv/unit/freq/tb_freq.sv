@@ -22,6 +22,10 @@ module tb_freq;
   localparam int RESET_LENGTH = 4;
   localparam int RESET_QUIET = 12;
   localparam int RING = 32;
+  // Idle cycles after each reset, while the banks sweep their clear words into every row
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS;
+  // Cycles from a channel's clear to its next pass
+  localparam int RESTART_GAP = 2;
 
   // Standard deviation of the lag-one estimate at 10 dB for 1, 2, 4 and 8 blocks
   localparam real SIGMA[4] = '{0.0024, 0.0017, 0.0012, 0.00084};
@@ -459,6 +463,8 @@ module tb_freq;
   int union_checks;
   int apply_checks;
   int reset_cycle;
+  int traffic_start;
+  int last_clear;
   bit summed_s10;
   bit summed_before;
 
@@ -1617,6 +1623,8 @@ module tb_freq;
     image_square_sum = 0.0;
     image_read_sum = 0.0;
     reset_cycle = -1;
+    traffic_start = SWEEP_HOLD_CYCLES;
+    last_clear = -CLEAR_SPAN - 1;
     summed_s10 = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
@@ -1684,6 +1692,7 @@ module tb_freq;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    $display("holding passes and clears for %0d cycles while the banks sweep", SWEEP_HOLD_CYCLES);
 
     done = 1'b0;
     while (!done) begin
@@ -1713,7 +1722,8 @@ module tb_freq;
       // cycle after a summed pilot, so that the pilot is still inside the estimator.
       if (reset_cycle < 0 && cycle >= RESET_CYCLE && summed_before) begin
         $display("cycle %0d: reset in mid-traffic", cycle);
-        reset_cycle = cycle;
+        reset_cycle   = cycle;
+        traffic_start = reset_cycle + RESET_LENGTH + SWEEP_HOLD_CYCLES;
         rst_n <= 1'b0;
         for (int c = 0; c < NUM_CARRIERS; c++) begin
           if (expected[c].cycle >= 0) handoffs_decided[c]--;
@@ -1742,14 +1752,19 @@ module tb_freq;
           && u_dut.u_freq_est.freq_bank_write_s14)
         fail($sformatf("union write of the estimator at cycle %0d, across a reset", cycle));
 
-      // Clear a paused channel once its passes have left, then start its next trial
+      // Clear a paused channel once its passes have left, then start its next trial. Clears
+      // come at most once per CLEAR_SPAN cycles, and the cleared channel waits RESTART_GAP
+      // cycles for its next pass, as the ingress spaces them for the banks' wipes.
       clear = '0;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (pause[c] > 0) begin
           pause[c]--;
-          if (pause[c] == 0 && clear_due[c] && clear.valid == 1'b0) begin
+          if (pause[c] == 0 && clear_due[c] && clear.valid == 1'b0 && cycle >= traffic_start
+              && cycle - last_clear > CLEAR_SPAN) begin
             clear = '{valid: 1'b1, channel: channel_t'(c)};
             clear_due[c] = 1'b0;
+            pause[c] = RESTART_GAP;
+            last_clear = cycle;
             last_union[c] = '0;
             trial[c]++;
             if (trial[c] < TRIALS) start_trial(c);
@@ -1760,7 +1775,14 @@ module tb_freq;
       end
       ingress_ctx_clear <= clear;
 
-      pass = issue();
+      // Issue no pass during a sweep or in a clear's cycle, so that every wipe finds a cycle
+      // without an owner write
+      if (cycle < traffic_start || clear.valid) begin
+        pass = '0;
+        built_valid = 1'b0;
+      end else begin
+        pass = issue();
+      end
       timing_frame_pass_s0 <= pass;
       derotator_frame_pass_s10 <= rotated_delay[DEROTATOR_LATENCY-1];
       for (int k = DEROTATOR_LATENCY - 1; k > 0; k--) rotated_delay[k] = rotated_delay[k-1];
