@@ -950,6 +950,18 @@ Farrow output (114). No pass of ``top_handoff_nested`` meets the estimate
 bound, the deferral's ``blocks`` = B term or the slip window of block B+2,
 so only the unit tests show those terms.
 
+The context store without valid bits and slot flags moved 34 rows of the
+planted-fault table and changed the lines of rows 1, 14 and 88, which now
+plant their faults in the bank's wipe load and in the bank's choice of owner
+word or clear word (``dv/mutants/README.rst``). The table still holds 107
+rows. Rows 1, 3, 4 and 94 were run with ``python3 dv/mutants/run.py --units
+dv/mutants/units.txt --ids``, after ``unit-ctx_store`` and ``unit-ingress``
+passed without a fault, and all four were killed. The other 33 repointed
+rows were not run on this RTL. Rows 95 and 112 name top-level cases, and the
+rest name the unit tests of the gain control, timing, derotator, phase, lock,
+frame and output units, whose testbenches do not yet take the context
+without valid bits, so those rows cannot be judged until they do.
+
 Blind channels
 --------------
 
@@ -2540,6 +2552,109 @@ simulator's logs show ``frame_aligned_withheld`` firing only
 passes in Verilator, which continues past the assertion, because that test
 does not read the flag.
 
+The context store without valid bits removed the text of six rows and the
+assertion of a seventh. Each of the six now plants the same kind of fault in
+the line that does its job today. ``bank_valid_lost`` drops the owner write
+of the read cycle from the bank's forwarding, so the read returns the older
+RAM word, and ``bank_forward_stale`` drops the staged write from it. Both
+name ``newest_data``, which now also covers what ``newest_valid`` checked.
+``bank_data_unmasked`` keeps the wipe out of the RAM, so a cleared channel
+reads its stale word instead of the clear word (``newest_data``).
+``queue_error_flip`` flips bit 0 of the error read from the RAM row
+(``read_error_value``). ``ingress_drain_early`` and ``ingress_stale_taken``
+keep their faults on the lines that now hold the queued-channel term of the
+drain and the stale term of the request take. ``bank_valid_idle`` left the
+table with ``idle_not_valid`` and the bank's valid output, because the read
+word has no meaning outside the data cycle of a read.
+
+Every new assertion of the bank, queue and ingress checkers has a row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Row
+     - Fault
+     - Assertion
+   * - ``bank_access_in_sweep``, ``queue_access_in_sweep``
+     - the testbench's owner starts two cycles before the sweep ends
+     - ``no_access_in_sweep``
+   * - ``bank_sweep_short``, ``queue_sweep_short``
+     - the sweep stops after row 0
+     - ``sweep_clears_rows``
+   * - ``bank_clear_while_wipe_waits``, ``queue_clear_while_wipe_waits``
+     - the testbench clears without the span of CLEAR_SPAN cycles
+     - ``clear_after_wipe``
+   * - ``bank_write_into_wipe``, ``queue_write_into_wipe``
+     - the testbench clears the channel that is written in the same cycle
+     - ``write_not_wiped_channel``
+   * - ``bank_wipe_wrong_row``, ``queue_wipe_wrong_row``
+     - the wipe is written into the row of the next channel
+     - ``wipe_takes_free_cycle``
+   * - ``bank_wipe_held``, ``queue_wipe_held``
+     - the testbench writes in every cycle, so no wipe finds a free cycle
+     - ``wipe_lands_in_time``
+   * - ``bank_wipe_forward_flip``, ``queue_wipe_forward_error``
+     - a read of a channel whose wipe waits gets a wrong word, or the staged
+       error instead of zero
+     - ``newest_data``, ``read_error_value``
+   * - ``ingress_clear_beside_pass``
+     - the clear goes out after a cycle that issued a pass
+     - ``clear_in_free_cycle``
+   * - ``ingress_clear_other_channel``
+     - the clear names the channel next to the picked one
+     - ``clear_of_candidate``
+   * - ``ingress_span_short``
+     - the span ends after 24 cycles
+     - ``clear_span``
+   * - ``ingress_issue_when_forced``
+     - the queue issues in the forced free cycle
+     - ``restart_force_free``
+   * - ``ingress_restart_starved``
+     - channel 5 is never ready for the restart engine
+     - ``restart_cleared_in_bound``
+   * - ``ingress_fresh_flip``
+     - every sample pass carries the inverse of the fresh flag
+     - ``pass_fresh_first``
+   * - ``ingress_drain_fresh``
+     - every drain pass carries the fresh flag
+     - ``drain_not_fresh``
+   * - ``ingress_clear_not_fresh``
+     - the clear puts the commit record in state ``IDLE``
+     - ``commit_record_fresh``
+   * - ``ingress_fresh_kept``
+     - the record stays ``FRESH`` after the first sample
+     - ``request_after_first_sample``
+
+The faults of the sweep, the span, the same-cycle write and the long wipe
+are planted in the testbench agents of ``unit/ctx_store``, because these
+assertions check what the ingress and the owners guarantee and the bank and
+queue cannot break it themselves. The ``unit/ctx_store/1`` rows were run with
+``python3 dv/assertions/negative.py --only`` and the row names. Both clean
+runs passed, and all 18 rows fired the assertions that they name in both
+simulators. The simulator's logs show each sweep and wipe-forward row firing
+only in the checker of its own bank or queue.
+
+The ``unit/ingress/1`` rows (the two repointed, the nine new and
+``ingress_commit_state``) were run in the same way. Both clean runs passed.
+Nine rows fired their assertions in both simulators, and three fired nothing
+and stay in the table as failures:
+
+* ``ingress_span_short`` (``clear_span``): the unit test never has a second
+  channel ready within one span of a clear, so a span that ends early
+  changes nothing and the test passes. Only the top-level restart cases
+  restart several channels together.
+* ``ingress_restart_starved`` (``restart_cleared_in_bound``): a channel that
+  is never cleared gives that assertion no clear to judge, and
+  ``restart_not_starved`` watches only channels 0 and 63, which the unit test
+  never restarts. The test fails on its own command check.
+* ``ingress_commit_state`` (``commit_state_legal``): its fault writes state
+  code 3, which is now ``COMMIT_FRESH``, and with four states every code of
+  the two-bit record is legal, so the assertion can fail only on an unknown
+  value.
+
+The table now holds 269 rows.
+
 These assertions have no negative test for a known reason:
 
 * ``pass_channel_range`` and the channel range checks of the context store
@@ -2551,8 +2666,6 @@ These assertions have no negative test for a known reason:
   applying sample of the same channel), so no one-line fault reaches it.
 * ``clear_after_samples``: the ingress unit test's restarts find the
   channel's queue empty, so no one-line fault reaches it.
-* ``commit_record_cleared``: the clear's branch of the commit record shares
-  its line with the sample count's, so a one-line fault cannot take it alone.
 * ``drain_after_every_sample``: none of the top-level cases of the table
   drains a channel. The unit twin ``drain_after_samples`` is shown.
 * ``write_one_at_a_time`` and ``read_one_at_a_time`` need a fault in the block
