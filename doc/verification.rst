@@ -2612,7 +2612,7 @@ Every new assertion of the bank, queue and ingress checkers has a row:
      - ``restart_force_free``
    * - ``ingress_restart_starved``
      - channel 5 is never ready for the restart engine
-     - ``restart_cleared_in_bound``
+     - ``restart_not_starved``
    * - ``ingress_fresh_flip``
      - every sample pass carries the inverse of the fresh flag
      - ``pass_fresh_first``
@@ -2637,17 +2637,14 @@ only in the checker of its own bank or queue.
 
 The ``unit/ingress/1`` rows (the two repointed, the nine new and
 ``ingress_commit_state``) were run in the same way. Both clean runs passed.
-Nine rows fired their assertions in both simulators, and three fired nothing
-and stay in the table as failures:
+Ten rows fired their assertions in both simulators (``ingress_restart_starved``
+after ``restart_not_starved`` came to watch every channel), and two fired
+nothing and stay in the table as failures:
 
 * ``ingress_span_short`` (``clear_span``): the unit test never has a second
   channel ready within one span of a clear, so a span that ends early
   changes nothing and the test passes. Only the top-level restart cases
   restart several channels together.
-* ``ingress_restart_starved`` (``restart_cleared_in_bound``): a channel that
-  is never cleared gives that assertion no clear to judge, and
-  ``restart_not_starved`` watches only channels 0 and 63, which the unit test
-  never restarts. The test fails on its own command check.
 * ``ingress_commit_state`` (``commit_state_legal``): its fault writes state
   code 3, which is now ``COMMIT_FRESH``, and with four states every code of
   the two-bit record is legal, so the assertion can fail only on an unknown

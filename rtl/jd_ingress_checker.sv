@@ -126,6 +126,7 @@ module jd_ingress_checker
   logic           [        CHANNELS-1:0] ready_s1;
   int unsigned                           ready_age              [     CHANNELS];
   int unsigned                           since_clear;
+  logic                                  restart_starved;
   logic           [        CHANNELS-1:0] sample_since_clear;
 
   // Track the last three issued channels
@@ -576,9 +577,15 @@ module jd_ingress_checker
   else $error("channel %0d cleared after %0d ready cycles", ingress_ctx_clear.channel,
               ready_age[ingress_ctx_clear.channel]);
 
+  always_comb begin
+    restart_starved = 1'b0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      restart_starved = restart_starved || ready_age[c] > RESTART_BOUND;
+    end
+  end
+
   restart_not_starved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ready_age[0] <= RESTART_BOUND && ready_age[CHANNELS-1] <= RESTART_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_starved)
   else $error("a ready channel waits over %0d cycles for its clear", RESTART_BOUND);
 
   pass_fresh_first :
