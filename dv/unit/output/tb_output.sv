@@ -20,6 +20,9 @@ module tb_output;
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int BLIND_FIRST = 24;
 
+  // The banks sweep their clear word into every row after reset
+  localparam int SWEEP_CYCLES = NUM_CHANNELS + 1;
+
   typedef struct {
     int i;
     int q;
@@ -1029,10 +1032,17 @@ module tb_output;
     end
   endtask
 
+  // Present the clear in a cycle without a pass and keep the channel idle in the next
   task automatic send_clear(int channel);
     next_cycle();
     clear = '{valid: 1'b1, channel: channel_t'(channel)};
     model_clear(channel);
+    next_cycle();
+  endtask
+
+  // Wait for the banks' reset sweep of every row
+  task automatic wait_sweep();
+    repeat (SWEEP_CYCLES) next_cycle();
   endtask
 
   task automatic test_direct();
@@ -1336,10 +1346,10 @@ module tb_output;
     direct_mode = 1'b1;
   endtask
 
-  // Reset in mid-traffic and send a pass in the first cycle after it
+  // Reset in mid-traffic and send a pass in the first cycle after the sweep
   task automatic test_reset();
     output_pass_t first;
-    $display("tb_output: reset in mid-traffic, then a pass in the first cycle after it");
+    $display("tb_output: reset in mid-traffic, then a pass in the first cycle after the sweep");
     run_direct(40, 0, -1, 0);
     next_cycle();
     rst_n = 1'b0;
@@ -1352,6 +1362,7 @@ module tb_output;
       model_clear(channel);
     end
     rst_n = 1'b1;
+    wait_sweep();
     first = direct_symbol(0);
     drive_direct(first);
     lane_advance(0, 1'b1);
@@ -1379,6 +1390,7 @@ module tb_output;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    wait_sweep();
 
     test_direct();
     test_clear();
