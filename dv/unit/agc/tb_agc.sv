@@ -403,6 +403,7 @@ module tb_agc;
         sample_count: sample_count_t'(issued_count[channel]),
         loop_hold: 1'b0,
         commit_pending: 1'b0,
+        fresh: !drain && !model_started[channel],
         configuration: configuration,
         sample : drain ? '0 : sample
     };
@@ -586,6 +587,9 @@ module tb_agc;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // Wait for the banks' reset sweep of every row
+    repeat (NUM_CHANNELS + 1) @(negedge clk);
 
     // Nine channels with random idles and drains
     $display("Gain control on %0d channels, %0d samples each", SOURCES, SAMPLES);
