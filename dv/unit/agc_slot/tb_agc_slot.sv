@@ -134,6 +134,7 @@ module tb_agc_slot;
     pass.valid = 1'b1;
     pass.channel = channel_t'(channel);
     pass.sample_count = sample_count_t'(count);
+    pass.fresh = !model_started[channel];
     pass.configuration = value;
     pass.sample.i = sample_word_t'($urandom);
     pass.sample.q = sample_word_t'($urandom);
@@ -276,7 +277,9 @@ module tb_agc_slot;
     clear   = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+
+    // Wait for the banks' reset sweep of every row
+    repeat (NUM_CHANNELS + 3) @(posedge clk);
 
     // Start both channels at unit gain
     $display("tb_agc_slot: unit gain from gain_initial");
