@@ -687,12 +687,14 @@ module tb_timing;
     repeat (40) @(negedge clk);
   endtask
 
-  // Clear a channel and its observations
+  // Clear a channel and its observations, then wait out the span in which
+  // the ingress sends no other clear
   task automatic clear_channel(input int channel);
     @(negedge clk);
     ingress_ctx_clear = '{valid: 1'b1, channel: channel_t'(channel)};
     @(negedge clk);
     ingress_ctx_clear = '0;
+    repeat (CLEAR_SPAN) @(negedge clk);
     observed[channel].delete();
     reference_clear(channel);
     if (dump_file != 0) begin
@@ -1264,6 +1266,9 @@ module tb_timing;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // Wait for the banks' reset sweep of every row
+    repeat (NUM_CHANNELS + 1) @(negedge clk);
 
     // Acquisition from eight offsets, and drift both ways. Channel 0 takes the hold pattern, so
     // that a hold pair written or cleared at the idle value of the clear port is seen.
