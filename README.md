@@ -233,12 +233,12 @@ sign-off runs are in `syn/README.rst`.
 | Handoff into a pulled-in hierarchical or nested loop | 16 channels 1, 5, ... 61: hierarchical 16-QAM at 20 dB and nested 64-QAM at 27 dB, reset loop gains and BL·Ts = 1e-3 in turn, no offset, each starting 48 symbols ahead of a frame start | every channel decided right ahead of its first framed frame keeps every frame from the handoff frame on, with no slip or correction; on seeds 1 to 21 of the same case every channel keeps its frames as well (263 of 336 channels qualify; each seed run by hand outside `make test`) | `make test` (`top_handoff_nested`) |
 | High power targets | 8PSK and QPSK at 20 dB at targets 64, 88, 104 and 127, offsets within ±0.002 cycle per symbol, 10 frames | every channel decides every frame right from the second after frame lock, with no slip or correction; QPSK reaches phase lock at every target and 8PSK at 64 | `make test` (`top_handoff_high_target`) |
 | Decisions and phase lock against the power target | QPSK and 8PSK at 20 dB, 4 channels each, targets -128, -96, -64, -32, 0, 24, 48, 64, 72, 80, 88, 96, 104, 112, 120 and 127, seeds 301 to 303 | QPSK: 12 of 12 channels decide every frame right from the third at every target and lock, except 2 of 12 at 127 that do not lock within the run; 8PSK: 12 of 12 decide right from -32 to 127, and 10, 10 and 6 of 12 at -64, -96 and -128, where phase lock comes up to 5 frames after frame lock; 8PSK locks at every target from -128 to 64 and at 80, on 4 of 12 channels at 96, and on none at 72, 88 and 104 to 127 | `make target-sweep TARGET_SWEEP_TARGETS="-128 -96 -64 -32 0 24 48 64 72 80 88 96 104 112 120 127"` |
-| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 136 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
+| Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 141 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.4 % lines (4,257 of 4,328), 97.7 % branches (1,839 of 1,883), every unit at 90 % or more in both (limit 90 %), 480 of 481 covergroup bins with the one miss known (known issues), 30 of 30 cover properties, over 178 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 107 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide`, rows 96 to 103 drawn from the files of the pilots' flags, the quadrant deferral and the history level, and rows 104 to 114 one fault per new term planted by hand against its unit test and, where a top-level case reaches the term, against that case | 101 killed, 4 proved equivalent, 2 waived (the limit), of 107 rows | `make mutants` |
-| Negative assertion tests | 248 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`) | `make negative` |
+| Negative assertion tests | 269 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`); of the context store's and the ingress's 29 new and repointed rows for the context without flag bits, 28 fire in both simulators and one fires nothing (known issues) | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +16 ps (the SNR estimator's multiple into the phase detector's terms, and the derotator's CORDIC into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 136,027 cells, 30,106 registers, 40,227 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +151.4 ps and hold +32.3 ps at WC, setup +1,294.8 ps and hold +7.2 ps at BC | `make pnr` |
@@ -606,7 +606,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
-- `make negative` plants 248 faults and shows that each named assertion
+- `make negative` plants 269 faults and shows that each named assertion
   fires in both simulators. It runs outside CI. The whole run on the final
   RTL was made with the table of 118 rows, and all 236 runs showed their
   assertion, in about 60 minutes on a machine shared with a CI run. The 94
@@ -616,7 +616,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   it and were run alone in both simulators, where each fires. The Verilator
   run of the `unit/regs` group alone took about 30 minutes on the shared
   machine, because several of its faults hang the host until the
-  testbench's watchdog, so a whole run of the 248 rows will take longer.
+  testbench's watchdog, so a whole run of the 269 rows will take longer.
   The rows of the frequency re-estimation, the nine that it repointed and
   the 14 it added, were run alone in both simulators. Two of them fire
   nothing, because no test reaches their fault: `freq_reestimate_missed_value`
@@ -627,7 +627,14 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   estimator checkers, and all fire in both simulators. The nine rows of the
   pilots' flags, the quadrant deferral and the history level were run alone
   in both simulators with the existing rows near their lines, and each
-  fires the assertion it names.
+  fires the assertion it names. Of the 29 rows that the context without
+  flag bits repointed or added (`unit/ctx_store/1` and `unit/ingress/1`,
+  run alone in both simulators), 28 fire their assertion.
+  `ingress_span_short` fires nothing, because the ingress unit test never
+  has a second channel ready within one span of a clear, so `clear_span` is
+  exercised only by the top-level restart cases. `ingress_commit_state` no
+  longer can: every code of the two-bit commit state is now a legal state,
+  so `commit_state_legal` fails only on an unknown value.
   These assertions have no negative test for a known reason:
   `pass_channel_range` and the context store's range checks cannot fire at
   64 channels, `request_not_in_apply` is kept from firing by two terms of
