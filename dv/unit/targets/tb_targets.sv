@@ -157,7 +157,9 @@ module tb_targets;
     // Leave reset
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+
+    // Wait for the banks' reset sweep of every row
+    repeat (NUM_CHANNELS + 2) @(negedge clk);
 
     // Issue every line
     while (lines_read < line_total) begin
