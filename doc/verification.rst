@@ -1664,6 +1664,16 @@ frame schedule of 260 strobes that starts at position 36, as frame lock
 does. The frames are shorter than the block's own frame, which the gain
 control cannot tell, because it reads only the position of each measure.
 
+The testbench issues no pass while the banks sweep their rows after reset,
+and it sets ``fresh`` on the first sample pass of every channel, where the
+reference takes the configured initial gain. The channel at the target of
++3 dB is cleared once, after 1,500 of its samples, as the ingress would clear
+it: in a cycle without a pass, once no pass or power measure of the channel
+is left in the unit, and with its next pass at least four cycles later. The
+reference then starts that channel again from the clear words of the gain
+bank, the power bank and the gain slot. The run must count one clear and ten
+fresh passes.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -1671,7 +1681,8 @@ control cannot tell, because it reads only the position of each measure.
    * - Channel
      - Checks beyond the bit-exact passes and the settled gain (1.5 %)
    * - three channels without frame lock, one frozen, one at a target of +3 dB
-     - none
+     - the channel at +3 dB back at its initial gain on its first pass after
+       the clear
    * - locked, level +8 dB at the first pilot of frame 3
      - a pilot step
    * - block code 7, locked at strobe 1300, level -9 dB at frame 3, frame

@@ -17,6 +17,11 @@ module tb_agc;
   localparam int DEAD_BAND = 62;
   localparam int LOCKED_CODE_LIMIT = 6;
   localparam int NO_FRAME = -1;
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS + 4;
+  localparam int RESTART_SOURCE = 2;
+  localparam int RESTART_SAMPLES = SAMPLES / 4;
+  localparam int POWER_WRITE_STAGE = 5;
+  localparam int RESTART_QUIET_CYCLES = MEASURE_DELAY + POWER_WRITE_STAGE + 2;
 
   typedef struct {
     int  channel;
@@ -53,7 +58,7 @@ module tb_agc;
   pending_measure_t measures            [           $];
 
   // Reference state per channel
-  bit               model_started       [NUM_CHANNELS];
+  bit               model_fresh         [NUM_CHANNELS];
   int               model_log_gain      [NUM_CHANNELS];
   bit               model_pending       [NUM_CHANNELS];
   int               model_step          [NUM_CHANNELS];
@@ -69,6 +74,8 @@ module tb_agc;
 
   int               cycle;
   int               errors;
+  int               restarts;
+  int               fresh_passes;
   int               checked;
   int               steps_applied;
   int               coarse_applied;
@@ -129,16 +136,16 @@ module tb_agc;
 
   // Run one sample pass through the reference
   function automatic void model_sample(input int channel, input chan_config_t configuration,
-                                       input int count, input sample_t sample);
+                                       input int count, input bit fresh, input sample_t sample);
     int gain;
-    if (!model_started[channel]) begin
+    if (fresh) begin
       if (configuration.gain_initial == 0) begin
         model_log_gain[channel] = LOG_MIN;
       end else begin
         model_log_gain[channel] =
             clamp(log_of(configuration.gain_initial, 16) - 128 * 12, LOG_MIN, LOG_MAX);
       end
-      model_started[channel] = 1'b1;
+      model_fresh[channel] = 1'b0;
     end
     if (model_pending[channel] && model_apply[channel] == count % APPLY_RANGE) begin
       model_pending[channel] = 1'b0;
@@ -372,6 +379,31 @@ module tb_agc;
     end
   end
 
+  // Tell whether a channel has no pass or power measure left in the unit
+  function automatic bit channel_quiet(input int channel);
+    if (cycle - last_issue[channel] < RESTART_QUIET_CYCLES) return 1'b0;
+    foreach (measures[index]) begin
+      if (int'(measures[index].measure.channel) == channel) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Clear a channel in the coming cycle and start its reference again
+  function automatic void clear_channel(input int channel);
+    ingress_ctx_clear = '{valid: 1'b1, channel: channel_t'(channel)};
+    model_fresh[channel] = 1'b1;
+    model_log_gain[channel] = 0;
+    model_pending[channel] = 1'b0;
+    model_count[channel] = 0;
+    model_sum[channel] = 0;
+    issued_count[channel] = 0;
+    strobe_phase[channel] = 0;
+
+    // Hold the next pass off for MIN_SPACING cycles, more than the two that the banks need
+    last_issue[channel] = cycle;
+    restarts++;
+  endfunction
+
   // Issue one pass in the coming cycle
   task automatic drive(input int source, input bit drain);
     chan_config_t configuration;
@@ -379,6 +411,7 @@ module tb_agc;
     logic [31:0] bits;
     int channel;
     real amplitude;
+    bit fresh;
     channel = sources[source].channel;
     configuration = CONFIG_RESET;
     configuration.gain_initial = gain_t'(sources[source].gain_initial);
@@ -396,6 +429,10 @@ module tb_agc;
       fail($sformatf("testbench broke the spacing on channel %0d", channel));
     end
     last_issue[channel] = cycle;
+
+    // Mark the first sample pass after reset or a clear, as the ingress does
+    fresh = !drain && model_fresh[channel];
+    if (fresh) fresh_passes++;
     ingress_agc_pass_s0 = '{
         valid: 1'b1,
         drain: drain,
@@ -403,11 +440,12 @@ module tb_agc;
         sample_count: sample_count_t'(issued_count[channel]),
         loop_hold: 1'b0,
         commit_pending: 1'b0,
+        fresh: fresh,
         configuration: configuration,
         sample : drain ? '0 : sample
     };
     if (!drain) begin
-      model_sample(channel, configuration, issued_count[channel], sample);
+      model_sample(channel, configuration, issued_count[channel], fresh, sample);
       issued_count[channel]++;
     end
   endtask
@@ -417,6 +455,8 @@ module tb_agc;
     int total;
     build_tables();
     errors = 0;
+    restarts = 0;
+    fresh_passes = 0;
     checked = 0;
     steps_applied = 0;
     coarse_applied = 0;
@@ -424,8 +464,10 @@ module tb_agc;
     ingress_agc_pass_s0 = '0;
     snr_agc_power_p0 = '0;
     ingress_ctx_clear = '0;
+    // Start every channel from the clear words of its banks
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      model_started[channel] = 1'b0;
+      model_fresh[channel] = 1'b1;
+      model_log_gain[channel] = 0;
       model_pending[channel] = 1'b0;
       model_count[channel] = 0;
       model_sum[channel] = 0;
@@ -587,6 +629,9 @@ module tb_agc;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
+    // Keep off the banks while they sweep their rows
+    repeat (SWEEP_HOLD_CYCLES) @(negedge clk);
+
     // Nine channels with random idles and drains
     $display("Gain control on %0d channels, %0d samples each", SOURCES, SAMPLES);
     total = 0;
@@ -596,10 +641,22 @@ module tb_agc;
     end
     while (total > 0) begin
       int s;
+      bit restart_waits;
       @(negedge clk);
       ingress_agc_pass_s0 = '0;
+      ingress_ctx_clear = '0;
+
+      // Restart one channel once it is quiet, in a cycle without a pass, as the ingress does
+      restart_waits = restarts == 0 && SAMPLES - remaining[RESTART_SOURCE] == RESTART_SAMPLES;
+      if (restart_waits && channel_quiet(sources[RESTART_SOURCE].channel)) begin
+        $display("clearing channel %0d after %0d samples", sources[RESTART_SOURCE].channel,
+                 RESTART_SAMPLES);
+        clear_channel(sources[RESTART_SOURCE].channel);
+        continue;
+      end
+
       s = int'($urandom % (SOURCES + 1));
-      if (s < SOURCES && remaining[s] > 0
+      if (s < SOURCES && remaining[s] > 0 && !(restart_waits && s == RESTART_SOURCE)
           && cycle - last_issue[sources[s].channel] >= int'(MIN_SPACING)) begin
         if ($urandom % 20 == 0) begin
           drive(s, 1'b1);
@@ -613,6 +670,14 @@ module tb_agc;
     @(negedge clk);
     ingress_agc_pass_s0 = '0;
     repeat (MEASURE_DELAY + 20) @(negedge clk);
+
+    // Expect the initial gain taken on the first pass after reset and after the clear
+    $display("%0d clear, %0d fresh passes", restarts, fresh_passes);
+    if (restarts != 1 || fresh_passes != SOURCES + 1)
+      fail(
+          $sformatf(
+          "%0d clears and %0d fresh passes, expected 1 and %0d", restarts, fresh_passes, SOURCES + 1
+          ));
 
     // Compare the settled gains with the ideal ones
     for (int s = 0; s < SOURCES; s++) begin
