@@ -1701,7 +1701,12 @@ fresh passes.
 
 ``dv/unit/agc_slot`` sends whole blocks of equal powers to two channels and
 checks that a due step meets a frozen pass and is discarded, and that an
-unfrozen one applies at its count modulo 32.
+unfrozen one applies at its count modulo 32. It waits out the banks' sweep
+after reset and sets ``fresh`` on the first sample pass of each channel. At
+the end it clears one channel with a step pending, in a cycle without a pass,
+and restarts it at a new initial gain (5,793) from count 0. The step must
+not apply at its count after the clear, and the first pass must take the new
+initial gain, which differs from the gain of the bank's clear word.
 
 Phase detector unit test
 ------------------------

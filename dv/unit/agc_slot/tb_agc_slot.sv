@@ -10,6 +10,10 @@ module tb_agc_slot;
   localparam int SETTLE_CYCLES = 12;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int APPLY_RANGE = 32;
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS + 4;
+  localparam logic [15:0] UNIT_GAIN = 16'h1000;
+  localparam logic [15:0] RESTART_GAIN = 16'h16a1;
+  localparam int RESTART_SAMPLES = 40;
 
   typedef struct {
     int               cycle;
@@ -31,7 +35,7 @@ module tb_agc_slot;
   int exp_table[128];
 
   // Reference state per channel
-  bit model_started[NUM_CHANNELS];
+  bit model_fresh[NUM_CHANNELS];
   int model_log_gain[NUM_CHANNELS];
   bit model_pending[NUM_CHANNELS];
   int model_step[NUM_CHANNELS];
@@ -40,6 +44,8 @@ module tb_agc_slot;
   longint model_sum[NUM_CHANNELS];
   int due_frozen;
   int due_applied;
+  int fresh_passes;
+  logic [15:0] initial_gain;
 
   expect_t expect_queue[$];
   int cycle;
@@ -116,7 +122,7 @@ module tb_agc_slot;
   function automatic chan_config_t configuration(input bit freeze);
     chan_config_t value;
     value = CONFIG_RESET;
-    value.gain_initial = 16'h1000;
+    value.gain_initial = initial_gain;
     value.gain_freeze = freeze;
     value.gain_block_code = 3'd0;
     value.gain_target = 8'd0;
@@ -134,16 +140,18 @@ module tb_agc_slot;
     pass.valid = 1'b1;
     pass.channel = channel_t'(channel);
     pass.sample_count = sample_count_t'(count);
+    pass.fresh = model_fresh[channel];
     pass.configuration = value;
     pass.sample.i = sample_word_t'($urandom);
     pass.sample.q = sample_word_t'($urandom);
     pass_in <= pass;
     @(negedge clk);
-    // Take the stored or the initial log gain
-    if (model_started[channel]) begin
-      log_gain = model_log_gain[channel];
-    end else begin
+    // Take the initial log gain on a fresh pass, else the stored one
+    if (pass.fresh) begin
       log_gain = clamp(logarithm(value.gain_initial, 16) - 128 * 12, LOG_MIN, LOG_MAX);
+      fresh_passes++;
+    end else begin
+      log_gain = model_log_gain[channel];
     end
     // Apply a due step unless the pass is frozen, and retire it either way
     if (model_pending[channel] && (count % APPLY_RANGE) == model_apply[channel]) begin
@@ -155,7 +163,7 @@ module tb_agc_slot;
         due_applied++;
       end
     end
-    model_started[channel] = 1'b1;
+    model_fresh[channel] = 1'b0;
     model_log_gain[channel] = log_gain;
     item.cycle = cycle + LATENCY;
     item.channel = channel;
@@ -224,6 +232,19 @@ module tb_agc_slot;
     repeat (LATENCY + 2) @(posedge clk);
   endtask
 
+  // Clear a quiet channel in a cycle without a pass and start its reference again
+  task automatic clear_channel(input int channel);
+    clear <= '{valid: 1'b1, channel: channel_t'(channel)};
+    @(posedge clk);
+    clear <= '0;
+    model_fresh[channel] = 1'b1;
+    model_log_gain[channel] = 0;
+    model_pending[channel] = 1'b0;
+    model_count[channel] = 0;
+    model_sum[channel] = 0;
+    repeat (MIN_SPACING) @(posedge clk);
+  endtask
+
   // Count cycles and compare the outputs with the queue
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -269,6 +290,15 @@ module tb_agc_slot;
     errors = 0;
     due_frozen = 0;
     due_applied = 0;
+    fresh_passes = 0;
+    initial_gain = UNIT_GAIN;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      model_fresh[channel] = 1'b1;
+      model_log_gain[channel] = 0;
+      model_pending[channel] = 1'b0;
+      model_count[channel] = 0;
+      model_sum[channel] = 0;
+    end
     build_tables();
     rst_n   = 1'b0;
     pass_in = '0;
@@ -276,7 +306,9 @@ module tb_agc_slot;
     clear   = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+
+    // Keep off the banks while they sweep their rows
+    repeat (SWEEP_HOLD_CYCLES) @(posedge clk);
 
     // Start both channels at unit gain
     $display("tb_agc_slot: unit gain from gain_initial");
@@ -306,9 +338,22 @@ module tb_agc_slot;
     send_block(SECOND_CHANNEL, 130, 64);
     send_run(131, 170, -1, (130 + 16) % APPLY_RANGE);
 
+    // Clear the first channel with a step pending, and restart it at another initial gain
+    $display("tb_agc_slot: a clear discards the pending step and restarts at gain_initial");
+    send_block(FIRST_CHANNEL, 170, 256);
+    check(model_pending[FIRST_CHANNEL], "no step pending ahead of the clear");
+    clear_channel(FIRST_CHANNEL);
+    initial_gain = RESTART_GAIN;
+    for (int count = 0; count < RESTART_SAMPLES; count++) begin
+      send_sample(FIRST_CHANNEL, count, 1'b0);
+      repeat (MIN_SPACING - 1) @(posedge clk);
+    end
+    repeat (LATENCY + 2) @(posedge clk);
+
     check(expect_queue.size() == 0, $sformatf("%0d passes never left", expect_queue.size()));
     check(due_frozen == 2, $sformatf("%0d frozen due passes, expected 2", due_frozen));
     check(due_applied >= 2, $sformatf("%0d applied steps, expected at least 2", due_applied));
+    check(fresh_passes == 3, $sformatf("%0d fresh passes, expected 3", fresh_passes));
     $display("tb_agc_slot: %0d due steps discarded, %0d applied", due_frozen, due_applied);
     $display("tb_agc_slot: %0d checks, %0d failed", checks, errors);
     if (errors == 0) begin
