@@ -52,6 +52,7 @@ module tb_timing;
   localparam int OUTSIDE_WORDS[OUTSIDE_WORD_COUNT] = '{-384, -320, -257, 256, 320, 383};
   // Cycles from a strobe at stage 12 to its hold write, as the frame sync writes it at stage 22
   localparam int HOLD_WRITE_DELAY = 9;
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS + 4;
 
   typedef struct packed {
     logic          strobe;
@@ -687,7 +688,8 @@ module tb_timing;
     repeat (40) @(negedge clk);
   endtask
 
-  // Clear a channel and its observations
+  // Clear a quiet channel and its observations in a cycle without a pass, and hold the next
+  // clear off for CLEAR_SPAN cycles, so that each bank and queue lands its wipe first
   task automatic clear_channel(input int channel);
     @(negedge clk);
     ingress_ctx_clear = '{valid: 1'b1, channel: channel_t'(channel)};
@@ -702,6 +704,7 @@ module tb_timing;
     strobes_seen[channel] = 0;
     skips_seen[channel]   = 0;
     stuffs_seen[channel]  = 0;
+    repeat (CLEAR_SPAN) @(negedge clk);
   endtask
 
   // Record every output pass and check the symbol count
@@ -1264,6 +1267,9 @@ module tb_timing;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // Keep off the banks and queues while they sweep their rows
+    repeat (SWEEP_HOLD_CYCLES) @(negedge clk);
 
     // Acquisition from eight offsets, and drift both ways. Channel 0 takes the hold pattern, so
     // that a hold pair written or cleared at the idle value of the clear port is seen.
