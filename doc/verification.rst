@@ -1676,6 +1676,16 @@ frame schedule of 260 strobes that starts at position 36, as frame lock
 does. The frames are shorter than the block's own frame, which the gain
 control cannot tell, because it reads only the position of each measure.
 
+The testbench issues no pass while the banks sweep their rows after reset,
+and it sets ``fresh`` on the first sample pass of every channel, where the
+reference takes the configured initial gain. The channel at the target of
++3 dB is cleared once, after 1,500 of its samples, as the ingress would clear
+it: in a cycle without a pass, once no pass or power measure of the channel
+is left in the unit, and with its next pass at least four cycles later. The
+reference then starts that channel again from the clear words of the gain
+bank, the power bank and the gain slot. The run must count one clear and ten
+fresh passes.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -1683,7 +1693,8 @@ control cannot tell, because it reads only the position of each measure.
    * - Channel
      - Checks beyond the bit-exact passes and the settled gain (1.5 %)
    * - three channels without frame lock, one frozen, one at a target of +3 dB
-     - none
+     - the channel at +3 dB back at its initial gain on its first pass after
+       the clear
    * - locked, level +8 dB at the first pilot of frame 3
      - a pilot step
    * - block code 7, locked at strobe 1300, level -9 dB at frame 3, frame
@@ -1702,7 +1713,12 @@ control cannot tell, because it reads only the position of each measure.
 
 ``dv/unit/agc_slot`` sends whole blocks of equal powers to two channels and
 checks that a due step meets a frozen pass and is discarded, and that an
-unfrozen one applies at its count modulo 32.
+unfrozen one applies at its count modulo 32. It waits out the banks' sweep
+after reset and sets ``fresh`` on the first sample pass of each channel. At
+the end it clears one channel with a step pending, in a cycle without a pass,
+and restarts it at a new initial gain (5,793) from count 0. The step must
+not apply at its count after the clear, and the first pass must take the new
+initial gain, which differs from the gain of the bank's clear word.
 
 Phase detector unit test
 ------------------------

@@ -52,6 +52,7 @@ module tb_timing;
   localparam int OUTSIDE_WORDS[OUTSIDE_WORD_COUNT] = '{-384, -320, -257, 256, 320, 383};
   // Cycles from a strobe at stage 12 to its hold write, as the frame sync writes it at stage 22
   localparam int HOLD_WRITE_DELAY = 9;
+  localparam int SWEEP_HOLD_CYCLES = NUM_CHANNELS + 4;
 
   typedef struct packed {
     logic          strobe;
@@ -687,14 +688,13 @@ module tb_timing;
     repeat (40) @(negedge clk);
   endtask
 
-  // Clear a channel and its observations, then wait out the span in which
-  // the ingress sends no other clear
+  // Clear a quiet channel and its observations in a cycle without a pass, and hold the next
+  // clear off for CLEAR_SPAN cycles, so that each bank and queue lands its wipe first
   task automatic clear_channel(input int channel);
     @(negedge clk);
     ingress_ctx_clear = '{valid: 1'b1, channel: channel_t'(channel)};
     @(negedge clk);
     ingress_ctx_clear = '0;
-    repeat (CLEAR_SPAN) @(negedge clk);
     observed[channel].delete();
     reference_clear(channel);
     if (dump_file != 0) begin
@@ -704,6 +704,7 @@ module tb_timing;
     strobes_seen[channel] = 0;
     skips_seen[channel]   = 0;
     stuffs_seen[channel]  = 0;
+    repeat (CLEAR_SPAN) @(negedge clk);
   endtask
 
   // Record every output pass and check the symbol count
@@ -1267,8 +1268,8 @@ module tb_timing;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Wait for the banks' reset sweep of every row
-    repeat (NUM_CHANNELS + 1) @(negedge clk);
+    // Keep off the banks and queues while they sweep their rows
+    repeat (SWEEP_HOLD_CYCLES) @(negedge clk);
 
     // Acquisition from eight offsets, and drift both ways. Channel 0 takes the hold pattern, so
     // that a hold pair written or cleared at the idle value of the clear port is seen.
