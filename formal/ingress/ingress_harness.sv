@@ -31,6 +31,11 @@ module ingress_harness
   localparam logic [1:0] MARK_FIRST = 2'b01;
   localparam logic [1:0] MARK_SECOND = 2'b10;
 
+  // Encodings of the restart engine's states
+  localparam logic [1:0] RESTART_IDLE = 2'd0;
+  localparam logic [1:0] RESTART_WAIT = 2'd1;
+  localparam logic [1:0] RESTART_SPAN = 2'd2;
+
   logic dmd_chz_tready;
   config_read_t ingress_regs_config_read;
   logic [CHANNELS-1:0] ingress_regs_busy;
@@ -421,6 +426,43 @@ module ingress_harness
     end
   end
 
+  // Relate the restart engine to the clear, so that the proof is inductive
+  always_comb begin
+    if (rst_n) begin
+      assert (u_ingress.restart_state != 2'd3);
+      assert (int'(u_ingress.restart_channel) < CHANNELS);
+      assert (int'(u_ingress.restart_next) <= CHANNELS);
+      assert (u_ingress.restart_state != RESTART_WAIT
+          || int'(u_ingress.restart_count) <= CLEAR_WAIT_LIMIT);
+      assert (u_ingress.restart_state != RESTART_SPAN
+          || int'(u_ingress.restart_count) < CLEAR_SPAN);
+      assert (u_ingress.restart_state != RESTART_SPAN
+          || u_ingress.restart_next == u_ingress.restart_channel + 1'b1);
+      assert (!ingress_ctx_clear.valid || (u_ingress.restart_state == RESTART_SPAN
+          && u_ingress.restart_count == '0
+          && ingress_ctx_clear.channel == u_ingress.restart_channel));
+      if (ingress_ctx_clear.valid) begin
+        assert (restart_busy_s1[ingress_ctx_clear.channel[INDEX_WIDTH-1:0]]);
+        assert (!u_ingress.queued_channels[ingress_ctx_clear.channel[INDEX_WIDTH-1:0]]);
+      end
+      assert (cleared_s1 == '0 || (u_ingress.restart_state == RESTART_SPAN
+          && u_ingress.restart_count == 1));
+      // Count waiting cycles only behind passes of other channels
+      for (int unsigned k = 0; k < RECENT_DEPTH; k++) begin
+        assert (!u_ingress.recent_valid[k] || int'(u_ingress.recent_channel[k]) < CHANNELS);
+        assert (!(u_ingress.restart_state == RESTART_WAIT && int'(u_ingress.restart_count) > k)
+            || (u_ingress.recent_valid[k]
+            && u_ingress.recent_channel[k] != u_ingress.restart_channel));
+      end
+
+      // At no more channels than the spacing, an empty selection always ends the wait
+      if (CHANNELS <= MIN_SPACING) begin
+        assert (u_ingress.restart_state != RESTART_WAIT
+            || int'(u_ingress.restart_count) < MIN_SPACING);
+      end
+    end
+  end
+
   // Leave the shadow read to the clear's copy in a clear cycle, and start no
   // drain of a disabled channel whose commit the registers have yet to copy
   logic [CHANNELS-1:0] copy_waiting_s1;
@@ -447,12 +489,52 @@ module ingress_harness
     end
   end
 
-  // Reach the second sample issued after the first, and a clear while a
-  // commit copy waits in the queue
+  // Count the cycles since the last clear
+  int unsigned since_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_clear <= 0;
+    end else if (ingress_ctx_clear.valid) begin
+      since_clear <= 1;
+    end else if (since_clear != 0 && since_clear <= CLEAR_SPAN + 1) begin
+      since_clear <= since_clear + 1;
+    end
+  end
+
+  // Reach the second sample issued after the first, a clear while a commit
+  // copy waits in the queue, a clear, a forced free cycle that holds back an
+  // eligible entry, and a clear one cycle past the span
+`ifdef RESTART_COVER
   always_comb begin
+    if (rst_n) begin
+      assume (!frame_ingress_commit_request.valid);
+      assume (regs_ingress_drain_busy == '0);
+    end
+  end
+
+  always_comb begin
+    cover (rst_n && u_ingress.restart_force && u_ingress.queue_select_onehot != '0);
+  end
+`elsif SPAN_COVER
+  always_comb begin
+    if (rst_n) begin
+      assume (!chz_dmd_tvalid);
+      assume (!frame_ingress_commit_request.valid);
+      assume (regs_ingress_drain_busy == '0);
+    end
+  end
+
+  always_comb begin
+    cover (rst_n && ingress_ctx_clear.valid && since_clear == CLEAR_SPAN + 1);
+  end
+`else
+  always_comb begin
+    cover (rst_n && ingress_ctx_clear.valid);
     cover (rst_n && queue_pass && pass_mark == MARK_SECOND && first_issued);
     cover (rst_n && ingress_ctx_clear.valid && u_ingress.copy_channels != '0
         && u_ingress.credit_available);
   end
+`endif
 
 endmodule
