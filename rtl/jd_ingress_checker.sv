@@ -564,8 +564,9 @@ module jd_ingress_checker
   clear_span :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_ctx_clear.valid |-> since_clear > CLEAR_SPAN)
-  else $error("clear of channel %0d %0d cycles after the last", ingress_ctx_clear.channel,
-              since_clear);
+  else
+    $error("clear of channel %0d %0d cycles after the last", $sampled(ingress_ctx_clear.channel),
+           $sampled(since_clear));
 
   restart_force_free :
   assert property (@(posedge clk) disable iff (!rst_n) restart_force |-> !issue_valid);

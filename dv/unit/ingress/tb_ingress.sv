@@ -21,6 +21,14 @@ module tb_ingress;
   localparam int COLLISION_FILLER = 46;
   localparam int COLLISION_LEAD = 20;
   localparam int COLLISION_SWEEP = 2;
+  localparam int ORDER_LEADER = 20;
+  localparam int ORDER_CHANNELS[4] = '{37, 12, 50, 3};
+  localparam int LOAD_RESTART_CHANNEL = 0;
+  localparam int LOAD_CHANNELS = 8;
+
+  // A channel ready this long before a clear was ready when that clear's
+  // channel was picked, with a margin for the reference's own latency
+  localparam int ORDER_WINDOW = CLEAR_WAIT_LIMIT + 8;
 
   typedef struct {
     channel_t channel;
@@ -33,6 +41,7 @@ module tb_ingress;
     logic loop_hold;
     logic commit_pending;
     logic copy;
+    logic fresh;
     sample_t sample;
   } expected_pass_t;
 
@@ -126,6 +135,7 @@ module tb_ingress;
 
   // Model of the channel state
   bit [NUM_CHANNELS-1:0] model_enable;
+  bit [NUM_CHANNELS-1:0] selection_enable;
   bit [NUM_CHANNELS-1:0] model_loop_hold;
   bit [NUM_CHANNELS-1:0] model_commit_pending;
   bit [NUM_CHANNELS-1:0] model_restart_busy;
@@ -154,6 +164,21 @@ module tb_ingress;
   int unsigned lookup_cycle[NUM_CHANNELS][int];
   int unsigned decision_request_cycle[NUM_CHANNELS];
   int unsigned last_write_cycle = 0;
+
+  // Reference of the restart rules
+  bit [NUM_CHANNELS-1:0] model_fresh_due;
+  int unsigned ready_age[NUM_CHANNELS];
+  int last_cleared;
+  bit clear_before;
+  int unsigned last_clear_cycle;
+  logic [CLEAR_WAIT_LIMIT-1:0] pass_history;
+  int clear_channels[$];
+  int unsigned clear_cycles[$];
+  int unsigned clear_ready_ages[$];
+  bit clear_forced[$];
+  int unsigned forced_clears = 0;
+  int unsigned order_checks = 0;
+  int unsigned fresh_passes = 0;
 
   // Host write awaiting its response
   bit write_open = 0;
@@ -453,6 +478,7 @@ module tb_ingress;
   // Reset the model
   task automatic model_reset();
     model_enable = '0;
+    selection_enable = '0;
     model_loop_hold = '0;
     model_commit_pending = '0;
     model_restart_busy = '0;
@@ -476,6 +502,11 @@ module tb_ingress;
       last_issue[c] = 0;
     end
     issued_before  = '0;
+    model_fresh_due = '1;
+    for (int c = 0; c < NUM_CHANNELS; c++) ready_age[c] = 0;
+    last_cleared = NUM_CHANNELS - 1;
+    clear_before = 0;
+    pass_history = '0;
     model_discards = 0;
     model_inputs   = 0;
     beats_received = 0;
@@ -500,7 +531,9 @@ module tb_ingress;
     pass.loop_hold = model_loop_hold[channel];
     pass.commit_pending = model_commit_pending[channel] && !apply && !model_copy_queued[channel];
     pass.copy = apply;
+    pass.fresh = model_fresh_due[channel];
     pass.sample = data;
+    model_fresh_due[channel] = 0;
     if (apply) begin
       lookup_applies++;
       if (lock_at(channel, index - COMMIT_LEAD_SAMPLES)) frame_applies++;
@@ -547,6 +580,10 @@ module tb_ingress;
       // cycle's write, and a COMMIT set by that write survives the copy.
       model_issue();
       model_output();
+
+      // Keep ENABLE as the selection of this cycle reads it, before this
+      // cycle's write, for the pass that it issues in the next cycle
+      selection_enable = model_enable;
 
       // Take the host write whose response appears in this cycle
       if (dmd_host_bvalid && write_open) begin
@@ -611,7 +648,20 @@ module tb_ingress;
         model_sample_count[c] = '0;
         model_index[c] = 0;
         model_decided[c] = 0;
+        model_fresh_due[c] = 1;
+        check_clear(c);
       end
+
+      // Age the ready channels and record the passes of this cycle
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (model_restart_busy[c] && !model_drain_busy[c] && expected_passes[c].size() == 0
+            && in_flight[c] == 0) begin
+          ready_age[c]++;
+        end else begin
+          ready_age[c] = 0;
+        end
+      end
+      pass_history = {pass_history[CLEAR_WAIT_LIMIT-2:0], ingress_agc_pass.valid};
 
       // Record this cycle's handshake
       if (chz_dmd_tvalid && dmd_chz_tready) begin
@@ -624,6 +674,42 @@ module tb_ingress;
     end
   end
 
+  // Distance of a channel from the first in round-robin order
+  function automatic int rotation_distance(input int channel);
+    return (channel - last_cleared - 1 + NUM_CHANNELS) % NUM_CHANNELS;
+  endfunction
+
+  // Check a clear against the restart rules and record it
+  function automatic void check_clear(input int channel);
+    bit forced;
+    check(!ingress_agc_pass.valid, $sformatf("clear of channel %0d with a pass issued", channel));
+    if (clear_before) begin
+      check(cycle - last_clear_cycle >= CLEAR_SPAN + 1, $sformatf(
+            "clear of channel %0d %0d cycles after the last", channel, cycle - last_clear_cycle));
+    end
+
+    // Expect no channel ready all along that comes earlier in the rotation
+    for (int d = 0; d < NUM_CHANNELS; d++) begin
+      if (d != channel && ready_age[d] >= ORDER_WINDOW) begin
+        order_checks++;
+        check(rotation_distance(d) > rotation_distance(channel), $sformatf(
+              "clear of channel %0d ahead of channel %0d, ready for %0d cycles, after channel %0d",
+              channel, d, ready_age[d], last_cleared));
+      end
+    end
+
+    // Call the clear forced when every selection of the wait issued a pass
+    forced = &pass_history;
+    if (forced) forced_clears++;
+    clear_channels.push_back(channel);
+    clear_cycles.push_back(cycle);
+    clear_ready_ages.push_back(ready_age[channel]);
+    clear_forced.push_back(forced);
+    last_cleared = channel;
+    last_clear_cycle = cycle;
+    clear_before = 1;
+  endfunction
+
   // Compare every issued pass with the model
   task automatic model_issue();
     if (ingress_agc_pass.valid) begin
@@ -635,6 +721,7 @@ module tb_ingress;
       in_flight[c]++;
       if (ingress_agc_pass.drain) begin
         check(model_drain_busy[c], $sformatf("drain pass for channel %0d", c));
+        check(!ingress_agc_pass.fresh, $sformatf("drain pass of channel %0d marked fresh", c));
         check(expected_passes[c].size() == 0, $sformatf(
               "drain pass ahead of queued samples of channel %0d", c));
 
@@ -642,7 +729,7 @@ module tb_ingress;
         // started, or is left for the clear. Both are allowed, but every
         // drain pass must then carry the same word.
         if (!model_drain_open[c]) begin
-          if (model_commit_pending[c] && !model_enable[c]
+          if (model_commit_pending[c] && !selection_enable[c]
               && ingress_agc_pass.configuration == model_shadow[c]) begin
             model_active[c] = model_shadow[c];
             model_commit_pending[c] = 0;
@@ -689,6 +776,19 @@ module tb_ingress;
               "channel %0d sample 0x%08h, expected 0x%08h", c, ingress_agc_pass.sample, pass.sample
               ));
         check(ingress_agc_pass.loop_hold == pass.loop_hold, $sformatf("channel %0d loop hold", c));
+        check(ingress_agc_pass.fresh == pass.fresh, $sformatf(
+              "channel %0d sample %0d fresh %0d, expected %0d",
+              c,
+              pass.sample_count,
+              ingress_agc_pass.fresh,
+              pass.fresh
+              ));
+        if (pass.fresh) begin
+          fresh_passes++;
+          check(ingress_agc_pass.sample_count == '0, $sformatf(
+                "channel %0d first sample after a clear counts %0d", c,
+                ingress_agc_pass.sample_count));
+        end
         check(ingress_agc_pass.commit_pending == pass.commit_pending, $sformatf(
               "channel %0d sample %0d commit pending %0d, expected %0d",
               c,
@@ -912,6 +1012,79 @@ module tb_ingress;
       wait_command_done(5);
       wait_idle();
     end
+  endtask
+
+  // Wait for a number of clears after a given count, or give up
+  task automatic wait_clears(input int unsigned first, input int count, input int limit);
+    int waited = 0;
+    while (clear_channels.size() < first + count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(clear_channels.size() >= first + count, $sformatf(
+          "%0d of %0d clears seen in %0d cycles", clear_channels.size() - first, count, limit));
+  endtask
+
+  // Restart idle channels during another channel's span, so that they are
+  // ready together at the next pick, and expect their clears in rotation
+  // after that channel, one span apart
+  task automatic test_restart_order();
+    int unsigned first;
+    int expected[$];
+    $display("[%0d] restart of idle channels ready together", cycle);
+    first = clear_channels.size();
+    axi_write(channel_address(ORDER_LEADER, 'h00), 32'h201, 1);
+    wait_clears(first, 1, 200);
+    expected.push_back(ORDER_LEADER);
+    foreach (ORDER_CHANNELS[i]) axi_write(channel_address(ORDER_CHANNELS[i], 'h00), 32'h201, 1);
+    check(cycle - last_clear_cycle < CLEAR_SPAN, "restarts written after the leader's span");
+    foreach (ORDER_CHANNELS[i]) expected.push_back(ORDER_CHANNELS[i]);
+    expected.sort() with ((item - ORDER_LEADER + NUM_CHANNELS) % NUM_CHANNELS);
+    wait_clears(first, expected.size(), 2000);
+    for (int i = 0; i < expected.size() && first + i < clear_channels.size(); i++) begin
+      check(clear_channels[first+i] == expected[i], $sformatf(
+            "clear %0d of channel %0d, expected channel %0d", i,
+            clear_channels[first+i], expected[i]));
+      if (i > 0) begin
+        check(clear_cycles[first+i] - clear_cycles[first+i-1] == CLEAR_SPAN + 1, $sformatf(
+              "idle clears %0d cycles apart, expected %0d",
+              clear_cycles[first+i] - clear_cycles[first+i-1], CLEAR_SPAN + 1));
+      end
+      $display("[%0d] clear of channel %0d in cycle %0d, ready for %0d cycles", cycle,
+               clear_channels[first+i], clear_cycles[first+i], clear_ready_ages[first+i]);
+    end
+    wait_idle();
+  endtask
+
+  // Restart an idle channel while other channels fill every issue slot, so
+  // that only a forced free cycle can send its clear
+  task automatic test_restart_full_load();
+    int unsigned first = clear_channels.size();
+    int other = 0;
+    $display("[%0d] restart under constant eligible traffic", cycle);
+    for (int c = 0; c <= LOAD_CHANNELS; c++) axi_write(channel_address(c, 'h00), 32'h1);
+    source_hold = 1;
+    for (int slot = 0; slot < 1200; slot++) begin
+      source_queue.push_back('{channel: channel_t'(LOAD_RESTART_CHANNEL + 1 + other),
+                             data: $urandom, gap: 0});
+      other = (other + 1) % LOAD_CHANNELS;
+    end
+    source_hold = 0;
+    repeat (300) @(posedge clk);
+    axi_write(channel_address(LOAD_RESTART_CHANNEL, 'h00), 32'h201, 1);
+    wait_clears(first, 1, 200);
+    if (clear_channels.size() > first) begin
+      $display("[%0d] clear of channel %0d %0d cycles after it became ready, forced %0d", cycle,
+               clear_channels[first], clear_ready_ages[first], clear_forced[first]);
+      check(clear_channels[first] == LOAD_RESTART_CHANNEL && clear_forced[first], $sformatf(
+            "clear of channel %0d under full load was not sent by a forced free cycle",
+            clear_channels[first]));
+      check(clear_ready_ages[first] <= CLEAR_WAIT_LIMIT + 4, $sformatf(
+            "clear under full load %0d cycles after readiness, limit %0d",
+            clear_ready_ages[first], CLEAR_WAIT_LIMIT + 4));
+    end
+    check(source_queue.size() != 0, "traffic ran out before the clear under full load");
+    wait_idle();
   endtask
 
   // Disable and re-enable with a commit pending
@@ -1415,6 +1588,8 @@ module tb_ingress;
     check_counts();
     test_uneven_gaps();
     test_restart_phases();
+    test_restart_order();
+    test_restart_full_load();
     test_disable_with_commit();
     test_drain_command();
     test_frame_commit();
@@ -1434,11 +1609,16 @@ module tb_ingress;
         lookup_applies);
     $display("[%0d] copies: %0d at issue, %0d while disabled, %0d clear cycles with a copy queued",
              cycle, copy_issues, engine_copies, clear_copy_waits);
+    $display("[%0d] restarts: %0d forced clears, %0d order checks, %0d fresh sample passes",
+             cycle, forced_clears, order_checks, fresh_passes);
+    check(forced_clears >= 1 && order_checks >= 1 && fresh_passes >= 1,
+          "no forced clear, no clear among ready channels, or no fresh pass was seen");
     $display(
         "[%0d] collisions: %0d first requests in another channel's applying lookup, %0d requests of the applying channel in its own",
         cycle, exact_collisions, own_collisions);
     check(
-        clears_seen == 13 + COPY_TRIALS + window_trials && drains_seen == 6 && frame_applies >= 8
+        clears_seen == 13 + $size(ORDER_CHANNELS) + 2 + COPY_TRIALS + window_trials
+            && drains_seen == 6 && frame_applies >= 8
             && unlocked_applies >= 1 && lookup_applies == frame_applies + unlocked_applies,
         "a scenario did not reach its restart, drain or commit");
     check(copy_issues + copies_reset == lookup_applies && engine_copies >= 1,
