@@ -814,7 +814,14 @@ from the cycle after it. The rules are these:
 * A channel that is enabled but receives no samples keeps COMMIT at 1.
 
 Restart, disable and drain are specified in the ingress, scheduler and egress
-chapter of the microarchitecture. A W1S write to RESTART or DRAIN while the
+chapter of the microarchitecture, with the cycle bounds of a restart. A
+restart completes once the channel has no sample queued and no pass in flight
+or draining, and RESTART and COMMIT read 0 from the cycle after its channel
+clear. Restarts of several channels complete one at a time, in round-robin
+order from the channel after the last one restarted, at the spacing that the
+ingress chapter gives. While a restart waits, the ingress may leave one issue
+cycle free to complete it, so a restart can delay the other channels'
+samples by one cycle. A W1S write to RESTART or DRAIN while the
 same bit reads 1 has no further effect. A write performed at the same edge as
 the completion sets the bit again, and the command is carried out once more.
 

@@ -47,10 +47,16 @@ Otherwise the sample is queued together with what the lookup found:
        channel that applies one is still in the queue
    * - ``copy``
      - 1 if this sample applies the commit (kept in the queue, not in the pass)
+   * - ``fresh``
+     - 1 if the channel's commit record is ``FRESH``, that is, for the first
+       sample of the channel queued since reset or the channel's last clear
    * - ``sample``
      - TDATA
 
-The first queued sample after reset or after a clear has ``sample_count`` 0.
+The first queued sample after reset or after a clear has ``sample_count`` 0
+and ``fresh`` = 1. Drain passes carry ``fresh`` = 0 and leave the record
+``FRESH``, so after a drain and a restart the first sample pass is the fresh
+one.
 The queue holds no configuration. The pass takes it from the register block
 when it is issued (below).
 
@@ -76,6 +82,9 @@ drain pass first and then the queue:
    (``ingress_ctx_clear``) is presented, its channel has no entry with
    ``copy`` in the queue.
 
+In a forced free cycle of the restart engine (see `Restart`_) the scheduler
+selects nothing.
+
 Two passes of one channel are therefore issued at least four cycles apart
 (``MIN_SPACING``), and samples of one channel are issued in the order they
 were accepted. A sample that waits for its spacing does not block samples of
@@ -85,8 +94,9 @@ and other channels are issued as usual. The reason is given under
 `Configuration commit`_.
 
 The rules bound the time a sample spends in the queue. For each channel,
-count the cycles in which a credit is free, no drain pass is issued and the
-channel is not held back by a clear. Counted from the cycle after its lookup
+count the cycles in which a credit is free, no drain pass is issued, the
+restart engine forces no free cycle and the channel is not held back by a
+clear. Counted from the cycle after its lookup
 cycle, a sample is issued at the latest 32 of these cycles later
 (``MIN_SPACING`` times the eight queue entries). The worst case is eight
 samples of one channel queued just after a pass of that channel.
@@ -205,8 +215,9 @@ The ingress keeps one commit record per channel in flops
    * - ``state``
      - 2
      - ``IDLE``, ``SCHEDULED`` (a request was taken and its apply is
-       scheduled) or ``WINDOW`` (the channel applied a commit and stale
-       requests may still arrive)
+       scheduled), ``WINDOW`` (the channel applied a commit and stale
+       requests may still arrive) or ``FRESH`` (no sample of the channel
+       queued since reset or its last clear)
    * - ``count``
      - 6
      - in ``SCHEDULED``, the taken request's ``apply_count``, and in
@@ -223,6 +234,8 @@ winning:
    * - Event in the cycle
      - New record
    * - reset, or the channel's clear (``ingress_ctx_clear``)
+     - ``FRESH``
+   * - a sample of the channel is queued in state ``FRESH``
      - ``IDLE``
    * - a queued sample of the channel applies the commit
      - ``WINDOW``, ``count`` = the sample's ``sample_count``
@@ -238,7 +251,9 @@ A sample applies the commit if it is queued while COMMIT reads 1, the record
 is in state ``SCHEDULED``, ``sample_count`` - ``count`` is not negative and no
 entry of the channel with ``copy`` is in the queue. A
 request is stale if the record is in state ``WINDOW`` and its pass count
-(``apply_count`` - 32) - ``count`` is negative. The window is left with the
+(``apply_count`` - 32) - ``count`` is negative. No request is taken in state
+``FRESH``. None can arrive there, because the channel has no pass in flight
+after reset or its clear until its first sample is queued. The window is left with the
 32nd sample queued after the applying sample, and a request is never taken in
 the cycle of an apply.
 
@@ -253,7 +268,7 @@ taken. Outside the window the record is ``IDLE`` and every request is taken.
 The window and the modulo-64 count are invisible at the ports as long as
 every request is in time.
 
-Reset and the channel clear return the record to ``IDLE``, so a commit written
+Reset and the channel clear put the record in ``FRESH``, so a commit written
 after a restart is decided by the restarted channel's samples alone, whatever
 the sample count of the last apply before the restart. The clear is sent only
 once no pass of the channel is in flight, so no stale request can follow it.
@@ -284,8 +299,10 @@ own count of the channel's samples since its last apply, which saturates at
    * - ``commit_stale_ignored``
      - a request whose pass precedes the channel's last applying sample is
        never taken
-   * - ``commit_record_cleared``
-     - the record is ``IDLE`` in the cycle after the channel's clear
+   * - ``commit_record_fresh``
+     - the record is ``FRESH`` in the cycle after the channel's clear
+   * - ``request_after_first_sample``
+     - no request for a channel arrives while its record is ``FRESH``
    * - ``copy_applied_once``
      - a sample applies a commit only if the channel's last applying sample
        has been selected
@@ -304,7 +321,7 @@ The register block copies a pending commit on its own in two cases. While
 ENABLE reads 0 and COMMIT reads 1, its copy engine copies the channel once
 ``ingress_regs_busy`` is low for it, because a disabled channel has no samples
 to carry the commit. When the channel's clear is sent, it copies in the
-clear's cycle, and the ingress returns the record to ``IDLE``. The bounds of
+clear's cycle, and the ingress puts the record in ``FRESH``. The bounds of
 both are given in the Jayapura-DEMOD interface.
 
 Busy channels
@@ -323,28 +340,139 @@ Restart
 -------
 
 Writing CTRL.RESTART sets the channel's restart flag. Samples whose lookup
-cycle is at or after the write cycle are discarded. Samples that were queued
-before it are issued normally. Once all of the following hold in one cycle,
-the ingress sends the channel clear (``ingress_ctx_clear``) in the next cycle:
+cycle is at or after the write cycle are discarded, and samples queued before
+it are issued normally. The restart completes with the channel clear
+(``ingress_ctx_clear``), which the ingress presents for one cycle, the
+*clear's cycle* k. The clear goes to every context bank and error queue,
+which write the channel's clear word, to the hold buffer, and to the
+registers, which clear RESTART, the channel's status mirror and frame lock,
+and copy a pending commit in cycle k. The ingress resets the channel's sample
+count and puts its commit record in ``FRESH``. RESTART and COMMIT read 0 from
+k + 1. Samples whose lookup cycle is k + 1 or later are processed again from
+sample count 0 with the new configuration, and the first of them carries
+``fresh``.
+
+A channel is *ready* in a cycle in which all of the following hold:
 
 * RESTART reads 1 and DRAIN reads 0,
 * no sample of the channel is in the queue,
-* no pass of the channel is in flight or issued in that cycle.
+* no pass of the channel is in flight or selected in that cycle, and the
+  drain engine does not serve it.
 
-One clear is sent per cycle. If several channels are ready in one cycle, the
-lowest channel number goes first. The clear goes to every context bank,
-deferred-update slot and the hold buffer, which return the channel to its
-default state, and to the registers, which clear RESTART, the channel's status
-mirror and frame lock, and copy a pending commit in the clear's cycle. The
-ingress resets the channel's sample count and its commit record. Samples whose
-lookup cycle follows the clear's cycle are processed again from sample count 0
-with the new configuration.
+Restart engine
+~~~~~~~~~~~~~~
 
-The clear's cycle depends on when the channel's last pass retires. It is sent
-at the earliest 63 cycles after the issue cycle of the channel's last pass, and
-later if a lower channel's clear is sent first. If your test must know which
+The ingress handles one restart at a time. Its restart engine has three
+states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Action
+   * - ``IDLE``
+     - picks a channel from the ready vector registered at the end of the
+       cycle before, if any channel is in it, and moves to ``WAIT``
+   * - ``WAIT``
+     - sends the clear once a selection cycle selects no pass while the
+       picked channel is ready. If the channel is not ready, the engine drops
+       it and returns to ``IDLE``. After ``CLEAR_WAIT_LIMIT`` (16) waiting
+       cycles, each with a pass selected, the next cycle is a forced free
+       cycle, in which the scheduler selects nothing.
+   * - ``SPAN``
+     - holds off the next clear for ``CLEAR_SPAN`` (48) cycles, from the
+       clear's cycle on, and picks the next channel in the last of them
+
+The pick is round robin. The engine takes the first ready channel at or after
+the channel that follows the last cleared one, wrapping from 63 to 0, and
+starts at channel 0 after reset. No channel is therefore passed over by
+another more than once.
+
+The clear is presented in the cycle after the selection cycle without a pass,
+so the clear's cycle issues no pass. A bank's owner writes a pass's context at
+a fixed offset of at most ``CONTEXT_WRITE_LATEST`` (45) cycles after the
+pass's issue cycle, so every bank has a cycle without an owner write by
+k + 45, in which it writes the clear word. The wipe is in the RAM by k + 46,
+before the next clear can come.
+
+In the clear's cycle the drain engine does not take the cleared channel, even
+if its DRAIN reads 1. The register block writes the clear's commit copy to the
+active configuration in k + 1, and a drain pass selected in k + 1 would read
+the old word. The engine can take the channel from k + 1, so its first drain
+pass reads the copied word.
+
+Restart timing
+~~~~~~~~~~~~~~
+
+Counted from R, the first cycle in which the channel is ready, or from the
+clear's cycle k, the restart takes these cycles. Each bound holds while the
+channel stays ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Event
+     - Cycle
+   * - clear, engine in ``IDLE`` in R, earliest (the next selection selects
+       no pass)
+     - R + 3
+   * - clear, engine in ``IDLE`` in R, latest (after a forced free cycle)
+     - R + 19
+   * - clear, another channel cleared in R and no other channel ready
+     - R + 65 at the latest
+   * - clear with n channels ready, this one included, and no other channel
+       becoming ready, engine in ``IDLE`` in R
+     - R + 19 + 65 (n − 1) at the latest
+   * - the same, with a restart of another channel in progress in R
+     - R + 65 n at the latest
+   * - next clear of any channel
+     - k + 49 to k + 65
+   * - RESTART and COMMIT read 0, first lookup of a processed sample
+     - k + 1
+   * - first selection of a drain pass of the channel
+     - k + 2
+   * - first selection of a sample pass of the channel (sample looked up in
+       k + 1)
+     - k + 2
+
+A restart of every channel from an idle engine therefore ends by
+R + 4,114 (R + 19 + 65 × 63). A pass selected in k + 2 is issued in k + 3.
+
+A restart costs the other channels at most one issue slot per pick, the
+forced free cycle, and none if a selection cycle selects no pass on its own
+within the wait. A pick that is dropped, for example because DRAIN is written
+while the channel waits, can still cost its forced free cycle, and the next
+pick waits again. Each such drop delays the clears that follow by up to 18
+cycles.
+
+Which samples of a restarted channel are processed depends on its last
+pass's retirement and on the other restarts. If your test must know which
 samples are processed after a restart, stop the channel's samples until
 RESTART reads 0.
+
+``jd_ingress_checker`` checks the restart rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Rule
+   * - ``clear_in_free_cycle``
+     - no pass is issued in the clear's cycle
+   * - ``clear_of_candidate``
+     - the cleared channel was ready in the cycle before
+   * - ``clear_span``
+     - two clears are at least ``CLEAR_SPAN`` + 1 cycles apart
+   * - ``restart_force_free``
+     - nothing is selected in a forced free cycle
+   * - ``restart_cleared_in_bound``, ``restart_not_starved``
+     - a channel is cleared within 4,115 cycles of becoming ready
+   * - ``pass_fresh_first``, ``drain_not_fresh``
+     - a sample pass carries ``fresh`` exactly when it is the channel's
+       first since reset or its last clear, and a drain pass never does
 
 Drain and disable
 -----------------
@@ -355,8 +483,9 @@ samples would break the hold buffer's order. Samples queued earlier are issued
 before the first drain pass. The drain engine serves one channel at a time,
 the lowest channel number with DRAIN set first, leaving out channels with a
 commit copy pending (COMMIT reads 1 and ENABLE reads 0). The engine takes it
-in a cycle in which it serves no channel and the channel's DRAIN reads 1, and
-can select its first drain pass from the next cycle. It serves a channel until
+in a cycle in which it serves no channel, the channel's DRAIN reads 1 and no
+clear of the channel is presented, and can select its first drain pass from
+the next cycle. It serves a channel until
 the issue cycle of the K-th drain pass, in which it can take another one. It
 issues ``HOLD_DEPTH`` (143) drain passes for the channel under the spacing and credit rules, with
 priority over the queue. DRAIN reads 0 from the cycle after the issue cycle
@@ -413,9 +542,9 @@ A vector with one bit per channel is written as [64].
      - Type and meaning
    * - ``ctx_ingress_ready``
      - in
-     - context valid bits cleared and the register block's initialization
-       sweep done (``regs_ingress_ready``, combined at the top), TREADY stays
-       low until it is set
+     - the register block's initialization sweep done
+       (``regs_ingress_ready``, ANDed at the top with a context share that is
+       tied to 1), TREADY stays low until it is set
    * - ``regs_ingress_enable``, ``_loop_hold``, ``_commit_pending``,
        ``_restart_busy``, ``_drain_busy``
      - in
@@ -485,8 +614,8 @@ A vector with one bit per channel is written as [64].
      - Type and meaning
    * - ``ctx_regs_ready``
      - in
-     - context valid bits cleared, the AXI4-Lite ready signals stay low until
-       it is set
+     - tied to 1 at the top, the AXI4-Lite ready signals stay low until it
+       is set
    * - ``regs_ingress_ready``
      - out
      - initialization sweep done
