@@ -49,7 +49,8 @@ module jd_demod_top
   // Reset
   logic rst_sync_n;
 
-  // Context valid bits clear in the reset itself, so the store is ready with it
+  // The context banks sweep their clear words within the register block's
+  // initialization, so the store is ready with the registers
   localparam logic ContextReady = 1'b1;
 
   // Registers and ingress

@@ -639,8 +639,7 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   `pass_channel_range` and the context store's range checks cannot fire at
   64 channels, `request_not_in_apply` is kept from firing by two terms of
   the take condition at once, `clear_after_samples` is not reached by the
-  unit test, `commit_record_cleared` shares its line with
-  another clear, `copy_applied_once` has two guards that one fault cannot
+  unit test, `copy_applied_once` has two guards that one fault cannot
   both remove, `drain_after_every_sample` needs a top-level case that
   drains, `write_one_at_a_time` and `read_one_at_a_time` need a fault on
   both sides of the port, `inputs_known` fires only in the four-state
