@@ -64,8 +64,8 @@ package jd_pkg;
 
   // Channel restart. The clear goes out in a cycle that issues no pass, so
   // every bank and queue finds a free write cycle for its wipe at the latest
-  // CONTEXT_WRITE_LATEST cycles later, the largest issue-to-write offset of any
-  // owner. A waiting restart forces such a cycle after CLEAR_WAIT_LIMIT cycles,
+  // CONTEXT_WRITE_LATEST cycles later, a bound on the issue-to-write offset of
+  // every owner (44 at the hold buffer's bank). A waiting restart forces such a cycle after CLEAR_WAIT_LIMIT cycles,
   // and no other clear follows within CLEAR_SPAN cycles.
   localparam int unsigned CLEAR_WAIT_LIMIT = 16;
   localparam int unsigned CLEAR_SPAN = 48;
