@@ -98,9 +98,9 @@ The state of a channel takes 140 bits (``DEROTATOR_CONTEXT_BUDGET``).
      - the handoff H or the imaginary increment, no valid flag
 
 The frequency integrator covers ±0.0625 cycle per symbol, which holds the
-specified frequency range of ±0.05. A bank read that returns not valid (after
-reset or a channel clear) gives zero phase, frequency and coefficient, which
-is the default context.
+specified frequency range of ±0.05. The bank's clear word is zero, so a read
+after reset or a channel clear gives zero phase, frequency and coefficient,
+which is the default context.
 
 The update slot keeps only the low 3 bits (``UPDATE_SLOT_COUNT_WIDTH``) of the
 apply count. The frame sync writes it ``UPDATE_LEAD_SYMBOLS`` (4) symbols
@@ -443,7 +443,10 @@ each of the four limits with their clamp events, an increment on a disabled
 pass and on the first pass after a clear, corrected symbols over the whole
 coefficient range, one channel alone and among three others (bit-identical,
 with the corrector on for most of the run), and a reset in mid-traffic
-followed by a pass in the first cycle after it.
+followed by a pass in the first cycle after the bank's sweep. It keeps off the
+stores during the sweep and clears as the ingress does, at most once per
+``CLEAR_SPAN`` cycles, for a channel with no pass in flight and in a cycle
+without a pass.
 
 The unit testbench ``dv/unit/cordic_rotate`` checks the rotation exactly
 against the same arithmetic, with zero corrector words and with random

@@ -143,7 +143,8 @@ the result. Only the final difference joins the loop path, and it is folded
 into the rounding of the main CORDIC's last stage.
 
 1. Coefficient. w\ :sub:`u` is w' after a due increment, w otherwise, and 0
-   when ``iq_enable`` is 0 or the bank word is not valid.
+   when ``iq_enable`` is 0. After reset or a clear the bank word is zero, so
+   a due increment on the first pass steps w from zero.
 2. Product. With the symbol (I, Q) of the pass (16-bit signed),
 
    .. code-block:: text

@@ -18,6 +18,11 @@ module tb_derotator;
   localparam int OUTPUT_DELAY = 10;
   localparam int WRITE_DELAY = 4;
   localparam int SLOT_COUNTS = 8;
+  // The banks sweep their rows in the first NUM_CHANNELS cycles after reset and take no access
+  localparam int SWEEP_CYCLES = NUM_CHANNELS;
+  // A pass is in flight until its error write, ERROR_DELAY cycles after the issue
+  localparam int IN_FLIGHT_CYCLES = ERROR_DELAY;
+  localparam int CLEAR_TO_PASS = 2;
   localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
   localparam longint FINE_MODULUS = 64'h8000_0000;
   localparam longint FREQ_LIMIT = 64'h0800_0000;
@@ -93,7 +98,6 @@ module tb_derotator;
   longint model_freq[NUM_CHANNELS];
   int model_coeff_i[NUM_CHANNELS];
   int model_coeff_q[NUM_CHANNELS];
-  bit model_written[NUM_CHANNELS];
   int model_symbols[NUM_CHANNELS];
   int model_errors[NUM_CHANNELS][256];
   bit slot_pending[NUM_CHANNELS];
@@ -104,6 +108,8 @@ module tb_derotator;
   bit store_handoff[NUM_CHANNELS];
   int next_count[NUM_CHANNELS];
   longint last_issue[NUM_CHANNELS];
+  longint last_clear[NUM_CHANNELS];
+  longint last_clear_any;
 
   bank_expect_t bank_queue[$];
   output_expect_t output_queue[$];
@@ -288,9 +294,9 @@ module tb_derotator;
     model_phase[channel] = phase_sum >> 7;
     model_freq[channel] = clamp(freq_sum + beta_term, -FREQ_LIMIT, FREQ_LIMIT - 1);
 
-    // Coefficient, stepped by a due increment, zero when disabled or unwritten
-    read_i = model_written[channel] ? model_coeff_i[channel] : 0;
-    read_q = model_written[channel] ? model_coeff_q[channel] : 0;
+    // Coefficient, stepped by a due increment, zero when disabled
+    read_i = model_coeff_i[channel];
+    read_q = model_coeff_q[channel];
     coeff_i = read_i;
     coeff_q = read_q;
     clamp_event = 1'b0;
@@ -301,14 +307,13 @@ module tb_derotator;
       coeff_q = int'(clamp(sum_q, -COEFF_LIMIT, COEFF_LIMIT - 1));
       clamp_event = sum_i != coeff_i || sum_q != coeff_q;
     end
-    if (!configuration.iq_enable || !model_written[channel]) begin
+    if (!configuration.iq_enable) begin
       coeff_i = 0;
       coeff_q = 0;
       clamp_event = 1'b0;
     end
     model_coeff_i[channel] = coeff_i;
     model_coeff_q[channel] = coeff_q;
-    model_written[channel] = 1'b1;
     model_symbols[channel]++;
   endfunction
 
@@ -317,7 +322,6 @@ module tb_derotator;
     model_freq[channel] = 0;
     model_coeff_i[channel] = 0;
     model_coeff_q[channel] = 0;
-    model_written[channel] = 1'b0;
     model_symbols[channel] = 0;
     slot_pending[channel] = 1'b0;
     store_handoff[channel] = 1'b0;
@@ -511,6 +515,7 @@ module tb_derotator;
     bit clamp_event;
     update = strobe && !drain;
     check(cycle - last_issue[channel] >= MIN_SPACING, "testbench broke the channel spacing");
+    check(cycle - last_clear[channel] >= CLEAR_TO_PASS, "testbench passed too soon after a clear");
     check(error >= QUEUE_WORD_MIN && error <= QUEUE_WORD_MAX,
           "testbench error beyond the queue word");
     last_issue[channel] = cycle;
@@ -585,7 +590,14 @@ module tb_derotator;
                           increment: 1'b0});
   endfunction
 
+  // Clear as the ingress does, spaced for the wipes and never with a pass in flight or issued
   function automatic void drive_clear(input int channel);
+    check(cycle - last_clear_any > CLEAR_SPAN, "testbench cleared within the clear span");
+    check(cycle - last_issue[channel] > IN_FLIGHT_CYCLES,
+          "testbench cleared a channel with a pass in flight");
+    check(!pass_in.valid, "testbench cleared in a cycle with a pass");
+    last_clear[channel] = cycle;
+    last_clear_any = cycle;
     clear = '{valid: 1'b1, channel: channel_t'(channel)};
     model_clear(channel);
     records[channel].delete();
@@ -621,6 +633,10 @@ module tb_derotator;
 
   task automatic clear_channel(input int channel);
     next_cycle();
+    while (cycle - last_clear_any <= CLEAR_SPAN || cycle - last_issue[channel] <= IN_FLIGHT_CYCLES)
+    begin
+      next_cycle();
+    end
     drive_clear(channel);
     next_cycle();
   endtask
@@ -867,15 +883,17 @@ module tb_derotator;
             ));
     end
 
-    // An increment due on the first pass after a clear finds no written word and is dropped
+    // An increment due on the first pass after a clear steps the cleared word, which is zero
     clear_channel(7);
     next_cycle();
     drive_update(7, UPDATE_INCREMENT, 120, next_count[7], -120);
     idle(MIN_SPACING - 1);
     run_symbols(7, 3, MIN_SPACING, configuration, 20000, 100);
     wait_drained();
-    check(records[7][0].coeff_i == 0 && records[7][2].coeff_q == 0,
-          "increment applied to a channel without a written word");
+    check(
+        records[7][0].coeff_i == 120 && records[7][0].coeff_q == -120
+          && records[7][2].coeff_i == 120 && records[7][2].coeff_q == -120,
+        "increment on the first pass after a clear did not step a zero coefficient");
 
     // A disabled pass zeroes w and ignores its increment, and w restarts from zero
     $display("tb_derotator: disabled passes use and write a zero coefficient");
@@ -1020,7 +1038,7 @@ module tb_derotator;
              alone.size(), corrected);
   endtask
 
-  // Reset in mid-traffic, then a pass in the first cycle after it
+  // Reset in mid-traffic, then a pass in the first cycle after the sweep
   task automatic test_reset();
     chan_config_t configuration;
     $display("tb_derotator: reset in mid-traffic");
@@ -1045,6 +1063,12 @@ module tb_derotator;
     end
     next_cycle();
     rst_n = 1'b1;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      last_issue[channel] = -100;
+      last_clear[channel] = -100;
+    end
+    last_clear_any = -100;
+    idle(SWEEP_CYCLES);
     drive_pass(5, 1'b1, 1'b0, 1'b0, configuration, random_symbol(4096), 17);
     idle(MIN_SPACING);
     run_symbols(5, 30, MIN_SPACING, configuration, 4096, LOOP_ERROR_LIMIT);
@@ -1072,9 +1096,12 @@ module tb_derotator;
       store_value[channel] = 0;
       next_count[channel]  = int'($urandom_range(255));
       last_issue[channel]  = -100;
+      last_clear[channel]  = -100;
     end
+    last_clear_any = -100;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    idle(SWEEP_CYCLES);
 
     test_rotation();
     test_wrap();
