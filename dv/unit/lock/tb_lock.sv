@@ -17,6 +17,11 @@ module tb_lock;
   localparam int SCALED_SYMBOLS = 4000;
   localparam int TURNING_SYMBOLS = 4000;
   localparam real TURN_CYCLES = 0.022;
+  // The bank sweeps its rows in the first NUM_CHANNELS cycles after reset and takes no access
+  localparam int SWEEP_CYCLES = NUM_CHANNELS;
+  // A pass is in flight until its bank write and lock event at s5
+  localparam int IN_FLIGHT_CYCLES = OUTPUT_DELAY + 1;
+  localparam int CLEAR_TO_PASS = 2;
 
   typedef struct {
     string       name;
@@ -87,6 +92,9 @@ module tb_lock;
   logic settled;
   lock_event_t lock_event;
   channel_clear_t clear;
+  longint last_pass[NUM_CHANNELS];
+  longint last_clear[NUM_CHANNELS];
+  longint last_clear_any;
 
   channel_state_t channels[CHANNELS];
   bit hold_loop;
@@ -291,6 +299,24 @@ module tb_lock;
     clear = '0;
   endtask
 
+  // Clear as the ingress does, spaced for the wipes, in a cycle without a pass and never with a
+  // pass of the channel in flight
+  task automatic clear_channel(input channel_t channel);
+    while (pass.valid || cycle - last_clear_any <= CLEAR_SPAN
+           || cycle - last_pass[channel] <= IN_FLIGHT_CYCLES) begin
+      next_cycle();
+    end
+    clear = '{valid: 1'b1, channel: channel};
+    last_clear[channel] = cycle;
+    last_clear_any = cycle;
+  endtask
+
+  // Note a pass of a channel, which must come at least CLEAR_TO_PASS cycles after its clear
+  function automatic void note_pass(input channel_t channel);
+    check(cycle - last_clear[channel] >= CLEAR_TO_PASS, "testbench passed too soon after a clear");
+    last_pass[channel] = cycle;
+  endfunction
+
   // Send one symbol of a channel with its current phase error and noise
   task automatic send(input int index, input real snr_db, input bit pilot, input bit blind);
     real point_i;
@@ -333,6 +359,7 @@ module tb_lock;
     pass.valid = 1'b1;
     pass.strobe = 1'b1;
     pass.channel = channels[index].channel;
+    note_pass(pass.channel);
     pass.symbol_count = symbol_count_t'(channels[index].symbols);
     pass.configuration = rotated_config(symbol_config(gained_config(CONFIG_RESET)));
     pass.configuration.constellation_mode = constellation_mode_e'(mode);
@@ -423,6 +450,7 @@ module tb_lock;
     pass.valid = 1'b1;
     pass.strobe = 1'b1;
     pass.channel = channels[index].channel;
+    note_pass(pass.channel);
     pass.symbol_count = symbol_count_t'(channels[index].symbols);
     pass.configuration = rotated_config(symbol_config(gained_config(CONFIG_RESET)));
     pass.configuration.constellation_mode = constellation_mode_e'(channels[index].mode);
@@ -610,7 +638,7 @@ module tb_lock;
   task automatic test_mean_edge();
     bit hit;
     channels[2] = new_channel("16-QAM mean edge", 6'd17, MODEL_16QAM, 20.0, 0.0);
-    clear = '{valid: 1'b1, channel: channels[2].channel};
+    clear_channel(channels[2].channel);
     next_cycle();
     $display("tb_lock: mean exactly on the entry threshold while counting ticks");
     while (channels[2].model.count == 0) hold_variance(2, 300, 1);
@@ -707,7 +735,7 @@ module tb_lock;
             entry.angle,
             set_hierarchical[entry.set]
         );
-        clear = '{valid: 1'b1, channel: channel_t'(id)};
+        clear_channel(channel_t'(id));
         next_cycle();
         id++;
       end
@@ -1037,7 +1065,7 @@ module tb_lock;
 
   task automatic restart_channel(input int index);
     repeat (OUTPUT_DELAY + 4) next_cycle();
-    clear = '{valid: 1'b1, channel: channels[index].channel};
+    clear_channel(channels[index].channel);
     channels[index].model = lock_default();
     next_cycle();
   endtask
@@ -1405,7 +1433,7 @@ module tb_lock;
           1'b0,
           cases[k].target
       );
-      clear = '{valid: 1'b1, channel: channel_t'(20 + k)};
+      clear_channel(channel_t'(20 + k));
       next_cycle();
     end
     repeat (OUTPUT_DELAY + 4) next_cycle();
@@ -1553,7 +1581,7 @@ module tb_lock;
     for (int k = 0; k < total; k++) begin
       while (id == 5 || id == 17 || id == 42) id++;
       channels[first+k].channel = channel_t'(id);
-      clear = '{valid: 1'b1, channel: channel_t'(id)};
+      clear_channel(channel_t'(id));
       next_cycle();
       id++;
     end
@@ -1795,8 +1823,14 @@ module tb_lock;
     channels[0] = new_channel("16-QAM hierarchical", 6'd5, MODEL_16QAM, 20.0, 30.0);
     channels[1] = new_channel("64-QAM nested", 6'd42, MODEL_64QAM, 25.0, -15.0);
     quiet = '{-1000.0, -1000.0};
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      last_pass[channel]  = -100;
+      last_clear[channel] = -100;
+    end
+    last_clear_any = -100;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    repeat (SWEEP_CYCLES) next_cycle();
 
     $display("tb_lock: acquisition from 30 and -15 degrees");
     run(3000, 0.99, quiet);
@@ -1867,7 +1901,7 @@ module tb_lock;
 
     $display("tb_lock: a channel clear restarts the 16-QAM channel unlocked");
     repeat (8) next_cycle();
-    clear = '{valid: 1'b1, channel: channels[0].channel};
+    clear_channel(channels[0].channel);
     channels[0].model = lock_default();
     next_cycle();
     mark = channels[0].symbols;
