@@ -773,9 +773,9 @@ The context is ``lock_ctx_t`` in its own ``jd_ctx_bank`` of 26 bits, which is
      - 3
      - C, quiet ticks while unlocked, loud ticks while locked
 
-A read that returns not valid (after reset or a channel clear) gives the
-default context M = 0, S = 4095, L = 0 and C = 0. The full second moment
-makes the first symbols of a channel look unlocked.
+The bank's clear word is the default context M = 0, S = 4095, L = 0 and
+C = 0, so a read after reset or a channel clear returns it. The full second
+moment makes the first symbols of a channel look unlocked.
 
 Update
 ~~~~~~
@@ -1057,10 +1057,13 @@ constellation and the real thresholds (2, 2.23 and 3.3 in 16-QAM units, the
 true radius estimate, ring limits and sector slopes in 64-QAM units), except
 for points within 3 signal LSBs of a decision boundary or a sign change. The
 mean of the error words over the points (the S-curve) must lie within 1/128
-of the real S-curve at every angle with no such point. In these sweeps every
-channel is cleared between its passes, so none reaches lock. The lock
-detector takes E\ :sub:`3` rather than E, which only the lock sweeps below can
-tell apart, so they must include channels with e1 and announced channels with
+of the real S-curve at every angle with no such point. Every channel is
+cleared before these sweeps, and during them one channel is cleared halfway
+between its passes whenever ``CLEAR_SPAN`` allows, in a cycle without a pass.
+Each channel is therefore cleared at least once in 50 of its passes, far
+fewer than the eight ticks of 64 symbols that a lock needs, so none reaches
+lock. The lock detector takes E\ :sub:`3` rather than E, which only the lock
+sweeps below can tell apart, so they must include channels with e1 and announced channels with
 e2, e4 and e5 whose lock events differ between the two inputs.
 
 The first step of the e3 S-curve beyond 0.1 degrees, in steps of 0.02

@@ -13,6 +13,11 @@ module tb_phase;
   localparam int OUTPUT_DELAY = 4;
   localparam int PAIR_DELAY = 2;
   localparam int ROTATION_DELAY = 10;
+  // The banks sweep their rows in the first NUM_CHANNELS cycles after reset and take no access
+  localparam int SWEEP_CYCLES = NUM_CHANNELS;
+  // An open-loop pass is in flight until its lock bank write and lock event at s5
+  localparam int IN_FLIGHT_CYCLES = OUTPUT_DELAY + 1;
+  localparam int CLEAR_TO_PASS = 2;
   localparam real LOCK_TOLERANCE_DEGREES = 1.0;
   localparam real CORDIC_GAIN = 1.6467602540312922;
   localparam real BOUNDARIES[4] = '{0.0, 1264.0, 2528.0, 2591.0};
@@ -126,6 +131,9 @@ module tb_phase;
   int pairs_checked;
   bit clear_sweep;
   bit rare_hold;
+  longint open_last_pass[NUM_CHANNELS];
+  longint open_last_clear[NUM_CHANNELS];
+  longint open_last_clear_any;
 
   // Cover bins: detector, decision set and error sign, clamp hits, and the decision magnitudes e1
   // multiplies by
@@ -773,7 +781,7 @@ module tb_phase;
     end
   endtask
 
-  task automatic next_cycle();
+  task automatic advance();
     @(negedge clk);
     cycle++;
     if (rst_n) begin
@@ -782,12 +790,50 @@ module tb_phase;
     open_pass  = '0;
     open_flags = '0;
     open_clear = '0;
+  endtask
 
-    // Clear the channel halfway between its passes, so that sweeps never reach lock
-    if (clear_sweep) begin
-      open_clear = '{valid: 1'b1, channel: channel_t'(cycle + NUM_CHANNELS / 2)};
-      open_model[(cycle+NUM_CHANNELS/2)%NUM_CHANNELS] = lock_default();
+  // Clear an open-loop channel as the ingress does, spaced for the wipe, in a cycle without a pass
+  // and never with a pass of the channel in flight
+  function automatic void drive_open_clear(input channel_t channel);
+    check(cycle - open_last_clear_any > CLEAR_SPAN, "testbench cleared within the clear span");
+    check(cycle - open_last_pass[channel] > IN_FLIGHT_CYCLES,
+          "testbench cleared a channel with a pass in flight");
+    check(!open_pass.valid, "testbench cleared in a cycle with a pass");
+    open_clear = '{valid: 1'b1, channel: channel};
+    open_model[channel] = lock_default();
+    open_last_clear[channel] = cycle;
+    open_last_clear_any = cycle;
+  endfunction
+
+  // Advance one cycle. While sweeping, clear the channel halfway between its passes whenever the
+  // clear span allows, in a cycle of its own. A channel is then cleared at least once in 50 of
+  // its passes, far fewer than the LOCK_TICKS ticks of 64 passes that a lock needs, so that
+  // sweeps never reach lock.
+  task automatic next_cycle();
+    advance();
+    if (clear_sweep && cycle - open_last_clear_any > CLEAR_SPAN) begin
+      drive_open_clear(channel_t'(cycle + NUM_CHANNELS / 2));
+      advance();
     end
+  endtask
+
+  // Clear every open-loop channel once, without passes, and leave the clear-to-pass gap
+  task automatic clear_open_channels();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      advance();
+      while (cycle - open_last_clear_any <= CLEAR_SPAN
+             || cycle - open_last_pass[channel] <= IN_FLIGHT_CYCLES) begin
+        advance();
+      end
+      drive_open_clear(channel_t'(channel));
+    end
+    advance();
+  endtask
+
+  // Start a sweep from the default state on every channel
+  task automatic start_clear_sweep();
+    clear_open_channels();
+    clear_sweep = 1'b1;
   endtask
 
   // Drive one pass into the open-loop detector
@@ -810,6 +856,9 @@ module tb_phase;
     pass.strobe = strobe;
     pass.drain = drain;
     pass.channel = channel_t'(cycle);
+    check(cycle - open_last_clear[pass.channel] >= CLEAR_TO_PASS,
+          "testbench passed too soon after a clear");
+    open_last_pass[pass.channel] = cycle;
     pass.symbol_count = symbol_count_t'(cycle >> 6);
     pass.loop_hold = rare_hold ? ($urandom_range(9) == 0) : 1'($urandom);
     pass.commit_pending = 1'($urandom);
@@ -895,7 +944,7 @@ module tb_phase;
     int compared;
     int skipped;
     int angles;
-    clear_sweep = 1'b1;
+    start_clear_sweep();
     for (int mode = 0; mode < 6; mode++) begin
       constellation(mode < 4 ? mode : mode - 2, points);
       for (int detector = 0; detector < 5; detector++) begin
@@ -1009,7 +1058,7 @@ module tb_phase;
     real directions[2] = '{1.0, -1.0};
     real real_angle;
     real design_angle;
-    clear_sweep = 1'b1;
+    start_clear_sweep();
     foreach (modes[k]) begin
       foreach (directions[d]) begin
         first_step(modes[k], 0.1, directions[d], steps[k], real_angle, design_angle);
@@ -1229,10 +1278,9 @@ module tb_phase;
     real rotated_i;
     real rotated_q;
     constellation(0, points);
-    clear_sweep = 1'b1;
-    repeat (NUM_CHANNELS) next_cycle();
-    clear_sweep = 1'b0;
-    rare_hold   = 1'b1;
+    drain_open();
+    clear_open_channels();
+    rare_hold = 1'b1;
     for (int count = 0; count < NUM_CHANNELS * 1200; count++) begin
       channel = int'((cycle + 1) % NUM_CHANNELS);
       rotate(points[$urandom_range(3)], channel < NUM_CHANNELS / 2 ? 8.0 : 12.0, rotated_i,
@@ -1695,7 +1743,8 @@ module tb_phase;
             ));
     end
 
-    clear_sweep = 1'b1;
+    drain_open();
+    start_clear_sweep();
     foreach (targets[t]) begin
       int moved;
       int passes;
@@ -1815,10 +1864,16 @@ module tb_phase;
     pair_compare = 1'b0;
     pairs_checked = 0;
     foreach (open_model[channel]) open_model[channel] = lock_default();
-    no_update  = '0;
+    foreach (open_last_pass[channel]) begin
+      open_last_pass[channel]  = -100;
+      open_last_clear[channel] = -100;
+    end
+    open_last_clear_any = -100;
+    no_update = '0;
     no_handoff = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    repeat (SWEEP_CYCLES) advance();
 
     $display("tb_phase: S-curves of e1 to e5 under full, hierarchical and nested decisions");
     test_scurves();
