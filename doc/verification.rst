@@ -482,11 +482,13 @@ clear is bounded at 20,000 cycles for ``top_restart_load``,
 for ``top_restart_quiet``, so that a restart that never completes fails at
 the bound. These are generous figures and not the specification's limits.
 
-With the restart timing of the present design, every restarted channel of
-``top_restart_load`` read clear 52 to 232 cycles after the first write and
-``top_restart_quiet``'s within 37 cycles, both with one read a channel per
-poll. The drains of ``top_restart_drain`` took 658 and 1,226 cycles to the
-clear.
+With one restart at a time, the 16 channels of ``top_restart_load`` read
+clear 60 to 1,008 cycles after the first write, about 63 cycles apart in
+round-robin order, and the input ran at 0.9964 samples a cycle over the
+3,033 cycles of the restarts, with 11 cycles of TREADY low for the forced
+free cycles. ``top_restart_quiet``'s channels read clear within 11 to 109
+cycles, one read a channel per poll. The drains of ``top_restart_drain``
+took 674 and 1,230 cycles to the clear.
 
 The first beat after a restart is the same for every initial gain tried,
 and the windows differ from the second or third beat on. The first pass's
@@ -956,11 +958,8 @@ plant their faults in the bank's wipe load and in the bank's choice of owner
 word or clear word (``dv/mutants/README.rst``). The table still holds 107
 rows. Rows 1, 3, 4 and 94 were run with ``python3 dv/mutants/run.py --units
 dv/mutants/units.txt --ids``, after ``unit-ctx_store`` and ``unit-ingress``
-passed without a fault, and all four were killed. The other 33 repointed
-rows were not run on this RTL. Rows 95 and 112 name top-level cases, and the
-rest name the unit tests of the gain control, timing, derotator, phase, lock,
-frame and output units, whose testbenches do not yet take the context
-without valid bits, so those rows cannot be judged until they do.
+passed without a fault, and all four were killed. The other repointed rows
+were judged by the whole ``make mutants`` of the release.
 
 Blind channels
 --------------
