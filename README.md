@@ -351,7 +351,9 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   2 degrees wide, and the loop escapes within a few hundred symbols.
 - A channel restart waits for a cycle without a pass, and after 16 cycles
   of full load the ingress makes one, so a restart can cost one issue slot
-  (two if the picked channel stops being ready in that cycle). Clears come
+  (two if the picked channel stops being ready in that cycle), and at full
+  input load it holds TREADY low for a cycle (11 cycles over the 16
+  restarts of `top_restart_load`, no sample lost). Clears come
   one at a time, 49 to 65 cycles apart, so a restart of all 64 channels
   takes about 4,200 cycles, during which the last channel discards its
   input.
