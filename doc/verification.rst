@@ -2651,19 +2651,15 @@ simulators. The simulator's logs show each sweep and wipe-forward row firing
 only in the checker of its own bank or queue.
 
 The ``unit/ingress/1`` rows (the two repointed, the nine new and
-``ingress_commit_state``) were run in the same way. Both clean runs passed.
-Ten rows fired their assertions in both simulators (``ingress_restart_starved``
-after ``restart_not_starved`` came to watch every channel), and two fired
-nothing and stay in the table as failures:
-
-* ``ingress_span_short`` (``clear_span``): the unit test never has a second
-  channel ready within one span of a clear, so a span that ends early
-  changes nothing and the test passes. Only the top-level restart cases
-  restart several channels together.
-* ``ingress_commit_state`` (``commit_state_legal``): its fault writes state
-  code 3, which is now ``COMMIT_FRESH``, and with four states every code of
-  the two-bit record is legal, so the assertion can fail only on an unknown
-  value.
+``ingress_commit_state``) were run in the same way. Both clean runs passed,
+and every row fires its assertion in both simulators.
+``ingress_restart_starved`` fires ``restart_not_starved``, which watches
+every channel. ``ingress_span_short`` fires ``clear_span`` in the unit
+test's case of four channels restarted within one span.
+``ingress_commit_state`` writes state code 3, which is now ``COMMIT_FRESH``,
+so it now names ``pass_fresh_first``, which its fault fires. With four
+states every code of the two-bit record is legal, so ``commit_state_legal``
+can fail only on an unknown value and has no negative test of its own.
 
 The table now holds 269 rows.
 

@@ -238,7 +238,7 @@ sign-off runs are in `syn/README.rst`.
 | Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.4 % lines (4,257 of 4,328), 97.7 % branches (1,839 of 1,883), every unit at 90 % or more in both (limit 90 %), 480 of 481 covergroup bins with the one miss known (known issues), 30 of 30 cover properties, over 178 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
 | Planted faults | 107 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide`, rows 96 to 103 drawn from the files of the pilots' flags, the quadrant deferral and the history level, and rows 104 to 114 one fault per new term planted by hand against its unit test and, where a top-level case reaches the term, against that case | 101 killed, 4 proved equivalent, 2 waived (the limit), of 107 rows | `make mutants` |
-| Negative assertion tests | 269 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`); of the context store's and the ingress's 29 new and repointed rows for the context without flag bits, 28 fire in both simulators and one fires nothing (known issues) | `make negative` |
+| Negative assertion tests | 269 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`); the context store's and the ingress's 29 new and repointed rows for the context without flag bits fire in both simulators | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +16 ps (the SNR estimator's multiple into the phase detector's terms, and the derotator's CORDIC into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 136,027 cells, 30,106 registers, 40,227 um2 (66 macros) | `make synth` |
 | Layout | whole block routed in one piece, WC and BC at 2,500 ps, with 100 ps of setup and 20 ps of hold uncertainty | every net routed, no router violation, both delays on every port, setup +151.4 ps and hold +32.3 ps at WC, setup +1,294.8 ps and hold +7.2 ps at BC | `make pnr` |
@@ -631,12 +631,10 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   in both simulators with the existing rows near their lines, and each
   fires the assertion it names. Of the 29 rows that the context without
   flag bits repointed or added (`unit/ctx_store/1` and `unit/ingress/1`,
-  run alone in both simulators), 28 fire their assertion.
-  `ingress_span_short` fires nothing, because the ingress unit test never
-  has a second channel ready within one span of a clear, so `clear_span` is
-  exercised only by the top-level restart cases. `ingress_commit_state` no
-  longer can: every code of the two-bit commit state is now a legal state,
-  so `commit_state_legal` fails only on an unknown value.
+  run alone in both simulators), all fire their assertion. With four
+  commit states every code of the two-bit record is legal, so
+  `commit_state_legal` fails only on an unknown value and its old row
+  `ingress_commit_state` now names `pass_fresh_first`.
   These assertions have no negative test for a known reason:
   `pass_channel_range` and the context store's range checks cannot fire at
   64 channels, `request_not_in_apply` is kept from firing by two terms of
