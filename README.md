@@ -608,6 +608,11 @@ stay in the suite and are listed in `dv/known_failures.tsv`, so that
   sync.
 - The ingress proof runs with a 4-entry queue (the design has 8). Its
   concurrent twins run at 8.
+- At the proof's four channels a restart never waits long enough for a
+  forced free cycle, so the proof covers the restart engine without one.
+  The cover task `force` reaches a forced cycle at five channels, and the
+  ingress unit test and `top_restart_load` run through them, but no proof
+  runs at five channels.
 - `make negative` plants 269 faults and shows that each named assertion
   fires in both simulators. It runs outside CI. The whole run on the final
   RTL was made with the table of 118 rows, and all 236 runs showed their
