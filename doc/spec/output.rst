@@ -832,6 +832,10 @@ checks every output of every pass, cycle by cycle. The LLR, delay, clear and
 drain cases drive the hold buffer directly with random scales, and the noise
 case drives the SNR unit at Y10. The test frames are 300 symbols long, which
 the units cannot tell from 1,476 because only the frame flags reach them.
+The testbench sends nothing in the ``NUM_CHANNELS`` cycles of the banks'
+sweep after each reset, and it clears a channel as the ingress does, with no
+pass of it in flight, no pass in the clear's cycle and at least
+``CLEAR_SPAN`` + 1 cycles between clears.
 
 .. list-table::
    :header-rows: 1
@@ -854,7 +858,8 @@ the units cannot tell from 1,476 because only the frame flags reach them.
        symbol passes earlier on its channel
    * - fill and clear
      - no beat for the first K symbol passes after reset and after a channel
-       clear
+       clear, with the clear sent once on an idle pipeline and once in the
+       cleared channel's own slot between passes of the other three channels
    * - drain
      - K + 5 drain passes emit exactly K beats, the last K symbols in order,
        and a partial drain of 50 passes followed by more symbols loses and
@@ -871,7 +876,9 @@ the units cannot tell from 1,476 because only the frame flags reach them.
        frame. An unlocked channel (no update) is checked bit-exact but not
        against the set power, and so is a second blind channel whose every
        other frame is held, with ``coast`` set from its verdict on, which
-       must leave the estimate unchanged over the held payload.
+       must leave the estimate unchanged over the held payload. The QPSK
+       channel is cleared after 1,000 symbols, once its last pass has
+       written both banks, and restarts from the default noise estimate.
    * - blind frames
      - four blind channels for six frames from Y10, each frame with a random
        winner whose verdict applies at a random position from 36 to 179
@@ -882,8 +889,9 @@ the units cannot tell from 1,476 because only the frame flags reach them.
      - coordinates on and next to every decision threshold of the SNR unit
        and the demapper, checked bit-exact against this chapter
    * - reset
-     - reset with passes in flight, then a pass in the first cycle after
-       reset, followed by K more symbols per channel
+     - reset with passes in flight on channels 60 to 63, then a pass of
+       channel 63 (the last row swept) in the first cycle after the banks'
+       sweep, followed by K more symbols per channel
    * - status and power
      - power, SNR status and hold status bit-exact with their latencies, and
        every LLR and hard decision bit-exact against the integer formulas of

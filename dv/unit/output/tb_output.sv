@@ -11,6 +11,12 @@ module tb_output;
   localparam longint SNR_TO_HOLD = longint'(SNR_LATENCY);
   localparam longint HOLD_TO_STATUS = 2;
   localparam longint HOLD_TO_ENTRY = longint'(HOLD_LATENCY) + longint'(DEMAPPER_LATENCY);
+  localparam longint HOLD_TO_WRITE = 2;
+  localparam longint SNR_TO_LAST_WRITE = SNR_TO_HOLD + HOLD_TO_WRITE;
+  localparam int SWEEP_CYCLES = NUM_CHANNELS;
+  localparam int NOISE_CLEAR_EXPONENT = 12;
+  localparam int NOISE_CLEAR_MANTISSA = 0;
+  localparam int CLEAR_CHANNEL = 2;
   localparam int FRAME_SYMBOLS = 300;
   localparam int LANES = 4;
   localparam real PI = 3.141592653589793;
@@ -101,10 +107,8 @@ module tb_output;
   int model_current[NUM_CHANNELS];
   int model_previous[NUM_CHANNELS];
   int model_slip[NUM_CHANNELS];
-  bit model_hold_valid[NUM_CHANNELS];
   int model_exponent[NUM_CHANNELS];
   int model_mantissa[NUM_CHANNELS];
-  bit model_noise_valid[NUM_CHANNELS];
 
   entry_expect_t entry_queue[$];
   status_expect_t status_queue[$];
@@ -115,6 +119,7 @@ module tb_output;
   constellation_e blind_expected[NUM_CHANNELS][$];
   bit blind_checked[NUM_CHANNELS];
   int blind_beats;
+  longint last_clear_cycle;
 
   assign hold_input = direct_mode ? direct_pass : snr_pass;
 
@@ -549,13 +554,11 @@ module tb_output;
         read = 1'b1;
       end
       held[channel].push_back(incoming);
-      model_hold_valid[channel] = 1'b1;
     end else if (drain) begin
       if (held[channel].size() > 0) begin
         leaving = held[channel].pop_front();
         read = 1'b1;
       end
-      model_hold_valid[channel] = 1'b1;
     end
 
     if (symbol || drain) begin
@@ -634,13 +637,8 @@ module tb_output;
     end
     update = symbol && flags.frame_lock
         && (flags.pilot || (known && !(flags.class_window || flags.coast)));
-    if (model_noise_valid[channel]) begin
-      exponent = model_exponent[channel];
-      mantissa = model_mantissa[channel];
-    end else begin
-      exponent = 12;
-      mantissa = 0;
-    end
+    exponent = model_exponent[channel];
+    mantissa = model_mantissa[channel];
     if (symbol) begin
       power_expect_t power_expect;
       longint sum;
@@ -665,7 +663,6 @@ module tb_output;
           int'(pass.symbol.i), int'(pass.symbol.q), flags.pilot, flags.pilot_label, constellation));
       model_exponent[channel] = exponent;
       model_mantissa[channel] = mantissa;
-      model_noise_valid[channel] = 1'b1;
     end
     out = '0;
     out.valid = pass.valid;
@@ -703,8 +700,8 @@ module tb_output;
     model_current[channel] = 0;
     model_previous[channel] = 0;
     model_slip[channel] = 0;
-    model_hold_valid[channel] = 1'b0;
-    model_noise_valid[channel] = 1'b0;
+    model_exponent[channel] = NOISE_CLEAR_EXPONENT;
+    model_mantissa[channel] = NOISE_CLEAR_MANTISSA;
   endtask
 
   // Compare the outputs with the model
@@ -998,10 +995,13 @@ module tb_output;
   endtask
 
   // Four channels in adjacent cycles, each lane every fourth cycle
-  task automatic run_direct(int symbols, int first_channel, int drain_channel, int drains);
+  task automatic run_direct(int symbols, int first_channel, int drain_channel, int drains,
+                            int clear_channel = -1, int clear_symbol = -1);
     int sent[LANES];
     int drained;
+    bit cleared;
     drained = 0;
+    cleared = 1'b0;
     for (int lane = 0; lane < LANES; lane++) sent[lane] = 0;
     while (sent[0] < symbols || sent[1] < symbols || sent[2] < symbols || sent[3] < symbols
            || drained < drains) begin
@@ -1009,7 +1009,12 @@ module tb_output;
         int channel;
         channel = first_channel + lane;
         next_cycle();
-        if (channel == drain_channel && drained < drains) begin
+
+        // Clear in the channel's own slot, which carries no pass
+        if (channel == clear_channel && !cleared && sent[lane] == clear_symbol) begin
+          present_clear(channel);
+          cleared = 1'b1;
+        end else if (channel == drain_channel && drained < drains) begin
           drive_direct(direct_drain(channel));
           drained++;
         end else if (sent[lane] < symbols) begin
@@ -1029,10 +1034,22 @@ module tb_output;
     end
   endtask
 
-  task automatic send_clear(int channel);
-    next_cycle();
+  task automatic present_clear(int channel);
+    check(cycle - last_clear_cycle > longint'(CLEAR_SPAN), $sformatf(
+          "clear of channel %0d %0d cycles after the last", channel, cycle - last_clear_cycle));
     clear = '{valid: 1'b1, channel: channel_t'(channel)};
     model_clear(channel);
+    last_clear_cycle = cycle;
+  endtask
+
+  task automatic send_clear(int channel);
+    next_cycle();
+    present_clear(channel);
+  endtask
+
+  // Hold every access until the banks have swept their rows
+  task automatic wait_sweep();
+    repeat (SWEEP_CYCLES) next_cycle();
   endtask
 
   task automatic test_direct();
@@ -1061,8 +1078,11 @@ module tb_output;
 
   task automatic test_clear();
     $display("tb_output: fill suppression after a channel clear");
-    send_clear(2);
+    send_clear(CLEAR_CHANNEL);
     run_direct(K + 40, 0, -1, 0);
+    wait_empty();
+    $display("tb_output: clear of channel %0d between passes of the other three", CLEAR_CHANNEL);
+    run_direct(K + 40, 0, -1, 0, CLEAR_CHANNEL, 20);
     wait_empty();
   endtask
 
@@ -1084,6 +1104,8 @@ module tb_output;
   // Full chain from Y10 with synthetic noise
   task automatic test_noise();
     localparam int NOISE_LANES = 7;
+    localparam int NOISE_CLEAR_COUNT = 1000;
+    localparam int NOISE_HOLD_ROUNDS = int'(SNR_TO_LAST_WRITE) / NOISE_LANES;
     constellation_mode_e modes[NOISE_LANES];
     real noise[NOISE_LANES];
     int symbols;
@@ -1130,6 +1152,14 @@ module tb_output;
         int label;
         channel = 8 + lane;
         next_cycle();
+
+        // Idle the first lane until its last pass has written both banks, then clear it
+        if (lane == 0 && count >= NOISE_CLEAR_COUNT - NOISE_HOLD_ROUNDS
+            && count <= NOISE_CLEAR_COUNT) begin
+          if (count == NOISE_CLEAR_COUNT) present_clear(channel);
+          continue;
+        end
+
         flags = lane_flags(channel);
         constellation = flags.pilot ? CODE_QPSK : int'(lanes[channel].constellation);
         label = flags.pilot ? int'(flags.pilot_label) :
@@ -1159,9 +1189,11 @@ module tb_output;
       int  channel;
       real mean;
       real error_db;
+      int  first;
       channel = 8 + lane;
       mean = 0.0;
-      for (int index = symbols - 1024; index < symbols; index++) begin
+      first = noise_history[channel].size() - 1024;
+      for (int index = first; index < noise_history[channel].size(); index++) begin
         mean += noise_history[channel][index];
       end
       mean = mean / 1024.0;
@@ -1336,11 +1368,16 @@ module tb_output;
     direct_mode = 1'b1;
   endtask
 
-  // Reset in mid-traffic and send a pass in the first cycle after it
+  // Reset in mid-traffic and send a pass in the first cycle after the sweep
   task automatic test_reset();
     output_pass_t first;
-    $display("tb_output: reset in mid-traffic, then a pass in the first cycle after it");
-    run_direct(40, 0, -1, 0);
+    int first_channel;
+    $display("tb_output: reset in mid-traffic, then a pass of the last row right after the sweep");
+    first_channel = NUM_CHANNELS - LANES;
+    for (int channel = first_channel; channel < NUM_CHANNELS; channel++) begin
+      lanes[channel] = lanes[channel-first_channel];
+    end
+    run_direct(40, first_channel, -1, 0);
     next_cycle();
     rst_n = 1'b0;
     repeat (3) next_cycle();
@@ -1352,10 +1389,11 @@ module tb_output;
       model_clear(channel);
     end
     rst_n = 1'b1;
-    first = direct_symbol(0);
+    wait_sweep();
+    first = direct_symbol(NUM_CHANNELS - 1);
     drive_direct(first);
-    lane_advance(0, 1'b1);
-    run_direct(K + 20, 0, -1, 0);
+    lane_advance(NUM_CHANNELS - 1, 1'b1);
+    run_direct(K + 20, first_channel, -1, 0);
     wait_empty();
   endtask
 
@@ -1365,6 +1403,7 @@ module tb_output;
     errors = 0;
     beats_seen = 0;
     blind_beats = 0;
+    last_clear_cycle = -longint'(CLEAR_SPAN) - 1;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) blind_checked[channel] = 1'b0;
     for (int index = 0; index < 4; index++) worst_error[index] = 0.0;
     rst_n = 1'b0;
@@ -1379,6 +1418,7 @@ module tb_output;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    wait_sweep();
 
     test_direct();
     test_clear();
