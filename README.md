@@ -235,9 +235,9 @@ sign-off runs are in `syn/README.rst`.
 | Decisions and phase lock against the power target | QPSK and 8PSK at 20 dB, 4 channels each, targets -128, -96, -64, -32, 0, 24, 48, 64, 72, 80, 88, 96, 104, 112, 120 and 127, seeds 301 to 303 | QPSK: 12 of 12 channels decide every frame right from the third at every target and lock, except 2 of 12 at 127 that do not lock within the run; 8PSK: 12 of 12 decide right from -32 to 127, and 10, 10 and 6 of 12 at -64, -96 and -128, where phase lock comes up to 5 frames after frame lock; 8PSK locks at every target from -128 to 64 and at 80, on 4 of 12 channels at 96, and on none at 72, 88 and 104 to 127 | `make target-sweep TARGET_SWEEP_TARGETS="-128 -96 -64 -32 0 24 48 64 72 80 88 96 104 112 120 127"` |
 | Bit-exactness | every output beat of every top-level scenario against the bit-accurate model | all 141 scenarios bit-exact in the simulator, with the registers read once idle matching the model; `top_blind_cycle`, `top_blind_8psk_first`, `top_blind_detectors`, `top_blind_noise_64qam`, `top_iq_blind_cycle`, `top_level_step_down_small`, `top_iq_converge`, `top_handoff_offset`, `top_handoff_relock` and `top_handoff_relock_s2` fail their own checks (known issues) | `make test` |
 | S-curves through the loop hold | e1 to e5 under full, hierarchical 16-QAM and nested 64-QAM decisions, two Es/N0 each | SCURVE_SUM bit-exact with the model at every read, every window's mean within its tolerance of the floating-point S-curve | `make test` (`top_scurve_*`) |
-| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.4 % lines (4,257 of 4,328), 97.7 % branches (1,839 of 1,883), every unit at 90 % or more in both (limit 90 %), 480 of 481 covergroup bins with the one miss known (known issues), 30 of 30 cover properties, over 178 passing runs | `make coverage` |
+| Coverage | lines and branches of the shipped RTL, covergroup bins of the test plan | 98.3 % lines (4,330 of 4,403), 97.7 % branches (1,850 of 1,894) (limit 90 % on the totals), every file at 90 % or more in lines, and in branches every file but `jd_gardner.sv` (87.5 %), `jd_lock_detector.sv` (87.3 %), `jd_classifier.sv` (89.3 %) and the package (0 of 4, elaboration only); 480 of 481 covergroup bins with the one miss known (known issues), 36 of 36 cover properties, over 184 passing runs | `make coverage` |
 | Proofs | context bank, error queue, pending slot, egress FIFO, ingress with its commit record and configuration copies, bank and queue with their words in a register-file macro | all proved, the ingress by k-induction at a 4-entry queue | `make formal` |
-| Planted faults | 107 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide`, rows 96 to 103 drawn from the files of the pilots' flags, the quadrant deferral and the history level, and rows 104 to 114 one fault per new term planted by hand against its unit test and, where a top-level case reaches the term, against that case | 101 killed, 4 proved equivalent, 2 waived (the limit), of 107 rows | `make mutants` |
+| Planted faults | 107 one-line faults, rows 60 to 71 drawn from the corrector's new and changed files, rows 72 to 77 from the files of the changed frequency handoff, rows 78 to 85 from those of the re-estimation and rows 86 to 93 from those of the settled loop and the level changes (rows moved by a change repointed to their old text), rows 94 and 95 one fault of the commit-request take planted by hand against `unit-ingress` and `top_commit_collide`, rows 96 to 103 drawn from the files of the pilots' flags, the quadrant deferral and the history level, and rows 104 to 114 one fault per new term planted by hand against its unit test and, where a top-level case reaches the term, against that case; the context without flag bits moved 34 rows to their text's new lines and put rows 1, 14 and 88 on the lines that now do their job | 101 killed, 4 proved equivalent, 2 waived (the limit), of 107 rows | `make mutants` |
 | Negative assertion tests | 269 faults planted in copies, one for each assertion of the table (the assertions without one are listed with their reasons in the known issues) | a whole `make negative` on the RTL of release 1.1 with the first 118 rows: 236 of 236 runs show their assertion; the 94 rows added after it fire in both simulators (188 runs, `negative.py --only`); of the re-estimation's 23 new and repointed rows, 21 fire in both simulators and two fire nothing (known issues); the 4 rows repointed and 4 added for the settled judgement and the lock error shift, run with 11 other rows of the lock and estimator checkers, fire in both simulators (38 runs); the 9 rows of the pilots' flags, the quadrant deferral and the history level fire in both simulators (18 runs, `negative.py --only`); the context store's and the ingress's 29 new and repointed rows for the context without flag bits fire in both simulators | `make negative` |
 | Timing | worst setup slack at 2,500 ps with 100 ps of setup uncertainty, slow corner, synthesis estimate | +16 ps (the SNR estimator's multiple into the phase detector's terms, and the derotator's CORDIC into the phase detector's decision) | `make synth` |
 | Size | cells, registers and cell and macro area of the whole design | 136,027 cells, 30,106 registers, 40,227 um2 (66 macros) | `make synth` |
